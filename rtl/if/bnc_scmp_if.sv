@@ -1,0 +1,26 @@
+// Completion to the socket for one of its requests
+
+interface bnc_scmp_if;
+  import bnc_pkg::*;
+
+  logic valid;
+  logic ready;
+  sl_tag_t tag;
+  pa_t addr;
+  mesi_e state;
+  logic error;
+  // Data is read from the pool and freed by the link agent once sent
+  logic has_data;
+  lb_id_t buffer;
+  lb_class_e buffer_class;
+
+  // Pulses when the completion has left on the link
+  logic sent;
+  sl_tag_t sent_tag;
+
+  modport src(output valid, input ready, output tag, output addr, output state, output error,
+              output has_data, output buffer, output buffer_class, input sent, input sent_tag);
+
+  modport dst(input valid, output ready, input tag, input addr, input state, input error,
+              input has_data, input buffer, input buffer_class, output sent, output sent_tag);
+endinterface
