@@ -18,6 +18,7 @@ interface bnc_cfg_if;
   logic exd_sweep_done;
   logic rld_sweep_done;
   logic [FAB_PORTS-1:0] link_up;
+  logic [FAB_PORTS-1:0] link_failed;
   logic exd_injected;
   logic rld_injected;
 
@@ -26,7 +27,7 @@ interface bnc_cfg_if;
 
   modport csr(output enable, output node_id, output node_count, output route,
               output replay_timeout, output replay_limit, output inject_exd, output inject_rld,
-              output inject_double, input exd_sweep_done, input rld_sweep_done, input link_up,
+              output inject_double, input exd_sweep_done, input rld_sweep_done, input link_up, input link_failed,
               input exd_injected, input rld_injected, output running);
 
   modport unit(input enable, input node_id, input node_count, input route,
@@ -39,5 +40,5 @@ interface bnc_cfg_if;
               output rld_injected);
 
   modport fpl(input enable, input node_id, input route, input replay_timeout,
-              input replay_limit, input running, output link_up);
+              input replay_limit, input running, output link_up, output link_failed);
 endinterface

@@ -1,5 +1,7 @@
 // Barrage-NC shared definitions
 
+// Not every build uses every shared constant
+// verilator lint_off UNUSEDPARAM
 package bnc_pkg;
 
   // Addresses and data
@@ -21,6 +23,7 @@ package bnc_pkg;
 
   // Trackers and buffers (upper bounds, units size their own tables)
   localparam int unsigned HT_ENTRIES = 64;
+  localparam int unsigned HT_SNOOP_ENTRIES = 8;
   localparam int unsigned RRT_MAX_ENTRIES = 128;
   localparam int unsigned WB_ENTRIES = 16;
   localparam int unsigned EVICT_MAX_ENTRIES = 64;
@@ -45,6 +48,12 @@ package bnc_pkg;
   localparam int unsigned SL_MSG_CREDIT_W = 3;
   localparam int unsigned SL_DAT_CREDIT_W = 2;
   localparam int unsigned SL_FIRST_RSP_BOUND = 64;
+  localparam int unsigned SL_RX_REQ_CREDITS = 16;
+  localparam int unsigned SL_RX_SNP_CREDITS = 8;
+  localparam int unsigned SL_RX_RSP_CREDITS = 16;
+  localparam int unsigned SL_RX_DAT_CREDITS = 16;
+  localparam int unsigned REQ_COMPLETION_BOUND = 32768;
+  localparam int unsigned FAB_DELIVERY_BOUND = 1024;
 
   // Fabric link
   localparam int unsigned FAB_PORTS = 2;
@@ -53,6 +62,10 @@ package bnc_pkg;
   localparam int unsigned FAB_CREDIT_W = 8;
   localparam int unsigned CRC_W = 32;
   localparam int unsigned FAB_INFO_W = 8;
+  localparam int unsigned FAB_REPLAY_DEPTH = 64;
+  localparam int unsigned FAB_RX_REQ_CREDITS = 16;
+  localparam int unsigned FAB_RX_FWD_CREDITS = 16;
+  localparam int unsigned FAB_RX_RSP_CREDITS = 32;
 
   // APB
   localparam int unsigned APB_ADDR_W = 12;
@@ -70,9 +83,12 @@ package bnc_pkg;
   typedef logic [FAB_SEQ_W-1:0] seq_t;
   typedef logic [FAB_CREDIT_W-1:0] fab_credit_t;
 
+  // The offset within the line is dropped on purpose
+  // verilator lint_off UNUSEDSIGNAL
   function automatic line_addr_t line_of(input pa_t addr);
     return addr[PA_W-1:LINE_OFFSET_W];
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic pa_t pa_of(input line_addr_t line);
     return {line, {LINE_OFFSET_W{1'b0}}};
@@ -394,17 +410,35 @@ package bnc_pkg;
 
   // Each error log is four words: address low, address high, count, detail
   localparam int unsigned ERR_LOG_STRIDE = 16;
+  localparam int unsigned ERR_LOG_ADDR_LO = 0;
+  localparam int unsigned ERR_LOG_ADDR_HI = 4;
+  localparam int unsigned ERR_LOG_COUNT = 8;
+  localparam int unsigned ERR_LOG_DETAIL = 12;
 
-  // Each address map range is eight words
+  // Event counters, one word each in event_e order
+  localparam int unsigned EVENT_STRIDE = 4;
+
+  // Each address map range is eight words. BASE and LIMIT hold physical
+  // address bits 45:20, so ranges have a 1 MiB grain and LIMIT is inclusive.
   localparam int unsigned AMAP_STRIDE = 32;
-  localparam int unsigned AMAP_REG_BASE_LO = 0;
-  localparam int unsigned AMAP_REG_BASE_HI = 4;
-  localparam int unsigned AMAP_REG_LIMIT_LO = 8;
-  localparam int unsigned AMAP_REG_LIMIT_HI = 12;
-  localparam int unsigned AMAP_REG_CFG = 16;
-  localparam int unsigned AMAP_REG_NODES_LO = 20;
-  localparam int unsigned AMAP_REG_NODES_HI = 24;
-  localparam int unsigned AMAP_REG_FIREWALL = 28;
+  localparam int unsigned AMAP_REG_BASE = 0;
+  localparam int unsigned AMAP_REG_LIMIT = 4;
+  localparam int unsigned AMAP_REG_CFG = 8;
+  localparam int unsigned AMAP_REG_NODES_LO = 12;
+  localparam int unsigned AMAP_REG_NODES_HI = 16;
+  localparam int unsigned AMAP_REG_FIREWALL = 20;
+
+  // AMAP CFG fields
+  localparam int unsigned AMAP_CFG_VALID_BIT = 0;
+  localparam int unsigned AMAP_CFG_UNCACHED_BIT = 1;
+  localparam int unsigned AMAP_CFG_WAYS_LSB = 4;
+  localparam int unsigned AMAP_CFG_SHIFT_LSB = 8;
+
+  // Nodes 0 to 5 of the interleave list sit in NODES_LO, 6 and 7 in NODES_HI
+  localparam int unsigned AMAP_NODES_LO_COUNT = 6;
+
+  // Each routing table entry is one word holding a route_e
+  localparam int unsigned ROUTE_STRIDE = 4;
 
   // REG_CTRL fields
   localparam int unsigned CTRL_ENABLE_BIT = 0;
@@ -430,5 +464,13 @@ package bnc_pkg;
   localparam int unsigned LINK_TIMEOUT_W = 12;
   localparam int unsigned LINK_LIMIT_LSB = 16;
   localparam int unsigned LINK_LIMIT_W = 8;
+  localparam logic [LINK_TIMEOUT_W-1:0] LINK_TIMEOUT_RESET = 12'd1024;
+  localparam logic [LINK_LIMIT_W-1:0] LINK_LIMIT_RESET = 8'd16;
+
+  // REG_LINK_STATUS fields, per port p at bit 8*p
+  localparam int unsigned LINK_STATUS_UP_BIT = 0;
+  localparam int unsigned LINK_STATUS_FAILED_BIT = 1;
+  localparam int unsigned LINK_STATUS_PORT_STRIDE = 8;
 
 endpackage
+// verilator lint_on UNUSEDPARAM
