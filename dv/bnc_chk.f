@@ -1,0 +1,10 @@
+// Checkers with their bind statements
+dv/chk/bnc_ffs_chk.sv
+dv/chk/bnc_rr_arb_chk.sv
+dv/chk/bnc_fifo_chk.sv
+dv/chk/bnc_sp_ram_chk.sv
+dv/chk/bnc_secded_dec_chk.sv
+dv/chk/bnc_amap_lookup_chk.sv
+dv/chk/bnc_csr_chk.sv
+dv/chk/bnc_lbp_alloc_chk.sv
+dv/chk/bnc_lbp_data_chk.sv

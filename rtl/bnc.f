@@ -1,0 +1,45 @@
+// Barrage-NC sources in compile order, one file a line, paths from the
+// repository root. Add each unit's files under its own label, leaf modules
+// first.
+
+// Package
+rtl/pkg/bnc_pkg.sv
+
+// Interfaces
+rtl/if/bnc_amap_if.sv
+rtl/if/bnc_cat_if.sv
+rtl/if/bnc_cfg_if.sv
+rtl/if/bnc_dir_if.sv
+rtl/if/bnc_err_if.sv
+rtl/if/bnc_lb_ctl_if.sv
+rtl/if/bnc_lb_rd_if.sv
+rtl/if/bnc_lb_wr_if.sv
+rtl/if/bnc_pkt_if.sv
+rtl/if/bnc_regbus_if.sv
+rtl/if/bnc_rrt_probe_if.sv
+rtl/if/bnc_scmp_if.sv
+rtl/if/bnc_sl_txn_if.sv
+rtl/if/bnc_sreq_if.sv
+
+// Common cells
+rtl/common/bnc_ffs.sv
+rtl/common/bnc_rr_arb.sv
+rtl/common/bnc_fifo.sv
+rtl/common/bnc_sp_ram.sv
+rtl/common/bnc_secded_enc.sv
+rtl/common/bnc_secded_dec.sv
+rtl/common/bnc_crc32c.sv
+
+// Units
+rtl/amap/bnc_amap_lookup.sv
+rtl/amap/bnc_amap.sv
+rtl/csr/bnc_csr_errlog.sv
+rtl/csr/bnc_csr.sv
+rtl/lbp/bnc_lbp_alloc.sv
+rtl/lbp/bnc_lbp_data.sv
+rtl/lbp/bnc_lbp.sv
+
+// Directory bank pipeline
+
+// Top
+rtl/top/bnc_top.sv

@@ -1,0 +1,79 @@
+#!/usr/bin/env bash
+# Run one test, or summarize the results of a test run
+#
+#   run_test.sh <name> <output dir> <timeout seconds>
+#   run_test.sh --summary <output dir> <known-fail list> <name>...
+set -uo pipefail
+
+# Summarize every result against the known-fail list
+if [ "${1:-}" = "--summary" ]; then
+  out=$2
+  known_list=$3
+  shift 3
+  declare -A known=()
+  status=0
+  if [ -f "$known_list" ]; then
+    while read -r name reason; do
+      case "$name" in '' | '#'*) continue ;; esac
+      if [ -z "$reason" ]; then
+        echo "$known_list: $name has no reason"
+        status=1
+      fi
+      known[$name]=$reason
+    done <"$known_list"
+  fi
+  passed=0
+  failed=0
+  unexpected=()
+  known_failing=()
+  known_passing=()
+  declare -A ran=()
+  for name in "$@"; do
+    ran[$name]=1
+    result=$(cut -d' ' -f1 "$out/$name.result" 2>/dev/null || echo MISSING)
+    if [ "$result" = PASS ]; then
+      passed=$((passed + 1))
+      [ -n "${known[$name]+x}" ] && known_passing+=("$name")
+    else
+      failed=$((failed + 1))
+      if [ -n "${known[$name]+x}" ]; then
+        known_failing+=("$name ($result): ${known[$name]}")
+      else
+        unexpected+=("$name ($result), log $out/$name.log")
+      fi
+    fi
+  done
+  for name in "${!known[@]}"; do
+    [ -z "${ran[$name]+x}" ] && echo "$known_list lists $name, which is not a test"
+  done
+  for line in "${known_passing[@]}"; do echo "known failing test now passes: $line"; done
+  for line in "${known_failing[@]}"; do echo "known failing: $line"; done
+  for line in "${unexpected[@]}"; do echo "failed: $line"; done
+  echo "$passed passed, $failed failed"
+  [ $# -eq 0 ] && { echo "no tests ran"; exit 1; }
+  [ ${#unexpected[@]} -gt 0 ] && status=1
+  exit $status
+fi
+
+# Build and run one test with a wall-clock limit
+name=$1
+out=$2
+limit=$3
+log=$out/$name.log
+rm -rf "${out:?}/$name" "$out/$name.result"
+mkdir -p "$out/$name"
+start=$SECONDS
+timeout "$limit" bash -o pipefail "$out/$name.sh" >"$log" 2>&1 </dev/null
+code=$?
+seconds=$((SECONDS - start))
+
+# Pass only on exit 0 with the pass line and no fail line
+if [ $code -eq 124 ]; then
+  result=TIMEOUT
+elif [ $code -eq 0 ] && grep -qx "PASS $name" "$log" && ! grep -q '^FAIL ' "$log"; then
+  result=PASS
+else
+  result=FAIL
+fi
+echo "$result $name ${seconds}s exit $code" | tee "$out/$name.result"
+[ "$result" = PASS ]
