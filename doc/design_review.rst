@@ -1,0 +1,203 @@
+Design review
+=============
+
+The architecture was reviewed against the requirements twice. Each finding
+below is a failing case that was worked through the architecture step by
+step. Every one was fixed as stated, and "Architecture" and "Interface"
+describe the fixed design. The last column names the test or run from
+"Verification" that covers the case. A test marked "not yet written" is
+planned but does not exist yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 11 31 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - In the throughput test the controller sends the socket about 1.8
+       messages per cycle (Defer, deferred response, CompAck, Evict
+       completions) against one response slot per flit, which caps reads
+       near 0.33 per cycle.
+     - target missed
+     - Four general message slots per socket link flit, and a data
+       completion's header rides in the data slot.
+     - ``top_throughput`` with slot occupancy reported (not yet written)
+   * - R2
+     - A read entry waits for DataS of the old value. An Inv from a writer
+       overtakes it and is acked, the writer writes, and a later read merges
+       into the old entry and returns the old value.
+     - data corruption
+     - An entry that has acked an Inv accepts no merged reads.
+     - ``top_inv_merge`` (not yet written)
+   * - R3
+     - With full export directory sets, all 64 HT entries wait for eviction
+       entries taken from the same 64, and nothing frees. Evictions alone
+       would need about 80 entries at 0.45 allocations per cycle.
+     - deadlock
+     - A separate eviction buffer of ``EVICT_ENTRIES`` outside the 64,
+       searched by the HT line CAM, which waits only on RSP and the socket's
+       writeback completion. The throughput target is measured with a working
+       set inside the directories.
+     - ``top_random_full_dir`` and ``top_throughput_evict`` (not yet
+       written)
+   * - R4
+     - A line in pair-vector mode has the requester's pair marked. Its
+       Upgrade is delayed, a writer invalidates it, other nodes mark the pair
+       again, and the Upgrade gets GrantM without data.
+     - hang or data corruption
+     - GrantM only when an exact pointer names the requester, DataM in every
+       other case.
+     - ``top_vector_upgrade`` with the fabric-side node model (not yet
+       written)
+   * - R5
+     - The socket sends WbMtoI while a FwdRdOwn snoops it. The snoop takes
+       the data, the WbMtoI still sends PutM, the home answers stale, and the
+       writeback entry waits forever for a forward already served.
+     - hang or lost line
+     - The ISE marks the line snoop-pending in the RLD before it snoops. A
+       WbMtoI that meets the mark, or arrives after the line left the RLD, is
+       completed and dropped with no PutM. The socket answers with data a
+       snoop that meets its own writeback.
+     - ``top_wb_cross_wb_first`` and ``top_wb_cross_snoop_first`` (not yet
+       written)
+   * - R6
+     - A line is GONE and a remote read sends FwdRdShared. A socket snoop
+       waits behind the entry, which then sends WbMtoS. The socket orders
+       its snoop first and holds the WbMtoS, and the snoop waits for the
+       entry.
+     - deadlock
+     - A snoop waits behind an active entry only while that entry waits on
+       the fabric alone. Before its own socket request the entry serves the
+       snoop with the data it holds and drops its write.
+     - ``top_race_gone_read`` (not yet written)
+   * - R7
+     - With the replay buffer full a data flit fails its CRC, and the one
+       nak rides an idle flit that is also corrupted, so no replay happens.
+       Lost credit returns run a network dry the same way.
+     - hang
+     - A replay timer on a stalled ack, and cumulative acks and credits, so
+       any later good flit restores them.
+     - ``fpl_replay_full`` and ``top_crc_replay_full`` (not yet written)
+   * - R8
+     - An uncorrectable error loses a way's tag, so the lookup misses. An Inv
+       is acked without a snoop, or a GONE line is granted to a second
+       writer.
+     - data corruption
+     - A miss in a set with an uncorrectable way is unknown. The ISE snoops
+       anyway, and the home answers ErrRsp or poisoned data and never grants.
+     - ``top_ecc_exd`` and ``top_ecc_rld`` (not yet written)
+   * - R9
+     - With a full export directory every read evicts, and each eviction
+       costs an Inv and an InvAck, about 2.25 flits per cycle per node over
+       two ports.
+     - target missed in eviction steady state
+     - The target is stated for a working set inside the directories, and the
+       eviction-bound rate is reported beside it. No requirement was eased.
+     - ``top_throughput_evict`` (not yet written)
+   * - R10
+     - The RRT CAM with allocate, the 64-entry HT CAM and the receive CRC with
+       its compare each take longer than 1667 ps in one stage.
+     - cannot close timing
+     - Registered match vectors, then resolve and allocate with the free
+       entry picked a cycle early. CRC computed in one stage and checked in
+       the next. The planned path counts are 10 of 12 and 14 of 16.
+     - ``make synth`` timing report and ``top_latency`` (not yet written)
+   * - R11
+     - With loaded lifetimes near 280 cycles and a recall reserve taken from
+       the 128 RRT entries, Little's law leaves no margin for 0.45 reads per
+       cycle.
+     - target missed
+     - The entry is freed when its deferred response is sent, with a CompAck
+       table in the socket link agent. Writeback and recall entries lie
+       outside the 128.
+     - ``top_throughput`` with the mean RRT lifetime reported (not yet
+       written)
+
+Two readings of the requirements were checked in the same review. The fabric
+round trip of the throughput target includes home processing, because with
+switch latency alone 128 trackers could not reach 0.45 at any real memory
+latency. Clean drops of S lines are silent at the home, because a
+notification would add a flit per read and load the fabric to 90 % in the
+throughput test.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 11 31 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R12
+     - A node holds a line in S and is named by an exact pointer. Its RLD
+       recalls the line while the socket sends Upgrade. The snoop is ordered
+       first and the clean line is dropped without telling the home, so the
+       Upgrade gets GrantM without data.
+     - data corruption
+     - The RLD never picks a line with an active RRT entry as victim. An
+       Upgrade waits for its RLD lookup and is sent as RdOwn if the line
+       missed, is being recalled, or its entry took an Inv. Recall entries
+       sit in the RRT line CAM.
+     - ``top_upgrade_recall`` (not yet written)
+   * - R13
+     - A recall's PutM is delayed in the fabric while the socket's new RdOwn
+       for the line reaches the home first. The forward comes back to the
+       same node, and the late PutM then writes old data over the new write.
+     - data corruption or hang
+     - Writeback and recall entries sit in the RRT line CAM. A new request
+       for the line waits until the WbAck and, after a stale WbAck, until
+       the implied forward is served. The ISE matches forwards against
+       writeback and recall entries first.
+     - ``top_request_behind_putm`` (not yet written)
+   * - R14
+     - DataS has arrived but the deferred response still waits for the
+       socket data channel when an Inv comes. The socket drops its copy, the
+       node acks, and the queued response then installs stale data that no
+       Inv will remove.
+     - data corruption
+     - From an Inv until the entry's last deferred response is sent, no read
+       merges and every deferred response grants I, with no RLD copy kept.
+     - ``top_inv_before_deferred`` (not yet written)
+   * - R15
+     - Requests in full RLD sets need recall entries that all wait for WbAcks
+       from a home whose HT is full of reads. Those reads wait for forwards
+       parked behind the same requests, which wait for RLD ways.
+     - deadlock
+     - The RLD way is secured before a request is sent. The lookup starts at
+       decode, a victim moves into a recall entry with its own pool buffer,
+       and a request with no free recall entry waits unsent. A deferred
+       response never waits for a way, a recall entry or a WbAck.
+     - ``top_recall_forward_cycle`` (not yet written)
+   * - R16
+     - The home has already sent WbMtoS when a socket snoop for the same
+       line arrives for a local write. The snoop is answered with the data,
+       the core writes, and the WbMtoS performed afterwards overwrites the
+       newer data.
+     - data corruption
+     - A writeback that meets a snoop of its line is answered with data by
+       its sender. A writeback that arrives between sending a snoop and
+       receiving its response is completed without changing memory or
+       sharer state. The controller sends no writeback for a line with an
+       unanswered socket snoop.
+     - ``top_home_wb_cross_snoop`` (not yet written)
+   * - R17
+     - A pair-vector invalidation marks the home's own pair, so the home sends
+       an Inv to itself and counts its ack. A switch that does not return a
+       packet to its sender leaves the requester or the eviction waiting
+       forever.
+     - hang
+     - Vector-mode invalidations skip the home's own node number as well as
+       the requester and nodes at or above the node count, for requests and
+       evictions, and the ack count equals the Invs sent.
+     - ``top_vector_skip_home`` (not yet written)

@@ -1,0 +1,1406 @@
+Interface
+=========
+
+The controller connects to its socket through one socket link, to the
+fabric switch through two fabric ports, and to software through an APB slave.
+Every port uses the one clock ``clk`` and is sampled on its rising edge. The
+top module ``bnc_top`` has flat ports only. Its parameters and their ranges
+are listed in "Architecture", section "Parameters".
+
+Flit and field widths come from ``bnc_pkg``, and every bit position in this
+document counts from bit 0, the least significant bit of the port.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 12 56
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 600 MHz.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+   * - ``sl_rx_valid``
+     - in
+     - 1
+     - A socket link flit from the socket is present.
+   * - ``sl_rx_flit``
+     - in
+     - 577
+     - Socket link flit from the socket (``sl_flit_t``).
+   * - ``sl_tx_valid``
+     - out
+     - 1
+     - A socket link flit to the socket is present.
+   * - ``sl_tx_flit``
+     - out
+     - 577
+     - Socket link flit to the socket (``sl_flit_t``).
+   * - ``fab0_rx_valid``, ``fab1_rx_valid``
+     - in
+     - 1
+     - A fabric flit from the switch is present on port 0 or 1.
+   * - ``fab0_rx_flit``, ``fab1_rx_flit``
+     - in
+     - 432
+     - Fabric flit from the switch (``fab_flit_t``).
+   * - ``fab0_tx_valid``, ``fab1_tx_valid``
+     - out
+     - 1
+     - A fabric flit to the switch is present on port 0 or 1.
+   * - ``fab0_tx_flit``, ``fab1_tx_flit``
+     - out
+     - 432
+     - Fabric flit to the switch (``fab_flit_t``).
+   * - ``psel``
+     - in
+     - 1
+     - APB select.
+   * - ``penable``
+     - in
+     - 1
+     - APB enable, high in the access phase.
+   * - ``pwrite``
+     - in
+     - 1
+     - APB write.
+   * - ``paddr``
+     - in
+     - 12
+     - APB byte address.
+   * - ``pwdata``
+     - in
+     - 32
+     - APB write data.
+   * - ``pstrb``
+     - in
+     - 4
+     - APB write byte strobes.
+   * - ``prdata``
+     - out
+     - 32
+     - APB read data.
+   * - ``pready``
+     - out
+     - 1
+     - APB ready.
+   * - ``pslverr``
+     - out
+     - 1
+     - APB error.
+   * - ``irq_err``
+     - out
+     - 1
+     - Error interrupt, level, active high.
+
+No port has a ready signal. The socket link and the fabric ports are
+credit-based, so the controller and its partners accept every valid flit in
+the cycle it is presented.
+
+Reset and start-up
+------------------
+
+The block has one clock domain and one reset, so a reset always covers the
+whole block. While ``rst_n`` is low the controller drives ``sl_tx_valid``,
+``fab0_tx_valid``, ``fab1_tx_valid``, ``pready`` and ``irq_err`` low, ignores
+every input flit and offers no credit. All control state is reset. The
+directory RAMs are not assumed to hold anything, so after reset each
+directory bank clears every row in a hardware sweep.
+
+You bring the block up in this order:
+
+#. Release ``rst_n``.
+#. Program ``NODE``, the address map and the routing table over APB.
+#. Set ``CTRL.ENABLE``. You can do this before the sweep is done.
+#. Wait for ``STATUS.ENABLED``. It is set in the first cycle in which
+   ``CTRL.ENABLE`` is 1 and both sweeps are done, and it stays set until
+   reset.
+
+.. list-table:: When each port first accepts a transfer
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Port
+     - First transfer
+   * - APB
+     - A transfer whose setup phase is in the first cycle after ``rst_n``
+       rises completes normally.
+   * - Socket link, socket to controller
+     - Credit returns count from the first cycle after reset. Messages and
+       data are accepted only against credits, and the controller sends its
+       initial credits once ``STATUS.ENABLED`` is set.
+   * - Socket link, controller to socket
+     - Nothing is sent before ``STATUS.ENABLED``. The first flits after it
+       carry the initial credits.
+   * - Fabric ports, both directions
+     - Nothing is sent and every received flit is ignored before
+       ``STATUS.ENABLED``. From the cycle after it, the port sends a flit in
+       every cycle and accepts flits from the switch.
+
+A reset in mid-traffic loses every transaction in flight. The testbench
+therefore resets every controller and every model of the machine together,
+and traffic may start again in the first cycle after reset ends.
+
+Socket link
+-----------
+
+The socket link carries one flit per cycle in each direction. A flit has four
+message slots, one data slot and a credit return field. A message slot holds
+one request, snoop or response. The data slot holds one 256-bit beat with its
+own header, so a completion, snoop response or write that carries data takes
+no message slot. Lines are 64 bytes, or two beats. Addresses are 46-bit
+physical byte addresses, and a coherent message names a line with address
+bits 5 to 0 at zero.
+
+Link flit layout
+~~~~~~~~~~~~~~~~
+
+.. list-table:: Socket link flit (``sl_flit_t``, 577 bits)
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``msg[3]``
+     - 576:504
+     - Message slot 3.
+   * - ``msg[2]``
+     - 503:431
+     - Message slot 2.
+   * - ``msg[1]``
+     - 430:358
+     - Message slot 1.
+   * - ``msg[0]``
+     - 357:285
+     - Message slot 0.
+   * - ``dat``
+     - 284:11
+     - Data slot.
+   * - ``credit``
+     - 10:0
+     - Credit returns.
+
+.. list-table:: Message slot (``sl_msg_t``, bits relative to the slot)
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``valid``
+     - 72
+     - The slot holds a message.
+   * - ``opcode``
+     - 71:67
+     - Message opcode (``sl_op_e``).
+   * - ``tag``
+     - 66:57
+     - Transaction tag.
+   * - ``addr``
+     - 56:11
+     - Physical address.
+   * - ``state``
+     - 10:9
+     - MESI state (``I`` 0, ``S`` 1, ``E`` 2, ``M`` 3), used by Cmp.
+   * - ``info``
+     - 8:1
+     - Byte enables for UcRd and UcWr, interrupt vector for IntMsg, zero
+       otherwise.
+   * - ``error``
+     - 0
+     - The transaction failed.
+
+.. list-table:: Data slot (``sl_dat_t``, bits relative to the slot)
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``valid``
+     - 273
+     - The slot holds a beat.
+   * - ``opcode``
+     - 272:271
+     - ``CMP`` 0 (completion data), ``SNP`` 1 (snoop response data),
+       ``WR`` 2 (write data of WbMtoI, WbMtoS or UcWr).
+   * - ``tag``
+     - 270:261
+     - Tag of the request or snoop that the beat belongs to.
+   * - ``beat``
+     - 260
+     - Beat index, 0 for line bytes 0 to 31.
+   * - ``state``
+     - 259:258
+     - Granted state for ``CMP``, state after the snoop for ``SNP``.
+   * - ``poison``
+     - 257
+     - The beat is poisoned.
+   * - ``error``
+     - 256
+     - The transaction failed.
+   * - ``data``
+     - 255:0
+     - Data, byte 0 in bits 7:0.
+
+.. list-table:: Credit return (``sl_credit_t``)
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``req``
+     - 10:8
+     - REQ channel credits returned, 0 to 7.
+   * - ``snp``
+     - 7:5
+     - SNP channel credits returned, 0 to 7.
+   * - ``rsp``
+     - 4:2
+     - RSP channel credits returned, 0 to 7.
+   * - ``dat``
+     - 1:0
+     - Data credits returned, 0 to 3.
+
+Fields of a slot whose ``valid`` is 0 are ignored. A flit with its valid
+signal low is ignored entirely, credits included.
+
+Link credits
+~~~~~~~~~~~~
+
+Each direction has four channels. Requests travel on REQ, snoops on SNP,
+and the responses Defer, Cmp, CompAck, RspI and RspS on RSP. Every beat in
+the data slot travels on DAT. A message takes one credit of its channel and
+a beat takes one DAT credit. A credit stands for one receive buffer, and the
+receiver returns it in the credit field of any later flit once the buffer is
+free. Credit returns are increments, never totals.
+
+The controller offers the initial credits of the table below as credit
+returns in the first flits it sends after ``STATUS.ENABLED``. The socket
+offers its own credits the same way, at any time after reset, and may offer
+up to 64 per channel. The controller cannot make progress until the socket
+has offered at least one credit on each message channel and two on DAT.
+
+The socket must return RSP and DAT credits without waiting for any request
+or snoop that it has sent, because the controller sinks its completions into
+those buffers. The controller does the same for the socket.
+
+Messages
+~~~~~~~~
+
+.. list-table:: Socket link messages
+   :header-rows: 1
+   :widths: 14 8 12 10 56
+
+   * - Message
+     - Code
+     - Sent by
+     - Channel
+     - Use
+   * - RdShared
+     - 0
+     - both
+     - REQ
+     - Read a line for sharing. The socket sends it for remote lines, the
+       controller for local lines that a remote node reads.
+   * - RdOwn
+     - 1
+     - both
+     - REQ
+     - Read a line for ownership.
+   * - Upgrade
+     - 2
+     - socket
+     - REQ
+     - Ownership of a remote line that the socket holds in S.
+   * - WbMtoI
+     - 3
+     - both
+     - REQ
+     - Write back a modified line and drop it. Two ``WR`` beats follow.
+   * - WbMtoS
+     - 4
+     - controller
+     - REQ
+     - Write back a line to memory and keep it in S. Two ``WR`` beats
+       follow.
+   * - Evict
+     - 5
+     - socket
+     - REQ
+     - The socket has dropped a remote line that it held in S.
+   * - UcRd
+     - 6
+     - both
+     - REQ
+     - Uncached read of up to 8 bytes, ``info`` holds the byte enables.
+   * - UcWr
+     - 7
+     - both
+     - REQ
+     - Posted uncached write of up to 8 bytes, ``info`` holds the byte
+       enables. One ``WR`` beat follows.
+   * - IntMsg
+     - 8
+     - both
+     - REQ
+     - Interrupt message, ``info`` holds the vector.
+   * - SnpInv
+     - 16
+     - both
+     - SNP
+     - Invalidate the line and return it if modified.
+   * - SnpData
+     - 17
+     - both
+     - SNP
+     - Keep at most S and return the line if modified.
+   * - Defer
+     - 24
+     - both
+     - RSP
+     - The request will be completed later with the same tag.
+   * - Cmp
+     - 25
+     - both
+     - RSP
+     - Completion without data. ``state`` holds the granted state.
+   * - CompAck
+     - 26
+     - both
+     - RSP
+     - Acknowledges a completion of RdShared, RdOwn or Upgrade.
+   * - RspI
+     - 27
+     - both
+     - RSP
+     - Snoop response, line not held after the snoop.
+   * - RspS
+     - 28
+     - both
+     - RSP
+     - Snoop response, line kept in S.
+
+Codes not listed are reserved and are never sent.
+
+The link keeps no order between channels. Within a channel, messages are
+handled in flit order and, within a flit, from slot 0 up. A Defer is never
+sent in a later flit than the completion of the same request.
+
+A request with data (WbMtoI, WbMtoS, UcWr) sends its beats as ``WR`` beats
+with the request's tag. Beat 0 is sent in the same flit as the message or a
+later one. A completion with data is two ``CMP`` beats, and a snoop response
+with data is two ``SNP`` beats. The beats of one transfer go in consecutive
+data slots, beat 0 first, with no beat of another transfer between them.
+Uncached data takes one beat (beat 0) with the eight bytes in bits 63:0.
+Bits 255:64 are ignored.
+
+Tags
+~~~~
+
+Each side picks the tags of its own requests and of its own snoops. A tag is
+unique among the sender's requests that are not yet finished, and separately
+among its snoops that are not yet answered. A request is finished when its
+completion has arrived and, where one is due, its CompAck has been sent. The
+responder copies the tag into Defer, the completion and the snoop response.
+A CompAck carries the tag of the completion that it acknowledges.
+
+Requests and completions
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The socket sends its requests for remote addresses and its UC and interrupt
+traffic to the controller. The controller answers as follows.
+
+.. list-table:: Answers to socket requests
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Request
+     - Answer
+   * - RdShared
+     - Defer, then a deferred response of two ``CMP`` beats with state S, or
+       I for a use-once grant.
+   * - RdOwn
+     - Defer, then two ``CMP`` beats with state M.
+   * - Upgrade
+     - Defer, then either Cmp with state M (the grant without data) or two
+       ``CMP`` beats with state M. The socket must accept either.
+   * - WbMtoI
+     - Cmp with state I once the data is held by the controller.
+   * - Evict
+     - Cmp with state I once the remote-line directory has dropped the line.
+   * - UcRd
+     - Defer, then one ``CMP`` beat.
+   * - UcWr
+     - Cmp as soon as the write is queued.
+   * - IntMsg
+     - Cmp as soon as the message is queued.
+
+A refused request (see "Errors and poison") is completed at once without
+Defer: Cmp with ``error`` set and state I, or for RdShared, RdOwn and UcRd
+the data beats with ``error`` and ``poison`` set and state I.
+
+The controller sends its socket RdShared, RdOwn, WbMtoI and WbMtoS for local
+lines, and UcRd, UcWr and IntMsg that it received from other nodes. The
+socket completes RdShared with two ``CMP`` beats in S, RdOwn with two
+``CMP`` beats in M, WbMtoI with Cmp in I, WbMtoS with Cmp in S, UcRd with one
+``CMP`` beat, and UcWr and IntMsg with Cmp. The socket may answer any of
+these with Defer first.
+
+A grant in state I is a use-once grant. The data satisfies that one request
+and the socket must not cache it. The socket sends CompAck for it and no
+Evict. The controller never grants E to the socket.
+
+A socket that holds a remote line in S and drops it sends Evict. A remote
+line held in M is returned with WbMtoI, even if it was not written. The
+socket never drops a remote line silently, because the remote-line directory
+is inclusive.
+
+Snoops
+~~~~~~
+
+The controller snoops its socket for remote lines (a forward, an Inv or a
+recall of a remote-line directory victim). The socket snoops the controller
+for local lines that the controller holds on behalf of other nodes.
+
+.. list-table:: Snoop answers
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Holder's state
+     - Answer
+   * - I
+     - RspI.
+   * - S
+     - RspS to SnpData, RspI to SnpInv.
+   * - E or M
+     - Two ``SNP`` beats, state S after SnpData and I after SnpInv.
+
+The controller answers a snoop from its socket only after it has invalidated
+or recalled the remote copies that the snoop requires, which takes a fabric
+round trip. It answers with the data when it recalled a modified line from a
+remote owner.
+
+Response bounds
+~~~~~~~~~~~~~~~
+
+Every request gets its first response (Defer or the completion) within
+``SL_FIRST_RSP_BOUND`` cycles, in both directions. Every snoop that the
+controller sends gets its answer within the same bound. A snoop that the
+socket sends is answered within the completion bound. A CompAck is sent
+within ``SL_FIRST_RSP_BOUND`` cycles of the completion it acknowledges. The
+bounds count the
+cycles from the flit that carries the request or snoop to the flit that
+carries the response, leaving out every cycle in which the responder holds no
+credit on the response's channel.
+
+Every socket request to the controller is completed within
+``REQ_COMPLETION_BOUND`` cycles, provided the fabric delivers every packet
+within ``FAB_DELIVERY_BOUND`` cycles, no link has failed, and the socket
+meets its own bounds. A request entry that is still active after
+``REQ_COMPLETION_BOUND`` cycles logs a request timeout and stays active.
+
+CompAck
+~~~~~~~
+
+The receiver of a completion of RdShared, RdOwn or Upgrade returns CompAck
+with the completion's tag. No other completion is acknowledged.
+
+Neither side snoops a line for which it has sent such a completion until the
+CompAck for it has arrived. In the controller, every completed line stays in
+a CompAck table until then, and a forward or recall of that line waits.
+
+Snoops that meet requests and writebacks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These rules apply in both directions.
+
+#. A snoop that meets the receiver's own outstanding request for the same
+   line is ordered before that request. The receiver answers it from its
+   current state without waiting for the request.
+#. A writeback (WbMtoI or WbMtoS) that has been sent and not yet completed is
+   answered by its sender with the data on any snoop of that line. The
+   answer gives state S for SnpData meeting a WbMtoS, and I in every other
+   case.
+#. The receiver of a writeback that arrives between sending a snoop of that
+   line and receiving the snoop's answer completes the writeback without
+   applying it. Memory and sharer state do not change, because the answer
+   carries the data.
+#. The controller never sends a writeback for a line while it holds an
+   unanswered snoop of that line from its socket. It answers the snoop with
+   the data it holds and drops the writeback.
+
+In the controller, rule 3 is kept by the snoop-pending mark. A WbMtoI from
+the socket that arrives while the line is marked, or after the snoop's answer
+has removed the line from the remote-line directory, is completed with Cmp
+and sends no PutM.
+
+Requests outstanding together for one line
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Sender
+     - Rule
+   * - Socket, remote line
+     - Any number of RdShared may be outstanding together, and the
+       controller merges them. RdOwn, Upgrade, WbMtoI and Evict are never
+       outstanding together with any other request for the line. At most one
+       snoop of the line is outstanding.
+   * - Controller, local line
+     - At most one request and at most one snoop of the line are
+       outstanding.
+
+Fabric ports
+------------
+
+Each fabric port carries one 432-bit flit per cycle in each direction: a
+256-bit payload and a 176-bit sideband. The sideband holds the flit type, the
+virtual network, the packet header on a packet's first flit, the sequence
+number, the piggybacked ack or nak, the credit counts of the three virtual
+networks, a poison bit and the CRC.
+
+Fabric flit layout
+~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Fabric flit (``fab_flit_t``, 432 bits)
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``ftype``
+     - 431:430
+     - ``IDLE`` 0, ``CTRL`` 1 (one-flit packet), ``DHEAD`` 2 (first flit of a
+       data packet), ``DTAIL`` 3 (second flit of a data packet).
+   * - ``vnet``
+     - 429:428
+     - ``REQ`` 0, ``FWD`` 1, ``RSP`` 2.
+   * - ``hdr``
+     - 427:330
+     - Packet header on ``CTRL`` and ``DHEAD``.
+   * - ``seq``
+     - 329:322
+     - Sequence number of a sequenced flit.
+   * - ``ack``
+     - 321:314
+     - Sequence number of the last flit accepted in order.
+   * - ``nak``
+     - 313
+     - Replay from ``ack`` + 1.
+   * - ``credit[RSP]``
+     - 312:305
+     - Cumulative RSP credit count.
+   * - ``credit[FWD]``
+     - 304:297
+     - Cumulative FWD credit count.
+   * - ``credit[REQ]``
+     - 296:289
+     - Cumulative REQ credit count.
+   * - ``poison``
+     - 288
+     - The payload beat is poisoned.
+   * - ``crc``
+     - 287:256
+     - CRC-32C of the flit.
+   * - ``payload``
+     - 255:0
+     - Data beat of a data packet, zero on other flits.
+
+.. list-table:: Packet header (``fab_hdr_t``, bits relative to ``hdr``)
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``opcode``
+     - 97:93
+     - Packet opcode (``fab_op_e``).
+   * - ``dst``
+     - 92:88
+     - Destination node. The switch routes on this field.
+   * - ``src``
+     - 87:83
+     - Sending node.
+   * - ``req_node``
+     - 82:78
+     - Requester: the node that receives the data, grant or ack.
+   * - ``req_txn``
+     - 77:70
+     - The requester's tracker entry.
+   * - ``home_txn``
+     - 69:62
+     - The home's tracker entry, used when a response goes to the home.
+   * - ``to_home``
+     - 61
+     - The response goes to the home tracker of ``dst``, named by
+       ``home_txn``.
+   * - ``addr``
+     - 60:15
+     - Physical address, line-aligned for coherent packets.
+   * - ``ack_cnt``
+     - 14:9
+     - Number of InvAcks the requester must collect.
+   * - ``stale``
+     - 8
+     - On WbAck, the PutM came from a node that was no longer the owner.
+   * - ``info``
+     - 7:0
+     - Byte enables for UcRd and UcWr, vector for IntMsg, zero otherwise.
+
+The receiver ignores ``hdr`` on ``DTAIL`` and ``IDLE`` flits, and ``vnet``,
+``seq`` and ``poison`` on ``IDLE`` flits. Their values are free, but the CRC
+covers them like every other field.
+
+Packets and virtual networks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A control packet is one ``CTRL`` flit. A data packet is a ``DHEAD`` flit with
+beat 0 followed by a ``DTAIL`` flit with beat 1, with consecutive sequence
+numbers on the same port. Uncached data is carried in bits 63:0 of the
+``DHEAD`` payload. The rest of that payload and the whole ``DTAIL`` payload
+of an uncached packet are ignored.
+
+.. list-table:: Fabric packets
+   :header-rows: 1
+   :widths: 14 7 7 8 64
+
+   * - Packet
+     - Code
+     - Net
+     - Data
+     - Use
+   * - RdShared
+     - 0
+     - REQ
+     - no
+     - Read for sharing, to the home.
+   * - RdOwn
+     - 1
+     - REQ
+     - no
+     - Read for ownership, to the home.
+   * - Upgrade
+     - 2
+     - REQ
+     - no
+     - Ownership of a line the requester holds in S, to the home.
+   * - PutM
+     - 3
+     - REQ
+     - yes
+     - Writeback of a modified line, to the home. ``req_txn`` names the
+       writeback or recall entry.
+   * - UcRd
+     - 4
+     - REQ
+     - no
+     - Uncached read, to the target node.
+   * - UcWr
+     - 5
+     - REQ
+     - yes
+     - Uncached write, to the target node.
+   * - IntMsg
+     - 6
+     - REQ
+     - no
+     - Interrupt message, to the target node.
+   * - FwdRdShared
+     - 8
+     - FWD
+     - no
+     - To the owner: send DataS to the requester and HomeData to the home,
+       keep S.
+   * - FwdRdOwn
+     - 9
+     - FWD
+     - no
+     - To the owner: send DataM to the requester, keep nothing. With
+       ``to_home`` set the data goes to the home as HomeData.
+   * - Inv
+     - 10
+     - FWD
+     - no
+     - To a sharer: drop the line and send InvAck to the requester, or to the
+       home with ``to_home`` set.
+   * - DataS
+     - 16
+     - RSP
+     - yes
+     - Data granted in S.
+   * - DataM
+     - 17
+     - RSP
+     - yes
+     - Data granted in M, with ``ack_cnt``.
+   * - GrantM
+     - 18
+     - RSP
+     - no
+     - Ownership without data, with ``ack_cnt``.
+   * - InvAck
+     - 19
+     - RSP
+     - no
+     - Invalidation done.
+   * - WbAck
+     - 20
+     - RSP
+     - no
+     - PutM done, with the ``stale`` flag.
+   * - HomeData
+     - 21
+     - RSP
+     - yes
+     - The line sent to its home by the owner.
+   * - UcData
+     - 22
+     - RSP
+     - yes
+     - Uncached read data.
+   * - UcAck
+     - 23
+     - RSP
+     - no
+     - Uncached write or interrupt message done.
+   * - ErrRsp
+     - 24
+     - RSP
+     - no
+     - The request was refused or hit an unknown directory lookup.
+
+Codes not listed are reserved and are never sent. REQ packets can wait on
+anything. FWD packets wait only on socket snoop answers and RSP credits,
+never on REQ. RSP packets are always sunk, because their buffer was reserved
+before the request was sent.
+
+CRC-32C
+~~~~~~~
+
+Every flit, idle flits included, carries a CRC-32C in ``crc``. The CRC uses
+the polynomial 0x1EDC6F41 in reflected form (0x82F63B78), an initial value of
+0xFFFFFFFF and a final XOR of 0xFFFFFFFF, and the result bit *i* is placed in
+``crc`` bit *i*. It covers the 400 flit bits other than ``crc``. Form the
+vector {flit[431:288], flit[255:0]}, and process its bit 0 first, then bit 1
+and so on up to bit 399. This equals the standard CRC-32C over 50 bytes,
+where byte *k* is vector bits 8k+7 to 8k.
+
+.. list-table:: CRC check values
+   :header-rows: 1
+
+   * - Input
+     - CRC
+   * - ASCII ``123456789``
+     - 0xE3069283
+   * - 400-bit vector of zeros
+     - 0x9F5B8D62
+
+Sequence numbers, acks and replay
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The link layer works per port and per flit. ``CTRL``, ``DHEAD`` and
+``DTAIL`` flits are sequenced. Idle flits are not sequenced and never stored
+for replay, but they carry acks and credits. Once enabled, a port sends a
+flit in every cycle: a sequenced flit when one is ready and its credits
+allow, an idle flit otherwise. The link partner must do the same, so every
+cumulative field is refreshed in every cycle.
+
+The transmitter numbers sequenced flits from 0 after reset, modulo 256, and
+keeps each one in its replay buffer until it is acked. The replay buffer
+holds ``FAB_REPLAY_DEPTH`` flits, and the transmitter sends no new sequenced
+flit while it is full.
+
+The receiver checks the CRC and then the sequence number.
+
+.. list-table:: Receiver decisions
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Flit received
+     - Action
+   * - Bad CRC
+     - Dropped entirely, ack, nak and credits included. An error episode
+       starts unless one is open. The error is logged.
+   * - Good CRC, idle
+     - ``ack``, ``nak`` and ``credit`` are used.
+   * - Good CRC, expected sequence number
+     - Accepted. The episode, if open, ends.
+   * - Good CRC, sequence number ahead of the expected one (a gap)
+     - Dropped. ``ack``, ``nak`` and ``credit`` are used. An error episode
+       starts unless one is open.
+   * - Good CRC, sequence number behind the expected one (a duplicate)
+     - Dropped without an error. ``ack``, ``nak`` and ``credit`` are used.
+
+Ahead and behind are decided modulo 256 over a window of 128. The ``ack``
+field always carries the sequence number of the last flit accepted in order,
+255 before the first. The receiver sets ``nak`` in exactly one flit per error
+episode, the first one it sends after the episode starts.
+
+On a nak the transmitter rewinds to ``ack`` + 1 and sends every stored flit
+again in order before any new one. If the ack has not advanced for
+``LINK_CTRL.TIMEOUT`` cycles while flits are stored, the transmitter replays
+from its oldest stored flit. This covers a nak that was lost to a CRC error.
+Each replay, by nak or by timer, increments a replay count, which is cleared
+whenever the ack advances. When the count reaches ``LINK_CTRL.LIMIT`` the
+link has failed. The port logs a fatal link error and sets
+``LINK_STATUS.FAILED``, which stays set until reset. The port goes on
+sending and replaying, because the block has no second path for the traffic.
+A nak or an ack outside the window of stored flits is ignored.
+
+Fabric credits
+~~~~~~~~~~~~~~
+
+Credits count receive buffers of one flit, per virtual network and per port.
+Each ``credit`` field holds a cumulative count modulo 256: the initial offer
+plus every buffer freed since reset. The transmitter may send a sequenced
+flit on a network while the latest count it has received, minus the flits it
+has sent on that network, modulo 256, is above zero. It takes both credits
+before it sends a ``DHEAD``. A credit is taken on the first send of a flit
+only, never on a replay, and a dropped flit frees no buffer.
+
+The controller's initial offer per port is given in "Constants". The switch
+may offer at most 127 per network.
+
+Routing
+~~~~~~~
+
+The ``ROUTE`` register of each destination node selects port 0, port 1 or
+both. With both, a packet goes to port 0 when the XOR of all 40 bits of its
+line address (``addr`` bits 45 to 6) is 0, and to port 1 otherwise. The
+switch and the two paths through it keep no order between packets, even
+within one virtual network. The protocol never relies on point-to-point
+order. The controller never sends a packet whose ``dst`` is its own node
+number.
+
+Coherence messages
+------------------
+
+The per-state rules are given in "Protocol state tables". This section
+gives the rules that a fabric-side agent must follow at the ports.
+
+The home serializes each local line. It answers RdShared with DataS,
+RdOwn with DataM, and forwards to the owner when the line is GONE. It sends
+GrantM for an Upgrade only when an exact sharer pointer names the requester.
+In pair-vector mode, or when no pointer names it, the Upgrade gets DataM.
+DataM and GrantM carry the number of Invs sent, and the requester completes
+when it has the data or grant and that many InvAcks, which can arrive in any
+order.
+
+Invalidation in pair-vector mode goes to both nodes of every marked pair,
+except the home's own node number, the requester and node numbers at or above
+``NODE.NODE_COUNT``. The ack count equals the number of Invs sent. The same
+rule holds for the back-invalidation of an evicted directory entry, whose
+acks go to the home.
+
+A node that receives an Inv for a line it does not hold acks it at once. A
+node with a read entry for the line that has not yet sent its last deferred
+response acks the Inv at once, whether or not the grant has arrived. Every
+deferred response that the entry sends after the Inv grants I, and no read
+merges into the entry from then on. A forward that reaches a node before the node's own grant waits until the
+node has sent its deferred response and received the CompAck, and is then
+served.
+
+A PutM from the owner is written to the home's socket and answered with
+WbAck. A PutM from a node that is not the owner is answered with WbAck with
+``stale`` set and the data is dropped. A stale WbAck means that a forward was
+or will be sent to that node, so the node keeps the data until it has served
+that forward. A new request of the node for the same line is not sent until
+the WbAck has arrived and, after a stale WbAck, the forward has been served.
+
+Uncached access and interrupt messages
+--------------------------------------
+
+An uncached access or interrupt message goes to the node that the address
+map names for its address. The source keeps its uncached operations in
+socket order and has at most one outstanding per destination node, while
+operations to different destinations proceed in parallel. A posted UcWr or
+IntMsg is completed to the socket when it is queued. The target issues each
+operation to its socket in arrival order and answers with UcData or UcAck.
+An uncached write followed by a read of the same remote register therefore
+returns the written value. UcRd and UcWr address an aligned 8-byte word
+(address bits 2:0 are zero), and ``info`` bit i selects its byte i.
+
+Errors and poison
+-----------------
+
+Data carries a poison bit per beat through the socket link, the pool and the
+fabric. Poisoned data is delivered poisoned, never dropped or cleaned. Every
+line received poisoned from the socket or a fabric port is logged.
+
+.. list-table:: Error classes
+   :header-rows: 1
+   :widths: 6 16 78
+
+   * - Class
+     - Name
+     - Logged when
+   * - 0
+     - ``DIR_CE``
+     - A directory way had a correctable error. It is corrected and written
+       back clean.
+   * - 1
+     - ``DIR_UE``
+     - A directory way had an uncorrectable error. The way is not used again
+       until reset.
+   * - 2
+     - ``LINK_CRC``
+     - A flit was dropped for a bad CRC.
+   * - 3
+     - ``LINK_FATAL``
+     - A port reached its replay limit.
+   * - 4
+     - ``DECODE``
+     - A request was refused by the address map.
+   * - 5
+     - ``POISON``
+     - A poisoned line was received.
+   * - 6
+     - ``TIMEOUT``
+     - A request entry was active for ``REQ_COMPLETION_BOUND`` cycles.
+
+A socket request is refused when its address matches no range, matches a
+range homed on this node, matches a range whose firewall excludes this node,
+or is coherent in an uncached range or uncached in a coherent range. A
+fabric request is refused at the home when its address is not homed there or
+its range's firewall excludes the sending node. The home answers a refused
+fabric request with ErrRsp, and the requester completes its socket request
+with an error in the form given for refused requests, after its Defer.
+
+A miss in a directory set that holds a way with an uncorrectable error is
+unknown, because the way's tag is lost. At the home, a request that gets an
+unknown lookup is answered with ErrRsp and the line is never granted. A socket
+snoop that gets an unknown lookup is answered with RspI and ``error`` set. At
+the requester, a forward or Inv that gets an unknown lookup snoops the socket
+as for a hit, and a socket request treats it as a miss, so an Upgrade is sent
+as RdOwn.
+
+Registers
+---------
+
+The APB slave answers every transfer with one wait state: ``pready`` rises in
+the second cycle of the access phase, together with ``prdata``. A transfer to
+an offset outside the map below, or not aligned to a word, completes with
+``pslverr`` high, reads 0 and changes nothing. Unused words inside a
+register array read 0 and ignore writes without an error. Reserved bits read
+0 and ignore writes. A write changes only the bytes whose ``pstrb`` bit is
+set.
+
+You program ``NODE``, ``ROUTE`` and ``AMAP`` before you set ``CTRL.ENABLE``
+and leave them unchanged afterwards, because changing a node number, a route
+or the home of a line under traffic breaks coherence. A lookup in the cycle
+of a register write sees either the old or the new value.
+
+.. list-table:: Access types
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Type
+     - Behavior
+   * - RO
+     - Read only, writes are ignored.
+   * - RW
+     - Read and write.
+   * - W1C
+     - Writing 1 clears the bit.
+   * - W1S
+     - Writing 1 sets the bit, writing 0 has no effect.
+   * - RC
+     - Read only. Any write clears the register to 0, and events of the same
+       cycle are counted after the clear.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 20 24 56
+
+   * - Offset
+     - Name
+     - Contents
+   * - 0x000
+     - ``ID``
+     - Block identity.
+   * - 0x004
+     - ``CTRL``
+     - Enable.
+   * - 0x008
+     - ``NODE``
+     - Node number and node count.
+   * - 0x00C
+     - ``STATUS``
+     - Sweep, enable and link status.
+   * - 0x010
+     - ``ERR_STATUS``
+     - One bit per error class.
+   * - 0x014
+     - ``ERR_ENABLE``
+     - Interrupt enable per error class.
+   * - 0x018
+     - ``ERR_INJECT``
+     - Directory ECC error injection.
+   * - 0x020
+     - ``LINK_CTRL``
+     - Replay timer and replay limit.
+   * - 0x024
+     - ``LINK_STATUS``
+     - Per-port link state.
+   * - 0x040 + 4n
+     - ``EVENT[n]``, n = 0 to 3
+     - Event counters.
+   * - 0x100 + 16c
+     - ``ERR_LOG[c]``, c = 0 to 7
+     - Error log of class c, four words.
+   * - 0x200 + 4n
+     - ``ROUTE[n]``, n = 0 to 31
+     - Port selection for destination node n.
+   * - 0x400 + 32r
+     - ``AMAP[r]``, r = 0 to 31
+     - Address map range r, six words used of eight.
+
+.. list-table:: Register fields
+   :header-rows: 1
+   :widths: 22 16 9 15 38
+
+   * - Register
+     - Field
+     - Bits
+     - Access, reset
+     - Meaning
+   * - ``ID``
+     - ``ID``
+     - 31:0
+     - RO, 0x424E0100
+     - Block code 0x424E, version 1.0.
+   * - ``CTRL``
+     - ``ENABLE``
+     - 0
+     - W1S, 0
+     - Starts traffic. Only reset clears it.
+   * - ``NODE``
+     - ``NODE_ID``
+     - 4:0
+     - RW, 0
+     - This node's number.
+   * - ``NODE``
+     - ``NODE_COUNT``
+     - 13:8
+     - RW, 32
+     - Number of nodes in the machine, 4 to 32.
+   * - ``STATUS``
+     - ``SWEEP_DONE``
+     - 0
+     - RO, 0
+     - Both directory sweeps are done.
+   * - ``STATUS``
+     - ``ENABLED``
+     - 1
+     - RO, 0
+     - ``ENABLE`` is set and the sweeps are done. The ports are running.
+   * - ``STATUS``
+     - ``LINK0_UP``
+     - 2
+     - RO, 0
+     - Same as ``LINK_STATUS.UP`` of port 0.
+   * - ``STATUS``
+     - ``LINK1_UP``
+     - 3
+     - RO, 0
+     - Same as ``LINK_STATUS.UP`` of port 1.
+   * - ``ERR_STATUS``
+     - ``CLASS``
+     - 7:0
+     - W1C, 0
+     - Bit c is set when an error of class c is logged. Class 7 is never
+       logged.
+   * - ``ERR_ENABLE``
+     - ``CLASS``
+     - 7:0
+     - RW, 0
+     - Bit c lets class c raise ``irq_err``.
+   * - ``ERR_INJECT``
+     - ``EXD``
+     - 0
+     - RW, 0
+     - Arms an injection into the export directory. Cleared by hardware
+       when applied.
+   * - ``ERR_INJECT``
+     - ``RLD``
+     - 1
+     - RW, 0
+     - Arms an injection into the remote-line directory. Cleared by
+       hardware when applied.
+   * - ``ERR_INJECT``
+     - ``DOUBLE``
+     - 2
+     - RW, 0
+     - Inject two bit errors (uncorrectable) instead of one. Cleared by
+       hardware once no injection is armed.
+   * - ``LINK_CTRL``
+     - ``TIMEOUT``
+     - 11:0
+     - RW, 1024
+     - Replay timer in cycles. 0 turns the timer off.
+   * - ``LINK_CTRL``
+     - ``LIMIT``
+     - 23:16
+     - RW, 16
+     - Replays without the ack advancing that fail the link. 0 means the
+       link never fails.
+   * - ``LINK_STATUS``
+     - ``UP``
+     - 8p
+     - RO, 0
+     - Port p is running and has not failed.
+   * - ``LINK_STATUS``
+     - ``FAILED``
+     - 8p+1
+     - RO, 0
+     - Port p has reached its replay limit. Stays set until reset.
+   * - ``EVENT[n]``
+     - ``COUNT``
+     - 31:0
+     - RC, 0
+     - Event count, saturating at 0xFFFFFFFF. n = 0 remote reads sent,
+       1 home requests received, 2 directory evictions, 3 replays.
+   * - ``ERR_LOG[c]`` + 0x0
+     - ``ADDR_LO``
+     - 31:0
+     - RO, 0
+     - Address bits 31:0 of the first logged error.
+   * - ``ERR_LOG[c]`` + 0x4
+     - ``ADDR_HI``
+     - 13:0
+     - RO, 0
+     - Address bits 45:32 of the first logged error.
+   * - ``ERR_LOG[c]`` + 0x8
+     - ``COUNT``
+     - 31:0
+     - RC, 0
+     - Number of errors of the class, saturating at 0xFFFFFFFF.
+   * - ``ERR_LOG[c]`` + 0xC
+     - ``DETAIL``
+     - 31:0
+     - RO, 0
+     - Detail of the first logged error, see below.
+   * - ``ROUTE[n]``
+     - ``PORT``
+     - 1:0
+     - RW, 0
+     - 0 port 0, 1 port 1, 2 both by address hash. 3 is reserved and must not
+       be written.
+   * - ``AMAP[r]`` + 0x00
+     - ``BASE``
+     - 25:0
+     - RW, 0
+     - Address bits 45:20 of the first 1 MiB granule of the range.
+   * - ``AMAP[r]`` + 0x04
+     - ``LIMIT``
+     - 25:0
+     - RW, 0
+     - Address bits 45:20 of the last 1 MiB granule of the range.
+   * - ``AMAP[r]`` + 0x08
+     - ``VALID``
+     - 0
+     - RW, 0
+     - The range is in use.
+   * - ``AMAP[r]`` + 0x08
+     - ``UNCACHED``
+     - 1
+     - RW, 0
+     - The range is uncached (MMIO and interrupt messages).
+   * - ``AMAP[r]`` + 0x08
+     - ``WAYS_LOG2``
+     - 5:4
+     - RW, 0
+     - The range is interleaved over 2\ :sup:`WAYS_LOG2` nodes.
+   * - ``AMAP[r]`` + 0x08
+     - ``SHIFT``
+     - 11:8
+     - RW, 0
+     - Interleave granule of 2\ :sup:`6+SHIFT` bytes.
+   * - ``AMAP[r]`` + 0x0C
+     - ``NODES_LO``
+     - 29:0
+     - RW, 0
+     - Interleave nodes 0 to 5, node i in bits 5i+4 to 5i.
+   * - ``AMAP[r]`` + 0x10
+     - ``NODES_HI``
+     - 9:0
+     - RW, 0
+     - Interleave nodes 6 and 7, node 6 in bits 4:0 and node 7 in bits 9:5.
+   * - ``AMAP[r]`` + 0x14
+     - ``FIREWALL``
+     - 31:0
+     - RW, 0
+     - Bit n lets node n access the range.
+
+An address matches range r when ``VALID`` is set and its bits 45 to 20 lie
+between ``BASE`` and ``LIMIT``, both inclusive. Its home node is interleave
+node (address >> (6 + ``SHIFT``)) modulo 2\ :sup:`WAYS_LOG2`. If several
+ranges match, the lowest-numbered one is used. A range with ``FIREWALL`` at 0
+refuses every node, so you must set the firewall of every range you use.
+
+``irq_err`` is high from the cycle after any bit of ``ERR_STATUS`` is set
+together with its bit in ``ERR_ENABLE``, until that is no longer so.
+
+An error log captures the address and detail of the first error of its class
+while the class's ``ERR_STATUS`` bit is 0. Clearing that bit arms the capture
+again. ``COUNT`` counts every error of the class. Link errors have no address
+and log 0.
+
+.. list-table:: Error log detail
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Class
+     - ``DETAIL`` fields
+   * - ``DIR_CE``, ``DIR_UE``
+     - Set number in bits 15:0, and in bits 31:16 one bit per way with an
+       error of the class. A correctable error logs the corrected line's
+       address. An uncorrectable error has lost its tag, so its address holds
+       only the set number in the set index bits.
+   * - ``LINK_CRC``, ``LINK_FATAL``
+     - Port in bit 0.
+   * - ``DECODE``
+     - Address map status in bits 1:0 (1 no range, 2 firewall, 3 homed on
+       this node), wrong access kind in bit 2, requesting node in bits 12:8,
+       bit 16 set for a fabric request.
+   * - ``POISON``
+     - Bit 0 set when the line came from a fabric port.
+   * - ``TIMEOUT``
+     - Request entry number in bits 7:0.
+
+An injection armed in ``ERR_INJECT`` waits for the sweep and then for the
+next write of a row of that directory. One way of that row is stored with one
+bit of its code word inverted, or two with ``DOUBLE``. A later access to the
+row finds a correctable or an uncorrectable error there.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Several socket reads of one remote line
+     - Merged into one request entry and completed from one grant. The order
+       of their deferred responses is free.
+   * - A socket read issued after the line's entry took an Inv
+     - Not merged. It waits and is sent as a new request after the entry
+       finishes.
+   * - A socket request for a line with a writeback or recall entry
+     - Waits until the WbAck and, after a stale WbAck, until the forward is
+       served.
+   * - A forward that arrives before the node's grant
+     - Served after the entry's last deferred response and its CompAck.
+   * - An Inv that arrives before the grant or before the deferred response
+     - Acked at once. Every later deferred response of the entry grants I.
+   * - An Inv for a line the node does not hold
+     - Acked at once without a snoop, unless the lookup is unknown.
+   * - A snoop that meets an outstanding request for the same line
+     - The snoop is served first (link rule 1).
+   * - An Inv or recall that meets the socket's Evict of the line
+     - The socket answers RspI, the controller acks the Inv or ends the
+       recall, and the Evict is completed with Cmp.
+   * - An Inv that meets the socket's Upgrade of the line
+     - The socket answers RspI and loses its copy. The Upgrade is completed
+       with two ``CMP`` beats in M, never with Cmp alone.
+   * - A snoop that meets a writeback of the same line
+     - Answered with data, and the writeback is completed without effect
+       (link rules 2 to 4).
+   * - A socket snoop at the home while the line's active entry waits on the
+       socket
+     - Served at once from the state the entry holds. The entry continues
+       from the updated state, so an Upgrade whose requester lost its copy
+       gets DataM.
+   * - A socket snoop at the home while the line's active entry waits on the
+       fabric
+     - Waits. The entry serves it before any socket request of its own for
+       the line and drops its own write.
+   * - Fabric requests of several nodes for one local line
+     - Served one at a time in the order the home's tracker takes them. The
+       order between nodes is free.
+   * - A local upgrade and a remote RdOwn for one line at the same time
+     - Either order is possible. Each is completed with the data of the
+       other's write if that one was served first.
+   * - A PutM from a node that is no longer the owner
+     - WbAck with ``stale`` set. The data is dropped.
+   * - A directory eviction that crosses an Upgrade from an invalidated node
+     - The Upgrade waits behind the eviction and then gets DataM.
+   * - Two requests for lines in one directory set
+     - Both complete. Their order in the bank is free.
+   * - Uncached operations to one destination
+     - Performed in socket order.
+   * - Uncached operations to different destinations
+     - Order free.
+   * - Packets to one node on the two ports
+     - Order free.
+   * - An error of a class in the cycle its ``ERR_STATUS`` bit is cleared
+     - The bit stays set.
+   * - Several errors of one class in one cycle
+     - ``COUNT`` adds all of them. Which one's address is captured is free.
+   * - A write to ``EVENT[n]`` or ``COUNT`` in the cycle of an increment
+     - The register is cleared and then counts that cycle's events.
+   * - An injection armed in the cycle of a directory write
+     - Applied to that write or the next one. Which one is free.
+
+Constants
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - Constant
+     - Value
+     - Meaning
+   * - ``SL_FIRST_RSP_BOUND``
+     - 64
+     - Cycles to the first response of a request or to the answer of a
+       controller snoop.
+   * - ``REQ_COMPLETION_BOUND``
+     - 32768
+     - Cycles to the completion of a socket request.
+   * - ``FAB_DELIVERY_BOUND``
+     - 1024
+     - Fabric delivery time under which the completion bound holds.
+   * - Controller credits, socket REQ
+     - 16
+     - Initial offer to the socket.
+   * - Controller credits, socket SNP
+     - 8
+     - Initial offer to the socket.
+   * - Controller credits, socket RSP
+     - 16
+     - Initial offer to the socket.
+   * - Controller credits, socket DAT
+     - 16
+     - Initial offer to the socket, in beats.
+   * - Controller credits, fabric REQ
+     - 16
+     - Initial offer per port, in flits.
+   * - Controller credits, fabric FWD
+     - 16
+     - Initial offer per port, in flits.
+   * - Controller credits, fabric RSP
+     - 32
+     - Initial offer per port, in flits.
+   * - ``FAB_REPLAY_DEPTH``
+     - 64
+     - Sequenced flits stored per port.

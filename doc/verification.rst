@@ -1,0 +1,583 @@
+Verification
+============
+
+The block is verified against "Interface" and "Protocol state tables", never
+against its own RTL. The top-level testbench joins four ``bnc_top``
+instances into one machine with four socket models, one fabric switch model
+and one transaction-level reference model. Expected values come from the
+reference model or from an independent implementation in the testbench.
+Unit testbenches exist only for the common cells and the hardest units: the
+directory bank pipeline, the RRT and the fabric packet layer.
+
+Every test prints its progress and ends with exactly one line, either
+``PASS <test>`` or ``FAIL <test>: <reason>``, and exits non-zero on failure.
+A cycle watchdog ends any run that stops making progress, and that counts as
+a failure. Every checker module is bound and every assertion is on in every
+test.
+
+In the tables below, a test marked "not yet written" is planned and does not
+exist in the repository. A failing test stays in the suite and is listed as
+a known issue in the README.
+
+Environment
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Component
+     - What it does
+   * - Socket model
+     - Four MESI caches, memory with a settable latency and an internal
+       ordering point. It obeys the socket link rules of "Interface" (credits,
+       Defer and deferred response, CompAck, snoop ordered before an
+       outstanding request, data answer to a snoop that meets its own
+       writeback, Evict for every dropped remote line, use-once grants). It
+       drives loads, stores, evictions and writebacks to local and remote
+       lines, applies backpressure on every channel and checks the bound on
+       the first response.
+   * - Fabric switch model
+     - One pair of ports per controller port, with its own link layer
+       (CRC-32C, sequence numbers, cumulative acks and credits, replay).
+       Each virtual network has a queue with programmable latency and
+       reordering. It can corrupt any chosen flit and can hold a chosen packet
+       back.
+   * - Fabric-side node model
+     - A behavioral protocol agent that stands for further nodes up to
+       ``NUM_NODES``, so a line can have more than four sharers and pair
+       vectors are reached.
+   * - Reference model
+     - Checks every load, ownership, completion and the completion bound, as
+       listed in "Reference model checks".
+   * - Checker modules
+     - One ``bnc_<unit>_chk`` per unit with concurrent assertions on every
+       handshake, FIFO and invariant, as listed in "Checker modules".
+
+Unit tests
+----------
+
+All unit tests run under ``make test``, and ``make test-<name>`` runs one.
+"Written" means the test exists. Whether it passes is reported by
+``make test`` and in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 58 18
+
+   * - Test
+     - Stimulus and check
+     - Status
+   * - ``common_sp_ram``
+     - Random reads and writes against an array model, on the flop model of
+       the RAM wrapper.
+     - written
+   * - ``common_sp_ram_macros``
+     - The same test on the macro tiling that synthesis uses.
+     - written
+   * - ``common_secded``
+     - Single-bit errors corrected and flagged, double-bit errors flagged
+       uncorrectable, for the data widths used in the design.
+     - written
+   * - ``common_crc32c``
+     - The check value of CRC-32C (``123456789`` gives ``0xE3069283``) and
+       random words against a bit-serial model.
+     - written
+   * - ``common_fifo``
+     - Random push and pop with full and empty, order and count against a
+       queue model.
+     - written
+   * - ``common_rr_arb``
+     - Round-robin fairness, one grant per cycle, no grant without a request.
+     - written
+   * - ``common_ffs``
+     - Find-first-set against a scan of sparse and dense vectors.
+     - written
+   * - ``csr_amap``
+     - Register access over APB, including an access in the first cycle
+       after reset, and address map lookups with overlapping ranges against
+       a reference copy of the map.
+     - written
+   * - ``lbp_traffic``
+     - Line buffer pool: reservations per class until refused, writers and
+       readers on every port, data checked against a model.
+     - written
+   * - ``dir_bank``
+     - Directory bank pipeline: back-to-back accesses to one row, two busy
+       lines in one set, read-modify-write of a whole row, the clearing
+       sweep, correctable error corrected and scrubbed, uncorrectable error
+       logged with its set and reported as unknown on a miss, victim choice
+       that skips marked ways.
+     - not yet written
+   * - ``rrt_tracker``
+     - RRT: merging of reads, waiting of other requests in socket order,
+       parked forward released after the deferred response and CompAck,
+       use-once grant and no merge from an Inv until the last deferred
+       response, stale WbAck kept until the forward is served, writeback and
+       recall entries in the line CAM, Upgrade sent as RdOwn, allocation at
+       ``RRT_ENTRIES`` of 16 and 128.
+     - not yet written
+   * - ``fpl_link``
+     - Packet layer: CRC-32C on every flit, sequence numbers, cumulative acks
+       and credits, data packets of two flits, routing to port 0, port 1 or
+       both with the address hash, REQ never blocking FWD or RSP.
+     - not yet written
+   * - ``fpl_replay``
+     - Packet layer replay: a corrupted data flit, a corrupted nak, a
+       corrupted idle flit carrying the only credit return, a gap, a
+       duplicate, the replay timer, and the replay limit that fails the link.
+     - not yet written
+   * - ``fpl_replay_full``
+     - A bad CRC on a data flit while the replay buffer is full, with the nak
+       carried on an idle flit that is itself corrupted.
+     - not yet written
+
+Top-level directed tests
+------------------------
+
+All top-level tests run under ``make test`` on four nodes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Test
+     - Case
+     - Status
+   * - ``top_remote_read``
+     - A core reads a remote line in HOME. Defer, DataS, deferred response,
+       CompAck.
+     - not yet written
+   * - ``top_remote_write``
+     - A core writes a remote line in FRESH with two sharers. DataM with the
+       ack count, Invs acked to the requester.
+     - not yet written
+   * - ``top_upgrade``
+     - A sharer named by an exact pointer upgrades and gets GrantM without
+       data. A second sharer that lost its copy gets DataM.
+     - not yet written
+   * - ``top_three_hop``
+     - A read and a write of a line that another node holds in M. Data goes
+       from the owner straight to the requester, and the line goes home on a
+       read.
+     - not yet written
+   * - ``top_inv_sharers``
+     - A write to a line with three remote sharers and a local copy.
+     - not yet written
+   * - ``top_writeback``
+     - A remote M line written back by the socket. PutM, WbAck, the home
+       writes its socket.
+     - not yet written
+   * - ``top_merged_reads``
+     - Reads of one remote line from different cores of one socket merge into
+       one RRT entry and complete from one DataS.
+     - not yet written
+   * - ``top_reset_first_access``
+     - An APB access and a socket request presented in the first cycle after
+       reset ends. APB answers, the socket request waits for its credit, and
+       the first request after enable completes.
+     - not yet written
+   * - ``top_local_remote_race``
+     - A local core upgrades a line in the same cycle as a remote RdOwn for
+       it arrives at the home, with both arrival orders.
+     - not yet written
+   * - ``top_inv_merge``
+     - The switch holds back DataS for a read. A write from another node sends
+       an Inv, which is acked first. A second read at the first node issued
+       after the Inv must not merge and must see the new data.
+     - not yet written
+   * - ``top_wb_cross_wb_first``
+     - The socket's WbMtoI reaches the controller before a FwdRdOwn for the
+       line. The forward is served from the writeback entry without a
+       snoop.
+     - not yet written
+   * - ``top_wb_cross_snoop_first``
+     - A FwdRdOwn sets the snoop-pending mark and snoops the socket, which has
+       just sent WbMtoI. The socket answers with data, and the WbMtoI is
+       completed and dropped with no PutM.
+     - not yet written
+   * - ``top_race_gone_read``
+     - A remote read of a GONE line while a local core writes it. The waiting
+       socket snoop is served before the home's WbMtoS, which is dropped.
+     - not yet written
+   * - ``top_vector_upgrade``
+     - With the fabric-side node model, a line in pair-vector mode whose
+       requester's pair is marked. The Upgrade is delayed while the
+       requester is invalidated and its pair is marked again. It must get
+       DataM.
+     - not yet written
+   * - ``top_overflow_inv``
+     - Pointer overflow to the pair vector, then a write that invalidates
+       partners that never shared. Their Invs are acked from an RLD miss.
+     - not yet written
+   * - ``top_evict_cross_upgrade``
+     - An export directory eviction's back-invalidation crosses an Upgrade
+       from the invalidated node.
+     - not yet written
+   * - ``top_ecc_exd``
+     - Correctable and uncorrectable errors injected through the register
+       interface into the export directory. A correctable error is logged
+       and scrubbed. A request that misses in a set with an uncorrectable
+       way gets ErrRsp or poisoned data and is never granted.
+     - not yet written
+   * - ``top_ecc_rld``
+     - The same for the remote-line directory. An Inv or forward that misses
+       in a set with an uncorrectable way still snoops the socket.
+     - not yet written
+   * - ``top_crc_replay_full``
+     - The switch corrupts a data packet while the sender's replay buffer is
+       full, and then corrupts the idle flit carrying the nak. The replay
+       timer recovers and no data is lost or duplicated.
+     - not yet written
+   * - ``top_uc_write_read``
+     - An uncached write followed by a read to the same remote register
+       returns the written value. UC traffic to two destinations proceeds in
+       parallel.
+     - not yet written
+   * - ``top_int_msg``
+     - Interrupt messages between every pair of nodes.
+     - not yet written
+   * - ``top_registers``
+     - Reset value and access type of every register, ``pslverr`` outside
+       the map, error logs and ``irq_err`` driven by real errors, event
+       counters against the reference model's counts.
+     - not yet written
+   * - ``top_decode_error``
+     - Socket requests to a local address, to no range and to a range whose
+       firewall excludes the requester. Error completion, poisoned read data
+       and a log entry at the refusing node.
+     - not yet written
+   * - ``top_poison``
+     - Poisoned data from a socket travels through the pool and the fabric
+       and is delivered poisoned and counted.
+     - not yet written
+   * - ``top_upgrade_recall``
+     - An Upgrade crossing an RLD recall of the same line. The RLD never picks
+       a line with an active RRT entry, and an Upgrade whose line is missing
+       or being recalled goes out as RdOwn and gets DataM.
+     - not yet written
+   * - ``top_request_behind_putm``
+     - The switch delays a recall's PutM while the socket issues RdOwn for
+       the same line. The RdOwn waits until the WbAck, and no old data
+       reaches memory.
+     - not yet written
+   * - ``top_inv_before_deferred``
+     - An Inv reaches a node after its DataS arrived but before the deferred
+       response is sent (socket data channel held without credits). The
+       deferred response grants I and the RLD keeps no copy.
+     - not yet written
+   * - ``top_recall_forward_cycle``
+     - RdOwn requests to three lines in full RLD sets, every recall entry
+       busy, and many readers of the same lines at the home. Requests wait
+       before sending, and everything completes within the bound.
+     - not yet written
+   * - ``top_home_wb_cross_snoop``
+     - The home's WbMtoS after a FwdRdShared is already sent when the socket
+       snoops the same line for a local write. The socket completes the
+       WbMtoS without applying it, and the local write survives.
+     - not yet written
+   * - ``top_vector_skip_home``
+     - Pair-vector invalidation where the home's own pair is marked, for a
+       request and for an eviction. No Inv goes to the home and the ack
+       count matches the Invs sent. The switch model refuses a packet
+       addressed to its sender.
+     - not yet written
+
+Random tests
+------------
+
+Random tests run from fixed seeds under ``make test``. Each mixes local and
+remote traffic from every core with backpressure on every channel, switch
+reordering and random latency.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Test
+     - Traffic
+     - Status
+   * - ``top_random``
+     - Loads and stores over a few hot lines and a wide range, several seeds.
+     - not yet written
+   * - ``top_random_full_dir``
+     - Both directories at 512 sets and filled, so that every allocation
+       evicts and recalls.
+     - not yet written
+   * - ``top_random_crc``
+     - CRC errors injected on random data, control and idle flits on both
+       ports.
+     - not yet written
+   * - ``top_random_uc``
+     - Uncached reads, posted writes and interrupt messages mixed with
+       coherent traffic.
+     - not yet written
+   * - ``top_reset_mid_traffic``
+     - A reset of the whole machine at a random cycle of random traffic.
+       Every controller and model restarts, and traffic starts again in the
+       first cycle after reset ends.
+     - not yet written
+
+The top-level tests are built for two parameter sets. The small set is
+``NUM_NODES`` 4, ``RRT_ENTRIES`` 16, 512 sets, one bank, ``LB_ENTRIES`` 64
+and ``EVICT_ENTRIES`` 8. The full set uses every default. The unit tests of
+the directory bank and the RRT also run at the top of each range
+(``EXD_SETS`` 8192, ``RRT_ENTRIES`` 128) and ``top_vector_skip_home`` runs with
+``NUM_NODES`` 32. Lint covers every shipped parameter set.
+
+Measurements
+------------
+
+The top-level testbench measures the specification's targets and fails when
+one is missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - What is measured
+     - Limit
+   * - ``top_latency``
+     - Request path with no load: clock edges from the edge that samples the
+       socket request flit at the controller's input to the edge that
+       samples the first flit of the fabric packet at its output. Home path:
+       clock edges from the edge that samples a request's first flit at a
+       fabric input to the edge that samples the socket request flit at the
+       output. Both are measured on every node and both ports.
+     - 12 and 16 cycles
+   * - ``top_throughput``
+     - All four nodes read remote lines with a switch latency that makes the
+       fabric round trip 240 cycles, with the working set inside the
+       directories. Line reads completed per cycle per node after warm-up,
+       message slot occupancy per direction, and the mean RRT entry lifetime
+       are reported.
+     - at least 0.45
+   * - ``top_throughput_evict``
+     - The same traffic with a working set larger than the export directory.
+       The eviction-bound rate is reported and not compared with the target.
+     - reported only
+
+The three are not yet written. Every figure quoted in the README names the
+make target that measured it.
+
+Reference model checks
+----------------------
+
+The reference model sees every socket request, completion and cache state
+change through the socket models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - Load value
+     - A load returns the value of one of the writes to that line that were
+       current between its issue and its completion.
+   * - Ownership
+     - At every cycle each line has one writer or any number of readers
+       across all sockets.
+   * - Exactly once
+     - Every request is completed once, never lost and never duplicated.
+   * - Completion bound
+     - Every request completes within the bound stated in "Interface", and
+       every request or snoop gets its first response within the first
+       response bound.
+   * - Uncached order
+     - Uncached operations to one destination complete in socket order, and
+       a read after a write to the same register returns the written value.
+   * - Poison
+     - Poisoned data arrives poisoned and is never replaced by clean data.
+
+The reference model is not yet written.
+
+Checker modules
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Checker
+     - Assertions
+   * - ``bnc_sla_chk``
+     - Credits never exceed the initial offer, no credit offered in reset or
+       before enable, no message sent without a credit, first response within
+       its bound, no snoop to a line in the CompAck table.
+   * - ``bnc_amap_chk``
+     - At most one range hits, the result is stable for two stages.
+   * - ``bnc_rrt_chk``
+     - One owner entry per line, no merge after an Inv, no request sent
+       before its RLD way is secured, at most one parked forward per entry.
+   * - ``bnc_rld_chk``
+     - No busy or snoop-marked way chosen as victim, no two accesses to one
+       row between read and write.
+   * - ``bnc_ht_chk``
+     - One active entry per line, the ack count equals the Invs sent, no Inv
+       to the home's own node, no GrantM unless an exact pointer names the
+       requester.
+   * - ``bnc_exd_chk``
+     - Entry width within 60 bits, pointers valid below the node count, no
+       two accesses to one row between read and write.
+   * - ``bnc_ise_chk``
+     - Forwards matched against writeback and recall entries first, the
+       snoop-pending mark set before each snoop.
+   * - ``bnc_fpl_chk``
+     - Sequence numbers in order, credits consumed on first send only, a
+       replayed flit equal to the stored one, REQ never blocking FWD or RSP.
+   * - ``bnc_lbp_chk``
+     - No buffer allocated twice or freed twice, per-class minimums kept.
+   * - ``bnc_ucm_chk``
+     - At most one operation outstanding per destination.
+   * - ``bnc_csr_chk``
+     - APB protocol, read-only fields unchanged by writes.
+   * - common cell checkers
+     - FIFO never pushed when full or popped when empty, arbiter one-hot
+       grant, RAM never read and written in one cycle.
+
+The checkers ``bnc_amap_chk`` and ``bnc_csr_chk`` and those of the common
+cells (FIFO, arbiter, find-first-set, SECDED decoder, RAM) are written.
+They have not yet been compared with the list above. The other checker
+modules are not yet written.
+
+Cover points
+------------
+
+``make coverage`` measures line and branch coverage of the RTL, with a goal
+of 90 % and a written reason for each exclusion, and counts the cover points
+below. Each is a ``cover property`` in a checker module.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Cover point
+     - Event
+   * - ``cp_read_merged``
+     - A read merged into an active RRT entry.
+   * - ``cp_forward_parked``
+     - A forward parked in an RRT entry and released later.
+   * - ``cp_use_once_grant``
+     - A deferred response that grants I after an Inv.
+   * - ``cp_stale_wback``
+     - A WbAck with the stale flag.
+   * - ``cp_upgrade_as_rdown``
+     - An Upgrade sent as RdOwn.
+   * - ``cp_rld_recall``
+     - An RLD victim moved to a recall entry.
+   * - ``cp_recall_entry_wait``
+     - A request that waits for a free recall entry.
+   * - ``cp_wait_behind_wb``
+     - A request that waits behind a writeback or recall entry of its line.
+   * - ``cp_snoop_meets_wb``
+     - A socket WbMtoI that meets the snoop-pending mark and is dropped.
+   * - ``cp_home_wb_dropped``
+     - A home socket write dropped because a waiting socket snoop was served.
+   * - ``cp_snoop_before_own``
+     - A socket snoop at the home that meets the controller's outstanding
+       socket request.
+   * - ``cp_vector_mode``
+     - An export directory entry converted to the pair vector.
+   * - ``cp_vector_skip``
+     - A vector-mode invalidation that skips the home, the requester or a node
+       above the node count.
+   * - ``cp_exd_evict``
+     - An export directory eviction with back-invalidation and with recall.
+   * - ``cp_evict_buffer_full``
+     - A request that waits because the eviction buffer is full.
+   * - ``cp_bank_same_row``
+     - Two accesses to one row held or forwarded in a bank.
+   * - ``cp_ecc_correct``
+     - A correctable error corrected and scrubbed, in each directory.
+   * - ``cp_ecc_unknown``
+     - A lookup reported unknown because of an uncorrectable way.
+   * - ``cp_crc_nak``
+     - A nak sent and the replay that follows it.
+   * - ``cp_replay_timer``
+     - A replay started by the timer.
+   * - ``cp_replay_buffer_full``
+     - A replay buffer full while an error episode starts.
+   * - ``cp_replay_limit``
+     - The replay limit reached and the link logged as failed.
+   * - ``cp_credit_zero``
+     - Each socket channel and each virtual network out of credits.
+   * - ``cp_pool_class_min``
+     - A class held to its minimum reservation.
+   * - ``cp_uc_two_destinations``
+     - Uncached operations outstanding to two destinations at once.
+   * - ``cp_port_hash``
+     - A destination reached through both ports by the hash.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys at small sizes on the properties that
+simulation reaches least easily: FIFO order, one owner entry per line in the
+RRT and one active entry per line in the HT, no request lost or duplicated
+through the packet layer's replay, and completion within a bound. Each proof
+states its depth if it is bounded, and each property is also written as
+concurrent SVA in a checker module and runs in Verilator. The proofs are not
+yet written.
+
+Protocol models
+---------------
+
+``make model`` runs the two Murphi models described in "Protocol state
+tables" under rumur, outside CI. Each counterexample that a model found
+becomes a directed top-level test, named in that document.
+
+Mutants
+-------
+
+``make mutants`` applies 30 one-line RTL faults, each to a copy of the RTL
+and never to the product, and runs the test that the mutant table names for
+it. These are deliberate test bugs. The lines are drawn once with ``shuf``
+across the units, half of them in control logic, and each fault comes from a
+fixed list of operators. The table (old text, new text, the test that must
+catch it) is committed before any run. A survivor gets a new test or is
+proved equivalent with eqy or mcy, and at most two are waived, each with a
+reason. A unit's rows join CI when its own tests first pass. The mutant table
+does not exist yet.
+
+Make targets
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - Target
+     - Runs
+     - In CI
+   * - ``lint``
+     - Verilator ``-Wall`` and slang on every shipped parameter set.
+     - yes
+   * - ``test``
+     - Every unit test, every top-level directed and random test and the
+       measurements.
+     - yes
+   * - ``elab``
+     - Yosys reads the whole design and checks for latches, combinational
+       loops, undriven and multiply driven nets.
+     - yes
+   * - ``coverage``
+     - The tests with coverage collection, line and branch figures and the
+       cover points.
+     - once every unit runs at the top level
+   * - ``formal``
+     - The SymbiYosys proofs.
+     - once every unit runs at the top level
+   * - ``mutants``
+     - The mutant table.
+     - each unit's rows once its own tests pass
+   * - ``model``
+     - The Murphi models.
+     - no
+   * - ``synth``
+     - Synthesis and timing of the full-size design.
+     - no
+   * - ``pnr``
+     - Layout at reduced sizes, and one top-level test on the netlist.
+     - no

@@ -1,0 +1,177 @@
+/* Barrage-NC register map */
+
+#ifndef BNC_REGS_H
+#define BNC_REGS_H
+
+#include <stdint.h>
+
+/* Register offsets */
+#define BNC_REG_ID 0x000u
+#define BNC_REG_CTRL 0x004u
+#define BNC_REG_NODE 0x008u
+#define BNC_REG_STATUS 0x00Cu
+#define BNC_REG_ERR_STATUS 0x010u
+#define BNC_REG_ERR_ENABLE 0x014u
+#define BNC_REG_ERR_INJECT 0x018u
+#define BNC_REG_LINK_CTRL 0x020u
+#define BNC_REG_LINK_STATUS 0x024u
+#define BNC_REG_EVENT_BASE 0x040u
+#define BNC_REG_ERR_LOG_BASE 0x100u
+#define BNC_REG_ROUTE_BASE 0x200u
+#define BNC_REG_AMAP_BASE 0x400u
+
+/* Register arrays */
+#define BNC_EVENTS 4u
+#define BNC_EVENT_STRIDE 4u
+#define BNC_REG_EVENT(n) (BNC_REG_EVENT_BASE + BNC_EVENT_STRIDE * (uint32_t)(n))
+
+#define BNC_ERR_CLASSES 8u
+#define BNC_ERR_LOG_STRIDE 16u
+#define BNC_REG_ERR_LOG(c) (BNC_REG_ERR_LOG_BASE + BNC_ERR_LOG_STRIDE * (uint32_t)(c))
+#define BNC_ERR_LOG_ADDR_LO 0x0u
+#define BNC_ERR_LOG_ADDR_HI 0x4u
+#define BNC_ERR_LOG_COUNT 0x8u
+#define BNC_ERR_LOG_DETAIL 0xCu
+
+#define BNC_NODES 32u
+#define BNC_ROUTE_STRIDE 4u
+#define BNC_REG_ROUTE(n) (BNC_REG_ROUTE_BASE + BNC_ROUTE_STRIDE * (uint32_t)(n))
+
+#define BNC_AMAP_RANGES 32u
+#define BNC_AMAP_STRIDE 32u
+#define BNC_REG_AMAP(r) (BNC_REG_AMAP_BASE + BNC_AMAP_STRIDE * (uint32_t)(r))
+#define BNC_AMAP_BASE 0u
+#define BNC_AMAP_LIMIT 4u
+#define BNC_AMAP_CFG 8u
+#define BNC_AMAP_NODES_LO 12u
+#define BNC_AMAP_NODES_HI 16u
+#define BNC_AMAP_FIREWALL 20u
+
+/* ID */
+#define BNC_ID_VALUE 0x424E0100u
+
+/* CTRL */
+#define BNC_CTRL_ENABLE_SHIFT 0u
+#define BNC_CTRL_ENABLE_MASK 0x00000001u
+
+/* NODE */
+#define BNC_NODE_ID_SHIFT 0u
+#define BNC_NODE_ID_MASK 0x0000001Fu
+#define BNC_NODE_COUNT_SHIFT 8u
+#define BNC_NODE_COUNT_MASK 0x00003F00u
+
+/* STATUS */
+#define BNC_STATUS_SWEEP_DONE_SHIFT 0u
+#define BNC_STATUS_SWEEP_DONE_MASK 0x00000001u
+#define BNC_STATUS_ENABLED_SHIFT 1u
+#define BNC_STATUS_ENABLED_MASK 0x00000002u
+#define BNC_STATUS_LINK0_UP_SHIFT 2u
+#define BNC_STATUS_LINK0_UP_MASK 0x00000004u
+#define BNC_STATUS_LINK1_UP_SHIFT 3u
+#define BNC_STATUS_LINK1_UP_MASK 0x00000008u
+
+/* Error classes, bit positions in ERR_STATUS and ERR_ENABLE */
+#define BNC_ERR_DIR_CE 0u
+#define BNC_ERR_DIR_UE 1u
+#define BNC_ERR_LINK_CRC 2u
+#define BNC_ERR_LINK_FATAL 3u
+#define BNC_ERR_DECODE 4u
+#define BNC_ERR_POISON 5u
+#define BNC_ERR_TIMEOUT 6u
+#define BNC_ERR_CLASS_MASK 0x000000FFu
+
+/* ERR_INJECT */
+#define BNC_INJECT_EXD_SHIFT 0u
+#define BNC_INJECT_EXD_MASK 0x00000001u
+#define BNC_INJECT_RLD_SHIFT 1u
+#define BNC_INJECT_RLD_MASK 0x00000002u
+#define BNC_INJECT_DOUBLE_SHIFT 2u
+#define BNC_INJECT_DOUBLE_MASK 0x00000004u
+
+/* LINK_CTRL */
+#define BNC_LINK_TIMEOUT_SHIFT 0u
+#define BNC_LINK_TIMEOUT_MASK 0x00000FFFu
+#define BNC_LINK_TIMEOUT_RESET 1024u
+#define BNC_LINK_LIMIT_SHIFT 16u
+#define BNC_LINK_LIMIT_MASK 0x00FF0000u
+#define BNC_LINK_LIMIT_RESET 16u
+
+/* LINK_STATUS, one byte per port */
+#define BNC_LINK_STATUS_PORT_STRIDE 8u
+#define BNC_LINK_STATUS_UP_SHIFT(p) (BNC_LINK_STATUS_PORT_STRIDE * (uint32_t)(p))
+#define BNC_LINK_STATUS_UP_MASK(p) (1u << BNC_LINK_STATUS_UP_SHIFT(p))
+#define BNC_LINK_STATUS_FAILED_SHIFT(p) (BNC_LINK_STATUS_PORT_STRIDE * (uint32_t)(p) + 1u)
+#define BNC_LINK_STATUS_FAILED_MASK(p) (1u << BNC_LINK_STATUS_FAILED_SHIFT(p))
+
+/* Event counter numbers */
+#define BNC_EVENT_REMOTE_READ 0u
+#define BNC_EVENT_HOME_REQ 1u
+#define BNC_EVENT_DIR_EVICT 2u
+#define BNC_EVENT_REPLAY 3u
+
+/* ERR_LOG address words */
+#define BNC_ERR_LOG_ADDR_HI_MASK 0x00003FFFu
+
+/* ERR_LOG detail, directory classes */
+#define BNC_DETAIL_SET_SHIFT 0u
+#define BNC_DETAIL_SET_MASK 0x0000FFFFu
+#define BNC_DETAIL_WAYS_SHIFT 16u
+#define BNC_DETAIL_WAYS_MASK 0xFFFF0000u
+
+/* ERR_LOG detail, link classes */
+#define BNC_DETAIL_PORT_SHIFT 0u
+#define BNC_DETAIL_PORT_MASK 0x00000001u
+
+/* ERR_LOG detail, decode class */
+#define BNC_DETAIL_AMAP_STATUS_SHIFT 0u
+#define BNC_DETAIL_AMAP_STATUS_MASK 0x00000003u
+#define BNC_DETAIL_WRONG_KIND_SHIFT 2u
+#define BNC_DETAIL_WRONG_KIND_MASK 0x00000004u
+#define BNC_DETAIL_SRC_NODE_SHIFT 8u
+#define BNC_DETAIL_SRC_NODE_MASK 0x00001F00u
+#define BNC_DETAIL_FABRIC_SHIFT 16u
+#define BNC_DETAIL_FABRIC_MASK 0x00010000u
+
+/* ERR_LOG detail, poison and timeout classes */
+#define BNC_DETAIL_FROM_FABRIC_SHIFT 0u
+#define BNC_DETAIL_FROM_FABRIC_MASK 0x00000001u
+#define BNC_DETAIL_ENTRY_SHIFT 0u
+#define BNC_DETAIL_ENTRY_MASK 0x000000FFu
+
+/* Address map status in the decode detail */
+#define BNC_AMAP_STATUS_OK 0u
+#define BNC_AMAP_STATUS_NO_MATCH 1u
+#define BNC_AMAP_STATUS_FIREWALL 2u
+#define BNC_AMAP_STATUS_LOCAL 3u
+
+/* ROUTE */
+#define BNC_ROUTE_PORT_SHIFT 0u
+#define BNC_ROUTE_PORT_MASK 0x00000003u
+#define BNC_ROUTE_PORT0 0u
+#define BNC_ROUTE_PORT1 1u
+#define BNC_ROUTE_BOTH 2u
+
+/* AMAP base and limit, address bits 45:20 */
+#define BNC_AMAP_GRAIN_SHIFT 20u
+#define BNC_AMAP_GRAIN_MASK 0x03FFFFFFu
+
+/* AMAP CFG */
+#define BNC_AMAP_VALID_SHIFT 0u
+#define BNC_AMAP_VALID_MASK 0x00000001u
+#define BNC_AMAP_UNCACHED_SHIFT 1u
+#define BNC_AMAP_UNCACHED_MASK 0x00000002u
+#define BNC_AMAP_WAYS_LOG2_SHIFT 4u
+#define BNC_AMAP_WAYS_LOG2_MASK 0x00000030u
+#define BNC_AMAP_SHIFT_SHIFT 8u
+#define BNC_AMAP_SHIFT_MASK 0x00000F00u
+
+/* AMAP node list, nodes 0 to 5 in NODES_LO and 6 to 7 in NODES_HI */
+#define BNC_AMAP_NODE_W 5u
+#define BNC_AMAP_NODE_MASK 0x1Fu
+#define BNC_AMAP_NODES_LO_COUNT 6u
+#define BNC_AMAP_NODES_WORD(i) ((uint32_t)(i) < BNC_AMAP_NODES_LO_COUNT ? BNC_AMAP_NODES_LO : BNC_AMAP_NODES_HI)
+#define BNC_AMAP_NODE_SHIFT(i) \
+  (BNC_AMAP_NODE_W * ((uint32_t)(i) < BNC_AMAP_NODES_LO_COUNT ? (uint32_t)(i) \
+                                                             : (uint32_t)(i) - BNC_AMAP_NODES_LO_COUNT))
+
+#endif /* BNC_REGS_H */
