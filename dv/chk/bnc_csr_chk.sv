@@ -1,0 +1,41 @@
+// CSR and address map checkers
+
+module bnc_csr_chk
+  import bnc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic [APB_DATA_W-1:0] prdata,
+    input logic pready,
+    input logic irq_err
+);
+
+  // Check the APB handshake
+  pready_in_access_a :
+  assert property (@(posedge clk) pready |-> psel && penable);
+
+  no_ready_in_reset_a :
+  assert property (@(posedge clk) !rst_n |-> !pready);
+
+  ready_within_two_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   psel && penable && !pready |=> pready || !psel);
+
+  read_data_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pready && !pwrite |-> !$isunknown(prdata));
+
+  stable_address_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   psel && penable && !pready |=> $stable(paddr) || !psel);
+
+  irq_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq_err));
+
+endmodule
+
+bind bnc_csr bnc_csr_chk u_bnc_csr_chk (.*);

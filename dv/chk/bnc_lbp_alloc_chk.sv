@@ -1,0 +1,71 @@
+// Line buffer allocation checker
+
+module bnc_lbp_alloc_chk
+  import bnc_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 256,
+    parameter int unsigned CLIENTS = 6
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [LB_CLASSES-1:0][$clog2(ENTRIES+1)-1:0] usage,
+    input logic [LB_CLASSES-1:0] class_grant,
+    input logic [LB_CLASSES-1:0][$clog2(2*CLIENTS+1)-1:0] released,
+    input logic [ENTRIES-1:0] free_map,
+    input logic [CLIENTS-1:0][1:0] stash_valid,
+    input lb_id_t [CLIENTS-1:0][1:0] stash_id,
+    input logic [CLIENTS-1:0] free_valid,
+    input lb_id_t [CLIENTS-1:0] free_id
+);
+
+  // Check reservations never go negative or past the pool
+  for (genvar c = 0; c < LB_CLASSES; c++) begin : g_class
+    no_underflow_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     int'(released[c]) <= int'(usage[c]) + int'(class_grant[c]));
+
+    within_pool_a :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(usage[c]) <= int'(ENTRIES));
+  end
+
+  // Check a freed buffer was not free already and no stash holds a free one
+  for (genvar i = 0; i < CLIENTS; i++) begin : g_client
+    free_of_used_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     free_valid[i] |-> !free_map[free_id[i]]);
+
+    for (genvar s = 0; s < 2; s++) begin : g_slot
+      stash_not_free_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       stash_valid[i][s] |-> !free_map[stash_id[i][s]]);
+
+      for (genvar j = 0; j < CLIENTS; j++) begin : g_other
+        for (genvar t = 0; t < 2; t++) begin : g_other_slot
+          if ((j * 2 + t) > (i * 2 + s)) begin : g_pair
+            stash_unique_a :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                             stash_valid[i][s] && stash_valid[j][t]
+                             |-> stash_id[i][s] != stash_id[j][t]);
+          end
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind bnc_lbp_alloc bnc_lbp_alloc_chk #(
+    .ENTRIES(ENTRIES),
+    .CLIENTS(CLIENTS)
+) u_bnc_lbp_alloc_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .usage(usage),
+    .class_grant(class_grant),
+    .released(released),
+    .free_map(free_map),
+    .stash_valid(stash_valid),
+    .stash_id(stash_id),
+    .free_valid(free_valid),
+    .free_id(free_id)
+);

@@ -1,0 +1,374 @@
+// Line buffer pool unit test
+
+module tb_lbp;
+  import bnc_pkg::*;
+
+  localparam int unsigned ENTRIES = 64;
+  localparam int unsigned CLIENTS = 6;
+  localparam int unsigned CLASS_MIN = ENTRIES / 8;
+  localparam int unsigned SHARED = ENTRIES - 4 * CLASS_MIN;
+  localparam int unsigned RANDOM_CYCLES = 20000;
+  localparam int unsigned WATCHDOG_CYCLES = 200000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  bnc_lb_ctl_if ctl[CLIENTS] ();
+  bnc_lb_wr_if wr[3] ();
+  bnc_lb_rd_if rd[3] ();
+
+  bnc_lbp #(
+      .LB_ENTRIES(ENTRIES)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sla(ctl[0]),
+      .rrt(ctl[1]),
+      .ht(ctl[2]),
+      .ise(ctl[3]),
+      .ucm(ctl[4]),
+      .fpl(ctl[5]),
+      .wr_sla(wr[0]),
+      .wr_fab0(wr[1]),
+      .wr_fab1(wr[2]),
+      .rd_sla(rd[0]),
+      .rd_fab0(rd[1]),
+      .rd_fab1(rd[2])
+  );
+
+  // Flat copies of the interface signals for the test code
+  logic [CLIENTS-1:0] reserve_valid;
+  lb_class_e reserve_class[CLIENTS];
+  logic [CLIENTS-1:0] reserve_grant;
+  logic [CLIENTS-1:0] alloc_valid;
+  logic [CLIENTS-1:0] alloc_grant;
+  lb_id_t alloc_id[CLIENTS];
+  logic [CLIENTS-1:0] free_valid;
+  lb_id_t free_id[CLIENTS];
+  lb_class_e free_class[CLIENTS];
+  logic [CLIENTS-1:0] cancel_valid;
+  lb_class_e cancel_class[CLIENTS];
+
+  for (genvar i = 0; i < CLIENTS; i++) begin : g_ctl
+    assign ctl[i].reserve_valid = reserve_valid[i];
+    assign ctl[i].reserve_class = reserve_class[i];
+    assign reserve_grant[i] = ctl[i].reserve_grant;
+    assign ctl[i].alloc_valid = alloc_valid[i];
+    assign ctl[i].alloc_class = reserve_class[i];
+    assign alloc_grant[i] = ctl[i].alloc_grant;
+    assign alloc_id[i] = ctl[i].alloc_id;
+    assign ctl[i].free_valid = free_valid[i];
+    assign ctl[i].free_class = free_class[i];
+    assign ctl[i].free_id = free_id[i];
+    assign ctl[i].cancel_valid = cancel_valid[i];
+    assign ctl[i].cancel_class = cancel_class[i];
+  end
+
+  logic [2:0] wr_valid;
+  logic [2:0] wr_ready;
+  lb_id_t wr_id[3];
+  logic wr_beat[3];
+  beat_t wr_data[3];
+  logic [2:0] wr_poison;
+  logic [2:0] rd_req_valid;
+  logic [2:0] rd_req_ready;
+  lb_id_t rd_req_id[3];
+  logic rd_req_beat[3];
+  logic [2:0] rd_rsp_valid;
+  logic [2:0] rd_rsp_ready;
+  beat_t rd_rsp_data[3];
+  logic [2:0] rd_rsp_poison;
+
+  for (genvar p = 0; p < 3; p++) begin : g_port
+    assign wr[p].valid = wr_valid[p];
+    assign wr[p].id = wr_id[p];
+    assign wr[p].beat = wr_beat[p];
+    assign wr[p].data = wr_data[p];
+    assign wr[p].poison = wr_poison[p];
+    assign wr_ready[p] = wr[p].ready;
+    assign rd[p].req_valid = rd_req_valid[p];
+    assign rd[p].req_id = rd_req_id[p];
+    assign rd[p].req_beat = rd_req_beat[p];
+    assign rd[p].rsp_ready = rd_rsp_ready[p];
+    assign rd_req_ready[p] = rd[p].req_ready;
+    assign rd_rsp_valid[p] = rd[p].rsp_valid;
+    assign rd_rsp_data[p] = rd[p].rsp_data;
+    assign rd_rsp_poison[p] = rd[p].rsp_poison;
+  end
+
+  string test_name = "tb_lbp";
+  int unsigned errors = 0;
+
+  initial void'($value$plusargs("test=%s", test_name));
+  int unsigned cycles = 0;
+  int unsigned last_progress = 0;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles - last_progress > 2000) begin
+      $display("FAIL %s: watchdog, no progress since cycle %0d", test_name, last_progress);
+      $fatal(1);
+    end
+    if (cycles > WATCHDOG_CYCLES) begin
+      $display("FAIL %s: watchdog after %0d cycles", test_name, cycles);
+      $fatal(1);
+    end
+  end
+
+  task automatic check(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      if (errors < 20) $display("  mismatch at cycle %0d: %s", cycles, what);
+    end
+  endtask
+
+  // Reference state
+  bit in_use[ENTRIES];
+  int owner[ENTRIES];
+  beat_t model_data[ENTRIES][2];
+  bit model_poison[ENTRIES][2];
+  int reservations[CLIENTS];
+  int writer_queue[3][$];
+  int reader_queue[3][$];
+  int pending_read[3][$];
+  int beats_written = 0;
+  int beats_read = 0;
+  int buffers_freed = 0;
+  bit traffic_on = 0;
+  int wr_beat_next[3];
+  int rd_beat_next[3];
+
+  function automatic beat_t random_beat();
+    beat_t value;
+    for (int w = 0; w < BEAT_W / 32; w++) value[w*32+:32] = $urandom();
+    return value;
+  endfunction
+
+  // Control clients: reserve, allocate, and free what the readers finished
+  int free_pending[CLIENTS][$];
+
+  always @(negedge clk) begin
+    if (rst_n && traffic_on) begin
+      for (int i = 0; i < CLIENTS; i++) begin
+        reserve_valid[i] = (reservations[i] < 12) && ($urandom_range(0, 3) == 0);
+        alloc_valid[i] = (reservations[i] > 0) && ($urandom_range(0, 1) == 0);
+        free_valid[i] = (free_pending[i].size() > 0);
+        if (free_valid[i]) free_id[i] = lb_id_t'(free_pending[i][0]);
+        free_class[i] = reserve_class[i];
+        cancel_valid[i] = 0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && traffic_on) begin
+      for (int i = 0; i < CLIENTS; i++) begin
+        if (reserve_valid[i] && reserve_grant[i]) reservations[i]++;
+        if (alloc_valid[i] && alloc_grant[i]) begin
+          int id;
+          id = int'(alloc_id[i]);
+          check(id < ENTRIES, $sformatf("ID %0d out of range", id));
+          check(!in_use[id], $sformatf("ID %0d handed out twice", id));
+          in_use[id] = 1;
+          owner[id] = i;
+          reservations[i]--;
+          writer_queue[i % 3].push_back(id);
+          last_progress = cycles;
+        end
+        if (free_valid[i]) begin
+          int id;
+          id = free_pending[i].pop_front();
+          in_use[id] = 0;
+          buffers_freed++;
+        end
+      end
+    end
+  end
+
+  // Writers put both beats of each buffer
+  always @(negedge clk) begin
+    if (rst_n && traffic_on) begin
+      for (int p = 0; p < 3; p++) begin
+        wr_valid[p] = (writer_queue[p].size() > 0) && ($urandom_range(0, 7) != 0);
+        if (wr_valid[p]) begin
+          wr_id[p] = lb_id_t'(writer_queue[p][0]);
+          wr_beat[p] = wr_beat_next[p][0];
+          wr_data[p] = random_beat();
+          wr_poison[p] = ($urandom_range(0, 15) == 0);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && traffic_on) begin
+      for (int p = 0; p < 3; p++) begin
+        if (wr_valid[p] && wr_ready[p]) begin
+          int id;
+          id = int'(wr_id[p]);
+          model_data[id][wr_beat[p]] = wr_data[p];
+          model_poison[id][wr_beat[p]] = wr_poison[p];
+          beats_written++;
+          if (wr_beat_next[p] == 1) begin
+            void'(writer_queue[p].pop_front());
+            reader_queue[$urandom_range(0, 2)].push_back(id);
+            wr_beat_next[p] = 0;
+          end else begin
+            wr_beat_next[p] = 1;
+          end
+        end
+      end
+    end
+  end
+
+  // Readers fetch both beats and check them against the model
+  always @(negedge clk) begin
+    if (rst_n && traffic_on) begin
+      for (int p = 0; p < 3; p++) begin
+        rd_req_valid[p] = (reader_queue[p].size() > 0) && ($urandom_range(0, 7) != 0);
+        if (rd_req_valid[p]) begin
+          rd_req_id[p] = lb_id_t'(reader_queue[p][0]);
+          rd_req_beat[p] = rd_beat_next[p][0];
+        end
+        rd_rsp_ready[p] = ($urandom_range(0, 5) != 0);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && traffic_on) begin
+      for (int p = 0; p < 3; p++) begin
+        if (rd_rsp_valid[p] && rd_rsp_ready[p]) begin
+          int id;
+          int beat;
+          check(pending_read[p].size() > 0, $sformatf("read port %0d answered unasked", p));
+          id = pending_read[p][0] >> 1;
+          beat = pending_read[p][0] & 1;
+          void'(pending_read[p].pop_front());
+          check(rd_rsp_data[p] == model_data[id][beat],
+                $sformatf("port %0d buffer %0d beat %0d data", p, id, beat));
+          check(rd_rsp_poison[p] == model_poison[id][beat],
+                $sformatf("port %0d buffer %0d beat %0d poison", p, id, beat));
+          beats_read++;
+          last_progress = cycles;
+          if (beat == 1) free_pending[owner[id]].push_back(id);
+        end
+        if (rd_req_valid[p] && rd_req_ready[p]) begin
+          pending_read[p].push_back((int'(rd_req_id[p]) << 1) | int'(rd_req_beat[p]));
+          if (rd_beat_next[p] == 1) begin
+            void'(reader_queue[p].pop_front());
+            rd_beat_next[p] = 0;
+          end else begin
+            rd_beat_next[p] = 1;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic idle_all();
+    reserve_valid = '0;
+    alloc_valid = '0;
+    free_valid = '0;
+    cancel_valid = '0;
+    wr_valid = '0;
+    rd_req_valid = '0;
+    rd_rsp_ready = '1;
+    for (int i = 0; i < CLIENTS; i++) begin
+      reserve_class[i] = lb_class_e'(i % 4);
+      free_class[i] = lb_class_e'(i % 4);
+      cancel_class[i] = lb_class_e'(i % 4);
+      free_id[i] = '0;
+    end
+    for (int p = 0; p < 3; p++) begin
+      wr_id[p] = '0;
+      wr_beat[p] = 0;
+      wr_data[p] = '0;
+      rd_req_id[p] = '0;
+      rd_req_beat[p] = 0;
+    end
+    wr_poison = '0;
+  endtask
+
+  // Reserve one at a time on client i until refused
+  task automatic reserve_until_refused(input int i, output int granted);
+    granted = 0;
+    forever begin
+      @(negedge clk);
+      reserve_valid[i] = 1;
+      @(posedge clk);
+      #0;
+      if (!reserve_grant[i]) break;
+      granted++;
+    end
+    @(negedge clk);
+    reserve_valid[i] = 0;
+  endtask
+
+  task automatic cancel_many(input int i, input int count);
+    for (int n = 0; n < count; n++) begin
+      @(negedge clk);
+      cancel_valid[i] = 1;
+    end
+    @(negedge clk);
+    cancel_valid[i] = 0;
+  endtask
+
+  initial begin
+    int granted0;
+    int granted1;
+    int start_cycle;
+    int start_beats;
+    void'($urandom(7));
+    idle_all();
+    repeat (4) @(posedge clk);
+    rst_n = 1;
+
+    $display("tb_lbp: class minimums hold against a greedy class");
+    reserve_until_refused(1, granted0);
+    check(granted0 == CLASS_MIN + SHARED, $sformatf("greedy class got %0d", granted0));
+    reserve_until_refused(2, granted1);
+    check(granted1 == CLASS_MIN, $sformatf("second class got %0d", granted1));
+    cancel_many(1, granted0);
+    cancel_many(2, granted1);
+    reserve_until_refused(3, granted1);
+    check(granted1 == CLASS_MIN + SHARED, $sformatf("after cancel got %0d", granted1));
+    cancel_many(3, granted1);
+
+    $display("tb_lbp: random traffic on every port for %0d cycles", RANDOM_CYCLES);
+    traffic_on = 1;
+    last_progress = cycles;
+    start_cycle = cycles;
+    start_beats = beats_written;
+    repeat (RANDOM_CYCLES) @(posedge clk);
+    $display("tb_lbp: %0d beats written, %0d read, %0d buffers freed, %0.2f writes per cycle",
+             beats_written, beats_read, buffers_freed,
+             real'(beats_written - start_beats) / real'(cycles - start_cycle));
+    check(beats_read > 10000, "too little traffic");
+
+    $display("tb_lbp: reset in mid-traffic, then an allocation in the first cycle");
+    rst_n = 0;
+    traffic_on = 0;
+    @(posedge clk);
+    idle_all();
+    @(posedge clk);
+    rst_n = 1;
+    reserve_valid[0] = 1;
+    @(posedge clk);
+    #0;
+    check(reserve_grant[0], "reserve in the first cycle after reset");
+    @(negedge clk);
+    reserve_valid[0] = 0;
+
+    if (errors == 0) begin
+      $display("PASS %s", test_name);
+      $finish;
+    end else begin
+      $display("FAIL %s: %0d mismatches", test_name, errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,253 @@
+// Line buffer reservation and allocation
+
+module bnc_lbp_alloc
+  import bnc_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 256,
+    parameter int unsigned CLIENTS = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [CLIENTS-1:0] reserve_valid,
+    input lb_class_e [CLIENTS-1:0] reserve_class,
+    output logic [CLIENTS-1:0] reserve_grant,
+
+    input logic [CLIENTS-1:0] alloc_valid,
+    output logic [CLIENTS-1:0] alloc_grant,
+    output lb_id_t [CLIENTS-1:0] alloc_id,
+
+    input logic [CLIENTS-1:0] free_valid,
+    input lb_class_e [CLIENTS-1:0] free_class,
+    input lb_id_t [CLIENTS-1:0] free_id,
+
+    input logic [CLIENTS-1:0] cancel_valid,
+    input lb_class_e [CLIENTS-1:0] cancel_class
+);
+
+  localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
+  localparam int unsigned CLASS_MIN = ENTRIES / 8;
+  localparam int unsigned SHARED = ENTRIES - LB_CLASSES * CLASS_MIN;
+  localparam int unsigned ID_W = $clog2(ENTRIES);
+  localparam int unsigned CLIENT_W = $clog2(CLIENTS);
+  localparam int unsigned STASH_DEPTH = 2;
+  localparam int unsigned RELEASE_W = $clog2(2 * CLIENTS + 1);
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // Reservations held per class, allocated buffers included
+  count_t [LB_CLASSES-1:0] usage;
+  count_t [LB_CLASSES-1:0] over_min;
+  count_t shared_used;
+
+  always_comb begin
+    shared_used = '0;
+    for (int c = 0; c < LB_CLASSES; c++) begin
+      over_min[c] = (usage[c] > count_t'(CLASS_MIN)) ? usage[c] - count_t'(CLASS_MIN) : '0;
+      shared_used = shared_used + over_min[c];
+    end
+  end
+
+  // Grant at most one reservation per class per cycle, lowest client first
+  logic [LB_CLASSES-1:0] class_grant;
+  logic [LB_CLASSES-1:0][CLIENT_W-1:0] class_client;
+
+  always_comb begin
+    count_t shared_taken;
+    shared_taken = '0;
+    class_grant = '0;
+    class_client = '0;
+    reserve_grant = '0;
+    for (int c = 0; c < LB_CLASSES; c++) begin
+      logic wanted;
+      wanted = 1'b0;
+      for (int i = CLIENTS - 1; i >= 0; i--) begin
+        if (reserve_valid[i] && (int'(reserve_class[i]) == c)) begin
+          wanted = 1'b1;
+          class_client[c] = CLIENT_W'(i);
+        end
+      end
+      if (wanted) begin
+        if (usage[c] < count_t'(CLASS_MIN)) begin
+          class_grant[c] = 1'b1;
+        end else if (shared_used + shared_taken < count_t'(SHARED)) begin
+          class_grant[c] = 1'b1;
+          shared_taken = shared_taken + 1'b1;
+        end
+      end
+      if (class_grant[c]) begin
+        reserve_grant[class_client[c]] = 1'b1;
+      end
+    end
+  end
+
+  // Return reservations on free and cancel
+  logic [LB_CLASSES-1:0][RELEASE_W-1:0] released;
+
+  always_comb begin
+    for (int c = 0; c < LB_CLASSES; c++) begin
+      released[c] = '0;
+      for (int i = 0; i < CLIENTS; i++) begin
+        released[c] = released[c]
+                      + RELEASE_W'(free_valid[i] && (int'(free_class[i]) == c))
+                      + RELEASE_W'(cancel_valid[i] && (int'(cancel_class[i]) == c));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      usage <= '0;
+    end else begin
+      for (int c = 0; c < LB_CLASSES; c++) begin
+        usage[c] <= usage[c] + count_t'(class_grant[c]) - count_t'(released[c]);
+      end
+    end
+  end
+
+  // Free buffers not yet handed to any client
+  logic [ENTRIES-1:0] free_map;
+
+  // Small stash of ready IDs per client
+  logic [CLIENTS-1:0][STASH_DEPTH-1:0] stash_valid;
+  lb_id_t [CLIENTS-1:0][STASH_DEPTH-1:0] stash_id;
+  logic [CLIENTS-1:0] stash_need;
+
+  always_comb begin
+    for (int i = 0; i < CLIENTS; i++) begin
+      alloc_grant[i] = alloc_valid[i] && stash_valid[i][0];
+      alloc_id[i] = stash_id[i][0];
+      stash_need[i] = !stash_valid[i][STASH_DEPTH-1] || alloc_grant[i];
+    end
+  end
+
+  // Take the lowest and the highest free buffer each cycle
+  logic low_found;
+  logic [ENTRIES-1:0] low_onehot;
+  logic [ID_W-1:0] low_index;
+  logic high_found;
+  logic [ENTRIES-1:0] high_onehot_reversed;
+  logic [ID_W-1:0] high_index_reversed;
+  logic [ENTRIES-1:0] free_map_reversed;
+  logic [ID_W-1:0] high_index;
+  logic two_free;
+
+  always_comb begin
+    for (int b = 0; b < ENTRIES; b++) begin
+      free_map_reversed[b] = free_map[ENTRIES-1-b];
+    end
+  end
+
+  bnc_ffs #(
+      .N(ENTRIES)
+  ) u_low_ffs (
+      .request(free_map),
+      .found(low_found),
+      .onehot(low_onehot),
+      .index(low_index)
+  );
+
+  bnc_ffs #(
+      .N(ENTRIES)
+  ) u_high_ffs (
+      .request(free_map_reversed),
+      .found(high_found),
+      .onehot(high_onehot_reversed),
+      .index(high_index_reversed)
+  );
+
+  assign high_index = ID_W'(ENTRIES - 1) - high_index_reversed;
+  assign two_free = high_found && (high_index != low_index);
+
+  // Pick up to two clients to refill
+  logic [CLIENTS-1:0] first_pick;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [CLIENT_W-1:0] first_index;
+  logic [CLIENT_W-1:0] second_index;
+  // verilator lint_on UNUSEDSIGNAL
+  logic first_found;
+  logic [CLIENTS-1:0] second_pick;
+  logic second_found;
+  logic first_refill;
+  logic second_refill;
+
+  bnc_rr_arb #(
+      .N(CLIENTS)
+  ) u_refill_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(stash_need),
+      .accept(first_refill),
+      .grant(first_pick),
+      .grant_index(first_index)
+  );
+
+  assign first_found = |first_pick;
+
+  bnc_ffs #(
+      .N(CLIENTS)
+  ) u_second_ffs (
+      .request(stash_need & ~first_pick),
+      .found(second_found),
+      .onehot(second_pick),
+      .index(second_index)
+  );
+
+  assign first_refill = first_found && low_found;
+  assign second_refill = second_found && two_free;
+
+  // Update the free map
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_map <= '1;
+    end else begin
+      for (int b = 0; b < ENTRIES; b++) begin
+        logic taken;
+        logic returned;
+        taken = (first_refill && low_onehot[b])
+                || (second_refill && high_onehot_reversed[ENTRIES-1-b]);
+        returned = 1'b0;
+        for (int i = 0; i < CLIENTS; i++) begin
+          returned |= free_valid[i] && (int'(free_id[i]) == b);
+        end
+        free_map[b] <= (free_map[b] && !taken) || returned;
+      end
+    end
+  end
+
+  // Shift the stash on allocation and append refills at the tail
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stash_valid <= '0;
+    end else begin
+      for (int i = 0; i < CLIENTS; i++) begin
+        logic [STASH_DEPTH-1:0] valid_next;
+        lb_id_t [STASH_DEPTH-1:0] id_next;
+        logic refill;
+        lb_id_t refill_id;
+        valid_next = stash_valid[i];
+        id_next = stash_id[i];
+        if (alloc_grant[i]) begin
+          for (int s = 0; s < STASH_DEPTH - 1; s++) begin
+            valid_next[s] = valid_next[s+1];
+            id_next[s] = id_next[s+1];
+          end
+          valid_next[STASH_DEPTH-1] = 1'b0;
+        end
+        refill = (first_refill && first_pick[i]) || (second_refill && second_pick[i]);
+        refill_id = (first_refill && first_pick[i]) ? lb_id_t'(low_index) : lb_id_t'(high_index);
+        if (refill) begin
+          for (int s = STASH_DEPTH - 1; s >= 0; s--) begin
+            if (!valid_next[s] && (s == 0 || valid_next[s-1])) begin
+              valid_next[s] = 1'b1;
+              id_next[s] = refill_id;
+            end
+          end
+        end
+        stash_valid[i] <= valid_next;
+        stash_id[i] <= id_next;
+      end
+    end
+  end
+
+endmodule
