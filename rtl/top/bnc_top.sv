@@ -48,15 +48,133 @@ module bnc_top
     output logic irq_err
 );
 
-  assign sl_tx_valid = 1'b0;
-  assign sl_tx_flit = '0;
-  assign fab0_tx_valid = 1'b0;
-  assign fab0_tx_flit = '0;
-  assign fab1_tx_valid = 1'b0;
-  assign fab1_tx_flit = '0;
-  assign prdata = '0;
-  assign pready = rst_n;
-  assign pslverr = 1'b0;
-  assign irq_err = 1'b0;
+  localparam int unsigned RLD_STATE_W = $bits(rld_perm_e);
+  localparam int unsigned EXD_STATE_W = $bits(exd_state_t);
+
+  // Unit connections
+  bnc_cfg_if cfg ();
+  bnc_regbus_if amap_regs ();
+  bnc_amap_if amap_sock ();
+  bnc_amap_if amap_fab ();
+
+  bnc_sreq_if sla_rrt_req ();
+  bnc_sreq_if sla_ucm_req ();
+  bnc_scmp_if rrt_cmp ();
+  bnc_scmp_if ucm_cmp ();
+  bnc_sl_txn_if ht_sock ();
+  bnc_sl_txn_if ise_sock ();
+  bnc_sl_txn_if sock_snp ();
+  bnc_sl_txn_if rrt_recall ();
+  bnc_cat_if cat ();
+  bnc_rrt_probe_if rrt_probe ();
+
+  bnc_dir_if #(.STATE_W(RLD_STATE_W)) rld_rrt ();
+  bnc_dir_if #(.STATE_W(RLD_STATE_W)) rld_ise ();
+  bnc_dir_if #(.STATE_W(EXD_STATE_W)) exd_ht ();
+
+  bnc_pkt_if rrt_fab_req ();
+  bnc_pkt_if ht_fab_fwd ();
+  bnc_pkt_if ht_fab_rsp ();
+  bnc_pkt_if ise_fab_rsp ();
+  bnc_pkt_if ucm_fab_req ();
+  bnc_pkt_if ucm_fab_rsp ();
+  bnc_pkt_if fab_ht_req ();
+  bnc_pkt_if fab_ht_rsp ();
+  bnc_pkt_if fab_ise_fwd ();
+  bnc_pkt_if fab_rrt_rsp ();
+  bnc_pkt_if fab_ucm_req ();
+  bnc_pkt_if fab_ucm_rsp ();
+
+  bnc_lb_ctl_if lb_sla ();
+  bnc_lb_ctl_if lb_rrt ();
+  bnc_lb_ctl_if lb_ht ();
+  bnc_lb_ctl_if lb_ise ();
+  bnc_lb_ctl_if lb_ucm ();
+  bnc_lb_ctl_if lb_fpl ();
+  bnc_lb_wr_if lbw_sla ();
+  bnc_lb_wr_if lbw_fab0 ();
+  bnc_lb_wr_if lbw_fab1 ();
+  bnc_lb_rd_if lbr_sla ();
+  bnc_lb_rd_if lbr_fab0 ();
+  bnc_lb_rd_if lbr_fab1 ();
+
+  bnc_err_if err_sla ();
+  bnc_err_if err_rrt ();
+  bnc_err_if err_rld ();
+  bnc_err_if err_exd ();
+  bnc_err_if err_ht ();
+  bnc_err_if err_ise ();
+  bnc_err_if err_fpl ();
+  bnc_err_if err_ucm ();
+
+  // Configuration and status
+  bnc_csr u_csr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .cfg(cfg),
+      .amap_regs(amap_regs),
+      .err_sla(err_sla),
+      .err_rrt(err_rrt),
+      .err_rld(err_rld),
+      .err_exd(err_exd),
+      .err_ht(err_ht),
+      .err_ise(err_ise),
+      .err_fpl(err_fpl),
+      .err_ucm(err_ucm),
+      .irq_err(irq_err)
+  );
+
+  // Address map
+  bnc_amap u_amap (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs(amap_regs),
+      .sock(amap_sock),
+      .fab(amap_fab),
+      .cfg(cfg)
+  );
+
+  // Line buffer pool
+  bnc_lbp #(
+      .LB_ENTRIES(LB_ENTRIES)
+  ) u_lbp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sla(lb_sla),
+      .rrt(lb_rrt),
+      .ht(lb_ht),
+      .ise(lb_ise),
+      .ucm(lb_ucm),
+      .fpl(lb_fpl),
+      .wr_sla(lbw_sla),
+      .wr_fab0(lbw_fab0),
+      .wr_fab1(lbw_fab1),
+      .rd_sla(lbr_sla),
+      .rd_fab0(lbr_fab0),
+      .rd_fab1(lbr_fab1)
+  );
+
+  // The uncached path is not built: its ports stay idle
+  assign sla_ucm_req.ready = 1'b0;
+  assign ucm_cmp.valid = 1'b0;
+  assign ucm_fab_req.valid = 1'b0;
+  assign ucm_fab_rsp.valid = 1'b0;
+  assign fab_ucm_req.ready = 1'b0;
+  assign fab_ucm_rsp.ready = 1'b0;
+  assign lb_ucm.reserve_valid = 1'b0;
+  assign lb_ucm.alloc_valid = 1'b0;
+  assign lb_ucm.free_valid = 1'b0;
+  assign lb_ucm.cancel_valid = 1'b0;
+  assign err_ucm.err_valid = 1'b0;
+  assign err_ucm.event_pulse = '0;
 
 endmodule
