@@ -38,6 +38,9 @@ rtl/csr/bnc_csr.sv
 rtl/lbp/bnc_lbp_alloc.sv
 rtl/lbp/bnc_lbp_data.sv
 rtl/lbp/bnc_lbp.sv
+rtl/fpl/bnc_fpl_tx.sv
+rtl/fpl/bnc_fpl_rx.sv
+rtl/fpl/bnc_fpl.sv
 
 // Directory bank pipeline
 

@@ -66,7 +66,10 @@ module bnc_amap_lookup
   // Pick the lowest matching range
   logic [RANGE_IDX_W-1:0] match_idx;
   logic match_any;
+  // Stage 2 needs only the routing fields of the matching range
+  // verilator lint_off UNUSEDSIGNAL
   amap_range_t match;
+  // verilator lint_on UNUSEDSIGNAL
   way_idx_t way_sel;
   node_t home;
 

@@ -163,6 +163,41 @@ module bnc_top
       .rd_fab1(lbr_fab1)
   );
 
+  // Fabric packet layer
+  bnc_fpl #(
+      .NUM_NODES(NUM_NODES)
+  ) u_fpl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .fab0_rx_valid(fab0_rx_valid),
+      .fab0_rx_flit(fab0_rx_flit),
+      .fab0_tx_valid(fab0_tx_valid),
+      .fab0_tx_flit(fab0_tx_flit),
+      .fab1_rx_valid(fab1_rx_valid),
+      .fab1_rx_flit(fab1_rx_flit),
+      .fab1_tx_valid(fab1_tx_valid),
+      .fab1_tx_flit(fab1_tx_flit),
+      .rrt_req(rrt_fab_req),
+      .ht_fwd(ht_fab_fwd),
+      .ht_rsp(ht_fab_rsp),
+      .ise_rsp(ise_fab_rsp),
+      .ucm_req(ucm_fab_req),
+      .ucm_rsp(ucm_fab_rsp),
+      .ht_req_in(fab_ht_req),
+      .ht_rsp_in(fab_ht_rsp),
+      .ise_fwd_in(fab_ise_fwd),
+      .rrt_rsp_in(fab_rrt_rsp),
+      .ucm_req_in(fab_ucm_req),
+      .ucm_rsp_in(fab_ucm_rsp),
+      .lb(lb_fpl),
+      .lb_wr0(lbw_fab0),
+      .lb_wr1(lbw_fab1),
+      .lb_rd0(lbr_fab0),
+      .lb_rd1(lbr_fab1),
+      .err(err_fpl)
+  );
+
   // The uncached path is not built: its ports stay idle
   assign sla_ucm_req.ready = 1'b0;
   assign ucm_cmp.valid = 1'b0;

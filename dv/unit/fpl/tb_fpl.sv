@@ -1,0 +1,864 @@
+// Packet layer testbench: two packet layers joined port to port
+
+module tb_fpl;
+  import bnc_pkg::*;
+  import fpl_tb_pkg::*;
+
+  localparam int DUTS = 2;
+  localparam int PORTS = FAB_PORTS;
+  localparam int LINKS = DUTS * PORTS;
+  localparam int POOL_IDS = LB_MAX_ENTRIES;
+  localparam int STALL_LIMIT = 20000;
+
+  logic   clk;
+  logic   rst_n;
+  logic   running;
+  longint cycle;
+
+  initial begin
+    clk = 1'b0;
+    rst_n = 1'b0;
+    running = 1'b0;
+    cycle = 0;
+  end
+  string name;
+
+  always #1 clk = ~clk;
+
+  // -------------------------------------------------------------------------
+  // Interfaces and the two packet layers
+  // -------------------------------------------------------------------------
+
+  bnc_cfg_if cfg[DUTS] ();
+  bnc_pkt_if src_if[DUTS*SOURCES] ();
+  bnc_pkt_if sink_if[DUTS*SOURCES] ();
+  bnc_lb_ctl_if lb_if[DUTS] ();
+  bnc_lb_wr_if wr_if[DUTS*PORTS] ();
+  bnc_lb_rd_if rd_if[DUTS*PORTS] ();
+  bnc_err_if err_if[DUTS] ();
+
+  route_e     [     MAX_NODES-1:0] route          [DUTS];
+  logic       [LINK_TIMEOUT_W-1:0] replay_timeout;
+  logic       [  LINK_LIMIT_W-1:0] replay_limit;
+
+  logic                            tx_valid       [DUTS] [  PORTS];
+  fab_flit_t                       tx_flit        [DUTS] [  PORTS];
+  logic                            rx_valid       [DUTS] [  PORTS];
+  fab_flit_t                       rx_flit        [DUTS] [  PORTS];
+
+  logic                            src_valid      [DUTS] [SOURCES];
+  pkt_t                            src_pkt        [DUTS] [SOURCES];
+  logic                            src_ready      [DUTS] [SOURCES];
+  logic                            sink_valid     [DUTS] [SOURCES];
+  pkt_t                            sink_pkt       [DUTS] [SOURCES];
+  logic                            sink_ready     [DUTS] [SOURCES];
+
+  logic                            reserve_valid  [DUTS];
+  lb_class_e                       reserve_class  [DUTS];
+  logic                            alloc_valid    [DUTS];
+  lb_class_e                       alloc_class    [DUTS];
+  logic                            alloc_grant    [DUTS];
+  lb_id_t                          alloc_id_q     [DUTS];
+  logic                            alloc_ok_q     [DUTS];
+  logic       [    LB_CLASSES-1:0] reserve_ok_q   [DUTS];
+  logic                            free_valid     [DUTS];
+  logic                            cancel_valid   [DUTS];
+
+  logic                            wr_valid       [DUTS] [  PORTS];
+  logic                            wr_ready       [DUTS] [  PORTS];
+  lb_id_t                          wr_id          [DUTS] [  PORTS];
+  logic       [    BEAT_IDX_W-1:0] wr_beat        [DUTS] [  PORTS];
+  beat_t                           wr_data        [DUTS] [  PORTS];
+  logic                            wr_poison      [DUTS] [  PORTS];
+  logic                            rd_req_valid   [DUTS] [  PORTS];
+  logic                            rd_req_ready   [DUTS] [  PORTS];
+  lb_id_t                          rd_req_id      [DUTS] [  PORTS];
+  logic       [    BEAT_IDX_W-1:0] rd_req_beat    [DUTS] [  PORTS];
+  logic                            rd_rsp_valid   [DUTS] [  PORTS];
+  logic                            rd_rsp_ready   [DUTS] [  PORTS];
+  beat_t                           rd_rsp_data    [DUTS] [  PORTS];
+  logic                            rd_rsp_poison  [DUTS] [  PORTS];
+
+  logic                            err_valid      [DUTS];
+  err_class_e                      err_class      [DUTS];
+  logic       [        EVENTS-1:0] event_pulse    [DUTS];
+
+  for (genvar d = 0; d < DUTS; d++) begin : g_dut
+    assign cfg[d].enable = 1'b1;
+    assign cfg[d].node_id = node_t'(d);
+    assign cfg[d].node_count = NODE_COUNT_W'(MAX_NODES);
+    assign cfg[d].route = route[d];
+    assign cfg[d].replay_timeout = replay_timeout;
+    assign cfg[d].replay_limit = replay_limit;
+    assign cfg[d].inject_exd = 1'b0;
+    assign cfg[d].inject_rld = 1'b0;
+    assign cfg[d].inject_double = 1'b0;
+    assign cfg[d].exd_sweep_done = 1'b1;
+    assign cfg[d].rld_sweep_done = 1'b1;
+    assign cfg[d].exd_injected = 1'b0;
+    assign cfg[d].rld_injected = 1'b0;
+    assign cfg[d].running = running;
+
+    for (genvar s = 0; s < SOURCES; s++) begin : g_pkt
+      assign src_if[d*SOURCES+s].valid = src_valid[d][s];
+      assign src_if[d*SOURCES+s].pkt = src_pkt[d][s];
+      assign src_ready[d][s] = src_if[d*SOURCES+s].ready;
+      assign sink_valid[d][s] = sink_if[d*SOURCES+s].valid;
+      assign sink_pkt[d][s] = sink_if[d*SOURCES+s].pkt;
+      assign sink_if[d*SOURCES+s].ready = sink_ready[d][s];
+    end
+
+    assign reserve_valid[d] = lb_if[d].reserve_valid;
+    assign reserve_class[d] = lb_if[d].reserve_class;
+    assign lb_if[d].reserve_grant = lb_if[d].reserve_valid && reserve_ok_q[d][lb_if[d].reserve_class];
+    assign alloc_valid[d] = lb_if[d].alloc_valid;
+    assign alloc_class[d] = lb_if[d].alloc_class;
+    assign alloc_grant[d] = lb_if[d].alloc_valid && alloc_ok_q[d] && (pool_res[d][lb_if[d].alloc_class] > 0);
+    assign lb_if[d].alloc_grant = alloc_grant[d];
+    assign lb_if[d].alloc_id = alloc_id_q[d];
+    assign free_valid[d] = lb_if[d].free_valid;
+    assign cancel_valid[d] = lb_if[d].cancel_valid;
+
+    for (genvar p = 0; p < PORTS; p++) begin : g_pool_port
+      assign wr_valid[d][p] = wr_if[d*PORTS+p].valid;
+      assign wr_if[d*PORTS+p].ready = wr_ready[d][p];
+      assign wr_id[d][p] = wr_if[d*PORTS+p].id;
+      assign wr_beat[d][p] = wr_if[d*PORTS+p].beat;
+      assign wr_data[d][p] = wr_if[d*PORTS+p].data;
+      assign wr_poison[d][p] = wr_if[d*PORTS+p].poison;
+      assign rd_req_valid[d][p] = rd_if[d*PORTS+p].req_valid;
+      assign rd_if[d*PORTS+p].req_ready = rd_req_ready[d][p];
+      assign rd_req_id[d][p] = rd_if[d*PORTS+p].req_id;
+      assign rd_req_beat[d][p] = rd_if[d*PORTS+p].req_beat;
+      assign rd_if[d*PORTS+p].rsp_valid = rd_rsp_valid[d][p];
+      assign rd_rsp_ready[d][p] = rd_if[d*PORTS+p].rsp_ready;
+      assign rd_if[d*PORTS+p].rsp_data = rd_rsp_data[d][p];
+      assign rd_if[d*PORTS+p].rsp_poison = rd_rsp_poison[d][p];
+    end
+
+    assign err_valid[d]   = err_if[d].err_valid;
+    assign err_class[d]   = err_if[d].err_class;
+    assign event_pulse[d] = err_if[d].event_pulse;
+
+    bnc_fpl #(
+        .NUM_NODES(MAX_NODES)
+    ) u_fpl (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .cfg          (cfg[d].fpl),
+        .fab0_rx_valid(rx_valid[d][0]),
+        .fab0_rx_flit (rx_flit[d][0]),
+        .fab0_tx_valid(tx_valid[d][0]),
+        .fab0_tx_flit (tx_flit[d][0]),
+        .fab1_rx_valid(rx_valid[d][1]),
+        .fab1_rx_flit (rx_flit[d][1]),
+        .fab1_tx_valid(tx_valid[d][1]),
+        .fab1_tx_flit (tx_flit[d][1]),
+        .rrt_req      (src_if[d*SOURCES+0].dst),
+        .ucm_req      (src_if[d*SOURCES+1].dst),
+        .ht_fwd       (src_if[d*SOURCES+2].dst),
+        .ht_rsp       (src_if[d*SOURCES+3].dst),
+        .ise_rsp      (src_if[d*SOURCES+4].dst),
+        .ucm_rsp      (src_if[d*SOURCES+5].dst),
+        .ht_req_in    (sink_if[d*SOURCES+SINK_HT_REQ].src),
+        .ucm_req_in   (sink_if[d*SOURCES+SINK_UCM_REQ].src),
+        .ise_fwd_in   (sink_if[d*SOURCES+SINK_ISE_FWD].src),
+        .ht_rsp_in    (sink_if[d*SOURCES+SINK_HT_RSP].src),
+        .ucm_rsp_in   (sink_if[d*SOURCES+SINK_UCM_RSP].src),
+        .rrt_rsp_in   (sink_if[d*SOURCES+SINK_RRT_RSP].src),
+        .lb           (lb_if[d].client),
+        .lb_wr0       (wr_if[d*PORTS+0].writer),
+        .lb_wr1       (wr_if[d*PORTS+1].writer),
+        .lb_rd0       (rd_if[d*PORTS+0].reader),
+        .lb_rd1       (rd_if[d*PORTS+1].reader),
+        .err          (err_if[d].source)
+    );
+  end
+
+  // -------------------------------------------------------------------------
+  // Links and monitors
+  // -------------------------------------------------------------------------
+
+  // Link index d*PORTS+p carries port p from packet layer d to the other one
+  int   link_latency[LINKS];
+  int   link_corrupt[LINKS];
+  int   link_drop   [LINKS];
+  logic arm_valid   [LINKS];
+  int   arm_type    [LINKS];
+  logic arm_nak     [LINKS];
+  logic arm_hit     [LINKS];
+  int   corrupted   [LINKS];
+  int   dropped     [LINKS];
+  int   mon_errors  [LINKS];
+  int   mon_new     [LINKS];
+  int   mon_replayed[LINKS];
+  int   mon_naks    [LINKS];
+  int   mon_req_zero[LINKS];
+
+  for (genvar d = 0; d < DUTS; d++) begin : g_link_dut
+    for (genvar p = 0; p < PORTS; p++) begin : g_link_port
+      fpl_tb_link u_link (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .latency         (link_latency[d*PORTS+p]),
+          .corrupt_permille(link_corrupt[d*PORTS+p]),
+          .drop_permille   (link_drop[d*PORTS+p]),
+          .arm_valid       (arm_valid[d*PORTS+p]),
+          .arm_type        (arm_type[d*PORTS+p]),
+          .arm_nak         (arm_nak[d*PORTS+p]),
+          .arm_hit         (arm_hit[d*PORTS+p]),
+          .in_valid        (tx_valid[d][p]),
+          .in_flit         (tx_flit[d][p]),
+          .out_valid       (rx_valid[1-d][p]),
+          .out_flit        (rx_flit[1-d][p]),
+          .corrupted       (corrupted[d*PORTS+p]),
+          .dropped         (dropped[d*PORTS+p])
+      );
+
+      fpl_tb_monitor #(
+          .PORT(p),
+          .NAME($sformatf("link %0d->%0d port %0d", d, 1 - d, p))
+      ) u_monitor (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .running        (running),
+          .route          (route[d]),
+          .fwd_valid      (tx_valid[d][p]),
+          .fwd_flit       (tx_flit[d][p]),
+          .rev_valid      (tx_valid[1-d][p]),
+          .rev_flit       (tx_flit[1-d][p]),
+          .errors         (mon_errors[d*PORTS+p]),
+          .new_flits      (mon_new[d*PORTS+p]),
+          .replayed_flits (mon_replayed[d*PORTS+p]),
+          .naks           (mon_naks[d*PORTS+p]),
+          .req_credit_zero(mon_req_zero[d*PORTS+p])
+      );
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Pool model
+  // -------------------------------------------------------------------------
+
+  typedef enum int {
+    BUF_FREE,
+    BUF_SENDER,
+    BUF_RECEIVER
+  } buf_state_e;
+
+  typedef struct {
+    lb_id_t id;
+    logic [BEAT_IDX_W-1:0] beat;
+    longint due;
+  } read_req_t;
+
+  buf_state_e pool_state                [DUTS] [  POOL_IDS];
+  lb_class_e  pool_class                [DUTS] [  POOL_IDS];
+  beat_t      pool_data                 [DUTS] [  POOL_IDS] [2];
+  bit         pool_poison               [DUTS] [  POOL_IDS] [2];
+  bit         pool_written              [DUTS] [  POOL_IDS] [2];
+  int         pool_res                  [DUTS] [LB_CLASSES];
+  read_req_t  read_queue                [DUTS] [     PORTS] [$];
+  int         pool_ready_permille = 850;
+  int         pool_latency_max = 3;
+  int         pool_errors = 0;
+  int         offered_id                [DUTS];
+
+  task automatic pool_error(input string text);
+    if (pool_errors < 10) $display("pool: ERROR %s", text);
+    pool_errors++;
+  endtask
+
+  function automatic int pool_take(input int d);
+    int found;
+    found = -1;
+    for (int tries = 0; tries < 4 * POOL_IDS && found < 0; tries++) begin
+      int id;
+      id = $urandom_range(POOL_IDS - 1);
+      // Skip the buffer that the allocation port offers this cycle
+      if (pool_state[d][id] == BUF_FREE && id != offered_id[d]) found = id;
+    end
+    return found;
+  endfunction
+
+  function automatic int pool_free_count(input int d);
+    int count;
+    count = 0;
+    for (int id = 0; id < POOL_IDS; id++) if (pool_state[d][id] == BUF_FREE) count++;
+    return count;
+  endfunction
+
+  task automatic pool_reset();
+    for (int d = 0; d < DUTS; d++) begin
+      for (int id = 0; id < POOL_IDS; id++) begin
+        pool_state[d][id] = BUF_FREE;
+        pool_written[d][id][0] = 1'b0;
+        pool_written[d][id][1] = 1'b0;
+      end
+      for (int c = 0; c < LB_CLASSES; c++) pool_res[d][c] = 0;
+      offered_id[d] = -1;
+      for (int p = 0; p < PORTS; p++) read_queue[d][p].delete();
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pool_reset();
+      for (int d = 0; d < DUTS; d++) begin
+        alloc_ok_q[d]   <= 1'b0;
+        alloc_id_q[d]   <= '0;
+        reserve_ok_q[d] <= '0;
+        for (int p = 0; p < PORTS; p++) begin
+          wr_ready[d][p]      <= 1'b0;
+          rd_req_ready[d][p]  <= 1'b0;
+          rd_rsp_valid[d][p]  <= 1'b0;
+          rd_rsp_data[d][p]   <= '0;
+          rd_rsp_poison[d][p] <= 1'b0;
+        end
+      end
+    end else begin
+      for (int d = 0; d < DUTS; d++) begin
+        int next_id;
+
+        // Reservations and allocations
+        if (reserve_valid[d] && lb_if_reserve_grant(d)) pool_res[d][reserve_class[d]]++;
+        if (alloc_valid[d] && !alloc_grant[d])
+          pool_error($sformatf("dut %0d allocation in class %0d refused", d, alloc_class[d]));
+        if (alloc_valid[d] && alloc_grant[d]) begin
+          if (pool_state[d][alloc_id_q[d]] != BUF_FREE)
+            pool_error($sformatf(
+                       "dut %0d allocated busy buffer %0d state %0d offered %0d",
+                       d,
+                       alloc_id_q[d],
+                       pool_state[d][alloc_id_q[d]],
+                       offered_id[d]
+                       ));
+          pool_state[d][alloc_id_q[d]] = BUF_RECEIVER;
+          pool_class[d][alloc_id_q[d]] = alloc_class[d];
+          pool_written[d][alloc_id_q[d]][0] = 1'b0;
+          pool_written[d][alloc_id_q[d]][1] = 1'b0;
+          pool_res[d][alloc_class[d]]--;
+        end
+        if (free_valid[d] || cancel_valid[d]) pool_error("packet layer freed or cancelled");
+        offered_id[d] = -1;
+        next_id = pool_take(d);
+        offered_id[d] = next_id;
+        alloc_ok_q[d] <= next_id >= 0;
+        alloc_id_q[d] <= lb_id_t'(next_id < 0 ? 0 : next_id);
+        for (int c = 0; c < LB_CLASSES; c++) reserve_ok_q[d][c] <= 1'b1;
+
+        for (int p = 0; p < PORTS; p++) begin
+          // Writes from the receiver
+          if (wr_valid[d][p] && wr_ready[d][p]) begin
+            if (pool_state[d][wr_id[d][p]] != BUF_RECEIVER)
+              pool_error($sformatf("write to unallocated buffer %0d", wr_id[d][p]));
+            if (pool_written[d][wr_id[d][p]][wr_beat[d][p]]) pool_error("beat written twice");
+            pool_data[d][wr_id[d][p]][wr_beat[d][p]] = wr_data[d][p];
+            pool_poison[d][wr_id[d][p]][wr_beat[d][p]] = wr_poison[d][p];
+            pool_written[d][wr_id[d][p]][wr_beat[d][p]] = 1'b1;
+          end
+          wr_ready[d][p] <= $urandom_range(999) < pool_ready_permille;
+
+          // Reads for the transmitter, answered in order after a random delay
+          if (rd_req_valid[d][p] && rd_req_ready[d][p]) begin
+            read_req_t request;
+            if (pool_state[d][rd_req_id[d][p]] != BUF_SENDER)
+              pool_error($sformatf("read of buffer %0d not held by a sender", rd_req_id[d][p]));
+            request.id   = rd_req_id[d][p];
+            request.beat = rd_req_beat[d][p];
+            request.due  = cycle + longint'($urandom_range(pool_latency_max));
+            read_queue[d][p].push_back(request);
+          end
+          rd_req_ready[d][p] <= $urandom_range(999) < pool_ready_permille;
+          if (!rd_rsp_valid[d][p] || rd_rsp_ready[d][p]) begin
+            if (read_queue[d][p].size() > 0 && read_queue[d][p][0].due <= cycle) begin
+              read_req_t request;
+              request = read_queue[d][p].pop_front();
+              rd_rsp_valid[d][p]  <= 1'b1;
+              rd_rsp_data[d][p]   <= pool_data[d][request.id][request.beat];
+              rd_rsp_poison[d][p] <= pool_poison[d][request.id][request.beat];
+            end else begin
+              rd_rsp_valid[d][p] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  function automatic bit lb_if_reserve_grant(input int d);
+    return reserve_ok_q[d][reserve_class[d]];
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Sources, sinks and scoreboard
+  // -------------------------------------------------------------------------
+
+  typedef struct {
+    pkt_t  pkt;
+    int    sender;
+    int    source;
+    int    port;
+    int    sink;
+    int    order;
+    beat_t data[2];
+    bit    poison[2];
+  } expect_t;
+
+  expect_t expected                  [int];
+  pkt_t    source_queue              [   DUTS] [SOURCES] [    $];
+  int      next_order                [   DUTS] [SOURCES] [PORTS];
+  int      seen_order                [   DUTS] [SOURCES] [PORTS];
+  int      source_rate               [SOURCES];
+  int      sink_ready_permille = 800;
+  bit      sink_stall                [   DUTS] [SOURCES];
+  bit      generate_on = 1'b0;
+  int      outstanding_limit = 48;
+  int      uid = 1;
+  int      generated = 0;
+  int      delivered = 0;
+  int      delivered_to              [   DUTS] [SOURCES];
+  longint  last_progress = 0;
+  int      sb_errors = 0;
+  int      crc_logs                  [   DUTS];
+  int      other_logs                [   DUTS];
+  int      replay_events             [   DUTS];
+  bit      first_cycle_push = 1'b0;
+
+  task automatic sb_error(input string text);
+    if (sb_errors < 10) $display("scoreboard: ERROR %s", text);
+    sb_errors++;
+  endtask
+
+  function automatic fab_op_e pick_opcode(input int source);
+    case (source)
+      0: return fab_op_e'($urandom_range(3));
+      1: return fab_op_e'(4 + $urandom_range(2));
+      2: return fab_op_e'(8 + $urandom_range(2));
+      3: begin
+        fab_op_e choice[5] = '{F_DATA_S, F_DATA_M, F_GRANT_M, F_WB_ACK, F_ERR_RSP};
+        return choice[$urandom_range(4)];
+      end
+      4: begin
+        fab_op_e choice[4] = '{F_DATA_S, F_DATA_M, F_INV_ACK, F_HOME_DATA};
+        return choice[$urandom_range(3)];
+      end
+      default: begin
+        fab_op_e choice[3] = '{F_UC_DATA, F_UC_ACK, F_ERR_RSP};
+        return choice[$urandom_range(2)];
+      end
+    endcase
+  endfunction
+
+  // Build one packet, its expected delivery and its data
+  task automatic make_packet(input int d, input int s);
+    expect_t item;
+    pkt_t    pkt;
+    int      buffer;
+    pkt = '0;
+    pkt.hdr.opcode = pick_opcode(s);
+    pkt.hdr.dst = node_t'($urandom_range(MAX_NODES - 1));
+    pkt.hdr.src = node_t'(d);
+    pkt.hdr.req_node = node_t'($urandom_range(MAX_NODES - 1));
+    pkt.hdr.req_txn = txn_t'(uid);
+    pkt.hdr.home_txn = txn_t'(uid >> 8);
+    pkt.hdr.info = 8'(uid >> 16);
+    pkt.hdr.addr = pa_t'({$urandom, $urandom});
+    pkt.hdr.ack_cnt = ack_cnt_t'($urandom);
+    pkt.hdr.stale = 1'($urandom);
+    pkt.hdr.to_home  = (s == 4) && (pkt.hdr.opcode inside {F_INV_ACK, F_HOME_DATA}) &&
+                       ((pkt.hdr.opcode == F_HOME_DATA) || 1'($urandom));
+    pkt.has_data = carries_data(pkt.hdr.opcode);
+    item.data[0] = '0;
+    item.data[1] = '0;
+    item.poison[0] = 1'b0;
+    item.poison[1] = 1'b0;
+    if (pkt.has_data) begin
+      buffer = pool_take(d);
+      if (buffer < 0) return;
+      pool_state[d][buffer] = BUF_SENDER;
+      for (int b = 0; b < 2; b++) begin
+        for (int w = 0; w < BEAT_W / 32; w++) item.data[b][w*32+:32] = $urandom;
+        item.poison[b] = ($urandom_range(9) == 0);
+        pool_data[d][buffer][b] = item.data[b];
+        pool_poison[d][buffer][b] = item.poison[b];
+      end
+      pkt.buffer = lb_id_t'(buffer);
+
+      // The consumer reserved a buffer for every response before asking
+      if (vnet_model(s) == 2) pool_res[1-d][class_model(pkt.hdr.opcode, pkt.hdr.to_home)]++;
+    end
+    item.pkt    = pkt;
+    item.sender = d;
+    item.source = s;
+    item.port   = route_model(route[d][pkt.hdr.dst], pkt.hdr.addr);
+    item.sink   = sink_model(pkt.hdr.opcode, pkt.hdr.to_home);
+    item.order  = next_order[d][s][item.port]++;
+    expected[uid] = item;
+    source_queue[d][s].push_back(pkt);
+    uid = (uid + 1) % (1 << 24);
+    if (uid == 0) uid = 1;
+    generated++;
+  endtask
+
+  // Check one delivered packet against its expectation
+  task automatic deliver(input int d, input int o, input pkt_t pkt);
+    int      key;
+    expect_t item;
+    key = int'({pkt.hdr.info, pkt.hdr.home_txn, pkt.hdr.req_txn});
+    if (!expected.exists(key)) begin
+      sb_error($sformatf("dut %0d sink %0d got unknown or duplicate packet %0d", d, o, key));
+      return;
+    end
+    item = expected[key];
+    expected.delete(key);
+    if (item.sender != 1 - d) sb_error($sformatf("packet %0d delivered to its own sender", key));
+    if (item.sink != o)
+      sb_error($sformatf(
+               "packet %0d op %0d at sink %0d, expected %0d", key, item.pkt.hdr.opcode, o, item.sink
+               ));
+    if (pkt.hdr != item.pkt.hdr) sb_error($sformatf("packet %0d header changed", key));
+    if (pkt.has_data != item.pkt.has_data) sb_error($sformatf("packet %0d data flag changed", key));
+    if (item.order != seen_order[item.sender][item.source][item.port])
+      sb_error($sformatf(
+               "packet %0d from source %0d out of order: %0d, expected %0d",
+               key,
+               item.source,
+               item.order,
+               seen_order[item.sender][item.source][item.port]
+               ));
+    seen_order[item.sender][item.source][item.port] = item.order + 1;
+    if (pkt.has_data) begin
+      int id;
+      id = int'(pkt.buffer);
+      if (pool_state[d][id] != BUF_RECEIVER)
+        sb_error($sformatf("packet %0d buffer %0d not allocated", key, id));
+      if (pool_class[d][id] != class_model(pkt.hdr.opcode, pkt.hdr.to_home))
+        sb_error($sformatf("packet %0d buffer in class %0d", key, pool_class[d][id]));
+      for (int b = 0; b < 2; b++) begin
+        if (!pool_written[d][id][b])
+          sb_error($sformatf("packet %0d beat %0d not written before delivery", key, b));
+        if (pool_data[d][id][b] != item.data[b])
+          sb_error($sformatf("packet %0d beat %0d data differs", key, b));
+        if (pool_poison[d][id][b] != item.poison[b])
+          sb_error($sformatf("packet %0d beat %0d poison differs", key, b));
+      end
+      pool_state[d][id] = BUF_FREE;
+      pool_state[1-d][item.pkt.buffer] = BUF_FREE;
+    end
+    delivered++;
+    delivered_to[d][o]++;
+    last_progress = cycle;
+  endtask
+
+  task automatic scoreboard_reset();
+    expected.delete();
+    for (int d = 0; d < DUTS; d++) begin
+      for (int s = 0; s < SOURCES; s++) begin
+        source_queue[d][s].delete();
+        for (int p = 0; p < PORTS; p++) begin
+          next_order[d][s][p] = 0;
+          seen_order[d][s][p] = 0;
+        end
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      for (int d = 0; d < DUTS; d++) begin
+        for (int s = 0; s < SOURCES; s++) begin
+          src_valid[d][s]  <= 1'b0;
+          src_pkt[d][s]    <= '0;
+          sink_ready[d][s] <= 1'b0;
+        end
+      end
+    end else begin
+      for (int d = 0; d < DUTS; d++) begin
+        for (int s = 0; s < SOURCES; s++) begin
+          // Take delivered packets and offered ones
+          if (sink_valid[d][s] && sink_ready[d][s]) deliver(d, s, sink_pkt[d][s]);
+          if (src_valid[d][s] && src_ready[d][s]) void'(source_queue[d][s].pop_front());
+
+          if ((generate_on || first_cycle_push) && ($urandom_range(
+                  999
+              ) < source_rate[s]) && (expected.size() < 2 * outstanding_limit) &&
+                  (source_queue[d][s].size() < 4) && (pool_free_count(
+                  d
+              ) > 64) && (pool_free_count(
+                  1 - d
+              ) > 64)) begin
+            make_packet(d, s);
+          end
+          src_valid[d][s] <= source_queue[d][s].size() > 0;
+          src_pkt[d][s] <= (source_queue[d][s].size() > 0) ? source_queue[d][s][0] : '0;
+          sink_ready[d][s] <= !sink_stall[d][s] && ($urandom_range(999) < sink_ready_permille);
+        end
+
+        // Count logged errors and replays
+        if (err_valid[d]) begin
+          if (err_class[d] == ERR_LINK_CRC) crc_logs[d]++;
+          else other_logs[d]++;
+        end
+        if (event_pulse[d][int'(EV_REPLAY)]) replay_events[d]++;
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Test sequences
+  // -------------------------------------------------------------------------
+
+  function automatic int total_errors();
+    int sum;
+    sum = pool_errors + sb_errors;
+    foreach (mon_errors[i]) sum += mon_errors[i];
+    return sum;
+  endfunction
+
+  task automatic check_errors(input string where);
+    if (total_errors() != 0) fail($sformatf("%0d check errors by %s", total_errors(), where));
+  endtask
+
+  task automatic run_cycles(input int count);
+    repeat (count) begin
+      @(posedge clk);
+      check_errors($sformatf("cycle %0d", cycle));
+      if (expected.size() > 0 && cycle - last_progress > longint'(STALL_LIMIT))
+        fail($sformatf(
+             "watchdog: no delivery for %0d cycles, %0d outstanding", STALL_LIMIT, expected.size()
+             ));
+    end
+  endtask
+
+  // Stop new packets and wait until every packet is delivered
+  task automatic drain(input string label);
+    generate_on   = 1'b0;
+    last_progress = cycle;
+    while (expected.size() > 0) run_cycles(1);
+    run_cycles(200);
+    $display("%s: %s drained, %0d generated, %0d delivered", name, label, generated, delivered);
+  endtask
+
+  task automatic set_links(input int latency, input int corrupt, input int drop);
+    for (int l = 0; l < LINKS; l++) begin
+      link_latency[l] = latency;
+      link_corrupt[l] = corrupt;
+      link_drop[l]    = drop;
+    end
+  endtask
+
+  task automatic randomize_routes();
+    for (int d = 0; d < DUTS; d++) begin
+      for (int n = 0; n < MAX_NODES; n++) begin
+        route[d][n] = route_e'($urandom_range(2));
+      end
+    end
+  endtask
+
+  task automatic start(input int hold_cycles);
+    rst_n   <= 1'b0;
+    running <= 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    run_cycles(hold_cycles);
+    running <= 1'b1;
+    last_progress = cycle;
+  endtask
+
+  // Corrupt one flit of a kind on a link and wait until it happens
+  task automatic corrupt_once(input int link, input int kind, input bit nak);
+    int waited;
+    arm_type[link] = kind;
+    arm_nak[link] = nak;
+    arm_valid[link] = 1'b1;
+    waited = 0;
+    while (!arm_hit[link] && waited < 5000) begin
+      run_cycles(1);
+      waited++;
+    end
+    arm_valid[link] = 1'b0;
+    if (waited >= 5000) fail($sformatf("armed corruption on link %0d never matched", link));
+  endtask
+
+  task automatic test_link();
+    int fwd_rsp_before;
+    int req_before;
+    int zero_before;
+
+    set_links(3, 0, 0);
+    randomize_routes();
+    start(20);
+    generate_on = 1'b1;
+    run_cycles(6000);
+    $display("%s: random traffic, %0d delivered", name, delivered);
+
+    // Hold every request at node 1 and keep the other networks flowing
+    sink_stall[1][SINK_HT_REQ]  = 1'b1;
+    sink_stall[1][SINK_UCM_REQ] = 1'b1;
+    run_cycles(1000);
+    fwd_rsp_before = delivered_to[1][SINK_ISE_FWD] + delivered_to[1][SINK_HT_RSP] +
+                     delivered_to[1][SINK_UCM_RSP] + delivered_to[1][SINK_RRT_RSP];
+    req_before = delivered_to[1][SINK_HT_REQ] + delivered_to[1][SINK_UCM_REQ];
+    zero_before = mon_req_zero[0] + mon_req_zero[1];
+    outstanding_limit = 96;
+    run_cycles(3000);
+    if (delivered_to[1][SINK_HT_REQ] + delivered_to[1][SINK_UCM_REQ] != req_before)
+      fail("requests delivered while their consumers were stalled");
+    if (delivered_to[1][SINK_ISE_FWD] + delivered_to[1][SINK_HT_RSP] + delivered_to[1][SINK_UCM_RSP] +
+        delivered_to[1][SINK_RRT_RSP] - fwd_rsp_before < 200)
+      fail("forwards and responses stopped behind stalled requests");
+    if (mon_req_zero[0] + mon_req_zero[1] == zero_before && mon_req_zero[0] + mon_req_zero[1] == 0)
+      fail("request credits never ran out during the stall");
+    $display(
+        "%s: requests stalled, %0d forwards and responses still delivered", name,
+        delivered_to[1][SINK_ISE_FWD] + delivered_to[1][SINK_HT_RSP] + delivered_to[1][SINK_UCM_RSP] + delivered_to[1][SINK_RRT_RSP] - fwd_rsp_before);
+    sink_stall[1][SINK_HT_REQ] = 1'b0;
+    sink_stall[1][SINK_UCM_REQ] = 1'b0;
+    outstanding_limit = 48;
+    run_cycles(2000);
+    drain("link");
+    for (int d = 0; d < DUTS; d++) begin
+      if (crc_logs[d] != 0 || other_logs[d] != 0)
+        fail($sformatf("dut %0d logged errors on a clean link", d));
+    end
+  endtask
+
+  task automatic test_replay();
+    set_links(4, 8, 4);
+    randomize_routes();
+    start(20);
+    generate_on = 1'b1;
+    run_cycles(4000);
+
+    // Corrupt data heads, tails and the flits that carry naks
+    for (int round = 0; round < 6; round++) begin
+      corrupt_once(round % LINKS, int'(FT_DHEAD), 1'b0);
+      corrupt_once((round + 1) % LINKS, int'(FT_DTAIL), 1'b0);
+      corrupt_once((round + 2) % LINKS, 0, 1'b1);
+      corrupt_once((round + 3) % LINKS, int'(FT_IDLE), 1'b0);
+      run_cycles(300);
+    end
+    run_cycles(4000);
+    set_links(4, 0, 0);
+    drain("replay");
+    for (int d = 0; d < DUTS; d++) begin
+      if (crc_logs[d] == 0) fail($sformatf("dut %0d logged no CRC error", d));
+      if (other_logs[d] != 0) fail($sformatf("dut %0d logged an error other than CRC", d));
+      if (replay_events[d] == 0) fail($sformatf("dut %0d counted no replay", d));
+    end
+    $display("%s: CRC logs %0d/%0d, replays %0d/%0d", name, crc_logs[0], crc_logs[1],
+             replay_events[0], replay_events[1]);
+  endtask
+
+  task automatic test_replay_full();
+    int waited;
+    set_links(40, 0, 0);
+    randomize_routes();
+    for (int n = 0; n < MAX_NODES; n++) route[0][n] = ROUTE_PORT0;
+    source_rate = '{0, 0, 0, 300, 600, 0};
+    sink_ready_permille = 1000;
+    pool_ready_permille = 1000;
+    outstanding_limit = 100;
+    start(20);
+    generate_on = 1'b1;
+
+    // Wait for a full replay buffer on port 0 of node 0
+    waited = 0;
+    while (g_dut[0].u_fpl.g_port[0].u_tx.unacked < 8'(g_dut[0].u_fpl.REPLAY_DEPTH) && waited < 20000) begin
+      run_cycles(1);
+      waited++;
+    end
+    if (waited >= 20000) fail("replay buffer never filled");
+    $display("%s: replay buffer full at cycle %0d", name, cycle);
+    corrupt_once(0, int'(FT_DHEAD), 1'b0);
+    corrupt_once(2, 0, 1'b1);
+    run_cycles(3000);
+    drain("replay_full");
+    if (replay_events[0] == 0) fail("no replay after the lost nak");
+  endtask
+
+  task automatic test_reset();
+    set_links(3, 0, 0);
+    randomize_routes();
+    start(20);
+    generate_on = 1'b1;
+    run_cycles(3000);
+
+    // Reset everything in mid-traffic
+    $display("%s: reset with %0d packets outstanding", name, expected.size());
+    rst_n <= 1'b0;
+    generate_on = 1'b0;
+    run_cycles(1);
+    scoreboard_reset();
+    run_cycles(4);
+    scoreboard_reset();
+
+    // Offer a packet on every source in the first cycle after reset
+    first_cycle_push = 1'b1;
+    for (int s = 0; s < SOURCES; s++) source_rate[s] = 1000;
+    rst_n   <= 1'b1;
+    running <= 1'b1;
+    run_cycles(1);
+    @(negedge clk);
+    first_cycle_push = 1'b0;
+    source_rate = '{150, 100, 100, 150, 150, 100};
+    if (expected.size() == 0) fail("no packet offered after reset");
+    last_progress = cycle;
+    run_cycles(500);
+    drain("first packets after reset");
+    generate_on = 1'b1;
+    run_cycles(3000);
+    drain("reset");
+  endtask
+
+  initial begin
+    name = test_name();
+    $display("%s: start", name);
+    if (!crc_known_answer()) fail("testbench CRC-32C fails its known answer");
+    replay_timeout = LINK_TIMEOUT_W'(300);
+    replay_limit = LINK_LIMIT_W'(0);
+    source_rate = '{150, 100, 100, 150, 150, 100};
+    for (int l = 0; l < LINKS; l++) begin
+      arm_valid[l] = 1'b0;
+      arm_type[l]  = 0;
+      arm_nak[l]   = 1'b0;
+    end
+    for (int d = 0; d < DUTS; d++) begin
+      crc_logs[d] = 0;
+      other_logs[d] = 0;
+      replay_events[d] = 0;
+      for (int s = 0; s < SOURCES; s++) begin
+        sink_stall[d][s]   = 1'b0;
+        delivered_to[d][s] = 0;
+      end
+    end
+    scoreboard_reset();
+    case (name)
+      "fpl_link": test_link();
+      "fpl_replay": test_replay();
+      "fpl_replay_full": test_replay_full();
+      "fpl_reset": test_reset();
+      default: fail($sformatf("unknown test %s", name));
+    endcase
+    check_errors("end of test");
+    if (delivered == 0) fail("nothing delivered");
+    $display("%s: %0d packets delivered, %0d new flits, %0d replayed flits", name, delivered,
+             mon_new[0] + mon_new[1] + mon_new[2] + mon_new[3],
+             mon_replayed[0] + mon_replayed[1] + mon_replayed[2] + mon_replayed[3]);
+    $display("%s: %0d naks sent", name, mon_naks[0] + mon_naks[1] + mon_naks[2] + mon_naks[3]);
+    $display("%s: link model corrupted %0d and dropped %0d flits", name,
+             corrupted[0] + corrupted[1] + corrupted[2] + corrupted[3],
+             dropped[0] + dropped[1] + dropped[2] + dropped[3]);
+    pass();
+    $finish;
+  end
+
+  // End any run that goes on far too long
+  initial begin
+    #4_000_000;
+    fail("cycle limit reached");
+  end
+
+endmodule

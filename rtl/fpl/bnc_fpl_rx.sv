@@ -1,0 +1,538 @@
+// Fabric port receiver
+
+module bnc_fpl_rx
+  import bnc_pkg::*;
+#(
+    parameter int REQ_DEPTH  = 8,
+    parameter int FWD_DEPTH  = 16,
+    parameter int RSP_DEPTH  = 32,
+    parameter int BEAT_DEPTH = 4,
+    parameter int ID_DEPTH   = 4,
+    parameter int LAND_DEPTH = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic running,
+
+    // Fabric input
+    input logic      rx_valid,
+    input fab_flit_t rx_flit,
+
+    // Link state of the far end for the local transmitter
+    output logic                        far_valid,
+    output seq_t                        far_ack,
+    output logic                        far_nak,
+    output fab_credit_t [FAB_VNETS-1:0] far_credit,
+
+    // Receiver state carried by the local transmitter
+    output seq_t                        local_ack,
+    output logic                        local_nak,
+    input  logic                        local_nak_taken,
+    output fab_credit_t [FAB_VNETS-1:0] local_credit,
+
+    // Request credit release, paced by the pool reservations held for requests
+    output fab_credit_t req_window,
+    output logic        req_release_want,
+    input  logic        req_release,
+    output logic        req_data_head,
+    output lb_class_e   req_data_class,
+
+    // Pool allocation
+    output logic      alloc_request,
+    output lb_class_e alloc_class,
+    input  logic      alloc_grant,
+    input  lb_id_t    alloc_id,
+
+    // Pool writes
+    output logic                    wr_valid,
+    input  logic                    wr_ready,
+    output lb_id_t                  wr_id,
+    output logic   [BEAT_IDX_W-1:0] wr_beat,
+    output beat_t                   wr_data,
+    output logic                    wr_poison,
+
+    // Virtual network queue heads
+    output logic [FAB_VNETS-1:0] head_valid,
+    output pkt_t [FAB_VNETS-1:0] head_pkt,
+    input  logic [FAB_VNETS-1:0] head_pop,
+
+    // Status and errors
+    output logic link_good,
+    output logic link_error,
+    output logic alloc_error,
+    output pa_t  alloc_error_addr
+);
+
+  localparam int TicketW = 6;
+  localparam int SideW = $bits(fab_sideband_t);
+  localparam logic [CRC_W-1:0] CrcInit = '1;
+  localparam int QueueDepth[FAB_VNETS] = '{REQ_DEPTH, FWD_DEPTH, RSP_DEPTH};
+
+  typedef logic [TicketW-1:0] ticket_t;
+
+  typedef struct packed {
+    vnet_e   vnet;
+    pkt_t    pkt;
+    ticket_t ticket;
+  } entry_t;
+
+  typedef struct packed {
+    logic [BEAT_IDX_W-1:0] beat;
+    logic                  poison;
+    beat_t                 data;
+  } beat_entry_t;
+
+  typedef struct packed {
+    logic   ok;
+    lb_id_t id;
+  } id_entry_t;
+
+  // Data packets waiting to land must fit half the ticket space
+  if (LAND_DEPTH + ID_DEPTH + 2 >= (1 << (TicketW - 1))) begin : g_ticket_check
+    $error("bnc_fpl_rx: landing depth exceeds the data ticket space");
+  end
+
+  if (REQ_DEPTH > (1 << (FAB_CREDIT_W - 1)) || FWD_DEPTH > (1 << (FAB_CREDIT_W - 1)) ||
+      RSP_DEPTH > (1 << (FAB_CREDIT_W - 1))) begin : g_credit_check
+    $error("bnc_fpl_rx: queue depths exceed half the credit counter space");
+  end
+
+  function automatic lb_class_e receive_class(input fab_op_e opcode, input logic to_home);
+    if (opcode == F_PUTM) return LB_CLS_HT;
+    if (opcode inside {F_UC_WR, F_UC_DATA}) return LB_CLS_UC;
+    if (to_home) return LB_CLS_HT;
+    return LB_CLS_RRT;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Input flop and CRC
+  // -------------------------------------------------------------------------
+
+  logic                  in_valid_q;
+  fab_flit_t             in_flit_q;
+  logic      [CRC_W-1:0] crc_calc;
+  logic                  crc_valid_q;
+  fab_flit_t             crc_flit_q;
+  logic      [CRC_W-1:0] crc_calc_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_q  <= 1'b0;
+      crc_valid_q <= 1'b0;
+    end else begin
+      in_valid_q  <= running && rx_valid;
+      crc_valid_q <= running && in_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    in_flit_q  <= rx_flit;
+    crc_flit_q <= in_flit_q;
+    crc_calc_q <= ~crc_calc;
+  end
+
+  bnc_crc32c #(
+      .DATA_W(FAB_CRC_COVER_W)
+  ) u_crc (
+      .crc_in (CrcInit),
+      .data_in({in_flit_q.sb[SideW-1:CRC_W], in_flit_q.payload}),
+      .crc_out(crc_calc)
+  );
+
+  // -------------------------------------------------------------------------
+  // CRC and sequence check
+  // -------------------------------------------------------------------------
+
+  fab_sideband_t                            side;
+  logic                                     crc_ok;
+  logic                                     good;
+  logic                                     sequenced;
+  logic                                     data_flit;
+  seq_t                                     expected_q;
+  seq_t                                     ack_q;
+  seq_t                                     seq_ahead;
+  logic                                     in_order;
+  logic                                     gap;
+  logic                                     room;
+  logic                                     accept;
+  logic                                     error;
+  logic                                     episode_q;
+  logic                                     nak_q;
+  logic                                     good_seen_q;
+  logic          [$clog2(BEAT_DEPTH+1)-1:0] beat_count;
+  logic          [$clog2(LAND_DEPTH+1)-1:0] land_count;
+
+  assign side = crc_flit_q.sb;
+  assign crc_ok = crc_calc_q == side.crc;
+  assign good = crc_valid_q && crc_ok;
+  assign sequenced = side.ftype != FT_IDLE;
+  assign data_flit = side.ftype inside {FT_DHEAD, FT_DTAIL};
+  assign seq_ahead = side.seq - expected_q;
+  assign in_order = seq_ahead == '0;
+  assign gap = !in_order && !seq_ahead[FAB_SEQ_W-1];
+
+  // Keep room for the flit already in the queue stage
+  assign room = (land_count <= $bits(
+      land_count
+  )'(LAND_DEPTH - 2)) && (!data_flit || (beat_count <= $bits(
+      beat_count
+  )'(BEAT_DEPTH - 2)));
+  assign accept = good && sequenced && in_order && room;
+  assign error = crc_valid_q && (!crc_ok || (sequenced && (gap || (in_order && !room))));
+
+  // Take acks and credits from every good flit
+  logic                        far_valid_q;
+  seq_t                        far_ack_q;
+  logic                        far_nak_q;
+  fab_credit_t [FAB_VNETS-1:0] far_credit_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      far_valid_q  <= 1'b0;
+      far_ack_q    <= '1;
+      far_nak_q    <= 1'b0;
+      far_credit_q <= '0;
+      expected_q   <= '0;
+      ack_q        <= '1;
+      episode_q    <= 1'b0;
+      nak_q        <= 1'b0;
+      good_seen_q  <= 1'b0;
+    end else begin
+      far_valid_q <= good;
+      if (good) begin
+        far_ack_q    <= side.ack;
+        far_nak_q    <= side.nak;
+        far_credit_q <= side.credit;
+        good_seen_q  <= 1'b1;
+      end
+      if (accept) begin
+        expected_q <= expected_q + seq_t'(1);
+        ack_q      <= expected_q;
+      end
+
+      // Send one nak per error episode
+      if (error && !episode_q) begin
+        episode_q <= 1'b1;
+        nak_q     <= 1'b1;
+      end else begin
+        if (accept) begin
+          episode_q <= 1'b0;
+        end
+        if (local_nak_taken) begin
+          nak_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign far_valid  = far_valid_q;
+  assign far_ack    = far_ack_q;
+  assign far_nak    = far_nak_q;
+  assign far_credit = far_credit_q;
+  assign local_ack  = ack_q;
+  assign local_nak  = nak_q;
+  assign link_good  = good_seen_q;
+  // Log every bad CRC and the gap that opens an episode, but not a flit
+  // refused for pool write room, which is flow control
+  assign link_error = crc_valid_q && (!crc_ok || (sequenced && gap && !episode_q));
+
+  // Commit a pool reservation for each request that carries data
+  assign req_data_head  = accept && (side.ftype == FT_DHEAD) && (side.vnet == VN_REQ);
+  assign req_data_class = receive_class(side.hdr.opcode, side.hdr.to_home);
+
+  // -------------------------------------------------------------------------
+  // Queue stage
+  // -------------------------------------------------------------------------
+
+  logic       acc_valid_q;
+  flit_type_e acc_ftype_q;
+  vnet_e      acc_vnet_q;
+  fab_hdr_t   acc_hdr_q;
+  logic       acc_poison_q;
+  beat_t      acc_data_q;
+  logic       acc_ctrl;
+  logic       acc_head;
+  logic       acc_tail;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acc_valid_q <= 1'b0;
+    end else begin
+      acc_valid_q <= accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    acc_ftype_q  <= side.ftype;
+    acc_vnet_q   <= side.vnet;
+    acc_hdr_q    <= side.hdr;
+    acc_poison_q <= side.poison;
+    acc_data_q   <= crc_flit_q.payload;
+  end
+
+  assign acc_ctrl = acc_valid_q && (acc_ftype_q == FT_CTRL);
+  assign acc_head = acc_valid_q && (acc_ftype_q == FT_DHEAD);
+  assign acc_tail = acc_valid_q && (acc_ftype_q == FT_DTAIL);
+
+  // Allocate the buffer of a data packet in its consumer's class
+  fab_hdr_t cur_hdr_q;
+  lb_id_t   cur_id_q;
+  logic     cur_ok_q;
+  logic     want_q;
+  logic     tail_ok;
+  lb_id_t   tail_id;
+  ticket_t  ticket_q;
+
+  assign alloc_request = acc_head || want_q;
+  assign alloc_class = acc_head ? receive_class(
+      acc_hdr_q.opcode, acc_hdr_q.to_home
+  ) : receive_class(
+      cur_hdr_q.opcode, cur_hdr_q.to_home
+  );
+  assign tail_ok = cur_ok_q || alloc_grant;
+  assign tail_id = cur_ok_q ? cur_id_q : alloc_id;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cur_ok_q <= 1'b0;
+      want_q <= 1'b0;
+      ticket_q <= '0;
+      cur_hdr_q <= '0;
+      cur_id_q <= '0;
+    end else begin
+      if (acc_head) begin
+        cur_hdr_q <= acc_hdr_q;
+        cur_ok_q  <= alloc_grant;
+        want_q    <= !alloc_grant;
+      end else if (acc_tail) begin
+        want_q   <= 1'b0;
+        ticket_q <= ticket_q + ticket_t'(1);
+      end else if (alloc_grant) begin
+        cur_ok_q <= 1'b1;
+        want_q   <= 1'b0;
+      end
+      if (alloc_grant) begin
+        cur_id_q <= alloc_id;
+      end
+    end
+  end
+
+  assign alloc_error      = acc_tail && !tail_ok;
+  assign alloc_error_addr = cur_hdr_q.addr;
+
+  // Hold beats and buffer IDs until the pool takes them
+  logic                                 beat_push;
+  beat_entry_t                          beat_in;
+  // The room check before acceptance keeps these queues from overflowing,
+  // and bnc_fpl_chk asserts it, so their ready outputs are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                 beat_ready;
+  logic                                 id_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                 beat_valid;
+  beat_entry_t                          beat_head;
+  logic                                 beat_pop;
+  logic                                 id_push;
+  id_entry_t                            id_in;
+  logic                                 id_valid;
+  id_entry_t                            id_head;
+  logic                                 id_pop;
+  logic                                 skip;
+  ticket_t                              written_q;
+  logic        [$clog2(ID_DEPTH+1)-1:0] unused_id_count;
+
+  assign beat_push = acc_head || acc_tail;
+  assign beat_in = '{
+          beat: acc_tail ? BEAT_IDX_W'(1) : '0,
+          poison: acc_poison_q,
+          data: acc_data_q
+      };
+  assign id_push = alloc_grant || alloc_error;
+  assign id_in = '{ok: alloc_grant, id: alloc_id};
+
+  bnc_fifo #(
+      .WIDTH($bits(beat_entry_t)),
+      .DEPTH(BEAT_DEPTH)
+  ) u_beats (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (beat_push),
+      .in_ready (beat_ready),
+      .in_data  (beat_in),
+      .out_valid(beat_valid),
+      .out_ready(beat_pop),
+      .out_data (beat_head),
+      .count    (beat_count)
+  );
+
+  bnc_fifo #(
+      .WIDTH($bits(id_entry_t)),
+      .DEPTH(ID_DEPTH)
+  ) u_ids (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (id_push),
+      .in_ready (id_ready),
+      .in_data  (id_in),
+      .out_valid(id_valid),
+      .out_ready(id_pop),
+      .out_data (id_head),
+      .count    (unused_id_count)
+  );
+
+  // Drop the beats of a packet that got no buffer
+  assign wr_valid  = beat_valid && id_valid && id_head.ok;
+  assign skip      = beat_valid && id_valid && !id_head.ok;
+  assign beat_pop  = (wr_valid && wr_ready) || skip;
+  assign id_pop    = beat_pop && (beat_head.beat == BEAT_IDX_W'(1));
+  assign wr_id     = id_head.id;
+  assign wr_beat   = beat_head.beat;
+  assign wr_data   = beat_head.data;
+  assign wr_poison = beat_head.poison;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else if (id_pop) begin
+      written_q <= written_q + ticket_t'(1);
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Landing, virtual network queues and credit return
+  // -------------------------------------------------------------------------
+
+  // Packets land in arrival order and enter their network's queue once their
+  // data is in the pool, so no packet overtakes another of its network. A
+  // control packet skips the landing queue when it is empty.
+  logic                    land_push;
+  entry_t                  land_in;
+  logic                    land_valid;
+  entry_t                  land_head;
+  logic                    land_pop;
+  logic                    land_empty;
+  ticket_t                 behind;
+  logic    [FAB_VNETS-1:0] queue_push;
+  pkt_t                    queue_in;
+  logic    [FAB_VNETS-1:0] queue_valid;
+  pkt_t    [FAB_VNETS-1:0] queue_head;
+  vnet_e                   queue_vnet;
+  logic                    bypass;
+
+  // The room check before acceptance keeps the landing queue from overflowing
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                    land_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    land_in = '0;
+    land_in.vnet = acc_vnet_q;
+    if (acc_tail) begin
+      land_in.pkt.hdr      = cur_hdr_q;
+      land_in.pkt.has_data = 1'b1;
+      land_in.pkt.buffer   = tail_id;
+      land_in.ticket       = ticket_q;
+    end else begin
+      land_in.pkt.hdr = acc_hdr_q;
+    end
+  end
+
+  assign land_empty = land_count == '0;
+  assign bypass     = acc_ctrl && land_empty;
+  assign land_push  = (acc_ctrl && !land_empty) || (acc_tail && tail_ok);
+
+  bnc_fifo #(
+      .WIDTH($bits(entry_t)),
+      .DEPTH(LAND_DEPTH)
+  ) u_land (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (land_push),
+      .in_ready (land_ready),
+      .in_data  (land_in),
+      .out_valid(land_valid),
+      .out_ready(land_pop),
+      .out_data (land_head),
+      .count    (land_count)
+  );
+
+  // Move a packet on once both beats are in the pool
+  assign behind     = written_q - land_head.ticket - ticket_t'(1);
+  assign land_pop   = land_valid && (!land_head.pkt.has_data || !behind[TicketW-1]);
+  assign queue_in   = bypass ? land_in.pkt : land_head.pkt;
+  assign queue_vnet = bypass ? acc_vnet_q : land_head.vnet;
+
+  always_comb begin
+    for (int v = 0; v < FAB_VNETS; v++) begin
+      queue_push[v] = (bypass || land_pop) && (queue_vnet == vnet_e'(v));
+    end
+  end
+
+  // Credits keep the queues from overflowing, and bnc_fpl_chk asserts it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [FAB_VNETS-1:0] queue_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar v = 0; v < FAB_VNETS; v++) begin : g_queue
+    logic [$clog2(QueueDepth[v]+1)-1:0] unused_queue_count;
+
+    bnc_fifo #(
+        .WIDTH($bits(pkt_t)),
+        .DEPTH(QueueDepth[v])
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (queue_push[v]),
+        .in_ready (queue_ready[v]),
+        .in_data  (queue_in),
+        .out_valid(queue_valid[v]),
+        .out_ready(head_pop[v]),
+        .out_data (queue_head[v]),
+        .count    (unused_queue_count)
+    );
+  end
+
+  assign head_valid = queue_valid;
+  assign head_pkt   = queue_head;
+
+  // Return credits when the consumer takes a packet
+  fab_credit_t [FAB_VNETS-1:0] freed_q;
+  fab_credit_t [FAB_VNETS-1:0] returned;
+  fab_credit_t                 req_pending_q;
+  fab_credit_t                 req_received_q;
+
+  always_comb begin
+    for (int v = 0; v < FAB_VNETS; v++) begin
+      returned[v] = '0;
+      if (head_pop[v]) begin
+        returned[v] = queue_head[v].has_data ? fab_credit_t'(2) : fab_credit_t'(1);
+      end
+      if (alloc_error && (acc_vnet_q == vnet_e'(v))) begin
+        returned[v] = returned[v] + fab_credit_t'(2);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      freed_q[VN_REQ] <= '0;
+      freed_q[VN_FWD] <= fab_credit_t'(FWD_DEPTH);
+      freed_q[VN_RSP] <= fab_credit_t'(RSP_DEPTH);
+      req_pending_q   <= fab_credit_t'(REQ_DEPTH);
+      req_received_q  <= '0;
+    end else begin
+      freed_q[VN_REQ] <= freed_q[VN_REQ] + fab_credit_t'(req_release);
+      freed_q[VN_FWD] <= freed_q[VN_FWD] + returned[VN_FWD];
+      freed_q[VN_RSP] <= freed_q[VN_RSP] + returned[VN_RSP];
+      req_pending_q   <= req_pending_q + returned[VN_REQ] - fab_credit_t'(req_release);
+      if (accept && (side.vnet == VN_REQ)) begin
+        req_received_q <= req_received_q + fab_credit_t'(1);
+      end
+    end
+  end
+
+  assign local_credit     = freed_q;
+  assign req_window       = freed_q[VN_REQ] - req_received_q;
+  assign req_release_want = req_pending_q != '0;
+
+endmodule
