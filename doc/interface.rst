@@ -1393,7 +1393,7 @@ Constants
      - 16
      - Initial offer to the socket, in beats.
    * - Controller credits, fabric REQ
-     - 16
+     - 8
      - Initial offer per port, in flits.
    * - Controller credits, fabric FWD
      - 16
@@ -1402,5 +1402,5 @@ Constants
      - 32
      - Initial offer per port, in flits.
    * - ``FAB_REPLAY_DEPTH``
-     - 64
+     - 32
      - Sequenced flits stored per port.

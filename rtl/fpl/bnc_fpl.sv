@@ -7,10 +7,10 @@ module bnc_fpl
     /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned NUM_NODES = 32,
     /* verilator lint_on UNUSEDPARAM */
-    parameter int REPLAY_DEPTH = 32,
-    parameter int REQ_DEPTH = 8,
-    parameter int FWD_DEPTH = 16,
-    parameter int RSP_DEPTH = 32
+    parameter int REPLAY_DEPTH = FAB_REPLAY_DEPTH,
+    parameter int REQ_DEPTH = FAB_RX_REQ_CREDITS,
+    parameter int FWD_DEPTH = FAB_RX_FWD_CREDITS,
+    parameter int RSP_DEPTH = FAB_RX_RSP_CREDITS
 ) (
     input logic clk,
     input logic rst_n,

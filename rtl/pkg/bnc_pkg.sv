@@ -62,8 +62,8 @@ package bnc_pkg;
   localparam int unsigned FAB_CREDIT_W = 8;
   localparam int unsigned CRC_W = 32;
   localparam int unsigned FAB_INFO_W = 8;
-  localparam int unsigned FAB_REPLAY_DEPTH = 64;
-  localparam int unsigned FAB_RX_REQ_CREDITS = 16;
+  localparam int unsigned FAB_REPLAY_DEPTH = 32;
+  localparam int unsigned FAB_RX_REQ_CREDITS = 8;
   localparam int unsigned FAB_RX_FWD_CREDITS = 16;
   localparam int unsigned FAB_RX_RSP_CREDITS = 32;
 
