@@ -1381,16 +1381,16 @@ Constants
      - 1024
      - Fabric delivery time under which the completion bound holds.
    * - Controller credits, socket REQ
-     - 16
-     - Initial offer to the socket.
-   * - Controller credits, socket SNP
      - 8
      - Initial offer to the socket.
+   * - Controller credits, socket SNP
+     - 4
+     - Initial offer to the socket.
    * - Controller credits, socket RSP
-     - 16
+     - 8
      - Initial offer to the socket.
    * - Controller credits, socket DAT
-     - 16
+     - 8
      - Initial offer to the socket, in beats.
    * - Controller credits, fabric REQ
      - 8

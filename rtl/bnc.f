@@ -41,8 +41,21 @@ rtl/lbp/bnc_lbp.sv
 rtl/fpl/bnc_fpl_tx.sv
 rtl/fpl/bnc_fpl_rx.sv
 rtl/fpl/bnc_fpl.sv
+rtl/sla/bnc_sla_pkg.sv
+rtl/sla/bnc_sla_mq.sv
+rtl/sla/bnc_sla_cat.sv
+rtl/sla/bnc_sla_rx.sv
+rtl/sla/bnc_sla_req.sv
+rtl/sla/bnc_sla_tx.sv
+rtl/sla/bnc_sla.sv
 
 // Directory bank pipeline
+rtl/dir/bnc_dir_marks.sv
+rtl/dir/bnc_dir_bank.sv
+rtl/dir/bnc_dir.sv
+rtl/rld/bnc_rld.sv
+rtl/exd/bnc_exd_sharers.sv
+rtl/exd/bnc_exd.sv
 
 // Top
 rtl/top/bnc_top.sv

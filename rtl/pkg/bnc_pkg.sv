@@ -48,10 +48,10 @@ package bnc_pkg;
   localparam int unsigned SL_MSG_CREDIT_W = 3;
   localparam int unsigned SL_DAT_CREDIT_W = 2;
   localparam int unsigned SL_FIRST_RSP_BOUND = 64;
-  localparam int unsigned SL_RX_REQ_CREDITS = 16;
-  localparam int unsigned SL_RX_SNP_CREDITS = 8;
-  localparam int unsigned SL_RX_RSP_CREDITS = 16;
-  localparam int unsigned SL_RX_DAT_CREDITS = 16;
+  localparam int unsigned SL_RX_REQ_CREDITS = 8;
+  localparam int unsigned SL_RX_SNP_CREDITS = 4;
+  localparam int unsigned SL_RX_RSP_CREDITS = 8;
+  localparam int unsigned SL_RX_DAT_CREDITS = 8;
   localparam int unsigned REQ_COMPLETION_BOUND = 32768;
   localparam int unsigned FAB_DELIVERY_BOUND = 1024;
 

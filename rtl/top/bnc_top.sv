@@ -163,6 +163,58 @@ module bnc_top
       .rd_fab1(lbr_fab1)
   );
 
+  // Socket link agent
+  bnc_sla #(
+      .NUM_NODES(NUM_NODES)
+  ) u_sla (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sl_rx_valid(sl_rx_valid),
+      .sl_rx_flit(sl_rx_flit),
+      .sl_tx_valid(sl_tx_valid),
+      .sl_tx_flit(sl_tx_flit),
+      .cfg(cfg),
+      .amap(amap_sock),
+      .rrt_req(sla_rrt_req),
+      .ucm_req(sla_ucm_req),
+      .rrt_cmp(rrt_cmp),
+      .ucm_cmp(ucm_cmp),
+      .ht_sock(ht_sock),
+      .ise_sock(ise_sock),
+      .sock_snp(sock_snp),
+      .cat(cat),
+      .lb(lb_sla),
+      .lb_wr(lbw_sla),
+      .lb_rd(lbr_sla),
+      .err(err_sla)
+  );
+
+  // Remote-line directory
+  bnc_rld #(
+      .RLD_SETS(RLD_SETS),
+      .DIR_BANKS(DIR_BANKS)
+  ) u_rld (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .rrt(rld_rrt),
+      .ise(rld_ise),
+      .err(err_rld)
+  );
+
+  // Export directory
+  bnc_exd #(
+      .EXD_SETS(EXD_SETS),
+      .DIR_BANKS(DIR_BANKS),
+      .NUM_NODES(NUM_NODES)
+  ) u_exd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .ht(exd_ht),
+      .err(err_exd)
+  );
+
   // Fabric packet layer
   bnc_fpl #(
       .NUM_NODES(NUM_NODES)

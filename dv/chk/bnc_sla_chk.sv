@@ -1,0 +1,434 @@
+// Socket link agent checker
+
+module bnc_sla_chk
+  import bnc_pkg::*;
+  import bnc_sla_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic running,
+
+    // Socket link
+    input logic sl_rx_valid,
+    // Credits carried by received flits are checked on the transmit side
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sl_flit_t sl_rx_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic sl_tx_valid,
+    input sl_flit_t sl_tx_flit,
+
+    // Handshakes driven by the link agent
+    input logic rrt_req_valid,
+    input logic rrt_req_ready,
+    input logic [$bits(sla_disp_t)-1:0] rrt_req_payload,
+    input logic ucm_req_valid,
+    input logic ucm_req_ready,
+    input logic [$bits(sla_disp_t)-1:0] ucm_req_payload,
+    input logic snp_req_valid,
+    input logic snp_req_ready,
+    input sla_snp_t snp_req_payload,
+    input logic ht_rsp_valid,
+    input logic ht_rsp_ready,
+    input sla_rsp_t ht_rsp_payload,
+    input logic ise_rsp_valid,
+    input logic ise_rsp_ready,
+    input sla_rsp_t ise_rsp_payload,
+    input logic wr_valid,
+    input logic wr_ready,
+    input lb_id_t wr_id,
+    input logic rd_req_valid,
+    input logic rd_req_ready,
+    input lb_id_t rd_req_id,
+
+    // Handshakes driven toward the link agent
+    input logic rrt_cmp_valid,
+    input logic rrt_cmp_ready,
+    input sla_cmp_t rrt_cmp_payload,
+    input logic ucm_cmp_valid,
+    input logic ucm_cmp_ready,
+    input sla_cmp_t ucm_cmp_payload,
+    input logic ht_req_valid,
+    input logic ht_req_ready,
+    input sla_ht_t ht_req_payload,
+    input logic snp_rsp_valid,
+    input logic snp_rsp_ready,
+    input sla_ht_t snp_rsp_payload,
+    input logic ise_req_valid,
+    input logic ise_req_ready,
+    input sla_snp_t ise_req_payload,
+    input logic rd_rsp_valid,
+    input logic rd_rsp_ready,
+
+    // Credits on the transmit side
+    input sla_credit_count_t credit_req,
+    input sla_credit_count_t credit_snp,
+    input sla_credit_count_t credit_rsp,
+    input sla_credit_count_t credit_dat,
+    input sl_credit_t credit_in,
+    input sla_credit_count_t used_req,
+    input sla_credit_count_t used_snp,
+    input sla_credit_count_t used_rsp,
+    input logic data_send,
+
+    // Credits on the receive side
+    input logic [4:0] owe_req,
+    input logic [4:0] owe_snp,
+    input logic [4:0] owe_rsp,
+    input logic [4:0] owe_dat,
+
+    // Queues guarded by credits
+    input logic [$clog2(SLA_REQ_DEPTH+1)-1:0] req_count,
+    input logic [SL_MSG_SLOTS-1:0] req_push,
+    input logic [$clog2(SLA_SNP_DEPTH+1)-1:0] snp_count,
+    input logic [SL_MSG_SLOTS-1:0] snp_push,
+    input logic [$clog2(SLA_RSP_DEPTH+1)-1:0] ht_msg_count,
+    input logic [SL_MSG_SLOTS-1:0] ht_msg_push,
+    input logic [$clog2(SLA_RSP_DEPTH+1)-1:0] ise_msg_count,
+    input logic [SL_MSG_SLOTS-1:0] ise_msg_push,
+    input logic [$clog2(SLA_REQ_DEPTH+1)-1:0] order_count,
+    input logic [SL_MSG_SLOTS-1:0] order_push,
+    input logic dat_push,
+    input logic dat_in_ready,
+    input logic wbuf_push,
+    input logic wbuf_in_ready,
+    input logic first_push,
+    input logic first_in_ready,
+    input logic disp_push,
+    input logic disp_in_ready,
+    input logic beat_push,
+    input logic beat_in_ready,
+    input logic order_pop,
+    input logic order_valid,
+
+    // Map pipeline
+    input logic amap_result_valid,
+    input logic map_stage2_valid,
+
+    // CompAck table
+    input logic cat_insert_valid,
+    input logic cat_full,
+    input logic [SL_MSG_SLOTS-1:0] ack_valid,
+    input logic [SL_MSG_SLOTS-1:0] ack_hit,
+    input logic [SLA_CAT_ENTRIES-1:0] cat_valid,
+    input line_addr_t [SLA_CAT_ENTRIES-1:0] cat_line,
+    input logic ise_fire,
+    input pa_t ise_addr
+);
+
+  localparam int unsigned CreditMax = (1 << SLA_CREDIT_W) - 1;
+
+  // Handshakes hold valid and payload until taken, and are never unknown
+  property hold_p(logic valid, logic ready, logic [511:0] payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  property known_p(logic valid, logic ready);
+    @(posedge clk) disable iff (!rst_n) !$isunknown(
+        {valid, ready}
+    );
+  endproperty
+
+  rrt_req_hold_a :
+  assert property (hold_p(rrt_req_valid, rrt_req_ready, 512'(rrt_req_payload)));
+  ucm_req_hold_a :
+  assert property (hold_p(ucm_req_valid, ucm_req_ready, 512'(ucm_req_payload)));
+  snp_req_hold_a :
+  assert property (hold_p(snp_req_valid, snp_req_ready, 512'(snp_req_payload)));
+  ht_rsp_hold_a :
+  assert property (hold_p(ht_rsp_valid, ht_rsp_ready, 512'(ht_rsp_payload)));
+  ise_rsp_hold_a :
+  assert property (hold_p(ise_rsp_valid, ise_rsp_ready, 512'(ise_rsp_payload)));
+  wr_hold_a :
+  assert property (hold_p(wr_valid, wr_ready, 512'(wr_id)));
+  rd_req_hold_a :
+  assert property (hold_p(rd_req_valid, rd_req_ready, 512'(rd_req_id)));
+  rrt_cmp_hold_a :
+  assert property (hold_p(rrt_cmp_valid, rrt_cmp_ready, 512'(rrt_cmp_payload)));
+  ucm_cmp_hold_a :
+  assert property (hold_p(ucm_cmp_valid, ucm_cmp_ready, 512'(ucm_cmp_payload)));
+  ht_req_hold_a :
+  assert property (hold_p(ht_req_valid, ht_req_ready, 512'(ht_req_payload)));
+  snp_rsp_hold_a :
+  assert property (hold_p(snp_rsp_valid, snp_rsp_ready, 512'(snp_rsp_payload)));
+  ise_req_hold_a :
+  assert property (hold_p(ise_req_valid, ise_req_ready, 512'(ise_req_payload)));
+  rd_rsp_hold_a :
+  assert property (hold_p(rd_rsp_valid, rd_rsp_ready, 512'(0)));
+
+  rrt_req_known_a :
+  assert property (known_p(rrt_req_valid, rrt_req_ready));
+  ucm_req_known_a :
+  assert property (known_p(ucm_req_valid, ucm_req_ready));
+  snp_req_known_a :
+  assert property (known_p(snp_req_valid, snp_req_ready));
+  ht_rsp_known_a :
+  assert property (known_p(ht_rsp_valid, ht_rsp_ready));
+  ise_rsp_known_a :
+  assert property (known_p(ise_rsp_valid, ise_rsp_ready));
+  wr_known_a :
+  assert property (known_p(wr_valid, wr_ready));
+  rd_req_known_a :
+  assert property (known_p(rd_req_valid, rd_req_ready));
+  rrt_cmp_known_a :
+  assert property (known_p(rrt_cmp_valid, rrt_cmp_ready));
+  ucm_cmp_known_a :
+  assert property (known_p(ucm_cmp_valid, ucm_cmp_ready));
+  ht_req_known_a :
+  assert property (known_p(ht_req_valid, ht_req_ready));
+  snp_rsp_known_a :
+  assert property (known_p(snp_rsp_valid, snp_rsp_ready));
+  ise_req_known_a :
+  assert property (known_p(ise_req_valid, ise_req_ready));
+  rd_rsp_known_a :
+  assert property (known_p(rd_rsp_valid, rd_rsp_ready));
+  tx_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(sl_tx_valid));
+  tx_flit_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) sl_tx_valid |-> !$isunknown(sl_tx_flit));
+
+  // Nothing leaves during reset or on the first cycle after it
+  tx_quiet_in_reset_a :
+  assert property (@(posedge clk) !rst_n |=> !sl_tx_valid);
+
+  // No credit is offered before running
+  no_early_credit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !running |=> !sl_tx_valid || sl_tx_flit.credit == '0);
+
+  // The socket's credits never go negative or past the counter
+  req_credit_a :
+  assert property (@(posedge clk) disable iff (!rst_n) used_req <= credit_req);
+  snp_credit_a :
+  assert property (@(posedge clk) disable iff (!rst_n) used_snp <= credit_snp);
+  rsp_credit_a :
+  assert property (@(posedge clk) disable iff (!rst_n) used_rsp <= credit_rsp);
+  dat_credit_a :
+  assert property (@(posedge clk) disable iff (!rst_n) data_send |-> credit_dat != '0);
+  credit_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(credit_req) + int'(credit_in.req) <= int'(CreditMax)
+      && int'(credit_snp) + int'(credit_in.snp) <= int'(CreditMax)
+      && int'(credit_rsp) + int'(credit_in.rsp) <= int'(CreditMax)
+      && int'(credit_dat) + int'(credit_in.dat) <= int'(CreditMax));
+
+  // Credits owed to the socket stay within the buffers
+  owe_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      owe_req <= 5'(SLA_REQ_DEPTH) && owe_snp <= 5'(SLA_SNP_DEPTH)
+      && owe_rsp <= 5'(SLA_RSP_DEPTH) && owe_dat <= 5'(SLA_DAT_DEPTH));
+
+  // The socket sends only against credits offered to it
+  int held_req;
+  int held_snp;
+  int held_rsp;
+  int held_dat;
+  int sent_req;
+  int sent_snp;
+  int sent_rsp;
+
+  always_comb begin
+    sent_req = 0;
+    sent_snp = 0;
+    sent_rsp = 0;
+    for (int slot = 0; slot < SL_MSG_SLOTS; slot++) begin
+      if (sl_rx_valid && sl_rx_flit.msg[slot].valid) begin
+        case (sl_chan_of(
+            sl_rx_flit.msg[slot].opcode
+        ))
+          SL_CH_REQ: sent_req++;
+          SL_CH_SNP: sent_snp++;
+          default:   sent_rsp++;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_req <= 0;
+      held_snp <= 0;
+      held_rsp <= 0;
+      held_dat <= 0;
+    end else begin
+      held_req <= held_req - sent_req + (sl_tx_valid ? int'(sl_tx_flit.credit.req) : 0);
+      held_snp <= held_snp - sent_snp + (sl_tx_valid ? int'(sl_tx_flit.credit.snp) : 0);
+      held_rsp <= held_rsp - sent_rsp + (sl_tx_valid ? int'(sl_tx_flit.credit.rsp) : 0);
+      held_dat <= held_dat - ((sl_rx_valid && sl_rx_flit.dat.valid) ? 1 : 0)
+          + (sl_tx_valid ? int'(sl_tx_flit.credit.dat) : 0);
+    end
+  end
+
+  socket_credit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sent_req <= held_req && sent_snp <= held_snp && sent_rsp <= held_rsp
+      && (!(sl_rx_valid && sl_rx_flit.dat.valid) || held_dat > 0));
+  offer_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_req <= int'(SLA_REQ_DEPTH) && held_snp <= int'(SLA_SNP_DEPTH)
+      && held_rsp <= int'(SLA_RSP_DEPTH) && held_dat <= int'(SLA_DAT_DEPTH));
+
+  // Queues guarded by credits never overflow
+  req_queue_a :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(req_count) + $countones(
+      req_push
+  ) <= int'(SLA_REQ_DEPTH));
+  snp_queue_a :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(snp_count) + $countones(
+      snp_push
+  ) <= int'(SLA_SNP_DEPTH));
+  ht_msg_queue_a :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(ht_msg_count) + $countones(
+      ht_msg_push
+  ) <= int'(SLA_RSP_DEPTH));
+  ise_msg_queue_a :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(ise_msg_count) + $countones(
+      ise_msg_push
+  ) <= int'(SLA_RSP_DEPTH));
+  order_queue_a :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(order_count) + $countones(
+      order_push
+  ) <= int'(SLA_REQ_DEPTH));
+  dat_queue_a :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_push |-> dat_in_ready);
+  wbuf_queue_a :
+  assert property (@(posedge clk) disable iff (!rst_n) wbuf_push |-> wbuf_in_ready);
+  first_queue_a :
+  assert property (@(posedge clk) disable iff (!rst_n) first_push |-> first_in_ready);
+  disp_queue_a :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_push |-> disp_in_ready);
+  beat_queue_a :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_in_ready);
+
+  // Write data always finds its request
+  write_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n) order_pop |-> order_valid);
+
+  // The map answers each lookup two cycles later
+  map_result_a :
+  assert property (@(posedge clk) disable iff (!rst_n) amap_result_valid == map_stage2_valid);
+
+  // CompAck table never overflows, and every CompAck finds its completion
+  cat_overflow_a :
+  assert property (@(posedge clk) disable iff (!rst_n) cat_insert_valid |-> !cat_full);
+  cat_ack_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (ack_valid & ~ack_hit) == '0);
+
+  // No snoop to a line that waits for its CompAck
+  logic snoop_hits_table;
+
+  always_comb begin
+    snoop_hits_table = 1'b0;
+    for (int entry = 0; entry < SLA_CAT_ENTRIES; entry++) begin
+      if (cat_valid[entry] && cat_line[entry] == line_of(ise_addr)) begin
+        snoop_hits_table = 1'b1;
+      end
+    end
+  end
+
+  snoop_after_ack_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ise_fire |-> !snoop_hits_table);
+
+  // Tags of the controller's own transactions fit their tables
+  ht_tag_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ht_req_valid |-> int'(ht_req_payload.tag) < int'(SLA_HT_TAGS));
+  ise_tag_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ise_req_valid |-> ise_req_payload.tag[SL_TAG_W-1:SLA_ISE_TAG_W] == 4'b1000);
+
+endmodule
+
+bind bnc_sla bnc_sla_chk u_bnc_sla_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .running          (cfg.running),
+    .sl_rx_valid      (sl_rx_valid),
+    .sl_rx_flit       (sl_rx_flit),
+    .sl_tx_valid      (sl_tx_valid),
+    .sl_tx_flit       (sl_tx_flit),
+    .rrt_req_valid    (rrt_req.valid),
+    .rrt_req_ready    (rrt_req.ready),
+    .rrt_req_payload  (u_req.head),
+    .ucm_req_valid    (ucm_req.valid),
+    .ucm_req_ready    (ucm_req.ready),
+    .ucm_req_payload  (u_req.head),
+    .snp_req_valid    (sock_snp.req_valid),
+    .snp_req_ready    (sock_snp.req_ready),
+    .snp_req_payload  (snp_data),
+    .ht_rsp_valid     (ht_sock.rsp_valid),
+    .ht_rsp_ready     (ht_sock.rsp_ready),
+    .ht_rsp_payload   (ht_rsp),
+    .ise_rsp_valid    (ise_sock.rsp_valid),
+    .ise_rsp_ready    (ise_sock.rsp_ready),
+    .ise_rsp_payload  (ise_rsp),
+    .wr_valid         (lb_wr.valid),
+    .wr_ready         (lb_wr.ready),
+    .wr_id            (lb_wr.id),
+    .rd_req_valid     (lb_rd.req_valid),
+    .rd_req_ready     (lb_rd.req_ready),
+    .rd_req_id        (lb_rd.req_id),
+    .rrt_cmp_valid    (rrt_cmp.valid),
+    .rrt_cmp_ready    (rrt_cmp.ready),
+    .rrt_cmp_payload  (rrt_data),
+    .ucm_cmp_valid    (ucm_cmp.valid),
+    .ucm_cmp_ready    (ucm_cmp.ready),
+    .ucm_cmp_payload  (ucm_data),
+    .ht_req_valid     (ht_sock.req_valid),
+    .ht_req_ready     (ht_sock.req_ready),
+    .ht_req_payload   (ht_req),
+    .snp_rsp_valid    (sock_snp.rsp_valid),
+    .snp_rsp_ready    (sock_snp.rsp_ready),
+    .snp_rsp_payload  (ht_answer),
+    .ise_req_valid    (ise_sock.req_valid),
+    .ise_req_ready    (ise_sock.req_ready),
+    .ise_req_payload  (ise_req),
+    .rd_rsp_valid     (lb_rd.rsp_valid),
+    .rd_rsp_ready     (lb_rd.rsp_ready),
+    .credit_req       (u_tx.credit_req_q),
+    .credit_snp       (u_tx.credit_snp_q),
+    .credit_rsp       (u_tx.credit_rsp_q),
+    .credit_dat       (u_tx.credit_dat_q),
+    .credit_in        (credit_in),
+    .used_req         (u_tx.used_req),
+    .used_snp         (u_tx.used_snp),
+    .used_rsp         (u_tx.used_rsp),
+    .data_send        (u_tx.data_send),
+    .owe_req          (u_rx.owe_req_q),
+    .owe_snp          (u_rx.owe_snp_q),
+    .owe_rsp          (u_rx.owe_rsp_q),
+    .owe_dat          (u_rx.owe_dat_q),
+    .req_count        (u_rx.req_count),
+    .req_push         (u_rx.slot_req),
+    .snp_count        (u_rx.snp_count),
+    .snp_push         (u_rx.slot_snp),
+    .ht_msg_count     (u_rx.ht_msg_count),
+    .ht_msg_push      (u_rx.slot_cmp),
+    .ise_msg_count    (u_rx.ise_msg_count),
+    .ise_msg_push     (u_rx.slot_rsp),
+    .order_count      (u_rx.order_count),
+    .order_push       (u_rx.slot_write),
+    .dat_push         (u_rx.rx_valid_q && u_rx.rx_flit_q.dat.valid),
+    .dat_in_ready     (u_rx.dat_in_ready),
+    .wbuf_push        (u_rx.wbuf_push),
+    .wbuf_in_ready    (u_rx.wbuf_in_ready),
+    .first_push       (u_req.first_push),
+    .first_in_ready   (u_req.first_in_ready),
+    .disp_push        (u_req.s2_valid_q && !(u_req.bypass && u_req.take)),
+    .disp_in_ready    (u_req.disp_in_ready),
+    .beat_push        (u_tx.beat_push),
+    .beat_in_ready    (u_tx.beat_in_ready),
+    .order_pop        (u_rx.order_pop),
+    .order_valid      (u_rx.order_valid),
+    .amap_result_valid(amap.result_valid),
+    .map_stage2_valid (u_req.s2_valid_q),
+    .cat_insert_valid (cat_insert_valid),
+    .cat_full         (cat_full),
+    .ack_valid        (ack_valid),
+    .ack_hit          (ack_hit),
+    .cat_valid        (u_cat.valid_q),
+    .cat_line         (u_cat.line_q),
+    .ise_fire         (ise_req_fire),
+    .ise_addr         (ise_sock.req_addr)
+);

@@ -1,0 +1,484 @@
+// Socket link agent test sequences
+
+// Clear every model, as a reset of the whole machine does
+task automatic model_reset();
+  free_tags.delete();
+  for (int tag = 0; tag < int'(SocketTags); tag++) begin
+    sock_req[tag].active = 1'b0;
+    free_tags.push_back(tag);
+  end
+  for (int tag = 0; tag < int'(SocketTags) * 4; tag++) ht_wait_ack[tag] = 1'b0;
+  for (int index = 0; index < 64; index++) sock_snoop_active[index] = 1'b0;
+  for (int id = 0; id < int'(PoolEntries); id++) pool_owner[id] = -1;
+  for (int channel = 0; channel < 4; channel++) begin
+    credit_to_dut[channel] = 0;
+    sock_offer_left[channel] = sock_depth[channel];
+    dut_credit[channel] = 0;
+    dut_offered[channel] = 0;
+    reserved_by_dut[channel] = 0;
+  end
+  socket_outstanding = 0;
+  release_time.delete();
+  release_chan.delete();
+  out_req.delete();
+  out_snp.delete();
+  out_rsp.delete();
+  out_rsp_time.delete();
+  out_dat.delete();
+  out_wdat.delete();
+  wdat_mid_line = 0;
+  dat_mid_line  = 0;
+  read_queue_id.delete();
+  read_queue_beat.delete();
+  read_queue_time.delete();
+  rrt_jobs.delete();
+  ucm_jobs.delete();
+  rrt_sent_wait.delete();
+  ucm_sent_wait.delete();
+  rrt_presenting = 0;
+  ucm_presenting = 0;
+  ht_out.delete();
+  ht_active.delete();
+  ht_presenting = 0;
+  snp_pending.delete();
+  snp_presenting = 0;
+  ise_out.delete();
+  ise_active.delete();
+  ise_presenting = 0;
+  link_log.delete();
+endtask
+
+task automatic apply_reset(input int cycles, input bit keep_running);
+  @(negedge clk);
+  rst_n <= 1'b0;
+  if (!keep_running) cfg.running <= 1'b0;
+  repeat (cycles) @(negedge clk);
+  model_reset();
+  rst_n <= 1'b1;
+endtask
+
+task automatic wait_cycles(input int count);
+  repeat (count) @(posedge clk);
+endtask
+
+function automatic bit all_idle();
+  return socket_outstanding == 0 && ht_active.size() == 0 && ise_active.size() == 0
+        && sock_snoop_outstanding() == 0 && out_rsp.size() == 0;
+endfunction
+
+function automatic int sock_snoop_outstanding();
+  int count;
+  count = 0;
+  for (int index = 0; index < 64; index++) count += int'(sock_snoop_active[index]);
+  return count;
+endfunction
+
+// Wait for every transaction to finish, or fail on the watchdog
+task automatic drain(input string what);
+  last_progress = cycle;
+  while (!all_idle()) begin
+    @(posedge clk);
+    if (cycle - last_progress > longint'(Watchdog)) begin
+      fail($sformatf(
+           "watchdog in %s: %0d socket requests, %0d home, %0d snoops open",
+           what,
+           socket_outstanding,
+           ht_active.size(),
+           ise_active.size()
+           ));
+    end
+  end
+  wait_cycles(20);
+  $display("  %s drained at cycle %0d", what, cycle);
+endtask
+
+// Check that every buffer came back except the link agent's stock
+task automatic check_pool();
+  int held;
+  held = 0;
+  for (int id = 0; id < int'(PoolEntries); id++) if (pool_owner[id] >= 0) held++;
+  if (held > 2 * int'(bnc_sla_pkg::SLA_STOCK)) fail($sformatf("%0d buffers never freed", held));
+  for (int tag = 0; tag < int'(SocketTags) * 4; tag++) begin
+    if (ht_wait_ack[tag]) fail($sformatf("no CompAck for socket completion %0d", tag));
+  end
+endtask
+
+function automatic pa_t random_addr();
+  int pick;
+  pick = $urandom_range(99);
+  if (pick < 70) return region_addr(RegionRemote, $urandom_range(4095));
+  if (pick < 85) return region_addr(RegionUncached, $urandom_range(255));
+  if (pick < 90) return region_addr(RegionNoMatch, $urandom_range(255));
+  if (pick < 95) return region_addr(RegionFirewall, $urandom_range(255));
+  return region_addr(RegionLocal, $urandom_range(255));
+endfunction
+
+function automatic sl_op_e random_socket_op(input pa_t addr);
+  int pick;
+  pick = $urandom_range(99);
+  if (addr[45:43] == RegionUncached) begin
+    return (pick < 45) ? SL_UC_RD : (pick < 90) ? SL_UC_WR : SL_INT_MSG;
+  end
+  if (pick < 40) return SL_RD_SHARED;
+  if (pick < 60) return SL_RD_OWN;
+  if (pick < 70) return SL_UPGRADE;
+  if (pick < 85) return SL_WB_MTOI;
+  return SL_EVICT;
+endfunction
+
+// Random traffic from every side
+task automatic random_traffic(input int cycles, input int load);
+  int tag;
+  int index;
+  for (int step = 0; step < cycles; step++) begin
+    @(posedge clk);
+    if (chance(load) && free_tags.size() > 8 && socket_outstanding < 24) begin
+      pa_t addr;
+      addr = random_addr();
+      sock_send_request(random_socket_op(addr), addr, tag);
+    end
+    if (chance(load / 2) && ht_active.size() < 48) begin
+      int pick;
+      pick = $urandom_range(3);
+      ht_request(
+          (pick == 0) ? SL_RD_SHARED : (pick == 1) ? SL_RD_OWN : (pick == 2) ? SL_WB_MTOI
+                   : SL_WB_MTOS,
+          region_addr(RegionLocal, $urandom_range(1023)));
+    end
+    if (chance(load / 3) && ise_active.size() < 32) begin
+      ise_request(chance(50) ? SL_SNP_INV : SL_SNP_DATA, region_addr(
+                  RegionRemote, 4096 + $urandom_range(1023)));
+    end
+    if (chance(load / 4) && sock_snoop_outstanding() < 16) begin
+      sock_snoop(chance(50) ? SL_SNP_INV : SL_SNP_DATA, region_addr(
+                 RegionLocal, 2048 + $urandom_range(1023)), index);
+    end
+    if (cycle - last_progress > longint'(Watchdog) && !all_idle())
+      fail("watchdog in random traffic");
+  end
+endtask
+
+// Start a run: reset, then running
+task automatic start(input int seed);
+  void'($urandom(seed));
+  cfg.running <= 1'b0;
+  cfg.node_id <= 5'(NodeId);
+  cfg.enable  <= 1'b0;
+  apply_reset(5, 1'b0);
+  wait_cycles(3);
+  @(negedge clk);
+  cfg.running <= 1'b1;
+  cfg.enable  <= 1'b1;
+  wait_cycles(30);
+endtask
+
+task automatic expect_credit_offer();
+  wait_cycles(30);
+  if (credit_to_dut[0] != int'(bnc_sla_pkg::SLA_REQ_DEPTH) || credit_to_dut[1] != int'(bnc_sla_pkg::SLA_SNP_DEPTH)
+        || credit_to_dut[2] != int'(bnc_sla_pkg::SLA_RSP_DEPTH) || credit_to_dut[3] != int'(bnc_sla_pkg::SLA_DAT_DEPTH))
+    fail($sformatf(
+         "credit held by the socket is %0d %0d %0d %0d",
+         credit_to_dut[0],
+         credit_to_dut[1],
+         credit_to_dut[2],
+         credit_to_dut[3]
+         ));
+endtask
+
+initial begin
+  sl_rx_valid = 1'b0;
+  sl_rx_flit = '0;
+  cat.query_valid = 1'b0;
+  cat.query_line = '0;
+  if (!$value$plusargs("test=%s", test_name)) test_name = "sla_random_1";
+  $display("test %s", test_name);
+  model_reset();
+
+  if (test_name == "sla_directed") begin
+    foreach (directed_cases[index]) run_case(directed_cases[index]);
+  end else begin
+    run_case(test_name);
+  end
+
+  $display("  %0d socket requests, %0d home requests, %0d snoops, %0d socket snoops", completions,
+           ht_done, ise_done, sock_snoops_done);
+  if (errors == 0) $display("PASS %s", test_name);
+  $finish;
+end
+
+string directed_cases[] = '{
+    "sla_credit",
+    "sla_four_requests",
+    "sla_defer_bound",
+    "sla_decode_error",
+    "sla_deferred_data",
+    "sla_defer_order",
+    "sla_compack",
+    "sla_ht_writeback",
+    "sla_snoop",
+    "sla_socket_snoop",
+    "sla_wb_cross"
+};
+
+task automatic run_case(input string name);
+  int tag;
+  int index;
+  int seed;
+  seed = 1;
+  if (name == "sla_random_2") seed = 7;
+  $display("case %s", name);
+  completions = 0;
+  ht_done = 0;
+  ise_done = 0;
+  sock_snoops_done = 0;
+  err_logged = 0;
+  ready_percent = 100;
+  grant_percent = 100;
+  credit_hold = 0;
+  ht_answer_kind = -1;
+  sock_answer_kind = -1;
+  check_bound = 1;
+  case (name)
+    "sla_credit": begin
+      cfg.running <= 1'b0;
+      cfg.node_id <= 5'(NodeId);
+      apply_reset(5, 1'b0);
+
+      // No credit while not running, so the request waits
+      sock_send_request(SL_RD_SHARED, region_addr(RegionRemote, 1), tag);
+      wait_cycles(60);
+      if (dut_offered[0] + dut_offered[1] + dut_offered[2] + dut_offered[3] != 0)
+        fail("credit offered before running");
+      if (out_req.size() != 1) fail("request left without credit");
+      $display("  no credit before running");
+
+      // Full depth once running
+      @(negedge clk);
+      cfg.running <= 1'b1;
+      drain("first request");
+      expect_credit_offer();
+      $display("  credit held by the socket %0d %0d %0d %0d", credit_to_dut[0], credit_to_dut[1],
+               credit_to_dut[2], credit_to_dut[3]);
+    end
+
+    "sla_backpressure": begin
+      start(3);
+
+      // Units stall at random here, so the first-response bound is not checked
+      check_bound   = 0;
+      ready_percent = 30;
+      grant_percent = 40;
+      credit_hold   = 12;
+      random_traffic(1500, 60);
+      $display("  slow socket and slow units");
+      hold_all_credit = 1;
+      random_traffic(300, 60);
+      $display("  socket credits withheld");
+      hold_all_credit = 0;
+      hold_rsp_credit = 1;
+      random_traffic(300, 40);
+      $display("  socket RSP credits withheld");
+      hold_rsp_credit = 0;
+      hold_req_credit = 1;
+      random_traffic(300, 40);
+      hold_req_credit = 0;
+      $display("  socket REQ credits withheld");
+      drain("backpressure");
+      check_pool();
+    end
+
+    "sla_four_requests": begin
+      start(5);
+      for (int slot = 0; slot < 4; slot++)
+      sock_send_request(SL_RD_SHARED, region_addr(RegionRemote, 16 + slot), tag);
+      wait_cycles(3);
+      drain("four requests");
+      if (completions != 4) fail("four requests did not all complete");
+    end
+
+    "sla_defer_bound": begin
+      start(9);
+      ready_percent = 0;
+      for (int count = 0; count < 24; count++) begin
+        sock_send_request(SL_RD_OWN, region_addr(RegionRemote, 100 + count), tag);
+        wait_cycles(2);
+      end
+      wait_cycles(200);
+      for (int tag_index = 0; tag_index < int'(SocketTags); tag_index++) begin
+        if (sock_req[tag_index].active && sock_req[tag_index].sent_out && !sock_req[tag_index].got_defer
+              && sock_req[tag_index].wait_cycles > int'(SL_FIRST_RSP_BOUND))
+          fail("Defer held back by a stalled tracker");
+      end
+      $display("  Defers sent while the tracker stalls");
+      ready_percent = 100;
+      drain("defer bound");
+    end
+
+    "sla_decode_error": begin
+      start(11);
+      sock_send_request(SL_RD_SHARED, region_addr(RegionNoMatch, 1), tag);
+      sock_send_request(SL_RD_OWN, region_addr(RegionFirewall, 2), tag);
+      sock_send_request(SL_UPGRADE, region_addr(RegionLocal, 3), tag);
+      sock_send_request(SL_WB_MTOI, region_addr(RegionNoMatch, 4), tag);
+      sock_send_request(SL_EVICT, region_addr(RegionFirewall, 5), tag);
+      sock_send_request(SL_UC_RD, region_addr(RegionRemote, 6), tag);
+      sock_send_request(SL_UC_WR, region_addr(RegionLocal, 7), tag);
+      sock_send_request(SL_INT_MSG, region_addr(RegionNoMatch, 8), tag);
+      sock_send_request(SL_RD_SHARED, region_addr(RegionUncached, 9), tag);
+      drain("decode errors");
+      if (err_logged != 9) fail($sformatf("%0d errors logged, 9 expected", err_logged));
+      check_pool();
+    end
+
+    "sla_deferred_data": begin
+      start(13);
+      sock_send_request(SL_RD_SHARED, region_addr(RegionRemote, 40), tag);
+      sock_send_request(SL_UC_RD, region_addr(RegionUncached, 41), tag);
+      sock_send_request(SL_RD_OWN, region_addr(RegionRemote, 42), tag);
+      drain("deferred data");
+      check_pool();
+    end
+
+    "sla_defer_order": begin
+      // Without RSP credit the Defer waits, and so must the deferred data
+      hold_rsp_credit = 1;
+      start(29);
+      sock_send_request(SL_RD_SHARED, region_addr(RegionRemote, 60), tag);
+      sock_send_request(SL_UC_RD, region_addr(RegionUncached, 61), tag);
+      wait_cycles(100);
+      if (completions != 0) fail("deferred response sent ahead of its Defer");
+      $display("  deferred responses wait for their Defer");
+      hold_rsp_credit = 0;
+      drain("defer order");
+    end
+
+    "sla_compack": begin
+      pa_t addr;
+      start(15);
+      addr = region_addr(RegionRemote, 77);
+      sock_send_request(SL_RD_SHARED, addr, tag);
+      while (sock_req[tag].active) @(posedge clk);
+
+      // Hold the CompAck back and ask the table
+      out_rsp_time[out_rsp.size()-1] = cycle + 100;
+      @(negedge clk);
+      cat_query = 1;
+      cat_query_line = line_of(addr);
+      @(negedge clk);
+      cat_query = 0;
+      @(posedge clk);
+      if (!cat.result_valid || !cat.result_busy) fail("line not busy while its CompAck is out");
+      $display("  line busy before CompAck");
+      wait_cycles(120);
+      @(negedge clk);
+      cat_query = 1;
+      @(negedge clk);
+      cat_query = 0;
+      @(posedge clk);
+      if (!cat.result_valid || cat.result_busy) fail("line still busy after its CompAck");
+      $display("  line free after CompAck");
+      drain("compack");
+    end
+
+    "sla_ht_writeback": begin
+      start(17);
+      ht_request(SL_RD_SHARED, region_addr(RegionLocal, 1));
+      ht_request(SL_WB_MTOI, region_addr(RegionLocal, 2));
+      ht_request(SL_WB_MTOS, region_addr(RegionLocal, 3));
+      ht_request(SL_RD_OWN, region_addr(RegionLocal, 4));
+      drain("home tracker requests");
+      if (ht_done != 4) fail("home tracker requests incomplete");
+      check_pool();
+    end
+
+    "sla_snoop": begin
+      start(19);
+      for (int kind = 0; kind < 3; kind++) begin
+        sock_answer_kind = kind;
+        ise_request(SL_SNP_DATA, region_addr(RegionRemote, 300 + kind));
+        drain($sformatf("snoop answered %0d", kind));
+      end
+      if (ise_done != 3) fail("snoops incomplete");
+      check_pool();
+    end
+
+    "sla_socket_snoop": begin
+      start(21);
+      for (int kind = 0; kind < 3; kind++) begin
+        ht_answer_kind = kind;
+        sock_snoop(SL_SNP_DATA, region_addr(RegionLocal, 500 + kind), index);
+        drain($sformatf("socket snoop answered %0d", kind));
+      end
+      if (sock_snoops_done != 3) fail("socket snoops incomplete");
+      check_pool();
+    end
+
+    "sla_wb_cross": begin
+      pa_t   addr;
+      string first;
+      start(25);
+
+      // The writeback waits in the link agent for REQ credit
+      hold_req_credit = 1;
+      wait_cycles(10);
+      while (dut_credit[0] > 0) begin
+        ht_request(SL_RD_SHARED, region_addr(RegionLocal, 900 + dut_credit[0]));
+        wait_cycles(10);
+      end
+      addr = region_addr(RegionLocal, 600);
+      ht_request(SL_WB_MTOI, addr);
+      wait_cycles(10);
+
+      // The socket snoops the line and the home answers with data
+      ht_answer_kind = 2;
+      link_log.delete();
+      sock_snoop(SL_SNP_INV, addr, index);
+      wait_cycles(30);
+      hold_req_credit = 0;
+      drain("writeback crossing a socket snoop");
+      first = "";
+      foreach (link_log[entry]) begin
+        if (link_log[entry].substr(0, 1) == "wb" || link_log[entry].substr(0, 3) == "snoo") begin
+          first = link_log[entry];
+          break;
+        end
+      end
+      if (first.substr(0, 1) != "wb")
+        fail($sformatf("snoop answer overtook the writeback: %s", first));
+      $display("  writeback message ahead of the snoop data");
+      check_pool();
+    end
+
+    "sla_reset": begin
+      start(27);
+      random_traffic(400, 70);
+      $display("  reset in mid-traffic at cycle %0d", cycle);
+      apply_reset(3, 1'b1);
+
+      // A request in the first cycle after reset waits for its credit
+      sock_send_request(SL_RD_SHARED, region_addr(RegionRemote, 55), tag);
+      @(posedge clk);
+      if (sl_tx_valid) fail("flit sent in the first cycle after reset");
+      drain("first request after reset");
+      random_traffic(400, 70);
+      drain("traffic after reset");
+      check_pool();
+    end
+
+    default: begin
+      start(seed);
+      ready_percent = 80;
+      grant_percent = 80;
+      credit_hold   = 2;
+      random_traffic(4000, 50);
+      drain("random traffic");
+      check_pool();
+    end
+  endcase
+endtask
+
+// Cycle watchdog for the whole run
+initial begin
+  #(10 * 200000);
+  fail("run did not finish");
+end

@@ -1,0 +1,315 @@
+// Socket link agent
+
+module bnc_sla
+  import bnc_pkg::*;
+  import bnc_sla_pkg::*;
+#(
+    // The node count does not shape the link agent; it is kept for a uniform header
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned NUM_NODES = 32
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic sl_rx_valid,
+    input sl_flit_t sl_rx_flit,
+    output logic sl_tx_valid,
+    output sl_flit_t sl_tx_flit,
+
+    bnc_cfg_if.unit cfg,
+    bnc_amap_if.client amap,
+    bnc_sreq_if.src rrt_req,
+    bnc_sreq_if.src ucm_req,
+    bnc_scmp_if.dst rrt_cmp,
+    bnc_scmp_if.dst ucm_cmp,
+    bnc_sl_txn_if.target ht_sock,
+    bnc_sl_txn_if.target ise_sock,
+    bnc_sl_txn_if.initiator sock_snp,
+    bnc_cat_if.table_port cat,
+    bnc_lb_ctl_if.client lb,
+    bnc_lb_wr_if.writer lb_wr,
+    bnc_lb_rd_if.reader lb_rd,
+    bnc_err_if.source err
+);
+
+  // Receive side to the request path
+  logic req_valid;
+  sla_req_t req_data;
+  logic req_pop;
+  logic req_done;
+  logic wbuf_valid;
+  sla_wbuf_t wbuf_data;
+  logic wbuf_pop;
+
+  // Receive side to the transmit side
+  sl_credit_t credit_in;
+  sl_credit_t credit_return;
+  logic [SL_MSG_SLOTS-1:0] ack_valid;
+  sl_tag_t [SL_MSG_SLOTS-1:0] ack_tag;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SL_MSG_SLOTS-1:0] ack_hit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SL_MSG_SLOTS:0] owe_valid;
+  sl_tag_t [SL_MSG_SLOTS:0] owe_tag;
+
+  // Request path to the transmit side
+  logic first_valid;
+  sla_first_t first_data;
+  logic first_pop;
+  logic rrt_cmp_held;
+  logic ucm_cmp_held;
+  logic werr_valid;
+  sla_cmp_t werr_data;
+  pa_t werr_addr;
+  logic werr_ready;
+
+  // CompAck table inserts
+  logic cat_insert_valid;
+  sl_tag_t cat_insert_tag;
+  line_addr_t cat_insert_line;
+  logic cat_full;
+
+  // Transactions toward the socket
+  logic ht_req_fire;
+  logic ise_req_fire;
+  sla_ht_t ht_req;
+  sla_ht_t ht_answer;
+  sla_snp_t ise_req;
+  sla_snp_t snp_data;
+  sla_rsp_t ht_rsp;
+  sla_rsp_t ise_rsp;
+  sla_cmp_t rrt_data;
+  sla_cmp_t ucm_data;
+
+  assign ht_req_fire  = ht_sock.req_valid && ht_sock.req_ready;
+  assign ise_req_fire = ise_sock.req_valid && ise_sock.req_ready;
+
+  bnc_sla_rx u_rx (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .running       (cfg.running),
+      .sl_rx_valid   (sl_rx_valid),
+      .sl_rx_flit    (sl_rx_flit),
+      .req_valid     (req_valid),
+      .req_data      (req_data),
+      .req_pop       (req_pop),
+      .req_done      (req_done),
+      .wbuf_valid    (wbuf_valid),
+      .wbuf_data     (wbuf_data),
+      .wbuf_pop      (wbuf_pop),
+      .credit_in     (credit_in),
+      .credit_return (credit_return),
+      .ack_valid     (ack_valid),
+      .ack_tag       (ack_tag),
+      .owe_valid     (owe_valid),
+      .owe_tag       (owe_tag),
+      .ht_req_fire   (ht_req_fire),
+      .ht_req_tag    (ht_sock.req_tag),
+      .ht_req_buffer (ht_sock.req_buffer),
+      .ise_req_fire  (ise_req_fire),
+      .ise_req_tag   (ise_sock.req_tag),
+      .ise_req_buffer(ise_sock.req_buffer),
+      .snp_valid     (sock_snp.req_valid),
+      .snp_ready     (sock_snp.req_ready),
+      .snp_data      (snp_data),
+      .ht_rsp_valid  (ht_sock.rsp_valid),
+      .ht_rsp_ready  (ht_sock.rsp_ready),
+      .ht_rsp        (ht_rsp),
+      .ise_rsp_valid (ise_sock.rsp_valid),
+      .ise_rsp_ready (ise_sock.rsp_ready),
+      .ise_rsp       (ise_rsp),
+      .wr_valid      (lb_wr.valid),
+      .wr_ready      (lb_wr.ready),
+      .wr_id         (lb_wr.id),
+      .wr_beat       (lb_wr.beat),
+      .wr_data       (lb_wr.data),
+      .wr_poison     (lb_wr.poison),
+      .reserve_valid (lb.reserve_valid),
+      .reserve_class (lb.reserve_class),
+      .reserve_grant (lb.reserve_grant),
+      .alloc_valid   (lb.alloc_valid),
+      .alloc_class   (lb.alloc_class),
+      .alloc_grant   (lb.alloc_grant),
+      .alloc_id      (lb.alloc_id)
+  );
+
+  // Socket snoops to the home tracker
+  assign sock_snp.req_opcode = snp_data.opcode;
+  assign sock_snp.req_tag = snp_data.tag;
+  assign sock_snp.req_addr = snp_data.addr;
+  assign sock_snp.req_has_data = 1'b0;
+  assign sock_snp.req_buffer = '0;
+
+  // Socket responses to the home tracker and the snoop engine
+  assign ht_sock.rsp_opcode = ht_rsp.opcode;
+  assign ht_sock.rsp_tag = ht_rsp.tag;
+  assign ht_sock.rsp_state = ht_rsp.state;
+  assign ht_sock.rsp_has_data = ht_rsp.has_data;
+  assign ht_sock.rsp_poison = ht_rsp.poison;
+  assign ht_sock.rsp_buffer = ht_rsp.buffer;
+  assign ise_sock.rsp_opcode = ise_rsp.opcode;
+  assign ise_sock.rsp_tag = ise_rsp.tag;
+  assign ise_sock.rsp_state = ise_rsp.state;
+  assign ise_sock.rsp_has_data = ise_rsp.has_data;
+  assign ise_sock.rsp_poison = ise_rsp.poison;
+  assign ise_sock.rsp_buffer = ise_rsp.buffer;
+
+  bnc_sla_req u_req (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .node_id     (cfg.node_id),
+      .req_valid   (req_valid),
+      .req_data    (req_data),
+      .req_pop     (req_pop),
+      .req_done    (req_done),
+      .wbuf_valid  (wbuf_valid),
+      .wbuf_data   (wbuf_data),
+      .wbuf_pop    (wbuf_pop),
+      .first_valid (first_valid),
+      .first_data  (first_data),
+      .first_pop   (first_pop),
+      .rrt_cmp_tag (rrt_cmp.tag),
+      .ucm_cmp_tag (ucm_cmp.tag),
+      .rrt_cmp_held(rrt_cmp_held),
+      .ucm_cmp_held(ucm_cmp_held),
+      .werr_valid  (werr_valid),
+      .werr_data   (werr_data),
+      .werr_addr   (werr_addr),
+      .werr_ready  (werr_ready),
+      .amap        (amap),
+      .rrt_req     (rrt_req),
+      .ucm_req     (ucm_req),
+      .err         (err)
+  );
+
+  // Completions from the trackers
+  assign rrt_data = '{
+          tag: rrt_cmp.tag,
+          state: rrt_cmp.state,
+          error: rrt_cmp.error,
+          data: rrt_cmp.has_data,
+          read_pool: rrt_cmp.has_data,
+          poison: 1'b0,
+          buffer: rrt_cmp.buffer,
+          buffer_class: rrt_cmp.buffer_class,
+          free: rrt_cmp.has_data,
+          source: SLA_SRC_RRT
+      };
+  assign ucm_data = '{
+          tag: ucm_cmp.tag,
+          state: ucm_cmp.state,
+          error: ucm_cmp.error,
+          data: ucm_cmp.has_data,
+          read_pool: ucm_cmp.has_data,
+          poison: 1'b0,
+          buffer: ucm_cmp.buffer,
+          buffer_class: ucm_cmp.buffer_class,
+          free: ucm_cmp.has_data,
+          source: SLA_SRC_UCM
+      };
+
+  // Home tracker requests and snoop answers
+  assign ht_req = '{
+          answer: 1'b0,
+          opcode: ht_sock.req_opcode,
+          tag: ht_sock.req_tag,
+          addr: ht_sock.req_addr,
+          state: MESI_I,
+          has_data: ht_sock.req_has_data,
+          poison: 1'b0,
+          buffer: ht_sock.req_buffer
+      };
+  assign ht_answer = '{
+          answer: 1'b1,
+          opcode: sock_snp.rsp_opcode,
+          tag: sock_snp.rsp_tag,
+          addr: '0,
+          state: sock_snp.rsp_state,
+          has_data: sock_snp.rsp_has_data,
+          poison: sock_snp.rsp_poison,
+          buffer: sock_snp.rsp_buffer
+      };
+  assign ise_req = '{
+          opcode: ise_sock.req_opcode,
+          tag: ise_sock.req_tag,
+          addr: ise_sock.req_addr
+      };
+
+  bnc_sla_tx u_tx (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .credit_in       (credit_in),
+      .credit_return   (credit_return),
+      .owe_valid       (owe_valid),
+      .owe_tag         (owe_tag),
+      .first_valid     (first_valid),
+      .first_data      (first_data),
+      .first_pop       (first_pop),
+      .rrt_cmp_held    (rrt_cmp_held),
+      .ucm_cmp_held    (ucm_cmp_held),
+      .werr_valid      (werr_valid),
+      .werr_data       (werr_data),
+      .werr_addr       (werr_addr),
+      .werr_ready      (werr_ready),
+      .rrt_valid       (rrt_cmp.valid),
+      .rrt_ready       (rrt_cmp.ready),
+      .rrt_data        (rrt_data),
+      .rrt_addr        (rrt_cmp.addr),
+      .rrt_sent        (rrt_cmp.sent),
+      .rrt_sent_tag    (rrt_cmp.sent_tag),
+      .ucm_valid       (ucm_cmp.valid),
+      .ucm_ready       (ucm_cmp.ready),
+      .ucm_data        (ucm_data),
+      .ucm_addr        (ucm_cmp.addr),
+      .ucm_sent        (ucm_cmp.sent),
+      .ucm_sent_tag    (ucm_cmp.sent_tag),
+      .cat_insert_valid(cat_insert_valid),
+      .cat_insert_tag  (cat_insert_tag),
+      .cat_insert_line (cat_insert_line),
+      .cat_full        (cat_full),
+      .ht_req_valid    (ht_sock.req_valid),
+      .ht_req_ready    (ht_sock.req_ready),
+      .ht_req          (ht_req),
+      .ht_answer_valid (sock_snp.rsp_valid),
+      .ht_answer_ready (sock_snp.rsp_ready),
+      .ht_answer       (ht_answer),
+      .ise_req_valid   (ise_sock.req_valid),
+      .ise_req_ready   (ise_sock.req_ready),
+      .ise_req         (ise_req),
+      .rd_req_valid    (lb_rd.req_valid),
+      .rd_req_ready    (lb_rd.req_ready),
+      .rd_req_id       (lb_rd.req_id),
+      .rd_req_beat     (lb_rd.req_beat),
+      .rd_rsp_valid    (lb_rd.rsp_valid),
+      .rd_rsp_ready    (lb_rd.rsp_ready),
+      .rd_rsp_data     (lb_rd.rsp_data),
+      .rd_rsp_poison   (lb_rd.rsp_poison),
+      .free_valid      (lb.free_valid),
+      .free_class      (lb.free_class),
+      .free_id         (lb.free_id),
+      .sl_tx_valid     (sl_tx_valid),
+      .sl_tx_flit      (sl_tx_flit)
+  );
+
+  // Reservations are never returned unused
+  assign lb.cancel_valid = 1'b0;
+  assign lb.cancel_class = LB_CLS_RRT;
+
+  bnc_sla_cat #(
+      .ENTRIES(SLA_CAT_ENTRIES)
+  ) u_cat (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .insert_valid(cat_insert_valid),
+      .insert_tag  (cat_insert_tag),
+      .insert_line (cat_insert_line),
+      .full        (cat_full),
+      .ack_valid   (ack_valid),
+      .ack_tag     (ack_tag),
+      .ack_hit     (ack_hit),
+      .cat         (cat)
+  );
+
+endmodule

@@ -1,0 +1,101 @@
+// CompAck table
+
+module bnc_sla_cat
+  import bnc_pkg::*;
+#(
+    parameter int ENTRIES = 32
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Completion sent to the socket
+    input logic insert_valid,
+    input sl_tag_t insert_tag,
+    input line_addr_t insert_line,
+    output logic full,
+
+    // CompAcks received from the socket
+    input logic [SL_MSG_SLOTS-1:0] ack_valid,
+    input sl_tag_t [SL_MSG_SLOTS-1:0] ack_tag,
+    output logic [SL_MSG_SLOTS-1:0] ack_hit,
+
+    bnc_cat_if.table_port cat
+);
+
+  localparam int IndexW = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
+
+  logic [ENTRIES-1:0] valid_q;
+  sl_tag_t [ENTRIES-1:0] tag_q;
+  line_addr_t [ENTRIES-1:0] line_q;
+  logic [ENTRIES-1:0] clear;
+  logic free_found;
+  logic [ENTRIES-1:0] free_onehot;
+  logic [IndexW-1:0] free_index;
+  logic [ENTRIES-1:0] line_match;
+  logic busy;
+  logic result_valid_q;
+  logic result_busy_q;
+
+  assign full = !free_found;
+
+  // Pick a free entry
+  bnc_ffs #(
+      .N(ENTRIES)
+  ) u_free (
+      .request(~valid_q),
+      .found  (free_found),
+      .onehot (free_onehot),
+      .index  (free_index)
+  );
+
+  // Match CompAcks by tag
+  always_comb begin
+    clear   = '0;
+    ack_hit = '0;
+    for (int slot = 0; slot < SL_MSG_SLOTS; slot++) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (ack_valid[slot] && valid_q[entry] && tag_q[entry] == ack_tag[slot]) begin
+          clear[entry]  = 1'b1;
+          ack_hit[slot] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= (valid_q & ~clear) | ({ENTRIES{insert_valid && free_found}} & free_onehot);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (insert_valid && free_found) begin
+      tag_q[free_index]  <= insert_tag;
+      line_q[free_index] <= insert_line;
+    end
+  end
+
+  // Answer a query in the next cycle. An insert in the query cycle counts.
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      line_match[entry] = valid_q[entry] && (line_q[entry] == cat.query_line);
+    end
+    busy = (|line_match) || (insert_valid && insert_line == cat.query_line);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_valid_q <= 1'b0;
+      result_busy_q  <= 1'b0;
+    end else begin
+      result_valid_q <= cat.query_valid;
+      result_busy_q  <= cat.query_valid && busy;
+    end
+  end
+
+  assign cat.result_valid = result_valid_q;
+  assign cat.result_busy  = result_busy_q;
+
+endmodule

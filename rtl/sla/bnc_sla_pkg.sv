@@ -1,0 +1,165 @@
+// Socket link agent definitions
+
+package bnc_sla_pkg;
+  import bnc_pkg::*;
+
+  // Receive buffers, each the credit offered to the socket
+  localparam int unsigned SLA_REQ_DEPTH = SL_RX_REQ_CREDITS;
+  localparam int unsigned SLA_SNP_DEPTH = SL_RX_SNP_CREDITS;
+  localparam int unsigned SLA_RSP_DEPTH = SL_RX_RSP_CREDITS;
+  localparam int unsigned SLA_DAT_DEPTH = SL_RX_DAT_CREDITS;
+
+  // Buffers held ready for write data that the socket sends unasked
+  localparam int unsigned SLA_STOCK = SLA_DAT_DEPTH / 2;
+
+  // Queues on the transmit side
+  localparam int unsigned SLA_FIRST_DEPTH = 8;
+  localparam int unsigned SLA_CMP_DEPTH = 4;
+  localparam int unsigned SLA_JOB_DEPTH = 4;
+  localparam int unsigned SLA_BEAT_DEPTH = 4;
+  localparam int unsigned SLA_HT_DEPTH = 4;
+  localparam int unsigned SLA_SNOOP_DEPTH = 2;
+
+  // CompAck table
+  localparam int unsigned SLA_CAT_ENTRIES = 32;
+
+  // Tags of the controller's own transactions
+  localparam int unsigned SLA_HT_TAGS = HT_ENTRIES + EVICT_MAX_ENTRIES;
+  localparam int unsigned SLA_HT_TAG_W = $clog2(SLA_HT_TAGS);
+  localparam int unsigned SLA_ISE_TAGS = 64;
+  localparam int unsigned SLA_ISE_TAG_W = $clog2(SLA_ISE_TAGS);
+
+  // Largest credit return in one flit
+  localparam int unsigned SLA_MSG_CREDIT_MAX = (1 << SL_MSG_CREDIT_W) - 1;
+  localparam int unsigned SLA_DAT_CREDIT_MAX = (1 << SL_DAT_CREDIT_W) - 1;
+
+  // Width of the socket's credit counters
+  localparam int unsigned SLA_CREDIT_W = 6;
+
+  typedef logic [SLA_CREDIT_W-1:0] sla_credit_count_t;
+
+  typedef enum logic [1:0] {
+    SLA_TO_RRT = 2'd0,
+    SLA_TO_UCM = 2'd1,
+    SLA_TO_ERR = 2'd2
+  } sla_dest_e;
+
+  typedef enum logic [1:0] {
+    SLA_FIRST_DEFER    = 2'd0,
+    SLA_FIRST_ERR_READ = 2'd1,
+    SLA_FIRST_ERR_CMP  = 2'd2
+  } sla_first_e;
+
+  typedef enum logic [1:0] {
+    SLA_SRC_NONE = 2'd0,
+    SLA_SRC_RRT  = 2'd1,
+    SLA_SRC_UCM  = 2'd2
+  } sla_source_e;
+
+  // Socket request as received
+  typedef struct packed {
+    sl_op_e opcode;
+    sl_tag_t tag;
+    pa_t addr;
+    logic [SL_INFO_W-1:0] info;
+  } sla_req_t;
+
+  // Request after the address map
+  typedef struct packed {
+    sla_req_t req;
+    node_t home;
+    sla_dest_e dest;
+    logic write;
+  } sla_disp_t;
+
+  // First response made by the link agent itself
+  typedef struct packed {
+    sla_first_e kind;
+    sl_tag_t tag;
+    pa_t addr;
+  } sla_first_t;
+
+  // Write data buffer filled from the socket
+  typedef struct packed {
+    lb_id_t id;
+    lb_class_e buffer_class;
+  } sla_wbuf_t;
+
+  // Completion to the socket, data or message
+  typedef struct packed {
+    sl_tag_t tag;
+    mesi_e state;
+    logic error;
+    logic data;
+    logic read_pool;
+    logic poison;
+    lb_id_t buffer;
+    lb_class_e buffer_class;
+    logic free;
+    sla_source_e source;
+  } sla_cmp_t;
+
+  // Line to send in the data slot
+  typedef struct packed {
+    sl_dat_op_e opcode;
+    sl_tag_t tag;
+    mesi_e state;
+    logic error;
+    logic poison;
+    logic read_pool;
+    lb_id_t buffer;
+    lb_class_e buffer_class;
+    logic free;
+    sla_source_e source;
+  } sla_job_t;
+
+  // Beat of a line on its way to the data slot
+  typedef struct packed {
+    sla_job_t job;
+    logic [BEAT_IDX_W-1:0] beat;
+  } sla_beat_hdr_t;
+
+  typedef struct packed {
+    sla_beat_hdr_t hdr;
+    beat_t data;
+    logic poison;
+  } sla_beat_t;
+
+  // Home tracker stream: its requests and its snoop answers, kept in order
+  typedef struct packed {
+    logic answer;
+    sl_op_e opcode;
+    sl_tag_t tag;
+    pa_t addr;
+    mesi_e state;
+    logic has_data;
+    logic poison;
+    lb_id_t buffer;
+  } sla_ht_t;
+
+  // Snoop toward the socket or from it
+  typedef struct packed {
+    sl_op_e opcode;
+    sl_tag_t tag;
+    pa_t addr;
+  } sla_snp_t;
+
+  // Socket response to one of the controller's transactions
+  typedef struct packed {
+    sl_op_e opcode;
+    sl_tag_t tag;
+    mesi_e state;
+    logic has_data;
+    logic poison;
+    lb_id_t buffer;
+  } sla_rsp_t;
+
+  function automatic logic sla_is_write(input sl_op_e opcode);
+    return opcode inside {SL_WB_MTOI, SL_UC_WR};
+  endfunction
+
+  function automatic logic sla_is_read(input sl_op_e opcode);
+    return opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE, SL_UC_RD};
+  endfunction
+
+endpackage

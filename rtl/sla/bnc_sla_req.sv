@@ -1,0 +1,302 @@
+// Socket request decode, map and dispatch
+
+module bnc_sla_req
+  import bnc_pkg::*;
+  import bnc_sla_pkg::*;
+(
+    input logic  clk,
+    input logic  rst_n,
+    input node_t node_id,
+
+    // Request buffer
+    input logic req_valid,
+    input sla_req_t req_data,
+    output logic req_pop,
+    output logic req_done,
+
+    // Write data buffers
+    input logic wbuf_valid,
+    input sla_wbuf_t wbuf_data,
+    output logic wbuf_pop,
+
+    // First responses made here
+    output logic first_valid,
+    output sla_first_t first_data,
+    input logic first_pop,
+    input sl_tag_t rrt_cmp_tag,
+    input sl_tag_t ucm_cmp_tag,
+    output logic rrt_cmp_held,
+    output logic ucm_cmp_held,
+
+    // Error completion of a write whose data has arrived
+    output logic werr_valid,
+    output sla_cmp_t werr_data,
+    output pa_t werr_addr,
+    input logic werr_ready,
+
+    bnc_amap_if.client amap,
+    bnc_sreq_if.src rrt_req,
+    bnc_sreq_if.src ucm_req,
+    bnc_err_if.source err
+);
+
+  localparam int FirstCountW = $clog2(SLA_FIRST_DEPTH + 1);
+  localparam int DispCountW = $clog2(SLA_REQ_DEPTH + 1);
+
+  // Map stages
+  logic s1_valid_q;
+  sla_req_t s1_req_q;
+  logic s2_valid_q;
+  sla_req_t s2_req_q;
+  logic [FirstCountW-1:0] first_count;
+
+  // Enter the map only with room for a first response of every request in it
+  assign req_pop = req_valid
+      && (FirstCountW'(first_count) + FirstCountW'(s1_valid_q) + FirstCountW'(s2_valid_q)
+          < FirstCountW'(SLA_FIRST_DEPTH));
+
+  assign amap.lookup_valid = req_pop;
+  assign amap.lookup_addr = req_data.addr;
+  assign amap.lookup_src = node_id;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= req_pop;
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_req_q <= req_data;
+    s2_req_q <= s1_req_q;
+  end
+
+  // Resolve the destination
+  logic coherent_op;
+  logic uncached_op;
+  logic message_op;
+  logic map_ok;
+  sla_dest_e dest;
+  logic deferred;
+  logic first_push;
+  sla_first_t first_in;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic first_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign coherent_op = s2_req_q.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE, SL_WB_MTOI, SL_EVICT};
+  assign uncached_op = s2_req_q.opcode inside {SL_UC_RD, SL_UC_WR};
+  assign message_op = s2_req_q.opcode == SL_INT_MSG;
+  assign map_ok = amap.result_status == AMAP_OK
+      && ((coherent_op && !amap.result_uncached) || (uncached_op && amap.result_uncached)
+          || message_op);
+  assign dest = !map_ok ? SLA_TO_ERR : coherent_op ? SLA_TO_RRT : SLA_TO_UCM;
+  assign deferred = map_ok && sla_is_read(s2_req_q.opcode);
+
+  // Queue Defer and the error completions that need no write data
+  always_comb begin
+    first_in   = '{kind: SLA_FIRST_DEFER, tag: s2_req_q.tag, addr: s2_req_q.addr};
+    first_push = 1'b0;
+    if (s2_valid_q) begin
+      if (deferred) begin
+        first_push = 1'b1;
+      end else if (!map_ok && sla_is_read(s2_req_q.opcode)) begin
+        first_push = 1'b1;
+        first_in.kind = SLA_FIRST_ERR_READ;
+      end else if (!map_ok && !sla_is_write(s2_req_q.opcode)) begin
+        first_push = 1'b1;
+        first_in.kind = SLA_FIRST_ERR_CMP;
+      end
+    end
+  end
+
+  bnc_fifo #(
+      .WIDTH($bits(sla_first_t)),
+      .DEPTH(SLA_FIRST_DEPTH)
+  ) u_first_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (first_push),
+      .in_ready (first_in_ready),
+      .in_data  (first_in),
+      .out_valid(first_valid),
+      .out_ready(first_pop),
+      .out_data (first_data),
+      .count    (first_count)
+  );
+
+  // Remember the tags whose Defer has not left. A deferred response for one
+  // of them waits, so that it never reaches the socket ahead of its Defer.
+  logic [SLA_FIRST_DEPTH-1:0] defer_valid_q;
+  sl_tag_t [SLA_FIRST_DEPTH-1:0] defer_tag_q;
+  logic defer_free_found;
+  logic [SLA_FIRST_DEPTH-1:0] defer_free_onehot;
+  logic [$clog2(SLA_FIRST_DEPTH)-1:0] defer_free_index;
+  logic [SLA_FIRST_DEPTH-1:0] defer_sent;
+  logic defer_push;
+
+  assign defer_push = first_push && first_in.kind == SLA_FIRST_DEFER;
+
+  bnc_ffs #(
+      .N(SLA_FIRST_DEPTH)
+  ) u_defer_free (
+      .request(~defer_valid_q),
+      .found  (defer_free_found),
+      .onehot (defer_free_onehot),
+      .index  (defer_free_index)
+  );
+
+  always_comb begin
+    rrt_cmp_held = 1'b0;
+    ucm_cmp_held = 1'b0;
+    for (int entry = 0; entry < SLA_FIRST_DEPTH; entry++) begin
+      defer_sent[entry] = first_pop && first_data.kind == SLA_FIRST_DEFER && defer_valid_q[entry]
+          && defer_tag_q[entry] == first_data.tag;
+      rrt_cmp_held = rrt_cmp_held || (defer_valid_q[entry] && defer_tag_q[entry] == rrt_cmp_tag);
+      ucm_cmp_held = ucm_cmp_held || (defer_valid_q[entry] && defer_tag_q[entry] == ucm_cmp_tag);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      defer_valid_q <= '0;
+    end else begin
+      defer_valid_q <= (defer_valid_q & ~defer_sent)
+          | ({SLA_FIRST_DEPTH{defer_push && defer_free_found}} & defer_free_onehot);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (defer_push && defer_free_found) begin
+      defer_tag_q[defer_free_index] <= s2_req_q.tag;
+    end
+  end
+
+  // Dispatch in order, straight from the map when nothing waits
+  sla_disp_t disp_in;
+  logic disp_valid;
+  logic disp_pop;
+  sla_disp_t disp_data;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic disp_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DispCountW-1:0] disp_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic head_valid;
+  sla_disp_t head;
+  logic bypass;
+  logic buffer_ok;
+  logic take;
+  logic sink;
+
+  assign disp_in = '{
+          req: s2_req_q,
+          home: amap.result_home,
+          dest: dest,
+          write: sla_is_write(s2_req_q.opcode)
+      };
+
+  assign bypass = !disp_valid;
+  assign head_valid = disp_valid || s2_valid_q;
+  assign head = disp_valid ? disp_data : disp_in;
+
+  bnc_fifo #(
+      .WIDTH($bits(sla_disp_t)),
+      .DEPTH(SLA_REQ_DEPTH)
+  ) u_disp_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s2_valid_q && !(bypass && take)),
+      .in_ready (disp_in_ready),
+      .in_data  (disp_in),
+      .out_valid(disp_valid),
+      .out_ready(disp_pop),
+      .out_data (disp_data),
+      .count    (disp_count)
+  );
+
+  assign buffer_ok = !head.write || wbuf_valid;
+
+  assign rrt_req.valid = head_valid && head.dest == SLA_TO_RRT && buffer_ok;
+  assign rrt_req.opcode = head.req.opcode;
+  assign rrt_req.tag = head.req.tag;
+  assign rrt_req.addr = head.req.addr;
+  assign rrt_req.home = head.home;
+  assign rrt_req.info = head.req.info;
+  assign rrt_req.has_data = head.write;
+  assign rrt_req.buffer = head.write ? wbuf_data.id : '0;
+
+  assign ucm_req.valid = head_valid && head.dest == SLA_TO_UCM && buffer_ok;
+  assign ucm_req.opcode = head.req.opcode;
+  assign ucm_req.tag = head.req.tag;
+  assign ucm_req.addr = head.req.addr;
+  assign ucm_req.home = head.home;
+  assign ucm_req.info = head.req.info;
+  assign ucm_req.has_data = head.write;
+  assign ucm_req.buffer = head.write ? wbuf_data.id : '0;
+
+  // A refused write completes once its data is in, and its buffer is freed
+  assign werr_valid = head_valid && head.dest == SLA_TO_ERR && head.write && wbuf_valid;
+  assign werr_addr = head.req.addr;
+  assign werr_data = '{
+          tag: head.req.tag,
+          state: MESI_I,
+          error: 1'b1,
+          data: 1'b0,
+          read_pool: 1'b0,
+          poison: 1'b0,
+          buffer: wbuf_data.id,
+          buffer_class: wbuf_data.buffer_class,
+          free: 1'b1,
+          source: SLA_SRC_NONE
+      };
+
+  assign sink = head_valid && head.dest == SLA_TO_ERR && !head.write;
+  assign take = (rrt_req.valid && rrt_req.ready) || (ucm_req.valid && ucm_req.ready)
+      || (werr_valid && werr_ready) || sink;
+  assign disp_pop = disp_valid && take;
+  assign wbuf_pop = take && head.write;
+  assign req_done = take;
+
+  // Log refused requests and count remote reads
+  logic err_valid_q;
+  pa_t err_addr_q;
+  logic [APB_DATA_W-1:0] err_detail_q;
+  logic remote_read_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_q   <= 1'b0;
+      remote_read_q <= 1'b0;
+    end else begin
+      err_valid_q <= s2_valid_q && !map_ok;
+      remote_read_q <= rrt_req.valid && rrt_req.ready
+          && head.req.opcode inside {SL_RD_SHARED, SL_RD_OWN};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid_q && !map_ok) begin
+      err_addr_q   <= s2_req_q.addr;
+      err_detail_q <= APB_DATA_W'({amap.result_status, s2_req_q.opcode, s2_req_q.tag});
+    end
+  end
+
+  assign err.err_valid  = err_valid_q;
+  assign err.err_class  = ERR_DECODE;
+  assign err.err_addr   = err_addr_q;
+  assign err.err_detail = err_detail_q;
+
+  always_comb begin
+    err.event_pulse = '0;
+    err.event_pulse[int'(EV_REMOTE_READ)] = remote_read_q;
+  end
+
+endmodule
