@@ -1,0 +1,899 @@
+// Directory bank pipeline testbench
+
+module tb_dir;
+  import bnc_pkg::*;
+  import bnc_common_tb_pkg::*;
+
+  parameter int unsigned SETS = 8192;
+  parameter int unsigned BANKS = 4;
+  parameter int unsigned RANDOM_OPS = 20000;
+
+`ifdef DIR_EXD
+  localparam int unsigned Ports = 1;
+  localparam int unsigned StateW = $bits(exd_state_t);
+  localparam bit IsExd = 1'b1;
+`else
+  localparam int unsigned Ports = 2;
+  localparam int unsigned StateW = $bits(rld_perm_e);
+  localparam bit IsExd = 1'b0;
+`endif
+
+  localparam int unsigned SetW = $clog2(SETS);
+  localparam int unsigned Rows = SETS / BANKS;
+  localparam int unsigned MarkLimit = HT_ENTRIES;
+  localparam int unsigned Watchdog = 2_000_000;
+  localparam int unsigned MaxLatency = 200;
+
+  typedef logic [StateW-1:0] state_t;
+
+  typedef struct {
+    dir_op_e    op;
+    line_addr_t line;
+    state_t     state;
+    logic [7:0] id;
+    longint     issued;
+  } request_t;
+
+  typedef struct {
+    err_class_e            cls;
+    pa_t                   addr;
+    logic [APB_DATA_W-1:0] detail;
+  } err_event_t;
+
+  // Model entry of one line
+  typedef struct {
+    int unsigned way;
+    state_t      state;
+    logic [1:0]  marks;
+  } entry_t;
+
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+
+  // Run the clock and count its cycles
+  initial begin
+    clk   = 1'b0;
+    cycle = 0;
+    forever begin
+      #1 clk = 1'b1;
+      cycle++;
+      #1 clk = 1'b0;
+    end
+  end
+
+  bnc_cfg_if cfg ();
+  bnc_err_if err ();
+  bnc_dir_if #(.STATE_W(StateW)) dir_port[Ports] ();
+
+  // Port signals seen from the client side
+  logic       [Ports-1:0] req_valid;
+  dir_op_e                req_op           [Ports];
+  line_addr_t             req_line         [Ports];
+  state_t                 req_state        [Ports];
+  logic       [      7:0] req_id           [Ports];
+  logic       [Ports-1:0] req_ready;
+  logic       [Ports-1:0] rsp_valid;
+  logic       [      7:0] rsp_id           [Ports];
+  logic       [Ports-1:0] rsp_hit;
+  logic       [Ports-1:0] rsp_unknown;
+  logic       [      3:0] rsp_way          [Ports];
+  state_t                 rsp_state        [Ports];
+  logic       [Ports-1:0] rsp_marked;
+  logic       [Ports-1:0] rsp_victim_valid;
+  line_addr_t             rsp_victim_line  [Ports];
+  state_t                 rsp_victim_state [Ports];
+  logic       [Ports-1:0] rsp_full;
+
+  for (genvar port = 0; port < Ports; port++) begin : g_port
+    assign dir_port[port].req_valid = req_valid[port];
+    assign dir_port[port].req_op    = req_op[port];
+    assign dir_port[port].req_line  = req_line[port];
+    assign dir_port[port].req_state = req_state[port];
+    assign dir_port[port].req_way   = '0;
+    assign dir_port[port].req_id    = req_id[port];
+    assign req_ready[port]          = dir_port[port].req_ready;
+    assign rsp_valid[port]          = dir_port[port].rsp_valid;
+    assign rsp_id[port]             = dir_port[port].rsp_id;
+    assign rsp_hit[port]            = dir_port[port].rsp_hit;
+    assign rsp_unknown[port]        = dir_port[port].rsp_unknown;
+    assign rsp_way[port]            = dir_port[port].rsp_way;
+    assign rsp_state[port]          = dir_port[port].rsp_state;
+    assign rsp_marked[port]         = dir_port[port].rsp_marked;
+    assign rsp_victim_valid[port]   = dir_port[port].rsp_victim_valid;
+    assign rsp_victim_line[port]    = dir_port[port].rsp_victim_line;
+    assign rsp_victim_state[port]   = dir_port[port].rsp_victim_state;
+    assign rsp_full[port]           = dir_port[port].rsp_full;
+  end
+
+  logic inject;
+  logic inject_double;
+  logic sweep_done;
+  logic injected;
+
+  assign cfg.inject_double = inject_double;
+  assign cfg.node_id       = '0;
+  assign cfg.node_count    = 6'd32;
+
+`ifdef DIR_EXD
+  assign cfg.inject_exd = inject;
+  assign cfg.inject_rld = 1'b0;
+  assign sweep_done     = cfg.exd_sweep_done;
+  assign injected       = cfg.exd_injected;
+
+  bnc_exd #(
+      .EXD_SETS (SETS),
+      .DIR_BANKS(BANKS),
+      .NUM_NODES(32)
+  ) dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg),
+      .ht   (dir_port[0]),
+      .err  (err)
+  );
+`else
+  assign cfg.inject_rld = inject;
+  assign cfg.inject_exd = 1'b0;
+  assign sweep_done     = cfg.rld_sweep_done;
+  assign injected       = cfg.rld_injected;
+
+  bnc_rld #(
+      .RLD_SETS (SETS),
+      .DIR_BANKS(BANKS)
+  ) dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg),
+      .rrt  (dir_port[0]),
+      .ise  (dir_port[1]),
+      .err  (err)
+  );
+`endif
+
+  // ---------------------------------------------------------------------
+  // Reference model: lines by address, ways by set
+  // ---------------------------------------------------------------------
+
+  entry_t     lines     [line_addr_t];
+  line_addr_t slot_line [int unsigned];
+  bit         slot_dead [int unsigned];
+  int         bank_marks[int unsigned];
+
+  // Only the set bits of the line are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned set_of(input line_addr_t line);
+    return 32'(line[SetW-1:0]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic int unsigned bank_of(input line_addr_t line);
+    return set_of(line) % BANKS;
+  endfunction
+
+  function automatic int unsigned slot_of(input int unsigned set, input int unsigned way);
+    return set * DIR_WAYS + way;
+  endfunction
+
+  function automatic line_addr_t make_line(input longint unsigned tag, input int unsigned set);
+    return line_addr_t'((tag << SetW) | longint'(set));
+  endfunction
+
+  function automatic bit set_has_dead(input int unsigned set);
+    for (int unsigned way = 0; way < DIR_WAYS; way++) begin
+      if (slot_dead.exists(slot_of(set, way))) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit slot_taken(input int unsigned set, input int unsigned way);
+    return slot_line.exists(slot_of(set, way)) || slot_dead.exists(slot_of(set, way));
+  endfunction
+
+  function automatic void model_reset();
+    lines.delete();
+    slot_line.delete();
+    slot_dead.delete();
+    bank_marks.delete();
+  endfunction
+
+  function automatic void model_insert(input line_addr_t line, input int unsigned way,
+                                       input state_t state, input logic [1:0] marks);
+    entry_t entry;
+    entry.way = way;
+    entry.state = state;
+    entry.marks = marks;
+    lines[line] = entry;
+    slot_line[slot_of(set_of(line), way)] = line;
+    if (marks != 0) bank_marks[bank_of(line)] = bank_marks[bank_of(line)] + 1;
+  endfunction
+
+  function automatic void model_remove(input line_addr_t line);
+    if (lines[line].marks != 0) bank_marks[bank_of(line)] = bank_marks[bank_of(line)] - 1;
+    slot_line.delete(slot_of(set_of(line), lines[line].way));
+    lines.delete(line);
+  endfunction
+
+  function automatic void model_set_marks(input line_addr_t line, input logic [1:0] marks);
+    if (lines[line].marks == 0 && marks != 0)
+      bank_marks[bank_of(line)] = bank_marks[bank_of(line)] + 1;
+    if (lines[line].marks != 0 && marks == 0)
+      bank_marks[bank_of(line)] = bank_marks[bank_of(line)] - 1;
+    lines[line].marks = marks;
+  endfunction
+
+  // An entry is free after an update only in the export directory, by kind
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bit frees_line(input state_t state);
+    return IsExd && state[StateW-1-:2] == 2'b00;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic bit reported_mark(input logic [1:0] marks);
+    return IsExd ? marks[0] : marks[1];
+  endfunction
+
+  // The busy table of the export directory has a fixed size per bank
+  function automatic bit table_full(input line_addr_t line);
+    return IsExd && bank_marks.exists(bank_of(line)) &&
+        bank_marks[bank_of(line)] >= int'(MarkLimit);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Response check against the model, in the order the banks answer
+  // ---------------------------------------------------------------------
+
+  longint unsigned checked;
+  longint unsigned victims_seen;
+  longint unsigned full_seen;
+  longint unsigned unknown_seen;
+  longint unsigned hits_seen;
+
+  task automatic check_response(input int unsigned port, input request_t request);
+    int unsigned       set;
+    bit                present;
+    bit                expect_unknown;
+    entry_t            entry;
+    logic        [1:0] port_bit;
+    bit                expect_full;
+    bit                expect_victim;
+    string             what;
+
+    set = set_of(request.line);
+    present = lines.exists(request.line);
+    expect_unknown = !present && set_has_dead(set);
+    port_bit = (port == 0) ? 2'b01 : 2'b10;
+    expect_full = 1'b0;
+    expect_victim = 1'b0;
+    what =
+        $sformatf("port %0d %s line %h id %0d", port, request.op.name(), request.line, request.id);
+
+    if (rsp_id[port] != request.id)
+      fail($sformatf("%s: response id %0d out of order", what, rsp_id[port]));
+    if (rsp_hit[port] != present)
+      fail($sformatf("%s: hit %0b, model %0b", what, rsp_hit[port], present));
+    if (rsp_unknown[port] != expect_unknown) begin
+      fail($sformatf("%s: unknown %0b, model %0b", what, rsp_unknown[port], expect_unknown));
+    end
+    if (present) begin
+      entry = lines[request.line];
+      hits_seen++;
+      if (rsp_way[port] != 4'(entry.way))
+        fail($sformatf("%s: way %0d, model %0d", what, rsp_way[port], entry.way));
+      if (rsp_state[port] != entry.state)
+        fail($sformatf("%s: state %h, model %h", what, rsp_state[port], entry.state));
+      if (rsp_marked[port] != reported_mark(entry.marks))
+        fail($sformatf("%s: marked %0b", what, rsp_marked[port]));
+    end else begin
+      if (rsp_state[port] != '0 || rsp_marked[port])
+        fail($sformatf("%s: state or mark on a miss", what));
+    end
+    if (expect_unknown) unknown_seen++;
+
+    case (request.op)
+      DIR_ALLOCATE: begin
+        if (present) begin
+          if ((entry.marks & port_bit) == 0 && table_full(request.line)) expect_full = 1'b1;
+          else model_set_marks(request.line, entry.marks | port_bit);
+        end else if (table_full(request.line)) begin
+          expect_full = 1'b1;
+        end else begin
+          int unsigned free_ways;
+          int unsigned candidates;
+          free_ways  = 0;
+          candidates = 0;
+          for (int unsigned way = 0; way < DIR_WAYS; way++) begin
+            if (!slot_taken(set, way)) free_ways++;
+            else if (slot_line.exists(
+                    slot_of(set, way)
+                ) && lines[slot_line[slot_of(
+                    set, way
+                )]].marks == 0)
+              candidates++;
+          end
+          if (free_ways > 0) begin
+            if (slot_taken(set, int'(rsp_way[port])))
+              fail($sformatf("%s: way %0d is not free", what, rsp_way[port]));
+            model_insert(request.line, 32'(rsp_way[port]), request.state, port_bit);
+          end else if (candidates > 0) begin
+            line_addr_t victim;
+            expect_victim = 1'b1;
+            if (!rsp_victim_valid[port]) fail($sformatf("%s: no victim in a full set", what));
+            victim = rsp_victim_line[port];
+            if (!lines.exists(victim) || set_of(victim) != set)
+              fail($sformatf("%s: victim %h not in the set", what, victim));
+            if (lines[victim].marks != 0) fail($sformatf("%s: victim %h is marked", what, victim));
+            if (lines[victim].way != 32'(rsp_way[port]))
+              fail($sformatf("%s: victim way %0d", what, rsp_way[port]));
+            if (lines[victim].state != rsp_victim_state[port])
+              fail($sformatf("%s: victim state", what));
+            victims_seen++;
+            model_remove(victim);
+            model_insert(request.line, 32'(rsp_way[port]), request.state, port_bit);
+          end else begin
+            expect_full = 1'b1;
+          end
+        end
+      end
+      DIR_UPDATE: begin
+        if (present) begin
+          if (frees_line(request.state)) model_remove(request.line);
+          else lines[request.line].state = request.state;
+        end
+      end
+      DIR_CLEAR: begin
+        if (present) model_remove(request.line);
+      end
+      DIR_MARK: begin
+        if (present) begin
+          if ((entry.marks & port_bit) == 0 && table_full(request.line)) expect_full = 1'b1;
+          else model_set_marks(request.line, entry.marks | port_bit);
+        end
+      end
+      DIR_UNMARK: begin
+        if (present) model_set_marks(request.line, entry.marks & ~port_bit);
+      end
+      default: begin
+      end
+    endcase
+
+    if (rsp_full[port] != expect_full)
+      fail($sformatf("%s: full %0b, model %0b", what, rsp_full[port], expect_full));
+    if (rsp_victim_valid[port] != expect_victim)
+      fail($sformatf("%s: victim %0b, model %0b", what, rsp_victim_valid[port], expect_victim));
+    if (!present && !(request.op == DIR_ALLOCATE && !expect_full) && rsp_way[port] != '0) begin
+      fail($sformatf("%s: way %0d on a miss", what, rsp_way[port]));
+    end
+    if (expect_full) full_seen++;
+    checked++;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Client: request queues, random traffic, response checks
+  // ---------------------------------------------------------------------
+
+  bnc_random         rng;
+  request_t          send_q          [Ports] [$];
+  request_t          inflight_q      [Ports] [$];
+  request_t          current         [Ports];
+  int                valid_percent;
+  bit                random_on;
+  int unsigned       random_left;
+  int unsigned       hot_sets        [    $];
+  int unsigned       tag_pool;
+  int unsigned       mark_percent;
+  logic        [7:0] next_id         [Ports];
+  err_event_t        err_q           [    $];
+  int unsigned       injected_count;
+  bit                hold_first;
+  request_t          hold_request;
+  bit                first_accepted;
+  bit                sweep_done_seen;
+  longint            accept_cycle    [Ports] [$];
+
+  function automatic state_t random_state(input bit allocate);
+    state_t state;
+    if (IsExd) begin
+      state = state_t'({rng.next(), rng.next()});
+      if (allocate && state[StateW-1-:2] == 2'b00) state[StateW-1-:2] = 2'(1 + rng.below(3));
+    end else begin
+      state = state_t'(rng.below(3));
+    end
+    return state;
+  endfunction
+
+  function automatic line_addr_t random_line();
+    int unsigned set;
+    longint unsigned tag;
+    if (rng.chance(85)) set = hot_sets[rng.below(hot_sets.size())];
+    else set = rng.below(SETS);
+    if (rng.chance(90)) tag = 64'(rng.below(tag_pool));
+    else if (rng.chance(50)) tag = '1;
+    else tag = rng.next();
+    return make_line(tag, set);
+  endfunction
+
+  function automatic request_t random_request();
+    request_t request;
+    int unsigned pick;
+    pick = rng.below(100);
+    request.line = random_line();
+    if (pick < 20) request.op = DIR_LOOKUP;
+    else if (pick < 46) request.op = DIR_ALLOCATE;
+    else if (pick < 58) request.op = DIR_UPDATE;
+    else if (pick < 66) request.op = DIR_CLEAR;
+    else if (pick < 66 + int'(mark_percent)) request.op = DIR_MARK;
+    else request.op = DIR_UNMARK;
+    request.state = random_state(request.op == DIR_ALLOCATE);
+    return request;
+  endfunction
+
+  // A port number is below the port count, which may be one
+  /* verilator lint_off UNUSEDSIGNAL */
+  task automatic send(input int unsigned port, input dir_op_e op, input line_addr_t line,
+                      input state_t state);
+    request_t request;
+    request.op    = op;
+    request.line  = line;
+    request.state = state;
+    send_q[port].push_back(request);
+  endtask
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Sample responses, then handshakes, then drive the next requests
+  // The client process keeps its queues with blocking updates
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int port = 0; port < int'(Ports); port++) begin
+        inflight_q[port].delete();
+        req_valid[port] <= 1'b0;
+        if (req_ready[port]) fail("request ready in reset");
+      end
+      if (hold_first) begin
+        current[0]    = hold_request;
+        current[0].id = next_id[0];
+        next_id[0]    = next_id[0] + 1'b1;
+        req_valid[0] <= 1'b1;
+        req_op[0]    <= current[0].op;
+        req_line[0]  <= current[0].line;
+        req_state[0] <= current[0].state;
+        req_id[0]    <= current[0].id;
+      end
+      sweep_done_seen <= 1'b0;
+    end else begin
+      if (!sweep_done) begin
+        for (int port = 0; port < int'(Ports); port++) begin
+          if (req_ready[port]) fail("request ready before the sweep is done");
+        end
+      end
+
+      // Check responses in answer order
+      for (int port = 0; port < int'(Ports); port++) begin
+        if (rsp_valid[port]) begin
+          if (inflight_q[port].size() == 0)
+            fail($sformatf("port %0d response without a request", port));
+          check_response(port, inflight_q[port].pop_front());
+        end
+        if (inflight_q[port].size() > 0 && cycle - inflight_q[port][0].issued > longint'(MaxLatency)) begin
+          fail($sformatf(
+               "port %0d request %0d unanswered for %0d cycles",
+               port,
+               inflight_q[port][0].id,
+               MaxLatency
+               ));
+        end
+      end
+
+      // Record accepted requests
+      for (int port = 0; port < int'(Ports); port++) begin
+        if (req_valid[port] && req_ready[port]) begin
+          request_t accepted;
+          accepted        = current[port];
+          accepted.issued = cycle;
+          inflight_q[port].push_back(accepted);
+          accept_cycle[port].push_back(cycle);
+          if (hold_first && port == 0) begin
+            if (sweep_done_seen)
+              fail("first request after the sweep was not taken in its first cycle");
+            first_accepted = 1'b1;
+            hold_first     = 1'b0;
+          end
+        end
+      end
+      sweep_done_seen <= sweep_done;
+
+      // Drive the next requests
+      for (int port = 0; port < int'(Ports); port++) begin
+        if (!req_valid[port] || req_ready[port]) begin
+          if (send_q[port].size() == 0 && random_on && random_left > 0) begin
+            send_q[port].push_back(random_request());
+            random_left--;
+          end
+          if (send_q[port].size() > 0 && rng.below(100) < valid_percent) begin
+            current[port]    = send_q[port].pop_front();
+            current[port].id = next_id[port];
+            next_id[port]    = next_id[port] + 1'b1;
+            req_valid[port] <= 1'b1;
+            req_op[port]    <= current[port].op;
+            req_line[port]  <= current[port].line;
+            req_state[port] <= current[port].state;
+            req_id[port]    <= current[port].id;
+          end else begin
+            req_valid[port] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  /* verilator lint_on BLKSEQ */
+
+  // Collect error reports and injection pulses
+  always @(posedge clk) begin
+    if (rst_n && err.err_valid) begin
+      err_event_t event_entry;
+      event_entry.cls    = err.err_class;
+      event_entry.addr   = err.err_addr;
+      event_entry.detail = err.err_detail;
+      err_q.push_back(event_entry);
+      $display("[%0d] error report %s addr %h detail %h", cycle, err.err_class.name(),
+               err.err_addr, err.err_detail);
+    end
+    if (rst_n && injected) injected_count <= injected_count + 1;
+  end
+
+  // Stop a run that makes no progress
+  always @(posedge clk) begin
+    if (cycle > longint'(Watchdog)) fail("watchdog expired");
+  end
+
+  // ---------------------------------------------------------------------
+  // Test steps
+  // ---------------------------------------------------------------------
+
+  task automatic wait_idle();
+    int unsigned quiet;
+    quiet = 0;
+    while (quiet < 4) begin
+      @(posedge clk);
+      quiet++;
+      for (int port = 0; port < int'(Ports); port++) begin
+        if (send_q[port].size() != 0 || inflight_q[port].size() != 0 || req_valid[port]) quiet = 0;
+      end
+      if (random_on && random_left != 0) quiet = 0;
+    end
+  endtask
+
+  task automatic expect_no_errors(input string step);
+    if (err_q.size() != 0) fail($sformatf("%s: %0d unexpected error reports", step, err_q.size()));
+  endtask
+
+  // Reset with a request held on port 0, which must be taken in the first
+  // cycle after the sweep
+  task automatic reset_and_sweep(input int unsigned cycles);
+    longint start;
+    longint done_cycle;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    hold_request.op    = DIR_LOOKUP;
+    hold_request.line  = make_line(64'h5A5, 3 % SETS);
+    hold_request.state = '0;
+    hold_first         = 1'b1;
+    first_accepted     = 1'b0;
+    repeat (cycles) @(posedge clk);
+    model_reset();
+    rst_n <= 1'b1;
+    start = cycle;
+    while (!sweep_done) @(posedge clk);
+    done_cycle = cycle;
+    if (done_cycle - start < longint'(Rows))
+      fail($sformatf("sweep took %0d cycles for %0d rows", done_cycle - start, Rows));
+    repeat (2) @(posedge clk);
+    if (!first_accepted) fail("held request not taken after the sweep");
+    $display("[%0d] sweep done after %0d cycles, held request taken in its first cycle", cycle,
+             done_cycle - start);
+  endtask
+
+  task automatic step_hazards();
+    line_addr_t  line_a;
+    line_addr_t  line_b;
+    line_addr_t  line_c;
+    int unsigned set;
+    $display("[%0d] same-row hazards", cycle);
+    set    = 5 % SETS;
+    line_a = make_line(101, set);
+    line_b = make_line(102, set);
+    line_c = make_line(103, set);
+    valid_percent = 100;
+
+    // Allocate and mark two lines of one set, then update both back to back
+    send(0, DIR_ALLOCATE, line_a, random_state(1));
+    send(0, DIR_ALLOCATE, line_b, random_state(1));
+    send(0, DIR_MARK, line_a, '0);
+    send(0, DIR_MARK, line_b, '0);
+    send(0, DIR_UPDATE, line_a, random_state(1));
+    send(0, DIR_UPDATE, line_b, random_state(1));
+    send(0, DIR_LOOKUP, line_a, '0);
+    send(0, DIR_LOOKUP, line_b, '0);
+    wait_idle();
+
+    // Both ports on the same row in the same cycles
+    for (int round = 0; round < 20; round++) begin
+      send(0, DIR_UPDATE, line_a, random_state(1));
+      send(Ports - 1, DIR_UPDATE, line_b, random_state(1));
+      send(0, DIR_ALLOCATE, line_c, random_state(1));
+      send(Ports - 1, DIR_MARK, line_c, '0);
+      send(0, DIR_LOOKUP, line_b, '0);
+      send(Ports - 1, DIR_LOOKUP, line_a, '0);
+      send(0, DIR_UNMARK, line_c, '0);
+      send(Ports - 1, DIR_CLEAR, line_c, '0);
+    end
+    wait_idle();
+
+    // Consecutive accesses to different rows of one bank and to other banks
+    for (int index = 0; index < 64; index++) begin
+      send(index % Ports, DIR_ALLOCATE, make_line(64'(200 + index), (index * BANKS + 1) % SETS),
+           random_state(1));
+      send(index % Ports, DIR_LOOKUP, make_line(64'(200 + index), (index * BANKS + 1) % SETS), '0);
+      send(index % Ports, DIR_CLEAR, make_line(64'(200 + index), (index * BANKS + 1) % SETS), '0);
+    end
+    wait_idle();
+    expect_no_errors("hazards");
+  endtask
+
+  task automatic step_victims();
+    int unsigned set;
+    line_addr_t  lines_in_set[DIR_WAYS];
+    line_addr_t  extra;
+    $display("[%0d] victims and marks", cycle);
+    set = 9 % SETS;
+    valid_percent = 100;
+    for (int way = 0; way < DIR_WAYS; way++) begin
+      lines_in_set[way] = make_line(64'(300 + way), set);
+      send(0, DIR_ALLOCATE, lines_in_set[way], random_state(1));
+      send(0, DIR_UNMARK, lines_in_set[way], '0);
+    end
+    wait_idle();
+
+    // Mark all but one way, alternating the ports
+    for (int way = 0; way < DIR_WAYS; way++) begin
+      if (way != 6) send(way % Ports, DIR_MARK, lines_in_set[way], '0);
+    end
+    extra = make_line(400, set);
+    send(0, DIR_ALLOCATE, extra, random_state(1));
+    wait_idle();
+    if (!lines.exists(extra) || lines.exists(lines_in_set[6]))
+      fail("the only unmarked way was not the victim");
+
+    // A set with every way marked is full
+    send(0, DIR_ALLOCATE, make_line(401, set), random_state(1));
+    wait_idle();
+    if (lines.exists(make_line(401, set))) fail("allocation in a fully marked set");
+
+    // Unmark all and allocate again, with victims from the rotating pointer
+    for (int way = 0; way < DIR_WAYS; way++) begin
+      if (way != 6) send(way % Ports, DIR_UNMARK, lines_in_set[way], '0);
+    end
+    send(0, DIR_UNMARK, extra, '0);
+    for (int index = 0; index < 40; index++) begin
+      send(0, DIR_ALLOCATE, make_line(64'(500 + index), set), random_state(1));
+      send(0, DIR_UNMARK, make_line(64'(500 + index), set), '0);
+    end
+    wait_idle();
+    expect_no_errors("victims");
+  endtask
+
+  task automatic step_mark_table();
+    $display("[%0d] busy table limit", cycle);
+    valid_percent = 100;
+    for (int index = 0; index < int'(MarkLimit) + 4; index++) begin
+      send(0, DIR_ALLOCATE, make_line(600, (index * BANKS) % SETS), random_state(1));
+    end
+    wait_idle();
+    if (bank_marks[0] != int'(MarkLimit)) fail($sformatf("bank 0 holds %0d marks", bank_marks[0]));
+    for (int index = 0; index < int'(MarkLimit) + 4; index++) begin
+      send(0, DIR_UNMARK, make_line(600, (index * BANKS) % SETS), '0);
+      send(0, DIR_CLEAR, make_line(600, (index * BANKS) % SETS), '0);
+    end
+    wait_idle();
+    expect_no_errors("mark table");
+  endtask
+
+  task automatic step_throughput();
+    longint first;
+    longint last;
+    int unsigned count;
+    $display("[%0d] throughput", cycle);
+    valid_percent = 100;
+    count = 256;
+    for (int port = 0; port < int'(Ports); port++) accept_cycle[port].delete();
+    for (int index = 0; index < int'(count); index++) begin
+      for (int port = 0; port < int'(Ports); port++) begin
+        if (BANKS > 1) send(port, DIR_LOOKUP, make_line(700, (index * BANKS + port) % SETS), '0);
+        else send(port, DIR_LOOKUP, make_line(700, (index + port * count) % SETS), '0);
+      end
+    end
+    wait_idle();
+    for (int port = 0; port < int'(Ports); port++) begin
+      first = accept_cycle[port][0];
+      last  = accept_cycle[port][accept_cycle[port].size()-1];
+      $display("[%0d] port %0d took %0d lookups in %0d cycles", cycle, port, count,
+               last - first + 1);
+      if (last - first + 1 > longint'(count) * ((BANKS > 1) ? 64'd1 : 64'(Ports)) + 4) begin
+        fail("lookups to distinct rows did not issue one per cycle per bank");
+      end
+    end
+  endtask
+
+  task automatic step_random(input string name, input int unsigned ops, input int percent);
+    $display("[%0d] random traffic %s: %0d operations", cycle, name, ops);
+    valid_percent = percent;
+    random_left   = ops;
+    random_on     = 1'b1;
+    wait_idle();
+    random_on = 1'b0;
+    $display("[%0d] %0d checked, %0d hits, %0d victims, %0d full, %0d unknown", cycle, checked,
+             hits_seen, victims_seen, full_seen, unknown_seen);
+  endtask
+
+  // Arm an injection and let one update carry it
+  task automatic inject_into(input line_addr_t line, input bit double_error);
+    int unsigned pulses_before;
+    pulses_before = injected_count;
+    valid_percent = 100;
+    inject_double <= double_error;
+    inject        <= 1'b1;
+    repeat (3) @(posedge clk);
+    send(0, DIR_UPDATE, line, lines[line].state);
+    wait_idle();
+    inject <= 1'b0;
+    repeat (3) @(posedge clk);
+    if (injected_count != pulses_before + 1) fail("injection was not reported done exactly once");
+  endtask
+
+  // Clear every mark the model holds, from the port that set it
+  task automatic unmark_all();
+    foreach (lines[line]) begin
+      for (int port = 0; port < int'(Ports); port++) begin
+        if (lines[line].marks[port]) send(port, DIR_UNMARK, line, '0);
+      end
+    end
+    wait_idle();
+  endtask
+
+  task automatic step_ecc();
+    int unsigned set;
+    line_addr_t  line;
+    line_addr_t  other;
+    int unsigned way;
+    err_event_t  report;
+    $display("[%0d] correctable error", cycle);
+    err_q.delete();
+    set  = 11 % SETS;
+    line = make_line(800, set);
+    send(0, DIR_ALLOCATE, line, random_state(1));
+    wait_idle();
+    way = lines[line].way;
+    inject_into(line, 1'b0);
+    expect_no_errors("injection write");
+    send(0, DIR_LOOKUP, line, '0);
+    send(0, DIR_LOOKUP, line, '0);
+    wait_idle();
+    repeat (4) @(posedge clk);
+    if (err_q.size() != 1) fail($sformatf("%0d reports for one correctable error", err_q.size()));
+    report = err_q.pop_front();
+    if (report.cls != ERR_DIR_CE || report.addr != pa_of(
+            line
+        ) || report.detail != {16'(1 << way), 16'(set)}) begin
+      fail($sformatf("correctable report %s %h %h", report.cls.name(), report.addr, report.detail));
+    end
+    send(0, DIR_LOOKUP, line, '0);
+    wait_idle();
+    repeat (4) @(posedge clk);
+    expect_no_errors("scrubbed row");
+
+    $display("[%0d] uncorrectable error", cycle);
+    other = make_line(801, set);
+    send(0, DIR_ALLOCATE, other, random_state(1));
+    send(0, DIR_UNMARK, other, '0);
+    send(0, DIR_UNMARK, line, '0);
+    wait_idle();
+    way = lines[other].way;
+    inject_into(other, 1'b1);
+    model_remove(other);
+    slot_dead[slot_of(set, way)] = 1'b1;
+    send(0, DIR_LOOKUP, other, '0);
+    send(0, DIR_LOOKUP, line, '0);
+    send(0, DIR_LOOKUP, make_line(802, set), '0);
+    wait_idle();
+    repeat (4) @(posedge clk);
+    if (err_q.size() != 1) fail($sformatf("%0d reports for one uncorrectable error", err_q.size()));
+    report = err_q.pop_front();
+    if (report.cls != ERR_DIR_UE || report.detail != {16'(1 << way), 16'(set)} ||
+        report.addr != pa_of(
+            line_addr_t'(set)
+        )) begin
+      fail($sformatf("uncorrectable report %s %h %h", report.cls.name(), report.addr, report.detail
+           ));
+    end
+
+    // Fill the set past its size: the dead way is never handed out
+    for (int index = 0; index < 40; index++) begin
+      send(index % Ports, DIR_ALLOCATE, make_line(64'(900 + index), set), random_state(1));
+      if (index % 3 == 0) send(0, DIR_UNMARK, make_line(64'(900 + index), set), '0);
+    end
+    wait_idle();
+    if (slot_line.exists(slot_of(set, way))) fail("dead way reused");
+    expect_no_errors("dead way");
+  endtask
+
+  // Reset while traffic is in flight
+  task automatic step_reset_in_traffic();
+    $display("[%0d] reset in mid-traffic", cycle);
+    valid_percent = 80;
+    random_left   = 100000;
+    random_on     = 1'b1;
+    repeat (300 + rng.below(200)) @(posedge clk);
+    random_on   = 1'b0;
+    random_left = 0;
+    for (int port = 0; port < int'(Ports); port++) send_q[port].delete();
+    reset_and_sweep(3);
+    wait_idle();
+    expect_no_errors("reset");
+  endtask
+
+  initial begin
+    rng            = new(64'($urandom()) + 1);
+    rst_n          = 1'b0;
+    inject         = 1'b0;
+    inject_double  = 1'b0;
+    random_on      = 1'b0;
+    random_left    = 0;
+    valid_percent  = 100;
+    tag_pool       = 24;
+    mark_percent   = 10;
+    injected_count = 0;
+    hold_first     = 1'b0;
+    first_accepted = 1'b0;
+    checked        = 0;
+    victims_seen   = 0;
+    full_seen      = 0;
+    unknown_seen   = 0;
+    hits_seen      = 0;
+    for (int port = 0; port < int'(Ports); port++) begin
+      next_id[port] = '0;
+    end
+    hot_sets = '{0, 1 % SETS, 2 % SETS, (SETS / 2 + 3) % SETS, SETS - 1, (BANKS * 7) % SETS};
+    $display("[0] %s directory, %0d sets, %0d banks, %0d ports", IsExd ? "export" : "remote-line",
+             SETS, BANKS, Ports);
+
+    repeat (2) @(posedge clk);
+    reset_and_sweep(5);
+    expect_no_errors("sweep");
+
+    step_hazards();
+    step_victims();
+    if (IsExd) step_mark_table();
+    step_throughput();
+    step_random("dense", RANDOM_OPS, 100);
+    step_random("sparse", RANDOM_OPS / 4, 40);
+    expect_no_errors("random");
+    unmark_all();
+    step_ecc();
+    hot_sets.push_back(11 % SETS);
+    step_random("with a dead way", RANDOM_OPS / 4, 90);
+    expect_no_errors("dead way traffic");
+    step_reset_in_traffic();
+    step_random("after reset", RANDOM_OPS / 4, 90);
+    expect_no_errors("after reset");
+
+    if (victims_seen == 0 || full_seen == 0 || unknown_seen == 0)
+      fail("a response class was never reached");
+    $display("[%0d] %0d responses checked", cycle, checked);
+    pass();
+    $finish;
+  end
+
+endmodule
