@@ -98,72 +98,83 @@ done and software has set the enable bit. The exact sequence is given in
 Request path
 ------------
 
-A socket request for a remote line passes through the stages below. The RLD
-lookup starts at decode and runs beside the map, CAM and build stages, so the
-request knows its RLD way before it reaches port arbitration. A request is
-released to the fabric only when its way is secured: a hit, a free way, or a
-victim already moved into a recall entry.
+A socket request for a remote line passes through the stages below. The link
+agent decodes all four message slots of a flit at once and puts every request
+into an 8-entry request queue, which the address map drains one request per
+cycle. The RRT secures the request's RLD way before the packet is sent: a
+hit, a free way, or a recall entry held for the victim.
 
 .. list-table:: Request path, socket request flit in to fabric flit out
    :header-rows: 1
-   :widths: 8 12 44 36
+   :widths: 8 12 14 66
 
    * - Cycle
      - Stage
+     - Unit
      - Work
-     - RLD lookup beside it
    * - 1
      - ``IN``
+     - ``bnc_sla``
      - Input flop of the socket flit.
-     -
    * - 2
      - ``DEC``
-     - Slot unpack, opcode decode, line address.
-     - Request into the RLD port queue.
+     - ``bnc_sla``
+     - Four slots decoded in parallel. Requests enter the request queue,
+       CompAcks are matched by tag, other responses and data beats are
+       queued.
    * - 3
      - ``MAP1``
-     - Range compares for all 32 ranges.
-     - Bank arbitration.
+     - ``bnc_amap``
+     - The head of the request queue starts the lookup. The 1 MiB grain of
+       the address is compared with base and limit of all 32 ranges.
    * - 4
      - ``MAP2``
-     - Range select, interleave, home node, firewall and uncached check.
-     - RAM read.
+     - ``bnc_amap``
+     - Lowest matching range, interleave field, home node, firewall and
+       uncached check. The result is registered.
    * - 5
-     - ``CAM``
-     - RRT line CAM over request, writeback and recall entries, with a
-       registered match vector.
-     - RAM output registered.
+     - ``RES`` / ``CAM``
+     - ``bnc_sla``, ``bnc_rrt``
+     - The request is shown to the RRT straight from the map result, and
+       the RRT line CAM runs in the same cycle with a registered match
+       vector. Defer or an error completion enters the first-response queue.
+       A request the RRT does not take waits in the dispatch queue.
    * - 6
      - ``RES``
-     - RRT resolve and allocate, using the free entry picked the cycle
-       before. Merge or wait decision.
-     - SECDED correct of the 16 ways.
+     - ``bnc_rrt``
+     - Resolve and allocate with the free entry picked a cycle early.
    * - 7
      - ``BLD``
-     - Packet build and route lookup.
-     - Tag compare, free way or victim.
+     - ``bnc_fpl``
+     - The packet register of the RRT is valid at the packet layer. Route
+       lookup and hash, write into the per-source, per-port queue.
    * - 8
      - ``ARB``
-     - Port and virtual network arbitration, gated by the RLD result. An
-       Upgrade is built as RdOwn here when its line missed in the RLD, is
-       being recalled, or its entry took an Inv before sending.
-     - Result: hit, way allocated, or victim handed to a recall entry.
+     - ``bnc_fpl``
+     - Credit check, replay-space check, round robin with FWD and RSP ahead
+       of REQ.
    * - 9
      - ``SEQ``
-     - Sequence number, ack and credit fields, CRC.
-     -
+     - ``bnc_fpl``
+     - Sequence number, ack, nak and credit counts. The sideband is folded
+       into the payload CRC and the flit is written to the replay buffer.
    * - 10
      - ``OUT``
+     - ``bnc_fpl``
      - Output flop of the fabric flit.
-     -
 
-The pipeline takes 10 cycles against the specification's limit of 12. The
-RLD result arrives as a flop output in ``ARB``. If the path from it through the
-RRT to the port arbiter does not fit one cycle, a stage is added there and
-the path becomes 11 cycles. A write is built the same way and takes its data
-from the pool. A request that must wait (for a way, a recall entry, a busy
-line, a pool buffer or a credit) leaves the pipeline and is sent later from
-its RRT entry, so it never blocks the requests behind it.
+The link agent's stages and the packet layer's stages are as built. A packet
+that is valid at the packet layer's input in cycle *t* is on the fabric in
+cycle *t* + 3. The two RRT stages are counted as planned. The path is
+therefore 10 cycles by design, against the specification's limit of 12. No
+test has measured it yet (``top_latency``). A Defer leaves about two cycles
+after ``RES``. A control packet uses a constant CRC for its zero payload, so
+only the sideband is folded in at ``SEQ``. A data packet adds a pool read, a
+payload CRC on the pool response and a payload queue between ``ARB`` and
+``SEQ``, which is not on the budget. A request that must wait (for a way, a
+recall entry, a busy line, a pool buffer or a credit) leaves the pipeline
+and is sent later from its RRT entry, so it never blocks the requests behind
+it.
 
 Home path
 ---------
@@ -175,72 +186,71 @@ the state held by the line's active entry and drops the lookup result.
 
 .. list-table:: Home path, fabric flit in to socket request flit out
    :header-rows: 1
-   :widths: 8 12 44 36
+   :widths: 8 12 14 66
 
    * - Cycle
      - Stage
+     - Unit
      - Work
-     - Beside it
    * - 1
      - ``IN``
+     - ``bnc_fpl``
      - Input flop of the fabric flit.
-     -
    * - 2
      - ``CRC``
-     - CRC-32C computed over the flit.
-     -
+     - ``bnc_fpl``
+     - CRC-32C over the 400 covered bits.
    * - 3
      - ``CHK``
-     - CRC compare and sequence number check.
-     -
+     - ``bnc_fpl``
+     - 32-bit CRC compare, sequence compare and room check. Ack and credits
+       are taken from every good flit.
    * - 4
      - ``VNQ``
-     - Write into the virtual network queue, or bypass when it is empty.
-     -
+     - ``bnc_fpl``
+     - A control packet goes straight to its network queue when the landing
+       queue is empty.
    * - 5
      - ``CAM``
-     - HT line CAM over the 64 entries and the eviction buffer, with a
-       registered match vector.
-     - Address map, first stage. EXD request into the bank port queue.
+     - ``bnc_ht``
+     - The HT sees the request. HT line CAM over the 64 entries and the
+       eviction buffer, address map first stage, EXD request into the
+       bank's port queue.
    * - 6
-     - ``RES``
-     - HT resolve and allocate, using the free entry picked the cycle
-       before.
-     - Address map, second stage. EXD bank arbitration.
-   * - 7
-     - ``WAIT``
-     - The new entry waits for the directory.
-     - EXD RAM read.
-   * - 8
-     - ``WAIT``
-     -
-     - EXD RAM output registered.
-   * - 9
-     - ``WAIT``
-     -
-     - EXD SECDED correct.
-   * - 10
-     - ``WAIT``
-     -
-     - EXD tag compare.
-   * - 11
-     - ``DIR``
-     - Directory result arrives.
-     - EXD row build for an allocation.
+     - ``RES`` / ``ARB``
+     - ``bnc_ht``, ``bnc_exd``
+     - HT resolve and allocate, address map second stage. The bank accepts
+       the lookup.
+   * - 7 to 11
+     - ``RD`` to ``MOD``
+     - ``bnc_exd``
+     - Bank pipeline. The response is driven from the ``MOD`` registers in
+       cycle 11.
    * - 12
      - ``DCS``
+     - ``bnc_ht``
      - State decision and choice of the socket request.
-     -
    * - 13
-     - ``PACK``
-     - Message slot pack for the socket link.
-     -
+     - ``HTQ``
+     - ``bnc_sla``
+     - The request enters the link agent's HT queue.
    * - 14
+     - ``PACK``
+     - ``bnc_sla``
+     - Credit check and slot placement.
+   * - 15
      - ``OUT``
+     - ``bnc_sla``
      - Output flop of the socket flit.
-     -
 
-The pipeline takes 14 cycles against the specification's limit of 16.
+The packet layer's stages (the HT sees the request in cycle 5 when the flit
+was on the pins in cycle 1), the bank pipeline (a lookup presented in cycle
+*t* is arbitrated in *t* + 1 and answered in *t* + 6) and the link agent's
+stages (a request taken in cycle *t* is on the link in *t* + 2) are as
+built. The HT stages are counted as planned. The path is therefore 15 cycles
+by design, against the specification's limit of 16, and no test has
+measured it yet (``top_latency``). The margin is one cycle, so any extra
+stage in the HT uses it up.
 
 Snoop and response paths
 ------------------------
@@ -267,51 +277,73 @@ Both directories use one bank pipeline, placed in ``rtl/dir/``. Each
 directory is split into ``DIR_BANKS`` banks on the low bits of the set
 index. A bank is one single-port RAM without a write mask, with one row per
 set that holds all 16 ways. Every update is a read-modify-write of the whole
-row. Each client port has a short queue in front of the banks.
+row. Each client port has a 2-entry request queue in front of the banks.
 
 .. list-table:: Bank pipeline
    :header-rows: 1
-   :widths: 14 86
+   :widths: 8 14 78
 
    * - Stage
+     - Name
      - Work
-   * - ``ARB``
-     - Choose one access among the client ports. An access to a row that
-       has an earlier access in ``RD`` to ``MOD`` is held here, and a row
-       write due in the next cycle keeps the RAM port free.
-   * - ``RD``
-     - Read the row.
-   * - ``RO``
-     - The RAM output is registered.
-   * - ``ECC``
+   * - 1
+     - ``ARB``
+     - Round robin between the client ports of the bank. An access is held
+       while its row is in ``RD``, ``RO``, ``ECC``, ``CMP`` or ``MOD``, and
+       while ``MOD`` will write the RAM in the next cycle.
+   * - 2
+     - ``RD``
+     - Read the row (and, in the export directory, the busy table).
+   * - 3
+     - ``RO``
+     - Register the RAM output.
+   * - 4
+     - ``ECC``
      - Correct each way separately and flag correctable and uncorrectable
        ways.
-   * - ``CMP``
-     - Compare tags, select the hit way, pick a free way or a victim.
-   * - ``MOD``
-     - Build the new row and encode each way. The response to the client
-       leaves here.
-   * - ``WR``
-     - Write the row back, taking the RAM port for one cycle.
+   * - 5
+     - ``CMP``
+     - Compare tags, select the hit way and a free way, pick a victim from a
+       rotating pointer, apply the operation.
+   * - 6
+     - ``MOD``
+     - Encode all 16 ways and apply an injected error. The response to the
+       client is driven from these registers.
+   * - 7
+     - ``WR``
+     - Write the row and update the busy table, taking the RAM port for one
+       cycle.
 
-Two accesses to the same row never overlap between ``RD`` and ``WR``. The
-second one is held until the first has reached ``WR``, whose write completes
-before the second one's read. This is how two busy lines in one set avoid
-writing back stale copies of each other's ways. A lookup that changes nothing
-still writes back a row in which a correctable error was found, so the error
-is scrubbed. Accesses from one client port are served in order, so a lookup
-sees every update that entered the same port queue before it. A tracker uses
-a lookup result only if the lookup entered the queue after the line's last
-update. Otherwise it repeats the lookup, because the result may be stale.
+The hazard policy is blocking, with no forwarding. A second access to a row
+waits in ``ARB`` until the first one is in ``WR``, whose write completes
+before the second one's read, so two busy lines in one set never write back
+stale copies of each other's ways. A bank takes lookups to different rows at
+one per cycle and updates at up to one per two cycles, because each row
+write takes the RAM port. Responses leave in request order per port, so a
+lookup sees every update that entered the same port queue before it. A
+tracker uses a lookup result only if the lookup entered the queue after the
+line's last update. Otherwise it repeats the lookup, because the result may
+be stale.
 
-A way is chosen for a new line in this order: a free way, then a victim
-among the valid ways without a busy mark, searched from a pointer that
-rotates on every allocation. A busy mark keeps a way from being chosen while
-a tracker works on its line. Each client port has its own mark. A way with
-an uncorrectable error is logged with its set and is never reused until the
-next reset. Its tag is lost, so a miss in a set that holds such a way is
-reported as unknown, never as a miss. After reset each bank clears one row
-per cycle, and the directory accepts no access until every bank is done.
+A correctable error is corrected, logged and written back clean by the same
+access, even by a lookup that changes nothing else. An uncorrectable way is
+logged once and rewritten as a dead way, which is never free and never a
+victim until reset. Its tag is lost, so a miss in a set that holds a dead
+way is reported as unknown, never as a miss. Each bank has an 8-entry error
+queue. A bank issues a new access only when that queue can take a report
+from every access in flight.
+
+A way is chosen for a new line in this order: a free way, then a valid way
+without a mark, searched from a pointer that rotates on every allocation.
+In the RLD each client port sets its own mark: the RRT port the busy mark,
+the ISE port the snoop-pending mark. An allocation from the RRT port sets the
+busy mark in the same step, and the RRT removes it once the last request,
+writeback or recall entry for the line is freed. In the export directory an
+allocation sets the busy mark too, and the marks are kept in a table of 64
+(set, way) pairs per bank, one per HT entry, because the entry has no room
+for them. An allocation or mark that finds this table full is answered as
+full. After reset each bank clears one row per cycle, and the directory
+accepts no access until every bank is done.
 
 Entry formats
 -------------
@@ -343,44 +375,6 @@ by an extended Hamming code (SECDED) with 7 check bits.
      - 7
      - SECDED over tag, kind and sharers.
 
-.. list-table:: Export directory entry width
-   :header-rows: 1
-
-   * - ``EXD_SETS``
-     - Tag
-     - Entry with check bits
-     - Row of 16 ways
-   * - 512
-     - 31
-     - 60
-     - 960
-   * - 1024
-     - 30
-     - 59
-     - 944
-   * - 2048
-     - 29
-     - 58
-     - 928
-   * - 4096
-     - 28
-     - 57
-     - 912
-   * - 8192
-     - 27
-     - 56
-     - 896
-
-Every set count keeps the entry at or below the specification's 60 bits. The
-HT's busy marks for the export directory are therefore not stored in the
-entry but in a table of 64 (set, way) pairs beside each bank, one per HT
-entry. A fifth sharer converts the entry to the pair vector, and it stays in
-that mode until the line leaves FRESH. Invalidation in vector mode goes to
-both nodes of every marked pair, skipping the home's own node number, the
-requester, and every node number at or above the configured node count. The
-ack count equals the number of Invs sent. The same rule applies to a
-back-invalidation of an evicted entry.
-
 .. list-table:: Remote-line directory entry
    :header-rows: 1
    :widths: 18 14 68
@@ -388,32 +382,81 @@ back-invalidation of an evicted entry.
    * - Field
      - Bits
      - Meaning
-   * - valid
-     - 1
-     - The way holds a line.
    * - tag
      - 40 - log2(``RLD_SETS``)
      - Line address above the set index.
    * - permission
      - 2
      - S or M, as granted to the socket.
+   * - valid
+     - 1
+     - The way holds a line.
    * - marks
-     - one per client port
-     - Busy marks. The RRT's mark is set while a request entry works on the
-       line, the ISE's mark is the snoop-pending mark.
+     - 2
+     - RRT busy mark and ISE snoop-pending mark.
    * - check
      - 7
      - SECDED over the fields above.
 
+.. list-table:: Entry and row widths in bits
+   :header-rows: 1
+
+   * - Sets
+     - Tag
+     - EXD entry
+     - EXD row
+     - RLD entry
+     - RLD row
+   * - 512
+     - 31
+     - 60
+     - 960
+     - 43
+     - 688
+   * - 1024
+     - 30
+     - 59
+     - 944
+     - 42
+     - 672
+   * - 2048
+     - 29
+     - 58
+     - 928
+     - 41
+     - 656
+   * - 4096
+     - 28
+     - 57
+     - 912
+     - 40
+     - 640
+   * - 8192
+     - 27
+     - 56
+     - 896
+     - 39
+     - 624
+
+Widths include the check bits. Every set count keeps the export directory
+entry at or below the specification's 60 bits. A bank holds
+``EXD_SETS``/``DIR_BANKS`` (or ``RLD_SETS``/``DIR_BANKS``) rows.
+
+A fifth sharer converts an export directory entry to the pair vector, and it
+stays in that mode until the line leaves FRESH. Invalidation in vector mode
+goes to both nodes of every marked pair. The targets never include the
+requester, the home's own node number or a node number at or above the
+configured node count, in any mode, and the ack count equals the number of
+Invs sent. The same rule applies to a back-invalidation of an evicted entry.
+
 An RLD way is allocated, with the RRT's busy mark, when the RRT takes a
 request. Its permission is final when the entry's last deferred response is
-sent, and the mark is then removed. A deferred response that grants I leaves
-no valid way. The way is cleared when the socket evicts the line, writes it
-back or is snooped out. A request that needs a way in a
-full set takes a victim that carries no mark. The victim moves into a recall
-entry at once, and the way is reused. If no recall entry is free, or every
-way in the set is marked, the request waits in its RRT entry before it is
-sent.
+sent. A deferred response that grants I leaves no valid way. The way is
+cleared when the socket evicts the line, writes it back or is snooped out.
+A request that needs a way in a full set takes a victim that carries no
+mark. The victim moves into a recall entry at once, and the way is reused.
+If no recall entry is free, or every way in the set is marked, the request
+waits in its RRT entry before it is sent.
 
 When a set already holds an uncorrectable way, the RLD reports an unknown
 lookup. The ISE then snoops the socket as for a hit, which is harmless if the
@@ -428,17 +471,102 @@ two 256-bit beats with a poison bit each. The pool is eight banks, each one
 single-port RAM of ``LB_ENTRIES``/4 words by 256 bits (64 words with the
 default 256 buffers). The bank of a beat is given by the beat index and the
 two low bits of the buffer number, so the two beats of a buffer and
-neighbouring buffers fall in different banks. There are three writers (socket data in and two fabric
-inputs) and three readers (socket data out and two fabric outputs), and each
-moves one beat per cycle in steady state. Short FIFOs at each port absorb
-bank conflicts.
+neighbouring buffers fall in different banks. Poison bits are kept in flops.
+There are three write ports (socket data in and two fabric inputs) and three
+read ports (socket data out and two fabric outputs), each with a 2-entry
+queue. A round-robin arbiter per bank chooses among the six port heads. A
+read waits while a queued write to the same beat is pending, and is issued
+only when its 4-entry response queue has room. Read data passes through
+grant, RAM, output register and response queue.
 
 A unit reserves a buffer before it sends anything that will bring data back.
 Each of the four classes (RRT, HT, ISE with recalls, and uncached) keeps a
 minimum of one eighth of the buffers, and the remaining half is shared. A
 reservation is taken from the class minimum first and then from the shared
 part, so no class can take the buffers another class needs to make
-progress.
+progress. At most one reservation per class is granted per cycle. Free
+buffers are kept as a bitmap. Every cycle the lowest and the highest free
+buffer refill up to two client stashes of two buffer numbers each, in round
+robin, so an allocation is granted from a stash in the cycle it is asked for
+and no search lies on a request path.
+
+The units that receive data unasked hold their own stock: the link agent 4
+buffers each of class RRT (WbMtoI) and UC (UcWr), and the packet layer up to
+8 each of class HT (PutM) and UC (UcWr).
+
+Address map and registers
+-------------------------
+
+The address map keeps its 32 ranges in flops, programmed through a register
+window of the CSR block. Each of its two lookup ports (socket and fabric) is
+a two-stage pipeline. The first stage compares the 1 MiB grain of the address
+with the base and limit of every range (26-bit compares) and keeps the
+interleave fields. The second stage picks the lowest matching range, selects
+the interleave node and decides the status (no match, firewall, local,
+usable). The result is registered two cycles after the lookup.
+
+The CSR block answers APB with one wait state and registered read data.
+Error reports from the units are registered, then counted per class with
+the lowest-numbered source captured, then applied to the status, first
+address and count registers. Event counters follow the same steps. The
+``running`` signal (enable set and both sweeps done) and ``irq_err`` are
+registered.
+
+Buffers and credits
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 46 38
+
+   * - Unit
+     - Buffer or credit
+     - Size
+   * - ``bnc_sla``
+     - Credits offered to the socket (REQ, SNP, RSP, DAT)
+     - 8, 4, 8, 8 beats
+   * - ``bnc_sla``
+     - Request queue, REQ credit returned when a request leaves dispatch
+     - 8
+   * - ``bnc_sla``
+     - First-response queue (Defer and error completions), dispatch queue
+     - 8 each
+   * - ``bnc_sla``
+     - CompAck table
+     - 32 entries
+   * - ``bnc_sla``
+     - Tag tables for the controller's own requests and snoops
+     - 128 HT tags, 64 ISE tags
+   * - ``bnc_sla``
+     - Outgoing data beat queue
+     - 4 beats
+   * - ``bnc_fpl``
+     - Receive network queues (REQ, FWD, RSP), equal to the credits offered
+     - 8, 16, 32 flits per port
+   * - ``bnc_fpl``
+     - Replay buffer
+     - 32 flits per port
+   * - ``bnc_fpl``
+     - Transmit queues: per source per port, descriptor, pool read, payload
+     - 2, 8, 4, 4
+   * - ``bnc_fpl``
+     - Receive landing queue, beat queue, buffer number queue
+     - 8, 4, 4
+   * - ``bnc_dir``
+     - Request queue per client port, error queue per bank
+     - 2, 8
+   * - ``bnc_exd``
+     - Busy table per bank
+     - 64 (set, way) pairs
+   * - ``bnc_lbp``
+     - Queue per data port, read response queue
+     - 2, 4
+
+The replay buffer covers the ack round trip of about 10 cycles plus twice the
+wire delay. The packet layer releases fabric REQ credits only while twice the
+smaller of its two request-data stocks covers the REQ credits still
+outstanding on both ports, because a PutM or UcWr arrives with no
+reservation by its consumer.
 
 Trackers
 --------
@@ -453,8 +581,9 @@ WbAck has arrived and, after a stale WbAck, until the forward it implies has
 been served. A request entry is freed when its last deferred response is
 sent.
 
-The HT has 64 entries, eight of which are reserved for socket snoops to
-match the eight SNP credits that the controller offers its socket. The HT
+The HT has 64 entries, eight of which are reserved for socket snoops. The
+controller offers its socket four SNP credits, so the reserved entries are
+never short. The HT
 line CAM covers the 64 entries and the eviction buffer, so a request
 for a line that is being evicted waits. Later requests for a busy line are
 linked behind its active entry and handled in arrival order. An entry is
@@ -531,13 +660,12 @@ Budgets
      - Plan
    * - Request path
      - At most 12 cycles with no load, from the socket request flit at the
-       input to the first flit of the fabric packet at the output. Planned
-       at 10 cycles, or 11 with the extra stage described in "Request
-       path".
+       input to the first flit of the fabric packet at the output. 10 cycles
+       by design (see "Request path"), not yet measured.
    * - Home path
      - At most 16 cycles from a request's first flit at a fabric input to the
-       socket request flit at the output. Planned at 14 cycles (see "Home
-       path").
+       socket request flit at the output. 15 cycles by design (see "Home
+       path"), not yet measured.
    * - Throughput
      - At least 0.45 line reads per cycle per node with all four nodes
        reading remote lines, a fabric round trip of 240 cycles (request out
@@ -555,7 +683,9 @@ Budgets
        reported beside the throughput target and not counted against it.
    * - Socket link slots
      - In the throughput test the controller sends about 1.8 messages per
-       cycle and the socket about 1.35, against four slots per flit.
+       cycle and the socket about 1.35, against four slots per flit. Every
+       completion is acknowledged, which adds a CompAck per Evict and
+       writeback completion to the socket's share.
    * - Clock
      - 600 MHz (1667 ps) at the ASAP7 slow corner. A 32-bit add takes about
        1.1 ns there, so a stage holds at most one add or compare of that

@@ -54,7 +54,8 @@ First review
      - hang or data corruption
      - GrantM only when an exact pointer names the requester, DataM in every
        other case.
-     - ``top_vector_upgrade`` with the fabric-side node model (not yet
+     - ``dir_exd_sharers`` for the exact-pointer test (written),
+       ``top_vector_upgrade`` with the fabric-side node model (not yet
        written)
    * - R5
      - The socket sends WbMtoI while a FwdRdOwn snoops it. The snoop takes
@@ -84,7 +85,8 @@ First review
      - hang
      - A replay timer on a stalled ack, and cumulative acks and credits, so
        any later good flit restores them.
-     - ``fpl_replay_full`` and ``top_crc_replay_full`` (not yet written)
+     - ``fpl_replay_full`` (written), ``top_crc_replay_full`` (not yet
+       written)
    * - R8
      - An uncorrectable error loses a way's tag, so the lookup misses. An Inv
        is acked without a snoop, or a GONE line is granted to a second
@@ -92,7 +94,9 @@ First review
      - data corruption
      - A miss in a set with an uncorrectable way is unknown. The ISE snoops
        anyway, and the home answers ErrRsp or poisoned data and never grants.
-     - ``top_ecc_exd`` and ``top_ecc_rld`` (not yet written)
+     - ``dir_exd_512x4`` and ``dir_rld_512x4`` for the unknown lookup in
+       the bank (written), ``top_ecc_exd`` and ``top_ecc_rld`` (not yet
+       written)
    * - R9
      - With a full export directory every read evicts, and each eviction
        costs an Inv and an InvAck, about 2.25 flits per cycle per node over
@@ -107,7 +111,7 @@ First review
      - cannot close timing
      - Registered match vectors, then resolve and allocate with the free
        entry picked a cycle early. CRC computed in one stage and checked in
-       the next. The planned path counts are 10 of 12 and 14 of 16.
+       the next. The path counts by design are 10 of 12 and 15 of 16.
      - ``make synth`` timing report and ``top_latency`` (not yet written)
    * - R11
      - With loaded lifetimes near 280 cycles and a recall reserve taken from
@@ -200,4 +204,5 @@ Second review
      - Vector-mode invalidations skip the home's own node number as well as
        the requester and nodes at or above the node count, for requests and
        evictions, and the ack count equals the Invs sent.
-     - ``top_vector_skip_home`` (not yet written)
+     - ``dir_exd_sharers`` for the target list and ack count (written),
+       ``top_vector_skip_home`` (not yet written)

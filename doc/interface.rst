@@ -286,8 +286,10 @@ a beat takes one DAT credit. A credit stands for one receive buffer, and the
 receiver returns it in the credit field of any later flit once the buffer is
 free. Credit returns are increments, never totals.
 
-The controller offers the initial credits of the table below as credit
-returns in the first flits it sends after ``STATUS.ENABLED``. The socket
+The controller offers the initial credits given in "Constants" as credit
+returns in the first flits it sends after ``STATUS.ENABLED``. A flit returns
+at most 7 credits of a message channel and 3 of DAT, so the initial offer is
+spread over several flits. The socket
 offers its own credits the same way, at any time after reset, and may offer
 up to 64 per channel. The controller cannot make progress until the socket
 has offered at least one credit on each message channel and two on DAT.
@@ -400,7 +402,9 @@ sent in a later flit than the completion of the same request.
 
 A request with data (WbMtoI, WbMtoS, UcWr) sends its beats as ``WR`` beats
 with the request's tag. Beat 0 is sent in the same flit as the message or a
-later one. A completion with data is two ``CMP`` beats, and a snoop response
+later one. The write data of several requests follows in the order of the
+requests, so the data of a later write never comes before the data of an
+earlier one. A completion with data is two ``CMP`` beats, and a snoop response
 with data is two ``SNP`` beats. The beats of one transfer go in consecutive
 data slots, beat 0 first, with no beat of another transfer between them.
 Uncached data takes one beat (beat 0) with the eight bytes in bits 63:0.
@@ -414,7 +418,10 @@ unique among the sender's requests that are not yet finished, and separately
 among its snoops that are not yet answered. A request is finished when its
 completion has arrived and, where one is due, its CompAck has been sent. The
 responder copies the tag into Defer, the completion and the snoop response.
-A CompAck carries the tag of the completion that it acknowledges.
+A CompAck carries the tag of the completion that it acknowledges. The
+controller tags its own requests with 0 to 127 and its own snoops with 512 to
+575, and it does not reuse a request tag until the socket's CompAck for it
+has arrived.
 
 Requests and completions
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -448,15 +455,17 @@ traffic to the controller. The controller answers as follows.
      - Cmp as soon as the message is queued.
 
 A refused request (see "Errors and poison") is completed at once without
-Defer: Cmp with ``error`` set and state I, or for RdShared, RdOwn and UcRd
-the data beats with ``error`` and ``poison`` set and state I.
+Defer: Cmp with ``error`` set and state I, or for RdShared, RdOwn, Upgrade
+and UcRd the data beats with ``error`` and ``poison`` set and state I. A
+refused write is completed once its data has arrived.
 
 The controller sends its socket RdShared, RdOwn, WbMtoI and WbMtoS for local
 lines, and UcRd, UcWr and IntMsg that it received from other nodes. The
 socket completes RdShared with two ``CMP`` beats in S, RdOwn with two
 ``CMP`` beats in M, WbMtoI with Cmp in I, WbMtoS with Cmp in S, UcRd with one
 ``CMP`` beat, and UcWr and IntMsg with Cmp. The socket may answer any of
-these with Defer first.
+these with Defer first. The controller absorbs such a Defer: it returns the
+RSP credit and waits for the completion, which is all a Defer promises.
 
 A grant in state I is a use-once grant. The data satisfies that one request
 and the socket must not cache it. The socket sends CompAck for it and no
@@ -514,8 +523,12 @@ meets its own bounds. A request entry that is still active after
 CompAck
 ~~~~~~~
 
-The receiver of a completion of RdShared, RdOwn or Upgrade returns CompAck
-with the completion's tag. No other completion is acknowledged.
+The receiver of a completion returns CompAck with the completion's tag, in
+both directions. This holds for every completion, with or without data,
+including use-once grants, error completions and the Cmp of a writeback,
+Evict, UcWr or IntMsg. A Defer is not a completion and is not acknowledged.
+Every CompAck must match a completion of the same tag that has not yet been
+acknowledged. A CompAck that matches none is a protocol error.
 
 Neither side snoops a line for which it has sent such a completion until the
 CompAck for it has arrived. In the controller, every completed line stays in
@@ -540,6 +553,14 @@ These rules apply in both directions.
 #. The controller never sends a writeback for a line while it holds an
    unanswered snoop of that line from its socket. It answers the snoop with
    the data it holds and drops the writeback.
+
+The controller keeps rule 4 at its port by sending its socket requests and
+its answers to socket snoops in the order in which the home tracker gave
+them. A writeback that the controller issued before it answered a socket
+snoop of the same line therefore leaves in an earlier flit than the answer,
+or in a lower slot of the same flit, and is never sent after an answer that
+was given later. The socket must treat a writeback as arrived in the flit
+that carries it.
 
 In the controller, rule 3 is kept by the snoop-pending mark. A WbMtoI from
 the socket that arrives while the line is marked, or after the snoop's answer
@@ -664,8 +685,10 @@ Fabric flit layout
      - Byte enables for UcRd and UcWr, vector for IntMsg, zero otherwise.
 
 The receiver ignores ``hdr`` on ``DTAIL`` and ``IDLE`` flits, and ``vnet``,
-``seq`` and ``poison`` on ``IDLE`` flits. Their values are free, but the CRC
-covers them like every other field.
+``seq``, ``poison`` and ``payload`` on ``IDLE`` flits. The CRC covers them
+like every other field. The controller sends an idle flit with ``vnet``,
+``hdr``, ``seq``, ``poison`` and ``payload`` all zero, and with the current
+``ack``, ``nak`` and credit counts.
 
 Packets and virtual networks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -796,10 +819,11 @@ CRC-32C
 Every flit, idle flits included, carries a CRC-32C in ``crc``. The CRC uses
 the polynomial 0x1EDC6F41 in reflected form (0x82F63B78), an initial value of
 0xFFFFFFFF and a final XOR of 0xFFFFFFFF, and the result bit *i* is placed in
-``crc`` bit *i*. It covers the 400 flit bits other than ``crc``. Form the
-vector {flit[431:288], flit[255:0]}, and process its bit 0 first, then bit 1
-and so on up to bit 399. This equals the standard CRC-32C over 50 bytes,
-where byte *k* is vector bits 8k+7 to 8k.
+``crc`` bit *i*. It covers the 400 flit bits other than ``crc``, in this
+order: flit bits 0 to 255, then flit bits 288 to 431, each taken least
+significant bit first. This equals the standard CRC-32C over 50 bytes of the
+vector {flit[431:288], flit[255:0]}, where byte *k* is vector bits 8k+7 to
+8k.
 
 .. list-table:: CRC check values
    :header-rows: 1
@@ -856,6 +880,10 @@ On a nak the transmitter rewinds to ``ack`` + 1 and sends every stored flit
 again in order before any new one. If the ack has not advanced for
 ``LINK_CTRL.TIMEOUT`` cycles while flits are stored, the transmitter replays
 from its oldest stored flit. This covers a nak that was lost to a CRC error.
+A replayed flit carries the current ``ack``, ``nak`` and credit counts and a
+CRC computed afresh. A flit that is acked while the replay runs can still be
+sent again, and the receiver drops it as a duplicate. While the ack stays
+stalled the timer starts a new replay every ``LINK_CTRL.TIMEOUT`` cycles.
 Each replay, by nak or by timer, increments a replay count, which is cleared
 whenever the ack advances. When the count reaches ``LINK_CTRL.LIMIT`` the
 link has failed. The port logs a fatal link error and sets
@@ -874,8 +902,11 @@ has sent on that network, modulo 256, is above zero. It takes both credits
 before it sends a ``DHEAD``. A credit is taken on the first send of a flit
 only, never on a replay, and a dropped flit frees no buffer.
 
-The controller's initial offer per port is given in "Constants". The switch
-may offer at most 127 per network.
+The controller's initial offer per port is given in "Constants". The FWD
+and RSP counts start at their offer. The REQ count starts at 0 and rises to
+its offer as the packet layer gathers the pool buffers that requests with
+data (PutM, UcWr) need, so you must not expect the whole REQ offer in the
+first flits. The switch may offer at most 127 per network.
 
 Routing
 ~~~~~~~
@@ -960,7 +991,8 @@ line received poisoned from the socket or a fabric port is logged.
        until reset.
    * - 2
      - ``LINK_CRC``
-     - A flit was dropped for a bad CRC.
+     - A flit was dropped for a bad CRC, or a gap in the sequence numbers
+       started an error episode.
    * - 3
      - ``LINK_FATAL``
      - A port reached its replay limit.
@@ -1164,7 +1196,8 @@ of a register write sees either the old or the new value.
      - ``UP``
      - 8p
      - RO, 0
-     - Port p is running and has not failed.
+     - Port p is running, has received a flit with a good CRC since reset,
+       and has not failed.
    * - ``LINK_STATUS``
      - ``FAILED``
      - 8p+1
@@ -1269,12 +1302,15 @@ and log 0.
    * - Class
      - ``DETAIL`` fields
    * - ``DIR_CE``, ``DIR_UE``
-     - Set number in bits 15:0, and in bits 31:16 one bit per way with an
-       error of the class. A correctable error logs the corrected line's
-       address. An uncorrectable error has lost its tag, so its address holds
-       only the set number in the set index bits.
+     - {16-bit way mask, 16-bit set}: the set number in bits 15:0, and in
+       bits 31:16 one bit per way in which the access found an error of the
+       class. One access gives at most one report per class. A correctable
+       error logs the address of a corrected line. An uncorrectable error has
+       lost its tag, so its address holds only the set number in the set
+       index bits.
    * - ``LINK_CRC``, ``LINK_FATAL``
-     - Port in bit 0.
+     - Port in bit 0. Bit 1 is 0 for ``LINK_CRC`` and 1 for
+       ``LINK_FATAL``.
    * - ``DECODE``
      - Address map status in bits 1:0 (1 no range, 2 firewall, 3 homed on
        this node), wrong access kind in bit 2, requesting node in bits 12:8,
@@ -1284,10 +1320,16 @@ and log 0.
    * - ``TIMEOUT``
      - Request entry number in bits 7:0.
 
-An injection armed in ``ERR_INJECT`` waits for the sweep and then for the
-next write of a row of that directory. One way of that row is stored with one
-bit of its code word inverted, or two with ``DOUBLE``. A later access to the
-row finds a correctable or an uncorrectable error there.
+An injection is armed when ``ERR_INJECT.EXD`` or ``ERR_INJECT.RLD`` rises
+from 0 to 1. ``DOUBLE`` is taken in the same cycle, so you write it together
+with the directory bit. Writing 1 to a bit that is already 1 arms nothing.
+The injection is applied to the next row write of that directory after the
+rising edge (the clearing sweep does not count). If several banks write a
+row in that cycle, the lowest-numbered bank is used. The way that the write
+targets (the hit way or the allocated way, and way 0 for a write that only
+scrubs) is stored with bit 0 of its code word inverted, or bits 0 and 1 with
+``DOUBLE``. The directory bit is then cleared by hardware. A later access to
+the row finds a correctable or an uncorrectable error in that way.
 
 Where requests meet
 -------------------

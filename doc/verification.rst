@@ -6,7 +6,8 @@ against its own RTL. The top-level testbench joins four ``bnc_top``
 instances into one machine with four socket models, one fabric switch model
 and one transaction-level reference model. Expected values come from the
 reference model or from an independent implementation in the testbench.
-Unit testbenches exist only for the common cells and the hardest units: the
+Unit testbenches exist for the common cells, the registers with the address
+map, the line buffer pool, the socket link agent and the hardest units: the
 directory bank pipeline, the RRT and the fabric packet layer.
 
 Every test prints its progress and ends with exactly one line, either
@@ -102,13 +103,26 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
      - Line buffer pool: reservations per class until refused, writers and
        readers on every port, data checked against a model.
      - written
-   * - ``dir_bank``
-     - Directory bank pipeline: back-to-back accesses to one row, two busy
-       lines in one set, read-modify-write of a whole row, the clearing
-       sweep, correctable error corrected and scrubbed, uncorrectable error
-       logged with its set and reported as unknown on a miss, victim choice
-       that skips marked ways.
-     - not yet written
+   * - ``dir_rld_512x1``, ``dir_rld_512x4``, ``dir_rld_8192x4``
+     - Remote-line directory bank pipeline at 512 sets with one and four
+       banks and at 8192 sets with four banks. About 37,000 responses each
+       are checked against a testbench model: back-to-back accesses to one
+       row, victims, both marks, full sets, throughput, a correctable error
+       corrected and scrubbed, an uncorrectable way reported as unknown and
+       never reused, the sweep over random initial RAM contents, reset in
+       mid-traffic and a request in the first cycle after the sweep.
+     - written
+   * - ``dir_exd_512x1``, ``dir_exd_512x4``, ``dir_exd_8192x4``
+     - The same checks on the export directory, with the 64-entry busy
+       table per bank filled until allocations are answered as full.
+     - written
+   * - ``dir_exd_sharers``
+     - Sharer update of the export directory against an independent model:
+       375,776 sharer additions including pointer overflow to the pair
+       vector, and 153,120 invalidation cases with target list, ack count
+       and the exact-pointer test, skipping the requester, the home and
+       nodes at or above the node count.
+     - written
    * - ``rrt_tracker``
      - RRT: merging of reads, waiting of other requests in socket order,
        parked forward released after the deferred response and CompAck,
@@ -118,19 +132,49 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        ``RRT_ENTRIES`` of 16 and 128.
      - not yet written
    * - ``fpl_link``
-     - Packet layer: CRC-32C on every flit, sequence numbers, cumulative acks
-       and credits, data packets of two flits, routing to port 0, port 1 or
-       both with the address hash, REQ never blocking FWD or RSP.
-     - not yet written
+     - Packet layer between two link partners with an independent monitor
+       that computes its own bitwise CRC: CRC-32C on every flit, sequence
+       numbers, cumulative acks and credits, data packets of two flits,
+       routing to port 0, port 1 or both with the address hash, REQ never
+       blocking FWD or RSP, with the pool ready 85 % of the time.
+     - written
    * - ``fpl_replay``
-     - Packet layer replay: a corrupted data flit, a corrupted nak, a
-       corrupted idle flit carrying the only credit return, a gap, a
-       duplicate, the replay timer, and the replay limit that fails the link.
-     - not yet written
+     - Packet layer replay: corrupted data, control and idle flits, a
+       corrupted nak, gaps and duplicates, the replay timer, and the replay
+       limit that fails the link.
+     - written
    * - ``fpl_replay_full``
-     - A bad CRC on a data flit while the replay buffer is full, with the nak
-       carried on an idle flit that is itself corrupted.
-     - not yet written
+     - A ``DHEAD`` flit corrupted while the replay buffer is full, then the
+       flit carrying the nak corrupted as well. The replay timer recovers and
+       no packet is lost or duplicated.
+     - written
+   * - ``fpl_reset``
+     - Reset of the packet layer in mid-traffic and traffic in the first
+       cycle after it.
+     - written
+   * - ``sla_directed``
+     - Socket link agent, directed cases in one run: credit offer after
+       enable, four requests in one flit, Defer within its bound while the
+       RRT stalls, refused requests, deferred data, Defer sent before the
+       data, CompAck table busy until the CompAck, HT requests with
+       writeback data, snoop round trip, socket snoop answers, and a
+       writeback crossing a snoop.
+     - written
+   * - ``sla_backpressure``
+     - Random traffic with a slow socket and slow units, then with all
+       socket credits, the RSP credits alone and the REQ credits alone
+       withheld. The first-response bound is not checked in this test.
+     - written
+   * - ``sla_reset``
+     - Reset in mid-traffic and a request in the first cycle after reset.
+     - written
+   * - ``sla_random_1``, ``sla_random_2``
+     - Random traffic in both directions on two seeds. The testbench
+       checks credits, tags, Defer before the deferred response, data
+       values and beat order, CompAck matching, tag reuse only after the
+       CompAck, and the first-response bound for Defers and error
+       completions.
+     - written
 
 Top-level directed tests
 ------------------------
@@ -437,10 +481,12 @@ Checker modules
      - FIFO never pushed when full or popped when empty, arbiter one-hot
        grant, RAM never read and written in one cycle.
 
-The checkers ``bnc_amap_chk`` and ``bnc_csr_chk`` and those of the common
-cells (FIFO, arbiter, find-first-set, SECDED decoder, RAM) are written.
-They have not yet been compared with the list above. The other checker
-modules are not yet written.
+The checkers of the address map lookup, the CSR block, the socket link
+agent, the packet layer, the directory bank pipeline and its ports, both
+directories, the pool allocator and data banks, and those of the common
+cells (FIFO, arbiter, find-first-set, SECDED decoder, RAM) are written. They
+have not yet been compared with the list above. The checkers of the RRT, the
+HT, the ISE and the uncached path are not yet written.
 
 Cover points
 ------------
