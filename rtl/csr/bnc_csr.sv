@@ -43,6 +43,13 @@ module bnc_csr
 
   typedef logic [APB_DATA_W-1:0] word_t;
 
+  logic sel_ctrl;
+  logic sel_err_log;
+  logic sel_event;
+  logic sel_route;
+  logic sel_amap;
+  logic sel_valid;
+
   // APB access phase, answered one cycle later with registered read data
   logic access;
   logic answered;
@@ -50,8 +57,8 @@ module bnc_csr
   logic do_read;
 
   assign access = psel && penable && !answered;
-  assign do_write = access && pwrite;
-  assign do_read = access && !pwrite;
+  assign do_write = access && pwrite && sel_valid;
+  assign do_read = access && !pwrite && sel_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -74,13 +81,6 @@ module bnc_csr
   end
 
   // Decode the window
-  logic sel_ctrl;
-  logic sel_err_log;
-  logic sel_event;
-  logic sel_route;
-  logic sel_amap;
-  logic sel_valid;
-
   always_comb begin
     sel_ctrl = paddr inside {REG_ID, REG_CTRL, REG_NODE, REG_STATUS, REG_ERR_STATUS,
                              REG_ERR_ENABLE, REG_ERR_INJECT, REG_LINK_CTRL, REG_LINK_STATUS};
@@ -292,7 +292,7 @@ module bnc_csr
   assign amap_regs.write = do_write && sel_amap;
   assign amap_regs.read = do_read && sel_amap;
   assign amap_regs.addr = paddr - REG_AMAP_BASE;
-  assign amap_regs.wdata = pwdata;
+  assign amap_regs.wdata = (pwdata & write_mask) | (amap_regs.rdata & ~write_mask);
 
   // Read mux
   word_t read_data;

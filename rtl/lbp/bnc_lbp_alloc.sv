@@ -26,57 +26,122 @@ module bnc_lbp_alloc
 );
 
   localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
-  localparam int unsigned CLASS_MIN = ENTRIES / 8;
-  localparam int unsigned SHARED = ENTRIES - LB_CLASSES * CLASS_MIN;
   localparam int unsigned ID_W = $clog2(ENTRIES);
   localparam int unsigned CLIENT_W = $clog2(CLIENTS);
   localparam int unsigned STASH_DEPTH = 2;
   localparam int unsigned RELEASE_W = $clog2(2 * CLIENTS + 1);
 
+  // Class minimums. The HT and UC classes also carry the buffers that the
+  // packet layer and the link agent hold ready for unasked write data.
+  localparam int unsigned BASE_MIN = ENTRIES / 8;
+  localparam int unsigned MIN_RRT = BASE_MIN + LB_SLA_STOCK;
+  localparam int unsigned MIN_HT = BASE_MIN + LB_FPL_STOCK;
+  localparam int unsigned MIN_ISE = BASE_MIN;
+  localparam int unsigned MIN_UC = LB_FPL_STOCK + LB_SLA_STOCK;
+
+  // Buffers parked in client stashes are never counted as reservable, so a
+  // reservation holder always finds a buffer in the free map or its stash.
+  localparam int unsigned SHARED = ENTRIES - MIN_RRT - MIN_HT - MIN_ISE - MIN_UC
+                                   - CLIENTS * STASH_DEPTH;
+
   typedef logic [COUNT_W-1:0] count_t;
+
+  localparam count_t [LB_CLASSES-1:0] CLASS_MIN = {
+    count_t'(MIN_UC), count_t'(MIN_ISE), count_t'(MIN_HT), count_t'(MIN_RRT)
+  };
+
+  if (MIN_RRT + MIN_HT + MIN_ISE + MIN_UC + CLIENTS * STASH_DEPTH >= ENTRIES) begin : g_size_check
+    $error("bnc_lbp_alloc: pool too small for its class minimums");
+  end
 
   // Reservations held per class, allocated buffers included
   count_t [LB_CLASSES-1:0] usage;
-  count_t [LB_CLASSES-1:0] over_min;
-  count_t shared_used;
+  logic [LB_CLASSES-1:0] under_min;
 
   always_comb begin
-    shared_used = '0;
     for (int c = 0; c < LB_CLASSES; c++) begin
-      over_min[c] = (usage[c] > count_t'(CLASS_MIN)) ? usage[c] - count_t'(CLASS_MIN) : '0;
-      shared_used = shared_used + over_min[c];
+      under_min[c] = usage[c] < CLASS_MIN[c];
     end
   end
 
-  // Grant at most one reservation per class per cycle, lowest client first
-  logic [LB_CLASSES-1:0] class_grant;
-  logic [LB_CLASSES-1:0][CLIENT_W-1:0] class_client;
+  // Shared use is summed from the registered usage, so it trails by one
+  // cycle. The shared grant of that cycle is added back, and at most one
+  // shared grant is made per cycle, so the sum never overshoots.
+  count_t shared_used;
+  count_t shared_used_next;
+  logic shared_granted;
 
   always_comb begin
-    count_t shared_taken;
-    shared_taken = '0;
-    class_grant = '0;
-    class_client = '0;
+    shared_used_next = '0;
+    for (int c = 0; c < LB_CLASSES; c++) begin
+      if (!under_min[c]) begin
+        shared_used_next = shared_used_next + (usage[c] - CLASS_MIN[c]);
+      end
+    end
+  end
+
+  logic shared_room;
+
+  assign shared_room = (shared_used + count_t'(shared_granted)) < count_t'(SHARED);
+
+  // Pick one client per class in turn
+  logic [LB_CLASSES-1:0][CLIENTS-1:0] class_request;
+  logic [LB_CLASSES-1:0][CLIENTS-1:0] class_pick;
+  // The one-hot picks are used, their indices are not
+  // verilator lint_off UNUSEDSIGNAL
+  logic [LB_CLASSES-1:0][CLIENT_W-1:0] class_pick_index;
+  logic [$clog2(LB_CLASSES)-1:0] shared_pick_index;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [LB_CLASSES-1:0] class_wanted;
+  logic [LB_CLASSES-1:0] class_grant;
+
+  always_comb begin
+    for (int c = 0; c < LB_CLASSES; c++) begin
+      for (int i = 0; i < CLIENTS; i++) begin
+        class_request[c][i] = reserve_valid[i] && (int'(reserve_class[i]) == c);
+      end
+      class_wanted[c] = |class_request[c];
+    end
+  end
+
+  for (genvar c = 0; c < LB_CLASSES; c++) begin : g_class_arb
+    bnc_rr_arb #(
+        .N(CLIENTS)
+    ) u_client_arb (
+        .clk(clk),
+        .rst_n(rst_n),
+        .request(class_request[c]),
+        .accept(class_grant[c]),
+        .grant(class_pick[c]),
+        .grant_index(class_pick_index[c])
+    );
+  end
+
+  // Classes at their minimum take turns at the shared remainder
+  logic [LB_CLASSES-1:0] shared_request;
+  logic [LB_CLASSES-1:0] shared_pick;
+  logic shared_grant;
+
+  assign shared_request = class_wanted & ~under_min & {LB_CLASSES{shared_room && rst_n}};
+  assign shared_grant = |shared_request;
+
+  bnc_rr_arb #(
+      .N(LB_CLASSES)
+  ) u_shared_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(shared_request),
+      .accept(shared_grant),
+      .grant(shared_pick),
+      .grant_index(shared_pick_index)
+  );
+
+  always_comb begin
+    class_grant = (class_wanted & under_min & {LB_CLASSES{rst_n}}) | shared_pick;
     reserve_grant = '0;
     for (int c = 0; c < LB_CLASSES; c++) begin
-      logic wanted;
-      wanted = 1'b0;
-      for (int i = CLIENTS - 1; i >= 0; i--) begin
-        if (reserve_valid[i] && (int'(reserve_class[i]) == c)) begin
-          wanted = 1'b1;
-          class_client[c] = CLIENT_W'(i);
-        end
-      end
-      if (wanted) begin
-        if (usage[c] < count_t'(CLASS_MIN)) begin
-          class_grant[c] = 1'b1;
-        end else if (shared_used + shared_taken < count_t'(SHARED)) begin
-          class_grant[c] = 1'b1;
-          shared_taken = shared_taken + 1'b1;
-        end
-      end
       if (class_grant[c]) begin
-        reserve_grant[class_client[c]] = 1'b1;
+        reserve_grant |= class_pick[c];
       end
     end
   end
@@ -98,10 +163,14 @@ module bnc_lbp_alloc
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       usage <= '0;
+      shared_used <= '0;
+      shared_granted <= 1'b0;
     end else begin
       for (int c = 0; c < LB_CLASSES; c++) begin
         usage[c] <= usage[c] + count_t'(class_grant[c]) - count_t'(released[c]);
       end
+      shared_used <= shared_used_next;
+      shared_granted <= shared_grant;
     end
   end
 
@@ -115,7 +184,7 @@ module bnc_lbp_alloc
 
   always_comb begin
     for (int i = 0; i < CLIENTS; i++) begin
-      alloc_grant[i] = alloc_valid[i] && stash_valid[i][0];
+      alloc_grant[i] = rst_n && alloc_valid[i] && stash_valid[i][0];
       alloc_id[i] = stash_id[i][0];
       stash_need[i] = !stash_valid[i][STASH_DEPTH-1] || alloc_grant[i];
     end

@@ -293,6 +293,11 @@ package bnc_pkg;
 
   localparam int unsigned LB_CLASSES = 4;
 
+  // Buffers the packet layer and the link agent each hold ready for write
+  // data that arrives without a reservation (PutM, UcWr, WbMtoI)
+  localparam int unsigned LB_FPL_STOCK = 8;
+  localparam int unsigned LB_SLA_STOCK = 4;
+
   // ---------------------------------------------------------------------
   // Address map
   // ---------------------------------------------------------------------

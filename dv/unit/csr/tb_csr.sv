@@ -328,6 +328,42 @@ module tb_csr;
       check(data == ref_map[r].firewall, $sformatf("firewall readback %0d", r));
     end
 
+    $display("tb_csr: byte strobes and refused writes");
+    begin
+      logic [APB_ADDR_W-1:0] fw_addr;
+      fw_addr = REG_AMAP_BASE + APB_ADDR_W'(5 * AMAP_STRIDE + AMAP_REG_FIREWALL);
+      @(posedge clk);
+      psel <= 1'b1;
+      penable <= 1'b0;
+      pwrite <= 1'b1;
+      paddr <= fw_addr;
+      pwdata <= 32'hA5A5_A5A5;
+      pstrb <= 4'b0010;
+      @(posedge clk);
+      penable <= 1'b1;
+      do @(posedge clk); while (!pready);
+      psel <= 1'b0;
+      penable <= 1'b0;
+      ref_map[5].firewall[15:8] = 8'hA5;
+      apb_read(fw_addr, data, err);
+      check(data == ref_map[5].firewall, $sformatf("strobed firewall write %h", data));
+      @(posedge clk);
+      psel <= 1'b1;
+      penable <= 1'b0;
+      pwrite <= 1'b1;
+      paddr <= REG_NODE + 12'h2;
+      pwdata <= 32'h0;
+      pstrb <= 4'hF;
+      @(posedge clk);
+      penable <= 1'b1;
+      do @(posedge clk); while (!pready);
+      check(pslverr, "unaligned write answers with an error");
+      psel <= 1'b0;
+      penable <= 1'b0;
+      apb_read(REG_NODE, data, err);
+      check(data[NODE_ID_LSB+:NODE_W] == 5'(my_node), "refused write left the node ID alone");
+    end
+
     $display("tb_csr: %0d lookups on both ports", LOOKUPS);
     for (int a = 0; a < 64; a++) begin
       int r;

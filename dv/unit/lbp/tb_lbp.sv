@@ -5,8 +5,15 @@ module tb_lbp;
 
   localparam int unsigned ENTRIES = 64;
   localparam int unsigned CLIENTS = 6;
-  localparam int unsigned CLASS_MIN = ENTRIES / 8;
-  localparam int unsigned SHARED = ENTRIES - 4 * CLASS_MIN;
+  // Class minimums as the specification gives them: an eighth of the pool
+  // each for RRT, HT and ISE, plus the write stocks of the packet layer (8,
+  // in HT and UC) and of the link agent (4, in RRT and UC). Two buffers per
+  // client stash are kept out of the shared remainder.
+  localparam int unsigned MIN_RRT = ENTRIES / 8 + 4;
+  localparam int unsigned MIN_HT = ENTRIES / 8 + 8;
+  localparam int unsigned MIN_ISE = ENTRIES / 8;
+  localparam int unsigned MIN_UC = 12;
+  localparam int unsigned SHARED = ENTRIES - MIN_RRT - MIN_HT - MIN_ISE - MIN_UC - 2 * CLIENTS;
   localparam int unsigned RANDOM_CYCLES = 20000;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
 
@@ -148,6 +155,7 @@ module tb_lbp;
 
   // Control clients: reserve, allocate, and free what the readers finished
   int free_pending[CLIENTS][$];
+  logic [63:0] alloc_list[$];
 
   always @(negedge clk) begin
     if (rst_n && traffic_on) begin
@@ -328,14 +336,56 @@ module tb_lbp;
 
     $display("tb_lbp: class minimums hold against a greedy class");
     reserve_until_refused(1, granted0);
-    check(granted0 == CLASS_MIN + SHARED, $sformatf("greedy class got %0d", granted0));
+    check(granted0 == MIN_HT + SHARED, $sformatf("greedy class got %0d", granted0));
     reserve_until_refused(2, granted1);
-    check(granted1 == CLASS_MIN, $sformatf("second class got %0d", granted1));
+    check(granted1 == MIN_ISE, $sformatf("second class got %0d", granted1));
     cancel_many(1, granted0);
     cancel_many(2, granted1);
     reserve_until_refused(3, granted1);
-    check(granted1 == CLASS_MIN + SHARED, $sformatf("after cancel got %0d", granted1));
+    check(granted1 == MIN_UC + SHARED, $sformatf("after cancel got %0d", granted1));
     cancel_many(3, granted1);
+
+    $display("tb_lbp: every class full, then every reservation allocated");
+    begin
+      int held[4];
+      int got;
+      for (int c = 0; c < 4; c++) reserve_until_refused(c, held[c]);
+      check(held[0] + held[1] + held[2] + held[3] == ENTRIES - 2 * CLIENTS,
+            $sformatf("pool reserved %0d", held[0] + held[1] + held[2] + held[3]));
+      for (int c = 0; c < 4; c++) begin
+        got = 0;
+        for (int n = 0; n < held[c]; n++) begin
+          int waited;
+          waited = 0;
+          @(negedge clk);
+          alloc_valid[c] = 1;
+          @(posedge clk);
+          #0;
+          while (!alloc_grant[c] && waited < 8) begin
+            waited++;
+            @(posedge clk);
+            #0;
+          end
+          if (alloc_grant[c]) begin
+            got++;
+            alloc_list.push_back({c, int'(alloc_id[c])});
+          end
+          @(negedge clk);
+          alloc_valid[c] = 0;
+        end
+        check(got == held[c], $sformatf("class %0d allocated %0d of %0d", c, got, held[c]));
+      end
+      // Free everything again
+      while (alloc_list.size() > 0) begin
+        logic [63:0] entry;
+        entry = alloc_list.pop_front();
+        @(negedge clk);
+        free_valid[entry[63:32]] = 1;
+        free_id[entry[63:32]] = lb_id_t'(entry[31:0]);
+        @(negedge clk);
+        free_valid = '0;
+      end
+    end
 
     $display("tb_lbp: random traffic on every port for %0d cycles", RANDOM_CYCLES);
     traffic_on = 1;
@@ -351,7 +401,16 @@ module tb_lbp;
     $display("tb_lbp: reset in mid-traffic, then an allocation in the first cycle");
     rst_n = 0;
     traffic_on = 0;
+    @(negedge clk);
+    idle_all();
+    reserve_valid[0] = 1;
+    wr_valid = '1;
+    rd_req_valid = '1;
     @(posedge clk);
+    #0;
+    check(reserve_grant == '0 && wr_ready == '0 && rd_req_ready == '0 && alloc_grant == '0,
+          "pool accepts a transfer in reset");
+    @(negedge clk);
     idle_all();
     @(posedge clk);
     rst_n = 1;
