@@ -58,8 +58,9 @@ help:
 # build, because make lint holds the RTL to -Wall. Each test has its own build,
 # so tests never share generated files. BNC_VBUILD already reads the RTL
 # list, the checkers with their binds and the lint waivers. BNC_VRUN passes
-# +test=<name>, the seed and random initial state. MUTANT_TEST_<unit> names
-# the test that the unit's mutants run.
+# +test=<name>, the seed and random initial state. Tests that differ only
+# in plusargs share one build through BNC_SHARED_VBUILD (see below).
+# MUTANT_TEST_<unit> names the test that the unit's mutants run.
 #
 # make test-<name> runs one test. Its log is $(TEST_OUT)/<name>.log.
 # ---------------------------------------------------------------------------
@@ -70,6 +71,12 @@ BNC_VFLAGS   = --binary --timing --assert -Wall -Wno-fatal -j $(VL_JOBS) --x-ass
                $(WAIVERS) -f $(RTL_F) -f $(CHK_F)
 BNC_VBUILD   = verilator $(BNC_VFLAGS) --Mdir $(BNC_TEST_DIR)/obj -o Vtb
 BNC_VRUN     = $(BNC_TEST_DIR)/obj/Vtb +test=$* +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+# Tests that run one testbench with different plusargs share its build:
+#   <name>_CMD = $(call BNC_SHARED_VBUILD,<key>) <files> && $(call BNC_SHARED_VRUN,<key>) <plusargs>
+BNC_SHARED_DIR    = $(TEST_OUT)/shared/$(1)
+BNC_SHARED_VBUILD = scripts/shared_build.sh $(BNC_SHARED_DIR) verilator $(BNC_VFLAGS)
+BNC_SHARED_VRUN   = $(BNC_SHARED_DIR)/obj/Vtb +test=$* +verilator+seed+$(SEED) +verilator+rand+reset+2
 
 include $(sort $(wildcard dv/unit/*/test.mk)) $(wildcard dv/top/test.mk)
 
@@ -166,3 +173,42 @@ model:
 
 mutants:
 	@python3 scripts/mutants.py run --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+
+# ---------------------------------------------------------------------------
+# Synthesis and setup timing
+#
+# make synth TOP=<module> PARAMS="<name>=<value> ..." synthesizes one module
+# to the ASAP7 RVT cells and times it at the slow corner, with the RAM
+# macros as black boxes that keep their Liberty timing. Interface ports of
+# the module become flat ports. Port delays are SYN_IO_PERCENT of the
+# period. abc maps to SYN_ABC_PS, the period less the flip-flop clock to
+# output and setup times. Without TOP, bnc_top is taken at its default
+# parameters.
+# ---------------------------------------------------------------------------
+
+TOP            ?= bnc_top
+PARAMS         ?= $(if $(filter bnc_top,$(TOP)),$(PARAMS_default))
+SYN_CLOCK_PS   ?= 1667
+SYN_ABC_PS     ?= $(shell echo $$(( $(SYN_CLOCK_PS) - 150 )))
+SYN_IO_PERCENT ?= 30
+SYN_PATHS      ?= 40
+SYN_DIR        := $(BUILD)/syn/$(TOP)$(subst $(space),,$(subst =,_,$(addprefix _,$(PARAMS))))
+ASAP7_NLDM     := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_GZ_LIBS    := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120
+SYN_ENV         = SYN_TOP=$(TOP) SYN_PARAMS="$(PARAMS)" SYN_OUT=$(SYN_DIR) SYN_CLOCK_PS=$(SYN_CLOCK_PS) SYN_ABC_PS=$(SYN_ABC_PS) \
+                  SYN_IO_PERCENT=$(SYN_IO_PERCENT) SYN_PATHS=$(SYN_PATHS) SYN_MACROS="$(MACROS)" \
+                  SYN_STD_LIBS="$(patsubst %,$(BUILD)/syn/lib/asap7sc7p5t_%.lib,$(SYN_GZ_LIBS)) \
+                                $(ASAP7_NLDM)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" \
+                  SYN_MACRO_LIBS="$(patsubst %,$(ASAP7_NLDM)/%.lib,$(MACROS))"
+
+.PHONY: synth
+
+synth:
+	@test -d "$(ASAP7_NLDM)" || { echo "synth: FLOW_HOME does not hold the ASAP7 platform"; exit 1; }
+	@mkdir -p $(BUILD)/syn/lib $(SYN_DIR)
+	@for lib in $(SYN_GZ_LIBS); do \
+	  file=$(BUILD)/syn/lib/asap7sc7p5t_$$lib.lib; \
+	  [ -s $$file ] || { gunzip -c $(ASAP7_NLDM)/asap7sc7p5t_$$lib.lib.gz > $$file.tmp$$$$ && mv $$file.tmp$$$$ $$file; }; \
+	done
+	$(SYN_ENV) TERM=xterm TMPDIR=/tmp yosys -q -l $(SYN_DIR)/synth.log -c syn/synth.tcl
+	set -o pipefail; $(SYN_ENV) sta -no_init -exit syn/sta.tcl | tee $(SYN_DIR)/sta.log
