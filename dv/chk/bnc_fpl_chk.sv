@@ -10,26 +10,35 @@ module bnc_fpl_chk
     localparam int PORTS = FAB_PORTS,
     localparam int IndexW = $clog2(SOURCES),
     localparam int WindowW = FAB_SEQ_W + 1,
-    localparam int StockW = $clog2(REQ_DEPTH + 1) + 1
+    localparam int StockW = $clog2(REQ_DEPTH + 1) + 1,
+    localparam int ErrSources = 8,
+    localparam int ErrCountW = 16,
+    parameter int STAGE_DEPTH = 64,
+    localparam int StagePtrW = $clog2(STAGE_DEPTH) + 1
 ) (
     input logic clk,
     input logic rst_n,
     input logic running,
 
     // Unit ports
-    input logic [SOURCES-1:0] src_valid,
-    input logic [SOURCES-1:0] src_ready,
-    input pkt_t [SOURCES-1:0] src_pkt,
-    input logic [OUTPUTS-1:0] out_valid,
-    input logic [OUTPUTS-1:0] out_ready,
-    input pkt_t [OUTPUTS-1:0] out_pkt,
-    input logic               alloc_valid,
-    input logic               alloc_grant,
-    input logic [  PORTS-1:0] port_alloc_grant,
-    input logic [ StockW-1:0] stock_ht,
-    input logic [ StockW-1:0] stock_uc,
-    input logic               err_valid,
-    input logic [  PORTS-1:0] fab_tx_valid,
+    input logic [   SOURCES-1:0]                src_valid,
+    input logic [   SOURCES-1:0]                src_ready,
+    input pkt_t [   SOURCES-1:0]                src_pkt,
+    input logic [   OUTPUTS-1:0]                out_valid,
+    input logic [   OUTPUTS-1:0]                out_ready,
+    input pkt_t [   OUTPUTS-1:0]                out_pkt,
+    input logic                                 alloc_valid,
+    input logic                                 alloc_grant,
+    input logic [     PORTS-1:0]                port_alloc_grant,
+    input logic [    StockW-1:0]                stock_ht,
+    input logic [    StockW-1:0]                stock_uc,
+    input logic                                 err_valid,
+    input logic [ErrSources-1:0]                err_arrive,
+    input logic [ErrSources-1:0]                err_taken,
+    input logic [ErrSources-1:0][ErrCountW-1:0] err_count,
+    input logic [           3:0]                replay_pending,
+    input logic [     PORTS-1:0]                replay_start,
+    input logic [     PORTS-1:0]                fab_tx_valid,
 
     // Transmitters
     input logic      [PORTS-1:0][  SOURCES-1:0]                   tx_head_valid,
@@ -59,12 +68,17 @@ module bnc_fpl_chk
     input logic       [PORTS-1:0][FAB_VNETS-1:0] rx_queue_ready,
     input logic       [PORTS-1:0][FAB_VNETS-1:0] rx_head_valid,
     input logic       [PORTS-1:0][FAB_VNETS-1:0] rx_head_pop,
-    input logic       [PORTS-1:0]                rx_beat_push,
-    input logic       [PORTS-1:0]                rx_beat_ready,
+    input logic       [PORTS-1:0]                rx_check_valid,
+    input logic       [PORTS-1:0][    CRC_W-1:0] rx_crc_calc,
+    input logic       [PORTS-1:0][    CRC_W-1:0] rx_crc_field,
+    input logic       [PORTS-1:0][FAB_SEQ_W-1:0] rx_seq,
+    input logic       [PORTS-1:0][FAB_SEQ_W-1:0] rx_expected,
+    input logic       [PORTS-1:0]                rx_stage_write,
+    input logic       [PORTS-1:0][StagePtrW-1:0] rx_stage_used,
+    input logic       [PORTS-1:0]                rx_out_push,
+    input logic       [PORTS-1:0]                rx_out_ready,
     input logic       [PORTS-1:0]                rx_id_push,
     input logic       [PORTS-1:0]                rx_id_ready,
-    input logic       [PORTS-1:0]                rx_land_push,
-    input logic       [PORTS-1:0]                rx_land_ready,
     input logic       [PORTS-1:0]                rx_acc_tail,
     input logic       [PORTS-1:0]                rx_tail_ok,
     input logic       [PORTS-1:0]                rx_error,
@@ -147,6 +161,21 @@ module bnc_fpl_chk
   err_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(err_valid));
 
+  // Every error is counted: none arrives on a full count
+  for (genvar e = 0; e < ErrSources; e++) begin : g_err
+    err_not_lost_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        err_arrive[e] && !err_taken[e] |-> err_count[e] != '1);
+  end
+
+  // Every replay is counted: the carried count never wraps
+  replay_not_lost_a :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(replay_pending) + $countones(
+      replay_start
+  ) <= 15);
+  replay_both_c :
+  cover property (@(posedge clk) disable iff (!rst_n) replay_start == '1);
+
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     fab_flit_t                    shadow      [1 << FAB_SEQ_W];
     logic      [FAB_CREDIT_W-1:0] pick_size;
@@ -219,12 +248,21 @@ module bnc_fpl_chk
     assert property (@(posedge clk) disable iff (!rst_n) tx_desc_push[p] |-> tx_desc_ready[p]);
     read_room_a :
     assert property (@(posedge clk) disable iff (!rst_n) tx_read_push[p] |-> tx_read_ready[p]);
-    beat_room_a :
-    assert property (@(posedge clk) disable iff (!rst_n) rx_beat_push[p] |-> rx_beat_ready[p]);
+    stage_room_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rx_stage_write[p] |-> rx_stage_used[p] < StagePtrW'(STAGE_DEPTH));
+    out_room_a :
+    assert property (@(posedge clk) disable iff (!rst_n) rx_out_push[p] |-> rx_out_ready[p]);
     id_room_a :
     assert property (@(posedge clk) disable iff (!rst_n) rx_id_push[p] |-> rx_id_ready[p]);
-    land_room_a :
-    assert property (@(posedge clk) disable iff (!rst_n) rx_land_push[p] |-> rx_land_ready[p]);
+
+    // A good flit with the expected sequence number is never refused
+    in_order_accepted_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rx_check_valid[p] && (rx_crc_calc[p] == rx_crc_field[p]) && (rx_ftype[p] != FT_IDLE) &&
+        (rx_seq[p] == rx_expected[p]) |-> rx_accept[p] && !rx_error[p]);
+    stage_busy_c :
+    cover property (@(posedge clk) disable iff (!rst_n) rx_stage_used[p] >= StagePtrW'(16));
     for (genvar v = 0; v < FAB_VNETS; v++) begin : g_queue
       // The far end keeps to the credits
       queue_room_a :
@@ -272,56 +310,69 @@ bind bnc_fpl bnc_fpl_chk #(
     .REPLAY_DEPTH(REPLAY_DEPTH),
     .REQ_DEPTH(REQ_DEPTH)
 ) u_bnc_fpl_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .running         (cfg.running),
-    .src_valid       (src_valid),
-    .src_ready       (src_ready),
-    .src_pkt         (src_pkt),
-    .out_valid       (out_valid),
-    .out_ready       (out_ready),
-    .out_pkt         (out_pkt),
-    .alloc_valid     (lb.alloc_valid),
-    .alloc_grant     (lb.alloc_grant),
+    .clk(clk),
+    .rst_n(rst_n),
+    .running(cfg.running),
+    .src_valid(src_valid),
+    .src_ready(src_ready),
+    .src_pkt(src_pkt),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_pkt(out_pkt),
+    .alloc_valid(lb.alloc_valid),
+    .alloc_grant(lb.alloc_grant),
     .port_alloc_grant(alloc_grant),
-    .stock_ht        (stock_ht_q),
-    .stock_uc        (stock_uc_q),
-    .err_valid       (err.err_valid),
-    .fab_tx_valid    (tx_valid),
-    .tx_head_valid   ({g_port[1].u_tx.head_valid, g_port[0].u_tx.head_valid}),
-    .tx_eligible     ({g_port[1].u_tx.eligible, g_port[0].u_tx.eligible}),
-    .tx_pick         ({g_port[1].u_tx.pick, g_port[0].u_tx.pick}),
-    .tx_grant_index  ({g_port[1].u_tx.grant_index, g_port[0].u_tx.grant_index}),
-    .tx_pick_data    ({g_port[1].u_tx.pick_pkt.has_data, g_port[0].u_tx.pick_pkt.has_data}),
-    .tx_available    ({g_port[1].u_tx.available, g_port[0].u_tx.available}),
-    .tx_sent         ({g_port[1].u_tx.sent_q, g_port[0].u_tx.sent_q}),
-    .tx_unacked      ({g_port[1].u_tx.unacked, g_port[0].u_tx.unacked}),
-    .tx_pending      ({g_port[1].u_tx.pending_q, g_port[0].u_tx.pending_q}),
-    .tx_new_flit     ({g_port[1].u_tx.new_flit, g_port[0].u_tx.new_flit}),
-    .tx_next_seq     ({g_port[1].u_tx.next_seq_q, g_port[0].u_tx.next_seq_q}),
-    .tx_replay_valid ({g_port[1].u_tx.replay_valid_q, g_port[0].u_tx.replay_valid_q}),
-    .tx_replay_seq   ({g_port[1].u_tx.replay_seq_q, g_port[0].u_tx.replay_seq_q}),
-    .tx_desc_push    ({g_port[1].u_tx.desc_push, g_port[0].u_tx.desc_push}),
-    .tx_desc_ready   ({g_port[1].u_tx.desc_ready, g_port[0].u_tx.desc_ready}),
-    .tx_read_push    ({g_port[1].u_tx.read_push, g_port[0].u_tx.read_push}),
-    .tx_read_ready   ({g_port[1].u_tx.read_ready, g_port[0].u_tx.read_ready}),
-    .tx_out_flit     (tx_flit),
-    .tx_out_valid    (tx_valid),
-    .rx_accept       ({g_port[1].u_rx.accept, g_port[0].u_rx.accept}),
-    .rx_ftype        ({g_port[1].u_rx.side.ftype, g_port[0].u_rx.side.ftype}),
-    .rx_queue_push   ({g_port[1].u_rx.queue_push, g_port[0].u_rx.queue_push}),
-    .rx_queue_ready  ({g_port[1].u_rx.queue_ready, g_port[0].u_rx.queue_ready}),
-    .rx_head_valid   (head_valid),
-    .rx_head_pop     (head_pop),
-    .rx_beat_push    ({g_port[1].u_rx.beat_push, g_port[0].u_rx.beat_push}),
-    .rx_beat_ready   ({g_port[1].u_rx.beat_ready, g_port[0].u_rx.beat_ready}),
-    .rx_id_push      ({g_port[1].u_rx.id_push, g_port[0].u_rx.id_push}),
-    .rx_id_ready     ({g_port[1].u_rx.id_ready, g_port[0].u_rx.id_ready}),
-    .rx_land_push    ({g_port[1].u_rx.land_push, g_port[0].u_rx.land_push}),
-    .rx_land_ready   ({g_port[1].u_rx.land_ready, g_port[0].u_rx.land_ready}),
-    .rx_acc_tail     ({g_port[1].u_rx.acc_tail, g_port[0].u_rx.acc_tail}),
-    .rx_tail_ok      ({g_port[1].u_rx.tail_ok, g_port[0].u_rx.tail_ok}),
-    .rx_error        ({g_port[1].u_rx.error, g_port[0].u_rx.error}),
-    .rx_episode      ({g_port[1].u_rx.episode_q, g_port[0].u_rx.episode_q}),
-    .rx_nak          ({g_port[1].u_rx.nak_q, g_port[0].u_rx.nak_q})
+    .stock_ht(stock_ht_q),
+    .stock_uc(stock_uc_q),
+    .err_valid(err.err_valid),
+    .err_arrive(err_arrive),
+    .err_taken(err_pick ? err_grant : '0),
+    .err_count(err_count_q),
+    .replay_pending(replay_pending_q),
+    .replay_start(replay_start),
+    .fab_tx_valid(tx_valid),
+    .tx_head_valid({g_port[1].u_tx.head_valid, g_port[0].u_tx.head_valid}),
+    .tx_eligible({g_port[1].u_tx.eligible, g_port[0].u_tx.eligible}),
+    .tx_pick({g_port[1].u_tx.pick, g_port[0].u_tx.pick}),
+    .tx_grant_index({g_port[1].u_tx.grant_index, g_port[0].u_tx.grant_index}),
+    .tx_pick_data({g_port[1].u_tx.pick_pkt.has_data, g_port[0].u_tx.pick_pkt.has_data}),
+    .tx_available({g_port[1].u_tx.available, g_port[0].u_tx.available}),
+    .tx_sent({g_port[1].u_tx.sent_q, g_port[0].u_tx.sent_q}),
+    .tx_unacked({g_port[1].u_tx.unacked, g_port[0].u_tx.unacked}),
+    .tx_pending({g_port[1].u_tx.pending_q, g_port[0].u_tx.pending_q}),
+    .tx_new_flit({g_port[1].u_tx.new_flit, g_port[0].u_tx.new_flit}),
+    .tx_next_seq({g_port[1].u_tx.next_seq_q, g_port[0].u_tx.next_seq_q}),
+    .tx_replay_valid({g_port[1].u_tx.replay_valid_q, g_port[0].u_tx.replay_valid_q}),
+    .tx_replay_seq({g_port[1].u_tx.replay_seq_q, g_port[0].u_tx.replay_seq_q}),
+    .tx_desc_push({g_port[1].u_tx.desc_push, g_port[0].u_tx.desc_push}),
+    .tx_desc_ready({g_port[1].u_tx.desc_ready, g_port[0].u_tx.desc_ready}),
+    .tx_read_push({g_port[1].u_tx.read_push, g_port[0].u_tx.read_push}),
+    .tx_read_ready({g_port[1].u_tx.read_ready, g_port[0].u_tx.read_ready}),
+    .tx_out_flit(tx_flit),
+    .tx_out_valid(tx_valid),
+    .rx_accept({g_port[1].u_rx.accept, g_port[0].u_rx.accept}),
+    .rx_ftype({g_port[1].u_rx.side.ftype, g_port[0].u_rx.side.ftype}),
+    .rx_queue_push({g_port[1].u_rx.queue_push, g_port[0].u_rx.queue_push}),
+    .rx_queue_ready({g_port[1].u_rx.queue_ready, g_port[0].u_rx.queue_ready}),
+    .rx_head_valid(head_valid),
+    .rx_head_pop(head_pop),
+    .rx_check_valid({g_port[1].u_rx.crc_valid_q, g_port[0].u_rx.crc_valid_q}),
+    .rx_crc_calc({g_port[1].u_rx.crc_calc_q, g_port[0].u_rx.crc_calc_q}),
+    .rx_crc_field({g_port[1].u_rx.crc_flit_q.sb.crc, g_port[0].u_rx.crc_flit_q.sb.crc}),
+    .rx_seq({g_port[1].u_rx.crc_flit_q.sb.seq, g_port[0].u_rx.crc_flit_q.sb.seq}),
+    .rx_expected({g_port[1].u_rx.expected_q, g_port[0].u_rx.expected_q}),
+    .rx_stage_write({g_port[1].u_rx.stage_write, g_port[0].u_rx.stage_write}),
+    .rx_stage_used({
+      g_port[1].u_rx.stage_wptr_q - g_port[1].u_rx.stage_rptr_q,
+      g_port[0].u_rx.stage_wptr_q - g_port[0].u_rx.stage_rptr_q
+    }),
+    .rx_out_push({g_port[1].u_rx.out_push, g_port[0].u_rx.out_push}),
+    .rx_out_ready({g_port[1].u_rx.out_ready, g_port[0].u_rx.out_ready}),
+    .rx_id_push({g_port[1].u_rx.id_push, g_port[0].u_rx.id_push}),
+    .rx_id_ready({g_port[1].u_rx.id_ready, g_port[0].u_rx.id_ready}),
+    .rx_acc_tail({g_port[1].u_rx.acc_tail, g_port[0].u_rx.acc_tail}),
+    .rx_tail_ok({g_port[1].u_rx.tail_ok, g_port[0].u_rx.tail_ok}),
+    .rx_error({g_port[1].u_rx.error, g_port[0].u_rx.error}),
+    .rx_episode({g_port[1].u_rx.episode_q, g_port[0].u_rx.episode_q}),
+    .rx_nak({g_port[1].u_rx.nak_q, g_port[0].u_rx.nak_q})
 );

@@ -112,7 +112,12 @@ module bnc_sla_chk
     input logic [SLA_CAT_ENTRIES-1:0] cat_valid,
     input line_addr_t [SLA_CAT_ENTRIES-1:0] cat_line,
     input logic ise_fire,
-    input pa_t ise_addr
+    input pa_t ise_addr,
+
+    // Error reports waiting
+    input logic [2:0] err_arrive,
+    input logic [2:0] err_taken,
+    input logic [2:0][15:0] err_count
 );
 
   localparam int unsigned CreditMax = (1 << SLA_CREDIT_W) - 1;
@@ -330,6 +335,13 @@ module bnc_sla_chk
   snoop_after_ack_a :
   assert property (@(posedge clk) disable iff (!rst_n) ise_fire |-> !snoop_hits_table);
 
+  // Every error is counted: none arrives on a full count
+  for (genvar e = 0; e < 3; e++) begin : g_err
+    err_not_lost_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        err_arrive[e] && !err_taken[e] |-> err_count[e] != '1);
+  end
+
   // Tags of the controller's own transactions fit their tables
   ht_tag_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -430,5 +442,8 @@ bind bnc_sla bnc_sla_chk u_bnc_sla_chk (
     .cat_valid        (u_cat.valid_q),
     .cat_line         (u_cat.line_q),
     .ise_fire         (ise_req_fire),
-    .ise_addr         (ise_sock.req_addr)
+    .ise_addr         (ise_sock.req_addr),
+    .err_arrive       (u_req.err_arrive),
+    .err_taken        (u_req.err_pick ? u_req.err_grant : '0),
+    .err_count        (u_req.err_count_q)
 );

@@ -159,7 +159,9 @@ module bnc_fpl
   logic        [PORTS-1:0]                 link_good;
   logic        [PORTS-1:0]                 link_error;
   logic        [PORTS-1:0]                 alloc_error;
-  pa_t         [PORTS-1:0]                 alloc_error_addr;
+  fab_hdr_t    [PORTS-1:0]                 alloc_error_hdr;
+  logic        [PORTS-1:0]                 poison_error;
+  pa_t         [PORTS-1:0]                 poison_error_addr;
 
   assign rx_valid = {fab1_rx_valid, fab0_rx_valid};
   assign rx_flit = {fab1_rx_flit, fab0_rx_flit};
@@ -234,41 +236,43 @@ module bnc_fpl
         .FWD_DEPTH(FWD_DEPTH),
         .RSP_DEPTH(RSP_DEPTH)
     ) u_rx (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .running         (cfg.running),
-        .rx_valid        (rx_valid[p]),
-        .rx_flit         (rx_flit[p]),
-        .far_valid       (far_valid[p]),
-        .far_ack         (far_ack[p]),
-        .far_nak         (far_nak[p]),
-        .far_credit      (far_credit[p]),
-        .local_ack       (local_ack[p]),
-        .local_nak       (local_nak[p]),
-        .local_nak_taken (local_nak_taken[p]),
-        .local_credit    (local_credit[p]),
-        .req_window      (req_window[p]),
-        .req_release_want(req_release_want[p]),
-        .req_release     (req_release[p]),
-        .req_data_head   (req_data_head[p]),
-        .req_data_class  (req_data_class[p]),
-        .alloc_request   (alloc_request[p]),
-        .alloc_class     (alloc_class[p]),
-        .alloc_grant     (alloc_grant[p]),
-        .alloc_id        (lb.alloc_id),
-        .wr_valid        (wr_valid[p]),
-        .wr_ready        (wr_ready[p]),
-        .wr_id           (wr_id[p]),
-        .wr_beat         (wr_beat[p]),
-        .wr_data         (wr_data[p]),
-        .wr_poison       (wr_poison[p]),
-        .head_valid      (head_valid[p]),
-        .head_pkt        (head_pkt[p]),
-        .head_pop        (head_pop[p]),
-        .link_good       (link_good[p]),
-        .link_error      (link_error[p]),
-        .alloc_error     (alloc_error[p]),
-        .alloc_error_addr(alloc_error_addr[p])
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .running          (cfg.running),
+        .rx_valid         (rx_valid[p]),
+        .rx_flit          (rx_flit[p]),
+        .far_valid        (far_valid[p]),
+        .far_ack          (far_ack[p]),
+        .far_nak          (far_nak[p]),
+        .far_credit       (far_credit[p]),
+        .local_ack        (local_ack[p]),
+        .local_nak        (local_nak[p]),
+        .local_nak_taken  (local_nak_taken[p]),
+        .local_credit     (local_credit[p]),
+        .req_window       (req_window[p]),
+        .req_release_want (req_release_want[p]),
+        .req_release      (req_release[p]),
+        .req_data_head    (req_data_head[p]),
+        .req_data_class   (req_data_class[p]),
+        .alloc_request    (alloc_request[p]),
+        .alloc_class      (alloc_class[p]),
+        .alloc_grant      (alloc_grant[p]),
+        .alloc_id         (lb.alloc_id),
+        .wr_valid         (wr_valid[p]),
+        .wr_ready         (wr_ready[p]),
+        .wr_id            (wr_id[p]),
+        .wr_beat          (wr_beat[p]),
+        .wr_data          (wr_data[p]),
+        .wr_poison        (wr_poison[p]),
+        .head_valid       (head_valid[p]),
+        .head_pkt         (head_pkt[p]),
+        .head_pop         (head_pop[p]),
+        .link_good        (link_good[p]),
+        .link_error       (link_error[p]),
+        .alloc_error      (alloc_error[p]),
+        .alloc_error_hdr  (alloc_error_hdr[p]),
+        .poison_error     (poison_error[p]),
+        .poison_error_addr(poison_error_addr[p])
     );
   end
 
@@ -435,70 +439,135 @@ module bnc_fpl
   // Status, errors and events
   // -------------------------------------------------------------------------
 
-  localparam int ErrKinds = 3;
+  localparam int ErrKinds = 4;
+  localparam int ErrSources = PORTS * ErrKinds;
+  localparam int ErrCountW = 16;
+  localparam int ReplayCountW = 4;
   localparam int ERR_KIND_LINK = 0;
   localparam int ERR_KIND_FATAL = 1;
   localparam int ERR_KIND_ALLOC = 2;
+  localparam int ERR_KIND_POISON = 3;
+  localparam err_class_e KindClass[ErrKinds] = '{
+      ERR_LINK_CRC,
+      ERR_LINK_FATAL,
+      ERR_DECODE,
+      ERR_POISON
+  };
 
-  logic       [     PORTS-1:0][ErrKinds-1:0] err_pending_q;
-  pa_t        [     PORTS-1:0]               err_addr_q;
-  logic       [     PORTS-1:0][ErrKinds-1:0] err_pick;
-  logic                                      err_found;
-  logic                                      err_valid_q;
-  err_class_e                                err_class_q;
-  pa_t                                       err_addr_out_q;
-  logic       [APB_DATA_W-1:0]               err_detail_q;
-  logic       [    EVENTS-1:0]               event_q;
+  // Count every error per port and kind until it is reported, one a cycle.
+  // An error held behind others keeps the first address of its kind.
+  logic       [        ErrSources-1:0]                 err_arrive;
+  pa_t        [        ErrSources-1:0]                 err_arrive_addr;
+  logic       [        ErrSources-1:0][APB_DATA_W-1:0] err_arrive_detail;
+  logic       [        ErrSources-1:0][ ErrCountW-1:0] err_count_q;
+  pa_t        [        ErrSources-1:0]                 err_addr_q;
+  logic       [        ErrSources-1:0][APB_DATA_W-1:0] err_detail_held_q;
+  logic       [        ErrSources-1:0]                 err_request;
+  logic       [        ErrSources-1:0]                 err_grant;
+  logic       [$clog2(ErrSources)-1:0]                 err_grant_index;
+  logic                                                err_pick;
+  logic                                                err_valid_q;
+  err_class_e                                          err_class_q;
+  pa_t                                                 err_addr_out_q;
+  logic       [        APB_DATA_W-1:0]                 err_detail_q;
 
-  // Report the lowest pending error first
   always_comb begin
-    err_pick  = '0;
-    err_found = 1'b0;
     for (int p = 0; p < PORTS; p++) begin
       for (int k = 0; k < ErrKinds; k++) begin
-        if (err_pending_q[p][k] && !err_found) begin
-          err_pick[p][k] = 1'b1;
-          err_found      = 1'b1;
-        end
+        err_arrive[p*ErrKinds+k] = 1'b0;
+        err_arrive_addr[p*ErrKinds+k] = '0;
+        err_arrive_detail[p*ErrKinds+k] = '0;
       end
+      err_arrive[p*ErrKinds+ERR_KIND_LINK] = link_error[p];
+      err_arrive_detail[p*ErrKinds+ERR_KIND_LINK] = APB_DATA_W'(p);
+      err_arrive[p*ErrKinds+ERR_KIND_FATAL] = link_fail_pulse[p];
+      err_arrive_detail[p*ErrKinds+ERR_KIND_FATAL] = APB_DATA_W'(2 + p);
+      err_arrive[p*ErrKinds+ERR_KIND_ALLOC] = alloc_error[p];
+      err_arrive_addr[p*ErrKinds+ERR_KIND_ALLOC] = alloc_error_hdr[p].addr;
+      err_arrive_detail[p*ErrKinds+ERR_KIND_ALLOC] = (APB_DATA_W'(1) << 16) |
+          (APB_DATA_W'(alloc_error_hdr[p].src) << 8);
+      err_arrive[p*ErrKinds+ERR_KIND_POISON] = poison_error[p];
+      err_arrive_addr[p*ErrKinds+ERR_KIND_POISON] = poison_error_addr[p];
+      err_arrive_detail[p*ErrKinds+ERR_KIND_POISON] = APB_DATA_W'(1);
+    end
+    for (int e = 0; e < ErrSources; e++) begin
+      err_request[e] = err_count_q[e] != '0;
     end
   end
+
+  bnc_rr_arb #(
+      .N(ErrSources)
+  ) u_err_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (err_request),
+      .accept     (err_pick),
+      .grant      (err_grant),
+      .grant_index(err_grant_index)
+  );
+
+  assign err_pick = |err_request;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err_pending_q  <= '0;
-      err_addr_q     <= '0;
-      err_valid_q    <= 1'b0;
-      err_class_q    <= ERR_LINK_CRC;
-      err_addr_out_q <= '0;
-      err_detail_q   <= '0;
-      event_q        <= '0;
+      err_count_q       <= '0;
+      err_addr_q        <= '0;
+      err_detail_held_q <= '0;
+      err_valid_q       <= 1'b0;
+      err_class_q       <= ERR_LINK_CRC;
+      err_addr_out_q    <= '0;
+      err_detail_q      <= '0;
     end else begin
-      err_valid_q <= err_found;
-      for (int p = 0; p < PORTS; p++) begin
-        for (int k = 0; k < ErrKinds; k++) begin
-          if (err_pick[p][k]) begin
-            err_class_q    <= (k == ERR_KIND_LINK) ? ERR_LINK_CRC :
-                              (k == ERR_KIND_FATAL) ? ERR_LINK_FATAL : ERR_DECODE;
-            err_addr_out_q <= (k == ERR_KIND_ALLOC) ? err_addr_q[p] : '0;
-            err_detail_q <= APB_DATA_W'({k[1:0], 1'(p)});
-          end
+      err_valid_q <= err_pick;
+      if (err_pick) begin
+        err_class_q    <= KindClass[int'(err_grant_index)%ErrKinds];
+        err_addr_out_q <= err_addr_q[err_grant_index];
+        err_detail_q   <= err_detail_held_q[err_grant_index];
+      end
+      for (int e = 0; e < ErrSources; e++) begin
+        logic taken;
+        taken = err_pick && err_grant[e];
+        if (err_arrive[e] && !taken && (err_count_q[e] != '1)) begin
+          err_count_q[e] <= err_count_q[e] + 1'b1;
+        end else if (!err_arrive[e] && taken) begin
+          err_count_q[e] <= err_count_q[e] - 1'b1;
         end
-        err_pending_q[p] <= (err_pending_q[p] & ~err_pick[p]) |
-                            {alloc_error[p], link_fail_pulse[p], link_error[p]};
-        if (alloc_error[p]) begin
-          err_addr_q[p] <= alloc_error_addr[p];
+        if (err_arrive[e] && ((err_count_q[e] == '0) || (taken && (err_count_q[e] == ErrCountW'(1))))) begin
+          err_addr_q[e]        <= err_arrive_addr[e];
+          err_detail_held_q[e] <= err_arrive_detail[e];
         end
       end
-      event_q <= (|replay_start) ? EVENTS'(1 << int'(EV_REPLAY)) : '0;
     end
   end
 
-  assign err.err_valid = err_valid_q;
-  assign err.err_class = err_class_q;
-  assign err.err_addr = err_addr_out_q;
+  // Count every replay, carrying those of a busy cycle into the next ones
+  logic [ReplayCountW-1:0] replay_pending_q;
+  logic [ReplayCountW-1:0] replay_total;
+  logic                    replay_pulse;
+  logic                    replay_event_q;
+
+  assign replay_total = replay_pending_q + ReplayCountW'(replay_start[0]) +
+                        ReplayCountW'(replay_start[1]);
+  assign replay_pulse = replay_total != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      replay_pending_q <= '0;
+      replay_event_q   <= 1'b0;
+    end else begin
+      replay_pending_q <= replay_total - ReplayCountW'(replay_pulse);
+      replay_event_q   <= replay_pulse;
+    end
+  end
+
+  assign err.err_valid  = err_valid_q;
+  assign err.err_class  = err_class_q;
+  assign err.err_addr   = err_addr_out_q;
   assign err.err_detail = err_detail_q;
-  assign err.event_pulse = event_q;
+  always_comb begin
+    err.event_pulse = '0;
+    err.event_pulse[int'(EV_REPLAY)] = replay_event_q;
+  end
 
   assign cfg.link_up = cfg.running ? (link_good & ~link_failed) : '0;
   assign cfg.link_failed = link_failed;

@@ -3,12 +3,12 @@
 module bnc_fpl_rx
   import bnc_pkg::*;
 #(
-    parameter int REQ_DEPTH  = 8,
-    parameter int FWD_DEPTH  = 16,
-    parameter int RSP_DEPTH  = 32,
-    parameter int BEAT_DEPTH = 4,
-    parameter int ID_DEPTH   = 4,
-    parameter int LAND_DEPTH = 8
+    parameter int REQ_DEPTH = 8,
+    parameter int FWD_DEPTH = 16,
+    parameter int RSP_DEPTH = 32,
+    parameter int STAGE_DEPTH = 64,
+    parameter int OUT_DEPTH = 4,
+    parameter int ID_DEPTH = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -60,7 +60,9 @@ module bnc_fpl_rx
     output logic link_good,
     output logic link_error,
     output logic alloc_error,
-    output pa_t  alloc_error_addr
+    output fab_hdr_t alloc_error_hdr,
+    output logic poison_error,
+    output pa_t poison_error_addr
 );
 
   localparam int TicketW = 6;
@@ -71,7 +73,6 @@ module bnc_fpl_rx
   typedef logic [TicketW-1:0] ticket_t;
 
   typedef struct packed {
-    vnet_e   vnet;
     pkt_t    pkt;
     ticket_t ticket;
   } entry_t;
@@ -83,13 +84,27 @@ module bnc_fpl_rx
   } beat_entry_t;
 
   typedef struct packed {
+    vnet_e  vnet;
     logic   ok;
     lb_id_t id;
   } id_entry_t;
 
-  // Data packets waiting to land must fit half the ticket space
-  if (LAND_DEPTH + ID_DEPTH + 2 >= (1 << (TicketW - 1))) begin : g_ticket_check
-    $error("bnc_fpl_rx: landing depth exceeds the data ticket space");
+  // The data packets of one network must fit half the ticket space, and every
+  // data packet the credits allow must fit the buffer number queue and the
+  // beat staging
+  if (REQ_DEPTH / 2 + 2 >= (1 << (TicketW - 1)) || RSP_DEPTH / 2 + 2 >= (1 << (TicketW - 1)))
+  begin : g_ticket_check
+    $error("bnc_fpl_rx: data packets in flight exceed the ticket space");
+  end
+
+  if ((REQ_DEPTH + RSP_DEPTH) / 2 > ID_DEPTH) begin : g_id_check
+    $error("bnc_fpl_rx: buffer number queue smaller than the data credits");
+  end
+
+  if (REQ_DEPTH + RSP_DEPTH > STAGE_DEPTH || STAGE_DEPTH != (1 << $clog2(
+          STAGE_DEPTH
+      )) || STAGE_DEPTH < 2) begin : g_stage_check
+    $error("bnc_fpl_rx: beat staging must be a power of two that holds every data credit");
   end
 
   if (REQ_DEPTH > (1 << (FAB_CREDIT_W - 1)) || FWD_DEPTH > (1 << (FAB_CREDIT_W - 1)) ||
@@ -143,42 +158,33 @@ module bnc_fpl_rx
   // CRC and sequence check
   // -------------------------------------------------------------------------
 
-  fab_sideband_t                            side;
-  logic                                     crc_ok;
-  logic                                     good;
-  logic                                     sequenced;
-  logic                                     data_flit;
-  seq_t                                     expected_q;
-  seq_t                                     ack_q;
-  seq_t                                     seq_ahead;
-  logic                                     in_order;
-  logic                                     gap;
-  logic                                     room;
-  logic                                     accept;
-  logic                                     error;
-  logic                                     episode_q;
-  logic                                     nak_q;
-  logic                                     good_seen_q;
-  logic          [$clog2(BEAT_DEPTH+1)-1:0] beat_count;
-  logic          [$clog2(LAND_DEPTH+1)-1:0] land_count;
+  fab_sideband_t side;
+  logic          crc_ok;
+  logic          good;
+  logic          sequenced;
+  seq_t          expected_q;
+  seq_t          ack_q;
+  seq_t          seq_ahead;
+  logic          in_order;
+  logic          gap;
+  logic          accept;
+  logic          error;
+  logic          episode_q;
+  logic          nak_q;
+  logic          good_seen_q;
 
   assign side = crc_flit_q.sb;
   assign crc_ok = crc_calc_q == side.crc;
   assign good = crc_valid_q && crc_ok;
   assign sequenced = side.ftype != FT_IDLE;
-  assign data_flit = side.ftype inside {FT_DHEAD, FT_DTAIL};
   assign seq_ahead = side.seq - expected_q;
   assign in_order = seq_ahead == '0;
   assign gap = !in_order && !seq_ahead[FAB_SEQ_W-1];
 
-  // Keep room for the flit already in the queue stage
-  assign room = (land_count <= $bits(
-      land_count
-  )'(LAND_DEPTH - 2)) && (!data_flit || (beat_count <= $bits(
-      beat_count
-  )'(BEAT_DEPTH - 2)));
-  assign accept = good && sequenced && in_order && room;
-  assign error = crc_valid_q && (!crc_ok || (sequenced && (gap || (in_order && !room))));
+  // The credits cover every buffer a flit takes here, so an in-order flit is
+  // never refused
+  assign accept = good && sequenced && in_order;
+  assign error = crc_valid_q && (!crc_ok || (sequenced && gap));
 
   // Take acks and credits from every good flit
   logic                        far_valid_q;
@@ -232,8 +238,7 @@ module bnc_fpl_rx
   assign local_ack  = ack_q;
   assign local_nak  = nak_q;
   assign link_good  = good_seen_q;
-  // Log every bad CRC and the gap that opens an episode, but not a flit
-  // refused for pool write room, which is flow control
+  // Log every bad CRC and the gap that opens an episode
   assign link_error = crc_valid_q && (!crc_ok || (sequenced && gap && !episode_q));
 
   // Commit a pool reservation for each request that carries data
@@ -275,13 +280,15 @@ module bnc_fpl_rx
   assign acc_tail = acc_valid_q && (acc_ftype_q == FT_DTAIL);
 
   // Allocate the buffer of a data packet in its consumer's class
-  fab_hdr_t cur_hdr_q;
-  lb_id_t   cur_id_q;
-  logic     cur_ok_q;
-  logic     want_q;
-  logic     tail_ok;
-  lb_id_t   tail_id;
-  ticket_t  ticket_q;
+  fab_hdr_t                 cur_hdr_q;
+  vnet_e                    cur_vnet_q;
+  lb_id_t                   cur_id_q;
+  logic                     cur_ok_q;
+  logic                     cur_poison_q;
+  logic                     want_q;
+  logic                     tail_ok;
+  lb_id_t                   tail_id;
+  ticket_t  [FAB_VNETS-1:0] ticket_q;
 
   assign alloc_request = acc_head || want_q;
   assign alloc_class = acc_head ? receive_class(
@@ -295,18 +302,22 @@ module bnc_fpl_rx
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cur_ok_q <= 1'b0;
+      cur_poison_q <= 1'b0;
       want_q <= 1'b0;
       ticket_q <= '0;
       cur_hdr_q <= '0;
+      cur_vnet_q <= VN_REQ;
       cur_id_q <= '0;
     end else begin
       if (acc_head) begin
-        cur_hdr_q <= acc_hdr_q;
-        cur_ok_q  <= alloc_grant;
-        want_q    <= !alloc_grant;
+        cur_hdr_q    <= acc_hdr_q;
+        cur_vnet_q   <= acc_vnet_q;
+        cur_ok_q     <= alloc_grant;
+        cur_poison_q <= acc_poison_q;
+        want_q       <= !alloc_grant;
       end else if (acc_tail) begin
-        want_q   <= 1'b0;
-        ticket_q <= ticket_q + ticket_t'(1);
+        want_q               <= 1'b0;
+        ticket_q[cur_vnet_q] <= ticket_q[cur_vnet_q] + ticket_t'(1);
       end else if (alloc_grant) begin
         cur_ok_q <= 1'b1;
         want_q   <= 1'b0;
@@ -317,16 +328,119 @@ module bnc_fpl_rx
     end
   end
 
-  assign alloc_error      = acc_tail && !tail_ok;
-  assign alloc_error_addr = cur_hdr_q.addr;
+  assign alloc_error = acc_tail && !tail_ok;
+  assign alloc_error_hdr = cur_hdr_q;
+
+  // Log a line that arrives with either beat poisoned
+  assign poison_error = acc_tail && (cur_poison_q || acc_poison_q);
+  assign poison_error_addr = cur_hdr_q.addr;
+
+  // -------------------------------------------------------------------------
+  // Beat staging
+  // -------------------------------------------------------------------------
+
+  // A beat goes straight to the output queue while nothing waits ahead of it.
+  // Otherwise it is written into two single-port banks, even and odd entries,
+  // which hold every beat the credits allow. The write of an arriving beat
+  // has the bank, and a read that meets it waits one cycle.
+  localparam int StagePtrW = $clog2(STAGE_DEPTH) + 1;
+  localparam int StageAddrW = $clog2(STAGE_DEPTH) - 1;
+  localparam int OutCountW = $clog2(OUT_DEPTH + 1);
+
+  typedef struct packed {
+    logic [BEAT_IDX_W-1:0] beat;
+    logic                  poison;
+  } meta_t;
+
+  logic                        beat_push;
+  beat_entry_t                 beat_in;
+  logic        [StagePtrW-1:0] stage_wptr_q;
+  logic        [StagePtrW-1:0] stage_rptr_q;
+  logic                        stage_empty;
+  logic                        stage_direct;
+  logic                        stage_write;
+  logic                        stage_read;
+  logic                        stage_read_q;
+  logic                        stage_bank_q;
+  meta_t                       stage_meta_q [STAGE_DEPTH];
+  meta_t                       read_meta_q;
+  beat_t       [          1:0] bank_rdata;
+  logic        [OutCountW-1:0] out_count;
+  logic                        out_room;
+  logic                        out_push;
+  beat_entry_t                 out_in;
+
+  assign beat_push = acc_head || acc_tail;
+  assign beat_in = '{
+          beat: acc_tail ? BEAT_IDX_W'(1) : '0,
+          poison: acc_poison_q,
+          data: acc_data_q
+      };
+
+  assign stage_empty = stage_wptr_q == stage_rptr_q;
+  assign out_room = (out_count + OutCountW'(stage_read_q)) < OutCountW'(OUT_DEPTH);
+  assign stage_direct = beat_push && stage_empty && !stage_read_q && out_room;
+  assign stage_write = beat_push && !stage_direct;
+  assign stage_read = !stage_empty && out_room &&
+                      !(stage_write && (stage_wptr_q[0] == stage_rptr_q[0]));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_wptr_q <= '0;
+      stage_rptr_q <= '0;
+      stage_read_q <= 1'b0;
+      stage_bank_q <= 1'b0;
+    end else begin
+      stage_wptr_q <= stage_wptr_q + StagePtrW'(stage_write);
+      stage_rptr_q <= stage_rptr_q + StagePtrW'(stage_read);
+      stage_read_q <= stage_read;
+      if (stage_read) begin
+        stage_bank_q <= stage_rptr_q[0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_write) begin
+      stage_meta_q[stage_wptr_q[StagePtrW-2:0]] <= '{beat: beat_in.beat, poison: beat_in.poison};
+    end
+    if (stage_read) begin
+      read_meta_q <= stage_meta_q[stage_rptr_q[StagePtrW-2:0]];
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_stage_bank
+    logic                  bank_write;
+    logic                  bank_read;
+    logic [StageAddrW-1:0] bank_addr;
+
+    assign bank_write = stage_write && (stage_wptr_q[0] == 1'(b));
+    assign bank_read  = stage_read && (stage_rptr_q[0] == 1'(b));
+    assign bank_addr  = bank_write ? stage_wptr_q[StagePtrW-2:1] : stage_rptr_q[StagePtrW-2:1];
+
+    bnc_sp_ram #(
+        .DEPTH(STAGE_DEPTH / 2),
+        .WIDTH(BEAT_W)
+    ) u_bank (
+        .clk  (clk),
+        .en   (bank_write || bank_read),
+        .we   (bank_write),
+        .addr (bank_addr),
+        .wdata(beat_in.data),
+        .rdata(bank_rdata[b])
+    );
+  end
+
+  assign out_push = stage_direct || stage_read_q;
+  assign out_in = stage_read_q ?
+      '{beat: read_meta_q.beat, poison: read_meta_q.poison, data: bank_rdata[stage_bank_q]}
+      : beat_in;
 
   // Hold beats and buffer IDs until the pool takes them
-  logic                                 beat_push;
-  beat_entry_t                          beat_in;
-  // The room check before acceptance keeps these queues from overflowing,
-  // and bnc_fpl_chk asserts it, so their ready outputs are not used
+  // The staging counts keep these queues from overflowing, and bnc_fpl_chk
+  // asserts it, so their ready outputs are not used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                 beat_ready;
+  logic                                 out_ready;
   logic                                 id_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                 beat_valid;
@@ -338,31 +452,25 @@ module bnc_fpl_rx
   id_entry_t                            id_head;
   logic                                 id_pop;
   logic                                 skip;
-  ticket_t                              written_q;
+  ticket_t     [         FAB_VNETS-1:0] written_q;
   logic        [$clog2(ID_DEPTH+1)-1:0] unused_id_count;
 
-  assign beat_push = acc_head || acc_tail;
-  assign beat_in = '{
-          beat: acc_tail ? BEAT_IDX_W'(1) : '0,
-          poison: acc_poison_q,
-          data: acc_data_q
-      };
   assign id_push = alloc_grant || alloc_error;
-  assign id_in = '{ok: alloc_grant, id: alloc_id};
+  assign id_in   = '{vnet: acc_head ? acc_vnet_q : cur_vnet_q, ok: alloc_grant, id: alloc_id};
 
   bnc_fifo #(
       .WIDTH($bits(beat_entry_t)),
-      .DEPTH(BEAT_DEPTH)
+      .DEPTH(OUT_DEPTH)
   ) u_beats (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (beat_push),
-      .in_ready (beat_ready),
-      .in_data  (beat_in),
+      .in_valid (out_push),
+      .in_ready (out_ready),
+      .in_data  (out_in),
       .out_valid(beat_valid),
       .out_ready(beat_pop),
       .out_data (beat_head),
-      .count    (beat_count)
+      .count    (out_count)
   );
 
   bnc_fifo #(
@@ -394,77 +502,36 @@ module bnc_fpl_rx
     if (!rst_n) begin
       written_q <= '0;
     end else if (id_pop) begin
-      written_q <= written_q + ticket_t'(1);
+      written_q[id_head.vnet] <= written_q[id_head.vnet] + ticket_t'(1);
     end
   end
 
   // -------------------------------------------------------------------------
-  // Landing, virtual network queues and credit return
+  // Virtual network queues and credit return
   // -------------------------------------------------------------------------
 
-  // Packets land in arrival order and enter their network's queue once their
-  // data is in the pool, so no packet overtakes another of its network. A
-  // control packet skips the landing queue when it is empty.
-  logic                    land_push;
-  entry_t                  land_in;
-  logic                    land_valid;
-  entry_t                  land_head;
-  logic                    land_pop;
-  logic                    land_empty;
-  ticket_t                 behind;
-  logic    [FAB_VNETS-1:0] queue_push;
-  pkt_t                    queue_in;
-  logic    [FAB_VNETS-1:0] queue_valid;
-  pkt_t    [FAB_VNETS-1:0] queue_head;
-  vnet_e                   queue_vnet;
-  logic                    bypass;
-
-  // The room check before acceptance keeps the landing queue from overflowing
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                    land_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // A packet enters its network's queue when it is accepted, so the credit
+  // it took covers its whole stay. A data packet is offered to its consumer
+  // only once both beats are in the pool, so no packet overtakes another of
+  // its network. Tickets count the data packets of each network.
+  logic   [FAB_VNETS-1:0] queue_push;
+  entry_t                 queue_in;
+  logic   [FAB_VNETS-1:0] queue_valid;
+  entry_t [FAB_VNETS-1:0] queue_head;
 
   always_comb begin
-    land_in = '0;
-    land_in.vnet = acc_vnet_q;
+    queue_in = '0;
     if (acc_tail) begin
-      land_in.pkt.hdr      = cur_hdr_q;
-      land_in.pkt.has_data = 1'b1;
-      land_in.pkt.buffer   = tail_id;
-      land_in.ticket       = ticket_q;
+      queue_in.pkt.hdr      = cur_hdr_q;
+      queue_in.pkt.has_data = 1'b1;
+      queue_in.pkt.buffer   = tail_id;
+      queue_in.ticket       = ticket_q[cur_vnet_q];
     end else begin
-      land_in.pkt.hdr = acc_hdr_q;
+      queue_in.pkt.hdr = acc_hdr_q;
     end
-  end
-
-  assign land_empty = land_count == '0;
-  assign bypass     = acc_ctrl && land_empty;
-  assign land_push  = (acc_ctrl && !land_empty) || (acc_tail && tail_ok);
-
-  bnc_fifo #(
-      .WIDTH($bits(entry_t)),
-      .DEPTH(LAND_DEPTH)
-  ) u_land (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (land_push),
-      .in_ready (land_ready),
-      .in_data  (land_in),
-      .out_valid(land_valid),
-      .out_ready(land_pop),
-      .out_data (land_head),
-      .count    (land_count)
-  );
-
-  // Move a packet on once both beats are in the pool
-  assign behind     = written_q - land_head.ticket - ticket_t'(1);
-  assign land_pop   = land_valid && (!land_head.pkt.has_data || !behind[TicketW-1]);
-  assign queue_in   = bypass ? land_in.pkt : land_head.pkt;
-  assign queue_vnet = bypass ? acc_vnet_q : land_head.vnet;
-
-  always_comb begin
     for (int v = 0; v < FAB_VNETS; v++) begin
-      queue_push[v] = (bypass || land_pop) && (queue_vnet == vnet_e'(v));
+      queue_push[v] = (acc_ctrl && (acc_vnet_q == vnet_e'(v))) ||
+                      (acc_tail && tail_ok && (cur_vnet_q == vnet_e'(v)));
     end
   end
 
@@ -474,10 +541,11 @@ module bnc_fpl_rx
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar v = 0; v < FAB_VNETS; v++) begin : g_queue
-    logic [$clog2(QueueDepth[v]+1)-1:0] unused_queue_count;
+    logic    [$clog2(QueueDepth[v]+1)-1:0] unused_queue_count;
+    ticket_t                               behind;
 
     bnc_fifo #(
-        .WIDTH($bits(pkt_t)),
+        .WIDTH($bits(entry_t)),
         .DEPTH(QueueDepth[v])
     ) u_queue (
         .clk      (clk),
@@ -490,10 +558,12 @@ module bnc_fpl_rx
         .out_data (queue_head[v]),
         .count    (unused_queue_count)
     );
-  end
 
-  assign head_valid = queue_valid;
-  assign head_pkt   = queue_head;
+    // Offer the head once its beats are written
+    assign behind = written_q[v] - queue_head[v].ticket - ticket_t'(1);
+    assign head_valid[v] = queue_valid[v] && (!queue_head[v].pkt.has_data || !behind[TicketW-1]);
+    assign head_pkt[v] = queue_head[v].pkt;
+  end
 
   // Return credits when the consumer takes a packet
   fab_credit_t [FAB_VNETS-1:0] freed_q;
@@ -505,9 +575,9 @@ module bnc_fpl_rx
     for (int v = 0; v < FAB_VNETS; v++) begin
       returned[v] = '0;
       if (head_pop[v]) begin
-        returned[v] = queue_head[v].has_data ? fab_credit_t'(2) : fab_credit_t'(1);
+        returned[v] = queue_head[v].pkt.has_data ? fab_credit_t'(2) : fab_credit_t'(1);
       end
-      if (alloc_error && (acc_vnet_q == vnet_e'(v))) begin
+      if (alloc_error && (cur_vnet_q == vnet_e'(v))) begin
         returned[v] = returned[v] + fab_credit_t'(2);
       end
     end

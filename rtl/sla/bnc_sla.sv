@@ -41,6 +41,7 @@ module bnc_sla
   logic wbuf_valid;
   sla_wbuf_t wbuf_data;
   logic wbuf_pop;
+  logic data_poison;
 
   // Receive side to the transmit side
   sl_credit_t credit_in;
@@ -99,6 +100,7 @@ module bnc_sla
       .wbuf_valid    (wbuf_valid),
       .wbuf_data     (wbuf_data),
       .wbuf_pop      (wbuf_pop),
+      .data_poison   (data_poison),
       .credit_in     (credit_in),
       .credit_return (credit_return),
       .ack_valid     (ack_valid),
@@ -167,6 +169,7 @@ module bnc_sla
       .wbuf_valid  (wbuf_valid),
       .wbuf_data   (wbuf_data),
       .wbuf_pop    (wbuf_pop),
+      .data_poison (data_poison),
       .first_valid (first_valid),
       .first_data  (first_data),
       .first_pop   (first_pop),

@@ -83,6 +83,7 @@ package bnc_sla_pkg;
   typedef struct packed {
     lb_id_t id;
     lb_class_e buffer_class;
+    logic poison;
   } sla_wbuf_t;
 
   // Completion to the socket, data or message

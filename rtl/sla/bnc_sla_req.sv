@@ -19,6 +19,9 @@ module bnc_sla_req
     input sla_wbuf_t wbuf_data,
     output logic wbuf_pop,
 
+    // Poisoned line of a completion or snoop answer from the socket
+    input logic data_poison,
+
     // First responses made here
     output logic first_valid,
     output sla_first_t first_data,
@@ -265,32 +268,99 @@ module bnc_sla_req
   assign wbuf_pop = take && head.write;
   assign req_done = take;
 
-  // Log refused requests and count remote reads
-  logic err_valid_q;
-  pa_t err_addr_q;
-  logic [APB_DATA_W-1:0] err_detail_q;
-  logic remote_read_q;
+  // Log refused requests and poisoned lines, counting every error of each
+  // source until it is reported, one a cycle. An error held behind others
+  // keeps the address of the first one.
+  localparam int ErrSources = 3;
+  localparam int ErrCountW = 16;
+  localparam int ERR_SRC_DECODE = 0;
+  localparam int ERR_SRC_WRITE = 1;
+  localparam int ERR_SRC_DATA = 2;
+  localparam err_class_e SourceClass[ErrSources] = '{ERR_DECODE, ERR_POISON, ERR_POISON};
+
+  logic       [ErrSources-1:0]                 err_arrive;
+  pa_t        [ErrSources-1:0]                 err_arrive_addr;
+  logic       [ErrSources-1:0][APB_DATA_W-1:0] err_arrive_detail;
+  logic       [ErrSources-1:0][ ErrCountW-1:0] err_count_q;
+  pa_t        [ErrSources-1:0]                 err_held_addr_q;
+  logic       [ErrSources-1:0][APB_DATA_W-1:0] err_held_detail_q;
+  logic       [ErrSources-1:0]                 err_request;
+  logic       [ErrSources-1:0]                 err_grant;
+  logic       [           1:0]                 err_grant_index;
+  logic                                        err_pick;
+  logic                                        err_valid_q;
+  err_class_e                                  err_class_q;
+  pa_t                                         err_addr_q;
+  logic       [APB_DATA_W-1:0]                 err_detail_q;
+  logic                                        remote_read_q;
+
+  // Form the decode detail: map status, wrong access kind, requesting node
+  always_comb begin
+    err_arrive = '0;
+    err_arrive_addr = '0;
+    err_arrive_detail = '0;
+    err_arrive[ERR_SRC_DECODE] = s2_valid_q && !map_ok;
+    err_arrive_addr[ERR_SRC_DECODE] = s2_req_q.addr;
+    err_arrive_detail[ERR_SRC_DECODE] = APB_DATA_W'(amap.result_status) |
+        (APB_DATA_W'(amap.result_status == AMAP_OK) << 2) | (APB_DATA_W'(node_id) << 8);
+    err_arrive[ERR_SRC_WRITE] = take && head.write && wbuf_data.poison;
+    err_arrive_addr[ERR_SRC_WRITE] = head.req.addr;
+    err_arrive[ERR_SRC_DATA] = data_poison;
+    for (int e = 0; e < ErrSources; e++) begin
+      err_request[e] = err_count_q[e] != '0;
+    end
+  end
+
+  bnc_rr_arb #(
+      .N(ErrSources)
+  ) u_err_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (err_request),
+      .accept     (err_pick),
+      .grant      (err_grant),
+      .grant_index(err_grant_index)
+  );
+
+  assign err_pick = |err_request;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err_valid_q   <= 1'b0;
-      remote_read_q <= 1'b0;
+      err_count_q       <= '0;
+      err_held_addr_q   <= '0;
+      err_held_detail_q <= '0;
+      err_valid_q       <= 1'b0;
+      err_class_q       <= ERR_DECODE;
+      err_addr_q        <= '0;
+      err_detail_q      <= '0;
+      remote_read_q     <= 1'b0;
     end else begin
-      err_valid_q <= s2_valid_q && !map_ok;
+      err_valid_q <= err_pick;
+      if (err_pick) begin
+        err_class_q  <= SourceClass[err_grant_index];
+        err_addr_q   <= err_held_addr_q[err_grant_index];
+        err_detail_q <= err_held_detail_q[err_grant_index];
+      end
+      for (int e = 0; e < ErrSources; e++) begin
+        logic taken;
+        taken = err_pick && err_grant[e];
+        if (err_arrive[e] && !taken && (err_count_q[e] != '1)) begin
+          err_count_q[e] <= err_count_q[e] + 1'b1;
+        end else if (!err_arrive[e] && taken) begin
+          err_count_q[e] <= err_count_q[e] - 1'b1;
+        end
+        if (err_arrive[e] && ((err_count_q[e] == '0) || (taken && (err_count_q[e] == ErrCountW'(1))))) begin
+          err_held_addr_q[e]   <= err_arrive_addr[e];
+          err_held_detail_q[e] <= err_arrive_detail[e];
+        end
+      end
       remote_read_q <= rrt_req.valid && rrt_req.ready
           && head.req.opcode inside {SL_RD_SHARED, SL_RD_OWN};
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (s2_valid_q && !map_ok) begin
-      err_addr_q   <= s2_req_q.addr;
-      err_detail_q <= APB_DATA_W'({amap.result_status, s2_req_q.opcode, s2_req_q.tag});
-    end
-  end
-
   assign err.err_valid  = err_valid_q;
-  assign err.err_class  = ERR_DECODE;
+  assign err.err_class  = err_class_q;
   assign err.err_addr   = err_addr_q;
   assign err.err_detail = err_detail_q;
 

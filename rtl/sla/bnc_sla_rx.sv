@@ -23,6 +23,9 @@ module bnc_sla_rx
     output sla_wbuf_t wbuf_data,
     input logic wbuf_pop,
 
+    // Poisoned line of a completion or snoop answer
+    output logic data_poison,
+
     // Credits received and credits to return
     output sl_credit_t credit_in,
     output sl_credit_t credit_return,
@@ -397,7 +400,8 @@ module bnc_sla_rx
   logic wbuf_in_ready;
   logic ht_data_in_ready;
   logic ise_data_in_ready;
-  sla_wbuf_t current_q;
+  lb_id_t current_id_q;
+  lb_class_e current_class_q;
   logic poison_q;
   sla_rsp_t data_rsp;
 
@@ -415,7 +419,7 @@ module bnc_sla_rx
           wr_id  = stock_id[dat_class];
         end else begin
           dat_ok = wbuf_in_ready;
-          wr_id  = current_q.id;
+          wr_id  = current_id_q;
         end
       end
       SL_DAT_CMP: begin
@@ -443,8 +447,9 @@ module bnc_sla_rx
 
   always_ff @(posedge clk) begin
     if (dat_pop && !dat_last) begin
-      current_q <= '{id: wr_id, buffer_class: (dat_class == 1'b1) ? LB_CLS_UC : LB_CLS_RRT};
-      poison_q  <= dat.poison;
+      current_id_q <= wr_id;
+      current_class_q <= (dat_class == 1'b1) ? LB_CLS_UC : LB_CLS_RRT;
+      poison_q <= dat.poison;
     end
   end
 
@@ -466,6 +471,7 @@ module bnc_sla_rx
 
   // Hand complete lines on
   logic wbuf_push;
+  sla_wbuf_t wbuf_in;
   logic ht_data_push;
   logic ise_data_push;
   logic ht_data_valid;
@@ -490,6 +496,12 @@ module bnc_sla_rx
   assign wbuf_push = dat_pop && dat_last && dat_write;
   assign ht_data_push = dat_pop && dat_last && dat.opcode == SL_DAT_CMP;
   assign ise_data_push = dat_pop && dat_last && dat.opcode == SL_DAT_SNP;
+  assign wbuf_in = '{
+          id: current_id_q,
+          buffer_class: current_class_q,
+          poison: poison_q || dat.poison
+      };
+  assign data_poison = (ht_data_push || ise_data_push) && (poison_q || dat.poison);
 
   bnc_fifo #(
       .WIDTH($bits(sla_wbuf_t)),
@@ -499,7 +511,7 @@ module bnc_sla_rx
       .rst_n    (rst_n),
       .in_valid (wbuf_push),
       .in_ready (wbuf_in_ready),
-      .in_data  (current_q),
+      .in_data  (wbuf_in),
       .out_valid(wbuf_valid),
       .out_ready(wbuf_pop),
       .out_data (wbuf_data),

@@ -12,6 +12,7 @@ module fpl_tb_link
     input  int        arm_type,
     input  logic      arm_nak,
     output logic      arm_hit,
+    input  logic      corrupt_now,
     input  logic      in_valid,
     input  fab_flit_t in_flit,
     output logic      out_valid,
@@ -49,8 +50,11 @@ module fpl_tb_link
       slot.flit  = in_flit;
       arm_hit <= 1'b0;
       if (slot.valid) begin
-        // Corrupt the armed flit once
-        if (arm_valid && ((arm_nak && slot.flit.sb.nak) ||
+        // Corrupt the flit of this cycle when told, else the armed flit once
+        if (corrupt_now) begin
+          slot.flit = flip(slot.flit);
+          corrupted <= corrupted + 1;
+        end else if (arm_valid && ((arm_nak && slot.flit.sb.nak) ||
                           (!arm_nak && (int'(slot.flit.sb.ftype) == arm_type)))) begin
           slot.flit = flip(slot.flit);
           arm_hit   <= 1'b1;

@@ -81,6 +81,8 @@ module tb_fpl;
 
   logic                            err_valid      [DUTS];
   err_class_e                      err_class      [DUTS];
+  pa_t                             err_addr       [DUTS];
+  logic       [    APB_DATA_W-1:0] err_detail     [DUTS];
   logic       [        EVENTS-1:0] event_pulse    [DUTS];
 
   for (genvar d = 0; d < DUTS; d++) begin : g_dut
@@ -138,6 +140,8 @@ module tb_fpl;
 
     assign err_valid[d]   = err_if[d].err_valid;
     assign err_class[d]   = err_if[d].err_class;
+    assign err_addr[d]    = err_if[d].err_addr;
+    assign err_detail[d]  = err_if[d].err_detail;
     assign event_pulse[d] = err_if[d].event_pulse;
 
     bnc_fpl #(
@@ -187,6 +191,7 @@ module tb_fpl;
   int   arm_type    [LINKS];
   logic arm_nak     [LINKS];
   logic arm_hit     [LINKS];
+  logic corrupt_now [LINKS];
   int   corrupted   [LINKS];
   int   dropped     [LINKS];
   int   mon_errors  [LINKS];
@@ -207,6 +212,7 @@ module tb_fpl;
           .arm_type        (arm_type[d*PORTS+p]),
           .arm_nak         (arm_nak[d*PORTS+p]),
           .arm_hit         (arm_hit[d*PORTS+p]),
+          .corrupt_now     (corrupt_now[d*PORTS+p]),
           .in_valid        (tx_valid[d][p]),
           .in_flit         (tx_flit[d][p]),
           .out_valid       (rx_valid[1-d][p]),
@@ -260,6 +266,7 @@ module tb_fpl;
   int         pool_res                  [DUTS] [LB_CLASSES];
   read_req_t  read_queue                [DUTS] [     PORTS] [$];
   int         pool_ready_permille = 850;
+  bit         pool_write_stall          [DUTS];
   int         pool_latency_max = 3;
   int         pool_errors = 0;
   int         offered_id                [DUTS];
@@ -357,7 +364,7 @@ module tb_fpl;
             pool_poison[d][wr_id[d][p]][wr_beat[d][p]] = wr_poison[d][p];
             pool_written[d][wr_id[d][p]][wr_beat[d][p]] = 1'b1;
           end
-          wr_ready[d][p] <= $urandom_range(999) < pool_ready_permille;
+          wr_ready[d][p] <= !pool_write_stall[d] && ($urandom_range(999) < pool_ready_permille);
 
           // Reads for the transmitter, answered in order after a random delay
           if (rd_req_valid[d][p] && rd_req_ready[d][p]) begin
@@ -385,6 +392,34 @@ module tb_fpl;
       end
     end
   end
+
+  // Replay triggers inside the packet layers, to check that each is counted
+  function automatic bit g_dut_replay_start(input int d, input int p);
+    case ({
+      d[0], p[0]
+    })
+      2'b00:   return g_dut[0].u_fpl.replay_start[0];
+      2'b01:   return g_dut[0].u_fpl.replay_start[1];
+      2'b10:   return g_dut[1].u_fpl.replay_start[0];
+      default: return g_dut[1].u_fpl.replay_start[1];
+    endcase
+  endfunction
+
+  // Beats waiting in the staging of a receiver
+  function automatic int stage_used(input int d, input int p);
+    case ({
+      d[0], p[0]
+    })
+      2'b00:
+      return int'(7'(g_dut[0].u_fpl.g_port[0].u_rx.stage_wptr_q - g_dut[0].u_fpl.g_port[0].u_rx.stage_rptr_q));
+      2'b01:
+      return int'(7'(g_dut[0].u_fpl.g_port[1].u_rx.stage_wptr_q - g_dut[0].u_fpl.g_port[1].u_rx.stage_rptr_q));
+      2'b10:
+      return int'(7'(g_dut[1].u_fpl.g_port[0].u_rx.stage_wptr_q - g_dut[1].u_fpl.g_port[0].u_rx.stage_rptr_q));
+      default:
+      return int'(7'(g_dut[1].u_fpl.g_port[1].u_rx.stage_wptr_q - g_dut[1].u_fpl.g_port[1].u_rx.stage_rptr_q));
+    endcase
+  endfunction
 
   function automatic bit lb_if_reserve_grant(input int d);
     return reserve_ok_q[d][reserve_class[d]];
@@ -421,8 +456,13 @@ module tb_fpl;
   longint  last_progress = 0;
   int      sb_errors = 0;
   int      crc_logs                  [   DUTS];
+  int      crc_port_logs             [   DUTS] [  PORTS];
   int      other_logs                [   DUTS];
+  int      poison_logs               [   DUTS];
+  int      poison_delivered          [   DUTS];
+  int      poison_pending            [   DUTS] [   pa_t];
   int      replay_events             [   DUTS];
+  int      replay_starts             [   DUTS];
   bit      first_cycle_push = 1'b0;
 
   task automatic sb_error(input string text);
@@ -485,6 +525,12 @@ module tb_fpl;
       end
       pkt.buffer = lb_id_t'(buffer);
 
+      // The receiver must log the line by its address
+      if (item.poison[0] || item.poison[1]) begin
+        if (poison_pending[1-d].exists(pkt.hdr.addr)) poison_pending[1-d][pkt.hdr.addr]++;
+        else poison_pending[1-d][pkt.hdr.addr] = 1;
+      end
+
       // The consumer reserved a buffer for every response before asking
       if (vnet_model(s) == 2) pool_res[1-d][class_model(pkt.hdr.opcode, pkt.hdr.to_home)]++;
     end
@@ -543,6 +589,7 @@ module tb_fpl;
         if (pool_poison[d][id][b] != item.poison[b])
           sb_error($sformatf("packet %0d beat %0d poison differs", key, b));
       end
+      if (item.poison[0] || item.poison[1]) poison_delivered[d]++;
       pool_state[d][id] = BUF_FREE;
       pool_state[1-d][item.pkt.buffer] = BUF_FREE;
     end
@@ -553,6 +600,11 @@ module tb_fpl;
 
   task automatic scoreboard_reset();
     expected.delete();
+    for (int d = 0; d < DUTS; d++) begin
+      poison_logs[d] = 0;
+      poison_delivered[d] = 0;
+      poison_pending[d].delete();
+    end
     for (int d = 0; d < DUTS; d++) begin
       for (int s = 0; s < SOURCES; s++) begin
         source_queue[d][s].delete();
@@ -598,10 +650,26 @@ module tb_fpl;
 
         // Count logged errors and replays
         if (err_valid[d]) begin
-          if (err_class[d] == ERR_LINK_CRC) crc_logs[d]++;
-          else other_logs[d]++;
+          if (err_class[d] == ERR_LINK_CRC) begin
+            crc_logs[d]++;
+            if (err_detail[d] > 1) sb_error($sformatf("dut %0d CRC detail %h", d, err_detail[d]));
+            else crc_port_logs[d][err_detail[d][0]]++;
+          end else if (err_class[d] == ERR_POISON) begin
+            poison_logs[d]++;
+            if (err_detail[d] != 1)
+              sb_error($sformatf("dut %0d poison detail %h", d, err_detail[d]));
+            if (!poison_pending[d].exists(err_addr[d]))
+              sb_error($sformatf(
+                       "dut %0d poison logged for address %h never sent poisoned", d, err_addr[d]));
+            else if (--poison_pending[d][err_addr[d]] == 0) poison_pending[d].delete(err_addr[d]);
+          end else begin
+            other_logs[d]++;
+          end
         end
         if (event_pulse[d][int'(EV_REPLAY)]) replay_events[d]++;
+        for (int p = 0; p < PORTS; p++) begin
+          if (g_dut_replay_start(d, p)) replay_starts[d]++;
+        end
       end
     end
   end
@@ -723,6 +791,114 @@ module tb_fpl;
       if (crc_logs[d] != 0 || other_logs[d] != 0)
         fail($sformatf("dut %0d logged errors on a clean link", d));
     end
+    check_no_replay();
+  endtask
+
+  // A clean link never replays, whatever the pool and the consumers do
+  task automatic check_no_replay();
+    int replayed;
+    int naks;
+    replayed = 0;
+    naks = 0;
+    for (int l = 0; l < LINKS; l++) begin
+      replayed += mon_replayed[l];
+      naks += mon_naks[l];
+    end
+    if (replayed != 0 || naks != 0 || replay_events[0] != 0 || replay_events[1] != 0)
+      fail($sformatf(
+           "clean link replayed %0d flits after %0d naks, %0d/%0d replays counted",
+           replayed,
+           naks,
+           replay_events[0],
+           replay_events[1]
+           ));
+    $display("%s: no replay on the clean link", name);
+  endtask
+
+  // Stop the pool write ports of one side for long stretches under heavy traffic
+  task automatic test_pool_stall();
+    int peak[DUTS][PORTS];
+    set_links(3, 0, 0);
+    randomize_routes();
+    source_rate = '{300, 200, 100, 400, 400, 300};
+    sink_ready_permille = 950;
+    outstanding_limit = 96;
+    start(20);
+    generate_on = 1'b1;
+    run_cycles(1000);
+    for (int d = 0; d < DUTS; d++) for (int p = 0; p < PORTS; p++) peak[d][p] = 0;
+    for (int round = 0; round < 8; round++) begin
+      int side;
+      side = round % DUTS;
+      pool_write_stall[side] = 1'b1;
+      repeat (150 + 50 * (round % 3)) begin
+        run_cycles(1);
+        for (int d = 0; d < DUTS; d++)
+        for (int p = 0; p < PORTS; p++)
+        if (stage_used(d, p) > peak[d][p]) peak[d][p] = stage_used(d, p);
+      end
+      pool_write_stall[side] = 1'b0;
+      run_cycles(300);
+    end
+    drain("pool_stall");
+    $display("%s: staging peaks %0d %0d %0d %0d beats", name, peak[0][0], peak[0][1], peak[1][0],
+             peak[1][1]);
+    for (int d = 0; d < DUTS; d++) begin
+      if (peak[d][0] < 16 && peak[d][1] < 16)
+        fail($sformatf("dut %0d never held 16 beats in its staging", d));
+      if (crc_logs[d] != 0 || other_logs[d] != 0)
+        fail($sformatf("dut %0d logged errors on a clean link", d));
+    end
+    check_no_replay();
+  endtask
+
+  // Corrupt flits on both ports of one direction in the same cycles: port 0
+  // loses one flit a round and port 1 two in a row. Every bad CRC is logged
+  // and both replays, which start in one cycle, are counted.
+  task automatic test_error_count();
+    int rounds;
+    int both;
+    rounds = 12;
+    both = 0;
+    replay_timeout = '0;
+    set_links(3, 0, 0);
+    randomize_routes();
+    start(20);
+    generate_on = 1'b1;
+    run_cycles(1500);
+    for (int round = 0; round < rounds; round++) begin
+      @(negedge clk);
+      corrupt_now[0] = 1'b1;
+      corrupt_now[1] = 1'b1;
+      @(negedge clk);
+      corrupt_now[0] = 1'b0;
+      @(negedge clk);
+      corrupt_now[1] = 1'b0;
+      repeat (200) begin
+        run_cycles(1);
+        if (g_dut_replay_start(0, 0) && g_dut_replay_start(0, 1)) both++;
+      end
+    end
+    drain("error_count");
+    $display("%s: dut 1 CRC logs %0d on port 0, %0d on port 1; dut 0 replays %0d, %0d in step",
+             name, crc_port_logs[1][0], crc_port_logs[1][1], replay_events[0], both);
+    if (corrupted[0] != rounds || corrupted[1] != 2 * rounds)
+      fail($sformatf("link model corrupted %0d and %0d flits", corrupted[0], corrupted[1]));
+    if (crc_port_logs[1][0] != rounds || crc_port_logs[1][1] != 2 * rounds)
+      fail($sformatf(
+           "%0d and %0d CRC errors logged, %0d and %0d expected",
+           crc_port_logs[1][0],
+           crc_port_logs[1][1],
+           rounds,
+           2 * rounds
+           ));
+    if (crc_logs[0] != 0 || other_logs[0] != 0 || other_logs[1] != 0)
+      fail("errors logged where no flit was corrupted");
+    if (replay_events[0] != 2 * rounds || replay_events[1] != 0)
+      fail($sformatf(
+           "%0d/%0d replays counted, %0d/0 expected", replay_events[0], replay_events[1], 2 * rounds
+           ));
+    if (both == 0) fail("the two ports never replayed in the same cycle");
   endtask
 
   task automatic test_replay();
@@ -813,6 +989,25 @@ module tb_fpl;
     drain("reset");
   endtask
 
+  // Every poisoned line is logged once, and every replay is counted
+  task automatic check_poison_and_replays();
+    for (int d = 0; d < DUTS; d++) begin
+      if (poison_logs[d] != poison_delivered[d])
+        fail($sformatf(
+             "dut %0d logged %0d poisoned lines and received %0d",
+             d,
+             poison_logs[d],
+             poison_delivered[d]
+             ));
+      if (replay_events[d] != replay_starts[d])
+        fail($sformatf("dut %0d counted %0d of %0d replays", d, replay_events[d], replay_starts[d]
+             ));
+    end
+    if (poison_delivered[0] + poison_delivered[1] == 0) fail("no poisoned line was sent");
+    $display("%s: poisoned lines logged %0d/%0d, replays counted %0d/%0d", name, poison_logs[0],
+             poison_logs[1], replay_events[0], replay_events[1]);
+  endtask
+
   initial begin
     name = test_name();
     $display("%s: start", name);
@@ -821,14 +1016,18 @@ module tb_fpl;
     replay_limit = LINK_LIMIT_W'(0);
     source_rate = '{150, 100, 100, 150, 150, 100};
     for (int l = 0; l < LINKS; l++) begin
+      corrupt_now[l] = 1'b0;
       arm_valid[l] = 1'b0;
-      arm_type[l]  = 0;
-      arm_nak[l]   = 1'b0;
+      arm_type[l] = 0;
+      arm_nak[l] = 1'b0;
     end
     for (int d = 0; d < DUTS; d++) begin
       crc_logs[d] = 0;
       other_logs[d] = 0;
       replay_events[d] = 0;
+      replay_starts[d] = 0;
+      pool_write_stall[d] = 1'b0;
+      for (int p = 0; p < PORTS; p++) crc_port_logs[d][p] = 0;
       for (int s = 0; s < SOURCES; s++) begin
         sink_stall[d][s]   = 1'b0;
         delivered_to[d][s] = 0;
@@ -840,10 +1039,13 @@ module tb_fpl;
       "fpl_replay": test_replay();
       "fpl_replay_full": test_replay_full();
       "fpl_reset": test_reset();
+      "fpl_pool_stall": test_pool_stall();
+      "fpl_error_count": test_error_count();
       default: fail($sformatf("unknown test %s", name));
     endcase
     check_errors("end of test");
     if (delivered == 0) fail("nothing delivered");
+    check_poison_and_replays();
     $display("%s: %0d packets delivered, %0d new flits, %0d replayed flits", name, delivered,
              mon_new[0] + mon_new[1] + mon_new[2] + mon_new[3],
              mon_replayed[0] + mon_replayed[1] + mon_replayed[2] + mon_replayed[3]);

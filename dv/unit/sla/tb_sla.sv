@@ -82,6 +82,30 @@ module tb_sla;
   int     sock_answer_kind = -1;
   int     completions = 0;
 
+  // Beats the socket sends poisoned, by tag, bit b for beat b
+  int     poison_wr                                                       [int];
+  int     poison_cmp                                                      [int];
+  int     poison_snp                                                      [int];
+
+  // Error reports as seen at the port
+  typedef struct {
+    err_class_e err_class;
+    pa_t addr;
+    logic [APB_DATA_W-1:0] detail;
+  } err_seen_t;
+  err_seen_t err_seen[$];
+
+  // Cycles each completion from a tracker waits in the link agent while it
+  // could be sent: the controller holds the channel's credit and the Defer
+  // has reached the socket
+  localparam int unsigned CmpBound = 16;
+  bit cmp_waiting[SocketTags];
+  bit cmp_with_data[SocketTags];
+  int cmp_wait[SocketTags];
+  int cmp_wait_max = 0;
+  bit check_cmp_bound = 0;
+  int data_wait_max = 0;
+
   task automatic fail(input string why);
     errors++;
     $display("FAIL %s: %s (cycle %0d)", test_name, why, cycle);
@@ -327,11 +351,13 @@ module tb_sla;
           ht_seen_op[tag]   = message.opcode;
           ht_seen_addr[tag] = message.addr;
           out_dat.push_back('{valid: 1'b1, opcode: SL_DAT_CMP, tag: message.tag, beat: 1'b0,
-                            state: (message.opcode == SL_RD_OWN) ? MESI_M : MESI_S, poison: 1'b0,
-                            error: 1'b0, data: pattern("C", tag, message.addr, 0)});
+                            state: (message.opcode == SL_RD_OWN) ? MESI_M : MESI_S,
+                            poison: poison_cmp.exists(tag) && poison_cmp[tag][0], error: 1'b0,
+                            data: pattern("C", tag, message.addr, 0)});
           out_dat.push_back('{valid: 1'b1, opcode: SL_DAT_CMP, tag: message.tag, beat: 1'b1,
-                            state: (message.opcode == SL_RD_OWN) ? MESI_M : MESI_S, poison: 1'b0,
-                            error: 1'b0, data: pattern("C", tag, message.addr, 1)});
+                            state: (message.opcode == SL_RD_OWN) ? MESI_M : MESI_S,
+                            poison: poison_cmp.exists(tag) && poison_cmp[tag][1], error: 1'b0,
+                            data: pattern("C", tag, message.addr, 1)});
         end
         SL_WB_MTOI, SL_WB_MTOS: begin
           link_log.push_back($sformatf("wb %0d", tag));
@@ -346,10 +372,11 @@ module tb_sla;
           kind = (sock_answer_kind < 0) ? $urandom_range(2) : sock_answer_kind;
           if (kind == 2) begin
             for (int beat = 0; beat < 2; beat++) begin
-              out_dat.push_back(
-                  '{valid: 1'b1, opcode: SL_DAT_SNP, tag: message.tag, beat: 1'(beat),
-                  state: (message.opcode == SL_SNP_DATA) ? MESI_S : MESI_I, poison: 1'b0,
-                  error: 1'b0, data: pattern("S", tag, message.addr, beat)});
+              out_dat.push_back('{valid: 1'b1, opcode: SL_DAT_SNP, tag: message.tag,
+                                beat: 1'(beat),
+                                state: (message.opcode == SL_SNP_DATA) ? MESI_S : MESI_I,
+                                poison: poison_snp.exists(tag) && poison_snp[tag][beat],
+                                error: 1'b0, data: pattern("S", tag, message.addr, beat)});
             end
           end else begin
             out_rsp.push_back('{valid: 1'b1, opcode: (kind == 1) ? SL_RSP_S : SL_RSP_I,
@@ -382,6 +409,7 @@ module tb_sla;
               default: fail($sformatf("Cmp for tag %0d that expects data", tag));
             endcase
             sock_first(tag);
+            cmp_arrived(tag);
             sock_complete(tag);
           end else begin
             fail($sformatf("Cmp with tag %0d", tag));
@@ -426,6 +454,7 @@ module tb_sla;
             fail($sformatf("data for tag %0d that expects Cmp", tag));
           end
           sock_first(tag);
+          cmp_arrived(tag);
           sock_req[tag].beats++;
           if (sock_req[tag].beats == 2) sock_complete(tag);
         end
@@ -456,6 +485,21 @@ module tb_sla;
           end
         end
       endcase
+    end
+  endtask
+
+  // End the wait of a tracker completion at the socket
+  task automatic cmp_arrived(input int tag);
+    if (!cmp_waiting[tag]) return;
+    cmp_waiting[tag] = 1'b0;
+    if (cmp_with_data[tag]) begin
+      if (cmp_wait[tag] > data_wait_max) data_wait_max = cmp_wait[tag];
+    end else begin
+      if (cmp_wait[tag] > cmp_wait_max) cmp_wait_max = cmp_wait[tag];
+      if (check_cmp_bound && cmp_wait[tag] > int'(CmpBound))
+        fail($sformatf(
+             "Cmp for tag %0d waited %0d cycles in the link agent with credit", tag, cmp_wait[tag]
+             ));
     end
   endtask
 
@@ -511,9 +555,11 @@ module tb_sla;
       sock_req[int'(message.tag)].sent_out = 1'b1;
       if (message.opcode inside {SL_WB_MTOI, SL_UC_WR}) begin
         for (int beat = 0; beat < 2; beat++) begin
-          out_wdat.push_back('{valid: 1'b1, opcode: SL_DAT_WR, tag: message.tag, beat: 1'(beat),
-                             state: MESI_I, poison: 1'b0, error: 1'b0,
-                             data: pattern("W", int'(message.tag), message.addr, beat)});
+          out_wdat.push_back(
+              '{valid: 1'b1, opcode: SL_DAT_WR, tag: message.tag, beat: 1'(beat),
+              state: MESI_I,
+              poison: poison_wr.exists(int'(message.tag)) && poison_wr[int'(message.tag)][beat],
+              error: 1'b0, data: pattern("W", int'(message.tag), message.addr, beat)});
         end
       end
     end
@@ -600,6 +646,10 @@ module tb_sla;
       for (int beat = 0; beat < 2; beat++) begin
         if (pool_data[buffer][beat] != pattern("W", int'(tag), addr, beat))
           fail($sformatf("write data of tag %0d wrong in the pool", tag));
+        if (pool_poison[buffer][beat] != (poison_wr.exists(
+                int'(tag)
+            ) && poison_wr[int'(tag)][beat]))
+          fail($sformatf("write data of tag %0d beat %0d poison wrong in the pool", tag, beat));
       end
       pool_release(int'(buffer), expected_class, "tracker");
     end
@@ -924,8 +974,31 @@ module tb_sla;
 
       // Errors logged
       if (err.err_valid) begin
-        if (err.err_class != ERR_DECODE) fail("error logged with the wrong class");
-        err_logged++;
+        if (!(err.err_class inside {ERR_DECODE, ERR_POISON}))
+          fail("error logged with the wrong class");
+        err_seen.push_back('{err_class: err.err_class, addr: err.err_addr, detail: err.err_detail
+                           });
+        if (err.err_class == ERR_DECODE) err_logged++;
+      end
+
+      // Completions from the trackers wait in the link agent
+      if (rrt_cmp.valid && int'(rrt_cmp.tag) < int'(SocketTags)
+          && !cmp_waiting[int'(rrt_cmp.tag)]) begin
+        cmp_waiting[int'(rrt_cmp.tag)] = 1'b1;
+        cmp_with_data[int'(rrt_cmp.tag)] = rrt_cmp.has_data;
+        cmp_wait[int'(rrt_cmp.tag)] = 0;
+      end
+      if (ucm_cmp.valid && int'(ucm_cmp.tag) < int'(SocketTags)
+          && !cmp_waiting[int'(ucm_cmp.tag)]) begin
+        cmp_waiting[int'(ucm_cmp.tag)] = 1'b1;
+        cmp_with_data[int'(ucm_cmp.tag)] = ucm_cmp.has_data;
+        cmp_wait[int'(ucm_cmp.tag)] = 0;
+      end
+      for (int tag = 0; tag < int'(SocketTags); tag++) begin
+        if (cmp_waiting[tag] && (sock_req[tag].got_defer
+            || !(sock_req[tag].outcome_kind inside {EXPECT_DEFER_DATA, EXPECT_DEFER_CMP}))
+            && dut_credit[cmp_with_data[tag] ? 3 : 2] > 0)
+          cmp_wait[tag]++;
       end
 
       // Snoop engine
@@ -962,7 +1035,11 @@ module tb_sla;
       for (int beat = 0; beat < 2; beat++) begin
         if (pool_data[txn.buffer][beat] != pattern("C", tag, txn.addr, beat))
           fail($sformatf("socket data for home tracker tag %0d wrong", tag));
+        if (pool_poison[txn.buffer][beat] != (poison_cmp.exists(tag) && poison_cmp[tag][beat]))
+          fail($sformatf("socket data for home tracker tag %0d beat %0d poison wrong", tag, beat));
       end
+      if (ht_sock.rsp_poison != (poison_cmp.exists(tag) && poison_cmp[tag] != 0))
+        fail($sformatf("home tracker response %0d poison flag wrong", tag));
     end else if (ht_sock.rsp_has_data || ht_sock.rsp_opcode != SL_CMP) begin
       fail("writeback response is not Cmp");
     end
@@ -983,7 +1060,13 @@ module tb_sla;
       for (int beat = 0; beat < 2; beat++) begin
         if (pool_data[txn.buffer][beat] != pattern("S", txn.tag, txn.addr, beat))
           fail("snoop data wrong");
+        if (pool_poison[txn.buffer][beat] != (poison_snp.exists(
+                txn.tag
+            ) && poison_snp[txn.tag][beat]))
+          fail($sformatf("snoop data of tag %0d beat %0d poison wrong", txn.tag, beat));
       end
+      if (ise_sock.rsp_poison != (poison_snp.exists(txn.tag) && poison_snp[txn.tag] != 0))
+        fail($sformatf("snoop engine response %0d poison flag wrong", txn.tag));
     end
     pool_release(txn.buffer, int'(LB_CLS_ISE), "snoop engine");
     ise_active.delete(index);

@@ -46,6 +46,11 @@ task automatic model_reset();
   ise_active.delete();
   ise_presenting = 0;
   link_log.delete();
+  poison_wr.delete();
+  poison_cmp.delete();
+  poison_snp.delete();
+  err_seen.delete();
+  for (int tag = 0; tag < int'(SocketTags); tag++) cmp_waiting[tag] = 1'b0;
 endtask
 
 task automatic apply_reset(input int cycles, input bit keep_running);
@@ -202,6 +207,8 @@ initial begin
 
   $display("  %0d socket requests, %0d home requests, %0d snoops, %0d socket snoops", completions,
            ht_done, ise_done, sock_snoops_done);
+  $display("  longest wait with credit in the link agent: %0d cycles for a tracker Cmp, %0d for a data completion",
+           cmp_wait_max, data_wait_max);
   if (errors == 0) $display("PASS %s", test_name);
   $finish;
 end
@@ -217,7 +224,9 @@ string directed_cases[] = '{
     "sla_ht_writeback",
     "sla_snoop",
     "sla_socket_snoop",
-    "sla_wb_cross"
+    "sla_wb_cross",
+    "sla_poison",
+    "sla_cmp_bound"
 };
 
 task automatic run_case(input string name);
@@ -238,6 +247,7 @@ task automatic run_case(input string name);
   ht_answer_kind = -1;
   sock_answer_kind = -1;
   check_bound = 1;
+  check_cmp_bound = 0;
   case (name)
     "sla_credit": begin
       cfg.running <= 1'b0;
@@ -327,6 +337,23 @@ task automatic run_case(input string name);
       sock_send_request(SL_RD_SHARED, region_addr(RegionUncached, 9), tag);
       drain("decode errors");
       if (err_logged != 9) fail($sformatf("%0d errors logged, 9 expected", err_logged));
+
+      // Map status in bits 1:0, wrong access kind in bit 2, this node in 12:8
+      begin
+        logic [APB_DATA_W-1:0] detail[9] = '{1, 2, 3, 1, 2, 4, 3, 1, 4};
+        int line[9] = '{1, 2, 3, 4, 5, 6, 7, 8, 9};
+        logic [2:0] region[9] = '{RegionNoMatch, RegionFirewall, RegionLocal, RegionNoMatch,
+                                  RegionFirewall, RegionRemote, RegionLocal, RegionNoMatch,
+                                  RegionUncached};
+        for (int entry = 0; entry < 9; entry++) begin
+          if (err_seen[entry].err_class != ERR_DECODE
+              || err_seen[entry].detail != (detail[entry] | (APB_DATA_W'(NodeId) << 8))
+              || err_seen[entry].addr != region_addr(region[entry], line[entry]))
+            fail($sformatf("decode error %0d logged as class %0d detail %h address %h", entry,
+                           err_seen[entry].err_class, err_seen[entry].detail, err_seen[entry].addr));
+        end
+      end
+      $display("  decode details match");
       check_pool();
     end
 
@@ -446,6 +473,78 @@ task automatic run_case(input string name);
       if (first.substr(0, 1) != "wb")
         fail($sformatf("snoop answer overtook the writeback: %s", first));
       $display("  writeback message ahead of the snoop data");
+      check_pool();
+    end
+
+    "sla_poison": begin
+      pa_t wb_addr;
+      pa_t uc_addr;
+      int  wb_tag;
+      int  uc_tag;
+      int  count;
+      bit  wb_seen;
+      bit  uc_seen;
+      start(31);
+
+      // Poisoned writes from the socket, one beat each
+      wb_addr = region_addr(RegionRemote, 700);
+      uc_addr = region_addr(RegionUncached, 701);
+      poison_wr[int'(free_tags[0])] = 2;
+      sock_send_request(SL_WB_MTOI, wb_addr, wb_tag);
+      poison_wr[int'(free_tags[0])] = 1;
+      sock_send_request(SL_UC_WR, uc_addr, uc_tag);
+
+      // A poisoned completion to the home tracker and a poisoned snoop answer
+      poison_cmp[ht_next_tag] = 1;
+      ht_request(SL_RD_SHARED, region_addr(RegionLocal, 702));
+      poison_snp[512] = 3;
+      sock_answer_kind = 2;
+      ise_request(SL_SNP_DATA, region_addr(RegionRemote, 703));
+
+      // Clean lines of each kind beside them
+      sock_send_request(SL_WB_MTOI, region_addr(RegionRemote, 704), tag);
+      ht_request(SL_RD_OWN, region_addr(RegionLocal, 705));
+      drain("poisoned lines");
+
+      // Writes log their address, lines for the controller's own requests none
+      count = 0;
+      wb_seen = 0;
+      uc_seen = 0;
+      foreach (err_seen[report]) begin
+        if (err_seen[report].err_class != ERR_POISON) continue;
+        count++;
+        if (err_seen[report].detail != '0) fail("poison from the socket logged as from the fabric");
+        if (err_seen[report].addr == wb_addr) wb_seen = 1;
+        else if (err_seen[report].addr == uc_addr) uc_seen = 1;
+        else if (err_seen[report].addr != '0)
+          fail($sformatf("poison logged with address %h", err_seen[report].addr));
+      end
+      if (count != 4) fail($sformatf("%0d poisoned lines logged, 4 expected", count));
+      if (!wb_seen || !uc_seen) fail("poisoned write logged without its address");
+      $display("  four poisoned lines logged and delivered poisoned");
+      check_pool();
+    end
+
+    "sla_cmp_bound": begin
+      // Bursts of requests that trackers complete with Cmp, against every
+      // kind of other traffic, with the socket returning credits at once
+      start(33);
+      check_cmp_bound = 1;
+      cmp_wait_max = 0;
+      for (int burst = 0; burst < 6; burst++) begin
+        for (int count = 0; count < 12; count++) begin
+          int pick;
+          pick = $urandom_range(3);
+          if (pick == 0) sock_send_request(SL_WB_MTOI, region_addr(RegionRemote, 800 + count), tag);
+          else if (pick == 1) sock_send_request(SL_EVICT, region_addr(RegionRemote, 820 + count), tag);
+          else if (pick == 2) sock_send_request(SL_UC_WR, region_addr(RegionUncached, 840 + count), tag);
+          else sock_send_request(SL_INT_MSG, region_addr(RegionUncached, 860 + count), tag);
+        end
+        random_traffic(150, 30);
+      end
+      drain("tracker Cmp bursts");
+      $display("  tracker Cmps left within %0d cycles with credit, %0d allowed", cmp_wait_max,
+               CmpBound);
       check_pool();
     end
 
