@@ -16,7 +16,7 @@ module bnc_csr_chk
 
   // Check the APB handshake
   pready_in_access_a :
-  assert property (@(posedge clk) pready |-> psel && penable);
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
 
   no_ready_in_reset_a :
   assert property (@(posedge clk) !rst_n |-> !pready);

@@ -68,7 +68,7 @@ module bnc_csr
     end
   end
 
-  assign pready = answered;
+  assign pready = answered && rst_n;
 
   // Byte lanes of a write
   word_t write_mask;

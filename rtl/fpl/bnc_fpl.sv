@@ -372,7 +372,6 @@ module bnc_fpl
   logic [OUTPUTS-1:0]            priority_q;
 
   always_comb begin
-    head_pop = '0;
     for (int o = 0; o < OUTPUTS; o++) begin
       for (int p = 0; p < PORTS; p++) begin
         candidate[o][p] = head_valid[p][OutputVnet[o]] && (output_of(
@@ -392,6 +391,13 @@ module bnc_fpl
       end
       out_valid[o] = candidate[o][out_port[o]];
       out_pkt[o]   = head_pkt[out_port[o]][OutputVnet[o]];
+    end
+  end
+
+  // Pop apart from the offer, because a consumer's ready may follow its valid
+  always_comb begin
+    head_pop = '0;
+    for (int o = 0; o < OUTPUTS; o++) begin
       if (out_valid[o] && out_ready[o]) begin
         head_pop[out_port[o]][OutputVnet[o]] = 1'b1;
       end
