@@ -14,3 +14,4 @@ dv/chk/bnc_dir_chk.sv
 dv/chk/bnc_dir_port_chk.sv
 dv/chk/bnc_rld_chk.sv
 dv/chk/bnc_exd_chk.sv
+dv/chk/bnc_ht_chk.sv

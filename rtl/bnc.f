@@ -57,5 +57,13 @@ rtl/rld/bnc_rld.sv
 rtl/exd/bnc_exd_sharers.sv
 rtl/exd/bnc_exd.sv
 
+// Home tracker
+rtl/ht/bnc_ht_pkg.sv
+rtl/ht/bnc_ht_pick.sv
+rtl/ht/bnc_ht_cam.sv
+rtl/ht/bnc_ht_decide.sv
+rtl/ht/bnc_ht_send.sv
+rtl/ht/bnc_ht.sv
+
 // Top
 rtl/top/bnc_top.sv

@@ -215,6 +215,26 @@ module bnc_top
       .err(err_exd)
   );
 
+  // Home tracker
+  bnc_ht #(
+      .NUM_NODES(NUM_NODES),
+      .EVICT_ENTRIES(EVICT_ENTRIES)
+  ) u_ht (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .fab_req(fab_ht_req),
+      .fab_rsp(fab_ht_rsp),
+      .fab_fwd_out(ht_fab_fwd),
+      .fab_rsp_out(ht_fab_rsp),
+      .exd(exd_ht),
+      .amap(amap_fab),
+      .sock(ht_sock),
+      .sock_snp(sock_snp),
+      .lb(lb_ht),
+      .err(err_ht)
+  );
+
   // Fabric packet layer
   bnc_fpl #(
       .NUM_NODES(NUM_NODES)

@@ -1,0 +1,275 @@
+// Home tracker checker
+
+module bnc_ht_chk
+  import bnc_pkg::*;
+  import bnc_ht_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 96,
+    parameter int unsigned LIFE_BOUND = 20000,
+    localparam int unsigned IndexW = $clog2(ENTRIES)
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic       [ENTRIES-1:0] valid,
+    input logic       [ENTRIES-1:0] linked,
+    input logic       [ENTRIES-1:0] tail,
+    input logic       [ENTRIES-1:0] next_valid,
+    input logic       [ IndexW-1:0] next            [ENTRIES],
+    input ht_phase_e                phase           [ENTRIES],
+    input line_addr_t [ENTRIES-1:0] lines,
+    input logic       [ENTRIES-1:0] has_way,
+    input exd_state_t               state           [ENTRIES],
+    input logic                     res_valid,
+    input logic                     res_victim,
+    input logic       [ENTRIES-1:0] res_tail_vec,
+    input logic       [ENTRIES-1:0] res_head_vec,
+    input logic                     victim_take,
+    input logic                     evict_free_valid,
+    input logic                     victim_in_ready,
+    input logic                     exd_req_valid,
+    input logic                     exd_req_ready,
+    input dir_op_e                  exd_req_op,
+    input line_addr_t               exd_req_line,
+    input logic       [  TXN_W-1:0] exd_req_id,
+    input logic                     fwd_valid,
+    input logic                     fwd_ready,
+    input pkt_t                     fwd_pkt,
+    input logic                     rsp_valid,
+    input logic                     rsp_ready,
+    input pkt_t                     rsp_pkt,
+    input logic                     sock_req_valid,
+    input logic                     sock_req_ready,
+    input sl_op_e                   sock_req_opcode,
+    input sl_tag_t                  sock_req_tag,
+    input pa_t                      sock_req_addr,
+    input logic                     snp_rsp_valid,
+    input logic                     snp_rsp_ready,
+    input sl_tag_t                  snp_rsp_tag,
+    input logic                     home_ack,
+    input logic                     home_data,
+    input logic       [ IndexW-1:0] home_index,
+    input ack_cnt_t                 acks_wait       [ENTRIES],
+    input logic       [ENTRIES-1:0] data_wait,
+    input logic                     fab_req_ready,
+    input logic                     snp_req_ready,
+    input logic                     fab_rsp_ready
+);
+
+  // One active entry per line, and a well-formed chain behind it
+  logic               two_active;
+  logic               bad_next;
+  logic               bad_linked;
+  logic               two_tails;
+  logic [ENTRIES-1:0] pointed;
+  logic [ENTRIES-1:0] active;
+
+  always_comb begin
+    two_active = 1'b0;
+    bad_next   = 1'b0;
+    two_tails  = 1'b0;
+    pointed    = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      active[entry] = valid[entry] && !linked[entry] && phase[entry] != HP_RES;
+      if (valid[entry] && next_valid[entry]) begin
+        pointed[next[entry]] = 1'b1;
+        if (!valid[next[entry]] || !linked[next[entry]] || lines[next[entry]] != lines[entry]) begin
+          bad_next = 1'b1;
+        end
+      end
+    end
+    for (int unsigned first = 0; first < ENTRIES; first++) begin
+      for (int unsigned second = first + 1; second < ENTRIES; second++) begin
+        if (active[first] && active[second] && lines[first] == lines[second]) begin
+          two_active = 1'b1;
+        end
+        if (valid[first] && valid[second] && tail[first] && tail[second] &&
+            lines[first] == lines[second]) begin
+          two_tails = 1'b1;
+        end
+      end
+    end
+    bad_linked = |(valid & linked & ~pointed);
+  end
+
+  one_active_per_line_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_active);
+  next_names_linked_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_next);
+  linked_entry_has_prev_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_linked);
+  one_tail_per_line_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_tails);
+
+  // The tail is the last of its chain
+  tail_has_no_next_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (valid & tail & next_valid) == '0);
+
+  // Resolve finds at most one tail, and a victim at most one active entry
+  one_tail_found_a :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid && !res_victim |-> $onehot0(
+      res_tail_vec
+  ));
+  one_victim_head_a :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid && res_victim |-> $onehot0(
+      res_head_vec
+  ));
+
+  // A victim line's own entries had not yet learned its state
+  logic victim_head_fresh;
+  always_comb begin
+    victim_head_fresh = 1'b1;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (res_head_vec[entry] && !(phase[entry] inside {HP_DIR, HP_DECIDE})) begin
+        victim_head_fresh = 1'b0;
+      end
+    end
+  end
+
+  victim_before_decision_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res_victim |-> victim_head_fresh);
+
+  // Victims always find a free eviction entry and room in the queue
+  victim_has_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n) victim_take |-> evict_free_valid);
+  victim_queue_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) victim_in_ready);
+
+  // A line left in a state other than HOME keeps its directory way
+  logic retire_without_way;
+  always_comb begin
+    retire_without_way = 1'b0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (valid[entry] && phase[entry] == HP_RETIRE && !next_valid[entry] && !has_way[entry] &&
+          state[entry].kind != EXD_INVALID) begin
+        retire_without_way = 1'b1;
+      end
+    end
+  end
+
+  exported_line_has_way_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !retire_without_way);
+
+  // Responses to the home find an entry waiting for them
+  home_ack_expected_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      home_ack |-> valid[home_index] && acks_wait[home_index] != '0);
+  home_data_expected_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      home_data |-> valid[home_index] && data_wait[home_index]);
+
+  // Handshakes hold their offer until taken
+  exd_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      exd_req_valid && !exd_req_ready |=> exd_req_valid && $stable(
+      {exd_req_op, exd_req_line, exd_req_id}
+  ));
+  fwd_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fwd_valid && !fwd_ready |=> fwd_valid && $stable(
+      fwd_pkt
+  ));
+  rsp_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && !rsp_ready |=> rsp_valid && $stable(
+      rsp_pkt
+  ));
+  sock_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sock_req_valid && !sock_req_ready |=> sock_req_valid &&
+      $stable(
+      {sock_req_opcode, sock_req_tag, sock_req_addr}
+  ));
+  snp_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_rsp_valid && !snp_rsp_ready |=> snp_rsp_valid && $stable(
+      snp_rsp_tag
+  ));
+  known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {exd_req_valid, fwd_valid, rsp_valid, sock_req_valid, snp_rsp_valid}
+  ));
+
+  // No transfer is accepted in reset
+  quiet_in_reset_a :
+  assert property (@(posedge clk) !rst_n |-> !fab_req_ready && !snp_req_ready && !fab_rsp_ready);
+
+  // Every entry is freed within the bound
+  localparam int unsigned AgeW = $clog2(LIFE_BOUND + 1);
+
+  logic [AgeW-1:0] age_q[ENTRIES];
+
+  always_ff @(posedge clk) begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (!rst_n || !valid[entry]) begin
+        age_q[entry] <= '0;
+      end else if (age_q[entry] != AgeW'(LIFE_BOUND)) begin
+        age_q[entry] <= age_q[entry] + 1'b1;
+      end
+    end
+  end
+
+  logic too_old;
+  always_comb begin
+    too_old = 1'b0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (age_q[entry] == AgeW'(LIFE_BOUND)) begin
+        too_old = 1'b1;
+      end
+    end
+  end
+
+  entry_freed_in_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !too_old);
+
+endmodule
+
+bind bnc_ht bnc_ht_chk #(
+    .ENTRIES(Entries)
+) u_bnc_ht_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .valid           (valid_q),
+    .linked          (linked_q),
+    .tail            (tail_q),
+    .next_valid      (next_valid_q),
+    .next            (next_q),
+    .phase           (phase_q),
+    .lines           (lines),
+    .has_way         (has_way_q),
+    .state           (state_q),
+    .res_valid       (res_valid_q),
+    .res_victim      (res_victim_q),
+    .res_tail_vec    (res_tail_vec),
+    .res_head_vec    (res_head_vec),
+    .victim_take     (victim_take),
+    .evict_free_valid(evict_free_valid_q),
+    .victim_in_ready (victim_in_ready || !victim_push),
+    .exd_req_valid   (exd.req_valid),
+    .exd_req_ready   (exd.req_ready),
+    .exd_req_op      (exd.req_op),
+    .exd_req_line    (exd.req_line),
+    .exd_req_id      (exd.req_id),
+    .fwd_valid       (fab_fwd_out.valid),
+    .fwd_ready       (fab_fwd_out.ready),
+    .fwd_pkt         (fab_fwd_out.pkt),
+    .rsp_valid       (fab_rsp_out.valid),
+    .rsp_ready       (fab_rsp_out.ready),
+    .rsp_pkt         (fab_rsp_out.pkt),
+    .sock_req_valid  (sock.req_valid),
+    .sock_req_ready  (sock.req_ready),
+    .sock_req_opcode (sock.req_opcode),
+    .sock_req_tag    (sock.req_tag),
+    .sock_req_addr   (sock.req_addr),
+    .snp_rsp_valid   (sock_snp.rsp_valid),
+    .snp_rsp_ready   (sock_snp.rsp_ready),
+    .snp_rsp_tag     (sock_snp.rsp_tag),
+    .home_ack        (home_ack),
+    .home_data       (home_data),
+    .home_index      (home_index),
+    .acks_wait       (acks_wait_q),
+    .data_wait       (data_wait_q),
+    .fab_req_ready   (fab_req.ready),
+    .snp_req_ready   (sock_snp.req_ready),
+    .fab_rsp_ready   (fab_rsp.ready)
+);

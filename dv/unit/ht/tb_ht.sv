@@ -1,0 +1,1556 @@
+// Home tracker unit testbench
+
+module tb_ht;
+  import bnc_pkg::*;
+  import bnc_common_tb_pkg::*;
+
+  localparam int unsigned EVICT_ENTRIES = 8;
+  localparam int unsigned EXD_SETS = 512;
+  localparam int unsigned HOME = 2;
+  localparam int unsigned NODE_COUNT = 7;
+  localparam int unsigned WATCHDOG = 5000;
+  localparam int unsigned SNOOP_TXN_BASE = 56;
+
+  // Message kinds on the testbench's own network
+  localparam int TO_REQUESTER = 0;
+  localparam int TO_NODE = 1;
+  localparam int TO_HOME = 2;
+
+  // Cache states of the node models
+  localparam int CI = 0;
+  localparam int CS = 1;
+  localparam int CM = 2;
+
+  logic clk = 1'b0;
+  logic inject_exd = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------
+  // Design under test and the export directory
+  // ---------------------------------------------------------------------
+
+  bnc_cfg_if cfg ();
+  bnc_pkt_if fab_req ();
+  bnc_pkt_if fab_rsp ();
+  bnc_pkt_if fab_fwd_out ();
+  bnc_pkt_if fab_rsp_out ();
+  bnc_dir_if #(.STATE_W($bits(exd_state_t))) exd ();
+  bnc_amap_if amap ();
+  bnc_sl_txn_if sock ();
+  bnc_sl_txn_if sock_snp ();
+  bnc_lb_ctl_if lb ();
+  bnc_err_if err ();
+  bnc_err_if exd_err ();
+
+  bnc_ht #(
+      .NUM_NODES    (32),
+      .EVICT_ENTRIES(EVICT_ENTRIES)
+  ) dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg),
+      .fab_req    (fab_req),
+      .fab_rsp    (fab_rsp),
+      .fab_fwd_out(fab_fwd_out),
+      .fab_rsp_out(fab_rsp_out),
+      .exd        (exd),
+      .amap       (amap),
+      .sock       (sock),
+      .sock_snp   (sock_snp),
+      .lb         (lb),
+      .err        (err)
+  );
+
+  bnc_exd #(
+      .EXD_SETS (EXD_SETS),
+      .DIR_BANKS(1),
+      .NUM_NODES(32)
+  ) u_exd (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg),
+      .ht   (exd),
+      .err  (exd_err)
+  );
+
+  assign cfg.enable         = 1'b1;
+  assign cfg.node_id        = node_t'(HOME);
+  assign cfg.node_count     = NODE_COUNT_W'(NODE_COUNT);
+  assign cfg.route          = '0;
+  assign cfg.replay_timeout = '0;
+  assign cfg.replay_limit   = '0;
+  assign cfg.inject_exd     = inject_exd;
+  assign cfg.inject_rld     = 1'b0;
+  assign cfg.inject_double  = inject_exd;
+  assign cfg.running        = cfg.exd_sweep_done;
+
+  // ---------------------------------------------------------------------
+  // Testbench state
+  // ---------------------------------------------------------------------
+
+  typedef bit [NODE_W+LINE_ADDR_W-1:0] key_t;
+
+  typedef struct {
+    int          kind;
+    int          op;
+    int          dst;
+    int          req_node;
+    int          req_txn;
+    int          home_txn;
+    bit          to_home;
+    line_addr_t  line;
+    int          ack;
+    bit          stale;
+    int unsigned value;
+    longint      due;
+  } msg_t;
+
+  // One node's view of one line
+  class node_line_c;
+    int          copy;
+    int unsigned value;
+    bit          busy;
+    int          op;
+    int          txn;
+    bit          granted;
+    int          grant_op;
+    int          need_acks;
+    int          acks;
+    int unsigned grant_value;
+    bit          inv_seen;
+    bit          lost;
+    bit          wb;
+    int          wb_txn;
+    int unsigned wb_value;
+    bit          wb_stale_wait;
+    bit          wb_served;
+    bit          parked;
+    msg_t        park;
+  endclass
+
+  // Home directory model of one line, kept as the specification states it
+  class dir_model_c;
+    int        kind;  // 0 HOME, 1 FRESH pointers, 2 FRESH pairs, 3 GONE
+    int        pointers                                                 [$];
+    bit [15:0] pairs;
+    int        owner;
+  endclass
+
+  // One request, snoop or eviction in the home's order for its line
+  class job_c;
+    int    kind;  // 0 request, 1 snoop, 2 eviction
+    int    op;
+    int    node;
+    int    txn;
+    int    tag;
+    int    evict;
+    bit    started;
+    string expect_q[$];
+  endclass
+
+  bnc_random rng;
+  string test;
+  bit strict_link;
+  bit measure;
+  longint cycle;
+  longint last_progress;
+
+  node_line_c nodes[key_t];
+  dir_model_c dirs[line_addr_t];
+  job_c jobs[line_addr_t][$];
+  job_c evict_jobs[int];
+  int unsigned golden[line_addr_t];
+  int unsigned memory[line_addr_t];
+  line_addr_t txn_line[int];
+  int txn_next[32];
+
+  msg_t flight[$];
+  pkt_t req_q[$];
+  msg_t home_q[$];
+
+  // Pool model
+  bit buf_used[LB_MAX_ENTRIES];
+  int unsigned buf_value[LB_MAX_ENTRIES];
+  int ht_reserved;
+  lb_id_t next_free_q;
+  bit reserve_ok_q;
+  bit alloc_ok_q;
+
+  // Socket model
+  typedef struct {
+    sl_op_e     op;
+    sl_tag_t    tag;
+    line_addr_t line;
+    lb_id_t     buffer;
+    longint     due;
+  } sock_job_t;
+  sock_job_t sock_q[$];
+  bit sock_busy[line_addr_t];
+  typedef struct {
+    sl_op_e  op;
+    sl_tag_t tag;
+    pa_t     addr;
+  } snoop_t;
+  snoop_t snoop_q[$];
+  line_addr_t snoop_line[int];
+  int snoop_op[int];
+  int snoop_tag_next;
+
+  // Statistics
+  int stat_inv;
+  int stat_inv_home;
+  int stat_evict_fresh;
+  int stat_evict_gone;
+  int stat_grant;
+  int stat_stale;
+  int stat_err;
+  int stat_decode_log;
+  int stat_linked;
+  int stat_wb_s;
+  int stat_wb_i;
+  int stat_snoop_data;
+  int stat_done;
+  int stat_dir_ue;
+  int stat_relink;
+  int stat_snoop_insert;
+  int stat_alloc_retry;
+  int stat_handover;
+  bit dead_set[EXD_SETS];
+  int last_ack;
+  int last_rsp_op;
+  node_mask_t inv_targets_seen;
+  longint path_start;
+  longint path_cycles;
+
+  // ---------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------
+
+  function automatic key_t key(input int node, input line_addr_t line);
+    return {node_t'(node), line};
+  endfunction
+
+  function automatic node_line_c node_of(input int node, input line_addr_t line);
+    if (!nodes.exists(key(node, line))) begin
+      nodes[key(node, line)] = new();
+    end
+    return nodes[key(node, line)];
+  endfunction
+
+  function automatic dir_model_c dir_of(input line_addr_t line);
+    if (!dirs.exists(line)) begin
+      dirs[line] = new();
+    end
+    return dirs[line];
+  endfunction
+
+  function automatic int unsigned initial_value(input line_addr_t line);
+    return 32'h1000_0000 ^ 32'(line);
+  endfunction
+
+  function automatic void touch(input line_addr_t line);
+    if (!golden.exists(line)) begin
+      golden[line] = initial_value(line);
+      memory[line] = initial_value(line);
+    end
+  endfunction
+
+  function automatic line_addr_t line_at(input int set, input int way);
+    return line_addr_t'(way) * line_addr_t'(EXD_SETS) + line_addr_t'(set);
+  endfunction
+
+  function automatic amap_status_e map_status(input pa_t addr, input node_t src);
+    line_addr_t line;
+    line = line_of(addr);
+    if (line[LINE_ADDR_W-1]) return AMAP_NO_MATCH;
+    if (line[LINE_ADDR_W-2] && src == 6) return AMAP_FIREWALL;
+    return AMAP_LOCAL;
+  endfunction
+
+  function automatic void fail_now(input string reason);
+    $display("FAIL %s: cycle %0d: %s", test, cycle, reason);
+    $fatal(1);
+  endfunction
+
+  function automatic string sl_name(input sl_op_e op);
+    return op.name();
+  endfunction
+
+  function automatic string op_name(input int op);
+    fab_op_e code;
+    code = fab_op_e'(op);
+    return code.name();
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Home model: directory rules
+  // ---------------------------------------------------------------------
+
+  function automatic bit listed(input dir_model_c d, input int node);
+    if (d.kind != 1) return 1'b0;
+    foreach (d.pointers[i]) if (d.pointers[i] == node) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void add_sharer(input dir_model_c d, input int node);
+    case (d.kind)
+      0: begin
+        d.kind = 1;
+        d.pointers = '{node};
+      end
+      3: begin
+        d.kind = 1;
+        d.pointers = '{d.owner};
+        if (node != d.owner) d.pointers.push_back(node);
+      end
+      1: begin
+        if (!listed(d, node)) begin
+          if (d.pointers.size() < 4) begin
+            d.pointers.push_back(node);
+          end else begin
+            d.kind  = 2;
+            d.pairs = '0;
+            foreach (d.pointers[i]) d.pairs[d.pointers[i]/2] = 1'b1;
+            d.pairs[node/2] = 1'b1;
+          end
+        end
+      end
+      default: d.pairs[node/2] = 1'b1;
+    endcase
+  endfunction
+
+  // Invalidation targets: holders, minus the requester, the home and nodes
+  // at or above the node count
+  function automatic node_mask_t targets(input dir_model_c d, input int requester);
+    node_mask_t mask;
+    mask = '0;
+    if (d.kind == 1) begin
+      foreach (d.pointers[i]) mask[d.pointers[i]] = 1'b1;
+    end else if (d.kind == 2) begin
+      for (int pair = 0; pair < 16; pair++) begin
+        if (d.pairs[pair]) begin
+          mask[2*pair]   = 1'b1;
+          mask[2*pair+1] = 1'b1;
+        end
+      end
+    end
+    for (int node = 0; node < 32; node++) begin
+      if (node >= int'(NODE_COUNT) || node == int'(HOME) || node == requester) mask[node] = 1'b0;
+    end
+    return mask;
+  endfunction
+
+  function automatic void set_home(input dir_model_c d);
+    d.kind = 0;
+    d.pointers.delete();
+    d.pairs = '0;
+  endfunction
+
+  function automatic void set_gone(input dir_model_c d, input int owner);
+    d.kind  = 3;
+    d.owner = owner;
+    d.pointers.delete();
+    d.pairs = '0;
+  endfunction
+
+  // Work out the messages a job must produce, and apply it to the model
+  function automatic void plan_job(input job_c j, input line_addr_t line);
+    dir_model_c d;
+    node_mask_t mask;
+    bit bad;
+    d = dir_of(line);
+    j.started = 1'b1;
+    if (j.kind == 2) begin
+      if (d.kind == 3) begin
+        j.expect_q.push_back($sformatf("FWDH %s %0d", op_name(F_FWD_RD_OWN), d.owner));
+        j.expect_q.push_back($sformatf("SOCK %s", sl_name(SL_WB_MTOI)));
+        stat_evict_gone++;
+      end else if (d.kind != 0) begin
+        mask = targets(d, -1);
+        for (int node = 0; node < 32; node++)
+        if (mask[node]) j.expect_q.push_back($sformatf("INVH %0d", node));
+        stat_evict_fresh++;
+      end else begin
+        fail_now("eviction of a HOME line");
+      end
+      set_home(d);
+      return;
+    end
+    if (j.kind == 1 && dead_set[line%EXD_SETS]) begin
+      j.expect_q.push_back("ANS I 0");
+      return;
+    end
+    if (j.kind == 1) begin
+      case (d.kind)
+        0: j.expect_q.push_back("ANS I 0");
+        3: begin
+          if (j.op == int'(SL_SNP_DATA)) begin
+            j.expect_q.push_back($sformatf("FWDH %s %0d", op_name(F_FWD_RD_SHARED), d.owner));
+            j.expect_q.push_back("ANS S 1");
+            d.kind = 1;
+            d.pointers = '{d.owner};
+          end else begin
+            j.expect_q.push_back($sformatf("FWDH %s %0d", op_name(F_FWD_RD_OWN), d.owner));
+            j.expect_q.push_back("ANS I 1");
+            set_home(d);
+          end
+        end
+        default: begin
+          if (j.op == int'(SL_SNP_DATA)) begin
+            j.expect_q.push_back("ANS S 0");
+          end else begin
+            mask = targets(d, -1);
+            for (int node = 0; node < 32; node++)
+            if (mask[node]) j.expect_q.push_back($sformatf("INVH %0d", node));
+            j.expect_q.push_back("ANS I 0");
+            set_home(d);
+          end
+        end
+      endcase
+      return;
+    end
+
+    // Requests
+    bad = map_status(pa_of(line), node_t'(j.node)) != AMAP_LOCAL || dead_set[line%EXD_SETS];
+    if (bad) begin
+      j.expect_q.push_back($sformatf("RSP %s %0d 0 0", op_name(F_ERR_RSP), j.node));
+      return;
+    end
+    case (fab_op_e'(j.op))
+      F_PUTM: begin
+        if (d.kind == 3 && d.owner == j.node) begin
+          j.expect_q.push_back($sformatf("RSP %s %0d 0 0", op_name(F_WB_ACK), j.node));
+          j.expect_q.push_back($sformatf("SOCK %s", sl_name(SL_WB_MTOI)));
+          set_home(d);
+        end else begin
+          j.expect_q.push_back($sformatf("RSP %s %0d 0 1", op_name(F_WB_ACK), j.node));
+        end
+      end
+      F_RD_SHARED: begin
+        if (d.kind == 3) begin
+          j.expect_q.push_back($sformatf("FWD %s %0d", op_name(F_FWD_RD_SHARED), d.owner));
+          j.expect_q.push_back($sformatf("SOCK %s", sl_name(SL_WB_MTOS)));
+        end else begin
+          j.expect_q.push_back($sformatf("SOCK %s", sl_name(SL_RD_SHARED)));
+          j.expect_q.push_back($sformatf("RSP %s %0d 0 0", op_name(F_DATA_S), j.node));
+        end
+        add_sharer(d, j.node);
+      end
+      default: begin
+        if (d.kind == 3) begin
+          j.expect_q.push_back($sformatf("FWD %s %0d", op_name(F_FWD_RD_OWN), d.owner));
+        end else begin
+          int count;
+          mask  = targets(d, j.node);
+          count = $countones(mask);
+          for (int node = 0; node < 32; node++)
+          if (mask[node]) j.expect_q.push_back($sformatf("INV %0d", node));
+          j.expect_q.push_back($sformatf("SOCK %s", sl_name(SL_RD_OWN)));
+          j.expect_q.push_back($sformatf(
+                               "RSP %s %0d %0d 0",
+                               op_name(
+                                   (j.op == int'(F_UPGRADE) && listed(
+                                       d, j.node)) ? F_GRANT_M : F_DATA_M
+                               ),
+                               j.node,
+                               count
+                               ));
+        end
+        set_gone(d, j.node);
+      end
+    endcase
+  endfunction
+
+  // Match one observed message against the job it belongs to
+  task automatic observe(input line_addr_t line, input int kind, input int node, input int txn,
+                         input int tag, input int evict, input string text);
+    job_c j;
+    int   found;
+    if (kind == 2) begin
+      if (!evict_jobs.exists(evict)) begin
+        j = new();
+        j.kind = 2;
+        j.evict = evict;
+        if (jobs[line].size() > 0 && jobs[line][0].started) begin
+          fail_now($sformatf("eviction of line %0h while its job is in progress", line));
+        end
+        jobs[line].push_front(j);
+        evict_jobs[evict] = j;
+        plan_job(j, line);
+      end
+      j = evict_jobs[evict];
+      if (jobs[line].size() == 0 || jobs[line][0] != j)
+        fail_now($sformatf("eviction message out of order: %s", text));
+    end else begin
+      if (!jobs.exists(line) || jobs[line].size() == 0)
+        fail_now($sformatf("message for an idle line %0h: %s", line, text));
+
+      // A snoop is served right after the line's active entry, ahead of
+      // requests that have not started
+      if (kind == 1) begin
+        int position;
+        position = -1;
+        foreach (jobs[line][i]) if (jobs[line][i].kind == 1 && position < 0) position = i;
+        if (position > 0) begin
+          for (int i = 0; i < position; i++) begin
+            if (jobs[line][i].started)
+              fail_now($sformatf("snoop of line %0h served beside a job in progress", line));
+          end
+          j = jobs[line][position];
+          jobs[line].delete(position);
+          jobs[line].push_front(j);
+        end
+      end
+      j = jobs[line][0];
+      if (j.kind != kind)
+        fail_now($sformatf("message %s for line %0h does not fit the job in service", text, line));
+      if (kind == 0 && (j.node != node || j.txn != txn)) begin
+        fail_now($sformatf(
+                 "message %s for node %0d txn %0d, but node %0d txn %0d is in service",
+                 text,
+                 node,
+                 txn,
+                 j.node,
+                 j.txn
+                 ));
+      end
+      if (kind == 1 && tag >= 0 && j.tag != tag)
+        fail_now($sformatf("snoop answer for tag %0d, expected %0d", tag, j.tag));
+      if (!j.started) plan_job(j, line);
+    end
+    found = -1;
+    foreach (j.expect_q[i]) if (j.expect_q[i] == text && found < 0) found = i;
+    if (found < 0) begin
+      string list;
+      list = "";
+      foreach (j.expect_q[i]) list = {list, " [", j.expect_q[i], "]"};
+      fail_now($sformatf("unexpected %s for line %0h, still expected:%s", text, line, list));
+    end
+    j.expect_q.delete(found);
+    if (j.expect_q.size() == 0) begin
+      void'(jobs[line].pop_front());
+      if (j.kind == 2) evict_jobs.delete(j.evict);
+      stat_done++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Pool model
+  // ---------------------------------------------------------------------
+
+  function automatic lb_id_t pool_take(input int unsigned value);
+    for (int id = 0; id < int'(LB_MAX_ENTRIES); id++) begin
+      if (!buf_used[id] && lb_id_t'(id) != next_free_q) begin
+        buf_used[id]  = 1'b1;
+        buf_value[id] = value;
+        return lb_id_t'(id);
+      end
+    end
+    fail_now("pool model is out of buffers");
+    return '0;
+  endfunction
+
+  task automatic pool_free(input lb_id_t id, input string who);
+    if (!buf_used[id]) fail_now($sformatf("%s frees buffer %0d, which is not allocated", who, id));
+    buf_used[id] = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Node models
+  // ---------------------------------------------------------------------
+
+  function automatic void send(input msg_t m, input int min_delay, input int spread);
+    m.due = cycle + longint'(min_delay) + longint'(rng.below(spread + 1));
+    flight.push_back(m);
+  endfunction
+
+  function automatic msg_t make(input int kind, input fab_op_e op, input int dst,
+                                input line_addr_t line);
+    msg_t m;
+    m = '{
+        kind: kind,
+        op: int'(op),
+        dst: dst,
+        req_node: dst,
+        req_txn: 0,
+        home_txn: 0,
+        to_home: 1'b0,
+        line: line,
+        ack: 0,
+        stale: 1'b0,
+        value: 0,
+        due: 0
+    };
+    return m;
+  endfunction
+
+  // Issue a request from a node
+  task automatic issue(input int node, input fab_op_e op, input line_addr_t line,
+                       input bit force_op = 1'b0);
+    node_line_c s;
+    pkt_t p;
+    int txn;
+    touch(line);
+    s = node_of(node, line);
+    if (!force_op && (s.busy || s.wb)) fail_now("node model issued a request while busy");
+    txn                    = txn_next[node];
+    txn_next[node]         = (txn_next[node] + 1) % 128;
+    txn_line[node*256+txn] = line;
+    p                      = '0;
+    p.hdr.opcode           = op;
+    p.hdr.dst              = node_t'(HOME);
+    p.hdr.src              = node_t'(node);
+    p.hdr.req_node         = node_t'(node);
+    p.hdr.req_txn          = txn_t'(txn);
+    p.hdr.addr             = pa_of(line);
+    if (op == F_PUTM) begin
+      s.wb = 1'b1;
+      s.wb_txn = txn;
+      s.wb_value = s.value;
+      s.wb_stale_wait = 1'b0;
+      s.wb_served = 1'b0;
+      s.copy = CI;
+      p.has_data = 1'b1;
+      p.buffer = pool_take(s.wb_value);
+    end else begin
+      s.busy = 1'b1;
+      s.op = int'(op);
+      s.txn = txn;
+      s.granted = 1'b0;
+      s.need_acks = 0;
+      s.acks = 0;
+      s.inv_seen = 1'b0;
+      s.lost = 1'b0;
+    end
+    req_q.push_back(p);
+  endtask
+
+  // A node serves a forward from its copy or from its writeback
+  task automatic serve(input int node, input msg_t m);
+    node_line_c s;
+    int unsigned value;
+    bit from_wb;
+    msg_t r;
+    s = node_of(node, m.line);
+    from_wb = s.copy != CM;
+    value = from_wb ? s.wb_value : s.value;
+    if (value != golden[m.line])
+      fail_now($sformatf("node %0d serves a stale copy of line %0h", node, m.line));
+    if (m.op == int'(F_FWD_RD_SHARED)) begin
+      if (!m.to_home) begin
+        r = make(TO_REQUESTER, F_DATA_S, m.req_node, m.line);
+        r.req_txn = m.req_txn;
+        r.value = value;
+        send(r, 1, 6);
+      end
+      r = make(TO_HOME, F_HOME_DATA, HOME, m.line);
+      r.home_txn = m.home_txn;
+      r.value = value;
+      send(r, 1, 6);
+      if (!from_wb) s.copy = CS;
+    end else begin
+      if (!m.to_home) begin
+        r = make(TO_REQUESTER, F_DATA_M, m.req_node, m.line);
+        r.req_txn = m.req_txn;
+        r.value = value;
+        send(r, 1, 6);
+      end else begin
+        r = make(TO_HOME, F_HOME_DATA, HOME, m.line);
+        r.home_txn = m.home_txn;
+        r.value = value;
+        send(r, 1, 6);
+      end
+      s.copy = CI;
+    end
+    if (from_wb) begin
+      s.wb_served = 1'b1;
+      if (s.wb_stale_wait) s.wb = 1'b0;
+    end
+  endtask
+
+  // Forward or Inv arriving at a node
+  task automatic node_forward(input msg_t m);
+    node_line_c s;
+    msg_t r;
+    s = node_of(m.dst, m.line);
+    if (m.op == int'(F_INV)) begin
+      if (s.copy == CM) fail_now($sformatf("Inv to the owner %0d of line %0h", m.dst, m.line));
+      if (s.busy && !s.granted) begin
+        s.inv_seen = 1'b1;
+        if (s.op == int'(F_UPGRADE)) s.lost = 1'b1;
+      end
+      s.copy = CI;
+      if (m.to_home) begin
+        r = make(TO_HOME, F_INV_ACK, HOME, m.line);
+        r.home_txn = m.home_txn;
+      end else begin
+        r = make(TO_REQUESTER, F_INV_ACK, m.req_node, m.line);
+        r.req_txn = m.req_txn;
+      end
+      send(r, 1, 8);
+    end else if (s.copy == CM || (s.wb && !s.wb_served)) begin
+      serve(m.dst, m);
+    end else if (s.busy && s.op != int'(F_RD_SHARED) && !s.parked) begin
+      s.parked = 1'b1;
+      s.park   = m;
+    end else begin
+      fail_now($sformatf("forward to node %0d, which does not own line %0h", m.dst, m.line));
+    end
+  endtask
+
+  // Response arriving at a requester
+  task automatic node_response(input msg_t m);
+    node_line_c s;
+    line_addr_t line;
+    if (!txn_line.exists(m.dst * 256 + m.req_txn)) fail_now("response for an unknown transaction");
+    line = txn_line[m.dst*256+m.req_txn];
+    s = node_of(m.dst, line);
+    if (m.op == int'(F_WB_ACK)) begin
+      if (!s.wb || s.wb_txn != m.req_txn) fail_now("WbAck without a writeback");
+      if (m.stale) begin
+        stat_stale++;
+        if (s.wb_served) s.wb = 1'b0;
+        else s.wb_stale_wait = 1'b1;
+      end else begin
+        if (s.wb_served) fail_now("WbAck without the stale flag after the forward was served");
+        s.wb = 1'b0;
+      end
+      return;
+    end
+    if (!s.busy || s.txn != m.req_txn)
+      fail_now($sformatf("%s for node %0d without a request", op_name(m.op), m.dst));
+    case (fab_op_e'(m.op))
+      F_INV_ACK: s.acks++;
+      F_ERR_RSP: begin
+        s.busy = 1'b0;
+        stat_err++;
+      end
+      default: begin
+        if (s.granted) fail_now("second grant for one request");
+        s.granted = 1'b1;
+        s.grant_op = m.op;
+        s.need_acks = m.ack;
+        s.grant_value = m.value;
+        last_ack = m.ack;
+        last_rsp_op = m.op;
+      end
+    endcase
+    if (s.busy && s.granted && s.acks == s.need_acks) complete(m.dst, line);
+  endtask
+
+  // A request completes at its node
+  task automatic complete(input int node, input line_addr_t line);
+    node_line_c s;
+    node_line_c o;
+    s = node_of(node, line);
+    s.busy = 1'b0;
+    case (fab_op_e'(s.grant_op))
+      F_DATA_S: begin
+        if (!s.inv_seen) begin
+          s.copy  = CS;
+          s.value = s.grant_value;
+        end
+      end
+      F_GRANT_M: begin
+        stat_grant++;
+        if (s.lost || s.copy != CS)
+          fail_now($sformatf("GrantM to node %0d, which holds no copy", node));
+        s.copy = CM;
+      end
+      default: begin
+        s.copy  = CM;
+        s.value = s.grant_value;
+      end
+    endcase
+    if (s.copy == CM) begin
+      for (int other = 0; other < 32; other++) begin
+        if (other != node && nodes.exists(key(other, line))) begin
+          o = nodes[key(other, line)];
+          if (o.copy != CI)
+            fail_now($sformatf("node %0d holds line %0h beside the writer %0d", other, line, node));
+        end
+      end
+      if (s.value != golden[line])
+        fail_now($sformatf("writer %0d got a stale line %0h", node, line));
+      if (rng.chance(70)) begin
+        s.value = rng.next();
+        golden[line] = s.value;
+      end
+    end
+    if (s.parked) begin
+      s.parked = 1'b0;
+      serve(node, s.park);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Clocked models
+  // ---------------------------------------------------------------------
+
+  amap_status_e map_status_q;
+  logic         map_valid_q;
+  bit           sock_ready_q;
+  bit           fwd_ready_q;
+  bit           rsp_ready_q;
+  bit           snp_ready_q;
+  int           ready_percent;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      map_valid_q <= 1'b0;
+    end else begin
+      tick();
+    end
+  end
+
+  task automatic tick();
+    msg_t m;
+    msg_t due_q [$];
+    msg_t keep_q[$];
+
+    // Address map answers two cycles after the lookup
+    amap.result_valid  <= map_valid_q;
+    amap.result_status <= map_status_q;
+    map_valid_q        <= amap.lookup_valid;
+    map_status_q       <= map_status(amap.lookup_addr, amap.lookup_src);
+
+    // Directory errors logged by the directory itself
+    if (exd_err.err_valid && exd_err.err_class == ERR_DIR_UE) stat_dir_ue++;
+
+    // Decode errors logged
+    if (err.err_valid) begin
+      if (err.err_class != ERR_DECODE) fail_now("unexpected error class from the home tracker");
+      stat_decode_log++;
+    end
+
+    // Pool reservations and allocations
+    if (lb.reserve_valid && lb.reserve_grant) begin
+      if (lb.reserve_class != LB_CLS_HT) fail_now("reservation in a foreign class");
+      ht_reserved++;
+    end
+    if (lb.alloc_valid && lb.alloc_grant) begin
+      if (ht_reserved == 0) fail_now("allocation without a reservation");
+      ht_reserved--;
+      buf_used[next_free_q]  = 1'b1;
+      buf_value[next_free_q] = 32'hDEAD_0000;
+    end
+    if (lb.free_valid) pool_free(lb.free_id, "home tracker");
+    if (lb.cancel_valid) begin
+      if (lb.cancel_class != LB_CLS_HT) fail_now("cancel in a foreign class");
+      if (ht_reserved == 0) fail_now("cancel without a reservation");
+      ht_reserved--;
+    end
+
+    // Report the directory and socket steps of the measured request
+    if (measure && path_cycles < 0) begin
+      if (exd.req_valid && exd.req_ready)
+        $display("[%0d]   +%0d directory request", cycle, cycle - path_start);
+      if (exd.rsp_valid) $display("[%0d]   +%0d directory answer", cycle, cycle - path_start);
+      if (sock.req_valid)
+        $display("[%0d]   +%0d socket request offered", cycle, cycle - path_start);
+    end
+
+    // Track progress
+    if ((fab_req.valid && fab_req.ready) || (fab_fwd_out.valid && fab_fwd_out.ready) ||
+        (fab_rsp_out.valid && fab_rsp_out.ready) || (sock.req_valid && sock.req_ready) ||
+        (sock_snp.rsp_valid && sock_snp.rsp_ready) || (fab_rsp.valid && fab_rsp.ready)) begin
+      last_progress = cycle;
+    end
+    if (|dut.linked_q) stat_linked++;
+    if (dut.res_valid_q && dut.res_victim_q && dut.res_head_found) stat_relink++;
+    if (dut.res_insert) stat_snoop_insert++;
+    if (dut.op_take && dut.op_alloc) stat_alloc_retry++;
+    if (dut.handover) stat_handover++;
+
+    // Requests accepted by the home, in the home's order per line
+    if (fab_req.valid && fab_req.ready) begin
+      job_c j;
+      j = new();
+      j.kind = 0;
+      j.op = int'(req_q[0].hdr.opcode);
+      j.node = int'(req_q[0].hdr.req_node);
+      j.txn = int'(req_q[0].hdr.req_txn);
+      jobs[line_of(req_q[0].hdr.addr)].push_back(j);
+      if (measure) path_start = cycle;
+      void'(req_q.pop_front());
+    end
+
+    // Socket snoops accepted by the home
+    if (sock_snp.req_valid && sock_snp.req_ready) begin
+      job_c j;
+      j = new();
+      j.kind = 1;
+      j.op = int'(snoop_q[0].op);
+      j.tag = int'(snoop_q[0].tag);
+      jobs[line_of(snoop_q[0].addr)].push_back(j);
+      snoop_line[j.tag] = line_of(snoop_q[0].addr);
+      snoop_op[j.tag]   = j.op;
+      void'(snoop_q.pop_front());
+    end
+
+    // Snoop answers
+    if (sock_snp.rsp_valid && sock_snp.rsp_ready) begin
+      line_addr_t line;
+      int tag;
+      tag = int'(sock_snp.rsp_tag);
+      if (!snoop_line.exists(tag)) fail_now("snoop answer without a snoop");
+      line = snoop_line[tag];
+      observe(line, 1, 0, 0, tag, 0, $sformatf(
+              "ANS %s %0d", string'(sock_snp.rsp_state == MESI_S ? "S" : "I"), sock_snp.rsp_has_data
+              ));
+      for (int node = 0; node < 32; node++) begin
+        if (nodes.exists(key(node, line))) begin
+          if (nodes[key(node, line)].copy == CM)
+            fail_now("socket snoop answered while a node owns the line");
+          if (snoop_op[tag] == int'(SL_SNP_INV) && nodes[key(node, line)].copy != CI) begin
+            fail_now("SnpInv answered while a node shares the line");
+          end
+        end
+      end
+      if (sock_snp.rsp_has_data) begin
+        stat_snoop_data++;
+        if (buf_value[sock_snp.rsp_buffer] != golden[line])
+          fail_now("snoop answer carries a stale line");
+        memory[line] = buf_value[sock_snp.rsp_buffer];
+        pool_free(sock_snp.rsp_buffer, "link agent");
+      end
+      if (memory[line] != golden[line]) fail_now("memory stale after a snoop answer");
+      if (snoop_op[tag] == int'(SL_SNP_INV) && rng.chance(50)) begin
+        golden[line] = rng.next();
+        memory[line] = golden[line];
+      end
+      snoop_line.delete(tag);
+      snoop_op.delete(tag);
+    end
+
+    // Socket requests from the home
+    if (sock.req_valid && sock.req_ready) begin
+      line_addr_t line;
+      sock_job_t job;
+      int tag;
+      line = line_of(sock.req_addr);
+      tag  = int'(sock.req_tag);
+      if (measure && path_cycles < 0) path_cycles = cycle - path_start;
+      if (sock_busy.exists(line) && sock_busy[line]) fail_now("two socket requests for one line");
+      sock_busy[line] = 1'b1;
+      observe(line, tag >= 64 ? 2 : (tag >= int'(SNOOP_TXN_BASE) ? 1 : 0),
+              jobs[line].size() > 0 ? jobs[line][0].node : 0,
+              jobs[line].size() > 0 ? jobs[line][0].txn : 0, -1, tag, $sformatf(
+              "SOCK %s", sock.req_opcode.name()));
+      if (sock.req_opcode inside {SL_RD_SHARED, SL_RD_OWN}) begin
+        if (memory[line] != golden[line])
+          fail_now($sformatf("home reads line %0h from stale memory", line));
+        if (!buf_used[sock.req_buffer]) fail_now("socket read into a buffer that is not allocated");
+      end else begin
+        if (sock.req_opcode == SL_WB_MTOS) stat_wb_s++;
+        else stat_wb_i++;
+        if (strict_link) begin
+          foreach (snoop_line[t])
+          if (snoop_line[t] == line)
+            fail_now("writeback sent while a socket snoop of the line is unanswered");
+        end
+      end
+      job = '{
+          op: sock.req_opcode,
+          tag: sock.req_tag,
+          line: line,
+          buffer: sock.req_buffer,
+          due: cycle + 4 + longint'(rng.below(20))
+      };
+      sock_q.push_back(job);
+    end
+
+    // Socket completions
+    if (sock.rsp_valid && sock.rsp_ready) begin
+      void'(sock_q.pop_front());
+    end
+    if (sock_q.size() > 0 && sock_q[0].due <= cycle && !sock.rsp_valid) begin
+      sock_job_t job;
+      bit held;
+      job  = sock_q[0];
+      held = 1'b0;
+      if (strict_link && job.op inside {SL_RD_SHARED, SL_RD_OWN}) begin
+        foreach (snoop_line[t]) if (snoop_line[t] == job.line) held = 1'b1;
+      end
+      if (!held) begin
+        if (job.op inside {SL_RD_SHARED, SL_RD_OWN}) begin
+          buf_value[job.buffer] = memory[job.line];
+        end else begin
+          if (buf_value[job.buffer] != golden[job.line])
+            fail_now("home writes a stale line to the socket");
+          memory[job.line] = buf_value[job.buffer];
+        end
+        sock_busy[job.line] = 1'b0;
+        sock.rsp_valid    <= 1'b1;
+        sock.rsp_tag      <= job.tag;
+        sock.rsp_opcode   <= SL_CMP;
+        sock.rsp_state    <= MESI_I;
+        sock.rsp_has_data <= job.op inside {SL_RD_SHARED, SL_RD_OWN};
+        sock.rsp_buffer   <= job.buffer;
+      end else begin
+        sock.rsp_valid <= 1'b0;
+      end
+    end else if (sock.rsp_valid && sock.rsp_ready) begin
+      sock.rsp_valid <= 1'b0;
+    end
+
+    // Packets from the home to the fabric
+    if (fab_rsp_out.valid && fab_rsp_out.ready) begin
+      pkt_t p;
+      msg_t r;
+      line_addr_t line;
+      p = fab_rsp_out.pkt;
+      line = line_of(p.hdr.addr);
+      if (p.hdr.src != node_t'(HOME)) fail_now("response with a wrong source");
+      observe(line, 0, int'(p.hdr.req_node), int'(p.hdr.req_txn), -1, 0, $sformatf(
+              "RSP %s %0d %0d %0d", p.hdr.opcode.name(), p.hdr.dst, p.hdr.ack_cnt, p.hdr.stale));
+      r = make(TO_REQUESTER, p.hdr.opcode, int'(p.hdr.req_node), line);
+      r.req_txn = int'(p.hdr.req_txn);
+      r.ack = int'(p.hdr.ack_cnt);
+      r.stale = p.hdr.stale;
+      if (p.has_data) begin
+        if (buf_value[p.buffer] != golden[line])
+          fail_now($sformatf("home sends a stale line %0h", line));
+        r.value = buf_value[p.buffer];
+      end
+      send(r, 1, 10);
+    end
+    if (fab_fwd_out.valid && fab_fwd_out.ready) begin
+      pkt_t p;
+      msg_t r;
+      line_addr_t line;
+      int kind;
+      string text;
+      string prefix;
+      p = fab_fwd_out.pkt;
+      line = line_of(p.hdr.addr);
+      if (int'(p.hdr.dst) == int'(HOME) || int'(p.hdr.dst) >= int'(NODE_COUNT)) begin
+        fail_now($sformatf("forward to node %0d", p.hdr.dst));
+      end
+      kind   = !p.hdr.to_home ? 0 : (int'(p.hdr.home_txn) >= 64 ? 2 : 1);
+      prefix = "";
+      if (p.hdr.to_home) prefix = "H";
+      if (p.hdr.opcode == F_INV) begin
+        text = $sformatf("INV%s %0d", prefix, p.hdr.dst);
+        if (p.hdr.to_home) stat_inv_home++;
+        else stat_inv++;
+        inv_targets_seen[p.hdr.dst] = 1'b1;
+      end else begin
+        text = $sformatf("FWD%s %s %0d", prefix, p.hdr.opcode.name(), p.hdr.dst);
+      end
+      observe(line, kind, int'(p.hdr.req_node), int'(p.hdr.req_txn), -1, int'(p.hdr.home_txn),
+              text);
+      r = make(TO_NODE, p.hdr.opcode, int'(p.hdr.dst), line);
+      r.req_node = int'(p.hdr.req_node);
+      r.req_txn = int'(p.hdr.req_txn);
+      r.home_txn = int'(p.hdr.home_txn);
+      r.to_home = p.hdr.to_home;
+      send(r, 1, 10);
+    end
+
+    // Responses delivered to the home
+    if (fab_rsp.valid && fab_rsp.ready) begin
+      void'(home_q.pop_front());
+    end
+
+    // Deliver due messages in a shuffled order
+    foreach (flight[i]) begin
+      if (flight[i].due <= cycle) due_q.push_back(flight[i]);
+      else keep_q.push_back(flight[i]);
+    end
+    flight = keep_q;
+    due_q.shuffle();
+    foreach (due_q[i]) begin
+      m = due_q[i];
+      case (m.kind)
+        TO_REQUESTER: node_response(m);
+        TO_NODE: node_forward(m);
+        default: home_q.push_back(m);
+      endcase
+    end
+
+    // Drive the inputs of the home
+    fab_req.valid <= req_q.size() > 0;
+    if (req_q.size() > 0) fab_req.pkt <= req_q[0];
+    fab_rsp.valid <= home_q.size() > 0;
+    if (home_q.size() > 0 && !(fab_rsp.valid && !fab_rsp.ready)) begin
+      pkt_t p;
+      p              = '0;
+      p.hdr.opcode   = fab_op_e'(home_q[0].op);
+      p.hdr.dst      = node_t'(HOME);
+      p.hdr.home_txn = txn_t'(home_q[0].home_txn);
+      p.hdr.to_home  = 1'b1;
+      p.hdr.addr     = pa_of(home_q[0].line);
+      if (home_q[0].op == int'(F_HOME_DATA)) begin
+        if (ht_reserved == 0) fail_now("line sent to the home without a reservation");
+        ht_reserved--;
+        p.has_data = 1'b1;
+        p.buffer   = pool_take(home_q[0].value);
+      end
+      fab_rsp.pkt <= p;
+    end
+    sock_snp.req_valid <= snoop_q.size() > 0;
+    if (snoop_q.size() > 0) begin
+      sock_snp.req_opcode <= snoop_q[0].op;
+      sock_snp.req_tag    <= snoop_q[0].tag;
+      sock_snp.req_addr   <= snoop_q[0].addr;
+    end
+
+    // Random readiness
+    sock_ready_q <= rng.chance(ready_percent);
+    fwd_ready_q  <= rng.chance(ready_percent);
+    rsp_ready_q  <= rng.chance(ready_percent);
+    snp_ready_q  <= rng.chance(ready_percent);
+    reserve_ok_q <= rng.chance(ready_percent);
+    alloc_ok_q   <= rng.chance(ready_percent);
+    for (int id = 0; id < int'(LB_MAX_ENTRIES); id++) begin
+      if (!buf_used[id]) begin
+        next_free_q <= lb_id_t'(id);
+        break;
+      end
+    end
+  endtask
+
+  // A packet to the home must not change while it waits, so a HomeData
+  // buffer is taken once, when the packet is first offered
+  assign sock.req_ready        = sock_ready_q;
+  assign fab_fwd_out.ready     = fwd_ready_q;
+  assign fab_rsp_out.ready     = rsp_ready_q;
+  assign sock_snp.rsp_ready    = snp_ready_q;
+  assign lb.reserve_grant      = lb.reserve_valid && reserve_ok_q;
+  assign lb.alloc_grant        = lb.alloc_valid && alloc_ok_q;
+  assign lb.alloc_id           = next_free_q;
+  assign sock_snp.req_has_data = 1'b0;
+  assign sock_snp.req_buffer   = '0;
+  assign sock.rsp_state        = MESI_I;
+  assign sock.rsp_poison       = 1'b0;
+  assign amap.result_home      = node_t'(HOME);
+  assign amap.result_uncached  = 1'b0;
+
+  // ---------------------------------------------------------------------
+  // Sequences
+  // ---------------------------------------------------------------------
+
+  function automatic bit quiet();
+    if (req_q.size() > 0 || home_q.size() > 0 || flight.size() > 0 || snoop_q.size() > 0)
+      return 1'b0;
+    if (sock_q.size() > 0 || snoop_line.num() > 0) return 1'b0;
+    if (dut.valid_q != '0) return 1'b0;
+    foreach (nodes[k]) if (nodes[k].busy || nodes[k].wb) return 1'b0;
+    foreach (jobs[l]) if (jobs[l].size() > 0) return 1'b0;
+    if (ht_reserved != 0) return 1'b0;
+    foreach (buf_used[i]) if (buf_used[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Print the busy entries of the tracker
+  task automatic dump_entries();
+    for (int e = 0; e < 64 + int'(EVICT_ENTRIES); e++) begin
+      if (dut.valid_q[e]) begin
+        $display(
+            "  entry %0d line %0h kind %s phase %s linked %0b tail %0b next %0b/%0d dir_wait %0b way %0b",
+            e, dut.lines[e], dut.kind_q[e].name(), dut.phase_q[e].name(), dut.linked_q[e],
+            dut.tail_q[e], dut.next_valid_q[e], dut.next_q[e], dut.dir_wait_q[e], dut.has_way_q[e]);
+        $display(
+            "    resv %0b buf %0b/%0b sock %0b/%0b rsp %0b fwd %0b inv %h acks %0d data %0b snp %0b free %0b",
+            dut.need_reserve_q[e], dut.need_buffer_q[e], dut.buf_held_q[e], dut.sock_pend_q[e],
+            dut.sock_wait_q[e], dut.rsp_pend_q[e], dut.fwd_pend_q[e], dut.inv_mask_q[e],
+            dut.acks_wait_q[e], dut.data_wait_q[e], dut.snp_pend_q[e], dut.free_pend_q[e]);
+      end
+    end
+  endtask
+
+  task automatic wait_quiet(input string label);
+    longint start;
+    start = cycle;
+    while (!quiet()) begin
+      @(posedge clk);
+      if (cycle - last_progress > WATCHDOG) begin
+        string detail;
+        detail = "";
+        foreach (jobs[l])
+        if (jobs[l].size() > 0) begin
+          detail = {
+            detail,
+            $sformatf(
+                " line %0h job kind %0d op %0d node %0d expects",
+                l,
+                jobs[l][0].kind,
+                jobs[l][0].op,
+                jobs[l][0].node
+            )
+          };
+          foreach (jobs[l][0].expect_q[i]) detail = {detail, " [", jobs[l][0].expect_q[i], "]"};
+        end
+        dump_entries();
+        fail_now($sformatf("watchdog in %s, no progress for %0d cycles;%s", label, WATCHDOG, detail
+                 ));
+      end
+    end
+    $display("[%0d] %s done in %0d cycles", cycle, label, cycle - start);
+  endtask
+
+  task automatic snoop(input sl_op_e op, input line_addr_t line);
+    snoop_t s;
+    touch(line);
+    s.op = op;
+    s.tag = sl_tag_t'(snoop_tag_next);
+    s.addr = pa_of(line);
+    snoop_tag_next = (snoop_tag_next + 1) % 8;
+    snoop_q.push_back(s);
+  endtask
+
+  task automatic clear_models();
+    nodes.delete();
+    dirs.delete();
+    jobs.delete();
+    evict_jobs.delete();
+    golden.delete();
+    memory.delete();
+    txn_line.delete();
+    flight.delete();
+    req_q.delete();
+    home_q.delete();
+    sock_q.delete();
+    sock_busy.delete();
+    snoop_q.delete();
+    snoop_line.delete();
+    snoop_op.delete();
+    foreach (buf_used[i]) buf_used[i] = 1'b0;
+    ht_reserved = 0;
+    foreach (txn_next[i]) txn_next[i] = 0;
+  endtask
+
+  task automatic reset_machine(input int cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    clear_models();
+    fab_req.valid      <= 1'b0;
+    fab_rsp.valid      <= 1'b0;
+    sock_snp.req_valid <= 1'b0;
+    sock.rsp_valid     <= 1'b0;
+    amap.result_valid  <= 1'b0;
+
+    // Offer a request in the first cycle after reset
+    issue(0, F_RD_SHARED, line_at(7, 3));
+    fab_req.valid <= 1'b1;
+    fab_req.pkt   <= req_q[0];
+    rst_n         <= 1'b1;
+  endtask
+
+  task automatic wait_sweep();
+    while (!cfg.exd_sweep_done) @(posedge clk);
+  endtask
+
+  // Expect a value and report it
+  task automatic expect_equal(input string what, input int got, input int want);
+    if (got != want) fail_now($sformatf("%s: got %0d, expected %0d", what, got, want));
+    $display("[%0d]   %s = %0d", cycle, what, got);
+  endtask
+
+  // One random request from a node that may send it
+  task automatic random_request(input line_addr_t lines[$], input bit with_snoops);
+    int node;
+    line_addr_t line;
+    node_line_c s;
+    node = int'(rng.below(NODE_COUNT));
+    if (node == int'(HOME)) return;
+    line = lines[rng.below(lines.size())];
+    touch(line);
+    if (with_snoops && rng.chance(4)) begin
+      // At most one snoop of a line is outstanding
+      foreach (snoop_line[t]) if (snoop_line[t] == line) return;
+      foreach (snoop_q[i]) if (line_of(snoop_q[i].addr) == line) return;
+      if (snoop_line.num() + snoop_q.size() < 4)
+        snoop(rng.chance(50) ? SL_SNP_INV : SL_SNP_DATA, line);
+      return;
+    end
+    s = node_of(node, line);
+    if (s.busy || s.wb) return;
+    case (s.copy)
+      CI: issue(node, rng.chance(60) ? F_RD_SHARED : F_RD_OWN, line);
+      CS: begin
+        if (rng.chance(20)) s.copy = CI;
+        else issue(node, rng.chance(60) ? F_UPGRADE : F_RD_OWN, line);
+      end
+      default: if (rng.chance(50)) issue(node, F_PUTM, line);
+    endcase
+  endtask
+
+  task automatic run_random(input int requests, input bit with_snoops);
+    line_addr_t lines[$];
+    // Twenty lines share one set so that the directory evicts
+    for (int way = 0; way < 20; way++) lines.push_back(line_at(7, way));
+    for (int set = 30; set < 36; set++) lines.push_back(line_at(set, 1));
+    lines.push_back(line_at(40, 0) | (line_addr_t'(1) << (LINE_ADDR_W - 1)));
+    for (int n = 0; n < requests; n++) begin
+      random_request(lines, with_snoops);
+      @(posedge clk);
+      if (cycle - last_progress > WATCHDOG) begin
+        dump_entries();
+        fail_now("watchdog during random traffic");
+      end
+      if (rng.chance(2)) repeat (rng.below(40)) @(posedge clk);
+    end
+    wait_quiet("random traffic");
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Directed cases
+  // ---------------------------------------------------------------------
+
+  task automatic directed();
+    line_addr_t line;
+    int base;
+
+    // Read of a HOME line, measuring the path through the tracker
+    ready_percent = 100;
+    measure = 1'b1;
+    path_cycles = -1;
+    line = line_at(1, 0);
+    issue(0, F_RD_SHARED, line);
+    wait_quiet("read of a HOME line");
+    measure = 1'b0;
+    $display("[%0d]   request accepted to socket request: %0d cycles", cycle, path_cycles);
+    expect_equal("node 0 holds the line in S", node_of(0, line).copy, CS);
+    ready_percent = 80;
+
+    // Read of a FRESH line
+    issue(1, F_RD_SHARED, line);
+    wait_quiet("read of a FRESH line");
+    expect_equal("node 1 holds the line in S", node_of(1, line).copy, CS);
+
+    // RdOwn with two sharers
+    base = stat_inv;
+    issue(3, F_RD_OWN, line);
+    wait_quiet("RdOwn with sharers");
+    expect_equal("Invs sent", stat_inv - base, 2);
+    expect_equal("ack count in DataM", last_ack, 2);
+    expect_equal("node 3 owns the line", node_of(3, line).copy, CM);
+
+    // Upgrade named by an exact pointer gets GrantM
+    line = line_at(2, 0);
+    issue(0, F_RD_SHARED, line);
+    issue(1, F_RD_SHARED, line);
+    wait_quiet("two sharers");
+    base = stat_grant;
+    issue(0, F_UPGRADE, line);
+    wait_quiet("Upgrade with GrantM");
+    expect_equal("GrantM received", stat_grant - base, 1);
+    expect_equal("ack count in GrantM", last_ack, 1);
+
+    // Upgrade in pair-vector mode gets DataM; the Invs skip the home and the
+    // nodes at or above the node count
+    line = line_at(3, 0);
+    issue(0, F_RD_SHARED, line);
+    issue(1, F_RD_SHARED, line);
+    issue(3, F_RD_SHARED, line);
+    issue(4, F_RD_SHARED, line);
+    issue(6, F_RD_SHARED, line);
+    wait_quiet("five sharers, pair vector");
+    base = stat_inv;
+    inv_targets_seen = '0;
+    issue(0, F_UPGRADE, line);
+    wait_quiet("Upgrade in vector mode");
+    expect_equal("response opcode is DataM", last_rsp_op, int'(F_DATA_M));
+    expect_equal("Invs sent", stat_inv - base, 5);
+    expect_equal("ack count", last_ack, 5);
+    expect_equal("Inv targets", int'(inv_targets_seen), int'(32'b0111_1010));
+
+    // Upgrade from a node that is not listed gets DataM
+    line = line_at(4, 0);
+    issue(1, F_RD_SHARED, line);
+    wait_quiet("one sharer");
+    begin
+      node_line_c holder;
+      holder = node_of(0, line);
+      holder.copy = CS;
+    end
+    issue(0, F_UPGRADE, line);
+    wait_quiet("Upgrade from an unlisted node");
+    expect_equal("response opcode is DataM", last_rsp_op, int'(F_DATA_M));
+    expect_equal("ack count", last_ack, 1);
+
+    // Read of a GONE line: FwdRdShared and WbMtoS
+    line = line_at(5, 0);
+    issue(0, F_RD_OWN, line);
+    wait_quiet("owner");
+    base = stat_wb_s;
+    issue(1, F_RD_SHARED, line);
+    wait_quiet("read of a GONE line");
+    expect_equal("WbMtoS sent", stat_wb_s - base, 1);
+    expect_equal("memory holds the owner's line", int'(memory[line] == golden[line]), 1);
+    expect_equal("node 1 holds the line in S", node_of(1, line).copy, CS);
+
+    // RdOwn of a GONE line
+    line = line_at(6, 0);
+    issue(0, F_RD_OWN, line);
+    wait_quiet("owner");
+    issue(1, F_RD_OWN, line);
+    wait_quiet("RdOwn of a GONE line");
+    expect_equal("node 1 owns the line", node_of(1, line).copy, CM);
+
+    // PutM from the owner
+    line = line_at(8, 0);
+    issue(0, F_RD_OWN, line);
+    wait_quiet("owner");
+    base = stat_wb_i;
+    issue(0, F_PUTM, line);
+    wait_quiet("PutM from the owner");
+    expect_equal("WbMtoI sent", stat_wb_i - base, 1);
+    expect_equal("memory holds the written line", int'(memory[line] == golden[line]), 1);
+
+    // PutM that crosses a RdOwn is stale
+    line = line_at(9, 0);
+    issue(0, F_RD_OWN, line);
+    wait_quiet("owner");
+    base = stat_stale;
+    issue(1, F_RD_OWN, line);
+    issue(0, F_PUTM, line);
+    wait_quiet("PutM from a node that is no longer the owner");
+    expect_equal("stale WbAck", stat_stale - base, 1);
+
+    // Requests for one line linked behind each other
+    line = line_at(10, 0);
+    base = stat_linked;
+    issue(0, F_RD_SHARED, line);
+    issue(1, F_RD_OWN, line);
+    issue(3, F_RD_SHARED, line);
+    issue(4, F_RD_OWN, line);
+    issue(5, F_RD_SHARED, line);
+    wait_quiet("five requests linked in order");
+    expect_equal("requests were linked", int'(stat_linked > base), 1);
+
+    // Socket snoops of exported lines
+    line = line_at(11, 0);
+    issue(0, F_RD_SHARED, line);
+    issue(1, F_RD_SHARED, line);
+    wait_quiet("two sharers");
+    base = stat_inv_home;
+    snoop(SL_SNP_INV, line);
+    wait_quiet("SnpInv of a FRESH line");
+    expect_equal("Invs to the home", stat_inv_home - base, 2);
+    line = line_at(12, 0);
+    issue(3, F_RD_OWN, line);
+    wait_quiet("owner");
+    base = stat_snoop_data;
+    snoop(SL_SNP_DATA, line);
+    wait_quiet("SnpData of a GONE line");
+    expect_equal("snoop answered with data", stat_snoop_data - base, 1);
+    snoop(SL_SNP_DATA, line);
+    wait_quiet("SnpData of a FRESH line");
+    line = line_at(13, 0);
+    issue(4, F_RD_OWN, line);
+    wait_quiet("owner");
+    snoop(SL_SNP_INV, line);
+    wait_quiet("SnpInv of a GONE line");
+    snoop(SL_SNP_INV, line_at(14, 0));
+    wait_quiet("SnpInv of a HOME line");
+
+    // Refused addresses
+    base = stat_err;
+    issue(0, F_RD_SHARED, line_at(15, 0) | (line_addr_t'(1) << (LINE_ADDR_W - 1)));
+    issue(6, F_RD_OWN, line_at(16, 0) | (line_addr_t'(1) << (LINE_ADDR_W - 2)));
+    wait_quiet("refused requests");
+    expect_equal("ErrRsp received", stat_err - base, 2);
+    expect_equal("decode errors logged", stat_decode_log, 2);
+
+    // Eviction of FRESH and GONE lines from one full set
+    for (int way = 0; way < 16; way++) begin
+      issue(way % 2 == 0 ? 0 : 1, way % 4 < 2 ? F_RD_SHARED : F_RD_OWN, line_at(20, way));
+    end
+    wait_quiet("sixteen lines in one set");
+    for (int way = 16; way < 24; way++) begin
+      issue(3, way % 2 == 0 ? F_RD_SHARED : F_RD_OWN, line_at(20, way));
+      issue(4, F_RD_SHARED, line_at(20, way - 16));
+    end
+    wait_quiet("evictions");
+    $display("[%0d]   evictions: %0d FRESH, %0d GONE", cycle, stat_evict_fresh, stat_evict_gone);
+    expect_equal("FRESH line evicted", int'(stat_evict_fresh > 0), 1);
+    expect_equal("GONE line evicted", int'(stat_evict_gone > 0), 1);
+
+    // An uncorrectable directory error makes its set unknown
+    inject_exd = 1'b1;
+    line = line_at(50, 0);
+    issue(0, F_RD_SHARED, line);
+    while (!cfg.exd_injected) @(posedge clk);
+    inject_exd = 1'b0;
+    wait_quiet("read whose directory row is written with two bad bits");
+    dead_set[50] = 1'b1;
+    base = stat_err;
+    issue(1, F_RD_SHARED, line_at(50, 1));
+    issue(3, F_RD_OWN, line);
+    snoop(SL_SNP_INV, line_at(50, 2));
+    wait_quiet("requests to a set with an uncorrectable way");
+    expect_equal("ErrRsp for unknown lookups", stat_err - base, 2);
+    expect_equal("uncorrectable error logged", int'(stat_dir_ue > 0), 1);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------
+
+  initial begin
+    int seed;
+    test = test_name();
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    if (test.len() > 2 && test.substr(test.len() - 2, test.len() - 2) == "_") begin
+      seed = test.substr(test.len() - 1, test.len() - 1).atoi();
+    end
+    rng = new(64'(seed) * 64'h9E37_79B9);
+    ready_percent = 80;
+    strict_link = 1'b0;
+    measure = 1'b0;
+    snoop_tag_next = 0;
+    clear_models();
+    fab_req.valid      = 1'b0;
+    fab_rsp.valid      = 1'b0;
+    sock_snp.req_valid = 1'b0;
+    sock.rsp_valid     = 1'b0;
+    amap.result_valid  = 1'b0;
+    $display("[0] %s, seed %0d", test, seed);
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    wait_sweep();
+
+    if (test == "ht_directed") begin
+      directed();
+    end else if (test.substr(0, 9) == "ht_random_") begin
+      strict_link = test.substr(0, 14) == "ht_random_snoop";
+      if (seed == 3) ready_percent = 40;
+      run_random(12000, strict_link);
+    end else if (test == "ht_reset") begin
+      line_addr_t lines[$];
+      for (int way = 0; way < 20; way++) lines.push_back(line_at(7, way));
+      for (int n = 0; n < 400; n++) begin
+        random_request(lines, 1'b0);
+        @(posedge clk);
+      end
+      $display("[%0d] reset in mid-traffic with %0d entries busy", cycle, $countones(dut.valid_q));
+      if (dut.valid_q == '0) fail_now("no traffic in flight at the reset");
+      reset_machine(8);
+      @(posedge clk);
+      if (!fab_req.valid) fail_now("request not offered in the first cycle after reset");
+      wait_sweep();
+      wait_quiet("request in the first cycle after reset");
+      run_random(1000, 1'b0);
+    end else begin
+      fail_now($sformatf("unknown test %s", test));
+    end
+
+    $display(
+        "[%0d] jobs %0d, Invs %0d, home Invs %0d, GrantM %0d, stale %0d, evictions %0d/%0d, WbMtoS %0d, WbMtoI %0d",
+        cycle, stat_done, stat_inv, stat_inv_home, stat_grant, stat_stale, stat_evict_fresh,
+        stat_evict_gone, stat_wb_s, stat_wb_i);
+    $display(
+        "[%0d] handovers %0d, victims ahead of a waiting entry %0d, snoops behind an active entry %0d, allocations retried %0d",
+        cycle, stat_handover, stat_relink, stat_snoop_insert, stat_alloc_retry);
+    pass();
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,253 @@
+// Home tracker output picks and packets
+
+module bnc_ht_send
+  import bnc_pkg::*;
+#(
+    parameter  int unsigned ENTRIES = 96,
+    localparam int unsigned IndexW  = $clog2(ENTRIES)
+) (
+    input logic  clk,
+    input logic  rst_n,
+    input logic  live,
+    input node_t node_id,
+
+    // Work offered by the entries
+    input logic [ENTRIES-1:0] want_reserve,
+    input logic [ENTRIES-1:0] want_buffer,
+    input logic [ENTRIES-1:0] want_free,
+    input logic [ENTRIES-1:0] want_cancel,
+    input logic [ENTRIES-1:0] want_sock,
+    input logic [ENTRIES-1:0] want_snp,
+    input logic [ENTRIES-1:0] want_rsp,
+    input logic [ENTRIES-1:0] want_fwd,
+
+    // Entry fields
+    input line_addr_t [ENTRIES-1:0] lines,
+    input lb_id_t                   buffer   [ENTRIES],
+    input logic       [ENTRIES-1:0] buf_held,
+    input sl_op_e                   sock_op  [ENTRIES],
+    input mesi_e                    snp_state[ENTRIES],
+    input sl_tag_t                  snp_tag  [ENTRIES],
+    input fab_op_e                  rsp_op   [ENTRIES],
+    input node_t                    req_node [ENTRIES],
+    input txn_t                     req_txn  [ENTRIES],
+    input ack_cnt_t                 ack_cnt  [ENTRIES],
+    input logic       [ENTRIES-1:0] rsp_stale,
+    input logic       [ENTRIES-1:0] rsp_data,
+    input logic       [ENTRIES-1:0] fwd_pend,
+    input fab_op_e                  fwd_op   [ENTRIES],
+    input node_t                    fwd_dst  [ENTRIES],
+    input logic       [ENTRIES-1:0] to_home,
+    input node_mask_t               inv_mask [ENTRIES],
+
+    // Picks
+    output logic                    reserve_valid,
+    output logic       [IndexW-1:0] reserve_index,
+    output logic                    buffer_valid,
+    output logic       [IndexW-1:0] buffer_index,
+    output logic                    free_valid,
+    output logic       [IndexW-1:0] free_index,
+    output logic                    cancel_valid,
+    output logic       [IndexW-1:0] cancel_index,
+    output logic                    sock_valid,
+    output logic       [IndexW-1:0] sock_index,
+    output logic                    snp_valid,
+    output logic       [IndexW-1:0] snp_index,
+    output logic                    rsp_valid,
+    output logic       [IndexW-1:0] rsp_pick,
+    output logic                    fwd_valid,
+    output logic       [IndexW-1:0] fwd_pick,
+    output logic                    fwd_inv,
+    output node_mask_t              fwd_mask,
+    output node_mask_t              inv_onehot,
+
+    // Ports
+    bnc_lb_ctl_if.client    lb,
+    bnc_sl_txn_if.initiator sock,
+    bnc_sl_txn_if.target    sock_snp,
+    bnc_pkt_if.src          fab_rsp_out,
+    bnc_pkt_if.src          fab_fwd_out
+);
+
+  typedef logic [IndexW-1:0] index_t;
+
+  // Pool reservation and allocation
+
+  bnc_ht_pick #(
+      .N(ENTRIES)
+  ) u_reserve_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(want_reserve),
+      .accept (lb.reserve_grant),
+      .valid  (reserve_valid),
+      .index  (reserve_index)
+  );
+
+  bnc_ht_pick #(
+      .N(ENTRIES)
+  ) u_buffer_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(want_buffer),
+      .accept (lb.alloc_grant),
+      .valid  (buffer_valid),
+      .index  (buffer_index)
+  );
+
+  bnc_ht_pick #(
+      .N(ENTRIES)
+  ) u_free_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(want_free),
+      .accept (1'b1),
+      .valid  (free_valid),
+      .index  (free_index)
+  );
+
+  bnc_ht_pick #(
+      .N(ENTRIES)
+  ) u_cancel_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(want_cancel),
+      .accept (1'b1),
+      .valid  (cancel_valid),
+      .index  (cancel_index)
+  );
+
+  assign lb.reserve_valid = reserve_valid;
+  assign lb.reserve_class = LB_CLS_HT;
+  assign lb.alloc_valid   = buffer_valid;
+  assign lb.alloc_class   = LB_CLS_HT;
+  assign lb.free_valid    = free_valid;
+  assign lb.free_class    = LB_CLS_HT;
+  assign lb.free_id       = buffer[free_index];
+  assign lb.cancel_valid  = cancel_valid;
+  assign lb.cancel_class  = LB_CLS_HT;
+
+  // Socket requests
+
+  bnc_ht_pick #(
+      .N(ENTRIES)
+  ) u_sock_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(want_sock),
+      .accept (sock.req_ready),
+      .valid  (sock_valid),
+      .index  (sock_index)
+  );
+
+  assign sock.req_valid    = sock_valid;
+  assign sock.req_opcode   = sock_op[sock_index];
+  assign sock.req_tag      = sl_tag_t'(sock_index);
+  assign sock.req_addr     = pa_of(lines[sock_index]);
+  assign sock.req_has_data = sock_op[sock_index] inside {SL_WB_MTOI, SL_WB_MTOS};
+  assign sock.req_buffer   = buffer[sock_index];
+  assign sock.rsp_ready    = live;
+
+  // Socket snoop answers
+
+  bnc_ht_pick #(
+      .N(ENTRIES)
+  ) u_snp_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(want_snp),
+      .accept (sock_snp.rsp_ready),
+      .valid  (snp_valid),
+      .index  (snp_index)
+  );
+
+  assign sock_snp.rsp_valid    = snp_valid;
+  assign sock_snp.rsp_opcode   = snp_state[snp_index] == MESI_S ? SL_RSP_S : SL_RSP_I;
+  assign sock_snp.rsp_tag      = snp_tag[snp_index];
+  assign sock_snp.rsp_state    = snp_state[snp_index];
+  assign sock_snp.rsp_has_data = buf_held[snp_index];
+  assign sock_snp.rsp_poison   = 1'b0;
+  assign sock_snp.rsp_buffer   = buffer[snp_index];
+
+  // Grants and write acks to the requester
+
+  bnc_ht_pick #(
+      .N(ENTRIES)
+  ) u_rsp_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(want_rsp),
+      .accept (fab_rsp_out.ready),
+      .valid  (rsp_valid),
+      .index  (rsp_pick)
+  );
+
+  always_comb begin
+    fab_rsp_out.pkt              = '0;
+    fab_rsp_out.pkt.hdr.opcode   = rsp_op[rsp_pick];
+    fab_rsp_out.pkt.hdr.dst      = req_node[rsp_pick];
+    fab_rsp_out.pkt.hdr.src      = node_id;
+    fab_rsp_out.pkt.hdr.req_node = req_node[rsp_pick];
+    fab_rsp_out.pkt.hdr.req_txn  = req_txn[rsp_pick];
+    fab_rsp_out.pkt.hdr.home_txn = txn_t'(rsp_pick);
+    fab_rsp_out.pkt.hdr.addr     = pa_of(lines[rsp_pick]);
+    fab_rsp_out.pkt.hdr.ack_cnt  = ack_cnt[rsp_pick];
+    fab_rsp_out.pkt.hdr.stale    = rsp_stale[rsp_pick];
+    fab_rsp_out.pkt.has_data     = rsp_data[rsp_pick];
+    fab_rsp_out.pkt.buffer       = buffer[rsp_pick];
+  end
+
+  assign fab_rsp_out.valid = rsp_valid;
+
+  // Forwards and invalidations
+  logic  inv_found;
+  node_t inv_node;
+
+  bnc_ht_pick #(
+      .N(ENTRIES)
+  ) u_fwd_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(want_fwd),
+      .accept (fab_fwd_out.ready),
+      .valid  (fwd_valid),
+      .index  (fwd_pick)
+  );
+
+  assign fwd_mask = inv_mask[fwd_pick];
+  assign fwd_inv  = !fwd_pend[fwd_pick];
+
+  bnc_ffs #(
+      .N(MAX_NODES)
+  ) u_inv_target (
+      .request(fwd_mask),
+      .found  (inv_found),
+      .onehot (inv_onehot),
+      .index  (inv_node)
+  );
+
+  always_comb begin
+    fab_fwd_out.pkt              = '0;
+    fab_fwd_out.pkt.hdr.opcode   = fwd_inv ? F_INV : fwd_op[fwd_pick];
+    fab_fwd_out.pkt.hdr.dst      = fwd_inv ? inv_node : fwd_dst[fwd_pick];
+    fab_fwd_out.pkt.hdr.src      = node_id;
+    fab_fwd_out.pkt.hdr.req_node = to_home[fwd_pick] ? node_id : req_node[fwd_pick];
+    fab_fwd_out.pkt.hdr.req_txn  = to_home[fwd_pick] ? txn_t'(fwd_pick) : req_txn[fwd_pick];
+    fab_fwd_out.pkt.hdr.home_txn = txn_t'(fwd_pick);
+    fab_fwd_out.pkt.hdr.to_home  = to_home[fwd_pick];
+    fab_fwd_out.pkt.hdr.addr     = pa_of(lines[fwd_pick]);
+  end
+
+  assign fab_fwd_out.valid = fwd_valid;
+
+
+  // The socket completion is read by the tracker itself
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_ports;
+  assign unused_ports = ^{sock.rsp_valid, sock.rsp_opcode, sock.rsp_tag, sock.rsp_state, sock.rsp_has_data,
+                          sock.rsp_poison, sock.rsp_buffer, sock_snp.req_valid, sock_snp.req_opcode,
+                          sock_snp.req_tag, sock_snp.req_addr, sock_snp.req_has_data, sock_snp.req_buffer,
+                          inv_found};
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule
