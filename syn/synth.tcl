@@ -1,0 +1,83 @@
+# Synthesis to ASAP7 standard cells
+
+# Read the settings from make
+set top        $::env(SYN_TOP)
+set params     $::env(SYN_PARAMS)
+set out        $::env(SYN_OUT)
+set abc_ps     $::env(SYN_ABC_PS)
+set std_libs   $::env(SYN_STD_LIBS)
+set macros     $::env(SYN_MACROS)
+set dont_use   {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# Print a step to the terminal and the log
+proc step {message} {
+  puts "synth: $message"
+  yosys log "synth: $message"
+}
+
+# Build the option lists
+set lib_args {}
+foreach lib $std_libs {
+  lappend lib_args -liberty $lib
+}
+set dont_use_args {}
+foreach cell $dont_use {
+  lappend dont_use_args -dont_use $cell
+}
+set param_args {}
+foreach param $params {
+  lappend param_args -G $param
+}
+set macro_args {}
+foreach macro $macros {
+  lappend macro_args --blackboxed-module $macro
+}
+
+# Read the design with the RAM macros as black boxes
+step "reading $top $params"
+yosys read_slang -DSYNTHESIS -f rtl/bnc.f -f rtl/bnc_sim_macros.f \
+  --allow-toplevel-iface-ports {*}$macro_args --top $top {*}$param_args
+yosys hierarchy -check -top $top
+
+# Load the cells as black boxes, so that checks know their pins
+foreach lib $std_libs {
+  yosys read_liberty -lib $lib
+}
+
+# Optimize at word level and flatten
+step "coarse optimization"
+yosys synth -top $top -flatten -run :fine
+yosys opt -fast -full
+yosys memory_map
+yosys opt -full
+yosys techmap
+yosys opt -fast
+
+# Map the flip-flops, which have no enable or reset in this library
+step "mapping flip-flops"
+yosys dfflegalize -cell {$_DFF_P_} 01
+yosys rename -wire
+yosys dfflibmap {*}$lib_args {*}$dont_use_args
+yosys opt
+
+# Map the logic for the clock period less the register overhead, which abc
+# does not see
+step "mapping logic with abc for $abc_ps ps"
+set constr [open $out/abc.constr w]
+puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constr "set_load 3.898"
+close $constr
+yosys abc -D $abc_ps -constr $out/abc.constr {*}$lib_args {*}$dont_use_args
+yosys opt_clean -purge
+
+# Tie constants and clean up the netlist
+yosys setundef -zero -undriven
+yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+yosys splitnets
+yosys opt_clean -purge
+yosys check -assert
+
+# Report the cells, with macros listed but without area
+yosys tee -o $out/area.rpt stat {*}$lib_args
+yosys write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
+step "wrote $out/netlist.v"
