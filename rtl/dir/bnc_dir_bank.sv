@@ -126,7 +126,7 @@ module bnc_dir_bank
   logic                        mod_insert_q;
   logic       [ DIR_WAY_W-1:0] mod_insert_way_q;
   logic       [  DIR_WAYS-1:0] mod_remove_q;
-  logic       [MarkCountW-1:0] mod_removed_q;
+  logic       [MarkCountW-1:0] mod_removed;
   logic                        mod_hit_q;
   logic                        mod_unknown_q;
   logic       [ DIR_WAY_W-1:0] mod_way_q;
@@ -555,13 +555,16 @@ module bnc_dir_bank
     end
     insert_needed = !MARKS_IN_RAM && |(applied_mask & ~old_mask);
     table_room = (32'(mark_count) + 32'(mod_valid_q && mod_insert_q) + 32'(wr_valid_q && wr_insert_q))
-                 < (MARK_ENTRIES + 32'(mod_valid_q ? mod_removed_q : '0) + 32'(wr_valid_q ? wr_removed_q : '0));
+                 < (MARK_ENTRIES + 32'(mod_valid_q ? mod_removed : '0) + 32'(wr_valid_q ? wr_removed_q : '0));
     blocked = insert_needed && !table_room;
     next_ways = blocked ? scrubbed : applied;
     for (int way = 0; way < DIR_WAYS; way++) begin
       next_mask[way] = |next_ways[way].marks;
     end
   end
+
+  // Count the removed marks a stage late to keep the count off the row update path
+  assign mod_removed = MarkCountW'(unsigned'($countones(mod_remove_q)));
 
   // Register the response and the new row
   always_ff @(posedge clk) begin
@@ -587,9 +590,6 @@ module bnc_dir_bank
       mod_insert_q <= !MARKS_IN_RAM && |(next_mask & ~old_mask);
       mod_insert_way_q <= target;
       mod_remove_q <= MARKS_IN_RAM ? '0 : old_mask & ~next_mask;
-      mod_removed_q <= MarkCountW'(unsigned'($countones(
-          MARKS_IN_RAM ? '0 : old_mask & ~next_mask
-      )));
       mod_hit_q <= hit;
       mod_unknown_q <= !hit && |dead;
       mod_way_q <= (hit || (allocated && !blocked)) ? target : '0;
@@ -690,7 +690,7 @@ module bnc_dir_bank
       wr_insert_q     <= mod_insert_q;
       wr_insert_way_q <= mod_insert_way_q;
       wr_remove_q     <= mod_remove_q;
-      wr_removed_q    <= mod_removed_q;
+      wr_removed_q    <= mod_removed;
     end
   end
 
