@@ -1,0 +1,188 @@
+// Transaction-level reference model
+
+typedef enum int {
+  OP_LOAD  = 0,
+  OP_STORE = 1,
+  OP_EVICT = 2
+} tb_op_kind_e;
+
+// One core operation, from issue to completion
+class tb_cop;
+  longint unsigned id;
+  int agent;
+  int core;
+  tb_op_kind_e kind;
+  line_addr_t line;
+  longint unsigned issue;
+  longint unsigned done_at;
+  longint unsigned token;
+  longint unsigned seen;
+  bit done;
+  bit started;
+endclass
+
+class tb_write;
+  longint unsigned cycle;
+  longint unsigned token;
+endclass
+
+class tb_ref;
+  tb_write history[line_addr_t][$];
+  mesi_e holders[line_addr_t][int];
+  tb_cop open_ops[longint unsigned];
+  longint unsigned next_id;
+  longint unsigned last_progress;
+  longint unsigned completed;
+  longint unsigned loads_checked;
+  longint unsigned writes;
+  longint unsigned bound;
+  longint unsigned worst;
+
+  function new(longint unsigned completion_bound);
+    bound = completion_bound;
+    clear();
+  endfunction
+
+  // Restart with the machine after a reset
+  function void clear();
+    history.delete();
+    holders.delete();
+    open_ops.delete();
+    next_id = 1;
+    last_progress = tb_cycle;
+  endfunction
+
+  function int unsigned outstanding();
+    return open_ops.num();
+  endfunction
+
+  // Register a new operation
+  function void issue(tb_cop op);
+    op.id = next_id++;
+    op.issue = tb_cycle;
+    op.done = 0;
+    open_ops[op.id] = op;
+  endfunction
+
+  // Retire an operation exactly once and within the bound
+  function void complete(tb_cop op);
+    longint unsigned took;
+    if (!open_ops.exists(op.id))
+      tb_fail($sformatf(
+              "operation %0d (agent %0d %s line %h) completed twice or never issued",
+              op.id,
+              op.agent,
+              op.kind.name(),
+              op.line
+              ));
+    open_ops.delete(op.id);
+    op.done = 1;
+    op.done_at = tb_cycle;
+    took = tb_cycle - op.issue;
+    if (took > worst) worst = took;
+    if (took > bound)
+      tb_fail($sformatf(
+              "agent %0d %s line %h took %0d cycles, over the bound of %0d",
+              op.agent,
+              op.kind.name(),
+              op.line,
+              took,
+              bound
+              ));
+    completed++;
+    last_progress = tb_cycle;
+  endfunction
+
+  // Record a write that became visible at this cycle
+  function void write(int agent, line_addr_t line, longint unsigned token);
+    tb_write entry;
+    if (!holders.exists(line) || !holders[line].exists(agent) || holders[line][agent] != MESI_M)
+      tb_fail($sformatf("agent %0d writes line %h without holding it in M", agent, line));
+    entry = new();
+    entry.cycle = tb_cycle;
+    entry.token = token;
+    history[line].push_back(entry);
+    writes++;
+    prune(line);
+  endfunction
+
+  // Check a load against the writes current between its issue and completion
+  function void check_load(tb_cop op, line_data_t data);
+    longint unsigned token;
+    bit found;
+    longint unsigned base;
+    token = tb_token_of(data);
+    if (!tb_pattern_ok(data))
+      tb_fail($sformatf(
+              "agent %0d load of line %h returned a torn line (word 0 %h)", op.agent, op.line, token
+              ));
+    base  = tb_init_token(op.line);
+    found = 0;
+    if (history.exists(op.line)) begin
+      foreach (history[op.line][i]) begin
+        if (history[op.line][i].cycle <= op.issue) base = history[op.line][i].token;
+        else if (history[op.line][i].cycle <= tb_cycle && history[op.line][i].token == token)
+          found = 1;
+      end
+    end
+    if (token == base) found = 1;
+    if (!found)
+      tb_fail($sformatf(
+              "agent %0d load of line %h issued at %0d returned %h, expected %h or a later write",
+              op.agent,
+              op.line,
+              op.issue,
+              token,
+              base
+              ));
+    op.seen = token;
+    loads_checked++;
+  endfunction
+
+  // Track cache states: one writer or many readers per line, machine-wide
+  function void set_state(int agent, line_addr_t line, mesi_e state);
+    if (state == MESI_I) begin
+      if (holders.exists(line)) holders[line].delete(agent);
+      return;
+    end
+    if (holders.exists(line)) begin
+      foreach (holders[line][other]) begin
+        if (other == agent) continue;
+        if (state inside {MESI_M, MESI_E} || holders[line][other] inside {MESI_M, MESI_E})
+          tb_fail($sformatf(
+                  "line %h: agent %0d takes %s while agent %0d holds %s",
+                  line,
+                  agent,
+                  state.name(),
+                  other,
+                  holders[line][other].name()
+                  ));
+      end
+    end
+    holders[line][agent] = state;
+  endfunction
+
+  // Drop writes that no open load can still see
+  function void prune(line_addr_t line);
+    longint unsigned oldest;
+    if (history[line].size() < 32) return;
+    oldest = tb_cycle;
+    foreach (open_ops[id]) if (open_ops[id].issue < oldest) oldest = open_ops[id].issue;
+    while (history[line].size() > 1 && history[line][1].cycle <= oldest)
+    void'(history[line].pop_front());
+  endfunction
+
+  // Report operations still open at the end of a run
+  function void check_drained(string where);
+    foreach (open_ops[id]) begin
+      tb_fail($sformatf(
+              "%s: agent %0d %s line %h issued at %0d never completed",
+              where,
+              open_ops[id].agent,
+              open_ops[id].kind.name(),
+              open_ops[id].line,
+              open_ops[id].issue
+              ));
+    end
+  endfunction
+endclass

@@ -1,0 +1,370 @@
+// Self-tests of the testbench models
+
+module bnc_tb_selftest;
+  import bnc_pkg::*;
+  import bnc_tb_pkg::*;
+
+  string test;
+  longint unsigned seed;
+
+  function automatic bit contains(string text, string part);
+    for (int i = 0; i + part.len() <= text.len(); i++)
+    if (text.substr(i, i + part.len() - 1) == part) return 1;
+    return 0;
+  endfunction
+
+  // Byte-table CRC-32C, written apart from the bit-serial model to check it
+  function automatic logic [31:0] table_crc(input byte unsigned bytes[$]);
+    logic [31:0] table_entry[256];
+    logic [31:0] crc;
+    for (int i = 0; i < 256; i++) begin
+      crc = 32'(i);
+      repeat (8) crc = crc[0] ? (crc >> 1) ^ 32'h82F6_3B78 : crc >> 1;
+      table_entry[i] = crc;
+    end
+    crc = '1;
+    foreach (bytes[i]) crc = table_entry[(crc^32'(bytes[i]))&32'hFF] ^ (crc >> 8);
+    return ~crc;
+  endfunction
+
+  task automatic run_crc();
+    logic [1023:0] bits;
+    byte unsigned bytes[$];
+    string text;
+    tb_rng rng;
+    text = "123456789";
+    bits = '0;
+    for (int i = 0; i < 9; i++) bits[i*8+:8] = text[i];
+    if (tb_crc32c(bits, 72) != 32'hE306_9283)
+      tb_fail($sformatf("CRC-32C of 123456789 is %h, expected e3069283", tb_crc32c(bits, 72)));
+    if (tb_flit_crc('0) != 32'h9F5B_8D62)
+      tb_fail($sformatf("CRC-32C of 400 zero bits is %h, expected 9f5b8d62", tb_flit_crc('0)));
+    rng = new(seed);
+    for (int trial = 0; trial < 200; trial++) begin
+      int count;
+      count = 1 + rng.below(120);
+      bits  = '0;
+      bytes.delete();
+      for (int i = 0; i < count; i++) begin
+        bytes.push_back(8'(rng.next()));
+        bits[i*8+:8] = bytes[i];
+      end
+      if (tb_crc32c(bits, count * 8) != table_crc(bytes))
+        tb_fail($sformatf("bit-serial and table CRC differ on %0d bytes", count));
+    end
+    $display("crc: known answer and 200 random vectors agree");
+  endtask
+
+  // Two link ends back to back, random flits both ways, errors on every kind
+  task automatic run_link();
+    tb_fab_link ends[2];
+    tb_rng rng;
+    longint unsigned sent_count[2];
+    longint unsigned got_count[2];
+    bit valid[2];
+    fab_flit_t flit[2];
+    longint unsigned budget;
+    rng = new(seed);
+    ends[0] = new("link A", seed + 1);
+    ends[1] = new("link B", seed + 2);
+    ends[0].replay_depth = 16;
+    ends[1].replay_timeout = 64;
+    ends[0].replay_timeout = 64;
+    ends[0].up = 1;
+    for (int v = 0; v < FAB_VNETS; v++)
+      ends[0].credit_out[v] = fab_credit_t'(ends[0].rx_capacity[v]);
+    sent_count = '{0, 0};
+    got_count = '{0, 0};
+    budget = 10000;
+    for (int cyc = 0; cyc < 60000; cyc++) begin
+      if (got_count[0] == budget && got_count[1] == budget) break;
+      tb_cycle++;
+      for (int e = 0; e < 2; e++) begin
+        int v;
+        v = rng.below(FAB_VNETS);
+        if (sent_count[e] < budget && rng.chance(70) && ends[e].can_send(v, 1)) begin
+          fab_flit_t out;
+          out = '0;
+          out.sb.ftype = FT_CTRL;
+          out.sb.vnet = vnet_e'(v);
+          out.payload = BEAT_W'(sent_count[e]);
+          out.sb.hdr.addr = pa_t'(sent_count[e]);
+          ends[e].queue_flit(out);
+          sent_count[e]++;
+        end
+        if (sent_count[e] < budget && rng.chance(3))
+          ends[e].inject(tb_corrupt_e'(rng.below(4)), rng.below(3));
+      end
+      for (int e = 0; e < 2; e++) begin
+        ends[e].tick();
+        ends[e].tx_cycle(valid[e], flit[e]);
+      end
+      for (int e = 0; e < 2; e++) begin
+        ends[1-e].rx_cycle(valid[e], flit[e]);
+        while (ends[1-e].rx_out.size() != 0) begin
+          fab_flit_t in_flit;
+          in_flit = ends[1-e].rx_out.pop_front();
+          if (in_flit.payload != BEAT_W'(got_count[e]))
+            tb_fail($sformatf(
+                    "link %0d delivered flit %0d where %0d was due",
+                    e,
+                    in_flit.payload[31:0],
+                    got_count[e]
+                    ));
+          got_count[e]++;
+          ends[1-e].free(int'(in_flit.sb.vnet), 1);
+        end
+      end
+    end
+    for (int e = 0; e < 2; e++) begin
+      if (got_count[e] != sent_count[e] || sent_count[e] < budget)
+        tb_fail($sformatf("link %0d sent %0d, delivered %0d", e, sent_count[e], got_count[e]));
+      $display(
+          "link %0d: %0d flits in order, %0d corrupted, %0d naks sent, %0d timer replays, %0d replayed",
+          e, got_count[e], ends[e].corrupted, ends[1-e].naks_sent, ends[e].timer_replays,
+          ends[e].sent_replay);
+      if (ends[e].corrupted == 0 || ends[e].sent_replay == 0)
+        tb_fail($sformatf("link %0d saw no error or replay", e));
+    end
+  endtask
+
+  // Node stubs with their own link ends send random packets through the switch
+  task automatic run_switch();
+    tb_switch sw;
+    tb_fab_link stubs[4][FAB_PORTS];
+    tb_pkt partial[4][FAB_PORTS][FAB_VNETS];
+    longint unsigned expect_token[string];
+    longint unsigned sent;
+    longint unsigned got;
+    tb_rng rng;
+    rng = new(seed);
+    sw = new(4, seed + 10);
+    sw.reorder = 1;
+    sw.latency_min = '{2, 2, 2};
+    sw.latency_max = '{40, 20, 30};
+    sw.credit_hold_pct = 30;
+    sw.cross_ports = 1;
+    sw.strict = 0;
+    for (int n = 0; n < 4; n++)
+      for (int p = 0; p < FAB_PORTS; p++) begin
+        stubs[n][p] = new($sformatf("stub %0d.%0d", n, p), seed + 64'(20 + n * 2 + p));
+        stubs[n][p].up = 1;
+        for (int v = 0; v < FAB_VNETS; v++)
+        stubs[n][p].credit_out[v] = fab_credit_t'(stubs[n][p].rx_capacity[v]);
+        for (int v = 0; v < FAB_VNETS; v++) partial[n][p][v] = null;
+      end
+    sent = 0;
+    got  = 0;
+    for (int cyc = 0; cyc < 40000; cyc++) begin
+      tb_cycle++;
+      for (int n = 0; n < 4; n++)
+      for (int p = 0; p < FAB_PORTS; p++) begin
+        bit up_valid;
+        bit down_valid;
+        fab_flit_t up_flit;
+        fab_flit_t down_flit;
+        tb_fab_link stub;
+        stub = stubs[n][p];
+
+        // Offer a random packet
+        if (cyc < 30000 && rng.chance(30)) begin
+          fab_flit_t flit;
+          fab_op_e   opcode;
+          fab_op_e   choices[9];
+          choices = '{
+              F_RD_SHARED,
+              F_RD_OWN,
+              F_PUTM,
+              F_FWD_RD_SHARED,
+              F_INV,
+              F_DATA_S,
+              F_DATA_M,
+              F_INV_ACK,
+              F_WB_ACK
+          };
+          opcode = choices[rng.below(9)];
+          if (stub.can_send(int'(vnet_of(opcode)), fab_has_data(opcode) ? 2 : 1)) begin
+            flit = '0;
+            flit.sb.vnet = vnet_of(opcode);
+            flit.sb.hdr.opcode = opcode;
+            flit.sb.hdr.src = node_t'(n);
+            flit.sb.hdr.dst = node_t'((n + 1 + rng.below(3)) % 4);
+            flit.sb.hdr.addr = pa_t'(sent);
+            flit.sb.ftype = fab_has_data(opcode) ? FT_DHEAD : FT_CTRL;
+            flit.payload = {4{64'(sent) ^ 64'hABCD}};
+            stub.queue_flit(flit);
+            if (fab_has_data(opcode)) begin
+              flit.sb.ftype = FT_DTAIL;
+              flit.payload  = ~flit.payload;
+              stub.queue_flit(flit);
+            end
+            expect_token[$sformatf("%0d", sent)] = sent;
+            sent++;
+          end
+        end
+        if (rng.chance(1)) stub.inject(tb_corrupt_e'(rng.below(4)), rng.below(4));
+        if (rng.chance(1)) sw.ports[n][p].inject(tb_corrupt_e'(rng.below(4)), rng.below(4));
+
+        stub.tick();
+        stub.tx_cycle(up_valid, up_flit);
+        sw.port_cycle(n, p, up_valid, up_flit, down_valid, down_flit);
+        stub.rx_cycle(down_valid, down_flit);
+
+        // Check what arrives
+        while (stub.rx_out.size() != 0) begin
+          fab_flit_t flit;
+          int v;
+          string key;
+          flit = stub.rx_out.pop_front();
+          v = int'(flit.sb.vnet);
+          stub.free(v, 1);
+          if (flit.sb.ftype == FT_DTAIL) begin
+            if (partial[n][p][v] == null) tb_fail("switch delivered a tail without a head");
+            if (flit.payload != ~partial[n][p][v].beat[0])
+              tb_fail("switch delivered a data tail that does not match its head");
+            partial[n][p][v] = null;
+            continue;
+          end
+          if (int'(flit.sb.hdr.dst) != n)
+            tb_fail($sformatf(
+                    "switch delivered a packet for node %0d to node %0d", flit.sb.hdr.dst, n));
+          key = $sformatf("%0d", flit.sb.hdr.addr);
+          if (!expect_token.exists(key))
+            tb_fail($sformatf("switch delivered packet %0s twice or never sent", key));
+          if (flit.payload != {4{64'(expect_token[key]) ^ 64'hABCD}})
+            tb_fail($sformatf("switch delivered packet %0s with a changed payload", key));
+          expect_token.delete(key);
+          got++;
+          if (flit.sb.ftype == FT_DHEAD) begin
+            partial[n][p][v] = new();
+            partial[n][p][v].beat[0] = flit.payload;
+          end
+        end
+      end
+    end
+    if (expect_token.num() != 0 || got != sent)
+      tb_fail($sformatf("switch lost packets: sent %0d, delivered %0d", sent, got));
+    $display("switch: %0d packets delivered once each with reordering, latency and CRC errors",
+             got);
+  endtask
+
+  // Socket model against the behavioral controller stand-in
+  task automatic run_socket(bit plant_stale, bit plant_late);
+    tb_ref reference;
+    tb_socket socket;
+    tb_standin standin;
+    bit socket_valid;
+    bit standin_valid;
+    sl_flit_t socket_flit;
+    sl_flit_t standin_flit;
+    bit up_valid[$];
+    bit down_valid[$];
+    sl_flit_t up_flit[$];
+    sl_flit_t down_flit[$];
+    reference = new(20000);
+    repeat (6) begin
+      up_valid.push_back(0);
+      down_valid.push_back(0);
+      up_flit.push_back('0);
+      down_flit.push_back('0);
+    end
+    socket = new(0, reference, seed);
+    standin = new(1, reference, seed + 7);
+    socket.mem_latency = 12;
+    socket.rx_stall_pct = '{30, 20, 20, 20};
+    socket.tx_idle_pct = 10;
+    socket.defer_pct = 50;
+    for (int i = 0; i < 12; i++) begin
+      socket.random_lines.push_back(tb_line(1, i));
+      standin.remote_lines.push_back(tb_line(1, i));
+    end
+    standin.request_pct = 6;
+    for (int i = 0; i < 6; i++) begin
+      socket.random_lines.push_back(tb_line(0, i));
+      standin.local_lines.push_back(tb_line(0, i));
+    end
+    socket.random_on = 1;
+    socket.random_ops_left = 6000;
+    if (plant_stale) begin
+      tb_expect_failure = 1;
+      standin.stale_pct = 20;
+    end
+    if (plant_late) begin
+      tb_expect_failure = 1;
+      standin.late_pct  = 5;
+    end
+    socket_valid  = 0;
+    standin_valid = 0;
+    socket_flit   = '0;
+    standin_flit  = '0;
+    for (int cyc = 0; cyc < 400000; cyc++) begin
+      bit next_socket_valid;
+      bit next_standin_valid;
+      sl_flit_t next_socket_flit;
+      sl_flit_t next_standin_flit;
+      tb_cycle++;
+      socket.cycle(standin_valid, standin_flit, next_socket_valid, next_socket_flit);
+      standin.cycle(socket_valid, socket_flit, next_standin_valid, next_standin_flit);
+      // Wire delay both ways widens the windows in which messages cross
+      up_valid.push_back(next_socket_valid);
+      up_flit.push_back(next_socket_flit);
+      down_valid.push_back(next_standin_valid);
+      down_flit.push_back(next_standin_flit);
+      socket_valid  = up_valid.pop_front();
+      socket_flit   = up_flit.pop_front();
+      standin_valid = down_valid.pop_front();
+      standin_flit  = down_flit.pop_front();
+      if (socket.random_ops_left == 0 && reference.outstanding() == 0) begin
+        standin.snoop_pct   = 0;
+        standin.request_pct = 0;
+      end
+      if (socket.random_ops_left == 0 && reference.outstanding() == 0 && cyc % 1000 == 0) break;
+      if ((plant_stale || plant_late) && tb_caught != 0) break;
+      if (tb_cycle - reference.last_progress > 5000 && reference.outstanding() != 0)
+        tb_fail(
+            $sformatf(
+            "watchdog: no operation completed for 5000 cycles, %0d open", reference.outstanding()));
+    end
+    if (plant_stale) begin
+      tb_expect_failure = 0;
+      if (tb_caught == 0) tb_fail("the reference model missed stale read data from the stand-in");
+      if (!contains(tb_caught_reason, "load of line"))
+        tb_fail($sformatf("stale data caught by the wrong check: %s", tb_caught_reason));
+      return;
+    end
+    if (plant_late) begin
+      tb_expect_failure = 0;
+      if (tb_caught == 0) tb_fail("the socket model missed a late first response");
+      if (!contains(tb_caught_reason, "no first response within"))
+        tb_fail($sformatf("late response caught by the wrong check: %s", tb_caught_reason));
+      return;
+    end
+    reference.check_drained("socket self-test");
+    if (socket.random_ops_left != 0) tb_fail("socket self-test ran out of cycles");
+    $display(
+        "socket: %0d operations, %0d loads checked, %0d writes, %0d requests sent, %0d snoops answered, stand-in sent %0d snoops and %0d requests, worst %0d cycles",
+        reference.completed, reference.loads_checked, reference.writes, socket.requests_sent,
+        socket.snoops_answered, standin.snoops_sent, standin.requests_sent, reference.worst);
+    if (standin.snoops_sent == 0 || standin.requests_sent == 0 || reference.loads_checked == 0)
+      tb_fail("socket self-test exercised too little");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test)) test = "top_selftest_crc";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    tb_test_name = test;
+    tb_verbose   = $test$plusargs("verbose");
+    $display("running %s seed %0d", test, seed);
+    case (test)
+      "top_selftest_crc": run_crc();
+      "top_selftest_link": run_link();
+      "top_selftest_switch": run_switch();
+      "top_selftest_socket": run_socket(0, 0);
+      "top_selftest_socket_stale": run_socket(1, 0);
+      "top_selftest_socket_late": run_socket(0, 1);
+      default: tb_fail("unknown self-test");
+    endcase
+    $display("PASS %s", test);
+    $finish;
+  end
+endmodule

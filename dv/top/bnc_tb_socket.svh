@@ -1,0 +1,1337 @@
+// Socket model: four MESI caches, memory, ordering point and socket link
+
+typedef enum int {
+  LT_CORE_LOAD,
+  LT_CORE_STORE,
+  LT_CTRL_READ
+} tb_ltxn_kind_e;
+
+typedef enum int {
+  LP_SNOOP,
+  LP_MEMORY
+} tb_ltxn_phase_e;
+
+// Ordering point transaction on a local line
+class tb_ltxn;
+  tb_ltxn_kind_e kind;
+  tb_ltxn_phase_e phase;
+  longint unsigned ready_at;
+  tb_cop op;
+  sl_msg_t request;
+  bit defer_sent;
+endclass
+
+// Socket view of one line
+class tb_sline;
+  line_addr_t line;
+  bit local_line;
+  mesi_e core_state[4];
+  line_data_t data;
+  bit dirty;
+  // Remote lines: permission granted by the controller. Local lines: what the
+  // controller may hold.
+  mesi_e perm;
+  line_data_t memory;
+  // Remote line requests outstanding
+  int reads_out;
+  bit own_out;
+  bit upgrade_out;
+  bit upgrade_lost;
+  bit wb_out;
+  bit evict_out;
+  line_data_t wb_data;
+  int compack_unsent;
+  // Local line ordering point
+  tb_ltxn txn;
+  bit snoop_out;
+  bit compack_wait;
+  int ctrl_queued;
+
+  function bit any_core();
+    foreach (core_state[c]) if (core_state[c] != MESI_I) return 1;
+    return 0;
+  endfunction
+
+  function int holders_except(int core);
+    int count;
+    count = 0;
+    foreach (core_state[c]) if (c != core && core_state[c] != MESI_I) count++;
+    return count;
+  endfunction
+
+  function bit remote_busy();
+    return reads_out != 0 || own_out || wb_out || evict_out;
+  endfunction
+endclass
+
+// Request or snoop the socket has sent and not yet seen answered
+class tb_sreq;
+  sl_op_e opcode;
+  sl_tag_t tag;
+  line_addr_t line;
+  tb_cop op;
+  longint unsigned sent;
+  int waited;
+  bit first_seen;
+  bit deferred;
+  int beats;
+  line_data_t data;
+  bit poison;
+endclass
+
+// Response message or data beat, kept in arrival order
+typedef struct packed {
+  logic is_data;
+  sl_msg_t msg;
+  sl_dat_t dat;
+} tb_rx_item_t;
+
+// Data arriving from the controller, collected by kind and tag
+class tb_beats;
+  int count;
+  line_data_t data;
+  bit poison;
+  mesi_e state;
+  bit error;
+endclass
+
+class tb_socket;
+  int node;
+  tb_ref model;
+  tb_rng rng;
+
+  // Settings
+  int mem_latency = 20;
+  int rx_stall_pct[4] = '{0, 0, 0, 0};
+  bit rx_hold[4] = '{0, 0, 0, 0};
+  int tx_idle_pct = 0;
+  int defer_pct = 100;
+  int rx_capacity[4] = '{6, 6, 6, 4};
+  int first_rsp_bound = SL_FIRST_RSP_BOUND;
+  int completion_bound = REQ_COMPLETION_BOUND;
+  // Offer the socket's credits right after reset instead of after the controller's
+  bit early_credits = 0;
+  // Answer a snoop of a line held in M by first sending WbMtoI for it
+  bit wb_on_snoop = 0;
+  line_addr_t wb_on_snoop_line;
+
+  // Random traffic
+  bit random_on = 0;
+  int random_ops_left = 0;
+  line_addr_t random_lines[$];
+  int store_pct = 35;
+  int evict_pct = 15;
+
+  // Line and request state
+  tb_sline lines[line_addr_t];
+  tb_sreq sreqs[int];
+  bit tags_held[int];
+  int open_beat_tag;
+  sl_dat_op_e open_beat_op;
+  longint unsigned ctrl_cmp_sent[int];
+  int ctrl_cmp_waited[int];
+  bit ctrl_snoop_open[line_addr_t];
+  line_addr_t ctrl_snoop_tag[int];
+  int ctrl_request_open[line_addr_t];
+  tb_beats in_beats[string];
+  tb_cop current[4];
+  tb_cop script[4][$];
+  tb_ltxn ctrl_txns[$];
+  int next_tag;
+  int next_snoop_tag;
+  longint unsigned write_count;
+  sl_msg_t wb_msgs[int];
+  line_data_t wb_datas[int];
+  line_addr_t ctrl_compack[int];
+  bit wb_crossed[int];
+  bit ctrl_compack_optional[int];
+
+  // Link state
+  bit link_up;
+  bit credits_offered;
+  int tx_credit[4];
+  int granted[4];
+  int to_return[4];
+  sl_msg_t rx_msg_q[3][$];
+  tb_rx_item_t rx_rsp_q[$];
+  sl_msg_t tx_msg_q[3][$];
+  sl_dat_t tx_dat_q[$];
+
+  // Statistics
+  longint unsigned flits_sent;
+  longint unsigned flits_received;
+  longint unsigned requests_sent;
+  longint unsigned snoops_answered;
+  longint unsigned ops_done;
+  longint unsigned wb_dropped;
+  longint unsigned defers;
+  int ctrl_writebacks[line_addr_t];
+  longint unsigned use_once;
+  longint unsigned dataless_grants;
+
+  function new(int node_id, tb_ref model_in, longint unsigned seed);
+    node  = node_id;
+    model = model_in;
+    rng   = new(seed);
+    reset();
+  endfunction
+
+  // Restart with the machine
+  function void reset();
+    lines.delete();
+    sreqs.delete();
+    tags_held.delete();
+    ctrl_cmp_sent.delete();
+    ctrl_cmp_waited.delete();
+    ctrl_snoop_open.delete();
+    ctrl_snoop_tag.delete();
+    ctrl_writebacks.delete();
+    ctrl_request_open.delete();
+    open_beat_tag = -1;
+    in_beats.delete();
+    ctrl_txns.delete();
+    foreach (current[c]) begin
+      current[c] = null;
+      script[c].delete();
+    end
+    for (int ch = 0; ch < 4; ch++) begin
+      tx_credit[ch] = 0;
+      granted[ch]   = 0;
+      to_return[ch] = 0;
+    end
+    for (int ch = 0; ch < 3; ch++) begin
+      rx_msg_q[ch].delete();
+      tx_msg_q[ch].delete();
+    end
+    rx_rsp_q.delete();
+    tx_dat_q.delete();
+    wb_msgs.delete();
+    wb_datas.delete();
+    wb_crossed.delete();
+    ctrl_compack.delete();
+    link_up = 0;
+    credits_offered = 0;
+    next_tag = 0;
+    next_snoop_tag = 0;
+    random_on = 0;
+  endfunction
+
+  function int agent_of(int core);
+    return node * 4 + core;
+  endfunction
+
+  function tb_sline get_line(line_addr_t line);
+    tb_sline entry;
+    if (lines.exists(line)) return lines[line];
+    entry = new();
+    entry.line = line;
+    entry.local_line = tb_home_of(line) == node;
+    foreach (entry.core_state[c]) entry.core_state[c] = MESI_I;
+    entry.perm   = MESI_I;
+    entry.memory = tb_pattern(tb_init_token(line));
+    entry.data   = entry.memory;
+    lines[line]  = entry;
+    return entry;
+  endfunction
+
+  function void set_core(tb_sline entry, int core, mesi_e state);
+    if (entry.core_state[core] == state) return;
+    entry.core_state[core] = state;
+    model.set_state(agent_of(core), entry.line, state);
+  endfunction
+
+  // Queue a core operation; directed tests use this
+  function tb_cop push_op(int core, tb_op_kind_e kind, line_addr_t line);
+    tb_cop op;
+    op = new();
+    op.agent = agent_of(core);
+    op.core = core;
+    op.kind = kind;
+    op.line = line;
+    script[core].push_back(op);
+    return op;
+  endfunction
+
+  // True once a request of this kind for the line has left the socket
+  function bit request_left(sl_op_e opcode, line_addr_t line);
+    foreach (sreqs[tag])
+    if (sreqs[tag].opcode == opcode && sreqs[tag].line == line && sreqs[tag].sent != 0) return 1;
+    return 0;
+  endfunction
+
+  function mesi_e core_state(int core, line_addr_t line);
+    if (!lines.exists(line)) return MESI_I;
+    return lines[line].core_state[core];
+  endfunction
+
+  function bit idle();
+    foreach (current[c]) if (current[c] != null || script[c].size() != 0) return 0;
+    return ctrl_txns.size() == 0;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Link transmit helpers
+  // ---------------------------------------------------------------------
+
+  function sl_msg_t make_msg(sl_op_e opcode, int tag, line_addr_t line, mesi_e state);
+    sl_msg_t msg;
+    msg = '0;
+    msg.valid = 1;
+    msg.opcode = opcode;
+    msg.tag = sl_tag_t'(tag);
+    msg.addr = pa_of(line);
+    msg.state = state;
+    return msg;
+  endfunction
+
+  function void send_msg(sl_msg_t msg);
+    if (tb_verbose)
+      tb_note($sformatf(
+              "socket %0d queues %s tag %0d line %h state %s",
+              node,
+              msg.opcode.name(),
+              msg.tag,
+              line_of(
+                  msg.addr
+              ),
+              msg.state.name()
+              ));
+    tx_msg_q[sl_chan_of(msg.opcode)].push_back(msg);
+  endfunction
+
+  function void send_data(sl_dat_op_e opcode, int tag, mesi_e state, line_data_t data);
+    sl_dat_t beat;
+    for (int b = 0; b < BEATS_PER_LINE; b++) begin
+      beat = '0;
+      beat.valid = 1;
+      beat.opcode = opcode;
+      beat.tag = sl_tag_t'(tag);
+      beat.beat = BEAT_IDX_W'(b);
+      beat.state = state;
+      beat.data = data[b*BEAT_W+:BEAT_W];
+      tx_dat_q.push_back(beat);
+    end
+  endfunction
+
+  function int alloc_tag();
+    for (int i = 0; i < TB_SREQ_TAGS; i++) begin
+      int tag;
+      tag = (next_tag + i) % TB_SREQ_TAGS;
+      if (!sreqs.exists(tag) && !tags_held.exists(tag)) begin
+        next_tag = (tag + 1) % TB_SREQ_TAGS;
+        return tag;
+      end
+    end
+    return -1;
+  endfunction
+
+  function int alloc_snoop_tag();
+    for (int i = 0; i < TB_SSNP_TAGS; i++) begin
+      int tag;
+      tag = TB_SSNP_TAG0 + (next_snoop_tag + i) % TB_SSNP_TAGS;
+      if (!sreqs.exists(tag)) begin
+        next_snoop_tag = (tag - TB_SSNP_TAG0 + 1) % TB_SSNP_TAGS;
+        return tag;
+      end
+    end
+    return -1;
+  endfunction
+
+  function tb_sreq issue_request(sl_op_e opcode, line_addr_t line, tb_cop op, bit snoop);
+    tb_sreq request;
+    int tag;
+    tag = snoop ? alloc_snoop_tag() : alloc_tag();
+    if (tag < 0) return null;
+    request = new();
+    request.opcode = opcode;
+    request.tag = sl_tag_t'(tag);
+    request.line = line;
+    request.op = op;
+    request.sent = 0;
+    sreqs[tag] = request;
+    send_msg(make_msg(opcode, tag, line, MESI_I));
+    requests_sent++;
+    if (tb_verbose)
+      tb_note($sformatf("socket %0d sends %s tag %0d line %h", node, opcode.name(), tag, line));
+    return request;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Remote lines: completions from the controller
+  // ---------------------------------------------------------------------
+
+  function void first_response(tb_sreq request, string what);
+    if (request.first_seen) return;
+    request.first_seen = 1;
+  endfunction
+
+  function void queue_compack(tb_sreq request);
+    sl_msg_t msg;
+    tb_sline entry;
+    if (!(request.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE})) return;
+    msg = make_msg(SL_COMP_ACK, int'(request.tag), request.line, MESI_I);
+    send_msg(msg);
+    tags_held[int'(request.tag)] = 1;
+    entry = get_line(request.line);
+    entry.compack_unsent++;
+  endfunction
+
+  // Data or Cmp completing one of the socket's own requests
+  function void complete_request(tb_sreq request, bit with_data, line_data_t data, mesi_e state,
+                                 bit error);
+    tb_sline entry;
+    tb_cop   op;
+    entry = get_line(request.line);
+    op = request.op;
+    first_response(request, "completion");
+    if (error)
+      tb_fail(
+          $sformatf(
+          "socket %0d %s line %h completed with an error", node, request.opcode.name(), request.line
+          ));
+    if (state == MESI_E)
+      tb_fail($sformatf("socket %0d %s line %h granted E", node, request.opcode.name(), request.line
+              ));
+    if (request.opcode == SL_RD_SHARED && state == MESI_M)
+      tb_fail($sformatf("socket %0d RdShared line %h granted M", node, request.line));
+    if (request.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE} && !request.deferred)
+      tb_fail($sformatf(
+              "socket %0d %s line %h completed without a Defer",
+              node,
+              request.opcode.name(),
+              request.line
+              ));
+    if (tb_verbose)
+      tb_note($sformatf(
+              "socket %0d completion %s tag %0d line %h state %s data %0d",
+              node,
+              request.opcode.name(),
+              request.tag,
+              request.line,
+              state.name(),
+              with_data
+              ));
+    case (request.opcode)
+      SL_RD_SHARED: begin
+        if (!with_data)
+          tb_fail($sformatf("socket %0d RdShared line %h completed without data", node, request.line
+                  ));
+        entry.reads_out--;
+        model.check_load(op, data);
+        if (state == MESI_I) begin
+          use_once++;
+        end else begin
+          if (entry.any_core() && entry.data != data)
+            tb_fail($sformatf(
+                    "socket %0d line %h: grant data %h differs from the copy held",
+                    node,
+                    request.line,
+                    tb_token_of(
+                        data
+                    )
+                    ));
+          if (!entry.any_core()) entry.data = data;
+          if (state == MESI_M) begin
+            entry.perm = MESI_M;
+            set_core(entry, op.core, entry.holders_except(op.core) == 0 ? MESI_E : MESI_S);
+          end else begin
+            if (entry.perm == MESI_I) entry.perm = MESI_S;
+            set_core(entry, op.core, MESI_S);
+          end
+        end
+        finish_op(op);
+      end
+      SL_RD_OWN, SL_UPGRADE: begin
+        if (state != MESI_M)
+          tb_fail($sformatf(
+                  "socket %0d %s line %h granted %s",
+                  node,
+                  request.opcode.name(),
+                  request.line,
+                  state.name()
+                  ));
+        if (!with_data) begin
+          dataless_grants++;
+          if (request.opcode != SL_UPGRADE || entry.upgrade_lost || entry.perm != MESI_S)
+            tb_fail($sformatf(
+                    "socket %0d %s line %h granted M without data after losing its copy",
+                    node,
+                    request.opcode.name(),
+                    request.line
+                    ));
+        end else begin
+          entry.data = data;
+        end
+        entry.own_out = 0;
+        entry.upgrade_out = 0;
+        entry.upgrade_lost = 0;
+        entry.perm = MESI_M;
+        foreach (entry.core_state[c]) if (c != op.core) set_core(entry, c, MESI_I);
+        set_core(entry, op.core, MESI_M);
+        perform_store(entry, op);
+        finish_op(op);
+      end
+      SL_WB_MTOI, SL_EVICT: begin
+        if (with_data || state != MESI_I)
+          tb_fail($sformatf(
+                  "socket %0d %s line %h completed with data or state %s",
+                  node,
+                  request.opcode.name(),
+                  request.line,
+                  state.name()
+                  ));
+        entry.wb_out = 0;
+        entry.evict_out = 0;
+        finish_op(op);
+      end
+      default:
+      tb_fail($sformatf("socket %0d completion for unexpected %s", node, request.opcode.name()));
+    endcase
+    queue_compack(request);
+  endfunction
+
+  // Answer to a snoop the socket sent for a local line
+  function void snoop_answered(tb_sreq request, bit with_data, line_data_t data, mesi_e state);
+    tb_sline entry;
+    entry = get_line(request.line);
+    if (!entry.snoop_out || entry.txn == null)
+      tb_fail($sformatf(
+              "socket %0d snoop answer for line %h with no snoop outstanding", node, request.line));
+    if (request.opcode == SL_SNP_INV && state != MESI_I)
+      tb_fail($sformatf(
+              "socket %0d SnpInv line %h answered with state %s", node, request.line, state.name()
+              ));
+    if (request.opcode == SL_SNP_DATA && state == MESI_M)
+      tb_fail($sformatf("socket %0d SnpData line %h answered keeping M", node, request.line));
+    if (with_data) begin
+      if (!tb_pattern_ok(data))
+        tb_fail($sformatf("socket %0d snoop data for line %h is torn", node, request.line));
+      entry.memory = data;
+    end else if (entry.perm == MESI_M) begin
+      tb_fail($sformatf(
+              "socket %0d snoop of line %h held in M by the controller answered without data",
+              node,
+              request.line
+              ));
+    end
+    entry.perm = state;
+    entry.snoop_out = 0;
+    if (tb_verbose)
+      tb_note($sformatf(
+              "socket %0d snoop line %h answered state %s data %0d",
+              node,
+              request.line,
+              state.name(),
+              with_data
+              ));
+    entry.txn.phase = LP_MEMORY;
+    entry.txn.ready_at = tb_cycle;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Receive side
+  // ---------------------------------------------------------------------
+
+  function void receive_rsp(sl_msg_t msg);
+    tb_sreq request;
+    int tag;
+    tag = int'(msg.tag);
+    if (msg.opcode == SL_COMP_ACK) begin
+      receive_compack(msg);
+      return;
+    end
+    if (!sreqs.exists(tag))
+      tb_fail($sformatf(
+              "socket %0d got %s for tag %0d line %h with nothing outstanding",
+              node,
+              msg.opcode.name(),
+              tag,
+              line_of(
+                  msg.addr
+              )
+              ));
+    request = sreqs[tag];
+    if (line_of(msg.addr) != request.line && msg.opcode != SL_DEFER)
+      tb_fail($sformatf(
+              "socket %0d got %s tag %0d for line %h, request was for %h",
+              node,
+              msg.opcode.name(),
+              tag,
+              line_of(
+                  msg.addr
+              ),
+              request.line
+              ));
+    case (msg.opcode)
+      SL_DEFER: begin
+        if (request.deferred) tb_fail($sformatf("socket %0d second Defer for tag %0d", node, tag));
+        request.deferred = 1;
+        defers++;
+        first_response(request, "Defer");
+      end
+      SL_CMP: begin
+        sreqs.delete(tag);
+        complete_request(request, 0, '0, msg.state, msg.error);
+      end
+      SL_RSP_I, SL_RSP_S: begin
+        if (tag < TB_SSNP_TAG0)
+          tb_fail($sformatf("socket %0d got %s for request tag %0d", node, msg.opcode.name(), tag));
+        sreqs.delete(tag);
+        snoop_answered(request, 0, '0, msg.opcode == SL_RSP_S ? MESI_S : MESI_I);
+      end
+      default:
+      tb_fail($sformatf("socket %0d unexpected %s on the response channel", node, msg.opcode.name()
+              ));
+    endcase
+  endfunction
+
+  function void receive_compack(sl_msg_t msg);
+    int tag;
+    tag = int'(msg.tag);
+    if (!ctrl_compack.exists(tag) || ctrl_compack_optional[tag])
+      tb_fail($sformatf("socket %0d CompAck for tag %0d with no read completion sent", node, tag));
+    begin
+      tb_sline entry;
+      entry = get_line(ctrl_compack[tag]);
+      entry.compack_wait = 0;
+    end
+    ctrl_cmp_sent.delete(tag);
+    ctrl_cmp_waited.delete(tag);
+    ctrl_compack.delete(tag);
+    ctrl_compack_optional.delete(tag);
+  endfunction
+
+  function void receive_beat(sl_dat_t beat);
+    string key;
+    tb_beats held;
+    tb_sreq request;
+    int tag;
+    tag = int'(beat.tag);
+    key = $sformatf("%0d:%0d", beat.opcode, tag);
+
+    // Beats of one transfer come back to back, beat 0 first
+    if (open_beat_tag < 0) begin
+      if (beat.beat != 0)
+        tb_fail($sformatf("socket %0d: data beat 1 of tag %0d without beat 0", node, tag));
+      open_beat_tag = tag;
+      open_beat_op  = beat.opcode;
+    end else begin
+      if (beat.beat != 1 || tag != open_beat_tag || beat.opcode != open_beat_op)
+        tb_fail($sformatf(
+                "socket %0d: beat of tag %0d between the beats of tag %0d", node, tag, open_beat_tag
+                ));
+      open_beat_tag = -1;
+    end
+    if (!in_beats.exists(key)) begin
+      held = new();
+      held.state = beat.state;
+      in_beats[key] = held;
+    end
+    held = in_beats[key];
+    held.data[int'(beat.beat)*BEAT_W+:BEAT_W] = beat.data;
+    held.poison |= beat.poison;
+    held.error |= beat.error;
+    held.count++;
+    if (held.count < BEATS_PER_LINE) return;
+    in_beats.delete(key);
+    if (held.poison) tb_fail($sformatf("socket %0d poisoned data for tag %0d", node, tag));
+    case (beat.opcode)
+      SL_DAT_CMP: begin
+        if (!sreqs.exists(tag))
+          tb_fail($sformatf(
+                  "socket %0d data completion for tag %0d with nothing outstanding", node, tag));
+        request = sreqs[tag];
+        sreqs.delete(tag);
+        complete_request(request, 1, held.data, held.state, held.error);
+      end
+      SL_DAT_SNP: begin
+        if (!sreqs.exists(tag) || tag < TB_SSNP_TAG0)
+          tb_fail($sformatf("socket %0d snoop data for tag %0d with no snoop outstanding", node, tag
+                  ));
+        request = sreqs[tag];
+        sreqs.delete(tag);
+        snoop_answered(request, 1, held.data, held.state);
+      end
+      SL_DAT_WR: begin
+        if (wb_datas.exists(tag))
+          tb_fail($sformatf("socket %0d second writeback data on tag %0d", node, tag));
+        wb_datas[tag] = held.data;
+        apply_writeback(tag);
+      end
+      default: tb_fail($sformatf("socket %0d unknown data opcode %0d", node, beat.opcode));
+    endcase
+  endfunction
+
+  // Snoop from the controller for a remote line, answered from the current state
+  function void receive_snoop(sl_msg_t msg);
+    tb_sline entry;
+    line_addr_t line;
+    line  = line_of(msg.addr);
+    entry = get_line(line);
+    snoops_answered++;
+    if (ctrl_snoop_open.exists(line))
+      tb_fail($sformatf("socket %0d: second controller snoop of line %h", node, line));
+    ctrl_snoop_open[line] = 1;
+    ctrl_snoop_tag[int'(msg.tag)] = line;
+    if (entry.local_line)
+      tb_fail($sformatf("socket %0d snooped by the controller for its own line %h", node, line));
+    if (entry.compack_unsent != 0)
+      tb_fail($sformatf("socket %0d snooped for line %h before its CompAck was sent", node, line));
+    if (tb_verbose)
+      tb_note($sformatf(
+              "socket %0d receives %s tag %0d line %h (perm %s wb %0d)",
+              node,
+              msg.opcode.name(),
+              msg.tag,
+              line,
+              entry.perm.name(),
+              entry.wb_out
+              ));
+
+    // Cross a writeback on purpose when a test asks for it
+    if (wb_on_snoop && line == wb_on_snoop_line && entry.perm == MESI_M && !entry.remote_busy()) begin
+      tb_cop  op;
+      tb_sreq request;
+      op = new();
+      op.agent = agent_of(0);
+      op.core = 0;
+      op.kind = OP_EVICT;
+      op.line = line;
+      model.issue(op);
+      request = issue_request(SL_WB_MTOI, line, op, 0);
+      entry.wb_out = 1;
+      entry.wb_data = entry.data;
+      entry.perm = MESI_I;
+      foreach (entry.core_state[c]) set_core(entry, c, MESI_I);
+      wb_on_snoop = 0;
+      tb_note($sformatf("socket %0d sends WbMtoI line %h across the snoop", node, line));
+    end
+
+    if (entry.wb_out) begin
+      send_data(SL_DAT_SNP, int'(msg.tag), MESI_I, entry.wb_data);
+      return;
+    end
+    if (msg.opcode == SL_SNP_INV) begin
+      if (entry.own_out && entry.upgrade_out && entry.perm == MESI_S) entry.upgrade_lost = 1;
+      foreach (entry.core_state[c]) set_core(entry, c, MESI_I);
+      if (entry.perm == MESI_M) send_data(SL_DAT_SNP, int'(msg.tag), MESI_I, entry.data);
+      else send_msg(make_msg(SL_RSP_I, int'(msg.tag), line, MESI_I));
+      entry.perm  = MESI_I;
+      entry.dirty = 0;
+    end else if (msg.opcode == SL_SNP_DATA) begin
+      if (entry.perm == MESI_M) begin
+        foreach (entry.core_state[c]) if (entry.core_state[c] != MESI_I) set_core(entry, c, MESI_S);
+        send_data(SL_DAT_SNP, int'(msg.tag), MESI_S, entry.data);
+        entry.perm  = MESI_S;
+        entry.dirty = 0;
+      end else if (entry.perm == MESI_S) begin
+        send_msg(make_msg(SL_RSP_S, int'(msg.tag), line, MESI_S));
+      end else begin
+        send_msg(make_msg(SL_RSP_I, int'(msg.tag), line, MESI_I));
+      end
+    end else begin
+      tb_fail($sformatf("socket %0d unexpected %s on the snoop channel", node, msg.opcode.name()));
+    end
+  endfunction
+
+  // Request from the controller for a local line
+  function void receive_ctrl_request(sl_msg_t msg);
+    tb_sline entry;
+    tb_ltxn txn;
+    line_addr_t line;
+    line  = line_of(msg.addr);
+    entry = get_line(line);
+    if (!entry.local_line)
+      tb_fail($sformatf(
+              "socket %0d: controller %s for remote line %h", node, msg.opcode.name(), line));
+    if (tb_verbose)
+      tb_note($sformatf(
+              "socket %0d receives controller %s tag %0d line %h",
+              node,
+              msg.opcode.name(),
+              msg.tag,
+              line
+              ));
+    if (ctrl_request_open.exists(line))
+      tb_fail($sformatf(
+              "socket %0d: controller %s line %h while its tag %0d is still open",
+              node,
+              msg.opcode.name(),
+              line,
+              ctrl_request_open[line]
+              ));
+    ctrl_request_open[line] = int'(msg.tag);
+    case (msg.opcode)
+      SL_RD_SHARED, SL_RD_OWN: begin
+        txn = new();
+        txn.kind = LT_CTRL_READ;
+        txn.request = msg;
+        if (rng.chance(defer_pct) || mem_latency > first_rsp_bound / 2) begin
+          send_msg(make_msg(SL_DEFER, int'(msg.tag), line, MESI_I));
+          txn.defer_sent = 1;
+        end
+        entry.ctrl_queued++;
+        ctrl_txns.push_back(txn);
+      end
+      SL_WB_MTOI, SL_WB_MTOS: begin
+        if (!ctrl_writebacks.exists(line)) ctrl_writebacks[line] = 0;
+        ctrl_writebacks[line]++;
+        if (wb_msgs.exists(int'(msg.tag)))
+          tb_fail($sformatf("socket %0d: second controller writeback on tag %0d", node, msg.tag));
+        wb_msgs[int'(msg.tag)] = msg;
+        apply_writeback(int'(msg.tag));
+      end
+      default: tb_fail($sformatf("socket %0d: controller sent %s", node, msg.opcode.name()));
+    endcase
+  endfunction
+
+
+  // Writeback from the controller, applied once message and data are both in,
+  // unless the socket's own snoop of the line is out
+  function void apply_writeback(int tag);
+    tb_sline entry;
+    sl_msg_t msg;
+    line_data_t data;
+    line_addr_t line;
+    bit crossed;
+    if (!wb_msgs.exists(tag) || !wb_datas.exists(tag)) return;
+    msg = wb_msgs[tag];
+    data = wb_datas[tag];
+    crossed = wb_crossed[tag];
+    wb_msgs.delete(tag);
+    wb_datas.delete(tag);
+    wb_crossed.delete(tag);
+    line  = line_of(msg.addr);
+    entry = get_line(line);
+    if (!tb_pattern_ok(data))
+      tb_fail($sformatf("socket %0d controller writeback of line %h is torn", node, line));
+    if (crossed) begin
+      wb_dropped++;
+      tb_note(
+          $sformatf(
+          "socket %0d drops controller %s line %h crossing its snoop", node, msg.opcode.name(), line
+          ));
+    end else begin
+      if (entry.perm != MESI_M)
+        tb_fail($sformatf(
+                "socket %0d controller %s line %h while the controller holds %s",
+                node,
+                msg.opcode.name(),
+                line,
+                entry.perm.name()
+                ));
+      entry.memory = data;
+      entry.perm   = msg.opcode == SL_WB_MTOS ? MESI_S : MESI_I;
+    end
+    ctrl_request_open.delete(line);
+    send_msg(make_msg(SL_CMP, tag, line, msg.opcode == SL_WB_MTOS ? MESI_S : MESI_I));
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Core operations
+  // ---------------------------------------------------------------------
+
+  function void perform_store(tb_sline entry, tb_cop op);
+    longint unsigned token;
+    write_count++;
+    token = {8'h5A, tb_epoch[7:0], 8'(op.agent), 40'(write_count)};
+    op.token = token;
+    entry.data = tb_pattern(token);
+    entry.dirty = 1;
+    model.write(op.agent, entry.line, token);
+  endfunction
+
+  function void finish_op(tb_cop op);
+    if (op == null) return;
+    model.complete(op);
+    ops_done++;
+    if (current[op.core] == op) current[op.core] = null;
+  endfunction
+
+  // Load completing from the socket copy
+  function void load_hit(tb_sline entry, tb_cop op);
+    model.check_load(op, entry.data);
+    finish_op(op);
+  endfunction
+
+  // Try to move one core operation forward; returns when it waits
+  function void step_core(int core);
+    tb_cop   op;
+    tb_sline entry;
+    op = current[core];
+    if (op == null) return;
+    entry = get_line(op.line);
+    if (op.started) return;
+    if (entry.local_line) step_local(entry, op);
+    else step_remote(entry, op);
+  endfunction
+
+  function void step_remote(tb_sline entry, tb_cop op);
+    int core;
+    core = op.core;
+    case (op.kind)
+      OP_LOAD: begin
+        if (entry.core_state[core] != MESI_I) begin
+          load_hit(entry, op);
+        end else if (entry.perm != MESI_I && !entry.wb_out && !entry.evict_out) begin
+          foreach (entry.core_state[c])
+          if (entry.core_state[c] inside {MESI_M, MESI_E}) set_core(entry, c, MESI_S);
+          set_core(entry, core, MESI_S);
+          load_hit(entry, op);
+        end else if (!entry.own_out && !entry.wb_out && !entry.evict_out) begin
+          if (issue_request(SL_RD_SHARED, entry.line, op, 0) != null) begin
+            entry.reads_out++;
+            op.started = 1;
+          end
+        end
+      end
+      OP_STORE: begin
+        if (entry.core_state[core] inside {MESI_M, MESI_E}) begin
+          set_core(entry, core, MESI_M);
+          perform_store(entry, op);
+          finish_op(op);
+        end else if (entry.perm == MESI_M && !entry.remote_busy()) begin
+          foreach (entry.core_state[c]) if (c != core) set_core(entry, c, MESI_I);
+          set_core(entry, core, MESI_M);
+          perform_store(entry, op);
+          finish_op(op);
+        end else if (!entry.remote_busy()) begin
+          sl_op_e opcode;
+          opcode = entry.perm == MESI_S ? SL_UPGRADE : SL_RD_OWN;
+          if (issue_request(opcode, entry.line, op, 0) != null) begin
+            entry.own_out = 1;
+            entry.upgrade_out = opcode == SL_UPGRADE;
+            entry.upgrade_lost = 0;
+            op.started = 1;
+          end
+        end
+      end
+      OP_EVICT: begin
+        if (entry.core_state[core] == MESI_I) begin
+          finish_op(op);
+        end else if (entry.holders_except(core) != 0) begin
+          set_core(entry, core, MESI_I);
+          finish_op(op);
+        end else if (!entry.remote_busy()) begin
+          sl_op_e opcode;
+          opcode = entry.perm == MESI_M ? SL_WB_MTOI : SL_EVICT;
+          if (issue_request(opcode, entry.line, op, 0) != null) begin
+            if (opcode == SL_WB_MTOI) begin
+              entry.wb_out  = 1;
+              entry.wb_data = entry.data;
+            end else begin
+              entry.evict_out = 1;
+            end
+            entry.perm  = MESI_I;
+            entry.dirty = 0;
+            set_core(entry, core, MESI_I);
+            op.started = 1;
+          end
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void step_local(tb_sline entry, tb_cop op);
+    int core;
+    bit need_snoop;
+    tb_ltxn txn;
+    core = op.core;
+    case (op.kind)
+      OP_LOAD: begin
+        if (entry.core_state[core] != MESI_I) begin
+          load_hit(entry, op);
+          return;
+        end
+      end
+      OP_STORE: begin
+        if (entry.core_state[core] inside {MESI_M, MESI_E}) begin
+          set_core(entry, core, MESI_M);
+          perform_store(entry, op);
+          finish_op(op);
+          return;
+        end
+      end
+      OP_EVICT: begin
+        if (entry.core_state[core] != MESI_I) begin
+          set_core(entry, core, MESI_I);
+          if (!entry.any_core() && entry.dirty) begin
+            entry.memory = entry.data;
+            entry.dirty  = 0;
+          end
+        end
+        finish_op(op);
+        return;
+      end
+      default: ;
+    endcase
+
+    // Serialize behind the line's transaction and queued controller requests
+    if (entry.txn != null || entry.ctrl_queued != 0) return;
+    need_snoop = op.kind == OP_STORE ? entry.perm != MESI_I : entry.perm == MESI_M;
+    if (need_snoop && (entry.compack_wait || writeback_waiting(entry.line))) return;
+    txn = new();
+    txn.kind = op.kind == OP_STORE ? LT_CORE_STORE : LT_CORE_LOAD;
+    txn.op = op;
+    if (need_snoop) begin
+      tb_sreq request;
+      request = issue_request(op.kind == OP_STORE ? SL_SNP_INV : SL_SNP_DATA, entry.line, op, 1);
+      if (request == null) return;
+      entry.snoop_out = 1;
+      txn.phase = LP_SNOOP;
+    end else begin
+      txn.phase = LP_MEMORY;
+      txn.ready_at = tb_cycle + (entry.any_core() ? 0 : longint'(mem_latency));
+    end
+    entry.txn  = txn;
+    op.started = 1;
+  endfunction
+
+  // A controller writeback of the line still in the input buffer
+  function bit writeback_waiting(line_addr_t line);
+    foreach (rx_msg_q[SL_CH_REQ][i])
+    if (rx_msg_q[SL_CH_REQ][i].opcode inside {SL_WB_MTOI, SL_WB_MTOS} && line_of(
+            rx_msg_q[SL_CH_REQ][i].addr
+        ) == line)
+      return 1;
+    return 0;
+  endfunction
+
+  // Finish local transactions whose memory access is done
+  function void step_local_txns();
+    foreach (lines[line]) begin
+      tb_sline entry;
+      tb_ltxn  txn;
+      entry = lines[line];
+      txn   = entry.txn;
+      if (txn == null || txn.phase != LP_MEMORY || txn.ready_at > tb_cycle) continue;
+      if (txn.kind == LT_CTRL_READ) begin
+        finish_ctrl_read(entry, txn);
+        continue;
+      end
+      // Pull the line from the other cores, writing dirty data to memory
+      if (!entry.any_core()) entry.data = entry.memory;
+      if (txn.kind == LT_CORE_LOAD) begin
+        foreach (entry.core_state[c])
+        if (entry.core_state[c] inside {MESI_M, MESI_E}) set_core(entry, c, MESI_S);
+        if (entry.dirty) begin
+          entry.memory = entry.data;
+          entry.dirty  = 0;
+        end
+        set_core(entry, txn.op.core, (entry.any_core() || entry.perm != MESI_I) ? MESI_S : MESI_E);
+        entry.txn = null;
+        load_hit(entry, txn.op);
+      end else begin
+        foreach (entry.core_state[c]) if (c != txn.op.core) set_core(entry, c, MESI_I);
+        set_core(entry, txn.op.core, MESI_M);
+        entry.txn = null;
+        perform_store(entry, txn.op);
+        finish_op(txn.op);
+      end
+    end
+  endfunction
+
+  // Start controller reads of local lines in arrival order per line
+  function void step_ctrl_txns();
+    for (int i = 0; i < ctrl_txns.size(); i++) begin
+      tb_ltxn txn;
+      tb_sline entry;
+      bit blocked;
+      txn   = ctrl_txns[i];
+      entry = get_line(line_of(txn.request.addr));
+      if (entry.txn != null || entry.compack_wait) continue;
+      blocked = 0;
+      for (int j = 0; j < i; j++) if (line_of(ctrl_txns[j].request.addr) == entry.line) blocked = 1;
+      if (blocked) continue;
+
+      // Take the line from the cores, dirty data to memory
+      if (entry.dirty) begin
+        entry.memory = entry.data;
+        entry.dirty  = 0;
+      end
+      foreach (entry.core_state[c]) begin
+        if (txn.request.opcode == SL_RD_OWN) set_core(entry, c, MESI_I);
+        else if (entry.core_state[c] inside {MESI_M, MESI_E}) set_core(entry, c, MESI_S);
+      end
+      txn.phase = LP_MEMORY;
+      txn.ready_at = tb_cycle + longint'(mem_latency);
+      entry.txn = txn;
+      entry.ctrl_queued--;
+      ctrl_txns.delete(i);
+      i--;
+    end
+  endfunction
+
+  function void finish_ctrl_read(tb_sline entry, tb_ltxn txn);
+    mesi_e state;
+    state = txn.request.opcode == SL_RD_OWN ? MESI_M : MESI_S;
+    send_data(SL_DAT_CMP, int'(txn.request.tag), state, entry.memory);
+    ctrl_compack[int'(txn.request.tag)] = entry.line;
+    ctrl_compack_optional[int'(txn.request.tag)] = 0;
+    ctrl_cmp_sent[int'(txn.request.tag)] = 0;
+    ctrl_cmp_waited[int'(txn.request.tag)] = 0;
+    ctrl_request_open.delete(entry.line);
+    entry.perm = state;
+    entry.compack_wait = 1;
+    entry.txn = null;
+  endfunction
+
+  // Draw the next random operation for a core
+  function void draw_random(int core);
+    tb_cop op;
+    int pick;
+    tb_op_kind_e kind;
+    if (!random_on || random_ops_left <= 0 || random_lines.size() == 0) return;
+    pick = rng.below(100);
+    kind = pick < store_pct ? OP_STORE : (pick < store_pct + evict_pct ? OP_EVICT : OP_LOAD);
+    op   = push_op(core, kind, random_lines[rng.below(random_lines.size())]);
+    random_ops_left--;
+  endfunction
+
+  function void step_cores();
+    for (int core = 0; core < 4; core++) begin
+      if (current[core] == null) begin
+        if (script[core].size() == 0) draw_random(core);
+        if (script[core].size() != 0 && link_up) begin
+          current[core] = script[core].pop_front();
+          model.issue(current[core]);
+          if (tb_verbose)
+            tb_note($sformatf(
+                    "socket %0d core %0d issues %s line %h",
+                    node,
+                    core,
+                    current[core].kind.name(),
+                    current[core].line
+                    ));
+        end
+      end
+      step_core(core);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // One clock cycle of the link
+  // ---------------------------------------------------------------------
+
+  function void take_flit(bit valid, sl_flit_t flit);
+    sl_chan_e channel;
+    if (!valid) return;
+    flits_received++;
+    tx_credit[SL_CH_REQ] += int'(flit.credit.req);
+    tx_credit[SL_CH_SNP] += int'(flit.credit.snp);
+    tx_credit[SL_CH_RSP] += int'(flit.credit.rsp);
+    tx_credit[3] += int'(flit.credit.dat);
+    if (!link_up && flit.credit != '0) begin
+      link_up = 1;
+      offer_credits();
+      tb_note($sformatf("socket %0d link up", node));
+    end
+    for (int s = 0; s < SL_MSG_SLOTS; s++) begin
+      if (!flit.msg[s].valid) continue;
+      channel = sl_chan_of(flit.msg[s].opcode);
+      if (granted[channel] == 0)
+        tb_fail($sformatf(
+                "socket %0d: controller sent %s on channel %s without a credit",
+                node,
+                flit.msg[s].opcode.name(),
+                channel.name()
+                ));
+      granted[channel]--;
+      if (channel == SL_CH_RSP) begin
+        tb_rx_item_t item;
+        if (sreqs.exists(int'(flit.msg[s].tag)) && flit.msg[s].opcode != SL_COMP_ACK)
+          sreqs[int'(flit.msg[s].tag)].first_seen = 1;
+        item = '0;
+        item.msg = flit.msg[s];
+        rx_rsp_q.push_back(item);
+      end else begin
+        // Note whether a controller writeback crossed the socket's own snoop
+        if (flit.msg[s].opcode inside {SL_WB_MTOI, SL_WB_MTOS})
+          wb_crossed[int'(flit.msg[s].tag)] = get_line(line_of(flit.msg[s].addr)).snoop_out;
+        rx_msg_q[channel].push_back(flit.msg[s]);
+      end
+    end
+    if (flit.dat.valid) begin
+      if (granted[3] == 0)
+        tb_fail($sformatf("socket %0d: controller sent a data beat without a credit", node));
+      granted[3]--;
+      if (flit.dat.opcode == SL_DAT_CMP && sreqs.exists(int'(flit.dat.tag)))
+        sreqs[int'(flit.dat.tag)].first_seen = 1;
+      begin
+        tb_rx_item_t item;
+        item = '0;
+        item.is_data = 1;
+        item.dat = flit.dat;
+        rx_rsp_q.push_back(item);
+      end
+    end
+  endfunction
+
+  function void process_rx();
+    int budget;
+
+    // Answers, completions and data in arrival order
+    budget = 6;
+    while (budget > 0 && rx_rsp_q.size() != 0) begin
+      int channel;
+      channel = rx_rsp_q[0].is_data ? 3 : int'(SL_CH_RSP);
+      if (rx_hold[channel] || rng.chance(rx_stall_pct[channel])) break;
+      to_return[channel]++;
+      budget--;
+      if (rx_rsp_q[0].is_data) receive_beat(rx_rsp_q[0].dat);
+      else receive_rsp(rx_rsp_q[0].msg);
+      void'(rx_rsp_q.pop_front());
+    end
+
+    // Snoops, then requests of the controller
+    for (int channel = int'(SL_CH_SNP); channel >= 0; channel--) begin
+      if (rx_hold[channel] || rng.chance(rx_stall_pct[channel])) continue;
+      budget = 4;
+      while (budget > 0 && rx_msg_q[channel].size() != 0) begin
+        sl_msg_t msg;
+        msg = rx_msg_q[channel].pop_front();
+        to_return[channel]++;
+        budget--;
+        if (channel == int'(SL_CH_SNP)) receive_snoop(msg);
+        else receive_ctrl_request(msg);
+      end
+    end
+  endfunction
+
+  function void offer_credits();
+    if (credits_offered) return;
+    credits_offered = 1;
+    for (int ch = 0; ch < 4; ch++) to_return[ch] += rx_capacity[ch];
+  endfunction
+
+  function void build_flit(output bit valid, output sl_flit_t flit);
+    int slot;
+    flit = '0;
+    slot = 0;
+    if (link_up && !rng.chance(tx_idle_pct)) begin
+      for (int ch = 2; ch >= 0; ch--) begin
+        while (slot < SL_MSG_SLOTS && tx_msg_q[ch].size() != 0 && tx_credit[ch] > 0) begin
+          sl_msg_t msg;
+          msg = tx_msg_q[ch].pop_front();
+          flit.msg[slot] = msg;
+          slot++;
+          tx_credit[ch]--;
+          sent_msg(msg);
+        end
+      end
+      if (tx_dat_q.size() != 0 && tx_credit[3] > 0) begin
+        flit.dat = tx_dat_q.pop_front();
+        tx_credit[3]--;
+        if (flit.dat.opcode == SL_DAT_SNP && flit.dat.beat == 1) begin
+          snoop_answer_sent(int'(flit.dat.tag));
+        end
+        if (flit.dat.opcode == SL_DAT_CMP && flit.dat.beat == 1 && ctrl_cmp_sent.exists(
+                int'(flit.dat.tag)
+            )) begin
+          ctrl_cmp_sent[int'(flit.dat.tag)] = tb_cycle;
+        end
+      end
+    end
+    if (early_credits) offer_credits();
+    if (credits_offered) begin
+      int give[4];
+      for (int ch = 0; ch < 4; ch++) begin
+        give[ch] = to_return[ch] > (ch == 3 ? 3 : 7) ? (ch == 3 ? 3 : 7) : to_return[ch];
+        to_return[ch] -= give[ch];
+        granted[ch] += give[ch];
+      end
+      flit.credit.req = SL_MSG_CREDIT_W'(give[0]);
+      flit.credit.snp = SL_MSG_CREDIT_W'(give[1]);
+      flit.credit.rsp = SL_MSG_CREDIT_W'(give[2]);
+      flit.credit.dat = SL_DAT_CREDIT_W'(give[3]);
+    end
+    valid = slot != 0 || flit.dat.valid || flit.credit != '0;
+    if (valid) flits_sent++;
+  endfunction
+
+  function void snoop_answer_sent(int tag);
+    if (!ctrl_snoop_tag.exists(tag)) return;
+    ctrl_snoop_open.delete(ctrl_snoop_tag[tag]);
+    ctrl_snoop_tag.delete(tag);
+  endfunction
+
+  // Bookkeeping when a message leaves
+  function void sent_msg(sl_msg_t msg);
+    int tag;
+    tag = int'(msg.tag);
+    if (msg.opcode inside {SL_RSP_I, SL_RSP_S}) begin
+      snoop_answer_sent(tag);
+      return;
+    end
+    if (msg.opcode == SL_COMP_ACK) begin
+      tb_sline entry;
+      entry = get_line(line_of(msg.addr));
+      entry.compack_unsent--;
+      tags_held.delete(tag);
+      return;
+    end
+    if (msg.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE, SL_WB_MTOI, SL_EVICT,
+                           SL_SNP_INV, SL_SNP_DATA} && sreqs.exists(
+            tag
+        )) begin
+      sreqs[tag].sent = tb_cycle;
+      if (msg.opcode == SL_WB_MTOI)
+        send_data(SL_DAT_WR, tag, MESI_I, get_line(sreqs[tag].line).wb_data);
+    end
+  endfunction
+
+  // First-response bound, counting only cycles in which the controller held a
+  // response credit
+  function void check_bounds();
+    bit counts;
+    counts = granted[SL_CH_RSP] > 0 && granted[3] > 0;
+    foreach (sreqs[tag]) begin
+      tb_sreq request;
+      request = sreqs[tag];
+      if (request.sent == 0) continue;
+      if (tb_cycle - request.sent > longint'(completion_bound))
+        tb_fail($sformatf(
+                "socket %0d %s tag %0d line %h: not completed within %0d cycles",
+                node,
+                request.opcode.name(),
+                tag,
+                request.line,
+                completion_bound
+                ));
+      if (request.first_seen || tag >= TB_SSNP_TAG0) continue;
+      if (counts) request.waited++;
+      if (request.waited > first_rsp_bound + 1)
+        tb_fail($sformatf(
+                "socket %0d %s tag %0d line %h: no first response within %0d cycles",
+                node,
+                request.opcode.name(),
+                tag,
+                request.line,
+                first_rsp_bound
+                ));
+    end
+
+    // CompAck for the socket's own read completions
+    foreach (ctrl_cmp_waited[tag]) begin
+      // Count from the flit that carries the last beat of the completion
+      if (ctrl_cmp_sent[tag] == 0) continue;
+      if (granted[SL_CH_RSP] > 0) ctrl_cmp_waited[tag]++;
+      if (ctrl_cmp_waited[tag] > first_rsp_bound + 1)
+        tb_fail($sformatf(
+                "socket %0d: no CompAck for tag %0d within %0d cycles", node, tag, first_rsp_bound
+                ));
+    end
+  endfunction
+
+  function void cycle(input bit rx_valid, input sl_flit_t rx_flit, output bit tx_valid,
+                      output sl_flit_t tx_flit);
+    take_flit(rx_valid, rx_flit);
+    process_rx();
+    step_ctrl_txns();
+    step_local_txns();
+    step_cores();
+    build_flit(tx_valid, tx_flit);
+    check_bounds();
+  endfunction
+endclass

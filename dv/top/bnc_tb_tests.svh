@@ -1,0 +1,551 @@
+// Top-level test cases
+
+// Reset the machine, program every node and wait for the links
+task automatic start_machine(route_e route);
+  machine_reset(8);
+  bring_up(route);
+endtask
+
+// Wait for a held packet to be caught by the switch
+task automatic wait_held(tb_hold hold, string what);
+  for (int waited = 0; hold.held.size() == 0; waited++) begin
+    if (waited > watchdog_limit)
+      tb_fail($sformatf("%s: the switch never saw the packet to hold", what));
+    @(posedge clk);
+  end
+endtask
+
+// Lines of node 1's RLD set that hold line; homes other than node 1
+function automatic line_addr_t same_rld_set(line_addr_t line, int index);
+  int homes[3];
+  homes = '{0, 2, 3};
+  return tb_line(
+      homes[index%3], int'(line[$clog2(RLD_SETS)-1:0]) + (index / 3 + 1) * int'(RLD_SETS)
+  );
+endfunction
+
+function automatic void random_traffic(int ops, line_addr_t lines[$]);
+  for (int n = 0; n < NODES; n++) begin
+    sockets[n].random_lines = lines;
+    sockets[n].random_ops_left = ops;
+    sockets[n].random_on = 1;
+  end
+endfunction
+
+function automatic void traffic_lines(int hot, int wide, output line_addr_t all[$],
+                                      output line_addr_t hot_lines[$]);
+  tb_rng pick;
+  pick = new(seed + 99);
+  all.delete();
+  hot_lines.delete();
+  for (int h = 0; h < NODES; h++) begin
+    for (int i = 0; i < hot; i++) begin
+      all.push_back(tb_line(h, i));
+      hot_lines.push_back(tb_line(h, i));
+    end
+    for (int i = 0; i < wide; i++) all.push_back(tb_line(h, 64 + int'(pick.below(1 << 16))));
+  end
+endfunction
+
+task automatic test_remote_read();
+  line_addr_t line;
+  start_machine(ROUTE_BOTH);
+  line = tb_line(0, 5);
+  run_op(1, 0, OP_LOAD, line, "remote read");
+  expect_packet(F_RD_SHARED, 1, 0, line, "remote read");
+  expect_packet(F_DATA_S, 0, 1, line, "remote read");
+  if (sockets[1].defers == 0) tb_fail("remote read was not deferred");
+  if (sockets[1].core_state(0, line) != MESI_S)
+    tb_fail($sformatf("remote read granted %s, expected S", sockets[1].core_state(0, line).name()));
+  run_op(1, 1, OP_LOAD, line, "second core read");
+  drain("remote read");
+endtask
+
+task automatic test_remote_write();
+  line_addr_t line;
+  tb_pkt grant;
+  start_machine(ROUTE_BOTH);
+  line = tb_line(0, 7);
+  run_op(1, 0, OP_LOAD, line, "sharer 1");
+  run_op(2, 0, OP_LOAD, line, "sharer 2");
+  run_op(3, 0, OP_STORE, line, "remote write");
+  grant = find_packet(F_DATA_M, 0, 3, line);
+  if (grant == null) tb_fail("remote write: no DataM from the home");
+  if (grant.hdr.ack_cnt != 2)
+    tb_fail($sformatf("remote write: DataM ack count %0d, expected 2", grant.hdr.ack_cnt));
+  expect_packet(F_INV, 0, 1, line, "remote write");
+  expect_packet(F_INV, 0, 2, line, "remote write");
+  expect_packet(F_INV_ACK, 1, 3, line, "remote write");
+  expect_packet(F_INV_ACK, 2, 3, line, "remote write");
+  for (int n = 0; n < NODES; n++) run_op(n, 1, OP_LOAD, line, "read after write");
+  drain("remote write");
+endtask
+
+task automatic test_upgrade();
+  line_addr_t line;
+  line_addr_t lost;
+  tb_hold hold;
+  tb_cop late;
+  start_machine(ROUTE_BOTH);
+
+  // Exact pointer names the requester: GrantM without data
+  line = tb_line(0, 9);
+  run_op(1, 0, OP_LOAD, line, "upgrade read");
+  run_op(1, 0, OP_STORE, line, "upgrade");
+  expect_packet(F_UPGRADE, 1, 0, line, "upgrade");
+  expect_packet(F_GRANT_M, 0, 1, line, "upgrade of a listed sharer");
+  expect_no_packet(F_DATA_M, 0, 1, line, "upgrade of a listed sharer");
+  if (sockets[1].dataless_grants == 0) tb_fail("upgrade: the socket saw no grant without data");
+
+  // A sharer loses its copy while its Upgrade is in flight and must get data
+  lost = tb_line(0, 11);
+  run_op(2, 0, OP_LOAD, lost, "sharer 2");
+  run_op(3, 0, OP_LOAD, lost, "sharer 3");
+  hold = fabric.hold(F_UPGRADE, 0, 0, lost, 1);
+  late = issue(3, 0, OP_STORE, lost);
+  wait_held(hold, "upgrade crossing an Inv");
+  run_op(2, 0, OP_STORE, lost, "competing upgrade");
+  wait_cycles(100);
+  fabric.release_hold(hold);
+  wait_op(late, "upgrade after losing the copy");
+  if (find_packet(F_DATA_M, -1, 3, lost) == null)
+    tb_fail("upgrade after losing the copy: no DataM to node 3");
+  expect_no_packet(F_GRANT_M, 0, 3, lost, "upgrade after losing the copy");
+  for (int n = 0; n < NODES; n++) run_op(n, 1, OP_LOAD, lost, "read after upgrades");
+  drain("upgrade");
+endtask
+
+task automatic test_three_hop();
+  line_addr_t line;
+  start_machine(ROUTE_BOTH);
+  line = tb_line(0, 13);
+  run_op(1, 0, OP_STORE, line, "owner write");
+  run_op(2, 0, OP_LOAD, line, "three-hop read");
+  expect_packet(F_FWD_RD_SHARED, 0, 1, line, "three-hop read");
+  expect_packet(F_DATA_S, 1, 2, line, "three-hop read");
+  expect_packet(F_HOME_DATA, 1, 0, line, "three-hop read");
+  line = tb_line(0, 15);
+  run_op(1, 0, OP_STORE, line, "owner write");
+  run_op(3, 0, OP_STORE, line, "three-hop write");
+  expect_packet(F_FWD_RD_OWN, 0, 1, line, "three-hop write");
+  expect_packet(F_DATA_M, 1, 3, line, "three-hop write");
+  for (int n = 0; n < NODES; n++) begin
+    run_op(n, 2, OP_LOAD, tb_line(0, 13), "read after three-hop");
+    run_op(n, 2, OP_LOAD, line, "read after three-hop");
+  end
+  drain("three hop");
+endtask
+
+task automatic test_inv_sharers();
+  line_addr_t line;
+  tb_pkt grant;
+  start_machine(ROUTE_BOTH);
+
+  // Local write with three remote sharers and a local copy
+  line = tb_line(0, 17);
+  for (int n = 1; n < NODES; n++) run_op(n, 0, OP_LOAD, line, "remote sharer");
+  run_op(0, 1, OP_LOAD, line, "local sharer");
+  run_op(0, 0, OP_STORE, line, "local write");
+  for (int n = 1; n < NODES; n++) begin
+    expect_packet(F_INV, 0, n, line, "local write");
+    expect_packet(F_INV_ACK, n, 0, line, "local write");
+  end
+
+  // Remote write with two remote sharers and a local copy
+  line = tb_line(0, 18);
+  run_op(1, 0, OP_LOAD, line, "remote sharer");
+  run_op(2, 0, OP_LOAD, line, "remote sharer");
+  run_op(0, 1, OP_LOAD, line, "local sharer");
+  run_op(3, 0, OP_STORE, line, "remote write");
+  grant = find_packet(F_DATA_M, 0, 3, line);
+  if (grant == null || grant.hdr.ack_cnt != 2)
+    tb_fail("remote write: DataM with ack count 2 missing");
+  final_sweep('{tb_line(0, 17), line});
+endtask
+
+task automatic test_writeback();
+  line_addr_t line;
+  tb_pkt ack;
+  start_machine(ROUTE_BOTH);
+  line = tb_line(0, 19);
+  run_op(1, 0, OP_STORE, line, "write");
+  run_op(1, 0, OP_EVICT, line, "writeback");
+  expect_packet(F_PUTM, 1, 0, line, "writeback");
+  ack = find_packet(F_WB_ACK, 0, 1, line);
+  if (ack == null) tb_fail("writeback: no WbAck");
+  if (ack.hdr.stale) tb_fail("writeback from the owner answered stale");
+  drain("writeback");
+  if (!sockets[0].ctrl_writebacks.exists(line))
+    tb_fail("writeback: the home never wrote its socket");
+  run_op(2, 0, OP_LOAD, line, "read after writeback");
+  run_op(0, 0, OP_LOAD, line, "local read after writeback");
+  drain("writeback");
+endtask
+
+task automatic test_merged_reads();
+  line_addr_t line;
+  tb_hold hold;
+  tb_cop reads[4];
+  start_machine(ROUTE_BOTH);
+  line = tb_line(0, 21);
+  hold = fabric.hold(F_DATA_S, 0, 1, line, 1);
+  for (int c = 0; c < 4; c++) reads[c] = issue(1, c, OP_LOAD, line);
+  wait_held(hold, "merged reads");
+  wait_cycles(200);
+  fabric.release_hold(hold);
+  for (int c = 0; c < 4; c++) wait_op(reads[c], "merged read");
+  if (count_packets(F_RD_SHARED, 1, 0, line) != 1)
+    tb_fail($sformatf(
+            "merged reads: %0d RdShared packets, expected 1", count_packets(F_RD_SHARED, 1, 0, line)
+            ));
+  drain("merged reads");
+endtask
+
+task automatic test_reset_first_access();
+  logic [APB_DATA_W-1:0] data;
+  line_addr_t line;
+  tb_cop op;
+  line = tb_line(0, 3);
+  machine_reset(8);
+  for (int n = 0; n < NODES; n++) sockets[n].early_credits = 1;
+
+  // First cycle after reset: APB read and a socket request waiting for credit
+  op = issue(1, 0, OP_LOAD, line);
+  apb_read(2, REG_ID, data);
+  if (data !== BNC_ID_VALUE)
+    tb_fail($sformatf("APB read in the first cycle after reset returned %h", data));
+  bring_up(ROUTE_BOTH);
+  wait_op(op, "first request after enable");
+  drain("first access");
+endtask
+
+task automatic test_latency();
+  int worst_request;
+  int worst_home;
+  start_machine(ROUTE_BOTH);
+  measure = 1;
+  for (int home = 0; home < NODES; home++)
+    for (int n = 0; n < NODES; n++)
+      for (int p = 0; p < FAB_PORTS; p++) begin
+        if (n == home) continue;
+        run_op(n, 0, OP_LOAD, line_on_port(home, 200 + 16 * n, p), "latency read");
+        wait_cycles(60);
+      end
+  measure = 0;
+  worst_request = 0;
+  worst_home = 0;
+  for (int n = 0; n < NODES; n++)
+    for (int p = 0; p < FAB_PORTS; p++) begin
+      $display("node %0d port %0d: request path %0d, home path %0d cycles", n, p,
+               request_path_max[n][p], home_path_max[n][p]);
+      if (request_path_max[n][p] > worst_request) worst_request = request_path_max[n][p];
+      if (home_path_max[n][p] > worst_home) worst_home = home_path_max[n][p];
+      if (request_path_max[n][p] == 0 || home_path_max[n][p] == 0)
+        tb_fail($sformatf("node %0d port %0d: a path was never measured", n, p));
+    end
+  $display("request path worst %0d of %0d cycles, home path worst %0d of %0d cycles",
+           worst_request, REQUEST_PATH_LIMIT, worst_home, HOME_PATH_LIMIT);
+  if (worst_request > REQUEST_PATH_LIMIT)
+    tb_fail($sformatf("request path %0d cycles, over %0d", worst_request, REQUEST_PATH_LIMIT));
+  if (worst_home > HOME_PATH_LIMIT)
+    tb_fail($sformatf("home path %0d cycles, over %0d", worst_home, HOME_PATH_LIMIT));
+  drain("latency");
+endtask
+
+task automatic test_random(int ops);
+  line_addr_t all[$];
+  line_addr_t hot[$];
+  start_machine(ROUTE_BOTH);
+  stress_models();
+  traffic_lines(6, 40, all, hot);
+  random_traffic(ops, all);
+  drain("random traffic");
+  for (int n = 0; n < NODES; n++)
+    $display(
+        "node %0d: %0d operations, %0d requests, %0d snoops answered, %0d use-once",
+        n,
+        sockets[n].ops_done,
+        sockets[n].requests_sent,
+        sockets[n].snoops_answered,
+        sockets[n].use_once
+    );
+  final_sweep(hot);
+  $display("%0d loads checked, %0d writes, worst operation %0d cycles", model.loads_checked,
+           model.writes, model.worst);
+endtask
+
+task automatic test_reset_mid_traffic();
+  line_addr_t all[$];
+  line_addr_t hot[$];
+  start_machine(ROUTE_BOTH);
+  stress_models();
+  traffic_lines(6, 20, all, hot);
+  random_traffic(4000, all);
+  wait_cycles(2000 + int'(seed % 1000));
+  tb_note("reset of the whole machine in mid-traffic");
+  machine_reset(10);
+  stress_models();
+  bring_up(ROUTE_BOTH);
+  random_traffic(600, all);
+  drain("traffic after reset");
+  final_sweep(hot);
+endtask
+
+// R2: a read issued after an Inv must not merge into the old entry
+task automatic test_inv_merge();
+  line_addr_t line;
+  tb_hold hold;
+  tb_cop early;
+  tb_cop late;
+  start_machine(ROUTE_BOTH);
+  line  = tb_line(0, 23);
+  hold  = fabric.hold(F_DATA_S, 0, 1, line, 1);
+  early = issue(1, 0, OP_LOAD, line);
+  wait_held(hold, "read before the Inv");
+  run_op(2, 0, OP_STORE, line, "write that sends the Inv");
+  expect_packet(F_INV, 0, 1, line, "write that sends the Inv");
+  late = issue(1, 1, OP_LOAD, line);
+  wait_cycles(200);
+  fabric.release_hold(hold);
+  wait_op(early, "read before the Inv");
+  wait_op(late, "read after the Inv");
+  drain("inv merge");
+endtask
+
+// R5, writeback first: the forward is served from the writeback entry
+task automatic test_wb_cross_wb_first();
+  line_addr_t line;
+  tb_hold hold;
+  tb_cop writer;
+  tb_pkt ack;
+  longint unsigned snoops_before;
+  start_machine(ROUTE_BOTH);
+  line = tb_line(0, 25);
+  run_op(1, 0, OP_STORE, line, "owner write");
+  hold   = fabric.hold(F_FWD_RD_OWN, 1, 0, line, 1);
+  writer = issue(2, 0, OP_STORE, line);
+  wait_held(hold, "forward to the owner");
+  snoops_before = sockets[1].snoops_answered;
+  run_op(1, 0, OP_EVICT, line, "owner writeback");
+  wait_cycles(200);
+  fabric.release_hold(hold);
+  wait_op(writer, "write served from the writeback entry");
+  expect_packet(F_PUTM, 1, 0, line, "writeback before forward");
+  ack = find_packet(F_WB_ACK, 0, 1, line);
+  if (ack == null || !ack.hdr.stale) tb_fail("writeback before forward: no stale WbAck");
+  expect_packet(F_DATA_M, 1, 2, line, "writeback before forward");
+  if (sockets[1].snoops_answered != snoops_before)
+    tb_fail("writeback before forward: the socket was snooped");
+  final_sweep('{line});
+endtask
+
+// R5, snoop first: the socket answers with data and its WbMtoI sends no PutM
+task automatic test_wb_cross_snoop_first();
+  line_addr_t line;
+  start_machine(ROUTE_BOTH);
+  line = tb_line(0, 27);
+  run_op(1, 0, OP_STORE, line, "owner write");
+  sockets[1].wb_on_snoop = 1;
+  sockets[1].wb_on_snoop_line = line;
+  run_op(2, 0, OP_STORE, line, "write that forwards to the owner");
+  if (sockets[1].wb_on_snoop) tb_fail("snoop first: the owner was never snooped");
+  drain("snoop first");
+  expect_no_packet(F_PUTM, 1, 0, line, "snoop crossing a writeback");
+  final_sweep('{line});
+endtask
+
+// R6: remote read of a GONE line against a local write
+task automatic test_race_gone_read();
+  line_addr_t line;
+  tb_hold hold;
+  tb_cop reader;
+  tb_cop writer;
+  start_machine(ROUTE_BOTH);
+  line = tb_line(0, 29);
+  run_op(1, 0, OP_STORE, line, "owner write");
+  hold   = fabric.hold(F_HOME_DATA, 0, 0, line, 1);
+  reader = issue(2, 0, OP_LOAD, line);
+  wait_held(hold, "owner data to the home");
+  writer = issue(0, 0, OP_STORE, line);
+  wait_cycles(200);
+  fabric.release_hold(hold);
+  wait_op(reader, "remote read");
+  wait_op(writer, "local write");
+  if (sockets[0].ctrl_writebacks.exists(line))
+    tb_fail("GONE read race: the home wrote its socket instead of serving the waiting snoop");
+  final_sweep('{line});
+endtask
+
+// Decision 1: an Upgrade crossing an RLD recall of the same line
+task automatic test_upgrade_recall();
+  line_addr_t line;
+  tb_cop store;
+  start_machine(ROUTE_BOTH);
+  line = tb_line(0, 37);
+  for (int round = 0; round < 4; round++) begin
+    run_op(1, 0, OP_LOAD, line, "shared copy");
+    store = issue(1, 0, OP_STORE, line);
+    for (int i = 0; i < 18; i++)
+    void'(issue(1, 1 + i % 3, OP_LOAD, same_rld_set(line, i + round * 18)));
+    wait_op(store, "upgrade crossing a recall");
+    drain("upgrade crossing a recall");
+    run_op(1, 0, OP_EVICT, line, "drop");
+  end
+  $display("node 1: %0d grants without data, %0d snoops answered", sockets[1].dataless_grants,
+           sockets[1].snoops_answered);
+  final_sweep('{line});
+endtask
+
+// Decision 2: a request waits behind the node's own PutM
+task automatic test_request_behind_putm();
+  line_addr_t line;
+  tb_hold hold;
+  tb_cop store;
+  start_machine(ROUTE_BOTH);
+
+  // Writeback entry
+  line = tb_line(0, 31);
+  run_op(1, 0, OP_STORE, line, "write");
+  hold = fabric.hold(F_PUTM, 0, 0, line, 1);
+  run_op(1, 0, OP_EVICT, line, "writeback");
+  wait_held(hold, "PutM");
+  store = issue(1, 1, OP_STORE, line);
+  wait_cycles(300);
+  if (count_packets(F_RD_OWN, 1, 0, line) != 0 || count_packets(F_UPGRADE, 1, 0, line) != 0)
+    tb_fail("request sent while the node's own PutM was unacked");
+  fabric.release_hold(hold);
+  wait_op(store, "request behind a PutM");
+
+  // Recall entry: fill the line's RLD set so that the line is recalled
+  line = tb_line(0, 35);
+  run_op(1, 0, OP_STORE, line, "write");
+  hold = fabric.hold(F_PUTM, 0, 0, line, 1);
+  for (int i = 0; i < 18; i++) void'(issue(1, 1 + i % 3, OP_LOAD, same_rld_set(line, i)));
+  drain("set fill");
+  if (hold.held.size() == 0) tb_fail("recall: the RLD never recalled the modified line");
+  store = issue(1, 0, OP_STORE, line);
+  wait_cycles(300);
+  if (count_packets(F_RD_OWN, 1, 0, line) != 0)
+    tb_fail("request sent while the recall's PutM was unacked");
+  fabric.release_hold(hold);
+  wait_op(store, "request behind a recall");
+  final_sweep('{tb_line(0, 31), line});
+endtask
+
+// Decision 3: an Inv after DataS but before the deferred response
+task automatic test_inv_before_deferred();
+  line_addr_t line;
+  tb_cop reader;
+  longint unsigned use_once_before;
+  start_machine(ROUTE_BOTH);
+  line = tb_line(0, 33);
+
+  // Fill the socket's data buffers so the controller holds no data credit
+  sockets[1].rx_hold[3] = 1;
+  for (int i = 0; i < 8; i++) void'(issue(1, 2 + i % 2, OP_LOAD, tb_line(2, 300 + i)));
+  for (int waited = 0; sockets[1].granted[3] != 0; waited++) begin
+    if (waited > watchdog_limit) tb_fail("the controller never used its data credits");
+    @(posedge clk);
+  end
+  use_once_before = sockets[1].use_once;
+  reader = issue(1, 0, OP_LOAD, line);
+  for (int waited = 0; find_packet(F_DATA_S, 0, 1, line) == null; waited++) begin
+    if (waited > watchdog_limit) tb_fail("DataS never sent");
+    @(posedge clk);
+  end
+  wait_cycles(40);
+  run_op(2, 0, OP_STORE, line, "write after DataS");
+  sockets[1].rx_hold[3] = 0;
+  wait_op(reader, "read with a held deferred response");
+  if (sockets[1].use_once == use_once_before)
+    tb_fail("deferred response after the Inv did not grant I");
+  if (sockets[1].core_state(0, line) != MESI_I) tb_fail("the use-once grant was cached");
+  run_op(1, 1, OP_LOAD, line, "read after the Inv");
+  drain("inv before deferred response");
+endtask
+
+// Decision 4: requests in full RLD sets against readers at the home
+task automatic test_recall_forward_cycle();
+  line_addr_t targets[3];
+  tb_hold hold;
+  start_machine(ROUTE_BOTH);
+  hold = fabric.hold(F_PUTM, 0, 1, '0, 64);
+  hold.any_line = 1;
+  hold.dst = -1;
+  for (int s = 0; s < 3; s++) begin
+    targets[s] = tb_line(0, 50 + s);
+    for (int i = 0; i < 16; i++) void'(issue(1, i % 4, OP_STORE, same_rld_set(targets[s], i)));
+  end
+  drain("set fill");
+  for (int s = 0; s < 3; s++) begin
+    void'(issue(1, s, OP_STORE, targets[s]));
+    for (int n = 0; n < NODES; n++)
+    if (n != 1) for (int c = 0; c < 4; c++) void'(issue(n, c, OP_LOAD, targets[(s+c)%3]));
+  end
+  wait_cycles(2000);
+  tb_note($sformatf("%0d PutM held", hold.held.size()));
+  fabric.release_hold(hold);
+  drain("recall and forward cycle");
+  final_sweep('{targets[0], targets[1], targets[2]});
+endtask
+
+// Decision 5: the home's WbMtoS crossing a socket snoop for a local write
+task automatic test_home_wb_cross_snoop();
+  longint unsigned dropped;
+  wire_delay[0] = 12;
+  sockets[0].first_rsp_bound = SL_FIRST_RSP_BOUND + 2 * wire_delay[0];
+  start_machine(ROUTE_BOTH);
+  for (int k = 0; k < 24; k++) begin
+    line_addr_t line;
+    tb_cop reader;
+    tb_cop writer;
+    line = tb_line(0, 60 + k);
+    run_op(1, 0, OP_STORE, line, "owner write");
+    reader = issue(2, 0, OP_LOAD, line);
+    wait_cycles(2 * k);
+    writer = issue(0, 0, OP_STORE, line);
+    wait_op(reader, "remote read");
+    wait_op(writer, "local write");
+    run_op(3, 0, OP_LOAD, line, "read after the race");
+  end
+  drain("home writeback crossing a snoop");
+  dropped = sockets[0].wb_dropped;
+  $display("socket 0 dropped %0d writebacks that crossed its snoop", dropped);
+  if (dropped == 0) tb_fail("home writeback crossing a snoop: the crossing was never reached");
+endtask
+
+// Decision 6 needs more than four sharers, which only the fabric-side node
+// model can provide
+task automatic test_vector_skip_home();
+  tb_fail("pair-vector mode needs the fabric-side node model, which the testbench lacks");
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "top_remote_read": test_remote_read();
+    "top_remote_write": test_remote_write();
+    "top_upgrade": test_upgrade();
+    "top_three_hop": test_three_hop();
+    "top_inv_sharers": test_inv_sharers();
+    "top_writeback": test_writeback();
+    "top_merged_reads": test_merged_reads();
+    "top_reset_first_access": test_reset_first_access();
+    "top_latency": test_latency();
+    "top_random_1", "top_random_2", "top_random_3", "top_random_full": test_random(1500);
+    "top_reset_mid_traffic": test_reset_mid_traffic();
+    "top_inv_merge": test_inv_merge();
+    "top_wb_cross_wb_first": test_wb_cross_wb_first();
+    "top_wb_cross_snoop_first": test_wb_cross_snoop_first();
+    "top_race_gone_read": test_race_gone_read();
+    "top_upgrade_recall": test_upgrade_recall();
+    "top_request_behind_putm": test_request_behind_putm();
+    "top_inv_before_deferred": test_inv_before_deferred();
+    "top_recall_forward_cycle": test_recall_forward_cycle();
+    "top_home_wb_cross_snoop": test_home_wb_cross_snoop();
+    "top_vector_skip_home": test_vector_skip_home();
+    default: tb_fail($sformatf("unknown test %s", name));
+  endcase
+
+  // No error may be logged by coherent traffic
+  check_error_status();
+endtask

@@ -1,0 +1,604 @@
+// Four-node machine testbench
+
+module bnc_tb_top #(
+    parameter int unsigned NUM_NODES = 4,
+    parameter int unsigned RRT_ENTRIES = 16,
+    parameter int unsigned EXD_SETS = 512,
+    parameter int unsigned RLD_SETS = 512,
+    parameter int unsigned DIR_BANKS = 1,
+    parameter int unsigned LB_ENTRIES = 64,
+    parameter int unsigned EVICT_ENTRIES = 8
+);
+  import bnc_pkg::*;
+  import bnc_tb_pkg::*;
+
+  localparam int NODES = TB_NODES;
+  localparam int REQUEST_PATH_LIMIT = 12;
+  localparam int HOME_PATH_LIMIT = 16;
+
+  logic clk;
+  logic rst_n = 0;
+
+  initial begin
+    clk = 0;
+    forever #1 clk = ~clk;
+  end
+
+  // Ports of the four controllers
+  logic sl_rx_valid[NODES];
+  logic [SL_FLIT_W-1:0] sl_rx_flit[NODES];
+  logic sl_tx_valid[NODES];
+  logic [SL_FLIT_W-1:0] sl_tx_flit[NODES];
+  logic fab_rx_valid[NODES][FAB_PORTS];
+  logic [FAB_FLIT_W-1:0] fab_rx_flit[NODES][FAB_PORTS];
+  logic fab_tx_valid[NODES][FAB_PORTS];
+  logic [FAB_FLIT_W-1:0] fab_tx_flit[NODES][FAB_PORTS];
+  logic psel[NODES];
+  logic penable[NODES];
+  logic pwrite[NODES];
+  logic [APB_ADDR_W-1:0] paddr[NODES];
+  logic [APB_DATA_W-1:0] pwdata[NODES];
+  logic [APB_DATA_W/8-1:0] pstrb[NODES];
+  logic [APB_DATA_W-1:0] prdata[NODES];
+  logic pready[NODES];
+  logic pslverr[NODES];
+  logic irq_err[NODES];
+
+  for (genvar n = 0; n < NODES; n++) begin : g_node
+    bnc_top #(
+        .NUM_NODES(NUM_NODES),
+        .RRT_ENTRIES(RRT_ENTRIES),
+        .EXD_SETS(EXD_SETS),
+        .RLD_SETS(RLD_SETS),
+        .DIR_BANKS(DIR_BANKS),
+        .LB_ENTRIES(LB_ENTRIES),
+        .EVICT_ENTRIES(EVICT_ENTRIES)
+    ) u_node (
+        .clk(clk),
+        .rst_n(rst_n),
+        .sl_rx_valid(sl_rx_valid[n]),
+        .sl_rx_flit(sl_rx_flit[n]),
+        .sl_tx_valid(sl_tx_valid[n]),
+        .sl_tx_flit(sl_tx_flit[n]),
+        .fab0_rx_valid(fab_rx_valid[n][0]),
+        .fab0_rx_flit(fab_rx_flit[n][0]),
+        .fab0_tx_valid(fab_tx_valid[n][0]),
+        .fab0_tx_flit(fab_tx_flit[n][0]),
+        .fab1_rx_valid(fab_rx_valid[n][1]),
+        .fab1_rx_flit(fab_rx_flit[n][1]),
+        .fab1_tx_valid(fab_tx_valid[n][1]),
+        .fab1_tx_flit(fab_tx_flit[n][1]),
+        .psel(psel[n]),
+        .penable(penable[n]),
+        .pwrite(pwrite[n]),
+        .paddr(paddr[n]),
+        .pwdata(pwdata[n]),
+        .pstrb(pstrb[n]),
+        .prdata(prdata[n]),
+        .pready(pready[n]),
+        .pslverr(pslverr[n]),
+        .irq_err(irq_err[n])
+    );
+  end
+
+  // Models
+  tb_ref model;
+  tb_socket sockets[NODES];
+  tb_switch fabric;
+  string test;
+  longint unsigned seed;
+  bit models_on = 0;
+  int watchdog_limit = 20000;
+  longint unsigned cycle_limit = 3_000_000;
+  int wire_delay[NODES] = '{0, 0, 0, 0};
+  bit expect_crc_errors = 0;
+
+  // Wire delay between a controller and its socket model
+  bit up_valid_q[NODES][$];
+  sl_flit_t up_flit_q[NODES][$];
+  bit down_valid_q[NODES][$];
+  sl_flit_t down_flit_q[NODES][$];
+
+  // Latency measurement
+  longint unsigned request_in[NODES][line_addr_t];
+  longint unsigned home_in[NODES][line_addr_t];
+  int request_path_max[NODES][FAB_PORTS];
+  int home_path_max[NODES][FAB_PORTS];
+  int request_path_count;
+  int home_path_count;
+  int home_port_of[NODES][line_addr_t];
+  bit measure = 0;
+  int reset_cycles_seen;
+  bit enable_written[NODES];
+
+  // ---------------------------------------------------------------------
+  // Clocked model step
+  // ---------------------------------------------------------------------
+
+  function automatic bit is_coherent_request(sl_op_e opcode);
+    return opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE};
+  endfunction
+
+  // Record request-path and home-path times at the controller ports
+  function automatic void monitor(int n);
+    sl_flit_t  flit;
+    fab_flit_t fflit;
+    if (!measure) return;
+    if (sl_rx_valid[n]) begin
+      flit = sl_rx_flit[n];
+      for (int s = 0; s < SL_MSG_SLOTS; s++)
+      if (flit.msg[s].valid && is_coherent_request(
+              flit.msg[s].opcode
+          ) && tb_home_of(
+              line_of(flit.msg[s].addr)
+          ) != n)
+        request_in[n][line_of(flit.msg[s].addr)] = tb_cycle;
+    end
+    for (int p = 0; p < FAB_PORTS; p++) begin
+      if (fab_tx_valid[n][p]) begin
+        fflit = fab_tx_flit[n][p];
+        if (fflit.sb.ftype inside {FT_CTRL, FT_DHEAD} && fflit.sb.vnet == VN_REQ &&
+            request_in[n].exists(
+                line_of(fflit.sb.hdr.addr)
+            )) begin
+          int took;
+          took = int'(tb_cycle - request_in[n][line_of(fflit.sb.hdr.addr)]);
+          request_in[n].delete(line_of(fflit.sb.hdr.addr));
+          if (took > request_path_max[n][p]) request_path_max[n][p] = took;
+          request_path_count++;
+          tb_note($sformatf(
+                  "node %0d request path %0d cycles on port %0d (%s line %h)",
+                  n,
+                  took,
+                  p,
+                  fflit.sb.hdr.opcode.name(),
+                  line_of(
+                      fflit.sb.hdr.addr
+                  )
+                  ));
+        end
+      end
+      if (fab_rx_valid[n][p]) begin
+        fflit = fab_rx_flit[n][p];
+        if (fflit.sb.ftype inside {FT_CTRL, FT_DHEAD} && fflit.sb.vnet == VN_REQ &&
+            fflit.sb.hdr.opcode inside {F_RD_SHARED, F_RD_OWN, F_UPGRADE}) begin
+          home_in[n][line_of(fflit.sb.hdr.addr)] = tb_cycle;
+          home_port_of[n][line_of(fflit.sb.hdr.addr)] = p;
+        end
+      end
+    end
+    if (sl_tx_valid[n]) begin
+      flit = sl_tx_flit[n];
+      for (int s = 0; s < SL_MSG_SLOTS; s++) begin
+        line_addr_t line;
+        line = line_of(flit.msg[s].addr);
+        if (flit.msg[s].valid && flit.msg[s].opcode inside {SL_RD_SHARED, SL_RD_OWN} &&
+            home_in[n].exists(
+                line
+            )) begin
+          int took;
+          int port;
+          took = int'(tb_cycle - home_in[n][line]);
+          port = home_port_of[n][line];
+          home_in[n].delete(line);
+          if (took > home_path_max[n][port]) home_path_max[n][port] = took;
+          home_path_count++;
+          tb_note($sformatf(
+                  "node %0d home path %0d cycles from port %0d (%s line %h)",
+                  n,
+                  took,
+                  port,
+                  flit.msg[s].opcode.name(),
+                  line
+                  ));
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      // No output may be active during reset once an edge has seen it
+      reset_cycles_seen++;
+      if (reset_cycles_seen > 1 && models_on) begin
+        for (int n = 0; n < NODES; n++)
+        if (sl_tx_valid[n] || fab_tx_valid[n][0] || fab_tx_valid[n][1] || pready[n] || irq_err[n])
+          tb_fail($sformatf("node %0d drives an output while in reset", n));
+      end
+      for (int n = 0; n < NODES; n++) begin
+        sl_rx_valid[n] <= 0;
+        sl_rx_flit[n]  <= '0;
+        for (int p = 0; p < FAB_PORTS; p++) begin
+          fab_rx_valid[n][p] <= 0;
+          fab_rx_flit[n][p]  <= '0;
+        end
+      end
+    end else if (models_on) begin
+      reset_cycles_seen = 0;
+      tb_cycle++;
+
+      // Nothing may be sent before the node is enabled
+      for (int n = 0; n < NODES; n++) begin
+        if (!enable_written[n] && (sl_tx_valid[n] !== 1'b0 || fab_tx_valid[n][0] !== 1'b0 ||
+                                   fab_tx_valid[n][1] !== 1'b0)) begin
+          sl_flit_t early;
+          early = sl_tx_flit[n];
+          tb_fail($sformatf(
+                  "node %0d sends before CTRL.ENABLE (sl %b fab %b %b, slot 0 %s tag %0d, data %b tag %0d)",
+                  n,
+                  sl_tx_valid[n],
+                  fab_tx_valid[n][0],
+                  fab_tx_valid[n][1],
+                  early.msg[0].valid ? early.msg[0].opcode.name() : "empty",
+                  early.msg[0].tag,
+                  early.dat.valid,
+                  early.dat.tag
+                  ));
+        end
+      end
+
+      for (int n = 0; n < NODES; n++) begin
+        bit valid;
+        sl_flit_t flit;
+        bit socket_valid;
+        sl_flit_t socket_flit;
+        monitor(n);
+
+        // Socket model behind its wire delay
+        down_valid_q[n].push_back(sl_tx_valid[n]);
+        down_flit_q[n].push_back(sl_tx_flit[n]);
+        while (down_valid_q[n].size() > wire_delay[n] + 1) begin
+          void'(down_valid_q[n].pop_front());
+          void'(down_flit_q[n].pop_front());
+        end
+        if (down_valid_q[n].size() > wire_delay[n]) begin
+          socket_valid = down_valid_q[n].pop_front();
+          socket_flit  = down_flit_q[n].pop_front();
+        end else begin
+          socket_valid = 0;
+          socket_flit  = '0;
+        end
+        sockets[n].cycle(socket_valid, socket_flit, valid, flit);
+        up_valid_q[n].push_back(valid);
+        up_flit_q[n].push_back(flit);
+        if (up_valid_q[n].size() > wire_delay[n]) begin
+          sl_rx_valid[n] <= up_valid_q[n].pop_front();
+          sl_rx_flit[n]  <= up_flit_q[n].pop_front();
+        end else begin
+          sl_rx_valid[n] <= 0;
+          sl_rx_flit[n]  <= '0;
+        end
+
+        // Switch ports
+        for (int p = 0; p < FAB_PORTS; p++) begin
+          bit fab_valid;
+          fab_flit_t fab_flit;
+          fabric.port_cycle(n, p, fab_tx_valid[n][p], fab_tx_flit[n][p], fab_valid, fab_flit);
+          fab_rx_valid[n][p] <= fab_valid;
+          fab_rx_flit[n][p]  <= fab_flit;
+        end
+      end
+
+      // Watchdog and run limit
+      if (model.outstanding() != 0 && tb_cycle - model.last_progress > longint'(watchdog_limit))
+        tb_fail($sformatf(
+                "watchdog: no operation completed for %0d cycles, %0d open",
+                watchdog_limit,
+                model.outstanding()
+                ));
+      if (tb_cycle > cycle_limit) tb_fail("run limit reached");
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // APB
+  // ---------------------------------------------------------------------
+
+  task automatic apb_access(int n, bit write, logic [APB_ADDR_W-1:0] addr,
+                            logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata);
+    int waited;
+    @(negedge clk);
+    psel[n] = 1;
+    penable[n] = 0;
+    pwrite[n] = write;
+    paddr[n] = addr;
+    pwdata[n] = wdata;
+    pstrb[n] = '1;
+    @(negedge clk);
+    penable[n] = 1;
+    waited = 0;
+    while (pready[n] !== 1'b1) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 64) tb_fail($sformatf("node %0d APB access to %h never ready", n, addr));
+    end
+    rdata = prdata[n];
+    if (pslverr[n] === 1'b1)
+      tb_fail($sformatf(
+              "node %0d APB %s of %h answered with an error", n, write ? "write" : "read", addr));
+    @(negedge clk);
+    psel[n] = 0;
+    penable[n] = 0;
+  endtask
+
+  task automatic apb_write(int n, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data);
+    logic [APB_DATA_W-1:0] unused;
+    apb_access(n, 1, addr, data, unused);
+  endtask
+
+  task automatic apb_read(int n, logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data);
+    apb_access(n, 0, addr, '0, data);
+  endtask
+
+  // Program node number, address map and routes, then enable
+  task automatic program_node(int n, route_e route);
+    logic [APB_DATA_W-1:0] data;
+    apb_read(n, REG_ID, data);
+    if (data !== BNC_ID_VALUE) tb_fail($sformatf("node %0d ID reads %h", n, data));
+    apb_write(n, REG_NODE, 32'(n) | (32'(NODES) << NODE_COUNT_LSB));
+    for (int r = 0; r < NODES; r++) begin
+      logic [APB_ADDR_W-1:0] base;
+      base = REG_AMAP_BASE + APB_ADDR_W'(r * AMAP_STRIDE);
+      apb_write(n, base + APB_ADDR_W'(AMAP_REG_BASE), 32'(r << (TB_HOME_SHIFT - AMAP_GRAIN_W)));
+      apb_write(n, base + APB_ADDR_W'(AMAP_REG_LIMIT),
+                32'(((r + 1) << (TB_HOME_SHIFT - AMAP_GRAIN_W)) - 1));
+      apb_write(n, base + APB_ADDR_W'(AMAP_REG_CFG), 32'h1);
+      apb_write(n, base + APB_ADDR_W'(AMAP_REG_NODES_LO), 32'(r));
+      apb_write(n, base + APB_ADDR_W'(AMAP_REG_NODES_HI), 32'h0);
+      apb_write(n, base + APB_ADDR_W'(AMAP_REG_FIREWALL), 32'((1 << NODES) - 1));
+    end
+    for (int d = 0; d < NODES; d++)
+      apb_write(n, REG_ROUTE_BASE + APB_ADDR_W'(4 * d), 32'(int'(route)));
+    apb_write(n, REG_CTRL, 32'h1 << CTRL_ENABLE_BIT);
+    enable_written[n] = 1;
+  endtask
+
+  task automatic wait_enabled(int n);
+    logic [APB_DATA_W-1:0] data;
+    int polls;
+    polls = 0;
+    do begin
+      apb_read(n, REG_STATUS, data);
+      polls++;
+      if (polls > 8000)
+        tb_fail($sformatf("node %0d never reports STATUS.ENABLED (STATUS %h)", n, data));
+    end while (data[STATUS_ENABLED_BIT] !== 1'b1);
+    tb_note($sformatf("node %0d enabled (status %h)", n, data));
+  endtask
+
+  task automatic bring_up(route_e route);
+    for (int n = 0; n < NODES; n++) begin
+      fork
+        automatic int node = n;
+        begin
+          program_node(node, route);
+          wait_enabled(node);
+        end
+      join_none
+    end
+    wait fork;
+
+    // Wait for every link to come up
+    for (int waited = 0;; waited++) begin
+      bit all_up;
+      all_up = 1;
+      for (int n = 0; n < NODES; n++) begin
+        if (!sockets[n].link_up) all_up = 0;
+        for (int p = 0; p < FAB_PORTS; p++) if (!fabric.ports[n][p].up) all_up = 0;
+      end
+      if (all_up) break;
+      if (waited > 2000) begin
+        for (int n = 0; n < NODES; n++)
+        tb_note($sformatf(
+                "node %0d socket link %0d, fabric ports %0d %0d",
+                n,
+                sockets[n].link_up,
+                fabric.ports[n][0].up,
+                fabric.ports[n][1].up
+                ));
+        tb_fail("links did not come up within 2000 cycles of enable");
+      end
+      @(posedge clk);
+    end
+    tb_note("machine up");
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Reset and models
+  // ---------------------------------------------------------------------
+
+  task automatic machine_reset(int cycles);
+    @(negedge clk);
+    rst_n = 0;
+    for (int n = 0; n < NODES; n++) begin
+      psel[n] = 0;
+      penable[n] = 0;
+      pwrite[n] = 0;
+      paddr[n] = '0;
+      pwdata[n] = '0;
+      pstrb[n] = '0;
+      sockets[n].reset();
+      up_valid_q[n].delete();
+      up_flit_q[n].delete();
+      down_valid_q[n].delete();
+      down_flit_q[n].delete();
+    end
+    fabric.reset();
+    model.clear();
+    for (int n = 0; n < NODES; n++) enable_written[n] = 0;
+    tb_epoch++;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1;
+  endtask
+
+  function automatic void make_models();
+    model  = new(2 * REQ_COMPLETION_BOUND);
+    fabric = new(NODES, seed * 7 + 3);
+    for (int n = 0; n < NODES; n++) sockets[n] = new(n, model, seed * 13 + 64'(n) + 5);
+  endfunction
+
+  // Backpressure, reordering and latency for random tests
+  function automatic void stress_models();
+    for (int n = 0; n < NODES; n++) begin
+      sockets[n].rx_stall_pct = '{20, 10, 15, 15};
+      sockets[n].tx_idle_pct = 10;
+      sockets[n].defer_pct = 50;
+      sockets[n].mem_latency = 30;
+    end
+    fabric.reorder = 1;
+    fabric.cross_ports = 1;
+    fabric.credit_hold_pct = 20;
+    fabric.latency_min = '{2, 2, 2};
+    fabric.latency_max = '{60, 40, 50};
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Traffic helpers
+  // ---------------------------------------------------------------------
+
+  function automatic tb_cop issue(int n, int core, tb_op_kind_e kind, line_addr_t line);
+    return sockets[n].push_op(core, kind, line);
+  endfunction
+
+  task automatic wait_op(tb_cop op, string what);
+    longint unsigned start;
+    start = tb_cycle;
+    while (!op.done) begin
+      @(posedge clk);
+      if (tb_cycle - start > longint'(watchdog_limit))
+        tb_fail($sformatf(
+                "%s: agent %0d %s line %h not done after %0d cycles",
+                what,
+                op.agent,
+                op.kind.name(),
+                op.line,
+                watchdog_limit
+                ));
+    end
+  endtask
+
+  task automatic run_op(int n, int core, tb_op_kind_e kind, line_addr_t line, string what);
+    tb_cop op;
+    op = issue(n, core, kind, line);
+    wait_op(op, what);
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+
+  function automatic bit all_idle();
+    for (int n = 0; n < NODES; n++) if (!sockets[n].idle()) return 0;
+    return model.outstanding() == 0;
+  endfunction
+
+  task automatic drain(string what);
+    longint unsigned start;
+    start = tb_cycle;
+    while (!all_idle()) begin
+      @(posedge clk);
+      if (tb_cycle - start > 200000) tb_fail($sformatf("%s: machine did not drain", what));
+    end
+    model.check_drained(what);
+  endtask
+
+  // Every node reads every line once more, which must see the last write
+  task automatic final_sweep(line_addr_t lines[$]);
+    foreach (lines[i]) for (int n = 0; n < NODES; n++) void'(issue(n, i % 4, OP_LOAD, lines[i]));
+    drain("final read sweep");
+  endtask
+
+  task automatic check_error_status();
+    logic [APB_DATA_W-1:0] data;
+    for (int n = 0; n < NODES; n++) begin
+      apb_read(n, REG_ERR_STATUS, data);
+      if (expect_crc_errors) data[int'(ERR_LINK_CRC)] = 0;
+      if (data != 0) tb_fail($sformatf("node %0d logged errors, ERR_STATUS %h", n, data));
+    end
+  endtask
+
+  function automatic tb_pkt find_packet(fab_op_e opcode, int src, int dst, line_addr_t line);
+    tb_pkt found;
+    found = null;
+    foreach (fabric.log[i])
+    if (fabric.log[i].hdr.opcode == opcode && (src < 0 || int'(fabric.log[i].hdr.src) == src) &&
+          (dst < 0 || int'(fabric.log[i].hdr.dst) == dst) &&
+          line_of(
+            fabric.log[i].hdr.addr
+        ) == line)
+      found = fabric.log[i];
+    return found;
+  endfunction
+
+  function automatic int count_packets(fab_op_e opcode, int src, int dst, line_addr_t line);
+    int count;
+    count = 0;
+    foreach (fabric.log[i])
+    if (fabric.log[i].hdr.opcode == opcode && (src < 0 || int'(fabric.log[i].hdr.src) == src) &&
+          (dst < 0 || int'(fabric.log[i].hdr.dst) == dst) &&
+          line_of(
+            fabric.log[i].hdr.addr
+        ) == line)
+      count++;
+    return count;
+  endfunction
+
+  function automatic void expect_packet(fab_op_e opcode, int src, int dst, line_addr_t line,
+                                        string why);
+    if (find_packet(opcode, src, dst, line) == null)
+      tb_fail($sformatf("%s: no %s from %0d to %0d for line %h", why, opcode.name(), src, dst, line
+              ));
+  endfunction
+
+  function automatic void expect_no_packet(fab_op_e opcode, int src, int dst, line_addr_t line,
+                                           string why);
+    if (find_packet(opcode, src, dst, line) != null)
+      tb_fail($sformatf(
+              "%s: unexpected %s from %0d to %0d for line %h", why, opcode.name(), src, dst, line));
+  endfunction
+
+  // A line of home h whose address hash picks the given port
+  function automatic line_addr_t line_on_port(int home, int start, int port);
+    for (int i = start;; i++) begin
+      line_addr_t line;
+      line = tb_line(home, i);
+      if (^line == port[0]) return line;
+    end
+  endfunction
+
+  `include "bnc_tb_tests.svh"
+
+  // ---------------------------------------------------------------------
+  // Test selection
+  // ---------------------------------------------------------------------
+
+  initial begin
+    int unsigned seed_arg;
+    if (!$value$plusargs("test=%s", test)) test = "top_remote_read";
+    tb_test_name = test;
+    tb_verbose = $test$plusargs("verbose");
+    seed = 64'(test.len()) * 1000;
+    foreach (test[i]) seed = seed * 31 + 64'(test[i]);
+    if ($value$plusargs("seed=%d", seed_arg)) seed = 64'(seed_arg);
+    $display("running %s seed %0d, NUM_NODES %0d RRT_ENTRIES %0d EXD_SETS %0d RLD_SETS %0d", test,
+             seed, NUM_NODES, RRT_ENTRIES, EXD_SETS, RLD_SETS);
+    for (int n = 0; n < NODES; n++) begin
+      psel[n] = 0;
+      penable[n] = 0;
+      pwrite[n] = 0;
+      paddr[n] = '0;
+      pwdata[n] = '0;
+      pstrb[n] = '0;
+      for (int p = 0; p < FAB_PORTS; p++) begin
+        request_path_max[n][p] = 0;
+        home_path_max[n][p] = 0;
+      end
+    end
+    make_models();
+    models_on = 1;
+    run_test(test);
+    $display("PASS %s", test);
+    $finish;
+  end
+endmodule
