@@ -259,16 +259,91 @@ A forward or an invalidation from the fabric leaves the FWD queue for the
 ISE. The ISE first matches it against the RRT writeback and recall entries,
 then against the request entries. A forward that finds a request entry still
 waiting for its grant is parked in that entry's forward slot. Otherwise the
-ISE reads the RLD, sets the snoop-pending mark on a hit, and snoops the
-socket. It does not snoop a line that is still in the CompAck table. The
-snoop response brings the data into the pool, and the ISE sends it to the
-requester and the line or the ack to the home.
+ISE takes it, sets the snoop-pending mark in the RLD on a hit, and then
+snoops the socket. A parked forward that the RRT hands over after the
+deferred response is taken the same way. The mark is set before the ISE
+waits for the line to leave the CompAck table, because the ISE does not
+snoop a line that is still there. The snoop response brings the data into
+the pool, and the ISE sends it to the requester and the line or the ack to
+the home.
 
 A response from the fabric is always sunk, because its buffer was reserved
 before the request was sent. A grant with data is written into the pool. When
 the RRT entry has its data and every ack, it sends the deferred response and
 frees itself. The CompAck table then holds the line until the socket's
 CompAck.
+
+Coherence protocol
+------------------
+
+The per-state rules are listed in "Protocol state tables", and the link
+rules in "Interface". This section gives the rules that shape the units. The
+protocol models checked all of them.
+
+Home side
+~~~~~~~~~
+
+The HT holds a busy line's directory state in the line's active entry and
+frees the entry once it has sent everything it must send and received every
+answer addressed to it. The home does not wait for an unblock from the
+requester. A read for ownership of a FRESH line sends its Invs, and the grant
+with the ack count, only after the socket has completed the controller's own
+request for the line. A socket snoop that is served in the meantime can
+still invalidate sharers, and the Invs and the count are computed from the
+state that the snoop leaves.
+
+The controller writes a line back to its socket with WbMtoI after a PutM or a
+recall, and with WbMtoS after a FwdRdShared. Until the socket completes the
+write, the HT entry keeps the data and answers a socket snoop of the line
+with it. The socket applies the write as long as it records the controller
+as owner, even while its own snoop of the line is open. After an applied
+WbMtoS it records the controller as a sharer, and a data answer that still
+comes from the HT carries the same data as memory.
+
+Writebacks that cross snoops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A writeback can meet a snoop of the same line sent the other way on the
+socket link. The same three rules hold in both directions:
+
+- The sender of a writeback answers every snoop of the line with the data
+  until the writeback is completed.
+- The receiver applies the writeback while it still records the sender as
+  owner, even with its own snoop of the line open. It completes the writeback
+  without applying it only when a data answer to its snoop has already made
+  the sender a non-owner.
+- The completion of the writeback can overtake the receiver's snoop. The
+  snoop then finds no writeback and is answered without data, so the
+  receiver must already hold the data from the writeback.
+
+The receiver at the home node is the socket, which writes memory. The
+receiver at a requesting node is the controller. It applies a WbMtoI by
+taking its data, which normally goes home as PutM. A WbMtoI that arrives
+while the line carries the snoop-pending mark, or while a recall snoop of the
+line is open, is completed without a PutM of its own. The ISE or the recall
+entry keeps its data and uses it when the snoop answer comes back without
+data.
+
+Requester side
+~~~~~~~~~~~~~~
+
+While the snoop-pending mark is set, the socket may already have acted on
+the snoop, so the RLD state of the line can be stale. The RRT therefore
+handles socket requests that meet the mark as follows:
+
+- A RdShared or RdOwn is accepted even if the RLD still says M. The snoop
+  answer leaves the way to the new request entry.
+- An Evict completes and removes the line. The later snoop answer does not
+  reinstate it.
+- An Upgrade is sent as RdOwn.
+- A WbMtoI is completed without a PutM, as above.
+
+A WbMtoI that finds a recall entry of its line is completed without a PutM
+of its own. If the recall has not snooped the socket yet, the WbMtoI's data
+goes to the recall entry, which sends it home as PutM.
+
+An RLD victim has no request, writeback or recall entry, no ISE operation
+and no mark.
 
 Directory banks
 ---------------
@@ -338,12 +413,16 @@ without a mark, searched from a pointer that rotates on every allocation.
 In the RLD each client port sets its own mark: the RRT port the busy mark,
 the ISE port the snoop-pending mark. An allocation from the RRT port sets the
 busy mark in the same step, and the RRT removes it once the last request,
-writeback or recall entry for the line is freed. In the export directory an
-allocation sets the busy mark too, and the marks are kept in a table of 64
-(set, way) pairs per bank, one per HT entry, because the entry has no room
-for them. An allocation or mark that finds this table full is answered as
-full. After reset each bank clears one row per cycle, and the directory
-accepts no access until every bank is done.
+writeback or recall entry for the line is freed. In the export directory
+every lookup that makes a line busy sets the busy mark of its way, on a hit
+as well as on an allocation. The entry's final update of the line writes the
+new state and clears the mark, or frees the way for HOME. The marks are kept
+in a table of 64 (set, way) pairs per bank, one per HT entry, because the
+entry has no room for them. An allocation or mark that finds this table full
+is answered as full. Because a victim is always an unmarked way, an
+allocation can never evict a line whose update is still in flight. After
+reset each bank clears one row per cycle, and the directory accepts no
+access until every bank is done.
 
 Entry formats
 -------------
@@ -454,7 +533,8 @@ request. Its permission is final when the entry's last deferred response is
 sent. A deferred response that grants I leaves no valid way. The way is
 cleared when the socket evicts the line, writes it back or is snooped out.
 A request that needs a way in a full set takes a victim that carries no
-mark. The victim moves into a recall entry at once, and the way is reused.
+mark and whose line has no ISE operation. The victim moves into a recall
+entry at once, and the way is reused.
 If no recall entry is free, or every way in the set is marked, the request
 waits in its RRT entry before it is sent.
 
@@ -583,12 +663,17 @@ sent.
 
 The HT has 64 entries, eight of which are reserved for socket snoops. The
 controller offers its socket four SNP credits, so the reserved entries are
-never short. The HT
-line CAM covers the 64 entries and the eviction buffer, so a request
-for a line that is being evicted waits. Later requests for a busy line are
-linked behind its active entry and handled in arrival order. An entry is
-freed once it has sent all its messages and received every response
-addressed to it. The home does not wait for an unblock from the requester.
+never short. The HT line CAM covers the 64 entries and the eviction buffer,
+so a request for a line that is being evicted waits. A request whose
+directory lookup finds its line in the eviction buffer (moved there by an
+allocation that passed the bank after the CAM match) is linked behind the
+eviction entry in the same way. Later requests for a busy line are linked
+behind its active entry and handled in arrival order.
+
+In both line CAMs, an entry that is freed in a cycle no longer matches in
+that cycle. A request that arrives as its line's last entry is freed finds
+the line idle and is never linked behind the freed entry, because nothing
+would wake it.
 
 Flow control and deadlock freedom
 ---------------------------------

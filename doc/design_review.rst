@@ -1,12 +1,14 @@
 Design review
 =============
 
-The architecture was reviewed against the requirements twice. Each finding
-below is a failing case that was worked through the architecture step by
-step. Every one was fixed as stated, and "Architecture" and "Interface"
-describe the fixed design. The last column names the test or run from
-"Verification" that covers the case. A test marked "not yet written" is
-planned but does not exist yet.
+The architecture was reviewed against the requirements twice, and the
+protocol models then checked the reviewed protocol. Each finding below is a
+failing case that was worked through the architecture step by step or found
+by a model run. Every one was fixed as stated, and "Architecture" and
+"Interface" describe the fixed design. The last column names the test or run
+from "Verification" that covers the case. A test marked "not yet written" is
+planned but does not exist yet. "Written" means that the test exists, and
+whether it passes is reported by ``make test``.
 
 First review
 ------------
@@ -28,14 +30,14 @@ First review
      - target missed
      - Four general message slots per socket link flit, and a data
        completion's header rides in the data slot.
-     - ``top_throughput`` with slot occupancy reported (not yet written)
+     - ``top_throughput`` with slot occupancy reported (written)
    * - R2
      - A read entry waits for DataS of the old value. An Inv from a writer
        overtakes it and is acked, the writer writes, and a later read merges
        into the old entry and returns the old value.
      - data corruption
      - An entry that has acked an Inv accepts no merged reads.
-     - ``top_inv_merge`` (not yet written)
+     - ``top_inv_merge`` (written)
    * - R3
      - With full export directory sets, all 64 HT entries wait for eviction
        entries taken from the same 64, and nothing frees. Evictions alone
@@ -55,19 +57,18 @@ First review
      - GrantM only when an exact pointer names the requester, DataM in every
        other case.
      - ``dir_exd_sharers`` for the exact-pointer test (written),
-       ``top_vector_upgrade`` with the fabric-side node model (not yet
-       written)
+       ``top_vector_upgrade`` with the fabric-side node model (written)
    * - R5
      - The socket sends WbMtoI while a FwdRdOwn snoops it. The snoop takes
        the data, the WbMtoI still sends PutM, the home answers stale, and the
        writeback entry waits forever for a forward already served.
      - hang or lost line
-     - The ISE marks the line snoop-pending in the RLD before it snoops. A
-       WbMtoI that meets the mark, or arrives after the line left the RLD, is
-       completed and dropped with no PutM. The socket answers with data a
-       snoop that meets its own writeback.
-     - ``top_wb_cross_wb_first`` and ``top_wb_cross_snoop_first`` (not yet
-       written)
+     - The ISE marks the line snoop-pending in the RLD before it snoops (moved
+       earlier by M2). A WbMtoI that meets the mark, or arrives after the line
+       left the RLD, is completed with no PutM. The socket answers with data
+       a snoop that meets its own writeback.
+     - ``top_wb_cross_wb_first`` and ``top_wb_cross_snoop_first``
+       (written)
    * - R6
      - A line is GONE and a remote read sends FwdRdShared. A socket snoop
        waits behind the entry, which then sends WbMtoS. The socket orders
@@ -77,7 +78,7 @@ First review
      - A snoop waits behind an active entry only while that entry waits on
        the fabric alone. Before its own socket request the entry serves the
        snoop with the data it holds and drops its write.
-     - ``top_race_gone_read`` (not yet written)
+     - ``top_race_gone_read`` (written)
    * - R7
      - With the replay buffer full a data flit fails its CRC, and the one
        nak rides an idle flit that is also corrupted, so no replay happens.
@@ -85,8 +86,7 @@ First review
      - hang
      - A replay timer on a stalled ack, and cumulative acks and credits, so
        any later good flit restores them.
-     - ``fpl_replay_full`` (written), ``top_crc_replay_full`` (not yet
-       written)
+     - ``fpl_replay_full`` and ``top_crc_replay_full`` (written)
    * - R8
      - An uncorrectable error loses a way's tag, so the lookup misses. An Inv
        is acked without a snoop, or a GONE line is granted to a second
@@ -95,8 +95,7 @@ First review
      - A miss in a set with an uncorrectable way is unknown. The ISE snoops
        anyway, and the home answers ErrRsp or poisoned data and never grants.
      - ``dir_exd_512x4`` and ``dir_rld_512x4`` for the unknown lookup in
-       the bank (written), ``top_ecc_exd`` and ``top_ecc_rld`` (not yet
-       written)
+       the bank, ``top_ecc_exd`` and ``top_ecc_rld`` (written)
    * - R9
      - With a full export directory every read evicts, and each eviction
        costs an Inv and an InvAck, about 2.25 flits per cycle per node over
@@ -112,7 +111,7 @@ First review
      - Registered match vectors, then resolve and allocate with the free
        entry picked a cycle early. CRC computed in one stage and checked in
        the next. The path counts by design are 10 of 12 and 15 of 16.
-     - ``make synth`` timing report and ``top_latency`` (not yet written)
+     - ``make synth`` timing report and ``top_latency`` (written)
    * - R11
      - With loaded lifetimes near 280 cycles and a recall reserve taken from
        the 128 RRT entries, Little's law leaves no margin for 0.45 reads per
@@ -121,8 +120,7 @@ First review
      - The entry is freed when its deferred response is sent, with a CompAck
        table in the socket link agent. Writeback and recall entries lie
        outside the 128.
-     - ``top_throughput`` with the mean RRT lifetime reported (not yet
-       written)
+     - ``top_throughput`` with the mean RRT lifetime reported (written)
 
 Two readings of the requirements were checked in the same review. The fabric
 round trip of the throughput target includes home processing, because with
@@ -153,7 +151,7 @@ Second review
        Upgrade waits for its RLD lookup and is sent as RdOwn if the line
        missed, is being recalled, or its entry took an Inv. Recall entries
        sit in the RRT line CAM.
-     - ``top_upgrade_recall`` (not yet written)
+     - ``top_upgrade_recall`` (written)
    * - R13
      - A recall's PutM is delayed in the fabric while the socket's new RdOwn
        for the line reaches the home first. The forward comes back to the
@@ -163,7 +161,7 @@ Second review
        for the line waits until the WbAck and, after a stale WbAck, until
        the implied forward is served. The ISE matches forwards against
        writeback and recall entries first.
-     - ``top_request_behind_putm`` (not yet written)
+     - ``top_request_behind_putm`` (written)
    * - R14
      - DataS has arrived but the deferred response still waits for the
        socket data channel when an Inv comes. The socket drops its copy, the
@@ -172,7 +170,7 @@ Second review
      - data corruption
      - From an Inv until the entry's last deferred response is sent, no read
        merges and every deferred response grants I, with no RLD copy kept.
-     - ``top_inv_before_deferred`` (not yet written)
+     - ``top_inv_before_deferred`` (written)
    * - R15
      - Requests in full RLD sets need recall entries that all wait for WbAcks
        from a home whose HT is full of reads. Those reads wait for forwards
@@ -182,7 +180,7 @@ Second review
        decode, a victim moves into a recall entry with its own pool buffer,
        and a request with no free recall entry waits unsent. A deferred
        response never waits for a way, a recall entry or a WbAck.
-     - ``top_recall_forward_cycle`` (not yet written)
+     - ``top_recall_forward_cycle`` (written)
    * - R16
      - The home has already sent WbMtoS when a socket snoop for the same
        line arrives for a local write. The snoop is answered with the data,
@@ -190,11 +188,10 @@ Second review
        newer data.
      - data corruption
      - A writeback that meets a snoop of its line is answered with data by
-       its sender. A writeback that arrives between sending a snoop and
-       receiving its response is completed without changing memory or
-       sharer state. The controller sends no writeback for a line with an
-       unanswered socket snoop.
-     - ``top_home_wb_cross_snoop`` (not yet written)
+       its sender. The receiver's rule for a writeback that arrives during
+       its own snoop is the one of M1. The controller sends no writeback for
+       a line with an unanswered socket snoop.
+     - ``top_home_wb_cross_snoop`` (written)
    * - R17
      - A pair-vector invalidation marks the home's own pair, so the home sends
        an Inv to itself and counts its ack. A switch that does not return a
@@ -205,4 +202,52 @@ Second review
        the requester and nodes at or above the node count, for requests and
        evictions, and the ack count equals the Invs sent.
      - ``dir_exd_sharers`` for the target list and ack count (written),
-       ``top_vector_skip_home`` (not yet written)
+       ``top_vector_skip_home`` (written)
+
+Protocol model findings
+-----------------------
+
+The message model found the two cases below, in which the reviewed protocol
+loses a line. Both are counterexamples of a model run, listed in "Protocol
+state tables" under "Counterexamples" with the other cases that the models
+found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 11 31 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - Writeback completion overtakes the socket's snoop at the home. The
+       home writes a PutM's line to its socket with WbMtoI while the
+       socket's SnpData for a local read is in flight. Under the R16 rule
+       the socket completes the write without applying it. The completion
+       reaches the HT before the snoop, the entry is freed, and the snoop
+       is answered without data, so the line is lost.
+     - data corruption
+     - The receiver of a writeback applies it while it still records the
+       sender as owner, even with its own snoop of the line open, and
+       skips it only after a data answer has made the sender a non-owner.
+       The rule holds in both directions. At a requester the controller
+       completes a WbMtoI that meets its open snoop without a PutM and
+       keeps the data for an answer without data. A socket takes a data
+       answer for a snoop that met its applied WbMtoS as equal to memory.
+     - ``bnc_msg`` model run (run, pass), ``top_cex_wb_cmp_overtakes`` and
+       ``top_cex_sharer_data`` (not yet written)
+   * - M2
+     - WbMtoI between taking a forward and snooping. The ISE takes a
+       FwdRdOwn and waits for the line's CompAck before it marks and
+       snoops. The socket's WbMtoI arrives in that time, finds no mark and
+       sends PutM, and its completion leaves the socket without the line.
+       The snoop then finds no data, and the requester gets none.
+     - data corruption
+     - The ISE sets the snoop-pending mark when it takes a forward or a
+       parked forward handed over by the RRT, before it waits for the
+       CompAck. The WbMtoI then meets the mark and its data is kept for the
+       forward.
+     - ``bnc_msg`` model run (run, pass), ``top_cex_wb_before_snoop`` (not
+       yet written)

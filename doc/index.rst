@@ -16,4 +16,6 @@ The documents are:
 - "Protocol state tables": the coherence protocol state by state, as checked
   by the protocol models.
 - "Verification": the test plan, cover points and make targets.
-- "Design review": the failing cases found in review and their fixes.
+- "Design review": the failing cases found in review and by the protocol
+  models, and their fixes.
+- "Results": synthesis, timing and area of each unit.

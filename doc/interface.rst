@@ -110,11 +110,38 @@ Reset and start-up
 ------------------
 
 The block has one clock domain and one reset, so a reset always covers the
-whole block. While ``rst_n`` is low the controller drives ``sl_tx_valid``,
-``fab0_tx_valid``, ``fab1_tx_valid``, ``pready`` and ``irq_err`` low, ignores
-every input flit and offers no credit. All control state is reset. The
-directory RAMs are not assumed to hold anything, so after reset each
-directory bank clears every row in a hardware sweep.
+whole block. The reset is synchronous: it takes effect at the first rising
+edge of ``clk`` that samples ``rst_n`` low. Before that edge, after power-up,
+every output other than ``pready`` is undefined. While ``rst_n`` is low the
+controller ignores every input flit, credit returns included, answers no APB
+transfer and offers no credit. All control state is reset. The directory
+RAMs are not assumed to hold anything, so after reset each directory bank
+clears every row in a hardware sweep.
+
+.. list-table:: Outputs while ``rst_n`` is low
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Output
+     - Value
+   * - ``pready``
+     - Low in every cycle in which ``rst_n`` is low, from the first cycle
+       on, because it is gated by ``rst_n`` without a flop.
+   * - ``sl_tx_valid``, ``fab0_tx_valid``, ``fab1_tx_valid``
+     - Low from the first edge that samples ``rst_n`` low.
+   * - ``sl_tx_flit``
+     - All zero from that edge.
+   * - ``fab0_tx_flit``, ``fab1_tx_flit``
+     - Not reset. The value has no meaning while the valid signal is low.
+   * - ``prdata``, ``pslverr``
+     - Zero from that edge.
+   * - ``irq_err``
+     - Low from that edge.
+
+After ``rst_n`` rises, ``sl_tx_valid`` and the fabric valid signals stay low
+until the ports start as given below, ``irq_err`` stays low until an enabled
+error is logged, and ``prdata`` and ``pslverr`` keep their reset value until
+the first APB transfer is answered.
 
 You bring the block up in this order:
 
@@ -397,8 +424,11 @@ Messages
 Codes not listed are reserved and are never sent.
 
 The link keeps no order between channels. Within a channel, messages are
-handled in flit order and, within a flit, from slot 0 up. A Defer is never
-sent in a later flit than the completion of the same request.
+handled in flit order and, within a flit, from slot 0 up. Wherever this
+document orders two transfers of one flit, the message slots come first, in
+order from slot 0, and the data slot after them. A beat in the data slot
+therefore follows every message of its own flit. A Defer is never sent in a
+later flit than the completion of the same request.
 
 A request with data (WbMtoI, WbMtoS, UcWr) sends its beats as ``WR`` beats
 with the request's tag. Beat 0 is sent in the same flit as the message or a
@@ -508,11 +538,20 @@ Every request gets its first response (Defer or the completion) within
 ``SL_FIRST_RSP_BOUND`` cycles, in both directions. Every snoop that the
 controller sends gets its answer within the same bound. A snoop that the
 socket sends is answered within the completion bound. A CompAck is sent
-within ``SL_FIRST_RSP_BOUND`` cycles of the completion it acknowledges. The
-bounds count the
-cycles from the flit that carries the request or snoop to the flit that
-carries the response, leaving out every cycle in which the responder holds no
-credit on the response's channel.
+within ``SL_FIRST_RSP_BOUND`` cycles of the completion it acknowledges.
+
+These bounds are counted in rising clock edges at the responder's ports. The
+count starts after the edge that samples the flit carrying the request or
+snoop, or for a CompAck the flit carrying the completion (its last beat if it
+has data). It ends with the edge that samples the flit carrying the
+response, and that edge is counted, so a response in the next flit counts 1.
+The channel of the count is the channel of the response that is actually
+sent: RSP for Defer, Cmp, CompAck, RspI and RspS, and DAT for a completion
+or snoop answer with data (an error completion with data included), whose
+first beat ends the count. An edge is left out when the responder held no
+credit of that channel for the flit that the edge samples, that is when every
+credit returned to it in flits sampled up to the previous edge had been
+used.
 
 Every socket request to the controller is completed within
 ``REQ_COMPLETION_BOUND`` cycles, provided the fabric delivers every packet
@@ -537,35 +576,68 @@ a CompAck table until then, and a forward or recall of that line waits.
 Snoops that meet requests and writebacks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These rules apply in both directions.
+These rules apply in both directions. A writeback is *outstanding* from the
+flit that carries its message until its completion has arrived. The
+receiver of a writeback *records the sender as owner* of the line while,
+by the receiver's own state, the sender holds the line in M.
 
 #. A snoop that meets the receiver's own outstanding request for the same
    line is ordered before that request. The receiver answers it from its
    current state without waiting for the request.
-#. A writeback (WbMtoI or WbMtoS) that has been sent and not yet completed is
-   answered by its sender with the data on any snoop of that line. The
-   answer gives state S for SnpData meeting a WbMtoS, and I in every other
-   case.
-#. The receiver of a writeback that arrives between sending a snoop of that
-   line and receiving the snoop's answer completes the writeback without
-   applying it. Memory and sharer state do not change, because the answer
-   carries the data.
+#. The sender of an outstanding writeback (WbMtoI or WbMtoS) answers every
+   snoop of that line with the data. The answer gives state S for SnpData
+   meeting a WbMtoS, and I in every other case. Once the writeback's
+   completion has arrived, a snoop finds no writeback and is answered from
+   the sender's state, without data unless it holds the line in M again.
+#. The receiver of a writeback applies it while it still records the sender
+   as owner, even when its own snoop of the line is open. It completes the
+   writeback without applying it only when a data answer to its snoop has
+   already arrived, because that answer made the sender a non-owner and
+   carried the data. Memory and sharer state then do not change.
 #. The controller never sends a writeback for a line while it holds an
    unanswered snoop of that line from its socket. It answers the snoop with
    the data it holds and drops the writeback.
+#. A receiver that has applied a WbMtoS records the sender as a sharer. If
+   the sender's answer to the receiver's open snoop still carries data
+   (rule 2), the receiver accepts it and treats the data as equal to
+   memory.
+
+The completion of a writeback travels on RSP and the snoop on SNP, so the
+completion can reach the writer before the receiver's snoop does. The snoop
+is then answered without data. Rule 3 makes this safe, because the receiver
+has already applied the writeback and does not need the snoop answer for its
+data.
 
 The controller keeps rule 4 at its port by sending its socket requests and
 its answers to socket snoops in the order in which the home tracker gave
 them. A writeback that the controller issued before it answered a socket
 snoop of the same line therefore leaves in an earlier flit than the answer,
-or in a lower slot of the same flit, and is never sent after an answer that
-was given later. The socket must treat a writeback as arrived in the flit
-that carries it.
+or earlier in the same flit (see "Messages"), and is never sent after an
+answer that was given later. The socket must treat a writeback as arrived in
+the flit that carries it.
 
-In the controller, rule 3 is kept by the snoop-pending mark. A WbMtoI from
-the socket that arrives while the line is marked, or after the snoop's answer
-has removed the line from the remote-line directory, is completed with Cmp
-and sends no PutM.
+In the controller, applying a WbMtoI from the socket means taking its data,
+which normally goes home as PutM. The controller completes every WbMtoI
+with Cmp in state I. It sends no PutM of its own in these cases:
+
+.. list-table:: WbMtoI from the socket that meets a snoop of the controller
+   :header-rows: 1
+   :widths: 40 60
+
+   * - The WbMtoI arrives
+     - Outcome
+   * - While the snoop of a forward is pending, from the moment the
+       controller took the forward (snoop-pending mark)
+     - The data is kept. If the socket's answer has no data, the kept data
+       serves the forward.
+   * - While a recall snoop of the line is open
+     - The recall keeps the data and sends it home as PutM, also when the
+       socket's answer has no data.
+   * - After a recall of the line was set up but before its snoop was sent
+     - The recall takes the data and sends it home as PutM.
+   * - After a data answer to the controller's snoop has removed the line
+       from the remote-line directory
+     - The data is dropped (rule 3).
 
 Requests outstanding together for one line
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -574,16 +646,22 @@ Requests outstanding together for one line
    :header-rows: 1
    :widths: 30 70
 
-   * - Sender
+   * - Line and sender
      - Rule
-   * - Socket, remote line
+   * - Remote line, requests from the socket
      - Any number of RdShared may be outstanding together, and the
        controller merges them. RdOwn, Upgrade, WbMtoI and Evict are never
-       outstanding together with any other request for the line. At most one
-       snoop of the line is outstanding.
-   * - Controller, local line
-     - At most one request and at most one snoop of the line are
-       outstanding.
+       outstanding together with any other request for the line.
+   * - Remote line, snoops from the controller
+     - At most one snoop of the line (for a forward, an Inv or a recall) is
+       outstanding to the socket.
+   * - Local line, requests from the controller
+     - At most one request of the line is outstanding to the socket.
+   * - Local line, snoops from the socket
+     - At most one snoop of the line is outstanding to the controller.
+
+A request is outstanding until its completion has arrived, and a snoop until
+its answer has arrived.
 
 Fabric ports
 ------------
@@ -933,6 +1011,15 @@ DataM and GrantM carry the number of Invs sent, and the requester completes
 when it has the data or grant and that many InvAcks, which can arrive in any
 order.
 
+For a read for ownership of a FRESH line, the home sends the Invs together
+with the DataM or GrantM, after its socket has completed the controller's
+own request for the line. A socket snoop that the home serves in the
+meantime can invalidate sharers with the home as the ack target, and the
+Invs and the ack count are computed from the state that the snoop leaves. A
+fabric-side agent therefore never sees an Inv of a read for ownership before
+the home has had its socket's completion, and it may see a smaller ack count
+than the sharer list had when the request arrived.
+
 Invalidation in pair-vector mode goes to both nodes of every marked pair,
 except the home's own node number, the requester and node numbers at or above
 ``NODE.NODE_COUNT``. The ack count equals the number of Invs sent. The same
@@ -943,9 +1030,9 @@ A node that receives an Inv for a line it does not hold acks it at once. A
 node with a read entry for the line that has not yet sent its last deferred
 response acks the Inv at once, whether or not the grant has arrived. Every
 deferred response that the entry sends after the Inv grants I, and no read
-merges into the entry from then on. A forward that reaches a node before the node's own grant waits until the
-node has sent its deferred response and received the CompAck, and is then
-served.
+merges into the entry from then on. A forward that reaches a node before
+the node's own grant waits until the node has sent its deferred response
+and received the CompAck, and is then served.
 
 A PutM from the owner is written to the home's socket and answered with
 WbAck. A PutM from a node that is not the owner is answered with WbAck with
@@ -953,6 +1040,17 @@ WbAck. A PutM from a node that is not the owner is answered with WbAck with
 or will be sent to that node, so the node keeps the data until it has served
 that forward. A new request of the node for the same line is not sent until
 the WbAck has arrived and, after a stale WbAck, the forward has been served.
+
+Directory sets
+~~~~~~~~~~~~~~
+
+The set of a line in the export directory is given by the low
+log2(``EXD_SETS``) bits of its line address, which are physical address
+bits 6 upward. The remote-line directory uses the low log2(``RLD_SETS``)
+bits the same way. The directory bank is given by the low
+log2(``DIR_BANKS``) bits of the set. Lines whose addresses differ only above
+the set index bits therefore share a set, and a seventeenth such line that
+a directory must hold evicts one of the others.
 
 Uncached access and interrupt messages
 --------------------------------------
@@ -1364,8 +1462,19 @@ Where requests meet
      - The socket answers RspI and loses its copy. The Upgrade is completed
        with two ``CMP`` beats in M, never with Cmp alone.
    * - A snoop that meets a writeback of the same line
-     - Answered with data, and the writeback is completed without effect
-       (link rules 2 to 4).
+     - Answered with data while the writeback is outstanding. The receiver
+       applies the writeback while it records the writer as owner, and
+       completes it without effect only after a data answer (link rules 2
+       to 5).
+   * - A writeback whose completion overtakes the receiver's snoop
+     - The snoop is answered without data, and the applied writeback holds
+       the line. At a requesting node the controller serves the forward or
+       the recall from the WbMtoI's data.
+   * - A socket request or Evict for a remote line that overtakes the
+       socket's own answer to a controller snoop of the line
+     - Accepted. An Evict removes the line, and the snoop answer does not
+       put it back. An Upgrade is sent to the home as RdOwn and completed
+       with two ``CMP`` beats.
    * - A socket snoop at the home while the line's active entry waits on the
        socket
      - Served at once from the state the entry holds. The entry continues

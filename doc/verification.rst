@@ -123,14 +123,45 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        and the exact-pointer test, skipping the requester, the home and
        nodes at or above the node count.
      - written
-   * - ``rrt_tracker``
-     - RRT: merging of reads, waiting of other requests in socket order,
-       parked forward released after the deferred response and CompAck,
-       use-once grant and no merge from an Inv until the last deferred
-       response, stale WbAck kept until the forward is served, writeback and
-       recall entries in the line CAM, Upgrade sent as RdOwn, allocation at
-       ``RRT_ENTRIES`` of 16 and 128.
-     - not yet written
+   * - ``rrt_directed``
+     - RRT with stand-ins for the socket, the remote-line directory, the
+       snoop engine, the pool and the home, one case after another: merged
+       reads, a forward parked until the deferred response, use-once grants
+       after an Inv before and after the data, no merge after an Inv,
+       Upgrade sent as RdOwn after an Inv or a directory miss, a stale WbAck
+       holding the data until the forward, a read waiting for its line's
+       WbAck, a recall into a full set with its PutM, a WbMtoI that meets
+       the snoop-pending mark, the request timeout, Evict, and reset in
+       mid-traffic with a request in the first cycle after it.
+     - written
+   * - ``rrt_random``, ``rrt_random_128``
+     - Random socket requests over lines in a few sets, with random home
+       answers, Invs and forwards, at ``RRT_ENTRIES`` 16 and 128.
+     - written
+   * - ``ise_directed``
+     - Incoming snoop engine with stand-ins for the pool, the remote-line
+       directory, the tracker, the CompAck table and the fabric: forwards
+       served by a snoop or from a writeback entry, a parked forward, Invs
+       with and without a copy, a recall from the home's eviction buffer and
+       an RLD recall. The mark must be set before the tracker is asked.
+     - written
+   * - ``ht_directed``
+     - HT with the export directory against a home directory model written
+       from "Protocol state tables": reads of HOME, FRESH and GONE lines,
+       RdOwn with sharers, Upgrade with GrantM or DataM (pair-vector
+       invalidations skipping the home and nodes at or above the node
+       count), PutM from the owner and a stale PutM, requests linked behind
+       each other, socket snoops, refused addresses, evictions from a full
+       set and an unknown lookup after an uncorrectable error.
+     - written
+   * - ``ht_random_1`` to ``ht_random_3``, ``ht_random_snoop_1``
+     - Random requests from every node on three seeds, with twenty lines
+       in one set so that the directory evicts. The last test adds socket
+       snoops.
+     - written
+   * - ``ht_reset``
+     - Reset in mid-traffic and a request in the first cycle after reset.
+     - written
    * - ``fpl_link``
      - Packet layer between two link partners with an independent monitor
        that computes its own bitwise CRC: CRC-32C on every flit, sequence
@@ -151,6 +182,19 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
    * - ``fpl_reset``
      - Reset of the packet layer in mid-traffic and traffic in the first
        cycle after it.
+     - written
+   * - ``fpl_pool_stall``
+     - The pool write ports of one side stopped for long stretches under
+       heavy traffic.
+     - written
+   * - ``fpl_error_count``
+     - Flits corrupted on both ports in the same cycles. Every bad CRC is
+       logged and both replays are counted.
+     - written
+   * - ``fpl_alloc_drop``
+     - Pool allocations refused at one node for short stretches. Each data
+       packet that arrives then is dropped and logged, and its reservation
+       is cancelled.
      - written
    * - ``sla_directed``
      - Socket link agent, directed cases in one run: credit offer after
@@ -175,6 +219,11 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        CompAck, and the first-response bound for Defers and error
        completions.
      - written
+   * - ``sla_no_ucm``, ``sla_no_ucm_random``
+     - The build without the uncached unit. Uncached requests and messages
+       complete as decode errors, and random traffic keeps flowing behind
+       them.
+     - written
 
 Top-level directed tests
 ------------------------
@@ -191,36 +240,36 @@ All top-level tests run under ``make test`` on four nodes.
    * - ``top_remote_read``
      - A core reads a remote line in HOME. Defer, DataS, deferred response,
        CompAck.
-     - not yet written
+     - written
    * - ``top_remote_write``
      - A core writes a remote line in FRESH with two sharers. DataM with the
        ack count, Invs acked to the requester.
-     - not yet written
+     - written
    * - ``top_upgrade``
      - A sharer named by an exact pointer upgrades and gets GrantM without
        data. A second sharer that lost its copy gets DataM.
-     - not yet written
+     - written
    * - ``top_three_hop``
      - A read and a write of a line that another node holds in M. Data goes
        from the owner straight to the requester, and the line goes home on a
        read.
-     - not yet written
+     - written
    * - ``top_inv_sharers``
      - A write to a line with three remote sharers and a local copy.
-     - not yet written
+     - written
    * - ``top_writeback``
      - A remote M line written back by the socket. PutM, WbAck, the home
        writes its socket.
-     - not yet written
+     - written
    * - ``top_merged_reads``
      - Reads of one remote line from different cores of one socket merge into
        one RRT entry and complete from one DataS.
-     - not yet written
+     - written
    * - ``top_reset_first_access``
      - An APB access and a socket request presented in the first cycle after
        reset ends. APB answers, the socket request waits for its credit, and
        the first request after enable completes.
-     - not yet written
+     - written
    * - ``top_local_remote_race``
      - A local core upgrades a line in the same cycle as a remote RdOwn for
        it arrives at the home, with both arrival orders.
@@ -229,31 +278,31 @@ All top-level tests run under ``make test`` on four nodes.
      - The switch holds back DataS for a read. A write from another node sends
        an Inv, which is acked first. A second read at the first node issued
        after the Inv must not merge and must see the new data.
-     - not yet written
+     - written
    * - ``top_wb_cross_wb_first``
      - The socket's WbMtoI reaches the controller before a FwdRdOwn for the
        line. The forward is served from the writeback entry without a
        snoop.
-     - not yet written
+     - written
    * - ``top_wb_cross_snoop_first``
      - A FwdRdOwn sets the snoop-pending mark and snoops the socket, which has
        just sent WbMtoI. The socket answers with data, and the WbMtoI is
-       completed and dropped with no PutM.
-     - not yet written
+       completed with no PutM.
+     - written
    * - ``top_race_gone_read``
      - A remote read of a GONE line while a local core writes it. The waiting
        socket snoop is served before the home's WbMtoS, which is dropped.
-     - not yet written
+     - written
    * - ``top_vector_upgrade``
      - With the fabric-side node model, a line in pair-vector mode whose
        requester's pair is marked. The Upgrade is delayed while the
        requester is invalidated and its pair is marked again. It must get
        DataM.
-     - not yet written
+     - written
    * - ``top_overflow_inv``
      - Pointer overflow to the pair vector, then a write that invalidates
        partners that never shared. Their Invs are acked from an RLD miss.
-     - not yet written
+     - written
    * - ``top_evict_cross_upgrade``
      - An export directory eviction's back-invalidation crosses an Upgrade
        from the invalidated node.
@@ -263,16 +312,16 @@ All top-level tests run under ``make test`` on four nodes.
        interface into the export directory. A correctable error is logged
        and scrubbed. A request that misses in a set with an uncorrectable
        way gets ErrRsp or poisoned data and is never granted.
-     - not yet written
+     - written
    * - ``top_ecc_rld``
      - The same for the remote-line directory. An Inv or forward that misses
        in a set with an uncorrectable way still snoops the socket.
-     - not yet written
+     - written
    * - ``top_crc_replay_full``
      - The switch corrupts a data packet while the sender's replay buffer is
        full, and then corrupts the idle flit carrying the nak. The replay
        timer recovers and no data is lost or duplicated.
-     - not yet written
+     - written
    * - ``top_uc_write_read``
      - An uncached write followed by a read to the same remote register
        returns the written value. UC traffic to two destinations proceeds in
@@ -290,7 +339,7 @@ All top-level tests run under ``make test`` on four nodes.
      - Socket requests to a local address, to no range and to a range whose
        firewall excludes the requester. Error completion, poisoned read data
        and a log entry at the refusing node.
-     - not yet written
+     - written
    * - ``top_poison``
      - Poisoned data from a socket travels through the pool and the fabric
        and is delivered poisoned and counted.
@@ -299,32 +348,90 @@ All top-level tests run under ``make test`` on four nodes.
      - An Upgrade crossing an RLD recall of the same line. The RLD never picks
        a line with an active RRT entry, and an Upgrade whose line is missing
        or being recalled goes out as RdOwn and gets DataM.
-     - not yet written
+     - written
    * - ``top_request_behind_putm``
      - The switch delays a recall's PutM while the socket issues RdOwn for
        the same line. The RdOwn waits until the WbAck, and no old data
        reaches memory.
-     - not yet written
+     - written
    * - ``top_inv_before_deferred``
      - An Inv reaches a node after its DataS arrived but before the deferred
        response is sent (socket data channel held without credits). The
        deferred response grants I and the RLD keeps no copy.
-     - not yet written
+     - written
    * - ``top_recall_forward_cycle``
      - RdOwn requests to three lines in full RLD sets, every recall entry
        busy, and many readers of the same lines at the home. Requests wait
        before sending, and everything completes within the bound.
-     - not yet written
+     - written
    * - ``top_home_wb_cross_snoop``
      - The home's WbMtoS after a FwdRdShared is already sent when the socket
-       snoops the same line for a local write. The socket completes the
-       WbMtoS without applying it, and the local write survives.
-     - not yet written
+       snoops the same line for a local write. The socket applies the WbMtoS
+       if it arrives before the controller's data answer and drops it
+       otherwise. The local write survives either way.
+     - written
    * - ``top_vector_skip_home``
      - Pair-vector invalidation where the home's own pair is marked, for a
        request and for an eviction. No Inv goes to the home and the ack
        count matches the Invs sent. The switch model refuses a packet
        addressed to its sender.
+     - written
+
+Counterexample tests
+--------------------
+
+Each counterexample of the protocol models ("Protocol state tables",
+section "Counterexamples") becomes a directed top-level test on the small
+parameter set. The socket model and the switch model hold back chosen
+messages so that the crossing happens as the model found it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Test
+     - Case and check
+     - Status
+   * - ``top_cex_recall_wb``
+     - The socket sends WbMtoI for a line while a request in the same full
+       RLD set recalls it, once before the recall snoop and once while it is
+       open. The WbMtoI gets Cmp with no PutM of its own, exactly one PutM
+       reaches the home, and the home's memory holds the written data.
+     - not yet written
+   * - ``top_cex_read_before_answer``
+     - The socket answers a FwdRdOwn snoop and at once sends RdShared for the
+       line, which reaches the controller before the answer. The RdShared is
+       accepted and returns the new owner's data.
+     - not yet written
+   * - ``top_cex_evict_before_answer``
+     - A FwdRdShared snoop leaves the socket in S, and the socket's Evict of
+       the line reaches the controller before the answer. The Evict
+       completes, and a later Inv of the line is acked without a socket
+       snoop.
+     - not yet written
+   * - ``top_cex_wb_cmp_overtakes``
+     - At the home, a PutM is written to the socket with WbMtoI while the
+       socket's SnpData for a local read is in flight, and the socket's Cmp
+       reaches the HT before the snoop. The snoop is answered without data,
+       and the local read returns the written data.
+     - not yet written
+   * - ``top_cex_sharer_data``
+     - After a FwdRdShared the socket applies the home's WbMtoS, holds its
+       Cmp, and snoops the line with SnpInv for a local write. The
+       controller answers with data, which the socket takes as equal to
+       memory, and the local write survives.
+     - not yet written
+   * - ``top_cex_wb_before_snoop``
+     - A FwdRdOwn reaches the ISE while the socket's CompAck for the line is
+       held back, and the socket sends WbMtoI before it. The WbMtoI gets Cmp
+       with no PutM, and the requester gets DataM with the written data.
+     - not yet written
+   * - ``top_cex_victim_update``
+     - Seventeen lines of one export directory set are read from remote
+       nodes, so that an allocation needs a victim while the final update
+       of another line of the set is in flight. The victim is never a busy
+       line and every later read sees the newest data. The blocking bank
+       cannot reach the model's failure, so this test guards the busy marks.
      - not yet written
 
 Random tests
@@ -341,9 +448,13 @@ reordering and random latency.
    * - Test
      - Traffic
      - Status
-   * - ``top_random``
-     - Loads and stores over a few hot lines and a wide range, several seeds.
-     - not yet written
+   * - ``top_random_1`` to ``top_random_3``
+     - Loads and stores over a few hot lines and a wide range, on three
+       fixed seeds.
+     - written
+   * - ``top_random_full``
+     - The same traffic at the default parameter set.
+     - written
    * - ``top_random_full_dir``
      - Both directories at 512 sets and filled, so that every allocation
        evicts and recalls.
@@ -351,7 +462,7 @@ reordering and random latency.
    * - ``top_random_crc``
      - CRC errors injected on random data, control and idle flits on both
        ports.
-     - not yet written
+     - written
    * - ``top_random_uc``
      - Uncached reads, posted writes and interrupt messages mixed with
        coherent traffic.
@@ -360,14 +471,68 @@ reordering and random latency.
      - A reset of the whole machine at a random cycle of random traffic.
        Every controller and model restarts, and traffic starts again in the
        first cycle after reset ends.
-     - not yet written
+     - written
 
-The top-level tests are built for two parameter sets. The small set is
+The top-level tests are built for three parameter sets. The small set is
 ``NUM_NODES`` 4, ``RRT_ENTRIES`` 16, 512 sets, one bank, ``LB_ENTRIES`` 64
-and ``EVICT_ENTRIES`` 8. The full set uses every default. The unit tests of
-the directory bank and the RRT also run at the top of each range
-(``EXD_SETS`` 8192, ``RRT_ENTRIES`` 128) and ``top_vector_skip_home`` runs with
-``NUM_NODES`` 32. Lint covers every shipped parameter set.
+and ``EVICT_ENTRIES`` 8. The wide set is ``NUM_NODES`` 32 with 512 sets and
+one bank, for the tests whose fabric-side node models raise the node count
+past four (``top_vector_skip_home``, ``top_vector_upgrade``,
+``top_overflow_inv`` and ``top_decode_fabric``). The full set uses every
+default and runs ``top_random_full`` and ``top_throughput``. The unit tests
+of the directory bank and the RRT also run at the top of each range
+(``EXD_SETS`` 8192, ``RRT_ENTRIES`` 128). Lint covers every shipped
+parameter set.
+
+Testbench self-tests
+--------------------
+
+These tests check the testbench models against independent code or against
+faults planted in a behavioral stand-in. They exercise no RTL and are not
+tests of the design. The planted faults are deliberate test bugs in the
+stand-ins, switched on only by their own self-test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 54 18
+
+   * - Test
+     - Check
+     - Status
+   * - ``top_selftest_crc``
+     - The testbench CRC-32C gives the check values in "Interface" and
+       agrees with a byte-table CRC written apart from it.
+     - written
+   * - ``top_selftest_link``
+     - Two testbench link ends back to back with errors on every flit kind.
+       Every flit is delivered once, and errors and replays occur.
+     - written
+   * - ``top_selftest_switch``
+     - Node stubs send random packets through the switch model with
+       reordering and held credits. Every packet is delivered once and
+       unchanged.
+     - written
+   * - ``top_selftest_socket``
+     - The socket model against a behavioral controller stand-in, with
+       random traffic checked by the reference model.
+     - written
+   * - ``top_selftest_socket_stale``
+     - The stand-in serves some reads from a stale copy. The reference model
+       must catch it.
+     - written
+   * - ``top_selftest_socket_late``
+     - The stand-in answers some reads late and without Defer. The socket
+       model must report the first-response bound.
+     - written
+   * - ``top_selftest_fnode``
+     - The fabric-side node models against a behavioral home: the delayed
+       Upgrade of review case R4, then random traffic with CRC errors and
+       reordering.
+     - written
+   * - ``top_selftest_fnode_grant``, ``top_selftest_fnode_inv``
+     - The behavioral home grants without data, or leaves out an Inv. The
+       node models and the reference model must catch it.
+     - written
 
 Measurements
 ------------
@@ -402,7 +567,8 @@ one is missed.
        The eviction-bound rate is reported and not compared with the target.
      - reported only
 
-The three are not yet written. Every figure quoted in the README names the
+``top_latency`` and ``top_throughput`` are written, and
+``top_throughput_evict`` is not. Every figure quoted in the README names the
 make target that measured it.
 
 Reference model checks
@@ -435,7 +601,9 @@ change through the socket models.
    * - Poison
      - Poisoned data arrives poisoned and is never replaced by clean data.
 
-The reference model is not yet written.
+The reference model makes the first four checks. The first-response bound is
+checked by the socket model. The uncached order and poison checks are not
+yet written.
 
 Checker modules
 ---------------
@@ -464,10 +632,12 @@ Checker modules
        requester.
    * - ``bnc_exd_chk``
      - Entry width within 60 bits, pointers valid below the node count, no
-       two accesses to one row between read and write.
+       two accesses to one row between read and write, no marked way chosen
+       as victim.
    * - ``bnc_ise_chk``
      - Forwards matched against writeback and recall entries first, the
-       snoop-pending mark set before each snoop.
+       snoop-pending mark set when a forward is taken, before the wait for
+       the CompAck and before the snoop.
    * - ``bnc_fpl_chk``
      - Sequence numbers in order, credits consumed on first send only, a
        replayed flit equal to the stored one, REQ never blocking FWD or RSP.
@@ -518,7 +688,8 @@ below. Each is a ``cover property`` in a checker module.
    * - ``cp_wait_behind_wb``
      - A request that waits behind a writeback or recall entry of its line.
    * - ``cp_snoop_meets_wb``
-     - A socket WbMtoI that meets the snoop-pending mark and is dropped.
+     - A socket WbMtoI that meets the snoop-pending mark or an open recall
+       snoop and is completed without a PutM.
    * - ``cp_home_wb_dropped``
      - A home socket write dropped because a waiting socket snoop was served.
    * - ``cp_snoop_before_own``
@@ -571,8 +742,36 @@ Protocol models
 ---------------
 
 ``make model`` runs the two Murphi models described in "Protocol state
-tables" under rumur, outside CI. Each counterexample that a model found
-becomes a directed top-level test, named in that document.
+tables" under rumur, outside CI. Every run below has been made and passed.
+Each counterexample that a model found becomes a directed test under
+"Counterexample tests".
+
+.. list-table:: Runs of ``make model``
+   :header-rows: 1
+   :widths: 24 36 16 12 12
+
+   * - Run
+     - Checks
+     - States
+     - Time (s)
+     - Status
+   * - ``bnc_msg``
+     - safety, covers, deadlock
+     - 2,257,461
+     - 108
+     - run, pass
+   * - ``bnc_msg_live``
+     - safety, deadlock, liveness
+     - 23,113
+     - 3
+     - run, pass
+   * - ``bnc_home_pipe``
+     - safety, covers, deadlock, liveness
+     - 234,556
+     - 70
+     - run, pass
+
+Times are wall-clock on two threads.
 
 Mutants
 -------
