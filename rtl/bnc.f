@@ -44,8 +44,10 @@ rtl/fpl/bnc_fpl.sv
 rtl/sla/bnc_sla_pkg.sv
 rtl/sla/bnc_sla_mq.sv
 rtl/sla/bnc_sla_cat.sv
+rtl/sla/bnc_sla_stock.sv
 rtl/sla/bnc_sla_rx.sv
 rtl/sla/bnc_sla_req.sv
+rtl/sla/bnc_sla_pack.sv
 rtl/sla/bnc_sla_tx.sv
 rtl/sla/bnc_sla.sv
 
@@ -64,6 +66,15 @@ rtl/ht/bnc_ht_cam.sv
 rtl/ht/bnc_ht_decide.sv
 rtl/ht/bnc_ht_send.sv
 rtl/ht/bnc_ht.sv
+
+// Remote request tracker and snoop engine
+rtl/rrt/bnc_rrt_pkg.sv
+rtl/rrt/bnc_rrt_cam.sv
+rtl/rrt/bnc_rrt_entry.sv
+rtl/rrt/bnc_rrt_side.sv
+rtl/rrt/bnc_rrt_cmp.sv
+rtl/rrt/bnc_rrt.sv
+rtl/ise/bnc_ise.sv
 
 // Top
 rtl/top/bnc_top.sv

@@ -83,11 +83,30 @@ module bnc_fpl_chk
     input logic       [PORTS-1:0]                rx_tail_ok,
     input logic       [PORTS-1:0]                rx_error,
     input logic       [PORTS-1:0]                rx_episode,
-    input logic       [PORTS-1:0]                rx_nak
+    input logic       [PORTS-1:0]                rx_nak,
+
+    // Buffer release and reservation cancel
+    input logic   [     PORTS-1:0]      read_done,
+    input lb_id_t [     PORTS-1:0]      read_id,
+    input logic   [     PORTS-1:0]      free_push,
+    input logic   [     PORTS-1:0]      free_ready,
+    input logic                         free_valid,
+    input lb_id_t                       free_id,
+    input logic   [     PORTS-1:0]      alloc_error,
+    input logic   [LB_CLASSES-1:0][2:0] cancel_count
 );
 
   localparam vnet_e SourceVnet[SOURCES] = '{VN_REQ, VN_REQ, VN_FWD, VN_RSP, VN_RSP, VN_RSP};
-  localparam logic [SOURCES-1:0] RequestSources = 6'b00_0011;
+
+  function automatic logic [SOURCES-1:0] request_sources();
+    logic [SOURCES-1:0] sources;
+    for (int source = 0; source < SOURCES; source++) begin
+      sources[source] = SourceVnet[source] == VN_REQ;
+    end
+    return sources;
+  endfunction
+
+  localparam logic [SOURCES-1:0] RequestSources = request_sources();
   localparam vnet_e OutputVnet[OUTPUTS] = '{VN_REQ, VN_REQ, VN_FWD, VN_RSP, VN_RSP, VN_RSP};
 
   // Consumer of a packet, by the dispatch table
@@ -132,6 +151,13 @@ module bnc_fpl_chk
     )));
   end
 
+  // Only a packet with data can release its buffer
+  for (genvar s = 0; s < SOURCES; s++) begin : g_release
+    release_with_data_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        src_valid[s] |-> !src_pkt[s].release_buffer || src_pkt[s].has_data);
+  end
+
   for (genvar o = 0; o < OUTPUTS; o++) begin : g_output
     // Offered packets hold until taken and reach their consumer
     output_hold_a :
@@ -149,10 +175,11 @@ module bnc_fpl_chk
     )));
   end
 
-  // Every allocation succeeds: responses are reserved by their consumer and
-  // requests by the packet layer's own stock
-  alloc_granted_a :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> alloc_grant);
+  // Responses are reserved by their consumer and requests by the packet
+  // layer's own stock, but the pool may grant late from its stash, so a
+  // refusal is a case to reach rather than an error
+  alloc_refused_c :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_valid && !alloc_grant);
   alloc_one_port_a :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(port_alloc_grant));
   stock_bound_a :
@@ -175,6 +202,53 @@ module bnc_fpl_chk
   ) <= 15);
   replay_both_c :
   cover property (@(posedge clk) disable iff (!rst_n) replay_start == '1);
+
+  // Sent buffers: the count of unread packets of every buffer never wraps,
+  // and a buffer is freed only once none of its packets is unread
+  int unread_q[LB_MAX_ENTRIES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (unread_q[b]) unread_q[b] <= 0;
+    end else begin
+      for (int b = 0; b < LB_MAX_ENTRIES; b++) begin
+        int count;
+        count = unread_q[b];
+        for (int source = 0; source < SOURCES; source++) begin
+          if (src_valid[source] && src_ready[source] && src_pkt[source].has_data &&
+              (src_pkt[source].buffer == lb_id_t'(b))) begin
+            count++;
+          end
+        end
+        for (int p = 0; p < PORTS; p++) begin
+          if (read_done[p] && (read_id[p] == lb_id_t'(b))) count--;
+        end
+        unread_q[b] <= count;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < LB_MAX_ENTRIES; b++) begin : g_buffer
+    unread_bound_a :
+    assert property (@(posedge clk) disable iff (!rst_n) (unread_q[b] >= 0) && (unread_q[b] <= 3));
+  end
+
+  free_after_read_a :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> unread_q[free_id] == 0);
+  for (genvar p = 0; p < PORTS; p++) begin : g_free
+    free_room_a :
+    assert property (@(posedge clk) disable iff (!rst_n) free_push[p] |-> free_ready[p]);
+  end
+  release_free_c :
+  cover property (@(posedge clk) disable iff (!rst_n) free_valid);
+
+  // Every dropped packet cancels its reservation, and no count wraps
+  for (genvar c = 0; c < LB_CLASSES; c++) begin : g_cancel
+    cancel_bound_a :
+    assert property (@(posedge clk) disable iff (!rst_n) cancel_count[c] <= 3'd4);
+  end
+  drop_cancels_a :
+  assert property (@(posedge clk) disable iff (!rst_n) |alloc_error |=> cancel_count != '0);
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     fab_flit_t                    shadow      [1 << FAB_SEQ_W];
@@ -271,7 +345,7 @@ module bnc_fpl_chk
       assert property (@(posedge clk) disable iff (!rst_n) rx_head_pop[p][v] |-> rx_head_valid[p][v]);
     end
 
-    // Data packets arrive whole and get their buffer before the tail
+    // Data packets arrive whole
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         in_packet_q <= 1'b0;
@@ -283,8 +357,8 @@ module bnc_fpl_chk
     framing_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         rx_accept[p] |-> (rx_ftype[p] == FT_DTAIL) == in_packet_q);
-    tail_buffer_a :
-    assert property (@(posedge clk) disable iff (!rst_n) rx_acc_tail[p] |-> rx_tail_ok[p]);
+    tail_dropped_c :
+    cover property (@(posedge clk) disable iff (!rst_n) rx_acc_tail[p] && !rx_tail_ok[p]);
 
     // One nak per error episode
     nak_on_episode_a :
@@ -374,5 +448,13 @@ bind bnc_fpl bnc_fpl_chk #(
     .rx_tail_ok({g_port[1].u_rx.tail_ok, g_port[0].u_rx.tail_ok}),
     .rx_error({g_port[1].u_rx.error, g_port[0].u_rx.error}),
     .rx_episode({g_port[1].u_rx.episode_q, g_port[0].u_rx.episode_q}),
-    .rx_nak({g_port[1].u_rx.nak_q, g_port[0].u_rx.nak_q})
+    .rx_nak({g_port[1].u_rx.nak_q, g_port[0].u_rx.nak_q}),
+    .read_done(read_done),
+    .read_id(read_id),
+    .free_push(free_push),
+    .free_ready(free_ready),
+    .free_valid(lb.free_valid),
+    .free_id(lb.free_id),
+    .alloc_error(alloc_error),
+    .cancel_count(cancel_count_q)
 );

@@ -52,7 +52,14 @@ module bnc_ht_chk
     input logic       [ENTRIES-1:0] data_wait,
     input logic                     fab_req_ready,
     input logic                     snp_req_ready,
-    input logic                     fab_rsp_ready
+    input logic                     fab_rsp_ready,
+    input logic                     lb_free_valid,
+    input lb_id_t                   lb_free_id,
+    input logic                     lb_alloc_take,
+    input lb_id_t                   lb_alloc_id,
+    input logic                     fab_req_take,
+    input lb_id_t                   fab_req_buffer,
+    input lb_id_t                   home_buffer
 );
 
   // One active entry per line, and a well-formed chain behind it
@@ -222,6 +229,41 @@ module bnc_ht_chk
   entry_freed_in_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) !too_old);
 
+  // A line sent with its response is handed to the packet layer, which
+  // frees it, so the tracker never frees it itself
+  logic [LB_MAX_ENTRIES-1:0] released_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      released_q <= '0;
+    end else begin
+      if (rsp_valid && rsp_ready && rsp_pkt.release_buffer) begin
+        released_q[rsp_pkt.buffer] <= 1'b1;
+      end
+      if (lb_alloc_take) begin
+        released_q[lb_alloc_id] <= 1'b0;
+      end
+      if (fab_req_take) begin
+        released_q[fab_req_buffer] <= 1'b0;
+      end
+      if (home_data) begin
+        released_q[home_buffer] <= 1'b0;
+      end
+    end
+  end
+
+  response_release_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid |-> (rsp_pkt.release_buffer == rsp_pkt.has_data) &&
+      (!rsp_pkt.release_buffer || (rsp_pkt.buffer_class == LB_CLS_HT)));
+  forward_keeps_a :
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_valid |-> !fwd_pkt.release_buffer);
+  released_not_freed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) lb_free_valid |-> !released_q[lb_free_id]);
+  release_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && rsp_ready && rsp_pkt.release_buffer);
+
 endmodule
 
 bind bnc_ht bnc_ht_chk #(
@@ -271,5 +313,12 @@ bind bnc_ht bnc_ht_chk #(
     .data_wait       (data_wait_q),
     .fab_req_ready   (fab_req.ready),
     .snp_req_ready   (sock_snp.req_ready),
-    .fab_rsp_ready   (fab_rsp.ready)
+    .fab_rsp_ready   (fab_rsp.ready),
+    .lb_free_valid   (lb.free_valid),
+    .lb_free_id      (lb.free_id),
+    .lb_alloc_take   (lb.alloc_valid && lb.alloc_grant),
+    .lb_alloc_id     (lb.alloc_id),
+    .fab_req_take    (fab_req.valid && fab_req.ready && fab_req.pkt.has_data),
+    .fab_req_buffer  (fab_req.pkt.buffer),
+    .home_buffer     (fab_rsp.pkt.buffer)
 );

@@ -24,7 +24,7 @@ module bnc_rld_chk
   // Check the RRT port and the ISE port alike
   for (genvar port = 0; port < 2; port++) begin : g_port
     bnc_dir_port_chk #(
-        .STATE_W  (2),
+        .STATE_W  (RLD_STATE_W),
         .MARK_FULL(1'b0)
     ) u_port (
         .clk             (clk),

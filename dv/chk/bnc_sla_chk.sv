@@ -7,6 +7,7 @@ module bnc_sla_chk
     input logic clk,
     input logic rst_n,
     input logic running,
+    input logic ucm_present,
 
     // Socket link
     input logic sl_rx_valid,
@@ -99,6 +100,20 @@ module bnc_sla_chk
     input logic beat_in_ready,
     input logic order_pop,
     input logic order_valid,
+    input logic pending_push,
+    input logic pending_in_ready,
+
+    // Write buffer stock
+    input logic [1:0] stock_push,
+    input logic [1:0] stock_in_ready,
+    input logic [1:0] stock_valid,
+    input logic [1:0][$clog2(SLA_STOCK+1)-1:0] stock_count,
+    input logic [4:0] req_held,
+    input logic [1:0][4:0] write_waiting,
+    input logic write_first_beat,
+    input logic write_later_beat,
+    input logic [0:0] write_class,
+    input lb_class_e later_class,
 
     // Map pipeline
     input logic amap_result_valid,
@@ -110,7 +125,10 @@ module bnc_sla_chk
     input logic [SL_MSG_SLOTS-1:0] ack_valid,
     input logic [SL_MSG_SLOTS-1:0] ack_hit,
     input logic [SLA_CAT_ENTRIES-1:0] cat_valid,
+    input sl_tag_t [SLA_CAT_ENTRIES-1:0] cat_tag,
     input line_addr_t [SLA_CAT_ENTRIES-1:0] cat_line,
+    input logic [SLA_CAT_ENTRIES-1:0] cat_clear,
+    input sl_tag_t [SL_MSG_SLOTS-1:0] ack_tag,
     input logic ise_fire,
     input pa_t ise_addr,
 
@@ -305,6 +323,30 @@ module bnc_sla_chk
   assert property (@(posedge clk) disable iff (!rst_n) disp_push |-> disp_in_ready);
   beat_queue_a :
   assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_in_ready);
+  pending_queue_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_push |-> pending_in_ready);
+  for (genvar cls = 0; cls < 2; cls++) begin : g_stock
+    stock_queue_a :
+    assert property (@(posedge clk) disable iff (!rst_n) stock_push[cls] |-> stock_in_ready[cls]);
+
+    // Each stock covers every REQ credit the socket may hold and every write
+    // still waiting for its first beat
+    stock_cover_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(req_held) + int'(write_waiting[cls]) <= int'(stock_count[cls]));
+    socket_cover_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held_req + int'(write_waiting[cls]) <= int'(stock_count[cls]));
+  end
+
+  // The first beat of a write always finds its buffer, and a second beat
+  // only ever follows a WbMtoI, because a UcWr carries one beat
+  write_buffer_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_first_beat |-> order_valid && stock_valid[write_class]);
+  write_later_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_later_beat |-> later_class == LB_CLS_RRT);
 
   // Write data always finds its request
   write_order_a :
@@ -319,6 +361,31 @@ module bnc_sla_chk
   assert property (@(posedge clk) disable iff (!rst_n) cat_insert_valid |-> !cat_full);
   cat_ack_a :
   assert property (@(posedge clk) disable iff (!rst_n) (ack_valid & ~ack_hit) == '0);
+
+  // Each tag is in the table at most once, so a CompAck clears one entry
+  for (genvar slot = 0; slot < SL_MSG_SLOTS; slot++) begin : g_ack
+    logic [SLA_CAT_ENTRIES-1:0] tag_match;
+
+    always_comb begin
+      for (int entry = 0; entry < SLA_CAT_ENTRIES; entry++) begin
+        tag_match[entry] = cat_valid[entry] && cat_tag[entry] == ack_tag[slot];
+      end
+    end
+
+    cat_unique_a :
+    assert property (@(posedge clk) disable iff (!rst_n) ack_valid[slot] |-> $onehot0(tag_match));
+  end
+  cat_clear_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      cat_clear
+  ) <= $countones(
+      ack_valid
+  ));
+
+  // Nothing goes to an uncached unit that is not built
+  ucm_absent_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ucm_present |-> !ucm_req_valid && !ucm_cmp_valid);
 
   // No snoop to a line that waits for its CompAck
   logic snoop_hits_table;
@@ -356,6 +423,7 @@ bind bnc_sla bnc_sla_chk u_bnc_sla_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .running          (cfg.running),
+    .ucm_present      (UCM_PRESENT),
     .sl_rx_valid      (sl_rx_valid),
     .sl_rx_flit       (sl_rx_flit),
     .sl_tx_valid      (sl_tx_valid),
@@ -398,14 +466,14 @@ bind bnc_sla bnc_sla_chk u_bnc_sla_chk (
     .ise_req_payload  (ise_req),
     .rd_rsp_valid     (lb_rd.rsp_valid),
     .rd_rsp_ready     (lb_rd.rsp_ready),
-    .credit_req       (u_tx.credit_req_q),
-    .credit_snp       (u_tx.credit_snp_q),
-    .credit_rsp       (u_tx.credit_rsp_q),
-    .credit_dat       (u_tx.credit_dat_q),
+    .credit_req       (u_tx.u_pack.credit_req_q),
+    .credit_snp       (u_tx.u_pack.credit_snp_q),
+    .credit_rsp       (u_tx.u_pack.credit_rsp_q),
+    .credit_dat       (u_tx.u_pack.credit_dat_q),
     .credit_in        (credit_in),
-    .used_req         (u_tx.used_req),
-    .used_snp         (u_tx.used_snp),
-    .used_rsp         (u_tx.used_rsp),
+    .used_req         (u_tx.u_pack.used_req),
+    .used_snp         (u_tx.u_pack.used_snp),
+    .used_rsp         (u_tx.u_pack.used_rsp),
     .data_send        (u_tx.data_send),
     .owe_req          (u_rx.owe_req_q),
     .owe_snp          (u_rx.owe_snp_q),
@@ -433,6 +501,18 @@ bind bnc_sla bnc_sla_chk u_bnc_sla_chk (
     .beat_in_ready    (u_tx.beat_in_ready),
     .order_pop        (u_rx.order_pop),
     .order_valid      (u_rx.order_valid),
+    .pending_push     (u_tx.issue),
+    .pending_in_ready (u_tx.pending_in_ready),
+    .stock_push       (u_rx.u_stock.stock_push),
+    .stock_in_ready   (u_rx.u_stock.stock_in_ready),
+    .stock_valid      (u_rx.stock_valid),
+    .stock_count      (u_rx.u_stock.stock_count),
+    .req_held         (u_rx.u_stock.held_q),
+    .write_waiting    (u_rx.u_stock.waiting_q),
+    .write_first_beat (u_rx.dat_valid && u_rx.dat_write && u_rx.dat_first),
+    .write_later_beat (u_rx.dat_valid && u_rx.dat_write && !u_rx.dat_first),
+    .write_class      (u_rx.dat_class),
+    .later_class      (u_rx.current_class_q),
     .amap_result_valid(amap.result_valid),
     .map_stage2_valid (u_req.s2_valid_q),
     .cat_insert_valid (cat_insert_valid),
@@ -440,7 +520,10 @@ bind bnc_sla bnc_sla_chk u_bnc_sla_chk (
     .ack_valid        (ack_valid),
     .ack_hit          (ack_hit),
     .cat_valid        (u_cat.valid_q),
+    .cat_tag          (u_cat.tag_q),
     .cat_line         (u_cat.line_q),
+    .cat_clear        (u_cat.clear),
+    .ack_tag          (ack_tag),
     .ise_fire         (ise_req_fire),
     .ise_addr         (ise_sock.req_addr),
     .err_arrive       (u_req.err_arrive),

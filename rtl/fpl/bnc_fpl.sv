@@ -144,6 +144,10 @@ module bnc_fpl
   logic        [PORTS-1:0]                 rd_rsp_ready;
   beat_t       [PORTS-1:0]                 rd_rsp_data;
   logic        [PORTS-1:0]                 rd_rsp_poison;
+  logic        [PORTS-1:0]                 read_done;
+  lb_id_t      [PORTS-1:0]                 read_id;
+  logic        [PORTS-1:0]                 read_release;
+  lb_class_e   [PORTS-1:0]                 read_class;
   logic        [PORTS-1:0]                 wr_valid;
   logic        [PORTS-1:0]                 wr_ready;
   lb_id_t      [PORTS-1:0]                 wr_id;
@@ -160,6 +164,7 @@ module bnc_fpl
   logic        [PORTS-1:0]                 link_error;
   logic        [PORTS-1:0]                 alloc_error;
   fab_hdr_t    [PORTS-1:0]                 alloc_error_hdr;
+  lb_class_e   [PORTS-1:0]                 alloc_error_class;
   logic        [PORTS-1:0]                 poison_error;
   pa_t         [PORTS-1:0]                 poison_error_addr;
 
@@ -222,6 +227,10 @@ module bnc_fpl
         .rd_rsp_ready   (rd_rsp_ready[p]),
         .rd_rsp_data    (rd_rsp_data[p]),
         .rd_rsp_poison  (rd_rsp_poison[p]),
+        .read_done      (read_done[p]),
+        .read_id        (read_id[p]),
+        .read_release   (read_release[p]),
+        .read_class     (read_class[p]),
         .replay_timeout (cfg.replay_timeout),
         .replay_limit   (cfg.replay_limit),
         .replay_start   (replay_start[p]),
@@ -271,6 +280,7 @@ module bnc_fpl
         .link_error       (link_error[p]),
         .alloc_error      (alloc_error[p]),
         .alloc_error_hdr  (alloc_error_hdr[p]),
+        .alloc_error_class(alloc_error_class[p]),
         .poison_error     (poison_error[p]),
         .poison_error_addr(poison_error_addr[p])
     );
@@ -351,12 +361,190 @@ module bnc_fpl
     end
   end
 
-  // The packet layer never frees or cancels: consumers free what they receive
-  assign lb.free_valid = 1'b0;
-  assign lb.free_class = LB_CLS_RRT;
-  assign lb.free_id = '0;
-  assign lb.cancel_valid = 1'b0;
-  assign lb.cancel_class = LB_CLS_RRT;
+  // Cancel the reservation of each data packet dropped for want of a buffer
+  localparam int CancelCountW = 3;
+
+  logic [        LB_CLASSES-1:0][CancelCountW-1:0] cancel_count_q;
+  logic [        LB_CLASSES-1:0]                   cancel_wanted;
+  logic [        LB_CLASSES-1:0]                   cancel_pick;
+  logic [$clog2(LB_CLASSES)-1:0]                   cancel_index;
+  logic                                            cancel_found;
+
+  always_comb begin
+    for (int c = 0; c < LB_CLASSES; c++) begin
+      cancel_wanted[c] = cancel_count_q[c] != '0;
+    end
+  end
+
+  bnc_ffs #(
+      .N(LB_CLASSES)
+  ) u_cancel_pick (
+      .request(cancel_wanted),
+      .found  (cancel_found),
+      .onehot (cancel_pick),
+      .index  (cancel_index)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cancel_count_q <= '0;
+    end else begin
+      for (int c = 0; c < LB_CLASSES; c++) begin
+        cancel_count_q[c] <= cancel_count_q[c] - CancelCountW'(cancel_pick[c]) +
+            CancelCountW'(alloc_error[0] && (alloc_error_class[0] == lb_class_e'(c))) +
+            CancelCountW'(alloc_error[1] && (alloc_error_class[1] == lb_class_e'(c)));
+      end
+    end
+  end
+
+  assign lb.cancel_valid = cancel_found;
+  assign lb.cancel_class = lb_class_e'(cancel_index);
+
+  // -------------------------------------------------------------------------
+  // Release of sent buffers
+  // -------------------------------------------------------------------------
+
+  // A buffer may go out in more than one packet (snoop data to the requester
+  // and to the home), and those packets may leave on different ports. Count
+  // the unread packets of every buffer from acceptance to the read of their
+  // tail, and free a released buffer only when its count reaches zero.
+  localparam int Buffers = LB_MAX_ENTRIES;
+  localparam int SendCountW = 2;
+  localparam int FreeDepth = 4;
+
+  logic      [Buffers-1:0][SendCountW-1:0] sends_q;
+  logic      [Buffers-1:0]                 release_pending_q;
+  logic      [  PORTS-1:0]                 done_q;
+  lb_id_t    [  PORTS-1:0]                 done_id_q;
+  logic      [  PORTS-1:0]                 done_release_q;
+  lb_class_e [  PORTS-1:0]                 done_class_q;
+  logic      [SOURCES-1:0]                 src_accept_data;
+  logic      [  PORTS-1:0]                 free_push;
+  logic      [  PORTS-1:0]                 free_valid;
+  logic      [  PORTS-1:0]                 free_pop;
+  lb_id_t    [  PORTS-1:0]                 free_id;
+  lb_class_e [  PORTS-1:0]                 free_class;
+  logic                                    free_priority_q;
+  logic                                    free_port;
+
+  // The free queues never fill, and bnc_fpl_chk asserts it, so their ready
+  // outputs are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [  PORTS-1:0]                 free_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      src_accept_data[s] = src_valid[s] && src_ready[s] && src_pkt[s].has_data;
+    end
+  end
+
+  // Register the reads so the count update starts from a flop
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_q <= '0;
+    end else begin
+      done_q <= read_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    done_id_q      <= read_id;
+    done_release_q <= read_release;
+    done_class_q   <= read_class;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sends_q           <= '0;
+      release_pending_q <= '0;
+    end else begin
+      for (int b = 0; b < Buffers; b++) begin
+        logic                  sent;
+        logic [SendCountW-1:0] read;
+        logic                  released;
+        logic [SendCountW-1:0] left;
+        sent     = 1'b0;
+        read     = '0;
+        released = 1'b0;
+        for (int s = 0; s < SOURCES; s++) begin
+          sent |= src_accept_data[s] && (src_pkt[s].buffer == lb_id_t'(b));
+        end
+        for (int p = 0; p < PORTS; p++) begin
+          if (done_q[p] && (done_id_q[p] == lb_id_t'(b))) begin
+            read = read + 1'b1;
+            released |= done_release_q[p];
+          end
+        end
+        left = sends_q[b] + SendCountW'(sent) - read;
+        sends_q[b] <= left;
+        if (read != '0 && left == '0) begin
+          release_pending_q[b] <= 1'b0;
+        end else if (released) begin
+          release_pending_q[b] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Free from the port whose read left the buffer without unread packets.
+  // When both ports read the same buffer in one cycle, port 0 frees it.
+  for (genvar p = 0; p < PORTS; p++) begin : g_free
+    logic                           both;
+    logic                           sent;
+    logic [         SendCountW-1:0] left;
+    logic                           released;
+    logic [$clog2(FreeDepth+1)-1:0] unused_free_count;
+
+    assign both = done_q[1-p] && (done_id_q[1-p] == done_id_q[p]);
+    always_comb begin
+      sent = 1'b0;
+      for (int s = 0; s < SOURCES; s++) begin
+        sent |= src_accept_data[s] && (src_pkt[s].buffer == done_id_q[p]);
+      end
+    end
+    assign left = sends_q[done_id_q[p]] + SendCountW'(sent) - SendCountW'(1) - SendCountW'(both);
+    assign released = release_pending_q[done_id_q[p]] || done_release_q[p] ||
+                      (both && done_release_q[1-p]);
+    assign free_push[p] = done_q[p] && (left == '0) && released && !(both && (p == 1));
+
+    // The tails of one port are at least two cycles apart and the ports
+    // take turns at the pool
+    bnc_fifo #(
+        .WIDTH($bits(lb_id_t) + $bits(lb_class_e)),
+        .DEPTH(FreeDepth)
+    ) u_free (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (free_push[p]),
+        .in_ready (free_ready[p]),
+        .in_data  ({done_id_q[p], done_class_q[p]}),
+        .out_valid(free_valid[p]),
+        .out_ready(free_pop[p]),
+        .out_data ({free_id[p], free_class[p]}),
+        .count    (unused_free_count)
+    );
+  end
+
+  // Take turns when both ports have a buffer to free
+  assign free_port = (free_valid == 2'b11) ? free_priority_q : free_valid[1];
+
+  always_comb begin
+    free_pop = '0;
+    free_pop[free_port] = free_valid[free_port];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_priority_q <= 1'b0;
+    end else if (free_valid == 2'b11) begin
+      free_priority_q <= !free_port;
+    end
+  end
+
+  assign lb.free_valid = |free_valid;
+  assign lb.free_class = free_class[free_port];
+  assign lb.free_id    = free_id[free_port];
 
   // -------------------------------------------------------------------------
   // Dispatch to the consumers

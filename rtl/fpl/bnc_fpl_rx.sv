@@ -61,6 +61,7 @@ module bnc_fpl_rx
     output logic link_error,
     output logic alloc_error,
     output fab_hdr_t alloc_error_hdr,
+    output lb_class_e alloc_error_class,
     output logic poison_error,
     output pa_t poison_error_addr
 );
@@ -330,6 +331,7 @@ module bnc_fpl_rx
 
   assign alloc_error = acc_tail && !tail_ok;
   assign alloc_error_hdr = cur_hdr_q;
+  assign alloc_error_class = receive_class(cur_hdr_q.opcode, cur_hdr_q.to_home);
 
   // Log a line that arrives with either beat poisoned
   assign poison_error = acc_tail && (cur_poison_q || acc_poison_q);

@@ -31,15 +31,19 @@ module bnc_fpl_tx
     output logic                        local_nak_taken,
     input  fab_credit_t [FAB_VNETS-1:0] local_credit,
 
-    // Pool reads
-    output logic                    rd_req_valid,
-    input  logic                    rd_req_ready,
-    output lb_id_t                  rd_req_id,
-    output logic   [BEAT_IDX_W-1:0] rd_req_beat,
-    input  logic                    rd_rsp_valid,
-    output logic                    rd_rsp_ready,
-    input  beat_t                   rd_rsp_data,
-    input  logic                    rd_rsp_poison,
+    // Pool reads, and the tail of each data packet once both beats are read
+    output logic                       rd_req_valid,
+    input  logic                       rd_req_ready,
+    output lb_id_t                     rd_req_id,
+    output logic      [BEAT_IDX_W-1:0] rd_req_beat,
+    input  logic                       rd_rsp_valid,
+    output logic                       rd_rsp_ready,
+    input  beat_t                      rd_rsp_data,
+    input  logic                       rd_rsp_poison,
+    output logic                       read_done,
+    output lb_id_t                     read_id,
+    output logic                       read_release,
+    output lb_class_e                  read_class,
 
     // Replay control and status
     input  logic [LINK_TIMEOUT_W-1:0] replay_timeout,
@@ -64,13 +68,26 @@ module bnc_fpl_tx
 
   // Source order: rrt_req, ucm_req, ht_fwd, ht_rsp, ise_rsp, ucm_rsp
   localparam vnet_e SourceVnet[SOURCES] = '{VN_REQ, VN_REQ, VN_FWD, VN_RSP, VN_RSP, VN_RSP};
-  localparam logic [SOURCES-1:0] RequestSources = 6'b00_0011;
 
-  // Flit waiting for its sequence number
+  function automatic logic [SOURCES-1:0] request_sources();
+    logic [SOURCES-1:0] sources;
+    for (int s = 0; s < SOURCES; s++) begin
+      sources[s] = SourceVnet[s] == VN_REQ;
+    end
+    return sources;
+  endfunction
+
+  localparam logic [SOURCES-1:0] RequestSources = request_sources();
+
+  // Flit waiting for its sequence number. The buffer fields are used on a
+  // tail only.
   typedef struct packed {
     flit_type_e ftype;
     vnet_e      vnet;
     fab_hdr_t   hdr;
+    lb_id_t     buffer;
+    logic       release_buffer;
+    lb_class_e  buffer_class;
   } desc_t;
 
   // Beat read from the pool with its payload CRC
@@ -140,6 +157,8 @@ module bnc_fpl_tx
   logic                              tail_pending_q;
   lb_id_t                            tail_id_q;
   vnet_e                             tail_vnet_q;
+  logic                              tail_release_q;
+  lb_class_e                         tail_class_q;
   logic                              desc_room_one;
   logic                              desc_room_two;
   logic                              read_room_two;
@@ -209,12 +228,15 @@ module bnc_fpl_tx
     read_push = 1'b0;
     read_in   = '0;
     if (tail_pending_q) begin
-      desc_push     = 1'b1;
-      desc_in.ftype = FT_DTAIL;
-      desc_in.vnet  = tail_vnet_q;
-      read_push     = 1'b1;
-      read_in.id    = tail_id_q;
-      read_in.beat  = BEAT_IDX_W'(1);
+      desc_push              = 1'b1;
+      desc_in.ftype          = FT_DTAIL;
+      desc_in.vnet           = tail_vnet_q;
+      desc_in.buffer         = tail_id_q;
+      desc_in.release_buffer = tail_release_q;
+      desc_in.buffer_class   = tail_class_q;
+      read_push              = 1'b1;
+      read_in.id             = tail_id_q;
+      read_in.beat           = BEAT_IDX_W'(1);
     end else if (pick) begin
       desc_push     = 1'b1;
       desc_in.ftype = pick_pkt.has_data ? FT_DHEAD : FT_CTRL;
@@ -233,6 +255,8 @@ module bnc_fpl_tx
       tail_pending_q <= 1'b0;
       tail_id_q      <= '0;
       tail_vnet_q    <= VN_REQ;
+      tail_release_q <= 1'b0;
+      tail_class_q   <= LB_CLS_RRT;
       pending_q      <= '0;
     end else begin
       if (pick) begin
@@ -240,8 +264,10 @@ module bnc_fpl_tx
       end
       tail_pending_q <= pick && pick_pkt.has_data;
       if (pick) begin
-        tail_id_q   <= pick_pkt.buffer;
-        tail_vnet_q <= pick_vnet;
+        tail_id_q      <= pick_pkt.buffer;
+        tail_vnet_q    <= pick_vnet;
+        tail_release_q <= pick_pkt.release_buffer;
+        tail_class_q   <= pick_pkt.buffer_class;
       end
       pending_q <= pending_q + (pick ? (pick_pkt.has_data ? WindowTwo : WindowOne) : '0) -
                    WindowW'(new_flit);
@@ -447,6 +473,12 @@ module bnc_fpl_tx
                     (!data_flit || payload_valid);
   assign desc_pop = new_flit;
   assign payload_pop = new_flit && data_flit;
+
+  // Report a data packet whose two beats have both left the pool
+  assign read_done = new_flit && (desc_head.ftype == FT_DTAIL);
+  assign read_id = desc_head.buffer;
+  assign read_release = desc_head.release_buffer;
+  assign read_class = desc_head.buffer_class;
 
   // Pick replay, new or idle flit
   always_comb begin

@@ -1150,9 +1150,14 @@ module bnc_ht
         buf_held_q[snp_index] <= 1'b0;
       end
 
-      // Fabric packets
+      // Fabric packets. A line sent with the response now belongs to the
+      // packet layer.
       if (rsp_valid && fab_rsp_out.ready) begin
         rsp_pend_q[rsp_pick] <= 1'b0;
+        if (rsp_data_q[rsp_pick]) begin
+          buf_held_q[rsp_pick]  <= 1'b0;
+          free_pend_q[rsp_pick] <= 1'b0;
+        end
       end
       if (fwd_valid && fab_fwd_out.ready) begin
         if (fwd_inv) begin

@@ -183,18 +183,22 @@ module bnc_ht_send
   );
 
   always_comb begin
-    fab_rsp_out.pkt              = '0;
-    fab_rsp_out.pkt.hdr.opcode   = rsp_op[rsp_pick];
-    fab_rsp_out.pkt.hdr.dst      = req_node[rsp_pick];
-    fab_rsp_out.pkt.hdr.src      = node_id;
-    fab_rsp_out.pkt.hdr.req_node = req_node[rsp_pick];
-    fab_rsp_out.pkt.hdr.req_txn  = req_txn[rsp_pick];
-    fab_rsp_out.pkt.hdr.home_txn = txn_t'(rsp_pick);
-    fab_rsp_out.pkt.hdr.addr     = pa_of(lines[rsp_pick]);
-    fab_rsp_out.pkt.hdr.ack_cnt  = ack_cnt[rsp_pick];
-    fab_rsp_out.pkt.hdr.stale    = rsp_stale[rsp_pick];
-    fab_rsp_out.pkt.has_data     = rsp_data[rsp_pick];
-    fab_rsp_out.pkt.buffer       = buffer[rsp_pick];
+    fab_rsp_out.pkt                = '0;
+    fab_rsp_out.pkt.hdr.opcode     = rsp_op[rsp_pick];
+    fab_rsp_out.pkt.hdr.dst        = req_node[rsp_pick];
+    fab_rsp_out.pkt.hdr.src        = node_id;
+    fab_rsp_out.pkt.hdr.req_node   = req_node[rsp_pick];
+    fab_rsp_out.pkt.hdr.req_txn    = req_txn[rsp_pick];
+    fab_rsp_out.pkt.hdr.home_txn   = txn_t'(rsp_pick);
+    fab_rsp_out.pkt.hdr.addr       = pa_of(lines[rsp_pick]);
+    fab_rsp_out.pkt.hdr.ack_cnt    = ack_cnt[rsp_pick];
+    fab_rsp_out.pkt.hdr.stale      = rsp_stale[rsp_pick];
+    fab_rsp_out.pkt.has_data       = rsp_data[rsp_pick];
+    fab_rsp_out.pkt.buffer         = buffer[rsp_pick];
+
+    // Hand the line to the packet layer, which frees it once read
+    fab_rsp_out.pkt.release_buffer = rsp_data[rsp_pick];
+    fab_rsp_out.pkt.buffer_class   = LB_CLS_HT;
   end
 
   assign fab_rsp_out.valid = rsp_valid;

@@ -13,14 +13,19 @@ interface bnc_scmp_if;
   logic has_data;
   lb_id_t buffer;
   lb_class_e buffer_class;
+  // Set on every completion but the last that reads one buffer, so the
+  // buffer is freed only after the last
+  logic keep_buffer;
 
   // Pulses when the completion has left on the link
   logic sent;
   sl_tag_t sent_tag;
 
   modport src(output valid, input ready, output tag, output addr, output state, output error,
-              output has_data, output buffer, output buffer_class, input sent, input sent_tag);
+              output has_data, output buffer, output buffer_class, output keep_buffer, input sent,
+              input sent_tag);
 
   modport dst(input valid, output ready, input tag, input addr, input state, input error,
-              input has_data, input buffer, input buffer_class, output sent, output sent_tag);
+              input has_data, input buffer, input buffer_class, input keep_buffer, output sent,
+              output sent_tag);
 endinterface

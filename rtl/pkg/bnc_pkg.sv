@@ -273,23 +273,30 @@ package bnc_pkg;
     return opcode inside {F_PUTM, F_UC_WR, F_DATA_S, F_DATA_M, F_HOME_DATA, F_UC_DATA};
   endfunction
 
-  // Packet between a unit and the packet layer. Data rides in a pool buffer.
-  typedef struct packed {
-    fab_hdr_t hdr;
-    logic has_data;
-    lb_id_t buffer;
-  } pkt_t;
-
-  // ---------------------------------------------------------------------
-  // Line buffer pool
-  // ---------------------------------------------------------------------
-
+  // Line buffer pool classes
   typedef enum logic [1:0] {
     LB_CLS_RRT = 2'd0,
     LB_CLS_HT  = 2'd1,
     LB_CLS_ISE = 2'd2,
     LB_CLS_UC  = 2'd3
   } lb_class_e;
+
+  // Packet between a unit and the packet layer. Data rides in a pool buffer.
+  // With release_buffer set, the sender gives the buffer up: the packet layer
+  // frees it in buffer_class once no packet it has taken for that buffer is
+  // left unread. Otherwise the buffer stays with the sender. Every packet of
+  // one buffer carries the same buffer_class.
+  typedef struct packed {
+    fab_hdr_t hdr;
+    logic has_data;
+    lb_id_t buffer;
+    logic release_buffer;
+    lb_class_e buffer_class;
+  } pkt_t;
+
+  // ---------------------------------------------------------------------
+  // Line buffer pool
+  // ---------------------------------------------------------------------
 
   localparam int unsigned LB_CLASSES = 4;
 
@@ -352,11 +359,14 @@ package bnc_pkg;
     sharers_t sharers;
   } exd_state_t;
 
+  // A remote-line directory entry's state is {home node, permission}
   typedef enum logic [1:0] {
     RLD_INVALID = 2'd0,
     RLD_SHARED  = 2'd1,
     RLD_MODIFIED = 2'd2
   } rld_perm_e;
+
+  localparam int unsigned RLD_STATE_W = NODE_W + $bits(rld_perm_e);
 
   typedef enum logic [2:0] {
     DIR_LOOKUP   = 3'd0,

@@ -17,7 +17,7 @@ module bnc_rld
   localparam int unsigned Ports = 2;
   localparam int unsigned RrtPort = 0;
   localparam int unsigned IsePort = 1;
-  localparam int unsigned StateW = $bits(rld_perm_e);
+  localparam int unsigned StateW = RLD_STATE_W;
 
   logic       [Ports-1:0]                req_valid;
   logic       [Ports-1:0]                req_ready;

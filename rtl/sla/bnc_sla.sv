@@ -6,8 +6,10 @@ module bnc_sla
 #(
     // The node count does not shape the link agent; it is kept for a uniform header
     /* verilator lint_off UNUSEDPARAM */
-    parameter int unsigned NUM_NODES = 32
+    parameter int unsigned NUM_NODES = 32,
     /* verilator lint_on UNUSEDPARAM */
+    // The uncached unit is built and takes UcRd, UcWr and IntMsg
+    parameter bit UCM_PRESENT = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -71,6 +73,8 @@ module bnc_sla
   sl_tag_t cat_insert_tag;
   line_addr_t cat_insert_line;
   logic cat_full;
+  sl_tag_t [SLA_CMP_SOURCES-1:0] cat_probe_tag;
+  logic [SLA_CMP_SOURCES-1:0] cat_probe_hit;
 
   // Transactions toward the socket
   logic ht_req_fire;
@@ -158,7 +162,9 @@ module bnc_sla
   assign ise_sock.rsp_poison = ise_rsp.poison;
   assign ise_sock.rsp_buffer = ise_rsp.buffer;
 
-  bnc_sla_req u_req (
+  bnc_sla_req #(
+      .UCM_PRESENT(UCM_PRESENT)
+  ) u_req (
       .clk         (clk),
       .rst_n       (rst_n),
       .node_id     (cfg.node_id),
@@ -193,18 +199,21 @@ module bnc_sla
           state: rrt_cmp.state,
           error: rrt_cmp.error,
           data: rrt_cmp.has_data,
+          word: 1'b0,
           read_pool: rrt_cmp.has_data,
           poison: 1'b0,
           buffer: rrt_cmp.buffer,
           buffer_class: rrt_cmp.buffer_class,
-          free: rrt_cmp.has_data,
+          free: rrt_cmp.has_data && !rrt_cmp.keep_buffer,
           source: SLA_SRC_RRT
       };
+  // Data from the uncached unit is one beat
   assign ucm_data = '{
           tag: ucm_cmp.tag,
           state: ucm_cmp.state,
           error: ucm_cmp.error,
           data: ucm_cmp.has_data,
+          word: ucm_cmp.has_data,
           read_pool: ucm_cmp.has_data,
           poison: 1'b0,
           buffer: ucm_cmp.buffer,
@@ -272,6 +281,8 @@ module bnc_sla
       .cat_insert_tag  (cat_insert_tag),
       .cat_insert_line (cat_insert_line),
       .cat_full        (cat_full),
+      .cat_probe_tag   (cat_probe_tag),
+      .cat_probe_hit   (cat_probe_hit),
       .ht_req_valid    (ht_sock.req_valid),
       .ht_req_ready    (ht_sock.req_ready),
       .ht_req          (ht_req),
@@ -301,7 +312,8 @@ module bnc_sla
   assign lb.cancel_class = LB_CLS_RRT;
 
   bnc_sla_cat #(
-      .ENTRIES(SLA_CAT_ENTRIES)
+      .ENTRIES(SLA_CAT_ENTRIES),
+      .PROBES (SLA_CMP_SOURCES)
   ) u_cat (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -309,6 +321,8 @@ module bnc_sla
       .insert_tag  (cat_insert_tag),
       .insert_line (cat_insert_line),
       .full        (cat_full),
+      .probe_tag   (cat_probe_tag),
+      .probe_hit   (cat_probe_hit),
       .ack_valid   (ack_valid),
       .ack_tag     (ack_tag),
       .ack_hit     (ack_hit),

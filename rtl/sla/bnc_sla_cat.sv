@@ -3,7 +3,8 @@
 module bnc_sla_cat
   import bnc_pkg::*;
 #(
-    parameter int ENTRIES = 32
+    parameter int ENTRIES = 32,
+    parameter int PROBES  = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,6 +14,10 @@ module bnc_sla_cat
     input sl_tag_t insert_tag,
     input line_addr_t insert_line,
     output logic full,
+
+    // Tags of completions waiting to be inserted
+    input sl_tag_t [PROBES-1:0] probe_tag,
+    output logic [PROBES-1:0] probe_hit,
 
     // CompAcks received from the socket
     input logic [SL_MSG_SLOTS-1:0] ack_valid,
@@ -47,6 +52,17 @@ module bnc_sla_cat
       .onehot (free_onehot),
       .index  (free_index)
   );
+
+  // Find the tags already in the table. A completion whose tag is there waits,
+  // so each tag is held at most once and a CompAck clears exactly one entry.
+  always_comb begin
+    for (int probe = 0; probe < PROBES; probe++) begin
+      probe_hit[probe] = 1'b0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        probe_hit[probe] = probe_hit[probe] || (valid_q[entry] && tag_q[entry] == probe_tag[probe]);
+      end
+    end
+  end
 
   // Match CompAcks by tag
   always_comb begin

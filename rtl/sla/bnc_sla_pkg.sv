@@ -9,8 +9,8 @@ package bnc_sla_pkg;
   localparam int unsigned SLA_RSP_DEPTH = SL_RX_RSP_CREDITS;
   localparam int unsigned SLA_DAT_DEPTH = SL_RX_DAT_CREDITS;
 
-  // Buffers held ready for write data that the socket sends unasked
-  localparam int unsigned SLA_STOCK = SLA_DAT_DEPTH / 2;
+  // Buffers held ready for write data that the socket sends unasked, per class
+  localparam int unsigned SLA_STOCK = LB_SLA_STOCK;
 
   // Queues on the transmit side
   localparam int unsigned SLA_FIRST_DEPTH = 8;
@@ -20,8 +20,9 @@ package bnc_sla_pkg;
   localparam int unsigned SLA_HT_DEPTH = 4;
   localparam int unsigned SLA_SNOOP_DEPTH = 2;
 
-  // CompAck table
+  // CompAck table, and the completion sources that insert into it
   localparam int unsigned SLA_CAT_ENTRIES = 32;
+  localparam int unsigned SLA_CMP_SOURCES = 4;
 
   // Tags of the controller's own transactions
   localparam int unsigned SLA_HT_TAGS = HT_ENTRIES + EVICT_MAX_ENTRIES;
@@ -47,8 +48,20 @@ package bnc_sla_pkg;
   typedef enum logic [1:0] {
     SLA_FIRST_DEFER    = 2'd0,
     SLA_FIRST_ERR_READ = 2'd1,
-    SLA_FIRST_ERR_CMP  = 2'd2
+    SLA_FIRST_ERR_CMP  = 2'd2,
+    SLA_FIRST_ERR_WORD = 2'd3
   } sla_first_e;
+
+  // Messages that compete for the slots of one flit, in priority order
+  typedef enum logic [2:0] {
+    SLA_CAND_HT    = 3'd0,
+    SLA_CAND_SNOOP = 3'd1,
+    SLA_CAND_DEFER = 3'd2,
+    SLA_CAND_CMP   = 3'd3,
+    SLA_CAND_ACK   = 3'd4
+  } sla_cand_e;
+
+  localparam int unsigned SLA_CANDIDATES = 5;
 
   typedef enum logic [1:0] {
     SLA_SRC_NONE = 2'd0,
@@ -92,6 +105,8 @@ package bnc_sla_pkg;
     mesi_e state;
     logic error;
     logic data;
+    // One beat of uncached data in place of a line
+    logic word;
     logic read_pool;
     logic poison;
     lb_id_t buffer;
@@ -107,6 +122,8 @@ package bnc_sla_pkg;
     mesi_e state;
     logic error;
     logic poison;
+    // One beat of uncached data in place of a line
+    logic word;
     logic read_pool;
     lb_id_t buffer;
     lb_class_e buffer_class;

@@ -3,7 +3,9 @@
 module bnc_sla_req
   import bnc_pkg::*;
   import bnc_sla_pkg::*;
-(
+#(
+    parameter bit UCM_PRESENT = 1'b0
+) (
     input logic  clk,
     input logic  rst_n,
     input node_t node_id,
@@ -81,6 +83,8 @@ module bnc_sla_req
   logic coherent_op;
   logic uncached_op;
   logic message_op;
+  logic kind_ok;
+  logic unit_ok;
   logic map_ok;
   sla_dest_e dest;
   logic deferred;
@@ -94,9 +98,13 @@ module bnc_sla_req
   assign coherent_op = s2_req_q.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE, SL_WB_MTOI, SL_EVICT};
   assign uncached_op = s2_req_q.opcode inside {SL_UC_RD, SL_UC_WR};
   assign message_op = s2_req_q.opcode == SL_INT_MSG;
-  assign map_ok = amap.result_status == AMAP_OK
-      && ((coherent_op && !amap.result_uncached) || (uncached_op && amap.result_uncached)
-          || message_op);
+  assign kind_ok = (coherent_op && !amap.result_uncached) || (uncached_op && amap.result_uncached)
+      || message_op;
+  assign map_ok = amap.result_status == AMAP_OK && kind_ok && unit_ok;
+
+  // Refuse uncached requests and messages while the uncached unit is absent,
+  // because nothing else would ever complete them
+  assign unit_ok = coherent_op || UCM_PRESENT;
   assign dest = !map_ok ? SLA_TO_ERR : coherent_op ? SLA_TO_RRT : SLA_TO_UCM;
   assign deferred = map_ok && sla_is_read(s2_req_q.opcode);
 
@@ -107,6 +115,9 @@ module bnc_sla_req
     if (s2_valid_q) begin
       if (deferred) begin
         first_push = 1'b1;
+      end else if (!map_ok && s2_req_q.opcode == SL_UC_RD) begin
+        first_push = 1'b1;
+        first_in.kind = SLA_FIRST_ERR_WORD;
       end else if (!map_ok && sla_is_read(s2_req_q.opcode)) begin
         first_push = 1'b1;
         first_in.kind = SLA_FIRST_ERR_READ;
@@ -188,7 +199,7 @@ module bnc_sla_req
   /* verilator lint_off UNUSEDSIGNAL */
   logic disp_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  // Read only by the bound checker
+  // REQ credits bound the queue, so its fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic [DispCountW-1:0] disp_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -236,7 +247,7 @@ module bnc_sla_req
   assign rrt_req.has_data = head.write;
   assign rrt_req.buffer = head.write ? wbuf_data.id : '0;
 
-  assign ucm_req.valid = head_valid && head.dest == SLA_TO_UCM && buffer_ok;
+  assign ucm_req.valid = UCM_PRESENT && head_valid && head.dest == SLA_TO_UCM && buffer_ok;
   assign ucm_req.opcode = head.req.opcode;
   assign ucm_req.tag = head.req.tag;
   assign ucm_req.addr = head.req.addr;
@@ -253,6 +264,7 @@ module bnc_sla_req
           state: MESI_I,
           error: 1'b1,
           data: 1'b0,
+          word: 1'b0,
           read_pool: 1'b0,
           poison: 1'b0,
           buffer: wbuf_data.id,
@@ -302,7 +314,7 @@ module bnc_sla_req
     err_arrive[ERR_SRC_DECODE] = s2_valid_q && !map_ok;
     err_arrive_addr[ERR_SRC_DECODE] = s2_req_q.addr;
     err_arrive_detail[ERR_SRC_DECODE] = APB_DATA_W'(amap.result_status) |
-        (APB_DATA_W'(amap.result_status == AMAP_OK) << 2) | (APB_DATA_W'(node_id) << 8);
+        (APB_DATA_W'(amap.result_status == AMAP_OK && !kind_ok) << 2) | (APB_DATA_W'(node_id) << 8);
     err_arrive[ERR_SRC_WRITE] = take && head.write && wbuf_data.poison;
     err_arrive_addr[ERR_SRC_WRITE] = head.req.addr;
     err_arrive[ERR_SRC_DATA] = data_poison;

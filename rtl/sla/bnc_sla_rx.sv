@@ -87,7 +87,6 @@ module bnc_sla_rx
   localparam int SnpCountW = $clog2(SLA_SNP_DEPTH + 1);
   localparam int RspCountW = $clog2(SLA_RSP_DEPTH + 1);
   localparam int DatCountW = $clog2(SLA_DAT_DEPTH + 1);
-  localparam int StockCountW = $clog2(SLA_STOCK + 1);
   localparam int OweW = 5;
 
   // Input flop
@@ -298,7 +297,7 @@ module bnc_sla_rx
   /* verilator lint_off UNUSEDSIGNAL */
   logic dat_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  // Read only by the bound checker
+  // DAT credits bound the queue, so its fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic [DatCountW-1:0] dat_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -335,67 +334,38 @@ module bnc_sla_rx
   logic [1:0] stock_valid;
   logic [1:0] stock_pop;
   lb_id_t [1:0] stock_id;
-  logic [1:0][StockCountW-1:0] stock_count;
-  logic [1:0][StockCountW-1:0] reserved_q;
-  // Read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] stock_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [1:0] want_reserve;
-  logic [1:0] want_alloc;
-  logic reserve_pick;
-  logic alloc_pick;
-  logic turn_q;
-  logic stock_full;
+  logic [OweW-1:0] req_limit;
+  logic [OweW-1:0] return_req;
 
-  for (genvar cls = 0; cls < 2; cls++) begin : g_stock
-    bnc_fifo #(
-        .WIDTH(LB_ID_W),
-        .DEPTH(SLA_STOCK)
-    ) u_stock (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (alloc_valid && alloc_grant && alloc_pick == cls[0]),
-        .in_ready (stock_in_ready[cls]),
-        .in_data  (alloc_id),
-        .out_valid(stock_valid[cls]),
-        .out_ready(stock_pop[cls]),
-        .out_data (stock_id[cls]),
-        .count    (stock_count[cls])
-    );
-
-    assign want_reserve[cls] = running && (stock_count[cls] + reserved_q[cls] < StockCountW'(SLA_STOCK));
-    assign want_alloc[cls] = reserved_q[cls] != '0;
-  end
-
-  // Refill the stock, taking turns between the classes
-  assign reserve_pick = want_reserve[1] && (!want_reserve[0] || turn_q);
-  assign alloc_pick = want_alloc[1] && (!want_alloc[0] || turn_q);
-  assign reserve_valid = |want_reserve;
-  assign reserve_class = reserve_pick ? LB_CLS_UC : LB_CLS_RRT;
-  assign alloc_valid = |want_alloc;
-  assign alloc_class = alloc_pick ? LB_CLS_UC : LB_CLS_RRT;
-  assign stock_full = stock_count[0] == StockCountW'(SLA_STOCK)
-      && stock_count[1] == StockCountW'(SLA_STOCK);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reserved_q <= '0;
-      turn_q <= 1'b0;
-    end else begin
-      turn_q <= !turn_q;
-      for (int cls = 0; cls < 2; cls++) begin
-        reserved_q[cls] <= reserved_q[cls]
-            + StockCountW'(reserve_valid && reserve_grant && reserve_pick == cls[0])
-            - StockCountW'(alloc_valid && alloc_grant && alloc_pick == cls[0]);
-      end
-    end
-  end
+  bnc_sla_stock #(
+      .CountW(OweW)
+  ) u_stock (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .running      (running),
+      .slot_req     (slot_req),
+      .slot_write   (slot_write),
+      .slot_write_uc(slot_write_uc),
+      .req_returned (return_req),
+      .req_limit    (req_limit),
+      .stock_valid  (stock_valid),
+      .stock_pop    (stock_pop),
+      .stock_id     (stock_id),
+      .reserve_valid(reserve_valid),
+      .reserve_class(reserve_class),
+      .reserve_grant(reserve_grant),
+      .alloc_valid  (alloc_valid),
+      .alloc_class  (alloc_class),
+      .alloc_grant  (alloc_grant),
+      .alloc_id     (alloc_id)
+  );
 
   // Drain data beats into the pool
   logic dat_write;
+  logic dat_first;
   logic dat_last;
   logic [0:0] dat_class;
+  lb_class_e write_class;
   logic dat_ok;
   logic wbuf_in_ready;
   logic ht_data_in_ready;
@@ -405,17 +375,20 @@ module bnc_sla_rx
   logic poison_q;
   sla_rsp_t data_rsp;
 
+  // A UcWr carries a single beat, so its beat 0 also ends the write
   assign dat_write = dat.opcode == SL_DAT_WR;
-  assign dat_last  = dat.beat == BEAT_IDX_W'(BEATS_PER_LINE - 1);
+  assign dat_first = dat.beat == '0;
+  assign dat_last = (dat.beat == BEAT_IDX_W'(BEATS_PER_LINE - 1)) || (dat_write && order_uc == 1'b1);
   assign dat_class = order_uc;
+  assign write_class = (dat_class == 1'b1) ? LB_CLS_UC : LB_CLS_RRT;
 
   always_comb begin
     dat_ok = 1'b0;
     wr_id  = '0;
     case (dat.opcode)
       SL_DAT_WR: begin
-        if (!dat_last) begin
-          dat_ok = order_valid && stock_valid[dat_class];
+        if (dat_first) begin
+          dat_ok = order_valid && stock_valid[dat_class] && (!dat_last || wbuf_in_ready);
           wr_id  = stock_id[dat_class];
         end else begin
           dat_ok = wbuf_in_ready;
@@ -438,7 +411,7 @@ module bnc_sla_rx
   assign wr_data   = dat.data;
   assign wr_poison = dat.poison;
   assign dat_pop   = wr_valid && wr_ready;
-  assign order_pop = dat_pop && dat_write && !dat_last;
+  assign order_pop = dat_pop && dat_write && dat_first;
 
   always_comb begin
     stock_pop = '0;
@@ -448,7 +421,7 @@ module bnc_sla_rx
   always_ff @(posedge clk) begin
     if (dat_pop && !dat_last) begin
       current_id_q <= wr_id;
-      current_class_q <= (dat_class == 1'b1) ? LB_CLS_UC : LB_CLS_RRT;
+      current_class_q <= write_class;
       poison_q <= dat.poison;
     end
   end
@@ -480,16 +453,10 @@ module bnc_sla_rx
   logic ise_data_valid;
   logic ise_data_pop;
   sla_rsp_t ise_data;
-  // Read only by the bound checker
+  // These queues are pushed only when ready, so their fill levels are not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ReqCountW-1:0] wbuf_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0] ht_data_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0] ise_data_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -497,9 +464,9 @@ module bnc_sla_rx
   assign ht_data_push = dat_pop && dat_last && dat.opcode == SL_DAT_CMP;
   assign ise_data_push = dat_pop && dat_last && dat.opcode == SL_DAT_SNP;
   assign wbuf_in = '{
-          id: current_id_q,
-          buffer_class: current_class_q,
-          poison: poison_q || dat.poison
+          id: wr_id,
+          buffer_class: dat_first ? write_class : current_class_q,
+          poison: (!dat_first && poison_q) || dat.poison
       };
   assign data_poison = (ht_data_push || ise_data_push) && (poison_q || dat.poison);
 
@@ -638,7 +605,6 @@ module bnc_sla_rx
   logic [OweW-1:0] owe_rsp_q;
   logic [OweW-1:0] owe_dat_q;
   logic [OweW-1:0] rsp_freed;
-  logic [OweW-1:0] return_req;
   logic [OweW-1:0] return_snp;
   logic [OweW-1:0] return_rsp;
   logic [OweW-1:0] return_dat;
@@ -650,14 +616,13 @@ module bnc_sla_rx
     end
   end
 
-  // Offer credit only while running, and data credit only with a full stock
-  assign return_req = !running ? '0
-      : (owe_req_q > OweW'(SLA_MSG_CREDIT_MAX)) ? OweW'(SLA_MSG_CREDIT_MAX) : owe_req_q;
+  // Offer credit only while running
+  assign return_req = !running ? '0 : (owe_req_q > req_limit) ? req_limit : owe_req_q;
   assign return_snp = !running ? '0
       : (owe_snp_q > OweW'(SLA_MSG_CREDIT_MAX)) ? OweW'(SLA_MSG_CREDIT_MAX) : owe_snp_q;
   assign return_rsp = !running ? '0
       : (owe_rsp_q > OweW'(SLA_MSG_CREDIT_MAX)) ? OweW'(SLA_MSG_CREDIT_MAX) : owe_rsp_q;
-  assign return_dat = (!running || !stock_full) ? '0
+  assign return_dat = !running ? '0
       : (owe_dat_q > OweW'(SLA_DAT_CREDIT_MAX)) ? OweW'(SLA_DAT_CREDIT_MAX) : owe_dat_q;
 
   assign credit_return = '{

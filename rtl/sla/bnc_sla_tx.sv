@@ -47,6 +47,8 @@ module bnc_sla_tx
     output sl_tag_t cat_insert_tag,
     output line_addr_t cat_insert_line,
     input logic cat_full,
+    output sl_tag_t [SLA_CMP_SOURCES-1:0] cat_probe_tag,
+    input logic [SLA_CMP_SOURCES-1:0] cat_probe_hit,
 
     // Home tracker requests and snoop answers
     input logic ht_req_valid,
@@ -84,14 +86,21 @@ module bnc_sla_tx
   localparam int BeatCountW = $clog2(SLA_BEAT_DEPTH + 1);
   localparam int HtCountW = $clog2(SLA_HT_DEPTH + 1);
   localparam int SnoopCountW = $clog2(SLA_SNOOP_DEPTH + 1);
-  localparam int Sources = 4;
-  localparam int Candidates = 5;
+  localparam int Sources = SLA_CMP_SOURCES;
+  localparam int SourceRrt = 0;
+  localparam int SourceUcm = 1;
+  localparam int SourceFirst = 2;
+  localparam int SourceWrite = 3;
 
   // Packer results used ahead of their definition
   logic data_send;
   logic data_last;
   sla_beat_t beat_head;
-  logic [Candidates-1:0] placed;
+  // The packer sends and clears CompAcks on its own
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SLA_CANDIDATES-1:0] placed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SLA_HT_TAGS-1:0] owed;
 
   // -----------------------------------------------------------------
   // Completion arbitration
@@ -116,13 +125,14 @@ module bnc_sla_tx
   assign first_error = first_valid && first_data.kind != SLA_FIRST_DEFER;
 
   always_comb begin
-    offer[0] = rrt_data;
-    offer[1] = ucm_data;
-    offer[2] = '{
+    offer[SourceRrt] = rrt_data;
+    offer[SourceUcm] = ucm_data;
+    offer[SourceFirst] = '{
         tag: first_data.tag,
         state: MESI_I,
         error: 1'b1,
-        data: first_data.kind == SLA_FIRST_ERR_READ,
+        data: first_data.kind inside {SLA_FIRST_ERR_READ, SLA_FIRST_ERR_WORD},
+        word: first_data.kind == SLA_FIRST_ERR_WORD,
         read_pool: 1'b0,
         poison: 1'b1,
         buffer: '0,
@@ -130,21 +140,22 @@ module bnc_sla_tx
         free: 1'b0,
         source: SLA_SRC_NONE
     };
-    offer[3] = werr_data;
-    offer_line[0] = line_of(rrt_addr);
-    offer_line[1] = line_of(ucm_addr);
-    offer_line[2] = line_of(first_data.addr);
-    offer_line[3] = line_of(werr_addr);
+    offer[SourceWrite] = werr_data;
+    offer_line[SourceRrt] = line_of(rrt_addr);
+    offer_line[SourceUcm] = line_of(ucm_addr);
+    offer_line[SourceFirst] = line_of(first_data.addr);
+    offer_line[SourceWrite] = line_of(werr_addr);
 
     // Deferred responses wait until their own Defer has left
-    offer_valid[0] = rrt_valid && !rrt_cmp_held;
-    offer_valid[1] = ucm_valid && !ucm_cmp_held;
-    offer_valid[2] = first_error;
-    offer_valid[3] = werr_valid && !data_free;
+    offer_valid[SourceRrt] = rrt_valid && !rrt_cmp_held;
+    offer_valid[SourceUcm] = ucm_valid && !ucm_cmp_held;
+    offer_valid[SourceFirst] = first_error;
+    offer_valid[SourceWrite] = werr_valid && !data_free;
     for (int source = 0; source < Sources; source++) begin
       offer_room[source] = offer[source].data ? job_in_ready : cmp_in_ready;
+      cat_probe_tag[source] = offer[source].tag;
     end
-    request = offer_valid & offer_room & {Sources{!cat_full}};
+    request = offer_valid & offer_room & ~cat_probe_hit & {Sources{!cat_full}};
   end
 
   bnc_rr_arb #(
@@ -160,9 +171,9 @@ module bnc_sla_tx
 
   assign accept = |request;
   assign chosen = offer[grant_index];
-  assign rrt_ready = accept && grant[0];
-  assign ucm_ready = accept && grant[1];
-  assign werr_ready = accept && grant[3];
+  assign rrt_ready = accept && grant[SourceRrt];
+  assign ucm_ready = accept && grant[SourceUcm];
+  assign werr_ready = accept && grant[SourceWrite];
 
   // Enter every completion in the CompAck table
   assign cat_insert_valid = accept;
@@ -176,7 +187,7 @@ module bnc_sla_tx
   /* verilator lint_off UNUSEDSIGNAL */
   sla_cmp_t cmp_head;
   /* verilator lint_on UNUSEDSIGNAL */
-  // Read only by the bound checker
+  // Pushes wait for ready, so the fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CmpCountW-1:0] cmp_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -201,7 +212,7 @@ module bnc_sla_tx
   logic cmp_job_valid;
   logic cmp_job_pop;
   sla_job_t cmp_job_head;
-  // Read only by the bound checker
+  // Pushes wait for ready, so the fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic [JobCountW-1:0] cmp_job_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -212,6 +223,7 @@ module bnc_sla_tx
           state: chosen.state,
           error: chosen.error,
           poison: chosen.poison,
+          word: chosen.word,
           read_pool: chosen.read_pool,
           buffer: chosen.buffer,
           buffer_class: chosen.buffer_class,
@@ -238,7 +250,6 @@ module bnc_sla_tx
   // Home tracker stream
   // -----------------------------------------------------------------
 
-  logic [SLA_HT_TAGS-1:0] owed_q;
   logic [1:0] ht_grant;
   // The one-hot grant is used instead
   /* verilator lint_off UNUSEDSIGNAL */
@@ -250,13 +261,13 @@ module bnc_sla_tx
   logic ht_valid;
   logic ht_pop;
   sla_ht_t ht_head;
-  // Read only by the bound checker
+  // Pushes wait for ready, so the fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic [HtCountW-1:0] ht_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Hold a request whose tag still owes the socket a CompAck
-  assign ht_req_ok = ht_req_valid && !owed_q[ht_req.tag[SLA_HT_TAG_W-1:0]];
+  assign ht_req_ok = ht_req_valid && !owed[ht_req.tag[SLA_HT_TAG_W-1:0]];
 
   bnc_rr_arb #(
       .N(2)
@@ -295,7 +306,7 @@ module bnc_sla_tx
   logic ht_job_valid;
   logic ht_job_pop;
   sla_job_t ht_job_head;
-  // Read only by the bound checker
+  // Pushes wait for ready, so the fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic [JobCountW-1:0] ht_job_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -305,7 +316,7 @@ module bnc_sla_tx
   assign ht_message = ht_valid && !(ht_head.answer && ht_head.has_data)
       && (!ht_head.has_data || ht_job_in_ready);
   assign ht_data_only = ht_valid && ht_head.answer && ht_head.has_data;
-  assign ht_pop = placed[0] || (ht_data_only && ht_job_in_ready);
+  assign ht_pop = placed[SLA_CAND_HT] || (ht_data_only && ht_job_in_ready);
   assign ht_job_push = ht_pop && ht_head.has_data;
 
   assign ht_job = '{
@@ -314,6 +325,7 @@ module bnc_sla_tx
           state: ht_head.state,
           error: 1'b0,
           poison: ht_head.poison,
+          word: 1'b0,
           read_pool: 1'b1,
           buffer: ht_head.buffer,
           buffer_class: LB_CLS_HT,
@@ -340,7 +352,7 @@ module bnc_sla_tx
   logic snoop_valid;
   logic snoop_pop;
   sla_snp_t snoop_head;
-  // Read only by the bound checker
+  // Pushes wait for ready, so the fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SnoopCountW-1:0] snoop_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -383,6 +395,7 @@ module bnc_sla_tx
   /* verilator lint_off UNUSEDSIGNAL */
   logic pending_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic job_last;
   logic [BeatCountW-1:0] pending_count;
   logic beat_valid;
   logic beat_push;
@@ -402,7 +415,8 @@ module bnc_sla_tx
   assign rd_req_id = job_q.buffer;
   assign rd_req_beat = job_beat_q;
   assign issue = job_valid_q && issue_room && (!job_q.read_pool || rd_req_ready);
-  assign job_finish = issue && job_beat_q == BEAT_IDX_W'(BEATS_PER_LINE - 1);
+  assign job_last = job_q.word || job_beat_q == BEAT_IDX_W'(BEATS_PER_LINE - 1);
+  assign job_finish = issue && job_last;
   assign job_load = !job_valid_q || job_finish;
 
   bnc_rr_arb #(
@@ -480,266 +494,102 @@ module bnc_sla_tx
   );
 
   // -----------------------------------------------------------------
-  // Socket credits
-  // -----------------------------------------------------------------
-
-  sla_credit_count_t credit_req_q;
-  sla_credit_count_t credit_snp_q;
-  sla_credit_count_t credit_rsp_q;
-  sla_credit_count_t credit_dat_q;
-  sla_credit_count_t used_req;
-  sla_credit_count_t used_snp;
-  sla_credit_count_t used_rsp;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      credit_req_q <= '0;
-      credit_snp_q <= '0;
-      credit_rsp_q <= '0;
-      credit_dat_q <= '0;
-    end else begin
-      credit_req_q <= credit_req_q + SLA_CREDIT_W'(credit_in.req) - used_req;
-      credit_snp_q <= credit_snp_q + SLA_CREDIT_W'(credit_in.snp) - used_snp;
-      credit_rsp_q <= credit_rsp_q + SLA_CREDIT_W'(credit_in.rsp) - used_rsp;
-      credit_dat_q <= credit_dat_q + SLA_CREDIT_W'(credit_in.dat) - SLA_CREDIT_W'(data_send);
-    end
-  end
-
-  // -----------------------------------------------------------------
   // Flit packer
   // -----------------------------------------------------------------
 
-  logic owed_found;
-  logic [SLA_HT_TAGS-1:0] owed_onehot;
-  logic [SLA_HT_TAG_W-1:0] owed_index;
-  logic swap_q;
-  sl_msg_t [Candidates-1:0] candidate;
-  logic [Candidates-1:0] wanted;
-  sl_chan_e [Candidates-1:0] channel;
-  sl_msg_t [SL_MSG_SLOTS-1:0] slot;
-  sl_dat_t data_slot;
-  logic cmp_blocked;
-  logic [Candidates-1:0][2:0] order;
+  sl_msg_t ht_msg;
+  sl_msg_t snoop_msg;
+  sl_msg_t defer_msg;
+  sl_msg_t cmp_msg;
+  sl_dat_t beat_slot;
 
-  bnc_ffs #(
-      .N(SLA_HT_TAGS)
-  ) u_owed (
-      .request(owed_q),
-      .found  (owed_found),
-      .onehot (owed_onehot),
-      .index  (owed_index)
+  assign ht_msg = '{
+          valid: 1'b1,
+          opcode: ht_head.opcode,
+          tag: ht_head.tag,
+          addr: ht_head.addr,
+          state: ht_head.state,
+          info: '0,
+          error: 1'b0
+      };
+  assign snoop_msg = '{
+          valid: 1'b1,
+          opcode: snoop_head.opcode,
+          tag: snoop_head.tag,
+          addr: snoop_head.addr,
+          state: MESI_I,
+          info: '0,
+          error: 1'b0
+      };
+  assign defer_msg = '{
+          valid: 1'b1,
+          opcode: SL_DEFER,
+          tag: first_data.tag,
+          addr: first_data.addr,
+          state: MESI_I,
+          info: '0,
+          error: 1'b0
+      };
+  assign cmp_msg = '{
+          valid: 1'b1,
+          opcode: SL_CMP,
+          tag: cmp_head.tag,
+          addr: '0,
+          state: cmp_head.state,
+          info: '0,
+          error: cmp_head.error
+      };
+  assign beat_slot = '{
+          valid: 1'b1,
+          opcode: beat_head.hdr.job.opcode,
+          tag: beat_head.hdr.job.tag,
+          beat: beat_head.hdr.beat,
+          state: beat_head.hdr.job.state,
+          poison: beat_head.poison,
+          error: beat_head.hdr.job.error,
+          data: beat_head.data
+      };
+  assign data_last = beat_head.hdr.job.word
+      || beat_head.hdr.beat == BEAT_IDX_W'(BEATS_PER_LINE - 1);
+
+  bnc_sla_pack u_pack (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .credit_in    (credit_in),
+      .credit_return(credit_return),
+      .owe_valid    (owe_valid),
+      .owe_tag      (owe_tag),
+      .owed         (owed),
+      .ht_want      (ht_message),
+      .ht_msg       (ht_msg),
+      .snoop_want   (snoop_valid),
+      .snoop_msg    (snoop_msg),
+      .defer_want   (first_valid && first_data.kind == SLA_FIRST_DEFER),
+      .defer_msg    (defer_msg),
+      .cmp_want     (cmp_valid),
+      .cmp_msg      (cmp_msg),
+      .cmp_source   (cmp_head.source),
+      .placed       (placed),
+      .beat_valid   (beat_valid),
+      .beat_slot    (beat_slot),
+      .beat_last    (data_last),
+      .beat_source  (beat_head.hdr.job.source),
+      .data_send    (data_send),
+      .rrt_sent     (rrt_sent),
+      .rrt_sent_tag (rrt_sent_tag),
+      .ucm_sent     (ucm_sent),
+      .ucm_sent_tag (ucm_sent_tag),
+      .sl_tx_valid  (sl_tx_valid),
+      .sl_tx_flit   (sl_tx_flit)
   );
 
-  // Send one beat when the socket has data credit
-  assign data_send = beat_valid && credit_dat_q != '0;
-  assign data_last = beat_head.hdr.beat == BEAT_IDX_W'(BEATS_PER_LINE - 1);
-
-  always_comb begin
-    data_slot = '{
-        valid: data_send,
-        opcode: beat_head.hdr.job.opcode,
-        tag: beat_head.hdr.job.tag,
-        beat: beat_head.hdr.beat,
-        state: beat_head.hdr.job.state,
-        poison: beat_head.poison,
-        error: beat_head.hdr.job.error,
-        data: beat_head.data
-    };
-    if (!data_send) begin
-      data_slot = '0;
-    end
-  end
-
-  // The sent pulse of one source carries one tag a cycle
-  assign cmp_blocked = data_send && data_last && beat_head.hdr.job.source != SLA_SRC_NONE
-      && beat_head.hdr.job.source == cmp_head.source;
-
-  // Candidates, one message each: stream, snoop, Defer, Cmp, CompAck
-  always_comb begin
-    candidate = '0;
-    candidate[0] = '{
-        valid: 1'b1,
-        opcode: ht_head.opcode,
-        tag: ht_head.tag,
-        addr: ht_head.addr,
-        state: ht_head.state,
-        info: '0,
-        error: 1'b0
-    };
-    candidate[1] = '{
-        valid: 1'b1,
-        opcode: snoop_head.opcode,
-        tag: snoop_head.tag,
-        addr: snoop_head.addr,
-        state: MESI_I,
-        info: '0,
-        error: 1'b0
-    };
-    candidate[2] = '{
-        valid: 1'b1,
-        opcode: SL_DEFER,
-        tag: first_data.tag,
-        addr: first_data.addr,
-        state: MESI_I,
-        info: '0,
-        error: 1'b0
-    };
-    candidate[3] = '{
-        valid: 1'b1,
-        opcode: SL_CMP,
-        tag: cmp_head.tag,
-        addr: '0,
-        state: cmp_head.state,
-        info: '0,
-        error: cmp_head.error
-    };
-    candidate[4] = '{
-        valid: 1'b1,
-        opcode: SL_COMP_ACK,
-        tag: sl_tag_t'(owed_index),
-        addr: '0,
-        state: MESI_I,
-        info: '0,
-        error: 1'b0
-    };
-    wanted[0] = ht_message;
-    wanted[1] = snoop_valid;
-    wanted[2] = first_valid && first_data.kind == SLA_FIRST_DEFER;
-    wanted[3] = cmp_valid && !cmp_blocked;
-    wanted[4] = owed_found;
-    for (int index = 0; index < Candidates; index++) begin
-      channel[index] = sl_chan_of(candidate[index].opcode);
-    end
-  end
-
-  // Alternate Cmp and CompAck so that neither starves the other
-  always_comb begin
-    order[0] = 3'd0;
-    order[1] = 3'd1;
-    order[2] = 3'd2;
-    order[3] = swap_q ? 3'd4 : 3'd3;
-    order[4] = swap_q ? 3'd3 : 3'd4;
-  end
-
-  // Fill the slots in candidate order within the socket's credits
-  always_comb begin
-    logic [2:0] slots_used;
-    sla_credit_count_t rsp_used;
-    slot = '0;
-    placed = '0;
-    slots_used = '0;
-    rsp_used = '0;
-    used_req = '0;
-    used_snp = '0;
-    for (int rank = 0; rank < Candidates; rank++) begin
-      logic fits;
-      int   index;
-      index = int'(order[rank]);
-      case (channel[index])
-        SL_CH_REQ: fits = credit_req_q != '0;
-        SL_CH_SNP: fits = credit_snp_q != '0;
-        default:   fits = rsp_used < credit_rsp_q;
-      endcase
-      if (wanted[index] && fits && slots_used < 3'(SL_MSG_SLOTS)) begin
-        slot[slots_used[1:0]] = candidate[index];
-        placed[index] = 1'b1;
-        slots_used = slots_used + 1'b1;
-        case (channel[index])
-          SL_CH_REQ: used_req = used_req + 1'b1;
-          SL_CH_SNP: used_snp = used_snp + 1'b1;
-          default:   rsp_used = rsp_used + 1'b1;
-        endcase
-      end
-    end
-    used_rsp = rsp_used;
-  end
-
-  assign snoop_pop = placed[1];
-  assign first_pop = placed[2] || (accept && grant[2]);
-  assign cmp_pop   = placed[3];
-
-  // Track CompAcks owed to the socket
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      owed_q <= '0;
-      swap_q <= 1'b0;
-    end else begin
-      logic [SLA_HT_TAGS-1:0] next;
-      next = owed_q & ~({SLA_HT_TAGS{placed[4]}} & owed_onehot);
-      for (int port = 0; port <= SL_MSG_SLOTS; port++) begin
-        if (owe_valid[port]) begin
-          next[owe_tag[port][SLA_HT_TAG_W-1:0]] = 1'b1;
-        end
-      end
-      owed_q <= next;
-      swap_q <= !swap_q;
-    end
-  end
+  assign snoop_pop = placed[SLA_CAND_SNOOP];
+  assign first_pop = placed[SLA_CAND_DEFER] || (accept && grant[SourceFirst]);
+  assign cmp_pop = placed[SLA_CAND_CMP];
 
   // Release buffers
   assign free_valid = data_free || (werr_valid && werr_ready);
   assign free_class = data_free ? beat_head.hdr.job.buffer_class : werr_data.buffer_class;
   assign free_id = data_free ? beat_head.hdr.job.buffer : werr_data.buffer;
-
-  // Output flop, with the sent pulses of the completions in it
-  sl_flit_t flit_next;
-  logic sent_rrt_next;
-  logic sent_ucm_next;
-  sl_tag_t sent_rrt_tag_next;
-  sl_tag_t sent_ucm_tag_next;
-  logic tx_valid_q;
-  sl_flit_t tx_flit_q;
-  logic rrt_sent_q;
-  logic ucm_sent_q;
-  sl_tag_t rrt_sent_tag_q;
-  sl_tag_t ucm_sent_tag_q;
-
-  always_comb begin
-    flit_next = '{msg: slot, dat: data_slot, credit: credit_return};
-    sent_rrt_next = 1'b0;
-    sent_ucm_next = 1'b0;
-    sent_rrt_tag_next = beat_head.hdr.job.tag;
-    sent_ucm_tag_next = beat_head.hdr.job.tag;
-    if (data_send && data_last) begin
-      sent_rrt_next = beat_head.hdr.job.source == SLA_SRC_RRT;
-      sent_ucm_next = beat_head.hdr.job.source == SLA_SRC_UCM;
-    end
-    if (placed[3]) begin
-      if (cmp_head.source == SLA_SRC_RRT) begin
-        sent_rrt_next = 1'b1;
-        sent_rrt_tag_next = cmp_head.tag;
-      end
-      if (cmp_head.source == SLA_SRC_UCM) begin
-        sent_ucm_next = 1'b1;
-        sent_ucm_tag_next = cmp_head.tag;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tx_valid_q <= 1'b0;
-      tx_flit_q  <= '0;
-      rrt_sent_q <= 1'b0;
-      ucm_sent_q <= 1'b0;
-    end else begin
-      tx_valid_q <= (|placed) || data_send || (credit_return != '0);
-      tx_flit_q  <= flit_next;
-      rrt_sent_q <= sent_rrt_next;
-      ucm_sent_q <= sent_ucm_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    rrt_sent_tag_q <= sent_rrt_tag_next;
-    ucm_sent_tag_q <= sent_ucm_tag_next;
-  end
-
-  assign sl_tx_valid = tx_valid_q;
-  assign sl_tx_flit = tx_flit_q;
-  assign rrt_sent = rrt_sent_q;
-  assign rrt_sent_tag = rrt_sent_tag_q;
-  assign ucm_sent = ucm_sent_q;
-  assign ucm_sent_tag = ucm_sent_tag_q;
 
 endmodule

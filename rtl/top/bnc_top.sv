@@ -48,7 +48,6 @@ module bnc_top
     output logic irq_err
 );
 
-  localparam int unsigned RLD_STATE_W = $bits(rld_perm_e);
   localparam int unsigned EXD_STATE_W = $bits(exd_state_t);
 
   // Unit connections
@@ -165,7 +164,8 @@ module bnc_top
 
   // Socket link agent
   bnc_sla #(
-      .NUM_NODES(NUM_NODES)
+      .NUM_NODES(NUM_NODES),
+      .UCM_PRESENT(1'b0)
   ) u_sla (
       .clk(clk),
       .rst_n(rst_n),
@@ -233,6 +233,40 @@ module bnc_top
       .sock_snp(sock_snp),
       .lb(lb_ht),
       .err(err_ht)
+  );
+
+  // Remote request tracker
+  bnc_rrt #(
+      .RRT_ENTRIES(RRT_ENTRIES)
+  ) u_rrt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .req(sla_rrt_req),
+      .cmp(rrt_cmp),
+      .fab_req(rrt_fab_req),
+      .fab_rsp(fab_rrt_rsp),
+      .rld(rld_rrt),
+      .probe(rrt_probe),
+      .recall(rrt_recall),
+      .lb(lb_rrt),
+      .err(err_rrt)
+  );
+
+  // Incoming snoop engine
+  bnc_ise u_ise (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .fab_fwd(fab_ise_fwd),
+      .fab_rsp_out(ise_fab_rsp),
+      .rld(rld_ise),
+      .probe(rrt_probe),
+      .recall(rrt_recall),
+      .sock(ise_sock),
+      .cat(cat),
+      .lb(lb_ise),
+      .err(err_ise)
   );
 
   // Fabric packet layer

@@ -12,3 +12,27 @@ lint_off -rule DECLFILENAME -file "*dv/unit/common/bnc_common_tb_pkg.sv"
 
 // Directories locate every line by tag compare, so the way hint is not read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bnc_dir_if.sv" -match "*req_way*"
+
+// The address map decodes only the word index of its window and answers
+// reads combinationally, so the outer address bits and the read strobe are
+// not needed there
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bnc_regbus_if.sv" -match "*'addr'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bnc_regbus_if.sv" -match "*'read'*"
+
+// The pool hands out IDs from per-client stashes and counts classes at
+// reservation, so the class given with an allocation is not read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bnc_lb_ctl_if.sv" -match "*alloc_class*"
+
+// The snoop engine reads only hit, mark and unknown from its directory port
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bnc_dir_if.sv" -match "*rsp_way*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bnc_dir_if.sv" -match "*rsp_state*"
+
+// The snoop engine serves a forward from a writeback buffer whatever its
+// state, so the dirty flag of a probe result is not read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bnc_rrt_probe_if.sv" -match "*result_dirty*"
+
+// Byte enables and the data flag of a socket request are used only by the
+// uncached unit, which is not built, and the tracker knows writebacks by
+// their opcode
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bnc_sreq_if.sv" -match "*'info'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bnc_sreq_if.sv" -match "*has_data*"

@@ -14,7 +14,7 @@ module tb_dir;
   localparam bit IsExd = 1'b1;
 `else
   localparam int unsigned Ports = 2;
-  localparam int unsigned StateW = $bits(rld_perm_e);
+  localparam int unsigned StateW = RLD_STATE_W;
   localparam bit IsExd = 1'b0;
 `endif
 

@@ -62,6 +62,8 @@ module tb_fpl;
   logic                            alloc_ok_q     [DUTS];
   logic       [    LB_CLASSES-1:0] reserve_ok_q   [DUTS];
   logic                            free_valid     [DUTS];
+  lb_id_t                          free_id        [DUTS];
+  lb_class_e                       free_class     [DUTS];
   logic                            cancel_valid   [DUTS];
 
   logic                            wr_valid       [DUTS] [  PORTS];
@@ -115,10 +117,13 @@ module tb_fpl;
     assign lb_if[d].reserve_grant = lb_if[d].reserve_valid && reserve_ok_q[d][lb_if[d].reserve_class];
     assign alloc_valid[d] = lb_if[d].alloc_valid;
     assign alloc_class[d] = lb_if[d].alloc_class;
-    assign alloc_grant[d] = lb_if[d].alloc_valid && alloc_ok_q[d] && (pool_res[d][lb_if[d].alloc_class] > 0);
+    assign alloc_grant[d] = lb_if[d].alloc_valid && alloc_ok_q[d] && !refuse_q[d] &&
+                            (pool_res[d][lb_if[d].alloc_class] > 0);
     assign lb_if[d].alloc_grant = alloc_grant[d];
     assign lb_if[d].alloc_id = alloc_id_q[d];
     assign free_valid[d] = lb_if[d].free_valid;
+    assign free_id[d] = lb_if[d].free_id;
+    assign free_class[d] = lb_if[d].free_class;
     assign cancel_valid[d] = lb_if[d].cancel_valid;
 
     for (genvar p = 0; p < PORTS; p++) begin : g_pool_port
@@ -271,6 +276,25 @@ module tb_fpl;
   int         pool_errors = 0;
   int         offered_id                [DUTS];
 
+  // Sender buffers: packets sent from each, beats read, and whether the
+  // packet layer must free it
+  int         send_count                [DUTS] [  POOL_IDS];
+  int         beats_read                [DUTS] [  POOL_IDS];
+  bit         released                  [DUTS] [  POOL_IDS];
+  bit         shared_buffer             [DUTS] [  POOL_IDS];
+  lb_class_e  release_class             [DUTS] [  POOL_IDS];
+  int         frees                     [DUTS];
+  int         shared_frees              [DUTS];
+  int         cross_port_shares = 0;
+
+  // Allocation refusals: the packet is dropped, logged and its reservation
+  // cancelled
+  bit         pool_refuse               [DUTS];
+  logic       refuse_q                  [DUTS];
+  bit         allow_drops = 1'b0;
+  int         cancels                   [DUTS] [LB_CLASSES];
+  int         drop_logs                 [DUTS];
+
   task automatic pool_error(input string text);
     if (pool_errors < 10) $display("pool: ERROR %s", text);
     pool_errors++;
@@ -295,12 +319,51 @@ module tb_fpl;
     return count;
   endfunction
 
+  function automatic void sender_clear(input int d, input int id);
+    send_count[d][id] = 0;
+    beats_read[d][id] = 0;
+    released[d][id] = 1'b0;
+    shared_buffer[d][id] = 1'b0;
+  endfunction
+
+  // A free from the packet layer must name a released sender buffer whose
+  // every packet has been read in full
+  task automatic packet_layer_free(input int d, input int id, input lb_class_e freed_class);
+    if (pool_state[d][id] != BUF_SENDER) begin
+      pool_error($sformatf("dut %0d freed buffer %0d, not held by a sender", d, id));
+    end else if (!released[d][id]) begin
+      pool_error($sformatf("dut %0d freed buffer %0d, which its sender keeps", d, id));
+    end else if (freed_class != release_class[d][id]) begin
+      pool_error($sformatf(
+                 "dut %0d freed buffer %0d in class %0d, released in %0d",
+                 d,
+                 id,
+                 freed_class,
+                 release_class[d][id]
+                 ));
+    end else if (beats_read[d][id] != 2 * send_count[d][id]) begin
+      pool_error($sformatf(
+                 "dut %0d freed buffer %0d after %0d of %0d beat reads",
+                 d,
+                 id,
+                 beats_read[d][id],
+                 2 * send_count[d][id]
+                 ));
+    end else begin
+      frees[d]++;
+      if (shared_buffer[d][id]) shared_frees[d]++;
+      pool_state[d][id] = BUF_FREE;
+      sender_clear(d, id);
+    end
+  endtask
+
   task automatic pool_reset();
     for (int d = 0; d < DUTS; d++) begin
       for (int id = 0; id < POOL_IDS; id++) begin
         pool_state[d][id] = BUF_FREE;
         pool_written[d][id][0] = 1'b0;
         pool_written[d][id][1] = 1'b0;
+        sender_clear(d, id);
       end
       for (int c = 0; c < LB_CLASSES; c++) pool_res[d][c] = 0;
       offered_id[d] = -1;
@@ -313,6 +376,7 @@ module tb_fpl;
       pool_reset();
       for (int d = 0; d < DUTS; d++) begin
         alloc_ok_q[d]   <= 1'b0;
+        refuse_q[d]     <= 1'b0;
         alloc_id_q[d]   <= '0;
         reserve_ok_q[d] <= '0;
         for (int p = 0; p < PORTS; p++) begin
@@ -329,7 +393,7 @@ module tb_fpl;
 
         // Reservations and allocations
         if (reserve_valid[d] && lb_if_reserve_grant(d)) pool_res[d][reserve_class[d]]++;
-        if (alloc_valid[d] && !alloc_grant[d])
+        if (alloc_valid[d] && !alloc_grant[d] && !refuse_q[d])
           pool_error($sformatf("dut %0d allocation in class %0d refused", d, alloc_class[d]));
         if (alloc_valid[d] && alloc_grant[d]) begin
           if (pool_state[d][alloc_id_q[d]] != BUF_FREE)
@@ -346,11 +410,21 @@ module tb_fpl;
           pool_written[d][alloc_id_q[d]][1] = 1'b0;
           pool_res[d][alloc_class[d]]--;
         end
-        if (free_valid[d] || cancel_valid[d]) pool_error("packet layer freed or cancelled");
+        if (free_valid[d]) packet_layer_free(d, int'(free_id[d]), free_class[d]);
+        if (cancel_valid[d]) begin
+          if (!allow_drops) pool_error("packet layer cancelled with no packet dropped");
+          if (pool_res[d][lb_if_cancel_class(d)] == 0)
+            pool_error(
+                $sformatf(
+                "dut %0d cancelled in class %0d with no reservation", d, lb_if_cancel_class(d)));
+          else pool_res[d][lb_if_cancel_class(d)]--;
+          cancels[d][lb_if_cancel_class(d)]++;
+        end
         offered_id[d] = -1;
         next_id = pool_take(d);
         offered_id[d] = next_id;
         alloc_ok_q[d] <= next_id >= 0;
+        refuse_q[d]   <= pool_refuse[d];
         alloc_id_q[d] <= lb_id_t'(next_id < 0 ? 0 : next_id);
         for (int c = 0; c < LB_CLASSES; c++) reserve_ok_q[d][c] <= 1'b1;
 
@@ -381,6 +455,7 @@ module tb_fpl;
             if (read_queue[d][p].size() > 0 && read_queue[d][p][0].due <= cycle) begin
               read_req_t request;
               request = read_queue[d][p].pop_front();
+              beats_read[d][request.id]++;
               rd_rsp_valid[d][p]  <= 1'b1;
               rd_rsp_data[d][p]   <= pool_data[d][request.id][request.beat];
               rd_rsp_poison[d][p] <= pool_poison[d][request.id][request.beat];
@@ -421,6 +496,10 @@ module tb_fpl;
     endcase
   endfunction
 
+  function automatic lb_class_e lb_if_cancel_class(input int d);
+    return d == 0 ? lb_if[0].cancel_class : lb_if[1].cancel_class;
+  endfunction
+
   function automatic bit lb_if_reserve_grant(input int d);
     return reserve_ok_q[d][reserve_class[d]];
   endfunction
@@ -438,6 +517,7 @@ module tb_fpl;
     int    order;
     beat_t data[2];
     bit    poison[2];
+    bit    keep;
   } expect_t;
 
   expect_t expected                  [int];
@@ -490,6 +570,48 @@ module tb_fpl;
     endcase
   endfunction
 
+  // Expect one packet and queue it at its source
+  task automatic queue_packet(input int d, input int s, input pkt_t pkt, input beat_t data[2],
+                              input bit poison[2]);
+    expect_t item;
+    item.pkt    = pkt;
+    item.sender = d;
+    item.source = s;
+    item.port   = route_model(route[d][pkt.hdr.dst], pkt.hdr.addr);
+    item.sink   = sink_model(pkt.hdr.opcode, pkt.hdr.to_home);
+    item.order  = next_order[d][s][item.port]++;
+    item.data   = data;
+    item.poison = poison;
+    item.keep   = pkt.has_data && !released[d][pkt.buffer];
+    expected[uid] = item;
+    source_queue[d][s].push_back(pkt);
+    uid = (uid + 1) % (1 << 24);
+    if (uid == 0) uid = 1;
+    generated++;
+    if (pkt.has_data) begin
+      send_count[d][pkt.buffer]++;
+
+      // The receiver must log the line by its address
+      if (poison[0] || poison[1]) begin
+        if (poison_pending[1-d].exists(pkt.hdr.addr)) poison_pending[1-d][pkt.hdr.addr]++;
+        else poison_pending[1-d][pkt.hdr.addr] = 1;
+      end
+
+      // The consumer reserved a buffer for every response before asking
+      if (vnet_model(s) == 2) pool_res[1-d][class_model(pkt.hdr.opcode, pkt.hdr.to_home)]++;
+    end
+  endtask
+
+  // Give the packet a uid of its own
+  function automatic pkt_t with_uid(input pkt_t pkt);
+    pkt_t result;
+    result = pkt;
+    result.hdr.req_txn = txn_t'(uid);
+    result.hdr.home_txn = txn_t'(uid >> 8);
+    result.hdr.info = 8'(uid >> 16);
+    return result;
+  endfunction
+
   // Build one packet, its expected delivery and its data
   task automatic make_packet(input int d, input int s);
     expect_t item;
@@ -517,6 +639,7 @@ module tb_fpl;
       buffer = pool_take(d);
       if (buffer < 0) return;
       pool_state[d][buffer] = BUF_SENDER;
+      sender_clear(d, buffer);
       for (int b = 0; b < 2; b++) begin
         for (int w = 0; w < BEAT_W / 32; w++) item.data[b][w*32+:32] = $urandom;
         item.poison[b] = ($urandom_range(9) == 0);
@@ -524,27 +647,38 @@ module tb_fpl;
         pool_poison[d][buffer][b] = item.poison[b];
       end
       pkt.buffer = lb_id_t'(buffer);
+      pkt.buffer_class = lb_class_e'($urandom_range(LB_CLASSES - 1));
+      pkt.release_buffer = 1'($urandom);
+      released[d][buffer] = pkt.release_buffer;
+      release_class[d][buffer] = pkt.buffer_class;
 
-      // The receiver must log the line by its address
-      if (item.poison[0] || item.poison[1]) begin
-        if (poison_pending[1-d].exists(pkt.hdr.addr)) poison_pending[1-d][pkt.hdr.addr]++;
-        else poison_pending[1-d][pkt.hdr.addr] = 1;
+      // Send snoop data to the requester and the line to the home from one
+      // buffer, releasing it with the second packet only
+      if (s == 4 && pkt.hdr.opcode inside {F_DATA_S, F_DATA_M} && $urandom_range(2) == 0) begin
+        pkt_t home;
+        pkt.release_buffer = 1'b0;
+        pkt.buffer_class = LB_CLS_ISE;
+        released[d][buffer] = 1'b1;
+        queue_packet(d, s, pkt, item.data, item.poison);
+        home = with_uid(pkt);
+        home.hdr.opcode = F_HOME_DATA;
+        home.hdr.to_home = 1'b1;
+        home.hdr.dst = node_t'($urandom_range(MAX_NODES - 1));
+        home.release_buffer = 1'b1;
+        released[d][buffer] = 1'b1;
+        release_class[d][buffer] = LB_CLS_ISE;
+        shared_buffer[d][buffer] = 1'b1;
+        if (route_model(
+                route[d][home.hdr.dst], home.hdr.addr
+            ) != route_model(
+                route[d][pkt.hdr.dst], pkt.hdr.addr
+            ))
+          cross_port_shares++;
+        queue_packet(d, s, home, item.data, item.poison);
+        return;
       end
-
-      // The consumer reserved a buffer for every response before asking
-      if (vnet_model(s) == 2) pool_res[1-d][class_model(pkt.hdr.opcode, pkt.hdr.to_home)]++;
     end
-    item.pkt    = pkt;
-    item.sender = d;
-    item.source = s;
-    item.port   = route_model(route[d][pkt.hdr.dst], pkt.hdr.addr);
-    item.sink   = sink_model(pkt.hdr.opcode, pkt.hdr.to_home);
-    item.order  = next_order[d][s][item.port]++;
-    expected[uid] = item;
-    source_queue[d][s].push_back(pkt);
-    uid = (uid + 1) % (1 << 24);
-    if (uid == 0) uid = 1;
-    generated++;
+    queue_packet(d, s, pkt, item.data, item.poison);
   endtask
 
   // Check one delivered packet against its expectation
@@ -565,7 +699,8 @@ module tb_fpl;
                ));
     if (pkt.hdr != item.pkt.hdr) sb_error($sformatf("packet %0d header changed", key));
     if (pkt.has_data != item.pkt.has_data) sb_error($sformatf("packet %0d data flag changed", key));
-    if (item.order != seen_order[item.sender][item.source][item.port])
+    if ((item.order < seen_order[item.sender][item.source][item.port]) ||
+        (!allow_drops && item.order != seen_order[item.sender][item.source][item.port]))
       sb_error($sformatf(
                "packet %0d from source %0d out of order: %0d, expected %0d",
                key,
@@ -591,7 +726,12 @@ module tb_fpl;
       end
       if (item.poison[0] || item.poison[1]) poison_delivered[d]++;
       pool_state[d][id] = BUF_FREE;
-      pool_state[1-d][item.pkt.buffer] = BUF_FREE;
+
+      // The sender frees a buffer it kept once the packet is through
+      if (item.keep) begin
+        pool_state[1-d][item.pkt.buffer] = BUF_FREE;
+        sender_clear(1 - d, int'(item.pkt.buffer));
+      end
     end
     delivered++;
     delivered_to[d][o]++;
@@ -662,6 +802,8 @@ module tb_fpl;
               sb_error($sformatf(
                        "dut %0d poison logged for address %h never sent poisoned", d, err_addr[d]));
             else if (--poison_pending[d][err_addr[d]] == 0) poison_pending[d].delete(err_addr[d]);
+          end else if (allow_drops && err_class[d] == ERR_DECODE && err_detail[d] >> 16 == 1) begin
+            drop_logs[d]++;
           end else begin
             other_logs[d]++;
           end
@@ -706,6 +848,12 @@ module tb_fpl;
     last_progress = cycle;
     while (expected.size() > 0) run_cycles(1);
     run_cycles(200);
+    for (int d = 0; d < DUTS; d++) begin
+      for (int id = 0; id < POOL_IDS; id++) begin
+        if (pool_state[d][id] == BUF_SENDER && released[d][id])
+          sb_error($sformatf("dut %0d never freed released buffer %0d", d, id));
+      end
+    end
     $display("%s: %s drained, %0d generated, %0d delivered", name, label, generated, delivered);
   endtask
 
@@ -901,6 +1049,75 @@ module tb_fpl;
     if (both == 0) fail("the two ports never replayed in the same cycle");
   endtask
 
+  // Refuse allocations at one node for short stretches. Every data packet
+  // that arrives then is dropped and logged, and its reservation cancelled in
+  // its class. The rest arrive in order.
+  task automatic test_alloc_drop();
+    int dropped_class[DUTS][LB_CLASSES];
+    int waited;
+    set_links(3, 0, 0);
+    randomize_routes();
+    allow_drops = 1'b1;
+    start(20);
+    generate_on = 1'b1;
+    run_cycles(1000);
+    for (int round = 0; round < 12; round++) begin
+      pool_refuse[1] = 1'b1;
+      run_cycles(6 + round);
+      pool_refuse[1] = 1'b0;
+      run_cycles(300);
+    end
+    generate_on = 1'b0;
+
+    // Wait until only the dropped packets remain
+    waited = 0;
+    while (waited < 3000) begin
+      run_cycles(1);
+      waited++;
+    end
+    foreach (dropped_class[d, c]) dropped_class[d][c] = 0;
+    foreach (expected[key]) begin
+      expect_t item;
+      int d;
+      item = expected[key];
+      d = 1 - item.sender;
+      if (!item.pkt.has_data || d != 1) begin
+        sb_error($sformatf(
+                 "packet %0d op %0d lost without a refused allocation", key, item.pkt.hdr.opcode));
+      end else begin
+        dropped_class[d][class_model(item.pkt.hdr.opcode, item.pkt.hdr.to_home)]++;
+        if (item.poison[0] || item.poison[1]) poison_delivered[d]++;
+        if (item.keep) begin
+          pool_state[item.sender][item.pkt.buffer] = BUF_FREE;
+          sender_clear(item.sender, int'(item.pkt.buffer));
+        end
+      end
+    end
+    $display("%s: %0d packets dropped, %0d logged, cancels %0d %0d %0d %0d", name, expected.size(),
+             drop_logs[1], cancels[1][0], cancels[1][1], cancels[1][2], cancels[1][3]);
+    if (expected.size() == 0) fail("no packet was dropped");
+    if (drop_logs[1] != expected.size())
+      fail($sformatf("%0d drops logged for %0d packets dropped", drop_logs[1], expected.size()));
+    for (int d = 0; d < DUTS; d++) begin
+      for (int c = 0; c < LB_CLASSES; c++) begin
+        if (cancels[d][c] != dropped_class[d][c])
+          fail($sformatf(
+               "dut %0d cancelled %0d reservations in class %0d for %0d drops",
+               d,
+               cancels[d][c],
+               c,
+               dropped_class[d][c]
+               ));
+      end
+      if (crc_logs[d] != 0 || other_logs[d] != 0)
+        fail($sformatf("dut %0d logged errors other than the drops", d));
+    end
+    expected.delete();
+    generate_on = 1'b1;
+    run_cycles(2000);
+    drain("alloc_drop");
+  endtask
+
   task automatic test_replay();
     set_links(4, 8, 4);
     randomize_routes();
@@ -1026,6 +1243,11 @@ module tb_fpl;
       other_logs[d] = 0;
       replay_events[d] = 0;
       replay_starts[d] = 0;
+      frees[d] = 0;
+      shared_frees[d] = 0;
+      pool_refuse[d] = 1'b0;
+      drop_logs[d] = 0;
+      for (int c = 0; c < LB_CLASSES; c++) cancels[d][c] = 0;
       pool_write_stall[d] = 1'b0;
       for (int p = 0; p < PORTS; p++) crc_port_logs[d][p] = 0;
       for (int s = 0; s < SOURCES; s++) begin
@@ -1041,6 +1263,7 @@ module tb_fpl;
       "fpl_reset": test_reset();
       "fpl_pool_stall": test_pool_stall();
       "fpl_error_count": test_error_count();
+      "fpl_alloc_drop": test_alloc_drop();
       default: fail($sformatf("unknown test %s", name));
     endcase
     check_errors("end of test");
@@ -1050,6 +1273,12 @@ module tb_fpl;
              mon_new[0] + mon_new[1] + mon_new[2] + mon_new[3],
              mon_replayed[0] + mon_replayed[1] + mon_replayed[2] + mon_replayed[3]);
     $display("%s: %0d naks sent", name, mon_naks[0] + mon_naks[1] + mon_naks[2] + mon_naks[3]);
+    $display(
+        "%s: released buffers freed %0d, %0d of them sent twice, %0d shared sends on two ports",
+        name, frees[0] + frees[1], shared_frees[0] + shared_frees[1], cross_port_shares);
+    if (frees[0] + frees[1] == 0) fail("no released buffer was freed");
+    if (shared_frees[0] + shared_frees[1] == 0) fail("no buffer sent twice was freed");
+    if (cross_port_shares == 0) fail("no buffer was sent twice on two ports");
     $display("%s: link model corrupted %0d and dropped %0d flits", name,
              corrupted[0] + corrupted[1] + corrupted[2] + corrupted[3],
              dropped[0] + dropped[1] + dropped[2] + dropped[3]);

@@ -5,7 +5,7 @@ FPL_DIR := dv/unit/fpl
 FPL_TB  := $(FPL_DIR)/tb_fpl.vlt $(FPL_DIR)/fpl_tb_pkg.sv $(FPL_DIR)/fpl_tb_link.sv \
            $(FPL_DIR)/fpl_tb_monitor.sv $(FPL_DIR)/tb_fpl.sv
 
-TESTS += fpl_link fpl_replay fpl_replay_full fpl_reset fpl_pool_stall fpl_error_count
+TESTS += fpl_link fpl_replay fpl_replay_full fpl_reset fpl_pool_stall fpl_error_count fpl_alloc_drop
 
 fpl_link_CMD = $(BNC_VBUILD) --top-module tb_fpl $(FPL_TB) && $(BNC_VRUN)
 fpl_replay_CMD = $(BNC_VBUILD) --top-module tb_fpl $(FPL_TB) && $(BNC_VRUN)
@@ -13,5 +13,6 @@ fpl_replay_full_CMD = $(BNC_VBUILD) --top-module tb_fpl $(FPL_TB) && $(BNC_VRUN)
 fpl_reset_CMD = $(BNC_VBUILD) --top-module tb_fpl $(FPL_TB) && $(BNC_VRUN)
 fpl_pool_stall_CMD = $(BNC_VBUILD) --top-module tb_fpl $(FPL_TB) && $(BNC_VRUN)
 fpl_error_count_CMD = $(BNC_VBUILD) --top-module tb_fpl $(FPL_TB) && $(BNC_VRUN)
+fpl_alloc_drop_CMD = $(BNC_VBUILD) --top-module tb_fpl $(FPL_TB) && $(BNC_VRUN)
 
 MUTANT_TEST_fpl := fpl_replay

@@ -178,6 +178,17 @@ module tb_ht;
   bit reserve_ok_q;
   bit alloc_ok_q;
 
+  // Packet layer model: a released line is read some cycles after the
+  // packet is taken and only then freed
+  typedef struct {
+    lb_id_t      buffer;
+    int unsigned value;
+    longint      due;
+  } fpl_read_t;
+  fpl_read_t fpl_reads[$];
+  bit fpl_owned[LB_MAX_ENTRIES];
+  int stat_fpl_free;
+
   // Socket model
   typedef struct {
     sl_op_e     op;
@@ -554,7 +565,28 @@ module tb_ht;
 
   task automatic pool_free(input lb_id_t id, input string who);
     if (!buf_used[id]) fail_now($sformatf("%s frees buffer %0d, which is not allocated", who, id));
+    if (fpl_owned[id] && who != "packet layer")
+      fail_now($sformatf("%s frees buffer %0d, which the packet layer has not read", who, id));
     buf_used[id] = 1'b0;
+  endtask
+
+  // Read the released lines that are due, check them and free them
+  task automatic fpl_read_due();
+    fpl_read_t keep[$];
+    foreach (fpl_reads[i]) begin
+      fpl_read_t r;
+      r = fpl_reads[i];
+      if (r.due > cycle) begin
+        keep.push_back(r);
+      end else begin
+        if (!buf_used[r.buffer] || buf_value[r.buffer] != r.value)
+          fail_now($sformatf("buffer %0d changed before the packet layer read it", r.buffer));
+        fpl_owned[r.buffer] = 1'b0;
+        pool_free(r.buffer, "packet layer");
+        stat_fpl_free++;
+      end
+    end
+    fpl_reads = keep;
   endtask
 
   // ---------------------------------------------------------------------
@@ -838,6 +870,7 @@ module tb_ht;
       buf_value[next_free_q] = 32'hDEAD_0000;
     end
     if (lb.free_valid) pool_free(lb.free_id, "home tracker");
+    fpl_read_due();
     if (lb.cancel_valid) begin
       if (lb.cancel_class != LB_CLS_HT) fail_now("cancel in a foreign class");
       if (ht_reserved == 0) fail_now("cancel without a reservation");
@@ -1012,9 +1045,21 @@ module tb_ht;
       r.ack = int'(p.hdr.ack_cnt);
       r.stale = p.hdr.stale;
       if (p.has_data) begin
+        fpl_read_t read;
         if (buf_value[p.buffer] != golden[line])
           fail_now($sformatf("home sends a stale line %0h", line));
+        if (!p.release_buffer || p.buffer_class != LB_CLS_HT)
+          fail_now("home keeps the buffer of a line it has sent");
+        if (fpl_owned[p.buffer])
+          fail_now($sformatf("buffer %0d sent again before the packet layer read it", p.buffer));
         r.value = buf_value[p.buffer];
+        read.buffer = p.buffer;
+        read.value = buf_value[p.buffer];
+        read.due = cycle + 1 + longint'(rng.below(40));
+        fpl_reads.push_back(read);
+        fpl_owned[p.buffer] = 1'b1;
+      end else if (p.release_buffer) begin
+        fail_now("home releases a buffer with a response that carries no data");
       end
       send(r, 1, 10);
     end
@@ -1215,6 +1260,8 @@ module tb_ht;
     req_q.delete();
     home_q.delete();
     sock_q.delete();
+    fpl_reads.delete();
+    foreach (fpl_owned[i]) fpl_owned[i] = 1'b0;
     sock_busy.delete();
     snoop_q.delete();
     snoop_line.delete();
@@ -1549,6 +1596,8 @@ module tb_ht;
     $display(
         "[%0d] handovers %0d, victims ahead of a waiting entry %0d, snoops behind an active entry %0d, allocations retried %0d",
         cycle, stat_handover, stat_relink, stat_snoop_insert, stat_alloc_retry);
+    $display("[%0d] lines freed by the packet layer after reading them %0d", cycle, stat_fpl_free);
+    if (stat_fpl_free == 0) fail_now("no line was handed to the packet layer");
     pass();
     $finish;
   end

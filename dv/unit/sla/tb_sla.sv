@@ -1,6 +1,8 @@
 // Socket link agent testbench
 
-module tb_sla;
+module tb_sla #(
+    parameter bit UcmPresent = 1'b1
+);
   import bnc_pkg::*;
 
   localparam int unsigned NodeId = 1;
@@ -39,7 +41,8 @@ module tb_sla;
   bnc_err_if err ();
 
   bnc_sla #(
-      .NUM_NODES(32)
+      .NUM_NODES  (32),
+      .UCM_PRESENT(UcmPresent)
   ) u_dut (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -78,14 +81,17 @@ module tb_sla;
   int     grant_percent = 100;  // pool reservation grants
   bit     hold_rsp_credit = 0;  // socket withholds RSP credit
   bit     hold_all_credit = 0;  // socket withholds every credit
+  bit     refuse_rrt_class = 0;  // pool grants no RRT reservation
+  int     read_delay = 0;  // extra pool read latency
+  int     compack_delay = 0;  // extra cycles before the socket sends CompAck
   int     ht_answer_kind = -1;  // -1 random, 0 RspI, 1 RspS, 2 data
   int     sock_answer_kind = -1;
   int     completions = 0;
 
   // Beats the socket sends poisoned, by tag, bit b for beat b
-  int     poison_wr                                                       [int];
-  int     poison_cmp                                                      [int];
-  int     poison_snp                                                      [int];
+  int     poison_wr                                                          [int];
+  int     poison_cmp                                                         [int];
+  int     poison_snp                                                         [int];
 
   // Error reports as seen at the port
   typedef struct {
@@ -216,6 +222,7 @@ module tb_sla;
     bit got_first;
     bit sent_out;
     int beats;
+    int data_beats;
     int wait_cycles;
   } sock_req_t;
 
@@ -274,8 +281,8 @@ module tb_sla;
     tag = free_tags.pop_front();
     region = addr[45:43];
     if ((region == RegionRemote && opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE, SL_WB_MTOI, SL_EVICT})
-        || (region == RegionUncached && opcode inside {SL_UC_RD, SL_UC_WR})
-        || (region inside {RegionRemote, RegionUncached} && opcode == SL_INT_MSG)) begin
+        || (UcmPresent && region == RegionUncached && opcode inside {SL_UC_RD, SL_UC_WR})
+        || (UcmPresent && region inside {RegionRemote, RegionUncached} && opcode == SL_INT_MSG)) begin
       if (opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UC_RD}) outcome = EXPECT_DEFER_DATA;
       else if (opcode == SL_UPGRADE) outcome = EXPECT_DEFER_CMP;
       else outcome = EXPECT_CMP;
@@ -292,6 +299,7 @@ module tb_sla;
         got_first: 1'b0,
         sent_out: 1'b0,
         beats: 0,
+        data_beats: (opcode == SL_UC_RD) ? 1 : 2,
         wait_cycles: 0
     };
     socket_outstanding++;
@@ -306,7 +314,7 @@ module tb_sla;
     last_progress = cycle;
     out_rsp.push_back('{valid: 1'b1, opcode: SL_COMP_ACK, tag: sl_tag_t'(tag), addr: '0,
                       state: MESI_I, info: '0, error: 1'b0});
-    out_rsp_time.push_back(cycle + longint'($urandom_range(6)));
+    out_rsp_time.push_back(cycle + longint'($urandom_range(6)) + longint'(compack_delay));
     free_tags.push_back(tag);
   endtask
 
@@ -456,7 +464,7 @@ module tb_sla;
           sock_first(tag);
           cmp_arrived(tag);
           sock_req[tag].beats++;
-          if (sock_req[tag].beats == 2) sock_complete(tag);
+          if (sock_req[tag].beats == sock_req[tag].data_beats) sock_complete(tag);
         end
         SL_DAT_WR: begin
           link_log.push_back($sformatf("wbdata %0d", tag));
@@ -554,7 +562,7 @@ module tb_sla;
       credit_to_dut[0]--;
       sock_req[int'(message.tag)].sent_out = 1'b1;
       if (message.opcode inside {SL_WB_MTOI, SL_UC_WR}) begin
-        for (int beat = 0; beat < 2; beat++) begin
+        for (int beat = 0; beat < ((message.opcode == SL_UC_WR) ? 1 : 2); beat++) begin
           out_wdat.push_back(
               '{valid: 1'b1, opcode: SL_DAT_WR, tag: message.tag, beat: 1'(beat),
               state: MESI_I,
@@ -567,7 +575,8 @@ module tb_sla;
     // One data beat, write data first at a line boundary
     if (out_wdat.size() > 0 && credit_to_dut[3] > 0 && !dat_mid_line) begin
       next_flit.dat = out_wdat.pop_front();
-      wdat_mid_line = next_flit.dat.beat == 1'b0;
+      wdat_mid_line = next_flit.dat.beat == 1'b0
+          && sock_req[int'(next_flit.dat.tag)].opcode != SL_UC_WR;
       credit_to_dut[3]--;
     end else if (out_dat.size() > 0 && credit_to_dut[3] > 0 && !wdat_mid_line) begin
       next_flit.dat = out_dat.pop_front();
@@ -642,9 +651,15 @@ module tb_sla;
     };
     if (has_data) begin
       int expected_class;
+      int beats;
+      beat_t mask;
       expected_class = (unit == 0) ? int'(LB_CLS_RRT) : int'(LB_CLS_UC);
-      for (int beat = 0; beat < 2; beat++) begin
-        if (pool_data[buffer][beat] != pattern("W", int'(tag), addr, beat))
+
+      // Uncached data is one beat with its eight bytes in bits 63:0
+      beats = (opcode == SL_UC_WR) ? 1 : 2;
+      mask = (opcode == SL_UC_WR) ? beat_t'(64'hffff_ffff_ffff_ffff) : '1;
+      for (int beat = 0; beat < beats; beat++) begin
+        if ((pool_data[buffer][beat] & mask) != (pattern("W", int'(tag), addr, beat) & mask))
           fail($sformatf("write data of tag %0d wrong in the pool", tag));
         if (pool_poison[buffer][beat] != (poison_wr.exists(
                 int'(tag)
@@ -766,9 +781,11 @@ module tb_sla;
     end
 
     // Pool
-    lb.reserve_grant <= lb.reserve_valid && chance(grant_percent);
-    lb.alloc_grant   <= 1'b0;
-    lb.alloc_id      <= '0;
+    lb.reserve_grant <= lb.reserve_valid && chance(
+        grant_percent
+    ) && !(refuse_rrt_class && lb.reserve_class == LB_CLS_RRT);
+    lb.alloc_grant <= 1'b0;
+    lb.alloc_id <= '0;
     if (lb.alloc_valid && reserved_by_dut[int'(lb.alloc_class)] > 0) begin
       int id;
       id = pool_take(int'(lb.alloc_class));
@@ -934,7 +951,7 @@ module tb_sla;
         if (pool_owner[lb_rd.req_id] < 0) fail($sformatf("read of free buffer %0d", lb_rd.req_id));
         read_queue_id.push_back(int'(lb_rd.req_id));
         read_queue_beat.push_back(int'(lb_rd.req_beat));
-        read_queue_time.push_back(cycle + longint'($urandom_range(1, 3)));
+        read_queue_time.push_back(cycle + longint'($urandom_range(1, 3)) + longint'(read_delay));
       end
       if (lb_rd.rsp_valid && lb_rd.rsp_ready) begin
         void'(read_queue_id.pop_front());

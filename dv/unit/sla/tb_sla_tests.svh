@@ -177,9 +177,13 @@ task automatic start(input int seed);
   wait_cycles(30);
 endtask
 
+// The REQ offer stops where the write stocks no longer cover it
 task automatic expect_credit_offer();
+  int req_offer;
+  req_offer = (bnc_sla_pkg::SLA_STOCK < bnc_sla_pkg::SLA_REQ_DEPTH) ? int'(bnc_sla_pkg::SLA_STOCK)
+      : int'(bnc_sla_pkg::SLA_REQ_DEPTH);
   wait_cycles(30);
-  if (credit_to_dut[0] != int'(bnc_sla_pkg::SLA_REQ_DEPTH) || credit_to_dut[1] != int'(bnc_sla_pkg::SLA_SNP_DEPTH)
+  if (credit_to_dut[0] != req_offer || credit_to_dut[1] != int'(bnc_sla_pkg::SLA_SNP_DEPTH)
         || credit_to_dut[2] != int'(bnc_sla_pkg::SLA_RSP_DEPTH) || credit_to_dut[3] != int'(bnc_sla_pkg::SLA_DAT_DEPTH))
     fail($sformatf(
          "credit held by the socket is %0d %0d %0d %0d",
@@ -207,8 +211,9 @@ initial begin
 
   $display("  %0d socket requests, %0d home requests, %0d snoops, %0d socket snoops", completions,
            ht_done, ise_done, sock_snoops_done);
-  $display("  longest wait with credit in the link agent: %0d cycles for a tracker Cmp, %0d for a data completion",
-           cmp_wait_max, data_wait_max);
+  $display(
+      "  longest wait with credit in the link agent: %0d cycles for a tracker Cmp, %0d for a data completion",
+      cmp_wait_max, data_wait_max);
   if (errors == 0) $display("PASS %s", test_name);
   $finish;
 end
@@ -226,8 +231,37 @@ string directed_cases[] = '{
     "sla_socket_snoop",
     "sla_wb_cross",
     "sla_poison",
-    "sla_cmp_bound"
+    "sla_cmp_bound",
+    "sla_stock_exhausted",
+    "sla_tag_reuse",
+    "sla_uc_write",
+    "sla_queue_limits"
 };
+
+// Send a request with a chosen tag that the socket has finished with
+task automatic sock_send_request_tag(input sl_op_e opcode, input pa_t addr, input int want_tag);
+  int tag;
+  foreach (free_tags[index]) begin
+    if (free_tags[index] == want_tag) begin
+      free_tags.delete(index);
+      break;
+    end
+  end
+  free_tags.push_front(want_tag);
+  sock_send_request(opcode, addr, tag);
+endtask
+
+// Ask the CompAck table whether a line is busy
+task automatic cat_busy(input line_addr_t line, output bit busy);
+  @(negedge clk);
+  cat_query = 1;
+  cat_query_line = line;
+  @(negedge clk);
+  cat_query = 0;
+  @(posedge clk);
+  if (!cat.result_valid) fail("CompAck table gave no answer");
+  busy = cat.result_busy;
+endtask
 
 task automatic run_case(input string name);
   int tag;
@@ -248,6 +282,9 @@ task automatic run_case(input string name);
   sock_answer_kind = -1;
   check_bound = 1;
   check_cmp_bound = 0;
+  refuse_rrt_class = 0;
+  read_delay = 0;
+  compack_delay = 0;
   case (name)
     "sla_credit": begin
       cfg.running <= 1'b0;
@@ -342,15 +379,30 @@ task automatic run_case(input string name);
       begin
         logic [APB_DATA_W-1:0] detail[9] = '{1, 2, 3, 1, 2, 4, 3, 1, 4};
         int line[9] = '{1, 2, 3, 4, 5, 6, 7, 8, 9};
-        logic [2:0] region[9] = '{RegionNoMatch, RegionFirewall, RegionLocal, RegionNoMatch,
-                                  RegionFirewall, RegionRemote, RegionLocal, RegionNoMatch,
-                                  RegionUncached};
+        logic [2:0] region[9] = '{
+            RegionNoMatch,
+            RegionFirewall,
+            RegionLocal,
+            RegionNoMatch,
+            RegionFirewall,
+            RegionRemote,
+            RegionLocal,
+            RegionNoMatch,
+            RegionUncached
+        };
         for (int entry = 0; entry < 9; entry++) begin
           if (err_seen[entry].err_class != ERR_DECODE
               || err_seen[entry].detail != (detail[entry] | (APB_DATA_W'(NodeId) << 8))
-              || err_seen[entry].addr != region_addr(region[entry], line[entry]))
-            fail($sformatf("decode error %0d logged as class %0d detail %h address %h", entry,
-                           err_seen[entry].err_class, err_seen[entry].detail, err_seen[entry].addr));
+              || err_seen[entry].addr != region_addr(
+                  region[entry], line[entry]
+              ))
+            fail($sformatf(
+                 "decode error %0d logged as class %0d detail %h address %h",
+                 entry,
+                 err_seen[entry].err_class,
+                 err_seen[entry].detail,
+                 err_seen[entry].addr
+                 ));
         end
       end
       $display("  decode details match");
@@ -497,7 +549,7 @@ task automatic run_case(input string name);
       // A poisoned completion to the home tracker and a poisoned snoop answer
       poison_cmp[ht_next_tag] = 1;
       ht_request(SL_RD_SHARED, region_addr(RegionLocal, 702));
-      poison_snp[512] = 3;
+      poison_snp[512]  = 3;
       sock_answer_kind = 2;
       ise_request(SL_SNP_DATA, region_addr(RegionRemote, 703));
 
@@ -507,7 +559,7 @@ task automatic run_case(input string name);
       drain("poisoned lines");
 
       // Writes log their address, lines for the controller's own requests none
-      count = 0;
+      count   = 0;
       wb_seen = 0;
       uc_seen = 0;
       foreach (err_seen[report]) begin
@@ -536,8 +588,10 @@ task automatic run_case(input string name);
           int pick;
           pick = $urandom_range(3);
           if (pick == 0) sock_send_request(SL_WB_MTOI, region_addr(RegionRemote, 800 + count), tag);
-          else if (pick == 1) sock_send_request(SL_EVICT, region_addr(RegionRemote, 820 + count), tag);
-          else if (pick == 2) sock_send_request(SL_UC_WR, region_addr(RegionUncached, 840 + count), tag);
+          else if (pick == 1)
+            sock_send_request(SL_EVICT, region_addr(RegionRemote, 820 + count), tag);
+          else if (pick == 2)
+            sock_send_request(SL_UC_WR, region_addr(RegionUncached, 840 + count), tag);
           else sock_send_request(SL_INT_MSG, region_addr(RegionUncached, 860 + count), tag);
         end
         random_traffic(150, 30);
@@ -545,6 +599,193 @@ task automatic run_case(input string name);
       drain("tracker Cmp bursts");
       $display("  tracker Cmps left within %0d cycles with credit, %0d allowed", cmp_wait_max,
                CmpBound);
+      check_pool();
+    end
+
+    "sla_stock_exhausted": begin
+      int written;
+      int waiting;
+      start(35);
+
+      // The pool grants no more RRT buffers, and writebacks use up the stock
+      refuse_rrt_class = 1;
+      for (int count = 0; count < 8; count++)
+      sock_send_request(SL_WB_MTOI, region_addr(RegionRemote, 1000 + count), tag);
+      wait_cycles(100);
+
+      // Socket data for the home tracker still arrives
+      for (int count = 0; count < 6; count++)
+      ht_request(SL_RD_SHARED, region_addr(RegionLocal, 1100 + count));
+      last_progress = cycle;
+      while (ht_active.size() != 0) begin
+        @(posedge clk);
+        if (cycle - last_progress > 500)
+          fail("socket data for the home tracker blocked while the RRT class is exhausted");
+      end
+      $display("  home tracker reads completed with the RRT class exhausted");
+
+      // Writebacks beyond the stock wait at the socket for REQ credit
+      waiting = out_req.size();
+      written = 8 - waiting;
+      if (written != int'(bnc_sla_pkg::SLA_STOCK))
+        fail($sformatf(
+             "%0d writebacks sent against %0d RRT stock buffers", written, bnc_sla_pkg::SLA_STOCK));
+      if (credit_to_dut[0] != 0) fail("REQ credit offered with the RRT stock empty");
+      $display("  %0d writebacks sent, %0d held at the socket for lack of REQ credit", written,
+               waiting);
+
+      // The stock refills once the pool grants again
+      refuse_rrt_class = 0;
+      drain("stock refilled");
+      check_pool();
+    end
+
+    "sla_tag_reuse": begin
+      pa_t    addr_a;
+      pa_t    addr_b;
+      int     reused;
+      longint ack_time;
+      bit     busy;
+      start(37);
+      addr_a = region_addr(RegionRemote, 1200);
+      addr_b = region_addr(RegionRemote, 1201);
+      compack_delay = 150;
+      sock_send_request(SL_RD_SHARED, addr_a, reused);
+      while (sock_req[reused].active) @(posedge clk);
+
+      // Hold A's CompAck and reuse its tag for a read of line B
+      ack_time = out_rsp_time[out_rsp.size()-1];
+      compack_delay = 100;
+      sock_send_request_tag(SL_RD_SHARED, addr_b, reused);
+      last_progress = cycle;
+      while (sock_req[reused].active) begin
+        @(posedge clk);
+        if (cycle - last_progress > longint'(Watchdog)) fail("read of line B never completed");
+      end
+      if (cycle <= ack_time)
+        fail("second completion with one tag sent before the first was acknowledged");
+      $display("  completion of the reused tag waited for the first CompAck");
+
+      // B's CompAck is held: line B is busy, line A is free
+      compack_delay = 0;
+      cat_busy(line_of(addr_b), busy);
+      if (!busy) fail("line B not busy while its CompAck is out");
+      cat_busy(line_of(addr_a), busy);
+      if (busy) fail("line A still busy after its CompAck");
+      $display("  line B busy and line A free");
+      drain("tag reuse");
+      check_pool();
+    end
+
+    "sla_uc_write": begin
+      int uc_count;
+      start(39);
+
+      // UcWr carries one beat, mixed with two-beat writebacks
+      uc_count = 0;
+      for (int count = 0; count < 12; count++) begin
+        if (count % 3 == 1) begin
+          sock_send_request(SL_WB_MTOI, region_addr(RegionRemote, 1300 + count), tag);
+        end else begin
+          if (count == 4) poison_wr[int'(free_tags[0])] = 1;
+          sock_send_request(SL_UC_WR, region_addr(RegionUncached, 1300 + count), tag);
+          uc_count++;
+        end
+      end
+      sock_send_request(SL_UC_RD, region_addr(RegionUncached, 1320), tag);
+      sock_send_request(SL_UC_RD, region_addr(RegionRemote, 1321), tag);
+      drain("single-beat uncached writes");
+      if (completions != 14) fail($sformatf("%0d of 14 requests completed", completions));
+      $display("  %0d uncached writes of one beat completed", uc_count);
+      check_pool();
+    end
+
+    "sla_queue_limits": begin
+      int beat_peak;
+      int stock_peak;
+      start(41);
+
+      // Slow pool reads fill the beat queues, and the stock refills to the top
+      read_delay = 12;
+      beat_peak  = 0;
+      stock_peak = 0;
+      for (int step = 0; step < 600; step++) begin
+        if (step % 3 == 0 && free_tags.size() > 8 && socket_outstanding < 24)
+          sock_send_request((step % 2 == 0) ? SL_RD_SHARED : SL_WB_MTOI, region_addr(
+                            RegionRemote, 1400 + step), tag);
+        if (step % 7 == 0 && ht_active.size() < 32)
+          ht_request(SL_WB_MTOS, region_addr(RegionLocal, 1400 + step));
+        @(posedge clk);
+        if (int'(u_dut.u_tx.pending_count) + int'(u_dut.u_tx.beat_count) > beat_peak)
+          beat_peak = int'(u_dut.u_tx.pending_count) + int'(u_dut.u_tx.beat_count);
+        for (int cls = 0; cls < 2; cls++) begin
+          if (int'(u_dut.u_rx.u_stock.stock_count[cls]) > stock_peak)
+            stock_peak = int'(u_dut.u_rx.u_stock.stock_count[cls]);
+        end
+      end
+      drain("queue limits");
+      if (beat_peak != int'(bnc_sla_pkg::SLA_BEAT_DEPTH))
+        fail($sformatf("beat queues peaked at %0d of %0d", beat_peak, bnc_sla_pkg::SLA_BEAT_DEPTH));
+      if (stock_peak != int'(bnc_sla_pkg::SLA_STOCK))
+        fail($sformatf("stock peaked at %0d of %0d", stock_peak, bnc_sla_pkg::SLA_STOCK));
+      $display("  beat queues and stock reached their depth");
+      check_pool();
+    end
+
+    "sla_no_ucm": begin
+      if (UcmPresent) fail("sla_no_ucm needs the build without the uncached unit");
+      start(43);
+
+      // Uncached requests and messages complete as decode errors
+      sock_send_request(SL_UC_RD, region_addr(RegionUncached, 1), tag);
+      sock_send_request(SL_UC_WR, region_addr(RegionUncached, 2), tag);
+      sock_send_request(SL_INT_MSG, region_addr(RegionUncached, 3), tag);
+      sock_send_request(SL_INT_MSG, region_addr(RegionRemote, 4), tag);
+      sock_send_request(SL_RD_SHARED, region_addr(RegionRemote, 5), tag);
+      sock_send_request(SL_UC_RD, region_addr(RegionNoMatch, 6), tag);
+      drain("uncached requests refused");
+      if (completions != 6) fail($sformatf("%0d of 6 requests completed", completions));
+      if (err_logged != 5) fail($sformatf("%0d errors logged, 5 expected", err_logged));
+
+      // Map status 0 and no wrong-kind bit, except for the address with no range
+      begin
+        logic [APB_DATA_W-1:0] detail[5] = '{0, 0, 0, 0, 1};
+        int line[5] = '{1, 2, 3, 4, 6};
+        logic [2:0] region[5] = '{
+            RegionUncached,
+            RegionUncached,
+            RegionUncached,
+            RegionRemote,
+            RegionNoMatch
+        };
+        for (int entry = 0; entry < 5; entry++) begin
+          if (err_seen[entry].err_class != ERR_DECODE
+              || err_seen[entry].detail != (detail[entry] | (APB_DATA_W'(NodeId) << 8))
+              || err_seen[entry].addr != region_addr(
+                  region[entry], line[entry]
+              ))
+            fail($sformatf(
+                 "decode error %0d logged as class %0d detail %h address %h",
+                 entry,
+                 err_seen[entry].err_class,
+                 err_seen[entry].detail,
+                 err_seen[entry].addr
+                 ));
+        end
+      end
+      $display("  uncached requests refused with their decode details");
+      check_pool();
+    end
+
+    "sla_no_ucm_random": begin
+      run_case("sla_no_ucm");
+
+      // Random traffic keeps flowing behind refused uncached requests
+      ready_percent = 80;
+      grant_percent = 80;
+      credit_hold   = 2;
+      random_traffic(3000, 50);
+      drain("random traffic without the uncached unit");
       check_pool();
     end
 

@@ -1,0 +1,96 @@
+// Incoming snoop engine checker
+
+module bnc_ise_chk
+  import bnc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n
+);
+
+  localparam int unsigned Entries = 16;
+
+  // Job and probe result codes of the engine
+  localparam int JobFwdOwn = 1;
+  localparam int JobInv = 2;
+  localparam int ResultMiss = 0;
+
+  // Track, per entry, the directory mark answer and a probe miss
+  logic [Entries-1:0] marked_q;
+  logic [Entries-1:0] probe_missed_q;
+
+  for (genvar e = 0; e < Entries; e++) begin : g_entry
+    always_ff @(posedge clk) begin
+      if (!rst_n || !bnc_ise.valid_q[e]) begin
+        marked_q[e]       <= 1'b0;
+        probe_missed_q[e] <= 1'b0;
+      end else begin
+        if (bnc_ise.rr_mark && (int'(bnc_ise.rr_idx) == e)) begin
+          marked_q[e] <= 1'b1;
+        end
+        if (bnc_ise.probe.result_valid && (int'(bnc_ise.probe_owner_q) == e) &&
+            (int'(bnc_ise.probe.result) == ResultMiss)) begin
+          probe_missed_q[e] <= 1'b1;
+        end
+      end
+    end
+
+    // A forward snoops the socket only after its mark and a probe miss, so
+    // writeback and recall entries are always matched first
+    a_forward_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bnc_ise.snoop_fire && (int'(bnc_ise.snoop_sel) == e) &&
+        (int'(bnc_ise.job_q[e]) <= JobFwdOwn)
+        |-> marked_q[e] && probe_missed_q[e]);
+
+    // An Inv snoops only after its mark
+    a_inv_marked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bnc_ise.snoop_fire && (int'(bnc_ise.snoop_sel) == e) && (int'(bnc_ise.job_q[e]) == JobInv)
+        |-> marked_q[e]);
+  end
+
+  // Handshakes hold until taken
+  a_rsp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_ise.fab_rsp_out.valid && !bnc_ise.fab_rsp_out.ready
+      |=> bnc_ise.fab_rsp_out.valid && $stable(
+      bnc_ise.fab_rsp_out.pkt
+  ));
+
+  a_snoop_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_ise.sock.req_valid && !bnc_ise.sock.req_ready
+      |=> bnc_ise.sock.req_valid && $stable(
+      bnc_ise.sock.req_tag
+  ));
+
+  a_probe_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_ise.probe.probe_valid && !bnc_ise.probe.probe_ready
+      |=> bnc_ise.probe.probe_valid && $stable(
+      bnc_ise.probe.probe_hdr
+  ));
+
+  a_recall_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_ise.recall.rsp_valid && !bnc_ise.recall.rsp_ready
+      |=> bnc_ise.recall.rsp_valid && $stable(
+      bnc_ise.recall.rsp_tag
+  ));
+
+  // One probe at a time, answered in order
+  a_one_probe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_ise.probe_busy_q |-> !bnc_ise.probe.probe_valid);
+
+  // Nothing is accepted in reset
+  a_no_accept_in_reset :
+  assert property (@(posedge clk)
+      !rst_n |-> !bnc_ise.fab_fwd.ready && !bnc_ise.recall.req_ready && !bnc_ise.probe.release_ready);
+
+endmodule
+
+bind bnc_ise bnc_ise_chk u_bnc_ise_chk (
+    .clk  (clk),
+    .rst_n(rst_n)
+);

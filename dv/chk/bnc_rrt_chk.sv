@@ -1,0 +1,169 @@
+// Remote request tracker checker
+
+module bnc_rrt_chk
+  import bnc_pkg::*;
+  import bnc_rrt_pkg::*;
+#(
+    parameter int unsigned RRT_ENTRIES = 128,
+    parameter int unsigned ENTRY_BOUND = 40000
+) (
+    input logic clk,
+    input logic rst_n
+);
+
+  localparam int unsigned Entries = RRT_ENTRIES + WB_ENTRIES;
+
+  // Line views of the bound tracker
+  logic [Entries-1:0] heads_share_line;
+  logic [Entries-1:0] owners_share_line;
+  logic [Entries-1:0] sent_owner;
+
+  always_comb begin
+    heads_share_line  = '0;
+    owners_share_line = '0;
+    for (int e = 0; e < Entries; e++) begin
+      sent_owner[e] = bnc_rrt.is_req[e] &&
+          (bnc_rrt.state_q[e] inside {ST_GRANT, ST_CMP, ST_RELEASE});
+    end
+    for (int e = 0; e < Entries; e++) begin
+      for (int f = e + 1; f < Entries; f++) begin
+        if (bnc_rrt.valid_q[e] && bnc_rrt.valid_q[f] &&
+            (bnc_rrt.line_q[e] == bnc_rrt.line_q[f])) begin
+          if (!bnc_rrt.has_prev_q[e] && !bnc_rrt.has_prev_q[f]) begin
+            heads_share_line[e] = 1'b1;
+          end
+          if (sent_owner[e] && sent_owner[f]) begin
+            owners_share_line[e] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Two entries of one line are always linked
+  a_one_head_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) heads_share_line == '0);
+
+  // At most one request of a line is out in the fabric
+  a_one_owner_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) owners_share_line == '0);
+
+  // Every entry is freed within the bound
+  localparam int unsigned AgeW = $clog2(ENTRY_BOUND + 1);
+  logic [AgeW-1:0] age_q[Entries];
+
+  for (genvar e = 0; e < Entries; e++) begin : g_entry
+    always_ff @(posedge clk) begin
+      if (!rst_n || !bnc_rrt.valid_q[e]) begin
+        age_q[e] <= '0;
+      end else if (age_q[e] != AgeW'(ENTRY_BOUND)) begin
+        age_q[e] <= age_q[e] + 1'b1;
+      end
+    end
+
+    a_entry_freed :
+    assert property (@(posedge clk) disable iff (!rst_n) age_q[e] != AgeW'(ENTRY_BOUND));
+
+    // A request is sent only with a secured way or a recall token
+    a_way_secured :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bnc_rrt.send_fire && bnc_rrt.send_onehot[e] && (bnc_rrt.state_q[e] == ST_SEND)
+        |-> bnc_rrt.token_q[e] || bnc_rrt.way_ok_q[e]);
+
+    // An Upgrade waits for its directory result
+    a_upgrade_waits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bnc_rrt.send_fire && bnc_rrt.send_onehot[e] && (bnc_rrt.op_q[e] == REQ_UPGRADE)
+        |-> bnc_rrt.way_ok_q[e] && !bnc_rrt.rld_pending_q[e]);
+
+    // One parked forward per entry
+    a_one_parked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bnc_rrt.probe_park && (int'(bnc_rrt.probe_idx) == e) |-> !bnc_rrt.park_q[e]);
+
+    // A request entry completes only with its way secured
+    a_complete_with_way :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bnc_rrt.valid_q[e] && (bnc_rrt.state_q[e] == ST_GRANT) ##1 (bnc_rrt.state_q[e] == ST_CMP)
+        |-> bnc_rrt.way_ok_q[e]);
+
+    // A freed entry holds no token and no buffer
+    a_free_clean :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bnc_rrt.bubble_free && bnc_rrt.bubble_onehot[e]
+        |-> !bnc_rrt.token_q[e] && !bnc_rrt.buf_held_q[e] && !bnc_rrt.park_q[e] &&
+            (bnc_rrt.cmp_out_q[e] == '0));
+  end
+
+  // No read merges into an entry that took an Inv
+  a_no_merge_after_inv :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_rrt.res_merge |-> !bnc_rrt.inv_q[bnc_rrt.tail_idx]);
+
+  // A deferred response after an Inv grants I
+  a_use_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_rrt.cmp_fire && (bnc_rrt.state_q[bnc_rrt.u_cmp.cmp_idx] == ST_CMP) &&
+      bnc_rrt.inv_q[bnc_rrt.u_cmp.cmp_idx] && (bnc_rrt.op_q[bnc_rrt.u_cmp.cmp_idx] == REQ_RD_SHARED)
+      |=> bnc_rrt.cmp.state == MESI_I);
+
+  // Tokens never exceed the writeback slots
+  a_tokens :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(bnc_rrt.tokens_q) <= WB_ENTRIES);
+
+  // Victims never overflow their queue
+  a_victim_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_rrt.victim_push |-> bnc_rrt.victim_in_ready);
+
+  // Directory contexts never overflow
+  a_ctx_room :
+  assert property (@(posedge clk) disable iff (!rst_n) bnc_rrt.ctx_push |-> bnc_rrt.ctx_in_ready);
+
+  // Handshakes hold until taken
+  a_fab_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_rrt.fab_req.valid && !bnc_rrt.fab_req.ready
+      |=> bnc_rrt.fab_req.valid && $stable(
+      bnc_rrt.fab_req.pkt
+  ));
+
+  a_cmp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_rrt.cmp.valid && !bnc_rrt.cmp.ready |=> bnc_rrt.cmp.valid && $stable(
+      bnc_rrt.cmp.tag
+  ));
+
+  a_release_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_rrt.probe.release_valid && !bnc_rrt.probe.release_ready
+      |=> bnc_rrt.probe.release_valid && $stable(
+      bnc_rrt.probe.release_hdr
+  ));
+
+  a_recall_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_rrt.recall.req_valid && !bnc_rrt.recall.req_ready
+      |=> bnc_rrt.recall.req_valid && $stable(
+      bnc_rrt.recall.req_addr
+  ));
+
+  // Nothing is accepted in reset
+  a_no_accept_in_reset :
+  assert property (@(posedge clk)
+      !rst_n |-> !bnc_rrt.req.ready && !bnc_rrt.fab_rsp.ready && !bnc_rrt.probe.probe_ready &&
+                 !bnc_rrt.recall.rsp_ready);
+
+  // A probe is answered two cycles after it is taken
+  a_probe_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_rrt.probe.probe_valid && bnc_rrt.probe.probe_ready |-> ##2 bnc_rrt.probe.result_valid);
+
+endmodule
+
+bind bnc_rrt bnc_rrt_chk #(
+    .RRT_ENTRIES(RRT_ENTRIES)
+) u_bnc_rrt_chk (
+    .clk  (clk),
+    .rst_n(rst_n)
+);

@@ -1,0 +1,539 @@
+// Incoming snoop engine unit test
+
+module tb_ise;
+  import bnc_pkg::*;
+
+  localparam int unsigned WATCHDOG = 5000;
+  localparam node_t SELF = 5'd2;
+  localparam node_t HOME = 5'd6;
+  localparam node_t REQUESTER = 5'd9;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  string test_name = "ise_directed";
+  int unsigned cycle = 0;
+  int unsigned last_progress = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle - last_progress > WATCHDOG) begin
+      $display("FAIL %s: watchdog, no progress for %0d cycles", test_name, WATCHDOG);
+      $fatal(1);
+    end
+  end
+
+  function automatic void fail(input string reason);
+    $display("FAIL %s: %s (cycle %0d)", test_name, reason, cycle);
+    $fatal(1);
+  endfunction
+
+  bnc_cfg_if cfg ();
+  bnc_pkt_if fab_fwd ();
+  bnc_pkt_if fab_rsp_out ();
+  bnc_dir_if #(.STATE_W(7)) rld ();
+  bnc_rrt_probe_if probe ();
+  bnc_sl_txn_if recall ();
+  bnc_sl_txn_if sock ();
+  bnc_cat_if cat ();
+  bnc_lb_ctl_if lb ();
+  bnc_err_if err ();
+
+  bnc_ise u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg),
+      .fab_fwd    (fab_fwd),
+      .fab_rsp_out(fab_rsp_out),
+      .rld        (rld),
+      .probe      (probe),
+      .recall     (recall),
+      .sock       (sock),
+      .cat        (cat),
+      .lb         (lb),
+      .err        (err)
+  );
+
+  assign cfg.enable = 1'b1;
+  assign cfg.node_id = SELF;
+  assign cfg.node_count = 6'd16;
+  assign cfg.route = '0;
+  assign cfg.replay_timeout = '0;
+  assign cfg.replay_limit = '0;
+  assign cfg.running = rst_n;
+
+  function automatic line_addr_t line_n(input int n);
+    return line_addr_t'(40'h0A_0000_0100) + line_addr_t'(n);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Pool
+  // ---------------------------------------------------------------------
+
+  int reserved = 0;
+  bit used[256];
+  lb_id_t next_id;
+
+  assign lb.reserve_grant = lb.reserve_valid;
+  assign lb.alloc_grant = lb.alloc_valid;
+  assign lb.alloc_id = next_id;
+
+  always @(negedge clk) begin
+    for (int id = 255; id > 0; id--) if (!used[id]) next_id = lb_id_t'(id);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (lb.reserve_valid && lb.reserve_grant) reserved++;
+      if (lb.alloc_valid) begin
+        if (reserved <= 0) fail("allocation without reservation");
+        reserved--;
+        used[next_id] = 1'b1;
+      end
+      if (lb.free_valid) begin
+        if (!used[lb.free_id]) fail("free of a buffer not allocated");
+        used[lb.free_id] = 1'b0;
+        reserved++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Remote-line directory: lines present, marks, in-order answers
+  // ---------------------------------------------------------------------
+
+  bit present[int];
+  bit mark[int];
+  logic [6:0] perm[int];
+  typedef struct {
+    int   due;
+    txn_t id;
+    logic hit;
+  } rld_rsp_t;
+  rld_rsp_t rld_q[$];
+  string rld_ops[$];
+
+  assign rld.req_ready = rst_n;
+
+  always @(posedge clk) begin
+    if (rld.req_valid && rld.req_ready) begin
+      automatic int l = int'(rld.req_line - line_n(0));
+      automatic rld_rsp_t r;
+      r.due = cycle + 3;
+      r.id  = rld.req_id;
+      r.hit = present.exists(l) && present[l];
+      rld_ops.push_back($sformatf("%s %0d", rld.req_op.name(), l));
+      unique case (rld.req_op)
+        DIR_MARK:   if (r.hit) mark[l] = 1'b1;
+        DIR_UNMARK: mark[l] = 1'b0;
+        DIR_CLEAR: begin
+          present[l] = 1'b0;
+          mark[l] = 1'b0;
+        end
+        DIR_UPDATE: if (r.hit) perm[l] = rld.req_state;
+        default: begin
+        end
+      endcase
+      rld_q.push_back(r);
+    end
+  end
+
+  logic rld_rsp_valid;
+  assign rld_rsp_valid = (rld_q.size() != 0) && (rld_q[0].due <= cycle);
+  assign rld.rsp_valid = rld_rsp_valid;
+  assign rld.rsp_id = (rld_q.size() != 0) ? rld_q[0].id : '0;
+  assign rld.rsp_hit = (rld_q.size() != 0) && rld_q[0].hit;
+  assign rld.rsp_unknown = 1'b0;
+  assign rld.rsp_way = '0;
+  assign rld.rsp_state = '0;
+  assign rld.rsp_marked = 1'b0;
+  assign rld.rsp_victim_valid = 1'b0;
+  assign rld.rsp_victim_line = '0;
+  assign rld.rsp_victim_state = '0;
+  assign rld.rsp_full = 1'b0;
+
+  always @(posedge clk) if (rld_rsp_valid) void'(rld_q.pop_front());
+
+  // ---------------------------------------------------------------------
+  // Tracker probe answers, scripted per line
+  // ---------------------------------------------------------------------
+
+  logic [2:0] probe_answer[int];
+  lb_id_t wb_buffer;
+  int probes = 0;
+  logic result_valid_q = 1'b0;
+  var type (probe.result) result_q;
+  logic [1:0] result_delay_q = '0;
+  int served_count = 0;
+  bit probe_seen_mark = 0;
+
+  assign probe.probe_ready = rst_n;
+  assign probe.result_valid = result_valid_q;
+  assign probe.result = result_q;
+  assign probe.result_buffer = wb_buffer;
+  assign probe.result_dirty = 1'b1;
+
+  always @(posedge clk) begin
+    result_valid_q <= 1'b0;
+    if (probe.probe_valid && probe.probe_ready) begin
+      automatic int l = int'(line_of(probe.probe_hdr.addr) - line_n(0));
+      probes++;
+      // The mark must be in place before the tracker is asked
+      if (present.exists(l) && present[l] && !mark[l]) fail("probe before the snoop-pending mark");
+      result_q <= type (probe.result)'(probe_answer.exists(l) ? probe_answer[l] : 3'd0);
+      if (probe_answer.exists(l) && probe_answer[l] == 3'd4) probe_answer[l] = 3'd0;
+      result_delay_q <= 2'd2;
+    end
+    if (result_delay_q != 0) begin
+      result_delay_q <= result_delay_q - 1'b1;
+      if (result_delay_q == 2'd1) result_valid_q <= 1'b1;
+    end
+    if (probe.served_valid) served_count++;
+  end
+
+  logic release_valid_q = 1'b0;
+  fab_hdr_t release_hdr_q;
+  assign probe.release_valid = release_valid_q;
+  assign probe.release_hdr   = release_hdr_q;
+
+  always @(posedge clk) if (release_valid_q && probe.release_ready) release_valid_q <= 1'b0;
+
+  // ---------------------------------------------------------------------
+  // CompAck table and socket
+  // ---------------------------------------------------------------------
+
+  int cat_busy_until[int];
+  logic cat_valid_q = 1'b0;
+  logic cat_busy_q = 1'b0;
+  assign cat.result_valid = cat_valid_q;
+  assign cat.result_busy  = cat_busy_q;
+
+  always @(posedge clk) begin
+    cat_valid_q <= cat.query_valid;
+    if (cat.query_valid) begin
+      automatic int l = int'(cat.query_line - line_n(0));
+      cat_busy_q <= cat_busy_until.exists(l) && (cycle < cat_busy_until[l]);
+    end
+  end
+
+  mesi_e sock_state[int];
+  typedef struct {
+    int due;
+    sl_tag_t tag;
+    logic data;
+  } snp_t;
+  snp_t snp_q[$];
+  int snoops = 0;
+  int snoop_cycle[int];
+
+  assign sock.req_ready = rst_n;
+
+  always @(posedge clk) begin
+    if (sock.req_valid && sock.req_ready) begin
+      automatic int   l = int'(line_of(sock.req_addr) - line_n(0));
+      automatic snp_t s;
+      snoops++;
+      snoop_cycle[l] = cycle;
+      if (cat_busy_until.exists(l) && cycle < cat_busy_until[l])
+        fail("snoop of a line in the CompAck table");
+      if (sock.req_tag < sl_tag_t'(512)) fail("snoop tag below 512");
+      s.due  = cycle + 4;
+      s.tag  = sock.req_tag;
+      s.data = sock_state.exists(l) && (sock_state[l] == MESI_M);
+      if (s.data && !used[sock.req_buffer] && sock.req_buffer < 150)
+        fail("snoop data into a free buffer");
+      if (sock.req_opcode == SL_SNP_INV) sock_state[l] = MESI_I;
+      else if (s.data) sock_state[l] = MESI_S;
+      snp_q.push_back(s);
+    end
+  end
+
+  logic snp_valid;
+  assign snp_valid = (snp_q.size() != 0) && (snp_q[0].due <= cycle);
+  assign sock.rsp_valid = snp_valid;
+  assign sock.rsp_opcode = (snp_q.size() != 0 && snp_q[0].data) ? SL_CMP : SL_RSP_I;
+  assign sock.rsp_tag = (snp_q.size() != 0) ? snp_q[0].tag : '0;
+  assign sock.rsp_state = MESI_I;
+  assign sock.rsp_has_data = (snp_q.size() != 0) && snp_q[0].data;
+  assign sock.rsp_poison = 1'b0;
+  assign sock.rsp_buffer = '0;
+
+  always @(posedge clk) if (snp_valid) void'(snp_q.pop_front());
+
+  // ---------------------------------------------------------------------
+  // Fabric
+  // ---------------------------------------------------------------------
+
+  logic fwd_valid_q = 1'b0;
+  fab_hdr_t fwd_hdr_q;
+  pkt_t out_log[$];
+
+  assign fab_fwd.valid = fwd_valid_q;
+  assign fab_fwd.pkt = '{
+          hdr: fwd_hdr_q,
+          has_data: 1'b0,
+          buffer: '0,
+          release_buffer: 1'b0,
+          buffer_class: LB_CLS_ISE
+      };
+  assign fab_rsp_out.ready = rst_n && ($urandom_range(3) != 0);
+
+  always @(posedge clk) begin
+    if (fwd_valid_q && fab_fwd.ready) begin
+      fwd_valid_q   <= 1'b0;
+      last_progress <= cycle;
+    end
+    if (fab_rsp_out.valid && fab_rsp_out.ready) begin
+      // Free a released buffer as the packet layer does once it has read it
+      if (fab_rsp_out.pkt.release_buffer) begin
+        if (!fab_rsp_out.pkt.has_data) fail("buffer released by a packet without data");
+        if (fab_rsp_out.pkt.buffer_class != LB_CLS_ISE)
+          fail("snoop buffer released in another class");
+        if (fab_rsp_out.pkt.buffer == wb_buffer)
+          fail("a lent writeback buffer released by the snoop engine");
+        if (!used[fab_rsp_out.pkt.buffer]) fail("release of a buffer not allocated");
+        used[fab_rsp_out.pkt.buffer] = 1'b0;
+        reserved++;
+      end
+      out_log.push_back(fab_rsp_out.pkt);
+      last_progress <= cycle;
+    end
+  end
+
+  logic recall_valid_q = 1'b0;
+  sl_tag_t recall_tag_q;
+  line_addr_t recall_line_q;
+  lb_id_t recall_buffer_q;
+  bit recall_answered = 0;
+  logic recall_data_q;
+
+  assign recall.req_valid = recall_valid_q;
+  assign recall.req_opcode = SL_SNP_INV;
+  assign recall.req_tag = recall_tag_q;
+  assign recall.req_addr = pa_of(recall_line_q);
+  assign recall.req_has_data = 1'b0;
+  assign recall.req_buffer = recall_buffer_q;
+  assign recall.rsp_ready = rst_n;
+
+  always @(posedge clk) begin
+    if (recall_valid_q && recall.req_ready) recall_valid_q <= 1'b0;
+    if (recall.rsp_valid) begin
+      if (recall.rsp_tag != recall_tag_q) fail("recall answered with another tag");
+      if (recall.rsp_has_data && recall.rsp_buffer != recall_buffer_q)
+        fail("recall data in another buffer");
+      recall_data_q   <= recall.rsp_has_data;
+      recall_answered <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Cases
+  // ---------------------------------------------------------------------
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic send_fwd(input fab_op_e op, input int line, input bit to_home = 0);
+    fab_hdr_t h;
+    h = '0;
+    h.opcode = op;
+    h.dst = SELF;
+    h.src = HOME;
+    h.req_node = to_home ? HOME : REQUESTER;
+    h.req_txn = 8'd17;
+    h.home_txn = 8'd33;
+    h.to_home = to_home;
+    h.addr = pa_of(line_n(line));
+    @(posedge clk);
+    fwd_hdr_q   <= h;
+    fwd_valid_q <= 1'b1;
+    @(posedge clk);
+    while (fwd_valid_q) @(posedge clk);
+  endtask
+
+  task automatic expect_out(input fab_op_e op, input node_t dst, input bit to_home, input bit data,
+                            input int limit = 300);
+    automatic int start = cycle;
+    forever begin
+      foreach (out_log[i]) begin
+        if (out_log[i].hdr.opcode == op && out_log[i].hdr.dst == dst) begin
+          if (out_log[i].hdr.to_home != to_home)
+            fail($sformatf("%s with the wrong to_home", op.name()));
+          if (out_log[i].has_data != data)
+            fail($sformatf("%s with the wrong data flag", op.name()));
+          if (to_home && out_log[i].hdr.home_txn != 8'd33)
+            fail("home response with the wrong home_txn");
+          if (!to_home && out_log[i].hdr.req_txn != 8'd17) fail("response with the wrong req_txn");
+          if (data && !out_log[i].release_buffer && !used[out_log[i].buffer] &&
+              out_log[i].buffer != wb_buffer)
+            fail("data from a free buffer");
+          if (op == F_DATA_S && out_log[i].release_buffer)
+            fail("DataS releases a buffer that the HomeData still reads");
+          out_log.delete(i);
+          return;
+        end
+      end
+      @(posedge clk);
+      if (cycle - start > limit) fail($sformatf("no %s to node %0d", op.name(), dst));
+    end
+  endtask
+
+  task automatic settle(input string what);
+    wait_cycles(80);
+    if (out_log.size() != 0)
+      fail($sformatf("%s: unexpected response %s", what, out_log[0].hdr.opcode.name()));
+    if (u_dut.valid_q != '0) fail($sformatf("%s: engine entries left busy", what));
+    for (int id = 1; id < 256; id++) begin
+      if (used[id] && id != int'(wb_buffer) && id != int'(recall_buffer_q))
+        fail($sformatf("%s: buffer %0d not freed", what, id));
+    end
+  endtask
+
+  initial begin
+    void'($value$plusargs("test=%s", test_name));
+    wb_buffer = 8'd77;
+    recall_buffer_q = 8'd88;
+    wait_cycles(4);
+    rst_n <= 1'b1;
+    wait_cycles(30);
+
+    $display("case fwd-shared: snoop with SnpData, DataS to the requester, the line to the home");
+    present[1] = 1;
+    sock_state[1] = MESI_M;
+    send_fwd(F_FWD_RD_SHARED, 1);
+    expect_out(F_DATA_S, REQUESTER, 0, 1);
+    expect_out(F_HOME_DATA, HOME, 1, 1);
+    settle("fwd-shared");
+    if (!present[1] || mark[1]) fail("shared line not kept unmarked in the directory");
+    if (sock_state[1] != MESI_S) fail("SnpData not used for FwdRdShared");
+
+    $display("case fwd-own: snoop with SnpInv, DataM to the requester, line cleared");
+    present[2] = 1;
+    sock_state[2] = MESI_M;
+    send_fwd(F_FWD_RD_OWN, 2);
+    expect_out(F_DATA_M, REQUESTER, 0, 1);
+    settle("fwd-own");
+    if (present[2] && perm[2][1:0] != RLD_INVALID) fail("owned-away line left with a permission");
+
+    $display("case fwd-writeback: a forward served from a writeback entry");
+    probe_answer[3] = 3'd2;
+    send_fwd(F_FWD_RD_OWN, 3);
+    expect_out(F_DATA_M, REQUESTER, 0, 1);
+    if (served_count != 0) fail("served signalled before the packet layer read the buffer");
+    wait_cycles(60);
+    if (served_count != 1) fail("served not signalled");
+    if (snoop_cycle.exists(3)) fail("socket snooped for a forward served from a writeback");
+    settle("fwd-writeback");
+
+    $display("case fwd-parked: a parked forward takes no snoop and comes back on release");
+    present[4] = 1;
+    sock_state[4] = MESI_M;
+    probe_answer[4] = 3'd1;
+    send_fwd(F_FWD_RD_OWN, 4);
+    settle("fwd-parked");
+    if (snoop_cycle.exists(4)) fail("parked forward snooped the socket");
+    if (mark[4]) fail("parked forward left the mark");
+    probe_answer[4]   = 3'd0;
+    cat_busy_until[4] = cycle + 60;
+    release_hdr_q <= '{
+        opcode: F_FWD_RD_OWN,
+        dst: SELF,
+        src: HOME,
+        req_node: REQUESTER,
+        req_txn: 8'd17,
+        home_txn: 8'd33,
+        to_home: 1'b0,
+        addr: pa_of(line_n(4)),
+        ack_cnt: '0,
+        stale: 1'b0,
+        info: '0
+    };
+    release_valid_q <= 1'b1;
+    expect_out(F_DATA_M, REQUESTER, 0, 1);
+    if (snoop_cycle[4] < cat_busy_until[4]) fail("released forward snooped before the CompAck");
+    settle("fwd-release");
+
+    $display("case fwd-retry: a retry answer is probed again");
+    present[5] = 1;
+    sock_state[5] = MESI_M;
+    probe_answer[5] = 3'd4;
+    send_fwd(F_FWD_RD_SHARED, 5);
+    expect_out(F_DATA_S, REQUESTER, 0, 1);
+    expect_out(F_HOME_DATA, HOME, 1, 1);
+    settle("fwd-retry");
+
+    $display("case inv-miss: an Inv for a line the node never held is acked without a snoop");
+    send_fwd(F_INV, 6);
+    expect_out(F_INV_ACK, REQUESTER, 0, 0);
+    settle("inv-miss");
+    if (snoop_cycle.exists(6)) fail("Inv on a directory miss snooped the socket");
+
+    $display("case inv-hit: an Inv snoops out the copy, acks the home when to_home is set");
+    present[7] = 1;
+    sock_state[7] = MESI_S;
+    send_fwd(F_INV, 7, 1);
+    expect_out(F_INV_ACK, HOME, 1, 0);
+    settle("inv-hit");
+    if (!snoop_cycle.exists(7)) fail("Inv on a hit did not snoop");
+    if (present[7] && perm[7][1:0] != RLD_INVALID) fail("invalidated line left with a permission");
+
+    $display("case inv-marked: an Inv that marks a tracker entry leaves the way to the tracker");
+    present[8] = 1;
+    sock_state[8] = MESI_S;
+    probe_answer[8] = 3'd3;
+    send_fwd(F_INV, 8);
+    expect_out(F_INV_ACK, REQUESTER, 0, 0);
+    settle("inv-marked");
+    if (!present[8]) fail("Inv cleared a way that a tracker entry holds");
+
+    $display("case inv-retry: an Inv that meets a recall still snooping waits and retries");
+    present[11] = 1;
+    sock_state[11] = MESI_S;
+    probe_answer[11] = 3'd4;
+    begin
+      automatic int probes_before = probes;
+      send_fwd(F_INV, 11);
+      expect_out(F_INV_ACK, REQUESTER, 0, 0);
+      if (probes - probes_before < 2) fail("Inv not probed again after a retry");
+    end
+    settle("inv-retry");
+
+    $display("case fwd-home: a recall from the home's eviction buffer sends the line home");
+    present[9] = 1;
+    sock_state[9] = MESI_M;
+    send_fwd(F_FWD_RD_OWN, 9, 1);
+    expect_out(F_HOME_DATA, HOME, 1, 1);
+    settle("fwd-home");
+
+    $display("case recall: a directory victim is recalled into the tracker's buffer");
+    sock_state[10] = MESI_M;
+    used[recall_buffer_q] = 1'b1;
+    recall_tag_q   <= sl_tag_t'(130);
+    recall_line_q  <= line_n(10);
+    recall_valid_q <= 1'b1;
+    begin
+      automatic int start = cycle;
+      while (!recall_answered) begin
+        @(posedge clk);
+        if (cycle - start > 300) fail("recall not answered");
+      end
+    end
+    if (!recall_data_q) fail("recall of an M line without data");
+    settle("recall");
+
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    if ($test$plusargs("trace")) begin
+      for (int e = 0; e < 16; e++)
+      if (u_dut.valid_q[e])
+        $display("%0d e%0d %s %s", cycle, e, u_dut.state_q[e].name(), u_dut.job_q[e].name());
+      if (recall.req_valid) $display("%0d recall req ready %0d", cycle, recall.req_ready);
+    end
+  end
+
+endmodule

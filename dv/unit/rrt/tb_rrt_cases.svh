@@ -1,0 +1,686 @@
+// Remote request tracker test cases, included by tb_rrt
+
+bit trace_on = 0;
+initial trace_on = $test$plusargs("trace");
+
+// Record an Inv from another writer once the probe is answered
+function automatic void inv_applied(input int line);
+  if (trace_on)
+    $display("%0d inv line %0d mem %0d -> %0d", cycle, line, mem_version[line], next_version);
+  mem_version[line] = next_version++;
+  min_version[line] = mem_version[line];
+  sharer[line] = 1'b0;
+  snoop_pending[line] = 1'b1;
+endfunction
+
+task automatic expect_result(input logic [2:0] got, input logic [2:0] want, input string what);
+  if (got != want) fail($sformatf("%s: probe result %0d, expected %0d", what, got, want));
+endtask
+
+task automatic expect_quiet(input int line, input int cycles, input string what);
+  wait_cycles(cycles);
+  if (pkt_seen(line)) fail($sformatf("%s: request sent for line %0d", what, line));
+endtask
+
+task automatic case_merge();
+  sl_tag_t tags[3];
+  cmp_rec_t c;
+  pkt_t p;
+  lb_id_t buffer;
+  int last = 0;
+  $display("case merge: three reads of one line from different tags");
+  auto_home = 0;
+  for (int i = 0; i < 3; i++) begin
+    tags[i] = new_tag();
+    sock_issue(SL_RD_SHARED, 1, tags[i]);
+  end
+  wait_pkt(F_RD_SHARED, 1, p);
+  if (first_pkt_cycle - first_req_cycle > 2) begin
+    fail($sformatf(
+         "unloaded read took %0d cycles from request to packet", first_pkt_cycle - first_req_cycle
+         ));
+  end
+  $display("  request to packet: %0d cycles", first_pkt_cycle - first_req_cycle);
+  expect_quiet(1, 40, "merge");
+  respond(F_DATA_S, p);
+  for (int i = 0; i < 3; i++) begin
+    wait_cmp(tags[i], c);
+    if (c.state != MESI_S || !c.has_data) fail("merged read not granted S with data");
+    if (i == 0) buffer = c.buffer;
+    if (c.buffer != buffer) fail("merged reads answered from different buffers");
+    if (!c.keep) last++;
+  end
+  if (last != 1) fail($sformatf("%0d completions release the buffer, expected 1", last));
+  if (reads_sent != 1) fail("merged reads sent more than one request");
+endtask
+
+task automatic case_park();
+  sl_tag_t tag = new_tag();
+  cmp_rec_t c;
+  pkt_t p;
+  logic [2:0] result;
+  lb_id_t buffer;
+  $display("case park: forward before the grant is released after the deferred response");
+  auto_home = 0;
+  sock_issue(SL_RD_OWN, 2, tag);
+  wait_pkt(F_RD_OWN, 2, p);
+  send_probe(F_FWD_RD_OWN, 2, result, buffer);
+  expect_result(result, PROBE_PARKED, "forward before grant");
+  wait_cycles(20);
+  if (releases.size() != 0) fail("parked forward released before the grant");
+  respond(F_DATA_M, p);
+  wait_cmp(tag, c);
+  if (c.state != MESI_M) fail("RdOwn not granted M");
+  if (releases.size() != 0) fail("parked forward released before the deferred response was sent");
+  wait_cycles(20);
+  if (releases.size() != 1) fail("parked forward not released");
+  if (releases[0].opcode != F_FWD_RD_OWN || releases[0].req_node != OTHER ||
+      releases[0].req_txn != 8'd42 || releases[0].home_txn != 8'd9 ||
+      line_of(
+          releases[0].addr
+      ) != line_n(
+          2
+      )) begin
+    fail("released forward differs from the parked one");
+  end
+  sock_state[2] = SK_I;
+endtask
+
+task automatic case_use_once();
+  sl_tag_t tag = new_tag();
+  cmp_rec_t c;
+  pkt_t p;
+  logic [2:0] result;
+  lb_id_t buffer;
+  int version;
+  $display("case use-once: Inv before the grant");
+  auto_home = 0;
+  sock_issue(SL_RD_SHARED, 3, tag);
+  wait_pkt(F_RD_SHARED, 3, p);
+  version = mem_version[3];
+  send_probe(F_INV, 3, result, buffer);
+  expect_result(result, PROBE_INV_MARKED, "Inv before grant");
+  inv_applied(3);
+  respond(F_DATA_S, p, 0, 0, version);
+  wait_cmp(tag, c);
+  if (c.state != MESI_I || !c.has_data) fail("read after Inv not granted use-once I");
+  wait_cycles(40);
+  if (rld_holds(3)) fail("directory keeps a use-once line");
+endtask
+
+task automatic case_inv_after_data();
+  sl_tag_t tag = new_tag();
+  cmp_rec_t c;
+  pkt_t p;
+  logic [2:0] result;
+  lb_id_t buffer;
+  int version;
+  $display("case inv-after-data: Inv after DataS before the deferred response");
+  auto_home = 0;
+  cmp_hold  = 1;
+  sock_issue(SL_RD_SHARED, 4, tag);
+  wait_pkt(F_RD_SHARED, 4, p);
+  version = mem_version[4];
+  respond(F_DATA_S, p, 0, 0, version);
+  wait_cycles(30);
+  send_probe(F_INV, 4, result, buffer);
+  expect_result(result, PROBE_INV_MARKED, "Inv after data");
+  inv_applied(4);
+  cmp_hold = 0;
+  wait_cmp(tag, c);
+  if (c.state != MESI_I) fail("deferred response after Inv not use-once");
+endtask
+
+task automatic case_no_merge_after_inv();
+  sl_tag_t first = new_tag();
+  sl_tag_t second = new_tag();
+  cmp_rec_t c;
+  pkt_t p;
+  pkt_t p2;
+  logic [2:0] result;
+  lb_id_t buffer;
+  int version;
+  $display("case no-merge: a read after the Inv is not merged");
+  auto_home = 0;
+  sock_issue(SL_RD_SHARED, 5, first);
+  wait_pkt(F_RD_SHARED, 5, p);
+  version = mem_version[5];
+  send_probe(F_INV, 5, result, buffer);
+  expect_result(result, PROBE_INV_MARKED, "Inv before merge");
+  inv_applied(5);
+  sock_issue(SL_RD_SHARED, 5, second);
+  expect_quiet(5, 40, "read behind an Inv'd entry");
+  respond(F_DATA_S, p, 0, 0, version);
+  wait_cmp(first, c);
+  if (c.state != MESI_I) fail("first read not use-once");
+  wait_pkt(F_RD_SHARED, 5, p2);
+  respond(F_DATA_S, p2);
+  wait_cmp(second, c);
+  if (c.state != MESI_S || buffer_version[c.buffer] != mem_version[5]) begin
+    fail("read after Inv did not get the new data");
+  end
+endtask
+
+task automatic case_upgrade_inv();
+  sl_tag_t tag;
+  cmp_rec_t c;
+  pkt_t p;
+  logic [2:0] result;
+  lb_id_t buffer;
+  $display("case upgrade-inv: Upgrade that took an Inv goes as RdOwn and gets data");
+  establish(6, SL_RD_SHARED);
+  auto_home = 0;
+  rld_stall = 1;
+  tag = new_tag();
+  sock_issue(SL_UPGRADE, 6, tag);
+  wait_cycles(12);
+  send_probe(F_INV, 6, result, buffer);
+  expect_result(result, PROBE_INV_MARKED, "Inv before Upgrade sent");
+  inv_applied(6);
+  rld_stall = 0;
+  wait_pkt(F_RD_OWN, 6, p);
+  respond(F_DATA_M, p);
+  wait_cmp(tag, c);
+  if (c.state != MESI_M || !c.has_data) fail("Upgrade after Inv not completed with data");
+
+  $display("case upgrade-inv: Inv after the Upgrade is sent, home answers with data");
+  establish(7, SL_RD_SHARED);
+  auto_home = 0;
+  tag = new_tag();
+  sock_issue(SL_UPGRADE, 7, tag);
+  wait_pkt(F_UPGRADE, 7, p);
+  send_probe(F_INV, 7, result, buffer);
+  expect_result(result, PROBE_INV_MARKED, "Inv after Upgrade sent");
+  inv_applied(7);
+  respond(F_DATA_M, p);
+  wait_cmp(tag, c);
+  if (c.state != MESI_M || !c.has_data) fail("Upgrade with DataM not completed with data");
+endtask
+
+task automatic case_upgrade_miss();
+  sl_tag_t tag;
+  cmp_rec_t c;
+  pkt_t p;
+  int w;
+  $display("case upgrade-miss: Upgrade whose line misses in the directory goes as RdOwn");
+  establish(8, SL_RD_SHARED);
+  wait_cycles(20);
+  w = rld_find(line_n(8));
+  if (w < 0) fail("established line missing from the directory");
+  rld_row[set_of(line_n(8))][w].valid = 1'b0;
+  auto_home = 0;
+  tag = new_tag();
+  sock_issue(SL_UPGRADE, 8, tag);
+  wait_pkt(F_RD_OWN, 8, p);
+  respond(F_DATA_M, p);
+  wait_cmp(tag, c);
+  if (c.state != MESI_M) fail("Upgrade sent as RdOwn not granted M");
+endtask
+
+task automatic case_stale_wback();
+  sl_tag_t wb_tag;
+  sl_tag_t rd_tag;
+  cmp_rec_t c;
+  pkt_t p;
+  pkt_t p2;
+  logic [2:0] result;
+  lb_id_t buffer;
+  $display("case stale-wback: stale WbAck holds the data until the forward is served");
+  establish(9, SL_RD_OWN);
+  auto_home = 0;
+  wb_tag = new_tag();
+  sock_issue(SL_WB_MTOI, 9, wb_tag);
+  wait_pkt(F_PUTM, 9, p);
+  wait_cmp(wb_tag, c);
+  rd_tag = new_tag();
+  sock_issue(SL_RD_SHARED, 9, rd_tag);
+  respond(F_WB_ACK, p, 0, 1);
+  expect_quiet(9, 40, "read behind a stale writeback");
+  send_probe(F_FWD_RD_OWN, 9, result, buffer);
+  expect_result(result, PROBE_WRITEBACK, "forward to a writeback entry");
+  if (buffer != p.buffer) fail("forward served from another buffer");
+  expect_quiet(9, 30, "read before the forward is served");
+  if (!buffer_used[p.buffer]) fail("writeback data freed before the forward was served");
+  // The forward moved the line to the requester, which then wrote it
+  mem_version[9] = next_version++;
+  min_version[9] = mem_version[9];
+  pulse_served(9);
+  putm_open[9] = 1'b0;
+  wait_pkt(F_RD_SHARED, 9, p2);
+  respond(F_DATA_S, p2);
+  wait_cmp(rd_tag, c);
+  if (c.state != MESI_S) fail("read after the served forward not granted S");
+  wait_cycles(20);
+  if (buffer_used[p.buffer]) fail("writeback buffer not freed");
+endtask
+
+task automatic case_wait_behind_wb();
+  sl_tag_t wb_tag;
+  sl_tag_t rd_tag;
+  cmp_rec_t c;
+  pkt_t p;
+  pkt_t p2;
+  $display("case wait-behind-wb: a read waits for the WbAck of its line");
+  establish(10, SL_RD_OWN);
+  auto_home = 0;
+  wb_tag = new_tag();
+  sock_issue(SL_WB_MTOI, 10, wb_tag);
+  wait_pkt(F_PUTM, 10, p);
+  wait_cmp(wb_tag, c);
+  rd_tag = new_tag();
+  sock_issue(SL_RD_SHARED, 10, rd_tag);
+  expect_quiet(10, 50, "read behind a writeback");
+  respond(F_WB_ACK, p);
+  wait_pkt(F_RD_SHARED, 10, p2);
+  respond(F_DATA_S, p2);
+  wait_cmp(rd_tag, c);
+  if (buffer_version[c.buffer] != sock_version[10] && c.state == MESI_S) begin
+    fail("read after the writeback did not see the written data");
+  end
+endtask
+
+task automatic case_recall();
+  sl_tag_t tag;
+  cmp_rec_t c;
+  pkt_t p;
+  pkt_t put;
+  int data_before;
+  $display("case recall: a read into a full set recalls a victim and sends its PutM");
+  establish(0, SL_RD_OWN);
+  establish(4, SL_RD_SHARED);
+  establish(8, SL_RD_SHARED);
+  establish(12, SL_RD_SHARED);
+  wait_cycles(40);
+  data_before = recall_data;
+  auto_home = 0;
+  tag = new_tag();
+  sock_issue(SL_RD_SHARED, 16, tag);
+  wait_pkt(F_RD_SHARED, 16, p);
+  wait_pkt(F_PUTM, 0, put);
+  if (put.hdr.req_txn < txn_t'(128)) fail("recall PutM not from a recall entry");
+  if (recall_data != data_before + 1) fail("recall did not bring the dirty data");
+  if (buffer_version[put.buffer] != sock_version[0]) fail("recall PutM carries other data");
+  respond(F_WB_ACK, put);
+  respond(F_DATA_S, p);
+  wait_cmp(tag, c);
+  wait_cycles(40);
+  if (rld_holds(0)) fail("victim still in the directory");
+  if (!rld_holds(16)) fail("new line not in the directory");
+  if (buffer_used[put.buffer]) fail("recall buffer not freed");
+endtask
+
+task automatic case_crossing();
+  sl_tag_t  tag;
+  cmp_rec_t c;
+  $display("case crossing: a WbMtoI that meets the snoop-pending mark sends no PutM");
+  establish(11, SL_RD_OWN);
+  wait_cycles(20);
+  rld_mark(11, 1'b1);
+  auto_home = 0;
+  tag = new_tag();
+  sock_issue(SL_WB_MTOI, 11, tag);
+  wait_cycles(60);
+  if (pkt_seen(11)) fail("PutM sent while the line is marked");
+  if (!tag_open.exists(int'(tag))) fail("crossing writeback completed before the snoop answer");
+  // The snoop is answered with the writeback data, which clears the line
+  rld_mark(11, 1'b0);
+  begin
+    int w = rld_find(line_n(11));
+    if (w >= 0) rld_row[set_of(line_n(11))][w].valid = 1'b0;
+  end
+  wait_cmp(tag, c);
+  wait_cycles(20);
+  if (pkt_seen(11)) fail("PutM sent for a crossing writeback");
+endtask
+
+task automatic case_timeout();
+  sl_tag_t tag = new_tag();
+  cmp_rec_t c;
+  pkt_t p;
+  int logged = 0;
+  int start;
+  $display("case timeout: a request entry active past the completion bound logs one timeout");
+  auto_home = 0;
+  sock_issue(SL_RD_SHARED, 14, tag);
+  wait_pkt(F_RD_SHARED, 14, p);
+  start = cycle;
+  while (cycle - start < 34000) begin
+    @(posedge clk);
+    last_progress <= cycle;
+    if (err.err_valid) begin
+      logged++;
+      if (err.err_class != ERR_TIMEOUT) fail("timeout logged in the wrong class");
+      if (err.err_detail != APB_DATA_W'(p.hdr.req_txn)) fail("timeout names another entry");
+      if (line_of(err.err_addr) != line_n(14)) fail("timeout logs another address");
+      if (cycle - start < 31000) fail("timeout logged before the completion bound");
+    end
+  end
+  if (logged != 1) fail($sformatf("%0d timeouts logged, expected 1", logged));
+  respond(F_DATA_S, p);
+  wait_cmp(tag, c);
+endtask
+
+task automatic case_evict();
+  sl_tag_t  tag;
+  cmp_rec_t c;
+  $display("case evict: Evict clears the directory and completes");
+  establish(13, SL_RD_SHARED);
+  tag = new_tag();
+  sock_issue(SL_EVICT, 13, tag);
+  wait_cmp(tag, c);
+  wait_cycles(20);
+  if (rld_holds(13)) fail("evicted line still in the directory");
+endtask
+
+// The forward's new owner has the data and writes it
+function automatic void forward_served(input int line, input int version);
+  if (version != last_write[line]) begin
+    fail($sformatf(
+         "forward for line %0d carried version %0d, not the last write %0d",
+         line,
+         version,
+         last_write[line]
+         ));
+  end
+  mem_version[line] = next_version++;
+  min_version[line] = mem_version[line];
+  serves[line]++;
+  if (putm_wait_serve[line]) begin
+    putm_wait_serve[line] = 1'b0;
+    putm_open[line] = 1'b0;
+  end
+  fwd_pending[line] = 1'b0;
+endfunction
+
+// Snoop the socket for a forward once its completions have been acked
+task automatic forward_snoop(input int line);
+  int version;
+  while (line_pending_cmps(line) != 0) @(posedge clk);
+  if (sock_state[line] == SK_M || sock_wb[line]) begin
+    version = sock_version[line];
+    sock_state[line] = SK_I;
+  end else begin
+    fail($sformatf("forward for line %0d found no data in the socket", line));
+  end
+  begin
+    int w = rld_find(line_n(line));
+    if (w >= 0) rld_row[set_of(line_n(line))][w].valid = 1'b0;
+  end
+  forward_served(line, version);
+endtask
+
+// Act as the snoop engine for one FwdRdOwn
+task automatic serve_forward(input int line);
+  logic [2:0] result;
+  lb_id_t buffer;
+  fwd_pending[line] = 1'b1;
+  // The mark reaches the directory in order with the tracker's requests, and
+  // the probe follows its answer
+  rld_mark(line, 1'b1);
+  wait_cycles(RLD_LATENCY + 2);
+  if (trace_on)
+    $display(
+        "%0d fwd line %0d sock %s wb %0d", cycle, line, sock_state[line].name(), sock_wb[line]
+    );
+  forever begin
+    send_probe(F_FWD_RD_OWN, line, result, buffer);
+    if (result == PROBE_RETRY) begin
+      wait_cycles(8);
+      continue;
+    end
+    break;
+  end
+  if (trace_on) $display("%0d fwd line %0d result %0d", cycle, line, result);
+  case (result)
+    PROBE_WRITEBACK: begin
+      if (!buffer_used[buffer] || buffer_line[buffer] != line_n(line)) begin
+        fail("forward served from a buffer that does not hold the line");
+      end
+      forward_served(line, buffer_version[buffer]);
+      pulse_served(line);
+    end
+    PROBE_PARKED: fwd_parked[line] = 1'b1;
+    PROBE_MISS: forward_snoop(line);
+    default: fail("forward answered as an Inv");
+  endcase
+  rld_mark(line, 1'b0);
+  forwards_done++;
+endtask
+
+// Random traffic from a socket that obeys the link rules
+task automatic run_random(input int requests, input bit with_inv);
+  int issued = 0;
+  int start = cycle;
+  bit probing = 0;
+  auto_home = 1;
+  wback_stale = 0;
+  inject_errors = 1;
+  fork
+    begin
+      while (issued < requests) begin
+        int line = $urandom_range(LINES - 1);
+        @(posedge clk);
+        if ($urandom_range(2) != 0) continue;
+        if (tag_open.size() > 3 * RRT_ENTRIES) continue;
+        if (sock_busy[line] || sock_own[line] || sock_wb[line] || snoop_pending[line]) continue;
+        unique case (sock_state[line])
+          SK_I: begin
+            if ($urandom_range(9) < 7) begin
+              if (sock_reads[line] < 3) sock_issue(SL_RD_SHARED, line, new_tag());
+            end else if (sock_reads[line] == 0) begin
+              sock_issue(SL_RD_OWN, line, new_tag());
+            end
+          end
+          SK_S: begin
+            if (sock_reads[line] != 0) continue;
+            if ($urandom_range(1) == 0) sock_issue(SL_UPGRADE, line, new_tag());
+            else sock_issue(SL_EVICT, line, new_tag());
+          end
+          default: begin
+            if (sock_reads[line] == 0) sock_issue(SL_WB_MTOI, line, new_tag());
+          end
+        endcase
+        issued = issued + 1;
+        if (issued % 500 == 0)
+          $display("  %0d socket requests issued, %0d completed", issued_tags, completed_tags);
+      end
+    end
+    begin
+      while (with_inv && issued < requests) begin
+        int line = $urandom_range(LINES - 1);
+        logic [2:0] result;
+        lb_id_t buffer;
+        wait_cycles(20 + $urandom_range(40));
+        // Serve forwards that the tracker released
+        while (releases.size() != 0) begin
+          fab_hdr_t h = releases.pop_front();
+          int l = line_index(line_of(h.addr));
+          if (!fwd_parked[l]) fail("release of a forward that was not parked");
+          fwd_parked[l] = 1'b0;
+          serve_forward(l);
+        end
+        if (home_owner[line] && !fwd_pending[line] && ($urandom_range(1) == 0)) begin
+          // Another node takes the line from this owner
+          home_owner[line] = 1'b0;
+          serve_forward(line);
+          continue;
+        end
+        if (sock_state[line] == SK_M || sock_own[line] || sock_wb[line] || fab_own_out[line] ||
+            putm_open[line] || recall_expected[line] || snoop_pending[line] ||
+            home_owner[line] || fwd_pending[line]) begin
+          continue;
+        end
+        send_probe(F_INV, line, result, buffer);
+        if (!(result inside {PROBE_MISS, PROBE_INV_MARKED}))
+          fail("Inv answered other than miss or marked");
+        inv_applied(line);
+      end
+    end
+  join
+  wait_idle(40000);
+  while (releases.size() != 0) begin
+    fab_hdr_t h = releases.pop_front();
+    int l = line_index(line_of(h.addr));
+    fwd_parked[l] = 1'b0;
+    serve_forward(l);
+  end
+  wait_idle(40000);
+  for (int l = 0; l < LINES; l++) if (fwd_parked[l]) fail("parked forward never released");
+  $display(
+      "  %0d socket requests completed in %0d cycles, %0d fabric requests, %0d recalls, %0d forwards",
+      completed_tags, cycle - start, reads_sent, recalls_seen, forwards_done);
+endtask
+
+// Drain checks that hold after any traffic
+task automatic check_drained();
+  wait_cycles(60);
+  if (tag_open.size() != 0) fail("requests left open");
+  if (buffers_out != 0) fail($sformatf("%0d pool buffers never freed", buffers_out));
+  for (int s = 0; s < RLD_SETS; s++) begin
+    for (int w = 0; w < RLD_WAYS; w++) begin
+      if (rld_row[s][w].valid && rld_row[s][w].busy) begin
+        fail($sformatf(
+             "directory way of line %0d left busy after traffic", line_index(rld_row[s][w].line)));
+      end
+    end
+  end
+  for (int l = 0; l < LINES; l++) begin
+    if (sock_state[l] != SK_I && !rld_holds(l))
+      fail($sformatf("line %0d in the socket but not in the directory", l));
+  end
+  if (u_dut.valid_q != '0) fail("tracker entries left valid");
+  if (remote_reads != reads_sent) fail("remote read events differ from requests sent");
+endtask
+
+initial begin
+  if (!$value$plusargs("test=%s", test_name)) test_name = "rrt";
+  $display("%s: RRT_ENTRIES=%0d", test_name, RRT_ENTRIES);
+  reset_all();
+  wait_cycles(5);
+  if (test_name inside {"rrt_directed", "rrt"}) begin
+    case_merge();
+    check_drained();
+    reset_all();
+    case_park();
+    case_use_once();
+    case_inv_after_data();
+    case_no_merge_after_inv();
+    check_drained();
+    reset_all();
+    case_upgrade_inv();
+    case_upgrade_miss();
+    check_drained();
+    reset_all();
+    case_stale_wback();
+    case_wait_behind_wb();
+    check_drained();
+    reset_all();
+    case_recall();
+    check_drained();
+    reset_all();
+    case_crossing();
+    case_evict();
+    case_timeout();
+    check_drained();
+    $display("case reset: reset in mid-traffic, then a request in the first cycle after reset");
+    reset_all();
+    fork
+      run_random(100000, 1'b1);
+    join_none
+    wait_cycles(400);
+    disable fork;
+    drive_at_reset_exit = 1;
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    reset_all_models();
+    sock_issue(SL_RD_SHARED, 2, new_tag());
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (!(req.valid && req.ready)) fail("request in the first cycle after reset not taken");
+    drive_at_reset_exit = 0;
+    wait_idle(4000);
+    check_drained();
+  end else begin
+    automatic int seeds[$] = '{1, 7, 23};
+    foreach (seeds[i]) begin
+      $display("random run %0d of %0d", i + 1, seeds.size());
+      void'($urandom(seeds[i]));
+      reset_all();
+      reads_sent   = 0;
+      remote_reads = 0;
+      run_random(test_name == "rrt_random_128" ? 6000 : 3000, 1'b1);
+      check_drained();
+    end
+  end
+  $display("PASS %s", test_name);
+  $finish;
+end
+
+// Event trace for debugging a failing case
+
+
+always @(posedge clk) begin
+  if (trace_on && rst_n) begin
+    if (req.valid && req.ready)
+      $display(
+          "%0d req %s tag %0d line %0d",
+          cycle,
+          req.opcode.name(),
+          req.tag,
+          line_index(
+              line_of(req.addr)
+          )
+      );
+    if (fab_req.valid && fab_req.ready)
+      $display(
+          "%0d fab %s txn %0d line %0d",
+          cycle,
+          fab_req.pkt.hdr.opcode.name(),
+          fab_req.pkt.hdr.req_txn,
+          line_index(
+              line_of(fab_req.pkt.hdr.addr)
+          )
+      );
+    if (fab_rsp.valid)
+      $display("%0d rsp %s txn %0d", cycle, fab_rsp.pkt.hdr.opcode.name(), fab_rsp.pkt.hdr.req_txn);
+    if (cmp.valid && cmp.ready)
+      $display(
+          "%0d cmp tag %0d state %s keep %0d", cycle, cmp.tag, cmp.state.name(), cmp.keep_buffer
+      );
+    if (rld.req_valid && rld.req_ready)
+      $display(
+          "%0d rld %s line %0d id %0d",
+          cycle,
+          rld.req_op.name(),
+          line_index(
+              rld.req_line
+          ),
+          rld.req_id
+      );
+    for (int e = 0; e < RRT_ENTRIES + WB_ENTRIES; e++) begin
+      if (u_dut.valid_q[e])
+        $display(
+            "%0d   e%0d %s prev %0d next %0d tok %0d todo %0d pend %0d way %0d own %0d wl %0d out %0d",
+            cycle,
+            e,
+            u_dut.state_q[e].name(),
+            u_dut.has_prev_q[e],
+            u_dut.has_next_q[e],
+            u_dut.token_q[e],
+            u_dut.rld_todo_q[e],
+            u_dut.rld_pending_q[e],
+            u_dut.way_ok_q[e],
+            ,
+            u_dut.own_done_q[e],
+            u_dut.wl_any_q[e],
+            u_dut.cmp_out_q[e],
+            " lent %0d served %0d buf %0d wbc %0d",
+            u_dut.lent_q[e],
+            u_dut.served_q[e],
+            u_dut.buf_held_q[e],
+            u_dut.wb_cmp_q[e]
+        );
+    end
+  end
+end

@@ -1,0 +1,18 @@
+# Remote request tracker tests
+
+RRT_TB := dv/unit/rrt/tb_rrt.vlt -Idv/unit/rrt --top-module tb_rrt dv/unit/rrt/tb_rrt.sv
+
+TESTS += rrt_directed rrt_random rrt_random_128
+
+rrt_directed_CMD = $(BNC_VBUILD) $(RRT_TB) && $(BNC_VRUN)
+rrt_random_CMD = $(BNC_VBUILD) $(RRT_TB) && $(BNC_VRUN)
+rrt_random_128_CMD = $(BNC_VBUILD) -GRRT_ENTRIES=128 $(RRT_TB) && $(BNC_VRUN)
+
+MUTANT_TEST_rrt := rrt_directed
+
+# Incoming snoop engine
+TESTS += ise_directed
+
+ise_directed_CMD = $(BNC_VBUILD) dv/unit/rrt/tb_rrt.vlt --top-module tb_ise dv/unit/rrt/tb_ise.sv && $(BNC_VRUN)
+
+MUTANT_TEST_ise := ise_directed

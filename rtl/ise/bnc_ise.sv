@@ -1,0 +1,768 @@
+// Incoming snoop engine
+
+module bnc_ise
+  import bnc_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+          bnc_cfg_if.unit         cfg,
+          bnc_pkt_if.dst          fab_fwd,
+          bnc_pkt_if.src          fab_rsp_out,
+          bnc_dir_if.client       rld,
+          bnc_rrt_probe_if.engine probe,
+          bnc_sl_txn_if.target    recall,
+          bnc_sl_txn_if.initiator sock,
+          bnc_cat_if.client       cat,
+          bnc_lb_ctl_if.client    lb,
+          bnc_err_if.source       err
+);
+
+  localparam int unsigned Entries = 16;
+  localparam int unsigned IdxW = $clog2(Entries);
+  localparam int unsigned SockTagBase = 512;
+  localparam int unsigned RetryW = 3;
+  // Directory state: home node above the permission
+  localparam int unsigned RldStateW = NODE_W + $bits(rld_perm_e);
+  // The packet layer has read a data packet's buffer this many cycles after
+  // taking the packet, which a buffer lent by the tracker relies on
+  localparam int unsigned ReadDelay = 32;
+  localparam int unsigned DelayW = $clog2(ReadDelay + 1);
+
+  typedef probe.probe_result_e probe_result_e;
+  localparam probe_result_e ProbeMiss = probe_result_e'(0);
+  localparam probe_result_e ProbeParked = probe_result_e'(1);
+  localparam probe_result_e ProbeWriteback = probe_result_e'(2);
+  localparam probe_result_e ProbeInvMarked = probe_result_e'(3);
+  localparam probe_result_e ProbeRetry = probe_result_e'(4);
+
+  typedef enum logic [1:0] {
+    JOB_FWD_SHARED = 2'd0,
+    JOB_FWD_OWN    = 2'd1,
+    JOB_INV        = 2'd2,
+    JOB_RECALL     = 2'd3
+  } job_e;
+
+  typedef enum logic [4:0] {
+    JS_FREE       = 5'd0,
+    JS_MARK       = 5'd1,
+    JS_MARK_WAIT  = 5'd2,
+    JS_PROBE      = 5'd3,
+    JS_PROBE_WAIT = 5'd4,
+    JS_RETRY      = 5'd5,
+    JS_CAT        = 5'd6,
+    JS_CAT_WAIT   = 5'd7,
+    JS_ALLOC      = 5'd8,
+    JS_SNOOP      = 5'd9,
+    JS_SNOOP_WAIT = 5'd10,
+    JS_SEND_FIRST = 5'd11,
+    JS_SEND_HOME  = 5'd12,
+    JS_SERVED     = 5'd13,
+    JS_UPDATE     = 5'd14,
+    JS_UNMARK     = 5'd15,
+    JS_DRAIN      = 5'd16,
+    JS_FREE_BUF   = 5'd17,
+    JS_RECALL_RSP = 5'd18
+  } job_state_e;
+
+  typedef logic [IdxW-1:0] idx_t;
+
+  // ---------------------------------------------------------------------
+  // Entry state
+  // ---------------------------------------------------------------------
+
+  logic       [Entries-1:0] valid_q;
+  job_state_e               state_q         [Entries];
+  job_e                     job_q           [Entries];
+  fab_hdr_t                 hdr_q           [Entries];
+  sl_tag_t                  recall_tag_q    [Entries];
+  logic       [Entries-1:0] reserved_q;
+  logic       [Entries-1:0] buf_own_q;
+  lb_id_t                   buffer_q        [Entries];
+  logic       [Entries-1:0] rld_hit_q;
+  logic       [Entries-1:0] inv_marked_q;
+  logic       [Entries-1:0] snooped_q;
+  logic       [Entries-1:0] has_data_q;
+  logic       [Entries-1:0] poison_q;
+  logic       [ RetryW-1:0] retry_q         [Entries];
+  logic       [ DelayW-1:0] delay_q         [Entries];
+
+  // Free entries, with a pool reservation for snoop data
+  logic       [Entries-1:0] free_ready;
+  logic                     free_found;
+  // Picks below use the index or the one-hot form only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [Entries-1:0] free_onehot;
+  idx_t                     free_idx;
+  logic       [Entries-1:0] free_any;
+  logic                     free_any_found;
+  logic       [Entries-1:0] free_any_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  idx_t                     free_any_idx;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      free_ready[e] = !valid_q[e] && reserved_q[e];
+      free_any[e]   = !valid_q[e];
+    end
+  end
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_free_pick (
+      .request(free_ready),
+      .found  (free_found),
+      .onehot (free_onehot),
+      .index  (free_idx)
+  );
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_free_any_pick (
+      .request(free_any),
+      .found  (free_any_found),
+      .onehot (free_any_onehot),
+      .index  (free_any_idx)
+  );
+
+  // ---------------------------------------------------------------------
+  // Intake: released forwards first, then the FWD network, then recalls
+  // ---------------------------------------------------------------------
+
+  logic     take_release;
+  logic     take_fwd;
+  logic     take_recall;
+  fab_hdr_t take_hdr;
+  logic     fwd_is_inv;
+
+  assign fwd_is_inv = fab_fwd.pkt.hdr.opcode == F_INV;
+
+  assign probe.release_ready = rst_n && free_found;
+  assign take_release = probe.release_valid && probe.release_ready;
+  assign fab_fwd.ready = rst_n && !probe.release_valid &&
+      (fwd_is_inv ? free_any_found : free_found);
+  assign take_fwd = fab_fwd.valid && fab_fwd.ready;
+  assign recall.req_ready = rst_n && !probe.release_valid && !fab_fwd.valid && free_found;
+  assign take_recall = recall.req_valid && recall.req_ready;
+  assign take_hdr = take_release ? probe.release_hdr : fab_fwd.pkt.hdr;
+
+  idx_t take_idx;
+  assign take_idx = (take_fwd && fwd_is_inv) ? free_any_idx : free_idx;
+
+  // ---------------------------------------------------------------------
+  // Directory port
+  // ---------------------------------------------------------------------
+
+  logic    [Entries-1:0] want_rld;
+  logic                  rld_found;
+  logic    [Entries-1:0] rld_onehot;
+  idx_t                  rld_idx;
+  logic                  rld_fire;
+  dir_op_e               rld_op;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      want_rld[e] = valid_q[e] && (state_q[e] inside {JS_MARK, JS_UPDATE, JS_UNMARK});
+    end
+  end
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_rld_pick (
+      .request(want_rld),
+      .found  (rld_found),
+      .onehot (rld_onehot),
+      .index  (rld_idx)
+  );
+
+  always_comb begin
+    case (state_q[rld_idx])
+      JS_MARK:   rld_op = DIR_MARK;
+      JS_UPDATE: rld_op = DIR_UPDATE;
+      default:   rld_op = DIR_UNMARK;
+    endcase
+  end
+
+  assign rld.req_valid = rld_found;
+  assign rld.req_op = rld_op;
+  assign rld.req_line = line_of(hdr_q[rld_idx].addr);
+  // A snoop that removed the copy leaves the way without permission rather
+  // than freeing it, since a request entry that arrived under the mark may
+  // hold the way
+  assign rld.req_state = RldStateW'({
+    hdr_q[rld_idx].src, (job_q[rld_idx] == JOB_FWD_SHARED) ? RLD_SHARED : RLD_INVALID
+  });
+  assign rld.req_way = '0;
+  // The top bit asks for the result
+  assign rld.req_id = {state_q[rld_idx] == JS_MARK, (TXN_W - 1 - IdxW)'(0), rld_idx};
+  assign rld_fire = rld_found && rld.req_ready;
+
+  logic rr_mark;
+  idx_t rr_idx;
+  assign rr_mark = rld.rsp_valid && rld.rsp_id[TXN_W-1];
+  assign rr_idx  = rld.rsp_id[IdxW-1:0];
+
+  // ---------------------------------------------------------------------
+  // Tracker probe, one outstanding
+  // ---------------------------------------------------------------------
+
+  logic [Entries-1:0] want_probe;
+  logic               probe_found;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Entries-1:0] probe_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  idx_t               probe_idx;
+  logic               probe_busy_q;
+  idx_t               probe_owner_q;
+  logic               probe_fire;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      want_probe[e] = valid_q[e] && (state_q[e] == JS_PROBE);
+    end
+  end
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_probe_pick (
+      .request(want_probe),
+      .found  (probe_found),
+      .onehot (probe_onehot),
+      .index  (probe_idx)
+  );
+
+  // Keep offering one probe until it is taken
+  logic probe_hold_q;
+  idx_t probe_hold_idx_q;
+  idx_t probe_sel;
+
+  assign probe_sel = probe_hold_q ? probe_hold_idx_q : probe_idx;
+  assign probe.probe_valid = (probe_hold_q || probe_found) && !probe_busy_q;
+  assign probe.probe_hdr = hdr_q[probe_sel];
+  assign probe_fire = probe.probe_valid && probe.probe_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      probe_hold_q <= 1'b0;
+    end else begin
+      probe_hold_q <= probe.probe_valid && !probe.probe_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    probe_hold_idx_q <= probe_sel;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      probe_busy_q <= 1'b0;
+    end else if (probe_fire) begin
+      probe_busy_q <= 1'b1;
+    end else if (probe.result_valid) begin
+      probe_busy_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (probe_fire) begin
+      probe_owner_q <= probe_sel;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // CompAck table query
+  // ---------------------------------------------------------------------
+
+  logic [Entries-1:0] want_cat;
+  logic               cat_found;
+  logic [Entries-1:0] cat_onehot;
+  idx_t               cat_idx;
+  logic               cat_wait_q;
+  idx_t               cat_owner_q;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      want_cat[e] = valid_q[e] && (state_q[e] == JS_CAT);
+    end
+  end
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_cat_pick (
+      .request(want_cat),
+      .found  (cat_found),
+      .onehot (cat_onehot),
+      .index  (cat_idx)
+  );
+
+  assign cat.query_valid = cat_found && !cat_wait_q;
+  assign cat.query_line  = line_of(hdr_q[cat_idx].addr);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cat_wait_q <= 1'b0;
+    end else begin
+      cat_wait_q <= cat.query_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cat.query_valid) begin
+      cat_owner_q <= cat_idx;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Pool: one reservation per entry, allocation for snoop data
+  // ---------------------------------------------------------------------
+
+  logic [Entries-1:0] want_reserve;
+  logic               reserve_found;
+  logic [Entries-1:0] reserve_onehot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  idx_t               reserve_idx;
+  logic [Entries-1:0] want_alloc;
+  logic               alloc_found;
+  logic [Entries-1:0] alloc_onehot;
+  idx_t               alloc_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [Entries-1:0] want_free;
+  logic               buffer_free_found;
+  logic [Entries-1:0] buffer_free_onehot;
+  idx_t               buffer_free_idx;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      want_reserve[e] = !valid_q[e] && !reserved_q[e];
+      want_alloc[e]   = valid_q[e] && (state_q[e] == JS_ALLOC);
+      want_free[e]    = valid_q[e] && (state_q[e] == JS_FREE_BUF);
+    end
+  end
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_reserve_pick (
+      .request(want_reserve),
+      .found  (reserve_found),
+      .onehot (reserve_onehot),
+      .index  (reserve_idx)
+  );
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_alloc_pick (
+      .request(want_alloc),
+      .found  (alloc_found),
+      .onehot (alloc_onehot),
+      .index  (alloc_idx)
+  );
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_buffer_free_pick (
+      .request(want_free),
+      .found  (buffer_free_found),
+      .onehot (buffer_free_onehot),
+      .index  (buffer_free_idx)
+  );
+
+  assign lb.reserve_valid = rst_n && reserve_found;
+  assign lb.reserve_class = LB_CLS_ISE;
+  assign lb.alloc_valid = alloc_found;
+  assign lb.alloc_class = LB_CLS_ISE;
+  assign lb.free_valid = buffer_free_found;
+  assign lb.free_class = LB_CLS_ISE;
+  assign lb.free_id = buffer_q[buffer_free_idx];
+  assign lb.cancel_valid = 1'b0;
+  assign lb.cancel_class = LB_CLS_ISE;
+
+  // ---------------------------------------------------------------------
+  // Socket snoops
+  // ---------------------------------------------------------------------
+
+  logic [Entries-1:0] want_snoop;
+  logic               snoop_found;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Entries-1:0] snoop_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  idx_t               snoop_idx;
+  logic               snoop_hold_q;
+  idx_t               snoop_hold_idx_q;
+  idx_t               snoop_sel;
+  logic               snoop_fire;
+  idx_t               sock_rsp_idx;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      want_snoop[e] = valid_q[e] && (state_q[e] == JS_SNOOP);
+    end
+  end
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_snoop_pick (
+      .request(want_snoop),
+      .found  (snoop_found),
+      .onehot (snoop_onehot),
+      .index  (snoop_idx)
+  );
+
+  // Keep offering one snoop until it is taken
+  assign snoop_sel = snoop_hold_q ? snoop_hold_idx_q : snoop_idx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snoop_hold_q <= 1'b0;
+    end else begin
+      snoop_hold_q <= sock.req_valid && !sock.req_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    snoop_hold_idx_q <= snoop_sel;
+  end
+
+  assign sock.req_valid = snoop_hold_q || snoop_found;
+  assign sock.req_opcode = (job_q[snoop_sel] == JOB_FWD_SHARED) ? SL_SNP_DATA : SL_SNP_INV;
+  assign sock.req_tag = sl_tag_t'(SockTagBase) + sl_tag_t'(snoop_sel);
+  assign sock.req_addr = hdr_q[snoop_sel].addr;
+  assign sock.req_has_data = 1'b0;
+  assign sock.req_buffer = buffer_q[snoop_sel];
+  assign snoop_fire = sock.req_valid && sock.req_ready;
+  assign sock.rsp_ready = rst_n;
+  assign sock_rsp_idx = idx_t'(sock.rsp_tag - sl_tag_t'(SockTagBase));
+
+  // ---------------------------------------------------------------------
+  // Recall answers
+  // ---------------------------------------------------------------------
+
+  logic [Entries-1:0] want_recall_rsp;
+  logic               recall_rsp_found;
+  logic [Entries-1:0] recall_rsp_onehot;
+  idx_t               recall_rsp_idx;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      want_recall_rsp[e] = valid_q[e] && (state_q[e] == JS_RECALL_RSP);
+    end
+  end
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_recall_rsp_pick (
+      .request(want_recall_rsp),
+      .found  (recall_rsp_found),
+      .onehot (recall_rsp_onehot),
+      .index  (recall_rsp_idx)
+  );
+
+  assign recall.rsp_valid = recall_rsp_found;
+  assign recall.rsp_opcode = has_data_q[recall_rsp_idx] ? SL_CMP : SL_RSP_I;
+  assign recall.rsp_tag = recall_tag_q[recall_rsp_idx];
+  assign recall.rsp_state = MESI_I;
+  assign recall.rsp_has_data = has_data_q[recall_rsp_idx];
+  assign recall.rsp_poison = poison_q[recall_rsp_idx];
+  assign recall.rsp_buffer = buffer_q[recall_rsp_idx];
+
+  // ---------------------------------------------------------------------
+  // Fabric responses
+  // ---------------------------------------------------------------------
+
+  logic     [Entries-1:0] want_send;
+  logic                   send_found;
+  logic     [Entries-1:0] send_onehot;
+  idx_t                   send_idx;
+  logic                   send_fire;
+  logic                   out_valid_q;
+  pkt_t                   out_pkt_q;
+  pkt_t                   send_pkt;
+  // Only the routing fields of the forward are copied into responses
+  /* verilator lint_off UNUSEDSIGNAL */
+  fab_hdr_t               send_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      want_send[e] = valid_q[e] && (state_q[e] inside {JS_SEND_FIRST, JS_SEND_HOME});
+    end
+  end
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_send_pick (
+      .request(want_send),
+      .found  (send_found),
+      .onehot (send_onehot),
+      .index  (send_idx)
+  );
+
+  assign send_fire = send_found && (!out_valid_q || fab_rsp_out.ready);
+  assign send_hdr  = hdr_q[send_idx];
+
+  // Build data for the requester, the line for the home, or the InvAck
+  always_comb begin
+    send_pkt = '0;
+    send_pkt.hdr.src = cfg.node_id;
+    send_pkt.hdr.addr = send_hdr.addr;
+    send_pkt.hdr.req_node = send_hdr.req_node;
+    send_pkt.hdr.req_txn = send_hdr.req_txn;
+    send_pkt.hdr.home_txn = send_hdr.home_txn;
+    send_pkt.buffer = buffer_q[send_idx];
+    send_pkt.buffer_class = buf_own_q[send_idx] ? LB_CLS_ISE : LB_CLS_RRT;
+    if (job_q[send_idx] == JOB_INV) begin
+      send_pkt.hdr.opcode = F_INV_ACK;
+      send_pkt.hdr.to_home = send_hdr.to_home;
+      send_pkt.hdr.dst = send_hdr.to_home ? send_hdr.src : send_hdr.req_node;
+    end else if (!has_data_q[send_idx]) begin
+      send_pkt.hdr.opcode = F_ERR_RSP;
+      send_pkt.hdr.to_home = send_hdr.to_home;
+      send_pkt.hdr.dst = send_hdr.to_home ? send_hdr.src : send_hdr.req_node;
+    end else if (send_hdr.to_home || (state_q[send_idx] == JS_SEND_HOME)) begin
+      send_pkt.hdr.opcode = F_HOME_DATA;
+      send_pkt.hdr.to_home = 1'b1;
+      send_pkt.hdr.dst = send_hdr.src;
+      send_pkt.has_data = 1'b1;
+    end else begin
+      send_pkt.hdr.opcode = (job_q[send_idx] == JOB_FWD_SHARED) ? F_DATA_S : F_DATA_M;
+      send_pkt.hdr.dst = send_hdr.req_node;
+      send_pkt.has_data = 1'b1;
+    end
+
+    // The packet layer frees an own snoop buffer after its last data packet
+    send_pkt.release_buffer = send_pkt.has_data && buf_own_q[send_idx] &&
+        !((state_q[send_idx] == JS_SEND_FIRST) && (job_q[send_idx] == JOB_FWD_SHARED) &&
+          !send_hdr.to_home);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (send_fire) begin
+      out_valid_q <= 1'b1;
+    end else if (fab_rsp_out.ready) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send_fire) begin
+      out_pkt_q <= send_pkt;
+    end
+  end
+
+  assign fab_rsp_out.valid = out_valid_q;
+  assign fab_rsp_out.pkt   = out_pkt_q;
+
+  // Served forwards end the wait of a writeback entry
+  logic [Entries-1:0] want_served;
+  logic               served_found;
+  logic [Entries-1:0] served_onehot;
+  idx_t               served_idx;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      want_served[e] = valid_q[e] && (state_q[e] == JS_SERVED);
+    end
+  end
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_served_pick (
+      .request(want_served),
+      .found  (served_found),
+      .onehot (served_onehot),
+      .index  (served_idx)
+  );
+
+  assign probe.served_valid = served_found;
+  assign probe.served_line = line_of(hdr_q[served_idx].addr);
+
+  assign err.err_valid = 1'b0;
+  assign err.err_class = ERR_POISON;
+  assign err.err_addr = '0;
+  assign err.err_detail = '0;
+  assign err.event_pulse = '0;
+
+  // ---------------------------------------------------------------------
+  // Entry update
+  // ---------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < Entries; e++) begin
+      if (!rst_n) begin
+        valid_q[e]      <= 1'b0;
+        state_q[e]      <= JS_FREE;
+        reserved_q[e]   <= 1'b0;
+        buf_own_q[e]    <= 1'b0;
+        rld_hit_q[e]    <= 1'b0;
+        inv_marked_q[e] <= 1'b0;
+        snooped_q[e]    <= 1'b0;
+        has_data_q[e]   <= 1'b0;
+        poison_q[e]     <= 1'b0;
+        retry_q[e]      <= '0;
+        delay_q[e]      <= '0;
+      end else begin
+        if (reserve_onehot[e] && lb.reserve_valid && lb.reserve_grant) begin
+          reserved_q[e] <= 1'b1;
+        end
+
+        // Open a job
+        if ((take_release || take_fwd) && (take_idx == idx_t'(e))) begin
+          valid_q[e]      <= 1'b1;
+          state_q[e]      <= JS_MARK;
+          hdr_q[e]        <= take_hdr;
+          buf_own_q[e]    <= 1'b0;
+          rld_hit_q[e]    <= 1'b0;
+          inv_marked_q[e] <= 1'b0;
+          snooped_q[e]    <= 1'b0;
+          has_data_q[e]   <= 1'b0;
+          poison_q[e]     <= 1'b0;
+          case (take_hdr.opcode)
+            F_FWD_RD_SHARED: job_q[e] <= JOB_FWD_SHARED;
+            F_FWD_RD_OWN:    job_q[e] <= JOB_FWD_OWN;
+            default:         job_q[e] <= JOB_INV;
+          endcase
+        end else if (take_recall && (free_idx == idx_t'(e))) begin
+          valid_q[e]      <= 1'b1;
+          state_q[e]      <= JS_CAT;
+          job_q[e]        <= JOB_RECALL;
+          hdr_q[e]        <= '0;
+          hdr_q[e].addr   <= recall.req_addr;
+          recall_tag_q[e] <= recall.req_tag;
+          buffer_q[e]     <= recall.req_buffer;
+          buf_own_q[e]    <= 1'b0;
+          has_data_q[e]   <= 1'b0;
+          poison_q[e]     <= 1'b0;
+        end else if (valid_q[e]) begin
+          // Directory operations
+          if (rld_fire && rld_onehot[e]) begin
+            case (state_q[e])
+              JS_MARK:   state_q[e] <= JS_MARK_WAIT;
+              JS_UPDATE: state_q[e] <= JS_UNMARK;
+              default:   state_q[e] <= (buf_own_q[e] && !has_data_q[e]) ? JS_FREE_BUF : JS_FREE;
+            endcase
+            if ((state_q[e] == JS_UNMARK) && !(buf_own_q[e] && !has_data_q[e])) begin
+              valid_q[e]   <= 1'b0;
+              buf_own_q[e] <= 1'b0;
+            end
+          end
+          if (rr_mark && (rr_idx == idx_t'(e)) && (state_q[e] == JS_MARK_WAIT)) begin
+            rld_hit_q[e] <= rld.rsp_hit || rld.rsp_unknown;
+            state_q[e]   <= JS_PROBE;
+          end
+
+          // Probe answer
+          if (probe.result_valid && (probe_owner_q == idx_t'(e)) && (state_q[e] == JS_PROBE_WAIT)) begin
+            if ((job_q[e] == JOB_INV) && (probe.result == ProbeRetry)) begin
+              state_q[e] <= JS_RETRY;
+              retry_q[e] <= '1;
+            end else if (job_q[e] == JOB_INV) begin
+              inv_marked_q[e] <= (probe.result == ProbeInvMarked);
+              if (rld_hit_q[e]) begin
+                state_q[e] <= JS_CAT;
+              end else begin
+                state_q[e] <= JS_SEND_FIRST;
+              end
+            end else if (probe.result == ProbeWriteback) begin
+              buffer_q[e]   <= probe.result_buffer;
+              has_data_q[e] <= 1'b1;
+              state_q[e]    <= JS_SEND_FIRST;
+            end else if (probe.result == ProbeParked) begin
+              state_q[e] <= JS_UNMARK;
+            end else if (probe.result == ProbeMiss) begin
+              state_q[e] <= JS_CAT;
+            end else begin
+              state_q[e] <= JS_RETRY;
+              retry_q[e] <= '1;
+            end
+          end
+          if (probe_fire && (probe_sel == idx_t'(e))) begin
+            state_q[e] <= JS_PROBE_WAIT;
+          end
+          if (state_q[e] == JS_RETRY) begin
+            retry_q[e] <= retry_q[e] - 1'b1;
+            if (retry_q[e] == '0) begin
+              state_q[e] <= JS_PROBE;
+            end
+          end
+
+          // CompAck table
+          if (cat.query_valid && cat_onehot[e]) begin
+            state_q[e] <= JS_CAT_WAIT;
+          end
+          if (cat.result_valid && (cat_owner_q == idx_t'(e)) && (state_q[e] == JS_CAT_WAIT)) begin
+            if (cat.result_busy) begin
+              state_q[e] <= JS_CAT;
+            end else begin
+              state_q[e] <= ((job_q[e] == JOB_FWD_SHARED) || (job_q[e] == JOB_FWD_OWN)) ?
+                  JS_ALLOC : JS_SNOOP;
+            end
+          end
+
+          // Snoop data buffer
+          if (alloc_onehot[e] && lb.alloc_grant) begin
+            buffer_q[e]   <= lb.alloc_id;
+            buf_own_q[e]  <= 1'b1;
+            reserved_q[e] <= 1'b0;
+            state_q[e]    <= JS_SNOOP;
+          end
+
+          // Socket snoop
+          if (snoop_fire && (snoop_sel == idx_t'(e))) begin
+            state_q[e]   <= JS_SNOOP_WAIT;
+            snooped_q[e] <= 1'b1;
+          end
+          if (sock.rsp_valid && (sock_rsp_idx == idx_t'(e)) && (state_q[e] == JS_SNOOP_WAIT)) begin
+            has_data_q[e] <= sock.rsp_has_data;
+            poison_q[e]   <= sock.rsp_poison;
+            case (job_q[e])
+              JOB_RECALL: state_q[e] <= JS_RECALL_RSP;
+              default:    state_q[e] <= JS_SEND_FIRST;
+            endcase
+          end
+
+          // Recall answered
+          if (recall_rsp_onehot[e] && recall.rsp_valid && recall.rsp_ready) begin
+            valid_q[e] <= 1'b0;
+            state_q[e] <= JS_FREE;
+          end
+
+          // Responses out
+          if (send_fire && send_onehot[e]) begin
+            if ((state_q[e] == JS_SEND_FIRST) && (job_q[e] == JOB_FWD_SHARED) && has_data_q[e] &&
+                !hdr_q[e].to_home) begin
+              state_q[e] <= JS_SEND_HOME;
+            end else if (!buf_own_q[e] && has_data_q[e] && (job_q[e] != JOB_INV)) begin
+              state_q[e] <= JS_DRAIN;
+            end else if ((job_q[e] == JOB_FWD_SHARED) ||
+                         (snooped_q[e] && ((job_q[e] == JOB_FWD_OWN) ||
+                                           ((job_q[e] == JOB_INV) && !inv_marked_q[e])))) begin
+              state_q[e] <= JS_UPDATE;
+            end else begin
+              state_q[e] <= JS_UNMARK;
+            end
+          end
+          if (served_onehot[e] && served_found) begin
+            state_q[e] <= JS_UNMARK;
+          end
+
+          // Report a forward served from a writeback entry's buffer only once
+          // the packet layer has read it, since the tracker then frees it
+          if (state_q[e] == JS_DRAIN) begin
+            delay_q[e] <= delay_q[e] + 1'b1;
+            if (delay_q[e] == DelayW'(ReadDelay)) begin
+              state_q[e] <= JS_SERVED;
+            end
+          end else begin
+            delay_q[e] <= '0;
+          end
+          if (buffer_free_onehot[e] && buffer_free_found) begin
+            valid_q[e]   <= 1'b0;
+            buf_own_q[e] <= 1'b0;
+            state_q[e]   <= JS_FREE;
+          end
+        end
+      end
+    end
+  end
+
+endmodule

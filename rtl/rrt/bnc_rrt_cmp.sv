@@ -1,0 +1,194 @@
+// Tracker completions and merged reads
+
+module bnc_rrt_cmp
+  import bnc_pkg::*;
+  import bnc_rrt_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 144,
+    parameter int unsigned IDX_W   = 8
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    // Entry state
+    input  logic           [  ENTRIES-1:0] valid_q,
+    input  entry_state_e                   state_q       [ENTRIES],
+    input  req_op_e                        op_q          [ENTRIES],
+    input  line_addr_t                     line_q        [ENTRIES],
+    input  sl_tag_t                        tag_q         [ENTRIES],
+    input  lb_id_t                         buffer_q      [ENTRIES],
+    input  logic           [  ENTRIES-1:0] own_done_q,
+    input  logic           [  ENTRIES-1:0] wl_any_q,
+    input  logic           [ WAITER_W-1:0] wl_head_q     [ENTRIES],
+    input  logic           [  ENTRIES-1:0] cmp_last,
+    input  logic           [  ENTRIES-1:0] buf_held_q,
+    input  logic           [CMP_OUT_W-1:0] cmp_out_q     [ENTRIES],
+    input  logic           [  ENTRIES-1:0] wb_cmp_q,
+    input  logic           [  ENTRIES-1:0] error_q,
+    input  logic           [  ENTRIES-1:0] final_invalid,
+    input  logic           [  ENTRIES-1:0] grant_m_q,
+    input  logic           [  ENTRIES-1:0] inv_q,
+    // A read merged into the tail entry of its line
+    input  logic                           res_merge,
+    input  logic           [ WAITER_W-1:0] waiter_pick_q,
+    input  sl_tag_t                        merge_tag,
+    input  logic                           tail_wl_any,
+    input  logic           [ WAITER_W-1:0] tail_wl_tail,
+    // Link agent
+           bnc_scmp_if.src                 cmp,
+    // Events for the entries
+    output logic                           cmp_fire,
+    output logic           [  ENTRIES-1:0] cmp_onehot,
+    output logic           [  ENTRIES-1:0] sent_vec,
+    output logic           [  WAITERS-1:0] waiter_valid_q,
+    output logic           [ WAITER_W-1:0] waiter_next_q [WAITERS]
+);
+
+  localparam int unsigned Entries = ENTRIES;
+  localparam int unsigned CmpSlotW = $clog2(CMP_SLOTS);
+
+  typedef logic [IDX_W-1:0] idx_t;
+
+  idx_t                    cmp_idx;
+
+  sl_tag_t                 waiter_tag_q     [  WAITERS];
+
+  // ---------------------------------------------------------------------
+  // Socket completions
+  // ---------------------------------------------------------------------
+
+  logic    [CMP_SLOTS-1:0] slot_valid_q;
+  sl_tag_t                 slot_tag_q       [CMP_SLOTS];
+  idx_t                    slot_idx_q       [CMP_SLOTS];
+  logic    [CMP_SLOTS-1:0] slot_free_onehot;
+  logic                    slot_free_found;
+  logic    [ CmpSlotW-1:0] slot_free_index;
+  logic    [CMP_SLOTS-1:0] slot_sent;
+  logic                    cmp_found;
+  logic                    cmp_valid_q;
+  logic                    cmp_is_owner;
+  logic    [  Entries-1:0] want_cmp;
+  logic                    cmp_data;
+  idx_t                    cmp_idx_q;
+  mesi_e                   cmp_state_q;
+
+  bnc_ffs #(
+      .N(CMP_SLOTS)
+  ) u_slot_pick (
+      .request(~slot_valid_q),
+      .found  (slot_free_found),
+      .onehot (slot_free_onehot),
+      .index  (slot_free_index)
+  );
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      want_cmp[e] = valid_q[e] &&
+          (((state_q[e] == ST_CMP) && (!own_done_q[e] || wl_any_q[e]) &&
+            !(cmp_last[e] && buf_held_q[e] && (cmp_out_q[e] != '0))) ||
+           (wb_cmp_q[e] && (state_q[e] inside {ST_EVICT, ST_WB_PUTM, ST_WB_ACK, ST_WB_SERVE, ST_WB_END})));
+    end
+  end
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_cmp_pick (
+      .request(want_cmp),
+      .found  (cmp_found),
+      .onehot (cmp_onehot),
+      .index  (cmp_idx)
+  );
+
+  assign cmp_fire = cmp_found && slot_free_found && (!cmp_valid_q || cmp.ready);
+  assign cmp_is_owner = (state_q[cmp_idx] != ST_CMP) || !own_done_q[cmp_idx];
+  assign cmp_data = (state_q[cmp_idx] == ST_CMP) && buf_held_q[cmp_idx] && !error_q[cmp_idx];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmp_valid_q <= 1'b0;
+    end else if (cmp_fire) begin
+      cmp_valid_q <= 1'b1;
+    end else if (cmp.ready) begin
+      cmp_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmp_fire) begin
+      cmp.tag          <= cmp_is_owner ? tag_q[cmp_idx] : waiter_tag_q[wl_head_q[cmp_idx]];
+      cmp.addr         <= pa_of(line_q[cmp_idx]);
+      cmp.error        <= (state_q[cmp_idx] == ST_CMP) && error_q[cmp_idx];
+      cmp.has_data     <= cmp_data;
+      cmp.buffer       <= buffer_q[cmp_idx];
+      cmp.buffer_class <= LB_CLS_RRT;
+      cmp.keep_buffer  <= cmp_data && !cmp_last[cmp_idx];
+      cmp_idx_q        <= cmp_idx;
+      if ((state_q[cmp_idx] != ST_CMP) || final_invalid[cmp_idx]) begin
+        cmp_state_q <= MESI_I;
+      end else begin
+        cmp_state_q <= grant_m_q[cmp_idx] ? MESI_M : MESI_S;
+      end
+    end
+  end
+
+  // An Inv that reaches a waiting completion turns it into a use-once grant
+  assign cmp.valid = cmp_valid_q;
+  assign cmp.state = (inv_q[cmp_idx_q] && (op_q[cmp_idx_q] == REQ_RD_SHARED)) ? MESI_I : cmp_state_q;
+
+  // Track completions until the link agent reports them sent
+  always_comb begin
+    sent_vec = '0;
+    for (int s = 0; s < CMP_SLOTS; s++) begin
+      slot_sent[s] = cmp.sent && slot_valid_q[s] && (slot_tag_q[s] == cmp.sent_tag);
+      if (slot_sent[s]) begin
+        sent_vec[slot_idx_q[s]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid_q <= '0;
+    end else begin
+      slot_valid_q <= (slot_valid_q & ~slot_sent) | (cmp_fire ? slot_free_onehot : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmp_fire) begin
+      slot_tag_q[slot_free_index] <= cmp_is_owner ? tag_q[cmp_idx] : waiter_tag_q[wl_head_q[cmp_idx]];
+      slot_idx_q[slot_free_index] <= cmp_idx;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Merged read list
+  // ---------------------------------------------------------------------
+
+  logic [WAITERS-1:0] waiter_pop;
+
+  always_comb begin
+    waiter_pop = '0;
+    if (cmp_fire && !cmp_is_owner) begin
+      waiter_pop[wl_head_q[cmp_idx]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiter_valid_q <= '0;
+    end else begin
+      waiter_valid_q <= (waiter_valid_q & ~waiter_pop) |
+          (res_merge ? (WAITERS'(1) << waiter_pick_q) : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (res_merge) begin
+      waiter_tag_q[waiter_pick_q] <= merge_tag;
+      if (tail_wl_any) begin
+        waiter_next_q[tail_wl_tail] <= waiter_pick_q;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,330 @@
+// Tracker side ports: parked release, recalls, pool and timeout
+
+module bnc_rrt_side
+  import bnc_pkg::*;
+  import bnc_rrt_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 144,
+    parameter int unsigned WB_BASE = 128,
+    parameter int unsigned IDX_W   = 8
+) (
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  node_t                                node_id,
+    // Entry state
+    input  logic                   [ENTRIES-1:0] valid_q,
+    input  entry_state_e                         state_q       [ENTRIES],
+    input  entry_kind_e                          kind_q        [ENTRIES],
+    input  logic                   [ENTRIES-1:0] park_q,
+    input  parked_t                              parked_q      [ENTRIES],
+    input  line_addr_t                           line_q        [ENTRIES],
+    input  lb_id_t                               buffer_q      [ENTRIES],
+    input  logic                   [ENTRIES-1:0] buf_held_q,
+    input  logic                   [ENTRIES-1:0] lent_q,
+    input  logic                   [ENTRIES-1:0] served_q,
+    input  logic                   [ENTRIES-1:0] is_req,
+    input  logic                   [  AGE_W-1:0] age_q         [ENTRIES],
+    input  logic                   [ENTRIES-1:0] timed_out_q,
+    input  logic                                 stock_low,
+    // Parked forwards and served forwards
+    output logic                                 release_valid,
+    input  logic                                 release_ready,
+    output fab_hdr_t                             release_hdr,
+    input  logic                                 served_valid,
+    input  line_addr_t                           served_line,
+    // Ports
+           bnc_sl_txn_if.initiator               recall,
+           bnc_lb_ctl_if.client                  lb,
+           bnc_err_if.source                     err,
+    // Events for the entries
+    output logic                                 release_fire,
+    output logic                   [ENTRIES-1:0] release_onehot,
+    output logic                   [ENTRIES-1:0] served_vec,
+    output logic                   [ENTRIES-1:0] rc_reserve_vec,
+    output logic                   [ENTRIES-1:0] rc_alloc_vec,
+    output logic                   [ENTRIES-1:0] rc_snoop_vec,
+    output logic                   [ENTRIES-1:0] rc_rsp_vec,
+    output logic                   [ENTRIES-1:0] free_vec,
+    output logic                                 stock_refill,
+    output logic                                 age_tick,
+    output logic                                 timeout_found,
+    output logic                   [ENTRIES-1:0] timeout_onehot
+);
+
+  localparam int unsigned Entries = ENTRIES;
+  localparam int unsigned WbBase = WB_BASE;
+  localparam int unsigned WbIdxW = $clog2(WB_ENTRIES);
+
+  typedef logic [IDX_W-1:0] idx_t;
+
+  logic    [Entries-1:0] want_release;
+  logic    [Entries-1:0] want_free_buffer;
+  logic    [Entries-1:0] want_rc_reserve;
+  logic    [Entries-1:0] want_rc_alloc;
+  logic    [Entries-1:0] want_rc_snoop;
+  logic    [Entries-1:0] want_timeout;
+
+  // ---------------------------------------------------------------------
+  // Parked forward release
+  // ---------------------------------------------------------------------
+
+  logic                  release_found;
+  idx_t                  release_idx;
+  logic                  release_valid_q;
+  parked_t               release_parked;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      want_release[e] = valid_q[e] && park_q[e] &&
+          ((state_q[e] == ST_RELEASE) ||
+           ((kind_q[e] == KIND_RECALL) &&
+            (state_q[e] inside {ST_WB_PUTM, ST_WB_ACK, ST_WB_SERVE, ST_WB_END})));
+    end
+  end
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_release_pick (
+      .request(want_release),
+      .found  (release_found),
+      .onehot (release_onehot),
+      .index  (release_idx)
+  );
+
+  assign release_fire   = release_found && (!release_valid_q || release_ready);
+  assign release_parked = parked_q[release_idx];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_valid_q <= 1'b0;
+    end else if (release_fire) begin
+      release_valid_q <= 1'b1;
+    end else if (release_ready) begin
+      release_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_fire) begin
+      release_hdr          <= '0;
+      release_hdr.opcode   <= release_parked.own ? F_FWD_RD_OWN : F_FWD_RD_SHARED;
+      release_hdr.dst      <= node_id;
+      release_hdr.src      <= release_parked.src;
+      release_hdr.req_node <= release_parked.req_node;
+      release_hdr.req_txn  <= release_parked.req_txn;
+      release_hdr.home_txn <= release_parked.home_txn;
+      release_hdr.to_home  <= release_parked.to_home;
+      release_hdr.addr     <= pa_of(line_q[release_idx]);
+    end
+  end
+
+  assign release_valid = release_valid_q;
+
+  // ---------------------------------------------------------------------
+  // Forwards served from writeback entries
+  // ---------------------------------------------------------------------
+
+  logic       served_valid_q;
+  line_addr_t served_line_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      served_valid_q <= 1'b0;
+    end else begin
+      served_valid_q <= served_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    served_line_q <= served_line;
+  end
+
+  always_comb begin
+    served_vec = '0;
+    for (int w = 0; w < WB_ENTRIES; w++) begin
+      served_vec[WbBase+w] = served_valid_q && valid_q[WbBase+w] &&
+          (line_q[WbBase+w] == served_line_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Recalls and pool traffic of writeback and recall entries
+  // ---------------------------------------------------------------------
+
+  logic [Entries-1:0] rc_reserve_onehot;
+  logic               rc_reserve_found;
+  // Reserve and alloc steps act on the one-hot pick
+  /* verilator lint_off UNUSEDSIGNAL */
+  idx_t               rc_reserve_idx;
+  logic [Entries-1:0] rc_alloc_onehot;
+  logic               rc_alloc_found;
+  idx_t               rc_alloc_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [Entries-1:0] rc_snoop_onehot;
+  logic               rc_snoop_found;
+  idx_t               rc_snoop_idx;
+  logic [Entries-1:0] free_onehot;
+  logic               free_found;
+  idx_t               free_idx;
+  idx_t               rc_rsp_idx;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      want_rc_reserve[e] = valid_q[e] && (state_q[e] == ST_RC_RESERVE);
+      want_rc_alloc[e] = valid_q[e] && (state_q[e] == ST_RC_ALLOC);
+      want_rc_snoop[e] = valid_q[e] && (state_q[e] == ST_RC_SNOOP);
+      want_free_buffer[e] = valid_q[e] && (state_q[e] == ST_WB_END) && buf_held_q[e] &&
+          (!lent_q[e] || served_q[e]);
+    end
+  end
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_rc_reserve_pick (
+      .request(want_rc_reserve),
+      .found  (rc_reserve_found),
+      .onehot (rc_reserve_onehot),
+      .index  (rc_reserve_idx)
+  );
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_rc_alloc_pick (
+      .request(want_rc_alloc),
+      .found  (rc_alloc_found),
+      .onehot (rc_alloc_onehot),
+      .index  (rc_alloc_idx)
+  );
+
+  logic [Entries-1:0] rc_snoop_pick_onehot;
+  logic               rc_snoop_pick_found;
+  idx_t               rc_snoop_pick_idx;
+  logic               rc_hold_q;
+  idx_t               rc_hold_idx_q;
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_rc_snoop_pick (
+      .request(want_rc_snoop),
+      .found  (rc_snoop_pick_found),
+      .onehot (rc_snoop_pick_onehot),
+      .index  (rc_snoop_pick_idx)
+  );
+
+  // Keep offering the same recall until it is taken
+  assign rc_snoop_found = rc_hold_q || rc_snoop_pick_found;
+  assign rc_snoop_idx = rc_hold_q ? rc_hold_idx_q : rc_snoop_pick_idx;
+  assign rc_snoop_onehot = rc_hold_q ? (Entries'(1) << rc_hold_idx_q) : rc_snoop_pick_onehot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rc_hold_q <= 1'b0;
+    end else begin
+      rc_hold_q <= rc_snoop_found && !recall.req_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rc_hold_idx_q <= rc_snoop_idx;
+  end
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_free_pick (
+      .request(want_free_buffer),
+      .found  (free_found),
+      .onehot (free_onehot),
+      .index  (free_idx)
+  );
+
+  // Reserve for a recall first, then refill the request stock
+  always_comb begin
+    lb.reserve_valid = 1'b0;
+    lb.reserve_class = LB_CLS_RRT;
+    if (rc_reserve_found) begin
+      lb.reserve_valid = 1'b1;
+      lb.reserve_class = LB_CLS_ISE;
+    end else if (stock_low) begin
+      lb.reserve_valid = 1'b1;
+    end
+  end
+
+  assign stock_refill = lb.reserve_valid && lb.reserve_grant && !rc_reserve_found;
+  assign rc_reserve_vec = (rc_reserve_found && lb.reserve_grant) ? rc_reserve_onehot : '0;
+
+  assign lb.alloc_valid = rc_alloc_found;
+  assign lb.alloc_class = LB_CLS_ISE;
+  assign rc_alloc_vec = (rc_alloc_found && lb.alloc_grant) ? rc_alloc_onehot : '0;
+
+  assign lb.free_valid = free_found;
+  assign lb.free_class = (kind_q[free_idx] == KIND_RECALL) ? LB_CLS_ISE : LB_CLS_RRT;
+  assign lb.free_id = buffer_q[free_idx];
+  assign free_vec = free_found ? free_onehot : '0;
+
+  assign recall.req_valid = rc_snoop_found;
+  assign recall.req_opcode = SL_SNP_INV;
+  assign recall.req_tag = sl_tag_t'(WB_TXN_BASE) + sl_tag_t'(WbIdxW'(rc_snoop_idx - idx_t'(WbBase)));
+  assign recall.req_addr = pa_of(line_q[rc_snoop_idx]);
+  assign recall.req_has_data = 1'b0;
+  assign recall.req_buffer = buffer_q[rc_snoop_idx];
+  assign rc_snoop_vec = (rc_snoop_found && recall.req_ready) ? rc_snoop_onehot : '0;
+
+  assign recall.rsp_ready = rst_n;
+  assign rc_rsp_idx = idx_t'(WbBase) + idx_t'(recall.rsp_tag - sl_tag_t'(WB_TXN_BASE));
+
+  always_comb begin
+    rc_rsp_vec = '0;
+    if (recall.rsp_valid && (recall.rsp_tag >= sl_tag_t'(WB_TXN_BASE)) &&
+        (recall.rsp_tag < sl_tag_t'(WB_TXN_BASE + WB_ENTRIES))) begin
+      rc_rsp_vec[rc_rsp_idx] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Request timeout
+  // ---------------------------------------------------------------------
+
+  logic [AGE_TICK_W-1:0] age_count_q;
+  idx_t                  timeout_idx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      age_count_q <= '0;
+    end else begin
+      age_count_q <= age_count_q + 1'b1;
+    end
+  end
+
+  assign age_tick = &age_count_q;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      want_timeout[e] = is_req[e] && (&age_q[e]) && !timed_out_q[e];
+    end
+  end
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_timeout_pick (
+      .request(want_timeout),
+      .found  (timeout_found),
+      .onehot (timeout_onehot),
+      .index  (timeout_idx)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err.err_valid <= 1'b0;
+    end else begin
+      err.err_valid <= timeout_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    err.err_class  <= ERR_TIMEOUT;
+    err.err_addr   <= pa_of(line_q[timeout_idx]);
+    err.err_detail <= APB_DATA_W'(timeout_idx);
+  end
+
+
+endmodule

@@ -1,0 +1,260 @@
+// Socket link flit packer
+
+module bnc_sla_pack
+  import bnc_pkg::*;
+  import bnc_sla_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Credits from the receive side
+    input sl_credit_t credit_in,
+    input sl_credit_t credit_return,
+
+    // Socket completions to acknowledge
+    input logic [SL_MSG_SLOTS:0] owe_valid,
+    input sl_tag_t [SL_MSG_SLOTS:0] owe_tag,
+    output logic [SLA_HT_TAGS-1:0] owed,
+
+    // Message candidates
+    input logic ht_want,
+    input sl_msg_t ht_msg,
+    input logic snoop_want,
+    input sl_msg_t snoop_msg,
+    input logic defer_want,
+    input sl_msg_t defer_msg,
+    input logic cmp_want,
+    input sl_msg_t cmp_msg,
+    input sla_source_e cmp_source,
+    output logic [SLA_CANDIDATES-1:0] placed,
+
+    // Data beat
+    input logic beat_valid,
+    input sl_dat_t beat_slot,
+    input logic beat_last,
+    input sla_source_e beat_source,
+    output logic data_send,
+
+    // Completions that have left
+    output logic rrt_sent,
+    output sl_tag_t rrt_sent_tag,
+    output logic ucm_sent,
+    output sl_tag_t ucm_sent_tag,
+
+    // Socket link, controller to socket
+    output logic sl_tx_valid,
+    output sl_flit_t sl_tx_flit
+);
+
+  localparam int unsigned SlotCountW = $clog2(SL_MSG_SLOTS + 1);
+
+  // Count the socket's credits
+  sla_credit_count_t credit_req_q;
+  sla_credit_count_t credit_snp_q;
+  sla_credit_count_t credit_rsp_q;
+  sla_credit_count_t credit_dat_q;
+  sla_credit_count_t used_req;
+  sla_credit_count_t used_snp;
+  sla_credit_count_t used_rsp;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit_req_q <= '0;
+      credit_snp_q <= '0;
+      credit_rsp_q <= '0;
+      credit_dat_q <= '0;
+    end else begin
+      credit_req_q <= credit_req_q + SLA_CREDIT_W'(credit_in.req) - used_req;
+      credit_snp_q <= credit_snp_q + SLA_CREDIT_W'(credit_in.snp) - used_snp;
+      credit_rsp_q <= credit_rsp_q + SLA_CREDIT_W'(credit_in.rsp) - used_rsp;
+      credit_dat_q <= credit_dat_q + SLA_CREDIT_W'(credit_in.dat) - SLA_CREDIT_W'(data_send);
+    end
+  end
+
+  // Pick the lowest tag that owes the socket a CompAck
+  logic [SLA_HT_TAGS-1:0] owed_q;
+  logic owed_found;
+  logic [SLA_HT_TAGS-1:0] owed_onehot;
+  logic [SLA_HT_TAG_W-1:0] owed_index;
+
+  bnc_ffs #(
+      .N(SLA_HT_TAGS)
+  ) u_owed (
+      .request(owed_q),
+      .found  (owed_found),
+      .onehot (owed_onehot),
+      .index  (owed_index)
+  );
+
+  assign owed = owed_q;
+
+  // Send one beat when the socket has data credit
+  sl_dat_t data_slot;
+
+  assign data_send = beat_valid && credit_dat_q != '0;
+  assign data_slot = data_send ? beat_slot : '0;
+
+  // The sent pulse of one source carries one tag a cycle
+  logic cmp_blocked;
+
+  assign cmp_blocked = data_send && beat_last && beat_source != SLA_SRC_NONE
+      && beat_source == cmp_source;
+
+  // Build one message per candidate
+  sl_msg_t [SLA_CANDIDATES-1:0] candidate;
+  logic [SLA_CANDIDATES-1:0] wanted;
+  sl_chan_e [SLA_CANDIDATES-1:0] channel;
+
+  always_comb begin
+    candidate = '0;
+    candidate[SLA_CAND_HT] = ht_msg;
+    candidate[SLA_CAND_SNOOP] = snoop_msg;
+    candidate[SLA_CAND_DEFER] = defer_msg;
+    candidate[SLA_CAND_CMP] = cmp_msg;
+    candidate[SLA_CAND_ACK] = '{
+        valid: 1'b1,
+        opcode: SL_COMP_ACK,
+        tag: sl_tag_t'(owed_index),
+        addr: '0,
+        state: MESI_I,
+        info: '0,
+        error: 1'b0
+    };
+    wanted = '0;
+    wanted[SLA_CAND_HT] = ht_want;
+    wanted[SLA_CAND_SNOOP] = snoop_want;
+    wanted[SLA_CAND_DEFER] = defer_want;
+    wanted[SLA_CAND_CMP] = cmp_want && !cmp_blocked;
+    wanted[SLA_CAND_ACK] = owed_found;
+    for (int index = 0; index < SLA_CANDIDATES; index++) begin
+      channel[index] = sl_chan_of(candidate[index].opcode);
+    end
+  end
+
+  // Alternate Cmp and CompAck so that neither starves the other
+  logic swap_q;
+  sla_cand_e [SLA_CANDIDATES-1:0] order;
+
+  always_comb begin
+    order[0] = SLA_CAND_HT;
+    order[1] = SLA_CAND_SNOOP;
+    order[2] = SLA_CAND_DEFER;
+    order[3] = swap_q ? SLA_CAND_ACK : SLA_CAND_CMP;
+    order[4] = swap_q ? SLA_CAND_CMP : SLA_CAND_ACK;
+  end
+
+  // Fill the slots in candidate order within the socket's credits
+  sl_msg_t [SL_MSG_SLOTS-1:0] slot;
+
+  always_comb begin
+    logic [SlotCountW-1:0] slots_used;
+    sla_credit_count_t rsp_used;
+    slot = '0;
+    placed = '0;
+    slots_used = '0;
+    rsp_used = '0;
+    used_req = '0;
+    used_snp = '0;
+    for (int rank = 0; rank < SLA_CANDIDATES; rank++) begin
+      logic fits;
+      int   index;
+      index = int'(order[rank]);
+      case (channel[index])
+        SL_CH_REQ: fits = credit_req_q != '0;
+        SL_CH_SNP: fits = credit_snp_q != '0;
+        default:   fits = rsp_used < credit_rsp_q;
+      endcase
+      if (wanted[index] && fits && slots_used < SlotCountW'(SL_MSG_SLOTS)) begin
+        slot[slots_used[1:0]] = candidate[index];
+        placed[index] = 1'b1;
+        slots_used = slots_used + 1'b1;
+        case (channel[index])
+          SL_CH_REQ: used_req = used_req + 1'b1;
+          SL_CH_SNP: used_snp = used_snp + 1'b1;
+          default:   rsp_used = rsp_used + 1'b1;
+        endcase
+      end
+    end
+    used_rsp = rsp_used;
+  end
+
+  // Track CompAcks owed to the socket
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+      swap_q <= 1'b0;
+    end else begin
+      logic [SLA_HT_TAGS-1:0] next;
+      next = owed_q & ~({SLA_HT_TAGS{placed[SLA_CAND_ACK]}} & owed_onehot);
+      for (int port = 0; port <= SL_MSG_SLOTS; port++) begin
+        if (owe_valid[port]) begin
+          next[owe_tag[port][SLA_HT_TAG_W-1:0]] = 1'b1;
+        end
+      end
+      owed_q <= next;
+      swap_q <= !swap_q;
+    end
+  end
+
+  // Output flop, with the sent pulses of the completions in it
+  sl_flit_t flit_next;
+  logic sent_rrt_next;
+  logic sent_ucm_next;
+  sl_tag_t sent_rrt_tag_next;
+  sl_tag_t sent_ucm_tag_next;
+  logic tx_valid_q;
+  sl_flit_t tx_flit_q;
+  logic rrt_sent_q;
+  logic ucm_sent_q;
+  sl_tag_t rrt_sent_tag_q;
+  sl_tag_t ucm_sent_tag_q;
+
+  always_comb begin
+    flit_next = '{msg: slot, dat: data_slot, credit: credit_return};
+    sent_rrt_next = 1'b0;
+    sent_ucm_next = 1'b0;
+    sent_rrt_tag_next = beat_slot.tag;
+    sent_ucm_tag_next = beat_slot.tag;
+    if (data_send && beat_last) begin
+      sent_rrt_next = beat_source == SLA_SRC_RRT;
+      sent_ucm_next = beat_source == SLA_SRC_UCM;
+    end
+    if (placed[SLA_CAND_CMP]) begin
+      if (cmp_source == SLA_SRC_RRT) begin
+        sent_rrt_next = 1'b1;
+        sent_rrt_tag_next = cmp_msg.tag;
+      end
+      if (cmp_source == SLA_SRC_UCM) begin
+        sent_ucm_next = 1'b1;
+        sent_ucm_tag_next = cmp_msg.tag;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tx_valid_q <= 1'b0;
+      tx_flit_q  <= '0;
+      rrt_sent_q <= 1'b0;
+      ucm_sent_q <= 1'b0;
+    end else begin
+      tx_valid_q <= (|placed) || data_send || (credit_return != '0);
+      tx_flit_q  <= flit_next;
+      rrt_sent_q <= sent_rrt_next;
+      ucm_sent_q <= sent_ucm_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rrt_sent_tag_q <= sent_rrt_tag_next;
+    ucm_sent_tag_q <= sent_ucm_tag_next;
+  end
+
+  assign sl_tx_valid = tx_valid_q;
+  assign sl_tx_flit = tx_flit_q;
+  assign rrt_sent = rrt_sent_q;
+  assign rrt_sent_tag = rrt_sent_tag_q;
+  assign ucm_sent = ucm_sent_q;
+  assign ucm_sent_tag = ucm_sent_tag_q;
+
+endmodule
