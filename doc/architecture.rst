@@ -572,7 +572,14 @@ and no search lies on a request path.
 
 The units that receive data unasked hold their own stock: the link agent 4
 buffers each of class RRT (WbMtoI) and UC (UcWr), and the packet layer up to
-8 each of class HT (PutM) and UC (UcWr).
+8 each of class HT (PutM) and UC (UcWr). The link agent returns a REQ credit only
+while each of its two stocks covers every REQ credit the socket holds and
+every write whose first beat has not arrived, so write data never waits for a
+buffer, and it returns DAT credits as soon as a beat leaves its queue. A
+packet with data may ask the packet layer to free its buffer once every
+packet taken for that buffer has been read (``release_buffer`` in
+``pkt_t``), and merged reads that share one buffer mark every completion but
+the last with ``keep_buffer``, so the link agent frees it after the last.
 
 Address map and registers
 -------------------------
@@ -604,7 +611,7 @@ Buffers and credits
      - Size
    * - ``bnc_sla``
      - Credits offered to the socket (REQ, SNP, RSP, DAT)
-     - 8, 4, 8, 8 beats
+     - 8 (at most 4 unused at the socket), 4, 8, 8 beats
    * - ``bnc_sla``
      - Request queue, REQ credit returned when a request leaves dispatch
      - 8
@@ -612,7 +619,8 @@ Buffers and credits
      - First-response queue (Defer and error completions), dispatch queue
      - 8 each
    * - ``bnc_sla``
-     - CompAck table
+     - CompAck table, each tag at most once (a completion whose tag is
+       present waits)
      - 32 entries
    * - ``bnc_sla``
      - Tag tables for the controller's own requests and snoops

@@ -321,6 +321,13 @@ offers its own credits the same way, at any time after reset, and may offer
 up to 64 per channel. The controller cannot make progress until the socket
 has offered at least one credit on each message channel and two on DAT.
 
+The controller returns a REQ credit only while it holds, for each of the two
+kinds of write (WbMtoI and UcWr), a pool buffer for every REQ credit that the
+socket holds unused and for every write whose data has not yet arrived. It
+holds four buffers of each kind, so the socket never holds more than four
+unused REQ credits, and the REQ offer rises to four only as the buffers are
+gathered after ``STATUS.ENABLED``.
+
 The socket must return RSP and DAT credits without waiting for any request
 or snoop that it has sent, because the controller sinks its completions into
 those buffers. The controller does the same for the socket.
@@ -486,7 +493,8 @@ traffic to the controller. The controller answers as follows.
 
 A refused request (see "Errors and poison") is completed at once without
 Defer: Cmp with ``error`` set and state I, or for RdShared, RdOwn, Upgrade
-and UcRd the data beats with ``error`` and ``poison`` set and state I. A
+and UcRd the data beats (one beat for UcRd) with ``error`` and ``poison``
+set and state I. A
 refused write is completed once its data has arrived.
 
 The controller sends its socket RdShared, RdOwn, WbMtoI and WbMtoS for local
@@ -1106,7 +1114,9 @@ line received poisoned from the socket or a fabric port is logged.
 
 A socket request is refused when its address matches no range, matches a
 range homed on this node, matches a range whose firewall excludes this node,
-or is coherent in an uncached range or uncached in a coherent range. A
+or is coherent in an uncached range or uncached in a coherent range.
+While the uncached unit is not built, every UcRd, UcWr and IntMsg from the
+socket is refused as well. A
 fabric request is refused at the home when its address is not homed there or
 its range's firewall excludes the sending node. The home answers a refused
 fabric request with ErrRsp, and the requester completes its socket request
@@ -1532,8 +1542,9 @@ Constants
      - 1024
      - Fabric delivery time under which the completion bound holds.
    * - Controller credits, socket REQ
-     - 8
-     - Initial offer to the socket.
+     - 4
+     - Most REQ credits the socket holds unused (see "Link credits"). The
+       controller has 8 request buffers.
    * - Controller credits, socket SNP
      - 4
      - Initial offer to the socket.
