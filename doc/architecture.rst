@@ -619,6 +619,10 @@ Buffers and credits
      - First-response queue (Defer and error completions), dispatch queue
      - 8 each
    * - ``bnc_sla``
+     - Completion input queue per tracker (RRT, UCM), whose lines count as
+       busy in the CompAck table
+     - 2 each
+   * - ``bnc_sla``
      - CompAck table, each tag at most once (a completion whose tag is
        present waits)
      - 32 entries

@@ -70,10 +70,10 @@ It excludes the RAM macros, which are listed by count.
      - 8 fakeram7_64x256
    * - ``bnc_sla``
      - defaults
-     - -272.7
-     - 2
-     - 8,938
-     - 4,320
+     - 52.5
+     - 0
+     - 9,597
+     - 4,491
      - none
    * - ``bnc_rld``
      - ``RLD_SETS=512 DIR_BANKS=1``
@@ -112,21 +112,6 @@ Failing paths
 -------------
 
 The following paths miss 1667 ps in the runs above.
-
-- ``bnc_sla``: the completion tag from the tracker (``rrt_cmp.tag``) is
-  compared with the eight held Defer tags, and the result gates the request
-  of the completion arbiter, whose grant drives ``rrt_cmp.ready`` and
-  ``ucm_cmp.ready`` in the same cycle. The path from port to port takes
-  940 ps inside the unit.
-- ``bnc_exd``: in the directory bank, the victim pointer selects the victim
-  way through a rotate, a find-first and an add, the chosen way updates the
-  row, the busy-mark table check decides whether the update is blocked, and
-  the removed marks of the result are counted into ``mod_removed_q``. The
-  count alone takes about 500 ps of the path.
-- ``bnc_exd`` at 8192 sets: the chip enable of the 23 macros of each bank
-  comes from ``wr_valid_q`` through two gates, the last of which drives all
-  23 macros. The enable reaches those two gates after 392 ps, and the rest
-  of the path is the unbuffered fanout.
 
 The remote-line directory shares the bank pipeline, but it keeps its busy
 marks in the RAM, so it has no mark count on this path and passes.

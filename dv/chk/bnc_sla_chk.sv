@@ -131,6 +131,17 @@ module bnc_sla_chk
     input sl_tag_t [SL_MSG_SLOTS-1:0] ack_tag,
     input logic ise_fire,
     input pa_t ise_addr,
+    input logic [SLA_CAT_WAITS-1:0] cat_wait_valid,
+    input line_addr_t [SLA_CAT_WAITS-1:0] cat_wait_line,
+
+    // Flit packer
+    input logic [SLA_CANDIDATES-1:0] pack_wanted,
+    input logic [SLA_CANDIDATES-1:0] pack_placed,
+    input sl_chan_e [SLA_CANDIDATES-1:0] pack_channel,
+    input sl_msg_t [SL_MSG_SLOTS-1:0] pack_slot,
+    input logic [SLA_HT_TAGS-1:0] owed,
+    input logic held_ack_valid,
+    input logic [SLA_HT_TAG_W-1:0] held_ack_index,
 
     // Error reports waiting
     input logic [2:0] err_arrive,
@@ -402,6 +413,68 @@ module bnc_sla_chk
   snoop_after_ack_a :
   assert property (@(posedge clk) disable iff (!rst_n) ise_fire |-> !snoop_hits_table);
 
+  // Nor to a line whose completion the tracker has handed over and which
+  // still waits in an input queue
+  logic snoop_hits_queue;
+
+  always_comb begin
+    snoop_hits_queue = 1'b0;
+    for (int index = 0; index < SLA_CAT_WAITS; index++) begin
+      if (cat_wait_valid[index] && cat_wait_line[index] == line_of(ise_addr)) begin
+        snoop_hits_queue = 1'b1;
+      end
+    end
+  end
+
+  snoop_after_queue_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ise_fire |-> !snoop_hits_queue);
+
+  // The held CompAck has left the owed tags, so no tag is sent twice, and a
+  // CompAck is held whenever one is owed
+  ack_held_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n) held_ack_valid |-> !owed[held_ack_index]);
+  ack_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) owed != '0 |=> held_ack_valid);
+
+  // Slots fill from the first with no gap, one per placed candidate
+  logic [SL_MSG_SLOTS-1:0] slot_used;
+  int slot_count;
+  int placed_count;
+
+  always_comb begin
+    for (int index = 0; index < SL_MSG_SLOTS; index++) begin
+      slot_used[index] = pack_slot[index].valid;
+    end
+    slot_count   = $countones(slot_used);
+    placed_count = $countones(pack_placed);
+  end
+
+  slot_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_count == placed_count);
+  slot_packed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ((slot_used + 1'b1) & slot_used) == '0);
+  placed_wanted_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (pack_placed & ~pack_wanted) == '0);
+
+  // A wanted candidate is left out only when the slots are full or its
+  // channel has no credit left after this flit
+  for (genvar index = 0; index < SLA_CANDIDATES; index++) begin : g_cand
+    logic credit_left;
+
+    always_comb begin
+      case (pack_channel[index])
+        SL_CH_REQ: credit_left = used_req < credit_req;
+        SL_CH_SNP: credit_left = used_snp < credit_snp;
+        default:   credit_left = used_rsp < credit_rsp;
+      endcase
+    end
+
+    left_out_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pack_wanted[index] && !pack_placed[index]
+        |-> placed_count == SL_MSG_SLOTS || !credit_left);
+  end
+
   // Every error is counted: none arrives on a full count
   for (genvar e = 0; e < 3; e++) begin : g_err
     err_not_lost_a :
@@ -526,6 +599,15 @@ bind bnc_sla bnc_sla_chk u_bnc_sla_chk (
     .ack_tag          (ack_tag),
     .ise_fire         (ise_req_fire),
     .ise_addr         (ise_sock.req_addr),
+    .cat_wait_valid   (cat_wait_valid),
+    .cat_wait_line    (cat_wait_line),
+    .pack_wanted      (u_tx.u_pack.wanted),
+    .pack_placed      (u_tx.u_pack.placed),
+    .pack_channel     (u_tx.u_pack.channel),
+    .pack_slot        (u_tx.u_pack.slot),
+    .owed             (u_tx.u_pack.owed_q),
+    .held_ack_valid   (u_tx.u_pack.ack_valid_q),
+    .held_ack_index   (u_tx.u_pack.ack_index_q),
     .err_arrive       (u_req.err_arrive),
     .err_taken        (u_req.err_pick ? u_req.err_grant : '0),
     .err_count        (u_req.err_count_q)

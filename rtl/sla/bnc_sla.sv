@@ -88,6 +88,19 @@ module bnc_sla
   sla_cmp_t rrt_data;
   sla_cmp_t ucm_data;
 
+  // Completion input queues
+  localparam int InRrt = 0;
+  localparam int InUcm = 1;
+  localparam int InSlotW = $clog2(SLA_CMP_IN_DEPTH);
+  logic [SLA_CMP_INPUTS-1:0] in_valid;
+  logic [SLA_CMP_INPUTS-1:0] in_ready;
+  sla_cmp_in_t [SLA_CMP_INPUTS-1:0] in_entry;
+  logic [SLA_CMP_INPUTS-1:0] in_head_valid;
+  logic [SLA_CMP_INPUTS-1:0] in_head_ready;
+  sla_cmp_in_t [SLA_CMP_INPUTS-1:0] in_head;
+  logic [SLA_CAT_WAITS-1:0] cat_wait_valid;
+  line_addr_t [SLA_CAT_WAITS-1:0] cat_wait_line;
+
   assign ht_req_fire  = ht_sock.req_valid && ht_sock.req_ready;
   assign ise_req_fire = ise_sock.req_valid && ise_sock.req_ready;
 
@@ -179,8 +192,8 @@ module bnc_sla
       .first_valid (first_valid),
       .first_data  (first_data),
       .first_pop   (first_pop),
-      .rrt_cmp_tag (rrt_cmp.tag),
-      .ucm_cmp_tag (ucm_cmp.tag),
+      .rrt_cmp_tag (in_head[InRrt].cmp.tag),
+      .ucm_cmp_tag (in_head[InUcm].cmp.tag),
       .rrt_cmp_held(rrt_cmp_held),
       .ucm_cmp_held(ucm_cmp_held),
       .werr_valid  (werr_valid),
@@ -221,6 +234,81 @@ module bnc_sla
           free: ucm_cmp.has_data,
           source: SLA_SRC_UCM
       };
+
+  assign in_valid[InRrt] = rrt_cmp.valid;
+  assign in_valid[InUcm] = ucm_cmp.valid;
+  assign rrt_cmp.ready = in_ready[InRrt];
+  assign ucm_cmp.ready = in_ready[InUcm];
+  assign in_entry[InRrt] = '{cmp: rrt_data, addr: rrt_cmp.addr};
+  assign in_entry[InUcm] = '{cmp: ucm_data, addr: ucm_cmp.addr};
+
+  // Queue tracker completions ahead of the Defer and tag checks. The ready
+  // to the tracker is then a flop, and the checks see only the queue head.
+  for (genvar source = 0; source < SLA_CMP_INPUTS; source++) begin : g_cmp_in
+    // Pushes wait for ready, so the fill level is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [$clog2(SLA_CMP_IN_DEPTH+1)-1:0] count;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic push;
+    logic pop;
+    logic [SLA_CMP_IN_DEPTH-1:0] line_valid_q;
+    line_addr_t [SLA_CMP_IN_DEPTH-1:0] line_q;
+    logic [InSlotW-1:0] write_slot_q;
+    logic [InSlotW-1:0] read_slot_q;
+    line_addr_t arrive_line;
+
+    bnc_fifo #(
+        .WIDTH($bits(sla_cmp_in_t)),
+        .DEPTH(SLA_CMP_IN_DEPTH)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (in_valid[source]),
+        .in_ready (in_ready[source]),
+        .in_data  (in_entry[source]),
+        .out_valid(in_head_valid[source]),
+        .out_ready(in_head_ready[source]),
+        .out_data (in_head[source]),
+        .count    (count)
+    );
+
+    assign push = in_valid[source] && in_ready[source];
+    assign pop = in_head_valid[source] && in_head_ready[source];
+    assign arrive_line = line_of(in_entry[source].addr);
+
+    // Shadow the queued lines, because a completion the tracker has handed
+    // over must keep its line busy for the snoop engine until it is in the table
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        line_valid_q <= '0;
+        write_slot_q <= '0;
+        read_slot_q  <= '0;
+      end else begin
+        if (pop) begin
+          line_valid_q[read_slot_q] <= 1'b0;
+          read_slot_q <= read_slot_q + 1'b1;
+        end
+        if (push) begin
+          line_valid_q[write_slot_q] <= 1'b1;
+          write_slot_q <= write_slot_q + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (push) begin
+        line_q[write_slot_q] <= arrive_line;
+      end
+    end
+
+    // Report the queued lines and the one arriving
+    for (genvar slot = 0; slot < SLA_CMP_IN_DEPTH; slot++) begin : g_slot
+      assign cat_wait_valid[source*(SLA_CMP_IN_DEPTH+1)+slot] = line_valid_q[slot];
+      assign cat_wait_line[source*(SLA_CMP_IN_DEPTH+1)+slot]  = line_q[slot];
+    end
+    assign cat_wait_valid[source*(SLA_CMP_IN_DEPTH+1)+SLA_CMP_IN_DEPTH] = push;
+    assign cat_wait_line[source*(SLA_CMP_IN_DEPTH+1)+SLA_CMP_IN_DEPTH]  = arrive_line;
+  end
 
   // Home tracker requests and snoop answers
   assign ht_req = '{
@@ -265,16 +353,16 @@ module bnc_sla
       .werr_data       (werr_data),
       .werr_addr       (werr_addr),
       .werr_ready      (werr_ready),
-      .rrt_valid       (rrt_cmp.valid),
-      .rrt_ready       (rrt_cmp.ready),
-      .rrt_data        (rrt_data),
-      .rrt_addr        (rrt_cmp.addr),
+      .rrt_valid       (in_head_valid[InRrt]),
+      .rrt_ready       (in_head_ready[InRrt]),
+      .rrt_data        (in_head[InRrt].cmp),
+      .rrt_addr        (in_head[InRrt].addr),
       .rrt_sent        (rrt_cmp.sent),
       .rrt_sent_tag    (rrt_cmp.sent_tag),
-      .ucm_valid       (ucm_cmp.valid),
-      .ucm_ready       (ucm_cmp.ready),
-      .ucm_data        (ucm_data),
-      .ucm_addr        (ucm_cmp.addr),
+      .ucm_valid       (in_head_valid[InUcm]),
+      .ucm_ready       (in_head_ready[InUcm]),
+      .ucm_data        (in_head[InUcm].cmp),
+      .ucm_addr        (in_head[InUcm].addr),
       .ucm_sent        (ucm_cmp.sent),
       .ucm_sent_tag    (ucm_cmp.sent_tag),
       .cat_insert_valid(cat_insert_valid),
@@ -313,10 +401,13 @@ module bnc_sla
 
   bnc_sla_cat #(
       .ENTRIES(SLA_CAT_ENTRIES),
-      .PROBES (SLA_CMP_SOURCES)
+      .PROBES (SLA_CMP_SOURCES),
+      .WAITS  (SLA_CAT_WAITS)
   ) u_cat (
       .clk         (clk),
       .rst_n       (rst_n),
+      .wait_valid  (cat_wait_valid),
+      .wait_line   (cat_wait_line),
       .insert_valid(cat_insert_valid),
       .insert_tag  (cat_insert_tag),
       .insert_line (cat_insert_line),

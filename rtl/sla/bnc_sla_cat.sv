@@ -4,10 +4,15 @@ module bnc_sla_cat
   import bnc_pkg::*;
 #(
     parameter int ENTRIES = 32,
-    parameter int PROBES  = 4
+    parameter int PROBES  = 4,
+    parameter int WAITS   = 6
 ) (
     input logic clk,
     input logic rst_n,
+
+    // Completions accepted from the trackers but not yet inserted
+    input logic [WAITS-1:0] wait_valid,
+    input line_addr_t [WAITS-1:0] wait_line,
 
     // Completion sent to the socket
     input logic insert_valid,
@@ -37,6 +42,7 @@ module bnc_sla_cat
   logic [ENTRIES-1:0] free_onehot;
   logic [IndexW-1:0] free_index;
   logic [ENTRIES-1:0] line_match;
+  logic [WAITS-1:0] wait_match;
   logic busy;
   logic result_valid_q;
   logic result_busy_q;
@@ -93,12 +99,16 @@ module bnc_sla_cat
     end
   end
 
-  // Answer a query in the next cycle. An insert in the query cycle counts.
+  // Answer a query in the next cycle. An insert in the query cycle counts,
+  // and so does a completion still queued ahead of the table.
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       line_match[entry] = valid_q[entry] && (line_q[entry] == cat.query_line);
     end
-    busy = (|line_match) || (insert_valid && insert_line == cat.query_line);
+    for (int index = 0; index < WAITS; index++) begin
+      wait_match[index] = wait_valid[index] && (wait_line[index] == cat.query_line);
+    end
+    busy = (|line_match) || (|wait_match) || (insert_valid && insert_line == cat.query_line);
   end
 
   always_ff @(posedge clk) begin

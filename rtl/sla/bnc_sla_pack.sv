@@ -71,8 +71,15 @@ module bnc_sla_pack
     end
   end
 
-  // Pick the lowest tag that owes the socket a CompAck
+  // Hold the next CompAck in a register, picked a cycle ahead as the lowest
+  // owed tag, so the slot fill never waits on the search of the owed tags.
+  // A held tag leaves the owed vector, so the search needs no mask.
   logic [SLA_HT_TAGS-1:0] owed_q;
+  logic ack_valid_q;
+  logic [SLA_HT_TAG_W-1:0] ack_index_q;
+  logic [SLA_HT_TAGS-1:0] ack_onehot;
+  logic ack_take;
+  logic ack_load;
   logic owed_found;
   logic [SLA_HT_TAGS-1:0] owed_onehot;
   logic [SLA_HT_TAG_W-1:0] owed_index;
@@ -86,7 +93,9 @@ module bnc_sla_pack
       .index  (owed_index)
   );
 
-  assign owed = owed_q;
+  // Report the held tag as owed too
+  assign ack_onehot = ack_valid_q ? (SLA_HT_TAGS'(1) << ack_index_q) : '0;
+  assign owed = owed_q | ack_onehot;
 
   // Send one beat when the socket has data credit
   sl_dat_t data_slot;
@@ -114,7 +123,7 @@ module bnc_sla_pack
     candidate[SLA_CAND_ACK] = '{
         valid: 1'b1,
         opcode: SL_COMP_ACK,
-        tag: sl_tag_t'(owed_index),
+        tag: sl_tag_t'(ack_index_q),
         addr: '0,
         state: MESI_I,
         info: '0,
@@ -125,7 +134,7 @@ module bnc_sla_pack
     wanted[SLA_CAND_SNOOP] = snoop_want;
     wanted[SLA_CAND_DEFER] = defer_want;
     wanted[SLA_CAND_CMP] = cmp_want && !cmp_blocked;
-    wanted[SLA_CAND_ACK] = owed_found;
+    wanted[SLA_CAND_ACK] = ack_valid_q;
     for (int index = 0; index < SLA_CANDIDATES; index++) begin
       channel[index] = sl_chan_of(candidate[index].opcode);
     end
@@ -143,49 +152,99 @@ module bnc_sla_pack
     order[4] = swap_q ? SLA_CAND_CMP : SLA_CAND_ACK;
   end
 
-  // Fill the slots in candidate order within the socket's credits
+  // Fill the slots in candidate order within the socket's credits. Each
+  // rank counts the wanted candidates ahead of it in parallel, instead of
+  // walking the ranks one after another.
+  sl_msg_t [SLA_CANDIDATES-1:0] ranked;
+  logic [SLA_CANDIDATES-1:0] ranked_want;
+  sl_chan_e [SLA_CANDIDATES-1:0] ranked_channel;
+  logic [SLA_CANDIDATES-1:0] fits;
+  logic [SLA_CANDIDATES-1:0] take;
+  logic [SLA_CANDIDATES-1:0][SlotCountW-1:0] position;
   sl_msg_t [SL_MSG_SLOTS-1:0] slot;
 
+  // Order the candidates by rank
   always_comb begin
-    logic [SlotCountW-1:0] slots_used;
-    sla_credit_count_t rsp_used;
-    slot = '0;
-    placed = '0;
-    slots_used = '0;
-    rsp_used = '0;
-    used_req = '0;
-    used_snp = '0;
     for (int rank = 0; rank < SLA_CANDIDATES; rank++) begin
-      logic fits;
-      int   index;
-      index = int'(order[rank]);
-      case (channel[index])
-        SL_CH_REQ: fits = credit_req_q != '0;
-        SL_CH_SNP: fits = credit_snp_q != '0;
-        default:   fits = rsp_used < credit_rsp_q;
-      endcase
-      if (wanted[index] && fits && slots_used < SlotCountW'(SL_MSG_SLOTS)) begin
-        slot[slots_used[1:0]] = candidate[index];
-        placed[index] = 1'b1;
-        slots_used = slots_used + 1'b1;
-        case (channel[index])
-          SL_CH_REQ: used_req = used_req + 1'b1;
-          SL_CH_SNP: used_snp = used_snp + 1'b1;
-          default:   rsp_used = rsp_used + 1'b1;
-        endcase
-      end
+      ranked[rank] = candidate[order[rank]];
+      ranked_want[rank] = wanted[order[rank]];
+      ranked_channel[rank] = channel[order[rank]];
     end
-    used_rsp = rsp_used;
   end
 
-  // Track CompAcks owed to the socket
+  // Count the wanted candidates of the same channel ahead of each rank
+  always_comb begin
+    for (int rank = 0; rank < SLA_CANDIDATES; rank++) begin
+      sla_credit_count_t ahead;
+      ahead = '0;
+      for (int earlier = 0; earlier < rank; earlier++) begin
+        ahead = ahead + SLA_CREDIT_W'(ranked_want[earlier]
+            && ranked_channel[earlier] == ranked_channel[rank]);
+      end
+      case (ranked_channel[rank])
+        SL_CH_REQ: fits[rank] = ranked_want[rank] && ahead < credit_req_q;
+        SL_CH_SNP: fits[rank] = ranked_want[rank] && ahead < credit_snp_q;
+        default:   fits[rank] = ranked_want[rank] && ahead < credit_rsp_q;
+      endcase
+    end
+  end
+
+  // Count the fitting candidates ahead of each rank to give its slot
+  always_comb begin
+    for (int rank = 0; rank < SLA_CANDIDATES; rank++) begin
+      position[rank] = '0;
+      for (int earlier = 0; earlier < rank; earlier++) begin
+        position[rank] = position[rank] + SlotCountW'(fits[earlier]);
+      end
+      take[rank] = fits[rank] && position[rank] < SlotCountW'(SL_MSG_SLOTS);
+    end
+  end
+
+  // Steer each placed candidate to its slot
+  always_comb begin
+    slot = '0;
+    for (int index = 0; index < SL_MSG_SLOTS; index++) begin
+      for (int rank = 0; rank < SLA_CANDIDATES; rank++) begin
+        if (take[rank] && position[rank] == SlotCountW'(index)) begin
+          slot[index] = slot[index] | ranked[rank];
+        end
+      end
+    end
+  end
+
+  // Report the placed candidates and the credits they use
+  always_comb begin
+    placed   = '0;
+    used_req = '0;
+    used_snp = '0;
+    used_rsp = '0;
+    for (int rank = 0; rank < SLA_CANDIDATES; rank++) begin
+      placed[order[rank]] = take[rank];
+      case (ranked_channel[rank])
+        SL_CH_REQ: used_req = used_req + SLA_CREDIT_W'(take[rank]);
+        SL_CH_SNP: used_snp = used_snp + SLA_CREDIT_W'(take[rank]);
+        default:   used_rsp = used_rsp + SLA_CREDIT_W'(take[rank]);
+      endcase
+    end
+  end
+
+  // Track CompAcks owed to the socket, and refill the held one once it is sent
+  assign ack_take = placed[SLA_CAND_ACK];
+  assign ack_load = !ack_valid_q || ack_take;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      owed_q <= '0;
-      swap_q <= 1'b0;
+      owed_q      <= '0;
+      swap_q      <= 1'b0;
+      ack_valid_q <= 1'b0;
+      ack_index_q <= '0;
     end else begin
       logic [SLA_HT_TAGS-1:0] next;
-      next = owed_q & ~({SLA_HT_TAGS{placed[SLA_CAND_ACK]}} & owed_onehot);
+      if (ack_load) begin
+        ack_valid_q <= owed_found;
+        ack_index_q <= owed_index;
+      end
+      next = owed_q & ~({SLA_HT_TAGS{ack_load}} & owed_onehot);
       for (int port = 0; port <= SL_MSG_SLOTS; port++) begin
         if (owe_valid[port]) begin
           next[owe_tag[port][SLA_HT_TAG_W-1:0]] = 1'b1;

@@ -24,6 +24,11 @@ package bnc_sla_pkg;
   localparam int unsigned SLA_CAT_ENTRIES = 32;
   localparam int unsigned SLA_CMP_SOURCES = 4;
 
+  // Tracker completions queued at the input, so that the ready is a flop
+  localparam int unsigned SLA_CMP_INPUTS = 2;
+  localparam int unsigned SLA_CMP_IN_DEPTH = 2;
+  localparam int unsigned SLA_CAT_WAITS = SLA_CMP_INPUTS * (SLA_CMP_IN_DEPTH + 1);
+
   // Tags of the controller's own transactions
   localparam int unsigned SLA_HT_TAGS = HT_ENTRIES + EVICT_MAX_ENTRIES;
   localparam int unsigned SLA_HT_TAG_W = $clog2(SLA_HT_TAGS);
@@ -114,6 +119,12 @@ package bnc_sla_pkg;
     logic free;
     sla_source_e source;
   } sla_cmp_t;
+
+  // Tracker completion waiting at the input, with its address
+  typedef struct packed {
+    sla_cmp_t cmp;
+    pa_t addr;
+  } sla_cmp_in_t;
 
   // Line to send in the data slot
   typedef struct packed {

@@ -257,7 +257,6 @@ module bnc_sla_tx
   /* verilator lint_on UNUSEDSIGNAL */
   logic ht_in_ready;
   logic ht_push;
-  logic ht_req_ok;
   logic ht_valid;
   logic ht_pop;
   sla_ht_t ht_head;
@@ -266,21 +265,18 @@ module bnc_sla_tx
   logic [HtCountW-1:0] ht_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Hold a request whose tag still owes the socket a CompAck
-  assign ht_req_ok = ht_req_valid && !owed[ht_req.tag[SLA_HT_TAG_W-1:0]];
-
   bnc_rr_arb #(
       .N(2)
   ) u_ht_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    ({ht_answer_valid, ht_req_ok}),
+      .request    ({ht_answer_valid, ht_req_valid}),
       .accept     (ht_push),
       .grant      (ht_grant),
       .grant_index(ht_grant_index)
   );
 
-  assign ht_push = ht_in_ready && (ht_req_ok || ht_answer_valid);
+  assign ht_push = ht_in_ready && (ht_req_valid || ht_answer_valid);
   assign ht_req_ready = ht_in_ready && ht_grant[0];
   assign ht_answer_ready = ht_in_ready && ht_grant[1];
 
@@ -312,9 +308,15 @@ module bnc_sla_tx
   /* verilator lint_on UNUSEDSIGNAL */
   logic ht_message;
   logic ht_data_only;
+  logic ht_head_owed;
 
+  // Hold a request whose tag still owes the socket a CompAck at the head of
+  // the stream, so the check sees a flop and not the tracker's port. The
+  // CompAck never waits on the stream, so the answers behind it wait only
+  // until it has been sent.
+  assign ht_head_owed = !ht_head.answer && owed[ht_head.tag[SLA_HT_TAG_W-1:0]];
   assign ht_message = ht_valid && !(ht_head.answer && ht_head.has_data)
-      && (!ht_head.has_data || ht_job_in_ready);
+      && (!ht_head.has_data || ht_job_in_ready) && !ht_head_owed;
   assign ht_data_only = ht_valid && ht_head.answer && ht_head.has_data;
   assign ht_pop = placed[SLA_CAND_HT] || (ht_data_only && ht_job_in_ready);
   assign ht_job_push = ht_pop && ht_head.has_data;

@@ -226,6 +226,7 @@ string directed_cases[] = '{
     "sla_deferred_data",
     "sla_defer_order",
     "sla_compack",
+    "sla_compack_queued",
     "sla_ht_writeback",
     "sla_snoop",
     "sla_socket_snoop",
@@ -457,6 +458,34 @@ task automatic run_case(input string name);
       if (!cat.result_valid || cat.result_busy) fail("line still busy after its CompAck");
       $display("  line free after CompAck");
       drain("compack");
+    end
+
+    "sla_compack_queued": begin
+      pa_t addr;
+      bit  busy;
+
+      // Hold the Defer back, so that the completion the tracker hands over
+      // waits inside the link agent, and ask the table about its line
+      hold_rsp_credit = 1;
+      start(31);
+      addr = region_addr(RegionRemote, 83);
+      sock_send_request(SL_RD_SHARED, addr, tag);
+      last_progress = cycle;
+      while (rrt_sent_wait.size() == 0) begin
+        @(posedge clk);
+        if (cycle - last_progress > 200) fail("tracker completion never accepted");
+      end
+      wait_cycles(5);
+      if (completions != 0) fail("deferred response sent ahead of its Defer");
+      cat_busy(line_of(addr), busy);
+      if (!busy) fail("line not busy while its accepted completion waits");
+      $display("  line busy while its completion waits in the link agent");
+      hold_rsp_credit = 0;
+      drain("compack queued");
+      wait_cycles(120);
+      cat_busy(line_of(addr), busy);
+      if (busy) fail("line still busy after its CompAck");
+      $display("  line free after CompAck");
     end
 
     "sla_ht_writeback": begin
