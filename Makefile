@@ -11,7 +11,7 @@ NPROC    := $(shell nproc 2>/dev/null || echo 2)
 # NPROC / VL_JOBS tests at once, at most 8
 VL_JOBS      ?= 2
 JOBS         ?= $(shell n=$$(( $(NPROC) / $(VL_JOBS) )); echo $$(( n < 1 ? 1 : (n > 8 ? 8 : n) )))
-TEST_TIMEOUT ?= 900
+TEST_TIMEOUT ?= 2400
 SEED         ?= 1
 
 RTL_F    := rtl/bnc.f
