@@ -103,15 +103,38 @@ It excludes the RAM macros, which are listed by count.
      - 24,467
      - 8,143
      - 92 fakeram7_2048x39
+   * - ``bnc_ht``
+     - defaults
+     - -1624.8
+     - 21,163
+     - not recorded
+     - not recorded
+     - none
 
 At ``LB_ENTRIES=64`` each data bank of the line buffer pool holds exactly
 4,096 bits, so the RAM wrapper builds it from flip-flops. That is why the
 small pool is larger than the full-size one.
 
+``bnc_rrt`` and ``bnc_ise`` have not been synthesized on their own yet.
+
 Failing paths
 -------------
 
 The following paths miss 1667 ps in the runs above.
+
+- ``bnc_exd`` at 8192 sets and four banks: one gate drives the chip enable of
+  all 23 macros of a bank. The logic before it takes 392 ps and the rest is
+  unbuffered fanout, which the layout flow buffers. The -93.3 ps register
+  path of the same run went from the victim pointer through the row update
+  to the count of removed busy marks. That count now sits a stage later;
+  the run has not been repeated since.
+- ``bnc_ht``: picking one of its 64 entries and eviction buffer entries and
+  reading that entry's fields out in the same cycle, and deciding in the
+  cycle of the directory answer, give paths of up to about 3.3 ns. An
+  attempt that registered every pick and the directory answer reached
+  -394.6 ps with 9 failing end points, but it added three cycles to the home
+  tracker's share of the home path, which would put the home path over its
+  16 cycles, so it is not part of the design.
 
 The remote-line directory shares the bank pipeline, but it keeps its busy
 marks in the RAM, so it has no mark count on this path and passes.
