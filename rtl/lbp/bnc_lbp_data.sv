@@ -44,7 +44,8 @@ module bnc_lbp_data
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [ID_W+BEAT_IDX_W-1:0] slot_t;
 
-  // Each helper takes only its own bits of the buffer ID
+  // Each helper takes only its own bits of the buffer ID, and a small pool
+  // uses fewer ID bits than the type holds
   // verilator lint_off UNUSEDSIGNAL
   function automatic bank_t bank_of(input lb_id_t id, input logic [BEAT_IDX_W-1:0] beat);
     return {id[BANK_ID_BITS-1:0], beat};
@@ -53,11 +54,11 @@ module bnc_lbp_data
   function automatic row_t row_of(input lb_id_t id);
     return id[ID_W-1:BANK_ID_BITS];
   endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   function automatic slot_t slot_of(input lb_id_t id, input logic [BEAT_IDX_W-1:0] beat);
     return {id[ID_W-1:0], beat};
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // Write queues keep their entries visible for the read-after-write check
   logic [WRITERS-1:0][QUEUE_DEPTH-1:0] wq_valid;
