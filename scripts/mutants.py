@@ -20,6 +20,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = Path("dv/mutants.tsv")
+KNOWN_SURVIVORS = Path("dv/known_survivors.txt")
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "due", "waiver"]
 TITLE = "# Deliberate test bugs, one RTL line each, applied only to copies under build/mutants/"
 SEED_TEXT = "barrage-nc mutants"
@@ -273,15 +274,32 @@ def run(arguments):
             print(f"mutants: baseline {test} does not pass, see {log_file}")
             return 1
 
+    # Survivors still waiting for a test are listed with a reason, like known
+    # failing tests, and reported without failing the run
+    known = {}
+    if KNOWN_SURVIVORS.exists():
+        for line in KNOWN_SURVIVORS.read_text().splitlines():
+            if not line.strip() or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            if not reason.strip():
+                print(f"mutants: {KNOWN_SURVIVORS} lists {name} without a reason")
+                return 1
+            known[name] = reason.strip()
+
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         jobs = [pool.submit(run_row, row, arguments.timeout) for row in due]
         for job in concurrent.futures.as_completed(jobs):
             row, outcome, detail = job.result()
             note = ""
+            if outcome == "killed" and row["id"] in known:
+                note = ", listed as a known survivor but now killed"
             if outcome != "killed":
                 if row["waiver"]:
                     note = f", waived: {row['waiver']}"
+                elif outcome == "survived" and row["id"] in known:
+                    note = f", known survivor: {known[row['id']]}"
                 else:
                     failures += 1
             print(f"{row['id']} {outcome} {row['file']}:{row['line']} {row['operator']} by {row['test']} "
