@@ -34,7 +34,7 @@ CELL_SETS := bnc_ffs:N=1 bnc_ffs:N=37 bnc_rr_arb:N=1 bnc_rr_arb:N=5 \
              bnc_crc32c:DATA_W=256 bnc_sp_ram:DEPTH=64,WIDTH=64 bnc_sp_ram:DEPTH=8192,WIDTH=960 \
              bnc_sp_ram:DEPTH=512,WIDTH=960 bnc_sp_ram:DEPTH=300,WIDTH=40 bnc_sp_ram:DEPTH=64,WIDTH=512
 
-.PHONY: help lint test elab model mutants list-tests FORCE
+.PHONY: help lint test test-long elab model mutants list-tests FORCE
 .PRECIOUS: $(TEST_OUT)/%.result
 
 help:
@@ -66,6 +66,7 @@ help:
 # ---------------------------------------------------------------------------
 
 TESTS :=
+LONG_TESTS :=
 BNC_TEST_DIR = $(TEST_OUT)/$*
 BNC_VFLAGS   = --binary --timing --assert -Wall -Wno-fatal -j $(VL_JOBS) --x-assign unique --x-initial unique \
                $(WAIVERS) -f $(RTL_F) -f $(CHK_F)
@@ -96,6 +97,10 @@ test:
 	@echo "running $(words $(TESTS)) tests, $(JOBS) at a time, logs in $(TEST_OUT)"
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(RESULTS) || true
 	@scripts/run_test.sh --summary $(TEST_OUT) dv/known_fail.txt $(TESTS)
+
+# Tests whose builds are too long for every run
+test-long:
+	@$(MAKE) --no-print-directory test TESTS="$(LONG_TESTS)"
 
 list-tests:
 	@printf '%s\n' $(TESTS)

@@ -479,7 +479,9 @@ and ``EVICT_ENTRIES`` 8. The wide set is ``NUM_NODES`` 32 with 512 sets and
 one bank, for the tests whose fabric-side node models raise the node count
 past four (``top_vector_skip_home``, ``top_vector_upgrade``,
 ``top_overflow_inv`` and ``top_decode_fabric``). The full set uses every
-default and runs ``top_random_full`` and ``top_throughput``. The unit tests
+default and runs ``top_random_full`` and ``top_throughput``. The wide and full builds take tens of
+minutes, so their tests run under ``make test-long``, outside ``make test``
+and CI. The unit tests
 of the directory bank and the RRT also run at the top of each range
 (``EXD_SETS`` 8192, ``RRT_ENTRIES`` 128). Lint covers every shipped
 parameter set.

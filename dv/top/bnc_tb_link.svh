@@ -41,6 +41,10 @@ class tb_fab_link;
   // Error injection
   tb_corrupt_e corrupt_kind[$];
   int corrupt_skip[$];
+  // Freeze the ack field, and corrupt the next flit that carries a nak
+  bit ack_hold;
+  seq_t held_ack;
+  bit corrupt_nak;
 
   // Statistics
   longint unsigned sent_new;
@@ -50,6 +54,7 @@ class tb_fab_link;
   longint unsigned timer_replays;
   longint unsigned crc_errors;
   longint unsigned corrupted;
+  longint unsigned first_corrupted_at;
   longint unsigned accepted;
   longint unsigned duplicates;
 
@@ -74,6 +79,9 @@ class tb_fab_link;
     rx_out.delete();
     corrupt_kind.delete();
     corrupt_skip.delete();
+    ack_hold = 0;
+    held_ack = 0;
+    corrupt_nak = 0;
     for (int v = 0; v < FAB_VNETS; v++) begin
       peer_credit[v] = 0;
       consumed[v] = 0;
@@ -86,6 +94,16 @@ class tb_fab_link;
   function void inject(tb_corrupt_e kind, int skip);
     corrupt_kind.push_back(kind);
     corrupt_skip.push_back(skip);
+  endfunction
+
+  function void hold_acks(bit on);
+    if (on && !ack_hold) held_ack = expected - 1;
+    ack_hold = on;
+  endfunction
+
+  // Sequenced flits the partner still holds for replay, as seen from here
+  function int partner_unacked();
+    return int'(seq_t'(expected - seq_t'(1) - held_ack));
   endfunction
 
   function int credits(int vnet);
@@ -151,11 +169,20 @@ class tb_fab_link;
     end
 
     // Piggyback ack, nak and credits
-    flit.sb.ack = expected - 1;
+    flit.sb.ack = ack_hold ? held_ack : expected - 1;
     flit.sb.nak = nak_owed;
     nak_owed = 0;
     for (int v = 0; v < FAB_VNETS; v++) flit.sb.credit[v] = credit_out[v];
     flit.sb.crc = tb_flit_crc(flit);
+
+    if (corrupt_nak && flit.sb.nak) begin
+      flit.payload[7] = ~flit.payload[7];
+      corrupt_nak = 0;
+      if (corrupted == 0) first_corrupted_at = tb_cycle;
+      corrupted++;
+      tb_note($sformatf("%s corrupts the %s flit that carries the nak", name, flit.sb.ftype.name()
+              ));
+    end
 
     if (corrupt_kind.size() != 0 && flit_matches(corrupt_kind[0], flit)) begin
       if (corrupt_skip[0] == 0) begin
@@ -164,6 +191,7 @@ class tb_fab_link;
         flit.payload[bit_index] = ~flit.payload[bit_index];
         void'(corrupt_kind.pop_front());
         void'(corrupt_skip.pop_front());
+        if (corrupted == 0) first_corrupted_at = tb_cycle;
         corrupted++;
         if (tb_verbose) tb_note($sformatf("%s corrupts a %s flit", name, flit.sb.ftype.name()));
       end else begin

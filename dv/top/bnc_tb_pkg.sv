@@ -9,4 +9,5 @@ package bnc_tb_pkg;
   `include "bnc_tb_link.svh"
   `include "bnc_tb_switch.svh"
   `include "bnc_tb_standin.svh"
+  `include "bnc_tb_fnode.svh"
 endpackage

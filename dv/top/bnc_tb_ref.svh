@@ -19,6 +19,8 @@ class tb_cop;
   longint unsigned seen;
   bit done;
   bit started;
+  bit stream;
+  bit failed;
 endclass
 
 class tb_write;

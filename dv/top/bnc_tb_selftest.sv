@@ -349,6 +349,186 @@ module bnc_tb_selftest;
       tb_fail("socket self-test exercised too little");
   endtask
 
+
+  // Fabric-side node models against behavioral homes through the switch
+  tb_switch fab_sw;
+  tb_fagent fab_agents[$];
+  tb_fhome fab_homes[$];
+  tb_fnode fab_nodes[$];
+  tb_ref fab_ref;
+  tb_rng fab_rng;
+  bit fab_crc = 0;
+
+  function automatic void fab_world(int count, int plant);
+    fab_ref = new(200000);
+    fab_rng = new(seed + 33);
+    fab_sw = new(count, seed + 40);
+    fab_sw.reorder = 1;
+    fab_sw.latency_min = '{2, 2, 2};
+    fab_sw.latency_max = '{40, 30, 40};
+    fab_sw.credit_hold_pct = 20;
+    fab_sw.cross_ports = 1;
+    fab_sw.strict = 0;
+    fab_agents.delete();
+    fab_homes.delete();
+    fab_nodes.delete();
+    for (int h = 0; h < TB_NODES; h++) begin
+      tb_fhome home;
+      home = new(h, count, seed + 50 + 64'(h));
+      home.strict = 0;
+      home.plant_vector_grant = plant == 1;
+      home.plant_skip_inv = plant == 2;
+      fab_homes.push_back(home);
+      fab_agents.push_back(home);
+    end
+    for (int n = TB_NODES; n < count; n++) begin
+      tb_fnode fnode;
+      fnode = new(n, fab_ref, seed + 60 + 64'(n));
+      fnode.strict = 0;
+      fab_nodes.push_back(fnode);
+      fab_agents.push_back(fnode);
+    end
+  endfunction
+
+  function automatic void fab_cycle();
+    tb_cycle++;
+    foreach (fab_agents[a])
+    for (int p = 0; p < FAB_PORTS; p++) begin
+      bit valid;
+      fab_flit_t flit;
+      fab_sw.port_cycle(fab_agents[a].node, p, fab_agents[a].last_valid[p],
+                        fab_agents[a].last_flit[p], valid, flit);
+      fab_agents[a].receive(p, valid, flit);
+      if (fab_crc && fab_rng.chance(1)) begin
+        fab_sw.ports[fab_agents[a].node][p].inject(tb_corrupt_e'(fab_rng.below(4)), fab_rng.below(3
+                                                   ));
+        fab_agents[a].links[p].inject(tb_corrupt_e'(fab_rng.below(4)), fab_rng.below(3));
+      end
+    end
+    foreach (fab_nodes[k]) fab_nodes[k].step();
+    foreach (fab_agents[a]) for (int p = 0; p < FAB_PORTS; p++) fab_agents[a].transmit(p);
+    if (fab_ref.outstanding() != 0 && tb_cycle - fab_ref.last_progress > 5000)
+      tb_fail($sformatf(
+              "watchdog: no operation completed for 5000 cycles, %0d open", fab_ref.outstanding()));
+  endfunction
+
+  function automatic longint unsigned fab_corrupted();
+    longint unsigned count;
+    count = 0;
+    foreach (fab_agents[a])
+    for (int p = 0; p < FAB_PORTS; p++)
+    count += fab_agents[a].links[p].corrupted + fab_sw.ports[fab_agents[a].node][p].corrupted;
+    return count;
+  endfunction
+
+  function automatic bit fab_idle();
+    foreach (fab_nodes[k]) if (!fab_nodes[k].idle()) return 0;
+    return fab_ref.outstanding() == 0;
+  endfunction
+
+  task automatic fab_run_op(int node, tb_op_kind_e kind, line_addr_t line);
+    tb_cop op;
+    op = fab_nodes[node-TB_NODES].push_op(kind, line);
+    for (int i = 0; !op.done; i++) begin
+      if (i > 20000)
+        tb_fail($sformatf("node %0d %s line %h never completed", node, kind.name(), line));
+      if (tb_caught != 0) return;
+      fab_cycle();
+    end
+  endtask
+
+  // R4 case: an Upgrade delayed while its node is invalidated and its pair marked again
+  task automatic fab_vector_upgrade(line_addr_t line);
+    tb_hold hold;
+    tb_cop late;
+    tb_fnode requester;
+    longint unsigned data_before;
+    int rereaders[5];
+    rereaders = '{4, 6, 7, 8, 10};
+    requester = fab_nodes[5-TB_NODES];
+    for (int n = 4; n <= 8; n++) fab_run_op(n, OP_LOAD, line);
+    hold = fab_sw.hold(F_UPGRADE, 0, 0, line, 1);
+    late = requester.push_op(OP_STORE, line);
+    while (hold.held.size() == 0) fab_cycle();
+    fab_run_op(9, OP_STORE, line);
+    foreach (rereaders[i]) fab_run_op(rereaders[i], OP_LOAD, line);
+    data_before = requester.data_grants;
+    fab_sw.release_hold(hold);
+    for (int i = 0; !late.done && tb_caught == 0; i++) begin
+      if (i > 20000) tb_fail("the delayed Upgrade never completed");
+      fab_cycle();
+    end
+    if (tb_caught == 0 && requester.data_grants == data_before)
+      tb_fail("the delayed Upgrade completed without data");
+  endtask
+
+  task automatic run_fnode(int plant);
+    line_addr_t hot[$];
+    int count;
+    count = 12;
+    fab_world(count, plant);
+    if (plant != 0) tb_expect_failure = 1;
+    for (int h = 0; h < TB_NODES; h++) for (int i = 0; i < 3; i++) hot.push_back(tb_line(h, i));
+
+    // Directed R4 case, then random traffic with CRC errors and reordering
+    if (plant != 2) fab_vector_upgrade(tb_line(0, 40));
+    if (plant != 1) begin
+      fab_crc = 1;
+      foreach (fab_nodes[k]) begin
+        fab_nodes[k].random_lines = hot;
+        fab_nodes[k].random_ops_left = 1500;
+        fab_nodes[k].random_on = 1;
+        fab_nodes[k].evict_pct = 20;
+      end
+      for (int cyc = 0; cyc < 600000; cyc++) begin
+        fab_cycle();
+        if (tb_caught != 0) break;
+        if (fab_idle()) break;
+      end
+      fab_crc = 0;
+      for (int cyc = 0; cyc < 5000 && tb_caught == 0; cyc++) fab_cycle();
+    end
+    if (plant != 0) begin
+      tb_expect_failure = 0;
+      if (tb_caught == 0) tb_fail("the planted home fault went unnoticed");
+      if (plant == 1 && !contains(tb_caught_reason, "GrantM without data"))
+        tb_fail($sformatf("planted GrantM caught by the wrong check: %s", tb_caught_reason));
+      if (plant == 2 && !(contains(
+              tb_caught_reason, "while agent"
+          ) || contains(
+              tb_caught_reason, "load of line"
+          ) || contains(
+              tb_caught_reason, "without holding"
+          )))
+        tb_fail($sformatf("planted missing Inv caught by the wrong check: %s", tb_caught_reason));
+      return;
+    end
+    if (!fab_idle()) tb_fail("fabric-side self-test did not drain");
+    fab_ref.check_drained("fabric-side self-test");
+    begin
+      longint unsigned total[10];
+      total = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+      foreach (fab_nodes[k]) begin
+        total[0] += fab_nodes[k].ops_done;
+        total[1] += fab_nodes[k].invs_acked;
+        total[2] += fab_nodes[k].invs_while_waiting;
+        total[3] += fab_nodes[k].forwards_served;
+        total[4] += fab_nodes[k].forwards_parked;
+        total[5] += fab_nodes[k].dataless_grants;
+        total[6] += fab_nodes[k].use_once;
+        total[7] += fab_nodes[k].stale_wbacks;
+        total[8] += fab_nodes[k].putms;
+      end
+      foreach (fab_homes[h]) total[9] += fab_homes[h].vector_entries;
+      $display(
+          "fnode: %0d operations, %0d loads checked, %0d writes, %0d Invs acked (%0d while waiting), %0d forwards served (%0d parked), %0d grants without data, %0d use-once, %0d PutM (%0d stale), %0d pair-vector entries, %0d flits corrupted",
+          total[0], fab_ref.loads_checked, fab_ref.writes, total[1], total[2], total[3], total[4],
+          total[5], total[6], total[8], total[7], total[9], fab_corrupted());
+      foreach (total[i])
+      if (total[i] == 0) tb_fail($sformatf("fabric-side self-test never reached statistic %0d", i));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "top_selftest_crc";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -362,6 +542,9 @@ module bnc_tb_selftest;
       "top_selftest_socket": run_socket(0, 0);
       "top_selftest_socket_stale": run_socket(1, 0);
       "top_selftest_socket_late": run_socket(0, 1);
+      "top_selftest_fnode": run_fnode(0);
+      "top_selftest_fnode_grant": run_fnode(1);
+      "top_selftest_fnode_inv": run_fnode(2);
       default: tb_fail("unknown self-test");
     endcase
     $display("PASS %s", test);

@@ -115,6 +115,19 @@ class tb_socket;
   bit wb_on_snoop = 0;
   line_addr_t wb_on_snoop_line;
 
+  // Lines whose requests may be refused or answered with an error, and local
+  // lines sent to the controller as if they were remote
+  bit error_ok[line_addr_t];
+  bit force_remote[line_addr_t];
+
+  // Streaming reads of remote lines, many outstanding, for the throughput test
+  line_addr_t stream_lines[$];
+  int stream_window = 0;
+  int stream_outstanding;
+  longint unsigned stream_done;
+  longint unsigned stream_latency_sum;
+  int stream_core;
+
   // Random traffic
   bit random_on = 0;
   int random_ops_left = 0;
@@ -168,6 +181,8 @@ class tb_socket;
   int ctrl_writebacks[line_addr_t];
   longint unsigned use_once;
   longint unsigned dataless_grants;
+  longint unsigned errors_seen;
+  longint unsigned errors_deferred;
 
   function new(int node_id, tb_ref model_in, longint unsigned seed);
     node  = node_id;
@@ -214,6 +229,14 @@ class tb_socket;
     next_tag = 0;
     next_snoop_tag = 0;
     random_on = 0;
+    error_ok.delete();
+    force_remote.delete();
+    stream_lines.delete();
+    stream_window = 0;
+    stream_outstanding = 0;
+    stream_done = 0;
+    stream_latency_sum = 0;
+    stream_core = 0;
   endfunction
 
   function int agent_of(int core);
@@ -225,7 +248,7 @@ class tb_socket;
     if (lines.exists(line)) return lines[line];
     entry = new();
     entry.line = line;
-    entry.local_line = tb_home_of(line) == node;
+    entry.local_line = tb_home_of(line) == node && !force_remote.exists(line);
     foreach (entry.core_state[c]) entry.core_state[c] = MESI_I;
     entry.perm   = MESI_I;
     entry.memory = tb_pattern(tb_init_token(line));
@@ -266,6 +289,7 @@ class tb_socket;
 
   function bit idle();
     foreach (current[c]) if (current[c] != null || script[c].size() != 0) return 0;
+    if (stream_lines.size() != 0 || stream_outstanding != 0) return 0;
     return ctrl_txns.size() == 0;
   endfunction
 
@@ -384,11 +408,10 @@ class tb_socket;
     entry = get_line(request.line);
     op = request.op;
     first_response(request, "completion");
-    if (error)
-      tb_fail(
-          $sformatf(
-          "socket %0d %s line %h completed with an error", node, request.opcode.name(), request.line
-          ));
+    if (error || request.poison) begin
+      complete_error(request, with_data, state, error);
+      return;
+    end
     if (state == MESI_E)
       tb_fail($sformatf("socket %0d %s line %h granted E", node, request.opcode.name(), request.line
               ));
@@ -487,6 +510,60 @@ class tb_socket;
       default:
       tb_fail($sformatf("socket %0d completion for unexpected %s", node, request.opcode.name()));
     endcase
+    queue_compack(request);
+  endfunction
+
+  // Refused or failed request: state I, poisoned data for a read, no value
+  function void complete_error(tb_sreq request, bit with_data, mesi_e state, bit error);
+    tb_sline entry;
+    tb_cop   op;
+    entry = get_line(request.line);
+    op = request.op;
+    if (!error_ok.exists(request.line))
+      tb_fail(
+          $sformatf(
+          "socket %0d %s line %h completed with an error", node, request.opcode.name(), request.line
+          ));
+    if (error && state != MESI_I)
+      tb_fail($sformatf(
+              "socket %0d error completion of %s line %h in state %s",
+              node,
+              request.opcode.name(),
+              request.line,
+              state.name()
+              ));
+    if (error && request.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE} &&
+        !(with_data && request.poison))
+      tb_fail($sformatf(
+              "socket %0d error completion of %s line %h without poisoned data",
+              node,
+              request.opcode.name(),
+              request.line
+              ));
+    errors_seen++;
+    if (request.deferred) errors_deferred++;
+    tb_note($sformatf(
+            "socket %0d %s line %h completed with %s%s",
+            node,
+            request.opcode.name(),
+            request.line,
+            error ? "an error" : "poisoned data",
+            request.deferred ? " after its Defer" : ", no Defer"
+            ));
+    case (request.opcode)
+      SL_RD_SHARED: entry.reads_out--;
+      SL_RD_OWN, SL_UPGRADE: begin
+        entry.own_out = 0;
+        entry.upgrade_out = 0;
+        entry.upgrade_lost = 0;
+      end
+      default: begin
+        entry.wb_out = 0;
+        entry.evict_out = 0;
+      end
+    endcase
+    if (op != null) op.failed = 1;
+    finish_op(op);
     queue_compack(request);
   endfunction
 
@@ -634,7 +711,13 @@ class tb_socket;
     held.count++;
     if (held.count < BEATS_PER_LINE) return;
     in_beats.delete(key);
-    if (held.poison) tb_fail($sformatf("socket %0d poisoned data for tag %0d", node, tag));
+    if (held.poison && !(beat.opcode == SL_DAT_CMP && sreqs.exists(
+            tag
+        ) && error_ok.exists(
+            sreqs[tag].line
+        )))
+      tb_fail($sformatf("socket %0d poisoned data for tag %0d", node, tag));
+    if (held.poison && sreqs.exists(tag)) sreqs[tag].poison = 1;
     case (beat.opcode)
       SL_DAT_CMP: begin
         if (!sreqs.exists(tag))
@@ -845,6 +928,11 @@ class tb_socket;
     if (op == null) return;
     model.complete(op);
     ops_done++;
+    if (op.stream) begin
+      stream_outstanding--;
+      stream_done++;
+      stream_latency_sum += op.done_at - op.issue;
+    end
     if (current[op.core] == op) current[op.core] = null;
   endfunction
 
@@ -1089,6 +1177,32 @@ class tb_socket;
     random_ops_left--;
   endfunction
 
+  // Keep up to stream_window reads of new remote lines outstanding
+  function void step_stream();
+    while (link_up && stream_lines.size() != 0 && stream_outstanding < stream_window &&
+           tx_msg_q[SL_CH_REQ].size() < 8) begin
+      tb_cop   op;
+      tb_sline entry;
+      op = new();
+      op.core = stream_core;
+      op.agent = agent_of(stream_core);
+      op.kind = OP_LOAD;
+      op.line = stream_lines[0];
+      op.stream = 1;
+      entry = get_line(op.line);
+      model.issue(op);
+      if (issue_request(SL_RD_SHARED, op.line, op, 0) == null) begin
+        model.open_ops.delete(op.id);
+        break;
+      end
+      void'(stream_lines.pop_front());
+      entry.reads_out++;
+      op.started = 1;
+      stream_outstanding++;
+      stream_core = (stream_core + 1) % 4;
+    end
+  endfunction
+
   function void step_cores();
     for (int core = 0; core < 4; core++) begin
       if (current[core] == null) begin
@@ -1331,6 +1445,7 @@ class tb_socket;
     step_ctrl_txns();
     step_local_txns();
     step_cores();
+    step_stream();
     build_flit(tx_valid, tx_flit);
     check_bounds();
   endfunction

@@ -514,12 +514,6 @@ task automatic test_home_wb_cross_snoop();
   if (dropped == 0) tb_fail("home writeback crossing a snoop: the crossing was never reached");
 endtask
 
-// Decision 6 needs more than four sharers, which only the fabric-side node
-// model can provide
-task automatic test_vector_skip_home();
-  tb_fail("pair-vector mode needs the fabric-side node model, which the testbench lacks");
-endtask
-
 task automatic run_test(string name);
   case (name)
     "top_remote_read": test_remote_read();
@@ -543,6 +537,15 @@ task automatic run_test(string name);
     "top_recall_forward_cycle": test_recall_forward_cycle();
     "top_home_wb_cross_snoop": test_home_wb_cross_snoop();
     "top_vector_skip_home": test_vector_skip_home();
+    "top_vector_upgrade": test_vector_upgrade();
+    "top_overflow_inv": test_overflow_inv();
+    "top_decode_fabric": test_decode_fabric();
+    "top_decode_error": test_decode_error();
+    "top_ecc_exd": test_ecc_exd();
+    "top_ecc_rld": test_ecc_rld();
+    "top_random_crc": test_random_crc();
+    "top_crc_replay_full": test_crc_replay_full();
+    "top_throughput": test_throughput();
     default: tb_fail($sformatf("unknown test %s", name));
   endcase
 

@@ -93,6 +93,31 @@ module bnc_tb_top #(
   int wire_delay[NODES] = '{0, 0, 0, 0};
   bit expect_crc_errors = 0;
 
+  // Fabric-side node models stand for nodes NODES up to node_count - 1
+  int node_count = NODES;
+  tb_fnode fnodes[$];
+  // Error classes a test expects per node, and firewall masks per range
+  logic [ERR_CLASSES-1:0] allowed_errors[NODES] = '{default: '0};
+  longint firewall_of[NODES] = '{default: -1};
+
+  // Controller flits corrupted on their way into the switch
+  tb_corrupt_e up_kind[NODES][FAB_PORTS][$];
+  int up_skip[NODES][FAB_PORTS][$];
+  int up_corrupted[NODES][FAB_PORTS];
+
+  // Throughput measurement: fabric round trip and socket link slot use
+  bit measure_rt = 0;
+  longint unsigned rt_start[NODES][line_addr_t];
+  longint unsigned rt_sum;
+  longint unsigned rt_count;
+  int rt_max;
+  bit measure_slots = 0;
+  longint unsigned slot_cycles;
+  longint unsigned slots_to_socket[NODES];
+  longint unsigned slots_from_socket[NODES];
+  longint unsigned beats_to_socket[NODES];
+  longint unsigned beats_from_socket[NODES];
+
   // Wire delay between a controller and its socket model
   bit up_valid_q[NODES][$];
   sl_flit_t up_flit_q[NODES][$];
@@ -119,10 +144,83 @@ module bnc_tb_top #(
     return opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE};
   endfunction
 
+  // Record fabric round trips and socket link slot use
+  function automatic void monitor_load(int n);
+    sl_flit_t  flit;
+    fab_flit_t fflit;
+    if (measure_rt) begin
+      for (int p = 0; p < FAB_PORTS; p++) begin
+        if (fab_tx_valid[n][p]) begin
+          fflit = fab_tx_flit[n][p];
+          if (fflit.sb.ftype == FT_CTRL && fflit.sb.hdr.opcode == F_RD_SHARED &&
+              !rt_start[n].exists(
+                  line_of(fflit.sb.hdr.addr)
+              ))
+            rt_start[n][line_of(fflit.sb.hdr.addr)] = tb_cycle;
+        end
+        if (fab_rx_valid[n][p]) begin
+          fflit = fab_rx_flit[n][p];
+          if (fflit.sb.ftype == FT_DHEAD && fflit.sb.hdr.opcode == F_DATA_S && rt_start[n].exists(
+                  line_of(fflit.sb.hdr.addr)
+              )) begin
+            int took;
+            took = int'(tb_cycle - rt_start[n][line_of(fflit.sb.hdr.addr)]);
+            rt_start[n].delete(line_of(fflit.sb.hdr.addr));
+            rt_sum += longint'(took);
+            rt_count++;
+            if (took > rt_max) rt_max = took;
+          end
+        end
+      end
+    end
+    if (measure_slots) begin
+      if (sl_tx_valid[n]) begin
+        flit = sl_tx_flit[n];
+        for (int s = 0; s < SL_MSG_SLOTS; s++) if (flit.msg[s].valid) slots_to_socket[n]++;
+        if (flit.dat.valid) beats_to_socket[n]++;
+      end
+      if (sl_rx_valid[n]) begin
+        flit = sl_rx_flit[n];
+        for (int s = 0; s < SL_MSG_SLOTS; s++) if (flit.msg[s].valid) slots_from_socket[n]++;
+        if (flit.dat.valid) beats_from_socket[n]++;
+      end
+    end
+  endfunction
+
+  function automatic bit flit_kind_is(tb_corrupt_e kind, fab_flit_t flit);
+    case (kind)
+      CORRUPT_IDLE: return flit.sb.ftype == FT_IDLE;
+      CORRUPT_CTRL: return flit.sb.ftype == FT_CTRL;
+      CORRUPT_DATA: return flit.sb.ftype inside {FT_DHEAD, FT_DTAIL};
+      default: return 1;
+    endcase
+  endfunction
+
+  // Flip one payload bit of a controller flit picked by kind and skip count
+  function automatic void corrupt_up_flit(int n, int p, bit valid, inout fab_flit_t flit);
+    if (!valid || up_kind[n][p].size() == 0 || !flit_kind_is(up_kind[n][p][0], flit)) return;
+    if (up_skip[n][p][0] != 0) begin
+      up_skip[n][p][0]--;
+      return;
+    end
+    flit.payload[3] = ~flit.payload[3];
+    void'(up_kind[n][p].pop_front());
+    void'(up_skip[n][p].pop_front());
+    up_corrupted[n][p]++;
+    tb_note($sformatf(
+            "node %0d port %0d flit %s seq %0d corrupted into the switch",
+            n,
+            p,
+            flit.sb.ftype.name(),
+            flit.sb.seq
+            ));
+  endfunction
+
   // Record request-path and home-path times at the controller ports
   function automatic void monitor(int n);
     sl_flit_t  flit;
     fab_flit_t fflit;
+    monitor_load(n);
     if (!measure) return;
     if (sl_rx_valid[n]) begin
       flit = sl_rx_flit[n];
@@ -273,10 +371,27 @@ module bnc_tb_top #(
         for (int p = 0; p < FAB_PORTS; p++) begin
           bit fab_valid;
           fab_flit_t fab_flit;
-          fabric.port_cycle(n, p, fab_tx_valid[n][p], fab_tx_flit[n][p], fab_valid, fab_flit);
+          fab_flit_t up_flit;
+          up_flit = fab_tx_flit[n][p];
+          corrupt_up_flit(n, p, fab_tx_valid[n][p], up_flit);
+          fabric.port_cycle(n, p, fab_tx_valid[n][p], up_flit, fab_valid, fab_flit);
           fab_rx_valid[n][p] <= fab_valid;
           fab_rx_flit[n][p]  <= fab_flit;
         end
+      end
+      if (measure_slots) slot_cycles++;
+
+      // Fabric-side node models on their switch ports
+      foreach (fnodes[k]) begin
+        for (int p = 0; p < FAB_PORTS; p++) begin
+          bit fab_valid;
+          fab_flit_t fab_flit;
+          fabric.port_cycle(fnodes[k].node, p, fnodes[k].last_valid[p], fnodes[k].last_flit[p],
+                            fab_valid, fab_flit);
+          fnodes[k].receive(p, fab_valid, fab_flit);
+        end
+        fnodes[k].step();
+        for (int p = 0; p < FAB_PORTS; p++) fnodes[k].transmit(p);
       end
 
       // Watchdog and run limit
@@ -335,7 +450,7 @@ module bnc_tb_top #(
     logic [APB_DATA_W-1:0] data;
     apb_read(n, REG_ID, data);
     if (data !== BNC_ID_VALUE) tb_fail($sformatf("node %0d ID reads %h", n, data));
-    apb_write(n, REG_NODE, 32'(n) | (32'(NODES) << NODE_COUNT_LSB));
+    apb_write(n, REG_NODE, 32'(n) | (32'(node_count) << NODE_COUNT_LSB));
     for (int r = 0; r < NODES; r++) begin
       logic [APB_ADDR_W-1:0] base;
       base = REG_AMAP_BASE + APB_ADDR_W'(r * AMAP_STRIDE);
@@ -345,9 +460,10 @@ module bnc_tb_top #(
       apb_write(n, base + APB_ADDR_W'(AMAP_REG_CFG), 32'h1);
       apb_write(n, base + APB_ADDR_W'(AMAP_REG_NODES_LO), 32'(r));
       apb_write(n, base + APB_ADDR_W'(AMAP_REG_NODES_HI), 32'h0);
-      apb_write(n, base + APB_ADDR_W'(AMAP_REG_FIREWALL), 32'((1 << NODES) - 1));
+      apb_write(n, base + APB_ADDR_W'(AMAP_REG_FIREWALL),
+                firewall_of[r] >= 0 ? 32'(firewall_of[r]) : 32'((64'd1 << node_count) - 1));
     end
-    for (int d = 0; d < NODES; d++)
+    for (int d = 0; d < node_count; d++)
       apb_write(n, REG_ROUTE_BASE + APB_ADDR_W'(4 * d), 32'(int'(route)));
     apb_write(n, REG_CTRL, 32'h1 << CTRL_ENABLE_BIT);
     enable_written[n] = 1;
@@ -418,12 +534,17 @@ module bnc_tb_top #(
       pwdata[n] = '0;
       pstrb[n] = '0;
       sockets[n].reset();
+      for (int p = 0; p < FAB_PORTS; p++) begin
+        up_kind[n][p].delete();
+        up_skip[n][p].delete();
+      end
       up_valid_q[n].delete();
       up_flit_q[n].delete();
       down_valid_q[n].delete();
       down_flit_q[n].delete();
     end
     fabric.reset();
+    foreach (fnodes[k]) fnodes[k].reset();
     model.clear();
     for (int n = 0; n < NODES; n++) enable_written[n] = 0;
     tb_epoch++;
@@ -490,6 +611,7 @@ module bnc_tb_top #(
 
   function automatic bit all_idle();
     for (int n = 0; n < NODES; n++) if (!sockets[n].idle()) return 0;
+    foreach (fnodes[k]) if (!fnodes[k].idle()) return 0;
     return model.outstanding() == 0;
   endfunction
 
@@ -514,6 +636,7 @@ module bnc_tb_top #(
     for (int n = 0; n < NODES; n++) begin
       apb_read(n, REG_ERR_STATUS, data);
       if (expect_crc_errors) data[int'(ERR_LINK_CRC)] = 0;
+      data[ERR_CLASSES-1:0] &= ~allowed_errors[n];
       if (data != 0) tb_fail($sformatf("node %0d logged errors, ERR_STATUS %h", n, data));
     end
   endtask
@@ -567,6 +690,50 @@ module bnc_tb_top #(
     end
   endfunction
 
+  // Machine of node_count nodes, the ones past NODES played by node models
+  function automatic void setup_nodes(int count);
+    if (count > int'(NUM_NODES))
+      tb_fail($sformatf(
+              "%0d nodes need a build with NUM_NODES of at least %0d, this one has %0d",
+              count,
+              count,
+              NUM_NODES
+              ));
+    node_count = count;
+    fabric = new(count, seed * 7 + 3);
+    fnodes.delete();
+    for (int n = NODES; n < count; n++) begin
+      tb_fnode agent;
+      agent = new(n, model, seed * 17 + 64'(n));
+      fnodes.push_back(agent);
+    end
+  endfunction
+
+  function automatic tb_fnode fnode(int n);
+    if (n < NODES || n - NODES >= fnodes.size())
+      tb_fail($sformatf("no node model for node %0d", n));
+    return fnodes[n-NODES];
+  endfunction
+
+  // Register access helpers for the error tests
+  task automatic read_err_log(int n, err_class_e class_id, output logic [PA_W-1:0] addr,
+                              output logic [31:0] count, output logic [31:0] detail);
+    logic [APB_DATA_W-1:0] low;
+    logic [APB_DATA_W-1:0] high;
+    logic [APB_ADDR_W-1:0] base;
+    base = REG_ERR_LOG_BASE + APB_ADDR_W'(int'(class_id) * ERR_LOG_STRIDE);
+    apb_read(n, base + APB_ADDR_W'(ERR_LOG_ADDR_LO), low);
+    apb_read(n, base + APB_ADDR_W'(ERR_LOG_ADDR_HI), high);
+    apb_read(n, base + APB_ADDR_W'(ERR_LOG_COUNT), count);
+    apb_read(n, base + APB_ADDR_W'(ERR_LOG_DETAIL), detail);
+    addr = {high[PA_W-33:0], low};
+  endtask
+
+  task automatic read_reg(int n, logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
+    apb_read(n, addr, data);
+  endtask
+
+  `include "bnc_tb_tests_fabric.svh"
   `include "bnc_tb_tests.svh"
 
   // ---------------------------------------------------------------------

@@ -1,14 +1,21 @@
 # Top-level tests of the four-node machine
 
 TOP_DIR := dv/top
-TOP_TB  := $(TOP_DIR)/bnc_tb_top.vlt +incdir+$(TOP_DIR) $(TOP_DIR)/bnc_tb_pkg.sv
+# Four controllers flattened into one module make the C++ several times
+# larger, so the harness keeps its modules as separate classes
+TOP_TB  := -fno-inline --build-jobs $(NPROC) $(TOP_DIR)/bnc_tb_top.vlt +incdir+$(TOP_DIR) $(TOP_DIR)/bnc_tb_pkg.sv
 
 # Small parameter set of the top-level tests
 TOP_PARAMS := -GNUM_NODES=4 -GRRT_ENTRIES=16 -GEXD_SETS=512 -GRLD_SETS=512 -GDIR_BANKS=1 \
               -GLB_ENTRIES=64 -GEVICT_ENTRIES=8
 
-# Default parameter set, for the random test at full size
+# Default parameter set, for the random test at full size and the throughput target
 TOP_FULL_PARAMS := -GNUM_NODES=32 -GRRT_ENTRIES=128 -GEXD_SETS=8192 -GRLD_SETS=8192 -GDIR_BANKS=4 \
+                   -GLB_ENTRIES=256 -GEVICT_ENTRIES=32
+
+# Layout parameter set: 32 node numbers with small directories, for the tests
+# whose node models raise the node count past four
+TOP_WIDE_PARAMS := -GNUM_NODES=32 -GRRT_ENTRIES=128 -GEXD_SETS=512 -GRLD_SETS=512 -GDIR_BANKS=1 \
                    -GLB_ENTRIES=256 -GEVICT_ENTRIES=32
 
 # Directed, random and measurement tests of the design
@@ -17,13 +24,25 @@ TOP_TESTS := top_remote_read top_remote_write top_upgrade top_three_hop top_inv_
              top_random_1 top_random_2 top_random_3 top_reset_mid_traffic \
              top_inv_merge top_wb_cross_wb_first top_wb_cross_snoop_first top_race_gone_read \
              top_upgrade_recall top_request_behind_putm top_inv_before_deferred \
-             top_recall_forward_cycle top_home_wb_cross_snoop top_vector_skip_home
+             top_recall_forward_cycle top_home_wb_cross_snoop \
+             top_random_crc top_crc_replay_full top_ecc_exd top_ecc_rld top_decode_error
+
+# Tests with fabric-side node models
+TOP_WIDE_TESTS := top_vector_skip_home top_vector_upgrade top_overflow_inv top_decode_fabric
+
+# Tests at the default parameters
+TOP_FULL_TESTS := top_random_full top_throughput
 
 # Self-tests of the testbench models, which exercise no RTL
 TOP_SELFTESTS := top_selftest_crc top_selftest_link top_selftest_switch top_selftest_socket \
-                 top_selftest_socket_stale top_selftest_socket_late
+                 top_selftest_socket_stale top_selftest_socket_late top_selftest_fnode \
+                 top_selftest_fnode_grant top_selftest_fnode_inv
 
-TESTS += $(TOP_TESTS) top_random_full $(TOP_SELFTESTS)
+TESTS += $(TOP_TESTS) $(TOP_SELFTESTS)
+
+# The wide and full builds take tens of minutes, so their tests run under
+# make test-long and not in make test
+LONG_TESTS += $(TOP_WIDE_TESTS) $(TOP_FULL_TESTS)
 
 # Every test of one parameter set runs the same build
 TOP_CMD = $(call BNC_SHARED_VBUILD,top_small) $(TOP_TB) $(TOP_PARAMS) --top-module bnc_tb_top \
@@ -31,8 +50,12 @@ TOP_CMD = $(call BNC_SHARED_VBUILD,top_small) $(TOP_TB) $(TOP_PARAMS) --top-modu
 TOP_SELFTEST_CMD = $(call BNC_SHARED_VBUILD,top_selftest) $(TOP_TB) --top-module bnc_tb_selftest \
                    $(TOP_DIR)/bnc_tb_selftest.sv && $(call BNC_SHARED_VRUN,top_selftest)
 
-top_random_full_CMD = $(BNC_VBUILD) $(TOP_TB) $(TOP_FULL_PARAMS) --top-module bnc_tb_top \
-                      $(TOP_DIR)/bnc_tb_top.sv && $(BNC_VRUN)
+TOP_WIDE_CMD = $(call BNC_SHARED_VBUILD,top_wide) $(TOP_TB) $(TOP_WIDE_PARAMS) --top-module bnc_tb_top \
+               $(TOP_DIR)/bnc_tb_top.sv && $(call BNC_SHARED_VRUN,top_wide)
+TOP_FULL_CMD = $(call BNC_SHARED_VBUILD,top_full) $(TOP_TB) $(TOP_FULL_PARAMS) --top-module bnc_tb_top \
+               $(TOP_DIR)/bnc_tb_top.sv && $(call BNC_SHARED_VRUN,top_full)
 
 $(foreach test,$(TOP_TESTS),$(eval $(test)_CMD = $$(TOP_CMD)))
+$(foreach test,$(TOP_WIDE_TESTS),$(eval $(test)_CMD = $$(TOP_WIDE_CMD)))
+$(foreach test,$(TOP_FULL_TESTS),$(eval $(test)_CMD = $$(TOP_FULL_CMD)))
 $(foreach test,$(TOP_SELFTESTS),$(eval $(test)_CMD = $$(TOP_SELFTEST_CMD)))

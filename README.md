@@ -1,0 +1,118 @@
+# Barrage-NC
+
+Barrage-NC is a cache-coherent node controller. One controller sits beside
+each single-socket server and joins up to 32 of them into one shared-memory
+machine over two 256-bit fabric ports. Toward its socket it is the home of
+every remote line and one more caching agent for the local lines that other
+nodes hold. The design is SystemVerilog for one 600 MHz clock on ASAP7.
+
+```
+                 socket link (4 message slots + 1 data slot per flit)
+                                   |
+                               +---+----+
+                               |  SLA   |  flit packing, credits, Defer,
+                               +---+----+  CompAck table
+              +--------------+-----+-------+-------------+
+              |              |             |             |
+          +---+---+      +---+---+     +---+---+     +---+---+
+          | AMAP  |      |  RRT  |<--->|  ISE  |     |  HT   |<--> EXD
+          +-------+      +---+---+     +---+---+     +---+---+   (export
+          32 ranges          |  \       /  |             |        directory)
+                             |   \     /   |             |
+                             |    RLD      |             |
+                             | (remote-line directory)   |
+              +--------------+-------------+-------------+
+              |        line buffer pool (LBP)            |
+              +--------------+---------------------------+
+                             |
+                         +---+----+
+                         |  FPL   |  routing, credits, CRC-32C,
+                         +--+--+--+  sequence numbers, go-back-N replay
+                            |  |
+                   fabric port 0  fabric port 1
+                                   CSR (APB, error logs, counters, irq)
+```
+
+## Features
+
+- Socket link agent: four message slots and a data slot per flit, credits on
+  four channels, Defer for every remote read, deferred responses, a CompAck
+  table that keeps the snoop engine off a line until the socket's CompAck.
+- Address map of 32 ranges with power-of-two interleave over up to eight
+  nodes, uncached flag and partition firewall, two pipelined lookup ports.
+- Remote request tracker (16 to 128 entries) with a line CAM, merged reads,
+  the parked-forward slot, use-once grants after an Inv, writeback and recall
+  entries outside the request entries.
+- Home tracker with 64 entries, a line CAM, per-line chains, and an eviction
+  buffer that back-invalidates or recalls export-directory victims.
+- Two 16-way directories on single-port RAM banks with whole-row
+  read-modify-write, SECDED per way, a clearing sweep after reset and error
+  injection through a register. Export entries are at most 60 bits with
+  four 5-bit pointers that overflow to a 16-bit pair vector.
+- Incoming snoop engine for forwards and invalidations with three-hop data
+  straight to the requester.
+- Fabric packet layer: routing table with a hashed choice between ports,
+  three virtual networks with cumulative credits, CRC-32C per flit, sequence
+  numbers, cumulative acks, nak, replay timer and replay limit.
+- One line buffer pool for all in-flight data, with per-class minimums and a
+  shared remainder, and a poison bit per beat.
+- APB registers: configuration, routing table, address map, per-class error
+  logs with a first address and a count, event counters, error interrupt.
+  The C header is `sw/bnc_regs.h`.
+
+The uncached and message path (`bnc_ucm`) is not built. The controller
+refuses uncached requests from its socket as decode errors.
+
+## Using it
+
+| Command | What it does |
+|---|---|
+| `make test` | Every unit and top-level test with assertions on; prints `N passed, N failed` |
+| `make lint` | Verilator `-Wall` and slang on the default, minimum and layout parameter sets |
+| `make elab` | Yosys reads the design and fails on a latch, loop, undriven or multiply driven net |
+| `make mutants` | Runs the due rows of the mutant table `dv/mutants.tsv` |
+| `make model` | Murphi protocol models (needs `apt-get install rumur`, not run in CI) |
+| `make synth TOP=<unit> PARAMS="..."` | Synthesis to ASAP7 and setup timing at 600 MHz (not run in CI) |
+| `make test-long` | Top-level tests on the 32-node and default builds, which take tens of minutes to build (not in CI) |
+| `make test-<name>` | One test, log in `build/tests/<name>.log` |
+
+`.ci/run` runs lint, test, elab and mutants. The documents are in `doc/`:
+the interface specification, architecture, protocol state tables,
+verification plan, design review and results.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,257,461 states | `make model` |
+| Home pipeline model | no error | no error, 234,556 states | `make model` |
+| Unit and top-level tests | all pass | 57 pass, 19 fail, each failure listed in `dv/known_fail.txt` | `make test` |
+| Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp`, `bnc_fpl`, `bnc_sla`, `bnc_rld` and `bnc_exd` at 512 sets; missed by `bnc_ht` (-1624.8 ps) and `bnc_exd` at 8192 sets (-179.6 ps); see "Results" | `make synth TOP=<unit>` |
+| Request path, unloaded | <= 12 cycles | 9 cycles | `make test-top_latency` |
+| Home path, unloaded | <= 16 cycles | 15 cycles | `make test-top_latency` |
+| Throughput per node | >= 0.45 reads/cycle | not measured (written, never run to a result) | `make test-long` |
+| Mutants killed | 30 of 30 | 21 of 30, survivors listed in `dv/known_survivors.txt` | `make mutants` |
+
+## Known issues
+
+- The uncached and message path (`bnc_ucm`) is not built. Every UcRd, UcWr and IntMsg from the socket is refused as a decode error.
+- The local-versus-remote race at the home is not built: a socket snoop that meets the home tracker's own outstanding socket request, or a waiting snoop that must be served before the entry's own socket write, is not handled, so `ht_random_snoop_1` fails and the top-level race tests cannot pass.
+- The protocol model's findings on writebacks that cross a snoop (the receiver applies a writeback while it still records the sender as owner, and a crossing WbMtoI keeps its data) are in the specification; the home tracker does not follow them yet.
+- The seven directed tests that the model's counterexamples call for (`top_cex_*` in the verification plan) are not written.
+- `bnc_ht` misses 1667 ps by about 1.6 ns (`make synth TOP=bnc_ht`). A first attempt that registered every pick reached -394.6 ps but added three cycles to the home path, so it was not taken; a second attempt should allocate the pool buffer while the directory answer is on its way to win the cycles back.
+- `bnc_exd` at 8192 sets and four banks misses by 179.6 ps on unbuffered macro chip enables (`make synth TOP=bnc_exd PARAMS="EXD_SETS=8192 DIR_BANKS=4"`), to be checked after layout; `bnc_rrt` and `bnc_ise` have not been synthesized alone, and `make pnr` has not been run.
+- `sla_no_ucm_random` fails: a refused read's poisoned error data waits behind other data completions and takes 66 cycles against the 64-cycle first-response bound.
+- The remote request tracker sends a read before its remote-line directory result, holding a recall token instead; if every way of the set turns out busy, the deferred response waits for a way (the specification secures the way before the request is sent).
+- A forward that the snoop engine serves from a writeback entry's buffer reports the buffer free a fixed 32 cycles after the packet layer takes the packet; a packet that waits longer for credit can read a reused buffer.
+- A data packet that reaches the packet layer while the pool's stash for it is refilling is dropped and logged as a decode error, and its consumer never gets the response.
+- Changing a FRESH or GONE line costs the home tracker three directory operations on its one port, which limits home throughput below the 0.45 reads per cycle target on such lines.
+- The throughput target (0.45 line reads per cycle per node) has not been measured.
+- A snoop answer cannot carry an error flag, so a snoop that meets an uncorrectable directory set is answered RspI without one.
+- Poison on socket completion and snoop-answer data is logged with address 0.
+- The reference model's uncached-order and poison checks are not written.
+- `bnc_ht.sv`, `bnc_rrt.sv` and `bnc_ise.sv` are over the 600-line guide.
+- Most four-node directed and random tests fail (listed in `dv/known_fail.txt`). The main causes found so far: the link agent returns CompAck for every socket completion where the specification and the socket model expect it for reads only, a home tracker's snoop answer reaches the socket without the snoop's address, a socket writeback of a remote M line sends no PutM, and an error completion after an uncorrectable export-directory error carries no poisoned data.
+- The 32-node and full-size four-node tests (`make test-long`), the fabric-side node model tests and the throughput test have been written but never run to a result.
+- Nine mutants survive their unit tests (`dv/known_survivors.txt`).
+- CI takes longer than its ten-minute aim, mostly in the four-node build (about 15 minutes) and the mutant runs.
+- Coverage and formal runs are not set up yet.
