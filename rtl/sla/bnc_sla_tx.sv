@@ -187,23 +187,25 @@ module bnc_sla_tx
   /* verilator lint_off UNUSEDSIGNAL */
   sla_cmp_t cmp_head;
   /* verilator lint_on UNUSEDSIGNAL */
+  line_addr_t cmp_head_line;
   // Pushes wait for ready, so the fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CmpCountW-1:0] cmp_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A Cmp names the line of its request
   bnc_fifo #(
-      .WIDTH($bits(sla_cmp_t)),
+      .WIDTH(LINE_ADDR_W + $bits(sla_cmp_t)),
       .DEPTH(SLA_CMP_DEPTH)
   ) u_cmp_queue (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (accept && !chosen.data),
       .in_ready (cmp_in_ready),
-      .in_data  (chosen),
+      .in_data  ({offer_line[grant_index], chosen}),
       .out_valid(cmp_valid),
       .out_ready(cmp_pop),
-      .out_data (cmp_head),
+      .out_data ({cmp_head_line, cmp_head}),
       .count    (cmp_count)
   );
 
@@ -536,7 +538,7 @@ module bnc_sla_tx
           valid: 1'b1,
           opcode: SL_CMP,
           tag: cmp_head.tag,
-          addr: '0,
+          addr: pa_of(cmp_head_line),
           state: cmp_head.state,
           info: '0,
           error: cmp_head.error
