@@ -79,7 +79,7 @@ BNC_SHARED_DIR    = $(TEST_OUT)/shared/$(1)
 BNC_SHARED_VBUILD = scripts/shared_build.sh $(BNC_SHARED_DIR) verilator $(BNC_VFLAGS)
 BNC_SHARED_VRUN   = $(BNC_SHARED_DIR)/obj/Vtb +test=$* +verilator+seed+$(SEED) +verilator+rand+reset+2
 
-include $(sort $(wildcard dv/unit/*/test.mk)) $(wildcard dv/top/test.mk)
+include $(sort $(wildcard dv/unit/*/test.mk)) $(sort $(wildcard dv/top/*.mk))
 
 RESULTS := $(patsubst %,$(TEST_OUT)/%.result,$(TESTS))
 
