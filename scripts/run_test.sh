@@ -46,6 +46,11 @@ if [ "${1:-}" = "--summary" ]; then
   for name in "${!known[@]}"; do
     [ -z "${ran[$name]+x}" ] && echo "$known_list lists $name, which is not a test"
   done
+  # List the slowest tests, because their builds set the time of make test
+  echo "slowest tests, each with its build or its wait for a shared build:"
+  for name in "$@"; do
+    [ -f "$out/$name.result" ] && echo "$(cut -d' ' -f3 "$out/$name.result" | tr -d s) $name"
+  done | sort -rn | head -10 | awk '{ printf "  %6d s  %s\n", $1, $2 }'
   for line in "${known_passing[@]}"; do echo "known failing test now passes: $line"; done
   for line in "${known_failing[@]}"; do echo "known failing: $line"; done
   for line in "${unexpected[@]}"; do echo "failed: $line"; done
