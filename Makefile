@@ -112,33 +112,39 @@ print-%:
 # Lint
 # ---------------------------------------------------------------------------
 
+# Every cell set and every parameter set of the top is one job, so they run in
+# parallel and the full-size top sets the time of make lint. Lint runs without
+# Verilator's DFG optimizer, whose cycle breaking took 905 of 1055 s on the
+# full-size top; the loops it would have broken are split or waived in
+# $(WAIVERS), and make elab still fails on a real combinational loop.
+LINT_VFLAGS := --quiet --lint-only -Wall -fno-dfg
+LINT_CELLS := $(addprefix lint-cell-,$(shell seq $(words $(CELL_SETS))))
+LINT_TOPS  := $(if $(TOP_SV),lint-top-default lint-top-minimum lint-top-layout)
+
 lint:
 	@mkdir -p $(BUILD)/lint
 	@grep '^rtl/common/' $(RTL_F) > $(BUILD)/lint/common.f
-	@set -e; for entry in $(CELL_SETS); do \
-	  top=$${entry%%:*}; params=$$(tr ',' ' ' <<< "$${entry#*:}"); \
-	  for view in sim SYNTHESIS; do \
-	    defines=""; files="-f $(BUILD)/lint/common.f"; \
-	    if [ $$view = SYNTHESIS ]; then defines="-DSYNTHESIS"; files="$$files -f $(MACROS_F)"; fi; \
-	    echo "lint $$top $$params ($$view)"; \
-	    verilator --quiet --lint-only -Wall --Mdir $(BUILD)/lint/obj $$defines $(WAIVERS) $$files --top-module $$top \
-	      $$(printf -- '-G%s ' $$params); \
-	    slang -q $$defines $$files --top $$top $$(printf -- '-G %s ' $$params) -f $(SLANG_F); \
-	  done; \
-	done
-ifneq ($(TOP_SV),)
-	@set -e; for set in default minimum layout; do \
-	  case $$set in default) params="$(PARAMS_default)";; minimum) params="$(PARAMS_minimum)";; \
-	    layout) params="$(PARAMS_layout)";; esac; \
-	  echo "lint bnc_top $$set"; \
-	  verilator --quiet --lint-only -Wall --Mdir $(BUILD)/lint/obj $(WAIVERS) -f $(RTL_F) --top-module bnc_top \
-	    $$(printf -- '-G%s ' $$params); \
-	  slang -q -f $(RTL_F) --top bnc_top $$(printf -- '-G %s ' $$params) -f $(SLANG_F); \
-	done
-else
-	@echo "lint: rtl/top/bnc_top.sv is not present, so only the common cells were linted"
-endif
+	@$(MAKE) --no-print-directory -k -j$(NPROC) --output-sync=target $(LINT_TOPS) $(LINT_CELLS)
+	$(if $(TOP_SV),,@echo "lint: rtl/top/bnc_top.sv is not present, so only the common cells were linted")
 	@echo "lint passed"
+
+lint-cell-%: FORCE
+	@set -e; entry='$(word $*,$(CELL_SETS))'; top=$${entry%%:*}; params=$$(tr ',' ' ' <<< "$${entry#*:}"); \
+	for view in sim SYNTHESIS; do \
+	  defines=""; files="-f $(BUILD)/lint/common.f"; \
+	  if [ $$view = SYNTHESIS ]; then defines="-DSYNTHESIS"; files="$$files -f $(MACROS_F)"; fi; \
+	  echo "lint $$top $$params ($$view)"; \
+	  verilator $(LINT_VFLAGS) --Mdir $(BUILD)/lint/$@-$$view $$defines $(WAIVERS) $$files \
+	    --top-module $$top $$(printf -- '-G%s ' $$params); \
+	  slang -q $$defines $$files --top $$top $$(printf -- '-G %s ' $$params) -f $(SLANG_F); \
+	done
+
+lint-top-%: FORCE
+	@set -e; start=$$SECONDS; echo "lint bnc_top $*"; \
+	verilator $(LINT_VFLAGS) --Mdir $(BUILD)/lint/$@ $(WAIVERS) -f $(RTL_F) --top-module bnc_top \
+	  $(addprefix -G,$(PARAMS_$*)); \
+	slang -q -f $(RTL_F) --top bnc_top $(addprefix -G ,$(PARAMS_$*)) -f $(SLANG_F); \
+	echo "lint bnc_top $* done in $$((SECONDS - start)) s"
 
 # ---------------------------------------------------------------------------
 # Elaboration checks

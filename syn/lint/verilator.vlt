@@ -36,3 +36,15 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bnc_rrt_probe_if.sv" -match "*result_
 // their opcode
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bnc_sreq_if.sv" -match "*'info'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bnc_sreq_if.sv" -match "*has_data*"
+
+// Split the levels of the prefix tree, because each level reads the one below
+// it in the same packed array and would otherwise look like a loop
+split_var -module "bnc_ffs" -var "below"
+
+// A one-bit find-first-set has a single level with nothing to split
+lint_off -rule SPLITVAR -file "*rtl/common/bnc_ffs.sv" -match "*bitwidth is 1*"
+
+// The completion offer block drives the probe tags and reads the probe hits,
+// which depend only on those tags, so the loop is false. make elab fails on
+// any real combinational loop.
+lint_off -rule UNOPTFLAT -file "*rtl/sla/bnc_sla.sv" -match "*cat_probe_hit*"
