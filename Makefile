@@ -8,10 +8,14 @@ TEST_OUT := $(BUILD)/tests
 NPROC    := $(shell nproc 2>/dev/null || echo 2)
 
 # Each test build runs verilator with VL_JOBS threads, so run about
-# NPROC / VL_JOBS tests at once, at most 8
+# NPROC / VL_JOBS builds at once, at most 8
 VL_JOBS      ?= 2
 JOBS         ?= $(shell n=$$(( $(NPROC) / $(VL_JOBS) )); echo $$(( n < 1 ? 1 : (n > 8 ? 8 : n) )))
+
+# Wall-clock limits of one simulation and of a whole test, whose build may
+# wait in the queue for a build slot
 TEST_TIMEOUT ?= 2400
+TEST_LIMIT   ?= 7200
 SEED         ?= 1
 
 RTL_F    := rtl/bnc.f
@@ -55,11 +59,12 @@ help:
 # repository root, that builds and runs exactly that test, writes only under
 # $(BNC_TEST_DIR), and exits 0 only on a pass. The log must hold the line
 # "PASS <name>" and no line beginning "FAIL ". Warnings do not stop a test
-# build, because make lint holds the RTL to -Wall. Each test has its own build,
-# so tests never share generated files. BNC_VBUILD already reads the RTL
-# list, the checkers with their binds and the lint waivers. BNC_VRUN passes
-# +test=<name>, the seed and random initial state. Tests that differ only
-# in plusargs share one build through BNC_SHARED_VBUILD (see below).
+# build, because make lint holds the RTL to -Wall. Tests whose build
+# commands are the same share one build under $(TEST_OUT)/shared, and their
+# own obj directories link to it. BNC_VBUILD already reads the RTL list, the
+# checkers with their binds and the lint waivers. BNC_VRUN passes
+# +test=<name>, the seed and random initial state. BNC_SHARED_VBUILD (see
+# below) names a shared build explicitly.
 # MUTANT_TEST_<unit> names the test that the unit's mutants run.
 #
 # make test-<name> runs one test. Its log is $(TEST_OUT)/<name>.log.
@@ -70,32 +75,37 @@ LONG_TESTS :=
 BNC_TEST_DIR = $(TEST_OUT)/$*
 BNC_VFLAGS   = --binary --timing --assert -Wall -Wno-fatal -j $(VL_JOBS) --x-assign unique --x-initial unique \
                $(WAIVERS) -f $(RTL_F) -f $(CHK_F)
-BNC_VBUILD   = verilator $(BNC_VFLAGS) --Mdir $(BNC_TEST_DIR)/obj -o Vtb
-BNC_VRUN     = $(BNC_TEST_DIR)/obj/Vtb +test=$* +verilator+seed+$(SEED) +verilator+rand+reset+2
+BNC_VBUILD   = scripts/shared_build.sh --keyed $(TEST_OUT)/shared $(BNC_TEST_DIR)/obj verilator $(BNC_VFLAGS)
+BNC_VRUN     = timeout $(TEST_TIMEOUT) $(BNC_TEST_DIR)/obj/Vtb +test=$* +verilator+seed+$(SEED) +verilator+rand+reset+2
 
 # Tests that run one testbench with different plusargs share its build:
 #   <name>_CMD = $(call BNC_SHARED_VBUILD,<key>) <files> && $(call BNC_SHARED_VRUN,<key>) <plusargs>
 BNC_SHARED_DIR    = $(TEST_OUT)/shared/$(1)
 BNC_SHARED_VBUILD = scripts/shared_build.sh $(BNC_SHARED_DIR) verilator $(BNC_VFLAGS)
-BNC_SHARED_VRUN   = $(BNC_SHARED_DIR)/obj/Vtb +test=$* +verilator+seed+$(SEED) +verilator+rand+reset+2
+BNC_SHARED_VRUN   = timeout $(TEST_TIMEOUT) $(BNC_SHARED_DIR)/obj/Vtb +test=$* +verilator+seed+$(SEED) \
+                    +verilator+rand+reset+2
 
 include $(sort $(wildcard dv/unit/*/test.mk)) $(sort $(wildcard dv/top/*.mk))
 
-RESULTS := $(patsubst %,$(TEST_OUT)/%.result,$(TESTS))
+# Top-level tests come first, so that their long builds take the first build
+# slots
+RESULTS := $(patsubst %,$(TEST_OUT)/%.result,$(filter top_%,$(TESTS)) $(filter-out top_%,$(TESTS)))
 
 $(TEST_OUT):
 	@mkdir -p $@
 
 $(TEST_OUT)/%.result: FORCE | $(TEST_OUT)
 	$(file >$(TEST_OUT)/$*.sh,$(if $(value $*_CMD),$($*_CMD),echo "FAIL $*: no $*_CMD"; exit 1))
-	@scripts/run_test.sh $* $(TEST_OUT) $(TEST_TIMEOUT) || true
+	@scripts/run_test.sh $* $(TEST_OUT) $(TEST_LIMIT) || true
 
 test-%: $(TEST_OUT)/%.result
 	@grep -q "^PASS" $<
 
+# Every test starts at once and waits for its build, and at most JOBS builds
+# run at a time, so a test that waits for a shared build holds no build slot
 test:
-	@echo "running $(words $(TESTS)) tests, $(JOBS) at a time, logs in $(TEST_OUT)"
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(RESULTS) || true
+	@echo "running $(words $(TESTS)) tests, $(JOBS) builds at a time, logs in $(TEST_OUT)"
+	@BNC_BUILD_SLOTS=$(JOBS) $(MAKE) --no-print-directory -k -j$(words $(TESTS)) $(RESULTS) || true
 	@scripts/run_test.sh --summary $(TEST_OUT) dv/known_fail.txt $(TESTS)
 
 # Tests whose builds are too long for every run

@@ -2,15 +2,41 @@
 # Build one testbench for every test that shares it
 #
 #   shared_build.sh <build dir> <verilator command...>
+#   shared_build.sh --keyed <shared root> <test obj link> <verilator command...>
 #
 # The first test to arrive builds under a lock and the others wait for it.
 # A build is reused only while no source under rtl/, dv/ or syn/lint/ is
-# newer than it.
+# newer than it. With --keyed the build directory is named after the top
+# module and a hash of the whole command, so tests whose build commands are
+# the same share one build, and the test's own obj directory links to it.
+# BNC_BUILD_SLOTS, where set, limits how many builds run at once.
 set -euo pipefail
 
-dir=$1
-shift
+link=""
+if [ "$1" = --keyed ]; then
+  root=$2
+  link=$3
+  shift 3
+  top=tb
+  previous=""
+  for word in "$@"; do
+    [ "$previous" = --top-module ] && top=$word
+    previous=$word
+  done
+  dir=$root/$top-$(printf '%s\n' "$@" | sha1sum | cut -c1-10)
+else
+  dir=$1
+  shift
+fi
 mkdir -p "$dir"
+
+# Point the test's obj directory at the shared build
+if [ -n "$link" ]; then
+  mkdir -p "$(dirname "$link")"
+  rm -rf "$link"
+  ln -s "$(realpath "$dir")/obj" "$link"
+fi
+
 exec 9>"$dir/lock"
 flock 9
 
@@ -19,6 +45,31 @@ if [ -x "$dir/obj/Vtb" ] && [ -z "$(find rtl dv syn/lint -type f -newer "$dir/ob
   exit 0
 fi
 
-echo "building $dir"
+# Wait for one of BNC_BUILD_SLOTS build slots. The queue lock hands the slots
+# out roughly in the order the tests started, so the first tests build first.
+wait_start=$SECONDS
+slots=${BNC_BUILD_SLOTS:-0}
+if [ "$slots" -gt 0 ]; then
+  slot_dir=$(dirname "$dir")/slots
+  mkdir -p "$slot_dir"
+  exec 7>"$slot_dir/queue"
+  flock 7
+  taken=""
+  while [ -z "$taken" ]; do
+    for slot in $(seq "$slots"); do
+      exec 8>"$slot_dir/slot$slot"
+      if flock -n 8; then
+        taken=$slot
+        break
+      fi
+    done
+    [ -z "$taken" ] && sleep 1
+  done
+  flock -u 7
+fi
+
+echo "building $dir after $((SECONDS - wait_start)) s in the queue"
+start=$SECONDS
 rm -rf "$dir/obj"
 "$@" --Mdir "$dir/obj" -o Vtb
+echo "built $dir in $((SECONDS - start)) s"
