@@ -70,10 +70,24 @@ help:
 # make test-<name> runs one test. Its log is $(TEST_OUT)/<name>.log.
 # ---------------------------------------------------------------------------
 
+# Build without the DFG optimizer and compile the C++ at -O0. The unit tests
+# run for seconds, and on the remote request tracker's testbench this cut the
+# build from 199 to 108 s CPU while its run grew from 1.6 to 6.4 s.
+VL_CFLAGS ?= -O0
+
+# Compile through ccache where it is installed. A mutant's build differs from
+# the unchanged one in one or two C++ files and takes the rest from the cache.
+# Verilator writes its headers just before the compile, so their times are
+# not checked.
+OBJCACHE := $(shell command -v ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+
 TESTS :=
 LONG_TESTS :=
 BNC_TEST_DIR = $(TEST_OUT)/$*
 BNC_VFLAGS   = --binary --timing --assert -Wall -Wno-fatal -j $(VL_JOBS) --x-assign unique --x-initial unique \
+               -fno-dfg -CFLAGS $(VL_CFLAGS) $(if $(OBJCACHE),-MAKEFLAGS OBJCACHE=$(OBJCACHE)) \
                $(WAIVERS) -f $(RTL_F) -f $(CHK_F)
 BNC_VBUILD   = scripts/shared_build.sh --keyed $(TEST_OUT)/shared $(BNC_TEST_DIR)/obj verilator $(BNC_VFLAGS)
 BNC_VRUN     = timeout $(TEST_TIMEOUT) $(BNC_TEST_DIR)/obj/Vtb +test=$* +verilator+seed+$(SEED) +verilator+rand+reset+2
