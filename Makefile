@@ -206,8 +206,12 @@ elab:
 model:
 	$(MAKE) -C model
 
+# Each mutant builds its own test with one job, so run one mutant per core
+MUTANT_JOBS    ?= $(NPROC)
+MUTANT_TIMEOUT ?= 900
+
 mutants:
-	@python3 scripts/mutants.py run --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+	@python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --set VL_JOBS=1
 
 # ---------------------------------------------------------------------------
 # Synthesis and setup timing

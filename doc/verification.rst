@@ -785,8 +785,27 @@ across the units, half of them in control logic, and each fault comes from a
 fixed list of operators. The table (old text, new text, the test that must
 catch it) is committed before any run. A survivor gets a new test or is
 proved equivalent with eqy or mcy, and at most two are waived, each with a
-reason. A unit's rows join CI when its own tests first pass. The mutant table
-does not exist yet.
+reason. A unit's rows join CI when its own tests first pass. The table is
+``dv/mutants.tsv``.
+
+Each row is built and run in its own copy under ``build/mutants/``, one row
+per core with one build job each. A row counts as killed only when its test
+fails on a check, an assertion or the testbench's cycle watchdog. A row that
+does not build is reported as not built, and a wall-clock time-out gives no
+verdict and fails the step. The unchanged test of every row runs beside the
+mutants (or is taken from ``make test`` when that ran after the last source
+change), and a baseline that fails fails the step. The summary gives the
+killed rows, the survivors listed in ``dv/known_survivors.txt`` with the test
+each one still needs, and the waived rows as separate counts. A survivor that
+is not listed fails the step.
+
+When a row's line no longer holds its old text, the runner looks for the text
+in the same file and then in the other files of the unit's folder. Where the
+text appears more than once, it takes the match whose neighbouring lines
+resemble those of the drawn line in the git history. You can write the new
+file and line into the table with ``python3 scripts/mutants.py relocate``,
+which also removes rows whose text is gone. An ambiguous row is left as it is
+and fails the step.
 
 Make targets
 ------------

@@ -5,11 +5,13 @@ Each mutant is a deliberate test bug. It is applied only to a copy of the
 tree under build/mutants/<id>/ and never to the sources.
 
   mutants.py draw [--count 30] [--add]   add rows to dv/mutants.tsv
+  mutants.py relocate                    follow rows whose line has moved
   mutants.py run [--jobs N] [id ...]     run the rows marked due
 """
 
 import argparse
 import concurrent.futures
+import difflib
 import hashlib
 import os
 import re
@@ -26,6 +28,10 @@ TITLE = "# Deliberate test bugs, one RTL line each, applied only to copies under
 SEED_TEXT = "barrage-nc mutants"
 SKIPPED_DIRS = {"pkg", "if", "common", "top"}
 MAX_WAIVED = 2
+REQUIRED_ROWS = 30
+CONTEXT_LINES = 4
+CONTEXT_SCORE = 1.0
+HISTORY_DEPTH = 50
 
 # A line is control when it sits in an always_ff or always_comb block and is
 # an if condition, a case item, or assigns a name that holds one of these words
@@ -206,6 +212,107 @@ def draw(arguments):
     print(f"draw: {len(picked)} rows added to {TABLE}")
 
 
+def read_lines(path):
+    try:
+        return path.read_text().splitlines()
+    except OSError:
+        return None
+
+
+def context_window(lines, number):
+    before = [text.strip() for text in lines[max(0, number - 1 - CONTEXT_LINES):number - 1]]
+    after = [text.strip() for text in lines[number:number + CONTEXT_LINES]]
+    return before, after
+
+
+def drawn_context(row):
+    """Return the lines around the row in the newest committed file that still held its old text."""
+    try:
+        history = subprocess.run(["git", "log", f"-{HISTORY_DEPTH}", "--format=%H", "--", row["file"]],
+                                 capture_output=True, text=True)
+    except OSError:
+        return None
+    number = int(row["line"])
+    for commit in history.stdout.split() if history.returncode == 0 else []:
+        shown = subprocess.run(["git", "show", f"{commit}:{row['file']}"], capture_output=True, text=True)
+        if shown.returncode != 0:
+            continue
+        lines = shown.stdout.splitlines()
+        if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+            return context_window(lines, number)
+    return None
+
+
+def pick_by_context(row, found):
+    """Choose the one match whose neighbours clearly resemble the drawn line's, or None."""
+    context = drawn_context(row)
+    if context is None:
+        return None
+    scores = []
+    for path, number in found:
+        before, after = context_window(read_lines(path), number)
+        score = difflib.SequenceMatcher(None, context[0], before).ratio() + \
+            difflib.SequenceMatcher(None, context[1], after).ratio()
+        scores.append((score, path, number))
+    scores.sort(key=lambda entry: entry[0], reverse=True)
+    if scores[0][0] >= CONTEXT_SCORE and (len(scores) == 1 or scores[0][0] > scores[1][0]):
+        return scores[0][1], scores[0][2]
+    return None
+
+
+def locate(row):
+    """Find the row's old text: (status, file, line, detail), status one of in place, moved, gone, ambiguous."""
+    source = Path(row["file"])
+    number = int(row["line"])
+    lines = read_lines(source)
+    if lines is not None and number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return "in place", row["file"], number, ""
+    in_file = [(source, index) for index, text in enumerate(lines or [], 1) if text.strip() == row["old"]]
+    in_folder = []
+    for path in sorted(source.parent.glob("*.sv")):
+        in_folder += [(path, index) for index, text in enumerate(read_lines(path) or [], 1)
+                      if text.strip() == row["old"]]
+
+    # Prefer the match whose neighbours match the drawn line's, because a
+    # common line such as a reset branch can stay behind in the file after
+    # its own copy moved to a new file of the unit
+    if in_folder:
+        picked = pick_by_context(row, in_folder)
+        if picked:
+            detail = f"chosen by context among {len(in_folder)} matches" if len(in_folder) > 1 else "found once"
+            return "moved", str(picked[0]), picked[1], detail + " in the folder"
+
+    # Otherwise take a unique match in the file, then in the folder
+    for scope, found in (("file", in_file), ("folder", in_folder)):
+        if len(found) == 1:
+            return "moved", str(found[0][0]), found[0][1], f"found once in the {scope}"
+        if found:
+            places = ", ".join(f"{path}:{index}" for path, index in found)
+            return "ambiguous", row["file"], number, f"{len(found)} matches in the {scope}: {places}"
+    return "gone", row["file"], number, "the old text is in neither the file nor its folder"
+
+
+def relocate(arguments):
+    rows = read_table()
+    kept = []
+    ambiguous = 0
+    for row in rows:
+        status, file_name, number, detail = locate(row)
+        if status == "moved":
+            print(f"relocate: {row['id']} {row['file']}:{row['line']} moved to {file_name}:{number} ({detail})")
+            row["file"], row["line"] = file_name, str(number)
+        elif status == "gone":
+            print(f"relocate: {row['id']} {row['file']}:{row['line']} line gone, row removed ({detail})")
+            continue
+        elif status == "ambiguous":
+            print(f"relocate: {row['id']} {row['file']}:{row['line']} is ambiguous, row kept as it was ({detail})")
+            ambiguous += 1
+        kept.append(row)
+    write_table(kept)
+    print(f"relocate: {len(kept)} rows kept of {len(rows)}, {ambiguous} ambiguous")
+    return 1 if ambiguous else 0
+
+
 def copy_tree(destination):
     if destination.exists():
         shutil.rmtree(destination)
@@ -214,97 +321,170 @@ def copy_tree(destination):
                                                      if Path(directory).resolve() == ROOT and name in ("build", ".git")])
 
 
-def run_test(tree, test, timeout):
-    subprocess.run(["make", "-C", str(tree), "--no-print-directory", f"build/tests/{test}.result",
-                    f"TEST_TIMEOUT={timeout}"], capture_output=True, text=True)
+def run_test(tree, test, arguments):
+    """Build and run one test in a tree: (status, built, log text, log file)."""
+    command = ["make", "-C", str(tree), "--no-print-directory", f"build/tests/{test}.result",
+               f"TEST_TIMEOUT={arguments.timeout}"] + arguments.make_vars
+
+    # Share the compiler cache of the unchanged tree, so that a mutant
+    # compiles only the C++ files that its changed line touches
+    environment = dict(os.environ)
+    environment.setdefault("CCACHE_DIR", str(ROOT / "build/ccache"))
+    subprocess.run(command, capture_output=True, text=True, env=environment)
     result_file = tree / "build/tests" / f"{test}.result"
     log_file = tree / "build/tests" / f"{test}.log"
     status = result_file.read_text().split()[0] if result_file.exists() else "MISSING"
     log = log_file.read_text(errors="replace") if log_file.exists() else ""
-    return status, log, log_file
+    built = any(path.is_file() for path in (tree / "build/tests").glob("**/obj/Vtb"))
+
+    # Keep the log and drop the generated C++ and objects
+    for obj in (tree / "build/tests").glob("**/obj"):
+        shutil.rmtree(obj, ignore_errors=True)
+    return status, built, log, log_file
 
 
-def run_row(row, timeout):
-    tree = Path("build/mutants") / row["id"]
-    source = Path(row["file"])
-    if not source.exists():
-        return row, "line gone", "file no longer exists"
-    lines = source.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return row, "line gone", "the line no longer holds the old text"
+def judge(test, status, built, log):
+    """Turn a test run into killed, survived, timed out, not built or no verdict."""
+    if status == "PASS":
+        return "survived"
+    if status == "TIMEOUT":
+        return "timed out"
+    if not built:
+        return "not built"
+
+    # Count only a testbench failure, its watchdog or a runtime assertion as a kill
+    if re.search(rf"^FAIL {re.escape(test)}\b", log, re.MULTILINE) or \
+            re.search(r"^\[\d+\] %(Error|Fatal)", log, re.MULTILINE):
+        return "killed"
+    return "no verdict"
+
+
+def fresh_result(test):
+    """Return PASS if make test passed this test after the last change to any source."""
+    result_file = Path("build/tests") / f"{test}.result"
+    if not result_file.exists() or result_file.read_text().split()[:1] != ["PASS"]:
+        return None
+    stamp = result_file.stat().st_mtime
+    sources = [Path("Makefile")] + [path for folder in ("rtl", "dv", "syn/lint", "scripts")
+                                    for path in Path(folder).rglob("*") if path.is_file()]
+    return "PASS" if all(path.stat().st_mtime < stamp for path in sources) else None
+
+
+def run_baseline(test, arguments):
+    if fresh_result(test):
+        return test, "PASS", "taken from make test, which ran after the last source change"
+    tree = Path("build/mutants/baseline") / test
     copy_tree(tree)
+    status, built, log, log_file = run_test(tree, test, arguments)
+    return test, status, f"log {log_file}"
+
+
+def run_row(row, arguments):
+    status, file_name, number, detail = locate(row)
+    if status in ("gone", "ambiguous"):
+        return row, "line gone" if status == "gone" else status, detail
+    tree = Path("build/mutants") / row["id"]
+    copy_tree(tree)
+    lines = Path(file_name).read_text().splitlines(keepends=True)
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
-    (tree / source).write_text("".join(lines))
-    status, log, log_file = run_test(tree, row["test"], timeout)
+    (tree / file_name).write_text("".join(lines))
+    where = f"{file_name}:{number}" + (f", moved from {row['file']}:{row['line']}" if status == "moved" else "")
+    test_status, built, log, log_file = run_test(tree, row["test"], arguments)
+    return row, judge(row["test"], test_status, built, log), f"{where}, log {log_file}"
 
-    # Count only a testbench failure or a runtime assertion as a kill
-    if status == "PASS":
-        return row, "survived", str(log_file)
-    if status == "TIMEOUT":
-        return row, "timeout", str(log_file)
-    if re.search(rf"^FAIL {re.escape(row['test'])}\b", log, re.MULTILINE) or \
-            re.search(r"^\[\d+\] %(Error|Fatal)", log, re.MULTILINE):
-        return row, "killed", str(log_file)
-    return row, "no build", str(log_file)
+
+def read_known_survivors():
+    known = {}
+    if not KNOWN_SURVIVORS.exists():
+        return known
+    for line in KNOWN_SURVIVORS.read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        name, _, reason = line.partition(" ")
+        if not reason.strip():
+            sys.exit(f"mutants: {KNOWN_SURVIVORS} lists {name} without a reason")
+        known[name] = reason.strip()
+    return known
 
 
 def run(arguments):
     rows = read_table()
-    due = [row for row in rows if row["due"] == "yes" and (not arguments.ids or row["id"] in arguments.ids)]
-    waived = [row for row in rows if row["waiver"]]
-    print(f"mutants: {len(rows)} rows, {len(due)} due, {len(waived)} waived")
-    if len(waived) > MAX_WAIVED:
-        print(f"mutants: {len(waived)} waived rows, more than {MAX_WAIVED}")
+    selected = [row for row in rows if not arguments.ids or row["id"] in arguments.ids]
+    due = [row for row in selected if row["due"] == "yes"]
+    waived = [row for row in due if row["waiver"]]
+    active = [row for row in due if not row["waiver"]]
+    known = read_known_survivors()
+    print(f"mutants: {len(rows)} rows, {len(due)} due, {len(waived)} of them waived, {arguments.jobs} at a time")
+    if len([row for row in rows if row["waiver"]]) > MAX_WAIVED:
+        print(f"mutants: more than {MAX_WAIVED} rows are waived")
         return 1
-    if not due:
-        return 0
-    if any(row["test"] == "unset" for row in due):
+    if any(row["test"] == "unset" for row in active):
         print("mutants: a due row has no test")
         return 1
-
-    # Check that every named test passes on the unchanged tree
-    baseline = Path("build/mutants/baseline")
-    copy_tree(baseline)
-    for test in sorted({row["test"] for row in due}):
-        status, _, log_file = run_test(baseline, test, arguments.timeout)
-        print(f"mutants: baseline {test} {status}")
-        if status != "PASS":
-            print(f"mutants: baseline {test} does not pass, see {log_file}")
+    for name in known:
+        if name not in {row["id"] for row in rows}:
+            print(f"mutants: {KNOWN_SURVIVORS} lists {name}, which is not in {TABLE}")
             return 1
 
-    # Survivors still waiting for a test are listed with a reason, like known
-    # failing tests, and reported without failing the run
-    known = {}
-    if KNOWN_SURVIVORS.exists():
-        for line in KNOWN_SURVIVORS.read_text().splitlines():
-            if not line.strip() or line.startswith("#"):
-                continue
-            name, _, reason = line.partition(" ")
-            if not reason.strip():
-                print(f"mutants: {KNOWN_SURVIVORS} lists {name} without a reason")
-                return 1
-            known[name] = reason.strip()
-
-    failures = 0
+    # Run the unchanged tests first, so that their builds fill the compiler
+    # cache that the mutants then draw on, and skip the rows of a test whose
+    # baseline fails
+    outcomes = {}
+    baselines = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        jobs = [pool.submit(run_row, row, arguments.timeout) for row in due]
+        jobs = [pool.submit(run_baseline, test, arguments) for test in sorted({row["test"] for row in active})]
+        for job in concurrent.futures.as_completed(jobs):
+            test, status, detail = job.result()
+            baselines[test] = status
+            print(f"baseline {test} {status} ({detail})", flush=True)
+        for row in active:
+            if baselines[row["test"]] != "PASS":
+                outcomes[row["id"]] = "no verdict"
+                print(f"{row['id']} not run, because its baseline {row['test']} does not pass", flush=True)
+        jobs = [pool.submit(run_row, row, arguments) for row in active if row["id"] not in outcomes]
         for job in concurrent.futures.as_completed(jobs):
             row, outcome, detail = job.result()
+            outcomes[row["id"]] = outcome
             note = ""
-            if outcome == "killed" and row["id"] in known:
-                note = ", listed as a known survivor but now killed"
-            if outcome != "killed":
-                if row["waiver"]:
-                    note = f", waived: {row['waiver']}"
-                elif outcome == "survived" and row["id"] in known:
-                    note = f", known survivor: {known[row['id']]}"
-                else:
-                    failures += 1
-            print(f"{row['id']} {outcome} {row['file']}:{row['line']} {row['operator']} by {row['test']} "
-                  f"({detail}){note}")
-    print(f"mutants: {len(due) - failures} of {len(due)} due rows killed or waived")
+            if outcome == "survived":
+                note = f", listed: {known[row['id']]}" if row["id"] in known else ", not listed"
+            elif outcome == "killed" and row["id"] in known:
+                note = f", listed in {KNOWN_SURVIVORS} but now killed, so take it off the list"
+            print(f"{row['id']} {outcome} {row['operator']} by {row['test']} ({detail}){note}", flush=True)
+
+    # Count each outcome and fail on anything but a kill, a listed survivor or a waiver
+    failures = []
+    for test, status in sorted(baselines.items()):
+        if status != "PASS":
+            failures.append(f"baseline {test} does not pass ({status}), so its rows have no verdict")
+    counts = {}
+    for row in active:
+        outcome = outcomes[row["id"]]
+        if outcome == "survived" and row["id"] in known:
+            outcome = "surviving (listed)"
+        counts[outcome] = counts.get(outcome, 0) + 1
+        if outcome == "survived":
+            failures.append(f"{row['id']} survived and is not listed in {KNOWN_SURVIVORS}")
+        elif outcome in ("timed out", "no verdict", "ambiguous"):
+            failures.append(f"{row['id']} {outcome}")
+    for row in waived:
+        print(f"{row['id']} waived, not run: {row['waiver']}")
+    order = ["killed", "surviving (listed)", "survived", "timed out", "no verdict", "not built", "line gone",
+             "ambiguous"]
+    summary = [f"{counts.get('killed', 0)} killed", f"{counts.get('surviving (listed)', 0)} surviving (listed)",
+               f"{len(waived)} waived"]
+    summary += [f"{counts[name]} {name}" for name in order[2:] if counts.get(name)]
+    print(f"mutants: {len(due)} due rows: " + ", ".join(summary))
+    for name in ("not built", "line gone"):
+        if counts.get(name):
+            print(f"mutants: rows that are {name} leave the table; mutants.py relocate drops rows whose line is gone")
+    ran = counts.get("killed", 0) + counts.get("surviving (listed)", 0) + counts.get("survived", 0)
+    if ran + len(waived) < REQUIRED_ROWS and not arguments.ids:
+        print(f"mutants: only {ran + len(waived)} rows ran or are waived, fewer than {REQUIRED_ROWS}; "
+              "draw more with mutants.py draw --add")
+    for failure in failures:
+        print(f"mutants: failed: {failure}")
     return 1 if failures else 0
 
 
@@ -314,15 +494,20 @@ def main():
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--add", action="store_true")
+    commands.add_parser("relocate")
     run_parser = commands.add_parser("run")
-    run_parser.add_argument("--jobs", type=int, default=max(1, min(4, (os.cpu_count() or 2) // 2)))
+    run_parser.add_argument("--jobs", type=int, default=max(1, os.cpu_count() or 2))
     run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--set", dest="make_vars", action="append", default=[], metavar="NAME=VALUE",
+                            help="make variable for every build, for example VL_JOBS=1")
     run_parser.add_argument("ids", nargs="*")
     arguments = parser.parse_args()
     os.chdir(ROOT)
     if arguments.command == "draw":
         draw(arguments)
         return 0
+    if arguments.command == "relocate":
+        return relocate(arguments)
     return run(arguments)
 
 
