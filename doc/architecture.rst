@@ -780,9 +780,9 @@ Budgets
        reported beside the throughput target and not counted against it.
    * - Socket link slots
      - In the throughput test the controller sends about 1.8 messages per
-       cycle and the socket about 1.35, against four slots per flit. Every
-       completion is acknowledged, which adds a CompAck per Evict and
-       writeback completion to the socket's share.
+       cycle and the socket about 1.35, against four slots per flit. Only
+       completions of reads are acknowledged, so Evict and writeback
+       completions add no CompAck to either share.
    * - Clock
      - 600 MHz (1667 ps) at the ASAP7 slow corner. A 32-bit add takes about
        1.1 ns there, so a stage holds at most one add or compare of that

@@ -453,7 +453,8 @@ Tags
 Each side picks the tags of its own requests and of its own snoops. A tag is
 unique among the sender's requests that are not yet finished, and separately
 among its snoops that are not yet answered. A request is finished when its
-completion has arrived and, where one is due, its CompAck has been sent. The
+completion has arrived and, for RdShared, RdOwn or Upgrade, its CompAck has
+been sent. The
 responder copies the tag into Defer, the completion and the snoop response.
 A CompAck carries the tag of the completion that it acknowledges. The
 controller tags its own requests with 0 to 127 and its own snoops with 512 to
@@ -570,12 +571,13 @@ meets its own bounds. A request entry that is still active after
 CompAck
 ~~~~~~~
 
-The receiver of a completion returns CompAck with the completion's tag, in
-both directions. This holds for every completion, with or without data,
-including use-once grants, error completions and the Cmp of a writeback,
-Evict, UcWr or IntMsg. A Defer is not a completion and is not acknowledged.
-Every CompAck must match a completion of the same tag that has not yet been
-acknowledged. A CompAck that matches none is a protocol error.
+The receiver of a completion of RdShared, RdOwn or Upgrade returns CompAck
+with the completion's tag, in both directions. This includes use-once grants
+and error completions of those requests, with or without data. No other
+completion is acknowledged, so the Cmp of a writeback, Evict, UcWr or IntMsg
+and the data of a UcRd get no CompAck, and neither does a Defer. Every
+CompAck must match an unacknowledged completion of a read with the same tag.
+A CompAck that matches none is a protocol error.
 
 Neither side snoops a line for which it has sent such a completion until the
 CompAck for it has arrived. In the controller, every completed line stays in

@@ -125,6 +125,7 @@ module bnc_sla
       .owe_valid     (owe_valid),
       .owe_tag       (owe_tag),
       .ht_req_fire   (ht_req_fire),
+      .ht_req_opcode (ht_sock.req_opcode),
       .ht_req_tag    (ht_sock.req_tag),
       .ht_req_buffer (ht_sock.req_buffer),
       .ise_req_fire  (ise_req_fire),
@@ -206,11 +207,22 @@ module bnc_sla
       .err         (err)
   );
 
+  // Note which socket requests are reads, by tag, because a tracker
+  // completion does not say what it completes
+  logic [SLA_SOCKET_TAGS-1:0] sock_acked_q;
+
+  always_ff @(posedge clk) begin
+    if (rrt_req.valid && rrt_req.ready) begin
+      sock_acked_q[rrt_req.tag] <= sla_is_acked(rrt_req.opcode);
+    end
+  end
+
   // Completions from the trackers
   assign rrt_data = '{
           tag: rrt_cmp.tag,
           state: rrt_cmp.state,
           error: rrt_cmp.error,
+          ack: sock_acked_q[rrt_cmp.tag],
           data: rrt_cmp.has_data,
           word: 1'b0,
           read_pool: rrt_cmp.has_data,
@@ -225,6 +237,7 @@ module bnc_sla
           tag: ucm_cmp.tag,
           state: ucm_cmp.state,
           error: ucm_cmp.error,
+          ack: 1'b0,
           data: ucm_cmp.has_data,
           word: ucm_cmp.has_data,
           read_pool: ucm_cmp.has_data,
@@ -256,6 +269,7 @@ module bnc_sla
     logic [InSlotW-1:0] write_slot_q;
     logic [InSlotW-1:0] read_slot_q;
     line_addr_t arrive_line;
+    logic arrive_acked;
 
     bnc_fifo #(
         .WIDTH($bits(sla_cmp_in_t)),
@@ -275,9 +289,11 @@ module bnc_sla
     assign push = in_valid[source] && in_ready[source];
     assign pop = in_head_valid[source] && in_head_ready[source];
     assign arrive_line = line_of(in_entry[source].addr);
+    assign arrive_acked = in_entry[source].cmp.ack;
 
-    // Shadow the queued lines, because a completion the tracker has handed
-    // over must keep its line busy for the snoop engine until it is in the table
+    // Shadow the queued lines of reads, because a completion the tracker has
+    // handed over must keep its line busy for the snoop engine until it is in
+    // the table
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         line_valid_q <= '0;
@@ -289,7 +305,7 @@ module bnc_sla
           read_slot_q <= read_slot_q + 1'b1;
         end
         if (push) begin
-          line_valid_q[write_slot_q] <= 1'b1;
+          line_valid_q[write_slot_q] <= arrive_acked;
           write_slot_q <= write_slot_q + 1'b1;
         end
       end
@@ -306,7 +322,7 @@ module bnc_sla
       assign cat_wait_valid[source*(SLA_CMP_IN_DEPTH+1)+slot] = line_valid_q[slot];
       assign cat_wait_line[source*(SLA_CMP_IN_DEPTH+1)+slot]  = line_q[slot];
     end
-    assign cat_wait_valid[source*(SLA_CMP_IN_DEPTH+1)+SLA_CMP_IN_DEPTH] = push;
+    assign cat_wait_valid[source*(SLA_CMP_IN_DEPTH+1)+SLA_CMP_IN_DEPTH] = push && arrive_acked;
     assign cat_wait_line[source*(SLA_CMP_IN_DEPTH+1)+SLA_CMP_IN_DEPTH]  = arrive_line;
   end
 

@@ -29,6 +29,9 @@ package bnc_sla_pkg;
   localparam int unsigned SLA_CMP_IN_DEPTH = 2;
   localparam int unsigned SLA_CAT_WAITS = SLA_CMP_INPUTS * (SLA_CMP_IN_DEPTH + 1);
 
+  // Tags that the socket may give its requests
+  localparam int unsigned SLA_SOCKET_TAGS = 1 << SL_TAG_W;
+
   // Tags of the controller's own transactions
   localparam int unsigned SLA_HT_TAGS = HT_ENTRIES + EVICT_MAX_ENTRIES;
   localparam int unsigned SLA_HT_TAG_W = $clog2(SLA_HT_TAGS);
@@ -109,6 +112,8 @@ package bnc_sla_pkg;
     sl_tag_t tag;
     mesi_e state;
     logic error;
+    // The socket acknowledges it with CompAck
+    logic ack;
     logic data;
     // One beat of uncached data in place of a line
     logic word;
@@ -185,6 +190,11 @@ package bnc_sla_pkg;
 
   function automatic logic sla_is_write(input sl_op_e opcode);
     return opcode inside {SL_WB_MTOI, SL_UC_WR};
+  endfunction
+
+  // Requests whose completion is acknowledged with CompAck
+  function automatic logic sla_is_acked(input sl_op_e opcode);
+    return opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE};
   endfunction
 
   function automatic logic sla_is_read(input sl_op_e opcode);

@@ -263,6 +263,7 @@ module bnc_sla_req
           tag: head.req.tag,
           state: MESI_I,
           error: 1'b1,
+          ack: 1'b0,
           data: 1'b0,
           word: 1'b0,
           read_pool: 1'b0,

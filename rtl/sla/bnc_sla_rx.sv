@@ -40,6 +40,7 @@ module bnc_sla_rx
 
     // Buffers named by the controller's own requests and snoops
     input logic ht_req_fire,
+    input sl_op_e ht_req_opcode,
     // Only the low tag bits index the tables; the checker checks the rest
     /* verilator lint_off UNUSEDSIGNAL */
     input sl_tag_t ht_req_tag,
@@ -317,13 +318,16 @@ module bnc_sla_rx
       .count    (dat_count)
   );
 
-  // Buffers named by the controller's requests and snoops
+  // Buffers named by the controller's requests and snoops, and which
+  // requests are reads that the controller acknowledges
   lb_id_t [ SLA_HT_TAGS-1:0] ht_buffer_q;
   lb_id_t [SLA_ISE_TAGS-1:0] ise_buffer_q;
+  logic   [ SLA_HT_TAGS-1:0] ht_acked_q;
 
   always_ff @(posedge clk) begin
     if (ht_req_fire) begin
       ht_buffer_q[ht_req_tag[SLA_HT_TAG_W-1:0]] <= ht_req_buffer;
+      ht_acked_q[ht_req_tag[SLA_HT_TAG_W-1:0]]  <= sla_is_acked(ht_req_opcode);
     end
     if (ise_req_fire) begin
       ise_buffer_q[ise_req_tag[SLA_ISE_TAG_W-1:0]] <= ise_req_buffer;
@@ -589,13 +593,13 @@ module bnc_sla_rx
   assign ise_msg_pop = ise_rsp_ready && ise_msg_valid && !ise_pick_data;
   assign ise_data_pop = ise_rsp_ready && ise_data_valid && ise_pick_data;
 
-  // Socket completions to acknowledge: Cmp messages and data lines
+  // Socket completions of reads to acknowledge, Cmp messages and data lines
   always_comb begin
     for (int slot = 0; slot < SL_MSG_SLOTS; slot++) begin
-      owe_valid[slot] = slot_cmp[slot];
+      owe_valid[slot] = slot_cmp[slot] && ht_acked_q[rx_flit_q.msg[slot].tag[SLA_HT_TAG_W-1:0]];
       owe_tag[slot]   = rx_flit_q.msg[slot].tag;
     end
-    owe_valid[SL_MSG_SLOTS] = ht_data_push;
+    owe_valid[SL_MSG_SLOTS] = ht_data_push && ht_acked_q[dat.tag[SLA_HT_TAG_W-1:0]];
     owe_tag[SL_MSG_SLOTS]   = dat.tag;
   end
 

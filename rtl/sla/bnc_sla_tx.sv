@@ -131,6 +131,7 @@ module bnc_sla_tx
         tag: first_data.tag,
         state: MESI_I,
         error: 1'b1,
+        ack: first_data.kind == SLA_FIRST_ERR_READ,
         data: first_data.kind inside {SLA_FIRST_ERR_READ, SLA_FIRST_ERR_WORD},
         word: first_data.kind == SLA_FIRST_ERR_WORD,
         read_pool: 1'b0,
@@ -155,7 +156,12 @@ module bnc_sla_tx
       offer_room[source] = offer[source].data ? job_in_ready : cmp_in_ready;
       cat_probe_tag[source] = offer[source].tag;
     end
-    request = offer_valid & offer_room & ~cat_probe_hit & {Sources{!cat_full}};
+    // A completion that the socket acknowledges needs a free table entry,
+    // and waits while an earlier completion of its tag is still there
+    for (int source = 0; source < Sources; source++) begin
+      request[source] = offer_valid[source] && offer_room[source]
+          && !(offer[source].ack && (cat_probe_hit[source] || cat_full));
+    end
   end
 
   bnc_rr_arb #(
@@ -175,8 +181,8 @@ module bnc_sla_tx
   assign ucm_ready = accept && grant[SourceUcm];
   assign werr_ready = accept && grant[SourceWrite];
 
-  // Enter every completion in the CompAck table
-  assign cat_insert_valid = accept;
+  // Enter the completions of reads in the CompAck table
+  assign cat_insert_valid = accept && chosen.ack;
   assign cat_insert_tag = chosen.tag;
   assign cat_insert_line = offer_line[grant_index];
 

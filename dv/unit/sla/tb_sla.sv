@@ -312,9 +312,13 @@ module tb_sla #(
     socket_outstanding--;
     completions++;
     last_progress = cycle;
-    out_rsp.push_back('{valid: 1'b1, opcode: SL_COMP_ACK, tag: sl_tag_t'(tag), addr: '0,
-                      state: MESI_I, info: '0, error: 1'b0});
-    out_rsp_time.push_back(cycle + longint'($urandom_range(6)) + longint'(compack_delay));
+
+    // Only the completion of a read is acknowledged
+    if (sock_req[tag].opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE}) begin
+      out_rsp.push_back('{valid: 1'b1, opcode: SL_COMP_ACK, tag: sl_tag_t'(tag), addr: '0,
+                        state: MESI_I, info: '0, error: 1'b0});
+      out_rsp_time.push_back(cycle + longint'($urandom_range(6)) + longint'(compack_delay));
+    end
     free_tags.push_back(tag);
   endtask
 
@@ -544,7 +548,9 @@ module tb_sla #(
     // Responses first, then snoops, then requests
     for (int index = 0; index < out_rsp.size() && used < 4; index++) begin
       if (out_rsp_time[index] > cycle || credit_to_dut[2] == 0) continue;
-      if (out_rsp[index].opcode == SL_CMP) ht_wait_ack[out_rsp[index].tag] = 1'b1;
+      if (out_rsp[index].opcode == SL_CMP
+          && ht_seen_op[out_rsp[index].tag] inside {SL_RD_SHARED, SL_RD_OWN})
+        ht_wait_ack[out_rsp[index].tag] = 1'b1;
       next_flit.msg[used++] = out_rsp[index];
       credit_to_dut[2]--;
       out_rsp.delete(index);

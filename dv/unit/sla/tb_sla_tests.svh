@@ -434,6 +434,7 @@ task automatic run_case(input string name);
 
     "sla_compack": begin
       pa_t addr;
+      bit  busy;
       start(15);
       addr = region_addr(RegionRemote, 77);
       sock_send_request(SL_RD_SHARED, addr, tag);
@@ -458,6 +459,15 @@ task automatic run_case(input string name);
       if (!cat.result_valid || cat.result_busy) fail("line still busy after its CompAck");
       $display("  line free after CompAck");
       drain("compack");
+
+      // A writeback completion is not acknowledged, so its line is free at once
+      addr = region_addr(RegionRemote, 78);
+      sock_send_request(SL_WB_MTOI, addr, tag);
+      while (sock_req[tag].active) @(posedge clk);
+      cat_busy(line_of(addr), busy);
+      if (busy) fail("line of a completed writeback busy in the CompAck table");
+      $display("  line of a completed writeback free");
+      drain("writeback completion");
     end
 
     "sla_compack_queued": begin
