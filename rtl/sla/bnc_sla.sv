@@ -73,8 +73,10 @@ module bnc_sla
   sl_tag_t cat_insert_tag;
   line_addr_t cat_insert_line;
   logic cat_full;
-  sl_tag_t [SLA_CMP_SOURCES-1:0] cat_probe_tag;
-  logic [SLA_CMP_SOURCES-1:0] cat_probe_hit;
+  logic cat_mark_valid;
+  sl_tag_t cat_mark_tag;
+  sl_tag_t [SLA_CAT_PROBES-1:0] cat_probe_tag;
+  logic [SLA_CAT_PROBES-1:0] cat_probe_hit;
 
   // Transactions toward the socket
   logic ht_req_fire;
@@ -385,6 +387,8 @@ module bnc_sla
       .cat_insert_tag  (cat_insert_tag),
       .cat_insert_line (cat_insert_line),
       .cat_full        (cat_full),
+      .cat_mark_valid  (cat_mark_valid),
+      .cat_mark_tag    (cat_mark_tag),
       .cat_probe_tag   (cat_probe_tag),
       .cat_probe_hit   (cat_probe_hit),
       .ht_req_valid    (ht_sock.req_valid),
@@ -417,7 +421,7 @@ module bnc_sla
 
   bnc_sla_cat #(
       .ENTRIES(SLA_CAT_ENTRIES),
-      .PROBES (SLA_CMP_SOURCES),
+      .PROBES (SLA_CAT_PROBES),
       .WAITS  (SLA_CAT_WAITS)
   ) u_cat (
       .clk         (clk),
@@ -428,6 +432,8 @@ module bnc_sla
       .insert_tag  (cat_insert_tag),
       .insert_line (cat_insert_line),
       .full        (cat_full),
+      .mark_valid  (cat_mark_valid),
+      .mark_tag    (cat_mark_tag),
       .probe_tag   (cat_probe_tag),
       .probe_hit   (cat_probe_hit),
       .ack_valid   (ack_valid),

@@ -20,6 +20,10 @@ module bnc_sla_cat
     input line_addr_t insert_line,
     output logic full,
 
+    // Error completion of a read sent to the socket, which holds no line
+    input logic mark_valid,
+    input sl_tag_t mark_tag,
+
     // Tags of completions waiting to be inserted
     input sl_tag_t [PROBES-1:0] probe_tag,
     output logic [PROBES-1:0] probe_hit,
@@ -33,11 +37,14 @@ module bnc_sla_cat
 );
 
   localparam int IndexW = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
+  localparam int Tags = 1 << SL_TAG_W;
 
   logic [ENTRIES-1:0] valid_q;
   sl_tag_t [ENTRIES-1:0] tag_q;
   line_addr_t [ENTRIES-1:0] line_q;
   logic [ENTRIES-1:0] clear;
+  logic [Tags-1:0] mark_q;
+  logic [Tags-1:0] mark_clear;
   logic free_found;
   logic [ENTRIES-1:0] free_onehot;
   logic [IndexW-1:0] free_index;
@@ -63,7 +70,7 @@ module bnc_sla_cat
   // so each tag is held at most once and a CompAck clears exactly one entry.
   always_comb begin
     for (int probe = 0; probe < PROBES; probe++) begin
-      probe_hit[probe] = 1'b0;
+      probe_hit[probe] = mark_q[probe_tag[probe]];
       for (int entry = 0; entry < ENTRIES; entry++) begin
         probe_hit[probe] = probe_hit[probe] || (valid_q[entry] && tag_q[entry] == probe_tag[probe]);
       end
@@ -72,9 +79,14 @@ module bnc_sla_cat
 
   // Match CompAcks by tag
   always_comb begin
-    clear   = '0;
-    ack_hit = '0;
+    clear      = '0;
+    mark_clear = '0;
+    ack_hit    = '0;
     for (int slot = 0; slot < SL_MSG_SLOTS; slot++) begin
+      if (ack_valid[slot] && mark_q[ack_tag[slot]]) begin
+        mark_clear[ack_tag[slot]] = 1'b1;
+        ack_hit[slot] = 1'b1;
+      end
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (ack_valid[slot] && valid_q[entry] && tag_q[entry] == ack_tag[slot]) begin
           clear[entry]  = 1'b1;
@@ -89,6 +101,15 @@ module bnc_sla_cat
       valid_q <= '0;
     end else begin
       valid_q <= (valid_q & ~clear) | ({ENTRIES{insert_valid && free_found}} & free_onehot);
+    end
+  end
+
+  // Keep one mark per tag for error completions of reads
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mark_q <= '0;
+    end else begin
+      mark_q <= (mark_q & ~mark_clear) | (Tags'(mark_valid) << mark_tag);
     end
   end
 

@@ -21,8 +21,8 @@ module bnc_sla_pack
     input sl_msg_t ht_msg,
     input logic snoop_want,
     input sl_msg_t snoop_msg,
-    input logic defer_want,
-    input sl_msg_t defer_msg,
+    input logic first_want,
+    input sl_msg_t first_msg,
     input logic cmp_want,
     input sl_msg_t cmp_msg,
     input sla_source_e cmp_source,
@@ -118,7 +118,7 @@ module bnc_sla_pack
     candidate = '0;
     candidate[SLA_CAND_HT] = ht_msg;
     candidate[SLA_CAND_SNOOP] = snoop_msg;
-    candidate[SLA_CAND_DEFER] = defer_msg;
+    candidate[SLA_CAND_FIRST] = first_msg;
     candidate[SLA_CAND_CMP] = cmp_msg;
     candidate[SLA_CAND_ACK] = '{
         valid: 1'b1,
@@ -132,7 +132,7 @@ module bnc_sla_pack
     wanted = '0;
     wanted[SLA_CAND_HT] = ht_want;
     wanted[SLA_CAND_SNOOP] = snoop_want;
-    wanted[SLA_CAND_DEFER] = defer_want;
+    wanted[SLA_CAND_FIRST] = first_want;
     wanted[SLA_CAND_CMP] = cmp_want && !cmp_blocked;
     wanted[SLA_CAND_ACK] = ack_valid_q;
     for (int index = 0; index < SLA_CANDIDATES; index++) begin
@@ -147,7 +147,7 @@ module bnc_sla_pack
   always_comb begin
     order[0] = SLA_CAND_HT;
     order[1] = SLA_CAND_SNOOP;
-    order[2] = SLA_CAND_DEFER;
+    order[2] = SLA_CAND_FIRST;
     order[3] = swap_q ? SLA_CAND_ACK : SLA_CAND_CMP;
     order[4] = swap_q ? SLA_CAND_CMP : SLA_CAND_ACK;
   end

@@ -20,9 +20,9 @@ package bnc_sla_pkg;
   localparam int unsigned SLA_HT_DEPTH = 4;
   localparam int unsigned SLA_SNOOP_DEPTH = 2;
 
-  // CompAck table, and the completion sources that insert into it
+  // CompAck table, and the completions that look up their tag in it
   localparam int unsigned SLA_CAT_ENTRIES = 32;
-  localparam int unsigned SLA_CMP_SOURCES = 4;
+  localparam int unsigned SLA_CAT_PROBES = 4;
 
   // Tracker completions queued at the input, so that the ready is a flop
   localparam int unsigned SLA_CMP_INPUTS = 2;
@@ -64,7 +64,7 @@ package bnc_sla_pkg;
   typedef enum logic [2:0] {
     SLA_CAND_HT    = 3'd0,
     SLA_CAND_SNOOP = 3'd1,
-    SLA_CAND_DEFER = 3'd2,
+    SLA_CAND_FIRST = 3'd2,
     SLA_CAND_CMP   = 3'd3,
     SLA_CAND_ACK   = 3'd4
   } sla_cand_e;

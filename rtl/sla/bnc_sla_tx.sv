@@ -47,8 +47,10 @@ module bnc_sla_tx
     output sl_tag_t cat_insert_tag,
     output line_addr_t cat_insert_line,
     input logic cat_full,
-    output sl_tag_t [SLA_CMP_SOURCES-1:0] cat_probe_tag,
-    input logic [SLA_CMP_SOURCES-1:0] cat_probe_hit,
+    output logic cat_mark_valid,
+    output sl_tag_t cat_mark_tag,
+    output sl_tag_t [SLA_CAT_PROBES-1:0] cat_probe_tag,
+    input logic [SLA_CAT_PROBES-1:0] cat_probe_hit,
 
     // Home tracker requests and snoop answers
     input logic ht_req_valid,
@@ -86,15 +88,16 @@ module bnc_sla_tx
   localparam int BeatCountW = $clog2(SLA_BEAT_DEPTH + 1);
   localparam int HtCountW = $clog2(SLA_HT_DEPTH + 1);
   localparam int SnoopCountW = $clog2(SLA_SNOOP_DEPTH + 1);
-  localparam int Sources = SLA_CMP_SOURCES;
+  localparam int Sources = 3;
   localparam int SourceRrt = 0;
   localparam int SourceUcm = 1;
-  localparam int SourceFirst = 2;
-  localparam int SourceWrite = 3;
+  localparam int SourceWrite = 2;
+  localparam int ProbeFirst = 3;
 
   // Packer results used ahead of their definition
   logic data_send;
-  logic data_last;
+  logic queue_send;
+  logic queue_last;
   sla_beat_t beat_head;
   // The packer sends and clears CompAcks on its own
   /* verilator lint_off UNUSEDSIGNAL */
@@ -116,41 +119,23 @@ module bnc_sla_tx
   logic accept;
   sla_cmp_t chosen;
   logic data_free;
-  logic first_error;
   logic cmp_in_ready;
   logic job_in_ready;
 
   // A final data beat that frees its buffer owns the release port
-  assign data_free   = data_send && data_last && beat_head.hdr.job.free;
-  assign first_error = first_valid && first_data.kind != SLA_FIRST_DEFER;
+  assign data_free = queue_send && queue_last && beat_head.hdr.job.free;
 
   always_comb begin
     offer[SourceRrt] = rrt_data;
     offer[SourceUcm] = ucm_data;
-    offer[SourceFirst] = '{
-        tag: first_data.tag,
-        state: MESI_I,
-        error: 1'b1,
-        ack: first_data.kind == SLA_FIRST_ERR_READ,
-        data: first_data.kind inside {SLA_FIRST_ERR_READ, SLA_FIRST_ERR_WORD},
-        word: first_data.kind == SLA_FIRST_ERR_WORD,
-        read_pool: 1'b0,
-        poison: 1'b1,
-        buffer: '0,
-        buffer_class: LB_CLS_RRT,
-        free: 1'b0,
-        source: SLA_SRC_NONE
-    };
     offer[SourceWrite] = werr_data;
     offer_line[SourceRrt] = line_of(rrt_addr);
     offer_line[SourceUcm] = line_of(ucm_addr);
-    offer_line[SourceFirst] = line_of(first_data.addr);
     offer_line[SourceWrite] = line_of(werr_addr);
 
     // Deferred responses wait until their own Defer has left
     offer_valid[SourceRrt] = rrt_valid && !rrt_cmp_held;
     offer_valid[SourceUcm] = ucm_valid && !ucm_cmp_held;
-    offer_valid[SourceFirst] = first_error;
     offer_valid[SourceWrite] = werr_valid && !data_free;
     for (int source = 0; source < Sources; source++) begin
       offer_room[source] = offer[source].data ? job_in_ready : cmp_in_ready;
@@ -162,6 +147,7 @@ module bnc_sla_tx
       request[source] = offer_valid[source] && offer_room[source]
           && !(offer[source].ack && (cat_probe_hit[source] || cat_full));
     end
+    cat_probe_tag[ProbeFirst] = first_data.tag;
   end
 
   bnc_rr_arb #(
@@ -498,10 +484,61 @@ module bnc_sla_tx
       .in_ready (beat_in_ready),
       .in_data  (beat_in),
       .out_valid(beat_valid),
-      .out_ready(data_send),
+      .out_ready(queue_send),
       .out_data (beat_head),
       .count    (beat_count)
   );
+
+  // -----------------------------------------------------------------
+  // First responses
+  // -----------------------------------------------------------------
+
+  // Defers and error completions never enter the completion queues. A Defer
+  // or an error Cmp takes a message slot, and an error line takes the data
+  // slot ahead of the queued lines.
+  logic first_line;
+  logic first_acked;
+  logic first_line_want;
+  logic first_line_last;
+  logic [BEAT_IDX_W-1:0] first_beat_q;
+  logic queue_open;
+  logic queue_ready;
+  logic pick_first;
+  logic first_send;
+
+  assign first_line = first_data.kind inside {SLA_FIRST_ERR_READ, SLA_FIRST_ERR_WORD};
+  assign first_acked = first_data.kind == SLA_FIRST_ERR_READ;
+  assign first_line_last = first_data.kind == SLA_FIRST_ERR_WORD
+      || first_beat_q == BEAT_IDX_W'(BEATS_PER_LINE - 1);
+
+  // An error line waits only while its tag still awaits a CompAck
+  assign first_line_want = first_valid && first_line
+      && (first_beat_q != '0 || !(first_acked && cat_probe_hit[ProbeFirst]));
+
+  // Start a queued line only with both beats at hand, so that an open line
+  // never holds the data slot while it waits for the pool
+  assign queue_open = beat_valid && beat_head.hdr.beat != '0;
+  assign queue_ready = beat_valid
+      && (beat_head.hdr.beat != '0 || beat_head.hdr.job.word || beat_count > BeatCountW'(1));
+  assign queue_last = beat_head.hdr.job.word
+      || beat_head.hdr.beat == BEAT_IDX_W'(BEATS_PER_LINE - 1);
+
+  // Give an error line the slot unless a queued line is open
+  assign pick_first = first_line_want && (first_beat_q != '0 || !queue_open);
+  assign first_send = data_send && pick_first;
+  assign queue_send = data_send && !pick_first;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_beat_q <= '0;
+    end else if (first_send) begin
+      first_beat_q <= first_line_last ? '0 : first_beat_q + 1'b1;
+    end
+  end
+
+  // Hold the tag of an error line for its CompAck
+  assign cat_mark_valid = first_send && first_line_last && first_acked;
+  assign cat_mark_tag   = first_data.tag;
 
   // -----------------------------------------------------------------
   // Flit packer
@@ -509,9 +546,10 @@ module bnc_sla_tx
 
   sl_msg_t ht_msg;
   sl_msg_t snoop_msg;
-  sl_msg_t defer_msg;
+  sl_msg_t first_msg;
   sl_msg_t cmp_msg;
-  sl_dat_t beat_slot;
+  sl_dat_t queue_slot;
+  sl_dat_t first_slot;
 
   assign ht_msg = '{
           valid: 1'b1,
@@ -531,14 +569,21 @@ module bnc_sla_tx
           info: '0,
           error: 1'b0
       };
-  assign defer_msg = '{
+
+  // A Defer, or the error Cmp of a refused request that carries no data
+  logic first_defer;
+  pa_t  first_addr;
+
+  assign first_defer = first_data.kind == SLA_FIRST_DEFER;
+  assign first_addr = first_defer ? first_data.addr : pa_of(line_of(first_data.addr));
+  assign first_msg = '{
           valid: 1'b1,
-          opcode: SL_DEFER,
+          opcode: first_defer ? SL_DEFER : SL_CMP,
           tag: first_data.tag,
-          addr: first_data.addr,
+          addr: first_addr,
           state: MESI_I,
           info: '0,
-          error: 1'b0
+          error: !first_defer
       };
   assign cmp_msg = '{
           valid: 1'b1,
@@ -549,7 +594,7 @@ module bnc_sla_tx
           info: '0,
           error: cmp_head.error
       };
-  assign beat_slot = '{
+  assign queue_slot = '{
           valid: 1'b1,
           opcode: beat_head.hdr.job.opcode,
           tag: beat_head.hdr.job.tag,
@@ -559,8 +604,16 @@ module bnc_sla_tx
           error: beat_head.hdr.job.error,
           data: beat_head.data
       };
-  assign data_last = beat_head.hdr.job.word
-      || beat_head.hdr.beat == BEAT_IDX_W'(BEATS_PER_LINE - 1);
+  assign first_slot = '{
+          valid: 1'b1,
+          opcode: SL_DAT_CMP,
+          tag: first_data.tag,
+          beat: first_beat_q,
+          state: MESI_I,
+          poison: 1'b1,
+          error: 1'b1,
+          data: '0
+      };
 
   bnc_sla_pack u_pack (
       .clk          (clk),
@@ -574,16 +627,16 @@ module bnc_sla_tx
       .ht_msg       (ht_msg),
       .snoop_want   (snoop_valid),
       .snoop_msg    (snoop_msg),
-      .defer_want   (first_valid && first_data.kind == SLA_FIRST_DEFER),
-      .defer_msg    (defer_msg),
+      .first_want   (first_valid && !first_line),
+      .first_msg    (first_msg),
       .cmp_want     (cmp_valid),
       .cmp_msg      (cmp_msg),
       .cmp_source   (cmp_head.source),
       .placed       (placed),
-      .beat_valid   (beat_valid),
-      .beat_slot    (beat_slot),
-      .beat_last    (data_last),
-      .beat_source  (beat_head.hdr.job.source),
+      .beat_valid   (pick_first || queue_ready),
+      .beat_slot    (pick_first ? first_slot : queue_slot),
+      .beat_last    (pick_first ? first_line_last : queue_last),
+      .beat_source  (pick_first ? SLA_SRC_NONE : beat_head.hdr.job.source),
       .data_send    (data_send),
       .rrt_sent     (rrt_sent),
       .rrt_sent_tag (rrt_sent_tag),
@@ -594,7 +647,7 @@ module bnc_sla_tx
   );
 
   assign snoop_pop = placed[SLA_CAND_SNOOP];
-  assign first_pop = placed[SLA_CAND_DEFER] || (accept && grant[SourceFirst]);
+  assign first_pop = placed[SLA_CAND_FIRST] || (first_send && first_line_last);
   assign cmp_pop = placed[SLA_CAND_CMP];
 
   // Release buffers

@@ -109,6 +109,7 @@ module tb_sla #(
   bit cmp_with_data[SocketTags];
   int cmp_wait[SocketTags];
   int cmp_wait_max = 0;
+  int first_wait_max = 0;
   bit check_cmp_bound = 0;
   int data_wait_max = 0;
 
@@ -325,6 +326,8 @@ module tb_sla #(
   task automatic sock_first(input int tag);
     if (!sock_req[tag].got_first) begin
       sock_req[tag].got_first = 1'b1;
+      if (sock_req[tag].outcome_kind != EXPECT_CMP && sock_req[tag].wait_cycles > first_wait_max)
+        first_wait_max = sock_req[tag].wait_cycles;
       if (check_bound && sock_req[tag].wait_cycles > int'(SL_FIRST_RSP_BOUND)) begin
         fail($sformatf(
              "first response to tag %0d (opcode %0d, outcome %0d) after %0d cycles with credit",

@@ -214,6 +214,8 @@ initial begin
   $display(
       "  longest wait with credit in the link agent: %0d cycles for a tracker Cmp, %0d for a data completion",
       cmp_wait_max, data_wait_max);
+  $display("  longest first response from the link agent: %0d cycles with credit, %0d allowed",
+           first_wait_max, SL_FIRST_RSP_BOUND);
   if (errors == 0) $display("PASS %s", test_name);
   $finish;
 end

@@ -101,7 +101,6 @@ verification plan, design review and results.
 - The seven directed tests that the model's counterexamples call for (`top_cex_*` in the verification plan) are not written.
 - `bnc_ht` misses 1667 ps by about 1.6 ns (`make synth TOP=bnc_ht`). A first attempt that registered every pick reached -394.6 ps but added three cycles to the home path, so it was not taken; a second attempt should allocate the pool buffer while the directory answer is on its way to win the cycles back.
 - `bnc_exd` at 8192 sets and four banks misses by 179.6 ps on unbuffered macro chip enables (`make synth TOP=bnc_exd PARAMS="EXD_SETS=8192 DIR_BANKS=4"`), to be checked after layout; `bnc_rrt` and `bnc_ise` have not been synthesized alone, and `make pnr` has not been run.
-- `sla_no_ucm_random` fails: a refused read's poisoned error data waits behind other data completions and takes 66 cycles against the 64-cycle first-response bound.
 - The remote request tracker sends a read before its remote-line directory result, holding a recall token instead; if every way of the set turns out busy, the deferred response waits for a way (the specification secures the way before the request is sent).
 - A forward that the snoop engine serves from a writeback entry's buffer reports the buffer free a fixed 32 cycles after the packet layer takes the packet; a packet that waits longer for credit can read a reused buffer.
 - A data packet that reaches the packet layer while the pool's stash for it is refilling is dropped and logged as a decode error, and its consumer never gets the response.
