@@ -45,6 +45,7 @@ rtl/sla/bnc_sla_pkg.sv
 rtl/sla/bnc_sla_mq.sv
 rtl/sla/bnc_sla_cat.sv
 rtl/sla/bnc_sla_stock.sv
+rtl/sla/bnc_sla_rx_data.sv
 rtl/sla/bnc_sla_rx.sv
 rtl/sla/bnc_sla_req.sv
 rtl/sla/bnc_sla_pack.sv

@@ -42,6 +42,9 @@ package bnc_sla_pkg;
   localparam int unsigned SLA_MSG_CREDIT_MAX = (1 << SL_MSG_CREDIT_W) - 1;
   localparam int unsigned SLA_DAT_CREDIT_MAX = (1 << SL_DAT_CREDIT_W) - 1;
 
+  // Width of the counts of credits owed to the socket
+  localparam int unsigned SLA_OWE_W = 5;
+
   // Width of the socket's credit counters
   localparam int unsigned SLA_CREDIT_W = 6;
 

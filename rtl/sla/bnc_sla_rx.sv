@@ -87,8 +87,7 @@ module bnc_sla_rx
   localparam int ReqCountW = $clog2(SLA_REQ_DEPTH + 1);
   localparam int SnpCountW = $clog2(SLA_SNP_DEPTH + 1);
   localparam int RspCountW = $clog2(SLA_RSP_DEPTH + 1);
-  localparam int DatCountW = $clog2(SLA_DAT_DEPTH + 1);
-  localparam int OweW = 5;
+  localparam int OweW = SLA_OWE_W;
 
   // Input flop
   logic rx_valid_q;
@@ -193,29 +192,6 @@ module bnc_sla_rx
       .count    (req_count)
   );
 
-  // Order of the writes whose data is still to come
-  logic order_valid;
-  logic order_pop;
-  logic [0:0] order_uc;
-  // Read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [ReqCountW-1:0] order_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  bnc_sla_mq #(
-      .WIDTH (1),
-      .DEPTH (SLA_REQ_DEPTH),
-      .PUSHES(SL_MSG_SLOTS)
-  ) u_order_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (slot_write),
-      .push_data(slot_write_uc),
-      .out_valid(order_valid),
-      .out_ready(order_pop),
-      .out_data (order_uc),
-      .count    (order_count)
-  );
 
   // Snoop buffer toward the home tracker
   // Read only by the bound checker
@@ -287,236 +263,63 @@ module bnc_sla_rx
       .count    (ise_msg_count)
   );
 
-  // Data beat buffer
-  logic dat_valid;
-  logic dat_pop;
-  // Valid is implied by the queue and a data error flag travels as poison
-  /* verilator lint_off UNUSEDSIGNAL */
-  sl_dat_t dat;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic dat_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // DAT credits bound the queue, so its fill level is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [DatCountW-1:0] dat_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  bnc_fifo #(
-      .WIDTH($bits(sl_dat_t)),
-      .DEPTH(SLA_DAT_DEPTH)
-  ) u_dat_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rx_valid_q && rx_flit_q.dat.valid),
-      .in_ready (dat_in_ready),
-      .in_data  (rx_flit_q.dat),
-      .out_valid(dat_valid),
-      .out_ready(dat_pop),
-      .out_data (dat),
-      .count    (dat_count)
-  );
-
-  // Buffers named by the controller's requests and snoops, and which
-  // requests are reads that the controller acknowledges
-  lb_id_t [ SLA_HT_TAGS-1:0] ht_buffer_q;
-  lb_id_t [SLA_ISE_TAGS-1:0] ise_buffer_q;
-  logic   [ SLA_HT_TAGS-1:0] ht_acked_q;
-
-  always_ff @(posedge clk) begin
-    if (ht_req_fire) begin
-      ht_buffer_q[ht_req_tag[SLA_HT_TAG_W-1:0]] <= ht_req_buffer;
-      ht_acked_q[ht_req_tag[SLA_HT_TAG_W-1:0]]  <= sla_is_acked(ht_req_opcode);
-    end
-    if (ise_req_fire) begin
-      ise_buffer_q[ise_req_tag[SLA_ISE_TAG_W-1:0]] <= ise_req_buffer;
-    end
-  end
-
-  // Stock of write buffers, one queue per class (RRT, UC)
-  logic [1:0] stock_valid;
-  logic [1:0] stock_pop;
-  lb_id_t [1:0] stock_id;
+  // Data beats, write buffers and the lines for the initiators
   logic [OweW-1:0] req_limit;
   logic [OweW-1:0] return_req;
-
-  bnc_sla_stock #(
-      .CountW(OweW)
-  ) u_stock (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .running      (running),
-      .slot_req     (slot_req),
-      .slot_write   (slot_write),
-      .slot_write_uc(slot_write_uc),
-      .req_returned (return_req),
-      .req_limit    (req_limit),
-      .stock_valid  (stock_valid),
-      .stock_pop    (stock_pop),
-      .stock_id     (stock_id),
-      .reserve_valid(reserve_valid),
-      .reserve_class(reserve_class),
-      .reserve_grant(reserve_grant),
-      .alloc_valid  (alloc_valid),
-      .alloc_class  (alloc_class),
-      .alloc_grant  (alloc_grant),
-      .alloc_id     (alloc_id)
-  );
-
-  // Drain data beats into the pool
-  logic dat_write;
-  logic dat_first;
-  logic dat_last;
-  logic [0:0] dat_class;
-  lb_class_e write_class;
-  logic dat_ok;
-  logic wbuf_in_ready;
-  logic ht_data_in_ready;
-  logic ise_data_in_ready;
-  lb_id_t current_id_q;
-  lb_class_e current_class_q;
-  logic poison_q;
-  sla_rsp_t data_rsp;
-
-  // A UcWr carries a single beat, so its beat 0 also ends the write
-  assign dat_write = dat.opcode == SL_DAT_WR;
-  assign dat_first = dat.beat == '0;
-  assign dat_last = (dat.beat == BEAT_IDX_W'(BEATS_PER_LINE - 1)) || (dat_write && order_uc == 1'b1);
-  assign dat_class = order_uc;
-  assign write_class = (dat_class == 1'b1) ? LB_CLS_UC : LB_CLS_RRT;
-
-  always_comb begin
-    dat_ok = 1'b0;
-    wr_id  = '0;
-    case (dat.opcode)
-      SL_DAT_WR: begin
-        if (dat_first) begin
-          dat_ok = order_valid && stock_valid[dat_class] && (!dat_last || wbuf_in_ready);
-          wr_id  = stock_id[dat_class];
-        end else begin
-          dat_ok = wbuf_in_ready;
-          wr_id  = current_id_q;
-        end
-      end
-      SL_DAT_CMP: begin
-        dat_ok = !dat_last || ht_data_in_ready;
-        wr_id  = ht_buffer_q[dat.tag[SLA_HT_TAG_W-1:0]];
-      end
-      default: begin
-        dat_ok = !dat_last || ise_data_in_ready;
-        wr_id  = ise_buffer_q[dat.tag[SLA_ISE_TAG_W-1:0]];
-      end
-    endcase
-  end
-
-  assign wr_valid  = dat_valid && dat_ok;
-  assign wr_beat   = dat.beat;
-  assign wr_data   = dat.data;
-  assign wr_poison = dat.poison;
-  assign dat_pop   = wr_valid && wr_ready;
-  assign order_pop = dat_pop && dat_write && dat_first;
-
-  always_comb begin
-    stock_pop = '0;
-    stock_pop[dat_class] = order_pop;
-  end
-
-  always_ff @(posedge clk) begin
-    if (dat_pop && !dat_last) begin
-      current_id_q <= wr_id;
-      current_class_q <= write_class;
-      poison_q <= dat.poison;
-    end
-  end
-
-  assign data_rsp = '{
-          opcode:
-          (
-          dat.opcode == SL_DAT_CMP
-          ) ?
-          SL_CMP
-          : (
-          (dat.state == MESI_S) ? SL_RSP_S : SL_RSP_I
-          ),
-          tag: dat.tag,
-          state: dat.state,
-          has_data: 1'b1,
-          poison: poison_q || dat.poison,
-          buffer: wr_id
-      };
-
-  // Hand complete lines on
-  logic wbuf_push;
-  sla_wbuf_t wbuf_in;
-  logic ht_data_push;
-  logic ise_data_push;
+  logic dat_pop;
   logic ht_data_valid;
   logic ht_data_pop;
   sla_rsp_t ht_data;
   logic ise_data_valid;
   logic ise_data_pop;
   sla_rsp_t ise_data;
-  // These queues are pushed only when ready, so their fill levels are not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [ReqCountW-1:0] wbuf_count;
-  logic [1:0] ht_data_count;
-  logic [1:0] ise_data_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic ht_line_done;
+  sl_tag_t ht_line_tag;
 
-  assign wbuf_push = dat_pop && dat_last && dat_write;
-  assign ht_data_push = dat_pop && dat_last && dat.opcode == SL_DAT_CMP;
-  assign ise_data_push = dat_pop && dat_last && dat.opcode == SL_DAT_SNP;
-  assign wbuf_in = '{
-          id: wr_id,
-          buffer_class: dat_first ? write_class : current_class_q,
-          poison: (!dat_first && poison_q) || dat.poison
-      };
-  assign data_poison = (ht_data_push || ise_data_push) && (poison_q || dat.poison);
-
-  bnc_fifo #(
-      .WIDTH($bits(sla_wbuf_t)),
-      .DEPTH(SLA_REQ_DEPTH)
-  ) u_wbuf_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (wbuf_push),
-      .in_ready (wbuf_in_ready),
-      .in_data  (wbuf_in),
-      .out_valid(wbuf_valid),
-      .out_ready(wbuf_pop),
-      .out_data (wbuf_data),
-      .count    (wbuf_count)
-  );
-
-  bnc_fifo #(
-      .WIDTH($bits(sla_rsp_t)),
-      .DEPTH(2)
-  ) u_ht_data_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (ht_data_push),
-      .in_ready (ht_data_in_ready),
-      .in_data  (data_rsp),
-      .out_valid(ht_data_valid),
-      .out_ready(ht_data_pop),
-      .out_data (ht_data),
-      .count    (ht_data_count)
-  );
-
-  bnc_fifo #(
-      .WIDTH($bits(sla_rsp_t)),
-      .DEPTH(2)
-  ) u_ise_data_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (ise_data_push),
-      .in_ready (ise_data_in_ready),
-      .in_data  (data_rsp),
-      .out_valid(ise_data_valid),
-      .out_ready(ise_data_pop),
-      .out_data (ise_data),
-      .count    (ise_data_count)
+  bnc_sla_rx_data u_data (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .running       (running),
+      .flit_valid    (rx_valid_q),
+      .flit_dat      (rx_flit_q.dat),
+      .slot_req      (slot_req),
+      .slot_write    (slot_write),
+      .slot_write_uc (slot_write_uc),
+      .req_returned  (return_req),
+      .req_limit     (req_limit),
+      .dat_pop       (dat_pop),
+      .ht_req_fire   (ht_req_fire),
+      .ht_req_tag    (ht_req_tag),
+      .ht_req_buffer (ht_req_buffer),
+      .ise_req_fire  (ise_req_fire),
+      .ise_req_tag   (ise_req_tag),
+      .ise_req_buffer(ise_req_buffer),
+      .wbuf_valid    (wbuf_valid),
+      .wbuf_data     (wbuf_data),
+      .wbuf_pop      (wbuf_pop),
+      .ht_data_valid (ht_data_valid),
+      .ht_data_pop   (ht_data_pop),
+      .ht_data       (ht_data),
+      .ise_data_valid(ise_data_valid),
+      .ise_data_pop  (ise_data_pop),
+      .ise_data      (ise_data),
+      .ht_line_done  (ht_line_done),
+      .ht_line_tag   (ht_line_tag),
+      .data_poison   (data_poison),
+      .wr_valid      (wr_valid),
+      .wr_ready      (wr_ready),
+      .wr_id         (wr_id),
+      .wr_beat       (wr_beat),
+      .wr_data       (wr_data),
+      .wr_poison     (wr_poison),
+      .reserve_valid (reserve_valid),
+      .reserve_class (reserve_class),
+      .reserve_grant (reserve_grant),
+      .alloc_valid   (alloc_valid),
+      .alloc_class   (alloc_class),
+      .alloc_grant   (alloc_grant),
+      .alloc_id      (alloc_id)
   );
 
   // Merge message and data responses per initiator
@@ -593,14 +396,24 @@ module bnc_sla_rx
   assign ise_msg_pop = ise_rsp_ready && ise_msg_valid && !ise_pick_data;
   assign ise_data_pop = ise_rsp_ready && ise_data_valid && ise_pick_data;
 
+
+  // Note which of the controller's requests are reads, by tag
+  logic [SLA_HT_TAGS-1:0] ht_acked_q;
+
+  always_ff @(posedge clk) begin
+    if (ht_req_fire) begin
+      ht_acked_q[ht_req_tag[SLA_HT_TAG_W-1:0]] <= sla_is_acked(ht_req_opcode);
+    end
+  end
+
   // Socket completions of reads to acknowledge, Cmp messages and data lines
   always_comb begin
     for (int slot = 0; slot < SL_MSG_SLOTS; slot++) begin
       owe_valid[slot] = slot_cmp[slot] && ht_acked_q[rx_flit_q.msg[slot].tag[SLA_HT_TAG_W-1:0]];
       owe_tag[slot]   = rx_flit_q.msg[slot].tag;
     end
-    owe_valid[SL_MSG_SLOTS] = ht_data_push && ht_acked_q[dat.tag[SLA_HT_TAG_W-1:0]];
-    owe_tag[SL_MSG_SLOTS]   = dat.tag;
+    owe_valid[SL_MSG_SLOTS] = ht_line_done && ht_acked_q[ht_line_tag[SLA_HT_TAG_W-1:0]];
+    owe_tag[SL_MSG_SLOTS]   = ht_line_tag;
   end
 
   // Count receive buffers freed and return them as credits

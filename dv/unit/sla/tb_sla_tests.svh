@@ -760,8 +760,8 @@ task automatic run_case(input string name);
         if (int'(u_dut.u_tx.pending_count) + int'(u_dut.u_tx.beat_count) > beat_peak)
           beat_peak = int'(u_dut.u_tx.pending_count) + int'(u_dut.u_tx.beat_count);
         for (int cls = 0; cls < 2; cls++) begin
-          if (int'(u_dut.u_rx.u_stock.stock_count[cls]) > stock_peak)
-            stock_peak = int'(u_dut.u_rx.u_stock.stock_count[cls]);
+          if (int'(u_dut.u_rx.u_data.u_stock.stock_count[cls]) > stock_peak)
+            stock_peak = int'(u_dut.u_rx.u_data.u_stock.stock_count[cls]);
         end
       end
       drain("queue limits");
