@@ -683,8 +683,13 @@ Buffers and credits
        present waits)
      - 32 entries
    * - ``bnc_sla``
-     - Tag tables for the controller's own requests and snoops
+     - Tag tables for the controller's own requests and snoops (buffer,
+       line, read flag)
      - 128 HT tags, 64 ISE tags
+   * - ``bnc_sla``
+     - Read flag of every socket tag, and the CompAck mark of an error
+       completion of a read
+     - 1024 tags each
    * - ``bnc_sla``
      - Outgoing data beat queue
      - 4 beats

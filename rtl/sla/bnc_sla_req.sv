@@ -23,6 +23,7 @@ module bnc_sla_req
 
     // Poisoned line of a completion or snoop answer from the socket
     input logic data_poison,
+    input pa_t  data_poison_addr,
 
     // First responses made here
     output logic first_valid,
@@ -319,6 +320,7 @@ module bnc_sla_req
     err_arrive[ERR_SRC_WRITE] = take && head.write && wbuf_data.poison;
     err_arrive_addr[ERR_SRC_WRITE] = head.req.addr;
     err_arrive[ERR_SRC_DATA] = data_poison;
+    err_arrive_addr[ERR_SRC_DATA] = data_poison_addr;
     for (int e = 0; e < ErrSources; e++) begin
       err_request[e] = err_count_q[e] != '0;
     end

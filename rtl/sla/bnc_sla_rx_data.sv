@@ -28,12 +28,14 @@ module bnc_sla_rx_data
     /* verilator lint_off UNUSEDSIGNAL */
     input sl_tag_t ht_req_tag,
     /* verilator lint_on UNUSEDSIGNAL */
+    input pa_t ht_req_addr,
     input lb_id_t ht_req_buffer,
     input logic ise_req_fire,
     // Only the low tag bits index the tables; the checker checks the rest
     /* verilator lint_off UNUSEDSIGNAL */
     input sl_tag_t ise_req_tag,
     /* verilator lint_on UNUSEDSIGNAL */
+    input pa_t ise_req_addr,
     input lb_id_t ise_req_buffer,
 
     // Write data buffers toward dispatch
@@ -53,8 +55,9 @@ module bnc_sla_rx_data
     output logic ht_line_done,
     output sl_tag_t ht_line_tag,
 
-    // Poisoned line of a completion or snoop answer
+    // Poisoned line of a completion or snoop answer, and its address
     output logic data_poison,
+    output pa_t  data_poison_addr,
 
     // Pool write port
     output logic wr_valid,
@@ -131,16 +134,20 @@ module bnc_sla_rx_data
       .count    (dat_count)
   );
 
-  // Buffers named by the controller's requests and snoops
-  lb_id_t [ SLA_HT_TAGS-1:0] ht_buffer_q;
-  lb_id_t [SLA_ISE_TAGS-1:0] ise_buffer_q;
+  // Buffers and lines named by the controller's requests and snoops
+  lb_id_t     [ SLA_HT_TAGS-1:0] ht_buffer_q;
+  lb_id_t     [SLA_ISE_TAGS-1:0] ise_buffer_q;
+  line_addr_t [ SLA_HT_TAGS-1:0] ht_line_q;
+  line_addr_t [SLA_ISE_TAGS-1:0] ise_line_q;
 
   always_ff @(posedge clk) begin
     if (ht_req_fire) begin
       ht_buffer_q[ht_req_tag[SLA_HT_TAG_W-1:0]] <= ht_req_buffer;
+      ht_line_q[ht_req_tag[SLA_HT_TAG_W-1:0]]   <= line_of(ht_req_addr);
     end
     if (ise_req_fire) begin
       ise_buffer_q[ise_req_tag[SLA_ISE_TAG_W-1:0]] <= ise_req_buffer;
+      ise_line_q[ise_req_tag[SLA_ISE_TAG_W-1:0]]   <= line_of(ise_req_addr);
     end
   end
 
@@ -275,6 +282,9 @@ module bnc_sla_rx_data
           poison: (!dat_first && poison_q) || dat.poison
       };
   assign data_poison = (ht_data_push || ise_data_push) && (poison_q || dat.poison);
+  assign data_poison_addr = pa_of(
+      ht_data_push ? ht_line_q[dat.tag[SLA_HT_TAG_W-1:0]] : ise_line_q[dat.tag[SLA_ISE_TAG_W-1:0]]
+  );
 
   bnc_fifo #(
       .WIDTH($bits(sla_wbuf_t)),

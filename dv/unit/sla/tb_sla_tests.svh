@@ -572,6 +572,10 @@ task automatic run_case(input string name);
     "sla_poison": begin
       pa_t wb_addr;
       pa_t uc_addr;
+      pa_t cmp_addr;
+      pa_t snp_addr;
+      bit  cmp_seen;
+      bit  snp_seen;
       int  wb_tag;
       int  uc_tag;
       int  count;
@@ -588,33 +592,40 @@ task automatic run_case(input string name);
       sock_send_request(SL_UC_WR, uc_addr, uc_tag);
 
       // A poisoned completion to the home tracker and a poisoned snoop answer
+      cmp_addr = region_addr(RegionLocal, 702);
+      snp_addr = region_addr(RegionRemote, 703);
       poison_cmp[ht_next_tag] = 1;
-      ht_request(SL_RD_SHARED, region_addr(RegionLocal, 702));
+      ht_request(SL_RD_SHARED, cmp_addr);
       poison_snp[512]  = 3;
       sock_answer_kind = 2;
-      ise_request(SL_SNP_DATA, region_addr(RegionRemote, 703));
+      ise_request(SL_SNP_DATA, snp_addr);
 
       // Clean lines of each kind beside them
       sock_send_request(SL_WB_MTOI, region_addr(RegionRemote, 704), tag);
       ht_request(SL_RD_OWN, region_addr(RegionLocal, 705));
       drain("poisoned lines");
 
-      // Writes log their address, lines for the controller's own requests none
+      // Every poisoned line logs the line of its own request or snoop
       count   = 0;
       wb_seen = 0;
       uc_seen = 0;
+      cmp_seen = 0;
+      snp_seen = 0;
       foreach (err_seen[report]) begin
         if (err_seen[report].err_class != ERR_POISON) continue;
         count++;
         if (err_seen[report].detail != '0) fail("poison from the socket logged as from the fabric");
         if (err_seen[report].addr == wb_addr) wb_seen = 1;
         else if (err_seen[report].addr == uc_addr) uc_seen = 1;
-        else if (err_seen[report].addr != '0)
-          fail($sformatf("poison logged with address %h", err_seen[report].addr));
+        else if (err_seen[report].addr == cmp_addr) cmp_seen = 1;
+        else if (err_seen[report].addr == snp_addr) snp_seen = 1;
+        else fail($sformatf("poison logged with address %h", err_seen[report].addr));
       end
       if (count != 4) fail($sformatf("%0d poisoned lines logged, 4 expected", count));
       if (!wb_seen || !uc_seen) fail("poisoned write logged without its address");
-      $display("  four poisoned lines logged and delivered poisoned");
+      if (!cmp_seen) fail("poisoned completion logged without the line of its request");
+      if (!snp_seen) fail("poisoned snoop answer logged without the line of its snoop");
+      $display("  four poisoned lines logged with their addresses and delivered poisoned");
       check_pool();
     end
 
