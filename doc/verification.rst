@@ -217,7 +217,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        checks credits, tags, Defer before the deferred response, data
        values and beat order, CompAck matching, tag reuse only after the
        CompAck, and the first-response bound for Defers and error
-       completions.
+       completions. One write in ten carries poisoned beats, and the poison
+       reports must match them in number, each naming one of their
+       addresses.
      - written
    * - ``sla_no_ucm``, ``sla_no_ucm_random``
      - The build without the uncached unit. Uncached requests and messages

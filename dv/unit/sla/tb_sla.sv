@@ -87,6 +87,8 @@ module tb_sla #(
   int     ht_answer_kind = -1;  // -1 random, 0 RspI, 1 RspS, 2 data
   int     sock_answer_kind = -1;
   int     completions = 0;
+  int     write_poison_percent = 0;  // random writes sent with poisoned beats
+  pa_t    poisoned_writes[$];
 
   // Beats the socket sends poisoned, by tag, bit b for beat b
   int     poison_wr                                                          [int];

@@ -49,6 +49,7 @@ task automatic model_reset();
   poison_wr.delete();
   poison_cmp.delete();
   poison_snp.delete();
+  poisoned_writes.delete();
   err_seen.delete();
   for (int tag = 0; tag < int'(SocketTags); tag++) cmp_waiting[tag] = 1'b0;
 endtask
@@ -139,8 +140,17 @@ task automatic random_traffic(input int cycles, input int load);
     @(posedge clk);
     if (chance(load) && free_tags.size() > 8 && socket_outstanding < 24) begin
       pa_t addr;
+      sl_op_e opcode;
       addr = random_addr();
-      sock_send_request(random_socket_op(addr), addr, tag);
+      opcode = random_socket_op(addr);
+
+      // Poison some beats of a write, and clear what an earlier use of the tag left
+      poison_wr.delete(int'(free_tags[0]));
+      if (opcode inside {SL_WB_MTOI, SL_UC_WR} && chance(write_poison_percent)) begin
+        poison_wr[int'(free_tags[0])] = (opcode == SL_UC_WR) ? 1 : $urandom_range(1, 3);
+        poisoned_writes.push_back(addr);
+      end
+      sock_send_request(opcode, addr, tag);
     end
     if (chance(load / 2) && ht_active.size() < 48) begin
       int pick;
@@ -288,6 +298,7 @@ task automatic run_case(input string name);
   refuse_rrt_class = 0;
   read_delay = 0;
   compack_delay = 0;
+  write_poison_percent = 0;
   case (name)
     "sla_credit": begin
       cfg.running <= 1'b0;
@@ -858,13 +869,28 @@ task automatic run_case(input string name);
     end
 
     default: begin
+      int logged;
       start(seed);
       ready_percent = 80;
       grant_percent = 80;
-      credit_hold   = 2;
+      credit_hold = 2;
+      write_poison_percent = 10;
       random_traffic(4000, 50);
       drain("random traffic");
       check_pool();
+
+      // Each poisoned write is logged once, and a report names one of them
+      logged = 0;
+      foreach (err_seen[report]) begin
+        if (err_seen[report].err_class != ERR_POISON) continue;
+        logged++;
+        if (!(err_seen[report].addr inside {poisoned_writes}))
+          fail($sformatf("poison logged for address %h, which had no poisoned write",
+                         err_seen[report].addr));
+      end
+      if (logged != poisoned_writes.size())
+        fail($sformatf("%0d poison reports for %0d poisoned writes", logged, poisoned_writes.size()));
+      $display("  %0d poisoned writes logged", logged);
     end
   endcase
 endtask
