@@ -200,9 +200,11 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
      - Socket link agent, directed cases in one run: credit offer after
        enable, four requests in one flit, Defer within its bound while the
        RRT stalls, refused requests, deferred data, Defer sent before the
-       data, CompAck table busy until the CompAck, HT requests with
-       writeback data, snoop round trip, socket snoop answers, and a
-       writeback crossing a snoop.
+       data, CompAck table busy until the CompAck of a read and never held
+       for a writeback, HT requests with writeback data, snoop round trip,
+       socket snoop answers, a writeback crossing a snoop, poisoned lines
+       logged with the line of their request or snoop, and reads that the
+       RRT fails completed with poisoned beats.
      - written
    * - ``sla_backpressure``
      - Random traffic with a slow socket and slow units, then with all

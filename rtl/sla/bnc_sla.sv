@@ -224,16 +224,23 @@ module bnc_sla
     end
   end
 
+  // Complete a failed read with poisoned beats in place of its data
+  logic rrt_read;
+  logic rrt_failed_read;
+
+  assign rrt_read = sock_acked_q[rrt_cmp.tag];
+  assign rrt_failed_read = rrt_cmp.error && rrt_read;
+
   // Completions from the trackers
   assign rrt_data = '{
           tag: rrt_cmp.tag,
           state: rrt_cmp.state,
           error: rrt_cmp.error,
-          ack: sock_acked_q[rrt_cmp.tag],
-          data: rrt_cmp.has_data,
+          ack: rrt_read,
+          data: rrt_cmp.has_data || rrt_failed_read,
           word: 1'b0,
           read_pool: rrt_cmp.has_data,
-          poison: 1'b0,
+          poison: rrt_failed_read,
           buffer: rrt_cmp.buffer,
           buffer_class: rrt_cmp.buffer_class,
           free: rrt_cmp.has_data && !rrt_cmp.keep_buffer,

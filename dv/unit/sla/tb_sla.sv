@@ -95,6 +95,9 @@ module tb_sla #(
   int     poison_cmp                                                         [int];
   int     poison_snp                                                         [int];
 
+  // Socket reads that the remote request tracker completes with an error, by tag
+  bit     rrt_fail                                                           [int];
+
   // Error reports as seen at the port
   typedef struct {
     err_class_e err_class;
@@ -463,8 +466,18 @@ module tb_sla #(
           if (sock_req[tag].outcome_kind == EXPECT_DEFER_DATA) begin
             if (!sock_req[tag].got_defer)
               fail($sformatf("deferred data before Defer, tag %0d", tag));
-            if (dat.data != pattern("R", tag, sock_req[tag].addr, int'(dat.beat)) || dat.poison)
+            if (rrt_fail.exists(tag)) begin
+              if (!dat.poison || !dat.error || dat.state != MESI_I)
+                fail($sformatf("failed read of tag %0d completed without poisoned error data", tag));
+            end else if (dat.data != pattern("R", tag, sock_req[tag].addr, int'(dat.beat))
+                || dat.poison) begin
               fail($sformatf("wrong deferred data for tag %0d", tag));
+            end
+          end else if (sock_req[tag].outcome_kind == EXPECT_DEFER_CMP && rrt_fail.exists(tag)) begin
+            if (!sock_req[tag].got_defer)
+              fail($sformatf("failed Upgrade data before Defer, tag %0d", tag));
+            if (!dat.poison || !dat.error || dat.state != MESI_I)
+              fail($sformatf("failed Upgrade of tag %0d completed without poisoned error data", tag));
           end else if (sock_req[tag].outcome_kind == EXPECT_ERR_DATA) begin
             if (!dat.poison || !dat.error) fail($sformatf("error data not poisoned, tag %0d", tag));
           end else begin
@@ -679,7 +692,9 @@ module tb_sla #(
       end
       pool_release(int'(buffer), expected_class, "tracker");
     end
-    if (opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UC_RD}) begin
+    if (opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UC_RD} && !(unit == 0 && rrt_fail.exists(
+            int'(tag)
+        ))) begin
       job.buffer = lb_id_t'(pool_take((unit == 0) ? int'(LB_CLS_RRT) : int'(LB_CLS_UC)));
       for (int beat = 0; beat < 2; beat++) begin
         pool_data[job.buffer][beat]   = pattern("R", int'(tag), addr, beat);
@@ -888,14 +903,16 @@ module tb_sla #(
   task automatic tracker_drive(input int unit, input tracker_job_t job);
     logic  data;
     mesi_e state;
-    data = job.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UC_RD};
-    state = (job.opcode == SL_RD_OWN || job.opcode == SL_UPGRADE) ? MESI_M
+    logic  failed;
+    failed = unit == 0 && rrt_fail.exists(int'(job.tag));
+    data = job.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UC_RD} && !failed;
+    state = failed ? MESI_I : (job.opcode == SL_RD_OWN || job.opcode == SL_UPGRADE) ? MESI_M
         : (job.opcode == SL_RD_SHARED) ? MESI_S : MESI_I;
     if (unit == 0) begin
       rrt_cmp.tag <= job.tag;
       rrt_cmp.addr <= job.addr;
       rrt_cmp.state <= state;
-      rrt_cmp.error <= 1'b0;
+      rrt_cmp.error <= failed;
       rrt_cmp.has_data <= data;
       rrt_cmp.buffer <= job.buffer;
       rrt_cmp.buffer_class <= LB_CLS_RRT;

@@ -50,6 +50,7 @@ task automatic model_reset();
   poison_cmp.delete();
   poison_snp.delete();
   poisoned_writes.delete();
+  rrt_fail.delete();
   err_seen.delete();
   for (int tag = 0; tag < int'(SocketTags); tag++) cmp_waiting[tag] = 1'b0;
 endtask
@@ -245,6 +246,7 @@ string directed_cases[] = '{
     "sla_wb_cross",
     "sla_poison",
     "sla_cmp_bound",
+    "sla_rrt_error",
     "sla_stock_exhausted",
     "sla_tag_reuse",
     "sla_uc_write",
@@ -662,6 +664,32 @@ task automatic run_case(input string name);
       drain("tracker Cmp bursts");
       $display("  tracker Cmps left within %0d cycles with credit, %0d allowed", cmp_wait_max,
                CmpBound);
+      check_pool();
+    end
+
+    "sla_rrt_error": begin
+      int failed[3];
+      start(45);
+
+      // Reads that the tracker fails complete with poisoned beats, a writeback with an error Cmp
+      failed[0] = int'(free_tags[0]);
+      rrt_fail[failed[0]] = 1;
+      sock_send_request(SL_RD_SHARED, region_addr(RegionRemote, 1500), tag);
+      failed[1] = int'(free_tags[0]);
+      rrt_fail[failed[1]] = 1;
+      sock_send_request(SL_RD_OWN, region_addr(RegionRemote, 1501), tag);
+      failed[2] = int'(free_tags[0]);
+      rrt_fail[failed[2]] = 1;
+      sock_send_request(SL_UPGRADE, region_addr(RegionRemote, 1502), tag);
+      sock_send_request(SL_RD_SHARED, region_addr(RegionRemote, 1503), tag);
+      drain("reads failed by the tracker");
+      foreach (failed[index]) begin
+        if (sock_req[failed[index]].beats != 2)
+          fail($sformatf("failed read of tag %0d got %0d beats", failed[index],
+                         sock_req[failed[index]].beats));
+      end
+      $display("  failed reads completed with two poisoned beats and acknowledged");
+      rrt_fail.delete();
       check_pool();
     end
 
