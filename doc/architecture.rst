@@ -268,7 +268,9 @@ the pool, and the ISE sends it to the requester and the line or the ack to
 the home.
 
 A response from the fabric is always sunk, because its buffer was reserved
-before the request was sent. A grant with data is written into the pool. When
+before the request was sent and the packet layer offers RSP credit only
+against buffers it has already allocated. A grant with data is written into
+the pool. When
 the RRT entry has its data and every ack, it sends the deferred response and
 frees itself. The CompAck table then holds the line until the socket's
 CompAck.
@@ -572,7 +574,7 @@ and no search lies on a request path.
 
 The units that receive data unasked hold their own stock: the link agent 4
 buffers each of class RRT (WbMtoI) and UC (UcWr), and the packet layer up to
-8 each of class HT (PutM) and UC (UcWr). The link agent returns a REQ credit only
+6 each of class HT (PutM) and UC (UcWr). The link agent returns a REQ credit only
 while each of its two stocks covers every REQ credit the socket holds and
 every write whose first beat has not arrived, so write data never waits for a
 buffer, and it returns DAT credits as soon as a beat leaves its queue. A
@@ -644,6 +646,9 @@ Buffers and credits
    * - ``bnc_fpl``
      - Receive landing queue, beat queue, buffer number queue
      - 8, 4, 4
+   * - ``bnc_fpl``
+     - Allocated pool buffers held per port for REQ and RSP data
+     - ``LB_ENTRIES`` / 32
    * - ``bnc_dir``
      - Request queue per client port, error queue per bank
      - 2, 8
@@ -659,6 +664,21 @@ wire delay. The packet layer releases fabric REQ credits only while twice the
 smaller of its two request-data stocks covers the REQ credits still
 outstanding on both ports, because a PutM or UcWr arrives with no
 reservation by its consumer.
+
+A reservation alone does not sink a data packet, because the pool hands out
+buffer numbers from small stashes that refill a few cycles after they are
+used. Each port therefore keeps ``LB_ENTRIES`` / 32 allocated buffers (2 at
+64 entries, 8 at 256), refilled from the packet layer's stash, and its
+receiver releases a REQ or RSP credit only while these buffers cover half the
+open credits of both networks, each rounded up. A data head takes the next
+buffer in the stage that counts its two credits, so the rule holds in every
+cycle and a flit sent on a credit is always sunk. RSP is served first,
+because a response never waits for a request. Open credits cannot be taken
+back, so neither network may hold more than all but one of the port's
+buffers, and a network whose sender has gone quiet cannot starve the other.
+The pool keeps these buffers out of its shared remainder, like the stashes. A data packet takes the class of its consumer's
+reservation only when it is freed, so the packet layer allocates without a
+class.
 
 Trackers
 --------

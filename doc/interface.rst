@@ -989,10 +989,19 @@ before it sends a ``DHEAD``. A credit is taken on the first send of a flit
 only, never on a replay, and a dropped flit frees no buffer.
 
 The controller's initial offer per port is given in "Constants". The FWD
-and RSP counts start at their offer. The REQ count starts at 0 and rises to
-its offer as the packet layer gathers the pool buffers that requests with
-data (PutM, UcWr) need, so you must not expect the whole REQ offer in the
-first flits. The switch may offer at most 127 per network.
+count starts at its offer. The REQ and RSP counts start at 0, because the
+controller offers credit on a network that carries data only while a pool
+buffer is allocated for every data packet the open credits allow. A data
+packet takes two credits, so the open credits of a network need half their
+number, rounded up, in buffers. Each port holds ``LB_ENTRIES`` / 32 such
+buffers, shared by REQ and RSP, and neither network takes more than all but
+one of them. The REQ count also rises only as the packet
+layer gathers the reservations that requests with data (PutM, UcWr) need.
+You must therefore not expect the whole REQ or RSP offer in the first flits,
+and you will see fewer open credits than the offer whenever the port's
+buffers are short. Every flit sent on a credit is accepted and every data
+packet is written into the pool. The switch may offer at most 127 per
+network.
 
 Routing
 ~~~~~~~
@@ -1556,13 +1565,15 @@ Constants
      - Initial offer to the socket, in beats.
    * - Controller credits, fabric REQ
      - 8
-     - Initial offer per port, in flits.
+     - Most open per port, in flits. The count starts at 0 (see "Fabric
+       credits").
    * - Controller credits, fabric FWD
      - 16
      - Initial offer per port, in flits.
    * - Controller credits, fabric RSP
      - 32
-     - Initial offer per port, in flits.
+     - Most open per port, in flits. The count starts at 0 (see "Fabric
+       credits").
    * - ``FAB_REPLAY_DEPTH``
      - 32
      - Sequenced flits stored per port.

@@ -191,10 +191,13 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
      - Flits corrupted on both ports in the same cycles. Every bad CRC is
        logged and both replays are counted.
      - written
-   * - ``fpl_alloc_drop``
-     - Pool allocations refused at one node for short stretches. Each data
-       packet that arrives then is dropped and logged, and its reservation
-       is cancelled.
+   * - ``fpl_alloc_refill``
+     - Data packets back to back on both ports at the smallest pool (64
+       buffers, so 2 held per port), with the stash refilled once every
+       three cycles, refused at one node for short stretches, and responses
+       held to the class minimums. Every packet is sunk in order with its
+       class reserved, nothing is logged or cancelled, and the stash must
+       run dry while the packet layer asks.
      - written
    * - ``sla_directed``
      - Socket link agent, directed cases in one run: credit offer after
@@ -642,7 +645,9 @@ Checker modules
        the CompAck and before the snoop.
    * - ``bnc_fpl_chk``
      - Sequence numbers in order, credits consumed on first send only, a
-       replayed flit equal to the stored one, REQ never blocking FWD or RSP.
+       replayed flit equal to the stored one, REQ never blocking FWD or RSP,
+       a held pool buffer behind every data packet the open REQ and RSP
+       credits allow, and no reservation ever cancelled.
    * - ``bnc_lbp_chk``
      - No buffer allocated twice or freed twice, per-class minimums kept.
    * - ``bnc_ucm_chk``

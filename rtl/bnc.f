@@ -15,6 +15,7 @@ rtl/if/bnc_lb_ctl_if.sv
 rtl/if/bnc_lb_rd_if.sv
 rtl/if/bnc_lb_wr_if.sv
 rtl/if/bnc_pkt_if.sv
+rtl/if/bnc_read_done_if.sv
 rtl/if/bnc_regbus_if.sv
 rtl/if/bnc_rrt_probe_if.sv
 rtl/if/bnc_scmp_if.sv

@@ -4,14 +4,15 @@ module bnc_fpl_chk
   import bnc_pkg::*;
 #(
     parameter int REPLAY_DEPTH = 32,
-    parameter int REQ_DEPTH = 8,
+    parameter int SPARES = 8,
     localparam int SOURCES = 6,
     localparam int OUTPUTS = 6,
     localparam int PORTS = FAB_PORTS,
     localparam int IndexW = $clog2(SOURCES),
     localparam int WindowW = FAB_SEQ_W + 1,
-    localparam int StockW = $clog2(REQ_DEPTH + 1) + 1,
-    localparam int ErrSources = 8,
+    localparam int StockW = $clog2(LB_FPL_STOCK + 1) + 1,
+    localparam int SpareCountW = $clog2(SPARES + 1),
+    localparam int ErrSources = 6,
     localparam int ErrCountW = 16,
     parameter int STAGE_DEPTH = 64,
     localparam int StagePtrW = $clog2(STAGE_DEPTH) + 1
@@ -28,8 +29,7 @@ module bnc_fpl_chk
     input logic [   OUTPUTS-1:0]                out_ready,
     input pkt_t [   OUTPUTS-1:0]                out_pkt,
     input logic                                 alloc_valid,
-    input logic                                 alloc_grant,
-    input logic [     PORTS-1:0]                port_alloc_grant,
+    input logic [     PORTS-1:0]                spare_push,
     input logic [    StockW-1:0]                stock_ht,
     input logic [    StockW-1:0]                stock_uc,
     input logic                                 err_valid,
@@ -79,8 +79,9 @@ module bnc_fpl_chk
     input logic       [PORTS-1:0]                rx_out_ready,
     input logic       [PORTS-1:0]                rx_id_push,
     input logic       [PORTS-1:0]                rx_id_ready,
-    input logic       [PORTS-1:0]                rx_acc_tail,
-    input logic       [PORTS-1:0]                rx_tail_ok,
+    input logic       [PORTS-1:0]                rx_spare_take,
+    input logic       [PORTS-1:0][SpareCountW-1:0] rx_spare_count,
+    input logic       [PORTS-1:0][FAB_CREDIT_W-1:0] rx_buffers_needed,
     input logic       [PORTS-1:0]                rx_error,
     input logic       [PORTS-1:0]                rx_episode,
     input logic       [PORTS-1:0]                rx_nak,
@@ -92,8 +93,7 @@ module bnc_fpl_chk
     input logic   [     PORTS-1:0]      free_ready,
     input logic                         free_valid,
     input lb_id_t                       free_id,
-    input logic   [     PORTS-1:0]      alloc_error,
-    input logic   [LB_CLASSES-1:0][2:0] cancel_count
+    input logic                         cancel_valid
 );
 
   localparam vnet_e SourceVnet[SOURCES] = '{VN_REQ, VN_REQ, VN_FWD, VN_RSP, VN_RSP, VN_RSP};
@@ -175,16 +175,14 @@ module bnc_fpl_chk
     )));
   end
 
-  // Responses are reserved by their consumer and requests by the packet
-  // layer's own stock, but the pool may grant late from its stash, so a
-  // refusal is a case to reach rather than an error
-  alloc_refused_c :
-  cover property (@(posedge clk) disable iff (!rst_n) alloc_valid && !alloc_grant);
-  alloc_one_port_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(port_alloc_grant));
+  // The pool may be slow to refill, which only holds credits back
+  spare_one_port_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(spare_push));
+  no_cancel_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !cancel_valid);
   stock_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (stock_ht <= StockW'(REQ_DEPTH)) && (stock_uc <= StockW'(REQ_DEPTH)));
+      (stock_ht <= StockW'(LB_FPL_STOCK)) && (stock_uc <= StockW'(LB_FPL_STOCK)));
   err_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(err_valid));
 
@@ -241,14 +239,6 @@ module bnc_fpl_chk
   end
   release_free_c :
   cover property (@(posedge clk) disable iff (!rst_n) free_valid);
-
-  // Every dropped packet cancels its reservation, and no count wraps
-  for (genvar c = 0; c < LB_CLASSES; c++) begin : g_cancel
-    cancel_bound_a :
-    assert property (@(posedge clk) disable iff (!rst_n) cancel_count[c] <= 3'd4);
-  end
-  drop_cancels_a :
-  assert property (@(posedge clk) disable iff (!rst_n) |alloc_error |=> cancel_count != '0);
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     fab_flit_t                    shadow      [1 << FAB_SEQ_W];
@@ -357,8 +347,15 @@ module bnc_fpl_chk
     framing_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         rx_accept[p] |-> (rx_ftype[p] == FT_DTAIL) == in_packet_q);
-    tail_dropped_c :
-    cover property (@(posedge clk) disable iff (!rst_n) rx_acc_tail[p] && !rx_tail_ok[p]);
+    // A held buffer stands behind every data packet the credits allow
+    spare_covers_credit_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rx_buffers_needed[p] <= FAB_CREDIT_W'(rx_spare_count[p]));
+    spare_on_head_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rx_spare_take[p] |-> rx_spare_count[p] != '0);
+    spare_empty_c :
+    cover property (@(posedge clk) disable iff (!rst_n) rx_spare_count[p] == '0);
 
     // One nak per error episode
     nak_on_episode_a :
@@ -382,7 +379,7 @@ endmodule
 
 bind bnc_fpl bnc_fpl_chk #(
     .REPLAY_DEPTH(REPLAY_DEPTH),
-    .REQ_DEPTH(REQ_DEPTH)
+    .SPARES(SPARES)
 ) u_bnc_fpl_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -394,8 +391,7 @@ bind bnc_fpl bnc_fpl_chk #(
     .out_ready(out_ready),
     .out_pkt(out_pkt),
     .alloc_valid(lb.alloc_valid),
-    .alloc_grant(lb.alloc_grant),
-    .port_alloc_grant(alloc_grant),
+    .spare_push(spare_push),
     .stock_ht(stock_ht_q),
     .stock_uc(stock_uc_q),
     .err_valid(err.err_valid),
@@ -444,8 +440,9 @@ bind bnc_fpl bnc_fpl_chk #(
     .rx_out_ready({g_port[1].u_rx.out_ready, g_port[0].u_rx.out_ready}),
     .rx_id_push({g_port[1].u_rx.id_push, g_port[0].u_rx.id_push}),
     .rx_id_ready({g_port[1].u_rx.id_ready, g_port[0].u_rx.id_ready}),
-    .rx_acc_tail({g_port[1].u_rx.acc_tail, g_port[0].u_rx.acc_tail}),
-    .rx_tail_ok({g_port[1].u_rx.tail_ok, g_port[0].u_rx.tail_ok}),
+    .rx_spare_take(spare_take),
+    .rx_spare_count(spare_count),
+    .rx_buffers_needed({g_port[1].u_rx.buffers_needed, g_port[0].u_rx.buffers_needed}),
     .rx_error({g_port[1].u_rx.error, g_port[0].u_rx.error}),
     .rx_episode({g_port[1].u_rx.episode_q, g_port[0].u_rx.episode_q}),
     .rx_nak({g_port[1].u_rx.nak_q, g_port[0].u_rx.nak_q}),
@@ -455,6 +452,5 @@ bind bnc_fpl bnc_fpl_chk #(
     .free_ready(free_ready),
     .free_valid(lb.free_valid),
     .free_id(lb.free_id),
-    .alloc_error(alloc_error),
-    .cancel_count(cancel_count_q)
+    .cancel_valid(lb.cancel_valid)
 );

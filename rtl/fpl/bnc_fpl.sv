@@ -10,7 +10,8 @@ module bnc_fpl
     parameter int REPLAY_DEPTH = FAB_REPLAY_DEPTH,
     parameter int REQ_DEPTH = FAB_RX_REQ_CREDITS,
     parameter int FWD_DEPTH = FAB_RX_FWD_CREDITS,
-    parameter int RSP_DEPTH = FAB_RX_RSP_CREDITS
+    parameter int RSP_DEPTH = FAB_RX_RSP_CREDITS,
+    parameter int SPARES = lb_fpl_spares(LB_MAX_ENTRIES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -46,13 +47,16 @@ module bnc_fpl
     bnc_lb_rd_if.reader  lb_rd0,
     bnc_lb_rd_if.reader  lb_rd1,
 
+    bnc_read_done_if.reporter ise_read,
+
     bnc_err_if.source err
 );
 
   localparam int SOURCES = 6;
   localparam int OUTPUTS = 6;
   localparam int PORTS = FAB_PORTS;
-  localparam int StockW = $clog2(REQ_DEPTH + 1) + 1;
+  localparam int StockW = $clog2(LB_FPL_STOCK + 1) + 1;
+  localparam int SpareCountW = $clog2(SPARES + 1);
 
   // Output order: ht_req_in, ucm_req_in, ise_fwd_in, ht_rsp_in, ucm_rsp_in, rrt_rsp_in
   localparam int unsigned OUT_HT_REQ = 0;
@@ -133,9 +137,9 @@ module bnc_fpl
   logic        [PORTS-1:0]                 req_release;
   logic        [PORTS-1:0]                 req_data_head;
   lb_class_e   [PORTS-1:0]                 req_data_class;
-  logic        [PORTS-1:0]                 alloc_request;
-  lb_class_e   [PORTS-1:0]                 alloc_class;
-  logic        [PORTS-1:0]                 alloc_grant;
+  logic        [PORTS-1:0][SpareCountW-1:0] spare_count;
+  lb_id_t      [PORTS-1:0]                 spare_id;
+  logic        [PORTS-1:0]                 spare_take;
   logic        [PORTS-1:0]                 rd_req_valid;
   logic        [PORTS-1:0]                 rd_req_ready;
   lb_id_t      [PORTS-1:0]                 rd_req_id;
@@ -148,6 +152,7 @@ module bnc_fpl
   lb_id_t      [PORTS-1:0]                 read_id;
   logic        [PORTS-1:0]                 read_release;
   lb_class_e   [PORTS-1:0]                 read_class;
+  logic        [PORTS-1:0]                 read_report;
   logic        [PORTS-1:0]                 wr_valid;
   logic        [PORTS-1:0]                 wr_ready;
   lb_id_t      [PORTS-1:0]                 wr_id;
@@ -162,9 +167,6 @@ module bnc_fpl
   logic        [PORTS-1:0]                 link_fail_pulse;
   logic        [PORTS-1:0]                 link_good;
   logic        [PORTS-1:0]                 link_error;
-  logic        [PORTS-1:0]                 alloc_error;
-  fab_hdr_t    [PORTS-1:0]                 alloc_error_hdr;
-  lb_class_e   [PORTS-1:0]                 alloc_error_class;
   logic        [PORTS-1:0]                 poison_error;
   pa_t         [PORTS-1:0]                 poison_error_addr;
 
@@ -231,6 +233,7 @@ module bnc_fpl
         .read_id        (read_id[p]),
         .read_release   (read_release[p]),
         .read_class     (read_class[p]),
+        .read_report    (read_report[p]),
         .replay_timeout (cfg.replay_timeout),
         .replay_limit   (cfg.replay_limit),
         .replay_start   (replay_start[p]),
@@ -243,7 +246,8 @@ module bnc_fpl
     bnc_fpl_rx #(
         .REQ_DEPTH(REQ_DEPTH),
         .FWD_DEPTH(FWD_DEPTH),
-        .RSP_DEPTH(RSP_DEPTH)
+        .RSP_DEPTH(RSP_DEPTH),
+        .SPARES   (SPARES)
     ) u_rx (
         .clk              (clk),
         .rst_n            (rst_n),
@@ -263,10 +267,9 @@ module bnc_fpl
         .req_release      (req_release[p]),
         .req_data_head    (req_data_head[p]),
         .req_data_class   (req_data_class[p]),
-        .alloc_request    (alloc_request[p]),
-        .alloc_class      (alloc_class[p]),
-        .alloc_grant      (alloc_grant[p]),
-        .alloc_id         (lb.alloc_id),
+        .spare_count      (spare_count[p]),
+        .spare_id         (spare_id[p]),
+        .spare_take       (spare_take[p]),
         .wr_valid         (wr_valid[p]),
         .wr_ready         (wr_ready[p]),
         .wr_id            (wr_id[p]),
@@ -278,37 +281,63 @@ module bnc_fpl
         .head_pop         (head_pop[p]),
         .link_good        (link_good[p]),
         .link_error       (link_error[p]),
-        .alloc_error      (alloc_error[p]),
-        .alloc_error_hdr  (alloc_error_hdr[p]),
-        .alloc_error_class(alloc_error_class[p]),
         .poison_error     (poison_error[p]),
         .poison_error_addr(poison_error_addr[p])
     );
   end
 
   // -------------------------------------------------------------------------
-  // Buffer allocation for received data
+  // Buffers held for received data
   // -------------------------------------------------------------------------
 
-  logic alloc_priority_q;
-  logic alloc_port;
+  // Each port keeps a few allocated buffers, and its receiver offers credit
+  // on the data networks only against them. The pool learns a buffer's class
+  // when it is freed, so the class given here is never used.
+  logic [PORTS-1:0] spare_room;
+  logic [PORTS-1:0] spare_push;
+  logic             spare_port;
+  logic             spare_priority_q;
 
-  // A port that lost goes first next cycle, so it gets its buffer before its tail
-  assign alloc_port = (alloc_request == 2'b11) ? alloc_priority_q : alloc_request[1];
-  assign lb.alloc_valid = |alloc_request;
-  assign lb.alloc_class = alloc_class[alloc_port];
+  assign spare_port = (spare_room == 2'b11) ?
+      ((spare_count[0] == spare_count[1]) ? spare_priority_q : (spare_count[1] < spare_count[0])) :
+      spare_room[1];
+  assign lb.alloc_valid = cfg.running && (|spare_room);
+  assign lb.alloc_class = LB_CLS_RRT;
 
   always_comb begin
-    alloc_grant = '0;
-    alloc_grant[alloc_port] = lb.alloc_valid && lb.alloc_grant;
+    spare_push = '0;
+    spare_push[spare_port] = lb.alloc_valid && lb.alloc_grant;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      alloc_priority_q <= 1'b0;
-    end else if (alloc_request == 2'b11) begin
-      alloc_priority_q <= !alloc_port;
+      spare_priority_q <= 1'b0;
+    end else if (spare_push != '0) begin
+      spare_priority_q <= !spare_port;
     end
+  end
+
+  // The credit rule keeps a buffer here for every data head, and
+  // bnc_fpl_chk asserts it, so the valid outputs are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PORTS-1:0] spare_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_spare
+    bnc_fifo #(
+        .WIDTH($bits(lb_id_t)),
+        .DEPTH(SPARES)
+    ) u_spares (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (spare_push[p]),
+        .in_ready (spare_room[p]),
+        .in_data  (lb.alloc_id),
+        .out_valid(spare_valid[p]),
+        .out_ready(spare_take[p]),
+        .out_data (spare_id[p]),
+        .count    (spare_count[p])
+    );
   end
 
   // -------------------------------------------------------------------------
@@ -326,8 +355,8 @@ module bnc_fpl
 
   assign stock_min = (stock_ht_q < stock_uc_q) ? stock_ht_q : stock_uc_q;
   assign reserve_ht = stock_ht_q <= stock_uc_q;
-  assign lb.reserve_valid = cfg.running &&
-                            ((stock_ht_q < StockW'(REQ_DEPTH)) || (stock_uc_q < StockW'(REQ_DEPTH)));
+  assign lb.reserve_valid = cfg.running && ((stock_ht_q < StockW'(LB_FPL_STOCK)) ||
+                                           (stock_uc_q < StockW'(LB_FPL_STOCK)));
   assign lb.reserve_class = reserve_ht ? LB_CLS_HT : LB_CLS_UC;
 
   assign window_total = (StockW + 2)'(req_window[0]) + (StockW + 2)'(req_window[1]);
@@ -361,44 +390,9 @@ module bnc_fpl
     end
   end
 
-  // Cancel the reservation of each data packet dropped for want of a buffer
-  localparam int CancelCountW = 3;
-
-  logic [        LB_CLASSES-1:0][CancelCountW-1:0] cancel_count_q;
-  logic [        LB_CLASSES-1:0]                   cancel_wanted;
-  logic [        LB_CLASSES-1:0]                   cancel_pick;
-  logic [$clog2(LB_CLASSES)-1:0]                   cancel_index;
-  logic                                            cancel_found;
-
-  always_comb begin
-    for (int c = 0; c < LB_CLASSES; c++) begin
-      cancel_wanted[c] = cancel_count_q[c] != '0;
-    end
-  end
-
-  bnc_ffs #(
-      .N(LB_CLASSES)
-  ) u_cancel_pick (
-      .request(cancel_wanted),
-      .found  (cancel_found),
-      .onehot (cancel_pick),
-      .index  (cancel_index)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cancel_count_q <= '0;
-    end else begin
-      for (int c = 0; c < LB_CLASSES; c++) begin
-        cancel_count_q[c] <= cancel_count_q[c] - CancelCountW'(cancel_pick[c]) +
-            CancelCountW'(alloc_error[0] && (alloc_error_class[0] == lb_class_e'(c))) +
-            CancelCountW'(alloc_error[1] && (alloc_error_class[1] == lb_class_e'(c)));
-      end
-    end
-  end
-
-  assign lb.cancel_valid = cancel_found;
-  assign lb.cancel_class = lb_class_e'(cancel_index);
+  // Nothing is dropped, so no reservation is ever cancelled
+  assign lb.cancel_valid = 1'b0;
+  assign lb.cancel_class = LB_CLS_HT;
 
   // -------------------------------------------------------------------------
   // Release of sent buffers
@@ -418,6 +412,7 @@ module bnc_fpl
   lb_id_t    [  PORTS-1:0]                 done_id_q;
   logic      [  PORTS-1:0]                 done_release_q;
   lb_class_e [  PORTS-1:0]                 done_class_q;
+  logic      [  PORTS-1:0]                 done_report_q;
   logic      [SOURCES-1:0]                 src_accept_data;
   logic      [  PORTS-1:0]                 free_push;
   logic      [  PORTS-1:0]                 free_valid;
@@ -452,7 +447,13 @@ module bnc_fpl
     done_id_q      <= read_id;
     done_release_q <= read_release;
     done_class_q   <= read_class;
+    done_report_q  <= read_report;
   end
+
+  // Tell the snoop engine when its packets have been read, since a buffer
+  // it borrowed goes back to its owner then
+  assign ise_read.valid  = done_q & done_report_q;
+  assign ise_read.buffer = done_id_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -633,20 +634,26 @@ module bnc_fpl
   // Status, errors and events
   // -------------------------------------------------------------------------
 
-  localparam int ErrKinds = 4;
+  localparam int ErrKinds = 3;
   localparam int ErrSources = PORTS * ErrKinds;
   localparam int ErrCountW = 16;
   localparam int ReplayCountW = 4;
   localparam int ERR_KIND_LINK = 0;
   localparam int ERR_KIND_FATAL = 1;
-  localparam int ERR_KIND_ALLOC = 2;
-  localparam int ERR_KIND_POISON = 3;
-  localparam err_class_e KindClass[ErrKinds] = '{
-      ERR_LINK_CRC,
-      ERR_LINK_FATAL,
-      ERR_DECODE,
-      ERR_POISON
-  };
+  localparam int ERR_KIND_POISON = 2;
+  localparam err_class_e KindClass[ErrKinds] = '{ERR_LINK_CRC, ERR_LINK_FATAL, ERR_POISON};
+
+  typedef err_class_e source_class_t[ErrSources];
+
+  function automatic source_class_t source_classes();
+    source_class_t classes;
+    for (int e = 0; e < ErrSources; e++) begin
+      classes[e] = KindClass[e%ErrKinds];
+    end
+    return classes;
+  endfunction
+
+  localparam source_class_t SourceClass = source_classes();
 
   // Count every error per port and kind until it is reported, one a cycle.
   // An error held behind others keeps the first address of its kind.
@@ -676,10 +683,6 @@ module bnc_fpl
       err_arrive_detail[p*ErrKinds+ERR_KIND_LINK] = APB_DATA_W'(p);
       err_arrive[p*ErrKinds+ERR_KIND_FATAL] = link_fail_pulse[p];
       err_arrive_detail[p*ErrKinds+ERR_KIND_FATAL] = APB_DATA_W'(2 + p);
-      err_arrive[p*ErrKinds+ERR_KIND_ALLOC] = alloc_error[p];
-      err_arrive_addr[p*ErrKinds+ERR_KIND_ALLOC] = alloc_error_hdr[p].addr;
-      err_arrive_detail[p*ErrKinds+ERR_KIND_ALLOC] = (APB_DATA_W'(1) << 16) |
-          (APB_DATA_W'(alloc_error_hdr[p].src) << 8);
       err_arrive[p*ErrKinds+ERR_KIND_POISON] = poison_error[p];
       err_arrive_addr[p*ErrKinds+ERR_KIND_POISON] = poison_error_addr[p];
       err_arrive_detail[p*ErrKinds+ERR_KIND_POISON] = APB_DATA_W'(1);
@@ -714,7 +717,7 @@ module bnc_fpl
     end else begin
       err_valid_q <= err_pick;
       if (err_pick) begin
-        err_class_q    <= KindClass[int'(err_grant_index)%ErrKinds];
+        err_class_q    <= SourceClass[err_grant_index];
         err_addr_out_q <= err_addr_q[err_grant_index];
         err_detail_q   <= err_detail_held_q[err_grant_index];
       end

@@ -8,7 +8,9 @@ module bnc_fpl_rx
     parameter int RSP_DEPTH = 32,
     parameter int STAGE_DEPTH = 64,
     parameter int OUT_DEPTH = 4,
-    parameter int ID_DEPTH = 32
+    parameter int ID_DEPTH = 32,
+    parameter int SPARES = 8,
+    localparam int SpareCountW = $clog2(SPARES + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,11 +39,10 @@ module bnc_fpl_rx
     output logic        req_data_head,
     output lb_class_e   req_data_class,
 
-    // Pool allocation
-    output logic      alloc_request,
-    output lb_class_e alloc_class,
-    input  logic      alloc_grant,
-    input  lb_id_t    alloc_id,
+    // Pool buffers held for this port
+    input  logic   [SpareCountW-1:0] spare_count,
+    input  lb_id_t                   spare_id,
+    output logic                     spare_take,
 
     // Pool writes
     output logic                    wr_valid,
@@ -59,9 +60,6 @@ module bnc_fpl_rx
     // Status and errors
     output logic link_good,
     output logic link_error,
-    output logic alloc_error,
-    output fab_hdr_t alloc_error_hdr,
-    output lb_class_e alloc_error_class,
     output logic poison_error,
     output pa_t poison_error_addr
 );
@@ -86,7 +84,6 @@ module bnc_fpl_rx
 
   typedef struct packed {
     vnet_e  vnet;
-    logic   ok;
     lb_id_t id;
   } id_entry_t;
 
@@ -106,6 +103,10 @@ module bnc_fpl_rx
           STAGE_DEPTH
       )) || STAGE_DEPTH < 2) begin : g_stage_check
     $error("bnc_fpl_rx: beat staging must be a power of two that holds every data credit");
+  end
+
+  if (SPARES < 2) begin : g_spare_check
+    $error("bnc_fpl_rx: each network needs a held buffer the other cannot take");
   end
 
   if (REQ_DEPTH > (1 << (FAB_CREDIT_W - 1)) || FWD_DEPTH > (1 << (FAB_CREDIT_W - 1)) ||
@@ -280,31 +281,19 @@ module bnc_fpl_rx
   assign acc_head = acc_valid_q && (acc_ftype_q == FT_DHEAD);
   assign acc_tail = acc_valid_q && (acc_ftype_q == FT_DTAIL);
 
-  // Allocate the buffer of a data packet in its consumer's class
+  // Give a data packet the next buffer held for this port. The credit rule
+  // below keeps one there for every data packet the far end can still send.
   fab_hdr_t                 cur_hdr_q;
   vnet_e                    cur_vnet_q;
   lb_id_t                   cur_id_q;
-  logic                     cur_ok_q;
   logic                     cur_poison_q;
-  logic                     want_q;
-  logic                     tail_ok;
-  lb_id_t                   tail_id;
   ticket_t  [FAB_VNETS-1:0] ticket_q;
 
-  assign alloc_request = acc_head || want_q;
-  assign alloc_class = acc_head ? receive_class(
-      acc_hdr_q.opcode, acc_hdr_q.to_home
-  ) : receive_class(
-      cur_hdr_q.opcode, cur_hdr_q.to_home
-  );
-  assign tail_ok = cur_ok_q || alloc_grant;
-  assign tail_id = cur_ok_q ? cur_id_q : alloc_id;
+  assign spare_take = acc_head;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cur_ok_q <= 1'b0;
       cur_poison_q <= 1'b0;
-      want_q <= 1'b0;
       ticket_q <= '0;
       cur_hdr_q <= '0;
       cur_vnet_q <= VN_REQ;
@@ -313,25 +302,13 @@ module bnc_fpl_rx
       if (acc_head) begin
         cur_hdr_q    <= acc_hdr_q;
         cur_vnet_q   <= acc_vnet_q;
-        cur_ok_q     <= alloc_grant;
+        cur_id_q     <= spare_id;
         cur_poison_q <= acc_poison_q;
-        want_q       <= !alloc_grant;
       end else if (acc_tail) begin
-        want_q               <= 1'b0;
         ticket_q[cur_vnet_q] <= ticket_q[cur_vnet_q] + ticket_t'(1);
-      end else if (alloc_grant) begin
-        cur_ok_q <= 1'b1;
-        want_q   <= 1'b0;
-      end
-      if (alloc_grant) begin
-        cur_id_q <= alloc_id;
       end
     end
   end
-
-  assign alloc_error = acc_tail && !tail_ok;
-  assign alloc_error_hdr = cur_hdr_q;
-  assign alloc_error_class = receive_class(cur_hdr_q.opcode, cur_hdr_q.to_home);
 
   // Log a line that arrives with either beat poisoned
   assign poison_error = acc_tail && (cur_poison_q || acc_poison_q);
@@ -453,12 +430,11 @@ module bnc_fpl_rx
   logic                                 id_valid;
   id_entry_t                            id_head;
   logic                                 id_pop;
-  logic                                 skip;
   ticket_t     [         FAB_VNETS-1:0] written_q;
   logic        [$clog2(ID_DEPTH+1)-1:0] unused_id_count;
 
-  assign id_push = alloc_grant || alloc_error;
-  assign id_in   = '{vnet: acc_head ? acc_vnet_q : cur_vnet_q, ok: alloc_grant, id: alloc_id};
+  assign id_push = acc_head;
+  assign id_in   = '{vnet: acc_vnet_q, id: spare_id};
 
   bnc_fifo #(
       .WIDTH($bits(beat_entry_t)),
@@ -490,10 +466,8 @@ module bnc_fpl_rx
       .count    (unused_id_count)
   );
 
-  // Drop the beats of a packet that got no buffer
-  assign wr_valid  = beat_valid && id_valid && id_head.ok;
-  assign skip      = beat_valid && id_valid && !id_head.ok;
-  assign beat_pop  = (wr_valid && wr_ready) || skip;
+  assign wr_valid  = beat_valid && id_valid;
+  assign beat_pop  = wr_valid && wr_ready;
   assign id_pop    = beat_pop && (beat_head.beat == BEAT_IDX_W'(1));
   assign wr_id     = id_head.id;
   assign wr_beat   = beat_head.beat;
@@ -526,14 +500,14 @@ module bnc_fpl_rx
     if (acc_tail) begin
       queue_in.pkt.hdr      = cur_hdr_q;
       queue_in.pkt.has_data = 1'b1;
-      queue_in.pkt.buffer   = tail_id;
+      queue_in.pkt.buffer   = cur_id_q;
       queue_in.ticket       = ticket_q[cur_vnet_q];
     end else begin
       queue_in.pkt.hdr = acc_hdr_q;
     end
     for (int v = 0; v < FAB_VNETS; v++) begin
       queue_push[v] = (acc_ctrl && (acc_vnet_q == vnet_e'(v))) ||
-                      (acc_tail && tail_ok && (cur_vnet_q == vnet_e'(v)));
+                      (acc_tail && (cur_vnet_q == vnet_e'(v)));
     end
   end
 
@@ -571,7 +545,7 @@ module bnc_fpl_rx
   fab_credit_t [FAB_VNETS-1:0] freed_q;
   fab_credit_t [FAB_VNETS-1:0] returned;
   fab_credit_t                 req_pending_q;
-  fab_credit_t                 req_received_q;
+  fab_credit_t                 rsp_pending_q;
 
   always_comb begin
     for (int v = 0; v < FAB_VNETS; v++) begin
@@ -579,32 +553,83 @@ module bnc_fpl_rx
       if (head_pop[v]) begin
         returned[v] = queue_head[v].pkt.has_data ? fab_credit_t'(2) : fab_credit_t'(1);
       end
-      if (alloc_error && (cur_vnet_q == vnet_e'(v))) begin
-        returned[v] = returned[v] + fab_credit_t'(2);
-      end
     end
   end
+
+  // Offer REQ and RSP credits only while a held buffer stands behind every
+  // data packet they allow. A packet is counted whole at its head, in the
+  // stage that takes its buffer, so the open credits of a network need half
+  // of them rounded up in buffers.
+  fab_credit_t                 req_received_q;
+  fab_credit_t                 rsp_received_q;
+  fab_credit_t                 acc_credits;
+  fab_credit_t                 req_open;
+  fab_credit_t                 rsp_open;
+  fab_credit_t                 buffers_needed;
+  fab_credit_t req_needed;
+  fab_credit_t rsp_needed;
+  logic req_below_cap;
+  logic rsp_below_cap;
+  logic req_tries;
+  logic rsp_tries;
+  logic                        req_grows;
+  logic                        rsp_grows;
+  logic                        req_fits;
+  logic                        rsp_fits;
+  logic                        req_wants;
+  logic                        rsp_release;
+
+  assign acc_credits = acc_head ? fab_credit_t'(2) : fab_credit_t'(acc_ctrl);
+  assign req_open = freed_q[VN_REQ] - req_received_q;
+  assign rsp_open = freed_q[VN_RSP] - rsp_received_q;
+  assign req_needed = (req_open + 1'b1) >> 1;
+  assign rsp_needed = (rsp_open + 1'b1) >> 1;
+  assign buffers_needed = req_needed + rsp_needed;
+  assign req_grows = !req_open[0];
+  assign rsp_grows = !rsp_open[0];
+
+  // Open credits cannot be taken back, so a network whose sender has gone
+  // quiet keeps its buffers. Leave at least one to the other network to
+  // avoid starving it.
+  assign req_below_cap = !req_grows || (req_needed < fab_credit_t'(SPARES - 1));
+  assign rsp_below_cap = !rsp_grows || (rsp_needed < fab_credit_t'(SPARES - 1));
+  assign req_wants = req_pending_q != '0;
+
+  // Serve RSP first, because a response never waits for a request. The cap
+  // above still leaves REQ a buffer.
+  assign req_tries = req_wants && req_below_cap;
+  assign rsp_tries = (rsp_pending_q != '0) && rsp_below_cap;
+  assign rsp_fits = buffers_needed + fab_credit_t'(rsp_grows) <= fab_credit_t'(spare_count);
+  assign rsp_release = rsp_tries && rsp_fits;
+  assign req_fits = buffers_needed + fab_credit_t'(rsp_release && rsp_grows) +
+                    fab_credit_t'(req_grows) <= fab_credit_t'(spare_count);
+  assign req_release_want = req_tries && req_fits;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       freed_q[VN_REQ] <= '0;
       freed_q[VN_FWD] <= fab_credit_t'(FWD_DEPTH);
-      freed_q[VN_RSP] <= fab_credit_t'(RSP_DEPTH);
+      freed_q[VN_RSP] <= '0;
       req_pending_q   <= fab_credit_t'(REQ_DEPTH);
+      rsp_pending_q   <= fab_credit_t'(RSP_DEPTH);
       req_received_q  <= '0;
+      rsp_received_q  <= '0;
     end else begin
       freed_q[VN_REQ] <= freed_q[VN_REQ] + fab_credit_t'(req_release);
       freed_q[VN_FWD] <= freed_q[VN_FWD] + returned[VN_FWD];
-      freed_q[VN_RSP] <= freed_q[VN_RSP] + returned[VN_RSP];
+      freed_q[VN_RSP] <= freed_q[VN_RSP] + fab_credit_t'(rsp_release);
       req_pending_q   <= req_pending_q + returned[VN_REQ] - fab_credit_t'(req_release);
-      if (accept && (side.vnet == VN_REQ)) begin
-        req_received_q <= req_received_q + fab_credit_t'(1);
+      rsp_pending_q   <= rsp_pending_q + returned[VN_RSP] - fab_credit_t'(rsp_release);
+      if (acc_vnet_q == VN_REQ) begin
+        req_received_q <= req_received_q + acc_credits;
+      end
+      if (acc_vnet_q == VN_RSP) begin
+        rsp_received_q <= rsp_received_q + acc_credits;
       end
     end
   end
 
-  assign local_credit     = freed_q;
-  assign req_window       = freed_q[VN_REQ] - req_received_q;
-  assign req_release_want = req_pending_q != '0;
+  assign local_credit = freed_q;
+  assign req_window   = req_open;
 
 endmodule

@@ -44,6 +44,7 @@ module bnc_fpl_tx
     output lb_id_t                     read_id,
     output logic                       read_release,
     output lb_class_e                  read_class,
+    output logic                       read_report,
 
     // Replay control and status
     input  logic [LINK_TIMEOUT_W-1:0] replay_timeout,
@@ -68,6 +69,7 @@ module bnc_fpl_tx
 
   // Source order: rrt_req, ucm_req, ht_fwd, ht_rsp, ise_rsp, ucm_rsp
   localparam vnet_e SourceVnet[SOURCES] = '{VN_REQ, VN_REQ, VN_FWD, VN_RSP, VN_RSP, VN_RSP};
+  localparam int SourceIse = 4;
 
   function automatic logic [SOURCES-1:0] request_sources();
     logic [SOURCES-1:0] sources;
@@ -88,6 +90,7 @@ module bnc_fpl_tx
     lb_id_t     buffer;
     logic       release_buffer;
     lb_class_e  buffer_class;
+    logic       report;
   } desc_t;
 
   // Beat read from the pool with its payload CRC
@@ -159,6 +162,7 @@ module bnc_fpl_tx
   vnet_e                             tail_vnet_q;
   logic                              tail_release_q;
   lb_class_e                         tail_class_q;
+  logic                              tail_report_q;
   logic                              desc_room_one;
   logic                              desc_room_two;
   logic                              read_room_two;
@@ -234,6 +238,7 @@ module bnc_fpl_tx
       desc_in.buffer         = tail_id_q;
       desc_in.release_buffer = tail_release_q;
       desc_in.buffer_class   = tail_class_q;
+      desc_in.report         = tail_report_q;
       read_push              = 1'b1;
       read_in.id             = tail_id_q;
       read_in.beat           = BEAT_IDX_W'(1);
@@ -257,6 +262,7 @@ module bnc_fpl_tx
       tail_vnet_q    <= VN_REQ;
       tail_release_q <= 1'b0;
       tail_class_q   <= LB_CLS_RRT;
+      tail_report_q  <= 1'b0;
       pending_q      <= '0;
     end else begin
       if (pick) begin
@@ -268,6 +274,7 @@ module bnc_fpl_tx
         tail_vnet_q    <= pick_vnet;
         tail_release_q <= pick_pkt.release_buffer;
         tail_class_q   <= pick_pkt.buffer_class;
+        tail_report_q  <= grant_index == ($clog2(SOURCES))'(SourceIse);
       end
       pending_q <= pending_q + (pick ? (pick_pkt.has_data ? WindowTwo : WindowOne) : '0) -
                    WindowW'(new_flit);
@@ -479,6 +486,7 @@ module bnc_fpl_tx
   assign read_id = desc_head.buffer;
   assign read_release = desc_head.release_buffer;
   assign read_class = desc_head.buffer_class;
+  assign read_report = desc_head.report;
 
   // Pick replay, new or idle flit
   always_comb begin

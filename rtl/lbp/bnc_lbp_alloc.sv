@@ -39,10 +39,11 @@ module bnc_lbp_alloc
   localparam int unsigned MIN_ISE = BASE_MIN;
   localparam int unsigned MIN_UC = LB_FPL_STOCK + LB_SLA_STOCK;
 
-  // Buffers parked in client stashes are never counted as reservable, so a
-  // reservation holder always finds a buffer in the free map or its stash.
-  localparam int unsigned SHARED = ENTRIES - MIN_RRT - MIN_HT - MIN_ISE - MIN_UC
-                                   - CLIENTS * STASH_DEPTH;
+  // Buffers parked in client stashes or held by the packet layer's ports are
+  // never counted as reservable, so a reservation holder always finds a
+  // buffer in the free map or its stash.
+  localparam int unsigned HELD = CLIENTS * STASH_DEPTH + FAB_PORTS * lb_fpl_spares(ENTRIES);
+  localparam int unsigned SHARED = ENTRIES - MIN_RRT - MIN_HT - MIN_ISE - MIN_UC - HELD;
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -50,7 +51,7 @@ module bnc_lbp_alloc
     count_t'(MIN_UC), count_t'(MIN_ISE), count_t'(MIN_HT), count_t'(MIN_RRT)
   };
 
-  if (MIN_RRT + MIN_HT + MIN_ISE + MIN_UC + CLIENTS * STASH_DEPTH >= ENTRIES) begin : g_size_check
+  if (MIN_RRT + MIN_HT + MIN_ISE + MIN_UC + HELD >= ENTRIES) begin : g_size_check
     $error("bnc_lbp_alloc: pool too small for its class minimums");
   end
 

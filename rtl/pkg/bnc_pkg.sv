@@ -302,8 +302,14 @@ package bnc_pkg;
 
   // Buffers the packet layer and the link agent each hold ready for write
   // data that arrives without a reservation (PutM, UcWr, WbMtoI)
-  localparam int unsigned LB_FPL_STOCK = 8;
+  localparam int unsigned LB_FPL_STOCK = 6;
   localparam int unsigned LB_SLA_STOCK = 4;
+
+  // Buffers the packet layer holds per fabric port for the data packets that
+  // its REQ and RSP credits allow
+  function automatic int unsigned lb_fpl_spares(input int unsigned entries);
+    return entries / 32;
+  endfunction
 
   // ---------------------------------------------------------------------
   // Address map

@@ -88,6 +88,7 @@ module bnc_top
   bnc_lb_ctl_if lb_rrt ();
   bnc_lb_ctl_if lb_ht ();
   bnc_lb_ctl_if lb_ise ();
+  bnc_read_done_if ise_read ();
   bnc_lb_ctl_if lb_ucm ();
   bnc_lb_ctl_if lb_fpl ();
   bnc_lb_wr_if lbw_sla ();
@@ -271,7 +272,8 @@ module bnc_top
 
   // Fabric packet layer
   bnc_fpl #(
-      .NUM_NODES(NUM_NODES)
+      .NUM_NODES(NUM_NODES),
+      .SPARES   (lb_fpl_spares(LB_ENTRIES))
   ) u_fpl (
       .clk(clk),
       .rst_n(rst_n),
@@ -301,6 +303,7 @@ module bnc_top
       .lb_wr1(lbw_fab1),
       .lb_rd0(lbr_fab0),
       .lb_rd1(lbr_fab1),
+      .ise_read(ise_read),
       .err(err_fpl)
   );
 

@@ -1,8 +1,12 @@
 // Packet layer testbench: two packet layers joined port to port
 
-module tb_fpl;
+module tb_fpl
   import bnc_pkg::*;
   import fpl_tb_pkg::*;
+#(
+    parameter int POOL_ENTRIES = LB_MAX_ENTRIES,
+    parameter int SPARES = lb_fpl_spares(POOL_ENTRIES)
+);
 
   localparam int DUTS = 2;
   localparam int PORTS = FAB_PORTS;
@@ -36,6 +40,7 @@ module tb_fpl;
   bnc_lb_wr_if wr_if[DUTS*PORTS] ();
   bnc_lb_rd_if rd_if[DUTS*PORTS] ();
   bnc_err_if err_if[DUTS] ();
+  bnc_read_done_if ise_read_if[DUTS] ();
 
   route_e     [     MAX_NODES-1:0] route          [DUTS];
   logic       [LINK_TIMEOUT_W-1:0] replay_timeout;
@@ -117,8 +122,7 @@ module tb_fpl;
     assign lb_if[d].reserve_grant = lb_if[d].reserve_valid && reserve_ok_q[d][lb_if[d].reserve_class];
     assign alloc_valid[d] = lb_if[d].alloc_valid;
     assign alloc_class[d] = lb_if[d].alloc_class;
-    assign alloc_grant[d] = lb_if[d].alloc_valid && alloc_ok_q[d] && !refuse_q[d] &&
-                            (pool_res[d][lb_if[d].alloc_class] > 0);
+    assign alloc_grant[d] = lb_if[d].alloc_valid && alloc_ok_q[d] && !refuse_q[d];
     assign lb_if[d].alloc_grant = alloc_grant[d];
     assign lb_if[d].alloc_id = alloc_id_q[d];
     assign free_valid[d] = lb_if[d].free_valid;
@@ -150,7 +154,8 @@ module tb_fpl;
     assign event_pulse[d] = err_if[d].event_pulse;
 
     bnc_fpl #(
-        .NUM_NODES(MAX_NODES)
+        .NUM_NODES(MAX_NODES),
+        .SPARES   (SPARES)
     ) u_fpl (
         .clk          (clk),
         .rst_n        (rst_n),
@@ -180,6 +185,7 @@ module tb_fpl;
         .lb_wr1       (wr_if[d*PORTS+1].writer),
         .lb_rd0       (rd_if[d*PORTS+0].reader),
         .lb_rd1       (rd_if[d*PORTS+1].reader),
+        .ise_read     (ise_read_if[d].reporter),
         .err          (err_if[d].source)
     );
   end
@@ -253,6 +259,7 @@ module tb_fpl;
 
   typedef enum int {
     BUF_FREE,
+    BUF_STASH,
     BUF_SENDER,
     BUF_RECEIVER
   } buf_state_e;
@@ -264,7 +271,6 @@ module tb_fpl;
   } read_req_t;
 
   buf_state_e pool_state                [DUTS] [  POOL_IDS];
-  lb_class_e  pool_class                [DUTS] [  POOL_IDS];
   beat_t      pool_data                 [DUTS] [  POOL_IDS] [2];
   bit         pool_poison               [DUTS] [  POOL_IDS] [2];
   bit         pool_written              [DUTS] [  POOL_IDS] [2];
@@ -274,7 +280,6 @@ module tb_fpl;
   bit         pool_write_stall          [DUTS];
   int         pool_latency_max = 3;
   int         pool_errors = 0;
-  int         offered_id                [DUTS];
 
   // Sender buffers: packets sent from each, beats read, and whether the
   // packet layer must free it
@@ -287,13 +292,20 @@ module tb_fpl;
   int         shared_frees              [DUTS];
   int         cross_port_shares = 0;
 
-  // Allocation refusals: the packet is dropped, logged and its reservation
-  // cancelled
+  // Snoop engine packets not yet reported read
+  int         ise_unread                [DUTS] [  POOL_IDS];
+  int         ise_reports = 0;
+
+  // Allocation comes from a stash of two ready IDs, refilled once every
+  // refill_period cycles, and can be refused for a stretch. The class of a
+  // received buffer is known only when its packet is delivered, so the
+  // reservation is checked there.
   bit         pool_refuse               [DUTS];
   logic       refuse_q                  [DUTS];
-  bit         allow_drops = 1'b0;
-  int         cancels                   [DUTS] [LB_CLASSES];
-  int         drop_logs                 [DUTS];
+  int         pool_stash                [DUTS] [$];
+  int         refill_period = 1;
+  int         dry_asks                  [DUTS];
+  int         cancels                   [DUTS];
 
   task automatic pool_error(input string text);
     if (pool_errors < 10) $display("pool: ERROR %s", text);
@@ -303,11 +315,14 @@ module tb_fpl;
   function automatic int pool_take(input int d);
     int found;
     found = -1;
-    for (int tries = 0; tries < 4 * POOL_IDS && found < 0; tries++) begin
-      int id;
-      id = $urandom_range(POOL_IDS - 1);
-      // Skip the buffer that the allocation port offers this cycle
-      if (pool_state[d][id] == BUF_FREE && id != offered_id[d]) found = id;
+    begin
+      int start;
+      start = $urandom_range(POOL_IDS - 1);
+      for (int step = 0; step < POOL_IDS && found < 0; step++) begin
+        int id;
+        id = (start + step) % POOL_IDS;
+        if (pool_state[d][id] == BUF_FREE) found = id;
+      end
     end
     return found;
   endfunction
@@ -357,16 +372,29 @@ module tb_fpl;
     end
   endtask
 
+  // A read report names a snoop engine packet whose two beats were read
+  task automatic ise_read_report(input int d, input int id);
+    if (ise_unread[d][id] == 0) begin
+      pool_error($sformatf("dut %0d reported a read of buffer %0d with no snoop engine packet", d, id));
+    end else if (beats_read[d][id] < 2) begin
+      pool_error($sformatf("dut %0d reported buffer %0d before both beats were read", d, id));
+    end else begin
+      ise_unread[d][id]--;
+      ise_reports++;
+    end
+  endtask
+
   task automatic pool_reset();
     for (int d = 0; d < DUTS; d++) begin
       for (int id = 0; id < POOL_IDS; id++) begin
         pool_state[d][id] = BUF_FREE;
+        ise_unread[d][id] = 0;
         pool_written[d][id][0] = 1'b0;
         pool_written[d][id][1] = 1'b0;
         sender_clear(d, id);
       end
       for (int c = 0; c < LB_CLASSES; c++) pool_res[d][c] = 0;
-      offered_id[d] = -1;
+      pool_stash[d].delete();
       for (int p = 0; p < PORTS; p++) read_queue[d][p].delete();
     end
   endtask
@@ -393,39 +421,39 @@ module tb_fpl;
 
         // Reservations and allocations
         if (reserve_valid[d] && lb_if_reserve_grant(d)) pool_res[d][reserve_class[d]]++;
-        if (alloc_valid[d] && !alloc_grant[d] && !refuse_q[d])
-          pool_error($sformatf("dut %0d allocation in class %0d refused", d, alloc_class[d]));
+        if (alloc_valid[d] && !alloc_grant[d]) dry_asks[d]++;
         if (alloc_valid[d] && alloc_grant[d]) begin
-          if (pool_state[d][alloc_id_q[d]] != BUF_FREE)
-            pool_error($sformatf(
-                       "dut %0d allocated busy buffer %0d state %0d offered %0d",
-                       d,
-                       alloc_id_q[d],
-                       pool_state[d][alloc_id_q[d]],
-                       offered_id[d]
-                       ));
-          pool_state[d][alloc_id_q[d]] = BUF_RECEIVER;
-          pool_class[d][alloc_id_q[d]] = alloc_class[d];
-          pool_written[d][alloc_id_q[d]][0] = 1'b0;
-          pool_written[d][alloc_id_q[d]][1] = 1'b0;
-          pool_res[d][alloc_class[d]]--;
+          int id;
+          id = pool_stash[d].pop_front();
+          if (id != int'(alloc_id_q[d]) || pool_state[d][id] != BUF_STASH)
+            pool_error($sformatf("dut %0d allocated buffer %0d, not the stash head", d, id));
+          pool_state[d][id] = BUF_RECEIVER;
+          pool_written[d][id][0] = 1'b0;
+          pool_written[d][id][1] = 1'b0;
         end
         if (free_valid[d]) packet_layer_free(d, int'(free_id[d]), free_class[d]);
-        if (cancel_valid[d]) begin
-          if (!allow_drops) pool_error("packet layer cancelled with no packet dropped");
-          if (pool_res[d][lb_if_cancel_class(d)] == 0)
-            pool_error(
-                $sformatf(
-                "dut %0d cancelled in class %0d with no reservation", d, lb_if_cancel_class(d)));
-          else pool_res[d][lb_if_cancel_class(d)]--;
-          cancels[d][lb_if_cancel_class(d)]++;
+        for (int p = 0; p < PORTS; p++) begin
+          if (d == 0 ? ise_read_if[0].valid[p] : ise_read_if[1].valid[p])
+            ise_read_report(d, int'(d == 0 ? ise_read_if[0].buffer[p] : ise_read_if[1].buffer[p]));
         end
-        offered_id[d] = -1;
-        next_id = pool_take(d);
-        offered_id[d] = next_id;
-        alloc_ok_q[d] <= next_id >= 0;
+        if (cancel_valid[d]) begin
+          pool_error($sformatf("dut %0d cancelled a reservation in class %0d", d,
+                               lb_if_cancel_class(d)));
+          cancels[d]++;
+        end
+
+        // Refill the stash at the set rate
+        if (pool_stash[d].size() < 2 && (cycle % longint'(refill_period)) == 0) begin
+          int id;
+          id = pool_take(d);
+          if (id >= 0) begin
+            pool_state[d][id] = BUF_STASH;
+            pool_stash[d].push_back(id);
+          end
+        end
+        alloc_ok_q[d] <= pool_stash[d].size() > 0;
+        alloc_id_q[d] <= lb_id_t'(pool_stash[d].size() > 0 ? pool_stash[d][0] : 0);
         refuse_q[d]   <= pool_refuse[d];
-        alloc_id_q[d] <= lb_id_t'(next_id < 0 ? 0 : next_id);
         for (int c = 0; c < LB_CLASSES; c++) reserve_ok_q[d][c] <= 1'b1;
 
         for (int p = 0; p < PORTS; p++) begin
@@ -544,6 +572,10 @@ module tb_fpl;
   int      replay_events             [   DUTS];
   int      replay_starts             [   DUTS];
   bit      first_cycle_push = 1'b0;
+  bit      data_only = 1'b0;
+  int      class_limit               [LB_CLASSES] = '{default: 1 << 20};
+  int      both_ports_data           [   DUTS];
+  int      back_to_back              [   DUTS] [  PORTS];
 
   task automatic sb_error(input string text);
     if (sb_errors < 10) $display("scoreboard: ERROR %s", text);
@@ -551,6 +583,16 @@ module tb_fpl;
   endtask
 
   function automatic fab_op_e pick_opcode(input int source);
+    if (data_only) begin
+      case (source)
+        0: return F_PUTM;
+        1: return F_UC_WR;
+        3: return ($urandom_range(1) == 0) ? F_DATA_S : F_DATA_M;
+        4: return ($urandom_range(1) == 0) ? F_DATA_M : F_HOME_DATA;
+        5: return F_UC_DATA;
+        default: ;
+      endcase
+    end
     case (source)
       0: return fab_op_e'($urandom_range(3));
       1: return fab_op_e'(4 + $urandom_range(2));
@@ -590,6 +632,7 @@ module tb_fpl;
     generated++;
     if (pkt.has_data) begin
       send_count[d][pkt.buffer]++;
+      if (s == 4) ise_unread[d][pkt.buffer]++;
 
       // The receiver must log the line by its address
       if (poison[0] || poison[1]) begin
@@ -631,6 +674,10 @@ module tb_fpl;
     pkt.hdr.to_home  = (s == 4) && (pkt.hdr.opcode inside {F_INV_ACK, F_HOME_DATA}) &&
                        ((pkt.hdr.opcode == F_HOME_DATA) || 1'($urandom));
     pkt.has_data = carries_data(pkt.hdr.opcode);
+    if (pkt.has_data && vnet_model(s) == 2 &&
+        pool_res[1-d][class_model(pkt.hdr.opcode, pkt.hdr.to_home)] >=
+        class_limit[class_model(pkt.hdr.opcode, pkt.hdr.to_home)])
+      return;
     item.data[0] = '0;
     item.data[1] = '0;
     item.poison[0] = 1'b0;
@@ -700,7 +747,7 @@ module tb_fpl;
     if (pkt.hdr != item.pkt.hdr) sb_error($sformatf("packet %0d header changed", key));
     if (pkt.has_data != item.pkt.has_data) sb_error($sformatf("packet %0d data flag changed", key));
     if ((item.order < seen_order[item.sender][item.source][item.port]) ||
-        (!allow_drops && item.order != seen_order[item.sender][item.source][item.port]))
+        (item.order != seen_order[item.sender][item.source][item.port]))
       sb_error($sformatf(
                "packet %0d from source %0d out of order: %0d, expected %0d",
                key,
@@ -714,8 +761,13 @@ module tb_fpl;
       id = int'(pkt.buffer);
       if (pool_state[d][id] != BUF_RECEIVER)
         sb_error($sformatf("packet %0d buffer %0d not allocated", key, id));
-      if (pool_class[d][id] != class_model(pkt.hdr.opcode, pkt.hdr.to_home))
-        sb_error($sformatf("packet %0d buffer in class %0d", key, pool_class[d][id]));
+      if (pool_res[d][class_model(pkt.hdr.opcode, pkt.hdr.to_home)] == 0)
+        sb_error($sformatf(
+                 "packet %0d sunk in class %0d with no reservation",
+                 key,
+                 class_model(pkt.hdr.opcode, pkt.hdr.to_home)
+                 ));
+      else pool_res[d][class_model(pkt.hdr.opcode, pkt.hdr.to_home)]--;
       for (int b = 0; b < 2; b++) begin
         if (!pool_written[d][id][b])
           sb_error($sformatf("packet %0d beat %0d not written before delivery", key, b));
@@ -802,8 +854,6 @@ module tb_fpl;
               sb_error($sformatf(
                        "dut %0d poison logged for address %h never sent poisoned", d, err_addr[d]));
             else if (--poison_pending[d][err_addr[d]] == 0) poison_pending[d].delete(err_addr[d]);
-          end else if (allow_drops && err_class[d] == ERR_DECODE && err_detail[d] >> 16 == 1) begin
-            drop_logs[d]++;
           end else begin
             other_logs[d]++;
           end
@@ -812,6 +862,29 @@ module tb_fpl;
         for (int p = 0; p < PORTS; p++) begin
           if (g_dut_replay_start(d, p)) replay_starts[d]++;
         end
+      end
+    end
+  end
+
+  // Count data arriving on both ports at once and heads right after tails
+  fab_flit_t last_rx[DUTS][PORTS];
+  logic      last_rx_valid[DUTS][PORTS];
+
+  always @(posedge clk) begin
+    for (int d = 0; d < DUTS; d++) begin
+      if (rst_n && running) begin
+        if (rx_valid[d][0] && rx_valid[d][1] && rx_flit[d][0].sb.ftype inside {FT_DHEAD, FT_DTAIL} &&
+            rx_flit[d][1].sb.ftype inside {FT_DHEAD, FT_DTAIL})
+          both_ports_data[d]++;
+        for (int p = 0; p < PORTS; p++) begin
+          if (rx_valid[d][p] && rx_flit[d][p].sb.ftype == FT_DHEAD && last_rx_valid[d][p] &&
+              last_rx[d][p].sb.ftype == FT_DTAIL)
+            back_to_back[d][p]++;
+        end
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        last_rx_valid[d][p] = rx_valid[d][p];
+        last_rx[d][p] = rx_flit[d][p];
       end
     end
   end
@@ -852,6 +925,8 @@ module tb_fpl;
       for (int id = 0; id < POOL_IDS; id++) begin
         if (pool_state[d][id] == BUF_SENDER && released[d][id])
           sb_error($sformatf("dut %0d never freed released buffer %0d", d, id));
+        if (ise_unread[d][id] != 0)
+          sb_error($sformatf("dut %0d never reported the read of buffer %0d", d, id));
       end
     end
     $display("%s: %s drained, %0d generated, %0d delivered", name, label, generated, delivered);
@@ -1049,15 +1124,23 @@ module tb_fpl;
     if (both == 0) fail("the two ports never replayed in the same cycle");
   endtask
 
-  // Refuse allocations at one node for short stretches. Every data packet
-  // that arrives then is dropped and logged, and its reservation cancelled in
-  // its class. The rest arrive in order.
-  task automatic test_alloc_drop();
-    int dropped_class[DUTS][LB_CLASSES];
-    int waited;
+  // Send data packets back to back on both ports while the stash refills
+  // slowly and is refused for stretches, with reservations held to the class
+  // minimums of the smallest pool. Every packet is sunk, none is dropped.
+  task automatic test_alloc_refill();
+    int limit[LB_CLASSES];
+    limit[LB_CLS_RRT] = POOL_ENTRIES / 8 + LB_SLA_STOCK;
+    limit[LB_CLS_HT]  = POOL_ENTRIES / 8 + LB_FPL_STOCK;
+    limit[LB_CLS_ISE] = POOL_ENTRIES / 8;
+    limit[LB_CLS_UC]  = LB_FPL_STOCK + LB_SLA_STOCK;
+    class_limit       = limit;
     set_links(3, 0, 0);
     randomize_routes();
-    allow_drops = 1'b1;
+    data_only = 1'b1;
+    source_rate = '{600, 600, 0, 1000, 1000, 1000};
+    sink_ready_permille = 1000;
+    outstanding_limit = 96;
+    refill_period = 3;
     start(20);
     generate_on = 1'b1;
     run_cycles(1000);
@@ -1067,55 +1150,19 @@ module tb_fpl;
       pool_refuse[1] = 1'b0;
       run_cycles(300);
     end
-    generate_on = 1'b0;
-
-    // Wait until only the dropped packets remain
-    waited = 0;
-    while (waited < 3000) begin
-      run_cycles(1);
-      waited++;
-    end
-    foreach (dropped_class[d, c]) dropped_class[d][c] = 0;
-    foreach (expected[key]) begin
-      expect_t item;
-      int d;
-      item = expected[key];
-      d = 1 - item.sender;
-      if (!item.pkt.has_data || d != 1) begin
-        sb_error($sformatf(
-                 "packet %0d op %0d lost without a refused allocation", key, item.pkt.hdr.opcode));
-      end else begin
-        dropped_class[d][class_model(item.pkt.hdr.opcode, item.pkt.hdr.to_home)]++;
-        if (item.poison[0] || item.poison[1]) poison_delivered[d]++;
-        if (item.keep) begin
-          pool_state[item.sender][item.pkt.buffer] = BUF_FREE;
-          sender_clear(item.sender, int'(item.pkt.buffer));
-        end
-      end
-    end
-    $display("%s: %0d packets dropped, %0d logged, cancels %0d %0d %0d %0d", name, expected.size(),
-             drop_logs[1], cancels[1][0], cancels[1][1], cancels[1][2], cancels[1][3]);
-    if (expected.size() == 0) fail("no packet was dropped");
-    if (drop_logs[1] != expected.size())
-      fail($sformatf("%0d drops logged for %0d packets dropped", drop_logs[1], expected.size()));
+    drain("alloc_refill");
+    $display("%s: stash dry on %0d/%0d asks, data on both ports in %0d cycles, back to back %0d %0d",
+             name, dry_asks[0], dry_asks[1], both_ports_data[1], back_to_back[1][0],
+             back_to_back[1][1]);
+    if (dry_asks[1] == 0) fail("the stash never ran dry while the packet layer asked");
+    if (both_ports_data[1] < 100) fail("data rarely arrived on both ports at once");
+    if (back_to_back[1][0] == 0 || back_to_back[1][1] == 0)
+      fail("no data packets arrived back to back on each port");
     for (int d = 0; d < DUTS; d++) begin
-      for (int c = 0; c < LB_CLASSES; c++) begin
-        if (cancels[d][c] != dropped_class[d][c])
-          fail($sformatf(
-               "dut %0d cancelled %0d reservations in class %0d for %0d drops",
-               d,
-               cancels[d][c],
-               c,
-               dropped_class[d][c]
-               ));
-      end
       if (crc_logs[d] != 0 || other_logs[d] != 0)
-        fail($sformatf("dut %0d logged errors other than the drops", d));
+        fail($sformatf("dut %0d logged errors on a clean link", d));
+      if (cancels[d] != 0) fail($sformatf("dut %0d cancelled %0d reservations", d, cancels[d]));
     end
-    expected.delete();
-    generate_on = 1'b1;
-    run_cycles(2000);
-    drain("alloc_drop");
   endtask
 
   task automatic test_replay();
@@ -1150,7 +1197,7 @@ module tb_fpl;
     set_links(40, 0, 0);
     randomize_routes();
     for (int n = 0; n < MAX_NODES; n++) route[0][n] = ROUTE_PORT0;
-    source_rate = '{0, 0, 0, 300, 600, 0};
+    source_rate = '{0, 0, 300, 300, 600, 0};
     sink_ready_permille = 1000;
     pool_ready_permille = 1000;
     outstanding_limit = 100;
@@ -1246,8 +1293,10 @@ module tb_fpl;
       frees[d] = 0;
       shared_frees[d] = 0;
       pool_refuse[d] = 1'b0;
-      drop_logs[d] = 0;
-      for (int c = 0; c < LB_CLASSES; c++) cancels[d][c] = 0;
+      cancels[d] = 0;
+      dry_asks[d] = 0;
+      both_ports_data[d] = 0;
+      for (int p = 0; p < PORTS; p++) back_to_back[d][p] = 0;
       pool_write_stall[d] = 1'b0;
       for (int p = 0; p < PORTS; p++) crc_port_logs[d][p] = 0;
       for (int s = 0; s < SOURCES; s++) begin
@@ -1263,7 +1312,7 @@ module tb_fpl;
       "fpl_reset": test_reset();
       "fpl_pool_stall": test_pool_stall();
       "fpl_error_count": test_error_count();
-      "fpl_alloc_drop": test_alloc_drop();
+      "fpl_alloc_refill": test_alloc_refill();
       default: fail($sformatf("unknown test %s", name));
     endcase
     check_errors("end of test");
@@ -1279,6 +1328,7 @@ module tb_fpl;
     if (frees[0] + frees[1] == 0) fail("no released buffer was freed");
     if (shared_frees[0] + shared_frees[1] == 0) fail("no buffer sent twice was freed");
     if (cross_port_shares == 0) fail("no buffer was sent twice on two ports");
+    if (ise_reports == 0) fail("no snoop engine packet was reported read");
     $display("%s: link model corrupted %0d and dropped %0d flits", name,
              corrupted[0] + corrupted[1] + corrupted[2] + corrupted[3],
              dropped[0] + dropped[1] + dropped[2] + dropped[3]);

@@ -6,14 +6,16 @@ module tb_lbp;
   localparam int unsigned ENTRIES = 64;
   localparam int unsigned CLIENTS = 6;
   // Class minimums as the specification gives them: an eighth of the pool
-  // each for RRT, HT and ISE, plus the write stocks of the packet layer (8,
+  // each for RRT, HT and ISE, plus the write stocks of the packet layer (6,
   // in HT and UC) and of the link agent (4, in RRT and UC). Two buffers per
-  // client stash are kept out of the shared remainder.
+  // client stash and the buffers held at the two fabric ports (a
+  // thirty-second of the pool each) are kept out of the shared remainder.
   localparam int unsigned MIN_RRT = ENTRIES / 8 + 4;
-  localparam int unsigned MIN_HT = ENTRIES / 8 + 8;
+  localparam int unsigned MIN_HT = ENTRIES / 8 + 6;
   localparam int unsigned MIN_ISE = ENTRIES / 8;
-  localparam int unsigned MIN_UC = 12;
-  localparam int unsigned SHARED = ENTRIES - MIN_RRT - MIN_HT - MIN_ISE - MIN_UC - 2 * CLIENTS;
+  localparam int unsigned MIN_UC = 10;
+  localparam int unsigned HELD = 2 * CLIENTS + 2 * (ENTRIES / 32);
+  localparam int unsigned SHARED = ENTRIES - MIN_RRT - MIN_HT - MIN_ISE - MIN_UC - HELD;
   localparam int unsigned RANDOM_CYCLES = 20000;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
 
@@ -350,7 +352,7 @@ module tb_lbp;
       int held[4];
       int got;
       for (int c = 0; c < 4; c++) reserve_until_refused(c, held[c]);
-      check(held[0] + held[1] + held[2] + held[3] == ENTRIES - 2 * CLIENTS,
+      check(held[0] + held[1] + held[2] + held[3] == ENTRIES - HELD,
             $sformatf("pool reserved %0d", held[0] + held[1] + held[2] + held[3]));
       for (int c = 0; c < 4; c++) begin
         got = 0;
