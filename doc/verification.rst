@@ -143,7 +143,11 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        directory, the tracker, the CompAck table and the fabric: forwards
        served by a snoop or from a writeback entry, a parked forward, Invs
        with and without a copy, a recall from the home's eviction buffer and
-       an RLD recall. The mark must be set before the tracker is asked.
+       an RLD recall. The mark must be set before the tracker is asked. A
+       forward served from a writeback entry whose data packet the fabric
+       holds back for 100 cycles must be reported served only after the
+       packet layer has read it. Two forwards back to back must be probed
+       one at a time.
      - written
    * - ``ht_directed``
      - HT with the export directory against a home directory model written
@@ -642,7 +646,8 @@ Checker modules
    * - ``bnc_ise_chk``
      - Forwards matched against writeback and recall entries first, the
        snoop-pending mark set when a forward is taken, before the wait for
-       the CompAck and before the snoop.
+       the CompAck and before the snoop, at most two unread packets from a
+       lent buffer.
    * - ``bnc_fpl_chk``
      - Sequence numbers in order, credits consumed on first send only, a
        replayed flit equal to the stored one, REQ never blocking FWD or RSP,

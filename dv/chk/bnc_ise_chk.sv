@@ -42,6 +42,10 @@ module bnc_ise_chk
         (int'(bnc_ise.job_q[e]) <= JobFwdOwn)
         |-> marked_q[e] && probe_missed_q[e]);
 
+    // A lent buffer carries at most two unread packets
+    a_unread_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) bnc_ise.unread_q[e] <= 2'd2);
+
     // An Inv snoops only after its mark
     a_inv_marked :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -14,6 +14,7 @@ module bnc_ise
           bnc_sl_txn_if.initiator sock,
           bnc_cat_if.client       cat,
           bnc_lb_ctl_if.client    lb,
+          bnc_read_done_if.listener sent,
           bnc_err_if.source       err
 );
 
@@ -23,10 +24,8 @@ module bnc_ise
   localparam int unsigned RetryW = 3;
   // Directory state: home node above the permission
   localparam int unsigned RldStateW = NODE_W + $bits(rld_perm_e);
-  // The packet layer has read a data packet's buffer this many cycles after
-  // taking the packet, which a buffer lent by the tracker relies on
-  localparam int unsigned ReadDelay = 32;
-  localparam int unsigned DelayW = $clog2(ReadDelay + 1);
+  // A forward served from a lent buffer sends at most two packets from it
+  localparam int unsigned UnreadW = 2;
 
   typedef probe.probe_result_e probe_result_e;
   localparam probe_result_e ProbeMiss = probe_result_e'(0);
@@ -84,7 +83,7 @@ module bnc_ise
   logic       [Entries-1:0] has_data_q;
   logic       [Entries-1:0] poison_q;
   logic       [ RetryW-1:0] retry_q         [Entries];
-  logic       [ DelayW-1:0] delay_q         [Entries];
+  logic       [UnreadW-1:0] unread_q        [Entries];
 
   // Free entries, with a pool reservation for snoop data
   logic       [Entries-1:0] free_ready;
@@ -599,7 +598,7 @@ module bnc_ise
         has_data_q[e]   <= 1'b0;
         poison_q[e]     <= 1'b0;
         retry_q[e]      <= '0;
-        delay_q[e]      <= '0;
+        unread_q[e]     <= '0;
       end else begin
         if (reserve_onehot[e] && lb.reserve_valid && lb.reserve_grant) begin
           reserved_q[e] <= 1'b1;
@@ -616,6 +615,7 @@ module bnc_ise
           snooped_q[e]    <= 1'b0;
           has_data_q[e]   <= 1'b0;
           poison_q[e]     <= 1'b0;
+          unread_q[e]     <= '0;
           case (take_hdr.opcode)
             F_FWD_RD_SHARED: job_q[e] <= JOB_FWD_SHARED;
             F_FWD_RD_OWN:    job_q[e] <= JOB_FWD_OWN;
@@ -746,14 +746,23 @@ module bnc_ise
           end
 
           // Report a forward served from a writeback entry's buffer only once
-          // the packet layer has read it, since the tracker then frees it
-          if (state_q[e] == JS_DRAIN) begin
-            delay_q[e] <= delay_q[e] + 1'b1;
-            if (delay_q[e] == DelayW'(ReadDelay)) begin
+          // the packet layer has read every packet sent from it, since the
+          // tracker then frees the buffer
+          begin
+            logic [UnreadW-1:0] sends;
+            logic [UnreadW-1:0] reads;
+            sends = UnreadW'(send_fire && send_onehot[e] && send_pkt.has_data && !buf_own_q[e]);
+            reads = '0;
+            for (int p = 0; p < FAB_PORTS; p++) begin
+              if (sent.valid[p] && (sent.buffer[p] == buffer_q[e]) && !buf_own_q[e] &&
+                  (unread_q[e] != '0)) begin
+                reads = reads + 1'b1;
+              end
+            end
+            unread_q[e] <= unread_q[e] + sends - reads;
+            if ((state_q[e] == JS_DRAIN) && (unread_q[e] == '0)) begin
               state_q[e] <= JS_SERVED;
             end
-          end else begin
-            delay_q[e] <= '0;
           end
           if (buffer_free_onehot[e] && buffer_free_found) begin
             valid_q[e]   <= 1'b0;

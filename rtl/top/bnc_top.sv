@@ -267,6 +267,7 @@ module bnc_top
       .sock(ise_sock),
       .cat(cat),
       .lb(lb_ise),
+      .sent(ise_read),
       .err(err_ise)
   );
 

@@ -38,6 +38,7 @@ module tb_ise;
   bnc_sl_txn_if sock ();
   bnc_cat_if cat ();
   bnc_lb_ctl_if lb ();
+  bnc_read_done_if sent ();
   bnc_err_if err ();
 
   bnc_ise u_dut (
@@ -52,6 +53,7 @@ module tb_ise;
       .sock       (sock),
       .cat        (cat),
       .lb         (lb),
+      .sent       (sent),
       .err        (err)
   );
 
@@ -164,9 +166,16 @@ module tb_ise;
   int probes = 0;
   logic result_valid_q = 1'b0;
   var type (probe.result) result_q;
-  logic [1:0] result_delay_q = '0;
+  int result_delay_q = 0;
+  int probe_latency = 2;
+  bit probe_open = 0;
   int served_count = 0;
+  int served_cycle = 0;
   bit probe_seen_mark = 0;
+
+  // The tracker fills the writeback buffer with new data once the forward
+  // is reported served
+  int wb_generation = 0;
 
   assign probe.probe_ready = rst_n;
   assign probe.result_valid = result_valid_q;
@@ -179,17 +188,24 @@ module tb_ise;
     if (probe.probe_valid && probe.probe_ready) begin
       automatic int l = int'(line_of(probe.probe_hdr.addr) - line_n(0));
       probes++;
+      if (probe_open) fail("second probe while the first is still answered");
+      probe_open = 1;
       // The mark must be in place before the tracker is asked
       if (present.exists(l) && present[l] && !mark[l]) fail("probe before the snoop-pending mark");
       result_q <= type (probe.result)'(probe_answer.exists(l) ? probe_answer[l] : 3'd0);
       if (probe_answer.exists(l) && probe_answer[l] == 3'd4) probe_answer[l] = 3'd0;
-      result_delay_q <= 2'd2;
+      result_delay_q <= probe_latency;
     end
     if (result_delay_q != 0) begin
-      result_delay_q <= result_delay_q - 1'b1;
-      if (result_delay_q == 2'd1) result_valid_q <= 1'b1;
+      result_delay_q <= result_delay_q - 1;
+      if (result_delay_q == 1) result_valid_q <= 1'b1;
     end
-    if (probe.served_valid) served_count++;
+    if (result_valid_q) probe_open = 0;
+    if (probe.served_valid) begin
+      served_count++;
+      served_cycle = cycle;
+      wb_generation++;
+    end
   end
 
   logic release_valid_q = 1'b0;
@@ -269,6 +285,43 @@ module tb_ise;
   fab_hdr_t fwd_hdr_q;
   pkt_t out_log[$];
 
+  // The packet layer reads a data packet once the fabric gives it credit,
+  // read_delay cycles after it took the packet, and then reports the read
+  typedef struct {
+    int     due;
+    lb_id_t buffer;
+    bit     release_buffer;
+    int     generation;
+  } read_t;
+  read_t read_q[$];
+  int read_delay = 4;
+  int late_reads = 0;
+  logic [FAB_PORTS-1:0] sent_valid_q = '0;
+  lb_id_t sent_buffer_q[FAB_PORTS];
+
+  assign sent.valid = sent_valid_q;
+  for (genvar p = 0; p < FAB_PORTS; p++) begin : g_sent
+    assign sent.buffer[p] = sent_buffer_q[p];
+  end
+
+  always @(posedge clk) begin
+    sent_valid_q <= '0;
+    if (read_q.size() != 0 && read_q[0].due <= cycle) begin
+      automatic read_t r = read_q.pop_front();
+      automatic int port = $urandom_range(FAB_PORTS - 1);
+      if (r.buffer == wb_buffer && r.generation != wb_generation)
+        fail("packet layer read a writeback buffer that the tracker had reused");
+      if (r.buffer == wb_buffer && read_delay > 32) late_reads++;
+      if (r.release_buffer) begin
+        if (!used[r.buffer]) fail("release of a buffer not allocated");
+        used[r.buffer] = 1'b0;
+        reserved++;
+      end
+      sent_valid_q[port] <= 1'b1;
+      sent_buffer_q[port] <= r.buffer;
+    end
+  end
+
   assign fab_fwd.valid = fwd_valid_q;
   assign fab_fwd.pkt = '{
           hdr: fwd_hdr_q,
@@ -292,9 +345,17 @@ module tb_ise;
           fail("snoop buffer released in another class");
         if (fab_rsp_out.pkt.buffer == wb_buffer)
           fail("a lent writeback buffer released by the snoop engine");
-        if (!used[fab_rsp_out.pkt.buffer]) fail("release of a buffer not allocated");
-        used[fab_rsp_out.pkt.buffer] = 1'b0;
-        reserved++;
+      end
+      if (fab_rsp_out.pkt.has_data && !used[fab_rsp_out.pkt.buffer] &&
+          fab_rsp_out.pkt.buffer != wb_buffer)
+        fail("data from a free buffer");
+      if (fab_rsp_out.pkt.has_data) begin
+        automatic read_t r;
+        r.due = cycle + read_delay;
+        r.buffer = fab_rsp_out.pkt.buffer;
+        r.release_buffer = fab_rsp_out.pkt.release_buffer;
+        r.generation = wb_generation;
+        read_q.push_back(r);
       end
       out_log.push_back(fab_rsp_out.pkt);
       last_progress <= cycle;
@@ -366,9 +427,6 @@ module tb_ise;
           if (to_home && out_log[i].hdr.home_txn != 8'd33)
             fail("home response with the wrong home_txn");
           if (!to_home && out_log[i].hdr.req_txn != 8'd17) fail("response with the wrong req_txn");
-          if (data && !out_log[i].release_buffer && !used[out_log[i].buffer] &&
-              out_log[i].buffer != wb_buffer)
-            fail("data from a free buffer");
           if (op == F_DATA_S && out_log[i].release_buffer)
             fail("DataS releases a buffer that the HomeData still reads");
           out_log.delete(i);
@@ -427,6 +485,22 @@ module tb_ise;
     if (snoop_cycle.exists(3)) fail("socket snooped for a forward served from a writeback");
     settle("fwd-writeback");
 
+    $display("case fwd-writeback-late: the fabric holds the data packet back for 100 cycles");
+    read_delay = 100;
+    probe_answer[12] = 3'd2;
+    begin
+      automatic int taken;
+      send_fwd(F_FWD_RD_OWN, 12);
+      expect_out(F_DATA_M, REQUESTER, 0, 1);
+      taken = cycle;
+      wait_cycles(150);
+      if (served_count != 2) fail("served not signalled after the late read");
+      if (served_cycle < taken + 100) fail("served signalled before the packet layer read the buffer");
+      if (late_reads != 1) fail("the late read was not made");
+    end
+    read_delay = 4;
+    settle("fwd-writeback-late");
+
     $display("case fwd-parked: a parked forward takes no snoop and comes back on release");
     present[4] = 1;
     sock_state[4] = MESI_M;
@@ -463,6 +537,25 @@ module tb_ise;
     expect_out(F_DATA_S, REQUESTER, 0, 1);
     expect_out(F_HOME_DATA, HOME, 1, 1);
     settle("fwd-retry");
+
+    $display("case fwd-pair: two forwards probe one at a time while the first is answered slowly");
+    probe_latency = 10;
+    present[13] = 1;
+    sock_state[13] = MESI_M;
+    present[14] = 1;
+    sock_state[14] = MESI_M;
+    begin
+      automatic int probes_before = probes;
+      send_fwd(F_FWD_RD_SHARED, 13);
+      send_fwd(F_FWD_RD_SHARED, 14);
+      expect_out(F_DATA_S, REQUESTER, 0, 1);
+      expect_out(F_DATA_S, REQUESTER, 0, 1);
+      expect_out(F_HOME_DATA, HOME, 1, 1);
+      expect_out(F_HOME_DATA, HOME, 1, 1);
+      if (probes - probes_before != 2) fail("the two forwards were not probed once each");
+    end
+    probe_latency = 2;
+    settle("fwd-pair");
 
     $display("case inv-miss: an Inv for a line the node never held is acked without a snoop");
     send_fwd(F_INV, 6);

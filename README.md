@@ -103,7 +103,6 @@ verification plan, design review and results.
 - `bnc_exd` at 8192 sets and four banks misses by 179.6 ps on unbuffered macro chip enables (`make synth TOP=bnc_exd PARAMS="EXD_SETS=8192 DIR_BANKS=4"`), to be checked after layout; `bnc_rrt` and `bnc_ise` have not been synthesized alone, and `make pnr` has not been run.
 - `sla_no_ucm_random` fails: a refused read's poisoned error data waits behind other data completions and takes 66 cycles against the 64-cycle first-response bound.
 - The remote request tracker sends a read before its remote-line directory result, holding a recall token instead; if every way of the set turns out busy, the deferred response waits for a way (the specification secures the way before the request is sent).
-- A forward that the snoop engine serves from a writeback entry's buffer reports the buffer free a fixed 32 cycles after the packet layer takes the packet; a packet that waits longer for credit can read a reused buffer.
 - Changing a FRESH or GONE line costs the home tracker three directory operations on its one port, which limits home throughput below the 0.45 reads per cycle target on such lines.
 - The throughput target (0.45 line reads per cycle per node) has not been measured.
 - A snoop answer cannot carry an error flag, so a snoop that meets an uncorrectable directory set is answered RspI without one.
