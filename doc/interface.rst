@@ -173,9 +173,28 @@ You bring the block up in this order:
        ``STATUS.ENABLED``. From the cycle after it, the port sends a flit in
        every cycle and accepts flits from the switch.
 
-A reset in mid-traffic loses every transaction in flight. The testbench
-therefore resets every controller and every model of the machine together,
-and traffic may start again in the first cycle after reset ends.
+A reset in mid-traffic loses every transaction in flight. The machine is
+therefore reset as a whole: every controller, every socket and the fabric
+together, and traffic may start again in the first cycle after reset ends.
+
+A reset of one controller alone is not a supported way to recover a node,
+because removing a node from a running machine is not a feature of this
+block. Its effect on the rest of the machine is fixed all the same, so that
+it is seen and contained:
+
+* The controller itself comes out of reset exactly as after a machine reset,
+  with the outputs, register values and first transfers given above.
+* Its fabric link partners keep their sequence numbers and credit counts.
+  The controller numbers its flits from 0 again and expects 0, so each side
+  drops the other's sequenced flits as a gap or a duplicate. Neither ack
+  advances, both transmitters replay on their timers, and both ends of each
+  of its links reach ``LINK_CTRL.LIMIT`` and set ``LINK_STATUS.FAILED`` with
+  a ``LINK_FATAL`` log entry, at the latest ``LINK_CTRL.LIMIT`` + 1 replay
+  timeouts after the controller is enabled again.
+* No sequenced flit crosses such a link again until the machine is reset.
+  Transactions that need that node never complete, and nothing is delivered
+  with wrong data.
+* Nodes and lines that have no transaction with that node go on working.
 
 Socket link
 -----------
