@@ -1223,7 +1223,7 @@ module bnc_ht
   assign unused_ports = ^{cfg.enable, cfg.route, cfg.replay_timeout, cfg.replay_limit, cfg.running,
                           exd.rsp_marked, amap.result_valid, amap.result_home, amap.result_uncached,
                           sock.rsp_opcode, sock.rsp_state, sock.rsp_has_data, sock.rsp_poison,
-                          sock.rsp_buffer, sock_snp.req_has_data, sock_snp.req_buffer, victim_in_ready,
+                          sock.rsp_buffer, sock.rsp_addr, sock_snp.req_has_data, sock_snp.req_buffer, victim_in_ready,
                           fab_rsp.pkt, req_pkt, victim_count, res_tail_onehot};
   // verilator lint_on UNUSEDSIGNAL
 

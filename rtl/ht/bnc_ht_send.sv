@@ -168,6 +168,7 @@ module bnc_ht_send
   assign sock_snp.rsp_has_data = buf_held[snp_index];
   assign sock_snp.rsp_poison   = 1'b0;
   assign sock_snp.rsp_buffer   = buffer[snp_index];
+  assign sock_snp.rsp_addr     = pa_of(lines[snp_index]);
 
   // Grants and write acks to the requester
 

@@ -462,6 +462,7 @@ module bnc_ise
   assign recall.rsp_has_data = has_data_q[recall_rsp_idx];
   assign recall.rsp_poison = poison_q[recall_rsp_idx];
   assign recall.rsp_buffer = buffer_q[recall_rsp_idx];
+  assign recall.rsp_addr = hdr_q[recall_rsp_idx].addr;
 
   // ---------------------------------------------------------------------
   // Fabric responses

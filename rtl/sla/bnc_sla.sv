@@ -168,12 +168,14 @@ module bnc_sla
   assign ht_sock.rsp_has_data = ht_rsp.has_data;
   assign ht_sock.rsp_poison = ht_rsp.poison;
   assign ht_sock.rsp_buffer = ht_rsp.buffer;
+  assign ht_sock.rsp_addr = '0;
   assign ise_sock.rsp_opcode = ise_rsp.opcode;
   assign ise_sock.rsp_tag = ise_rsp.tag;
   assign ise_sock.rsp_state = ise_rsp.state;
   assign ise_sock.rsp_has_data = ise_rsp.has_data;
   assign ise_sock.rsp_poison = ise_rsp.poison;
   assign ise_sock.rsp_buffer = ise_rsp.buffer;
+  assign ise_sock.rsp_addr = '0;
 
   bnc_sla_req #(
       .UCM_PRESENT(UCM_PRESENT)
@@ -325,7 +327,7 @@ module bnc_sla
           answer: 1'b1,
           opcode: sock_snp.rsp_opcode,
           tag: sock_snp.rsp_tag,
-          addr: '0,
+          addr: sock_snp.rsp_addr,
           state: sock_snp.rsp_state,
           has_data: sock_snp.rsp_has_data,
           poison: sock_snp.rsp_poison,
