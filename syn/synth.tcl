@@ -39,6 +39,11 @@ yosys read_slang -DSYNTHESIS -f rtl/bnc.f -f rtl/bnc_sim_macros.f \
   --allow-toplevel-iface-ports {*}$macro_args --top $top {*}$param_args
 yosys hierarchy -check -top $top
 
+# Keep the flops that drive a wire marked keep. These are copies of one
+# register that split a high fanout, and opt_merge would join them again.
+yosys proc
+yosys setattr -set keep 1 a:keep %ci1 t:\$dff %i
+
 # Load the cells as black boxes, so that checks know their pins
 foreach lib $std_libs {
   yosys read_liberty -lib $lib

@@ -5,7 +5,7 @@ module tb_bnc_sp_ram;
   import bnc_common_tb_pkg::*;
 
   logic       clk;
-  logic [6:0] done;
+  logic [8:0] done;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -66,6 +66,26 @@ module tb_bnc_sp_ram;
   ) u_128x200 (
       .clk (clk),
       .done(done[6])
+  );
+
+  // Controls registered inside the wrapper, as the directory banks use it
+  bnc_sp_ram_tester #(
+      .DEPTH           (2048),
+      .WIDTH           (896),
+      .SEED            (64'h2468_ACE0_1357_9BDF),
+      .REGISTER_CONTROL(1'b1)
+  ) u_2048x896_registered (
+      .clk (clk),
+      .done(done[7])
+  );
+  bnc_sp_ram_tester #(
+      .DEPTH           (512),
+      .WIDTH           (960),
+      .SEED            (64'h0F1E_2D3C_4B5A_6978),
+      .REGISTER_CONTROL(1'b1)
+  ) u_512x960_registered (
+      .clk (clk),
+      .done(done[8])
   );
 
   // Finish when every tester is done
