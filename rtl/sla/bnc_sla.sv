@@ -73,8 +73,10 @@ module bnc_sla
   sl_tag_t cat_insert_tag;
   line_addr_t cat_insert_line;
   logic cat_full;
-  sl_tag_t [SLA_CMP_SOURCES-1:0] cat_probe_tag;
-  logic [SLA_CMP_SOURCES-1:0] cat_probe_hit;
+  logic cat_mark_valid;
+  sl_tag_t cat_mark_tag;
+  sl_tag_t [SLA_CAT_PROBES-1:0] cat_probe_tag;
+  logic [SLA_CAT_PROBES-1:0] cat_probe_hit;
 
   // Transactions toward the socket
   logic ht_req_fire;
@@ -125,6 +127,7 @@ module bnc_sla
       .owe_valid     (owe_valid),
       .owe_tag       (owe_tag),
       .ht_req_fire   (ht_req_fire),
+      .ht_req_opcode (ht_sock.req_opcode),
       .ht_req_tag    (ht_sock.req_tag),
       .ht_req_buffer (ht_sock.req_buffer),
       .ise_req_fire  (ise_req_fire),
@@ -208,11 +211,22 @@ module bnc_sla
       .err         (err)
   );
 
+  // Note which socket requests are reads, by tag, because a tracker
+  // completion does not say what it completes
+  logic [SLA_SOCKET_TAGS-1:0] sock_acked_q;
+
+  always_ff @(posedge clk) begin
+    if (rrt_req.valid && rrt_req.ready) begin
+      sock_acked_q[rrt_req.tag] <= sla_is_acked(rrt_req.opcode);
+    end
+  end
+
   // Completions from the trackers
   assign rrt_data = '{
           tag: rrt_cmp.tag,
           state: rrt_cmp.state,
           error: rrt_cmp.error,
+          ack: sock_acked_q[rrt_cmp.tag],
           data: rrt_cmp.has_data,
           word: 1'b0,
           read_pool: rrt_cmp.has_data,
@@ -227,6 +241,7 @@ module bnc_sla
           tag: ucm_cmp.tag,
           state: ucm_cmp.state,
           error: ucm_cmp.error,
+          ack: 1'b0,
           data: ucm_cmp.has_data,
           word: ucm_cmp.has_data,
           read_pool: ucm_cmp.has_data,
@@ -258,6 +273,7 @@ module bnc_sla
     logic [InSlotW-1:0] write_slot_q;
     logic [InSlotW-1:0] read_slot_q;
     line_addr_t arrive_line;
+    logic arrive_acked;
 
     bnc_fifo #(
         .WIDTH($bits(sla_cmp_in_t)),
@@ -277,9 +293,11 @@ module bnc_sla
     assign push = in_valid[source] && in_ready[source];
     assign pop = in_head_valid[source] && in_head_ready[source];
     assign arrive_line = line_of(in_entry[source].addr);
+    assign arrive_acked = in_entry[source].cmp.ack;
 
-    // Shadow the queued lines, because a completion the tracker has handed
-    // over must keep its line busy for the snoop engine until it is in the table
+    // Shadow the queued lines of reads, because a completion the tracker has
+    // handed over must keep its line busy for the snoop engine until it is in
+    // the table
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         line_valid_q <= '0;
@@ -291,7 +309,7 @@ module bnc_sla
           read_slot_q <= read_slot_q + 1'b1;
         end
         if (push) begin
-          line_valid_q[write_slot_q] <= 1'b1;
+          line_valid_q[write_slot_q] <= arrive_acked;
           write_slot_q <= write_slot_q + 1'b1;
         end
       end
@@ -308,7 +326,7 @@ module bnc_sla
       assign cat_wait_valid[source*(SLA_CMP_IN_DEPTH+1)+slot] = line_valid_q[slot];
       assign cat_wait_line[source*(SLA_CMP_IN_DEPTH+1)+slot]  = line_q[slot];
     end
-    assign cat_wait_valid[source*(SLA_CMP_IN_DEPTH+1)+SLA_CMP_IN_DEPTH] = push;
+    assign cat_wait_valid[source*(SLA_CMP_IN_DEPTH+1)+SLA_CMP_IN_DEPTH] = push && arrive_acked;
     assign cat_wait_line[source*(SLA_CMP_IN_DEPTH+1)+SLA_CMP_IN_DEPTH]  = arrive_line;
   end
 
@@ -371,6 +389,8 @@ module bnc_sla
       .cat_insert_tag  (cat_insert_tag),
       .cat_insert_line (cat_insert_line),
       .cat_full        (cat_full),
+      .cat_mark_valid  (cat_mark_valid),
+      .cat_mark_tag    (cat_mark_tag),
       .cat_probe_tag   (cat_probe_tag),
       .cat_probe_hit   (cat_probe_hit),
       .ht_req_valid    (ht_sock.req_valid),
@@ -403,7 +423,7 @@ module bnc_sla
 
   bnc_sla_cat #(
       .ENTRIES(SLA_CAT_ENTRIES),
-      .PROBES (SLA_CMP_SOURCES),
+      .PROBES (SLA_CAT_PROBES),
       .WAITS  (SLA_CAT_WAITS)
   ) u_cat (
       .clk         (clk),
@@ -414,6 +434,8 @@ module bnc_sla
       .insert_tag  (cat_insert_tag),
       .insert_line (cat_insert_line),
       .full        (cat_full),
+      .mark_valid  (cat_mark_valid),
+      .mark_tag    (cat_mark_tag),
       .probe_tag   (cat_probe_tag),
       .probe_hit   (cat_probe_hit),
       .ack_valid   (ack_valid),

@@ -214,6 +214,8 @@ initial begin
   $display(
       "  longest wait with credit in the link agent: %0d cycles for a tracker Cmp, %0d for a data completion",
       cmp_wait_max, data_wait_max);
+  $display("  longest first response from the link agent: %0d cycles with credit, %0d allowed",
+           first_wait_max, SL_FIRST_RSP_BOUND);
   if (errors == 0) $display("PASS %s", test_name);
   $finish;
 end
@@ -434,6 +436,7 @@ task automatic run_case(input string name);
 
     "sla_compack": begin
       pa_t addr;
+      bit  busy;
       start(15);
       addr = region_addr(RegionRemote, 77);
       sock_send_request(SL_RD_SHARED, addr, tag);
@@ -458,6 +461,15 @@ task automatic run_case(input string name);
       if (!cat.result_valid || cat.result_busy) fail("line still busy after its CompAck");
       $display("  line free after CompAck");
       drain("compack");
+
+      // A writeback completion is not acknowledged, so its line is free at once
+      addr = region_addr(RegionRemote, 78);
+      sock_send_request(SL_WB_MTOI, addr, tag);
+      while (sock_req[tag].active) @(posedge clk);
+      cat_busy(line_of(addr), busy);
+      if (busy) fail("line of a completed writeback busy in the CompAck table");
+      $display("  line of a completed writeback free");
+      drain("writeback completion");
     end
 
     "sla_compack_queued": begin

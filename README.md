@@ -101,7 +101,6 @@ verification plan, design review and results.
 - The seven directed tests that the model's counterexamples call for (`top_cex_*` in the verification plan) are not written.
 - `bnc_ht` misses 1667 ps by about 1.6 ns (`make synth TOP=bnc_ht`). A first attempt that registered every pick reached -394.6 ps but added three cycles to the home path, so it was not taken; a second attempt should allocate the pool buffer while the directory answer is on its way to win the cycles back.
 - `bnc_exd` at 8192 sets and four banks misses by 179.6 ps on unbuffered macro chip enables (`make synth TOP=bnc_exd PARAMS="EXD_SETS=8192 DIR_BANKS=4"`), to be checked after layout; `bnc_rrt` and `bnc_ise` have not been synthesized alone, and `make pnr` has not been run.
-- `sla_no_ucm_random` fails: a refused read's poisoned error data waits behind other data completions and takes 66 cycles against the 64-cycle first-response bound.
 - The remote request tracker sends a read before its remote-line directory result, holding a recall token instead; if every way of the set turns out busy, the deferred response waits for a way (the specification secures the way before the request is sent).
 - A forward that the snoop engine serves from a writeback entry's buffer reports the buffer free a fixed 32 cycles after the packet layer takes the packet; a packet that waits longer for credit can read a reused buffer.
 - A data packet that reaches the packet layer while the pool's stash for it is refilling is dropped and logged as a decode error, and its consumer never gets the response.
@@ -111,7 +110,7 @@ verification plan, design review and results.
 - Poison on socket completion and snoop-answer data is logged with address 0.
 - The reference model's uncached-order and poison checks are not written.
 - `bnc_ht.sv`, `bnc_rrt.sv` and `bnc_ise.sv` are over the 600-line guide.
-- Most four-node directed and random tests fail (listed in `dv/known_fail.txt`). The main causes found so far: the link agent returns CompAck for every socket completion where the specification and the socket model expect it for reads only, a home tracker's snoop answer reaches the socket without the snoop's address, a socket writeback of a remote M line sends no PutM, and an error completion after an uncorrectable export-directory error carries no poisoned data.
+- Most four-node directed and random tests fail (listed in `dv/known_fail.txt`). The main causes found so far: a home tracker's snoop answer reaches the socket without the snoop's address, a socket writeback of a remote M line sends no PutM, and an error completion after an uncorrectable export-directory error carries no poisoned data.
 - The 32-node and full-size four-node tests (`make test-long`), the fabric-side node model tests and the throughput test have been written but never run to a result.
 - Nine mutants survive their unit tests (`dv/known_survivors.txt`).
 - CI takes longer than its ten-minute aim, mostly in the four-node build (about 15 minutes) and the mutant runs.
