@@ -173,9 +173,28 @@ You bring the block up in this order:
        ``STATUS.ENABLED``. From the cycle after it, the port sends a flit in
        every cycle and accepts flits from the switch.
 
-A reset in mid-traffic loses every transaction in flight. The testbench
-therefore resets every controller and every model of the machine together,
-and traffic may start again in the first cycle after reset ends.
+A reset in mid-traffic loses every transaction in flight. The machine is
+therefore reset as a whole: every controller, every socket and the fabric
+together, and traffic may start again in the first cycle after reset ends.
+
+A reset of one controller alone is not a supported way to recover a node,
+because removing a node from a running machine is not a feature of this
+block. Its effect on the rest of the machine is fixed all the same, so that
+it is seen and contained:
+
+* The controller itself comes out of reset exactly as after a machine reset,
+  with the outputs, register values and first transfers given above.
+* Its fabric link partners keep their sequence numbers and credit counts.
+  The controller numbers its flits from 0 again and expects 0, so each side
+  drops the other's sequenced flits as a gap or a duplicate. Neither ack
+  advances, both transmitters replay on their timers, and both ends of each
+  of its links reach ``LINK_CTRL.LIMIT`` and set ``LINK_STATUS.FAILED`` with
+  a ``LINK_FATAL`` log entry, at the latest ``LINK_CTRL.LIMIT`` + 1 replay
+  timeouts after the controller is enabled again.
+* No sequenced flit crosses such a link again until the machine is reset.
+  Transactions that need that node never complete, and nothing is delivered
+  with wrong data.
+* Nodes and lines that have no transaction with that node go on working.
 
 Socket link
 -----------
@@ -453,7 +472,8 @@ Tags
 Each side picks the tags of its own requests and of its own snoops. A tag is
 unique among the sender's requests that are not yet finished, and separately
 among its snoops that are not yet answered. A request is finished when its
-completion has arrived and, where one is due, its CompAck has been sent. The
+completion has arrived and, for RdShared, RdOwn or Upgrade, its CompAck has
+been sent. The
 responder copies the tag into Defer, the completion and the snoop response.
 A CompAck carries the tag of the completion that it acknowledges. The
 controller tags its own requests with 0 to 127 and its own snoops with 512 to
@@ -570,12 +590,13 @@ meets its own bounds. A request entry that is still active after
 CompAck
 ~~~~~~~
 
-The receiver of a completion returns CompAck with the completion's tag, in
-both directions. This holds for every completion, with or without data,
-including use-once grants, error completions and the Cmp of a writeback,
-Evict, UcWr or IntMsg. A Defer is not a completion and is not acknowledged.
-Every CompAck must match a completion of the same tag that has not yet been
-acknowledged. A CompAck that matches none is a protocol error.
+The receiver of a completion of RdShared, RdOwn or Upgrade returns CompAck
+with the completion's tag, in both directions. This includes use-once grants
+and error completions of those requests, with or without data. No other
+completion is acknowledged, so the Cmp of a writeback, Evict, UcWr or IntMsg
+and the data of a UcRd get no CompAck, and neither does a Defer. Every
+CompAck must match an unacknowledged completion of a read with the same tag.
+A CompAck that matches none is a protocol error.
 
 Neither side snoops a line for which it has sent such a completion until the
 CompAck for it has arrived. In the controller, every completed line stays in
