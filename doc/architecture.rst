@@ -389,6 +389,12 @@ row. Each client port has a 2-entry request queue in front of the banks.
      - Write the row and update the busy table, taking the RAM port for one
        cycle.
 
+The RAM enable, write enable and address of an access are formed a cycle
+ahead, in ``ARB`` for a read and in ``MOD`` for a row write, and registered
+inside the RAM wrapper with one copy for every six macros. Each macro pin is
+then driven by a flop of its own group, and the access still takes place in
+``RD`` or ``WR``.
+
 The hazard policy is blocking, with no forwarding. A second access to a row
 waits in ``ARB`` until the first one is in ``WR``, whose write completes
 before the second one's read, so two busy lines in one set never write back

@@ -84,85 +84,53 @@ module bnc_dir_bank
     logic [TXN_W-1:0]   id;
   } access_t;
 
-  typedef struct packed {
-    logic [SET_W-1:0]    set;
-    logic [DIR_WAYS-1:0] ce_mask;
-    logic [DIR_WAYS-1:0] ue_mask;
-    logic [TagW-1:0]     ce_tag;
-  } err_entry_t;
-
   if (!MARKS_IN_RAM && PORTS != 1) begin : g_config_error
     $error("bnc_dir_bank: a mark table serves one port only");
   end
 
-  localparam way_t FreeWay = '0;
-  localparam way_t DeadWay = '{valid: 1'b0, tag: '1, state: '0, marks: '0};
-
   // Stage registers
-  logic                        rd_valid_q;
-  access_t                     rd_q;
-  logic                        ro_valid_q;
-  access_t                     ro_q;
+  logic                   rd_valid_q;
+  access_t                rd_q;
+  logic                   ro_valid_q;
+  access_t                ro_q;
   // Mark registers and table updates are read only with the mark table
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [  DIR_WAYS-1:0] ro_marks_q;
-  logic                        ecc_valid_q;
-  access_t                     ecc_q;
-  logic       [  RowDataW-1:0] ecc_raw_q;
-  logic       [  DIR_WAYS-1:0] ecc_marks_q;
+  logic    [DIR_WAYS-1:0] ro_marks_q;
+  logic                   ecc_valid_q;
+  access_t                ecc_q;
+  logic    [RowDataW-1:0] ecc_raw_q;
+  logic    [DIR_WAYS-1:0] ecc_marks_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                        cmp_valid_q;
-  access_t                     cmp_q;
-  way_t       [  DIR_WAYS-1:0] cmp_ways_q;
-  logic       [  DIR_WAYS-1:0] cmp_ce_q;
-  logic       [  DIR_WAYS-1:0] cmp_ue_q;
-  logic                        mod_valid_q;
-  logic       [     PortW-1:0] mod_port_q;
-  logic       [     TXN_W-1:0] mod_id_q;
-  logic       [      RowW-1:0] mod_row_q;
-  way_t       [  DIR_WAYS-1:0] mod_ways_q;
-  logic                        mod_write_q;
-  logic       [ DIR_WAY_W-1:0] mod_target_q;
-  logic                        mod_insert_q;
-  logic       [ DIR_WAY_W-1:0] mod_insert_way_q;
-  logic       [  DIR_WAYS-1:0] mod_remove_q;
-  logic       [MarkCountW-1:0] mod_removed;
-  logic                        mod_hit_q;
-  logic                        mod_unknown_q;
-  logic       [ DIR_WAY_W-1:0] mod_way_q;
-  logic       [   STATE_W-1:0] mod_state_q;
-  logic       [     PORTS-1:0] mod_marks_q;
-  logic                        mod_victim_valid_q;
-  line_addr_t                  mod_victim_line_q;
-  logic       [   STATE_W-1:0] mod_victim_state_q;
-  logic                        mod_full_q;
-  logic                        wr_valid_q;
-  logic                        wr_write_q;
-  logic       [      RowW-1:0] wr_row_q;
-  logic       [  RowDataW-1:0] wr_data_q;
-  logic                        wr_insert_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic       [ DIR_WAY_W-1:0] wr_insert_way_q;
-  logic       [  DIR_WAYS-1:0] wr_remove_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic       [MarkCountW-1:0] wr_removed_q;
-  logic       [ DIR_WAY_W-1:0] victim_pointer_q;
-  logic                        sweep_active_q;
-  logic                        sweep_done_q;
-  logic       [      RowW-1:0] sweep_row_q;
+  logic                   cmp_valid_q;
+  access_t                cmp_q;
+  way_t    [DIR_WAYS-1:0] cmp_ways_q;
+  logic    [DIR_WAYS-1:0] cmp_ce_q;
+  logic    [DIR_WAYS-1:0] cmp_ue_q;
+  logic                   sweep_active_q;
+  logic                   sweep_done_q;
+  logic    [    RowW-1:0] sweep_row_q;
+
+  bnc_dir_row_if #(
+      .TAG_W       (TagW),
+      .ROW_W       (RowW),
+      .STATE_W     (STATE_W),
+      .PORTS       (PORTS),
+      .ROW_DATA_W  (RowDataW),
+      .MARK_COUNT_W(MarkCountW),
+      .ERR_COUNT_W (ErrCountW)
+  ) row ();
 
   // ---------------------------------------------------------------------
   // Arbitration and row hazards
   // ---------------------------------------------------------------------
 
-  logic                        port_free;
-  logic                        err_room;
-  logic       [     PORTS-1:0] conflict;
-  logic       [     PORTS-1:0] eligible;
-  logic       [     PortW-1:0] grant_index;
-  logic       [ ErrCountW-1:0] err_count;
-  logic       [           2:0] err_inflight;
-  access_t                     granted;
+  logic                port_free;
+  logic                err_room;
+  logic    [PORTS-1:0] conflict;
+  logic    [PORTS-1:0] eligible;
+  logic    [PortW-1:0] grant_index;
+  logic    [      2:0] err_inflight;
+  access_t             granted;
 
   // Hold a row until its previous access has reached the write stage. The
   // access in WR writes the RAM and the mark table at the end of this cycle,
@@ -173,16 +141,16 @@ module bnc_dir_bank
                        (ro_valid_q && ro_q.row == head_row[port]) ||
                        (ecc_valid_q && ecc_q.row == head_row[port]) ||
                        (cmp_valid_q && cmp_q.row == head_row[port]) ||
-                       (mod_valid_q && mod_row_q == head_row[port]);
+                       (row.mod_valid && row.mod_row == head_row[port]);
     end
   end
 
   // Leave the RAM port to a row write in the next cycle
-  assign port_free = !(mod_valid_q && mod_write_q);
+  assign port_free = !(row.mod_valid && row.mod_write);
 
   // Keep room for an error report from every access not yet past CMP
   assign err_inflight = 3'(rd_valid_q) + 3'(ro_valid_q) + 3'(ecc_valid_q) + 3'(cmp_valid_q);
-  assign err_room = (32'(err_count) + 32'(err_inflight)) < ERR_DEPTH;
+  assign err_room = (32'(row.err_count) + 32'(err_inflight)) < ERR_DEPTH;
 
   assign eligible = head_valid & ~conflict & {PORTS{enable && port_free && err_room}};
 
@@ -211,27 +179,40 @@ module bnc_dir_bank
   // RAM and busy marks
   // ---------------------------------------------------------------------
 
-  logic                  ram_enable;
-  logic                  ram_write;
-  logic [      RowW-1:0] ram_addr;
+  logic                  sweep_next;
+  logic [      RowW-1:0] sweep_row_next;
+  logic                  write_next;
+  logic                  read_next;
+  logic                  ram_enable_next;
+  logic                  ram_write_next;
+  logic [      RowW-1:0] ram_addr_next;
   logic [  RowDataW-1:0] ram_wdata;
   logic [  RowDataW-1:0] ram_rdata;
   logic [  DIR_WAYS-1:0] table_marks;
   logic [MarkCountW-1:0] mark_count;
 
-  assign ram_write = sweep_active_q || (wr_valid_q && wr_write_q);
-  assign ram_enable = ram_write || rd_valid_q;
-  assign ram_addr = sweep_active_q ? sweep_row_q : (wr_valid_q && wr_write_q) ? wr_row_q : rd_q.row;
-  assign ram_wdata = sweep_active_q ? '0 : wr_data_q;
+  assign ram_wdata = sweep_active_q ? '0 : row.wr_data;
+
+  // Present the RAM controls a cycle ahead, from the inputs of the sweep,
+  // RD and WR registers. The wrapper registers them next to the macros,
+  // because one gate cannot drive the chip enable of every macro in a bank.
+  assign sweep_next = !rst_n || (sweep_active_q && sweep_row_q != RowW'(ROWS - 1));
+  assign sweep_row_next = rst_n ? sweep_row_q + 1'b1 : '0;
+  assign write_next = rst_n && row.mod_valid && row.mod_write;
+  assign read_next = rst_n && |eligible;
+  assign ram_write_next = sweep_next || write_next;
+  assign ram_enable_next = ram_write_next || read_next;
+  assign ram_addr_next = sweep_next ? sweep_row_next : write_next ? row.mod_row : granted.row;
 
   bnc_sp_ram #(
-      .DEPTH(ROWS),
-      .WIDTH(RowDataW)
+      .DEPTH           (ROWS),
+      .WIDTH           (RowDataW),
+      .REGISTER_CONTROL(1'b1)
   ) u_ram (
       .clk  (clk),
-      .en   (ram_enable),
-      .we   (ram_write),
-      .addr (ram_addr),
+      .en   (ram_enable_next),
+      .we   (ram_write_next),
+      .addr (ram_addr_next),
       .wdata(ram_wdata),
       .rdata(ram_rdata)
   );
@@ -248,11 +229,11 @@ module bnc_dir_bank
         .rst_n       (rst_n),
         .lookup_row  (rd_q.row),
         .lookup_mask (table_marks),
-        .update_valid(wr_valid_q),
-        .update_row  (wr_row_q),
-        .insert_valid(wr_insert_q),
-        .insert_way  (wr_insert_way_q),
-        .remove_mask (wr_remove_q),
+        .update_valid(row.wr_valid),
+        .update_row  (row.wr_row),
+        .insert_valid(row.wr_insert),
+        .insert_way  (row.wr_insert_way),
+        .remove_mask (row.wr_remove),
         .count       (mark_count)
     );
   end
@@ -358,357 +339,58 @@ module bnc_dir_bank
     end
   end
 
+  assign row.cmp_valid  = cmp_valid_q;
+  assign row.cmp_port   = cmp_q.port;
+  assign row.cmp_op     = cmp_q.op;
+  assign row.cmp_tag    = cmp_q.tag;
+  assign row.cmp_row    = cmp_q.row;
+  assign row.cmp_state  = cmp_q.state;
+  assign row.cmp_id     = cmp_q.id;
+  assign row.cmp_ways   = cmp_ways_q;
+  assign row.cmp_ce     = cmp_ce_q;
+  assign row.cmp_ue     = cmp_ue_q;
+  assign row.mark_count = mark_count;
+
   // ---------------------------------------------------------------------
-  // CMP stage: tag compare, free way and victim
+  // CMP to WR
   // ---------------------------------------------------------------------
 
-  logic [ DIR_WAYS-1:0] live;
-  logic [ DIR_WAYS-1:0] dead;
-  logic [ DIR_WAYS-1:0] hit_vector;
-  logic [ DIR_WAYS-1:0] free_vector;
-  logic [ DIR_WAYS-1:0] marked;
-  logic [ DIR_WAYS-1:0] candidates;
-  logic [ DIR_WAYS-1:0] candidates_rotated;
-  logic                 hit;
-  logic [DIR_WAY_W-1:0] hit_way;
-  logic                 free_found;
-  // The one-hot forms and the correctable flag are not needed beside the indexes
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [ DIR_WAYS-1:0] free_onehot;
-  logic [DIR_WAY_W-1:0] free_way;
-  logic                 victim_found;
-  logic [ DIR_WAYS-1:0] victim_onehot;
-  logic [DIR_WAY_W-1:0] victim_offset;
-  logic [DIR_WAY_W-1:0] victim_way;
-  logic [ DIR_WAYS-1:0] ce_onehot;
-  logic [DIR_WAY_W-1:0] ce_way;
-  logic                 ce_found;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [    SET_W-1:0] cmp_set;
-
-  always_comb begin
-    for (int way = 0; way < DIR_WAYS; way++) begin
-      live[way]        = cmp_ways_q[way].valid && !cmp_ue_q[way];
-      dead[way]        = cmp_ue_q[way] || (!cmp_ways_q[way].valid && &cmp_ways_q[way].tag);
-      hit_vector[way]  = live[way] && cmp_ways_q[way].tag == cmp_q.tag;
-      free_vector[way] = !live[way] && !dead[way];
-      marked[way]      = |cmp_ways_q[way].marks;
-    end
-    candidates = live & ~marked;
-  end
-
-  // Encode the hit way, which is unique
-  always_comb begin
-    hit     = |hit_vector;
-    hit_way = '0;
-    for (int way = 0; way < DIR_WAYS; way++) begin
-      hit_way = hit_way | ({DIR_WAY_W{hit_vector[way]}} & DIR_WAY_W'(unsigned'(way)));
-    end
-  end
-
-  bnc_ffs #(
-      .N(DIR_WAYS)
-  ) u_free (
-      .request(free_vector),
-      .found  (free_found),
-      .onehot (free_onehot),
-      .index  (free_way)
+  bnc_dir_update #(
+      .ROWS        (ROWS),
+      .SET_W       (SET_W),
+      .BANK_W      (BANK_W),
+      .BANK_INDEX  (BANK_INDEX),
+      .PORTS       (PORTS),
+      .STATE_W     (STATE_W),
+      .KIND_W      (KIND_W),
+      .MARKS_IN_RAM(MARKS_IN_RAM),
+      .MARK_ENTRIES(MARK_ENTRIES),
+      .ERR_DEPTH   (ERR_DEPTH)
+  ) u_update (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .row             (row),
+      .rsp_valid       (rsp_valid),
+      .rsp_port        (rsp_port),
+      .rsp_id          (rsp_id),
+      .rsp_hit         (rsp_hit),
+      .rsp_unknown     (rsp_unknown),
+      .rsp_way         (rsp_way),
+      .rsp_state       (rsp_state),
+      .rsp_marks       (rsp_marks),
+      .rsp_victim_valid(rsp_victim_valid),
+      .rsp_victim_line (rsp_victim_line),
+      .rsp_victim_state(rsp_victim_state),
+      .rsp_full        (rsp_full),
+      .err_valid       (err_valid),
+      .err_ready       (err_ready),
+      .err_set         (err_set),
+      .err_ce_mask     (err_ce_mask),
+      .err_ue_mask     (err_ue_mask),
+      .err_ce_tag      (err_ce_tag),
+      .write_pending   (write_pending),
+      .inject_single   (inject_single),
+      .inject_double   (inject_double)
   );
-
-  // Start the victim search at the rotating pointer
-  assign candidates_rotated = (candidates >> victim_pointer_q) |
-                              (candidates << (DIR_WAY_W'(DIR_WAYS - 1) - victim_pointer_q + 1'b1));
-
-  bnc_ffs #(
-      .N(DIR_WAYS)
-  ) u_victim (
-      .request(candidates_rotated),
-      .found  (victim_found),
-      .onehot (victim_onehot),
-      .index  (victim_offset)
-  );
-
-  assign victim_way = victim_offset + victim_pointer_q;
-
-  bnc_ffs #(
-      .N(DIR_WAYS)
-  ) u_ce (
-      .request(cmp_ce_q),
-      .found  (ce_found),
-      .onehot (ce_onehot),
-      .index  (ce_way)
-  );
-
-  if (BANK_W == 0) begin : g_one_bank
-    assign cmp_set = cmp_q.row;
-  end else begin : g_banks
-    assign cmp_set = {cmp_q.row, BANK_W'(BANK_INDEX)};
-  end
-
-  // Apply the operation to the corrected row
-  way_t [ DIR_WAYS-1:0] scrubbed;
-  way_t [ DIR_WAYS-1:0] applied;
-  way_t [ DIR_WAYS-1:0] next_ways;
-  way_t                 new_line;
-  logic [    PORTS-1:0] port_mark;
-  logic                 ram_change;
-  logic                 allocated;
-  logic                 victim_used;
-  logic                 set_full;
-  logic [DIR_WAY_W-1:0] target;
-  logic [ DIR_WAYS-1:0] old_mask;
-  logic [ DIR_WAYS-1:0] applied_mask;
-  logic [ DIR_WAYS-1:0] next_mask;
-  logic                 insert_needed;
-  logic                 table_room;
-  logic                 blocked;
-  logic                 invalid_state;
-
-  always_comb begin
-    for (int port = 0; port < int'(PORTS); port++) begin
-      port_mark[port] = cmp_q.port == PortW'(unsigned'(port));
-    end
-  end
-
-  if (KIND_W == 0) begin : g_state_any
-    assign invalid_state = 1'b0;
-  end else begin : g_state_kind
-    assign invalid_state = ~|cmp_q.state[STATE_W-1-:KIND_W];
-  end
-
-  always_comb begin
-    new_line.valid = 1'b1;
-    new_line.tag   = cmp_q.tag;
-    new_line.state = cmp_q.state;
-    new_line.marks = port_mark;
-  end
-
-  always_comb begin
-    for (int way = 0; way < DIR_WAYS; way++) begin
-      scrubbed[way] = cmp_ue_q[way] ? DeadWay : cmp_ways_q[way];
-    end
-
-    applied     = scrubbed;
-    ram_change  = 1'b0;
-    allocated   = 1'b0;
-    victim_used = 1'b0;
-    set_full    = 1'b0;
-    target      = hit ? hit_way : '0;
-
-    case (cmp_q.op)
-      DIR_ALLOCATE: begin
-        if (hit) begin
-          applied[hit_way].marks = scrubbed[hit_way].marks | port_mark;
-          ram_change = MARKS_IN_RAM;
-        end else if (free_found) begin
-          target            = free_way;
-          applied[free_way] = new_line;
-          ram_change        = 1'b1;
-          allocated         = 1'b1;
-        end else if (victim_found) begin
-          target              = victim_way;
-          applied[victim_way] = new_line;
-          ram_change          = 1'b1;
-          allocated           = 1'b1;
-          victim_used         = 1'b1;
-        end else begin
-          set_full = 1'b1;
-        end
-      end
-      DIR_UPDATE: begin
-        if (hit) begin
-          applied[hit_way].state = cmp_q.state;
-          if (invalid_state) begin
-            applied[hit_way] = FreeWay;
-          end
-          ram_change = 1'b1;
-        end
-      end
-      DIR_CLEAR: begin
-        if (hit) begin
-          applied[hit_way] = FreeWay;
-          ram_change = 1'b1;
-        end
-      end
-      DIR_MARK: begin
-        if (hit) begin
-          applied[hit_way].marks = scrubbed[hit_way].marks | port_mark;
-          ram_change = MARKS_IN_RAM;
-        end
-      end
-      DIR_UNMARK: begin
-        if (hit) begin
-          applied[hit_way].marks = scrubbed[hit_way].marks & ~port_mark;
-          ram_change = MARKS_IN_RAM;
-        end
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  // Check the mark table for room, counting the updates still ahead
-  always_comb begin
-    for (int way = 0; way < DIR_WAYS; way++) begin
-      old_mask[way]     = |cmp_ways_q[way].marks;
-      applied_mask[way] = |applied[way].marks;
-    end
-    insert_needed = !MARKS_IN_RAM && |(applied_mask & ~old_mask);
-    table_room = (32'(mark_count) + 32'(mod_valid_q && mod_insert_q) + 32'(wr_valid_q && wr_insert_q))
-                 < (MARK_ENTRIES + 32'(mod_valid_q ? mod_removed : '0) + 32'(wr_valid_q ? wr_removed_q : '0));
-    blocked = insert_needed && !table_room;
-    next_ways = blocked ? scrubbed : applied;
-    for (int way = 0; way < DIR_WAYS; way++) begin
-      next_mask[way] = |next_ways[way].marks;
-    end
-  end
-
-  // Count the removed marks a stage late to keep the count off the row update path
-  assign mod_removed = MarkCountW'(unsigned'($countones(mod_remove_q)));
-
-  // Register the response and the new row
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mod_valid_q      <= 1'b0;
-      victim_pointer_q <= '0;
-    end else begin
-      mod_valid_q <= cmp_valid_q;
-      if (cmp_valid_q && victim_used && !blocked) begin
-        victim_pointer_q <= victim_way + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cmp_valid_q) begin
-      mod_port_q <= cmp_q.port;
-      mod_id_q <= cmp_q.id;
-      mod_row_q <= cmp_q.row;
-      mod_ways_q <= next_ways;
-      mod_write_q <= (|cmp_ce_q) || (|cmp_ue_q) || (ram_change && !blocked);
-      mod_target_q <= target;
-      mod_insert_q <= !MARKS_IN_RAM && |(next_mask & ~old_mask);
-      mod_insert_way_q <= target;
-      mod_remove_q <= MARKS_IN_RAM ? '0 : old_mask & ~next_mask;
-      mod_hit_q <= hit;
-      mod_unknown_q <= !hit && |dead;
-      mod_way_q <= (hit || (allocated && !blocked)) ? target : '0;
-      mod_state_q <= hit ? cmp_ways_q[hit_way].state : '0;
-      mod_marks_q <= hit ? cmp_ways_q[hit_way].marks : '0;
-      mod_victim_valid_q <= victim_used && !blocked;
-      mod_victim_line_q <= {cmp_ways_q[victim_way].tag, cmp_set};
-      mod_victim_state_q <= cmp_ways_q[victim_way].state;
-      mod_full_q <= set_full || blocked;
-    end
-  end
-
-  // Queue an error report per access that found one
-  err_entry_t err_push;
-  err_entry_t err_head;
-  // Arbitration keeps room for every report, which the checker asserts
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic       err_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign err_push.set     = cmp_set;
-  assign err_push.ce_mask = cmp_ce_q;
-  assign err_push.ue_mask = cmp_ue_q;
-  assign err_push.ce_tag  = cmp_ways_q[ce_way].tag;
-
-  bnc_fifo #(
-      .WIDTH($bits(err_entry_t)),
-      .DEPTH(ERR_DEPTH)
-  ) u_err_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (cmp_valid_q && (|cmp_ce_q || |cmp_ue_q)),
-      .in_ready (err_in_ready),
-      .in_data  (err_push),
-      .out_valid(err_valid),
-      .out_ready(err_ready),
-      .out_data (err_head),
-      .count    (err_count)
-  );
-
-  assign err_set     = err_head.set;
-  assign err_ce_mask = err_head.ce_mask;
-  assign err_ue_mask = err_head.ue_mask;
-  assign err_ce_tag  = err_head.ce_tag;
-
-  // ---------------------------------------------------------------------
-  // MOD stage: encode the row
-  // ---------------------------------------------------------------------
-
-  logic [RowDataW-1:0] encoded;
-  logic [RowDataW-1:0] injected;
-  logic [   CodeW-1:0] flip;
-
-  // Flip one or two bits of the target way for an injected error
-  assign flip = inject_double ? CodeW'(3) : inject_single ? CodeW'(1) : '0;
-
-  for (genvar way = 0; way < DIR_WAYS; way++) begin : g_encode
-    logic [DataW-1:0] data;
-
-    assign data[TagW-1:0]      = mod_ways_q[way].tag;
-    assign data[TagW+:STATE_W] = mod_ways_q[way].state;
-
-    if (KIND_W == 0) begin : g_valid_bit
-      assign data[TagW+STATE_W] = mod_ways_q[way].valid;
-    end
-
-    if (MARKS_IN_RAM) begin : g_marks_ram
-      assign data[TagW+STATE_W+ValidBitW+:PORTS] = mod_ways_q[way].marks;
-    end
-
-    bnc_secded_enc #(
-        .DATA_W (DataW),
-        .CHECK_W(DIR_ECC_W)
-    ) u_enc (
-        .data_in (data),
-        .code_out(encoded[way*CodeW+:CodeW])
-    );
-
-    assign injected[way*CodeW+:CodeW] = encoded[way*CodeW+:CodeW] ^
-                                        ((mod_target_q == DIR_WAY_W'(way)) ? flip : '0);
-  end
-
-  assign write_pending = mod_valid_q && mod_write_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wr_valid_q <= 1'b0;
-    end else begin
-      wr_valid_q <= mod_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (mod_valid_q) begin
-      wr_write_q      <= mod_write_q;
-      wr_row_q        <= mod_row_q;
-      wr_data_q       <= injected;
-      wr_insert_q     <= mod_insert_q;
-      wr_insert_way_q <= mod_insert_way_q;
-      wr_remove_q     <= mod_remove_q;
-      wr_removed_q    <= mod_removed;
-    end
-  end
-
-  // ---------------------------------------------------------------------
-  // Response
-  // ---------------------------------------------------------------------
-
-  assign rsp_valid        = mod_valid_q;
-  assign rsp_port         = mod_port_q;
-  assign rsp_id           = mod_id_q;
-  assign rsp_hit          = mod_hit_q;
-  assign rsp_unknown      = mod_unknown_q;
-  assign rsp_way          = mod_way_q;
-  assign rsp_state        = mod_state_q;
-  assign rsp_marks        = mod_marks_q;
-  assign rsp_victim_valid = mod_victim_valid_q;
-  assign rsp_victim_line  = mod_victim_line_q;
-  assign rsp_victim_state = mod_victim_state_q;
-  assign rsp_full         = mod_full_q;
 
 endmodule
