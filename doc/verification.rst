@@ -74,7 +74,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        the RAM wrapper.
      - written
    * - ``common_sp_ram_macros``
-     - The same test on the macro tiling that synthesis uses.
+     - The same test on the macro tiling that synthesis uses. Both tests also
+       run two shapes with the controls registered inside the wrapper, as
+       the directory banks use it.
      - written
    * - ``common_secded``
      - Single-bit errors corrected and flagged, double-bit errors flagged
@@ -110,7 +112,12 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        row, victims, both marks, full sets, throughput, a correctable error
        corrected and scrubbed, an uncorrectable way reported as unknown and
        never reused, the sweep over random initial RAM contents, reset in
-       mid-traffic and a request in the first cycle after the sweep.
+       mid-traffic and a request in the first cycle after the sweep. RAM
+       bits flipped behind the bank give one access a correctable and an
+       uncorrectable way, followed at once by a second error in the same
+       bank, and the three reports are checked in order. In the remote-line
+       directory with four banks, two banks find an error in the same
+       cycle.
      - written
    * - ``dir_exd_512x1``, ``dir_exd_512x4``, ``dir_exd_8192x4``
      - The same checks on the export directory, with the 64-entry busy

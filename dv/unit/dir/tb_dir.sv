@@ -543,6 +543,48 @@ module tb_dir;
     if (rst_n && injected) injected_count <= injected_count + 1;
   end
 
+  // Flip RAM bits behind the bank, as a soft error would. The CSR injection
+  // rewrites every way of a row clean, so it can never leave errors in two
+  // ways of one row.
+  localparam int unsigned TagW = LINE_ADDR_W - SetW;
+  localparam int unsigned CodeW = TagW + StateW + (IsExd ? 0 : 1 + Ports) + DIR_ECC_W;
+
+  typedef struct {
+    int unsigned bank;
+    int unsigned row;
+    int unsigned bit_index;
+  } flip_t;
+
+  flip_t flip_q[$];
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_backdoor
+    always @(negedge clk) begin
+      foreach (flip_q[index]) begin
+        if (flip_q[index].bank == bank) begin
+          dut.u_dir.g_bank[bank].u_bank.u_ram.g_flops.memory_q[flip_q[index].row][flip_q[index].bit_index] ^= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Flip one bit, or two for an uncorrectable error, of a line's way
+  task automatic corrupt_way(input line_addr_t line, input bit double_error);
+    int unsigned set;
+    flip_t flip;
+    set = set_of(line);
+    flip.bank = set % BANKS;
+    flip.row = set / BANKS;
+    flip.bit_index = lines[line].way * CodeW;
+    flip_q.push_back(flip);
+    if (double_error) begin
+      flip.bit_index++;
+      flip_q.push_back(flip);
+    end
+    @(posedge clk);
+    @(negedge clk);
+    flip_q.delete();
+  endtask
+
   // Stop a run that makes no progress
   always @(posedge clk) begin
     if (cycle > longint'(Watchdog)) fail("watchdog expired");
@@ -829,6 +871,116 @@ module tb_dir;
     expect_no_errors("dead way");
   endtask
 
+  function automatic bit report_is(input err_event_t report, input err_class_e cls, input pa_t addr,
+                                   input int unsigned way, input int unsigned set);
+    return report.cls == cls && report.addr == addr && report.detail == {16'(1 << way), 16'(set)};
+  endfunction
+
+  // One access finds a correctable and an uncorrectable way, and the next
+  // access to the bank finds another error while both reports wait
+  task automatic step_two_errors_in_one_row();
+    int unsigned set;
+    int unsigned next_set;
+    line_addr_t  good;
+    line_addr_t  bad;
+    line_addr_t  other;
+    int unsigned good_way;
+    int unsigned bad_way;
+    int unsigned other_way;
+    err_event_t  report;
+    $display("[%0d] correctable and uncorrectable ways in one row", cycle);
+    valid_percent = 100;
+    err_q.delete();
+    set      = (16 * BANKS) % SETS;
+    next_set = (17 * BANKS) % SETS;
+    good     = make_line(1000, set);
+    bad      = make_line(1001, set);
+    other    = make_line(1002, next_set);
+    send(0, DIR_ALLOCATE, good, random_state(1));
+    send(0, DIR_ALLOCATE, bad, random_state(1));
+    send(0, DIR_ALLOCATE, other, random_state(1));
+    send(0, DIR_UNMARK, good, '0);
+    send(0, DIR_UNMARK, bad, '0);
+    send(0, DIR_UNMARK, other, '0);
+    wait_idle();
+    good_way  = lines[good].way;
+    bad_way   = lines[bad].way;
+    other_way = lines[other].way;
+    corrupt_way(good, 1'b0);
+    corrupt_way(bad, 1'b1);
+    corrupt_way(other, 1'b0);
+    model_remove(bad);
+    slot_dead[slot_of(set, bad_way)] = 1'b1;
+    send(0, DIR_LOOKUP, good, '0);
+    send(0, DIR_LOOKUP, other, '0);
+    wait_idle();
+    repeat (8) @(posedge clk);
+    if (err_q.size() != 3) fail($sformatf("%0d reports for three errors", err_q.size()));
+    report = err_q.pop_front();
+    if (!report_is(report, ERR_DIR_CE, pa_of(good), good_way, set))
+      fail($sformatf("first report %s %h %h", report.cls.name(), report.addr, report.detail));
+    report = err_q.pop_front();
+    if (!report_is(report, ERR_DIR_UE, pa_of(line_addr_t'(set)), bad_way, set))
+      fail($sformatf("second report %s %h %h", report.cls.name(), report.addr, report.detail));
+    report = err_q.pop_front();
+    if (!report_is(report, ERR_DIR_CE, pa_of(other), other_way, next_set))
+      fail($sformatf("third report %s %h %h", report.cls.name(), report.addr, report.detail));
+    send(0, DIR_LOOKUP, good, '0);
+    send(0, DIR_LOOKUP, other, '0);
+    wait_idle();
+    repeat (8) @(posedge clk);
+    expect_no_errors("scrubbed rows");
+  endtask
+
+  // Two banks find an error in the same cycle, one access from each port
+  task automatic step_errors_in_two_banks();
+    line_addr_t  first;
+    line_addr_t  second;
+    int unsigned first_set;
+    int unsigned second_set;
+    err_event_t  report;
+    bit          first_seen;
+    bit          second_seen;
+    int unsigned last_port;
+    $display("[%0d] errors in two banks in one cycle", cycle);
+    last_port = Ports - 1;
+    valid_percent = 100;
+    err_q.delete();
+    first_set  = (20 * BANKS) % SETS;
+    second_set = (20 * BANKS + 1) % SETS;
+    first      = make_line(1100, first_set);
+    second     = make_line(1101, second_set);
+    send(0, DIR_ALLOCATE, first, random_state(1));
+    send(0, DIR_ALLOCATE, second, random_state(1));
+    send(0, DIR_UNMARK, first, '0);
+    send(0, DIR_UNMARK, second, '0);
+    wait_idle();
+    corrupt_way(first, 1'b0);
+    corrupt_way(second, 1'b0);
+    accept_cycle[0].delete();
+    accept_cycle[last_port].delete();
+    send(0, DIR_LOOKUP, first, '0);
+    send(last_port, DIR_LOOKUP, second, '0);
+    wait_idle();
+    repeat (8) @(posedge clk);
+    if (accept_cycle[0].size() != 1 || accept_cycle[last_port].size() != 1 ||
+        accept_cycle[0][0] != accept_cycle[last_port][0]) begin
+      fail("the two lookups were not taken in the same cycle");
+    end
+    if (err_q.size() != 2) fail($sformatf("%0d reports for two errors", err_q.size()));
+    first_seen  = 1'b0;
+    second_seen = 1'b0;
+    while (err_q.size() > 0) begin
+      report = err_q.pop_front();
+      if (report_is(report, ERR_DIR_CE, pa_of(first), lines[first].way, first_set))
+        first_seen = 1'b1;
+      else if (report_is(report, ERR_DIR_CE, pa_of(second), lines[second].way, second_set))
+        second_seen = 1'b1;
+      else fail($sformatf("report %s %h %h", report.cls.name(), report.addr, report.detail));
+    end
+    if (!first_seen || !second_seen) fail("a bank's report is missing");
+  endtask
+
   // Reset while traffic is in flight
   task automatic step_reset_in_traffic();
     $display("[%0d] reset in mid-traffic", cycle);
@@ -882,6 +1034,8 @@ module tb_dir;
     expect_no_errors("random");
     unmark_all();
     step_ecc();
+    step_two_errors_in_one_row();
+    if (Ports > 1 && BANKS > 1) step_errors_in_two_banks();
     hot_sets.push_back(11 % SETS);
     step_random("with a dead way", RANDOM_OPS / 4, 90);
     expect_no_errors("dead way traffic");
