@@ -268,10 +268,68 @@ the pool, and the ISE sends it to the requester and the line or the ack to
 the home.
 
 A response from the fabric is always sunk, because its buffer was reserved
-before the request was sent. A grant with data is written into the pool. When
+before the request was sent and the packet layer offers RSP credit only
+against buffers it has already allocated. A grant with data is written into
+the pool. When
 the RRT entry has its data and every ack, it sends the deferred response and
 frees itself. The CompAck table then holds the line until the socket's
 CompAck.
+
+Socket link agent
+-----------------
+
+The link agent answers a socket request by itself in two cases. It sends a
+Defer for every read that a tracker will complete, and an error completion
+for every refused request without write data. Both come from the first-response queue, which is
+filled in request order at ``RES`` and is never merged into the trackers'
+completion queues. A Defer or an error Cmp takes a message slot, ranked after
+the home tracker's request and the snoop, so it is placed in every flit for
+which the controller holds RSP credit. An error line (two poisoned beats, or
+one beat for UcRd) takes the data slot ahead of the queued data lines and
+waits only for the last beat of a queued line that is already on the link. A
+queued line is started only when both of its beats are in the beat queue, so
+its second beat never waits for the pool.
+
+.. list-table:: Cost of one first response ahead of a request
+   :header-rows: 1
+   :widths: 60 40
+
+   * - First response ahead
+     - Edges
+   * - Defer, error Cmp, UcRd error beat
+     - 1
+   * - Error line of RdShared, RdOwn or Upgrade
+     - 2
+
+An idle link agent answers at the sixth edge after the one that sampled the
+request: the request queue at the first, the map result at the third, the
+first-response queue at the fourth, the output flop at the fifth and the
+socket's input at the sixth. Each first response ahead adds at most its cost
+from the table, and an open queued line adds one beat. At most 7 requests can
+be ahead in the request queue, because the socket holds at most 8 REQ
+credits, and at most 8 in the map stages and the first-response queue,
+because the map takes a request only while those hold fewer than 8. The
+worst case is therefore 6 + 1 + 15 × 2 = 37 edges against
+``SL_FIRST_RSP_BOUND`` (64), counted in edges at which the controller holds
+both RSP and DAT credit. ``make test-sla_no_ucm_random`` reports the longest
+first response it saw.
+
+A Defer behind an error line waits for that line's DAT credit. The count in
+"Interface" leaves out only edges without credit on the response's own
+channel, so the bound for a Defer relies on the socket returning DAT credit
+without waiting, as the interface requires. Error lines also go ahead of
+deferred data, so a socket that sends a stream of refused reads delays its own
+deferred responses.
+
+An error line of a read is acknowledged, so its tag is marked in the CompAck
+table and the line waits while an earlier completion of that tag still waits
+for its CompAck. A socket that follows the tag rules has sent that CompAck in
+the flit of the new request or an earlier one, and the table clears it at
+the first edge, four edges before the error line can leave. Refused writes are outside this
+argument. A refused write is completed from dispatch once its data has
+arrived, through the Cmp queue that it shares with the trackers' Cmps, so its
+first response also waits for its own data and for the requests ahead of it
+in dispatch.
 
 Coherence protocol
 ------------------
@@ -388,6 +446,12 @@ row. Each client port has a 2-entry request queue in front of the banks.
      - ``WR``
      - Write the row and update the busy table, taking the RAM port for one
        cycle.
+
+The RAM enable, write enable and address of an access are formed a cycle
+ahead, in ``ARB`` for a read and in ``MOD`` for a row write, and registered
+inside the RAM wrapper with one copy for every six macros. Each macro pin is
+then driven by a flop of its own group, and the access still takes place in
+``RD`` or ``WR``.
 
 The hazard policy is blocking, with no forwarding. A second access to a row
 waits in ``ARB`` until the first one is in ``WR``, whose write completes
@@ -572,7 +636,7 @@ and no search lies on a request path.
 
 The units that receive data unasked hold their own stock: the link agent 4
 buffers each of class RRT (WbMtoI) and UC (UcWr), and the packet layer up to
-8 each of class HT (PutM) and UC (UcWr). The link agent returns a REQ credit only
+6 each of class HT (PutM) and UC (UcWr). The link agent returns a REQ credit only
 while each of its two stocks covers every REQ credit the socket holds and
 every write whose first beat has not arrived, so write data never waits for a
 buffer, and it returns DAT credits as soon as a beat leaves its queue. A
@@ -627,8 +691,13 @@ Buffers and credits
        present waits)
      - 32 entries
    * - ``bnc_sla``
-     - Tag tables for the controller's own requests and snoops
+     - Tag tables for the controller's own requests and snoops (buffer,
+       line, read flag)
      - 128 HT tags, 64 ISE tags
+   * - ``bnc_sla``
+     - Read flag of every socket tag, and the CompAck mark of an error
+       completion of a read
+     - 1024 tags each
    * - ``bnc_sla``
      - Outgoing data beat queue
      - 4 beats
@@ -644,6 +713,9 @@ Buffers and credits
    * - ``bnc_fpl``
      - Receive landing queue, beat queue, buffer number queue
      - 8, 4, 4
+   * - ``bnc_fpl``
+     - Allocated pool buffers held per port for REQ and RSP data
+     - ``LB_ENTRIES`` / 32
    * - ``bnc_dir``
      - Request queue per client port, error queue per bank
      - 2, 8
@@ -659,6 +731,21 @@ wire delay. The packet layer releases fabric REQ credits only while twice the
 smaller of its two request-data stocks covers the REQ credits still
 outstanding on both ports, because a PutM or UcWr arrives with no
 reservation by its consumer.
+
+A reservation alone does not sink a data packet, because the pool hands out
+buffer numbers from small stashes that refill a few cycles after they are
+used. Each port therefore keeps ``LB_ENTRIES`` / 32 allocated buffers (2 at
+64 entries, 8 at 256), refilled from the packet layer's stash, and its
+receiver releases a REQ or RSP credit only while these buffers cover half the
+open credits of both networks, each rounded up. A data head takes the next
+buffer in the stage that counts its two credits, so the rule holds in every
+cycle and a flit sent on a credit is always sunk. RSP is served first,
+because a response never waits for a request. Open credits cannot be taken
+back, so neither network may hold more than all but one of the port's
+buffers, and a network whose sender has gone quiet cannot starve the other.
+The pool keeps these buffers out of its shared remainder, like the stashes. A data packet takes the class of its consumer's
+reservation only when it is freed, so the packet layer allocates without a
+class.
 
 Trackers
 --------
@@ -780,9 +867,9 @@ Budgets
        reported beside the throughput target and not counted against it.
    * - Socket link slots
      - In the throughput test the controller sends about 1.8 messages per
-       cycle and the socket about 1.35, against four slots per flit. Every
-       completion is acknowledged, which adds a CompAck per Evict and
-       writeback completion to the socket's share.
+       cycle and the socket about 1.35, against four slots per flit. Only
+       completions of reads are acknowledged, so Evict and writeback
+       completions add no CompAck to either share.
    * - Clock
      - 600 MHz (1667 ps) at the ASAP7 slow corner. A 32-bit add takes about
        1.1 ns there, so a stage holds at most one add or compare of that

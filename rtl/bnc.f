@@ -15,6 +15,7 @@ rtl/if/bnc_lb_ctl_if.sv
 rtl/if/bnc_lb_rd_if.sv
 rtl/if/bnc_lb_wr_if.sv
 rtl/if/bnc_pkt_if.sv
+rtl/if/bnc_read_done_if.sv
 rtl/if/bnc_regbus_if.sv
 rtl/if/bnc_rrt_probe_if.sv
 rtl/if/bnc_scmp_if.sv
@@ -45,6 +46,7 @@ rtl/sla/bnc_sla_pkg.sv
 rtl/sla/bnc_sla_mq.sv
 rtl/sla/bnc_sla_cat.sv
 rtl/sla/bnc_sla_stock.sv
+rtl/sla/bnc_sla_rx_data.sv
 rtl/sla/bnc_sla_rx.sv
 rtl/sla/bnc_sla_req.sv
 rtl/sla/bnc_sla_pack.sv
@@ -53,6 +55,8 @@ rtl/sla/bnc_sla.sv
 
 // Directory bank pipeline
 rtl/dir/bnc_dir_marks.sv
+rtl/dir/bnc_dir_row_if.sv
+rtl/dir/bnc_dir_update.sv
 rtl/dir/bnc_dir_bank.sv
 rtl/dir/bnc_dir.sv
 rtl/rld/bnc_rld.sv
