@@ -74,7 +74,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        the RAM wrapper.
      - written
    * - ``common_sp_ram_macros``
-     - The same test on the macro tiling that synthesis uses.
+     - The same test on the macro tiling that synthesis uses. Both tests also
+       run two shapes with the controls registered inside the wrapper, as
+       the directory banks use it.
      - written
    * - ``common_secded``
      - Single-bit errors corrected and flagged, double-bit errors flagged
@@ -110,7 +112,12 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        row, victims, both marks, full sets, throughput, a correctable error
        corrected and scrubbed, an uncorrectable way reported as unknown and
        never reused, the sweep over random initial RAM contents, reset in
-       mid-traffic and a request in the first cycle after the sweep.
+       mid-traffic and a request in the first cycle after the sweep. RAM
+       bits flipped behind the bank give one access a correctable and an
+       uncorrectable way, followed at once by a second error in the same
+       bank, and the three reports are checked in order. In the remote-line
+       directory with four banks, two banks find an error in the same
+       cycle.
      - written
    * - ``dir_exd_512x1``, ``dir_exd_512x4``, ``dir_exd_8192x4``
      - The same checks on the export directory, with the 64-entry busy
@@ -143,7 +150,11 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        directory, the tracker, the CompAck table and the fabric: forwards
        served by a snoop or from a writeback entry, a parked forward, Invs
        with and without a copy, a recall from the home's eviction buffer and
-       an RLD recall. The mark must be set before the tracker is asked.
+       an RLD recall. The mark must be set before the tracker is asked. A
+       forward served from a writeback entry whose data packet the fabric
+       holds back for 100 cycles must be reported served only after the
+       packet layer has read it. Two forwards back to back must be probed
+       one at a time.
      - written
    * - ``ht_directed``
      - HT with the export directory against a home directory model written
@@ -191,10 +202,13 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
      - Flits corrupted on both ports in the same cycles. Every bad CRC is
        logged and both replays are counted.
      - written
-   * - ``fpl_alloc_drop``
-     - Pool allocations refused at one node for short stretches. Each data
-       packet that arrives then is dropped and logged, and its reservation
-       is cancelled.
+   * - ``fpl_alloc_refill``
+     - Data packets back to back on both ports at the smallest pool (64
+       buffers, so 2 held per port), with the stash refilled once every
+       three cycles, refused at one node for short stretches, and responses
+       held to the class minimums. Every packet is sunk in order with its
+       class reserved, nothing is logged or cancelled, and the stash must
+       run dry while the packet layer asks.
      - written
    * - ``sla_directed``
      - Socket link agent, directed cases in one run: credit offer after
@@ -643,10 +657,13 @@ Checker modules
    * - ``bnc_ise_chk``
      - Forwards matched against writeback and recall entries first, the
        snoop-pending mark set when a forward is taken, before the wait for
-       the CompAck and before the snoop.
+       the CompAck and before the snoop, at most two unread packets from a
+       lent buffer.
    * - ``bnc_fpl_chk``
      - Sequence numbers in order, credits consumed on first send only, a
-       replayed flit equal to the stored one, REQ never blocking FWD or RSP.
+       replayed flit equal to the stored one, REQ never blocking FWD or RSP,
+       a held pool buffer behind every data packet the open REQ and RSP
+       credits allow, and no reservation ever cancelled.
    * - ``bnc_lbp_chk``
      - No buffer allocated twice or freed twice, per-class minimums kept.
    * - ``bnc_ucm_chk``
