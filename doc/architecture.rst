@@ -102,7 +102,15 @@ A socket request for a remote line passes through the stages below. The link
 agent decodes all four message slots of a flit at once and puts every request
 into an 8-entry request queue, which the address map drains one request per
 cycle. The RRT secures the request's RLD way before the packet is sent: a
-hit, a free way, or a recall entry held for the victim.
+hit, a free way, or a recall entry held for the victim. To keep the
+directory off the critical path, the link agent shows every RdShared, RdOwn
+and Upgrade to the RRT in ``MAP1``, when it leaves the request queue, and
+the RRT starts the allocation on its RLD port in the same cycle, ahead of
+its other directory operations. The RRT keeps the answer in one of four
+lookup slots until the request reaches ``RES``. If the answer is back by
+then, the packet is built in ``RES`` as below. Otherwise the packet is built
+in the cycle the answer arrives. A request that the map refuses is dropped
+from its slot in ``MAP2`` and its way is given back.
 
 .. list-table:: Request path, socket request flit in to fabric flit out
    :header-rows: 1
@@ -165,16 +173,20 @@ hit, a free way, or a recall entry held for the victim.
 
 The link agent's stages and the packet layer's stages are as built. A packet
 that is valid at the packet layer's input in cycle *t* is on the fabric in
-cycle *t* + 3. The two RRT stages are counted as planned. The path is
-therefore 10 cycles by design, against the specification's limit of 12. No
-test has measured it yet (``top_latency``). A Defer leaves about two cycles
+cycle *t* + 3. The RLD answers a lookup six cycles after it starts in
+``MAP1`` when the bank is idle, so by design an unloaded read leaves the RRT
+in cycle 9 instead of ``RES`` and reaches the fabric in cycle 12, which is
+the specification's limit. This count has not been measured since the
+lookup moved ahead of the packet (``make test-top_latency``). A Defer leaves about two cycles
 after ``RES``. A control packet uses a constant CRC for its zero payload, so
 only the sideband is folded in at ``SEQ``. A data packet adds a pool read, a
 payload CRC on the pool response and a payload queue between ``ARB`` and
 ``SEQ``, which is not on the budget. A request that must wait (for a way, a
 recall entry, a busy line, a pool buffer or a credit) leaves the pipeline
 and is sent later from its RRT entry, so it never blocks the requests behind
-it.
+it. A request whose lookup found every way of its set marked, or that had no
+lookup slot or no free recall entry, allocates again from its entry and is
+sent only once the allocation succeeds.
 
 Home path
 ---------

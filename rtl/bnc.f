@@ -16,6 +16,7 @@ rtl/if/bnc_lb_rd_if.sv
 rtl/if/bnc_lb_wr_if.sv
 rtl/if/bnc_pkt_if.sv
 rtl/if/bnc_regbus_if.sv
+rtl/if/bnc_rrt_look_if.sv
 rtl/if/bnc_rrt_probe_if.sv
 rtl/if/bnc_scmp_if.sv
 rtl/if/bnc_sl_txn_if.sv
@@ -73,6 +74,7 @@ rtl/rrt/bnc_rrt_cam.sv
 rtl/rrt/bnc_rrt_entry.sv
 rtl/rrt/bnc_rrt_side.sv
 rtl/rrt/bnc_rrt_cmp.sv
+rtl/rrt/bnc_rrt_look.sv
 rtl/rrt/bnc_rrt.sv
 rtl/ise/bnc_ise.sv
 

@@ -10,6 +10,7 @@ module bnc_rrt
     input logic                    rst_n,
           bnc_cfg_if.unit          cfg,
           bnc_sreq_if.dst          req,
+          bnc_rrt_look_if.tracker  look,
           bnc_scmp_if.src          cmp,
           bnc_pkt_if.src           fab_req,
           bnc_pkt_if.dst           fab_rsp,
@@ -217,6 +218,7 @@ module bnc_rrt
   logic              token_take_res;
   logic              token_take_bubble;
   logic              token_take_wb;
+  logic              token_take_look;
   logic              token_return_rld;
   logic              token_return_free;
   logic              token_return_victim;
@@ -227,7 +229,7 @@ module bnc_rrt
     end else begin
       tokens_q <= tokens_q + TokenW'(token_return_rld) + TokenW'(token_return_free) +
           TokenW'(token_return_victim) - TokenW'(token_take_res) - TokenW'(token_take_bubble) -
-          TokenW'(token_take_wb);
+          TokenW'(token_take_wb) - TokenW'(token_take_look);
     end
   end
 
@@ -282,6 +284,86 @@ module bnc_rrt
 
   assign rld_room = rld.req_ready && ctx_in_ready;
 
+  // ---------------------------------------------------------------------
+  // Early lookups
+  // ---------------------------------------------------------------------
+
+  // An early lookup has the directory port first, so that its answer is back
+  // by the time the request could be sent
+  logic                    look_issue;
+  line_addr_t              look_issue_line;
+  logic       [LOOK_W-1:0] look_issue_slot;
+  logic                    rld_free;
+  logic                    look_rr;
+  logic       [LOOK_W-1:0] look_rr_slot;
+  logic                    stale_valid;
+  logic                    look_open;
+  logic                    look_find;
+  logic                    look_done;
+  logic                    look_ok;
+  logic                    look_hit;
+  logic                    look_installed;
+  logic [LOOK_SLOTS-1:0]   look_bound;
+  idx_t                    look_entry        [LOOK_SLOTS];
+  logic                    clean_valid;
+  dir_op_e                 clean_op;
+  line_addr_t              clean_line;
+  logic                    clean_take;
+  item_t                   res_item_q;
+  logic                    res_valid_q;
+  logic                    res_new;
+  logic                    res_link;
+  logic                    res_rld_op;
+  logic                    bubble_rld_op;
+  idx_t                    res_new_idx;
+
+  assign rld_free = rld_room && !look_issue;
+  assign look_rr = rr_valid_q && (rr_kind_q == CTX_LOOK);
+  assign look_rr_slot = LOOK_W'(rr_idx_q);
+  assign token_take_look = look_issue;
+  assign look_open = res_new && !res_link && (res_item_q.kind == ITEM_REQ) &&
+      (res_item_q.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE});
+  assign clean_take = clean_valid && rld_free && !res_rld_op && !bubble_rld_op;
+  assign stale_valid = rld.req_valid && rld_room && !look_issue && !clean_take &&
+      (rld.req_op inside {DIR_UPDATE, DIR_CLEAR, DIR_UNMARK});
+
+  bnc_rrt_look #(
+      .IDX_W(IdxW)
+  ) u_look (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .look          (look),
+      .port_free     (rld_room),
+      .token_free    (tokens_q > TokenW'(2)),
+      .issue         (look_issue),
+      .issue_line    (look_issue_line),
+      .issue_slot    (look_issue_slot),
+      .rr_valid      (look_rr),
+      .rr_slot       (look_rr_slot),
+      .rr_hit        (rr_hit_q),
+      .rr_unknown    (rr_unknown_q),
+      .rr_marked     (rr_marked_q),
+      .rr_full       (rr_full_q),
+      .stale_valid   (stale_valid),
+      .stale_line    (rld.req_line),
+      .res_req       (res_valid_q && (res_item_q.kind == ITEM_REQ)),
+      .res_line      (res_item_q.line),
+      .res_tag       (res_item_q.tag),
+      .res_open      (look_open),
+      .res_idx       (res_new_idx),
+      .find_valid    (look_find),
+      .find_done     (look_done),
+      .find_ok       (look_ok),
+      .find_hit      (look_hit),
+      .find_installed(look_installed),
+      .bound_q       (look_bound),
+      .entry_q       (look_entry),
+      .clean_valid   (clean_valid),
+      .clean_op      (clean_op),
+      .clean_line    (clean_line),
+      .clean_take    (clean_take)
+  );
+
   // Register the response with its context
   logic                     rr_valid_q;
   rld_ctx_e                 rr_kind_q;
@@ -314,9 +396,14 @@ module bnc_rrt
     rr_full_q             <= rld.rsp_full;
   end
 
+  // A lookup's result goes to the entry that took it over, if any
   always_comb begin
     rr_vec = '0;
-    if (rr_valid_q && (rr_kind_q != CTX_NONE)) begin
+    if (look_rr) begin
+      if (look_bound[look_rr_slot]) begin
+        rr_vec[look_entry[look_rr_slot]] = 1'b1;
+      end
+    end else if (rr_valid_q && (rr_kind_q != CTX_NONE)) begin
       rr_vec[rr_idx_q] = 1'b1;
     end
   end
@@ -331,7 +418,8 @@ module bnc_rrt
   logic [        4:0] victim_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign victim_push = rr_valid_q && (rr_kind_q == CTX_ALLOCATE) && rr_victim_q && !rr_full_q;
+  assign victim_push = rr_valid_q && (rr_kind_q inside {CTX_ALLOCATE, CTX_LOOK}) && rr_victim_q &&
+      !rr_full_q;
 
   bnc_fifo #(
       .WIDTH(VictimW),
@@ -361,8 +449,6 @@ module bnc_rrt
   logic  [        2:0] starve_q;
   logic                bubble_work;
 
-  item_t               res_item_q;
-  logic                res_valid_q;
   logic  [Entries-1:0] match_q;
   logic                same_line_q;
   logic                res_created;
@@ -498,18 +584,14 @@ module bnc_rrt
   // Decide what the item does
   logic    res_req;
   logic    res_merge;
-  logic    res_new;
-  logic    res_link;
   logic    res_is_read;
   logic    res_is_upgrade;
   logic    res_is_wb;
   logic    res_is_evict;
-  logic    res_rld_op;
   dir_op_e res_rld_kind;
   logic    res_fast;
   logic    res_victim_new;
   logic    res_victim_flag;
-  idx_t    res_new_idx;
   logic    pkt_load_ok;
   logic    pkt_valid_q;
 
@@ -545,12 +627,14 @@ module bnc_rrt
         end
         if (!line_busy) begin
           if (res_is_wb || res_is_evict) begin
-            res_rld_op   = rld_room;
+            res_rld_op   = rld_free;
             res_rld_kind = res_is_wb ? DIR_LOOKUP : DIR_CLEAR;
+          end else if (look_find) begin
+            // The early lookup has secured the way or is about to tell
+            res_fast = look_done && look_ok && pkt_load_ok && (stock_q != '0);
           end else if (tokens_q != '0) begin
             token_take_res = 1'b1;
-            res_rld_op     = rld_room;
-            res_fast       = res_is_read && pkt_load_ok && (stock_q != '0);
+            res_rld_op     = rld_free;
           end
         end
       end
@@ -716,7 +800,6 @@ module bnc_rrt
   logic                        bubble_update;
   logic                        bubble_rld;
   logic                        bubble_poll;
-  logic                        bubble_rld_op;
   dir_op_e                     bubble_rld_kind;
   rld_ctx_e                    bubble_ctx;
 
@@ -770,20 +853,20 @@ module bnc_rrt
     if (bubble && bubble_found) begin
       if (want_bubble_update[bubble_idx]) begin
         bubble_rld_kind = DIR_UPDATE;
-        bubble_update   = rld_room;
+        bubble_update   = rld_free;
       end else if (want_bubble_free[bubble_idx]) begin
         if (is_req[bubble_idx] && release_line[bubble_idx]) begin
           // A use-once entry removes only a line it installed itself, since an
           // earlier grant of the same line may still be held by the socket
           bubble_rld_kind = (final_invalid[bubble_idx] && installed_q[bubble_idx]) ?
               DIR_CLEAR : DIR_UNMARK;
-          bubble_free = rld_room;
+          bubble_free = rld_free;
         end else begin
           bubble_free = 1'b1;
         end
         bubble_rld_op = bubble_free && is_req[bubble_idx] && release_line[bubble_idx];
       end else if (want_bubble_rld[bubble_idx]) begin
-        bubble_rld = rld_room;
+        bubble_rld = rld_free;
         if (kind_q[bubble_idx] == KIND_REQ) begin
           bubble_rld_kind   = DIR_ALLOCATE;
           bubble_ctx        = CTX_ALLOCATE;
@@ -797,7 +880,7 @@ module bnc_rrt
       end else begin
         bubble_rld_kind = DIR_LOOKUP;
         bubble_ctx      = CTX_POLL;
-        bubble_poll     = rld_room;
+        bubble_poll     = rld_free;
       end
       if (bubble_update || bubble_rld || bubble_poll) begin
         bubble_rld_op = 1'b1;
@@ -834,7 +917,16 @@ module bnc_rrt
     ctx_push      = 1'b0;
     ctx_push_kind = CTX_NONE;
     ctx_push_idx  = res_new_idx;
-    if (res_rld_op) begin
+    if (look_issue) begin
+      rld.req_valid = 1'b1;
+      rld.req_op    = DIR_ALLOCATE;
+      rld.req_line  = look_issue_line;
+      rld.req_state = RLD_STATE_W'({NODE_W'(0), RLD_INVALID});
+      rld.req_id    = TXN_W'(look_issue_slot);
+      ctx_push      = 1'b1;
+      ctx_push_kind = CTX_LOOK;
+      ctx_push_idx  = idx_t'(look_issue_slot);
+    end else if (res_rld_op) begin
       rld.req_valid = 1'b1;
       rld.req_op = res_rld_kind;
       rld.req_state = RLD_STATE_W'({res_item_q.home, RLD_INVALID});
@@ -850,14 +942,20 @@ module bnc_rrt
       ctx_push      = 1'b1;
       ctx_push_kind = bubble_ctx;
       ctx_push_idx  = bubble_idx;
+    end else if (clean_take) begin
+      rld.req_valid = 1'b1;
+      rld.req_op    = clean_op;
+      rld.req_line  = clean_line;
+      ctx_push      = 1'b1;
     end
-    if (bubble_rld_op && (bubble_rld_kind == DIR_ALLOCATE)) begin
+    if (!look_issue && bubble_rld_op && (bubble_rld_kind == DIR_ALLOCATE)) begin
       rld.req_state = RLD_STATE_W'({home_q[bubble_idx], RLD_INVALID});
     end
   end
 
   // Give back the token once the way is known to be secured without a victim
-  assign token_return_rld = rr_valid_q && (rr_kind_q == CTX_ALLOCATE) && !rr_victim_q && !rr_full_q;
+  assign token_return_rld = rr_valid_q && !rr_victim_q &&
+      (((rr_kind_q == CTX_ALLOCATE) && !rr_full_q) || (rr_kind_q == CTX_LOOK));
 
   // ---------------------------------------------------------------------
   // Fabric responses
@@ -922,9 +1020,7 @@ module bnc_rrt
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       want_send[e] = valid_q[e] && !has_prev_q[e] &&
-          (((state_q[e] == ST_SEND) && (stock_q != '0) &&
-            ((op_q[e] == REQ_UPGRADE) ? (way_ok_q[e] && !rld_pending_q[e]) :
-                                        (token_q[e] || way_ok_q[e]))) ||
+          (((state_q[e] == ST_SEND) && (stock_q != '0) && way_ok_q[e] && !rld_pending_q[e]) ||
            (state_q[e] == ST_WB_PUTM));
     end
   end
@@ -938,7 +1034,29 @@ module bnc_rrt
       .index  (send_idx)
   );
 
-  assign send_fire = send_found && pkt_load_ok && !res_req;
+  // Send a request whose early lookup answers now, straight from the answer
+  logic                 look_rsp;
+  logic    [LOOK_W-1:0] look_rsp_slot;
+  rld_ctx_e             ctx_out_kind;
+  // A lookup's context holds its slot in the low bits of the index
+  /* verilator lint_off UNUSEDSIGNAL */
+  idx_t                 ctx_out_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  idx_t                 fast_idx;
+  logic                 fast_hit;
+  logic                 rsp_fast;
+
+  assign {ctx_out_kind, ctx_out_idx} = ctx_out_data;
+  assign look_rsp = rld.rsp_valid && ctx_out_valid && (ctx_out_kind == CTX_LOOK);
+  assign look_rsp_slot = LOOK_W'(ctx_out_idx);
+  assign fast_idx = look_entry[look_rsp_slot];
+  assign fast_hit = rld.rsp_hit && !rld.rsp_unknown && !rld.rsp_marked;
+  assign rsp_fast = look_rsp && look_bound[look_rsp_slot] && !rld.rsp_full &&
+      valid_q[fast_idx] && (state_q[fast_idx] == ST_SEND) && !has_prev_q[fast_idx] &&
+      rld_pending_q[fast_idx] && (stock_q != '0) && pkt_load_ok && !res_fast;
+
+  assign send_fire = send_found && pkt_load_ok && !res_req && !rsp_fast;
+
 
   function automatic fab_op_e request_opcode(input req_op_e op, input logic hit, input logic inv);
     if (op == REQ_RD_SHARED) return F_RD_SHARED;
@@ -951,10 +1069,16 @@ module bnc_rrt
     send_pkt.hdr.src = cfg.node_id;
     send_pkt.hdr.req_node = cfg.node_id;
     if (res_fast) begin
-      send_pkt.hdr.opcode  = (res_item_q.opcode == SL_RD_SHARED) ? F_RD_SHARED : F_RD_OWN;
+      send_pkt.hdr.opcode  = (res_item_q.opcode == SL_RD_SHARED) ? F_RD_SHARED :
+          ((res_item_q.opcode == SL_UPGRADE) && look_hit) ? F_UPGRADE : F_RD_OWN;
       send_pkt.hdr.dst     = res_item_q.home;
       send_pkt.hdr.req_txn = txn_t'(res_new_idx);
       send_pkt.hdr.addr    = pa_of(res_item_q.line);
+    end else if (rsp_fast) begin
+      send_pkt.hdr.opcode  = request_opcode(op_q[fast_idx], fast_hit, inv_q[fast_idx]);
+      send_pkt.hdr.dst     = home_q[fast_idx];
+      send_pkt.hdr.req_txn = txn_t'(fast_idx);
+      send_pkt.hdr.addr    = pa_of(line_q[fast_idx]);
     end else begin
       send_pkt.hdr.dst  = home_q[send_idx];
       send_pkt.hdr.addr = pa_of(line_q[send_idx]);
@@ -971,14 +1095,14 @@ module bnc_rrt
     end
   end
 
-  assign stock_use = res_fast || (send_fire && (state_q[send_idx] == ST_SEND));
+  assign stock_use = res_fast || rsp_fast || (send_fire && (state_q[send_idx] == ST_SEND));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pkt_valid_q  <= 1'b0;
       event_read_q <= 1'b0;
     end else begin
-      if (res_fast || send_fire) begin
+      if (res_fast || rsp_fast || send_fire) begin
         pkt_valid_q <= 1'b1;
       end else if (fab_req.ready) begin
         pkt_valid_q <= 1'b0;
@@ -988,7 +1112,7 @@ module bnc_rrt
   end
 
   always_ff @(posedge clk) begin
-    if (res_fast || send_fire) begin
+    if (res_fast || rsp_fast || send_fire) begin
       pkt_q <= send_pkt;
     end
   end
@@ -1121,7 +1245,11 @@ module bnc_rrt
     open_data.buffer      = res_item_q.buffer;
     open_data.has_prev    = res_link;
     open_data.token       = token_take_res;
-    open_data.rld_pending = res_rld_op && ((res_rld_kind == DIR_ALLOCATE) || res_is_wb);
+    open_data.rld_pending = (res_rld_op && ((res_rld_kind == DIR_ALLOCATE) || res_is_wb)) ||
+        (look_open && look_find && !look_done);
+    open_data.way_ok      = look_open && look_find && look_done && look_ok;
+    open_data.rld_hit     = look_open && look_find && look_done && look_hit;
+    open_data.installed   = look_open && look_find && look_done && look_installed;
     open_data.buf_held    = res_new && res_is_wb;
     if (res_victim_new) begin
       open_data.kind  = KIND_RECALL;
@@ -1143,7 +1271,7 @@ module bnc_rrt
       if (res_link) begin
         open_data.state = ST_WAIT;
       end else begin
-        open_data.rld_todo = !res_rld_op;
+        open_data.rld_todo = (look_open && look_find) ? (look_done && !look_ok) : !res_rld_op;
         if (res_is_wb) begin
           open_data.state = ST_WB_CHECK;
         end else if (res_is_evict) begin
@@ -1198,7 +1326,7 @@ module bnc_rrt
         .rsp              (rsp_vec[e]),
         .rsp_data         (rsp_data),
         .served           (served_vec[e]),
-        .send             (send_fire && send_onehot[e]),
+        .send             ((send_fire && send_onehot[e]) || (rsp_fast && (fast_idx == idx_t'(e)))),
         .cmp_issue        (cmp_fire && cmp_onehot[e]),
         .waiter_next      (waiter_next_q[wl_head_q[e]]),
         .sent             (sent_vec[e]),

@@ -115,6 +115,7 @@ module bnc_rrt_entry
       full_retry_q  <= 1'b0;
       way_ok_q      <= 1'b0;
       rld_hit_q     <= 1'b0;
+      installed_q   <= 1'b0;
       inv_q         <= 1'b0;
       got_grant_q   <= 1'b0;
       grant_m_q     <= 1'b0;
@@ -149,8 +150,9 @@ module bnc_rrt_entry
       rld_todo_q    <= open_data.rld_todo;
       rld_pending_q <= open_data.rld_pending;
       full_retry_q  <= 1'b0;
-      way_ok_q      <= 1'b0;
-      rld_hit_q     <= 1'b0;
+      way_ok_q      <= open_data.way_ok;
+      rld_hit_q     <= open_data.rld_hit;
+      installed_q   <= open_data.installed;
       inv_q         <= 1'b0;
       got_grant_q   <= 1'b0;
       grant_m_q     <= 1'b0;
@@ -243,7 +245,7 @@ module bnc_rrt_entry
       if (rr) begin
         rld_pending_q <= 1'b0;
         case (rr_kind)
-          CTX_ALLOCATE: begin
+          CTX_ALLOCATE, CTX_LOOK: begin
             if (rr_full) begin
               full_retry_q <= 1'b1;
               rld_todo_q   <= 1'b1;

@@ -14,6 +14,10 @@ package bnc_rrt_pkg;
   localparam int unsigned CMP_SLOTS = 16;
   localparam int unsigned CMP_OUT_W = 6;
 
+  // Early lookups between the request queue and the tracker
+  localparam int unsigned LOOK_SLOTS = 4;
+  localparam int unsigned LOOK_W = $clog2(LOOK_SLOTS);
+
   // Pool reservations kept ready for requests
   localparam int unsigned STOCK = 4;
   localparam int unsigned STOCK_W = 3;
@@ -66,11 +70,12 @@ package bnc_rrt_pkg;
   } item_kind_e;
 
   // Remote-line directory operations waiting for their response
-  typedef enum logic [1:0] {
-    CTX_NONE     = 2'd0,
-    CTX_ALLOCATE = 2'd1,
-    CTX_WB_CHECK = 2'd2,
-    CTX_POLL     = 2'd3
+  typedef enum logic [2:0] {
+    CTX_NONE     = 3'd0,
+    CTX_ALLOCATE = 3'd1,
+    CTX_WB_CHECK = 3'd2,
+    CTX_POLL     = 3'd3,
+    CTX_LOOK     = 3'd4
   } rld_ctx_e;
 
   // Forward kept in an entry until its deferred response is sent
@@ -96,6 +101,9 @@ package bnc_rrt_pkg;
     logic         token;
     logic         rld_todo;
     logic         rld_pending;
+    logic         way_ok;
+    logic         rld_hit;
+    logic         installed;
     logic         buf_held;
     logic         wb_cmp;
   } entry_open_t;

@@ -22,6 +22,7 @@ module bnc_sla
     bnc_cfg_if.unit cfg,
     bnc_amap_if.client amap,
     bnc_sreq_if.src rrt_req,
+    bnc_rrt_look_if.agent rrt_look,
     bnc_sreq_if.src ucm_req,
     bnc_scmp_if.dst rrt_cmp,
     bnc_scmp_if.dst ucm_cmp,
@@ -202,6 +203,7 @@ module bnc_sla
       .werr_ready  (werr_ready),
       .amap        (amap),
       .rrt_req     (rrt_req),
+      .rrt_look    (rrt_look),
       .ucm_req     (ucm_req),
       .err         (err)
   );

@@ -41,6 +41,7 @@ module bnc_sla_req
 
     bnc_amap_if.client amap,
     bnc_sreq_if.src rrt_req,
+    bnc_rrt_look_if.agent rrt_look,
     bnc_sreq_if.src ucm_req,
     bnc_err_if.source err
 );
@@ -63,6 +64,11 @@ module bnc_sla_req
   assign amap.lookup_valid = req_pop;
   assign amap.lookup_addr = req_data.addr;
   assign amap.lookup_src = node_id;
+
+  // Start the tracker's directory lookup beside the map
+  assign rrt_look.look_valid = req_pop && (req_data.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE});
+  assign rrt_look.look_tag = req_data.tag;
+  assign rrt_look.look_addr = req_data.addr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -107,6 +113,11 @@ module bnc_sla_req
   assign unit_ok = coherent_op || UCM_PRESENT;
   assign dest = !map_ok ? SLA_TO_ERR : coherent_op ? SLA_TO_RRT : SLA_TO_UCM;
   assign deferred = map_ok && sla_is_read(s2_req_q.opcode);
+
+  // Tell the tracker of a looked-up request that will not reach it
+  assign rrt_look.drop_valid = s2_valid_q && (dest != SLA_TO_RRT) &&
+      (s2_req_q.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE});
+  assign rrt_look.drop_tag = s2_req_q.tag;
 
   // Queue Defer and the error completions that need no write data
   always_comb begin

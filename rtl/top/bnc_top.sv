@@ -57,6 +57,7 @@ module bnc_top
   bnc_amap_if amap_fab ();
 
   bnc_sreq_if sla_rrt_req ();
+  bnc_rrt_look_if sla_rrt_look ();
   bnc_sreq_if sla_ucm_req ();
   bnc_scmp_if rrt_cmp ();
   bnc_scmp_if ucm_cmp ();
@@ -176,6 +177,7 @@ module bnc_top
       .cfg(cfg),
       .amap(amap_sock),
       .rrt_req(sla_rrt_req),
+      .rrt_look(sla_rrt_look),
       .ucm_req(sla_ucm_req),
       .rrt_cmp(rrt_cmp),
       .ucm_cmp(ucm_cmp),
@@ -243,6 +245,7 @@ module bnc_top
       .rst_n(rst_n),
       .cfg(cfg),
       .req(sla_rrt_req),
+      .look(sla_rrt_look),
       .cmp(rrt_cmp),
       .fab_req(rrt_fab_req),
       .fab_rsp(fab_rrt_rsp),

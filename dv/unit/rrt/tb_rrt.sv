@@ -46,6 +46,7 @@ module tb_rrt;
 
   bnc_cfg_if cfg ();
   bnc_sreq_if req ();
+  bnc_rrt_look_if look ();
   bnc_scmp_if cmp ();
   bnc_pkt_if fab_req ();
   bnc_pkt_if fab_rsp ();
@@ -62,6 +63,7 @@ module tb_rrt;
       .rst_n  (rst_n),
       .cfg    (cfg),
       .req    (req),
+      .look   (look),
       .cmp    (cmp),
       .fab_req(fab_req),
       .fab_rsp(fab_rsp),
@@ -181,6 +183,7 @@ module tb_rrt;
     int line;
     lb_id_t buffer;
     int min_version;
+    int look_cycle;
   } sock_req_t;
 
   sock_req_t req_queue[$];
@@ -203,6 +206,7 @@ module tb_rrt;
     r.line = line;
     r.buffer = '0;
     r.min_version = min_version[line];
+    r.look_cycle = -1;
     if (op == SL_WB_MTOI) begin
       reservations[LB_CLS_RRT]++;
       r.buffer = pool_alloc(LB_CLS_RRT, line_n(line), sock_version[line]);
@@ -244,11 +248,69 @@ module tb_rrt;
         last_progress <= cycle;
       end
       if (!(req_valid_q && !req.ready)) begin
-        if ((req_queue.size() != 0) && ($urandom_range(3) != 0)) begin
+        if ((req_queue.size() != 0) && (req_queue[0].look_cycle >= 0) &&
+            (cycle - req_queue[0].look_cycle >= 2) && ($urandom_range(3) != 0)) begin
           req_valid_q <= 1'b1;
           req_head <= req_queue[0];
         end else begin
           req_valid_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Early lookups, two cycles ahead of each request as the link agent sends them
+  // ---------------------------------------------------------------------
+
+  // Random runs also skip lookups and send lookups of refused requests,
+  // whose lines lie outside the traffic's lines
+  bit look_random = 0;
+  logic look_valid_q = 1'b0;
+  sl_tag_t look_tag_q;
+  line_addr_t look_line_q;
+  logic drop_valid_q = 1'b0;
+  sl_tag_t drop_tag_q;
+  int refused_due[$];
+  sl_tag_t refused_tag[$];
+  int next_refused = 500;
+  int looks_sent = 0;
+
+  assign look.look_valid = look_valid_q;
+  assign look.look_tag = look_tag_q;
+  assign look.look_addr = pa_of(look_line_q);
+  assign look.drop_valid = drop_valid_q;
+  assign look.drop_tag = drop_tag_q;
+
+  always @(posedge clk) begin
+    look_valid_q <= 1'b0;
+    drop_valid_q <= 1'b0;
+    if (!rst_n) begin
+      refused_due.delete();
+      refused_tag.delete();
+    end else begin
+      automatic int next = -1;
+      foreach (req_queue[i]) if (next < 0 && req_queue[i].look_cycle < 0) next = i;
+      if ((refused_due.size() != 0) && (refused_due[0] <= cycle)) begin
+        drop_valid_q <= 1'b1;
+        drop_tag_q <= refused_tag.pop_front();
+        void'(refused_due.pop_front());
+      end
+      if (look_random && ($urandom_range(15) == 0)) begin
+        look_valid_q <= 1'b1;
+        look_tag_q <= sl_tag_t'(next_refused);
+        look_line_q <= line_n(LINES + $urandom_range(7));
+        refused_tag.push_back(sl_tag_t'(next_refused));
+        refused_due.push_back(cycle + 2);
+        next_refused = (next_refused == 1023) ? 500 : next_refused + 1;
+      end else if (next >= 0) begin
+        req_queue[next].look_cycle = cycle;
+        if ((req_queue[next].op inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE}) &&
+            !(look_random && ($urandom_range(7) == 0))) begin
+          look_valid_q <= 1'b1;
+          look_tag_q <= req_queue[next].tag;
+          look_line_q <= line_n(req_queue[next].line);
+          looks_sent++;
         end
       end
     end

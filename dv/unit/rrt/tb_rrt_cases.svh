@@ -35,7 +35,8 @@ task automatic case_merge();
     sock_issue(SL_RD_SHARED, 1, tags[i]);
   end
   wait_pkt(F_RD_SHARED, 1, p);
-  if (first_pkt_cycle - first_req_cycle > 2) begin
+  // The packet waits for the early lookup, which left two cycles ahead of the request
+  if (first_pkt_cycle - first_req_cycle > RLD_LATENCY + 2) begin
     fail($sformatf(
          "unloaded read took %0d cycles from request to packet", first_pkt_cycle - first_req_cycle
          ));
@@ -372,6 +373,37 @@ task automatic case_evict();
   if (rld_holds(13)) fail("evicted line still in the directory");
 endtask
 
+task automatic case_busy_set();
+  sl_tag_t tags[5];
+  cmp_rec_t c;
+  pkt_t p[5];
+  int lines[5] = '{0, 4, 8, 12, 16};
+  $display("case busy-set: a read into a set whose ways are all busy waits unsent");
+  auto_home = 0;
+  for (int i = 0; i < 4; i++) begin
+    tags[i] = new_tag();
+    sock_issue(SL_RD_SHARED, lines[i], tags[i]);
+    wait_pkt(F_RD_SHARED, lines[i], p[i]);
+  end
+  tags[4] = new_tag();
+  sock_issue(SL_RD_SHARED, lines[4], tags[4]);
+  expect_quiet(lines[4], 80, "read into a set of busy ways");
+
+  // Finish one read, which frees its way for the waiting one
+  respond(F_DATA_S, p[0]);
+  wait_cmp(tags[0], c);
+  wait_pkt(F_RD_SHARED, lines[4], p[4]);
+  respond(F_DATA_S, p[4]);
+  wait_cmp(tags[4], c);
+  if (c.state != MESI_S) fail("read after the set freed not granted S");
+  for (int i = 1; i < 4; i++) begin
+    respond(F_DATA_S, p[i]);
+    wait_cmp(tags[i], c);
+  end
+  wait_cycles(40);
+  if (!rld_holds(lines[4])) fail("waiting read's line not in the directory");
+endtask
+
 // The forward's new owner has the data and writes it
 function automatic void forward_served(input int line, input int version);
   if (version != last_write[line]) begin
@@ -578,6 +610,9 @@ initial begin
     case_recall();
     check_drained();
     reset_all();
+    case_busy_set();
+    check_drained();
+    reset_all();
     case_crossing();
     case_evict();
     case_timeout();
@@ -609,7 +644,9 @@ initial begin
       reset_all();
       reads_sent   = 0;
       remote_reads = 0;
+      look_random = 1;
       run_random(test_name == "rrt_random_128" ? 6000 : 3000, 1'b1);
+      look_random = 0;
       check_drained();
     end
   end

@@ -28,6 +28,7 @@ module tb_sla #(
   bnc_cfg_if cfg ();
   bnc_amap_if amap ();
   bnc_sreq_if rrt_req ();
+  bnc_rrt_look_if rrt_look ();
   bnc_sreq_if ucm_req ();
   bnc_scmp_if rrt_cmp ();
   bnc_scmp_if ucm_cmp ();
@@ -53,6 +54,7 @@ module tb_sla #(
       .cfg        (cfg),
       .amap       (amap),
       .rrt_req    (rrt_req),
+      .rrt_look   (rrt_look),
       .ucm_req    (ucm_req),
       .rrt_cmp    (rrt_cmp),
       .ucm_cmp    (ucm_cmp),
