@@ -39,8 +39,14 @@ rtl/csr/bnc_csr.sv
 rtl/lbp/bnc_lbp_alloc.sv
 rtl/lbp/bnc_lbp_data.sv
 rtl/lbp/bnc_lbp.sv
+rtl/fpl/bnc_fpl_pool_if.sv
+rtl/fpl/bnc_fpl_status_if.sv
+rtl/fpl/bnc_fpl_beat_if.sv
 rtl/fpl/bnc_fpl_tx.sv
+rtl/fpl/bnc_fpl_rx_stage.sv
 rtl/fpl/bnc_fpl_rx.sv
+rtl/fpl/bnc_fpl_pool.sv
+rtl/fpl/bnc_fpl_status.sv
 rtl/fpl/bnc_fpl.sv
 rtl/sla/bnc_sla_pkg.sv
 rtl/sla/bnc_sla_mq.sv
@@ -75,6 +81,9 @@ rtl/rrt/bnc_rrt_entry.sv
 rtl/rrt/bnc_rrt_side.sv
 rtl/rrt/bnc_rrt_cmp.sv
 rtl/rrt/bnc_rrt.sv
+rtl/ise/bnc_ise_pkg.sv
+rtl/ise/bnc_ise_entry_if.sv
+rtl/ise/bnc_ise_arb.sv
 rtl/ise/bnc_ise.sv
 
 // Top

@@ -24,7 +24,7 @@ module bnc_ise_chk
         marked_q[e]       <= 1'b0;
         probe_missed_q[e] <= 1'b0;
       end else begin
-        if (bnc_ise.rr_mark && (int'(bnc_ise.rr_idx) == e)) begin
+        if (bnc_ise.u_arb.rr_mark && (int'(bnc_ise.u_arb.rr_idx) == e)) begin
           marked_q[e] <= 1'b1;
         end
         if (bnc_ise.probe.result_valid && (int'(bnc_ise.probe_owner_q) == e) &&
@@ -38,7 +38,7 @@ module bnc_ise_chk
     // writeback and recall entries are always matched first
     a_forward_order :
     assert property (@(posedge clk) disable iff (!rst_n)
-        bnc_ise.snoop_fire && (int'(bnc_ise.snoop_sel) == e) &&
+        bnc_ise.u_arb.snoop_fire && (int'(bnc_ise.u_arb.snoop_sel) == e) &&
         (int'(bnc_ise.job_q[e]) <= JobFwdOwn)
         |-> marked_q[e] && probe_missed_q[e]);
 
@@ -49,7 +49,7 @@ module bnc_ise_chk
     // An Inv snoops only after its mark
     a_inv_marked :
     assert property (@(posedge clk) disable iff (!rst_n)
-        bnc_ise.snoop_fire && (int'(bnc_ise.snoop_sel) == e) && (int'(bnc_ise.job_q[e]) == JobInv)
+        bnc_ise.u_arb.snoop_fire && (int'(bnc_ise.u_arb.snoop_sel) == e) && (int'(bnc_ise.job_q[e]) == JobInv)
         |-> marked_q[e]);
   end
 

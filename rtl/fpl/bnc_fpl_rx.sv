@@ -61,7 +61,7 @@ module bnc_fpl_rx
     output logic link_good,
     output logic link_error,
     output logic poison_error,
-    output pa_t poison_error_addr
+    output pa_t  poison_error_addr
 );
 
   localparam int TicketW = 6;
@@ -75,17 +75,6 @@ module bnc_fpl_rx
     pkt_t    pkt;
     ticket_t ticket;
   } entry_t;
-
-  typedef struct packed {
-    logic [BEAT_IDX_W-1:0] beat;
-    logic                  poison;
-    beat_t                 data;
-  } beat_entry_t;
-
-  typedef struct packed {
-    vnet_e  vnet;
-    lb_id_t id;
-  } id_entry_t;
 
   // The data packets of one network must fit half the ticket space, and every
   // data packet the credits allow must fit the buffer number queue and the
@@ -318,169 +307,32 @@ module bnc_fpl_rx
   // Beat staging
   // -------------------------------------------------------------------------
 
-  // A beat goes straight to the output queue while nothing waits ahead of it.
-  // Otherwise it is written into two single-port banks, even and odd entries,
-  // which hold every beat the credits allow. The write of an arriving beat
-  // has the bank, and a read that meets it waits one cycle.
-  localparam int StagePtrW = $clog2(STAGE_DEPTH) + 1;
-  localparam int StageAddrW = $clog2(STAGE_DEPTH) - 1;
-  localparam int OutCountW = $clog2(OUT_DEPTH + 1);
+  bnc_fpl_beat_if #(.TICKET_W(TicketW)) beat_bus ();
 
-  typedef struct packed {
-    logic [BEAT_IDX_W-1:0] beat;
-    logic                  poison;
-  } meta_t;
+  assign beat_bus.beat_valid  = acc_head || acc_tail;
+  assign beat_bus.beat_index  = acc_tail ? BEAT_IDX_W'(1) : '0;
+  assign beat_bus.beat_poison = acc_poison_q;
+  assign beat_bus.beat_data   = acc_data_q;
+  assign beat_bus.id_valid    = acc_head;
+  assign beat_bus.id_vnet     = acc_vnet_q;
+  assign beat_bus.id_buffer   = spare_id;
 
-  logic                        beat_push;
-  beat_entry_t                 beat_in;
-  logic        [StagePtrW-1:0] stage_wptr_q;
-  logic        [StagePtrW-1:0] stage_rptr_q;
-  logic                        stage_empty;
-  logic                        stage_direct;
-  logic                        stage_write;
-  logic                        stage_read;
-  logic                        stage_read_q;
-  logic                        stage_bank_q;
-  meta_t                       stage_meta_q [STAGE_DEPTH];
-  meta_t                       read_meta_q;
-  beat_t       [          1:0] bank_rdata;
-  logic        [OutCountW-1:0] out_count;
-  logic                        out_room;
-  logic                        out_push;
-  beat_entry_t                 out_in;
-
-  assign beat_push = acc_head || acc_tail;
-  assign beat_in = '{
-          beat: acc_tail ? BEAT_IDX_W'(1) : '0,
-          poison: acc_poison_q,
-          data: acc_data_q
-      };
-
-  assign stage_empty = stage_wptr_q == stage_rptr_q;
-  assign out_room = (out_count + OutCountW'(stage_read_q)) < OutCountW'(OUT_DEPTH);
-  assign stage_direct = beat_push && stage_empty && !stage_read_q && out_room;
-  assign stage_write = beat_push && !stage_direct;
-  assign stage_read = !stage_empty && out_room &&
-                      !(stage_write && (stage_wptr_q[0] == stage_rptr_q[0]));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stage_wptr_q <= '0;
-      stage_rptr_q <= '0;
-      stage_read_q <= 1'b0;
-      stage_bank_q <= 1'b0;
-    end else begin
-      stage_wptr_q <= stage_wptr_q + StagePtrW'(stage_write);
-      stage_rptr_q <= stage_rptr_q + StagePtrW'(stage_read);
-      stage_read_q <= stage_read;
-      if (stage_read) begin
-        stage_bank_q <= stage_rptr_q[0];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage_write) begin
-      stage_meta_q[stage_wptr_q[StagePtrW-2:0]] <= '{beat: beat_in.beat, poison: beat_in.poison};
-    end
-    if (stage_read) begin
-      read_meta_q <= stage_meta_q[stage_rptr_q[StagePtrW-2:0]];
-    end
-  end
-
-  for (genvar b = 0; b < 2; b++) begin : g_stage_bank
-    logic                  bank_write;
-    logic                  bank_read;
-    logic [StageAddrW-1:0] bank_addr;
-
-    assign bank_write = stage_write && (stage_wptr_q[0] == 1'(b));
-    assign bank_read  = stage_read && (stage_rptr_q[0] == 1'(b));
-    assign bank_addr  = bank_write ? stage_wptr_q[StagePtrW-2:1] : stage_rptr_q[StagePtrW-2:1];
-
-    bnc_sp_ram #(
-        .DEPTH(STAGE_DEPTH / 2),
-        .WIDTH(BEAT_W)
-    ) u_bank (
-        .clk  (clk),
-        .en   (bank_write || bank_read),
-        .we   (bank_write),
-        .addr (bank_addr),
-        .wdata(beat_in.data),
-        .rdata(bank_rdata[b])
-    );
-  end
-
-  assign out_push = stage_direct || stage_read_q;
-  assign out_in = stage_read_q ?
-      '{beat: read_meta_q.beat, poison: read_meta_q.poison, data: bank_rdata[stage_bank_q]}
-      : beat_in;
-
-  // Hold beats and buffer IDs until the pool takes them
-  // The staging counts keep these queues from overflowing, and bnc_fpl_chk
-  // asserts it, so their ready outputs are not used
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                 out_ready;
-  logic                                 id_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                 beat_valid;
-  beat_entry_t                          beat_head;
-  logic                                 beat_pop;
-  logic                                 id_push;
-  id_entry_t                            id_in;
-  logic                                 id_valid;
-  id_entry_t                            id_head;
-  logic                                 id_pop;
-  ticket_t     [         FAB_VNETS-1:0] written_q;
-  logic        [$clog2(ID_DEPTH+1)-1:0] unused_id_count;
-
-  assign id_push = acc_head;
-  assign id_in   = '{vnet: acc_vnet_q, id: spare_id};
-
-  bnc_fifo #(
-      .WIDTH($bits(beat_entry_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_beats (
+  bnc_fpl_rx_stage #(
+      .STAGE_DEPTH(STAGE_DEPTH),
+      .OUT_DEPTH  (OUT_DEPTH),
+      .ID_DEPTH   (ID_DEPTH),
+      .TICKET_W   (TicketW)
+  ) u_stage (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (out_push),
-      .in_ready (out_ready),
-      .in_data  (out_in),
-      .out_valid(beat_valid),
-      .out_ready(beat_pop),
-      .out_data (beat_head),
-      .count    (out_count)
+      .beat_bus (beat_bus),
+      .wr_valid (wr_valid),
+      .wr_ready (wr_ready),
+      .wr_id    (wr_id),
+      .wr_beat  (wr_beat),
+      .wr_data  (wr_data),
+      .wr_poison(wr_poison)
   );
-
-  bnc_fifo #(
-      .WIDTH($bits(id_entry_t)),
-      .DEPTH(ID_DEPTH)
-  ) u_ids (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (id_push),
-      .in_ready (id_ready),
-      .in_data  (id_in),
-      .out_valid(id_valid),
-      .out_ready(id_pop),
-      .out_data (id_head),
-      .count    (unused_id_count)
-  );
-
-  assign wr_valid  = beat_valid && id_valid;
-  assign beat_pop  = wr_valid && wr_ready;
-  assign id_pop    = beat_pop && (beat_head.beat == BEAT_IDX_W'(1));
-  assign wr_id     = id_head.id;
-  assign wr_beat   = beat_head.beat;
-  assign wr_data   = beat_head.data;
-  assign wr_poison = beat_head.poison;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      written_q <= '0;
-    end else if (id_pop) begin
-      written_q[id_head.vnet] <= written_q[id_head.vnet] + ticket_t'(1);
-    end
-  end
 
   // -------------------------------------------------------------------------
   // Virtual network queues and credit return
@@ -536,7 +388,7 @@ module bnc_fpl_rx
     );
 
     // Offer the head once its beats are written
-    assign behind = written_q[v] - queue_head[v].ticket - ticket_t'(1);
+    assign behind = beat_bus.written[v] - queue_head[v].ticket - ticket_t'(1);
     assign head_valid[v] = queue_valid[v] && (!queue_head[v].pkt.has_data || !behind[TicketW-1]);
     assign head_pkt[v] = queue_head[v].pkt;
   end
@@ -560,24 +412,24 @@ module bnc_fpl_rx
   // data packet they allow. A packet is counted whole at its head, in the
   // stage that takes its buffer, so the open credits of a network need half
   // of them rounded up in buffers.
-  fab_credit_t                 req_received_q;
-  fab_credit_t                 rsp_received_q;
-  fab_credit_t                 acc_credits;
-  fab_credit_t                 req_open;
-  fab_credit_t                 rsp_open;
-  fab_credit_t                 buffers_needed;
+  fab_credit_t req_received_q;
+  fab_credit_t rsp_received_q;
+  fab_credit_t acc_credits;
+  fab_credit_t req_open;
+  fab_credit_t rsp_open;
+  fab_credit_t buffers_needed;
   fab_credit_t req_needed;
   fab_credit_t rsp_needed;
-  logic req_below_cap;
-  logic rsp_below_cap;
-  logic req_tries;
-  logic rsp_tries;
-  logic                        req_grows;
-  logic                        rsp_grows;
-  logic                        req_fits;
-  logic                        rsp_fits;
-  logic                        req_wants;
-  logic                        rsp_release;
+  logic        req_below_cap;
+  logic        rsp_below_cap;
+  logic        req_tries;
+  logic        rsp_tries;
+  logic        req_grows;
+  logic        rsp_grows;
+  logic        req_fits;
+  logic        rsp_fits;
+  logic        req_wants;
+  logic        rsp_release;
 
   assign acc_credits = acc_head ? fab_credit_t'(2) : fab_credit_t'(acc_ctrl);
   assign req_open = freed_q[VN_REQ] - req_received_q;

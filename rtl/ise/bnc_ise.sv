@@ -2,28 +2,25 @@
 
 module bnc_ise
   import bnc_pkg::*;
+  import bnc_ise_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-          bnc_cfg_if.unit         cfg,
-          bnc_pkt_if.dst          fab_fwd,
-          bnc_pkt_if.src          fab_rsp_out,
-          bnc_dir_if.client       rld,
-          bnc_rrt_probe_if.engine probe,
-          bnc_sl_txn_if.target    recall,
-          bnc_sl_txn_if.initiator sock,
-          bnc_cat_if.client       cat,
-          bnc_lb_ctl_if.client    lb,
+    input logic                     clk,
+    input logic                     rst_n,
+          bnc_cfg_if.unit           cfg,
+          bnc_pkt_if.dst            fab_fwd,
+          bnc_pkt_if.src            fab_rsp_out,
+          bnc_dir_if.client         rld,
+          bnc_rrt_probe_if.engine   probe,
+          bnc_sl_txn_if.target      recall,
+          bnc_sl_txn_if.initiator   sock,
+          bnc_cat_if.client         cat,
+          bnc_lb_ctl_if.client      lb,
           bnc_read_done_if.listener sent,
-          bnc_err_if.source       err
+          bnc_err_if.source         err
 );
 
-  localparam int unsigned Entries = 16;
-  localparam int unsigned IdxW = $clog2(Entries);
-  localparam int unsigned SockTagBase = 512;
+  localparam int unsigned Entries = ISE_ENTRIES;
   localparam int unsigned RetryW = 3;
-  // Directory state: home node above the permission
-  localparam int unsigned RldStateW = NODE_W + $bits(rld_perm_e);
   // A forward served from a lent buffer sends at most two packets from it
   localparam int unsigned UnreadW = 2;
 
@@ -34,36 +31,7 @@ module bnc_ise
   localparam probe_result_e ProbeInvMarked = probe_result_e'(3);
   localparam probe_result_e ProbeRetry = probe_result_e'(4);
 
-  typedef enum logic [1:0] {
-    JOB_FWD_SHARED = 2'd0,
-    JOB_FWD_OWN    = 2'd1,
-    JOB_INV        = 2'd2,
-    JOB_RECALL     = 2'd3
-  } job_e;
-
-  typedef enum logic [4:0] {
-    JS_FREE       = 5'd0,
-    JS_MARK       = 5'd1,
-    JS_MARK_WAIT  = 5'd2,
-    JS_PROBE      = 5'd3,
-    JS_PROBE_WAIT = 5'd4,
-    JS_RETRY      = 5'd5,
-    JS_CAT        = 5'd6,
-    JS_CAT_WAIT   = 5'd7,
-    JS_ALLOC      = 5'd8,
-    JS_SNOOP      = 5'd9,
-    JS_SNOOP_WAIT = 5'd10,
-    JS_SEND_FIRST = 5'd11,
-    JS_SEND_HOME  = 5'd12,
-    JS_SERVED     = 5'd13,
-    JS_UPDATE     = 5'd14,
-    JS_UNMARK     = 5'd15,
-    JS_DRAIN      = 5'd16,
-    JS_FREE_BUF   = 5'd17,
-    JS_RECALL_RSP = 5'd18
-  } job_state_e;
-
-  typedef logic [IdxW-1:0] idx_t;
+  typedef ise_idx_t idx_t;
 
   // ---------------------------------------------------------------------
   // Entry state
@@ -148,57 +116,35 @@ module bnc_ise
   assign take_idx = (take_fwd && fwd_is_inv) ? free_any_idx : free_idx;
 
   // ---------------------------------------------------------------------
-  // Directory port
+  // Port arbiters
   // ---------------------------------------------------------------------
 
-  logic    [Entries-1:0] want_rld;
-  logic                  rld_found;
-  logic    [Entries-1:0] rld_onehot;
-  idx_t                  rld_idx;
-  logic                  rld_fire;
-  dir_op_e               rld_op;
+  bnc_ise_entry_if entry_bus ();
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      want_rld[e] = valid_q[e] && (state_q[e] inside {JS_MARK, JS_UPDATE, JS_UNMARK});
+      entry_bus.valid[e]      = valid_q[e];
+      entry_bus.state[e]      = state_q[e];
+      entry_bus.job[e]        = job_q[e];
+      entry_bus.hdr[e]        = hdr_q[e];
+      entry_bus.buffer[e]     = buffer_q[e];
+      entry_bus.recall_tag[e] = recall_tag_q[e];
+      entry_bus.reserved[e]   = reserved_q[e];
+      entry_bus.has_data[e]   = has_data_q[e];
+      entry_bus.poison[e]     = poison_q[e];
     end
   end
 
-  bnc_ffs #(
-      .N(Entries)
-  ) u_rld_pick (
-      .request(want_rld),
-      .found  (rld_found),
-      .onehot (rld_onehot),
-      .index  (rld_idx)
+  bnc_ise_arb u_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .entry_bus(entry_bus),
+      .rld      (rld),
+      .recall   (recall),
+      .sock     (sock),
+      .cat      (cat),
+      .lb       (lb)
   );
-
-  always_comb begin
-    case (state_q[rld_idx])
-      JS_MARK:   rld_op = DIR_MARK;
-      JS_UPDATE: rld_op = DIR_UPDATE;
-      default:   rld_op = DIR_UNMARK;
-    endcase
-  end
-
-  assign rld.req_valid = rld_found;
-  assign rld.req_op = rld_op;
-  assign rld.req_line = line_of(hdr_q[rld_idx].addr);
-  // A snoop that removed the copy leaves the way without permission rather
-  // than freeing it, since a request entry that arrived under the mark may
-  // hold the way
-  assign rld.req_state = RldStateW'({
-    hdr_q[rld_idx].src, (job_q[rld_idx] == JOB_FWD_SHARED) ? RLD_SHARED : RLD_INVALID
-  });
-  assign rld.req_way = '0;
-  // The top bit asks for the result
-  assign rld.req_id = {state_q[rld_idx] == JS_MARK, (TXN_W - 1 - IdxW)'(0), rld_idx};
-  assign rld_fire = rld_found && rld.req_ready;
-
-  logic rr_mark;
-  idx_t rr_idx;
-  assign rr_mark = rld.rsp_valid && rld.rsp_id[TXN_W-1];
-  assign rr_idx  = rld.rsp_id[IdxW-1:0];
 
   // ---------------------------------------------------------------------
   // Tracker probe, one outstanding
@@ -266,202 +212,6 @@ module bnc_ise
       probe_owner_q <= probe_sel;
     end
   end
-
-  // ---------------------------------------------------------------------
-  // CompAck table query
-  // ---------------------------------------------------------------------
-
-  logic [Entries-1:0] want_cat;
-  logic               cat_found;
-  logic [Entries-1:0] cat_onehot;
-  idx_t               cat_idx;
-  logic               cat_wait_q;
-  idx_t               cat_owner_q;
-
-  always_comb begin
-    for (int e = 0; e < Entries; e++) begin
-      want_cat[e] = valid_q[e] && (state_q[e] == JS_CAT);
-    end
-  end
-
-  bnc_ffs #(
-      .N(Entries)
-  ) u_cat_pick (
-      .request(want_cat),
-      .found  (cat_found),
-      .onehot (cat_onehot),
-      .index  (cat_idx)
-  );
-
-  assign cat.query_valid = cat_found && !cat_wait_q;
-  assign cat.query_line  = line_of(hdr_q[cat_idx].addr);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cat_wait_q <= 1'b0;
-    end else begin
-      cat_wait_q <= cat.query_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cat.query_valid) begin
-      cat_owner_q <= cat_idx;
-    end
-  end
-
-  // ---------------------------------------------------------------------
-  // Pool: one reservation per entry, allocation for snoop data
-  // ---------------------------------------------------------------------
-
-  logic [Entries-1:0] want_reserve;
-  logic               reserve_found;
-  logic [Entries-1:0] reserve_onehot;
-  /* verilator lint_off UNUSEDSIGNAL */
-  idx_t               reserve_idx;
-  logic [Entries-1:0] want_alloc;
-  logic               alloc_found;
-  logic [Entries-1:0] alloc_onehot;
-  idx_t               alloc_idx;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [Entries-1:0] want_free;
-  logic               buffer_free_found;
-  logic [Entries-1:0] buffer_free_onehot;
-  idx_t               buffer_free_idx;
-
-  always_comb begin
-    for (int e = 0; e < Entries; e++) begin
-      want_reserve[e] = !valid_q[e] && !reserved_q[e];
-      want_alloc[e]   = valid_q[e] && (state_q[e] == JS_ALLOC);
-      want_free[e]    = valid_q[e] && (state_q[e] == JS_FREE_BUF);
-    end
-  end
-
-  bnc_ffs #(
-      .N(Entries)
-  ) u_reserve_pick (
-      .request(want_reserve),
-      .found  (reserve_found),
-      .onehot (reserve_onehot),
-      .index  (reserve_idx)
-  );
-
-  bnc_ffs #(
-      .N(Entries)
-  ) u_alloc_pick (
-      .request(want_alloc),
-      .found  (alloc_found),
-      .onehot (alloc_onehot),
-      .index  (alloc_idx)
-  );
-
-  bnc_ffs #(
-      .N(Entries)
-  ) u_buffer_free_pick (
-      .request(want_free),
-      .found  (buffer_free_found),
-      .onehot (buffer_free_onehot),
-      .index  (buffer_free_idx)
-  );
-
-  assign lb.reserve_valid = rst_n && reserve_found;
-  assign lb.reserve_class = LB_CLS_ISE;
-  assign lb.alloc_valid = alloc_found;
-  assign lb.alloc_class = LB_CLS_ISE;
-  assign lb.free_valid = buffer_free_found;
-  assign lb.free_class = LB_CLS_ISE;
-  assign lb.free_id = buffer_q[buffer_free_idx];
-  assign lb.cancel_valid = 1'b0;
-  assign lb.cancel_class = LB_CLS_ISE;
-
-  // ---------------------------------------------------------------------
-  // Socket snoops
-  // ---------------------------------------------------------------------
-
-  logic [Entries-1:0] want_snoop;
-  logic               snoop_found;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [Entries-1:0] snoop_onehot;
-  /* verilator lint_on UNUSEDSIGNAL */
-  idx_t               snoop_idx;
-  logic               snoop_hold_q;
-  idx_t               snoop_hold_idx_q;
-  idx_t               snoop_sel;
-  logic               snoop_fire;
-  idx_t               sock_rsp_idx;
-
-  always_comb begin
-    for (int e = 0; e < Entries; e++) begin
-      want_snoop[e] = valid_q[e] && (state_q[e] == JS_SNOOP);
-    end
-  end
-
-  bnc_ffs #(
-      .N(Entries)
-  ) u_snoop_pick (
-      .request(want_snoop),
-      .found  (snoop_found),
-      .onehot (snoop_onehot),
-      .index  (snoop_idx)
-  );
-
-  // Keep offering one snoop until it is taken
-  assign snoop_sel = snoop_hold_q ? snoop_hold_idx_q : snoop_idx;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      snoop_hold_q <= 1'b0;
-    end else begin
-      snoop_hold_q <= sock.req_valid && !sock.req_ready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    snoop_hold_idx_q <= snoop_sel;
-  end
-
-  assign sock.req_valid = snoop_hold_q || snoop_found;
-  assign sock.req_opcode = (job_q[snoop_sel] == JOB_FWD_SHARED) ? SL_SNP_DATA : SL_SNP_INV;
-  assign sock.req_tag = sl_tag_t'(SockTagBase) + sl_tag_t'(snoop_sel);
-  assign sock.req_addr = hdr_q[snoop_sel].addr;
-  assign sock.req_has_data = 1'b0;
-  assign sock.req_buffer = buffer_q[snoop_sel];
-  assign snoop_fire = sock.req_valid && sock.req_ready;
-  assign sock.rsp_ready = rst_n;
-  assign sock_rsp_idx = idx_t'(sock.rsp_tag - sl_tag_t'(SockTagBase));
-
-  // ---------------------------------------------------------------------
-  // Recall answers
-  // ---------------------------------------------------------------------
-
-  logic [Entries-1:0] want_recall_rsp;
-  logic               recall_rsp_found;
-  logic [Entries-1:0] recall_rsp_onehot;
-  idx_t               recall_rsp_idx;
-
-  always_comb begin
-    for (int e = 0; e < Entries; e++) begin
-      want_recall_rsp[e] = valid_q[e] && (state_q[e] == JS_RECALL_RSP);
-    end
-  end
-
-  bnc_ffs #(
-      .N(Entries)
-  ) u_recall_rsp_pick (
-      .request(want_recall_rsp),
-      .found  (recall_rsp_found),
-      .onehot (recall_rsp_onehot),
-      .index  (recall_rsp_idx)
-  );
-
-  assign recall.rsp_valid = recall_rsp_found;
-  assign recall.rsp_opcode = has_data_q[recall_rsp_idx] ? SL_CMP : SL_RSP_I;
-  assign recall.rsp_tag = recall_tag_q[recall_rsp_idx];
-  assign recall.rsp_state = MESI_I;
-  assign recall.rsp_has_data = has_data_q[recall_rsp_idx];
-  assign recall.rsp_poison = poison_q[recall_rsp_idx];
-  assign recall.rsp_buffer = buffer_q[recall_rsp_idx];
-  assign recall.rsp_addr = hdr_q[recall_rsp_idx].addr;
 
   // ---------------------------------------------------------------------
   // Fabric responses
@@ -601,7 +351,7 @@ module bnc_ise
         retry_q[e]      <= '0;
         unread_q[e]     <= '0;
       end else begin
-        if (reserve_onehot[e] && lb.reserve_valid && lb.reserve_grant) begin
+        if (entry_bus.reserve_grant[e]) begin
           reserved_q[e] <= 1'b1;
         end
 
@@ -635,7 +385,7 @@ module bnc_ise
           poison_q[e]     <= 1'b0;
         end else if (valid_q[e]) begin
           // Directory operations
-          if (rld_fire && rld_onehot[e]) begin
+          if (entry_bus.rld_fire[e]) begin
             case (state_q[e])
               JS_MARK:   state_q[e] <= JS_MARK_WAIT;
               JS_UPDATE: state_q[e] <= JS_UNMARK;
@@ -646,7 +396,8 @@ module bnc_ise
               buf_own_q[e] <= 1'b0;
             end
           end
-          if (rr_mark && (rr_idx == idx_t'(e)) && (state_q[e] == JS_MARK_WAIT)) begin
+          if (entry_bus.mark_answer && (entry_bus.mark_index == idx_t'(e)) &&
+              (state_q[e] == JS_MARK_WAIT)) begin
             rld_hit_q[e] <= rld.rsp_hit || rld.rsp_unknown;
             state_q[e]   <= JS_PROBE;
           end
@@ -687,10 +438,10 @@ module bnc_ise
           end
 
           // CompAck table
-          if (cat.query_valid && cat_onehot[e]) begin
+          if (entry_bus.cat_query[e]) begin
             state_q[e] <= JS_CAT_WAIT;
           end
-          if (cat.result_valid && (cat_owner_q == idx_t'(e)) && (state_q[e] == JS_CAT_WAIT)) begin
+          if (cat.result_valid && (entry_bus.cat_owner == idx_t'(e)) && (state_q[e] == JS_CAT_WAIT)) begin
             if (cat.result_busy) begin
               state_q[e] <= JS_CAT;
             end else begin
@@ -700,7 +451,7 @@ module bnc_ise
           end
 
           // Snoop data buffer
-          if (alloc_onehot[e] && lb.alloc_grant) begin
+          if (entry_bus.alloc_grant[e]) begin
             buffer_q[e]   <= lb.alloc_id;
             buf_own_q[e]  <= 1'b1;
             reserved_q[e] <= 1'b0;
@@ -708,11 +459,12 @@ module bnc_ise
           end
 
           // Socket snoop
-          if (snoop_fire && (snoop_sel == idx_t'(e))) begin
+          if (entry_bus.snoop_fire[e]) begin
             state_q[e]   <= JS_SNOOP_WAIT;
             snooped_q[e] <= 1'b1;
           end
-          if (sock.rsp_valid && (sock_rsp_idx == idx_t'(e)) && (state_q[e] == JS_SNOOP_WAIT)) begin
+          if (sock.rsp_valid && (entry_bus.snoop_answer_index == idx_t'(e)) &&
+              (state_q[e] == JS_SNOOP_WAIT)) begin
             has_data_q[e] <= sock.rsp_has_data;
             poison_q[e]   <= sock.rsp_poison;
             case (job_q[e])
@@ -722,7 +474,7 @@ module bnc_ise
           end
 
           // Recall answered
-          if (recall_rsp_onehot[e] && recall.rsp_valid && recall.rsp_ready) begin
+          if (entry_bus.recall_answer[e]) begin
             valid_q[e] <= 1'b0;
             state_q[e] <= JS_FREE;
           end
@@ -765,7 +517,7 @@ module bnc_ise
               state_q[e] <= JS_SERVED;
             end
           end
-          if (buffer_free_onehot[e] && buffer_free_found) begin
+          if (entry_bus.buffer_free[e]) begin
             valid_q[e]   <= 1'b0;
             buf_own_q[e] <= 1'b0;
             state_q[e]   <= JS_FREE;

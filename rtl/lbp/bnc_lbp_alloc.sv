@@ -13,8 +13,8 @@ module bnc_lbp_alloc
     input lb_class_e [CLIENTS-1:0] reserve_class,
     output logic [CLIENTS-1:0] reserve_grant,
 
-    input logic [CLIENTS-1:0] alloc_valid,
-    output logic [CLIENTS-1:0] alloc_grant,
+    input  logic   [CLIENTS-1:0] alloc_valid,
+    output logic   [CLIENTS-1:0] alloc_grant,
     output lb_id_t [CLIENTS-1:0] alloc_id,
 
     input logic [CLIENTS-1:0] free_valid,
@@ -57,7 +57,7 @@ module bnc_lbp_alloc
 
   // Reservations held per class, allocated buffers included
   count_t [LB_CLASSES-1:0] usage;
-  logic [LB_CLASSES-1:0] under_min;
+  logic   [LB_CLASSES-1:0] under_min;
 
   always_comb begin
     for (int c = 0; c < LB_CLASSES; c++) begin
@@ -70,7 +70,7 @@ module bnc_lbp_alloc
   // shared grant is made per cycle, so the sum never overshoots.
   count_t shared_used;
   count_t shared_used_next;
-  logic shared_granted;
+  logic   shared_granted;
 
   always_comb begin
     shared_used_next = '0;
@@ -124,7 +124,7 @@ module bnc_lbp_alloc
   logic shared_grant;
 
   assign shared_request = class_wanted & ~under_min & {LB_CLASSES{shared_room && rst_n}};
-  assign shared_grant = |shared_request;
+  assign shared_grant   = |shared_request;
 
   bnc_rr_arb #(
       .N(LB_CLASSES)
@@ -138,7 +138,7 @@ module bnc_lbp_alloc
   );
 
   always_comb begin
-    class_grant = (class_wanted & under_min & {LB_CLASSES{rst_n}}) | shared_pick;
+    class_grant   = (class_wanted & under_min & {LB_CLASSES{rst_n}}) | shared_pick;
     reserve_grant = '0;
     for (int c = 0; c < LB_CLASSES; c++) begin
       if (class_grant[c]) begin
@@ -212,22 +212,22 @@ module bnc_lbp_alloc
       .N(ENTRIES)
   ) u_low_ffs (
       .request(free_map),
-      .found(low_found),
-      .onehot(low_onehot),
-      .index(low_index)
+      .found  (low_found),
+      .onehot (low_onehot),
+      .index  (low_index)
   );
 
   bnc_ffs #(
       .N(ENTRIES)
   ) u_high_ffs (
       .request(free_map_reversed),
-      .found(high_found),
-      .onehot(high_onehot_reversed),
-      .index(high_index_reversed)
+      .found  (high_found),
+      .onehot (high_onehot_reversed),
+      .index  (high_index_reversed)
   );
 
   assign high_index = ID_W'(ENTRIES - 1) - high_index_reversed;
-  assign two_free = high_found && (high_index != low_index);
+  assign two_free   = high_found && (high_index != low_index);
 
   // Pick up to two clients to refill
   logic [CLIENTS-1:0] first_pick;
@@ -258,12 +258,12 @@ module bnc_lbp_alloc
       .N(CLIENTS)
   ) u_second_ffs (
       .request(stash_need & ~first_pick),
-      .found(second_found),
-      .onehot(second_pick),
-      .index(second_index)
+      .found  (second_found),
+      .onehot (second_pick),
+      .index  (second_index)
   );
 
-  assign first_refill = first_found && low_found;
+  assign first_refill  = first_found && low_found;
   assign second_refill = second_found && two_free;
 
   // Update the free map

@@ -501,10 +501,10 @@ module tb_fpl
     case ({
       d[0], p[0]
     })
-      2'b00:   return g_dut[0].u_fpl.replay_start[0];
-      2'b01:   return g_dut[0].u_fpl.replay_start[1];
-      2'b10:   return g_dut[1].u_fpl.replay_start[0];
-      default: return g_dut[1].u_fpl.replay_start[1];
+      2'b00:   return g_dut[0].u_fpl.status_bus.replay_start[0];
+      2'b01:   return g_dut[0].u_fpl.status_bus.replay_start[1];
+      2'b10:   return g_dut[1].u_fpl.status_bus.replay_start[0];
+      default: return g_dut[1].u_fpl.status_bus.replay_start[1];
     endcase
   endfunction
 
@@ -514,13 +514,13 @@ module tb_fpl
       d[0], p[0]
     })
       2'b00:
-      return int'(7'(g_dut[0].u_fpl.g_port[0].u_rx.stage_wptr_q - g_dut[0].u_fpl.g_port[0].u_rx.stage_rptr_q));
+      return int'(7'(g_dut[0].u_fpl.g_port[0].u_rx.u_stage.stage_wptr_q - g_dut[0].u_fpl.g_port[0].u_rx.u_stage.stage_rptr_q));
       2'b01:
-      return int'(7'(g_dut[0].u_fpl.g_port[1].u_rx.stage_wptr_q - g_dut[0].u_fpl.g_port[1].u_rx.stage_rptr_q));
+      return int'(7'(g_dut[0].u_fpl.g_port[1].u_rx.u_stage.stage_wptr_q - g_dut[0].u_fpl.g_port[1].u_rx.u_stage.stage_rptr_q));
       2'b10:
-      return int'(7'(g_dut[1].u_fpl.g_port[0].u_rx.stage_wptr_q - g_dut[1].u_fpl.g_port[0].u_rx.stage_rptr_q));
+      return int'(7'(g_dut[1].u_fpl.g_port[0].u_rx.u_stage.stage_wptr_q - g_dut[1].u_fpl.g_port[0].u_rx.u_stage.stage_rptr_q));
       default:
-      return int'(7'(g_dut[1].u_fpl.g_port[1].u_rx.stage_wptr_q - g_dut[1].u_fpl.g_port[1].u_rx.stage_rptr_q));
+      return int'(7'(g_dut[1].u_fpl.g_port[1].u_rx.u_stage.stage_wptr_q - g_dut[1].u_fpl.g_port[1].u_rx.u_stage.stage_rptr_q));
     endcase
   endfunction
 

@@ -1,0 +1,293 @@
+// Snoop engine port arbiters
+
+module bnc_ise_arb
+  import bnc_pkg::*;
+  import bnc_ise_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+          bnc_ise_entry_if.arbiter entry_bus,
+          bnc_dir_if.client        rld,
+          bnc_sl_txn_if.target     recall,
+          bnc_sl_txn_if.initiator  sock,
+          bnc_cat_if.client        cat,
+          bnc_lb_ctl_if.client     lb
+);
+
+  localparam int unsigned Entries = ISE_ENTRIES;
+  localparam int unsigned IdxW = ISE_IDX_W;
+  localparam int unsigned SockTagBase = 512;
+  // Directory state: home node above the permission
+  localparam int unsigned RldStateW = NODE_W + $bits(rld_perm_e);
+
+  typedef ise_idx_t idx_t;
+
+  // ---------------------------------------------------------------------
+  // Directory port
+  // ---------------------------------------------------------------------
+
+  logic    [Entries-1:0] want_rld;
+  logic                  rld_found;
+  logic    [Entries-1:0] rld_onehot;
+  idx_t                  rld_idx;
+  logic                  rld_fire;
+  dir_op_e               rld_op;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      want_rld[e] = entry_bus.valid[e] && (entry_bus.state[e] inside {JS_MARK, JS_UPDATE, JS_UNMARK});
+    end
+  end
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_rld_pick (
+      .request(want_rld),
+      .found  (rld_found),
+      .onehot (rld_onehot),
+      .index  (rld_idx)
+  );
+
+  always_comb begin
+    case (entry_bus.state[rld_idx])
+      JS_MARK:   rld_op = DIR_MARK;
+      JS_UPDATE: rld_op = DIR_UPDATE;
+      default:   rld_op = DIR_UNMARK;
+    endcase
+  end
+
+  assign rld.req_valid = rld_found;
+  assign rld.req_op = rld_op;
+  assign rld.req_line = line_of(entry_bus.hdr[rld_idx].addr);
+  // A snoop that removed the copy leaves the way without permission rather
+  // than freeing it, since a request entry that arrived under the mark may
+  // hold the way
+  assign rld.req_state = RldStateW'({
+    entry_bus.hdr[rld_idx].src,
+    (entry_bus.job[rld_idx] == JOB_FWD_SHARED) ? RLD_SHARED : RLD_INVALID
+  });
+  assign rld.req_way = '0;
+  // The top bit asks for the result
+  assign rld.req_id = {entry_bus.state[rld_idx] == JS_MARK, (TXN_W - 1 - IdxW)'(0), rld_idx};
+  assign rld_fire = rld_found && rld.req_ready;
+
+  logic rr_mark;
+  idx_t rr_idx;
+  assign rr_mark = rld.rsp_valid && rld.rsp_id[TXN_W-1];
+  assign rr_idx  = rld.rsp_id[IdxW-1:0];
+
+
+  // ---------------------------------------------------------------------
+  // CompAck table query
+  // ---------------------------------------------------------------------
+
+  logic [Entries-1:0] want_cat;
+  logic               cat_found;
+  logic [Entries-1:0] cat_onehot;
+  idx_t               cat_idx;
+  logic               cat_wait_q;
+  idx_t               cat_owner_q;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      want_cat[e] = entry_bus.valid[e] && (entry_bus.state[e] == JS_CAT);
+    end
+  end
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_cat_pick (
+      .request(want_cat),
+      .found  (cat_found),
+      .onehot (cat_onehot),
+      .index  (cat_idx)
+  );
+
+  assign cat.query_valid = cat_found && !cat_wait_q;
+  assign cat.query_line  = line_of(entry_bus.hdr[cat_idx].addr);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cat_wait_q <= 1'b0;
+    end else begin
+      cat_wait_q <= cat.query_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cat.query_valid) begin
+      cat_owner_q <= cat_idx;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Pool: one reservation per entry, allocation for snoop data
+  // ---------------------------------------------------------------------
+
+  logic [Entries-1:0] want_reserve;
+  logic               reserve_found;
+  logic [Entries-1:0] reserve_onehot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  idx_t               reserve_idx;
+  logic [Entries-1:0] want_alloc;
+  logic               alloc_found;
+  logic [Entries-1:0] alloc_onehot;
+  idx_t               alloc_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [Entries-1:0] want_free;
+  logic               buffer_free_found;
+  logic [Entries-1:0] buffer_free_onehot;
+  idx_t               buffer_free_idx;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      want_reserve[e] = !entry_bus.valid[e] && !entry_bus.reserved[e];
+      want_alloc[e]   = entry_bus.valid[e] && (entry_bus.state[e] == JS_ALLOC);
+      want_free[e]    = entry_bus.valid[e] && (entry_bus.state[e] == JS_FREE_BUF);
+    end
+  end
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_reserve_pick (
+      .request(want_reserve),
+      .found  (reserve_found),
+      .onehot (reserve_onehot),
+      .index  (reserve_idx)
+  );
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_alloc_pick (
+      .request(want_alloc),
+      .found  (alloc_found),
+      .onehot (alloc_onehot),
+      .index  (alloc_idx)
+  );
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_buffer_free_pick (
+      .request(want_free),
+      .found  (buffer_free_found),
+      .onehot (buffer_free_onehot),
+      .index  (buffer_free_idx)
+  );
+
+  assign lb.reserve_valid = rst_n && reserve_found;
+  assign lb.reserve_class = LB_CLS_ISE;
+  assign lb.alloc_valid = alloc_found;
+  assign lb.alloc_class = LB_CLS_ISE;
+  assign lb.free_valid = buffer_free_found;
+  assign lb.free_class = LB_CLS_ISE;
+  assign lb.free_id = entry_bus.buffer[buffer_free_idx];
+  assign lb.cancel_valid = 1'b0;
+  assign lb.cancel_class = LB_CLS_ISE;
+
+  // ---------------------------------------------------------------------
+  // Socket snoops
+  // ---------------------------------------------------------------------
+
+  logic [Entries-1:0] want_snoop;
+  logic               snoop_found;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Entries-1:0] snoop_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  idx_t               snoop_idx;
+  logic               snoop_hold_q;
+  idx_t               snoop_hold_idx_q;
+  idx_t               snoop_sel;
+  logic               snoop_fire;
+  idx_t               sock_rsp_idx;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      want_snoop[e] = entry_bus.valid[e] && (entry_bus.state[e] == JS_SNOOP);
+    end
+  end
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_snoop_pick (
+      .request(want_snoop),
+      .found  (snoop_found),
+      .onehot (snoop_onehot),
+      .index  (snoop_idx)
+  );
+
+  // Keep offering one snoop until it is taken
+  assign snoop_sel = snoop_hold_q ? snoop_hold_idx_q : snoop_idx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snoop_hold_q <= 1'b0;
+    end else begin
+      snoop_hold_q <= sock.req_valid && !sock.req_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    snoop_hold_idx_q <= snoop_sel;
+  end
+
+  assign sock.req_valid = snoop_hold_q || snoop_found;
+  assign sock.req_opcode = (entry_bus.job[snoop_sel] == JOB_FWD_SHARED) ? SL_SNP_DATA : SL_SNP_INV;
+  assign sock.req_tag = sl_tag_t'(SockTagBase) + sl_tag_t'(snoop_sel);
+  assign sock.req_addr = entry_bus.hdr[snoop_sel].addr;
+  assign sock.req_has_data = 1'b0;
+  assign sock.req_buffer = entry_bus.buffer[snoop_sel];
+  assign snoop_fire = sock.req_valid && sock.req_ready;
+  assign sock.rsp_ready = rst_n;
+  assign sock_rsp_idx = idx_t'(sock.rsp_tag - sl_tag_t'(SockTagBase));
+
+  // ---------------------------------------------------------------------
+  // Recall answers
+  // ---------------------------------------------------------------------
+
+  logic [Entries-1:0] want_recall_rsp;
+  logic               recall_rsp_found;
+  logic [Entries-1:0] recall_rsp_onehot;
+  idx_t               recall_rsp_idx;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      want_recall_rsp[e] = entry_bus.valid[e] && (entry_bus.state[e] == JS_RECALL_RSP);
+    end
+  end
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_recall_rsp_pick (
+      .request(want_recall_rsp),
+      .found  (recall_rsp_found),
+      .onehot (recall_rsp_onehot),
+      .index  (recall_rsp_idx)
+  );
+
+  assign recall.rsp_valid = recall_rsp_found;
+  assign recall.rsp_opcode = entry_bus.has_data[recall_rsp_idx] ? SL_CMP : SL_RSP_I;
+  assign recall.rsp_tag = entry_bus.recall_tag[recall_rsp_idx];
+  assign recall.rsp_state = MESI_I;
+  assign recall.rsp_has_data = entry_bus.has_data[recall_rsp_idx];
+  assign recall.rsp_poison = entry_bus.poison[recall_rsp_idx];
+  assign recall.rsp_buffer = entry_bus.buffer[recall_rsp_idx];
+  assign recall.rsp_addr = entry_bus.hdr[recall_rsp_idx].addr;
+
+  // ---------------------------------------------------------------------
+  // Picks back to the entries
+  // ---------------------------------------------------------------------
+
+  assign entry_bus.rld_fire = rld_fire ? rld_onehot : '0;
+  assign entry_bus.mark_answer = rr_mark;
+  assign entry_bus.mark_index = rr_idx;
+  assign entry_bus.cat_query = cat.query_valid ? cat_onehot : '0;
+  assign entry_bus.cat_owner = cat_owner_q;
+  assign entry_bus.reserve_grant = (lb.reserve_valid && lb.reserve_grant) ? reserve_onehot : '0;
+  assign entry_bus.alloc_grant = lb.alloc_grant ? alloc_onehot : '0;
+  assign entry_bus.buffer_free = buffer_free_found ? buffer_free_onehot : '0;
+  assign entry_bus.snoop_fire = snoop_fire ? (Entries'(1) << snoop_sel) : '0;
+  assign entry_bus.snoop_answer_index = sock_rsp_idx;
+  assign entry_bus.recall_answer = (recall.rsp_valid && recall.rsp_ready) ? recall_rsp_onehot : '0;
+
+
+endmodule

@@ -107,7 +107,7 @@ verification plan, design review and results.
 - A snoop answer cannot carry an error flag, so a snoop that meets an uncorrectable directory set is answered RspI without one.
 - Poison on socket completion and snoop-answer data is logged with address 0.
 - The reference model's uncached-order and poison checks are not written.
-- `bnc_ht.sv`, `bnc_rrt.sv` and `bnc_ise.sv` are over the 600-line guide.
+- `bnc_ht.sv` and `bnc_rrt.sv` are over the 600-line guide.
 - Most four-node directed and random tests fail (listed in `dv/known_fail.txt`). The main causes found so far: a home tracker's snoop answer reaches the socket without the snoop's address, a socket writeback of a remote M line sends no PutM, and an error completion after an uncorrectable export-directory error carries no poisoned data.
 - The 32-node and full-size four-node tests (`make test-long`), the fabric-side node model tests and the throughput test have been written but never run to a result.
 - Nine mutants survive their unit tests (`dv/known_survivors.txt`).
