@@ -1586,14 +1586,16 @@ Constants
      - Initial offer to the socket, in beats.
    * - Controller credits, fabric REQ
      - 8
-     - Most open per port, in flits. The count starts at 0 (see "Fabric
+     - Receive buffers per port, in flits. The count starts at 0, and the
+       open credits are also bounded by the held pool buffers (see "Fabric
        credits").
    * - Controller credits, fabric FWD
      - 16
      - Initial offer per port, in flits.
    * - Controller credits, fabric RSP
      - 32
-     - Most open per port, in flits. The count starts at 0 (see "Fabric
+     - Receive buffers per port, in flits. The count starts at 0, and the
+       open credits are also bounded by the held pool buffers (see "Fabric
        credits").
    * - ``FAB_REPLAY_DEPTH``
      - 32
