@@ -700,8 +700,8 @@ Buffers and credits
      - Transmit queues: per source per port, descriptor, pool read, payload
      - 2, 8, 4, 4
    * - ``bnc_fpl``
-     - Receive landing queue, beat queue, buffer number queue
-     - 8, 4, 4
+     - Receive beat staging, beat queue, buffer number queue
+     - 64 beats, 4, 32
    * - ``bnc_fpl``
      - Allocated pool buffers held per port for REQ and RSP data
      - ``LB_ENTRIES`` / 32
