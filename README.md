@@ -104,6 +104,7 @@ verification plan, design review and results.
 - The remote request tracker sends a read before its remote-line directory result, holding a recall token instead; if every way of the set turns out busy, the deferred response waits for a way (the specification secures the way before the request is sent).
 - Changing a FRESH or GONE line costs the home tracker three directory operations on its one port, which limits home throughput below the 0.45 reads per cycle target on such lines.
 - The throughput target (0.45 line reads per cycle per node) has not been measured.
+- A fabric port offers REQ and RSP credit only against the pool buffers it holds, so each of the two networks has at most 2 open credits per port at 64 buffers and 14 at 256. On a link with a long round trip this bounds the data a port can receive; its effect on the throughput target is not measured, and the rule has not been through the independent design review.
 - A snoop answer cannot carry an error flag, so a snoop that meets an uncorrectable directory set is answered RspI without one.
 - Poison on socket completion and snoop-answer data is logged with address 0.
 - The reference model's uncached-order and poison checks are not written.
