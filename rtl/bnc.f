@@ -52,6 +52,7 @@ rtl/sla/bnc_sla_pkg.sv
 rtl/sla/bnc_sla_mq.sv
 rtl/sla/bnc_sla_cat.sv
 rtl/sla/bnc_sla_stock.sv
+rtl/sla/bnc_sla_rx_data.sv
 rtl/sla/bnc_sla_rx.sv
 rtl/sla/bnc_sla_req.sv
 rtl/sla/bnc_sla_pack.sv
@@ -60,6 +61,8 @@ rtl/sla/bnc_sla.sv
 
 // Directory bank pipeline
 rtl/dir/bnc_dir_marks.sv
+rtl/dir/bnc_dir_row_if.sv
+rtl/dir/bnc_dir_update.sv
 rtl/dir/bnc_dir_bank.sv
 rtl/dir/bnc_dir.sv
 rtl/rld/bnc_rld.sv

@@ -49,6 +49,7 @@ task automatic model_reset();
   poison_wr.delete();
   poison_cmp.delete();
   poison_snp.delete();
+  poisoned_writes.delete();
   err_seen.delete();
   for (int tag = 0; tag < int'(SocketTags); tag++) cmp_waiting[tag] = 1'b0;
 endtask
@@ -139,8 +140,17 @@ task automatic random_traffic(input int cycles, input int load);
     @(posedge clk);
     if (chance(load) && free_tags.size() > 8 && socket_outstanding < 24) begin
       pa_t addr;
+      sl_op_e opcode;
       addr = random_addr();
-      sock_send_request(random_socket_op(addr), addr, tag);
+      opcode = random_socket_op(addr);
+
+      // Poison some beats of a write, and clear what an earlier use of the tag left
+      poison_wr.delete(int'(free_tags[0]));
+      if (opcode inside {SL_WB_MTOI, SL_UC_WR} && chance(write_poison_percent)) begin
+        poison_wr[int'(free_tags[0])] = (opcode == SL_UC_WR) ? 1 : $urandom_range(1, 3);
+        poisoned_writes.push_back(addr);
+      end
+      sock_send_request(opcode, addr, tag);
     end
     if (chance(load / 2) && ht_active.size() < 48) begin
       int pick;
@@ -288,6 +298,7 @@ task automatic run_case(input string name);
   refuse_rrt_class = 0;
   read_delay = 0;
   compack_delay = 0;
+  write_poison_percent = 0;
   case (name)
     "sla_credit": begin
       cfg.running <= 1'b0;
@@ -572,6 +583,10 @@ task automatic run_case(input string name);
     "sla_poison": begin
       pa_t wb_addr;
       pa_t uc_addr;
+      pa_t cmp_addr;
+      pa_t snp_addr;
+      bit  cmp_seen;
+      bit  snp_seen;
       int  wb_tag;
       int  uc_tag;
       int  count;
@@ -588,33 +603,40 @@ task automatic run_case(input string name);
       sock_send_request(SL_UC_WR, uc_addr, uc_tag);
 
       // A poisoned completion to the home tracker and a poisoned snoop answer
+      cmp_addr = region_addr(RegionLocal, 702);
+      snp_addr = region_addr(RegionRemote, 703);
       poison_cmp[ht_next_tag] = 1;
-      ht_request(SL_RD_SHARED, region_addr(RegionLocal, 702));
+      ht_request(SL_RD_SHARED, cmp_addr);
       poison_snp[512]  = 3;
       sock_answer_kind = 2;
-      ise_request(SL_SNP_DATA, region_addr(RegionRemote, 703));
+      ise_request(SL_SNP_DATA, snp_addr);
 
       // Clean lines of each kind beside them
       sock_send_request(SL_WB_MTOI, region_addr(RegionRemote, 704), tag);
       ht_request(SL_RD_OWN, region_addr(RegionLocal, 705));
       drain("poisoned lines");
 
-      // Writes log their address, lines for the controller's own requests none
+      // Every poisoned line logs the line of its own request or snoop
       count   = 0;
       wb_seen = 0;
       uc_seen = 0;
+      cmp_seen = 0;
+      snp_seen = 0;
       foreach (err_seen[report]) begin
         if (err_seen[report].err_class != ERR_POISON) continue;
         count++;
         if (err_seen[report].detail != '0) fail("poison from the socket logged as from the fabric");
         if (err_seen[report].addr == wb_addr) wb_seen = 1;
         else if (err_seen[report].addr == uc_addr) uc_seen = 1;
-        else if (err_seen[report].addr != '0)
-          fail($sformatf("poison logged with address %h", err_seen[report].addr));
+        else if (err_seen[report].addr == cmp_addr) cmp_seen = 1;
+        else if (err_seen[report].addr == snp_addr) snp_seen = 1;
+        else fail($sformatf("poison logged with address %h", err_seen[report].addr));
       end
       if (count != 4) fail($sformatf("%0d poisoned lines logged, 4 expected", count));
       if (!wb_seen || !uc_seen) fail("poisoned write logged without its address");
-      $display("  four poisoned lines logged and delivered poisoned");
+      if (!cmp_seen) fail("poisoned completion logged without the line of its request");
+      if (!snp_seen) fail("poisoned snoop answer logged without the line of its snoop");
+      $display("  four poisoned lines logged with their addresses and delivered poisoned");
       check_pool();
     end
 
@@ -760,8 +782,8 @@ task automatic run_case(input string name);
         if (int'(u_dut.u_tx.pending_count) + int'(u_dut.u_tx.beat_count) > beat_peak)
           beat_peak = int'(u_dut.u_tx.pending_count) + int'(u_dut.u_tx.beat_count);
         for (int cls = 0; cls < 2; cls++) begin
-          if (int'(u_dut.u_rx.u_stock.stock_count[cls]) > stock_peak)
-            stock_peak = int'(u_dut.u_rx.u_stock.stock_count[cls]);
+          if (int'(u_dut.u_rx.u_data.u_stock.stock_count[cls]) > stock_peak)
+            stock_peak = int'(u_dut.u_rx.u_data.u_stock.stock_count[cls]);
         end
       end
       drain("queue limits");
@@ -847,13 +869,28 @@ task automatic run_case(input string name);
     end
 
     default: begin
+      int logged;
       start(seed);
       ready_percent = 80;
       grant_percent = 80;
-      credit_hold   = 2;
+      credit_hold = 2;
+      write_poison_percent = 10;
       random_traffic(4000, 50);
       drain("random traffic");
       check_pool();
+
+      // Each poisoned write is logged once, and a report names one of them
+      logged = 0;
+      foreach (err_seen[report]) begin
+        if (err_seen[report].err_class != ERR_POISON) continue;
+        logged++;
+        if (!(err_seen[report].addr inside {poisoned_writes}))
+          fail($sformatf("poison logged for address %h, which had no poisoned write",
+                         err_seen[report].addr));
+      end
+      if (logged != poisoned_writes.size())
+        fail($sformatf("%0d poison reports for %0d poisoned writes", logged, poisoned_writes.size()));
+      $display("  %0d poisoned writes logged", logged);
     end
   endcase
 endtask

@@ -106,7 +106,6 @@ verification plan, design review and results.
 - The throughput target (0.45 line reads per cycle per node) has not been measured.
 - A fabric port offers REQ and RSP credit only against the pool buffers it holds, so each of the two networks has at most 2 open credits per port at 64 buffers and 14 at 256. On a link with a long round trip this bounds the data a port can receive; its effect on the throughput target is not measured, and the rule has not been through the independent design review.
 - A snoop answer cannot carry an error flag, so a snoop that meets an uncorrectable directory set is answered RspI without one.
-- Poison on socket completion and snoop-answer data is logged with address 0.
 - The reference model's uncached-order and poison checks are not written.
 - `bnc_ht.sv` and `bnc_rrt.sv` are over the 600-line guide.
 - Most four-node directed and random tests fail (listed in `dv/known_fail.txt`). The main causes found so far: a home tracker's snoop answer reaches the socket without the snoop's address, a socket writeback of a remote M line sends no PutM, and an error completion after an uncorrectable export-directory error carries no poisoned data.
