@@ -130,13 +130,21 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        after an Inv before and after the data, no merge after an Inv,
        Upgrade sent as RdOwn after an Inv or a directory miss, a stale WbAck
        holding the data until the forward, a read waiting for its line's
-       WbAck, a recall into a full set with its PutM, a WbMtoI that meets
-       the snoop-pending mark, the request timeout, Evict, and reset in
-       mid-traffic with a request in the first cycle after it.
+       WbAck, a recall into a full set with its PutM, a read into a set
+       whose ways are all busy (held unsent until a way frees), a WbMtoI
+       that finds a recall of its line (completed within 64 cycles, one
+       PutM), a WbMtoI that meets the snoop-pending mark, the request
+       timeout, Evict with and without an entry ahead of it, a forward
+       served from one writeback while another waits for its WbAck, a
+       forward that meets its line's victim on the way to a recall entry,
+       and reset in mid-traffic with a request in the first cycle after it.
+       Every request goes through an early lookup two cycles ahead of it.
      - written
    * - ``rrt_random``, ``rrt_random_128``
      - Random socket requests over lines in a few sets, with random home
-       answers, Invs and forwards, at ``RRT_ENTRIES`` 16 and 128.
+       answers, Invs and forwards, at ``RRT_ENTRIES`` 16 and 128. One early
+       lookup in eight is skipped, and lookups of requests that the map
+       refuses are mixed in and dropped two cycles later.
      - written
    * - ``ise_directed``
      - Incoming snoop engine with stand-ins for the pool, the remote-line

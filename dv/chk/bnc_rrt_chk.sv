@@ -64,11 +64,11 @@ module bnc_rrt_chk
     a_entry_freed :
     assert property (@(posedge clk) disable iff (!rst_n) age_q[e] != AgeW'(ENTRY_BOUND));
 
-    // A request is sent only with a secured way or a recall token
+    // A request is sent only with its way secured
     a_way_secured :
     assert property (@(posedge clk) disable iff (!rst_n)
         bnc_rrt.send_fire && bnc_rrt.send_onehot[e] && (bnc_rrt.state_q[e] == ST_SEND)
-        |-> bnc_rrt.token_q[e] || bnc_rrt.way_ok_q[e]);
+        |-> bnc_rrt.way_ok_q[e] && !bnc_rrt.rld_pending_q[e]);
 
     // An Upgrade waits for its directory result
     a_upgrade_waits :
@@ -147,6 +147,11 @@ module bnc_rrt_chk
       |=> bnc_rrt.recall.req_valid && $stable(
       bnc_rrt.recall.req_addr
   ));
+
+  // A served pulse reaches the writeback entries only after the snoop engine's
+  a_served_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_rrt.u_side.served_valid_q |-> $past(bnc_rrt.probe.served_valid));
 
   // Nothing is accepted in reset
   a_no_accept_in_reset :

@@ -12,9 +12,19 @@ interface bnc_rrt_look_if;
   logic drop_valid;
   sl_tag_t drop_tag;
 
-  modport agent(output look_valid, output look_tag, output look_addr, output drop_valid,
-                output drop_tag);
+  modport agent(
+      output look_valid,
+      output look_tag,
+      output look_addr,
+      output drop_valid,
+      output drop_tag
+  );
 
-  modport tracker(input look_valid, input look_tag, input look_addr, input drop_valid,
-                  input drop_tag);
+  modport tracker(
+      input look_valid,
+      input look_tag,
+      input look_addr,
+      input drop_valid,
+      input drop_tag
+  );
 endinterface

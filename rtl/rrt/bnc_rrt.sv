@@ -86,6 +86,7 @@ module bnc_rrt
   logic         [  Entries-1:0] wb_cmp_q;
   logic         [  Entries-1:0] lent_q;
   logic         [  Entries-1:0] updated_q;
+  logic         [  Entries-1:0] rc_data_q;
   logic         [    AGE_W-1:0] age_q              [Entries];
   logic         [  Entries-1:0] timed_out_q;
 
@@ -284,38 +285,50 @@ module bnc_rrt
 
   assign rld_room = rld.req_ready && ctx_in_ready;
 
+  logic                        rr_valid_q;
+  rld_ctx_e                    rr_kind_q;
+  idx_t                        rr_idx_q;
+  logic                        rr_hit_q;
+  logic                        rr_unknown_q;
+  logic                        rr_marked_q;
+  logic                        rr_victim_q;
+  line_addr_t                  rr_victim_line_q;
+  node_t                       rr_victim_home_q;
+  logic                        rr_full_q;
+  logic       [   Entries-1:0] rr_vec;
+
   // ---------------------------------------------------------------------
   // Early lookups
   // ---------------------------------------------------------------------
 
   // An early lookup has the directory port first, so that its answer is back
   // by the time the request could be sent
-  logic                    look_issue;
-  line_addr_t              look_issue_line;
-  logic       [LOOK_W-1:0] look_issue_slot;
-  logic                    rld_free;
-  logic                    look_rr;
-  logic       [LOOK_W-1:0] look_rr_slot;
-  logic                    stale_valid;
-  logic                    look_open;
-  logic                    look_find;
-  logic                    look_done;
-  logic                    look_ok;
-  logic                    look_hit;
-  logic                    look_installed;
-  logic [LOOK_SLOTS-1:0]   look_bound;
-  idx_t                    look_entry        [LOOK_SLOTS];
-  logic                    clean_valid;
-  dir_op_e                 clean_op;
-  line_addr_t              clean_line;
-  logic                    clean_take;
-  item_t                   res_item_q;
-  logic                    res_valid_q;
-  logic                    res_new;
-  logic                    res_link;
-  logic                    res_rld_op;
-  logic                    bubble_rld_op;
-  idx_t                    res_new_idx;
+  logic                        look_issue;
+  line_addr_t                  look_issue_line;
+  logic       [    LOOK_W-1:0] look_issue_slot;
+  logic                        rld_free;
+  logic                        look_rr;
+  logic       [    LOOK_W-1:0] look_rr_slot;
+  logic                        stale_valid;
+  logic                        look_open;
+  logic                        look_find;
+  logic                        look_done;
+  logic                        look_ok;
+  logic                        look_hit;
+  logic                        look_installed;
+  logic       [LOOK_SLOTS-1:0] look_bound;
+  idx_t                        look_entry       [LOOK_SLOTS];
+  logic                        clean_valid;
+  dir_op_e                     clean_op;
+  line_addr_t                  clean_line;
+  logic                        clean_take;
+  item_t                       res_item_q;
+  logic                        res_valid_q;
+  logic                        res_new;
+  logic                        res_link;
+  logic                        res_rld_op;
+  logic                        bubble_rld_op;
+  idx_t                        res_new_idx;
 
   assign rld_free = rld_room && !look_issue;
   assign look_rr = rr_valid_q && (rr_kind_q == CTX_LOOK);
@@ -365,18 +378,6 @@ module bnc_rrt
   );
 
   // Register the response with its context
-  logic                     rr_valid_q;
-  rld_ctx_e                 rr_kind_q;
-  idx_t                     rr_idx_q;
-  logic                     rr_hit_q;
-  logic                     rr_unknown_q;
-  logic                     rr_marked_q;
-  logic                     rr_victim_q;
-  line_addr_t               rr_victim_line_q;
-  node_t                    rr_victim_home_q;
-  logic                     rr_full_q;
-  logic       [Entries-1:0] rr_vec;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rr_valid_q <= 1'b0;
@@ -1035,16 +1036,16 @@ module bnc_rrt
   );
 
   // Send a request whose early lookup answers now, straight from the answer
-  logic                 look_rsp;
-  logic    [LOOK_W-1:0] look_rsp_slot;
-  rld_ctx_e             ctx_out_kind;
+  logic                  look_rsp;
+  logic     [LOOK_W-1:0] look_rsp_slot;
+  rld_ctx_e              ctx_out_kind;
   // A lookup's context holds its slot in the low bits of the index
   /* verilator lint_off UNUSEDSIGNAL */
-  idx_t                 ctx_out_idx;
+  idx_t                  ctx_out_idx;
   /* verilator lint_on UNUSEDSIGNAL */
-  idx_t                 fast_idx;
-  logic                 fast_hit;
-  logic                 rsp_fast;
+  idx_t                  fast_idx;
+  logic                  fast_hit;
+  logic                  rsp_fast;
 
   assign {ctx_out_kind, ctx_out_idx} = ctx_out_data;
   assign look_rsp = rld.rsp_valid && ctx_out_valid && (ctx_out_kind == CTX_LOOK);
@@ -1071,9 +1072,9 @@ module bnc_rrt
     if (res_fast) begin
       send_pkt.hdr.opcode  = (res_item_q.opcode == SL_RD_SHARED) ? F_RD_SHARED :
           ((res_item_q.opcode == SL_UPGRADE) && look_hit) ? F_UPGRADE : F_RD_OWN;
-      send_pkt.hdr.dst     = res_item_q.home;
+      send_pkt.hdr.dst = res_item_q.home;
       send_pkt.hdr.req_txn = txn_t'(res_new_idx);
-      send_pkt.hdr.addr    = pa_of(res_item_q.line);
+      send_pkt.hdr.addr = pa_of(res_item_q.line);
     end else if (rsp_fast) begin
       send_pkt.hdr.opcode  = request_opcode(op_q[fast_idx], fast_hit, inv_q[fast_idx]);
       send_pkt.hdr.dst     = home_q[fast_idx];
@@ -1233,24 +1234,47 @@ module bnc_rrt
   // Entries
   // ---------------------------------------------------------------------
 
-  entry_open_t open_data;
-  entry_rsp_t  rsp_data;
+  entry_open_t               open_data;
+  entry_rsp_t                rsp_data;
+
+  // A writeback that finds a recall of its line is completed at once and
+  // follows the recall, because the recall's snoop may already be past the
+  // socket's writeback
+  logic                      follow_recall;
+  logic                      recall_answered;
+  logic        [Entries-1:0] follow_vec;
+
+  assign follow_recall   = res_new && res_is_wb && res_link && (kind_q[tail_idx] == KIND_RECALL);
+  assign recall_answered = rc_rsp_vec[tail_idx] && (state_q[tail_idx] == ST_RC_RSP);
+
+  // Pass a recall's answer to the writeback that follows it
+  always_comb begin
+    follow_vec = '0;
+    for (int e = 0; e < Entries; e++) begin
+      if (rc_rsp_vec[e] && (state_q[e] == ST_RC_RSP) && has_next_q[e]) begin
+        follow_vec[next_q[e]] = 1'b1;
+      end
+    end
+  end
 
   // Build the contents of a new entry
   always_comb begin
-    open_data             = '0;
-    open_data.line        = res_item_q.line;
-    open_data.home        = res_item_q.home;
-    open_data.tag         = res_item_q.tag;
-    open_data.buffer      = res_item_q.buffer;
-    open_data.has_prev    = res_link;
-    open_data.token       = token_take_res;
+    open_data = '0;
+    open_data.line = res_item_q.line;
+    open_data.home = res_item_q.home;
+    open_data.tag = res_item_q.tag;
+    open_data.buffer = res_item_q.buffer;
+    open_data.has_prev = res_link;
+    open_data.token = token_take_res;
     open_data.rld_pending = (res_rld_op && ((res_rld_kind == DIR_ALLOCATE) || res_is_wb)) ||
         (look_open && look_find && !look_done);
-    open_data.way_ok      = look_open && look_find && look_done && look_ok;
-    open_data.rld_hit     = look_open && look_find && look_done && look_hit;
-    open_data.installed   = look_open && look_find && look_done && look_installed;
-    open_data.buf_held    = res_new && res_is_wb;
+    open_data.way_ok = look_open && look_find && look_done && look_ok;
+    open_data.rld_hit = look_open && look_find && look_done && look_hit;
+    open_data.installed = look_open && look_find && look_done && look_installed;
+    open_data.buf_held = res_new && res_is_wb;
+    open_data.follow = follow_recall;
+    open_data.wb_cmp = follow_recall;
+    open_data.follow_data = recall_answered ? recall.rsp_has_data : rc_data_q[tail_idx];
     if (res_victim_new) begin
       open_data.kind  = KIND_RECALL;
       open_data.state = ST_RC_RESERVE;
@@ -1336,6 +1360,8 @@ module bnc_rrt
         .rc_snooped       (rc_snoop_vec[e]),
         .rc_rsp           (rc_rsp_vec[e]),
         .rc_rsp_data      (recall.rsp_has_data),
+        .follow_set       (follow_vec[e]),
+        .follow_set_data  (recall.rsp_has_data),
         .buf_freed        (free_vec[e]),
         .released         (release_fire && release_onehot[e]),
         .age_tick         (age_tick),
@@ -1376,6 +1402,7 @@ module bnc_rrt
         .updated_q        (updated_q[e]),
         .age_q            (age_q[e]),
         .timed_out_q      (timed_out_q[e]),
+        .rc_data_q        (rc_data_q[e]),
         .cmp_last         (cmp_last[e])
     );
   end

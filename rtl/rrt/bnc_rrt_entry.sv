@@ -52,6 +52,8 @@ module bnc_rrt_entry
     input  logic                         rc_snooped,
     input  logic                         rc_rsp,
     input  logic                         rc_rsp_data,
+    input  logic                         follow_set,
+    input  logic                         follow_set_data,
     input  logic                         buf_freed,
     input  logic                         released,
     input  logic                         age_tick,
@@ -93,6 +95,7 @@ module bnc_rrt_entry
     output logic                         updated_q,
     output logic         [    AGE_W-1:0] age_q,
     output logic                         timed_out_q,
+    output logic                         rc_data_q,
     output logic                         cmp_last
 );
 
@@ -100,6 +103,8 @@ module bnc_rrt_entry
   ack_cnt_t acks_need_q;
   ack_cnt_t acks_rcv_q;
   logic     victimized_q;
+  logic     follow_q;
+  logic     follow_data_q;
 
   assign cmp_last = own_done_q ? (wl_head_q == wl_tail_q) : !wl_any_q;
 
@@ -129,6 +134,9 @@ module bnc_rrt_entry
       park_q        <= 1'b0;
       served_q      <= 1'b0;
       victimized_q  <= 1'b0;
+      follow_q      <= 1'b0;
+      follow_data_q <= 1'b0;
+      rc_data_q     <= 1'b0;
       wb_cmp_q      <= 1'b0;
       lent_q        <= 1'b0;
       updated_q     <= 1'b0;
@@ -166,6 +174,9 @@ module bnc_rrt_entry
       park_q        <= 1'b0;
       served_q      <= 1'b0;
       victimized_q  <= 1'b0;
+      follow_q      <= open_data.follow;
+      follow_data_q <= open_data.follow_data;
+      rc_data_q     <= 1'b0;
       wb_cmp_q      <= open_data.wb_cmp;
       lent_q        <= 1'b0;
       updated_q     <= 1'b0;
@@ -228,7 +239,10 @@ module bnc_rrt_entry
       // Start once the predecessor has left
       if (promote) begin
         has_prev_q <= 1'b0;
-        if (state_q == ST_WAIT) begin
+        if ((state_q == ST_WAIT) && follow_q) begin
+          // Send the data home only if the recall ahead got none from its snoop
+          state_q <= follow_data_q ? ST_WB_END : ST_WB_PUTM;
+        end else if (state_q == ST_WAIT) begin
           rld_todo_q <= 1'b1;
           case (kind_q)
             KIND_WB: state_q <= ST_WB_CHECK;
@@ -350,7 +364,11 @@ module bnc_rrt_entry
         state_q <= ST_RC_RSP;
       end
       if (rc_rsp && (state_q == ST_RC_RSP)) begin
-        state_q <= rc_rsp_data ? ST_WB_PUTM : ST_WB_END;
+        state_q   <= rc_rsp_data ? ST_WB_PUTM : ST_WB_END;
+        rc_data_q <= rc_rsp_data;
+      end
+      if (follow_set) begin
+        follow_data_q  <= follow_set_data;
       end
 
       // Buffer returned to the pool

@@ -6,44 +6,44 @@ module bnc_rrt_look
 #(
     parameter int unsigned IDX_W = 8
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-           bnc_rrt_look_if.tracker              look,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+           bnc_rrt_look_if.tracker                  look,
     // Directory port
-    input  logic                                port_free,
-    input  logic                                token_free,
-    output logic                                issue,
-    output line_addr_t                          issue_line,
-    output logic                   [LOOK_W-1:0] issue_slot,
+    input  logic                                    port_free,
+    input  logic                                    token_free,
+    output logic                                    issue,
+    output line_addr_t                              issue_line,
+    output logic                   [    LOOK_W-1:0] issue_slot,
     // Registered directory result of a lookup
-    input  logic                                rr_valid,
-    input  logic                   [LOOK_W-1:0] rr_slot,
-    input  logic                                rr_hit,
-    input  logic                                rr_unknown,
-    input  logic                                rr_marked,
-    input  logic                                rr_full,
+    input  logic                                    rr_valid,
+    input  logic                   [    LOOK_W-1:0] rr_slot,
+    input  logic                                    rr_hit,
+    input  logic                                    rr_unknown,
+    input  logic                                    rr_marked,
+    input  logic                                    rr_full,
     // Line changed by a later directory operation of the tracker
-    input  logic                                stale_valid,
-    input  line_addr_t                          stale_line,
+    input  logic                                    stale_valid,
+    input  line_addr_t                              stale_line,
     // Resolve stage
-    input  logic                                res_req,
-    input  line_addr_t                          res_line,
-    input  sl_tag_t                             res_tag,
-    input  logic                                res_open,
-    input  logic                   [ IDX_W-1:0] res_idx,
-    output logic                                find_valid,
-    output logic                                find_done,
-    output logic                                find_ok,
-    output logic                                find_hit,
-    output logic                                find_installed,
+    input  logic                                    res_req,
+    input  line_addr_t                              res_line,
+    input  sl_tag_t                                 res_tag,
+    input  logic                                    res_open,
+    input  logic                   [     IDX_W-1:0] res_idx,
+    output logic                                    find_valid,
+    output logic                                    find_done,
+    output logic                                    find_ok,
+    output logic                                    find_hit,
+    output logic                                    find_installed,
     // Entry waiting on each lookup
     output logic                   [LOOK_SLOTS-1:0] bound_q,
-    output logic                   [ IDX_W-1:0] entry_q        [LOOK_SLOTS],
+    output logic                   [     IDX_W-1:0] entry_q       [LOOK_SLOTS],
     // Way of a refused request given back
-    output logic                                clean_valid,
-    output dir_op_e                             clean_op,
-    output line_addr_t                          clean_line,
-    input  logic                                clean_take
+    output logic                                    clean_valid,
+    output dir_op_e                                 clean_op,
+    output line_addr_t                              clean_line,
+    input  logic                                    clean_take
 );
 
   logic       [LOOK_SLOTS-1:0] valid_q;
@@ -54,8 +54,8 @@ module bnc_rrt_look
   logic       [LOOK_SLOTS-1:0] ok_q;
   logic       [LOOK_SLOTS-1:0] hit_q;
   logic       [LOOK_SLOTS-1:0] installed_q;
-  line_addr_t                  line_q      [LOOK_SLOTS];
-  sl_tag_t                     tag_q       [LOOK_SLOTS];
+  line_addr_t                  line_q        [LOOK_SLOTS];
+  sl_tag_t                     tag_q         [LOOK_SLOTS];
 
   // Results of this cycle's response folded in
   logic       [LOOK_SLOTS-1:0] rr_here;

@@ -106,6 +106,8 @@ package bnc_rrt_pkg;
     logic         installed;
     logic         buf_held;
     logic         wb_cmp;
+    logic         follow;
+    logic         follow_data;
   } entry_open_t;
 
   // Fabric response fields that reach an entry

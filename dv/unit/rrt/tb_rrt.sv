@@ -609,7 +609,33 @@ module tb_rrt;
   assign rld.rsp_victim_state = rld_head.victim_state;
   assign rld.rsp_full = rld_head.full;
 
+  // Forward probe fired in the cycle the directory hands back a victim of the
+  // line, decided here before the response leaves the queue
+  int victim_probe_line = -1;
+  bit victim_probe_fired = 0;
+  logic victim_probe_sel = 1'b0;
+  fab_hdr_t victim_hdr_q;
+
   always @(posedge clk) begin
+    if (victim_probe_sel && probe.probe_valid && probe.probe_ready) victim_probe_sel <= 1'b0;
+    if (rst_n && (victim_probe_line >= 0) && rld_rsp_valid && rld_head.victim_valid &&
+        (rld_head.victim_line == line_n(victim_probe_line))) begin
+      fab_hdr_t h;
+      h = '0;
+      h.opcode = F_FWD_RD_OWN;
+      h.dst = SELF;
+      h.src = HOME;
+      h.req_node = OTHER;
+      h.req_txn = 8'd43;
+      h.home_txn = 8'd10;
+      h.addr = pa_of(line_n(victim_probe_line));
+      victim_hdr_q <= h;
+      victim_probe_sel <= 1'b1;
+      probe_valid_q <= 1'b1;
+      probe_answered <= 1'b0;
+      victim_probe_line = -1;
+      victim_probe_fired = 1;
+    end
     if (rld_rsp_valid) void'(rld_rsp_q.pop_front());
   end
 
@@ -819,7 +845,7 @@ module tb_rrt;
   line_addr_t served_line_q;
 
   assign probe.probe_valid = probe_valid_q;
-  assign probe.probe_hdr = probe_hdr_q;
+  assign probe.probe_hdr = victim_probe_sel ? victim_hdr_q : probe_hdr_q;
   assign probe.release_ready = rst_n;
   assign probe.served_valid = served_valid_q;
   assign probe.served_line = served_line_q;
@@ -887,7 +913,13 @@ module tb_rrt;
   recall_item_t recall_head;
   logic recall_has_data_q;
 
-  assign recall.req_ready = rst_n && ($urandom_range(3) != 0);
+  // Draw the recall ready once a cycle, so that it holds still within the cycle
+  bit recall_hold = 0;
+  logic recall_ready_q = 1'b0;
+
+  always @(posedge clk) recall_ready_q <= !recall_hold && ($urandom_range(3) != 0);
+
+  assign recall.req_ready = rst_n && recall_ready_q;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1095,6 +1127,7 @@ module tb_rrt;
     inject_errors = 0;
     cmp_hold = 0;
     rld_stall = 0;
+    recall_hold = 0;
   endfunction
 
   // The pool hands out a fresh recall buffer ID after every allocation

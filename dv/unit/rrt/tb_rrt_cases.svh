@@ -404,6 +404,120 @@ task automatic case_busy_set();
   if (!rld_holds(lines[4])) fail("waiting read's line not in the directory");
 endtask
 
+task automatic case_wb_behind_recall();
+  sl_tag_t rd_tag;
+  sl_tag_t wb_tag;
+  cmp_rec_t c;
+  pkt_t p;
+  pkt_t put;
+  $display("case wb-behind-recall: a WbMtoI that finds a recall of its line completes at once");
+  establish(0, SL_RD_OWN);
+  establish(4, SL_RD_SHARED);
+  establish(8, SL_RD_SHARED);
+  establish(12, SL_RD_SHARED);
+  wait_cycles(40);
+  auto_home = 0;
+
+  // Hold the recall's snoop so that the writeback meets the recall entry
+  recall_hold = 1;
+  rd_tag = new_tag();
+  sock_issue(SL_RD_SHARED, 16, rd_tag);
+  wait_pkt(F_RD_SHARED, 16, p);
+  wait_cycles(10);
+  if (!recall_expected[0]) fail("the read did not recall line 0");
+  wb_tag = new_tag();
+  sock_issue(SL_WB_MTOI, 0, wb_tag);
+  wait_cmp(wb_tag, c, 64);
+  if (pkt_seen(0)) fail("PutM sent before the recall's snoop was answered");
+
+  // The snoop now finds no writeback, so the writeback's data goes home
+  recall_hold = 0;
+  wait_pkt(F_PUTM, 0, put);
+  if (buffer_version[put.buffer] != sock_version[0]) fail("PutM carries other data");
+  respond(F_WB_ACK, put);
+  respond(F_DATA_S, p);
+  wait_cmp(rd_tag, c);
+  wait_cycles(60);
+  if (pkt_seen(0)) fail("a second packet sent for the written-back line");
+endtask
+
+task automatic case_evict_alone();
+  sl_tag_t  tag;
+  cmp_rec_t c;
+  $display("case evict-alone: an Evict with no entry ahead of it completes");
+  establish(17, SL_RD_SHARED);
+  wait_cycles(40);
+  tag = new_tag();
+  sock_issue(SL_EVICT, 17, tag);
+  wait_cmp(tag, c, 64);
+  if (c.state != MESI_I) fail("Evict not completed with state I");
+  wait_cycles(20);
+  if (rld_holds(17)) fail("evicted line still in the directory");
+endtask
+
+task automatic case_lend_other();
+  sl_tag_t first;
+  sl_tag_t second;
+  cmp_rec_t c;
+  pkt_t put_first;
+  pkt_t put_second;
+  logic [2:0] result;
+  lb_id_t buffer;
+  $display("case lend-other: a forward served from one writeback leaves another's buffer alone");
+  establish(18, SL_RD_OWN);
+  establish(19, SL_RD_OWN);
+  auto_home = 0;
+  first = new_tag();
+  sock_issue(SL_WB_MTOI, 18, first);
+  wait_pkt(F_PUTM, 18, put_first);
+  wait_cmp(first, c);
+  second = new_tag();
+  sock_issue(SL_WB_MTOI, 19, second);
+  wait_pkt(F_PUTM, 19, put_second);
+  wait_cmp(second, c);
+  respond(F_WB_ACK, put_first, 0, 1);
+  wait_cycles(10);
+  send_probe(F_FWD_RD_OWN, 18, result, buffer);
+  expect_result(result, PROBE_WRITEBACK, "forward to a stale writeback");
+  mem_version[18] = next_version++;
+  min_version[18] = mem_version[18];
+  pulse_served(18);
+  putm_open[18] = 1'b0;
+  respond(F_WB_ACK, put_second);
+  wait_cycles(40);
+  if (buffer_used[put_first.buffer]) fail("served writeback buffer not freed");
+  if (buffer_used[put_second.buffer]) fail("the other writeback's buffer not freed");
+endtask
+
+task automatic case_probe_victim();
+  sl_tag_t tag;
+  cmp_rec_t c;
+  pkt_t p;
+  pkt_t put;
+  $display("case probe-victim: a forward that meets its line's victim in flight is retried");
+  establish(0, SL_RD_OWN);
+  establish(4, SL_RD_SHARED);
+  establish(8, SL_RD_SHARED);
+  establish(12, SL_RD_SHARED);
+  wait_cycles(40);
+  auto_home = 0;
+  victim_probe_fired = 0;
+  victim_probe_line = 0;
+  tag = new_tag();
+  sock_issue(SL_RD_SHARED, 16, tag);
+  for (int waited = 0; !victim_probe_fired; waited++) begin
+    if (waited > 400) fail("line 0 never became a victim");
+    @(posedge clk);
+  end
+  do @(posedge clk); while (!probe_answered);
+  expect_result(probe_result_q, PROBE_RETRY, "forward meeting its victim");
+  wait_pkt(F_RD_SHARED, 16, p);
+  wait_pkt(F_PUTM, 0, put);
+  respond(F_WB_ACK, put);
+  respond(F_DATA_S, p);
+  wait_cmp(tag, c);
+endtask
+
 // The forward's new owner has the data and writes it
 function automatic void forward_served(input int line, input int version);
   if (version != last_write[line]) begin
@@ -611,6 +725,16 @@ initial begin
     check_drained();
     reset_all();
     case_busy_set();
+    check_drained();
+    reset_all();
+    case_wb_behind_recall();
+    check_drained();
+    reset_all();
+    case_evict_alone();
+    case_lend_other();
+    check_drained();
+    reset_all();
+    case_probe_victim();
     check_drained();
     reset_all();
     case_crossing();
