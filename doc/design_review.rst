@@ -78,7 +78,8 @@ First review
      - A snoop waits behind an active entry only while that entry waits on
        the fabric alone. Before its own socket request the entry serves the
        snoop with the data it holds and drops its write.
-     - ``top_race_gone_read`` (written)
+     - ``top_race_gone_read`` (written), ``ht_random_snoop_1`` to
+       ``ht_random_snoop_3``
    * - R7
      - With the replay buffer full a data flit fails its CRC, and the one
        nak rides an idle flit that is also corrupted, so no replay happens.

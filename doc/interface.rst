@@ -1522,8 +1522,12 @@ Where requests meet
        gets DataM.
    * - A socket snoop at the home while the line's active entry waits on the
        fabric
-     - Waits. The entry serves it before any socket request of its own for
-       the line and drops its own write.
+     - Waits. The entry hands it the line before any socket write of its
+       own for the line and drops that write.
+   * - A socket snoop at the home while the line's writeback to the socket
+       is outstanding
+     - Answered after the writeback's completion, from the state the
+       writeback left and without data.
    * - Fabric requests of several nodes for one local line
      - Served one at a time in the order the home's tracker takes them. The
        order between nodes is free.

@@ -81,11 +81,21 @@ Socket snoops at the home
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A snoop from the socket (a local core wants a line that other nodes hold)
-takes a reserved HT entry. It is served at once unless the line's active
-entry, or its eviction entry, waits on the fabric alone (for owner data or
-for InvAcks). A waiting snoop is served when that entry is done or is about
-to write the socket. In the latter case the snoop takes the entry's data and
-the socket write is dropped.
+takes a reserved HT entry and waits directly behind the line's active entry,
+ahead of any request linked there. While that entry waits for the socket to
+complete its own RdShared or RdOwn, the snoop is served at once, beside the
+entry, from the state the entry was decided on. A snoop behind an entry that
+waits on the fabric alone (for owner data or for InvAcks) waits. When such an
+entry is about to write the line to the socket, it drops the write and hands
+its data to the snoop, which is then served with it.
+
+A snoop that meets a socket write already sent waits for the write's
+completion. The socket completes the write while its own snoop is open (link
+rule 3), so this wait always ends, and the snoop is then answered from the
+state the write left, without data. The tracker issues no socket write while
+a socket snoop waits at its input or is being matched against its entries,
+so a write is never sent after the snoop of its line has reached the
+tracker.
 
 .. list-table:: Serving a socket snoop
    :header-rows: 1
@@ -106,14 +116,17 @@ the socket write is dropped.
        FRESH{O}.
      - FwdRdOwn to O naming the home. On the line, RspI with data and
        HOME.
-   * - An entry holds data for a socket write, pending or already sent
+   * - An entry holds data for a socket write that it has not sent
      - The answer carries that data. FRESH stays FRESH with RspS, HOME
        answers RspI.
      - The answer carries that data, after the FRESH sharers are
        invalidated. HOME.
 
-The active entry then continues from the state the snoop left. An Upgrade
-whose requester was invalidated by the snoop therefore gets DataM.
+An active entry beside which a snoop was served continues from the state
+the snoop left. After a SnpInv that invalidated the sharers, a RdShared
+leaves FRESH with the requester alone, and a RdOwn or Upgrade sends no Invs
+and gets DataM with an ack count of zero, because the requester's own copy
+was invalidated too.
 
 Requester side
 --------------

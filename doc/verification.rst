@@ -162,13 +162,20 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        RdOwn with sharers, Upgrade with GrantM or DataM (pair-vector
        invalidations skipping the home and nodes at or above the node
        count), PutM from the owner and a stale PutM, requests linked behind
-       each other, socket snoops, refused addresses, evictions from a full
-       set and an unknown lookup after an uncorrectable error.
+       each other, socket snoops, refused addresses with the detail word of
+       their decode log, evictions from a full set, an unknown lookup after
+       an uncorrectable error, and the local-versus-remote race: a SnpInv
+       from the socket and a remote RdOwn reaching the home in the same
+       cycle, in both orders, for a line in HOME, FRESH and GONE, and an
+       Upgrade from a listed sharer raced by a SnpInv. The socket holds the
+       home's own read while its snoop is open.
      - written
    * - ``ht_random_1`` to ``ht_random_3``, ``ht_random_snoop_1``
      - Random requests from every node on three seeds, with twenty lines
        in one set so that the directory evicts. The last test adds socket
-       snoops.
+       snoops, with a socket that holds the home's reads while its own
+       snoop of the line is open and checks that no write is sent while a
+       snoop of its line is unanswered.
      - written
    * - ``ht_reset``
      - Reset in mid-traffic and a request in the first cycle after reset.

@@ -14,6 +14,7 @@ module bnc_ht_chk
     input logic       [ENTRIES-1:0] linked,
     input logic       [ENTRIES-1:0] tail,
     input logic       [ENTRIES-1:0] next_valid,
+    input logic       [ENTRIES-1:0] side,
     input logic       [ IndexW-1:0] next            [ENTRIES],
     input ht_phase_e                phase           [ENTRIES],
     input line_addr_t [ENTRIES-1:0] lines,
@@ -95,7 +96,8 @@ module bnc_ht_chk
         end
       end
     end
-    bad_linked = |(valid & linked & ~pointed);
+    // A snoop served beside its line's active entry has left the chain
+    bad_linked = |(valid & linked & ~side & ~pointed);
   end
 
   one_active_per_line_a :
@@ -148,7 +150,7 @@ module bnc_ht_chk
     retire_without_way = 1'b0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       if (valid[entry] && phase[entry] == HP_RETIRE && !next_valid[entry] && !has_way[entry] &&
-          state[entry].kind != EXD_INVALID) begin
+          !side[entry] && state[entry].kind != EXD_INVALID) begin
         retire_without_way = 1'b1;
       end
     end
@@ -275,6 +277,7 @@ bind bnc_ht bnc_ht_chk #(
     .linked          (linked_q),
     .tail            (tail_q),
     .next_valid      (next_valid_q),
+    .side            (side_q),
     .next            (next_q),
     .phase           (phase_q),
     .lines           (lines),

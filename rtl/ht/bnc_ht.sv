@@ -115,6 +115,13 @@ module bnc_ht
   mesi_e                        snp_state_q    [Entries];
   logic         [  Entries-1:0] free_pend_q;
 
+  // Socket snoop race
+  exd_state_t                   base_state_q   [Entries];
+  logic         [  Entries-1:0] snoop_behind_q;
+  logic         [  Entries-1:0] side_q;
+  index_t                       host_q         [Entries];
+  logic         [  Entries-1:0] pass_data_q;
+
   // Line of every entry, and the registered CAM match
   logic         [  Entries-1:0] match;
   line_addr_t   [  Entries-1:0] lines;
@@ -323,6 +330,9 @@ module bnc_ht
   // New line from the fabric or from a socket snoop
   logic       cam_lock_q;
   logic       cam_lock_snoop_q;
+  logic       write_offer_q;
+  logic       write_block;
+  logic       res_snoop_q;
   logic       snp_candidate;
   logic       req_candidate;
   logic       req_needs_alloc;
@@ -339,7 +349,8 @@ module bnc_ht
 
   assign req_pkt = fab_req.pkt;
   assign req_needs_alloc = req_pkt.hdr.opcode != F_PUTM;
-  assign snp_candidate = live && sock_snp.req_valid && snp_free_valid_q && !victim_valid;
+  assign snp_candidate = live && sock_snp.req_valid && snp_free_valid_q && !victim_valid &&
+                         !write_offer_q;
   assign req_candidate = live && fab_req.valid && req_free_valid_q && !victim_valid &&
                          (!req_needs_alloc || credit_ok);
 
@@ -367,10 +378,15 @@ module bnc_ht
     end
   end
 
-  // Reads allocate at once, placing the state they give a HOME line
+  // Reads allocate at once, placing the state they give a HOME line. A
+  // snoop's mark carries a fixed state, because the fabric request beside
+  // it can change while the snoop's offer waits.
   always_comb begin
     cam_op    = DIR_MARK;
-    cam_state = ht_fresh_state(req_pkt.hdr.req_node);
+    cam_state = ht_home_state();
+    if (!cam_snoop) begin
+      cam_state = ht_fresh_state(req_pkt.hdr.req_node);
+    end
     if (!cam_snoop && req_needs_alloc) begin
       cam_op = DIR_ALLOCATE;
       if (cam_kind != HK_RD_SHARED) begin
@@ -456,7 +472,6 @@ module bnc_ht
   logic   [Entries-1:0] res_active_vec;
   logic                 res_active_found;
   index_t               res_active_index;
-  logic                 res_snoop;
   logic                 res_insert;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -469,10 +484,12 @@ module bnc_ht
     if (!rst_n) begin
       res_valid_q  <= 1'b0;
       res_victim_q <= 1'b0;
+      res_snoop_q  <= 1'b0;
       res_index_q  <= '0;
     end else begin
       res_valid_q  <= cam_take || victim_take;
       res_victim_q <= !cam_take;
+      res_snoop_q  <= cam_take && cam_snoop;
       res_index_q  <= cam_take ? cam_index : evict_index;
     end
   end
@@ -484,8 +501,7 @@ module bnc_ht
   // A socket snoop waits directly behind the line's active entry, ahead of
   // the requests linked there, because those may need the socket
   assign res_active_vec = match & valid_q & ~linked_q;
-  assign res_snoop      = kind_q[res_index_q] inside {HK_SNP_INV, HK_SNP_DATA};
-  assign res_insert     = res_valid_q && !res_victim_q && res_snoop && res_active_found;
+  assign res_insert     = res_snoop_q && res_active_found;
 
   bnc_ffs #(
       .N(Entries)
@@ -687,6 +703,10 @@ module bnc_ht
   logic [Entries-1:0] want_free;
   logic [Entries-1:0] work_done;
   logic [Entries-1:0] want_release;
+  logic [Entries-1:0] sock_write;
+  logic [Entries-1:0] sock_read;
+  logic [Entries-1:0] drop_write;
+  logic [Entries-1:0] want_side;
 
   always_comb begin
     for (int unsigned entry = 0; entry < Entries; entry++) begin
@@ -697,8 +717,15 @@ module bnc_ht
                             (run[entry] || (phase_q[entry] == HP_DIR && !(rsp_mine && rsp_index == index_t'(entry))));
       want_cancel[entry] = valid_q[entry] && cancel_pend_q[entry];
       want_buffer[entry] = run[entry] && !need_reserve_q[entry] && need_buffer_q[entry];
+      sock_write[entry] = sock_op_q[entry] inside {SL_WB_MTOI, SL_WB_MTOS};
+      sock_read[entry] = sock_op_q[entry] inside {SL_RD_SHARED, SL_RD_OWN};
       want_sock[entry] = run[entry] && sock_pend_q[entry] && !need_reserve_q[entry] &&
-                         !need_buffer_q[entry];
+                         !need_buffer_q[entry] &&
+                         !(sock_write[entry] && (write_block || snoop_behind_q[entry]));
+      drop_write[entry] = run[entry] && sock_pend_q[entry] && sock_write[entry] &&
+                          snoop_behind_q[entry];
+      want_side[entry] = run[entry] && snoop_behind_q[entry] && sock_read[entry] &&
+                         (sock_pend_q[entry] || sock_wait_q[entry]);
       want_rsp[entry] = run[entry] && rsp_pend_q[entry] && (rsp_early_q[entry] || socket_done[entry]);
       want_fwd[entry] = run[entry] && !need_reserve_q[entry] &&
                         (fwd_pend_q[entry] || (|inv_mask_q[entry] && socket_done[entry]));
@@ -709,7 +736,8 @@ module bnc_ht
                          !snp_pend_q[entry];
       work_done[entry] = run[entry] && socket_done[entry] && !rsp_pend_q[entry] && !fwd_pend_q[entry] &&
                          inv_mask_q[entry] == '0 && acks_wait_q[entry] == '0 && !data_wait_q[entry] &&
-                         !snp_pend_q[entry] && !buf_held_q[entry] && !dir_wait_q[entry] &&
+                         !snp_pend_q[entry] && (!buf_held_q[entry] || pass_data_q[entry]) &&
+                         !dir_wait_q[entry] &&
                          !cancel_pend_q[entry] && !has_reserve_q[entry];
       want_release[entry] = valid_q[entry] && !res_block[entry] && (
           (phase_q[entry] == HP_RETIRE && !dir_wait_q[entry] && (next_valid_q[entry] || !has_way_q[entry])) ||
@@ -814,6 +842,52 @@ module bnc_ht
   );
 
   assign handover = release_valid && next_valid_q[release_index];
+
+  // Keep socket writes away from a socket snoop. A write that is already
+  // offered holds the snoop back, and no new write is offered while a snoop
+  // waits at the input or resolves, so no write is issued after a snoop of
+  // its line has reached the tracker.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_offer_q <= 1'b0;
+    end else begin
+      write_offer_q <= sock_valid && sock.req_has_data && !sock.req_ready;
+    end
+  end
+
+  assign write_block = !write_offer_q && (sock_snp.req_valid || res_snoop_q);
+
+  // Serve a waiting snoop beside an active entry that waits on the socket
+  logic side_found;
+  index_t side_host;
+  index_t side_snoop;
+  logic side_start;
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic [Entries-1:0] side_onehot;
+  // verilator lint_on UNUSEDSIGNAL
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_side (
+      .request(want_side),
+      .found  (side_found),
+      .onehot (side_onehot),
+      .index  (side_host)
+  );
+
+  // The chain is left alone while a new line resolves against it
+  assign side_start = side_found && !res_valid_q;
+  assign side_snoop = next_q[side_host];
+
+  // A side snoop's state change reaches its host entry
+  logic   side_apply;
+  index_t side_target;
+  logic   side_cleared;
+
+  assign side_target = host_q[decide_index];
+  assign side_apply = decide_valid && side_q[decide_index];
+  assign side_cleared = side_apply && plan.state.kind == EXD_INVALID && decide_state.kind != EXD_INVALID;
   assign handover_index = next_q[release_index];
   assign evict_release  = (release_valid && evict_range[release_index]) ||
                           (op_take && op_last && evict_range[op_index]);
@@ -911,6 +985,15 @@ module bnc_ht
         end
       end
 
+      // Take a waiting snoop out of the chain to serve it beside its host
+      if (side_start) begin
+        next_valid_q[side_host]  <= next_valid_q[side_snoop];
+        tail_q[side_host]        <= tail_q[side_snoop];
+        next_valid_q[side_snoop] <= 1'b0;
+        tail_q[side_snoop]       <= 1'b0;
+        phase_q[side_snoop]      <= HP_DECIDE;
+      end
+
       // Apply a decision
       if (decide_valid) begin
         phase_q[decide_index] <= plan.need_way ? HP_ALLOC : HP_RUN;
@@ -975,6 +1058,9 @@ module bnc_ht
       data_wait_q    <= '0;
       snp_pend_q     <= '0;
       free_pend_q    <= '0;
+      snoop_behind_q <= '0;
+      side_q         <= '0;
+      pass_data_q    <= '0;
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         inv_mask_q[entry]  <= '0;
         acks_wait_q[entry] <= '0;
@@ -1009,6 +1095,9 @@ module bnc_ht
         data_wait_q[cam_index]    <= 1'b0;
         snp_pend_q[cam_index]     <= 1'b0;
         free_pend_q[cam_index]    <= 1'b0;
+        snoop_behind_q[cam_index] <= 1'b0;
+        side_q[cam_index]         <= 1'b0;
+        pass_data_q[cam_index]    <= 1'b0;
       end
 
       // Victim
@@ -1039,6 +1128,9 @@ module bnc_ht
         data_wait_q[evict_index]    <= 1'b0;
         snp_pend_q[evict_index]     <= 1'b0;
         free_pend_q[evict_index]    <= 1'b0;
+        snoop_behind_q[evict_index] <= 1'b0;
+        side_q[evict_index]         <= 1'b0;
+        pass_data_q[evict_index]    <= 1'b0;
       end
 
       // Reserve a buffer for a new active read while its directory answer is
@@ -1056,7 +1148,7 @@ module bnc_ht
 
       // Directory answer: the way always, the state only for an active entry
       if (rsp_mine) begin
-        if (rsp_gain) begin
+        if (rsp_gain && !side_q[rsp_index]) begin
           has_way_q[rsp_index] <= 1'b1;
           way_q[rsp_index]     <= exd.rsp_way;
         end
@@ -1070,7 +1162,26 @@ module bnc_ht
         end
       end
 
+      // Mark the active entry that a snoop waits behind
+      if (res_insert) begin
+        snoop_behind_q[res_active_index] <= 1'b1;
+      end
+
+      // Start a snoop beside its host from the state the host was decided on
+      if (side_start) begin
+        snoop_behind_q[side_host] <= 1'b0;
+        side_q[side_snoop]        <= 1'b1;
+        state_q[side_snoop]       <= base_state_q[side_host];
+        state_known_q[side_snoop] <= 1'b1;
+        has_way_q[side_snoop]     <= 1'b0;
+        unknown_q[side_snoop]     <= 1'b0;
+        own_alloc_q[side_snoop]   <= 1'b0;
+      end
+
       // Apply a decision
+      if (decide_valid) begin
+        base_state_q[decide_index] <= decide_state;
+      end
       if (decide_valid && !plan.need_way) begin
         state_q[decide_index]        <= plan.state;
         state_known_q[decide_index]  <= 1'b1;
@@ -1098,6 +1209,33 @@ module bnc_ht
         snp_state_q[decide_index]    <= plan.snp_state;
         free_pend_q[decide_index]    <= plan.free_pend;
       end
+      // A snoop that invalidated the sharers leaves its host's request
+      // without Invs, and an Upgrade then gets DataM
+      if (side_apply) begin
+        base_state_q[side_target] <= plan.state;
+      end
+      if (side_cleared) begin
+        if (kind_q[side_target] == HK_RD_SHARED) begin
+          state_q[side_target] <= ht_fresh_state(req_node_q[side_target]);
+        end else begin
+          inv_mask_q[side_target] <= '0;
+          ack_cnt_q[side_target]  <= '0;
+          if (rsp_op_q[side_target] == F_GRANT_M) begin
+            rsp_op_q[side_target]   <= F_DATA_M;
+            rsp_data_q[side_target] <= 1'b1;
+          end
+        end
+      end
+
+      // Drop a socket write for the snoop behind, which takes the data
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        if (drop_write[entry]) begin
+          sock_pend_q[entry] <= 1'b0;
+          free_pend_q[entry] <= 1'b0;
+          pass_data_q[entry] <= 1'b1;
+        end
+      end
+
       if (bypass) begin
         state_known_q[rsp_index] <= 1'b1;
         unknown_q[rsp_index]     <= exd.rsp_unknown;
@@ -1192,6 +1330,10 @@ module bnc_ht
 
       // Hand the line to the next entry
       if (handover) begin
+        if (pass_data_q[release_index]) begin
+          buffer_q[handover_index]   <= buffer_q[release_index];
+          buf_held_q[handover_index] <= 1'b1;
+        end
         state_q[handover_index]       <= state_q[release_index];
         state_known_q[handover_index] <= 1'b1;
         unknown_q[handover_index]     <= unknown_q[release_index];
@@ -1206,6 +1348,10 @@ module bnc_ht
 
   // Chain pointers
   always_ff @(posedge clk) begin
+    if (side_start) begin
+      next_q[side_host]  <= next_q[side_snoop];
+      host_q[side_snoop] <= side_host;
+    end
     if (res_insert) begin
       next_q[res_index_q]      <= next_q[res_active_index];
       next_q[res_active_index] <= res_index_q;

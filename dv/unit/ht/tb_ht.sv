@@ -148,6 +148,15 @@ module tb_ht;
     int    evict;
     bit    started;
     string expect_q[$];
+    // Directory state a socket read was planned from, for a snoop served
+    // beside it
+    dir_model_c base;
+    // The job's socket write was dropped for a snoop, or the snoop answers
+    // with the job's data
+    bit    dropped;
+    bit    with_data;
+    // The socket has completed the job's read
+    bit    read_done;
   endclass
 
   bnc_random rng;
@@ -167,6 +176,13 @@ module tb_ht;
   int txn_next[32];
 
   msg_t flight[$];
+
+  // Decode errors the home must log, in acceptance order
+  typedef struct {
+    line_addr_t line;
+    bit [31:0]  detail;
+  } decode_t;
+  decode_t decode_q[$];
   pkt_t req_q[$];
   msg_t home_q[$];
 
@@ -228,6 +244,15 @@ module tb_ht;
   int stat_snoop_insert;
   int stat_alloc_retry;
   int stat_handover;
+  int stat_dropped;
+  int stat_beside;
+  int stat_evict_upgrade;
+
+  // A node that sends Upgrade for a line the directory evicts, when the
+  // victim is handed back or when its back-invalidation leaves the home
+  int upgrade_node;
+  bit upgrade_at_victim;
+  bit upgrade_at_inv;
   bit dead_set[EXD_SETS];
   int last_ack;
   int last_rsp_op;
@@ -359,11 +384,57 @@ module tb_ht;
     d.pairs = '0;
   endfunction
 
+  function automatic dir_model_c copy_dir(input dir_model_c d);
+    dir_model_c c;
+    c = new();
+    c.kind = d.kind;
+    c.pointers = d.pointers;
+    c.pairs = d.pairs;
+    c.owner = d.owner;
+    return c;
+  endfunction
+
   function automatic void set_gone(input dir_model_c d, input int owner);
     d.kind  = 3;
     d.owner = owner;
     d.pointers.delete();
     d.pairs = '0;
+  endfunction
+
+  // Expected work of a socket snoop served from state d
+  function automatic void plan_snoop(input job_c j, input dir_model_c d, input bit dead);
+    node_mask_t mask;
+    j.started = 1'b1;
+    if (dead) begin
+      j.expect_q.push_back($sformatf("ANS I %0d", j.with_data));
+      return;
+    end
+    case (d.kind)
+      0: j.expect_q.push_back($sformatf("ANS I %0d", j.with_data));
+      3: begin
+        if (j.op == int'(SL_SNP_DATA)) begin
+          j.expect_q.push_back($sformatf("FWDH %s %0d", op_name(F_FWD_RD_SHARED), d.owner));
+          j.expect_q.push_back("ANS S 1");
+          d.kind = 1;
+          d.pointers = '{d.owner};
+        end else begin
+          j.expect_q.push_back($sformatf("FWDH %s %0d", op_name(F_FWD_RD_OWN), d.owner));
+          j.expect_q.push_back("ANS I 1");
+          set_home(d);
+        end
+      end
+      default: begin
+        if (j.op == int'(SL_SNP_DATA)) begin
+          j.expect_q.push_back($sformatf("ANS S %0d", j.with_data));
+        end else begin
+          mask = targets(d, -1);
+          for (int node = 0; node < 32; node++)
+          if (mask[node]) j.expect_q.push_back($sformatf("INVH %0d", node));
+          j.expect_q.push_back($sformatf("ANS I %0d", j.with_data));
+          set_home(d);
+        end
+      end
+    endcase
   endfunction
 
   // Work out the messages a job must produce, and apply it to the model
@@ -389,37 +460,8 @@ module tb_ht;
       set_home(d);
       return;
     end
-    if (j.kind == 1 && dead_set[line%EXD_SETS]) begin
-      j.expect_q.push_back("ANS I 0");
-      return;
-    end
     if (j.kind == 1) begin
-      case (d.kind)
-        0: j.expect_q.push_back("ANS I 0");
-        3: begin
-          if (j.op == int'(SL_SNP_DATA)) begin
-            j.expect_q.push_back($sformatf("FWDH %s %0d", op_name(F_FWD_RD_SHARED), d.owner));
-            j.expect_q.push_back("ANS S 1");
-            d.kind = 1;
-            d.pointers = '{d.owner};
-          end else begin
-            j.expect_q.push_back($sformatf("FWDH %s %0d", op_name(F_FWD_RD_OWN), d.owner));
-            j.expect_q.push_back("ANS I 1");
-            set_home(d);
-          end
-        end
-        default: begin
-          if (j.op == int'(SL_SNP_DATA)) begin
-            j.expect_q.push_back("ANS S 0");
-          end else begin
-            mask = targets(d, -1);
-            for (int node = 0; node < 32; node++)
-            if (mask[node]) j.expect_q.push_back($sformatf("INVH %0d", node));
-            j.expect_q.push_back("ANS I 0");
-            set_home(d);
-          end
-        end
-      endcase
+      plan_snoop(j, d, dead_set[line%EXD_SETS]);
       return;
     end
 
@@ -429,6 +471,7 @@ module tb_ht;
       j.expect_q.push_back($sformatf("RSP %s %0d 0 0", op_name(F_ERR_RSP), j.node));
       return;
     end
+    if (j.op != int'(F_PUTM) && d.kind != 3) j.base = copy_dir(d);
     case (fab_op_e'(j.op))
       F_PUTM: begin
         if (d.kind == 3 && d.owner == j.node) begin
@@ -498,23 +541,53 @@ module tb_ht;
       if (!jobs.exists(line) || jobs[line].size() == 0)
         fail_now($sformatf("message for an idle line %0h: %s", line, text));
 
-      // A snoop is served right after the line's active entry, ahead of
-      // requests that have not started
+      // A snoop is served right after the line's active job, ahead of
+      // requests that have not started. It takes the data of a socket write
+      // that the active job has not sent, and it is served beside a job that
+      // waits for its socket read.
       if (kind == 1) begin
-        int position;
+        int   position;
+        int   front;
+        job_c host;
         position = -1;
         foreach (jobs[line][i]) if (jobs[line][i].kind == 1 && position < 0) position = i;
-        if (position > 0) begin
+        if (position < 0) fail_now($sformatf("snoop answer for line %0h without a snoop", line));
+        j = jobs[line][position];
+        if (!j.started) begin
+          front = 0;
+          host  = null;
           for (int i = 0; i < position; i++) begin
-            if (jobs[line][i].started)
-              fail_now($sformatf("snoop of line %0h served beside a job in progress", line));
+            job_c other;
+            other = jobs[line][i];
+            if (other.started) begin
+              front = i + 1;
+              if (other.dropped) begin
+              end else if (take_write(other)) begin
+                other.dropped = 1'b1;
+                j.with_data   = 1'b1;
+                stat_dropped++;
+              end else if (other.base != null && !other.read_done && awaits_response(other)) begin
+                host = other;
+              end else begin
+                fail_now($sformatf("snoop of line %0h served beside a job in progress", line));
+              end
+            end
           end
-          j = jobs[line][position];
           jobs[line].delete(position);
-          jobs[line].push_front(j);
+          jobs[line].insert(front, j);
+          if (host != null) serve_beside(j, host, line);
+          else plan_job(j, line);
+          for (int i = front - 1; i >= 0; i--) begin
+            if (jobs[line][i].expect_q.size() == 0) begin
+              if (jobs[line][i].kind == 2) evict_jobs.delete(jobs[line][i].evict);
+              jobs[line].delete(i);
+              stat_done++;
+            end
+          end
         end
+      end else begin
+        j = jobs[line][0];
       end
-      j = jobs[line][0];
       if (j.kind != kind)
         fail_now($sformatf("message %s for line %0h does not fit the job in service", text, line));
       if (kind == 0 && (j.node != node || j.txn != txn)) begin
@@ -541,11 +614,64 @@ module tb_ht;
     end
     j.expect_q.delete(found);
     if (j.expect_q.size() == 0) begin
-      void'(jobs[line].pop_front());
+      foreach (jobs[line][i]) begin
+        if (jobs[line][i] == j) begin
+          jobs[line].delete(i);
+          break;
+        end
+      end
       if (j.kind == 2) evict_jobs.delete(j.evict);
       stat_done++;
     end
   endtask
+
+  // Remove a socket write that a job has not sent yet
+  function automatic bit take_write(input job_c j);
+    foreach (j.expect_q[i]) begin
+      if (j.expect_q[i] == $sformatf(
+              "SOCK %s", sl_name(SL_WB_MTOS)
+          ) || j.expect_q[i] == $sformatf(
+              "SOCK %s", sl_name(SL_WB_MTOI)
+          )) begin
+        j.expect_q.delete(i);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit awaits_response(input job_c j);
+    foreach (j.expect_q[i]) if (j.expect_q[i].substr(0, 3) == "RSP ") return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Serve a snoop from the state its host's socket read was planned from.
+  // A SnpInv that clears the sharers leaves the host without Invs, so an
+  // Upgrade gets DataM and a read leaves only its requester.
+  function automatic void serve_beside(input job_c j, input job_c host, input line_addr_t line);
+    bit cleared;
+    dir_model_c d;
+    string keep[$];
+    cleared = j.op == int'(SL_SNP_INV) && host.base.kind inside {1, 2} && !dead_set[line%EXD_SETS];
+    plan_snoop(j, host.base, dead_set[line%EXD_SETS]);
+    stat_beside++;
+    if (!cleared) return;
+    d = dir_of(line);
+    foreach (host.expect_q[i]) begin
+      if (host.expect_q[i].substr(0, 3) == "INV ") continue;
+      if (host.expect_q[i].substr(0, 3) == "RSP " && host.op != int'(F_RD_SHARED)) begin
+        keep.push_back($sformatf("RSP %s %0d 0 0", op_name(F_DATA_M), host.node));
+      end else begin
+        keep.push_back(host.expect_q[i]);
+      end
+    end
+    host.expect_q = keep;
+    if (host.op == int'(F_RD_SHARED)) begin
+      d.kind = 1;
+      d.pointers = '{host.node};
+      d.pairs = '0;
+    end
+  endfunction
 
   // ---------------------------------------------------------------------
   // Pool model
@@ -852,9 +978,22 @@ module tb_ht;
     // Directory errors logged by the directory itself
     if (exd_err.err_valid && exd_err.err_class == ERR_DIR_UE) stat_dir_ue++;
 
-    // Decode errors logged
+    // Decode errors logged, with the detail word of "Error log detail"
     if (err.err_valid) begin
       if (err.err_class != ERR_DECODE) fail_now("unexpected error class from the home tracker");
+      if (decode_q.size() == 0) fail_now("decode error logged for an accepted request");
+      if (line_of(err.err_addr) != decode_q[0].line)
+        fail_now($sformatf(
+                 "decode error logged for line %0h, expected %0h",
+                 line_of(
+                     err.err_addr
+                 ),
+                 decode_q[0].line
+                 ));
+      if (err.err_detail != decode_q[0].detail)
+        fail_now($sformatf(
+                 "decode error detail %08h, expected %08h", err.err_detail, decode_q[0].detail));
+      void'(decode_q.pop_front());
       stat_decode_log++;
     end
 
@@ -907,6 +1046,15 @@ module tb_ht;
       j.node = int'(req_q[0].hdr.req_node);
       j.txn = int'(req_q[0].hdr.req_txn);
       jobs[line_of(req_q[0].hdr.addr)].push_back(j);
+      if (map_status(req_q[0].hdr.addr, req_q[0].hdr.src) != AMAP_LOCAL) begin
+        decode_t e;
+        e.line   = line_of(req_q[0].hdr.addr);
+        // Status 1 for no range, 2 for the firewall, requester in 12:8, bit 16 for the fabric
+        e.detail = (line_of(req_q[0].hdr.addr) >> (LINE_ADDR_W - 1)) != 0 ? 32'd1 : 32'd2;
+        e.detail |= 32'(req_q[0].hdr.src) << 8;
+        e.detail |= 32'h1_0000;
+        decode_q.push_back(e);
+      end
       if (measure) path_start = cycle;
       void'(req_q.pop_front());
     end
@@ -998,6 +1146,11 @@ module tb_ht;
 
     // Socket completions
     if (sock.rsp_valid && sock.rsp_ready) begin
+      line_addr_t line;
+      line = sock_q[0].line;
+      if (sock_q[0].op inside {SL_RD_SHARED, SL_RD_OWN} && jobs.exists(line)) begin
+        foreach (jobs[line][i]) if (jobs[line][i].base != null) jobs[line][i].read_done = 1'b1;
+      end
       void'(sock_q.pop_front());
     end
     if (sock_q.size() > 0 && sock_q[0].due <= cycle && !sock.rsp_valid) begin
@@ -1094,7 +1247,11 @@ module tb_ht;
       r.home_txn = int'(p.hdr.home_txn);
       r.to_home = p.hdr.to_home;
       send(r, 1, 10);
+      if (upgrade_at_inv && kind == 2 && p.hdr.opcode == F_INV && int'(p.hdr.dst) == upgrade_node)
+        upgrade_evicted(line);
     end
+    if (upgrade_at_victim && exd.rsp_valid && exd.rsp_victim_valid)
+      upgrade_evicted(exd.rsp_victim_line);
 
     // Responses delivered to the home
     if (fab_rsp.valid && fab_rsp.ready) begin
@@ -1179,6 +1336,16 @@ module tb_ht;
   // Sequences
   // ---------------------------------------------------------------------
 
+  // Upgrade from the chosen node if it still holds the evicted line
+  task automatic upgrade_evicted(input line_addr_t line);
+    node_line_c s;
+    s = node_of(upgrade_node, line);
+    if (s.copy == CS && !s.busy && !s.wb) begin
+      issue(upgrade_node, F_UPGRADE, line);
+      stat_evict_upgrade++;
+    end
+  endtask
+
   function automatic bit quiet();
     if (req_q.size() > 0 || home_q.size() > 0 || flight.size() > 0 || snoop_q.size() > 0)
       return 1'b0;
@@ -1261,6 +1428,7 @@ module tb_ht;
     home_q.delete();
     sock_q.delete();
     fpl_reads.delete();
+    decode_q.delete();
     foreach (fpl_owned[i]) fpl_owned[i] = 1'b0;
     sock_busy.delete();
     snoop_q.delete();
@@ -1534,6 +1702,117 @@ module tb_ht;
     wait_quiet("requests to a set with an uncorrectable way");
     expect_equal("ErrRsp for unknown lookups", stat_err - base, 2);
     expect_equal("uncorrectable error logged", int'(stat_dir_ue > 0), 1);
+
+    race();
+  endtask
+
+  // A local upgrade (SnpInv from the socket) and a remote RdOwn reach the
+  // home together, in both orders, for a line in HOME, FRESH and GONE. The
+  // socket holds the home's own read while its snoop is open.
+  task automatic race();
+    line_addr_t line;
+    int beside;
+    strict_link   = 1'b1;
+    ready_percent = 100;
+    for (int order = 0; order < 2; order++) begin
+      string first;
+      first = order == 0 ? "snoop first" : "request first";
+
+      // Line in HOME
+      line  = line_at(60 + order, 0);
+      race_pair(order, line);
+      wait_quiet($sformatf("race on a HOME line, %s", first));
+      expect_equal("node 4 owns the line", node_of(4, line).copy, CM);
+      expect_equal("ack count", last_ack, 0);
+
+      // Line in FRESH with two sharers
+      line = line_at(62 + order, 0);
+      issue(1, F_RD_SHARED, line);
+      issue(3, F_RD_SHARED, line);
+      wait_quiet("two sharers");
+      beside = stat_beside;
+      race_pair(order, line);
+      wait_quiet($sformatf("race on a FRESH line, %s", first));
+      expect_equal("node 4 owns the line", node_of(4, line).copy, CM);
+      expect_equal("ack count after the snoop took the sharers", last_ack, 0);
+      expect_equal("sharers kept", int'(node_of(1, line).copy != CI || node_of(3, line).copy != CI),
+                   0);
+      if (order == 1) expect_equal("snoop served beside the RdOwn", stat_beside - beside, 1);
+
+      // Line in GONE
+      line = line_at(64 + order, 0);
+      issue(3, F_RD_OWN, line);
+      wait_quiet("owner");
+      race_pair(order, line);
+      wait_quiet($sformatf("race on a GONE line, %s", first));
+      expect_equal("node 3 lost the line", node_of(3, line).copy, CI);
+
+      // The RdOwn served first leaves node 4 the owner that the snoop recalls
+      if (order == 0) expect_equal("node 4 owns the line", node_of(4, line).copy, CM);
+      else expect_equal("node 4 lost the line to the recall", node_of(4, line).copy, CI);
+    end
+
+    // Upgrade from a listed sharer that a snoop invalidates first gets DataM
+    line = line_at(66, 0);
+    issue(1, F_RD_SHARED, line);
+    issue(3, F_RD_SHARED, line);
+    wait_quiet("two sharers");
+    issue(1, F_UPGRADE, line);
+    @(posedge clk);
+    snoop(SL_SNP_INV, line);
+    wait_quiet("Upgrade raced by a SnpInv");
+    expect_equal("response opcode is DataM", last_rsp_op, int'(F_DATA_M));
+    expect_equal("node 1 owns the line", node_of(1, line).copy, CM);
+    strict_link   = 1'b0;
+    ready_percent = 80;
+  endtask
+
+  // A back-invalidation of a directory victim crosses an Upgrade from the
+  // same node, sent when the victim is handed back (reaching the home before
+  // the Inv leaves) or when the Inv leaves the home (reaching it after), with
+  // the node in an exact pointer and in pair-vector mode
+  task automatic evict_upgrade();
+    int base;
+    int nodes_of_set[2][$];
+    nodes_of_set[0] = '{1, 3};
+    nodes_of_set[1] = '{0, 1, 3, 4, 5};
+    upgrade_node = 1;
+    for (int mode = 0; mode < 2; mode++) begin
+      string label;
+      int set;
+      label = mode == 0 ? "exact pointers" : "pair vector";
+      set   = 70 + mode;
+      for (int way = 0; way < 16; way++) begin
+        foreach (nodes_of_set[mode][n])
+        issue(nodes_of_set[mode][n], F_RD_SHARED, line_at(set, way));
+      end
+      wait_quiet($sformatf("sixteen shared lines, %s", label));
+      for (int when = 0; when < 2; when++) begin
+        base = stat_evict_upgrade;
+        upgrade_at_victim = when == 0;
+        upgrade_at_inv = when == 1;
+        for (int way = 16 + 4 * when; way < 20 + 4 * when; way++) begin
+          issue(6, F_RD_SHARED, line_at(set, way));
+        end
+        wait_quiet(
+            $sformatf(
+            "evictions crossed by Upgrades sent at the %s, %s", when == 0 ? "victim" : "Inv", label
+            ));
+        $display("[%0d]   Upgrades crossing an eviction: %0d", cycle, stat_evict_upgrade - base);
+        if (stat_evict_upgrade == base) fail_now("no Upgrade crossed an eviction");
+        upgrade_at_victim = 1'b0;
+        upgrade_at_inv = 1'b0;
+      end
+    end
+    $display("[%0d]   GrantM received %0d", cycle, stat_grant);
+  endtask
+
+  // Present a remote RdOwn from node 4 and a SnpInv for one line, the snoop
+  // in the same cycle (taken first) or one cycle later
+  task automatic race_pair(input int order, input line_addr_t line);
+    issue(4, F_RD_OWN, line);
+    if (order != 0) @(posedge clk);
+    snoop(SL_SNP_INV, line);
   endtask
 
   // ---------------------------------------------------------------------
@@ -1570,6 +1849,8 @@ module tb_ht;
       strict_link = test.substr(0, 14) == "ht_random_snoop";
       if (seed == 3) ready_percent = 40;
       run_random(12000, strict_link);
+    end else if (test == "ht_evict_upgrade") begin
+      evict_upgrade();
     end else if (test == "ht_reset") begin
       line_addr_t lines[$];
       for (int way = 0; way < 20; way++) lines.push_back(line_at(7, way));
@@ -1596,6 +1877,8 @@ module tb_ht;
     $display(
         "[%0d] handovers %0d, victims ahead of a waiting entry %0d, snoops behind an active entry %0d, allocations retried %0d",
         cycle, stat_handover, stat_relink, stat_snoop_insert, stat_alloc_retry);
+    $display("[%0d] snoops served beside a socket read %0d, socket writes given to a snoop %0d",
+             cycle, stat_beside, stat_dropped);
     $display("[%0d] lines freed by the packet layer after reading them %0d", cycle, stat_fpl_free);
     if (stat_fpl_free == 0) fail_now("no line was handed to the packet layer");
     pass();

@@ -96,7 +96,9 @@ verification plan, design review and results.
 ## Known issues
 
 - The uncached and message path (`bnc_ucm`) is not built. Every UcRd, UcWr and IntMsg from the socket is refused as a decode error.
-- The local-versus-remote race at the home is not built: a socket snoop that meets the home tracker's own outstanding socket request, or a waiting snoop that must be served before the entry's own socket write, is not handled, so `ht_random_snoop_1` fails and the top-level race tests cannot pass.
+- The home tracker serves a socket snoop beside an entry that waits for its own socket read, and hands a waiting snoop the data of a socket write it has not sent. `ht_directed` and `ht_random_snoop_1` to `_3` cover it, but the four-node race tests (`top_race_gone_read`, `top_home_wb_cross_snoop`) have not been run on it, and the four-node test of a local upgrade against a remote RdOwn is not written.
+- A socket snoop that meets a home writeback already sent is answered after the writeback's completion, without data (see "Protocol state tables"). Rule 4 of the link is kept from the moment the snoop reaches the home tracker, so a write issued while the snoop is still in the link agent's input queue is sent after the snoop arrived at the controller.
+- A socket snoop waiting behind a request entry that a directory victim then relinks behind its eviction entry stays behind the request, so the eviction entry's recall can write the socket while that snoop waits. This was found by reasoning and no test reaches it.
 - The protocol model's findings on writebacks that cross a snoop (the receiver applies a writeback while it still records the sender as owner, and a crossing WbMtoI keeps its data) are in the specification; the home tracker does not follow them yet.
 - The seven directed tests that the model's counterexamples call for (`top_cex_*` in the verification plan) are not written.
 - `bnc_ht` misses 1667 ps by about 1.6 ns (`make synth TOP=bnc_ht`). A first attempt that registered every pick reached -394.6 ps but added three cycles to the home path, so it was not taken; a second attempt should allocate the pool buffer while the directory answer is on its way to win the cycles back.
@@ -107,7 +109,7 @@ verification plan, design review and results.
 - A snoop answer cannot carry an error flag, so a snoop that meets an uncorrectable directory set is answered RspI without one.
 - The reference model's uncached-order and poison checks are not written.
 - `bnc_ht.sv`, `bnc_rrt.sv` and `bnc_ise.sv` are over the 600-line guide.
-- Most four-node directed and random tests fail (listed in `dv/known_fail.txt`). The main causes found so far: a home tracker's snoop answer reaches the socket without the snoop's address, a socket writeback of a remote M line sends no PutM, and an error completion after an uncorrectable export-directory error carries no poisoned data.
+- Most four-node directed and random tests fail (listed in `dv/known_fail.txt`). The main causes found so far: a socket writeback of a remote M line sends no PutM, and an error completion after an uncorrectable export-directory error carries no poisoned data. The home tracker's snoop answers used to reach the socket with address 0. They now carry the snooped line, but `top_inv_sharers`, `top_random_2` and `top_random_3` have not been rerun since.
 - The 32-node and full-size four-node tests (`make test-long`), the fabric-side node model tests and the throughput test have been written but never run to a result.
 - Nine mutants survive their unit tests (`dv/known_survivors.txt`).
 - CI takes longer than its ten-minute aim, mostly in the four-node build (about 15 minutes) and the mutant runs.
