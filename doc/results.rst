@@ -16,9 +16,14 @@ timed, because its buffer tree is built only in layout.
 
 The netlist has no placement, wires or clock tree, and the only buffers in
 it are the ones that abc inserts. A net that drives many RAM macro pins is
-left unbuffered by abc and shows a slew far over the library limit, so its
-paths are far slower here than after layout. Such paths are marked in the
-table below.
+left unbuffered by abc and shows a slew far over the library limit. The
+directory banks therefore register the enable, write enable and address of
+their RAM inside the RAM wrapper, one flop for every six macros, and their
+macro pins are driven straight from these flops.
+
+The commit column names the commit that was synthesized. Rows without one
+were taken before commits were recorded with the figures, and the
+directory rows among them predate the registered RAM controls.
 
 Area is the standard-cell area that Yosys reports from the Liberty files.
 It excludes the RAM macros, which are listed by count.
@@ -33,6 +38,7 @@ It excludes the RAM macros, which are listed by count.
      - Cell area (µm²)
      - Flip-flop area (µm²)
      - RAM macros
+     - Commit
    * - ``bnc_amap``
      - none
      - 200.5
@@ -40,6 +46,7 @@ It excludes the RAM macros, which are listed by count.
      - 5,103
      - 1,587
      - none
+     - not recorded
    * - ``bnc_csr``
      - none
      - 155.1
@@ -47,6 +54,7 @@ It excludes the RAM macros, which are listed by count.
      - 2,002
      - 921
      - none
+     - not recorded
    * - ``bnc_lbp``
      - ``LB_ENTRIES=64``
      - 59.7
@@ -54,6 +62,7 @@ It excludes the RAM macros, which are listed by count.
      - 28,848
      - 14,857
      - none
+     - not recorded
    * - ``bnc_lbp``
      - ``LB_ENTRIES=256``
      - 25.1
@@ -61,6 +70,7 @@ It excludes the RAM macros, which are listed by count.
      - 6,676
      - 2,393
      - 8 fakeram7_64x256
+     - not recorded
    * - ``bnc_fpl``
      - defaults
      - 65.9
@@ -68,6 +78,7 @@ It excludes the RAM macros, which are listed by count.
      - 20,792
      - 9,877
      - 8 fakeram7_64x256
+     - not recorded
    * - ``bnc_sla``
      - defaults
      - 52.5
@@ -75,6 +86,7 @@ It excludes the RAM macros, which are listed by count.
      - 9,597
      - 4,491
      - none
+     - not recorded
    * - ``bnc_rld``
      - ``RLD_SETS=512 DIR_BANKS=1``
      - 483.2
@@ -82,6 +94,7 @@ It excludes the RAM macros, which are listed by count.
      - 3,979
      - 1,367
      - 6 fakeram7_256x256
+     - not recorded
    * - ``bnc_rld``
      - ``RLD_SETS=8192 DIR_BANKS=4``
      - 458.0
@@ -89,6 +102,7 @@ It excludes the RAM macros, which are listed by count.
      - 13,254
      - 4,751
      - 64 fakeram7_2048x39
+     - not recorded
    * - ``bnc_exd``
      - ``EXD_SETS=512 DIR_BANKS=1``
      - 3.6
@@ -96,45 +110,59 @@ It excludes the RAM macros, which are listed by count.
      - 6,526
      - 2,149
      - 8 fakeram7_256x256
+     - not recorded
    * - ``bnc_exd``
      - ``EXD_SETS=8192 DIR_BANKS=4``
-     - -179.6 (unbuffered macro enables), -93.3 without them
-     - 109, of which 92 are macro enables
-     - 24,467
-     - 8,143
+     - 228.8
+     - 0
+     - 24,354
+     - 8,210
      - 92 fakeram7_2048x39
+     - ``af11a21``
    * - ``bnc_ht``
      - defaults
      - -1624.8
      - 21,163
-     - not recorded
-     - not recorded
+     - 22,384
+     - 7,707
      - none
+     - ``72843dd``
+   * - ``bnc_rrt``
+     - defaults
+     - not measured
+     -
+     -
+     -
+     -
+     - ``e283d9a``
 
 At ``LB_ENTRIES=64`` each data bank of the line buffer pool holds exactly
 4,096 bits, so the RAM wrapper builds it from flip-flops. That is why the
 small pool is larger than the full-size one.
 
-``bnc_rrt`` and ``bnc_ise`` have not been synthesized on their own yet.
+``bnc_rrt`` at ``e283d9a`` stops in the Yosys front end, because
+``rtl/rrt/bnc_rrt.sv`` uses seven registers before it declares them, so it
+has no timing figure.
 
 Failing paths
 -------------
 
 The following paths miss 1667 ps in the runs above.
 
-- ``bnc_exd`` at 8192 sets and four banks: one gate drives the chip enable of
-  all 23 macros of a bank. The logic before it takes 392 ps and the rest is
-  unbuffered fanout, which the layout flow buffers. The -93.3 ps register
-  path of the same run went from the victim pointer through the row update
-  to the count of removed busy marks. That count now sits a stage later;
-  the run has not been repeated since.
-- ``bnc_ht``: picking one of its 64 entries and eviction buffer entries and
-  reading that entry's fields out in the same cycle, and deciding in the
-  cycle of the directory answer, give paths of up to about 3.3 ns. An
+- ``bnc_ht``: picking one of its 64 entries and 32 eviction buffer entries
+  and reading that entry's fields out in the same cycle, and deciding in
+  the cycle of the directory answer, give register-to-register paths of up
+  to about 3.0 ns. The worst runs from ``res_valid_q`` through the decision
+  pick, the entry read and ``bnc_ht_decide`` into ``acks_wait_q``. The
+  eviction credit count (``alloc_out_q``), the snoop answer pick and the
+  invalidation mask of the forward pick follow at 2.8 to 2.9 ns. An earlier
   attempt that registered every pick and the directory answer reached
-  -394.6 ps with 9 failing end points, but it added three cycles to the home
-  tracker's share of the home path, which would put the home path over its
-  16 cycles, so it is not part of the design.
+  -394.6 ps with 9 failing end points, but it added three cycles to the
+  home tracker's share of the home path, which would put the home path over
+  its 16 cycles, so it is not part of the design.
 
-The remote-line directory shares the bank pipeline, but it keeps its busy
-marks in the RAM, so it has no mark count on this path and passes.
+``bnc_exd`` at 8192 sets and four banks missed by 123.0 ps at ``72843dd``,
+on the chip enable of all 23 macros of a bank, driven by one gate. With the
+registered RAM controls it passes, and its worst path (228.8 ps of slack)
+runs from the victim pointer through the victim choice into the new row in
+``MOD``.
