@@ -15,7 +15,9 @@ rtl/if/bnc_lb_ctl_if.sv
 rtl/if/bnc_lb_rd_if.sv
 rtl/if/bnc_lb_wr_if.sv
 rtl/if/bnc_pkt_if.sv
+rtl/if/bnc_read_done_if.sv
 rtl/if/bnc_regbus_if.sv
+rtl/if/bnc_rrt_look_if.sv
 rtl/if/bnc_rrt_probe_if.sv
 rtl/if/bnc_scmp_if.sv
 rtl/if/bnc_sl_txn_if.sv
@@ -38,13 +40,20 @@ rtl/csr/bnc_csr.sv
 rtl/lbp/bnc_lbp_alloc.sv
 rtl/lbp/bnc_lbp_data.sv
 rtl/lbp/bnc_lbp.sv
+rtl/fpl/bnc_fpl_pool_if.sv
+rtl/fpl/bnc_fpl_status_if.sv
+rtl/fpl/bnc_fpl_beat_if.sv
 rtl/fpl/bnc_fpl_tx.sv
+rtl/fpl/bnc_fpl_rx_stage.sv
 rtl/fpl/bnc_fpl_rx.sv
+rtl/fpl/bnc_fpl_pool.sv
+rtl/fpl/bnc_fpl_status.sv
 rtl/fpl/bnc_fpl.sv
 rtl/sla/bnc_sla_pkg.sv
 rtl/sla/bnc_sla_mq.sv
 rtl/sla/bnc_sla_cat.sv
 rtl/sla/bnc_sla_stock.sv
+rtl/sla/bnc_sla_rx_data.sv
 rtl/sla/bnc_sla_rx.sv
 rtl/sla/bnc_sla_req.sv
 rtl/sla/bnc_sla_pack.sv
@@ -53,6 +62,8 @@ rtl/sla/bnc_sla.sv
 
 // Directory bank pipeline
 rtl/dir/bnc_dir_marks.sv
+rtl/dir/bnc_dir_row_if.sv
+rtl/dir/bnc_dir_update.sv
 rtl/dir/bnc_dir_bank.sv
 rtl/dir/bnc_dir.sv
 rtl/rld/bnc_rld.sv
@@ -73,7 +84,11 @@ rtl/rrt/bnc_rrt_cam.sv
 rtl/rrt/bnc_rrt_entry.sv
 rtl/rrt/bnc_rrt_side.sv
 rtl/rrt/bnc_rrt_cmp.sv
+rtl/rrt/bnc_rrt_look.sv
 rtl/rrt/bnc_rrt.sv
+rtl/ise/bnc_ise_pkg.sv
+rtl/ise/bnc_ise_entry_if.sv
+rtl/ise/bnc_ise_arb.sv
 rtl/ise/bnc_ise.sv
 
 // Top

@@ -8,7 +8,9 @@ module bnc_fpl_rx
     parameter int RSP_DEPTH = 32,
     parameter int STAGE_DEPTH = 64,
     parameter int OUT_DEPTH = 4,
-    parameter int ID_DEPTH = 32
+    parameter int ID_DEPTH = 32,
+    parameter int SPARES = 8,
+    localparam int SpareCountW = $clog2(SPARES + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,11 +39,10 @@ module bnc_fpl_rx
     output logic        req_data_head,
     output lb_class_e   req_data_class,
 
-    // Pool allocation
-    output logic      alloc_request,
-    output lb_class_e alloc_class,
-    input  logic      alloc_grant,
-    input  lb_id_t    alloc_id,
+    // Pool buffers held for this port
+    input  logic   [SpareCountW-1:0] spare_count,
+    input  lb_id_t                   spare_id,
+    output logic                     spare_take,
 
     // Pool writes
     output logic                    wr_valid,
@@ -59,11 +60,8 @@ module bnc_fpl_rx
     // Status and errors
     output logic link_good,
     output logic link_error,
-    output logic alloc_error,
-    output fab_hdr_t alloc_error_hdr,
-    output lb_class_e alloc_error_class,
     output logic poison_error,
-    output pa_t poison_error_addr
+    output pa_t  poison_error_addr
 );
 
   localparam int TicketW = 6;
@@ -77,18 +75,6 @@ module bnc_fpl_rx
     pkt_t    pkt;
     ticket_t ticket;
   } entry_t;
-
-  typedef struct packed {
-    logic [BEAT_IDX_W-1:0] beat;
-    logic                  poison;
-    beat_t                 data;
-  } beat_entry_t;
-
-  typedef struct packed {
-    vnet_e  vnet;
-    logic   ok;
-    lb_id_t id;
-  } id_entry_t;
 
   // The data packets of one network must fit half the ticket space, and every
   // data packet the credits allow must fit the buffer number queue and the
@@ -106,6 +92,10 @@ module bnc_fpl_rx
           STAGE_DEPTH
       )) || STAGE_DEPTH < 2) begin : g_stage_check
     $error("bnc_fpl_rx: beat staging must be a power of two that holds every data credit");
+  end
+
+  if (SPARES < 2) begin : g_spare_check
+    $error("bnc_fpl_rx: each network needs a held buffer the other cannot take");
   end
 
   if (REQ_DEPTH > (1 << (FAB_CREDIT_W - 1)) || FWD_DEPTH > (1 << (FAB_CREDIT_W - 1)) ||
@@ -280,31 +270,19 @@ module bnc_fpl_rx
   assign acc_head = acc_valid_q && (acc_ftype_q == FT_DHEAD);
   assign acc_tail = acc_valid_q && (acc_ftype_q == FT_DTAIL);
 
-  // Allocate the buffer of a data packet in its consumer's class
+  // Give a data packet the next buffer held for this port. The credit rule
+  // below keeps one there for every data packet the far end can still send.
   fab_hdr_t                 cur_hdr_q;
   vnet_e                    cur_vnet_q;
   lb_id_t                   cur_id_q;
-  logic                     cur_ok_q;
   logic                     cur_poison_q;
-  logic                     want_q;
-  logic                     tail_ok;
-  lb_id_t                   tail_id;
   ticket_t  [FAB_VNETS-1:0] ticket_q;
 
-  assign alloc_request = acc_head || want_q;
-  assign alloc_class = acc_head ? receive_class(
-      acc_hdr_q.opcode, acc_hdr_q.to_home
-  ) : receive_class(
-      cur_hdr_q.opcode, cur_hdr_q.to_home
-  );
-  assign tail_ok = cur_ok_q || alloc_grant;
-  assign tail_id = cur_ok_q ? cur_id_q : alloc_id;
+  assign spare_take = acc_head;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cur_ok_q <= 1'b0;
       cur_poison_q <= 1'b0;
-      want_q <= 1'b0;
       ticket_q <= '0;
       cur_hdr_q <= '0;
       cur_vnet_q <= VN_REQ;
@@ -313,25 +291,13 @@ module bnc_fpl_rx
       if (acc_head) begin
         cur_hdr_q    <= acc_hdr_q;
         cur_vnet_q   <= acc_vnet_q;
-        cur_ok_q     <= alloc_grant;
+        cur_id_q     <= spare_id;
         cur_poison_q <= acc_poison_q;
-        want_q       <= !alloc_grant;
       end else if (acc_tail) begin
-        want_q               <= 1'b0;
         ticket_q[cur_vnet_q] <= ticket_q[cur_vnet_q] + ticket_t'(1);
-      end else if (alloc_grant) begin
-        cur_ok_q <= 1'b1;
-        want_q   <= 1'b0;
-      end
-      if (alloc_grant) begin
-        cur_id_q <= alloc_id;
       end
     end
   end
-
-  assign alloc_error = acc_tail && !tail_ok;
-  assign alloc_error_hdr = cur_hdr_q;
-  assign alloc_error_class = receive_class(cur_hdr_q.opcode, cur_hdr_q.to_home);
 
   // Log a line that arrives with either beat poisoned
   assign poison_error = acc_tail && (cur_poison_q || acc_poison_q);
@@ -341,172 +307,32 @@ module bnc_fpl_rx
   // Beat staging
   // -------------------------------------------------------------------------
 
-  // A beat goes straight to the output queue while nothing waits ahead of it.
-  // Otherwise it is written into two single-port banks, even and odd entries,
-  // which hold every beat the credits allow. The write of an arriving beat
-  // has the bank, and a read that meets it waits one cycle.
-  localparam int StagePtrW = $clog2(STAGE_DEPTH) + 1;
-  localparam int StageAddrW = $clog2(STAGE_DEPTH) - 1;
-  localparam int OutCountW = $clog2(OUT_DEPTH + 1);
+  bnc_fpl_beat_if #(.TICKET_W(TicketW)) beat_bus ();
 
-  typedef struct packed {
-    logic [BEAT_IDX_W-1:0] beat;
-    logic                  poison;
-  } meta_t;
+  assign beat_bus.beat_valid  = acc_head || acc_tail;
+  assign beat_bus.beat_index  = acc_tail ? BEAT_IDX_W'(1) : '0;
+  assign beat_bus.beat_poison = acc_poison_q;
+  assign beat_bus.beat_data   = acc_data_q;
+  assign beat_bus.id_valid    = acc_head;
+  assign beat_bus.id_vnet     = acc_vnet_q;
+  assign beat_bus.id_buffer   = spare_id;
 
-  logic                        beat_push;
-  beat_entry_t                 beat_in;
-  logic        [StagePtrW-1:0] stage_wptr_q;
-  logic        [StagePtrW-1:0] stage_rptr_q;
-  logic                        stage_empty;
-  logic                        stage_direct;
-  logic                        stage_write;
-  logic                        stage_read;
-  logic                        stage_read_q;
-  logic                        stage_bank_q;
-  meta_t                       stage_meta_q [STAGE_DEPTH];
-  meta_t                       read_meta_q;
-  beat_t       [          1:0] bank_rdata;
-  logic        [OutCountW-1:0] out_count;
-  logic                        out_room;
-  logic                        out_push;
-  beat_entry_t                 out_in;
-
-  assign beat_push = acc_head || acc_tail;
-  assign beat_in = '{
-          beat: acc_tail ? BEAT_IDX_W'(1) : '0,
-          poison: acc_poison_q,
-          data: acc_data_q
-      };
-
-  assign stage_empty = stage_wptr_q == stage_rptr_q;
-  assign out_room = (out_count + OutCountW'(stage_read_q)) < OutCountW'(OUT_DEPTH);
-  assign stage_direct = beat_push && stage_empty && !stage_read_q && out_room;
-  assign stage_write = beat_push && !stage_direct;
-  assign stage_read = !stage_empty && out_room &&
-                      !(stage_write && (stage_wptr_q[0] == stage_rptr_q[0]));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stage_wptr_q <= '0;
-      stage_rptr_q <= '0;
-      stage_read_q <= 1'b0;
-      stage_bank_q <= 1'b0;
-    end else begin
-      stage_wptr_q <= stage_wptr_q + StagePtrW'(stage_write);
-      stage_rptr_q <= stage_rptr_q + StagePtrW'(stage_read);
-      stage_read_q <= stage_read;
-      if (stage_read) begin
-        stage_bank_q <= stage_rptr_q[0];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage_write) begin
-      stage_meta_q[stage_wptr_q[StagePtrW-2:0]] <= '{beat: beat_in.beat, poison: beat_in.poison};
-    end
-    if (stage_read) begin
-      read_meta_q <= stage_meta_q[stage_rptr_q[StagePtrW-2:0]];
-    end
-  end
-
-  for (genvar b = 0; b < 2; b++) begin : g_stage_bank
-    logic                  bank_write;
-    logic                  bank_read;
-    logic [StageAddrW-1:0] bank_addr;
-
-    assign bank_write = stage_write && (stage_wptr_q[0] == 1'(b));
-    assign bank_read  = stage_read && (stage_rptr_q[0] == 1'(b));
-    assign bank_addr  = bank_write ? stage_wptr_q[StagePtrW-2:1] : stage_rptr_q[StagePtrW-2:1];
-
-    bnc_sp_ram #(
-        .DEPTH(STAGE_DEPTH / 2),
-        .WIDTH(BEAT_W)
-    ) u_bank (
-        .clk  (clk),
-        .en   (bank_write || bank_read),
-        .we   (bank_write),
-        .addr (bank_addr),
-        .wdata(beat_in.data),
-        .rdata(bank_rdata[b])
-    );
-  end
-
-  assign out_push = stage_direct || stage_read_q;
-  assign out_in = stage_read_q ?
-      '{beat: read_meta_q.beat, poison: read_meta_q.poison, data: bank_rdata[stage_bank_q]}
-      : beat_in;
-
-  // Hold beats and buffer IDs until the pool takes them
-  // The staging counts keep these queues from overflowing, and bnc_fpl_chk
-  // asserts it, so their ready outputs are not used
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                 out_ready;
-  logic                                 id_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                 beat_valid;
-  beat_entry_t                          beat_head;
-  logic                                 beat_pop;
-  logic                                 id_push;
-  id_entry_t                            id_in;
-  logic                                 id_valid;
-  id_entry_t                            id_head;
-  logic                                 id_pop;
-  logic                                 skip;
-  ticket_t     [         FAB_VNETS-1:0] written_q;
-  logic        [$clog2(ID_DEPTH+1)-1:0] unused_id_count;
-
-  assign id_push = alloc_grant || alloc_error;
-  assign id_in   = '{vnet: acc_head ? acc_vnet_q : cur_vnet_q, ok: alloc_grant, id: alloc_id};
-
-  bnc_fifo #(
-      .WIDTH($bits(beat_entry_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_beats (
+  bnc_fpl_rx_stage #(
+      .STAGE_DEPTH(STAGE_DEPTH),
+      .OUT_DEPTH  (OUT_DEPTH),
+      .ID_DEPTH   (ID_DEPTH),
+      .TICKET_W   (TicketW)
+  ) u_stage (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (out_push),
-      .in_ready (out_ready),
-      .in_data  (out_in),
-      .out_valid(beat_valid),
-      .out_ready(beat_pop),
-      .out_data (beat_head),
-      .count    (out_count)
+      .beat_bus (beat_bus),
+      .wr_valid (wr_valid),
+      .wr_ready (wr_ready),
+      .wr_id    (wr_id),
+      .wr_beat  (wr_beat),
+      .wr_data  (wr_data),
+      .wr_poison(wr_poison)
   );
-
-  bnc_fifo #(
-      .WIDTH($bits(id_entry_t)),
-      .DEPTH(ID_DEPTH)
-  ) u_ids (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (id_push),
-      .in_ready (id_ready),
-      .in_data  (id_in),
-      .out_valid(id_valid),
-      .out_ready(id_pop),
-      .out_data (id_head),
-      .count    (unused_id_count)
-  );
-
-  // Drop the beats of a packet that got no buffer
-  assign wr_valid  = beat_valid && id_valid && id_head.ok;
-  assign skip      = beat_valid && id_valid && !id_head.ok;
-  assign beat_pop  = (wr_valid && wr_ready) || skip;
-  assign id_pop    = beat_pop && (beat_head.beat == BEAT_IDX_W'(1));
-  assign wr_id     = id_head.id;
-  assign wr_beat   = beat_head.beat;
-  assign wr_data   = beat_head.data;
-  assign wr_poison = beat_head.poison;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      written_q <= '0;
-    end else if (id_pop) begin
-      written_q[id_head.vnet] <= written_q[id_head.vnet] + ticket_t'(1);
-    end
-  end
 
   // -------------------------------------------------------------------------
   // Virtual network queues and credit return
@@ -526,14 +352,14 @@ module bnc_fpl_rx
     if (acc_tail) begin
       queue_in.pkt.hdr      = cur_hdr_q;
       queue_in.pkt.has_data = 1'b1;
-      queue_in.pkt.buffer   = tail_id;
+      queue_in.pkt.buffer   = cur_id_q;
       queue_in.ticket       = ticket_q[cur_vnet_q];
     end else begin
       queue_in.pkt.hdr = acc_hdr_q;
     end
     for (int v = 0; v < FAB_VNETS; v++) begin
       queue_push[v] = (acc_ctrl && (acc_vnet_q == vnet_e'(v))) ||
-                      (acc_tail && tail_ok && (cur_vnet_q == vnet_e'(v)));
+                      (acc_tail && (cur_vnet_q == vnet_e'(v)));
     end
   end
 
@@ -562,7 +388,7 @@ module bnc_fpl_rx
     );
 
     // Offer the head once its beats are written
-    assign behind = written_q[v] - queue_head[v].ticket - ticket_t'(1);
+    assign behind = beat_bus.written[v] - queue_head[v].ticket - ticket_t'(1);
     assign head_valid[v] = queue_valid[v] && (!queue_head[v].pkt.has_data || !behind[TicketW-1]);
     assign head_pkt[v] = queue_head[v].pkt;
   end
@@ -571,7 +397,7 @@ module bnc_fpl_rx
   fab_credit_t [FAB_VNETS-1:0] freed_q;
   fab_credit_t [FAB_VNETS-1:0] returned;
   fab_credit_t                 req_pending_q;
-  fab_credit_t                 req_received_q;
+  fab_credit_t                 rsp_pending_q;
 
   always_comb begin
     for (int v = 0; v < FAB_VNETS; v++) begin
@@ -579,32 +405,83 @@ module bnc_fpl_rx
       if (head_pop[v]) begin
         returned[v] = queue_head[v].pkt.has_data ? fab_credit_t'(2) : fab_credit_t'(1);
       end
-      if (alloc_error && (cur_vnet_q == vnet_e'(v))) begin
-        returned[v] = returned[v] + fab_credit_t'(2);
-      end
     end
   end
+
+  // Offer REQ and RSP credits only while a held buffer stands behind every
+  // data packet they allow. A packet is counted whole at its head, in the
+  // stage that takes its buffer, so the open credits of a network need half
+  // of them rounded up in buffers.
+  fab_credit_t req_received_q;
+  fab_credit_t rsp_received_q;
+  fab_credit_t acc_credits;
+  fab_credit_t req_open;
+  fab_credit_t rsp_open;
+  fab_credit_t buffers_needed;
+  fab_credit_t req_needed;
+  fab_credit_t rsp_needed;
+  logic        req_below_cap;
+  logic        rsp_below_cap;
+  logic        req_tries;
+  logic        rsp_tries;
+  logic        req_grows;
+  logic        rsp_grows;
+  logic        req_fits;
+  logic        rsp_fits;
+  logic        req_wants;
+  logic        rsp_release;
+
+  assign acc_credits = acc_head ? fab_credit_t'(2) : fab_credit_t'(acc_ctrl);
+  assign req_open = freed_q[VN_REQ] - req_received_q;
+  assign rsp_open = freed_q[VN_RSP] - rsp_received_q;
+  assign req_needed = (req_open + 1'b1) >> 1;
+  assign rsp_needed = (rsp_open + 1'b1) >> 1;
+  assign buffers_needed = req_needed + rsp_needed;
+  assign req_grows = !req_open[0];
+  assign rsp_grows = !rsp_open[0];
+
+  // Open credits cannot be taken back, so a network whose sender has gone
+  // quiet keeps its buffers. Leave at least one to the other network to
+  // avoid starving it.
+  assign req_below_cap = !req_grows || (req_needed < fab_credit_t'(SPARES - 1));
+  assign rsp_below_cap = !rsp_grows || (rsp_needed < fab_credit_t'(SPARES - 1));
+  assign req_wants = req_pending_q != '0;
+
+  // Serve RSP first, because a response never waits for a request. The cap
+  // above still leaves REQ a buffer.
+  assign req_tries = req_wants && req_below_cap;
+  assign rsp_tries = (rsp_pending_q != '0) && rsp_below_cap;
+  assign rsp_fits = buffers_needed + fab_credit_t'(rsp_grows) <= fab_credit_t'(spare_count);
+  assign rsp_release = rsp_tries && rsp_fits;
+  assign req_fits = buffers_needed + fab_credit_t'(rsp_release && rsp_grows) +
+                    fab_credit_t'(req_grows) <= fab_credit_t'(spare_count);
+  assign req_release_want = req_tries && req_fits;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       freed_q[VN_REQ] <= '0;
       freed_q[VN_FWD] <= fab_credit_t'(FWD_DEPTH);
-      freed_q[VN_RSP] <= fab_credit_t'(RSP_DEPTH);
+      freed_q[VN_RSP] <= '0;
       req_pending_q   <= fab_credit_t'(REQ_DEPTH);
+      rsp_pending_q   <= fab_credit_t'(RSP_DEPTH);
       req_received_q  <= '0;
+      rsp_received_q  <= '0;
     end else begin
       freed_q[VN_REQ] <= freed_q[VN_REQ] + fab_credit_t'(req_release);
       freed_q[VN_FWD] <= freed_q[VN_FWD] + returned[VN_FWD];
-      freed_q[VN_RSP] <= freed_q[VN_RSP] + returned[VN_RSP];
+      freed_q[VN_RSP] <= freed_q[VN_RSP] + fab_credit_t'(rsp_release);
       req_pending_q   <= req_pending_q + returned[VN_REQ] - fab_credit_t'(req_release);
-      if (accept && (side.vnet == VN_REQ)) begin
-        req_received_q <= req_received_q + fab_credit_t'(1);
+      rsp_pending_q   <= rsp_pending_q + returned[VN_RSP] - fab_credit_t'(rsp_release);
+      if (acc_vnet_q == VN_REQ) begin
+        req_received_q <= req_received_q + acc_credits;
+      end
+      if (acc_vnet_q == VN_RSP) begin
+        rsp_received_q <= rsp_received_q + acc_credits;
       end
     end
   end
 
-  assign local_credit     = freed_q;
-  assign req_window       = freed_q[VN_REQ] - req_received_q;
-  assign req_release_want = req_pending_q != '0;
+  assign local_credit = freed_q;
+  assign req_window   = req_open;
 
 endmodule

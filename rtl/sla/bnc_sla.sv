@@ -22,6 +22,7 @@ module bnc_sla
     bnc_cfg_if.unit cfg,
     bnc_amap_if.client amap,
     bnc_sreq_if.src rrt_req,
+    bnc_rrt_look_if.agent rrt_look,
     bnc_sreq_if.src ucm_req,
     bnc_scmp_if.dst rrt_cmp,
     bnc_scmp_if.dst ucm_cmp,
@@ -44,6 +45,7 @@ module bnc_sla
   sla_wbuf_t wbuf_data;
   logic wbuf_pop;
   logic data_poison;
+  pa_t data_poison_addr;
 
   // Receive side to the transmit side
   sl_credit_t credit_in;
@@ -73,8 +75,10 @@ module bnc_sla
   sl_tag_t cat_insert_tag;
   line_addr_t cat_insert_line;
   logic cat_full;
-  sl_tag_t [SLA_CMP_SOURCES-1:0] cat_probe_tag;
-  logic [SLA_CMP_SOURCES-1:0] cat_probe_hit;
+  logic cat_mark_valid;
+  sl_tag_t cat_mark_tag;
+  sl_tag_t [SLA_CAT_PROBES-1:0] cat_probe_tag;
+  logic [SLA_CAT_PROBES-1:0] cat_probe_hit;
 
   // Transactions toward the socket
   logic ht_req_fire;
@@ -105,53 +109,57 @@ module bnc_sla
   assign ise_req_fire = ise_sock.req_valid && ise_sock.req_ready;
 
   bnc_sla_rx u_rx (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .running       (cfg.running),
-      .sl_rx_valid   (sl_rx_valid),
-      .sl_rx_flit    (sl_rx_flit),
-      .req_valid     (req_valid),
-      .req_data      (req_data),
-      .req_pop       (req_pop),
-      .req_done      (req_done),
-      .wbuf_valid    (wbuf_valid),
-      .wbuf_data     (wbuf_data),
-      .wbuf_pop      (wbuf_pop),
-      .data_poison   (data_poison),
-      .credit_in     (credit_in),
-      .credit_return (credit_return),
-      .ack_valid     (ack_valid),
-      .ack_tag       (ack_tag),
-      .owe_valid     (owe_valid),
-      .owe_tag       (owe_tag),
-      .ht_req_fire   (ht_req_fire),
-      .ht_req_tag    (ht_sock.req_tag),
-      .ht_req_buffer (ht_sock.req_buffer),
-      .ise_req_fire  (ise_req_fire),
-      .ise_req_tag   (ise_sock.req_tag),
-      .ise_req_buffer(ise_sock.req_buffer),
-      .snp_valid     (sock_snp.req_valid),
-      .snp_ready     (sock_snp.req_ready),
-      .snp_data      (snp_data),
-      .ht_rsp_valid  (ht_sock.rsp_valid),
-      .ht_rsp_ready  (ht_sock.rsp_ready),
-      .ht_rsp        (ht_rsp),
-      .ise_rsp_valid (ise_sock.rsp_valid),
-      .ise_rsp_ready (ise_sock.rsp_ready),
-      .ise_rsp       (ise_rsp),
-      .wr_valid      (lb_wr.valid),
-      .wr_ready      (lb_wr.ready),
-      .wr_id         (lb_wr.id),
-      .wr_beat       (lb_wr.beat),
-      .wr_data       (lb_wr.data),
-      .wr_poison     (lb_wr.poison),
-      .reserve_valid (lb.reserve_valid),
-      .reserve_class (lb.reserve_class),
-      .reserve_grant (lb.reserve_grant),
-      .alloc_valid   (lb.alloc_valid),
-      .alloc_class   (lb.alloc_class),
-      .alloc_grant   (lb.alloc_grant),
-      .alloc_id      (lb.alloc_id)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .running         (cfg.running),
+      .sl_rx_valid     (sl_rx_valid),
+      .sl_rx_flit      (sl_rx_flit),
+      .req_valid       (req_valid),
+      .req_data        (req_data),
+      .req_pop         (req_pop),
+      .req_done        (req_done),
+      .wbuf_valid      (wbuf_valid),
+      .wbuf_data       (wbuf_data),
+      .wbuf_pop        (wbuf_pop),
+      .data_poison     (data_poison),
+      .data_poison_addr(data_poison_addr),
+      .credit_in       (credit_in),
+      .credit_return   (credit_return),
+      .ack_valid       (ack_valid),
+      .ack_tag         (ack_tag),
+      .owe_valid       (owe_valid),
+      .owe_tag         (owe_tag),
+      .ht_req_fire     (ht_req_fire),
+      .ht_req_opcode   (ht_sock.req_opcode),
+      .ht_req_tag      (ht_sock.req_tag),
+      .ht_req_addr     (ht_sock.req_addr),
+      .ht_req_buffer   (ht_sock.req_buffer),
+      .ise_req_fire    (ise_req_fire),
+      .ise_req_tag     (ise_sock.req_tag),
+      .ise_req_addr    (ise_sock.req_addr),
+      .ise_req_buffer  (ise_sock.req_buffer),
+      .snp_valid       (sock_snp.req_valid),
+      .snp_ready       (sock_snp.req_ready),
+      .snp_data        (snp_data),
+      .ht_rsp_valid    (ht_sock.rsp_valid),
+      .ht_rsp_ready    (ht_sock.rsp_ready),
+      .ht_rsp          (ht_rsp),
+      .ise_rsp_valid   (ise_sock.rsp_valid),
+      .ise_rsp_ready   (ise_sock.rsp_ready),
+      .ise_rsp         (ise_rsp),
+      .wr_valid        (lb_wr.valid),
+      .wr_ready        (lb_wr.ready),
+      .wr_id           (lb_wr.id),
+      .wr_beat         (lb_wr.beat),
+      .wr_data         (lb_wr.data),
+      .wr_poison       (lb_wr.poison),
+      .reserve_valid   (lb.reserve_valid),
+      .reserve_class   (lb.reserve_class),
+      .reserve_grant   (lb.reserve_grant),
+      .alloc_valid     (lb.alloc_valid),
+      .alloc_class     (lb.alloc_class),
+      .alloc_grant     (lb.alloc_grant),
+      .alloc_id        (lb.alloc_id)
   );
 
   // Socket snoops to the home tracker
@@ -168,53 +176,75 @@ module bnc_sla
   assign ht_sock.rsp_has_data = ht_rsp.has_data;
   assign ht_sock.rsp_poison = ht_rsp.poison;
   assign ht_sock.rsp_buffer = ht_rsp.buffer;
+  assign ht_sock.rsp_addr = '0;
   assign ise_sock.rsp_opcode = ise_rsp.opcode;
   assign ise_sock.rsp_tag = ise_rsp.tag;
   assign ise_sock.rsp_state = ise_rsp.state;
   assign ise_sock.rsp_has_data = ise_rsp.has_data;
   assign ise_sock.rsp_poison = ise_rsp.poison;
   assign ise_sock.rsp_buffer = ise_rsp.buffer;
+  assign ise_sock.rsp_addr = '0;
 
   bnc_sla_req #(
       .UCM_PRESENT(UCM_PRESENT)
   ) u_req (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .node_id     (cfg.node_id),
-      .req_valid   (req_valid),
-      .req_data    (req_data),
-      .req_pop     (req_pop),
-      .req_done    (req_done),
-      .wbuf_valid  (wbuf_valid),
-      .wbuf_data   (wbuf_data),
-      .wbuf_pop    (wbuf_pop),
-      .data_poison (data_poison),
-      .first_valid (first_valid),
-      .first_data  (first_data),
-      .first_pop   (first_pop),
-      .rrt_cmp_tag (in_head[InRrt].cmp.tag),
-      .ucm_cmp_tag (in_head[InUcm].cmp.tag),
-      .rrt_cmp_held(rrt_cmp_held),
-      .ucm_cmp_held(ucm_cmp_held),
-      .werr_valid  (werr_valid),
-      .werr_data   (werr_data),
-      .werr_addr   (werr_addr),
-      .werr_ready  (werr_ready),
-      .amap        (amap),
-      .rrt_req     (rrt_req),
-      .ucm_req     (ucm_req),
-      .err         (err)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .node_id         (cfg.node_id),
+      .req_valid       (req_valid),
+      .req_data        (req_data),
+      .req_pop         (req_pop),
+      .req_done        (req_done),
+      .wbuf_valid      (wbuf_valid),
+      .wbuf_data       (wbuf_data),
+      .wbuf_pop        (wbuf_pop),
+      .data_poison     (data_poison),
+      .data_poison_addr(data_poison_addr),
+      .first_valid     (first_valid),
+      .first_data      (first_data),
+      .first_pop       (first_pop),
+      .rrt_cmp_tag     (in_head[InRrt].cmp.tag),
+      .ucm_cmp_tag     (in_head[InUcm].cmp.tag),
+      .rrt_cmp_held    (rrt_cmp_held),
+      .ucm_cmp_held    (ucm_cmp_held),
+      .werr_valid      (werr_valid),
+      .werr_data       (werr_data),
+      .werr_addr       (werr_addr),
+      .werr_ready      (werr_ready),
+      .amap            (amap),
+      .rrt_req         (rrt_req),
+      .rrt_look        (rrt_look),
+      .ucm_req         (ucm_req),
+      .err             (err)
   );
+
+  // Note which socket requests are reads, by tag, because a tracker
+  // completion does not say what it completes
+  logic [SLA_SOCKET_TAGS-1:0] sock_acked_q;
+
+  always_ff @(posedge clk) begin
+    if (rrt_req.valid && rrt_req.ready) begin
+      sock_acked_q[rrt_req.tag] <= sla_is_acked(rrt_req.opcode);
+    end
+  end
+
+  // Complete a failed read with poisoned beats in place of its data
+  logic rrt_read;
+  logic rrt_failed_read;
+
+  assign rrt_read = sock_acked_q[rrt_cmp.tag];
+  assign rrt_failed_read = rrt_cmp.error && rrt_read;
 
   // Completions from the trackers
   assign rrt_data = '{
           tag: rrt_cmp.tag,
           state: rrt_cmp.state,
           error: rrt_cmp.error,
-          data: rrt_cmp.has_data,
+          ack: rrt_read,
+          data: rrt_cmp.has_data || rrt_failed_read,
           word: 1'b0,
           read_pool: rrt_cmp.has_data,
-          poison: 1'b0,
+          poison: rrt_failed_read,
           buffer: rrt_cmp.buffer,
           buffer_class: rrt_cmp.buffer_class,
           free: rrt_cmp.has_data && !rrt_cmp.keep_buffer,
@@ -225,6 +255,7 @@ module bnc_sla
           tag: ucm_cmp.tag,
           state: ucm_cmp.state,
           error: ucm_cmp.error,
+          ack: 1'b0,
           data: ucm_cmp.has_data,
           word: ucm_cmp.has_data,
           read_pool: ucm_cmp.has_data,
@@ -256,6 +287,7 @@ module bnc_sla
     logic [InSlotW-1:0] write_slot_q;
     logic [InSlotW-1:0] read_slot_q;
     line_addr_t arrive_line;
+    logic arrive_acked;
 
     bnc_fifo #(
         .WIDTH($bits(sla_cmp_in_t)),
@@ -275,9 +307,11 @@ module bnc_sla
     assign push = in_valid[source] && in_ready[source];
     assign pop = in_head_valid[source] && in_head_ready[source];
     assign arrive_line = line_of(in_entry[source].addr);
+    assign arrive_acked = in_entry[source].cmp.ack;
 
-    // Shadow the queued lines, because a completion the tracker has handed
-    // over must keep its line busy for the snoop engine until it is in the table
+    // Shadow the queued lines of reads, because a completion the tracker has
+    // handed over must keep its line busy for the snoop engine until it is in
+    // the table
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         line_valid_q <= '0;
@@ -289,7 +323,7 @@ module bnc_sla
           read_slot_q <= read_slot_q + 1'b1;
         end
         if (push) begin
-          line_valid_q[write_slot_q] <= 1'b1;
+          line_valid_q[write_slot_q] <= arrive_acked;
           write_slot_q <= write_slot_q + 1'b1;
         end
       end
@@ -306,7 +340,7 @@ module bnc_sla
       assign cat_wait_valid[source*(SLA_CMP_IN_DEPTH+1)+slot] = line_valid_q[slot];
       assign cat_wait_line[source*(SLA_CMP_IN_DEPTH+1)+slot]  = line_q[slot];
     end
-    assign cat_wait_valid[source*(SLA_CMP_IN_DEPTH+1)+SLA_CMP_IN_DEPTH] = push;
+    assign cat_wait_valid[source*(SLA_CMP_IN_DEPTH+1)+SLA_CMP_IN_DEPTH] = push && arrive_acked;
     assign cat_wait_line[source*(SLA_CMP_IN_DEPTH+1)+SLA_CMP_IN_DEPTH]  = arrive_line;
   end
 
@@ -325,7 +359,7 @@ module bnc_sla
           answer: 1'b1,
           opcode: sock_snp.rsp_opcode,
           tag: sock_snp.rsp_tag,
-          addr: '0,
+          addr: sock_snp.rsp_addr,
           state: sock_snp.rsp_state,
           has_data: sock_snp.rsp_has_data,
           poison: sock_snp.rsp_poison,
@@ -369,6 +403,8 @@ module bnc_sla
       .cat_insert_tag  (cat_insert_tag),
       .cat_insert_line (cat_insert_line),
       .cat_full        (cat_full),
+      .cat_mark_valid  (cat_mark_valid),
+      .cat_mark_tag    (cat_mark_tag),
       .cat_probe_tag   (cat_probe_tag),
       .cat_probe_hit   (cat_probe_hit),
       .ht_req_valid    (ht_sock.req_valid),
@@ -401,7 +437,7 @@ module bnc_sla
 
   bnc_sla_cat #(
       .ENTRIES(SLA_CAT_ENTRIES),
-      .PROBES (SLA_CMP_SOURCES),
+      .PROBES (SLA_CAT_PROBES),
       .WAITS  (SLA_CAT_WAITS)
   ) u_cat (
       .clk         (clk),
@@ -412,6 +448,8 @@ module bnc_sla
       .insert_tag  (cat_insert_tag),
       .insert_line (cat_insert_line),
       .full        (cat_full),
+      .mark_valid  (cat_mark_valid),
+      .mark_tag    (cat_mark_tag),
       .probe_tag   (cat_probe_tag),
       .probe_hit   (cat_probe_hit),
       .ack_valid   (ack_valid),

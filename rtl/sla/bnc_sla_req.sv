@@ -23,6 +23,7 @@ module bnc_sla_req
 
     // Poisoned line of a completion or snoop answer from the socket
     input logic data_poison,
+    input pa_t  data_poison_addr,
 
     // First responses made here
     output logic first_valid,
@@ -41,6 +42,7 @@ module bnc_sla_req
 
     bnc_amap_if.client amap,
     bnc_sreq_if.src rrt_req,
+    bnc_rrt_look_if.agent rrt_look,
     bnc_sreq_if.src ucm_req,
     bnc_err_if.source err
 );
@@ -63,6 +65,11 @@ module bnc_sla_req
   assign amap.lookup_valid = req_pop;
   assign amap.lookup_addr = req_data.addr;
   assign amap.lookup_src = node_id;
+
+  // Start the tracker's directory lookup beside the map
+  assign rrt_look.look_valid = req_pop && (req_data.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE});
+  assign rrt_look.look_tag = req_data.tag;
+  assign rrt_look.look_addr = req_data.addr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -107,6 +114,11 @@ module bnc_sla_req
   assign unit_ok = coherent_op || UCM_PRESENT;
   assign dest = !map_ok ? SLA_TO_ERR : coherent_op ? SLA_TO_RRT : SLA_TO_UCM;
   assign deferred = map_ok && sla_is_read(s2_req_q.opcode);
+
+  // Tell the tracker of a looked-up request that will not reach it
+  assign rrt_look.drop_valid = s2_valid_q && (dest != SLA_TO_RRT) &&
+      (s2_req_q.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE});
+  assign rrt_look.drop_tag = s2_req_q.tag;
 
   // Queue Defer and the error completions that need no write data
   always_comb begin
@@ -263,6 +275,7 @@ module bnc_sla_req
           tag: head.req.tag,
           state: MESI_I,
           error: 1'b1,
+          ack: 1'b0,
           data: 1'b0,
           word: 1'b0,
           read_pool: 1'b0,
@@ -318,6 +331,7 @@ module bnc_sla_req
     err_arrive[ERR_SRC_WRITE] = take && head.write && wbuf_data.poison;
     err_arrive_addr[ERR_SRC_WRITE] = head.req.addr;
     err_arrive[ERR_SRC_DATA] = data_poison;
+    err_arrive_addr[ERR_SRC_DATA] = data_poison_addr;
     for (int e = 0; e < ErrSources; e++) begin
       err_request[e] = err_count_q[e] != '0;
     end

@@ -57,6 +57,7 @@ module bnc_top
   bnc_amap_if amap_fab ();
 
   bnc_sreq_if sla_rrt_req ();
+  bnc_rrt_look_if sla_rrt_look ();
   bnc_sreq_if sla_ucm_req ();
   bnc_scmp_if rrt_cmp ();
   bnc_scmp_if ucm_cmp ();
@@ -88,6 +89,7 @@ module bnc_top
   bnc_lb_ctl_if lb_rrt ();
   bnc_lb_ctl_if lb_ht ();
   bnc_lb_ctl_if lb_ise ();
+  bnc_read_done_if ise_read ();
   bnc_lb_ctl_if lb_ucm ();
   bnc_lb_ctl_if lb_fpl ();
   bnc_lb_wr_if lbw_sla ();
@@ -176,6 +178,7 @@ module bnc_top
       .cfg(cfg),
       .amap(amap_sock),
       .rrt_req(sla_rrt_req),
+      .rrt_look(sla_rrt_look),
       .ucm_req(sla_ucm_req),
       .rrt_cmp(rrt_cmp),
       .ucm_cmp(ucm_cmp),
@@ -243,6 +246,7 @@ module bnc_top
       .rst_n(rst_n),
       .cfg(cfg),
       .req(sla_rrt_req),
+      .look(sla_rrt_look),
       .cmp(rrt_cmp),
       .fab_req(rrt_fab_req),
       .fab_rsp(fab_rrt_rsp),
@@ -266,12 +270,14 @@ module bnc_top
       .sock(ise_sock),
       .cat(cat),
       .lb(lb_ise),
+      .sent(ise_read),
       .err(err_ise)
   );
 
   // Fabric packet layer
   bnc_fpl #(
-      .NUM_NODES(NUM_NODES)
+      .NUM_NODES(NUM_NODES),
+      .SPARES   (lb_fpl_spares(LB_ENTRIES))
   ) u_fpl (
       .clk(clk),
       .rst_n(rst_n),
@@ -301,6 +307,7 @@ module bnc_top
       .lb_wr1(lbw_fab1),
       .lb_rd0(lbr_fab0),
       .lb_rd1(lbr_fab1),
+      .ise_read(ise_read),
       .err(err_fpl)
   );
 
