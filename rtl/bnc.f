@@ -70,11 +70,15 @@ rtl/ht/bnc_ht.sv
 
 // Remote request tracker and snoop engine
 rtl/rrt/bnc_rrt_pkg.sv
+rtl/rrt/bnc_rrt_view_if.sv
 rtl/rrt/bnc_rrt_cam.sv
 rtl/rrt/bnc_rrt_entry.sv
 rtl/rrt/bnc_rrt_side.sv
 rtl/rrt/bnc_rrt_cmp.sv
 rtl/rrt/bnc_rrt_look.sv
+rtl/rrt/bnc_rrt_dirq.sv
+rtl/rrt/bnc_rrt_res.sv
+rtl/rrt/bnc_rrt_send.sv
 rtl/rrt/bnc_rrt.sv
 rtl/ise/bnc_ise.sv
 

@@ -114,11 +114,11 @@ module bnc_rrt_chk
   // Victims never overflow their queue
   a_victim_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bnc_rrt.victim_push |-> bnc_rrt.victim_in_ready);
+      bnc_rrt.victim_push |-> bnc_rrt.u_dirq.victim_in_ready);
 
   // Directory contexts never overflow
   a_ctx_room :
-  assert property (@(posedge clk) disable iff (!rst_n) bnc_rrt.ctx_push |-> bnc_rrt.ctx_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) bnc_rrt.u_dirq.ctx_push |-> bnc_rrt.u_dirq.ctx_in_ready);
 
   // Handshakes hold until taken
   a_fab_req_stable :

@@ -69,6 +69,17 @@ package bnc_rrt_pkg;
     ITEM_PROBE  = 2'd3
   } item_kind_e;
 
+  // CAM and resolve stage item
+  typedef struct packed {
+    item_kind_e          kind;
+    bnc_pkg::line_addr_t line;
+    bnc_pkg::sl_op_e     opcode;
+    bnc_pkg::sl_tag_t    tag;
+    bnc_pkg::node_t      home;
+    bnc_pkg::lb_id_t     buffer;
+    bnc_pkg::fab_hdr_t   hdr;
+  } item_t;
+
   // Remote-line directory operations waiting for their response
   typedef enum logic [2:0] {
     CTX_NONE     = 3'd0,

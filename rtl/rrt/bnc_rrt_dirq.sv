@@ -1,0 +1,401 @@
+// Tracker directory port
+
+module bnc_rrt_dirq
+  import bnc_pkg::*;
+  import bnc_rrt_pkg::*;
+#(
+    parameter int unsigned RRT_ENTRIES = 128,
+    parameter int unsigned IDX_W = 8,
+    localparam int unsigned Entries = RRT_ENTRIES + WB_ENTRIES,
+    localparam int unsigned IdxW = $clog2(Entries),
+    localparam int unsigned TokenW = $clog2(WB_ENTRIES + 1),
+    localparam int unsigned CtxW = $bits(rld_ctx_e) + IdxW,
+    localparam int unsigned VictimW = LINE_ADDR_W + NODE_W
+) (
+    input logic clk,
+    input logic rst_n,
+    bnc_rrt_look_if.tracker look,
+    bnc_dir_if.client rld,
+    bnc_rrt_view_if.reader view,
+    output rld_ctx_e bubble_ctx,
+    output logic bubble_free,
+    output logic [   Entries-1:0] bubble_onehot,
+    output logic bubble_poll,
+    output logic bubble_rld,
+    output logic bubble_update,
+    output logic bubble_work,
+    output logic [CtxW-1:0] ctx_out_data,
+    output logic ctx_out_valid,
+    output logic [LOOK_SLOTS-1:0] look_bound,
+    output logic look_done,
+    output logic [IDX_W-1:0] look_entry [LOOK_SLOTS],
+    output logic look_find,
+    output logic look_hit,
+    output logic look_installed,
+    output logic look_ok,
+    output logic look_open,
+    output logic [Entries-1:0] promote_vec,
+    input logic res_is_wb,
+    // Only some fields of the resolving item are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input item_t res_item_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic res_link,
+    input logic res_new,
+    input logic [IDX_W-1:0] res_new_idx,
+    input dir_op_e res_rld_kind,
+    input logic res_rld_op,
+    input logic res_valid_q,
+    output logic rld_free,
+    output logic rr_full_q,
+    output logic rr_hit_q,
+    output rld_ctx_e rr_kind_q,
+    output logic rr_marked_q,
+    output logic rr_unknown_q,
+    output logic [Entries-1:0] rr_vec,
+    output logic token_return_free,
+    output logic token_return_rld,
+    output logic token_take_bubble,
+    output logic token_take_look,
+    input logic [TokenW-1:0] tokens_q,
+    output logic [VictimW-1:0] victim_data,
+    input logic victim_pop,
+    output logic victim_push,
+    output logic victim_valid
+);
+
+
+  logic [Entries-1:0] want_bubble_free;
+  logic [Entries-1:0] want_bubble_update;
+  logic [Entries-1:0] want_bubble_rld;
+  logic [Entries-1:0] want_bubble_poll;
+  typedef logic [IDX_W-1:0] idx_t;
+
+
+  // ---------------------------------------------------------------------
+  // Remote-line directory context and victims
+  // ---------------------------------------------------------------------
+
+  logic           ctx_push;
+  rld_ctx_e       ctx_push_kind;
+  idx_t           ctx_push_idx;
+  logic           ctx_in_ready;
+  // The context queue is as deep as the directory pipeline can hold, and the
+  // victim queue holds at most one victim per recall token, so neither count
+  // is needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [4:0] ctx_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           rld_room;
+
+  bnc_fifo #(
+      .WIDTH(CtxW),
+      .DEPTH(16)
+  ) u_rld_ctx (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ctx_push),
+      .in_ready (ctx_in_ready),
+      .in_data  ({ctx_push_kind, ctx_push_idx}),
+      .out_valid(ctx_out_valid),
+      .out_ready(rld.rsp_valid),
+      .out_data (ctx_out_data),
+      .count    (ctx_count)
+  );
+
+  assign rld_room = rld.req_ready && ctx_in_ready;
+
+  // ---------------------------------------------------------------------
+  // Early lookups
+  // ---------------------------------------------------------------------
+
+  // An early lookup has the directory port first, so that its answer is back
+  // by the time the request could be sent
+  logic                    look_issue;
+  line_addr_t              look_issue_line;
+  logic       [LOOK_W-1:0] look_issue_slot;
+  logic                    look_rr;
+  logic       [LOOK_W-1:0] look_rr_slot;
+  logic                    stale_valid;
+  logic                    clean_valid;
+  dir_op_e                 clean_op;
+  line_addr_t              clean_line;
+  logic                    clean_take;
+  logic                    bubble_rld_op;
+  logic                    rr_valid_q;
+  idx_t                    rr_idx_q;
+  logic                    rr_victim_q;
+  line_addr_t              rr_victim_line_q;
+  node_t                   rr_victim_home_q;
+
+  assign rld_free = rld_room && !look_issue;
+  assign look_rr = rr_valid_q && (rr_kind_q == CTX_LOOK);
+  assign look_rr_slot = LOOK_W'(rr_idx_q);
+  assign token_take_look = look_issue;
+  assign look_open = res_new && !res_link && (res_item_q.kind == ITEM_REQ) &&
+      (res_item_q.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE});
+  assign clean_take = clean_valid && rld_free && !res_rld_op && !bubble_rld_op;
+  assign stale_valid = rld.req_valid && rld_room && !look_issue && !clean_take &&
+      (rld.req_op inside {DIR_UPDATE, DIR_CLEAR, DIR_UNMARK});
+
+  bnc_rrt_look #(
+      .IDX_W(IdxW)
+  ) u_look (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .look          (look),
+      .port_free     (rld_room),
+      .token_free    (tokens_q > TokenW'(2)),
+      .issue         (look_issue),
+      .issue_line    (look_issue_line),
+      .issue_slot    (look_issue_slot),
+      .rr_valid      (look_rr),
+      .rr_slot       (look_rr_slot),
+      .rr_hit        (rr_hit_q),
+      .rr_unknown    (rr_unknown_q),
+      .rr_marked     (rr_marked_q),
+      .rr_full       (rr_full_q),
+      .stale_valid   (stale_valid),
+      .stale_line    (rld.req_line),
+      .res_req       (res_valid_q && (res_item_q.kind == ITEM_REQ)),
+      .res_line      (res_item_q.line),
+      .res_tag       (res_item_q.tag),
+      .res_open      (look_open),
+      .res_idx       (res_new_idx),
+      .find_valid    (look_find),
+      .find_done     (look_done),
+      .find_ok       (look_ok),
+      .find_hit      (look_hit),
+      .find_installed(look_installed),
+      .bound_q       (look_bound),
+      .entry_q       (look_entry),
+      .clean_valid   (clean_valid),
+      .clean_op      (clean_op),
+      .clean_line    (clean_line),
+      .clean_take    (clean_take)
+  );
+
+  // Register the response with its context
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rr_valid_q <= 1'b0;
+    end else begin
+      rr_valid_q <= rld.rsp_valid && ctx_out_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    {rr_kind_q, rr_idx_q} <= ctx_out_data;
+    rr_hit_q              <= rld.rsp_hit;
+    rr_unknown_q          <= rld.rsp_unknown;
+    rr_marked_q           <= rld.rsp_marked;
+    rr_victim_q           <= rld.rsp_victim_valid;
+    rr_victim_line_q      <= rld.rsp_victim_line;
+    rr_victim_home_q      <= node_t'(rld.rsp_victim_state >> 2);
+    rr_full_q             <= rld.rsp_full;
+  end
+
+  // A lookup's result goes to the entry that took it over, if any
+  always_comb begin
+    rr_vec = '0;
+    if (look_rr) begin
+      if (look_bound[look_rr_slot]) begin
+        rr_vec[look_entry[look_rr_slot]] = 1'b1;
+      end
+    end else if (rr_valid_q && (rr_kind_q != CTX_NONE)) begin
+      rr_vec[rr_idx_q] = 1'b1;
+    end
+  end
+
+  // A victim holds its entry's recall token until it owns a slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       victim_in_ready;
+  logic [4:0] victim_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign victim_push = rr_valid_q && (rr_kind_q inside {CTX_ALLOCATE, CTX_LOOK}) && rr_victim_q &&
+      !rr_full_q;
+
+  bnc_fifo #(
+      .WIDTH(VictimW),
+      .DEPTH(WB_ENTRIES)
+  ) u_victims (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (victim_push),
+      .in_ready (victim_in_ready),
+      .in_data  ({rr_victim_line_q, rr_victim_home_q}),
+      .out_valid(victim_valid),
+      .out_ready(victim_pop),
+      .out_data (victim_data),
+      .count    (victim_count)
+  );
+
+  // ---------------------------------------------------------------------
+  // Bubble work: releases, late directory operations and polls
+  // ---------------------------------------------------------------------
+
+  logic    [RETRY_TICK_W-1:0] retry_count_q;
+  logic                       retry_tick;
+  logic                       bubble;
+  logic    [     Entries-1:0] bubble_any;
+  logic                       bubble_found;
+  idx_t                       bubble_idx;
+  dir_op_e                    bubble_rld_kind;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retry_count_q <= '0;
+    end else begin
+      retry_count_q <= retry_count_q + 1'b1;
+    end
+  end
+
+  assign retry_tick = &retry_count_q;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      want_bubble_update[e] = view.is_req[e] && (view.state_q[e] == ST_DONE) && !view.has_prev_q[e] &&
+          view.release_line[e] && !view.final_invalid[e] && !view.updated_q[e];
+      want_bubble_free[e] = view.valid_q[e] && (view.state_q[e] == ST_DONE) && !view.has_prev_q[e] &&
+          !want_bubble_update[e];
+      want_bubble_rld[e] = view.valid_q[e] && view.rld_todo_q[e] && !view.rld_pending_q[e] &&
+          (view.state_q[e] != ST_WB_HOLD) &&
+          (!view.full_retry_q[e] || retry_tick) &&
+          ((view.kind_q[e] != KIND_REQ) || view.token_q[e] || (tokens_q != '0));
+      want_bubble_poll[e] = view.valid_q[e] && (view.state_q[e] == ST_WB_HOLD) && !view.rld_pending_q[e] &&
+          retry_tick;
+    end
+    bubble_any = want_bubble_update | want_bubble_free | want_bubble_rld | want_bubble_poll;
+  end
+
+  assign bubble_work = |(want_bubble_update | want_bubble_free | want_bubble_rld);
+  assign bubble = !res_valid_q;
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_bubble_pick (
+      .request(bubble_any),
+      .found  (bubble_found),
+      .onehot (bubble_onehot),
+      .index  (bubble_idx)
+  );
+
+  always_comb begin
+    bubble_free       = 1'b0;
+    bubble_update     = 1'b0;
+    bubble_rld        = 1'b0;
+    bubble_poll       = 1'b0;
+    bubble_rld_op     = 1'b0;
+    bubble_rld_kind   = DIR_LOOKUP;
+    bubble_ctx        = CTX_NONE;
+    token_take_bubble = 1'b0;
+    if (bubble && bubble_found) begin
+      if (want_bubble_update[bubble_idx]) begin
+        bubble_rld_kind = DIR_UPDATE;
+        bubble_update   = rld_free;
+      end else if (want_bubble_free[bubble_idx]) begin
+        if (view.is_req[bubble_idx] && view.release_line[bubble_idx]) begin
+          // A use-once entry removes only a line it installed itself, since an
+          // earlier grant of the same line may still be held by the socket
+          bubble_rld_kind = (view.final_invalid[bubble_idx] && view.installed_q[bubble_idx]) ?
+              DIR_CLEAR : DIR_UNMARK;
+          bubble_free = rld_free;
+        end else begin
+          bubble_free = 1'b1;
+        end
+        bubble_rld_op = bubble_free && view.is_req[bubble_idx] && view.release_line[bubble_idx];
+      end else if (want_bubble_rld[bubble_idx]) begin
+        bubble_rld = rld_free;
+        if (view.kind_q[bubble_idx] == KIND_REQ) begin
+          bubble_rld_kind   = DIR_ALLOCATE;
+          bubble_ctx        = CTX_ALLOCATE;
+          token_take_bubble = bubble_rld && !view.token_q[bubble_idx];
+        end else if ((view.kind_q[bubble_idx] == KIND_WB) && (view.state_q[bubble_idx] == ST_WB_CHECK)) begin
+          bubble_rld_kind = DIR_LOOKUP;
+          bubble_ctx      = CTX_WB_CHECK;
+        end else begin
+          bubble_rld_kind = DIR_CLEAR;
+        end
+      end else begin
+        bubble_rld_kind = DIR_LOOKUP;
+        bubble_ctx      = CTX_POLL;
+        bubble_poll     = rld_free;
+      end
+      if (bubble_update || bubble_rld || bubble_poll) begin
+        bubble_rld_op = 1'b1;
+      end
+    end
+  end
+
+  assign token_return_free = bubble_free && (view.kind_q[bubble_idx] inside {KIND_WB, KIND_RECALL});
+
+  // Promote the next entry of a freed entry's line
+
+  always_comb begin
+    promote_vec = '0;
+    if (bubble_free && view.has_next_q[bubble_idx]) begin
+      promote_vec[view.next_q[bubble_idx]] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Remote-line directory requests
+  // ---------------------------------------------------------------------
+
+  rld_perm_e final_perm;
+  assign final_perm = view.grant_m_q[bubble_idx] ? RLD_MODIFIED : RLD_SHARED;
+
+  always_comb begin
+    rld.req_valid = 1'b0;
+    rld.req_op    = DIR_LOOKUP;
+    rld.req_line  = res_item_q.line;
+    rld.req_state = '0;
+    rld.req_way   = '0;
+    rld.req_id    = TXN_W'(res_new_idx);
+    ctx_push      = 1'b0;
+    ctx_push_kind = CTX_NONE;
+    ctx_push_idx  = res_new_idx;
+    if (look_issue) begin
+      rld.req_valid = 1'b1;
+      rld.req_op    = DIR_ALLOCATE;
+      rld.req_line  = look_issue_line;
+      rld.req_state = RLD_STATE_W'({NODE_W'(0), RLD_INVALID});
+      rld.req_id    = TXN_W'(look_issue_slot);
+      ctx_push      = 1'b1;
+      ctx_push_kind = CTX_LOOK;
+      ctx_push_idx  = idx_t'(look_issue_slot);
+    end else if (res_rld_op) begin
+      rld.req_valid = 1'b1;
+      rld.req_op = res_rld_kind;
+      rld.req_state = RLD_STATE_W'({res_item_q.home, RLD_INVALID});
+      ctx_push = 1'b1;
+      ctx_push_kind = (res_rld_kind == DIR_ALLOCATE) ? CTX_ALLOCATE :
+          res_is_wb ? CTX_WB_CHECK : CTX_NONE;
+    end else if (bubble_rld_op) begin
+      rld.req_valid = 1'b1;
+      rld.req_op    = bubble_rld_kind;
+      rld.req_line  = view.line_q[bubble_idx];
+      rld.req_state = RLD_STATE_W'({view.home_q[bubble_idx], final_perm});
+      rld.req_id    = TXN_W'(bubble_idx);
+      ctx_push      = 1'b1;
+      ctx_push_kind = bubble_ctx;
+      ctx_push_idx  = bubble_idx;
+    end else if (clean_take) begin
+      rld.req_valid = 1'b1;
+      rld.req_op    = clean_op;
+      rld.req_line  = clean_line;
+      ctx_push      = 1'b1;
+    end
+    if (!look_issue && bubble_rld_op && (bubble_rld_kind == DIR_ALLOCATE)) begin
+      rld.req_state = RLD_STATE_W'({view.home_q[bubble_idx], RLD_INVALID});
+    end
+  end
+
+  // Give back the token once the way is known to be secured without a victim
+  assign token_return_rld = rr_valid_q && !rr_victim_q &&
+      (((rr_kind_q == CTX_ALLOCATE) && !rr_full_q) || (rr_kind_q == CTX_LOOK));
+
+
+endmodule
