@@ -3,22 +3,22 @@
 module bnc_rld_chk
   import bnc_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        sweep_done,
-    input logic                        injected,
-    input logic       [1:0]            req_valid,
-    input logic       [1:0]            req_ready,
-    input dir_op_e    [1:0]            req_op,
-    input line_addr_t [1:0]            req_line,
-    input logic       [1:0][      1:0] req_state,
-    input logic       [1:0][TXN_W-1:0] req_id,
-    input logic       [1:0]            rsp_valid,
-    input logic       [1:0][TXN_W-1:0] rsp_id,
-    input logic       [1:0]            rsp_hit,
-    input logic       [1:0]            rsp_unknown,
-    input logic       [1:0]            rsp_victim_valid,
-    input logic       [1:0]            rsp_full
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              sweep_done,
+    input logic                              injected,
+    input logic       [1:0]                  req_valid,
+    input logic       [1:0]                  req_ready,
+    input dir_op_e    [1:0]                  req_op,
+    input line_addr_t [1:0]                  req_line,
+    input logic       [1:0][RLD_STATE_W-1:0] req_state,
+    input logic       [1:0][      TXN_W-1:0] req_id,
+    input logic       [1:0]                  rsp_valid,
+    input logic       [1:0][      TXN_W-1:0] rsp_id,
+    input logic       [1:0]                  rsp_hit,
+    input logic       [1:0]                  rsp_unknown,
+    input logic       [1:0]                  rsp_victim_valid,
+    input logic       [1:0]                  rsp_full
 );
 
   // Check the RRT port and the ISE port alike
