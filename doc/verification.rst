@@ -74,7 +74,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        the RAM wrapper.
      - written
    * - ``common_sp_ram_macros``
-     - The same test on the macro tiling that synthesis uses.
+     - The same test on the macro tiling that synthesis uses. Both tests also
+       run two shapes with the controls registered inside the wrapper, as
+       the directory banks use it.
      - written
    * - ``common_secded``
      - Single-bit errors corrected and flagged, double-bit errors flagged
@@ -110,7 +112,12 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        row, victims, both marks, full sets, throughput, a correctable error
        corrected and scrubbed, an uncorrectable way reported as unknown and
        never reused, the sweep over random initial RAM contents, reset in
-       mid-traffic and a request in the first cycle after the sweep.
+       mid-traffic and a request in the first cycle after the sweep. RAM
+       bits flipped behind the bank give one access a correctable and an
+       uncorrectable way, followed at once by a second error in the same
+       bank, and the three reports are checked in order. In the remote-line
+       directory with four banks, two banks find an error in the same
+       cycle.
      - written
    * - ``dir_exd_512x1``, ``dir_exd_512x4``, ``dir_exd_8192x4``
      - The same checks on the export directory, with the 64-entry busy
@@ -151,7 +158,11 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        directory, the tracker, the CompAck table and the fabric: forwards
        served by a snoop or from a writeback entry, a parked forward, Invs
        with and without a copy, a recall from the home's eviction buffer and
-       an RLD recall. The mark must be set before the tracker is asked.
+       an RLD recall. The mark must be set before the tracker is asked. A
+       forward served from a writeback entry whose data packet the fabric
+       holds back for 100 cycles must be reported served only after the
+       packet layer has read it. Two forwards back to back must be probed
+       one at a time.
      - written
    * - ``ht_directed``
      - HT with the export directory against a home directory model written
@@ -159,13 +170,20 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        RdOwn with sharers, Upgrade with GrantM or DataM (pair-vector
        invalidations skipping the home and nodes at or above the node
        count), PutM from the owner and a stale PutM, requests linked behind
-       each other, socket snoops, refused addresses, evictions from a full
-       set and an unknown lookup after an uncorrectable error.
+       each other, socket snoops, refused addresses with the detail word of
+       their decode log, evictions from a full set, an unknown lookup after
+       an uncorrectable error, and the local-versus-remote race: a SnpInv
+       from the socket and a remote RdOwn reaching the home in the same
+       cycle, in both orders, for a line in HOME, FRESH and GONE, and an
+       Upgrade from a listed sharer raced by a SnpInv. The socket holds the
+       home's own read while its snoop is open.
      - written
    * - ``ht_random_1`` to ``ht_random_3``, ``ht_random_snoop_1``
      - Random requests from every node on three seeds, with twenty lines
        in one set so that the directory evicts. The last test adds socket
-       snoops.
+       snoops, with a socket that holds the home's reads while its own
+       snoop of the line is open and checks that no write is sent while a
+       snoop of its line is unanswered.
      - written
    * - ``ht_reset``
      - Reset in mid-traffic and a request in the first cycle after reset.
@@ -199,18 +217,23 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
      - Flits corrupted on both ports in the same cycles. Every bad CRC is
        logged and both replays are counted.
      - written
-   * - ``fpl_alloc_drop``
-     - Pool allocations refused at one node for short stretches. Each data
-       packet that arrives then is dropped and logged, and its reservation
-       is cancelled.
+   * - ``fpl_alloc_refill``
+     - Data packets back to back on both ports at the smallest pool (64
+       buffers, so 2 held per port), with the stash refilled once every
+       three cycles, refused at one node for short stretches, and responses
+       held to the class minimums. Every packet is sunk in order with its
+       class reserved, nothing is logged or cancelled, and the stash must
+       run dry while the packet layer asks.
      - written
    * - ``sla_directed``
      - Socket link agent, directed cases in one run: credit offer after
        enable, four requests in one flit, Defer within its bound while the
        RRT stalls, refused requests, deferred data, Defer sent before the
-       data, CompAck table busy until the CompAck, HT requests with
-       writeback data, snoop round trip, socket snoop answers, and a
-       writeback crossing a snoop.
+       data, CompAck table busy until the CompAck of a read and never held
+       for a writeback, HT requests with writeback data, snoop round trip,
+       socket snoop answers, a writeback crossing a snoop, poisoned lines
+       logged with the line of their request or snoop, and reads that the
+       RRT fails completed with poisoned beats.
      - written
    * - ``sla_backpressure``
      - Random traffic with a slow socket and slow units, then with all
@@ -225,7 +248,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        checks credits, tags, Defer before the deferred response, data
        values and beat order, CompAck matching, tag reuse only after the
        CompAck, and the first-response bound for Defers and error
-       completions.
+       completions. One write in ten carries poisoned beats, and the poison
+       reports must match them in number, each naming one of their
+       addresses.
      - written
    * - ``sla_no_ucm``, ``sla_no_ucm_random``
      - The build without the uncached unit. Uncached requests and messages
@@ -647,10 +672,13 @@ Checker modules
    * - ``bnc_ise_chk``
      - Forwards matched against writeback and recall entries first, the
        snoop-pending mark set when a forward is taken, before the wait for
-       the CompAck and before the snoop.
+       the CompAck and before the snoop, at most two unread packets from a
+       lent buffer.
    * - ``bnc_fpl_chk``
      - Sequence numbers in order, credits consumed on first send only, a
-       replayed flit equal to the stored one, REQ never blocking FWD or RSP.
+       replayed flit equal to the stored one, REQ never blocking FWD or RSP,
+       a held pool buffer behind every data packet the open REQ and RSP
+       credits allow, and no reservation ever cancelled.
    * - ``bnc_lbp_chk``
      - No buffer allocated twice or freed twice, per-class minimums kept.
    * - ``bnc_ucm_chk``

@@ -20,14 +20,17 @@ package bnc_sla_pkg;
   localparam int unsigned SLA_HT_DEPTH = 4;
   localparam int unsigned SLA_SNOOP_DEPTH = 2;
 
-  // CompAck table, and the completion sources that insert into it
+  // CompAck table, and the completions that look up their tag in it
   localparam int unsigned SLA_CAT_ENTRIES = 32;
-  localparam int unsigned SLA_CMP_SOURCES = 4;
+  localparam int unsigned SLA_CAT_PROBES = 4;
 
   // Tracker completions queued at the input, so that the ready is a flop
   localparam int unsigned SLA_CMP_INPUTS = 2;
   localparam int unsigned SLA_CMP_IN_DEPTH = 2;
   localparam int unsigned SLA_CAT_WAITS = SLA_CMP_INPUTS * (SLA_CMP_IN_DEPTH + 1);
+
+  // Tags that the socket may give its requests
+  localparam int unsigned SLA_SOCKET_TAGS = 1 << SL_TAG_W;
 
   // Tags of the controller's own transactions
   localparam int unsigned SLA_HT_TAGS = HT_ENTRIES + EVICT_MAX_ENTRIES;
@@ -38,6 +41,9 @@ package bnc_sla_pkg;
   // Largest credit return in one flit
   localparam int unsigned SLA_MSG_CREDIT_MAX = (1 << SL_MSG_CREDIT_W) - 1;
   localparam int unsigned SLA_DAT_CREDIT_MAX = (1 << SL_DAT_CREDIT_W) - 1;
+
+  // Width of the counts of credits owed to the socket
+  localparam int unsigned SLA_OWE_W = 5;
 
   // Width of the socket's credit counters
   localparam int unsigned SLA_CREDIT_W = 6;
@@ -61,7 +67,7 @@ package bnc_sla_pkg;
   typedef enum logic [2:0] {
     SLA_CAND_HT    = 3'd0,
     SLA_CAND_SNOOP = 3'd1,
-    SLA_CAND_DEFER = 3'd2,
+    SLA_CAND_FIRST = 3'd2,
     SLA_CAND_CMP   = 3'd3,
     SLA_CAND_ACK   = 3'd4
   } sla_cand_e;
@@ -109,6 +115,8 @@ package bnc_sla_pkg;
     sl_tag_t tag;
     mesi_e state;
     logic error;
+    // The socket acknowledges it with CompAck
+    logic ack;
     logic data;
     // One beat of uncached data in place of a line
     logic word;
@@ -185,6 +193,11 @@ package bnc_sla_pkg;
 
   function automatic logic sla_is_write(input sl_op_e opcode);
     return opcode inside {SL_WB_MTOI, SL_UC_WR};
+  endfunction
+
+  // Requests whose completion is acknowledged with CompAck
+  function automatic logic sla_is_acked(input sl_op_e opcode);
+    return opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE};
   endfunction
 
   function automatic logic sla_is_read(input sl_op_e opcode);

@@ -89,6 +89,7 @@ module bnc_top
   bnc_lb_ctl_if lb_rrt ();
   bnc_lb_ctl_if lb_ht ();
   bnc_lb_ctl_if lb_ise ();
+  bnc_read_done_if ise_read ();
   bnc_lb_ctl_if lb_ucm ();
   bnc_lb_ctl_if lb_fpl ();
   bnc_lb_wr_if lbw_sla ();
@@ -269,12 +270,14 @@ module bnc_top
       .sock(ise_sock),
       .cat(cat),
       .lb(lb_ise),
+      .sent(ise_read),
       .err(err_ise)
   );
 
   // Fabric packet layer
   bnc_fpl #(
-      .NUM_NODES(NUM_NODES)
+      .NUM_NODES(NUM_NODES),
+      .SPARES   (lb_fpl_spares(LB_ENTRIES))
   ) u_fpl (
       .clk(clk),
       .rst_n(rst_n),
@@ -304,6 +307,7 @@ module bnc_top
       .lb_wr1(lbw_fab1),
       .lb_rd0(lbr_fab0),
       .lb_rd1(lbr_fab1),
+      .ise_read(ise_read),
       .err(err_fpl)
   );
 

@@ -89,11 +89,16 @@ module tb_sla #(
   int     ht_answer_kind = -1;  // -1 random, 0 RspI, 1 RspS, 2 data
   int     sock_answer_kind = -1;
   int     completions = 0;
+  int     write_poison_percent = 0;  // random writes sent with poisoned beats
+  pa_t    poisoned_writes[$];
 
   // Beats the socket sends poisoned, by tag, bit b for beat b
   int     poison_wr                                                          [int];
   int     poison_cmp                                                         [int];
   int     poison_snp                                                         [int];
+
+  // Socket reads that the remote request tracker completes with an error, by tag
+  bit     rrt_fail                                                           [int];
 
   // Error reports as seen at the port
   typedef struct {
@@ -111,6 +116,7 @@ module tb_sla #(
   bit cmp_with_data[SocketTags];
   int cmp_wait[SocketTags];
   int cmp_wait_max = 0;
+  int first_wait_max = 0;
   bit check_cmp_bound = 0;
   int data_wait_max = 0;
 
@@ -314,15 +320,21 @@ module tb_sla #(
     socket_outstanding--;
     completions++;
     last_progress = cycle;
-    out_rsp.push_back('{valid: 1'b1, opcode: SL_COMP_ACK, tag: sl_tag_t'(tag), addr: '0,
-                      state: MESI_I, info: '0, error: 1'b0});
-    out_rsp_time.push_back(cycle + longint'($urandom_range(6)) + longint'(compack_delay));
+
+    // Only the completion of a read is acknowledged
+    if (sock_req[tag].opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE}) begin
+      out_rsp.push_back('{valid: 1'b1, opcode: SL_COMP_ACK, tag: sl_tag_t'(tag), addr: '0,
+                        state: MESI_I, info: '0, error: 1'b0});
+      out_rsp_time.push_back(cycle + longint'($urandom_range(6)) + longint'(compack_delay));
+    end
     free_tags.push_back(tag);
   endtask
 
   task automatic sock_first(input int tag);
     if (!sock_req[tag].got_first) begin
       sock_req[tag].got_first = 1'b1;
+      if (sock_req[tag].outcome_kind != EXPECT_CMP && sock_req[tag].wait_cycles > first_wait_max)
+        first_wait_max = sock_req[tag].wait_cycles;
       if (check_bound && sock_req[tag].wait_cycles > int'(SL_FIRST_RSP_BOUND)) begin
         fail($sformatf(
              "first response to tag %0d (opcode %0d, outcome %0d) after %0d cycles with credit",
@@ -456,8 +468,18 @@ module tb_sla #(
           if (sock_req[tag].outcome_kind == EXPECT_DEFER_DATA) begin
             if (!sock_req[tag].got_defer)
               fail($sformatf("deferred data before Defer, tag %0d", tag));
-            if (dat.data != pattern("R", tag, sock_req[tag].addr, int'(dat.beat)) || dat.poison)
+            if (rrt_fail.exists(tag)) begin
+              if (!dat.poison || !dat.error || dat.state != MESI_I)
+                fail($sformatf("failed read of tag %0d completed without poisoned error data", tag));
+            end else if (dat.data != pattern("R", tag, sock_req[tag].addr, int'(dat.beat))
+                || dat.poison) begin
               fail($sformatf("wrong deferred data for tag %0d", tag));
+            end
+          end else if (sock_req[tag].outcome_kind == EXPECT_DEFER_CMP && rrt_fail.exists(tag)) begin
+            if (!sock_req[tag].got_defer)
+              fail($sformatf("failed Upgrade data before Defer, tag %0d", tag));
+            if (!dat.poison || !dat.error || dat.state != MESI_I)
+              fail($sformatf("failed Upgrade of tag %0d completed without poisoned error data", tag));
           end else if (sock_req[tag].outcome_kind == EXPECT_ERR_DATA) begin
             if (!dat.poison || !dat.error) fail($sformatf("error data not poisoned, tag %0d", tag));
           end else begin
@@ -546,7 +568,9 @@ module tb_sla #(
     // Responses first, then snoops, then requests
     for (int index = 0; index < out_rsp.size() && used < 4; index++) begin
       if (out_rsp_time[index] > cycle || credit_to_dut[2] == 0) continue;
-      if (out_rsp[index].opcode == SL_CMP) ht_wait_ack[out_rsp[index].tag] = 1'b1;
+      if (out_rsp[index].opcode == SL_CMP
+          && ht_seen_op[out_rsp[index].tag] inside {SL_RD_SHARED, SL_RD_OWN})
+        ht_wait_ack[out_rsp[index].tag] = 1'b1;
       next_flit.msg[used++] = out_rsp[index];
       credit_to_dut[2]--;
       out_rsp.delete(index);
@@ -670,7 +694,9 @@ module tb_sla #(
       end
       pool_release(int'(buffer), expected_class, "tracker");
     end
-    if (opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UC_RD}) begin
+    if (opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UC_RD} && !(unit == 0 && rrt_fail.exists(
+            int'(tag)
+        ))) begin
       job.buffer = lb_id_t'(pool_take((unit == 0) ? int'(LB_CLS_RRT) : int'(LB_CLS_UC)));
       for (int beat = 0; beat < 2; beat++) begin
         pool_data[job.buffer][beat]   = pattern("R", int'(tag), addr, beat);
@@ -879,14 +905,16 @@ module tb_sla #(
   task automatic tracker_drive(input int unit, input tracker_job_t job);
     logic  data;
     mesi_e state;
-    data = job.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UC_RD};
-    state = (job.opcode == SL_RD_OWN || job.opcode == SL_UPGRADE) ? MESI_M
+    logic  failed;
+    failed = unit == 0 && rrt_fail.exists(int'(job.tag));
+    data = job.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UC_RD} && !failed;
+    state = failed ? MESI_I : (job.opcode == SL_RD_OWN || job.opcode == SL_UPGRADE) ? MESI_M
         : (job.opcode == SL_RD_SHARED) ? MESI_S : MESI_I;
     if (unit == 0) begin
       rrt_cmp.tag <= job.tag;
       rrt_cmp.addr <= job.addr;
       rrt_cmp.state <= state;
-      rrt_cmp.error <= 1'b0;
+      rrt_cmp.error <= failed;
       rrt_cmp.has_data <= data;
       rrt_cmp.buffer <= job.buffer;
       rrt_cmp.buffer_class <= LB_CLS_RRT;

@@ -49,6 +49,8 @@ task automatic model_reset();
   poison_wr.delete();
   poison_cmp.delete();
   poison_snp.delete();
+  poisoned_writes.delete();
+  rrt_fail.delete();
   err_seen.delete();
   for (int tag = 0; tag < int'(SocketTags); tag++) cmp_waiting[tag] = 1'b0;
 endtask
@@ -139,8 +141,17 @@ task automatic random_traffic(input int cycles, input int load);
     @(posedge clk);
     if (chance(load) && free_tags.size() > 8 && socket_outstanding < 24) begin
       pa_t addr;
+      sl_op_e opcode;
       addr = random_addr();
-      sock_send_request(random_socket_op(addr), addr, tag);
+      opcode = random_socket_op(addr);
+
+      // Poison some beats of a write, and clear what an earlier use of the tag left
+      poison_wr.delete(int'(free_tags[0]));
+      if (opcode inside {SL_WB_MTOI, SL_UC_WR} && chance(write_poison_percent)) begin
+        poison_wr[int'(free_tags[0])] = (opcode == SL_UC_WR) ? 1 : $urandom_range(1, 3);
+        poisoned_writes.push_back(addr);
+      end
+      sock_send_request(opcode, addr, tag);
     end
     if (chance(load / 2) && ht_active.size() < 48) begin
       int pick;
@@ -214,6 +225,8 @@ initial begin
   $display(
       "  longest wait with credit in the link agent: %0d cycles for a tracker Cmp, %0d for a data completion",
       cmp_wait_max, data_wait_max);
+  $display("  longest first response from the link agent: %0d cycles with credit, %0d allowed",
+           first_wait_max, SL_FIRST_RSP_BOUND);
   if (errors == 0) $display("PASS %s", test_name);
   $finish;
 end
@@ -233,6 +246,7 @@ string directed_cases[] = '{
     "sla_wb_cross",
     "sla_poison",
     "sla_cmp_bound",
+    "sla_rrt_error",
     "sla_stock_exhausted",
     "sla_tag_reuse",
     "sla_uc_write",
@@ -286,6 +300,7 @@ task automatic run_case(input string name);
   refuse_rrt_class = 0;
   read_delay = 0;
   compack_delay = 0;
+  write_poison_percent = 0;
   case (name)
     "sla_credit": begin
       cfg.running <= 1'b0;
@@ -434,6 +449,7 @@ task automatic run_case(input string name);
 
     "sla_compack": begin
       pa_t addr;
+      bit  busy;
       start(15);
       addr = region_addr(RegionRemote, 77);
       sock_send_request(SL_RD_SHARED, addr, tag);
@@ -458,6 +474,15 @@ task automatic run_case(input string name);
       if (!cat.result_valid || cat.result_busy) fail("line still busy after its CompAck");
       $display("  line free after CompAck");
       drain("compack");
+
+      // A writeback completion is not acknowledged, so its line is free at once
+      addr = region_addr(RegionRemote, 78);
+      sock_send_request(SL_WB_MTOI, addr, tag);
+      while (sock_req[tag].active) @(posedge clk);
+      cat_busy(line_of(addr), busy);
+      if (busy) fail("line of a completed writeback busy in the CompAck table");
+      $display("  line of a completed writeback free");
+      drain("writeback completion");
     end
 
     "sla_compack_queued": begin
@@ -560,6 +585,10 @@ task automatic run_case(input string name);
     "sla_poison": begin
       pa_t wb_addr;
       pa_t uc_addr;
+      pa_t cmp_addr;
+      pa_t snp_addr;
+      bit  cmp_seen;
+      bit  snp_seen;
       int  wb_tag;
       int  uc_tag;
       int  count;
@@ -576,33 +605,40 @@ task automatic run_case(input string name);
       sock_send_request(SL_UC_WR, uc_addr, uc_tag);
 
       // A poisoned completion to the home tracker and a poisoned snoop answer
+      cmp_addr = region_addr(RegionLocal, 702);
+      snp_addr = region_addr(RegionRemote, 703);
       poison_cmp[ht_next_tag] = 1;
-      ht_request(SL_RD_SHARED, region_addr(RegionLocal, 702));
+      ht_request(SL_RD_SHARED, cmp_addr);
       poison_snp[512]  = 3;
       sock_answer_kind = 2;
-      ise_request(SL_SNP_DATA, region_addr(RegionRemote, 703));
+      ise_request(SL_SNP_DATA, snp_addr);
 
       // Clean lines of each kind beside them
       sock_send_request(SL_WB_MTOI, region_addr(RegionRemote, 704), tag);
       ht_request(SL_RD_OWN, region_addr(RegionLocal, 705));
       drain("poisoned lines");
 
-      // Writes log their address, lines for the controller's own requests none
+      // Every poisoned line logs the line of its own request or snoop
       count   = 0;
       wb_seen = 0;
       uc_seen = 0;
+      cmp_seen = 0;
+      snp_seen = 0;
       foreach (err_seen[report]) begin
         if (err_seen[report].err_class != ERR_POISON) continue;
         count++;
         if (err_seen[report].detail != '0) fail("poison from the socket logged as from the fabric");
         if (err_seen[report].addr == wb_addr) wb_seen = 1;
         else if (err_seen[report].addr == uc_addr) uc_seen = 1;
-        else if (err_seen[report].addr != '0)
-          fail($sformatf("poison logged with address %h", err_seen[report].addr));
+        else if (err_seen[report].addr == cmp_addr) cmp_seen = 1;
+        else if (err_seen[report].addr == snp_addr) snp_seen = 1;
+        else fail($sformatf("poison logged with address %h", err_seen[report].addr));
       end
       if (count != 4) fail($sformatf("%0d poisoned lines logged, 4 expected", count));
       if (!wb_seen || !uc_seen) fail("poisoned write logged without its address");
-      $display("  four poisoned lines logged and delivered poisoned");
+      if (!cmp_seen) fail("poisoned completion logged without the line of its request");
+      if (!snp_seen) fail("poisoned snoop answer logged without the line of its snoop");
+      $display("  four poisoned lines logged with their addresses and delivered poisoned");
       check_pool();
     end
 
@@ -628,6 +664,32 @@ task automatic run_case(input string name);
       drain("tracker Cmp bursts");
       $display("  tracker Cmps left within %0d cycles with credit, %0d allowed", cmp_wait_max,
                CmpBound);
+      check_pool();
+    end
+
+    "sla_rrt_error": begin
+      int failed[3];
+      start(45);
+
+      // Reads that the tracker fails complete with poisoned beats, a writeback with an error Cmp
+      failed[0] = int'(free_tags[0]);
+      rrt_fail[failed[0]] = 1;
+      sock_send_request(SL_RD_SHARED, region_addr(RegionRemote, 1500), tag);
+      failed[1] = int'(free_tags[0]);
+      rrt_fail[failed[1]] = 1;
+      sock_send_request(SL_RD_OWN, region_addr(RegionRemote, 1501), tag);
+      failed[2] = int'(free_tags[0]);
+      rrt_fail[failed[2]] = 1;
+      sock_send_request(SL_UPGRADE, region_addr(RegionRemote, 1502), tag);
+      sock_send_request(SL_RD_SHARED, region_addr(RegionRemote, 1503), tag);
+      drain("reads failed by the tracker");
+      foreach (failed[index]) begin
+        if (sock_req[failed[index]].beats != 2)
+          fail($sformatf("failed read of tag %0d got %0d beats", failed[index],
+                         sock_req[failed[index]].beats));
+      end
+      $display("  failed reads completed with two poisoned beats and acknowledged");
+      rrt_fail.delete();
       check_pool();
     end
 
@@ -748,8 +810,8 @@ task automatic run_case(input string name);
         if (int'(u_dut.u_tx.pending_count) + int'(u_dut.u_tx.beat_count) > beat_peak)
           beat_peak = int'(u_dut.u_tx.pending_count) + int'(u_dut.u_tx.beat_count);
         for (int cls = 0; cls < 2; cls++) begin
-          if (int'(u_dut.u_rx.u_stock.stock_count[cls]) > stock_peak)
-            stock_peak = int'(u_dut.u_rx.u_stock.stock_count[cls]);
+          if (int'(u_dut.u_rx.u_data.u_stock.stock_count[cls]) > stock_peak)
+            stock_peak = int'(u_dut.u_rx.u_data.u_stock.stock_count[cls]);
         end
       end
       drain("queue limits");
@@ -835,13 +897,28 @@ task automatic run_case(input string name);
     end
 
     default: begin
+      int logged;
       start(seed);
       ready_percent = 80;
       grant_percent = 80;
-      credit_hold   = 2;
+      credit_hold = 2;
+      write_poison_percent = 10;
       random_traffic(4000, 50);
       drain("random traffic");
       check_pool();
+
+      // Each poisoned write is logged once, and a report names one of them
+      logged = 0;
+      foreach (err_seen[report]) begin
+        if (err_seen[report].err_class != ERR_POISON) continue;
+        logged++;
+        if (!(err_seen[report].addr inside {poisoned_writes}))
+          fail($sformatf("poison logged for address %h, which had no poisoned write",
+                         err_seen[report].addr));
+      end
+      if (logged != poisoned_writes.size())
+        fail($sformatf("%0d poison reports for %0d poisoned writes", logged, poisoned_writes.size()));
+      $display("  %0d poisoned writes logged", logged);
     end
   endcase
 endtask
