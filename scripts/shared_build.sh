@@ -45,27 +45,53 @@ if [ -x "$dir/obj/Vtb" ] && [ -z "$(find rtl dv syn/lint -type f -newer "$dir/ob
   exit 0
 fi
 
-# Wait for one of BNC_BUILD_SLOTS build slots. The queue lock hands the slots
-# out roughly in the order the tests started, so the first tests build first.
+# Wait for one of BNC_BUILD_SLOTS build slots. Waiters queue by priority and
+# then by arrival, and a build that asks for --build-jobs (the top-level
+# harness) goes first, because it is the longest. flock alone hands a freed
+# lock to any waiter, which let the unit builds starve the top-level build.
 wait_start=$SECONDS
 slots=${BNC_BUILD_SLOTS:-0}
 if [ "$slots" -gt 0 ]; then
   slot_dir=$(dirname "$dir")/slots
-  mkdir -p "$slot_dir"
+  mkdir -p "$slot_dir/waiting"
+  priority=1
+  case " $* " in *" --build-jobs "*) priority=0 ;; esac
+
+  # Take a ticket
   exec 7>"$slot_dir/queue"
   flock 7
+  ticket=$(($(cat "$slot_dir/tickets" 2>/dev/null || echo 0) + 1))
+  echo "$ticket" >"$slot_dir/tickets"
+  place=$(printf '%d-%06d-%d' "$priority" "$ticket" "$$")
+  touch "$slot_dir/waiting/$place"
+  flock -u 7
+
+  # Take a free slot once no live waiter is ahead
   taken=""
   while [ -z "$taken" ]; do
-    for slot in $(seq "$slots"); do
-      exec 8>"$slot_dir/slot$slot"
-      if flock -n 8; then
-        taken=$slot
+    flock 7
+    first=""
+    for entry in $(ls "$slot_dir/waiting" | sort); do
+      if kill -0 "${entry##*-}" 2>/dev/null; then
+        first=$entry
         break
       fi
+      rm -f "$slot_dir/waiting/$entry"
     done
+    if [ "$first" = "$place" ]; then
+      for slot in $(seq "$slots"); do
+        exec 8>"$slot_dir/slot$slot"
+        if flock -n 8; then
+          taken=$slot
+          rm -f "$slot_dir/waiting/$place"
+          break
+        fi
+        exec 8>&-
+      done
+    fi
+    flock -u 7
     [ -z "$taken" ] && sleep 1
   done
-  flock -u 7
 fi
 
 echo "building $dir after $((SECONDS - wait_start)) s in the queue"
