@@ -15,6 +15,7 @@ class tb_cop;
   line_addr_t line;
   longint unsigned issue;
   longint unsigned done_at;
+  longint unsigned request_at;
   longint unsigned token;
   longint unsigned seen;
   bit done;

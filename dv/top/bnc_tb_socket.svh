@@ -105,6 +105,7 @@ class tb_socket;
   int rx_stall_pct[4] = '{0, 0, 0, 0};
   bit rx_hold[4] = '{0, 0, 0, 0};
   int tx_idle_pct = 0;
+  bit tx_hold[3] = '{0, 0, 0};
   int defer_pct = 100;
   int rx_capacity[4] = '{6, 6, 6, 4};
   int first_rsp_bound = SL_FIRST_RSP_BOUND;
@@ -113,7 +114,18 @@ class tb_socket;
   bit early_credits = 0;
   // Answer a snoop of a line held in M by first sending WbMtoI for it
   bit wb_on_snoop = 0;
+  bit wb_on_snoop_any = 0;
   line_addr_t wb_on_snoop_line;
+  // Issue a core operation in the cycle a snoop of the line is answered
+  bit act_on_snoop = 0;
+  line_addr_t act_on_snoop_line;
+  int act_on_snoop_core;
+  tb_op_kind_e act_on_snoop_kind;
+  tb_cop act_on_snoop_op;
+  // CompAcks of these lines and Cmps of controller writebacks of these lines
+  // are held until released
+  bit compack_hold[line_addr_t];
+  bit wb_cmp_hold[line_addr_t];
 
   // Lines whose requests may be refused or answered with an error, and local
   // lines sent to the controller as if they were remote
@@ -158,6 +170,11 @@ class tb_socket;
   line_addr_t ctrl_compack[int];
   bit wb_crossed[int];
   bit ctrl_compack_optional[int];
+  sl_msg_t held_compacks[$];
+  sl_msg_t held_cmps[$];
+  // Lines whose snoop answer carried data, seen at the flit that brought it
+  bit snoop_data_in[line_addr_t];
+  bit data_answer_seen[line_addr_t];
 
   // Link state
   bit link_up;
@@ -176,7 +193,11 @@ class tb_socket;
   longint unsigned requests_sent;
   longint unsigned snoops_answered;
   longint unsigned ops_done;
-  longint unsigned wb_dropped;
+  longint unsigned wb_while_snoop_open;
+  longint unsigned wb_across_snoop;
+  longint unsigned snoop_data_answers;
+  longint unsigned answer_left_at[line_addr_t];
+  longint unsigned compacks_held;
   longint unsigned defers;
   int ctrl_writebacks[line_addr_t];
   longint unsigned use_once;
@@ -224,6 +245,18 @@ class tb_socket;
     wb_datas.delete();
     wb_crossed.delete();
     ctrl_compack.delete();
+    ctrl_compack_optional.delete();
+    held_compacks.delete();
+    held_cmps.delete();
+    snoop_data_in.delete();
+    data_answer_seen.delete();
+    compack_hold.delete();
+    wb_cmp_hold.delete();
+    answer_left_at.delete();
+    for (int ch = 0; ch < 3; ch++) tx_hold[ch] = 0;
+    wb_on_snoop = 0;
+    wb_on_snoop_any = 0;
+    act_on_snoop = 0;
     link_up = 0;
     credits_offered = 0;
     next_tag = 0;
@@ -394,10 +427,45 @@ class tb_socket;
     tb_sline entry;
     if (!(request.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE})) return;
     msg = make_msg(SL_COMP_ACK, int'(request.tag), request.line, MESI_I);
-    send_msg(msg);
+    if (compack_hold.exists(request.line)) begin
+      held_compacks.push_back(msg);
+      compacks_held++;
+    end else begin
+      send_msg(msg);
+    end
     tags_held[int'(request.tag)] = 1;
     entry = get_line(request.line);
     entry.compack_unsent++;
+  endfunction
+
+  // Send the CompAcks held for one line
+  function void release_compacks(line_addr_t line);
+    compack_hold.delete(line);
+    for (int i = 0; i < held_compacks.size(); i++) begin
+      if (line_of(held_compacks[i].addr) != line) continue;
+      send_msg(held_compacks[i]);
+      held_compacks.delete(i);
+      i--;
+    end
+  endfunction
+
+  // Send the Cmps held for controller writebacks of one line
+  function void release_wb_cmps(line_addr_t line);
+    wb_cmp_hold.delete(line);
+    for (int i = 0; i < held_cmps.size(); i++) begin
+      if (line_of(held_cmps[i].addr) != line) continue;
+      ctrl_request_open.delete(line);
+      send_msg(held_cmps[i]);
+      held_cmps.delete(i);
+      i--;
+    end
+  endfunction
+
+  function int held_wb_cmps(line_addr_t line);
+    int count;
+    count = 0;
+    foreach (held_cmps[i]) if (line_of(held_cmps[i].addr) == line) count++;
+    return count;
   endfunction
 
   // Data or Cmp completing one of the socket's own requests
@@ -580,10 +648,27 @@ class tb_socket;
               ));
     if (request.opcode == SL_SNP_DATA && state == MESI_M)
       tb_fail($sformatf("socket %0d SnpData line %h answered keeping M", node, request.line));
+    snoop_data_in.delete(request.line);
     if (with_data) begin
       if (!tb_pattern_ok(data))
         tb_fail($sformatf("socket %0d snoop data for line %h is torn", node, request.line));
+
+      // A data answer after the controller's writeback was applied repeats it
+      if (entry.perm != MESI_M && data != entry.memory)
+        tb_fail($sformatf(
+                "socket %0d snoop of line %h answered with data %h, memory after the controller's writeback holds %h",
+                node,
+                request.line,
+                tb_token_of(
+                    data
+                ),
+                tb_token_of(
+                    entry.memory
+                )
+                ));
       entry.memory = data;
+      data_answer_seen[request.line] = 1;
+      snoop_data_answers++;
     end else if (entry.perm == MESI_M) begin
       tb_fail($sformatf(
               "socket %0d snoop of line %h held in M by the controller answered without data",
@@ -772,7 +857,8 @@ class tb_socket;
               ));
 
     // Cross a writeback on purpose when a test asks for it
-    if (wb_on_snoop && line == wb_on_snoop_line && entry.perm == MESI_M && !entry.remote_busy()) begin
+    if ((wb_on_snoop && line == wb_on_snoop_line || wb_on_snoop_any) && entry.perm == MESI_M &&
+        !entry.remote_busy()) begin
       tb_cop  op;
       tb_sreq request;
       op = new();
@@ -787,6 +873,7 @@ class tb_socket;
       entry.perm = MESI_I;
       foreach (entry.core_state[c]) set_core(entry, c, MESI_I);
       wb_on_snoop = 0;
+      wb_across_snoop++;
       tb_note($sformatf("socket %0d sends WbMtoI line %h across the snoop", node, line));
     end
 
@@ -815,6 +902,29 @@ class tb_socket;
     end else begin
       tb_fail($sformatf("socket %0d unexpected %s on the snoop channel", node, msg.opcode.name()));
     end
+  endfunction
+
+  // Start a core operation in the cycle a chosen snoop is answered, so that
+  // its request leaves no later than the answer
+  function void snoop_hook(sl_msg_t msg);
+    tb_cop op;
+    if (!act_on_snoop || line_of(msg.addr) != act_on_snoop_line) return;
+    act_on_snoop = 0;
+    op = new();
+    op.agent = agent_of(act_on_snoop_core);
+    op.core = act_on_snoop_core;
+    op.kind = act_on_snoop_kind;
+    op.line = act_on_snoop_line;
+    script[act_on_snoop_core].push_front(op);
+    act_on_snoop_op = op;
+    tb_note($sformatf(
+            "socket %0d core %0d starts %s line %h as it answers %s",
+            node,
+            act_on_snoop_core,
+            act_on_snoop_kind.name(),
+            act_on_snoop_line,
+            msg.opcode.name()
+            ));
   endfunction
 
   // Request from the controller for a local line
@@ -889,12 +999,14 @@ class tb_socket;
     if (!tb_pattern_ok(data))
       tb_fail($sformatf("socket %0d controller writeback of line %h is torn", node, line));
     if (crossed) begin
-      wb_dropped++;
-      tb_note(
-          $sformatf(
-          "socket %0d drops controller %s line %h crossing its snoop", node, msg.opcode.name(), line
-          ));
-    end else begin
+      tb_note($sformatf(
+              "socket %0d applies controller %s line %h while its own snoop is open",
+              node,
+              msg.opcode.name(),
+              line
+              ));
+    end
+    begin
       if (entry.perm != MESI_M)
         tb_fail($sformatf(
                 "socket %0d controller %s line %h while the controller holds %s",
@@ -905,6 +1017,15 @@ class tb_socket;
                 ));
       entry.memory = data;
       entry.perm   = msg.opcode == SL_WB_MTOS ? MESI_S : MESI_I;
+    end
+
+    // A held Cmp gets a Defer now, so the first-response bound is met
+    if (wb_cmp_hold.exists(line)) begin
+      send_msg(make_msg(SL_DEFER, tag, line, MESI_I));
+      held_cmps.push_back(make_msg(SL_CMP, tag, line, msg.opcode == SL_WB_MTOS ? MESI_S : MESI_I));
+      tb_note($sformatf("socket %0d holds the Cmp of controller %s line %h", node, msg.opcode.name(),
+                        line));
+      return;
     end
     ctrl_request_open.delete(line);
     send_msg(make_msg(SL_CMP, tag, line, msg.opcode == SL_WB_MTOS ? MESI_S : MESI_I));
@@ -1160,6 +1281,7 @@ class tb_socket;
     ctrl_cmp_sent[int'(txn.request.tag)] = 0;
     ctrl_cmp_waited[int'(txn.request.tag)] = 0;
     ctrl_request_open.delete(entry.line);
+    data_answer_seen.delete(entry.line);
     entry.perm = state;
     entry.compack_wait = 1;
     entry.txn = null;
@@ -1261,8 +1383,19 @@ class tb_socket;
         rx_rsp_q.push_back(item);
       end else begin
         // Note whether a controller writeback crossed the socket's own snoop
-        if (flit.msg[s].opcode inside {SL_WB_MTOI, SL_WB_MTOS})
-          wb_crossed[int'(flit.msg[s].tag)] = get_line(line_of(flit.msg[s].addr)).snoop_out;
+        if (flit.msg[s].opcode inside {SL_WB_MTOI, SL_WB_MTOS}) begin
+          line_addr_t wb_line;
+          wb_line = line_of(flit.msg[s].addr);
+          wb_crossed[int'(flit.msg[s].tag)] = get_line(wb_line).snoop_out;
+          if (get_line(wb_line).snoop_out) wb_while_snoop_open++;
+          if (snoop_data_in.exists(wb_line) || data_answer_seen.exists(wb_line))
+            tb_fail($sformatf(
+                    "socket %0d: controller %s line %h arrives after its data answer to the socket's snoop",
+                    node,
+                    flit.msg[s].opcode.name(),
+                    wb_line
+                    ));
+        end
         rx_msg_q[channel].push_back(flit.msg[s]);
       end
     end
@@ -1272,6 +1405,8 @@ class tb_socket;
       granted[3]--;
       if (flit.dat.opcode == SL_DAT_CMP && sreqs.exists(int'(flit.dat.tag)))
         sreqs[int'(flit.dat.tag)].first_seen = 1;
+      if (flit.dat.opcode == SL_DAT_SNP && sreqs.exists(int'(flit.dat.tag)))
+        snoop_data_in[sreqs[int'(flit.dat.tag)].line] = 1;
       begin
         tb_rx_item_t item;
         item = '0;
@@ -1307,8 +1442,12 @@ class tb_socket;
         msg = rx_msg_q[channel].pop_front();
         to_return[channel]++;
         budget--;
-        if (channel == int'(SL_CH_SNP)) receive_snoop(msg);
-        else receive_ctrl_request(msg);
+        if (channel == int'(SL_CH_SNP)) begin
+          receive_snoop(msg);
+          snoop_hook(msg);
+        end else begin
+          receive_ctrl_request(msg);
+        end
       end
     end
   endfunction
@@ -1325,7 +1464,8 @@ class tb_socket;
     slot = 0;
     if (link_up && !rng.chance(tx_idle_pct)) begin
       for (int ch = 2; ch >= 0; ch--) begin
-        while (slot < SL_MSG_SLOTS && tx_msg_q[ch].size() != 0 && tx_credit[ch] > 0) begin
+        while (slot < SL_MSG_SLOTS && tx_msg_q[ch].size() != 0 && tx_credit[ch] > 0 &&
+               !tx_hold[ch]) begin
           sl_msg_t msg;
           msg = tx_msg_q[ch].pop_front();
           flit.msg[slot] = msg;
@@ -1337,6 +1477,9 @@ class tb_socket;
       if (tx_dat_q.size() != 0 && tx_credit[3] > 0) begin
         flit.dat = tx_dat_q.pop_front();
         tx_credit[3]--;
+        if (flit.dat.opcode == SL_DAT_SNP && flit.dat.beat == 0 &&
+            ctrl_snoop_tag.exists(int'(flit.dat.tag)))
+          answer_left_at[ctrl_snoop_tag[int'(flit.dat.tag)]] = tb_cycle;
         if (flit.dat.opcode == SL_DAT_SNP && flit.dat.beat == 1) begin
           snoop_answer_sent(int'(flit.dat.tag));
         end
@@ -1375,6 +1518,7 @@ class tb_socket;
     int tag;
     tag = int'(msg.tag);
     if (msg.opcode inside {SL_RSP_I, SL_RSP_S}) begin
+      if (ctrl_snoop_tag.exists(tag)) answer_left_at[ctrl_snoop_tag[tag]] = tb_cycle;
       snoop_answer_sent(tag);
       return;
     end
@@ -1390,6 +1534,7 @@ class tb_socket;
             tag
         )) begin
       sreqs[tag].sent = tb_cycle;
+      if (sreqs[tag].op != null && sreqs[tag].op.request_at == 0) sreqs[tag].op.request_at = tb_cycle;
       if (msg.opcode == SL_WB_MTOI)
         send_data(SL_DAT_WR, tag, MESI_I, get_line(sreqs[tag].line).wb_data);
     end

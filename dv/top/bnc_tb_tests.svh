@@ -6,15 +6,6 @@ task automatic start_machine(route_e route);
   bring_up(route);
 endtask
 
-// Wait for a held packet to be caught by the switch
-task automatic wait_held(tb_hold hold, string what);
-  for (int waited = 0; hold.held.size() == 0; waited++) begin
-    if (waited > watchdog_limit)
-      tb_fail($sformatf("%s: the switch never saw the packet to hold", what));
-    @(posedge clk);
-  end
-endtask
-
 // Lines of node 1's RLD set that hold line; homes other than node 1
 function automatic line_addr_t same_rld_set(line_addr_t line, int index);
   int homes[3];
@@ -170,9 +161,11 @@ task automatic test_writeback();
   line = tb_line(0, 19);
   run_op(1, 0, OP_STORE, line, "write");
   run_op(1, 0, OP_EVICT, line, "writeback");
-  expect_packet(F_PUTM, 1, 0, line, "writeback");
+
+  // The Cmp of the WbMtoI may reach the socket before the PutM leaves
+  wait_packet(F_PUTM, 1, 0, line, "writeback");
+  wait_packet(F_WB_ACK, 0, 1, line, "writeback");
   ack = find_packet(F_WB_ACK, 0, 1, line);
-  if (ack == null) tb_fail("writeback: no WbAck");
   if (ack.hdr.stale) tb_fail("writeback from the owner answered stale");
   drain("writeback");
   if (!sockets[0].ctrl_writebacks.exists(line))
@@ -188,7 +181,7 @@ task automatic test_merged_reads();
   tb_cop reads[4];
   start_machine(ROUTE_BOTH);
   line = tb_line(0, 21);
-  hold = fabric.hold(F_DATA_S, 0, 1, line, 1);
+  hold = fabric.hold(F_DATA_S, 1, 0, line, 1);
   for (int c = 0; c < 4; c++) reads[c] = issue(1, c, OP_LOAD, line);
   wait_held(hold, "merged reads");
   wait_cycles(200);
@@ -211,7 +204,7 @@ task automatic test_reset_first_access();
 
   // First cycle after reset: APB read and a socket request waiting for credit
   op = issue(1, 0, OP_LOAD, line);
-  apb_read(2, REG_ID, data);
+  apb_read_now(2, REG_ID, data);
   if (data !== BNC_ID_VALUE)
     tb_fail($sformatf("APB read in the first cycle after reset returned %h", data));
   bring_up(ROUTE_BOTH);
@@ -274,20 +267,54 @@ task automatic test_random(int ops);
            model.writes, model.worst);
 endtask
 
+// Reset the machine, then in the first cycle after reset an APB read on
+// every node and a socket request queued on every socket
+task automatic reset_with_first_access(int cycles, output tb_cop first_ops[NODES]);
+  machine_reset(cycles);
+  for (int n = 0; n < NODES; n++) first_ops[n] = issue(n, 0, OP_LOAD, tb_line((n + 1) % NODES, 3));
+  for (int n = 0; n < NODES; n++) begin
+    fork
+      automatic int node = n;
+      begin
+        logic [APB_DATA_W-1:0] data;
+        apb_read_now(node, REG_ID, data);
+        if (data !== BNC_ID_VALUE)
+          tb_fail($sformatf("node %0d APB read in the first cycle after reset returned %h", node, data));
+      end
+    join_none
+  end
+  wait fork;
+  tb_note("first-cycle accesses answered");
+endtask
+
 task automatic test_reset_mid_traffic();
   line_addr_t all[$];
   line_addr_t hot[$];
+  tb_cop first_ops[NODES];
   start_machine(ROUTE_BOTH);
   stress_models();
   traffic_lines(6, 20, all, hot);
   random_traffic(4000, all);
   wait_cycles(2000 + int'(seed % 1000));
   tb_note("reset of the whole machine in mid-traffic");
-  machine_reset(10);
+  reset_with_first_access(10, first_ops);
   stress_models();
   bring_up(ROUTE_BOTH);
+  foreach (first_ops[n]) wait_op(first_ops[n], "first request after the reset");
   random_traffic(600, all);
   drain("traffic after reset");
+  final_sweep(hot);
+
+  // Second reset in mid-traffic, at another point
+  random_traffic(3000, all);
+  wait_cycles(700 + int'(seed % 300));
+  tb_note("second reset of the whole machine in mid-traffic");
+  reset_with_first_access(10, first_ops);
+  stress_models();
+  bring_up(ROUTE_BOTH);
+  foreach (first_ops[n]) wait_op(first_ops[n], "first request after the second reset");
+  random_traffic(400, all);
+  drain("traffic after the second reset");
   final_sweep(hot);
 endtask
 
@@ -299,7 +326,7 @@ task automatic test_inv_merge();
   tb_cop late;
   start_machine(ROUTE_BOTH);
   line  = tb_line(0, 23);
-  hold  = fabric.hold(F_DATA_S, 0, 1, line, 1);
+  hold  = fabric.hold(F_DATA_S, 1, 0, line, 1);
   early = issue(1, 0, OP_LOAD, line);
   wait_held(hold, "read before the Inv");
   run_op(2, 0, OP_STORE, line, "write that sends the Inv");
@@ -401,6 +428,8 @@ task automatic test_request_behind_putm();
   line_addr_t line;
   tb_hold hold;
   tb_cop store;
+  int first;
+  int filled;
   start_machine(ROUTE_BOTH);
 
   // Writeback entry
@@ -409,23 +438,31 @@ task automatic test_request_behind_putm();
   hold = fabric.hold(F_PUTM, 0, 0, line, 1);
   run_op(1, 0, OP_EVICT, line, "writeback");
   wait_held(hold, "PutM");
+  first = fabric.log.size();
   store = issue(1, 1, OP_STORE, line);
   wait_cycles(300);
-  if (count_packets(F_RD_OWN, 1, 0, line) != 0 || count_packets(F_UPGRADE, 1, 0, line) != 0)
+  if (count_packets_from(first, F_RD_OWN, 1, 0, line) != 0 ||
+      count_packets_from(first, F_UPGRADE, 1, 0, line) != 0)
     tb_fail("request sent while the node's own PutM was unacked");
   fabric.release_hold(hold);
   wait_op(store, "request behind a PutM");
 
-  // Recall entry: fill the line's RLD set so that the line is recalled
+  // Recall entry: read lines of the same RLD set until the line is recalled
   line = tb_line(0, 35);
   run_op(1, 0, OP_STORE, line, "write");
   hold = fabric.hold(F_PUTM, 0, 0, line, 1);
-  for (int i = 0; i < 18; i++) void'(issue(1, 1 + i % 3, OP_LOAD, same_rld_set(line, i)));
-  drain("set fill");
-  if (hold.held.size() == 0) tb_fail("recall: the RLD never recalled the modified line");
+  filled = 0;
+  while (hold.held.size() == 0 && filled < 4 * int'(DIR_WAYS)) begin
+    for (int i = 0; i < 3; i++) void'(issue(1, 1 + i, OP_LOAD, same_rld_set(line, filled + i)));
+    filled += 3;
+    drain("set fill");
+  end
+  if (hold.held.size() == 0)
+    tb_fail($sformatf("recall: %0d reads of the set never recalled the modified line", filled));
+  first = fabric.log.size();
   store = issue(1, 0, OP_STORE, line);
   wait_cycles(300);
-  if (count_packets(F_RD_OWN, 1, 0, line) != 0)
+  if (count_packets_from(first, F_RD_OWN, 1, 0, line) != 0)
     tb_fail("request sent while the recall's PutM was unacked");
   fabric.release_hold(hold);
   wait_op(store, "request behind a recall");
@@ -491,7 +528,7 @@ endtask
 
 // Decision 5: the home's WbMtoS crossing a socket snoop for a local write
 task automatic test_home_wb_cross_snoop();
-  longint unsigned dropped;
+  longint unsigned crossed;
   wire_delay[0] = 12;
   sockets[0].first_rsp_bound = SL_FIRST_RSP_BOUND + 2 * wire_delay[0];
   start_machine(ROUTE_BOTH);
@@ -509,9 +546,9 @@ task automatic test_home_wb_cross_snoop();
     run_op(3, 0, OP_LOAD, line, "read after the race");
   end
   drain("home writeback crossing a snoop");
-  dropped = sockets[0].wb_dropped;
-  $display("socket 0 dropped %0d writebacks that crossed its snoop", dropped);
-  if (dropped == 0) tb_fail("home writeback crossing a snoop: the crossing was never reached");
+  crossed = sockets[0].wb_while_snoop_open;
+  $display("socket 0 received %0d controller writebacks while its own snoop was open", crossed);
+  if (crossed == 0) tb_fail("home writeback crossing a snoop: the crossing was never reached");
 endtask
 
 task automatic run_test(string name);

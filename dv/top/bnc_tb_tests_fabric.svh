@@ -7,49 +7,6 @@ task automatic run_fop(int n, tb_op_kind_e kind, line_addr_t line, string what);
   wait_op(op, what);
 endtask
 
-// Invs for a line that one node sent on behalf of one requester
-function automatic void inv_targets_seen(int home, int requester, bit to_home, line_addr_t line,
-                                         longint unsigned since, output bit seen[MAX_NODES],
-                                         output int count);
-  foreach (seen[i]) seen[i] = 0;
-  count = 0;
-  foreach (fabric.log[i]) begin
-    tb_pkt packet;
-    packet = fabric.log[i];
-    if (packet.hdr.opcode != F_INV || int'(packet.hdr.src) != home || packet.arrived < since ||
-        line_of(
-            packet.hdr.addr
-        ) != line || packet.hdr.to_home != to_home)
-      continue;
-    if (!to_home && int'(packet.hdr.req_node) != requester) continue;
-    if (seen[int'(packet.hdr.dst)])
-      tb_fail($sformatf("node %0d sent two Invs to node %0d for line %h", home, packet.hdr.dst, line
-              ));
-    seen[int'(packet.hdr.dst)] = 1;
-    count++;
-  end
-endfunction
-
-// Expected pair-vector targets: both nodes of each marked pair, except the
-// home, the requester and nodes at or above the node count
-function automatic void vector_targets(int home, int requester, int sharers[$],
-                                       output bit expected[MAX_NODES], output int count);
-  bit pairs[PAIR_VEC_W];
-  foreach (pairs[i]) pairs[i] = 0;
-  foreach (sharers[i]) pairs[sharers[i]/2] = 1;
-  count = 0;
-  for (int n = 0; n < MAX_NODES; n++) begin
-    expected[n] = pairs[n/2] && n != home && n != requester && n < node_count;
-    if (expected[n]) count++;
-  end
-endfunction
-
-function automatic void check_targets(string what, bit expected[MAX_NODES], bit seen[MAX_NODES]);
-  for (int n = 0; n < MAX_NODES; n++)
-  if (expected[n] != seen[n])
-    tb_fail($sformatf("%s: node %0d %s an Inv", what, n, seen[n] ? "got" : "did not get"));
-endfunction
-
 // Read a line by real sharers and node models in turn
 task automatic share_line(line_addr_t line, int sharers[$], string what);
   foreach (sharers[i]) begin

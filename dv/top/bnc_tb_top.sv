@@ -136,6 +136,15 @@ module bnc_tb_top #(
   int reset_cycles_seen;
   bit enable_written[NODES];
 
+  // First arrival of a chosen packet at a controller's fabric input
+  int watch_node = -1;
+  fab_op_e watch_opcode;
+  line_addr_t watch_line;
+  longint unsigned watch_at;
+
+  // Last write of each line stored by a directed test
+  longint unsigned written_token[line_addr_t];
+
   // ---------------------------------------------------------------------
   // Clocked model step
   // ---------------------------------------------------------------------
@@ -214,6 +223,18 @@ module bnc_tb_top #(
             flit.sb.ftype.name(),
             flit.sb.seq
             ));
+  endfunction
+
+  function automatic void watch_arrival(int n);
+    fab_flit_t fflit;
+    if (n != watch_node || watch_at != 0) return;
+    for (int p = 0; p < FAB_PORTS; p++) begin
+      if (!fab_rx_valid[n][p]) continue;
+      fflit = fab_rx_flit[n][p];
+      if (fflit.sb.ftype inside {FT_CTRL, FT_DHEAD} && fflit.sb.hdr.opcode == watch_opcode &&
+          line_of(fflit.sb.hdr.addr) == watch_line)
+        watch_at = tb_cycle;
+    end
   endfunction
 
   // Record request-path and home-path times at the controller ports
@@ -340,6 +361,7 @@ module bnc_tb_top #(
         sl_flit_t flit;
         bit socket_valid;
         sl_flit_t socket_flit;
+        watch_arrival(n);
         monitor(n);
 
         // Socket model behind its wire delay
@@ -431,6 +453,31 @@ module bnc_tb_top #(
     if (pslverr[n] === 1'b1)
       tb_fail($sformatf(
               "node %0d APB %s of %h answered with an error", n, write ? "write" : "read", addr));
+    @(negedge clk);
+    psel[n] = 0;
+    penable[n] = 0;
+  endtask
+
+  // APB read whose setup phase is on the bus at the next rising edge
+  task automatic apb_read_now(int n, logic [APB_ADDR_W-1:0] addr,
+                              output logic [APB_DATA_W-1:0] rdata);
+    int waited;
+    psel[n] = 1;
+    penable[n] = 0;
+    pwrite[n] = 0;
+    paddr[n] = addr;
+    pwdata[n] = '0;
+    pstrb[n] = '1;
+    @(negedge clk);
+    penable[n] = 1;
+    waited = 0;
+    while (pready[n] !== 1'b1) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 64) tb_fail($sformatf("node %0d APB read of %h never ready", n, addr));
+    end
+    rdata = prdata[n];
+    if (pslverr[n] === 1'b1) tb_fail($sformatf("node %0d APB read of %h answered with an error", n, addr));
     @(negedge clk);
     psel[n] = 0;
     penable[n] = 0;
@@ -581,23 +628,6 @@ module bnc_tb_top #(
     return sockets[n].push_op(core, kind, line);
   endfunction
 
-  task automatic wait_op(tb_cop op, string what);
-    longint unsigned start;
-    start = tb_cycle;
-    while (!op.done) begin
-      @(posedge clk);
-      if (tb_cycle - start > longint'(watchdog_limit))
-        tb_fail($sformatf(
-                "%s: agent %0d %s line %h not done after %0d cycles",
-                what,
-                op.agent,
-                op.kind.name(),
-                op.line,
-                watchdog_limit
-                ));
-    end
-  endtask
-
   task automatic run_op(int n, int core, tb_op_kind_e kind, line_addr_t line, string what);
     tb_cop op;
     op = issue(n, core, kind, line);
@@ -640,46 +670,6 @@ module bnc_tb_top #(
       if (data != 0) tb_fail($sformatf("node %0d logged errors, ERR_STATUS %h", n, data));
     end
   endtask
-
-  function automatic tb_pkt find_packet(fab_op_e opcode, int src, int dst, line_addr_t line);
-    tb_pkt found;
-    found = null;
-    foreach (fabric.log[i])
-    if (fabric.log[i].hdr.opcode == opcode && (src < 0 || int'(fabric.log[i].hdr.src) == src) &&
-          (dst < 0 || int'(fabric.log[i].hdr.dst) == dst) &&
-          line_of(
-            fabric.log[i].hdr.addr
-        ) == line)
-      found = fabric.log[i];
-    return found;
-  endfunction
-
-  function automatic int count_packets(fab_op_e opcode, int src, int dst, line_addr_t line);
-    int count;
-    count = 0;
-    foreach (fabric.log[i])
-    if (fabric.log[i].hdr.opcode == opcode && (src < 0 || int'(fabric.log[i].hdr.src) == src) &&
-          (dst < 0 || int'(fabric.log[i].hdr.dst) == dst) &&
-          line_of(
-            fabric.log[i].hdr.addr
-        ) == line)
-      count++;
-    return count;
-  endfunction
-
-  function automatic void expect_packet(fab_op_e opcode, int src, int dst, line_addr_t line,
-                                        string why);
-    if (find_packet(opcode, src, dst, line) == null)
-      tb_fail($sformatf("%s: no %s from %0d to %0d for line %h", why, opcode.name(), src, dst, line
-              ));
-  endfunction
-
-  function automatic void expect_no_packet(fab_op_e opcode, int src, int dst, line_addr_t line,
-                                           string why);
-    if (find_packet(opcode, src, dst, line) != null)
-      tb_fail($sformatf(
-              "%s: unexpected %s from %0d to %0d for line %h", why, opcode.name(), src, dst, line));
-  endfunction
 
   // A line of home h whose address hash picks the given port
   function automatic line_addr_t line_on_port(int home, int start, int port);
@@ -733,6 +723,7 @@ module bnc_tb_top #(
     apb_read(n, addr, data);
   endtask
 
+  `include "bnc_tb_log.svh"
   `include "bnc_tb_tests_fabric.svh"
   `include "bnc_tb_tests.svh"
 
