@@ -177,6 +177,14 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        snoop of the line is open and checks that no write is sent while a
        snoop of its line is unanswered.
      - written
+   * - ``ht_evict_upgrade``
+     - A back-invalidation of an export directory victim crossing an
+       Upgrade from the same node. The node sends the Upgrade when the
+       victim is handed back, so it reaches the home before the Inv leaves,
+       or when the Inv leaves the home, so it arrives after. Both are run
+       with the node in an exact pointer and in pair-vector mode. The home
+       directory model expects DataM for each of them.
+     - written
    * - ``ht_reset``
      - Reset in mid-traffic and a request in the first cycle after reset.
      - written

@@ -1772,32 +1772,37 @@ module tb_ht;
   // the Inv leaves) or when the Inv leaves the home (reaching it after), with
   // the node in an exact pointer and in pair-vector mode
   task automatic evict_upgrade();
-    int base;
-    int nodes_of_set[2][$];
-    nodes_of_set[0] = '{1, 3};
-    nodes_of_set[1] = '{0, 1, 3, 4, 5};
+    int    base;
+    int    nodes_of_mode[2] [$];
+    string mode_name    [2];
+    string when_name    [2];
+    nodes_of_mode[0] = '{1, 3};
+    nodes_of_mode[1] = '{0, 1, 3, 4, 5};
+    mode_name[0] = "exact pointers";
+    mode_name[1] = "pair vector";
+    when_name[0] = "victim";
+    when_name[1] = "Inv";
     upgrade_node = 1;
     for (int mode = 0; mode < 2; mode++) begin
-      string label;
-      int set;
-      label = mode == 0 ? "exact pointers" : "pair vector";
-      set   = 70 + mode;
-      for (int way = 0; way < 16; way++) begin
-        foreach (nodes_of_set[mode][n])
-        issue(nodes_of_set[mode][n], F_RD_SHARED, line_at(set, way));
-      end
-      wait_quiet($sformatf("sixteen shared lines, %s", label));
       for (int when = 0; when < 2; when++) begin
+        int set;
+        set = 70 + 2 * mode + when;
+
+        // Fill one set with lines that node 1 shares
+        for (int way = 0; way < 16; way++) begin
+          foreach (nodes_of_mode[mode][n])
+          issue(nodes_of_mode[mode][n], F_RD_SHARED, line_at(set, way));
+        end
+        wait_quiet($sformatf("sixteen shared lines, %s", mode_name[mode]));
+
+        // Allocate new lines in the set while node 1 upgrades each victim
         base = stat_evict_upgrade;
         upgrade_at_victim = when == 0;
         upgrade_at_inv = when == 1;
-        for (int way = 16 + 4 * when; way < 20 + 4 * when; way++) begin
-          issue(6, F_RD_SHARED, line_at(set, way));
-        end
+        for (int way = 16; way < 20; way++) issue(6, F_RD_SHARED, line_at(set, way));
         wait_quiet(
             $sformatf(
-            "evictions crossed by Upgrades sent at the %s, %s", when == 0 ? "victim" : "Inv", label
-            ));
+            "evictions crossed by Upgrades sent at the %s, %s", when_name[when], mode_name[mode]));
         $display("[%0d]   Upgrades crossing an eviction: %0d", cycle, stat_evict_upgrade - base);
         if (stat_evict_upgrade == base) fail_now("no Upgrade crossed an eviction");
         upgrade_at_victim = 1'b0;
