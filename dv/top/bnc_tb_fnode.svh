@@ -226,6 +226,7 @@ class tb_fnode extends tb_fagent;
 
   // Statistics
   longint unsigned ops_done;
+  longint unsigned requests_done;
   longint unsigned invs_acked;
   longint unsigned invs_while_waiting;
   longint unsigned forwards_served;
@@ -243,7 +244,7 @@ class tb_fnode extends tb_fagent;
     reset();
   endfunction
 
-  function void reset();
+  virtual function void reset();
     agent_reset();
     lines.delete();
     requests.delete();
@@ -290,7 +291,13 @@ class tb_fnode extends tb_fagent;
     return op;
   endfunction
 
-  function bit idle();
+  // A line with a request, a writeback or a queued operation
+  function bit busy(line_addr_t line);
+    foreach (script[i]) if (script[i].line == line) return 1;
+    return lines.exists(line) && (lines[line].request != null || lines[line].writeback != null);
+  endfunction
+
+  virtual function bit idle();
     return script.size() == 0 && requests.num() == 0 && writebacks.num() == 0 &&
         (!random_on || random_ops_left <= 0);
   endfunction
@@ -510,6 +517,7 @@ class tb_fnode extends tb_fagent;
     if (request.acks_got < request.acks_due) return;
     requests.delete(request.txn);
     entry.request = null;
+    requests_done++;
     if (request.error) begin
       error_rsps++;
       if (request.opcode != F_UPGRADE) set_state(entry, MESI_I);
@@ -682,10 +690,10 @@ class tb_hline;
   tb_pkt waiting[$];
 endclass
 
-// Behavioral home of one node's lines, used only to self-test the node model
-class tb_fhome extends tb_fagent;
+// Node model that is also the behavioral home of its own lines
+class tb_fhome extends tb_fnode;
   int node_count;
-  tb_hline lines[line_addr_t];
+  tb_hline home_lines[line_addr_t];
 
   // Planted faults for the self-tests
   bit plant_vector_grant = 0;
@@ -697,19 +705,30 @@ class tb_fhome extends tb_fagent;
   longint unsigned grants_without_data;
   longint unsigned stale_sent;
 
-  function new(int node_id, int count, longint unsigned seed);
-    super.new(node_id, seed);
+  // A home that never issues requests of its own needs no reference model
+  function new(int node_id, int count, longint unsigned seed, tb_ref model_in = null);
+    super.new(node_id, model_in, seed);
     node_count = count;
   endfunction
 
-  function tb_hline get_line(line_addr_t line);
+  virtual function void reset();
+    super.reset();
+    home_lines.delete();
+  endfunction
+
+  virtual function bit idle();
+    foreach (home_lines[line]) if (home_lines[line].busy) return 0;
+    return super.idle();
+  endfunction
+
+  function tb_hline home_line(line_addr_t line);
     tb_hline entry;
-    if (lines.exists(line)) return lines[line];
+    if (home_lines.exists(line)) return home_lines[line];
     entry = new();
     entry.line = line;
     entry.kind = EXD_INVALID;
     entry.memory = tb_pattern(tb_init_token(line));
-    lines[line] = entry;
+    home_lines[line] = entry;
     return entry;
   endfunction
 
@@ -822,9 +841,15 @@ class tb_fhome extends tb_fagent;
     endcase
   endfunction
 
+  // Requests and home data go to the home, everything else to the node model
   virtual function void handle(tb_pkt packet);
     tb_hline entry;
-    entry = get_line(line_of(packet.hdr.addr));
+    if (!(packet.hdr.opcode inside {F_RD_SHARED, F_RD_OWN, F_UPGRADE, F_PUTM, F_HOME_DATA} ||
+          (packet.hdr.opcode == F_INV_ACK && packet.hdr.to_home))) begin
+      super.handle(packet);
+      return;
+    end
+    entry = home_line(line_of(packet.hdr.addr));
     if (tb_home_of(entry.line) != node)
       tb_fail($sformatf("home %0d model: %s for a line it does not home", node, packet.describe()));
     if (packet.hdr.opcode == F_HOME_DATA) begin
@@ -838,8 +863,5 @@ class tb_fhome extends tb_fagent;
       tb_fail($sformatf("home %0d model: unexpected %s", node, packet.describe()));
     if (entry.busy) entry.waiting.push_back(packet);
     else serve(entry, packet);
-  endfunction
-
-  function void step();
   endfunction
 endclass
