@@ -504,6 +504,153 @@ of the directory bank and the RRT also run at the top of each range
 (``EXD_SETS`` 8192, ``RRT_ENTRIES`` 128). Lint covers every shipped
 parameter set.
 
+One-controller tests
+--------------------
+
+The one-controller testbench (``bnc_tb_one``) holds one controller as node 0
+with its socket model. Every other node of the machine is a fabric-side node
+model behind the switch model, which keeps its own link layer for each port.
+Nodes 1 to 3 also act as behavioral homes of their own lines, so the
+controller's requester side has homes to talk to. A node model never requests
+a line that it homes. The reference model checks every load of the socket
+and of every node model. The testbench builds much faster than the four-node
+one, so it carries the cases that need node numbers past four and the
+parameter ranges.
+
+Each parameter is taken to both ends of its range over three builds. Every
+test of a build runs the same binary with its own ``+case`` plusarg.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 50 38
+
+   * - Build
+     - Parameters
+     - Tests
+   * - ``one_low``
+     - ``NUM_NODES`` 4, ``RRT_ENTRIES`` 16, ``EXD_SETS`` 512, ``RLD_SETS``
+       8192, ``DIR_BANKS`` 1, ``LB_ENTRIES`` 64, ``EVICT_ENTRIES`` 8
+     - ``top_one_low_home``, ``top_one_low_remote``, ``top_one_low_evict``,
+       ``top_one_low_random``, ``top_one_reset_alone``
+   * - ``one_mid``
+     - ``NUM_NODES`` 32, ``RRT_ENTRIES`` 128, 512 sets in both directories,
+       ``DIR_BANKS`` 2, ``LB_ENTRIES`` 256, ``EVICT_ENTRIES`` 32
+     - ``top_one_vector_skip_home``, ``top_one_vector_upgrade``,
+       ``top_one_overflow_inv``, ``top_one_decode_fabric``,
+       ``top_one_mid_evict``, ``top_one_mid_random``
+   * - ``one_high``
+     - ``NUM_NODES`` 32, ``RRT_ENTRIES`` 128, ``EXD_SETS`` 8192, ``RLD_SETS``
+       512, ``DIR_BANKS`` 4, ``LB_ENTRIES`` 256, ``EVICT_ENTRIES`` 64
+     - ``top_one_high_home``, ``top_one_high_remote``,
+       ``top_one_high_evict``, ``top_one_high_random``,
+       ``top_one_home_throughput``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Case
+     - Check
+     - Status
+   * - ``home``
+     - Node models read a HOME line, add a sharer, upgrade it (GrantM with
+       an ack count of 1), read it while GONE (FwdRdShared, data to the
+       requester and home), write it from FRESH and from GONE, and write it
+       back. The socket then reads it.
+     - written
+   * - ``remote``
+     - The socket reads, upgrades and writes lines homed by node models, a
+       node model reads a line the socket owns, the socket streams four
+       times ``RRT_ENTRIES`` reads, and 24 lines of one RLD set are read or
+       written so that victims are recalled.
+     - written
+   * - ``evict``
+     - Node models read or write 48 lines of one export directory set at
+       once, so evictions queue for the eviction buffer. At least 31
+       back-invalidations or recalls must be sent.
+     - written
+   * - ``random``
+     - Random loads, stores and evictions from the socket and up to seven
+       node models over lines of four homes, with backpressure, reordering
+       and random latency, then a read sweep.
+     - written
+   * - ``vector_skip_home``
+     - Pair-vector invalidation where the home's own pair, the requester's
+       pair and a pair holding a node at the node count are marked, for two
+       writes and for an eviction. Exactly the expected nodes get an Inv
+       and the ack count matches.
+     - written
+   * - ``vector_upgrade``
+     - Review case R4 twice: an Upgrade held in the switch while its node is
+       invalidated and its pair is marked again must get DataM.
+     - written
+   * - ``overflow_inv``
+     - Pointer overflow and a write that invalidates a partner that never
+       shared, once at the controller's home and once with the controller
+       as that partner, which must ack once without snooping its socket.
+     - written
+   * - ``decode_fabric``
+     - A fabric request for a line the controller does not home, and one
+       from a node outside the range's firewall, get ErrRsp and a DECODE log
+       entry. Traffic goes on.
+     - written
+   * - ``reset_alone``
+     - See below.
+     - written
+   * - ``home_throughput``
+     - See below.
+     - written
+
+The ``one_low`` build, measured by ``make test-top_one_low_home`` with
+``VL_JOBS=2`` on a shared machine with a load of about 30, took 917 s and
+1392 s of wall time in two runs, about 13 minutes of processor time in the
+C++ compiler. Verilator writes 40 MB of C++ in 126 files for it, against
+118 MB in 699 files for the four-node build. The ``one_mid`` and ``one_high``
+builds have not yet been timed. Three builds of this size take more than
+the ten minutes that CI aims at unless they run on idle cores in parallel.
+
+The four wide cases replace the four-node tests ``top_vector_skip_home``,
+``top_vector_upgrade``, ``top_overflow_inv`` and ``top_decode_fabric``.
+
+Reset of the controller alone
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_one_reset_alone`` checks the lone reset as "Interface", section
+"Reset and start-up", states it. Random traffic runs between the controller
+and the node models. The controller alone is then held in reset for 20 cycles
+while every input carries a random flit (good CRC on the fabric) and an APB
+access is held open. Only its own socket model restarts. The switch, its
+link ends and the node models keep their state. The test checks:
+
+- every output takes its reset value from the second reset edge,
+- an APB read of ``ID`` whose setup phase is in the first cycle after reset
+  completes, and a socket read issued in that cycle on each port waits for
+  its credits,
+- ``STATUS``, ``ERR_STATUS``, ``LINK_STATUS`` and ``LINK_CTRL`` read their
+  reset values,
+- after the controller is enabled again with ``TIMEOUT`` 200 and ``LIMIT``
+  4, both ports show ``FAILED`` and not ``UP`` within 1000 cycles, with a
+  ``LINK_FATAL`` log entry and ``irq_err``,
+- the switch side replays its stored flits at least four times by its own
+  timer with none acked,
+- no sequenced flit from the controller is accepted by the switch, no home
+  request reaches it (``EVENT[1]`` is 0), its socket is never snooped, and
+  the reads that need node 0 never complete,
+- 72 operations between node models on lines that never met node 0 complete,
+  checked by the reference model.
+
+Home-only throughput
+~~~~~~~~~~~~~~~~~~~~
+
+``top_one_home_throughput`` runs on the ``one_high`` build with 31 node
+models. They offer 0.45 requests per cycle to the controller's home over
+4096 lines, which fit the export directory. A line that a node model holds
+in S gets an Upgrade, one it holds in I a RdShared (60 %) or a RdOwn, so
+lines pass through HOME, FRESH and GONE. After 2000 cycles of warm-up the
+test counts completed requests over 8000 cycles and reports the sustained
+rate. It fails when the backlog of offered but uncompleted requests grows by
+more than 64 over the window.
+
 Testbench self-tests
 --------------------
 

@@ -1,0 +1,670 @@
+// One-controller test cases
+
+// Read a line by each sharer in turn, node 0 being the socket
+task automatic share_line(line_addr_t line, int sharers[$], string what);
+  foreach (sharers[i]) run_op(sharers[i], OP_LOAD, line, what);
+endtask
+
+// Write from a node model and check the vector-mode invalidation it causes
+task automatic vector_write(int home, int writer, line_addr_t line, int sharers[$], string what);
+  longint unsigned since;
+  bit expected[MAX_NODES];
+  bit seen[MAX_NODES];
+  int expected_count;
+  int seen_count;
+  tb_pkt grant;
+  since = tb_cycle;
+  run_op(writer, OP_STORE, line, what);
+  vector_targets(home, writer, sharers, expected, expected_count);
+  inv_targets_seen(home, writer, 0, line, since, seen, seen_count);
+  check_targets(what, expected, seen);
+  grant = null;
+  foreach (fabric.log[i])
+    if (fabric.log[i].arrived >= since && fabric.log[i].hdr.opcode inside {F_DATA_M, F_GRANT_M} &&
+        int'(fabric.log[i].hdr.dst) == writer && line_of(
+            fabric.log[i].hdr.addr
+        ) == line)
+      grant = fabric.log[i];
+  if (grant == null) tb_fail($sformatf("%s: no grant to node %0d", what, writer));
+  if (int'(grant.hdr.ack_cnt) != seen_count)
+    tb_fail($sformatf("%s: ack count %0d with %0d Invs sent", what, grant.hdr.ack_cnt, seen_count));
+  tb_note($sformatf("%s: %0d Invs, ack count %0d", what, seen_count, grant.hdr.ack_cnt));
+endtask
+
+// Every node reads the line, which must hold the last write
+// A node model never requests a line it homes itself
+task automatic sweep_all(line_addr_t line);
+  void'(socket.push_op(3, OP_LOAD, line));
+  foreach (fnodes[k])
+    if (int'(tb_home_of(line)) != fnodes[k].node) void'(fnodes[k].push_op(OP_LOAD, line));
+  drain("read sweep");
+endtask
+
+task automatic sweep_lines(line_addr_t lines[$]);
+  foreach (lines[i]) begin
+    void'(socket.push_op(i % 4, OP_LOAD, lines[i]));
+    foreach (fnodes[k])
+      if (int'(tb_home_of(lines[i])) != fnodes[k].node)
+        void'(fnodes[k].push_op(OP_LOAD, lines[i]));
+  end
+  drain("final read sweep");
+endtask
+
+// ---------------------------------------------------------------------
+// Pair vector and decode cases
+// ---------------------------------------------------------------------
+
+// Vector invalidation skips the home, the requester and nodes at or above
+// the node count, for a request and for an eviction
+task automatic test_vector_skip_home();
+  line_addr_t line;
+  line_addr_t evicted;
+  bit expected[MAX_NODES];
+  bit seen[MAX_NODES];
+  int expected_count;
+  int seen_count;
+  longint unsigned since;
+  setup_nodes(11);
+  start_machine();
+
+  // Mark the home's own pair through node 1 and the pair of node 11 through node 10
+  line = tb_line(0, 70);
+  share_line(line, '{1, 4, 6, 7, 10}, "sharers of line 70");
+  vector_write(0, 5, line, '{1, 4, 6, 7, 10}, "write from node 5");
+  sweep_all(line);
+
+  // Write from a node whose partner shares
+  line = tb_line(0, 72);
+  share_line(line, '{1, 4, 6, 7, 9}, "sharers of line 72");
+  vector_write(0, 8, line, '{1, 4, 6, 7, 9}, "write from node 8");
+  sweep_all(line);
+
+  // Fill the line's export directory set until it is evicted
+  evicted = tb_line(0, 80);
+  share_line(evicted, '{3, 4, 5, 6, 10}, "sharers of line 80");
+  since = tb_cycle;
+  for (int k = 1; k <= 2 * DIR_WAYS; k++)
+    run_op(7, OP_LOAD, tb_line(0, 80 + k * int'(EXD_SETS)), "set fill");
+  drain("set fill");
+  vector_targets(0, -1, '{3, 4, 5, 6, 10}, expected, expected_count);
+  inv_targets_seen(0, -1, 1, evicted, since, seen, seen_count);
+  if (seen_count == 0)
+    tb_fail($sformatf(
+            "line %h was never back-invalidated after %0d allocations in its set",
+            evicted,
+            2 * DIR_WAYS
+            ));
+  check_targets("back-invalidation", expected, seen);
+  for (int n = 0; n < MAX_NODES; n++)
+    if (expected[n] && count_packets(F_INV_ACK, n, 0, evicted) == 0)
+      tb_fail($sformatf("back-invalidation: no InvAck from node %0d", n));
+  if (fnode(3).state_of(evicted) != MESI_I) tb_fail("back-invalidation: node 3 kept its copy");
+  run_op(1, OP_LOAD, evicted, "read after the eviction");
+  sweep_all(evicted);
+endtask
+
+// An Upgrade from a node whose pair bit is set again after it was invalidated
+task automatic delayed_upgrade(line_addr_t line, int requester, int partner, int writer);
+  tb_hold hold;
+  tb_cop late;
+  longint unsigned released;
+  tb_pkt data;
+  int rereaders[$];
+  string what;
+  what = $sformatf("delayed Upgrade from node %0d", requester);
+  share_line(line, '{requester, 4, 5, 6, 7}, "sharers");
+  hold = fabric.hold(F_UPGRADE, DUT, 0, line, 1);
+  late = fnode(requester).push_op(OP_STORE, line);
+  wait_held(hold, what);
+  run_op(writer, OP_STORE, line, $sformatf("write that invalidates node %0d", requester));
+  if (count_packets(F_INV, DUT, requester, line) == 0)
+    tb_fail($sformatf("node %0d was not invalidated", requester));
+  rereaders = '{partner, 4, 5, 6, 7};
+  foreach (rereaders[i]) if (rereaders[i] == requester) rereaders[i] = 10;
+  share_line(line, rereaders, "rereaders");
+  released = tb_cycle;
+  fabric.release_hold(hold);
+  wait_op(late, what);
+  expect_no_packet(F_GRANT_M, DUT, requester, line, what);
+  data = find_packet(F_DATA_M, -1, requester, line);
+  if (data == null || data.arrived < released)
+    tb_fail($sformatf("%s: no DataM after the release", what));
+  sweep_all(line);
+endtask
+
+task automatic test_vector_upgrade();
+  setup_nodes(12);
+  start_machine();
+  delayed_upgrade(tb_line(0, 90), 5, 4, 9);
+  delayed_upgrade(tb_line(0, 92), 2, 3, 8);
+endtask
+
+// Pointer overflow, then a write that invalidates a partner that never shared:
+// node 3 at the controller's home, and the controller at home 2
+task automatic test_overflow_inv();
+  line_addr_t line;
+  longint unsigned snoops_before;
+  setup_nodes(12);
+  start_machine();
+  line = tb_line(0, 94);
+  share_line(line, '{2, 4, 5, 6, 7}, "sharers at home 0");
+  vector_write(0, 8, line, '{2, 4, 5, 6, 7}, "write after overflow at home 0");
+  if (count_packets(F_INV_ACK, 3, 8, line) != 1)
+    tb_fail("node 3, which never shared, did not ack its Inv exactly once");
+  sweep_all(line);
+
+  line = tb_line(2, 95);
+  share_line(line, '{1, 4, 5, 6, 7}, "sharers at home 2");
+  snoops_before = socket.snoops_answered;
+  vector_write(2, 8, line, '{1, 4, 5, 6, 7}, "write after overflow at home 2");
+  if (count_packets(F_INV_ACK, DUT, 8, line) != 1)
+    tb_fail("the controller, which never shared, did not ack its Inv exactly once");
+  if (socket.snoops_answered != snoops_before)
+    tb_fail("the controller snooped its socket for a line it never held");
+  sweep_all(line);
+endtask
+
+// A fabric request refused at the home: not homed there, and firewall
+task automatic test_decode_fabric();
+  line_addr_t line;
+  logic [PA_W-1:0] addr;
+  logic [31:0] count;
+  logic [31:0] detail;
+  logic [31:0] status;
+  tb_fnode agent;
+  setup_nodes(6);
+  firewall_of[0] = 64'hFFFF_FFFF & ~(64'h1 << 5);
+  allowed_errors = 1 << int'(ERR_DECODE);
+  start_machine();
+
+  // Send a line of home 2 to node 0
+  line = tb_line(2, 96);
+  agent = fnode(4);
+  agent.error_ok[line] = 1;
+  agent.dst_override[line] = DUT;
+  run_op(4, OP_LOAD, line, "request to a node that is not the home");
+  expect_packet(F_ERR_RSP, DUT, 4, line, "request to a node that is not the home");
+  if (count_packets(F_DATA_S, -1, 4, line) != 0) tb_fail("refused request was granted");
+  read_err_log(ERR_DECODE, addr, count, detail);
+  tb_note($sformatf("not homed: log address %h count %0d detail %h", addr, count, detail));
+  if (addr != pa_of(line) || count != 1 || detail[12:8] != 5'd4 || !detail[16])
+    tb_fail($sformatf("not homed: log address %h count %0d detail %h", addr, count, detail));
+  apb_write(REG_ERR_STATUS, 32'h1 << int'(ERR_DECODE));
+  apb_write(REG_ERR_LOG_BASE + APB_ADDR_W'(int'(ERR_DECODE) * ERR_LOG_STRIDE + ERR_LOG_COUNT), 0);
+
+  // Send a line of home 0 from node 5, which the firewall excludes
+  line = tb_line(0, 97);
+  agent = fnode(5);
+  agent.error_ok[line] = 1;
+  run_op(5, OP_STORE, line, "request outside the firewall");
+  expect_packet(F_ERR_RSP, DUT, 5, line, "request outside the firewall");
+  if (count_packets(F_DATA_M, -1, 5, line) != 0 || count_packets(F_GRANT_M, -1, 5, line) != 0)
+    tb_fail("request outside the firewall was granted");
+  read_err_log(ERR_DECODE, addr, count, detail);
+  if (addr != pa_of(line) || count != 1 || detail[1:0] != 2'd2 || detail[12:8] != 5'd5 ||
+      !detail[16])
+    tb_fail($sformatf("firewall: log address %h count %0d detail %h", addr, count, detail));
+  apb_read(REG_ERR_STATUS, status);
+  if (!status[int'(ERR_DECODE)]) tb_fail("firewall: ERR_STATUS.DECODE not set");
+
+  // Check traffic goes on
+  run_op(1, OP_LOAD, line, "read by a permitted node");
+  drain("decode on the fabric");
+endtask
+
+// ---------------------------------------------------------------------
+// Cases run on every parameter set
+// ---------------------------------------------------------------------
+
+// Home side: each home state and request kind from node models
+task automatic test_home();
+  line_addr_t line;
+  tb_pkt grant;
+  setup_nodes(TB_NODES);
+  start_machine();
+  line = tb_line(0, 11);
+
+  // Read a HOME line, then add a second sharer
+  run_op(1, OP_LOAD, line, "read of a HOME line");
+  expect_packet(F_DATA_S, DUT, 1, line, "read of a HOME line");
+  run_op(2, OP_LOAD, line, "read of a FRESH line");
+  expect_packet(F_DATA_S, DUT, 2, line, "read of a FRESH line");
+
+  // Upgrade from a listed sharer gets GrantM and invalidates the other
+  run_op(1, OP_STORE, line, "Upgrade of a FRESH line");
+  expect_packet(F_UPGRADE, 1, DUT, line, "Upgrade of a FRESH line");
+  grant = find_packet(F_GRANT_M, DUT, 1, line);
+  if (grant == null) tb_fail("Upgrade from a listed sharer got no GrantM");
+  if (grant.hdr.ack_cnt != 1)
+    tb_fail($sformatf("Upgrade: ack count %0d, expected 1", grant.hdr.ack_cnt));
+  expect_packet(F_INV, DUT, 2, line, "Upgrade of a FRESH line");
+  expect_packet(F_INV_ACK, 2, 1, line, "Upgrade of a FRESH line");
+
+  // Read a GONE line: the owner sends the data and the line home
+  run_op(3, OP_LOAD, line, "read of a GONE line");
+  expect_packet(F_FWD_RD_SHARED, DUT, 1, line, "read of a GONE line");
+  expect_packet(F_DATA_S, 1, 3, line, "read of a GONE line");
+  expect_packet(F_HOME_DATA, 1, DUT, line, "read of a GONE line");
+
+  // Write from a new owner invalidates both sharers
+  run_op(2, OP_STORE, line, "write of a FRESH line");
+  grant = find_packet(F_DATA_M, DUT, 2, line);
+  if (grant == null || grant.hdr.ack_cnt != 2)
+    tb_fail("write of a FRESH line: no DataM with ack count 2");
+
+  // Write from a third node while the line is GONE
+  run_op(3, OP_STORE, line, "write of a GONE line");
+  expect_packet(F_FWD_RD_OWN, DUT, 2, line, "write of a GONE line");
+  expect_packet(F_DATA_M, 2, 3, line, "write of a GONE line");
+
+  // Write the line back and read it at the socket
+  run_op(3, OP_EVICT, line, "writeback");
+  expect_packet(F_PUTM, 3, DUT, line, "writeback");
+  grant = find_packet(F_WB_ACK, DUT, 3, line);
+  if (grant == null || grant.hdr.stale) tb_fail("writeback: no WbAck, or a stale one");
+  run_op(DUT, OP_LOAD, line, "socket read after the writeback");
+  sweep_all(line);
+endtask
+
+// Requester side: the socket reads and writes lines homed by node models,
+// with more reads in flight than the tracker has entries
+task automatic test_remote();
+  line_addr_t line;
+  line_addr_t filled[$];
+  setup_nodes(TB_NODES);
+  start_machine();
+  line = tb_line(1, 21);
+  run_op(DUT, OP_LOAD, line, "remote read");
+  expect_packet(F_RD_SHARED, DUT, 1, line, "remote read");
+  if (socket.core_state(0, line) != MESI_S) tb_fail("remote read not granted in S");
+  run_op(DUT, OP_STORE, line, "remote Upgrade");
+  expect_packet(F_UPGRADE, DUT, 1, line, "remote Upgrade");
+  run_op(2, OP_LOAD, line, "read of a line the controller owns");
+  expect_packet(F_FWD_RD_SHARED, 1, DUT, line, "read of a line the controller owns");
+  expect_packet(F_DATA_S, DUT, 2, line, "read of a line the controller owns");
+  run_op(DUT, OP_STORE, tb_line(2, 22), "remote write");
+  expect_packet(F_RD_OWN, DUT, 2, tb_line(2, 22), "remote write");
+
+  // Stream four times as many reads as the tracker holds
+  for (int k = 0; k < 4 * int'(RRT_ENTRIES); k++) begin
+    line = tb_line(1 + k % 3, 'h1000 + k);
+    socket.stream_lines.push_back(line);
+  end
+  socket.stream_window = 2 * int'(RRT_ENTRIES);
+  drain("reads past the tracker size");
+  tb_note($sformatf("%0d streamed reads done", socket.stream_done));
+
+  // Fill one remote-line directory set past its ways, so victims are recalled
+  for (int k = 0; k < DIR_WAYS + 8; k++) begin
+    line = tb_line(2, 'h40 + k * int'(RLD_SETS));
+    void'(socket.push_op(k % 4, k % 3 == 0 ? OP_STORE : OP_LOAD, line));
+    filled.push_back(line);
+  end
+  drain("remote-line directory set fill");
+  sweep_lines(filled);
+endtask
+
+// Export directory set fill from many nodes at once, so evictions queue
+task automatic test_evict();
+  line_addr_t lines[$];
+  int count;
+  setup_nodes(NUM_NODES > 8 ? 8 : int'(NUM_NODES));
+  start_machine();
+  for (int k = 0; k < 3 * DIR_WAYS; k++) begin
+    line_addr_t line;
+    line = tb_line(0, 'h33 + k * int'(EXD_SETS));
+    lines.push_back(line);
+    void'(fnodes[k%fnodes.size()].push_op(k % 4 == 0 ? OP_STORE : OP_LOAD, line));
+  end
+  drain("export directory set fill");
+  count = 0;
+  foreach (lines[i])
+    count += count_packets(F_INV, DUT, -1, lines[i]) + count_packets(F_FWD_RD_OWN, DUT, -1, lines[i]);
+  tb_note($sformatf("%0d lines in one set, %0d back-invalidations", lines.size(), count));
+  if (count < 2 * DIR_WAYS - 1)
+    tb_fail($sformatf(
+            "%0d lines in a %0d-way set caused only %0d back-invalidations",
+            lines.size(),
+            DIR_WAYS,
+            count
+            ));
+  sweep_lines(lines);
+endtask
+
+// Random traffic from the socket and every node model over lines of every home
+task automatic random_lines(int hot, int wide, output line_addr_t all[$],
+                            output line_addr_t hot_lines[$]);
+  all.delete();
+  hot_lines.delete();
+  for (int h = 0; h < TB_NODES; h++) begin
+    for (int i = 0; i < hot; i++) begin
+      all.push_back(tb_line(h, i));
+      hot_lines.push_back(tb_line(h, i));
+    end
+    for (int i = 0; i < wide; i++) all.push_back(tb_line(h, 64 + int'(stimulus.below(1 << 16))));
+  end
+endtask
+
+task automatic start_random(int ops, line_addr_t lines[$]);
+  socket.random_lines = lines;
+  socket.random_ops_left = ops;
+  socket.random_on = 1;
+  foreach (fnodes[k]) begin
+    fnodes[k].random_lines.delete();
+    foreach (lines[i])
+      if (int'(tb_home_of(lines[i])) != fnodes[k].node) fnodes[k].random_lines.push_back(lines[i]);
+    fnodes[k].random_ops_left = ops / 4;
+    fnodes[k].random_on = 1;
+  end
+endtask
+
+task automatic test_random();
+  line_addr_t all[$];
+  line_addr_t hot[$];
+  setup_nodes(NUM_NODES > 8 ? 8 : int'(NUM_NODES));
+  start_machine();
+  stress_models();
+  random_lines(6, 30, all, hot);
+  start_random(1500, all);
+  drain("random traffic");
+  $display("socket: %0d operations, %0d requests, %0d snoops answered, %0d use-once",
+           socket.ops_done, socket.requests_sent, socket.snoops_answered, socket.use_once);
+  sweep_lines(hot);
+  $display("%0d loads checked, %0d writes, worst operation %0d cycles", model.loads_checked,
+           model.writes, model.worst);
+endtask
+
+// ---------------------------------------------------------------------
+// Reset of the controller alone
+// ---------------------------------------------------------------------
+
+// Line of one home whose address hash picks the port
+function automatic line_addr_t line_on_port(int home, int index, int port);
+  for (int i = index;; i++) if (^tb_line(home, i) == port[0]) return tb_line(home, i);
+endfunction
+
+// Remote line of a home other than node 0 whose address hash picks the port
+function automatic line_addr_t remote_line_on_port(int index, int port);
+  for (int i = index;; i++) begin
+    line_addr_t line;
+    line = tb_line(1 + i % 3, i);
+    if (^line == port[0]) return line;
+  end
+endfunction
+
+// The controller alone is reset in mid-traffic, with junk on every input and
+// an APB access held open. The switch and the node models keep their state.
+// The controller must come out as after a machine reset, both ends of its
+// links must fail within LIMIT + 1 replay timeouts of the new enable, no
+// sequenced flit may cross, and lines that never met node 0 go on working.
+task automatic test_reset_alone();
+  localparam int TIMEOUT = 200;
+  localparam int LIMIT = 4;
+  line_addr_t all[$];
+  line_addr_t hot[$];
+  logic [APB_DATA_W-1:0] data;
+  logic [PA_W-1:0] addr;
+  logic [31:0] count;
+  logic [31:0] detail;
+  tb_cop first[FAB_PORTS];
+  tb_cop home_reads[FAB_PORTS];
+  longint unsigned replays_before[FAB_PORTS];
+  tb_cop fresh[$];
+  longint unsigned accepted_before[FAB_PORTS];
+  longint unsigned reset_at;
+  longint unsigned enabled_at;
+  longint unsigned snoops_before;
+  int packets_before;
+  setup_nodes(NUM_NODES > 8 ? 8 : int'(NUM_NODES));
+  start_machine();
+  stress_models();
+  fabric.cross_ports = 0;
+  random_lines(6, 20, all, hot);
+  start_random(3000, all);
+  wait_cycles(1500 + int'(seed % 1000));
+  tb_note($sformatf("controller reset alone with %0d operations open", model.outstanding()));
+
+  // Stop new traffic and let the switch see the controller's gap without failing
+  foreach (fnodes[k]) fnodes[k].random_on = 0;
+  fabric.strict = 0;
+  for (int p = 0; p < FAB_PORTS; p++) accepted_before[p] = fabric.ports[DUT][p].accepted;
+  packets_before = fabric.log.size();
+  reset_at = tb_cycle;
+
+  // Reset the controller with junk flits on its inputs and an APB access held open
+  @(negedge clk);
+  junk_inputs = 1;
+  rst_n = 0;
+  psel = 1;
+  penable = 0;
+  pwrite = 0;
+  paddr = REG_ID;
+  @(negedge clk);
+  penable = 1;
+  repeat (20) @(negedge clk);
+  psel = 0;
+  penable = 0;
+  socket.reset();
+  socket.early_credits = 1;
+  enable_written = 0;
+  junk_inputs = 0;
+  rst_n = 1;
+
+  // Start an APB read and a socket read on each port in the first cycle after reset
+  for (int p = 0; p < FAB_PORTS; p++)
+    first[p] = socket.push_op(p, OP_LOAD, remote_line_on_port(7000 + 10 * p, p));
+  apb_access(0, REG_ID, '0, data);
+  if (data !== BNC_ID_VALUE)
+    tb_fail($sformatf("APB read in the first cycle after reset returned %h", data));
+
+  // Check the registers hold their reset values
+  apb_read(REG_STATUS, data);
+  if (data[STATUS_ENABLED_BIT] !== 1'b0) tb_fail("STATUS.ENABLED survived the reset");
+  apb_read(REG_ERR_STATUS, data);
+  if (data != 0) tb_fail($sformatf("inputs seen in reset logged errors, ERR_STATUS %h", data));
+  apb_read(REG_LINK_STATUS, data);
+  if (data != 0) tb_fail($sformatf("LINK_STATUS %h after reset", data));
+  apb_read(REG_LINK_CTRL, data);
+  if (data[LINK_TIMEOUT_LSB+:LINK_TIMEOUT_W] != LINK_TIMEOUT_RESET ||
+      data[LINK_LIMIT_LSB+:LINK_LIMIT_W] != LINK_LIMIT_RESET)
+    tb_fail($sformatf("LINK_CTRL %h after reset", data));
+
+  // Enable again with a short replay timer and the link interrupt
+  apb_write(REG_LINK_CTRL, 32'(TIMEOUT) << LINK_TIMEOUT_LSB | 32'(LIMIT) << LINK_LIMIT_LSB);
+  apb_write(REG_ERR_ENABLE, 32'h1 << int'(ERR_LINK_FATAL));
+  snoops_before = socket.snoops_answered;
+  bring_up();
+  enabled_at = tb_cycle;
+  for (int p = 0; p < FAB_PORTS; p++) begin
+    replays_before[p] = fabric.ports[DUT][p].timer_replays;
+    home_reads[p] = fnode(1).push_op(OP_LOAD, line_on_port(0, 9100 + 10 * p, p));
+  end
+
+  // Check both ports fail within LIMIT + 1 replay timeouts of the enable
+  forever begin
+    apb_read(REG_LINK_STATUS, data);
+    if (data[LINK_STATUS_FAILED_BIT] && data[LINK_STATUS_PORT_STRIDE+LINK_STATUS_FAILED_BIT]) break;
+    if (tb_cycle - enabled_at > longint'((LIMIT + 1) * TIMEOUT))
+      tb_fail($sformatf(
+              "LINK_STATUS %h: the links have not failed %0d cycles after the enable",
+              data,
+              tb_cycle - enabled_at
+              ));
+  end
+  tb_note($sformatf("both links failed %0d cycles after the enable", tb_cycle - enabled_at));
+  if (data[LINK_STATUS_UP_BIT] || data[LINK_STATUS_PORT_STRIDE+LINK_STATUS_UP_BIT])
+    tb_fail($sformatf("LINK_STATUS %h: a failed port still reports UP", data));
+  apb_read(REG_ERR_STATUS, data);
+  if (!data[int'(ERR_LINK_FATAL)]) tb_fail($sformatf("ERR_STATUS %h without LINK_FATAL", data));
+  read_err_log(ERR_LINK_FATAL, addr, count, detail);
+  tb_note($sformatf("LINK_FATAL log count %0d detail %h", count, detail));
+  if (count == 0) tb_fail("no LINK_FATAL log entry");
+  wait_cycles(4);
+  if (irq_err !== 1'b1) tb_fail("irq_err not raised by the enabled LINK_FATAL class");
+
+  // Check the switch side replays its stored flits with no ack, past the limit
+  for (int p = 0; p < FAB_PORTS; p++) begin
+    tb_fab_link link;
+    link = fabric.ports[DUT][p];
+    for (int waited = 0; link.timer_replays < replays_before[p] + LIMIT; waited++) begin
+      if (waited > (LIMIT + 1) * link.replay_timeout)
+        tb_fail($sformatf(
+                "switch port %0d: %0d timer replays since the enable, %0d flits stored",
+                p,
+                link.timer_replays - replays_before[p],
+                link.replay.size()
+                ));
+      @(posedge clk);
+    end
+    if (link.replay.size() == 0) tb_fail($sformatf("switch port %0d: its flits were acked", p));
+  end
+
+  // Run traffic between node models on lines that never met node 0
+  for (int i = 0; i < 24; i++) begin
+    line_addr_t line;
+    tb_fnode users[$];
+    line = tb_line(1 + i % 3, 9000 + i);
+    foreach (fnodes[k]) if (fnodes[k].node != 1 + i % 3) users.push_back(fnodes[k]);
+    fresh.push_back(users[i%users.size()].push_op(OP_LOAD, line));
+    fresh.push_back(users[(i+1)%users.size()].push_op(OP_STORE, line));
+    fresh.push_back(users[i%users.size()].push_op(OP_LOAD, line));
+  end
+  foreach (fresh[i]) wait_op(fresh[i], "traffic that never meets node 0");
+  tb_note($sformatf("%0d operations on lines that never met node 0 done", fresh.size()));
+
+  // Check nothing crossed a link of the controller since its reset
+  for (int p = 0; p < FAB_PORTS; p++)
+    if (fabric.ports[DUT][p].accepted != accepted_before[p])
+      tb_fail($sformatf(
+              "port %0d: the switch accepted %0d flits from the controller after its reset",
+              p,
+              fabric.ports[DUT][p].accepted - accepted_before[p]
+              ));
+  for (int i = packets_before; i < fabric.log.size(); i++)
+    if (int'(fabric.log[i].hdr.src) == DUT)
+      tb_fail($sformatf("%s crossed after the reset", fabric.log[i].describe()));
+  apb_read(REG_EVENT_BASE + APB_ADDR_W'(4 * int'(EV_HOME_REQ)), data);
+  if (data != 0) tb_fail($sformatf("%0d home requests reached the controller after its reset", data));
+  if (socket.snoops_answered != snoops_before) tb_fail("the socket was snooped after the reset");
+  for (int p = 0; p < FAB_PORTS; p++) begin
+    if (first[p].done) tb_fail($sformatf("the remote read on port %0d completed", p));
+    if (home_reads[p].done) tb_fail($sformatf("a read of a home-0 line on port %0d completed", p));
+  end
+  $display("switch side after the reset: port 0 %0d timer replays, port 1 %0d timer replays",
+           fabric.ports[DUT][0].timer_replays, fabric.ports[DUT][1].timer_replays);
+  allowed_errors = 1 << int'(ERR_LINK_CRC) | 1 << int'(ERR_LINK_FATAL);
+endtask
+
+// ---------------------------------------------------------------------
+// Home-only throughput
+// ---------------------------------------------------------------------
+
+// Node models offer RdShared, RdOwn and Upgrade to the controller's home at
+// 0.45 requests per cycle. The backlog must not grow over the window.
+task automatic test_home_throughput();
+  localparam real OFFERED = 0.45;
+  localparam int WARM_UP = 2000;
+  localparam int WINDOW = 8000;
+  localparam int LINES = 4096;
+  localparam int BACKLOG_SLACK = 64;
+  real due;
+  longint unsigned offered;
+  longint unsigned start[4];
+  longint unsigned backlog_start;
+  longint unsigned backlog_end;
+  real rate;
+  setup_nodes(int'(NUM_NODES));
+  start_machine();
+  fabric.keep_log = 0;
+  watchdog_limit = 50000;
+  due = 0.0;
+  offered = 0;
+  backlog_start = 0;
+  start = '{0, 0, 0, 0};
+  for (int cycle = 0; cycle < WARM_UP + WINDOW; cycle++) begin
+    @(negedge clk);
+    if (cycle == WARM_UP) begin
+      start = '{fnode_total(0), fnode_total(1), fnode_total(2), offered};
+      backlog_start = offered - start[0];
+    end
+
+    // Offer the next requests at the set rate
+    due += OFFERED;
+    while (due >= 1.0) begin
+      if (!offer_home_request(LINES)) break;
+      offered++;
+      due -= 1.0;
+    end
+  end
+  backlog_end = offered - fnode_total(0);
+  rate = real'(fnode_total(0) - start[0]) / real'(WINDOW);
+  $display("home throughput: offered %0.3f, sustained %0.3f requests per cycle",
+           real'(offered - start[3]) / real'(WINDOW), rate);
+  $display("window: %0d forwards served by owners, %0d Invs acked", fnode_total(1) - start[1],
+           fnode_total(2) - start[2]);
+  $display("backlog %0d at the start of the window, %0d at the end", backlog_start, backlog_end);
+  if (backlog_end > backlog_start + BACKLOG_SLACK)
+    tb_fail($sformatf(
+            "backlog grew from %0d to %0d requests, sustained %0.3f of %0.2f per cycle",
+            backlog_start,
+            backlog_end,
+            rate,
+            OFFERED
+            ));
+  drain("home throughput");
+endtask
+
+// Sum of one statistic over the node models: completed requests, forwards
+// served or Invs acked
+function automatic longint unsigned fnode_total(int which);
+  longint unsigned count;
+  count = 0;
+  foreach (fnodes[k])
+    count += which == 0 ? fnodes[k].requests_done :
+        (which == 1 ? fnodes[k].forwards_served : fnodes[k].invs_acked);
+  return count;
+endfunction
+
+// Pick a node model and a line it can send a request for. A line in S gets
+// an Upgrade, a line in I a RdShared or RdOwn. A line in M is passed over.
+function automatic bit offer_home_request(int lines);
+  for (int tries = 0; tries < 16; tries++) begin
+    tb_fnode agent;
+    line_addr_t line;
+    mesi_e state;
+    agent = fnodes[stimulus.below(fnodes.size())];
+    line  = tb_line(0, stimulus.below(lines));
+    if (agent.busy(line)) continue;
+    state = agent.state_of(line);
+    if (state == MESI_M) continue;
+    if (state == MESI_S) void'(agent.push_op(OP_STORE, line));
+    else void'(agent.push_op(stimulus.chance(60) ? OP_LOAD : OP_STORE, line));
+    return 1;
+  end
+  return 0;
+endfunction
+
+// ---------------------------------------------------------------------
+// Test selection
+// ---------------------------------------------------------------------
+
+task automatic run_test(string name);
+  string name_case;
+  if (!$value$plusargs("case=%s", name_case)) name_case = name;
+  case (name_case)
+    "home": test_home();
+    "remote": test_remote();
+    "evict": test_evict();
+    "random": test_random();
+    "reset_alone": test_reset_alone();
+    "vector_skip_home": test_vector_skip_home();
+    "vector_upgrade": test_vector_upgrade();
+    "overflow_inv": test_overflow_inv();
+    "decode_fabric": test_decode_fabric();
+    "home_throughput": test_home_throughput();
+    default: tb_fail($sformatf("unknown case %s", name_case));
+  endcase
+
+  // Check no error was logged by coherent traffic
+  check_error_status();
+endtask
