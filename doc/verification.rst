@@ -531,7 +531,8 @@ test of a build runs the same binary with its own ``+case`` plusarg.
      - ``NUM_NODES`` 4, ``RRT_ENTRIES`` 16, ``EXD_SETS`` 512, ``RLD_SETS``
        8192, ``DIR_BANKS`` 1, ``LB_ENTRIES`` 64, ``EVICT_ENTRIES`` 8
      - ``top_one_low_home``, ``top_one_low_remote``, ``top_one_low_evict``,
-       ``top_one_low_random``, ``top_one_reset_alone``
+       ``top_one_low_random``, ``top_one_reset_alone``,
+       ``top_one_reset_alone_stream``
    * - ``one_mid``
      - ``NUM_NODES`` 32, ``RRT_ENTRIES`` 128, 512 sets in both directories,
        ``DIR_BANKS`` 2, ``LB_ENTRIES`` 256, ``EVICT_ENTRIES`` 32
@@ -594,7 +595,7 @@ test of a build runs the same binary with its own ``+case`` plusarg.
        from a node outside the range's firewall, get ErrRsp and a DECODE log
        entry. Traffic goes on.
      - written
-   * - ``reset_alone``
+   * - ``reset_alone``, ``reset_alone_stream``
      - See below.
      - written
    * - ``home_throughput``
@@ -615,9 +616,11 @@ The four wide cases replace the four-node tests ``top_vector_skip_home``,
 Reset of the controller alone
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``top_one_reset_alone`` checks the lone reset as "Interface", section
-"Reset and start-up", states it. Random traffic runs between the controller
-and the node models. The controller alone is then held in reset for 20 cycles
+``top_one_reset_alone`` and ``top_one_reset_alone_stream`` check the lone
+reset as "Interface", section "Reset and start-up", states it. In the first,
+random traffic runs between the controller and the node models. In the
+second, the socket streams reads of remote lines while every node model reads
+lines of node 0. The controller alone is then held in reset for 20 cycles
 while every input carries a random flit (good CRC on the fabric) and an APB
 access is held open. Only its own socket model restarts. The switch, its
 link ends and the node models keep their state. The test checks:

@@ -392,12 +392,13 @@ function automatic line_addr_t remote_line_on_port(int index, int port);
   end
 endfunction
 
-// The controller alone is reset in mid-traffic, with junk on every input and
-// an APB access held open. The switch and the node models keep their state.
+// The controller alone is reset in mid-traffic (random, or streams of reads),
+// with junk on every input and an APB access held open. The switch and the
+// node models keep their state.
 // The controller must come out as after a machine reset, both ends of its
 // links must fail within LIMIT + 1 replay timeouts of the new enable, no
 // sequenced flit may cross, and lines that never met node 0 go on working.
-task automatic test_reset_alone();
+task automatic test_reset_alone(bit random_traffic);
   localparam int TIMEOUT = 200;
   localparam int LIMIT = 4;
   line_addr_t all[$];
@@ -417,11 +418,21 @@ task automatic test_reset_alone();
   int packets_before;
   setup_nodes(NUM_NODES > 8 ? 8 : int'(NUM_NODES));
   start_machine();
-  stress_models();
-  fabric.cross_ports = 0;
-  random_lines(6, 20, all, hot);
-  start_random(3000, all);
-  wait_cycles(1500 + int'(seed % 1000));
+
+  // Run random traffic, or streams of remote reads and home reads
+  if (random_traffic) begin
+    stress_models();
+    fabric.cross_ports = 0;
+    random_lines(6, 20, all, hot);
+    start_random(3000, all);
+    wait_cycles(1500 + int'(seed % 1000));
+  end else begin
+    for (int k = 0; k < 400; k++) socket.stream_lines.push_back(tb_line(1 + k % 3, 'h3000 + k));
+    socket.stream_window = 32;
+    foreach (fnodes[k])
+      for (int i = 0; i < 40; i++) void'(fnodes[k].push_op(OP_LOAD, tb_line(0, 'h5000 + 64 * k + i)));
+    wait_cycles(300 + int'(seed % 100));
+  end
   tb_note($sformatf("controller reset alone with %0d operations open", model.outstanding()));
 
   // Stop new traffic and let the switch see the controller's gap without failing
@@ -656,7 +667,8 @@ task automatic run_test(string name);
     "remote": test_remote();
     "evict": test_evict();
     "random": test_random();
-    "reset_alone": test_reset_alone();
+    "reset_alone": test_reset_alone(1);
+    "reset_alone_stream": test_reset_alone(0);
     "vector_skip_home": test_vector_skip_home();
     "vector_upgrade": test_vector_upgrade();
     "overflow_inv": test_overflow_inv();
