@@ -75,6 +75,11 @@ help:
 # build from 199 to 108 s CPU while its run grew from 1.6 to 6.4 s.
 VL_CFLAGS ?= -O0
 
+# Keep every generated C++ file apart. Verilator otherwise joins them into as
+# many files as -j asks for, which left the four-node build two files of 50 MB
+# each for its eight build jobs, and made every mutant recompile its whole
+# model.
+
 # Compile through ccache where it is installed. A mutant's build differs from
 # the unchanged one in one or two C++ files and takes the rest from the cache.
 # Verilator writes its headers just before the compile, so their times are
@@ -87,7 +92,7 @@ TESTS :=
 LONG_TESTS :=
 BNC_TEST_DIR = $(TEST_OUT)/$*
 BNC_VFLAGS   = --binary --timing --assert -Wall -Wno-fatal -j $(VL_JOBS) --x-assign unique --x-initial unique \
-               -fno-dfg -CFLAGS $(VL_CFLAGS) $(if $(OBJCACHE),-MAKEFLAGS OBJCACHE=$(OBJCACHE)) \
+               -fno-dfg --output-groups 0 -CFLAGS $(VL_CFLAGS) $(if $(OBJCACHE),-MAKEFLAGS OBJCACHE=$(OBJCACHE)) \
                $(WAIVERS) -f $(RTL_F) -f $(CHK_F)
 BNC_VBUILD   = scripts/shared_build.sh --keyed $(TEST_OUT)/shared $(BNC_TEST_DIR)/obj verilator $(BNC_VFLAGS)
 BNC_VRUN     = timeout $(TEST_TIMEOUT) $(BNC_TEST_DIR)/obj/Vtb +test=$* +verilator+seed+$(SEED) +verilator+rand+reset+2
