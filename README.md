@@ -76,7 +76,9 @@ refuses uncached requests from its socket as decode errors.
 | `make test-long` | Top-level tests on the 32-node and default builds, which take tens of minutes to build (not in CI) |
 | `make test-<name>` | One test, log in `build/tests/<name>.log` |
 
-`.ci/run` runs lint, test, elab and mutants. The documents are in `doc/`:
+`.ci/run` runs lint, test, elab and mutants and prints the wall-clock and CPU
+time of each step and of the whole run. `make test` ends with its ten slowest
+tests. The documents are in `doc/`:
 the interface specification, architecture, protocol state tables,
 verification plan, design review and results.
 
@@ -92,6 +94,7 @@ verification plan, design review and results.
 | Home path, unloaded | <= 16 cycles | 15 cycles | `make test-top_latency` |
 | Throughput per node | >= 0.45 reads/cycle | not measured (written, never run to a result) | `make test-long` |
 | Mutants killed | 30 of 30 | 21 of 30, survivors listed in `dv/known_survivors.txt` | `make mutants` |
+| CI time of lint, test and elab, 8 cores | about 10 minutes | lint 124 s (135 s CPU); the four-node build 1972 s, of which 1253 s compiling two joined C++ files, since split; both at a load average of about 28 | `.ci/run` |
 
 ## Known issues
 
@@ -113,5 +116,5 @@ verification plan, design review and results.
 - Most four-node directed and random tests fail (listed in `dv/known_fail.txt`). The main causes found so far: a socket writeback of a remote M line sends no PutM, and an error completion after an uncorrectable export-directory error carries no poisoned data. The home tracker's snoop answers used to reach the socket with address 0. They now carry the snooped line, but `top_inv_sharers`, `top_random_2` and `top_random_3` have not been rerun since.
 - The 32-node and full-size four-node tests (`make test-long`), the fabric-side node model tests and the throughput test have been written but never run to a result.
 - Eight mutants survive their unit tests (`dv/known_survivors.txt`). M025 was applied by hand to a copy and killed by `ht_directed`, because its row in the table points at a line that has since moved, and `make mutants` has not been rerun.
-- CI takes longer than its ten-minute aim, mostly in the four-node build (about 15 minutes) and the mutant runs.
+- CI has not been timed whole on an idle machine. The CI figures above come from a clean clone on the 8-core development machine while seven other people were building (load average 25 to 45), where every step took several times its CPU time, and the four-node build ran before its C++ files were kept apart.
 - Coverage and formal runs are not set up yet.
