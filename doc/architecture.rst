@@ -176,8 +176,8 @@ that is valid at the packet layer's input in cycle *t* is on the fabric in
 cycle *t* + 3. The RLD answers a lookup six cycles after it starts in
 ``MAP1`` when the bank is idle, so by design an unloaded read leaves the RRT
 in cycle 9 instead of ``RES`` and reaches the fabric in cycle 12, which is
-the specification's limit. This count has not been measured since the
-lookup moved ahead of the packet (``make test-top_latency``). A Defer leaves about two cycles
+the specification's limit. ``make test-top_latency`` measures 12 cycles on
+every node and port. A Defer leaves about two cycles
 after ``RES``. A control packet uses a constant CRC for its zero payload, so
 only the sideband is folded in at ``SEQ``. A data packet adds a pool read, a
 payload CRC on the pool response and a payload queue between ``ARB`` and

@@ -181,7 +181,7 @@ Second review
        decode, a victim moves into a recall entry with its own pool buffer,
        and a request with no free recall entry waits unsent. A deferred
        response never waits for a way, a recall entry or a WbAck.
-     - ``top_recall_forward_cycle`` (written), ``rrt_directed`` case
+     - ``top_recall_forward_cycle`` (run, pass), ``rrt_directed`` case
        busy-set, a read into a set whose ways are all busy (run, pass)
    * - R16
      - The home has already sent WbMtoS when a socket snoop for the same
