@@ -416,13 +416,13 @@ because rumur's liveness pass takes longer than the limit at three.
      - Result
    * - ``bnc_msg``
      - safety, covers, deadlock
-     - 2,257,461
-     - 108
+     - 2,239,844
+     - 255
      - pass
    * - ``bnc_msg_live``
      - safety, deadlock, liveness
-     - 23,113
-     - 3
+     - 23,077
+     - 5
      - pass
    * - ``bnc_home_pipe``
      - safety, covers, deadlock, liveness
@@ -431,7 +431,7 @@ because rumur's liveness pass takes longer than the limit at three.
      - pass
 
 Times are wall-clock on two threads and include neither generation nor
-compilation.
+compilation. The ``bnc_msg`` time was taken on a loaded machine.
 
 What the models leave out
 -------------------------
@@ -482,6 +482,8 @@ these choices.
   grant, after the socket's completion (see "Home tracker").
 - A PutM from the owner is acked when the HT takes it. The line stays busy
   until the socket completes the WbMtoI.
+- A socket snoop that meets the HT's socket write after it was sent waits
+  for the write's completion and is then answered without data.
 - A socket snoop of a HOME line is answered RspI. A SnpData of a GONE line
   recalls it with FwdRdShared naming the home and leaves FRESH{O}.
 - An Upgrade that finds the snoop-pending mark goes as RdOwn.

@@ -1201,8 +1201,9 @@ ruleset l: Line do
       home[l].ackwait := home[l].ackwait + 1;
     case HWbS, HWbI:
       -- a writeback is applied only while the controller is the recorded owner
+      -- the home answers no snoop of the line while its write is outstanding
       cover "writeback applied with a snoop open" home[l].cp = CM & home[l].lreq != XNone;
-      cover "writeback crossed by an answered snoop" home[l].cp != CM;
+      assert home[l].cp = CM "home writeback reaches the socket after a data answer";
       if home[l].cp = CM then
         home[l].mem := home[l].downfresh;
         if home[l].down = HWbS then
@@ -1260,14 +1261,14 @@ var c: Acks;
     f: boolean;
     held: boolean;
 begin
-  held := home[l].ae.kind != ANone
-          & (home[l].ae.ph = AWrite | home[l].ae.ph = AWbSent);
+  held := home[l].ae.kind != ANone & home[l].ae.ph = AWrite;
+  if home[l].ae.kind != ANone & home[l].ae.ph = AWbSent then
+    error "snoop served beside a socket write already sent";
+  endif;
   if held then
     f := home[l].ae.fresh;
-    if home[l].ae.ph = AWrite then
-      -- the waiting snoop takes the data and the socket write is dropped
-      ClearActive(home[l].ae);
-    endif;
+    -- the waiting snoop takes the data and the socket write is dropped
+    ClearActive(home[l].ae);
     if home[l].dir.st = DFresh & home[l].se.kind = SInv then
       InvAllToHome(l, c);
       home[l].se.ph := SAcks;
@@ -1522,11 +1523,12 @@ ruleset l: Line do
     endif;
     home[l].snp := SnNone;
     home[l].se.ph := SWait;
-    -- a snoop waits only behind an entry that waits on the fabric alone
+    -- a snoop waits behind an entry that waits on the fabric alone, and
+    -- behind a socket write already sent until the socket completes it
     cover "snoop beside a socket request" home[l].ae.kind != ANone & home[l].ae.ph = ASock;
-    cover "snoop beside a socket write" home[l].ae.kind != ANone & home[l].ae.ph = AWbSent;
+    cover "snoop waits for a socket write sent" home[l].ae.kind != ANone & home[l].ae.ph = AWbSent;
     cover "snoop waits on the fabric" home[l].ae.kind != ANone & WaitsOnFabric(l);
-    if !(home[l].ae.kind != ANone & WaitsOnFabric(l)) then
+    if !(home[l].ae.kind != ANone & (WaitsOnFabric(l) | home[l].ae.ph = AWbSent)) then
       ServeSnoop(l);
     endif;
   end;

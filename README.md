@@ -84,7 +84,7 @@ verification plan, design review and results.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,257,461 states | `make model` |
+| Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states | `make model` |
 | Home pipeline model | no error | no error, 234,556 states | `make model` |
 | Unit and top-level tests | all pass | 57 pass, 19 fail, each failure listed in `dv/known_fail.txt` | `make test` |
 | Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp`, `bnc_fpl`, `bnc_sla`, `bnc_rld` and `bnc_exd` at 512 sets; missed by `bnc_ht` (-1624.8 ps) and `bnc_exd` at 8192 sets (-179.6 ps); see "Results" | `make synth TOP=<unit>` |
