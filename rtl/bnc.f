@@ -17,6 +17,7 @@ rtl/if/bnc_lb_wr_if.sv
 rtl/if/bnc_pkt_if.sv
 rtl/if/bnc_read_done_if.sv
 rtl/if/bnc_regbus_if.sv
+rtl/if/bnc_rrt_look_if.sv
 rtl/if/bnc_rrt_probe_if.sv
 rtl/if/bnc_scmp_if.sv
 rtl/if/bnc_sl_txn_if.sv
@@ -39,8 +40,14 @@ rtl/csr/bnc_csr.sv
 rtl/lbp/bnc_lbp_alloc.sv
 rtl/lbp/bnc_lbp_data.sv
 rtl/lbp/bnc_lbp.sv
+rtl/fpl/bnc_fpl_pool_if.sv
+rtl/fpl/bnc_fpl_status_if.sv
+rtl/fpl/bnc_fpl_beat_if.sv
 rtl/fpl/bnc_fpl_tx.sv
+rtl/fpl/bnc_fpl_rx_stage.sv
 rtl/fpl/bnc_fpl_rx.sv
+rtl/fpl/bnc_fpl_pool.sv
+rtl/fpl/bnc_fpl_status.sv
 rtl/fpl/bnc_fpl.sv
 rtl/sla/bnc_sla_pkg.sv
 rtl/sla/bnc_sla_mq.sv
@@ -73,11 +80,19 @@ rtl/ht/bnc_ht.sv
 
 // Remote request tracker and snoop engine
 rtl/rrt/bnc_rrt_pkg.sv
+rtl/rrt/bnc_rrt_view_if.sv
 rtl/rrt/bnc_rrt_cam.sv
 rtl/rrt/bnc_rrt_entry.sv
 rtl/rrt/bnc_rrt_side.sv
 rtl/rrt/bnc_rrt_cmp.sv
+rtl/rrt/bnc_rrt_look.sv
+rtl/rrt/bnc_rrt_dirq.sv
+rtl/rrt/bnc_rrt_res.sv
+rtl/rrt/bnc_rrt_send.sv
 rtl/rrt/bnc_rrt.sv
+rtl/ise/bnc_ise_pkg.sv
+rtl/ise/bnc_ise_entry_if.sv
+rtl/ise/bnc_ise_arb.sv
 rtl/ise/bnc_ise.sv
 
 // Top
