@@ -28,10 +28,16 @@ module bnc_ise_arb
 
   logic    [Entries-1:0] want_rld;
   logic                  rld_found;
+  // The pick is used by its index
+  /* verilator lint_off UNUSEDSIGNAL */
   logic    [Entries-1:0] rld_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
   idx_t                  rld_idx;
   logic                  rld_fire;
   dir_op_e               rld_op;
+  logic                  rld_hold_q;
+  idx_t                  rld_hold_idx_q;
+  idx_t                  rld_sel;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
@@ -48,28 +54,43 @@ module bnc_ise_arb
       .index  (rld_idx)
   );
 
+  // Keep offering one directory request until it is taken
+  assign rld_sel = rld_hold_q ? rld_hold_idx_q : rld_idx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rld_hold_q <= 1'b0;
+    end else begin
+      rld_hold_q <= rld.req_valid && !rld.req_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rld_hold_idx_q <= rld_sel;
+  end
+
   always_comb begin
-    case (entry_bus.state[rld_idx])
+    case (entry_bus.state[rld_sel])
       JS_MARK:   rld_op = DIR_MARK;
       JS_UPDATE: rld_op = DIR_UPDATE;
       default:   rld_op = DIR_UNMARK;
     endcase
   end
 
-  assign rld.req_valid = rld_found;
+  assign rld.req_valid = rld_hold_q || rld_found;
   assign rld.req_op = rld_op;
-  assign rld.req_line = line_of(entry_bus.hdr[rld_idx].addr);
+  assign rld.req_line = line_of(entry_bus.hdr[rld_sel].addr);
   // A snoop that removed the copy leaves the way without permission rather
   // than freeing it, since a request entry that arrived under the mark may
   // hold the way
   assign rld.req_state = RldStateW'({
-    entry_bus.hdr[rld_idx].src,
-    (entry_bus.job[rld_idx] == JOB_FWD_SHARED) ? RLD_SHARED : RLD_INVALID
+    entry_bus.hdr[rld_sel].src,
+    (entry_bus.job[rld_sel] == JOB_FWD_SHARED) ? RLD_SHARED : RLD_INVALID
   });
   assign rld.req_way = '0;
   // The top bit asks for the result
-  assign rld.req_id = {entry_bus.state[rld_idx] == JS_MARK, (TXN_W - 1 - IdxW)'(0), rld_idx};
-  assign rld_fire = rld_found && rld.req_ready;
+  assign rld.req_id = {entry_bus.state[rld_sel] == JS_MARK, (TXN_W - 1 - IdxW)'(0), rld_sel};
+  assign rld_fire = rld.req_valid && rld.req_ready;
 
   logic rr_mark;
   idx_t rr_idx;
@@ -277,7 +298,7 @@ module bnc_ise_arb
   // Picks back to the entries
   // ---------------------------------------------------------------------
 
-  assign entry_bus.rld_fire = rld_fire ? rld_onehot : '0;
+  assign entry_bus.rld_fire = rld_fire ? (Entries'(1) << rld_sel) : '0;
   assign entry_bus.mark_answer = rr_mark;
   assign entry_bus.mark_index = rr_idx;
   assign entry_bus.cat_query = cat.query_valid ? cat_onehot : '0;

@@ -116,7 +116,24 @@ module tb_ise;
   rld_rsp_t rld_q[$];
   string rld_ops[$];
 
-  assign rld.req_ready = rst_n;
+  // Refuse a third of the directory requests, which must then hold
+  logic rld_ready_q = 1'b0;
+  bit rld_stall = 0;
+  logic rld_waiting_q = 1'b0;
+  logic [$bits(rld.req_id)-1:0] rld_id_q;
+  logic [$bits(rld.req_line)-1:0] rld_line_q;
+
+  assign rld.req_ready = rst_n && rld_ready_q;
+
+  always @(posedge clk) begin
+    rld_ready_q <= !rld_stall && ($urandom_range(2) != 0);
+    if (rst_n && rld_waiting_q &&
+        (!rld.req_valid || rld.req_id != rld_id_q || rld.req_line != rld_line_q))
+      fail("directory request changed before it was taken");
+    rld_waiting_q <= rst_n && rld.req_valid && !rld.req_ready;
+    rld_id_q <= rld.req_id;
+    rld_line_q <= rld.req_line;
+  end
 
   always @(posedge clk) begin
     if (rld.req_valid && rld.req_ready) begin
@@ -141,11 +158,13 @@ module tb_ise;
     end
   end
 
-  logic rld_rsp_valid;
-  assign rld_rsp_valid = (rld_q.size() != 0) && (rld_q[0].due <= cycle);
-  assign rld.rsp_valid = rld_rsp_valid;
-  assign rld.rsp_id = (rld_q.size() != 0) ? rld_q[0].id : '0;
-  assign rld.rsp_hit = (rld_q.size() != 0) && rld_q[0].hit;
+  // Answer from flops so the engine never samples a queue mid-update
+  logic rld_rsp_valid_q = 1'b0;
+  txn_t rld_rsp_id_q;
+  logic rld_rsp_hit_q;
+  assign rld.rsp_valid = rld_rsp_valid_q;
+  assign rld.rsp_id = rld_rsp_id_q;
+  assign rld.rsp_hit = rld_rsp_hit_q;
   assign rld.rsp_unknown = 1'b0;
   assign rld.rsp_way = '0;
   assign rld.rsp_state = '0;
@@ -155,7 +174,15 @@ module tb_ise;
   assign rld.rsp_victim_state = '0;
   assign rld.rsp_full = 1'b0;
 
-  always @(posedge clk) if (rld_rsp_valid) void'(rld_q.pop_front());
+  always @(posedge clk) begin
+    rld_rsp_valid_q <= 1'b0;
+    if (rld_q.size() != 0 && rld_q[0].due <= cycle) begin
+      automatic rld_rsp_t r = rld_q.pop_front();
+      rld_rsp_valid_q <= 1'b1;
+      rld_rsp_id_q <= r.id;
+      rld_rsp_hit_q <= r.hit;
+    end
+  end
 
   // ---------------------------------------------------------------------
   // Tracker probe answers, scripted per line
@@ -201,7 +228,7 @@ module tb_ise;
       if (result_delay_q == 1) result_valid_q <= 1'b1;
     end
     if (result_valid_q) probe_open = 0;
-    if (probe.served_valid) begin
+    if (rst_n && probe.served_valid) begin
       served_count++;
       served_cycle = cycle;
       wb_generation++;
@@ -265,17 +292,26 @@ module tb_ise;
     end
   end
 
-  logic snp_valid;
-  assign snp_valid = (snp_q.size() != 0) && (snp_q[0].due <= cycle);
-  assign sock.rsp_valid = snp_valid;
-  assign sock.rsp_opcode = (snp_q.size() != 0 && snp_q[0].data) ? SL_CMP : SL_RSP_I;
-  assign sock.rsp_tag = (snp_q.size() != 0) ? snp_q[0].tag : '0;
+  logic snp_valid_q = 1'b0;
+  sl_tag_t snp_tag_q;
+  logic snp_data_q;
+  assign sock.rsp_valid = snp_valid_q;
+  assign sock.rsp_opcode = snp_data_q ? SL_CMP : SL_RSP_I;
+  assign sock.rsp_tag = snp_tag_q;
   assign sock.rsp_state = MESI_I;
-  assign sock.rsp_has_data = (snp_q.size() != 0) && snp_q[0].data;
+  assign sock.rsp_has_data = snp_data_q;
   assign sock.rsp_poison = 1'b0;
   assign sock.rsp_buffer = '0;
 
-  always @(posedge clk) if (snp_valid) void'(snp_q.pop_front());
+  always @(posedge clk) begin
+    snp_valid_q <= 1'b0;
+    if (snp_q.size() != 0 && snp_q[0].due <= cycle) begin
+      automatic snp_t answer = snp_q.pop_front();
+      snp_valid_q <= 1'b1;
+      snp_tag_q <= answer.tag;
+      snp_data_q <= answer.data;
+    end
+  end
 
   // ---------------------------------------------------------------------
   // Fabric
@@ -557,6 +593,23 @@ module tb_ise;
     probe_latency = 2;
     settle("fwd-pair");
 
+    $display("case rld-hold: a refused directory request holds while a lower entry wants the port");
+    present[15] = 1;
+    sock_state[15] = MESI_M;
+    present[16] = 1;
+    sock_state[16] = MESI_M;
+    send_fwd(F_FWD_RD_SHARED, 15);
+    wait_cycles(8);
+    rld_stall = 1;
+    send_fwd(F_FWD_RD_SHARED, 16);
+    wait_cycles(60);
+    rld_stall = 0;
+    expect_out(F_DATA_S, REQUESTER, 0, 1);
+    expect_out(F_DATA_S, REQUESTER, 0, 1);
+    expect_out(F_HOME_DATA, HOME, 1, 1);
+    expect_out(F_HOME_DATA, HOME, 1, 1);
+    settle("rld-hold");
+
     $display("case inv-miss: an Inv for a line the node never held is acked without a snoop");
     send_fwd(F_INV, 6);
     expect_out(F_INV_ACK, REQUESTER, 0, 0);
@@ -626,6 +679,13 @@ module tb_ise;
       if (u_dut.valid_q[e])
         $display("%0d e%0d %s %s", cycle, e, u_dut.state_q[e].name(), u_dut.job_q[e].name());
       if (recall.req_valid) $display("%0d recall req ready %0d", cycle, recall.req_ready);
+      if (sock.req_valid && sock.req_ready)
+        $display("%0d snoop tag %0d line %0d", cycle, sock.req_tag, line_of(sock.req_addr) - line_n(0));
+      if (sock.rsp_valid) $display("%0d snoop answer tag %0d", cycle, sock.rsp_tag);
+      if (rld.req_valid)
+        $display("%0d rld req id %h line %0d ready %0d", cycle, rld.req_id,
+                 rld.req_line - line_n(0), rld.req_ready);
+      if (rld.rsp_valid) $display("%0d rld rsp id %h", cycle, rld.rsp_id);
     end
   end
 
