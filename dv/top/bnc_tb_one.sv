@@ -376,23 +376,6 @@ module bnc_tb_one #(
   // Traffic helpers
   // ---------------------------------------------------------------------
 
-  task automatic wait_op(tb_cop op, string what);
-    longint unsigned start;
-    start = tb_cycle;
-    while (!op.done) begin
-      @(posedge clk);
-      if (tb_cycle - start > longint'(watchdog_limit))
-        tb_fail($sformatf(
-                "%s: agent %0d %s line %h not done after %0d cycles",
-                what,
-                op.agent,
-                op.kind.name(),
-                op.line,
-                watchdog_limit
-                ));
-    end
-  endtask
-
   // Run one operation on the socket (node 0) or a node model and wait for it
   task automatic run_op(int n, tb_op_kind_e kind, line_addr_t line, string what);
     tb_cop op;
@@ -420,14 +403,6 @@ module bnc_tb_one #(
     model.check_drained(what);
   endtask
 
-  task automatic wait_held(tb_hold hold, string what);
-    for (int waited = 0; hold.held.size() == 0; waited++) begin
-      if (waited > watchdog_limit)
-        tb_fail($sformatf("%s: the switch never saw the packet to hold", what));
-      @(posedge clk);
-    end
-  endtask
-
   task automatic check_error_status();
     logic [APB_DATA_W-1:0] data;
     apb_read(REG_ERR_STATUS, data);
@@ -448,7 +423,7 @@ module bnc_tb_one #(
     addr = {high[PA_W-33:0], low};
   endtask
 
-  `include "bnc_tb_one_log.svh"
+  `include "bnc_tb_log.svh"
   `include "bnc_tb_one_tests.svh"
 
   // ---------------------------------------------------------------------
