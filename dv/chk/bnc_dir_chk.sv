@@ -15,6 +15,7 @@ module bnc_dir_chk
     input logic                  enable,
     input logic [     PORTS-1:0] grant,
     input logic                  sweep_active_q,
+    input logic                  sweep_write_q,
     input logic                  sweep_done_q,
     input logic                  rd_valid_q,
     input logic                  ro_valid_q,
@@ -63,7 +64,8 @@ module bnc_dir_chk
   ram_port_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_valid_q && ram_write));
   sweep_alone_a :
-  assert property (@(posedge clk) disable iff (!rst_n) sweep_active_q |-> !rd_valid_q && !wr_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_active_q || sweep_write_q |-> !rd_valid_q && !wr_valid);
   grant_after_sweep_a :
   assert property (@(posedge clk) disable iff (!rst_n) |grant |-> enable && sweep_done_q);
   one_grant_a :
@@ -101,6 +103,7 @@ bind bnc_dir_bank bnc_dir_chk #(
     .enable(enable),
     .grant(grant),
     .sweep_active_q(sweep_active_q),
+    .sweep_write_q(sweep_write_q),
     .sweep_done_q(sweep_done_q),
     .rd_valid_q(rd_valid_q),
     .ro_valid_q(ro_valid_q),
@@ -112,11 +115,11 @@ bind bnc_dir_bank bnc_dir_chk #(
     .ecc_row(ecc_q.row),
     .cmp_row(cmp_q.row),
     .mod_row(row.mod_row),
-    .ram_write(sweep_active_q || (row.wr_valid && row.wr_write)),
+    .ram_write(sweep_write_q || (row.wr_valid && row.wr_write)),
     .ram_enable_next(ram_enable_next),
     .ram_write_next(ram_write_next),
     .ram_addr_next(ram_addr_next),
-    .ram_addr       (sweep_active_q ? sweep_row_q : (row.wr_valid && row.wr_write) ? row.wr_row : rd_q.row),
+    .ram_addr(sweep_write_q ? sweep_row_q - 1'b1 : (row.wr_valid && row.wr_write) ? row.wr_row : rd_q.row),
     .wr_valid(row.wr_valid),
     .wr_insert(row.wr_insert),
     .mark_count(mark_count)

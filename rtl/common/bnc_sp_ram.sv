@@ -8,6 +8,10 @@ module bnc_sp_ram #(
     localparam int AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk,
+    // Read only with REGISTER_CONTROL
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic             rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic             en,
     input  logic             we,
     input  logic [AddrW-1:0] addr,
@@ -38,8 +42,16 @@ module bnc_sp_ram #(
     logic [AddrW-1:0] addr_q;
 
     always_ff @(posedge clk) begin
-      en_q   <= en;
-      we_q   <= we;
+      if (!rst_n) begin
+        en_q <= 1'b0;
+        we_q <= 1'b0;
+      end else begin
+        en_q <= en;
+        we_q <= we;
+      end
+    end
+
+    always_ff @(posedge clk) begin
       addr_q <= addr;
     end
 
@@ -131,20 +143,28 @@ module bnc_sp_ram #(
         (* keep *)logic [MacroAddrW-1:0] addr_q;
 
         always_ff @(posedge clk) begin
-          for (int row_index = 0; row_index < RowTiles; row_index++) begin
-            select_q[row_index] <= en && (row == RowW'(row_index));
+          if (!rst_n) begin
+            select_q <= '0;
+            we_q     <= 1'b0;
+          end else begin
+            for (int row_index = 0; row_index < RowTiles; row_index++) begin
+              select_q[row_index] <= en && (row == RowW'(row_index));
+            end
+            we_q <= we;
           end
-          we_q   <= we;
+        end
+
+        always_ff @(posedge clk) begin
           addr_q <= macro_addr;
         end
 
-        for (genvar row_index = 0; row_index < RowTiles; row_index++) begin : g_row
+        for (genvar row_index = 0; row_index < RowTiles; row_index++) begin : g_select
           assign group_select[row_index][group] = select_q[row_index];
         end
         assign group_we[group]   = we_q;
         assign group_addr[group] = addr_q;
       end else begin : g_copy
-        for (genvar row_index = 0; row_index < RowTiles; row_index++) begin : g_row
+        for (genvar row_index = 0; row_index < RowTiles; row_index++) begin : g_select
           assign group_select[row_index][group] = en && (row == RowW'(row_index));
         end
         assign group_we[group]   = we;

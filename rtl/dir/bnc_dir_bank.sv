@@ -107,6 +107,7 @@ module bnc_dir_bank
   logic    [DIR_WAYS-1:0] cmp_ce_q;
   logic    [DIR_WAYS-1:0] cmp_ue_q;
   logic                   sweep_active_q;
+  logic                   sweep_write_q;
   logic                   sweep_done_q;
   logic    [    RowW-1:0] sweep_row_q;
 
@@ -180,7 +181,6 @@ module bnc_dir_bank
   // ---------------------------------------------------------------------
 
   logic                  sweep_next;
-  logic [      RowW-1:0] sweep_row_next;
   logic                  write_next;
   logic                  read_next;
   logic                  ram_enable_next;
@@ -191,18 +191,18 @@ module bnc_dir_bank
   logic [  DIR_WAYS-1:0] table_marks;
   logic [MarkCountW-1:0] mark_count;
 
-  assign ram_wdata = sweep_active_q ? '0 : row.wr_data;
+  assign ram_wdata = sweep_write_q ? '0 : row.wr_data;
 
-  // Present the RAM controls a cycle ahead, from the inputs of the sweep,
-  // RD and WR registers. The wrapper registers them next to the macros,
-  // because one gate cannot drive the chip enable of every macro in a bank.
-  assign sweep_next = !rst_n || (sweep_active_q && sweep_row_q != RowW'(ROWS - 1));
-  assign sweep_row_next = rst_n ? sweep_row_q + 1'b1 : '0;
+  // Present the RAM controls a cycle ahead, from the inputs of the RD and WR
+  // registers and from the sweep counter. The wrapper registers them next to
+  // the macros, because one gate cannot drive the chip enable of every macro
+  // in a bank.
+  assign sweep_next = rst_n && sweep_active_q;
   assign write_next = rst_n && row.mod_valid && row.mod_write;
   assign read_next = rst_n && |eligible;
   assign ram_write_next = sweep_next || write_next;
   assign ram_enable_next = ram_write_next || read_next;
-  assign ram_addr_next = sweep_next ? sweep_row_next : write_next ? row.mod_row : granted.row;
+  assign ram_addr_next = sweep_next ? sweep_row_q : write_next ? row.mod_row : granted.row;
 
   bnc_sp_ram #(
       .DEPTH           (ROWS),
@@ -210,6 +210,7 @@ module bnc_dir_bank
       .REGISTER_CONTROL(1'b1)
   ) u_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (ram_enable_next),
       .we   (ram_write_next),
       .addr (ram_addr_next),
@@ -242,16 +243,22 @@ module bnc_dir_bank
   // Clearing sweep
   // ---------------------------------------------------------------------
 
+  // Count the rows out, then wait for the last row's write, which takes
+  // place a cycle after its row is presented
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sweep_active_q <= 1'b1;
+      sweep_write_q  <= 1'b0;
       sweep_done_q   <= 1'b0;
       sweep_row_q    <= '0;
-    end else if (sweep_active_q) begin
-      sweep_row_q <= sweep_row_q + 1'b1;
-      if (sweep_row_q == RowW'(ROWS - 1)) begin
-        sweep_active_q <= 1'b0;
-        sweep_done_q   <= 1'b1;
+    end else begin
+      sweep_write_q <= sweep_active_q;
+      sweep_done_q  <= sweep_done_q || (sweep_write_q && !sweep_active_q);
+      if (sweep_active_q) begin
+        sweep_row_q <= sweep_row_q + 1'b1;
+        if (sweep_row_q == RowW'(ROWS - 1)) begin
+          sweep_active_q <= 1'b0;
+        end
       end
     end
   end

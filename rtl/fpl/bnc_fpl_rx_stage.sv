@@ -119,6 +119,7 @@ module bnc_fpl_rx_stage
         .WIDTH(BEAT_W)
     ) u_bank (
         .clk  (clk),
+        .rst_n(rst_n),
         .en   (bank_write || bank_read),
         .we   (bank_write),
         .addr (bank_addr),

@@ -543,6 +543,7 @@ module bnc_fpl_tx
       .WIDTH($bits(stored_t))
   ) u_replay (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (ram_enable),
       .we   (ram_write),
       .addr (ram_address),

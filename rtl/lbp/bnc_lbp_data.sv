@@ -245,6 +245,7 @@ module bnc_lbp_data
         .WIDTH(BEAT_W)
     ) u_ram (
         .clk(clk),
+        .rst_n(rst_n),
         .en(bank_en[b]),
         .we(bank_we[b]),
         .addr(bank_addr[b]),

@@ -15,6 +15,7 @@ module bnc_sp_ram_tester #(
 
   localparam int AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
+  logic             rst_n;
   logic             en;
   logic             we;
   logic [AddrW-1:0] addr;
@@ -27,6 +28,7 @@ module bnc_sp_ram_tester #(
       .REGISTER_CONTROL(REGISTER_CONTROL)
   ) u_dut (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (en),
       .we   (we),
       .addr (addr),
@@ -69,6 +71,11 @@ module bnc_sp_ram_tester #(
     foreach (hot[slot]) hot[slot] = int'(random.below(DEPTH));
     hot[0] = 0;
     hot[1] = DEPTH - 1;
+
+    // Hold the registered controls in reset for two cycles
+    rst_n  = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
