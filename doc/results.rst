@@ -127,6 +127,14 @@ It excludes the RAM macros, which are listed by count.
      - 7,707
      - none
      - ``72843dd``
+   * - ``bnc_ise``
+     - defaults
+     - 203.1
+     - 0
+     - 2,773
+     - 835
+     - none
+     - ``e283d9a``
    * - ``bnc_rrt``
      - defaults
      - not measured
