@@ -103,14 +103,14 @@ verification plan, design review and results.
 - The seven directed tests that the model's counterexamples call for (`top_cex_*` in the verification plan) are not written.
 - `bnc_ht` misses 1667 ps by about 1.6 ns (`make synth TOP=bnc_ht`). A first attempt that registered every pick reached -394.6 ps but added three cycles to the home path, so it was not taken; a second attempt should allocate the pool buffer while the directory answer is on its way to win the cycles back.
 - `bnc_exd` at 8192 sets and four banks misses by 179.6 ps on unbuffered macro chip enables (`make synth TOP=bnc_exd PARAMS="EXD_SETS=8192 DIR_BANKS=4"`), to be checked after layout; `bnc_rrt` and `bnc_ise` have not been synthesized alone, and `make pnr` has not been run.
-- The remote request tracker sends a read before its remote-line directory result, holding a recall token instead; if every way of the set turns out busy, the deferred response waits for a way (the specification secures the way before the request is sent).
+- An early RLD lookup whose request then merges into, or waits behind, another entry of its line is dropped, and a way it installed stays in the directory with no permission until it is chosen as a victim. The recall of such a way finds the socket without the line, so the cost is capacity only.
 - Changing a FRESH or GONE line costs the home tracker three directory operations on its one port, which limits home throughput below the 0.45 reads per cycle target on such lines.
 - The throughput target (0.45 line reads per cycle per node) has not been measured.
 - A fabric port offers REQ and RSP credit only against the pool buffers it holds, so each of the two networks has at most 2 open credits per port at 64 buffers and 14 at 256. On a link with a long round trip this bounds the data a port can receive; its effect on the throughput target is not measured, and the rule has not been through the independent design review.
 - A snoop answer cannot carry an error flag, so a snoop that meets an uncorrectable directory set is answered RspI without one.
 - The reference model's uncached-order and poison checks are not written.
-- `bnc_ht.sv` and `bnc_rrt.sv` are over the 600-line guide.
-- Most four-node directed and random tests fail (listed in `dv/known_fail.txt`). The main causes found so far: a socket writeback of a remote M line sends no PutM, and an error completion after an uncorrectable export-directory error carries no poisoned data. The home tracker's snoop answers used to reach the socket with address 0. They now carry the snooped line, but `top_inv_sharers`, `top_random_2` and `top_random_3` have not been rerun since.
+- `bnc_ht.sv` is over the 600-line guide.
+- Most four-node directed and random tests fail (listed in `dv/known_fail.txt`). The main causes found so far: `top_writeback` and `top_request_behind_putm` check the fabric log too early or count a packet from before their hold (test faults), the snoop engine waits on the CompAck table for a deferred response that cannot be sent (`top_inv_before_deferred`), a line recalled while its WbMtoI arrives gets no PutM (`top_upgrade_recall`), and an error completion after an uncorrectable export-directory error carries no poisoned data. The home tracker's snoop answers used to reach the socket with address 0. They now carry the snooped line, but `top_inv_sharers`, `top_random_2` and `top_random_3` have not been rerun since.
 - The 32-node and full-size four-node tests (`make test-long`), the fabric-side node model tests and the throughput test have been written but never run to a result.
 - Eight mutants survive their unit tests (`dv/known_survivors.txt`). M025 was applied by hand to a copy and killed by `ht_directed`, because its row in the table points at a line that has since moved, and `make mutants` has not been rerun.
 - CI takes longer than its ten-minute aim, mostly in the four-node build (about 15 minutes) and the mutant runs.
