@@ -112,6 +112,6 @@ verification plan, design review and results.
 - `bnc_ht.sv` and `bnc_rrt.sv` are over the 600-line guide.
 - Most four-node directed and random tests fail (listed in `dv/known_fail.txt`). The main causes found so far: a socket writeback of a remote M line sends no PutM, and an error completion after an uncorrectable export-directory error carries no poisoned data. The home tracker's snoop answers used to reach the socket with address 0. They now carry the snooped line, but `top_inv_sharers`, `top_random_2` and `top_random_3` have not been rerun since.
 - The 32-node and full-size four-node tests (`make test-long`), the fabric-side node model tests and the throughput test have been written but never run to a result.
-- Eight mutants survive their unit tests (`dv/known_survivors.txt`). M025 was applied by hand to a copy and killed by `ht_directed`, because its row in the table points at a line that has since moved, and `make mutants` has not been rerun.
+- Three mutants survive their unit tests (`dv/known_survivors.txt`). M003 is equivalent by reasoning but not yet proven with eqy. The measured figure above is from the last full `make mutants`, which has not been rerun since M025 was killed (`python3 scripts/mutants.py run M025`).
 - CI takes longer than its ten-minute aim, mostly in the four-node build (about 15 minutes) and the mutant runs.
 - Coverage and formal runs are not set up yet.
