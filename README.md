@@ -84,7 +84,7 @@ verification plan, design review and results.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,257,461 states | `make model` |
+| Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states | `make model` |
 | Home pipeline model | no error | no error, 234,556 states | `make model` |
 | Unit and top-level tests | all pass | 57 pass, 19 fail, each failure listed in `dv/known_fail.txt` | `make test` |
 | Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp`, `bnc_fpl`, `bnc_sla`, `bnc_rld` and `bnc_exd` at 512 sets; missed by `bnc_ht` (-1624.8 ps) and `bnc_exd` at 8192 sets (-179.6 ps); see "Results" | `make synth TOP=<unit>` |
@@ -112,6 +112,6 @@ verification plan, design review and results.
 - `bnc_ht.sv` and `bnc_rrt.sv` are over the 600-line guide.
 - Most four-node directed and random tests fail (listed in `dv/known_fail.txt`). The main causes found so far: a socket writeback of a remote M line sends no PutM, and an error completion after an uncorrectable export-directory error carries no poisoned data. The home tracker's snoop answers used to reach the socket with address 0. They now carry the snooped line, but `top_inv_sharers`, `top_random_2` and `top_random_3` have not been rerun since.
 - The 32-node and full-size four-node tests (`make test-long`), the fabric-side node model tests and the throughput test have been written but never run to a result.
-- Seven mutants survive their unit tests (`dv/known_survivors.txt`).
+- Mutants that survive their unit tests are listed in `dv/known_survivors.txt`.
 - CI takes longer than its ten-minute aim, mostly in the four-node build (about 15 minutes) and the mutant runs.
 - Coverage and formal runs are not set up yet.
