@@ -288,10 +288,13 @@ All top-level tests run under ``make test`` on four nodes.
        reset ends. APB answers, the socket request waits for its credit, and
        the first request after enable completes.
      - written
-   * - ``top_local_remote_race``
+   * - ``top_local_remote_race_home``, ``_fresh``, ``_gone``
      - A local core upgrades a line in the same cycle as a remote RdOwn for
-       it arrives at the home, with both arrival orders.
-     - not yet written
+       it arrives at the home, with both arrival orders, for a line in HOME,
+       FRESH and GONE (one test each). The local store is placed from 12
+       cycles before to 24 cycles after the RdOwn's first flit reaches the
+       home's fabric input, in steps of two cycles.
+     - written
    * - ``top_inv_merge``
      - The switch holds back DataS for a read. A write from another node sends
        an Inv, which is acked first. A second read at the first node issued
@@ -412,45 +415,49 @@ messages so that the crossing happens as the model found it.
      - Status
    * - ``top_cex_recall_wb``
      - The socket sends WbMtoI for a line while a request in the same full
-       RLD set recalls it, once before the recall snoop and once while it is
-       open. The WbMtoI gets Cmp with no PutM of its own, exactly one PutM
-       reaches the home, and the home's memory holds the written data.
-     - not yet written
+       RLD set recalls it. In the first part the socket sends the WbMtoI
+       when the recall snoop reaches it, so the snoop is open. In six more
+       rounds the socket writes back the whole set 0 to 10 cycles after the
+       request that recalls, so that the victim's WbMtoI can arrive before
+       the recall snoop is sent. Which of the two a round reaches is not
+       seen at the ports. Every WbMtoI gets Cmp, each line sends at most one
+       PutM, and the home's memory holds the written data.
+     - written
    * - ``top_cex_read_before_answer``
      - The socket answers a FwdRdOwn snoop and at once sends RdShared for the
        line, which reaches the controller before the answer. The RdShared is
        accepted and returns the new owner's data.
-     - not yet written
+     - written
    * - ``top_cex_evict_before_answer``
      - A FwdRdShared snoop leaves the socket in S, and the socket's Evict of
        the line reaches the controller before the answer. The Evict
        completes, and a later Inv of the line is acked without a socket
        snoop.
-     - not yet written
+     - written
    * - ``top_cex_wb_cmp_overtakes``
      - At the home, a PutM is written to the socket with WbMtoI while the
        socket's SnpData for a local read is in flight, and the socket's Cmp
        reaches the HT before the snoop. The snoop is answered without data,
        and the local read returns the written data.
-     - not yet written
+     - written
    * - ``top_cex_sharer_data``
      - After a FwdRdShared the socket applies the home's WbMtoS, holds its
        Cmp, and snoops the line with SnpInv for a local write. The
        controller answers with data, which the socket takes as equal to
        memory, and the local write survives.
-     - not yet written
+     - written
    * - ``top_cex_wb_before_snoop``
      - A FwdRdOwn reaches the ISE while the socket's CompAck for the line is
        held back, and the socket sends WbMtoI before it. The WbMtoI gets Cmp
        with no PutM, and the requester gets DataM with the written data.
-     - not yet written
+     - written
    * - ``top_cex_victim_update``
      - Seventeen lines of one export directory set are read from remote
        nodes, so that an allocation needs a victim while the final update
        of another line of the set is in flight. The victim is never a busy
        line and every later read sees the newest data. The blocking bank
        cannot reach the model's failure, so this test guards the busy marks.
-     - not yet written
+     - written
 
 Random tests
 ------------
@@ -466,9 +473,9 @@ reordering and random latency.
    * - Test
      - Traffic
      - Status
-   * - ``top_random_1`` to ``top_random_3``
-     - Loads and stores over a few hot lines and a wide range, on three
-       fixed seeds.
+   * - ``top_random_1`` to ``top_random_5``
+     - Loads, stores, evictions and writebacks over a few hot lines and a
+       wide range, on five fixed seeds.
      - written
    * - ``top_random_full``
      - The same traffic at the default parameter set.
@@ -477,18 +484,20 @@ reordering and random latency.
      - Both directories at 512 sets and filled, so that every allocation
        evicts and recalls.
      - not yet written
-   * - ``top_random_crc``
+   * - ``top_random_crc``, ``top_random_crc_2``
      - CRC errors injected on random data, control and idle flits on both
-       ports.
+       ports, on two fixed seeds.
      - written
    * - ``top_random_uc``
      - Uncached reads, posted writes and interrupt messages mixed with
        coherent traffic.
      - not yet written
    * - ``top_reset_mid_traffic``
-     - A reset of the whole machine at a random cycle of random traffic.
-       Every controller and model restarts, and traffic starts again in the
-       first cycle after reset ends.
+     - Two resets of the whole machine, each at a seed-dependent cycle of
+       random traffic. Every controller and model restarts. In the first
+       cycle after each reset ends, every node gets an APB read and every
+       socket queues a request, which waits for its credit and must
+       complete after enable. Traffic then starts again.
      - written
 
 The top-level tests are built for three parameter sets. The small set is

@@ -562,7 +562,8 @@ task automatic run_test(string name);
     "top_merged_reads": test_merged_reads();
     "top_reset_first_access": test_reset_first_access();
     "top_latency": test_latency();
-    "top_random_1", "top_random_2", "top_random_3", "top_random_full": test_random(1500);
+    "top_random_1", "top_random_2", "top_random_3", "top_random_4", "top_random_5", "top_random_full":
+    test_random(1500);
     "top_reset_mid_traffic": test_reset_mid_traffic();
     "top_inv_merge": test_inv_merge();
     "top_wb_cross_wb_first": test_wb_cross_wb_first();
@@ -580,10 +581,14 @@ task automatic run_test(string name);
     "top_decode_error": test_decode_error();
     "top_ecc_exd": test_ecc_exd();
     "top_ecc_rld": test_ecc_rld();
-    "top_random_crc": test_random_crc();
+    "top_random_crc", "top_random_crc_2": test_random_crc();
     "top_crc_replay_full": test_crc_replay_full();
     "top_throughput": test_throughput();
-    default: tb_fail($sformatf("unknown test %s", name));
+    default: begin
+      bit found;
+      run_race_test(name, found);
+      if (!found) tb_fail($sformatf("unknown test %s", name));
+    end
   endcase
 
   // No error may be logged by coherent traffic

@@ -726,6 +726,7 @@ module bnc_tb_top #(
   `include "bnc_tb_log.svh"
   `include "bnc_tb_tests_fabric.svh"
   `include "bnc_tb_tests.svh"
+  `include "bnc_tb_tests_race.svh"
 
   // ---------------------------------------------------------------------
   // Test selection

@@ -25,7 +25,11 @@ TOP_TESTS := top_remote_read top_remote_write top_upgrade top_three_hop top_inv_
              top_inv_merge top_wb_cross_wb_first top_wb_cross_snoop_first top_race_gone_read \
              top_upgrade_recall top_request_behind_putm top_inv_before_deferred \
              top_recall_forward_cycle top_home_wb_cross_snoop \
-             top_random_crc top_crc_replay_full top_ecc_exd top_ecc_rld top_decode_error
+             top_random_crc top_crc_replay_full top_ecc_exd top_ecc_rld top_decode_error \
+             top_random_4 top_random_5 top_random_crc_2 top_local_remote_race_home \
+             top_local_remote_race_fresh top_local_remote_race_gone \
+             top_cex_recall_wb top_cex_read_before_answer top_cex_evict_before_answer \
+             top_cex_wb_cmp_overtakes top_cex_sharer_data top_cex_wb_before_snoop top_cex_victim_update
 
 # Tests with fabric-side node models
 TOP_WIDE_TESTS := top_vector_skip_home top_vector_upgrade top_overflow_inv top_decode_fabric
