@@ -78,7 +78,8 @@ First review
      - A snoop waits behind an active entry only while that entry waits on
        the fabric alone. Before its own socket request the entry serves the
        snoop with the data it holds and drops its write.
-     - ``top_race_gone_read`` (written)
+     - ``top_race_gone_read`` (written), ``ht_random_snoop_1`` to
+       ``ht_random_snoop_3``
    * - R7
      - With the replay buffer full a data flit fails its CRC, and the one
        nak rides an idle flit that is also corrupted, so no replay happens.
@@ -180,7 +181,7 @@ Second review
        decode, a victim moves into a recall entry with its own pool buffer,
        and a request with no free recall entry waits unsent. A deferred
        response never waits for a way, a recall entry or a WbAck.
-     - ``top_recall_forward_cycle`` (written), ``rrt_directed`` case
+     - ``top_recall_forward_cycle`` (run, pass), ``rrt_directed`` case
        busy-set, a read into a set whose ways are all busy (run, pass)
    * - R16
      - The home has already sent WbMtoS when a socket snoop for the same
