@@ -523,15 +523,13 @@ reordering and random latency.
        complete after enable. Traffic then starts again.
      - written
 
-The top-level tests are built for three parameter sets. The small set is
+The four-node tests are built for two parameter sets. The small set is
 ``NUM_NODES`` 4, ``RRT_ENTRIES`` 16, 512 sets, one bank, ``LB_ENTRIES`` 64
-and ``EVICT_ENTRIES`` 8. The wide set is ``NUM_NODES`` 32 with 512 sets and
-one bank, for the tests whose fabric-side node models raise the node count
-past four (``top_vector_skip_home``, ``top_vector_upgrade``,
-``top_overflow_inv`` and ``top_decode_fabric``). The full set uses every
-default and runs ``top_random_full`` and ``top_throughput``. The wide and full builds take tens of
-minutes, so their tests run under ``make test-long``, outside ``make test``
-and CI. The unit tests
+and ``EVICT_ENTRIES`` 8. The full set uses every default and runs
+``top_random_full`` and ``top_throughput``. The full build takes tens of
+minutes, so its tests run under ``make test-long``, outside ``make test``
+and CI. The cases whose fabric-side node models raise the node count past
+four run on the one-controller builds below. The unit tests
 of the directory bank and the RRT also run at the top of each range
 (``EXD_SETS`` 8192, ``RRT_ENTRIES`` 128). Lint covers every shipped
 parameter set.

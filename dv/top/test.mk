@@ -13,11 +13,6 @@ TOP_PARAMS := -GNUM_NODES=4 -GRRT_ENTRIES=16 -GEXD_SETS=512 -GRLD_SETS=512 -GDIR
 TOP_FULL_PARAMS := -GNUM_NODES=32 -GRRT_ENTRIES=128 -GEXD_SETS=8192 -GRLD_SETS=8192 -GDIR_BANKS=4 \
                    -GLB_ENTRIES=256 -GEVICT_ENTRIES=32
 
-# Layout parameter set: 32 node numbers with small directories, for the tests
-# whose node models raise the node count past four
-TOP_WIDE_PARAMS := -GNUM_NODES=32 -GRRT_ENTRIES=128 -GEXD_SETS=512 -GRLD_SETS=512 -GDIR_BANKS=1 \
-                   -GLB_ENTRIES=256 -GEVICT_ENTRIES=32
-
 # Directed, random and measurement tests of the design
 TOP_TESTS := top_remote_read top_remote_write top_upgrade top_three_hop top_inv_sharers \
              top_writeback top_merged_reads top_reset_first_access top_latency \
@@ -31,9 +26,6 @@ TOP_TESTS := top_remote_read top_remote_write top_upgrade top_three_hop top_inv_
              top_cex_recall_wb top_cex_read_before_answer top_cex_evict_before_answer \
              top_cex_wb_cmp_overtakes top_cex_sharer_data top_cex_wb_before_snoop top_cex_victim_update
 
-# Tests with fabric-side node models
-TOP_WIDE_TESTS := top_vector_skip_home top_vector_upgrade top_overflow_inv top_decode_fabric
-
 # Tests at the default parameters
 TOP_FULL_TESTS := top_random_full top_throughput
 
@@ -46,7 +38,7 @@ TESTS += $(TOP_TESTS) $(TOP_SELFTESTS)
 
 # The wide and full builds take tens of minutes, so their tests run under
 # make test-long and not in make test
-LONG_TESTS += $(TOP_WIDE_TESTS) $(TOP_FULL_TESTS)
+LONG_TESTS += $(TOP_FULL_TESTS)
 
 # Every test of one parameter set runs the same build
 TOP_CMD = $(call BNC_SHARED_VBUILD,top_small) $(TOP_TB) $(TOP_PARAMS) --top-module bnc_tb_top \
@@ -54,12 +46,9 @@ TOP_CMD = $(call BNC_SHARED_VBUILD,top_small) $(TOP_TB) $(TOP_PARAMS) --top-modu
 TOP_SELFTEST_CMD = $(call BNC_SHARED_VBUILD,top_selftest) $(TOP_TB) --top-module bnc_tb_selftest \
                    $(TOP_DIR)/bnc_tb_selftest.sv && $(call BNC_SHARED_VRUN,top_selftest)
 
-TOP_WIDE_CMD = $(call BNC_SHARED_VBUILD,top_wide) $(TOP_TB) $(TOP_WIDE_PARAMS) --top-module bnc_tb_top \
-               $(TOP_DIR)/bnc_tb_top.sv && $(call BNC_SHARED_VRUN,top_wide)
 TOP_FULL_CMD = $(call BNC_SHARED_VBUILD,top_full) $(TOP_TB) $(TOP_FULL_PARAMS) --top-module bnc_tb_top \
                $(TOP_DIR)/bnc_tb_top.sv && $(call BNC_SHARED_VRUN,top_full)
 
 $(foreach test,$(TOP_TESTS),$(eval $(test)_CMD = $$(TOP_CMD)))
-$(foreach test,$(TOP_WIDE_TESTS),$(eval $(test)_CMD = $$(TOP_WIDE_CMD)))
 $(foreach test,$(TOP_FULL_TESTS),$(eval $(test)_CMD = $$(TOP_FULL_CMD)))
 $(foreach test,$(TOP_SELFTESTS),$(eval $(test)_CMD = $$(TOP_SELFTEST_CMD)))
