@@ -105,12 +105,12 @@ It excludes the RAM macros, which are listed by count.
      - not recorded
    * - ``bnc_exd``
      - ``EXD_SETS=512 DIR_BANKS=1``
-     - 3.6
+     - 153.4
      - 0
-     - 6,526
-     - 2,149
+     - 6,541
+     - 2,152
      - 8 fakeram7_256x256
-     - not recorded
+     - ``f73a31f``
    * - ``bnc_exd``
      - ``EXD_SETS=8192 DIR_BANKS=4``
      - 228.8
@@ -151,6 +151,13 @@ small pool is larger than the full-size one.
 ``bnc_rrt`` at ``e283d9a`` stops in the Yosys front end, because
 ``rtl/rrt/bnc_rrt.sv`` uses seven registers before it declares them, so it
 has no timing figure.
+
+The whole block at the default parameters (``make synth TOP=bnc_top``,
+commit ``a584b98``) has no figure yet. On a shared machine that run was
+still in Yosys's coarse optimization after 80 minutes, so the standard-cell
+area, the macro count and the worst slack of ``bnc_top`` remain to be
+measured. A run at ``2977ebd`` of ``bnc_rrt`` alone was likewise not
+finished.
 
 Failing paths
 -------------
