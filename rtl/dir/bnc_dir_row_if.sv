@@ -1,8 +1,5 @@
 // Directory bank row path
 
-// The read half of a bank hands each corrected row to the update half at
-// CMP. The update half returns the row write and the stage state that the
-// read half needs for hazards, the RAM port and the busy table.
 interface bnc_dir_row_if #(
     parameter int unsigned TAG_W = 27,
     parameter int unsigned ROW_W = 11,
