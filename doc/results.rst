@@ -89,12 +89,12 @@ It excludes the RAM macros, which are listed by count.
      - not recorded
    * - ``bnc_rld``
      - ``RLD_SETS=512 DIR_BANKS=1``
-     - 483.2
+     - 470.2
      - 0
-     - 3,979
-     - 1,367
+     - 4,400
+     - 1,502
      - 6 fakeram7_256x256
-     - not recorded
+     - ``cba2cad``
    * - ``bnc_rld``
      - ``RLD_SETS=8192 DIR_BANKS=4``
      - 458.0
