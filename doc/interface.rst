@@ -613,11 +613,13 @@ by the receiver's own state, the sender holds the line in M.
 #. A snoop that meets the receiver's own outstanding request for the same
    line is ordered before that request. The receiver answers it from its
    current state without waiting for the request.
-#. The sender of an outstanding writeback (WbMtoI or WbMtoS) answers every
-   snoop of that line with the data. The answer gives state S for SnpData
-   meeting a WbMtoS, and I in every other case. Once the writeback's
-   completion has arrived, a snoop finds no writeback and is answered from
-   the sender's state, without data unless it holds the line in M again.
+#. The socket, as the sender of an outstanding writeback (WbMtoI), answers
+   every snoop of that line with the data, in state I. The controller, as
+   the sender of an outstanding WbMtoS or WbMtoI, holds the snoop until the
+   writeback's completion has arrived, because its data buffer is released
+   by that completion. Once the writeback's completion has arrived, a snoop
+   finds no writeback and is answered from the sender's state, without data
+   unless it holds the line in M again.
 #. The receiver of a writeback applies it while it still records the sender
    as owner, even when its own snoop of the line is open. It completes the
    writeback without applying it only when a data answer to its snoop has
