@@ -159,7 +159,10 @@ The following paths miss 1667 ps in the runs above.
   attempt that registered every pick and the directory answer reached
   -394.6 ps with 9 failing end points, but it added three cycles to the
   home tracker's share of the home path, which would put the home path over
-  its 16 cycles, so it is not part of the design.
+  its 16 cycles, so it is not part of the design. The socket snoop handling
+  added after ``72843dd`` (a pick of the entry beside which a snoop is
+  served, and a write from the snoop's decision into that entry) lies on
+  the same decision path and has not been synthesized.
 
 ``bnc_exd`` at 8192 sets and four banks missed by 123.0 ps at ``72843dd``,
 on the chip enable of all 23 macros of a bank, driven by one gate. With the
