@@ -455,10 +455,13 @@ task automatic test_reset_alone(bit random_traffic);
   repeat (20) @(negedge clk);
   psel = 0;
   penable = 0;
+  // Drive idle inputs in the last reset cycle, since the socket model's first
+  // flit after reset is registered one cycle late
+  junk_inputs = 0;
+  @(negedge clk);
   socket.reset();
   socket.early_credits = 1;
   enable_written = 0;
-  junk_inputs = 0;
   rst_n = 1;
 
   // Start an APB read and a socket read on each port in the first cycle after reset
