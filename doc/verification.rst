@@ -625,13 +625,16 @@ test of a build runs the same binary with its own ``+case`` plusarg.
      - See below.
      - written
 
-The ``one_low`` build, measured by ``make test-top_one_low_home`` with
-``VL_JOBS=2`` on a shared machine with a load of about 30, took 917 s and
-1392 s of wall time in two runs, about 13 minutes of processor time in the
-C++ compiler. Verilator writes 40 MB of C++ in 126 files for it, against
-118 MB in 699 files for the four-node build. The ``one_mid`` and ``one_high``
-builds have not yet been timed. Three builds of this size take more than
-the ten minutes that CI aims at unless they run on idle cores in parallel.
+The ``one_low`` build, measured by ``make test-top_one_low_home`` and
+``make test-top_one_reset_alone_stream`` with ``VL_JOBS=2`` on a shared
+machine with a load of 25 to 45, took 917 s, 1392 s, 1818 s and 1255 s of
+wall time in four runs, and 11 to 13 minutes of processor time. Verilator
+writes 40 MB of C++ in 126 files for it, against 118 MB in 699 files for the
+four-node build. Under the same load the ``one_mid`` build, started by
+``make test-top_one_vector_skip_home``, passed the 2400 s test timeout, and
+the ``one_high`` build has not been timed. Three builds of this size do not
+fit the ten minutes that CI aims at unless they run on idle cores in
+parallel.
 
 The four wide cases replace the four-node tests ``top_vector_skip_home``,
 ``top_vector_upgrade``, ``top_overflow_inv`` and ``top_decode_fabric``.
