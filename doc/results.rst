@@ -22,8 +22,7 @@ their RAM inside the RAM wrapper, one flop for every six macros, and their
 macro pins are driven straight from these flops.
 
 The commit column names the commit that was synthesized. Rows without one
-were taken before commits were recorded with the figures, and the
-directory rows among them predate the registered RAM controls.
+were taken before commits were recorded with the figures.
 
 Area is the standard-cell area that Yosys reports from the Liberty files.
 It excludes the RAM macros, which are listed by count.
@@ -97,12 +96,12 @@ It excludes the RAM macros, which are listed by count.
      - ``cba2cad``
    * - ``bnc_rld``
      - ``RLD_SETS=8192 DIR_BANKS=4``
-     - 458.0
+     - 373.1
      - 0
-     - 13,254
-     - 4,751
-     - 64 fakeram7_2048x39
-     - not recorded
+     - 15,215
+     - 5,326
+     - 76 fakeram7_2048x39
+     - ``a5dba5e``
    * - ``bnc_exd``
      - ``EXD_SETS=512 DIR_BANKS=1``
      - 153.4
