@@ -22,8 +22,7 @@ their RAM inside the RAM wrapper, one flop for every six macros, and their
 macro pins are driven straight from these flops.
 
 The commit column names the commit that was synthesized. Rows without one
-were taken before commits were recorded with the figures, and the
-directory rows among them predate the registered RAM controls.
+were taken before commits were recorded with the figures.
 
 Area is the standard-cell area that Yosys reports from the Liberty files.
 It excludes the RAM macros, which are listed by count.
@@ -89,28 +88,28 @@ It excludes the RAM macros, which are listed by count.
      - not recorded
    * - ``bnc_rld``
      - ``RLD_SETS=512 DIR_BANKS=1``
-     - 483.2
+     - 470.2
      - 0
-     - 3,979
-     - 1,367
+     - 4,400
+     - 1,502
      - 6 fakeram7_256x256
-     - not recorded
+     - ``cba2cad``
    * - ``bnc_rld``
      - ``RLD_SETS=8192 DIR_BANKS=4``
-     - 458.0
+     - 373.1
      - 0
-     - 13,254
-     - 4,751
-     - 64 fakeram7_2048x39
-     - not recorded
+     - 15,215
+     - 5,326
+     - 76 fakeram7_2048x39
+     - ``a5dba5e``
    * - ``bnc_exd``
      - ``EXD_SETS=512 DIR_BANKS=1``
-     - 3.6
+     - 153.4
      - 0
-     - 6,526
-     - 2,149
+     - 6,541
+     - 2,152
      - 8 fakeram7_256x256
-     - not recorded
+     - ``f73a31f``
    * - ``bnc_exd``
      - ``EXD_SETS=8192 DIR_BANKS=4``
      - 228.8
@@ -127,6 +126,14 @@ It excludes the RAM macros, which are listed by count.
      - 7,707
      - none
      - ``72843dd``
+   * - ``bnc_ise``
+     - defaults
+     - 203.1
+     - 0
+     - 2,773
+     - 835
+     - none
+     - ``e283d9a``
    * - ``bnc_rrt``
      - defaults
      - not measured
@@ -144,6 +151,13 @@ small pool is larger than the full-size one.
 ``rtl/rrt/bnc_rrt.sv`` uses seven registers before it declares them, so it
 has no timing figure.
 
+The whole block at the default parameters (``make synth TOP=bnc_top``,
+commit ``a584b98``) has no figure yet. On a shared machine that run was
+still in Yosys's coarse optimization after 80 minutes, so the standard-cell
+area, the macro count and the worst slack of ``bnc_top`` remain to be
+measured. A run at ``2977ebd`` of ``bnc_rrt`` alone was likewise not
+finished.
+
 Failing paths
 -------------
 
@@ -159,7 +173,10 @@ The following paths miss 1667 ps in the runs above.
   attempt that registered every pick and the directory answer reached
   -394.6 ps with 9 failing end points, but it added three cycles to the
   home tracker's share of the home path, which would put the home path over
-  its 16 cycles, so it is not part of the design.
+  its 16 cycles, so it is not part of the design. The socket snoop handling
+  added after ``72843dd`` (a pick of the entry beside which a snoop is
+  served, and a write from the snoop's decision into that entry) lies on
+  the same decision path and has not been synthesized.
 
 ``bnc_exd`` at 8192 sets and four banks missed by 123.0 ps at ``72843dd``,
 on the chip enable of all 23 macros of a bank, driven by one gate. With the
