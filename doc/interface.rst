@@ -185,15 +185,23 @@ it is seen and contained:
 * The controller itself comes out of reset exactly as after a machine reset,
   with the outputs, register values and first transfers given above.
 * Its fabric link partners keep their sequence numbers and credit counts.
-  The controller numbers its flits from 0 again and expects 0, so each side
-  drops the other's sequenced flits as a gap or a duplicate. Neither ack
-  advances, both transmitters replay on their timers, and both ends of each
-  of its links reach ``LINK_CTRL.LIMIT`` and set ``LINK_STATUS.FAILED`` with
-  a ``LINK_FATAL`` log entry, at the latest ``LINK_CTRL.LIMIT`` + 1 replay
-  timeouts after the controller is enabled again.
-* No sequenced flit crosses such a link again until the machine is reset.
-  Transactions that need that node never complete, and nothing is delivered
-  with wrong data.
+  The controller numbers its flits from 0 again and expects 0, so the two
+  ends of each link no longer agree and drop each other's sequenced flits as
+  a gap or a duplicate. The controller's ports replay on their timers and
+  reach ``LINK_CTRL.LIMIT``, setting ``LINK_STATUS.FAILED`` with a
+  ``LINK_FATAL`` log entry, at the latest ``LINK_CTRL.LIMIT`` + 1 replay
+  timeouts after the controller is enabled again. A partner fails the same
+  way once its stored flits stay unacked. Note that the controller's ack of
+  255 can fall inside a partner's window of stored flits and ack some of
+  them, so the partner's failure can come later than the controller's.
+* No sequenced flit is accepted across such a link again until the machine
+  is reset, so transactions that need that node never complete.
+* Coherence with that node is lost. Its directories are empty after the
+  reset, so it no longer knows which other nodes hold its lines, and copies
+  held elsewhere can go stale. The ``LINK_FATAL`` interrupt tells software
+  that the machine must be reset. Data that any node reads from that node's
+  lines, or that the node reads from remote lines, after the reset is not
+  guaranteed.
 * Nodes and lines that have no transaction with that node go on working.
 
 Socket link
