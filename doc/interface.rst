@@ -194,8 +194,8 @@ it is seen and contained:
   way once its stored flits stay unacked. Note that the controller's ack of
   255 can fall inside a partner's window of stored flits and ack some of
   them, so the partner's failure can come later than the controller's.
-* No sequenced flit is accepted across such a link again until the machine
-  is reset, so transactions that need that node never complete.
+* Transactions in flight with that node are lost, and later ones that need
+  it may never complete.
 * Coherence with that node is lost. Its directories are empty after the
   reset, so it no longer knows which other nodes hold its lines, and copies
   held elsewhere can go stale. The ``LINK_FATAL`` interrupt tells software
