@@ -57,7 +57,7 @@ First review
      - GrantM only when an exact pointer names the requester, DataM in every
        other case.
      - ``dir_exd_sharers`` for the exact-pointer test (written),
-       ``top_vector_upgrade`` with the fabric-side node model (written)
+       ``top_one_vector_upgrade`` with the fabric-side node models (passes)
    * - R5
      - The socket sends WbMtoI while a FwdRdOwn snoops it. The snoop takes
        the data, the WbMtoI still sends PutM, the home answers stale, and the
@@ -204,7 +204,7 @@ Second review
        the requester and nodes at or above the node count, for requests and
        evictions, and the ack count equals the Invs sent.
      - ``dir_exd_sharers`` for the target list and ack count (written),
-       ``top_vector_skip_home`` (written)
+       ``top_one_vector_skip_home`` (passes)
 
 Protocol model findings
 -----------------------

@@ -337,13 +337,13 @@ All top-level tests run under ``make test`` on four nodes.
      - A remote read of a GONE line while a local core writes it. The waiting
        socket snoop is served before the home's WbMtoS, which is dropped.
      - written
-   * - ``top_vector_upgrade``
+   * - ``top_one_vector_upgrade``
      - With the fabric-side node model, a line in pair-vector mode whose
        requester's pair is marked. The Upgrade is delayed while the
        requester is invalidated and its pair is marked again. It must get
        DataM.
      - written
-   * - ``top_overflow_inv``
+   * - ``top_one_overflow_inv``
      - Pointer overflow to the pair vector, then a write that invalidates
        partners that never shared. Their Invs are acked from an RLD miss.
      - written
@@ -414,7 +414,7 @@ All top-level tests run under ``make test`` on four nodes.
        if it arrives before the controller's data answer and drops it
        otherwise. The local write survives either way.
      - written
-   * - ``top_vector_skip_home``
+   * - ``top_one_vector_skip_home``
      - Pair-vector invalidation where the home's own pair is marked, for a
        request and for an eviction. No Inv goes to the home and the ack
        count matches the Invs sent. The switch model refuses a packet
@@ -643,8 +643,6 @@ the ``one_high`` build has not been timed. Three builds of this size do not
 fit the ten minutes that CI aims at unless they run on idle cores in
 parallel.
 
-The four wide cases replace the four-node tests ``top_vector_skip_home``,
-``top_vector_upgrade``, ``top_overflow_inv`` and ``top_decode_fabric``.
 
 Reset of the controller alone
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
