@@ -643,7 +643,6 @@ the ``one_high`` build has not been timed. Three builds of this size do not
 fit the ten minutes that CI aims at unless they run on idle cores in
 parallel.
 
-
 Reset of the controller alone
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
