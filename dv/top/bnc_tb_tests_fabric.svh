@@ -1,10 +1,222 @@
 // Top-level cases with node models, link errors, RAS and throughput
 
+// Run one operation on a node model and wait for it
+task automatic run_fop(int n, tb_op_kind_e kind, line_addr_t line, string what);
+  tb_cop op;
+  op = fnode(n).push_op(kind, line);
+  wait_op(op, what);
+endtask
+
+// Read a line by real sharers and node models in turn
+task automatic share_line(line_addr_t line, int sharers[$], string what);
+  foreach (sharers[i]) begin
+    if (sharers[i] < NODES) run_op(sharers[i], i % 4, OP_LOAD, line, what);
+    else run_fop(sharers[i], OP_LOAD, line, what);
+  end
+endtask
+
+// Write from a requester and check the vector-mode invalidation it causes
+task automatic vector_write(int home, int writer, line_addr_t line, int sharers[$], string what);
+  longint unsigned since;
+  bit expected[MAX_NODES];
+  bit seen[MAX_NODES];
+  int expected_count;
+  int seen_count;
+  tb_pkt grant;
+  since = tb_cycle;
+  if (writer < NODES) run_op(writer, 0, OP_STORE, line, what);
+  else run_fop(writer, OP_STORE, line, what);
+  vector_targets(home, writer, sharers, expected, expected_count);
+  inv_targets_seen(home, writer, 0, line, since, seen, seen_count);
+  check_targets(what, expected, seen);
+  grant = null;
+  foreach (fabric.log[i])
+    if (fabric.log[i].arrived >= since && fabric.log[i].hdr.opcode inside {F_DATA_M, F_GRANT_M} &&
+        int'(fabric.log[i].hdr.dst) == writer && line_of(
+            fabric.log[i].hdr.addr
+        ) == line)
+      grant = fabric.log[i];
+  if (grant == null) tb_fail($sformatf("%s: no grant to node %0d", what, writer));
+  if (int'(grant.hdr.ack_cnt) != seen_count)
+    tb_fail($sformatf("%s: ack count %0d with %0d Invs sent", what, grant.hdr.ack_cnt, seen_count));
+  tb_note($sformatf("%s: %0d Invs, ack count %0d", what, seen_count, grant.hdr.ack_cnt));
+endtask
+
 // Every real node and node model reads the line, which must hold the last write
 task automatic sweep_all(line_addr_t line);
   for (int n = 0; n < NODES; n++) void'(issue(n, 3, OP_LOAD, line));
   foreach (fnodes[k]) void'(fnodes[k].push_op(OP_LOAD, line));
   drain("read sweep");
+endtask
+
+// Decision 6: vector invalidation never names the home, the requester or a
+// node at or above the node count, for a request and for an eviction
+task automatic test_vector_skip_home();
+  line_addr_t line;
+  line_addr_t evicted;
+  bit expected[MAX_NODES];
+  bit seen[MAX_NODES];
+  int expected_count;
+  int seen_count;
+  longint unsigned since;
+  longint unsigned snoops_before;
+  setup_nodes(11);
+  start_machine(ROUTE_BOTH);
+
+  // Request: node 1 marks the home's own pair, node 10 the pair that holds node 11
+  line = tb_line(0, 70);
+  share_line(line, '{1, 4, 6, 7, 10}, "sharers of a home-0 line");
+  vector_write(0, 5, line, '{1, 4, 6, 7, 10}, "write from node 5");
+  sweep_all(line);
+
+  // Request at home 1, whose pair is marked by node 0
+  line = tb_line(1, 72);
+  share_line(line, '{0, 4, 6, 7, 9}, "sharers of a home-1 line");
+  vector_write(1, 8, line, '{0, 4, 6, 7, 9}, "write from node 8");
+  sweep_all(line);
+
+  // Eviction: fill the line's export directory set at home 2 until it leaves
+  evicted = tb_line(2, 80);
+  share_line(evicted, '{3, 4, 5, 6, 10}, "sharers of a home-2 line");
+  since = tb_cycle;
+  snoops_before = sockets[3].snoops_answered;
+  for (int k = 1; k <= 2 * DIR_WAYS; k++)
+    run_fop(7, OP_LOAD, tb_line(2, 80 + k * int'(EXD_SETS)), "set fill at home 2");
+  drain("set fill");
+  vector_targets(2, -1, '{3, 4, 5, 6, 10}, expected, expected_count);
+  inv_targets_seen(2, -1, 1, evicted, since, seen, seen_count);
+  if (seen_count == 0)
+    tb_fail(
+        $sformatf(
+        "line %h was never back-invalidated after %0d allocations in its set", evicted, 2 * DIR_WAYS
+        ));
+  check_targets("back-invalidation", expected, seen);
+  for (int n = 0; n < MAX_NODES; n++)
+    if (expected[n] && count_packets(F_INV_ACK, n, 2, evicted) == 0)
+      tb_fail($sformatf("back-invalidation: no InvAck from node %0d", n));
+  if (sockets[3].snoops_answered == snoops_before || sockets[3].core_state(0, evicted) != MESI_I)
+    tb_fail("back-invalidation: node 3's socket kept its copy");
+  run_op(1, 0, OP_LOAD, evicted, "read after the eviction");
+  sweep_all(evicted);
+endtask
+
+// R4: an Upgrade from a node whose pair bit is set after it was invalidated
+task automatic test_vector_upgrade();
+  line_addr_t line;
+  tb_hold hold;
+  tb_cop late;
+  longint unsigned released;
+  setup_nodes(12);
+  start_machine(ROUTE_BOTH);
+
+  // Requester is node model 5, whose partner 4 marks the pair again
+  line = tb_line(0, 90);
+  share_line(line, '{4, 5, 6, 7, 8}, "sharers");
+  hold = fabric.hold(F_UPGRADE, 0, 0, line, 1);
+  late = fnode(5).push_op(OP_STORE, line);
+  wait_held(hold, "Upgrade from node 5");
+  run_fop(9, OP_STORE, line, "write that invalidates node 5");
+  if (count_packets(F_INV, 0, 5, line) == 0) tb_fail("node 5 was not invalidated");
+  share_line(line, '{4, 6, 7, 8, 10}, "rereaders");
+  released = tb_cycle;
+  fabric.release_hold(hold);
+  wait_op(late, "delayed Upgrade from node 5");
+  expect_no_packet(F_GRANT_M, 0, 5, line, "delayed Upgrade from node 5");
+  if (find_packet(
+          F_DATA_M, -1, 5, line
+      ) == null || find_packet(
+          F_DATA_M, -1, 5, line
+      ).arrived < released)
+    tb_fail("delayed Upgrade from node 5: no DataM after the release");
+  sweep_all(line);
+
+  // Requester is node 3's socket, whose partner 2 marks the pair again
+  line = tb_line(0, 92);
+  share_line(line, '{3, 4, 5, 6, 7}, "sharers");
+  hold = fabric.hold(F_UPGRADE, 0, 0, line, 1);
+  late = issue(3, 0, OP_STORE, line);
+  wait_held(hold, "Upgrade from node 3");
+  run_fop(8, OP_STORE, line, "write that invalidates node 3");
+  if (count_packets(F_INV, 0, 3, line) == 0) tb_fail("node 3 was not invalidated");
+  share_line(line, '{2, 4, 5, 6, 7}, "rereaders");
+  released = tb_cycle;
+  fabric.release_hold(hold);
+  wait_op(late, "delayed Upgrade from node 3");
+  expect_no_packet(F_GRANT_M, 0, 3, line, "delayed Upgrade from node 3");
+  if (find_packet(
+          F_DATA_M, -1, 3, line
+      ) == null || find_packet(
+          F_DATA_M, -1, 3, line
+      ).arrived < released)
+    tb_fail("delayed Upgrade from node 3: no DataM after the release");
+  sweep_all(line);
+endtask
+
+// Pointer overflow, then a write that invalidates a partner that never shared
+task automatic test_overflow_inv();
+  line_addr_t line;
+  longint unsigned snoops_before;
+  setup_nodes(12);
+  start_machine(ROUTE_BOTH);
+  line = tb_line(0, 94);
+  share_line(line, '{2, 4, 5, 6, 7}, "sharers");
+  snoops_before = sockets[3].snoops_answered;
+  vector_write(0, 8, line, '{2, 4, 5, 6, 7}, "write after overflow");
+  if (count_packets(F_INV_ACK, 3, 8, line) != 1)
+    tb_fail("node 3, which never shared, did not ack its Inv exactly once");
+  if (sockets[3].snoops_answered != snoops_before)
+    tb_fail("node 3 snooped its socket for a line it never held");
+  sweep_all(line);
+endtask
+
+// A fabric request refused at the home: not homed there, and firewall
+task automatic test_decode_fabric();
+  line_addr_t line;
+  logic [PA_W-1:0] addr;
+  logic [31:0] count;
+  logic [31:0] detail;
+  logic [31:0] status;
+  tb_fnode agent;
+  setup_nodes(6);
+  firewall_of[0] = 64'hFFFF_FFFF & ~(64'h1 << 5);
+  allowed_errors[0] = 1 << int'(ERR_DECODE);
+  start_machine(ROUTE_BOTH);
+
+  // Line of home 2 sent to node 0
+  line = tb_line(2, 96);
+  agent = fnode(4);
+  agent.error_ok[line] = 1;
+  agent.dst_override[line] = 0;
+  run_fop(4, OP_LOAD, line, "request to a node that is not the home");
+  expect_packet(F_ERR_RSP, 0, 4, line, "request to a node that is not the home");
+  if (count_packets(F_DATA_S, -1, 4, line) != 0) tb_fail("refused request was granted");
+  read_err_log(0, ERR_DECODE, addr, count, detail);
+  tb_note($sformatf("not homed: log address %h count %0d detail %h", addr, count, detail));
+  if (addr != pa_of(line) || count != 1 || detail[12:8] != 5'd4 || !detail[16])
+    tb_fail($sformatf("not homed: log address %h count %0d detail %h", addr, count, detail));
+  apb_write(0, REG_ERR_STATUS, 32'h1 << int'(ERR_DECODE));
+  apb_write(0, REG_ERR_LOG_BASE + APB_ADDR_W'(int'(ERR_DECODE) * ERR_LOG_STRIDE + ERR_LOG_COUNT),
+            0);
+
+  // Line of home 0 from node 5, which the range's firewall excludes
+  line = tb_line(0, 97);
+  agent = fnode(5);
+  agent.error_ok[line] = 1;
+  run_fop(5, OP_STORE, line, "request outside the firewall");
+  expect_packet(F_ERR_RSP, 0, 5, line, "request outside the firewall");
+  if (count_packets(F_DATA_M, -1, 5, line) != 0 || count_packets(F_GRANT_M, -1, 5, line) != 0)
+    tb_fail("request outside the firewall was granted");
+  read_err_log(0, ERR_DECODE, addr, count, detail);
+  if (addr != pa_of(
+          line
+      ) || count != 1 || detail[1:0] != 2'd2 || detail[12:8] != 5'd5 || !detail[16])
+    tb_fail($sformatf("firewall: log address %h count %0d detail %h", addr, count, detail));
+  read_reg(0, REG_ERR_STATUS, status);
+  if (!status[int'(ERR_DECODE)]) tb_fail("firewall: ERR_STATUS.DECODE not set");
+
+  // Traffic goes on
+  run_op(1, 0, OP_LOAD, line, "read by a permitted node");
+  drain("decode on the fabric");
 endtask
 
 // Socket requests refused by the address map at the requester
