@@ -42,9 +42,13 @@ nodes hold. The design is SystemVerilog for one 600 MHz clock on ASAP7.
   nodes, uncached flag and partition firewall, two pipelined lookup ports.
 - Remote request tracker (16 to 128 entries) with a line CAM, merged reads,
   the parked-forward slot, use-once grants after an Inv, writeback and recall
-  entries outside the request entries.
+  entries outside the request entries. A read leaves only once its
+  remote-line directory way is secured.
 - Home tracker with 64 entries, a line CAM, per-line chains, and an eviction
-  buffer that back-invalidates or recalls export-directory victims.
+  buffer that back-invalidates or recalls export-directory victims. A socket
+  snoop is served beside an entry that waits for its own socket read, and a
+  waiting snoop takes the data of a socket write that the entry has not yet
+  sent (the local-versus-remote race).
 - Two 16-way directories on single-port RAM banks with whole-row
   read-modify-write, SECDED per way, a clearing sweep after reset and error
   injection through a register. Export entries are at most 60 bits with
@@ -53,7 +57,9 @@ nodes hold. The design is SystemVerilog for one 600 MHz clock on ASAP7.
   straight to the requester.
 - Fabric packet layer: routing table with a hashed choice between ports,
   three virtual networks with cumulative credits, CRC-32C per flit, sequence
-  numbers, cumulative acks, nak, replay timer and replay limit.
+  numbers, cumulative acks, nak, replay timer and replay limit. REQ and RSP
+  credit is offered only against pool buffers held at the port, so every
+  credited data packet is sunk.
 - One line buffer pool for all in-flight data, with per-class minimums and a
   shared remainder, and a poison bit per beat.
 - APB registers: configuration, routing table, address map, per-class error
@@ -73,7 +79,7 @@ refuses uncached requests from its socket as decode errors.
 | `make mutants` | Runs the due rows of the mutant table `dv/mutants.tsv` |
 | `make model` | Murphi protocol models (needs `apt-get install rumur`, not run in CI) |
 | `make synth TOP=<unit> PARAMS="..."` | Synthesis to ASAP7 and setup timing at 600 MHz (not run in CI) |
-| `make test-long` | Top-level tests on the 32-node and default builds, which take tens of minutes to build (not in CI) |
+| `make test-long` | Four-node tests at the default parameters (`top_random_full`, `top_throughput`), whose build takes tens of minutes (not in CI) |
 | `make test-<name>` | One test, log in `build/tests/<name>.log` |
 
 `.ci/run` runs lint, test, elab and mutants and prints the wall-clock and CPU
@@ -88,33 +94,34 @@ verification plan, design review and results.
 |---|---|---|---|
 | Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states | `make model` |
 | Home pipeline model | no error | no error, 234,556 states | `make model` |
-| Unit and top-level tests | all pass | 57 pass, 19 fail, each failure listed in `dv/known_fail.txt` | `make test` |
-| Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp`, `bnc_fpl`, `bnc_sla`, `bnc_rld` and `bnc_exd` at 512 sets; missed by `bnc_ht` (-1624.8 ps) and `bnc_exd` at 8192 sets (-179.6 ps); see "Results" | `make synth TOP=<unit>` |
-| Request path, unloaded | <= 12 cycles | 9 cycles | `make test-top_latency` |
-| Home path, unloaded | <= 16 cycles | 15 cycles | `make test-top_latency` |
-| Throughput per node | >= 0.45 reads/cycle | not measured (written, never run to a result) | `make test-long` |
-| Mutants killed | 30 of 30 | 21 of 30, survivors listed in `dv/known_survivors.txt` | `make mutants` |
-| CI time of lint, test and elab, 8 cores | about 10 minutes | lint 124 s (135 s CPU); the four-node build 1972 s, of which 1253 s compiling two joined C++ files, since split; both at a load average of about 28 | `.ci/run` |
+| Unit and top-level tests | all pass | 97 pass, 12 fail, each failure listed in `dv/known_fail.txt` | `make test` |
+| Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp`, `bnc_fpl`, `bnc_sla`, `bnc_ise`, and `bnc_rld` and `bnc_exd` at 512 and 8192 sets; missed by `bnc_ht` (-1624.8 ps); `bnc_rrt` and `bnc_top` not finished; see "Results" | `make synth TOP=<unit>` |
+| Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
+| Home path, unloaded | <= 16 cycles | 13 cycles | `make test-top_latency` |
+| Throughput per node | >= 0.45 reads/cycle | not measured | `make test-long` (`top_throughput`) |
+| Home requests per cycle, one controller | >= 0.45 | not measured (`top_one_home_throughput` has not reported a rate) | `make test-top_one_home_throughput` |
+| Mutants killed | 30 of 30 | 29 of 30 killed, 1 surviving and listed in `dv/known_survivors.txt`, 0 waived | `make mutants` |
+| CI time, 8 cores | lint, test and elab about 10 minutes, mutants at most 20 | 2,070 s in all: lint 72 s, test 1,614 s, elab 125 s, mutants 259 s (11,181 s of processor time in test), measured on 8 cores | `.ci/run` |
 
 ## Known issues
 
 - The uncached and message path (`bnc_ucm`) is not built. Every UcRd, UcWr and IntMsg from the socket is refused as a decode error.
-- The home tracker serves a socket snoop beside an entry that waits for its own socket read, and hands a waiting snoop the data of a socket write it has not sent. `ht_directed` and `ht_random_snoop_1` to `_3` cover it, but the four-node race tests (`top_race_gone_read`, `top_home_wb_cross_snoop`) have not been run on it, and the four-node test of a local upgrade against a remote RdOwn is not written.
-- A socket snoop that meets a home writeback already sent is answered after the writeback's completion, without data (see "Protocol state tables"). Rule 4 of the link is kept from the moment the snoop reaches the home tracker, so a write issued while the snoop is still in the link agent's input queue is sent after the snoop arrived at the controller.
-- A socket snoop waiting behind a request entry that a directory victim then relinks behind its eviction entry stays behind the request, so the eviction entry's recall can write the socket while that snoop waits. This was found by reasoning and no test reaches it.
-- The protocol model's findings on writebacks that cross a snoop (the receiver applies a writeback while it still records the sender as owner, and a crossing WbMtoI keeps its data) are in the specification; the home tracker does not follow them yet.
-- The seven directed tests that the model's counterexamples call for (`top_cex_*` in the verification plan) are not written.
-- `bnc_ht` misses 1667 ps by about 1.6 ns (`make synth TOP=bnc_ht`). A first attempt that registered every pick reached -394.6 ps but added three cycles to the home path, so it was not taken; a second attempt should allocate the pool buffer while the directory answer is on its way to win the cycles back.
-- `bnc_exd` at 8192 sets and four banks misses by 179.6 ps on unbuffered macro chip enables (`make synth TOP=bnc_exd PARAMS="EXD_SETS=8192 DIR_BANKS=4"`), to be checked after layout; `bnc_rrt` and `bnc_ise` have not been synthesized alone, and `make pnr` has not been run.
-- An early RLD lookup whose request then merges into, or waits behind, another entry of its line is dropped, and a way it installed stays in the directory with no permission until it is chosen as a victim. The recall of such a way finds the socket without the line, so the cost is capacity only.
-- Changing a FRESH or GONE line costs the home tracker three directory operations on its one port, which limits home throughput below the 0.45 reads per cycle target on such lines.
-- The throughput target (0.45 line reads per cycle per node) has not been measured.
-- A fabric port offers REQ and RSP credit only against the pool buffers it holds, so each of the two networks has at most 2 open credits per port at 64 buffers and 14 at 256. On a link with a long round trip this bounds the data a port can receive; its effect on the throughput target is not measured, and the rule has not been through the independent design review.
-- A snoop answer cannot carry an error flag, so a snoop that meets an uncorrectable directory set is answered RspI without one.
-- The reference model's uncached-order and poison checks are not written.
-- `bnc_ht.sv` is over the 600-line guide.
-- Most four-node directed and random tests fail (listed in `dv/known_fail.txt`). The main causes found so far: `top_writeback` and `top_request_behind_putm` check the fabric log too early or count a packet from before their hold (test faults), the snoop engine waits on the CompAck table for a deferred response that cannot be sent (`top_inv_before_deferred`), a line recalled while its WbMtoI arrives gets no PutM (`top_upgrade_recall`), and an error completion after an uncorrectable export-directory error carries no poisoned data. The home tracker's snoop answers used to reach the socket with address 0. They now carry the snooped line, but `top_inv_sharers`, `top_random_2` and `top_random_3` have not been rerun since.
-- The 32-node and full-size four-node tests (`make test-long`), the fabric-side node model tests and the throughput test have been written but never run to a result.
-- Mutants that survive their unit tests are listed in `dv/known_survivors.txt`.
-- CI has not been timed whole on an idle machine. The CI figures above come from a clean clone on the 8-core development machine while seven other people were building (load average 25 to 45), where every step took several times its CPU time, and the four-node build ran before its C++ files were kept apart.
+- The remote-line directory never recalls a victim at the top level: once a set is full, later remote lines of that set are granted without a recall or never complete (`top_one_low_remote`, `top_cex_recall_wb`, `top_request_behind_putm`).
+- An Inv that meets a deferred response queued in the link agent for a data credit waits on the CompAck table, and the socket returns that credit only after a write that needs the InvAck, so the machine deadlocks (`top_inv_before_deferred`). The fix planned in the link agent (turning a queued, unsent completion of the line into a use-once grant when such an Inv is taken) is not built.
+- A WbMtoI that meets the snoop-pending mark gets no first response within 64 cycles (`top_cex_wb_before_snoop`). A line recalled while its WbMtoI arrives gets no PutM and the next read hangs (`top_upgrade_recall`). `top_cex_victim_update` ends in the watchdog, not analysed.
+- The home tracker sends a socket writeback while a socket snoop of the line is unanswered in `ht_random_snoop_1`, and its entry outlives its bound in `top_cex_sharer_data`. `top_home_wb_cross_snoop` no longer reaches its crossing. None of these is analysed yet.
+- The home tracker keeps the no-write rule for a socket snoop only from the moment the snoop reaches it, so a writeback issued while the snoop is still in the link agent's input queue is sent. A socket snoop waiting behind a request that a directory victim then relinks behind its eviction entry is not moved with it. Both were found by reasoning, and no test reaches them.
+- The remote request tracker may lose a line's data if a recall victim reaches its CAM only after a writeback poll has ended that line's writeback without a PutM. This was found by reasoning and is not tested.
+- `bnc_ht` misses 1667 ps by about 1.6 ns (`make synth TOP=bnc_ht`, worst path a pick over 96 entries, a read of the picked entry and the decision in one cycle). Two attempts were made: one registered every pick and reached -394.6 ps but added three cycles to the home path, and the restructuring that moves the picks a cycle ahead was not started. The socket snoop handling added since is not synthesized. `bnc_ht.sv` is over the 600-line guide.
+- Changing a FRESH or GONE line costs the home tracker three directory operations on its one port, which limits home throughput below the 0.45 requests per cycle target on such lines. The one-pass sequencing is not designed.
+- The throughput target (0.45 line reads per cycle per node) has not been measured, and neither has the eviction-bound read rate.
+- A fabric port offers REQ and RSP credit only against the pool buffers it holds, so each of the two networks has at most 2 open credits per port at 64 buffers and 14 at 256. Its effect on the throughput target is not measured, and the rule has not been through an independent design review.
+- The request path is exactly at its 12-cycle limit, so any added stage or an RLD bank conflict on the early lookup would push it over. The early lookup starts when the request leaves the request queue, one cycle after decode. An early lookup whose request merges into another entry leaves a way without permission until it is chosen as a victim, which costs capacity only.
+- A Defer queued behind an error completion waits for that line's data credit. A refused write's completion is outside the first-response argument. A one-beat completion from the socket is not taken as a whole line (the controller sends no UcRd to the socket today).
+- After a lone controller reset the packet layer checker's `credit_not_overdrawn_a` fires because the switch keeps its credit count, as the specification says (`top_one_reset_alone`).
+- A snoop answer cannot carry an error flag, so a snoop that meets an uncorrectable directory set is answered RspI without one. The reference model's uncached-order and poison checks are not written.
+- `bnc_top` has not been synthesized to a result, the rows for `bnc_amap`, `bnc_csr`, `bnc_lbp`, `bnc_fpl` and `bnc_sla` in "Results" name no commit, and `make pnr` has not been run.
+- The four-node tests at the default parameters (`top_random_full`, `top_throughput`) are in `make test-long` and have never run to a result. The four-node copies of the wide cases are still in the four-node testbench, but no make target runs them since the one-controller harness took them over.
+- M003 survives its test and is listed in `dv/known_survivors.txt` as equivalent by reasoning, not proven with eqy.
+- The CI figure comes from one run of `.ci/run` in a clean clone with an empty HOME while other synthesis jobs still ran on the machine. The test step alone uses about 11,000 s of processor time, because every test build compiles at `-O0`, so on two cores it would take well over the ten-minute aim.
 - Coverage and formal runs are not set up yet.
