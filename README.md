@@ -99,7 +99,7 @@ verification plan, design review and results.
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
 | Home path, unloaded | <= 16 cycles | 13 cycles | `make test-top_latency` |
 | Throughput per node | >= 0.45 reads/cycle | not measured | `make test-long` (`top_throughput`) |
-| Home requests per cycle, one controller | >= 0.45 | not measured (`top_one_home_throughput` has not reported a rate) | `make test-top_one_home_throughput` |
+| Home requests per cycle, one controller | >= 0.45 | 0.304 (backlog grows, test fails) | `make test-top_one_home_throughput` |
 | Mutants killed | 30 of 30 | 29 of 30 killed, 1 surviving and listed in `dv/known_survivors.txt`, 0 waived | `make mutants` |
 | CI time, 8 cores | lint, test and elab about 10 minutes, mutants at most 20 | 2,070 s in all: lint 72 s, test 1,614 s, elab 125 s, mutants 259 s (11,181 s of processor time in test), measured on 8 cores | `.ci/run` |
 
@@ -113,7 +113,7 @@ verification plan, design review and results.
 - The home tracker keeps the no-write rule for a socket snoop only from the moment the snoop reaches it, so a writeback issued while the snoop is still in the link agent's input queue is sent. A socket snoop waiting behind a request that a directory victim then relinks behind its eviction entry is not moved with it. Both were found by reasoning, and no test reaches them.
 - The remote request tracker may lose a line's data if a recall victim reaches its CAM only after a writeback poll has ended that line's writeback without a PutM. This was found by reasoning and is not tested.
 - `bnc_ht` misses 1667 ps by about 1.6 ns (`make synth TOP=bnc_ht`, worst path a pick over 96 entries, a read of the picked entry and the decision in one cycle). Two attempts were made: one registered every pick and reached -394.6 ps but added three cycles to the home path, and the restructuring that moves the picks a cycle ahead was not started. The socket snoop handling added since is not synthesized. `bnc_ht.sv` is over the 600-line guide.
-- Changing a FRESH or GONE line costs the home tracker three directory operations on its one port, which limits home throughput below the 0.45 requests per cycle target on such lines. The one-pass sequencing is not designed.
+- Changing a FRESH or GONE line costs the home tracker three directory operations on its one port. One controller sustains 0.304 home requests per cycle against 0.45 offered (`top_one_home_throughput`). The one-pass sequencing is not designed.
 - The throughput target (0.45 line reads per cycle per node) has not been measured, and neither has the eviction-bound read rate.
 - A fabric port offers REQ and RSP credit only against the pool buffers it holds, so each of the two networks has at most 2 open credits per port at 64 buffers and 14 at 256. Its effect on the throughput target is not measured, and the rule has not been through an independent design review.
 - The request path is exactly at its 12-cycle limit, so any added stage or an RLD bank conflict on the early lookup would push it over. The early lookup starts when the request leaves the request queue, one cycle after decode. An early lookup whose request merges into another entry leaves a way without permission until it is chosen as a victim, which costs capacity only.
