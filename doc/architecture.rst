@@ -636,11 +636,18 @@ only when its 4-entry response queue has room. Read data passes through
 grant, RAM, output register and response queue.
 
 A unit reserves a buffer before it sends anything that will bring data back.
-Each of the four classes (RRT, HT, ISE with recalls, and uncached) keeps a
-minimum of one eighth of the buffers, and the remaining half is shared. A
-reservation is taken from the class minimum first and then from the shared
-part, so no class can take the buffers another class needs to make
-progress. At most one reservation per class is granted per cycle. Free
+Each of the four classes (RRT with its writebacks and recalls, HT, ISE, and
+uncached) keeps a minimum of one eighth of the buffers, and the remaining
+half is shared. A reservation is taken from the class minimum first and then
+from the shared part, so no class can take the buffers another class needs
+to make progress. Recall buffers are in the RRT class because the ISE
+reserves one buffer for every idle entry, which at 64 buffers is more than
+its class minimum. A recall reservation waits only for RRT buffers that
+drain by themselves: a sent request frees its buffer after its deferred
+response, and a writeback entry after its WbAck. The request stock (4) and
+the link agent's WbMtoI stock (4) are the only RRT buffers held for later
+use, which leaves at least 4 of the class minimum to recalls. At most one
+reservation per class is granted per cycle. Free
 buffers are kept as a bitmap. Every cycle the lowest and the highest free
 buffer refill up to two client stashes of two buffer numbers each, in round
 robin, so an allocation is granted from a stash in the cycle it is asked for
@@ -825,7 +832,8 @@ on anything that the home can hold.
      - REQ, HT request entries
    * - RRT writeback and recall entries
      - Socket snoop response (recall), REQ egress for the PutM, RSP ingress
-       for the WbAck, the ISE serving the forward that a stale WbAck implies
+       for the WbAck, the ISE serving the forward that a stale WbAck
+       implies, RRT pool buffers of sent requests and writebacks (recall)
      - RRT request entries, new socket requests
    * - REQ ingress and HT request entries
      - EXD banks, eviction buffer, socket responses, FWD and RSP egress, the

@@ -173,7 +173,7 @@ module bnc_rrt_send
         send_pkt.hdr.req_txn  = txn_t'(WB_TXN_BASE) + txn_t'(WbIdxW'(send_idx - idx_t'(WbBase)));
         send_pkt.has_data     = 1'b1;
         send_pkt.buffer       = view.buffer_q[send_idx];
-        send_pkt.buffer_class = (view.kind_q[send_idx] == KIND_RECALL) ? LB_CLS_ISE : LB_CLS_RRT;
+        send_pkt.buffer_class = LB_CLS_RRT;
       end else begin
         send_pkt.hdr.opcode =
             request_opcode(view.op_q[send_idx], view.rld_hit_q[send_idx], view.inv_q[send_idx]);

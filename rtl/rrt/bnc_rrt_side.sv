@@ -237,14 +237,13 @@ module bnc_rrt_side
       .index  (free_idx)
   );
 
-  // Reserve for a recall first, then refill the request stock
+  // Reserve for a recall first, then refill the request stock. Recall
+  // buffers come from the RRT class, because the snoop engine's idle entries
+  // may hold every buffer of its own class.
   always_comb begin
     lb.reserve_valid = 1'b0;
     lb.reserve_class = LB_CLS_RRT;
-    if (rc_reserve_found) begin
-      lb.reserve_valid = 1'b1;
-      lb.reserve_class = LB_CLS_ISE;
-    end else if (stock_low) begin
+    if (rc_reserve_found || stock_low) begin
       lb.reserve_valid = 1'b1;
     end
   end
@@ -253,11 +252,11 @@ module bnc_rrt_side
   assign rc_reserve_vec = (rc_reserve_found && lb.reserve_grant) ? rc_reserve_onehot : '0;
 
   assign lb.alloc_valid = rc_alloc_found;
-  assign lb.alloc_class = LB_CLS_ISE;
+  assign lb.alloc_class = LB_CLS_RRT;
   assign rc_alloc_vec = (rc_alloc_found && lb.alloc_grant) ? rc_alloc_onehot : '0;
 
   assign lb.free_valid = free_found;
-  assign lb.free_class = (kind_q[free_idx] == KIND_RECALL) ? LB_CLS_ISE : LB_CLS_RRT;
+  assign lb.free_class = LB_CLS_RRT;
   assign lb.free_id = buffer_q[free_idx];
   assign free_vec = free_found ? free_onehot : '0;
 
