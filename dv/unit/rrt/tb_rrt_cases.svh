@@ -404,6 +404,53 @@ task automatic case_busy_set();
   if (!rld_holds(lines[4])) fail("waiting read's line not in the directory");
 endtask
 
+task automatic case_recall_wait();
+  sl_tag_t tags[16];
+  sl_tag_t tag;
+  cmp_rec_t c;
+  pkt_t p[16];
+  pkt_t last;
+  $display("case recall-wait: a read into a full set waits unsent while every recall entry is busy");
+  for (int l = 0; l < 16; l++) establish(l, SL_RD_SHARED);
+  wait_cycles(40);
+
+  // Sixteen reads into the full sets leave sixteen recalls open at the socket
+  recall_hold = 1;
+  auto_home = 0;
+  for (int i = 0; i < 16; i++) begin
+    tags[i] = new_tag();
+    sock_issue(SL_RD_SHARED, 16 + i, tags[i]);
+  end
+  for (int i = 0; i < 16; i++) wait_pkt(F_RD_SHARED, 16 + i, p[i], 800);
+  for (int i = 0; i < 16; i++) begin
+    respond(F_DATA_S, p[i]);
+    wait_cmp(tags[i], c);
+  end
+  wait_cycles(40);
+  if (recall_queue.size() != 0) fail("a recall reached the socket while the socket held them");
+  for (int l = 0; l < 16; l++) begin
+    if (!recall_expected[l]) fail($sformatf("line %0d was not taken as a victim", l));
+  end
+
+  // The next read needs a victim and finds no free recall entry
+  tag = new_tag();
+  sock_issue(SL_RD_SHARED, 32, tag);
+  expect_quiet(32, 200, "read while every recall entry is busy");
+  if (req_queue.size() != 0) fail("read not taken by the tracker");
+
+  // Once the recalls finish, the read takes a victim and is sent
+  recall_hold = 0;
+  wait_pkt(F_RD_SHARED, 32, last, 800);
+  respond(F_DATA_S, last);
+  wait_cmp(tag, c);
+  if (c.state != MESI_S) fail("read after the recalls not granted S");
+  for (int l = 0; l < 16; l++) begin
+    if (rld_holds(l)) fail($sformatf("recalled line %0d still in the directory", l));
+  end
+  wait_idle(2000);
+  if (!rld_holds(32)) fail("waiting read's line not in the directory");
+endtask
+
 task automatic case_wb_behind_recall();
   sl_tag_t rd_tag;
   sl_tag_t wb_tag;
@@ -604,7 +651,7 @@ task automatic run_random(input int requests, input bit with_inv);
   fork
     begin
       while (issued < requests) begin
-        int line = $urandom_range(LINES - 1);
+        int line = $urandom_range(RANDOM_LINES - 1);
         @(posedge clk);
         if ($urandom_range(2) != 0) continue;
         if (tag_open.size() > 3 * RRT_ENTRIES) continue;
@@ -633,7 +680,7 @@ task automatic run_random(input int requests, input bit with_inv);
     end
     begin
       while (with_inv && issued < requests) begin
-        int line = $urandom_range(LINES - 1);
+        int line = $urandom_range(RANDOM_LINES - 1);
         logic [2:0] result;
         lb_id_t buffer;
         wait_cycles(20 + $urandom_range(40));
@@ -725,6 +772,9 @@ initial begin
     check_drained();
     reset_all();
     case_busy_set();
+    check_drained();
+    reset_all();
+    case_recall_wait();
     check_drained();
     reset_all();
     case_wb_behind_recall();
