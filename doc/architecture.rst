@@ -412,6 +412,12 @@ A WbMtoI that finds a recall entry of its line is completed without a PutM
 of its own. If the recall has not snooped the socket yet, the WbMtoI's data
 goes to the recall entry, which sends it home as PutM.
 
+A WbMtoI whose directory check misses may have lost its way to an
+allocation whose victim has not reached the RRT line CAM yet. The writeback
+entry therefore waits until every victim that left the directory before its
+check has been matched against the CAM. If its line was one of them, it
+sends PutM, and otherwise it is completed and dropped.
+
 An RLD victim has no request, writeback or recall entry, no ISE operation
 and no mark.
 

@@ -138,7 +138,11 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        Upgrade sent as RdOwn after an Inv or a directory miss, a stale WbAck
        holding the data until the forward, a read waiting for its line's
        WbAck, a recall into a full set with its PutM, a read into a set
-       whose ways are all busy (held unsent until a way frees), a WbMtoI
+       whose ways are all busy (held unsent until a way frees), a read
+       into a full set while all 16 recall entries are open (held unsent
+       until a recall ends, while the reads ahead of it complete), a
+       WbMtoI whose line is the last victim of a burst of 4 to 12 held
+       directory answers (its data must reach the home), a WbMtoI
        that finds a recall of its line (completed within 64 cycles, one
        PutM), a WbMtoI that meets the snoop-pending mark, the request
        timeout, Evict with and without an entry ahead of it, a forward

@@ -504,6 +504,7 @@ module tb_rrt;
 
   rld_rsp_t rld_rsp_q[$];
   bit rld_stall = 0;
+  bit rld_rsp_hold = 0;
   logic rld_ready_q = 1'b0;
 
   assign rld.req_ready = rld_ready_q;
@@ -594,7 +595,7 @@ module tb_rrt;
   rld_rsp_t rld_head;
   logic rld_rsp_valid;
   always_comb begin
-    rld_rsp_valid = rst_n && (rld_rsp_q.size() != 0) && (rld_rsp_q[0].due <= cycle);
+    rld_rsp_valid = rst_n && !rld_rsp_hold && (rld_rsp_q.size() != 0) && (rld_rsp_q[0].due <= cycle);
     rld_head = (rld_rsp_q.size() != 0) ? rld_rsp_q[0] : '{default: 0};
   end
 
@@ -1128,6 +1129,7 @@ module tb_rrt;
     inject_errors = 0;
     cmp_hold = 0;
     rld_stall = 0;
+    rld_rsp_hold = 0;
     recall_hold = 0;
   endfunction
 

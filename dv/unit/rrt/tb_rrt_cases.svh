@@ -451,6 +451,48 @@ task automatic case_recall_wait();
   if (!rld_holds(32)) fail("waiting read's line not in the directory");
 endtask
 
+// A writeback whose line is the last of a burst of victims, so that its
+// directory check answers a miss while the victim is still queued
+task automatic case_victim_behind_check(input int extra, input int release_delay);
+  int others[$] = '{17, 18, 19, 21, 22, 23, 25, 26, 27, 29, 30, 31};
+  sl_tag_t wb_tag;
+  cmp_rec_t c;
+  int version;
+  int start;
+  $display("case victim-behind-check: %0d victims ahead, responses released after %0d cycles",
+           extra, release_delay);
+  establish(0, SL_RD_OWN);
+  for (int l = 1; l < 16; l++) establish(l, SL_RD_SHARED);
+  wait_cycles(40);
+
+  // Queue the victims' allocations with their answers held. The hold drives
+  // the directory's response valid directly, so it changes with the clock.
+  rld_rsp_hold <= 1'b1;
+  for (int i = 0; i < extra; i++) sock_issue(SL_RD_SHARED, others[i], new_tag());
+  sock_issue(SL_RD_SHARED, 16, new_tag());
+  start = cycle;
+  while (!recall_expected[0]) begin
+    @(posedge clk);
+    last_progress <= cycle;
+    if (cycle - start > 2000) fail("line 0 never taken as a victim");
+  end
+
+  // The writeback's check enters the directory after the allocation
+  version = sock_version[0];
+  wb_tag  = new_tag();
+  sock_issue(SL_WB_MTOI, 0, wb_tag);
+  wait_cycles(30);
+  last_progress <= cycle;
+  wait_cycles(release_delay);
+  rld_rsp_hold <= 1'b0;
+  wait_cmp(wb_tag, c, 2000);
+  wait_idle(4000);
+  if (mem_version[0] != version) begin
+    fail($sformatf("written-back line 0 lost: home holds version %0d, the writeback carried %0d",
+                   mem_version[0], version));
+  end
+endtask
+
 task automatic case_wb_behind_recall();
   sl_tag_t rd_tag;
   sl_tag_t wb_tag;
@@ -745,6 +787,9 @@ task automatic check_drained();
   if (remote_reads != reads_sent) fail("remote read events differ from requests sent");
 endtask
 
+// Victims ahead of the writeback's line and the delay before the directory answers
+int victim_rounds[5][2] = '{'{12, 0}, '{12, 5}, '{12, 11}, '{8, 3}, '{4, 0}};
+
 initial begin
   if (!$value$plusargs("test=%s", test_name)) test_name = "rrt";
   $display("%s: RRT_ENTRIES=%0d", test_name, RRT_ENTRIES);
@@ -777,6 +822,11 @@ initial begin
     case_recall_wait();
     check_drained();
     reset_all();
+    foreach (victim_rounds[i]) begin
+      case_victim_behind_check(victim_rounds[i][0], victim_rounds[i][1]);
+      check_drained();
+      reset_all();
+    end
     case_wb_behind_recall();
     check_drained();
     reset_all();
