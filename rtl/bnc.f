@@ -75,7 +75,12 @@ rtl/ht/bnc_ht_pkg.sv
 rtl/ht/bnc_ht_pick.sv
 rtl/ht/bnc_ht_cam.sv
 rtl/ht/bnc_ht_decide.sv
+rtl/ht/bnc_ht_entry_if.sv
+rtl/ht/bnc_ht_event_if.sv
 rtl/ht/bnc_ht_send.sv
+rtl/ht/bnc_ht_intake.sv
+rtl/ht/bnc_ht_work.sv
+rtl/ht/bnc_ht_table.sv
 rtl/ht/bnc_ht.sv
 
 // Remote request tracker and snoop engine

@@ -1031,11 +1031,11 @@ module tb_ht;
         (sock_snp.rsp_valid && sock_snp.rsp_ready) || (fab_rsp.valid && fab_rsp.ready)) begin
       last_progress = cycle;
     end
-    if (|dut.linked_q) stat_linked++;
-    if (dut.res_valid_q && dut.res_victim_q && dut.res_head_found) stat_relink++;
-    if (dut.res_insert) stat_snoop_insert++;
-    if (dut.op_take && dut.op_alloc) stat_alloc_retry++;
-    if (dut.handover) stat_handover++;
+    if (|dut.ent.linked) stat_linked++;
+    if (dut.ev.res_valid && dut.ev.res_victim && dut.ev.res_head_found) stat_relink++;
+    if (dut.ev.res_insert) stat_snoop_insert++;
+    if (dut.ev.op_take && dut.ev.op_alloc) stat_alloc_retry++;
+    if (dut.ev.handover) stat_handover++;
 
     // Requests accepted by the home, in the home's order per line
     if (fab_req.valid && fab_req.ready) begin
@@ -1350,7 +1350,7 @@ module tb_ht;
     if (req_q.size() > 0 || home_q.size() > 0 || flight.size() > 0 || snoop_q.size() > 0)
       return 1'b0;
     if (sock_q.size() > 0 || snoop_line.num() > 0) return 1'b0;
-    if (dut.valid_q != '0) return 1'b0;
+    if (dut.ent.valid != '0) return 1'b0;
     foreach (nodes[k]) if (nodes[k].busy || nodes[k].wb) return 1'b0;
     foreach (jobs[l]) if (jobs[l].size() > 0) return 1'b0;
     if (ht_reserved != 0) return 1'b0;
@@ -1361,16 +1361,16 @@ module tb_ht;
   // Print the busy entries of the tracker
   task automatic dump_entries();
     for (int e = 0; e < 64 + int'(EVICT_ENTRIES); e++) begin
-      if (dut.valid_q[e]) begin
+      if (dut.ent.valid[e]) begin
         $display(
             "  entry %0d line %0h kind %s phase %s linked %0b tail %0b next %0b/%0d dir_wait %0b way %0b",
-            e, dut.lines[e], dut.kind_q[e].name(), dut.phase_q[e].name(), dut.linked_q[e],
-            dut.tail_q[e], dut.next_valid_q[e], dut.next_q[e], dut.dir_wait_q[e], dut.has_way_q[e]);
+            e, dut.ent.lines[e], dut.ent.kind[e].name(), dut.ent.phase[e].name(), dut.ent.linked[e],
+            dut.ent.tail[e], dut.ent.next_valid[e], dut.ent.next[e], dut.ent.dir_wait[e], dut.ent.has_way[e]);
         $display(
             "    resv %0b buf %0b/%0b sock %0b/%0b rsp %0b fwd %0b inv %h acks %0d data %0b snp %0b free %0b",
-            dut.need_reserve_q[e], dut.need_buffer_q[e], dut.buf_held_q[e], dut.sock_pend_q[e],
-            dut.sock_wait_q[e], dut.rsp_pend_q[e], dut.fwd_pend_q[e], dut.inv_mask_q[e],
-            dut.acks_wait_q[e], dut.data_wait_q[e], dut.snp_pend_q[e], dut.free_pend_q[e]);
+            dut.ent.need_reserve[e], dut.ent.need_buffer[e], dut.ent.buf_held[e], dut.ent.sock_pend[e],
+            dut.ent.sock_wait[e], dut.ent.rsp_pend[e], dut.ent.fwd_pend[e], dut.ent.inv_mask[e],
+            dut.ent.acks_wait[e], dut.ent.data_wait[e], dut.ent.snp_pend[e], dut.ent.free_pend[e]);
       end
     end
   endtask
@@ -1863,8 +1863,8 @@ module tb_ht;
         random_request(lines, 1'b0);
         @(posedge clk);
       end
-      $display("[%0d] reset in mid-traffic with %0d entries busy", cycle, $countones(dut.valid_q));
-      if (dut.valid_q == '0) fail_now("no traffic in flight at the reset");
+      $display("[%0d] reset in mid-traffic with %0d entries busy", cycle, $countones(dut.ent.valid));
+      if (dut.ent.valid == '0) fail_now("no traffic in flight at the reset");
       reset_machine(8);
       @(posedge clk);
       if (!fab_req.valid) fail_now("request not offered in the first cycle after reset");

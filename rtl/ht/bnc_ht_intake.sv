@@ -1,0 +1,505 @@
+// Home tracker intake and directory port
+
+module bnc_ht_intake
+  import bnc_pkg::*;
+  import bnc_ht_pkg::*;
+#(
+    parameter  int unsigned ENTRIES       = 96,
+    parameter  int unsigned EVICT_ENTRIES = 32,
+    localparam int unsigned IndexW        = $clog2(ENTRIES)
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  live,
+          bnc_ht_entry_if.intake ent,
+          bnc_ht_event_if.intake ev,
+          bnc_pkt_if.dst         fab_req,
+          bnc_dir_if.client      exd,
+          bnc_amap_if.client     amap,
+          bnc_sl_txn_if.target   sock_snp,
+          bnc_err_if.source      err
+);
+
+  localparam int unsigned CountW = $clog2(EVICT_MAX_ENTRIES + 1) + 1;
+  localparam int unsigned VictimDepth = 4;
+
+  typedef logic [IndexW-1:0] index_t;
+
+  // Victim handed back by an allocation
+  typedef struct packed {
+    line_addr_t line;
+    exd_state_t state;
+  } victim_t;
+
+  // Entry ranges
+  logic [ENTRIES-1:0] request_range;
+  logic [ENTRIES-1:0] snoop_range;
+  logic [ENTRIES-1:0] evict_range;
+  logic [ENTRIES-1:0] tracker_range;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      request_range[entry] = entry < REQ_ENTRIES;
+      snoop_range[entry]   = entry >= SNOOP_BASE && entry < HT_ENTRIES;
+      evict_range[entry]   = entry >= EVICT_BASE;
+      tracker_range[entry] = entry < HT_ENTRIES;
+    end
+  end
+
+  logic   [ENTRIES-1:0] match;
+
+  // ---------------------------------------------------------------------
+  // Free entries, picked a cycle ahead
+  // ---------------------------------------------------------------------
+
+  // A pick stays until it is claimed, so an offer that waits keeps its id
+
+  logic                 req_free_valid_q;
+  index_t               req_free_q;
+  logic                 snp_free_valid_q;
+  index_t               snp_free_q;
+  index_t               evict_free_q;
+  logic   [ENTRIES-1:0] claim_vec;
+  logic                 req_free_found;
+  index_t               req_free_index;
+  logic                 snp_free_found;
+  index_t               snp_free_index;
+  logic                 evict_free_found;
+  index_t               evict_free_index;
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic   [ENTRIES-1:0] req_free_onehot;
+  logic   [ENTRIES-1:0] snp_free_onehot;
+  logic   [ENTRIES-1:0] evict_free_onehot;
+  // verilator lint_on UNUSEDSIGNAL
+
+  bnc_ffs #(
+      .N(ENTRIES)
+  ) u_req_free (
+      .request(~ent.valid & ~claim_vec & request_range),
+      .found  (req_free_found),
+      .onehot (req_free_onehot),
+      .index  (req_free_index)
+  );
+
+  bnc_ffs #(
+      .N(ENTRIES)
+  ) u_snp_free (
+      .request(~ent.valid & ~claim_vec & snoop_range),
+      .found  (snp_free_found),
+      .onehot (snp_free_onehot),
+      .index  (snp_free_index)
+  );
+
+  bnc_ffs #(
+      .N(ENTRIES)
+  ) u_evict_free (
+      .request(~ent.valid & ~claim_vec & evict_range),
+      .found  (evict_free_found),
+      .onehot (evict_free_onehot),
+      .index  (evict_free_index)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_free_valid_q    <= 1'b0;
+      req_free_q          <= '0;
+      snp_free_valid_q    <= 1'b0;
+      snp_free_q          <= '0;
+      ev.evict_free_valid <= 1'b0;
+      evict_free_q        <= '0;
+    end else begin
+      if (!req_free_valid_q || claim_vec[req_free_q]) begin
+        req_free_valid_q <= req_free_found;
+        req_free_q       <= req_free_index;
+      end
+      if (!snp_free_valid_q || claim_vec[snp_free_q]) begin
+        snp_free_valid_q <= snp_free_found;
+        snp_free_q       <= snp_free_index;
+      end
+      if (!ev.evict_free_valid || claim_vec[evict_free_q]) begin
+        ev.evict_free_valid <= evict_free_found;
+        evict_free_q        <= evict_free_index;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Eviction buffer credits and victim queue
+  // ---------------------------------------------------------------------
+
+  logic    [CountW-1:0] evict_used_q;
+  logic    [CountW-1:0] alloc_out_q;
+  logic    [       2:0] victim_count;
+  logic                 credit_ok;
+  logic                 victim_valid;
+  victim_t              victim_head;
+  logic                 alloc_issue;
+  logic                 alloc_answer;
+
+  assign credit_ok = (evict_used_q + alloc_out_q + CountW'(victim_count)) < CountW'(EVICT_ENTRIES);
+  assign ev.victim_push = exd.rsp_valid && exd.rsp_victim_valid;
+
+  bnc_fifo #(
+      .WIDTH($bits(victim_t)),
+      .DEPTH(VictimDepth)
+  ) u_victims (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ev.victim_push),
+      .in_ready (ev.victim_in_ready),
+      .in_data  ({exd.rsp_victim_line, exd.rsp_victim_state}),
+      .out_valid(victim_valid),
+      .out_ready(ev.victim_take),
+      .out_data (victim_head),
+      .count    (victim_count)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evict_used_q <= '0;
+      alloc_out_q  <= '0;
+    end else begin
+      evict_used_q <= evict_used_q + CountW'(ev.victim_take) - CountW'(ev.evict_release);
+      alloc_out_q  <= alloc_out_q + CountW'(alloc_issue) - CountW'(alloc_answer);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Directory port: entry operations first, then new lines
+  // ---------------------------------------------------------------------
+
+  logic       [ENTRIES-1:0] want_op;
+  logic                     op_valid;
+  dir_op_e                  op_code;
+  exd_state_t               op_state;
+  logic                     op_quiet;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      want_op[entry] = ent.valid[entry] && !ev.res_block[entry] && (
+          (ent.phase[entry] == HP_ALLOC && credit_ok) ||
+          (ent.phase[entry] == HP_RETIRE && !ent.next_valid[entry] && ent.has_way[entry] && !ent.dir_wait[entry]) ||
+          (ent.phase[entry] == HP_UNMARK && !ent.next_valid[entry]));
+    end
+  end
+
+  bnc_ht_pick #(
+      .N(ENTRIES)
+  ) u_op_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(want_op),
+      .accept (ev.op_take),
+      .valid  (op_valid),
+      .index  (ev.op_index)
+  );
+
+  // Choose the operation of the picked entry
+  always_comb begin
+    op_code = DIR_UNMARK;
+    op_state = ent.state[ev.op_index];
+    op_quiet = 1'b1;
+    ev.op_last = 1'b1;
+    ev.op_alloc = 1'b0;
+    case (ent.phase[ev.op_index])
+      HP_ALLOC: begin
+        op_code = DIR_ALLOCATE;
+        op_state = ent.kind[ev.op_index] == HK_RD_SHARED ?
+            ht_fresh_state(ent.req_node[ev.op_index]) : ht_gone_state(ent.req_node[ev.op_index]);
+        op_quiet = 1'b0;
+        ev.op_last = 1'b0;
+        ev.op_alloc = 1'b1;
+      end
+      HP_RETIRE: begin
+        if (ent.state[ev.op_index].kind == EXD_INVALID) begin
+          op_code = DIR_UPDATE;
+        end else if (!ent.dir_clean[ev.op_index]) begin
+          op_code = DIR_UPDATE;
+          ev.op_last = 1'b0;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // New line from the fabric or from a socket snoop
+  logic       cam_lock_q;
+  logic       cam_lock_snoop_q;
+  logic       snp_candidate;
+  logic       req_candidate;
+  logic       req_needs_alloc;
+  logic       cam_offer;
+  logic       sel_cam;
+  line_addr_t cam_line;
+  exd_state_t cam_state;
+
+  assign ev.req_pkt = fab_req.pkt;
+  assign req_needs_alloc = ev.req_pkt.hdr.opcode != F_PUTM;
+  assign snp_candidate = live && sock_snp.req_valid && snp_free_valid_q && !victim_valid &&
+                         !ev.write_offer;
+  assign req_candidate = live && fab_req.valid && req_free_valid_q && !victim_valid &&
+                         (!req_needs_alloc || credit_ok);
+
+  // A new line is offered only when no entry operation waits, and an offer
+  // that was not taken is offered again unchanged.
+  assign sel_cam = cam_lock_q || !op_valid;
+  assign ev.cam_snoop = cam_lock_q ? cam_lock_snoop_q : snp_candidate;
+  assign cam_offer = live && sel_cam && (cam_lock_q || snp_candidate || req_candidate);
+  assign ev.cam_take = cam_offer && exd.req_ready;
+  assign ev.op_take = !sel_cam && op_valid && exd.req_ready;
+  assign ev.cam_index = ev.cam_snoop ? snp_free_q : req_free_q;
+  assign cam_line = ev.cam_snoop ? line_of(sock_snp.req_addr) : line_of(ev.req_pkt.hdr.addr);
+
+  always_comb begin
+    ev.cam_kind = HK_RD_SHARED;
+    if (ev.cam_snoop) begin
+      ev.cam_kind = sock_snp.req_opcode == SL_SNP_DATA ? HK_SNP_DATA : HK_SNP_INV;
+    end else begin
+      case (ev.req_pkt.hdr.opcode)
+        F_RD_OWN: ev.cam_kind = HK_RD_OWN;
+        F_UPGRADE: ev.cam_kind = HK_UPGRADE;
+        F_PUTM: ev.cam_kind = HK_PUTM;
+        default: ev.cam_kind = HK_RD_SHARED;
+      endcase
+    end
+  end
+
+  // Reads allocate at once, placing the state they give a HOME line. A
+  // snoop's mark carries a fixed state, because the fabric request beside
+  // it can change while the snoop's offer waits.
+  always_comb begin
+    ev.cam_op = DIR_MARK;
+    cam_state = ht_home_state();
+    if (!ev.cam_snoop) begin
+      cam_state = ht_fresh_state(ev.req_pkt.hdr.req_node);
+    end
+    if (!ev.cam_snoop && req_needs_alloc) begin
+      ev.cam_op = DIR_ALLOCATE;
+      if (ev.cam_kind != HK_RD_SHARED) begin
+        cam_state = ht_gone_state(ev.req_pkt.hdr.req_node);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cam_lock_q       <= 1'b0;
+      cam_lock_snoop_q <= 1'b0;
+    end else begin
+      cam_lock_q       <= cam_offer && !exd.req_ready;
+      cam_lock_snoop_q <= ev.cam_snoop;
+    end
+  end
+
+  assign alloc_issue = (ev.cam_take && ev.cam_op == DIR_ALLOCATE) || (ev.op_take && ev.op_alloc);
+
+  assign exd.req_valid = sel_cam ? cam_offer : op_valid;
+  assign exd.req_op = sel_cam ? ev.cam_op : op_code;
+  assign exd.req_line = sel_cam ? cam_line : ent.lines[ev.op_index];
+  assign exd.req_state = sel_cam ? cam_state : op_state;
+  assign exd.req_way = sel_cam ? '0 : ent.way[ev.op_index];
+  assign exd.req_id    = sel_cam ? TXN_W'(ev.cam_index)
+                                 : (TXN_W'(ev.op_index) | (TXN_W'(op_quiet) << DIR_QUIET_BIT));
+
+  assign fab_req.ready = ev.cam_take && !ev.cam_snoop;
+  assign sock_snp.req_ready = ev.cam_take && ev.cam_snoop;
+
+  // Victims use the CAM port in cycles without a new line
+
+  assign ev.victim_take = victim_valid && !ev.cam_take;
+  assign ev.evict_claim = ev.victim_take;
+  assign ev.evict_index = evict_free_q;
+
+  always_comb begin
+    claim_vec = '0;
+    if (ev.cam_take) begin
+      claim_vec[ev.cam_index] = 1'b1;
+    end
+    if (ev.evict_claim) begin
+      claim_vec[ev.evict_index] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Line CAM
+  // ---------------------------------------------------------------------
+
+  bnc_ht_cam #(
+      .ENTRIES(ENTRIES)
+  ) u_cam (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .search_valid(ev.cam_take || ev.victim_take),
+      .search_line (ev.cam_take ? cam_line : victim_head.line),
+      .entry_valid (ent.valid),
+      .write_valid (ev.cam_take || ev.victim_take),
+      .write_index (ev.cam_take ? ev.cam_index : ev.evict_index),
+      .write_line  (ev.cam_take ? cam_line : victim_head.line),
+      .match       (match),
+      .lines       (ent.lines)
+  );
+
+  // ---------------------------------------------------------------------
+  // Resolve: link behind the line's tail, or become its active entry
+  // ---------------------------------------------------------------------
+
+  index_t               res_head_index;
+  logic   [ENTRIES-1:0] res_active_vec;
+  logic                 res_active_found;
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic   [ENTRIES-1:0] res_tail_onehot;
+  logic   [ENTRIES-1:0] res_head_onehot;
+  logic   [ENTRIES-1:0] res_active_onehot;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ev.res_valid  <= 1'b0;
+      ev.res_victim <= 1'b0;
+      ev.res_snoop  <= 1'b0;
+      ev.res_index  <= '0;
+    end else begin
+      ev.res_valid  <= ev.cam_take || ev.victim_take;
+      ev.res_victim <= !ev.cam_take;
+      ev.res_snoop  <= ev.cam_take && ev.cam_snoop;
+      ev.res_index  <= ev.cam_take ? ev.cam_index : ev.evict_index;
+    end
+  end
+
+  assign ev.res_tail_vec = match & ent.valid & ent.tail;
+  assign ev.res_head_vec = match & ent.valid & ~ent.linked & tracker_range;
+  assign ev.res_chain    = |(match & ent.valid & tracker_range);
+
+  // A socket snoop waits directly behind the line's active entry, ahead of
+  // the requests linked there, because those may need the socket
+  assign res_active_vec  = match & ent.valid & ~ent.linked;
+  assign ev.res_insert   = ev.res_snoop && res_active_found;
+
+  bnc_ffs #(
+      .N(ENTRIES)
+  ) u_res_active (
+      .request(res_active_vec),
+      .found  (res_active_found),
+      .onehot (res_active_onehot),
+      .index  (ev.res_active_index)
+  );
+
+  bnc_ffs #(
+      .N(ENTRIES)
+  ) u_res_tail (
+      .request(ev.res_tail_vec),
+      .found  (ev.res_tail_found),
+      .onehot (res_tail_onehot),
+      .index  (ev.res_tail_index)
+  );
+
+  bnc_ffs #(
+      .N(ENTRIES)
+  ) u_res_head (
+      .request(ev.res_head_vec),
+      .found  (ev.res_head_found),
+      .onehot (res_head_onehot),
+      .index  (res_head_index)
+  );
+
+  // Hold back the final steps of an entry that a new line is resolving against
+  assign ev.res_block = (ev.res_valid && !ev.res_victim) ? match : '0;
+
+  // ---------------------------------------------------------------------
+  // Address check
+  // ---------------------------------------------------------------------
+
+  logic   amap_p1_valid_q;
+  index_t amap_p1_index_q;
+  node_t  amap_p1_node_q;
+  node_t  amap_p2_node_q;
+
+  assign amap.lookup_valid = ev.cam_take && !ev.cam_snoop;
+  assign amap.lookup_addr  = ev.req_pkt.hdr.addr;
+  assign amap.lookup_src   = ev.req_pkt.hdr.src;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      amap_p1_valid_q <= 1'b0;
+      ev.check_valid  <= 1'b0;
+    end else begin
+      amap_p1_valid_q <= ev.cam_take && !ev.cam_snoop;
+      ev.check_valid  <= amap_p1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    amap_p1_index_q <= ev.cam_index;
+    amap_p1_node_q  <= ev.req_pkt.hdr.src;
+    ev.check_index  <= amap_p1_index_q;
+    amap_p2_node_q  <= amap_p1_node_q;
+  end
+
+  assign ev.check_bad = amap.result_status != AMAP_LOCAL;
+
+  // Log a refused request
+  logic                  err_valid_q;
+  pa_t                   err_addr_q;
+  logic [APB_DATA_W-1:0] err_detail_q;
+  logic                  home_req_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+      home_req_q  <= 1'b0;
+    end else begin
+      err_valid_q <= ev.check_valid && ev.check_bad;
+      home_req_q  <= ev.cam_take && !ev.cam_snoop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    err_addr_q <= pa_of(ent.lines[ev.check_index]);
+    err_detail_q <= (APB_DATA_W'(amap.result_status)) | (APB_DATA_W'(amap_p2_node_q) << 8) |
+                    (APB_DATA_W'(1) << 16);
+  end
+
+  assign err.err_valid = err_valid_q;
+  assign err.err_class = ERR_DECODE;
+  assign err.err_addr = err_addr_q;
+  assign err.err_detail = err_detail_q;
+
+  // The export directory counts its own evictions
+  assign err.event_pulse = EVENTS'(home_req_q) << EV_HOME_REQ;
+
+  // ---------------------------------------------------------------------
+  // Directory answers
+  // ---------------------------------------------------------------------
+
+  assign ev.rsp_index = exd.rsp_id[IndexW-1:0];
+  assign ev.rsp_mine = exd.rsp_valid && !exd.rsp_id[DIR_QUIET_BIT] && ent.dir_wait[ev.rsp_index];
+  assign ev.rsp_alloc_op = ent.alloc_op[ev.rsp_index];
+  assign ev.rsp_gain = exd.rsp_hit || (ev.rsp_alloc_op && !exd.rsp_full);
+  assign ev.rsp_head = ev.rsp_mine && ent.phase[ev.rsp_index] == HP_DIR;
+  assign alloc_answer = ev.rsp_mine && ev.rsp_alloc_op;
+
+  // Decisions wait while a victim is on its way into the eviction buffer,
+  // so that an entry of the victim's line is linked behind it first.
+  assign ev.decide_block = victim_valid || (ev.res_valid && ev.res_victim);
+  assign ev.relink_index = res_head_index;
+
+  // Directory answer fields for the decision and the table
+  assign ev.dir_hit = exd.rsp_hit;
+  assign ev.dir_full = exd.rsp_full;
+  assign ev.dir_state = exd_state_t'(exd.rsp_state);
+  assign ev.dir_unknown = exd.rsp_unknown;
+  assign ev.dir_way = exd.rsp_way;
+  assign ev.snp_tag = sock_snp.req_tag;
+  assign ev.victim_state = victim_head.state;
+
+  // Ports read only in part
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_ports;
+  assign unused_ports = ^{exd.rsp_marked, amap.result_valid, amap.result_home, amap.result_uncached,
+                          sock_snp.req_has_data, sock_snp.req_buffer, victim_count, res_tail_onehot};
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule

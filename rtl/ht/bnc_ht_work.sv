@@ -1,0 +1,298 @@
+// Home tracker decisions and output work
+
+module bnc_ht_work
+  import bnc_pkg::*;
+  import bnc_ht_pkg::*;
+#(
+    parameter  int unsigned ENTRIES = 96,
+    localparam int unsigned IndexW  = $clog2(ENTRIES)
+) (
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      live,
+    input node_t                                     node_id,
+    input logic                   [NODE_COUNT_W-1:0] node_count,
+          bnc_ht_entry_if.work                       ent,
+          bnc_ht_event_if.work                       ev,
+          bnc_pkt_if.dst                             fab_rsp,
+          bnc_pkt_if.src                             fab_fwd_out,
+          bnc_pkt_if.src                             fab_rsp_out,
+          bnc_sl_txn_if.initiator                    sock,
+          bnc_sl_txn_if.target                       sock_snp,
+          bnc_lb_ctl_if.client                       lb
+);
+
+  typedef logic [IndexW-1:0] index_t;
+
+  logic [ENTRIES-1:0] evict_range;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      evict_range[entry] = entry >= EVICT_BASE;
+    end
+  end
+
+  logic                 write_block;
+
+  // Decision, from a directory answer or a waiting entry
+
+  logic   [ENTRIES-1:0] want_decide;
+  logic                 decide_pick_valid;
+  index_t               decide_pick;
+  logic                 decide_has_way;
+  logic                 decide_own_alloc;
+  logic                 decide_unknown;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      want_decide[entry] = ent.valid[entry] && ent.phase[entry] == HP_DECIDE && !ent.dir_wait[entry] &&
+                           !ent.amap_wait[entry] && !ev.decide_block;
+    end
+  end
+
+  assign ev.bypass = ev.rsp_head && !ent.state_known[ev.rsp_index] && !ent.amap_wait[ev.rsp_index] && !ev.decide_block;
+
+  bnc_ht_pick #(
+      .N(ENTRIES)
+  ) u_decide_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(want_decide),
+      .accept (!ev.bypass),
+      .valid  (decide_pick_valid),
+      .index  (decide_pick)
+  );
+
+  assign ev.decide_valid = ev.bypass || decide_pick_valid;
+  assign ev.decide_index = ev.bypass ? ev.rsp_index : decide_pick;
+
+  always_comb begin
+    ev.decide_state  = ent.state[ev.decide_index];
+    decide_has_way   = ent.has_way[ev.decide_index];
+    decide_own_alloc = ent.own_alloc[ev.decide_index];
+    decide_unknown   = ent.unknown[ev.decide_index];
+    if (ev.bypass) begin
+      ev.decide_state  = ev.dir_hit ? exd_state_t'(ev.dir_state) : ht_home_state();
+      decide_has_way   = ev.rsp_gain;
+      decide_own_alloc = ev.rsp_alloc_op && !ev.dir_hit && !ev.dir_full;
+      decide_unknown   = ev.dir_unknown;
+    end
+  end
+
+  bnc_ht_decide u_decide (
+      .kind      (ent.kind[ev.decide_index]),
+      .state     (ev.decide_state),
+      .has_way   (decide_has_way),
+      .own_alloc (decide_own_alloc),
+      .unknown   (decide_unknown),
+      .refused   (ent.refused[ev.decide_index]),
+      .requester (ent.req_node[ev.decide_index]),
+      .home_node (node_id),
+      .node_count(node_count),
+      .plan      (ev.plan)
+  );
+
+  // ---------------------------------------------------------------------
+  // Work offered to the outputs
+  // ---------------------------------------------------------------------
+
+  logic [ENTRIES-1:0] run;
+  logic [ENTRIES-1:0] socket_done;
+  logic [ENTRIES-1:0] want_reserve;
+  logic [ENTRIES-1:0] want_cancel;
+  logic [ENTRIES-1:0] want_buffer;
+  logic [ENTRIES-1:0] want_sock;
+  logic [ENTRIES-1:0] want_rsp;
+  logic [ENTRIES-1:0] want_fwd;
+  logic [ENTRIES-1:0] want_snp;
+  logic [ENTRIES-1:0] want_free;
+  logic [ENTRIES-1:0] want_release;
+  logic [ENTRIES-1:0] sock_write;
+  logic [ENTRIES-1:0] sock_read;
+  logic [ENTRIES-1:0] want_side;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      run[entry] = ent.valid[entry] && ent.phase[entry] == HP_RUN;
+      socket_done[entry] = !ent.need_reserve[entry] && !ent.need_buffer[entry] && !ent.sock_pend[entry] &&
+                           !ent.sock_wait[entry];
+      want_reserve[entry] = ent.valid[entry] && ent.need_reserve[entry] &&
+                            (run[entry] || (ent.phase[entry] == HP_DIR && !(ev.rsp_mine && ev.rsp_index == index_t'(entry))));
+      want_cancel[entry] = ent.valid[entry] && ent.cancel_pend[entry];
+      want_buffer[entry] = run[entry] && !ent.need_reserve[entry] && ent.need_buffer[entry];
+      sock_write[entry] = ent.sock_op[entry] inside {SL_WB_MTOI, SL_WB_MTOS};
+      sock_read[entry] = ent.sock_op[entry] inside {SL_RD_SHARED, SL_RD_OWN};
+      want_sock[entry] = run[entry] && ent.sock_pend[entry] && !ent.need_reserve[entry] &&
+                         !ent.need_buffer[entry] &&
+                         !(sock_write[entry] && (write_block || ent.snoop_behind[entry]));
+      ev.drop_write[entry] = run[entry] && ent.sock_pend[entry] && sock_write[entry] &&
+                          ent.snoop_behind[entry];
+      want_side[entry] = run[entry] && ent.snoop_behind[entry] && sock_read[entry] &&
+                         (ent.sock_pend[entry] || ent.sock_wait[entry]);
+      want_rsp[entry] = run[entry] && ent.rsp_pend[entry] && (ent.rsp_early[entry] || socket_done[entry]);
+      want_fwd[entry] = run[entry] && !ent.need_reserve[entry] &&
+                        (ent.fwd_pend[entry] || (|ent.inv_mask[entry] && socket_done[entry]));
+      want_snp[entry] = run[entry] && ent.snp_pend[entry] && ent.acks_wait[entry] == '0 &&
+                        !ent.data_wait[entry] && !ent.need_reserve[entry];
+      want_free[entry] = run[entry] && ent.free_pend[entry] && ent.buf_held[entry] && socket_done[entry] &&
+                         !(ent.rsp_pend[entry] && ent.rsp_data[entry]) && !ent.data_wait[entry] &&
+                         !ent.snp_pend[entry];
+      ev.work_done[entry] = run[entry] && socket_done[entry] && !ent.rsp_pend[entry] && !ent.fwd_pend[entry] &&
+                         ent.inv_mask[entry] == '0 && ent.acks_wait[entry] == '0 && !ent.data_wait[entry] &&
+                         !ent.snp_pend[entry] && (!ent.buf_held[entry] || ent.pass_data[entry]) &&
+                         !ent.dir_wait[entry] &&
+                         !ent.cancel_pend[entry] && !ent.has_reserve[entry];
+      want_release[entry] = ent.valid[entry] && !ev.res_block[entry] && (
+          (ent.phase[entry] == HP_RETIRE && !ent.dir_wait[entry] && (ent.next_valid[entry] || !ent.has_way[entry])) ||
+          (ent.phase[entry] == HP_UNMARK && ent.next_valid[entry]));
+    end
+  end
+
+  // Output picks and packets
+
+  bnc_ht_send #(
+      .ENTRIES(ENTRIES)
+  ) u_send (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .live         (live),
+      .node_id      (node_id),
+      .want_reserve (want_reserve),
+      .want_buffer  (want_buffer),
+      .want_free    (want_free),
+      .want_cancel  (want_cancel),
+      .want_sock    (want_sock),
+      .want_snp     (want_snp),
+      .want_rsp     (want_rsp),
+      .want_fwd     (want_fwd),
+      .lines        (ent.lines),
+      .buffer       (ent.buffer),
+      .buf_held     (ent.buf_held),
+      .sock_op      (ent.sock_op),
+      .snp_state    (ent.snp_state),
+      .snp_tag      (ent.snp_tag),
+      .rsp_op       (ent.rsp_op),
+      .req_node     (ent.req_node),
+      .req_txn      (ent.req_txn),
+      .ack_cnt      (ent.ack_cnt),
+      .rsp_stale    (ent.rsp_stale),
+      .rsp_data     (ent.rsp_data),
+      .fwd_pend     (ent.fwd_pend),
+      .fwd_op       (ent.fwd_op),
+      .fwd_dst      (ent.fwd_dst),
+      .to_home      (ent.to_home),
+      .inv_mask     (ent.inv_mask),
+      .reserve_valid(ev.reserve_valid),
+      .reserve_index(ev.reserve_index),
+      .buffer_valid (ev.buffer_valid),
+      .buffer_index (ev.buffer_index),
+      .free_valid   (ev.free_valid),
+      .free_index   (ev.free_index),
+      .cancel_valid (ev.cancel_valid),
+      .cancel_index (ev.cancel_index),
+      .sock_valid   (ev.sock_valid),
+      .sock_index   (ev.sock_index),
+      .snp_valid    (ev.snp_valid),
+      .snp_index    (ev.snp_index),
+      .rsp_valid    (ev.rsp_valid),
+      .rsp_pick     (ev.rsp_pick),
+      .fwd_valid    (ev.fwd_valid),
+      .fwd_pick     (ev.fwd_pick),
+      .fwd_inv      (ev.fwd_inv),
+      .fwd_mask     (ev.fwd_mask),
+      .inv_onehot   (ev.inv_onehot),
+      .lb           (lb),
+      .sock         (sock),
+      .sock_snp     (sock_snp),
+      .fab_rsp_out  (fab_rsp_out),
+      .fab_fwd_out  (fab_fwd_out)
+  );
+
+  // Entry release without a directory write
+
+  bnc_ht_pick #(
+      .N(ENTRIES)
+  ) u_release_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(want_release),
+      .accept (1'b1),
+      .valid  (ev.release_valid),
+      .index  (ev.release_index)
+  );
+
+  assign ev.handover = ev.release_valid && ent.next_valid[ev.release_index];
+
+  // Keep socket writes away from a socket snoop. A write that is already
+  // offered holds the snoop back, and no new write is offered while a snoop
+  // waits at the input or resolves, so no write is issued after a snoop of
+  // its line has reached the tracker.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ev.write_offer <= 1'b0;
+    end else begin
+      ev.write_offer <= ev.sock_valid && sock.req_has_data && !sock.req_ready;
+    end
+  end
+
+  assign write_block = !ev.write_offer && (sock_snp.req_valid || ev.res_snoop);
+
+  // Serve a waiting snoop beside an active entry that waits on the socket
+  logic side_found;
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic [ENTRIES-1:0] side_onehot;
+  // verilator lint_on UNUSEDSIGNAL
+
+  bnc_ffs #(
+      .N(ENTRIES)
+  ) u_side (
+      .request(want_side),
+      .found  (side_found),
+      .onehot (side_onehot),
+      .index  (ev.side_host)
+  );
+
+  // The chain is left alone while a new line resolves against it
+  assign ev.side_start = side_found && !ev.res_valid;
+  assign ev.side_snoop = ent.next[ev.side_host];
+
+  // A side snoop's state change reaches its host entry
+
+  assign ev.side_target = ent.host[ev.decide_index];
+  assign ev.side_apply = ev.decide_valid && ent.side[ev.decide_index];
+  assign ev.side_cleared = ev.side_apply && ev.plan.state.kind == EXD_INVALID && ev.decide_state.kind != EXD_INVALID;
+  assign ev.handover_index = ent.next[ev.release_index];
+  assign ev.evict_release  = (ev.release_valid && evict_range[ev.release_index]) ||
+                          (ev.op_take && ev.op_last && evict_range[ev.op_index]);
+
+  // ---------------------------------------------------------------------
+  // Responses to the home
+  // ---------------------------------------------------------------------
+
+  assign fab_rsp.ready = live;
+  assign ev.home_index = fab_rsp.pkt.hdr.home_txn[IndexW-1:0];
+  assign ev.home_ack = fab_rsp.valid && fab_rsp.ready && fab_rsp.pkt.hdr.opcode == F_INV_ACK;
+  assign ev.home_data = fab_rsp.valid && fab_rsp.ready && fab_rsp.pkt.hdr.opcode == F_HOME_DATA;
+
+  assign ev.sock_rsp_index = sock.rsp_tag[IndexW-1:0];
+  assign ev.sock_rsp = sock.rsp_valid && sock.rsp_ready;
+
+  // Handshakes seen by the entry table
+  assign ev.reserve_grant = lb.reserve_grant;
+  assign ev.alloc_grant = lb.alloc_grant;
+  assign ev.alloc_id = lb.alloc_id;
+  assign ev.sock_ready = sock.req_ready;
+  assign ev.snp_ready = sock_snp.rsp_ready;
+  assign ev.rsp_ready = fab_rsp_out.ready;
+  assign ev.fwd_ready = fab_fwd_out.ready;
+  assign ev.home_buffer = fab_rsp.pkt.buffer;
+
+  // Ports read only in part
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_ports;
+  assign unused_ports = ^{sock.rsp_opcode, sock.rsp_state, sock.rsp_has_data, sock.rsp_poison,
+                          sock.rsp_buffer, sock.rsp_addr, fab_rsp.pkt};
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule
