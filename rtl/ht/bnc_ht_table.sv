@@ -77,6 +77,19 @@ module bnc_ht_table
   index_t                       host_q         [ENTRIES];
   logic         [  ENTRIES-1:0] pass_data_q;
 
+  // A socket snoop at a victim line's head, or waiting behind that head,
+  // goes directly behind the eviction entry, which then drops its own
+  // socket write and hands the snoop its data
+  logic                         relink_valid;
+  logic                         relink_snoop;
+  logic                         relink_move;
+  index_t                       relink_next;
+
+  assign relink_valid = ev.res_valid && ev.res_victim && ev.res_head_found;
+  assign relink_snoop = relink_valid && kind_q[ev.relink_index] inside {HK_SNP_INV, HK_SNP_DATA};
+  assign relink_move  = relink_valid && snoop_behind_q[ev.relink_index];
+  assign relink_next  = next_q[ev.relink_index];
+
   // ---------------------------------------------------------------------
   // Entry updates
   // ---------------------------------------------------------------------
@@ -148,6 +161,12 @@ module bnc_ht_table
           next_valid_q[ev.res_index] <= 1'b1;
           linked_q[ev.relink_index]  <= 1'b1;
           phase_q[ev.relink_index]   <= HP_LINK;
+        end
+        if (relink_move) begin
+          next_valid_q[ev.relink_index] <= next_valid_q[relink_next];
+          tail_q[ev.relink_index]       <= tail_q[relink_next];
+          next_valid_q[relink_next]     <= 1'b1;
+          tail_q[relink_next]           <= 1'b0;
         end
       end
 
@@ -331,6 +350,10 @@ module bnc_ht_table
       // Mark the active entry that a snoop waits behind
       if (ev.res_insert) begin
         snoop_behind_q[ev.res_active_index] <= 1'b1;
+      end
+      if (relink_snoop || relink_move) begin
+        snoop_behind_q[ev.res_index]    <= 1'b1;
+        snoop_behind_q[ev.relink_index] <= 1'b0;
       end
 
       // Start a snoop beside its host from the state the host was decided on
@@ -524,8 +547,12 @@ module bnc_ht_table
     end else if (ev.res_valid && !ev.res_victim && ev.res_tail_found) begin
       next_q[ev.res_tail_index] <= ev.res_index;
     end
-    if (ev.res_valid && ev.res_victim && ev.res_head_found) begin
-      next_q[ev.res_index] <= ev.relink_index;
+    if (relink_valid) begin
+      next_q[ev.res_index] <= relink_move ? relink_next : ev.relink_index;
+    end
+    if (relink_move) begin
+      next_q[relink_next]     <= ev.relink_index;
+      next_q[ev.relink_index] <= next_q[relink_next];
     end
   end
 

@@ -247,6 +247,7 @@ module tb_ht;
   int stat_dropped;
   int stat_beside;
   int stat_evict_upgrade;
+  int stat_relink_snoop[2];
 
   // A node that sends Upgrade for a line the directory evicts, when the
   // victim is handed back or when its back-invalidation leaves the home
@@ -1032,7 +1033,12 @@ module tb_ht;
       last_progress = cycle;
     end
     if (|dut.ent.linked) stat_linked++;
-    if (dut.ev.res_valid && dut.ev.res_victim && dut.ev.res_head_found) stat_relink++;
+    if (dut.ev.res_valid && dut.ev.res_victim && dut.ev.res_head_found) begin
+      stat_relink++;
+      if (dut.ent.kind[dut.ev.relink_index] inside {bnc_ht_pkg::HK_SNP_INV, bnc_ht_pkg::HK_SNP_DATA})
+        stat_relink_snoop[0]++;
+      if (dut.ent.snoop_behind[dut.ev.relink_index]) stat_relink_snoop[1]++;
+    end
     if (dut.ev.res_insert) stat_snoop_insert++;
     if (dut.ev.op_take && dut.ev.op_alloc) stat_alloc_retry++;
     if (dut.ev.handover) stat_handover++;
@@ -1812,6 +1818,55 @@ module tb_ht;
     $display("[%0d]   GrantM received %0d", cycle, stat_grant);
   endtask
 
+  // A directory victim whose line has a socket snoop waiting. Fifteen lines
+  // of a full set are kept busy by reads that the outputs hold back, so the
+  // sixteenth is the victim of the next allocation. The snoop is taken while
+  // that allocation is in the bank, either as the line's first entry or
+  // behind a read of the line. The victim's recall must drop its WbMtoI and
+  // answer the snoop with the recalled line.
+  task automatic snoop_relink();
+    line_addr_t victim;
+    int set;
+    int dropped;
+    int reached;
+    string variant_name[2];
+    variant_name[0] = "snoop first";
+    variant_name[1] = "snoop behind a read";
+    strict_link = 1'b1;
+    for (int variant = 0; variant < 2; variant++) begin
+      set = 90 + variant;
+      victim = line_at(set, 0);
+
+      // Fill the set with owned lines
+      ready_percent = 100;
+      for (int way = 0; way < 16; way++) issue(1, F_RD_OWN, line_at(set, way));
+      wait_quiet($sformatf("sixteen owned lines, %s", variant_name[variant]));
+
+      // Hold fifteen of them busy
+      ready_percent = 0;
+      for (int way = 1; way < 16; way++) issue(3, F_RD_SHARED, line_at(set, way));
+      while (req_q.size() > 0) @(posedge clk);
+      repeat (40) @(posedge clk);
+
+      // Allocate into the full set, then send the read and the snoop
+      dropped = stat_dropped;
+      reached = stat_relink_snoop[variant];
+      issue(6, F_RD_SHARED, line_at(set, 16));
+      if (variant == 1) issue(4, F_RD_SHARED, victim);
+      while (req_q.size() > 0) @(posedge clk);
+      snoop(SL_SNP_INV, victim);
+      repeat (40) @(posedge clk);
+      ready_percent = 100;
+      wait_quiet($sformatf("victim with a waiting snoop, %s", variant_name[variant]));
+      expect_equal($sformatf("victims that met a waiting snoop, %s", variant_name[variant]),
+                   stat_relink_snoop[variant] - reached, 1);
+      expect_equal("recall writes given to the snoop", stat_dropped - dropped, 1);
+      expect_equal("node 1 lost the line", node_of(1, victim).copy, CI);
+    end
+    strict_link   = 1'b0;
+    ready_percent = 80;
+  endtask
+
   // Present a remote RdOwn from node 4 and a SnpInv for one line, the snoop
   // in the same cycle (taken first) or one cycle later
   task automatic race_pair(input int order, input line_addr_t line);
@@ -1856,6 +1911,8 @@ module tb_ht;
       run_random(12000, strict_link);
     end else if (test == "ht_evict_upgrade") begin
       evict_upgrade();
+    end else if (test == "ht_snoop_relink") begin
+      snoop_relink();
     end else if (test == "ht_reset") begin
       line_addr_t lines[$];
       for (int way = 0; way < 20; way++) lines.push_back(line_at(7, way));
