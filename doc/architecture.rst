@@ -287,6 +287,25 @@ the RRT entry has its data and every ack, it sends the deferred response and
 frees itself. The CompAck table then holds the line until the socket's
 CompAck.
 
+The CompAck table takes each completion of a read when it leaves the link
+agent's input queue, so a line is busy from the moment the RRT hands its
+completion over. A forward or a recall waits for every completion of its line
+to be acknowledged. An Inv waits only for those that have started on the
+link (the Cmp, or the first beat of the line, has been placed in a flit) and
+for grants of M. When the ISE asks the table on behalf of an Inv, every
+shared grant of the line that has not started, in the input queue or in the
+table, is marked use-once and is sent with state I. This is the use-once
+grant that the RRT gives every response it hands over after the Inv, so the
+Inv never waits for a queued response, which may itself wait for DAT credit
+that the socket returns only after a write that needs the InvAck.
+
+The link agent keeps the link rule on its own output as well. A snoop at the
+head of its queue is not placed while a completion of its line has started
+and waits for its CompAck, and a queued line starts only when the controller
+holds DAT credit for both of its beats. A completion that has started
+therefore never waits for the socket, and the snoop behind it waits only for
+the CompAck.
+
 Socket link agent
 -----------------
 

@@ -608,7 +608,10 @@ A CompAck that matches none is a protocol error.
 
 Neither side snoops a line for which it has sent such a completion until the
 CompAck for it has arrived. In the controller, every completed line stays in
-a CompAck table until then, and a forward or recall of that line waits.
+a CompAck table until then, and a forward or recall of that line waits. An
+Inv waits only for completions that have been sent. A shared grant of the
+line that has not been sent when the controller takes the Inv is sent with
+state I (a use-once grant).
 
 Snoops that meet requests and writebacks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -232,7 +232,10 @@ Incoming snoop engine
 
 The ISE matches a forward against writeback and recall entries first, then
 against request entries. It never snoops a line while a completion of that
-line waits for its CompAck.
+line waits for its CompAck. For an Inv, a deferred response that the RRT
+has handed to the link agent but that has not started on the link is not
+waited for. It is sent as a use-once grant (I) instead, like every response
+the entry hands over after the Inv.
 
 .. list-table:: Forwards and invalidations at the ISE
    :header-rows: 1

@@ -129,10 +129,15 @@ module bnc_sla_chk
     input line_addr_t [SLA_CAT_ENTRIES-1:0] cat_line,
     input logic [SLA_CAT_ENTRIES-1:0] cat_clear,
     input sl_tag_t [SL_MSG_SLOTS-1:0] ack_tag,
+    input logic [SLA_CAT_ENTRIES-1:0] cat_started,
+    input logic [SLA_CAT_ENTRIES-1:0] cat_use_once,
     input logic ise_fire,
     input pa_t ise_addr,
+    input logic snoop_placed,
+    input line_addr_t snoop_placed_line,
     input logic [SLA_CAT_WAITS-1:0] cat_wait_valid,
     input line_addr_t [SLA_CAT_WAITS-1:0] cat_wait_line,
+    input logic [SLA_CAT_WAITS-1:0] cat_wait_use_once,
 
     // Flit packer
     input logic [SLA_CANDIDATES-1:0] pack_wanted,
@@ -398,33 +403,49 @@ module bnc_sla_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       !ucm_present |-> !ucm_req_valid && !ucm_cmp_valid);
 
-  // No snoop to a line that waits for its CompAck
-  logic snoop_hits_table;
+  // No snoop leaves behind a completion of its line that has not been
+  // acknowledged
+  logic snoop_hits_sent;
 
   always_comb begin
-    snoop_hits_table = 1'b0;
+    snoop_hits_sent = 1'b0;
     for (int entry = 0; entry < SLA_CAT_ENTRIES; entry++) begin
-      if (cat_valid[entry] && cat_line[entry] == line_of(ise_addr)) begin
-        snoop_hits_table = 1'b1;
+      if (cat_valid[entry] && cat_started[entry] && cat_line[entry] == snoop_placed_line) begin
+        snoop_hits_sent = 1'b1;
       end
     end
   end
 
   snoop_after_ack_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ise_fire |-> !snoop_hits_table);
+  assert property (@(posedge clk) disable iff (!rst_n) snoop_placed |-> !snoop_hits_sent);
 
-  // Nor to a line whose completion the tracker has handed over and which
-  // still waits in an input queue
+  // A snoop is taken only while every completion of its line still queued
+  // grants no copy, in the table and in the input queues
+  line_addr_t snoop_line;
+  logic snoop_hits_table;
   logic snoop_hits_queue;
 
+  assign snoop_line = line_of(ise_addr);
+
   always_comb begin
+    snoop_hits_table = 1'b0;
+    for (int entry = 0; entry < SLA_CAT_ENTRIES; entry++) begin
+      if (cat_valid[entry] && !cat_started[entry] && !cat_use_once[entry]
+          && cat_line[entry] == snoop_line) begin
+        snoop_hits_table = 1'b1;
+      end
+    end
     snoop_hits_queue = 1'b0;
     for (int index = 0; index < SLA_CAT_WAITS; index++) begin
-      if (cat_wait_valid[index] && cat_wait_line[index] == line_of(ise_addr)) begin
+      if (cat_wait_valid[index] && !cat_wait_use_once[index]
+          && cat_wait_line[index] == snoop_line) begin
         snoop_hits_queue = 1'b1;
       end
     end
   end
+
+  snoop_passes_grant_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ise_fire |-> !snoop_hits_table);
 
   snoop_after_queue_a :
   assert property (@(posedge clk) disable iff (!rst_n) ise_fire |-> !snoop_hits_queue);
@@ -597,10 +618,15 @@ bind bnc_sla bnc_sla_chk u_bnc_sla_chk (
     .cat_line         (u_cat.line_q),
     .cat_clear        (u_cat.clear),
     .ack_tag          (ack_tag),
+    .cat_started      (u_cat.started_q),
+    .cat_use_once     (u_cat.use_once_q),
     .ise_fire         (ise_req_fire),
     .ise_addr         (ise_sock.req_addr),
+    .snoop_placed     (u_tx.snoop_pop),
+    .snoop_placed_line(u_tx.cat_snoop_line),
     .cat_wait_valid   (cat_wait_valid),
     .cat_wait_line    (cat_wait_line),
+    .cat_wait_use_once(cat_wait_use_once),
     .pack_wanted      (u_tx.u_pack.wanted),
     .pack_placed      (u_tx.u_pack.placed),
     .pack_channel     (u_tx.u_pack.channel),

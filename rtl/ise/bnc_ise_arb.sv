@@ -126,6 +126,7 @@ module bnc_ise_arb
 
   assign cat.query_valid = cat_found && !cat_wait_q;
   assign cat.query_line  = line_of(entry_bus.hdr[cat_idx].addr);
+  assign cat.query_inv   = entry_bus.job[cat_idx] == JOB_INV;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

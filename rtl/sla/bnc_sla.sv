@@ -74,7 +74,15 @@ module bnc_sla
   logic cat_insert_valid;
   sl_tag_t cat_insert_tag;
   line_addr_t cat_insert_line;
+  logic cat_insert_owned;
+  logic cat_insert_use_once;
   logic cat_full;
+  logic [1:0] cat_start_valid;
+  sl_tag_t [1:0] cat_start_tag;
+  sl_tag_t cat_send_tag;
+  logic cat_send_use_once;
+  line_addr_t cat_snoop_line;
+  logic cat_snoop_held;
   logic cat_mark_valid;
   sl_tag_t cat_mark_tag;
   sl_tag_t [SLA_CAT_PROBES-1:0] cat_probe_tag;
@@ -102,8 +110,15 @@ module bnc_sla
   logic [SLA_CMP_INPUTS-1:0] in_head_valid;
   logic [SLA_CMP_INPUTS-1:0] in_head_ready;
   sla_cmp_in_t [SLA_CMP_INPUTS-1:0] in_head;
+  logic [SLA_CMP_INPUTS-1:0] in_head_use_once;
   logic [SLA_CAT_WAITS-1:0] cat_wait_valid;
   line_addr_t [SLA_CAT_WAITS-1:0] cat_wait_line;
+  logic [SLA_CAT_WAITS-1:0] cat_wait_owned;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SLA_CAT_WAITS-1:0] cat_wait_use_once;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic cat_inv_query;
 
   assign ht_req_fire  = ht_sock.req_valid && ht_sock.req_ready;
   assign ise_req_fire = ise_sock.req_valid && ise_sock.req_ready;
@@ -273,6 +288,8 @@ module bnc_sla
   assign in_entry[InRrt] = '{cmp: rrt_data, addr: rrt_cmp.addr};
   assign in_entry[InUcm] = '{cmp: ucm_data, addr: ucm_cmp.addr};
 
+  assign cat_inv_query = cat.query_valid && cat.query_inv;
+
   // Queue tracker completions ahead of the Defer and tag checks. The ready
   // to the tracker is then a flop, and the checks see only the queue head.
   for (genvar source = 0; source < SLA_CMP_INPUTS; source++) begin : g_cmp_in
@@ -284,10 +301,14 @@ module bnc_sla
     logic pop;
     logic [SLA_CMP_IN_DEPTH-1:0] line_valid_q;
     line_addr_t [SLA_CMP_IN_DEPTH-1:0] line_q;
+    logic [SLA_CMP_IN_DEPTH-1:0] owned_q;
+    logic [SLA_CMP_IN_DEPTH-1:0] use_once_q;
     logic [InSlotW-1:0] write_slot_q;
     logic [InSlotW-1:0] read_slot_q;
     line_addr_t arrive_line;
     logic arrive_acked;
+    logic arrive_owned;
+    logic arrive_use_once;
 
     bnc_fifo #(
         .WIDTH($bits(sla_cmp_in_t)),
@@ -308,22 +329,33 @@ module bnc_sla
     assign pop = in_head_valid[source] && in_head_ready[source];
     assign arrive_line = line_of(in_entry[source].addr);
     assign arrive_acked = in_entry[source].cmp.ack;
+    assign arrive_owned = in_entry[source].cmp.state == MESI_M;
+    assign arrive_use_once = in_entry[source].cmp.state == MESI_I
+        || (cat_inv_query && !arrive_owned && arrive_line == cat.query_line);
 
     // Shadow the queued lines of reads, because a completion the tracker has
     // handed over must keep its line busy for the snoop engine until it is in
-    // the table
+    // the table. An Inv for the line marks a shared grant use-once instead.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         line_valid_q <= '0;
+        use_once_q   <= '0;
         write_slot_q <= '0;
         read_slot_q  <= '0;
       end else begin
+        for (int slot = 0; slot < SLA_CMP_IN_DEPTH; slot++) begin
+          if (cat_inv_query && line_valid_q[slot] && !owned_q[slot]
+              && line_q[slot] == cat.query_line) begin
+            use_once_q[slot] <= 1'b1;
+          end
+        end
         if (pop) begin
           line_valid_q[read_slot_q] <= 1'b0;
           read_slot_q <= read_slot_q + 1'b1;
         end
         if (push) begin
           line_valid_q[write_slot_q] <= arrive_acked;
+          use_once_q[write_slot_q] <= arrive_use_once;
           write_slot_q <= write_slot_q + 1'b1;
         end
       end
@@ -331,17 +363,24 @@ module bnc_sla
 
     always_ff @(posedge clk) begin
       if (push) begin
-        line_q[write_slot_q] <= arrive_line;
+        line_q[write_slot_q]  <= arrive_line;
+        owned_q[write_slot_q] <= arrive_owned;
       end
     end
+
+    assign in_head_use_once[source] = line_valid_q[read_slot_q] && use_once_q[read_slot_q];
 
     // Report the queued lines and the one arriving
     for (genvar slot = 0; slot < SLA_CMP_IN_DEPTH; slot++) begin : g_slot
       assign cat_wait_valid[source*(SLA_CMP_IN_DEPTH+1)+slot] = line_valid_q[slot];
-      assign cat_wait_line[source*(SLA_CMP_IN_DEPTH+1)+slot]  = line_q[slot];
+      assign cat_wait_line[source*(SLA_CMP_IN_DEPTH+1)+slot] = line_q[slot];
+      assign cat_wait_owned[source*(SLA_CMP_IN_DEPTH+1)+slot] = owned_q[slot];
+      assign cat_wait_use_once[source*(SLA_CMP_IN_DEPTH+1)+slot] = use_once_q[slot];
     end
     assign cat_wait_valid[source*(SLA_CMP_IN_DEPTH+1)+SLA_CMP_IN_DEPTH] = push && arrive_acked;
-    assign cat_wait_line[source*(SLA_CMP_IN_DEPTH+1)+SLA_CMP_IN_DEPTH]  = arrive_line;
+    assign cat_wait_line[source*(SLA_CMP_IN_DEPTH+1)+SLA_CMP_IN_DEPTH] = arrive_line;
+    assign cat_wait_owned[source*(SLA_CMP_IN_DEPTH+1)+SLA_CMP_IN_DEPTH] = arrive_owned;
+    assign cat_wait_use_once[source*(SLA_CMP_IN_DEPTH+1)+SLA_CMP_IN_DEPTH] = arrive_use_once;
   end
 
   // Home tracker requests and snoop answers
@@ -372,63 +411,73 @@ module bnc_sla
       };
 
   bnc_sla_tx u_tx (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .credit_in       (credit_in),
-      .credit_return   (credit_return),
-      .owe_valid       (owe_valid),
-      .owe_tag         (owe_tag),
-      .first_valid     (first_valid),
-      .first_data      (first_data),
-      .first_pop       (first_pop),
-      .rrt_cmp_held    (rrt_cmp_held),
-      .ucm_cmp_held    (ucm_cmp_held),
-      .werr_valid      (werr_valid),
-      .werr_data       (werr_data),
-      .werr_addr       (werr_addr),
-      .werr_ready      (werr_ready),
-      .rrt_valid       (in_head_valid[InRrt]),
-      .rrt_ready       (in_head_ready[InRrt]),
-      .rrt_data        (in_head[InRrt].cmp),
-      .rrt_addr        (in_head[InRrt].addr),
-      .rrt_sent        (rrt_cmp.sent),
-      .rrt_sent_tag    (rrt_cmp.sent_tag),
-      .ucm_valid       (in_head_valid[InUcm]),
-      .ucm_ready       (in_head_ready[InUcm]),
-      .ucm_data        (in_head[InUcm].cmp),
-      .ucm_addr        (in_head[InUcm].addr),
-      .ucm_sent        (ucm_cmp.sent),
-      .ucm_sent_tag    (ucm_cmp.sent_tag),
-      .cat_insert_valid(cat_insert_valid),
-      .cat_insert_tag  (cat_insert_tag),
-      .cat_insert_line (cat_insert_line),
-      .cat_full        (cat_full),
-      .cat_mark_valid  (cat_mark_valid),
-      .cat_mark_tag    (cat_mark_tag),
-      .cat_probe_tag   (cat_probe_tag),
-      .cat_probe_hit   (cat_probe_hit),
-      .ht_req_valid    (ht_sock.req_valid),
-      .ht_req_ready    (ht_sock.req_ready),
-      .ht_req          (ht_req),
-      .ht_answer_valid (sock_snp.rsp_valid),
-      .ht_answer_ready (sock_snp.rsp_ready),
-      .ht_answer       (ht_answer),
-      .ise_req_valid   (ise_sock.req_valid),
-      .ise_req_ready   (ise_sock.req_ready),
-      .ise_req         (ise_req),
-      .rd_req_valid    (lb_rd.req_valid),
-      .rd_req_ready    (lb_rd.req_ready),
-      .rd_req_id       (lb_rd.req_id),
-      .rd_req_beat     (lb_rd.req_beat),
-      .rd_rsp_valid    (lb_rd.rsp_valid),
-      .rd_rsp_ready    (lb_rd.rsp_ready),
-      .rd_rsp_data     (lb_rd.rsp_data),
-      .rd_rsp_poison   (lb_rd.rsp_poison),
-      .free_valid      (lb.free_valid),
-      .free_class      (lb.free_class),
-      .free_id         (lb.free_id),
-      .sl_tx_valid     (sl_tx_valid),
-      .sl_tx_flit      (sl_tx_flit)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .credit_in          (credit_in),
+      .credit_return      (credit_return),
+      .owe_valid          (owe_valid),
+      .owe_tag            (owe_tag),
+      .first_valid        (first_valid),
+      .first_data         (first_data),
+      .first_pop          (first_pop),
+      .rrt_cmp_held       (rrt_cmp_held),
+      .ucm_cmp_held       (ucm_cmp_held),
+      .werr_valid         (werr_valid),
+      .werr_data          (werr_data),
+      .werr_addr          (werr_addr),
+      .werr_ready         (werr_ready),
+      .rrt_valid          (in_head_valid[InRrt]),
+      .rrt_ready          (in_head_ready[InRrt]),
+      .rrt_data           (in_head[InRrt].cmp),
+      .rrt_addr           (in_head[InRrt].addr),
+      .rrt_use_once       (in_head_use_once[InRrt]),
+      .rrt_sent           (rrt_cmp.sent),
+      .rrt_sent_tag       (rrt_cmp.sent_tag),
+      .ucm_valid          (in_head_valid[InUcm]),
+      .ucm_ready          (in_head_ready[InUcm]),
+      .ucm_data           (in_head[InUcm].cmp),
+      .ucm_addr           (in_head[InUcm].addr),
+      .ucm_use_once       (in_head_use_once[InUcm]),
+      .ucm_sent           (ucm_cmp.sent),
+      .ucm_sent_tag       (ucm_cmp.sent_tag),
+      .cat_insert_valid   (cat_insert_valid),
+      .cat_insert_tag     (cat_insert_tag),
+      .cat_insert_line    (cat_insert_line),
+      .cat_insert_owned   (cat_insert_owned),
+      .cat_insert_use_once(cat_insert_use_once),
+      .cat_full           (cat_full),
+      .cat_start_valid    (cat_start_valid),
+      .cat_start_tag      (cat_start_tag),
+      .cat_send_tag       (cat_send_tag),
+      .cat_send_use_once  (cat_send_use_once),
+      .cat_snoop_line     (cat_snoop_line),
+      .cat_snoop_held     (cat_snoop_held),
+      .cat_mark_valid     (cat_mark_valid),
+      .cat_mark_tag       (cat_mark_tag),
+      .cat_probe_tag      (cat_probe_tag),
+      .cat_probe_hit      (cat_probe_hit),
+      .ht_req_valid       (ht_sock.req_valid),
+      .ht_req_ready       (ht_sock.req_ready),
+      .ht_req             (ht_req),
+      .ht_answer_valid    (sock_snp.rsp_valid),
+      .ht_answer_ready    (sock_snp.rsp_ready),
+      .ht_answer          (ht_answer),
+      .ise_req_valid      (ise_sock.req_valid),
+      .ise_req_ready      (ise_sock.req_ready),
+      .ise_req            (ise_req),
+      .rd_req_valid       (lb_rd.req_valid),
+      .rd_req_ready       (lb_rd.req_ready),
+      .rd_req_id          (lb_rd.req_id),
+      .rd_req_beat        (lb_rd.req_beat),
+      .rd_rsp_valid       (lb_rd.rsp_valid),
+      .rd_rsp_ready       (lb_rd.rsp_ready),
+      .rd_rsp_data        (lb_rd.rsp_data),
+      .rd_rsp_poison      (lb_rd.rsp_poison),
+      .free_valid         (lb.free_valid),
+      .free_class         (lb.free_class),
+      .free_id            (lb.free_id),
+      .sl_tx_valid        (sl_tx_valid),
+      .sl_tx_flit         (sl_tx_flit)
   );
 
   // Reservations are never returned unused
@@ -440,22 +489,31 @@ module bnc_sla
       .PROBES (SLA_CAT_PROBES),
       .WAITS  (SLA_CAT_WAITS)
   ) u_cat (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .wait_valid  (cat_wait_valid),
-      .wait_line   (cat_wait_line),
-      .insert_valid(cat_insert_valid),
-      .insert_tag  (cat_insert_tag),
-      .insert_line (cat_insert_line),
-      .full        (cat_full),
-      .mark_valid  (cat_mark_valid),
-      .mark_tag    (cat_mark_tag),
-      .probe_tag   (cat_probe_tag),
-      .probe_hit   (cat_probe_hit),
-      .ack_valid   (ack_valid),
-      .ack_tag     (ack_tag),
-      .ack_hit     (ack_hit),
-      .cat         (cat)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .wait_valid     (cat_wait_valid),
+      .wait_line      (cat_wait_line),
+      .wait_owned     (cat_wait_owned),
+      .insert_valid   (cat_insert_valid),
+      .insert_tag     (cat_insert_tag),
+      .insert_line    (cat_insert_line),
+      .insert_owned   (cat_insert_owned),
+      .insert_use_once(cat_insert_use_once),
+      .full           (cat_full),
+      .start_valid    (cat_start_valid),
+      .start_tag      (cat_start_tag),
+      .send_tag       (cat_send_tag),
+      .send_use_once  (cat_send_use_once),
+      .snoop_line     (cat_snoop_line),
+      .snoop_held     (cat_snoop_held),
+      .mark_valid     (cat_mark_valid),
+      .mark_tag       (cat_mark_tag),
+      .probe_tag      (cat_probe_tag),
+      .probe_hit      (cat_probe_hit),
+      .ack_valid      (ack_valid),
+      .ack_tag        (ack_tag),
+      .ack_hit        (ack_hit),
+      .cat            (cat)
   );
 
 endmodule

@@ -34,6 +34,7 @@ module bnc_sla_pack
     input logic beat_last,
     input sla_source_e beat_source,
     output logic data_send,
+    output logic data_pair,
 
     // Completions that have left
     output logic rrt_sent,
@@ -101,6 +102,7 @@ module bnc_sla_pack
   sl_dat_t data_slot;
 
   assign data_send = beat_valid && credit_dat_q != '0;
+  assign data_pair = credit_dat_q > SLA_CREDIT_W'(1);
   assign data_slot = data_send ? beat_slot : '0;
 
   // The sent pulse of one source carries one tag a cycle

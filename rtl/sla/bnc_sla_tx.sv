@@ -33,12 +33,14 @@ module bnc_sla_tx
     output logic rrt_ready,
     input sla_cmp_t rrt_data,
     input pa_t rrt_addr,
+    input logic rrt_use_once,
     output logic rrt_sent,
     output sl_tag_t rrt_sent_tag,
     input logic ucm_valid,
     output logic ucm_ready,
     input sla_cmp_t ucm_data,
     input pa_t ucm_addr,
+    input logic ucm_use_once,
     output logic ucm_sent,
     output sl_tag_t ucm_sent_tag,
 
@@ -46,7 +48,15 @@ module bnc_sla_tx
     output logic cat_insert_valid,
     output sl_tag_t cat_insert_tag,
     output line_addr_t cat_insert_line,
+    output logic cat_insert_owned,
+    output logic cat_insert_use_once,
     input logic cat_full,
+    output logic [1:0] cat_start_valid,
+    output sl_tag_t [1:0] cat_start_tag,
+    output sl_tag_t cat_send_tag,
+    input logic cat_send_use_once,
+    output line_addr_t cat_snoop_line,
+    input logic cat_snoop_held,
     output logic cat_mark_valid,
     output sl_tag_t cat_mark_tag,
     output sl_tag_t [SLA_CAT_PROBES-1:0] cat_probe_tag,
@@ -96,6 +106,7 @@ module bnc_sla_tx
 
   // Packer results used ahead of their definition
   logic data_send;
+  logic data_pair;
   logic queue_send;
   logic queue_last;
   sla_beat_t beat_head;
@@ -111,6 +122,7 @@ module bnc_sla_tx
 
   sla_cmp_t [Sources-1:0] offer;
   line_addr_t [Sources-1:0] offer_line;
+  logic [Sources-1:0] offer_use_once;
   logic [Sources-1:0] offer_valid;
   logic [Sources-1:0] offer_room;
   logic [Sources-1:0] request;
@@ -132,6 +144,9 @@ module bnc_sla_tx
     offer_line[SourceRrt] = line_of(rrt_addr);
     offer_line[SourceUcm] = line_of(ucm_addr);
     offer_line[SourceWrite] = line_of(werr_addr);
+    offer_use_once[SourceRrt] = rrt_use_once;
+    offer_use_once[SourceUcm] = ucm_use_once;
+    offer_use_once[SourceWrite] = 1'b0;
 
     // Deferred responses wait until their own Defer has left
     offer_valid[SourceRrt] = rrt_valid && !rrt_cmp_held;
@@ -171,6 +186,8 @@ module bnc_sla_tx
   assign cat_insert_valid = accept && chosen.ack;
   assign cat_insert_tag = chosen.tag;
   assign cat_insert_line = offer_line[grant_index];
+  assign cat_insert_owned = chosen.state == MESI_M;
+  assign cat_insert_use_once = offer_use_once[grant_index] || chosen.state == MESI_I;
 
   // Completions without data wait for a message slot
   logic cmp_valid;
@@ -515,11 +532,12 @@ module bnc_sla_tx
   assign first_line_want = first_valid && first_line
       && (first_beat_q != '0 || !(first_acked && cat_probe_hit[ProbeFirst]));
 
-  // Start a queued line only with both beats at hand, so that an open line
-  // never holds the data slot while it waits for the pool
+  // Start a queued line only with both beats at hand and credit for both, so
+  // that an open line never holds the data slot while it waits for the pool,
+  // and a completion that has started never waits for the socket
   assign queue_open = beat_valid && beat_head.hdr.beat != '0;
-  assign queue_ready = beat_valid
-      && (beat_head.hdr.beat != '0 || beat_head.hdr.job.word || beat_count > BeatCountW'(1));
+  assign queue_ready = beat_valid && (beat_head.hdr.beat != '0 || beat_head.hdr.job.word
+      || (beat_count > BeatCountW'(1) && data_pair));
   assign queue_last = beat_head.hdr.job.word
       || beat_head.hdr.beat == BEAT_IDX_W'(BEATS_PER_LINE - 1);
 
@@ -594,12 +612,27 @@ module bnc_sla_tx
           info: '0,
           error: cmp_head.error
       };
+  // Send a shared grant that an Inv has passed as a use-once grant
+  logic  queue_cmp;
+  mesi_e queue_state;
+
+  assign queue_cmp = beat_head.hdr.job.opcode == SL_DAT_CMP;
+  assign cat_send_tag = beat_head.hdr.job.tag;
+  assign queue_state = (queue_cmp && cat_send_use_once && beat_head.hdr.job.state == MESI_S) ? MESI_I
+      : beat_head.hdr.job.state;
+
+  // Report each completion whose first transfer leaves
+  assign cat_start_valid[0] = placed[SLA_CAND_CMP];
+  assign cat_start_tag[0] = cmp_head.tag;
+  assign cat_start_valid[1] = queue_send && queue_cmp && beat_head.hdr.beat == '0;
+  assign cat_start_tag[1] = beat_head.hdr.job.tag;
+
   assign queue_slot = '{
           valid: 1'b1,
           opcode: beat_head.hdr.job.opcode,
           tag: beat_head.hdr.job.tag,
           beat: beat_head.hdr.beat,
-          state: beat_head.hdr.job.state,
+          state: queue_state,
           poison: beat_head.poison,
           error: beat_head.hdr.job.error,
           data: beat_head.data
@@ -625,7 +658,7 @@ module bnc_sla_tx
       .owed         (owed),
       .ht_want      (ht_message),
       .ht_msg       (ht_msg),
-      .snoop_want   (snoop_valid),
+      .snoop_want   (snoop_valid && !cat_snoop_held),
       .snoop_msg    (snoop_msg),
       .first_want   (first_valid && !first_line),
       .first_msg    (first_msg),
@@ -638,6 +671,7 @@ module bnc_sla_tx
       .beat_last    (pick_first ? first_line_last : queue_last),
       .beat_source  (pick_first ? SLA_SRC_NONE : beat_head.hdr.job.source),
       .data_send    (data_send),
+      .data_pair    (data_pair),
       .rrt_sent     (rrt_sent),
       .rrt_sent_tag (rrt_sent_tag),
       .ucm_sent     (ucm_sent),
@@ -647,6 +681,7 @@ module bnc_sla_tx
   );
 
   assign snoop_pop = placed[SLA_CAND_SNOOP];
+  assign cat_snoop_line = line_of(snoop_head.addr);
   assign first_pop = placed[SLA_CAND_FIRST] || (first_send && first_line_last);
   assign cmp_pop = placed[SLA_CAND_CMP];
 

@@ -82,6 +82,8 @@ module tb_sla #(
   int     credit_hold = 0;  // cycles the socket keeps each receive buffer
   int     grant_percent = 100;  // pool reservation grants
   bit     hold_rsp_credit = 0;  // socket withholds RSP credit
+  bit     hold_dat_credit = 0;  // socket withholds DAT credit
+  int     rrt_ready_percent = 100;  // readiness of the remote tracker for requests
   bit     hold_all_credit = 0;  // socket withholds every credit
   bit     refuse_rrt_class = 0;  // pool grants no RRT reservation
   int     read_delay = 0;  // extra pool read latency
@@ -99,6 +101,9 @@ module tb_sla #(
 
   // Socket reads that the remote request tracker completes with an error, by tag
   bit     rrt_fail                                                           [int];
+
+  // Reads whose deferred response must be a use-once grant, by tag
+  bit     use_once                                                           [int];
 
   // Error reports as seen at the port
   typedef struct {
@@ -250,6 +255,7 @@ module tb_sla #(
   int dut_offered[4];
   bit hold_req_credit = 0;
   bit cat_query = 0;
+  bit cat_query_inv = 0;
   line_addr_t cat_query_line;
   int err_logged = 0;
 
@@ -323,6 +329,7 @@ module tb_sla #(
 
     // Only the completion of a read is acknowledged
     if (sock_req[tag].opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE}) begin
+      compack_queued(tag);
       out_rsp.push_back('{valid: 1'b1, opcode: SL_COMP_ACK, tag: sl_tag_t'(tag), addr: '0,
                         state: MESI_I, info: '0, error: 1'b0});
       out_rsp_time.push_back(cycle + longint'($urandom_range(6)) + longint'(compack_delay));
@@ -391,6 +398,8 @@ module tb_sla #(
         SL_SNP_INV, SL_SNP_DATA: begin
           int kind;
           ise_seen.push_back(tag);
+          if (compack_unsent.exists(line_of(message.addr)))
+            fail($sformatf("snoop of line %h before the socket sent its CompAck", message.addr));
           kind = (sock_answer_kind < 0) ? $urandom_range(2) : sock_answer_kind;
           if (kind == 2) begin
             for (int beat = 0; beat < 2; beat++) begin
@@ -465,6 +474,8 @@ module tb_sla #(
           if (tag >= int'(SocketTags) || !sock_req[tag].active)
             fail($sformatf("data for idle tag %0d", tag));
           if (int'(dat.beat) != sock_req[tag].beats) fail($sformatf("beat order, tag %0d", tag));
+          if (dat.beat == 1'b0 && sock_req[tag].data_beats == 2 && !dat.error && dut_credit[3] < 1)
+            fail($sformatf("deferred data of tag %0d started without credit for both beats", tag));
           if (sock_req[tag].outcome_kind == EXPECT_DEFER_DATA) begin
             if (!sock_req[tag].got_defer)
               fail($sformatf("deferred data before Defer, tag %0d", tag));
@@ -474,6 +485,9 @@ module tb_sla #(
             end else if (dat.data != pattern("R", tag, sock_req[tag].addr, int'(dat.beat))
                 || dat.poison) begin
               fail($sformatf("wrong deferred data for tag %0d", tag));
+            end else if (dat.state != granted_state(tag)) begin
+              fail($sformatf("deferred data for tag %0d grants state %0d, %0d expected", tag,
+                             dat.state, granted_state(tag)));
             end
           end else if (sock_req[tag].outcome_kind == EXPECT_DEFER_CMP && rrt_fail.exists(tag)) begin
             if (!sock_req[tag].got_defer)
@@ -518,6 +532,36 @@ module tb_sla #(
         end
       endcase
     end
+  endtask
+
+  // State a deferred response grants: M for ownership, S for a shared read
+  // unless an Inv turned it into a use-once grant, I for uncached data
+  function automatic mesi_e granted_state(input int tag);
+    case (sock_req[tag].opcode)
+      SL_RD_OWN, SL_UPGRADE: return MESI_M;
+      SL_RD_SHARED: return use_once.exists(tag) ? MESI_I : MESI_S;
+      default: return MESI_I;
+    endcase
+  endfunction
+
+  // Lines whose CompAck the socket has not yet sent, counted per line
+  int compack_unsent[line_addr_t];
+  line_addr_t compack_line[int];
+
+  task automatic compack_queued(input int tag);
+    line_addr_t line;
+    line = line_of(sock_req[tag].addr);
+    compack_line[tag] = line;
+    if (compack_unsent.exists(line)) compack_unsent[line]++;
+    else compack_unsent[line] = 1;
+  endtask
+
+  task automatic compack_sent(input int tag);
+    line_addr_t line;
+    line = compack_line[tag];
+    compack_line.delete(tag);
+    compack_unsent[line]--;
+    if (compack_unsent[line] == 0) compack_unsent.delete(line);
   endtask
 
   // End the wait of a tracker completion at the socket
@@ -571,6 +615,7 @@ module tb_sla #(
       if (out_rsp[index].opcode == SL_CMP
           && ht_seen_op[out_rsp[index].tag] inside {SL_RD_SHARED, SL_RD_OWN})
         ht_wait_ack[out_rsp[index].tag] = 1'b1;
+      if (out_rsp[index].opcode == SL_COMP_ACK) compack_sent(int'(out_rsp[index].tag));
       next_flit.msg[used++] = out_rsp[index];
       credit_to_dut[2]--;
       out_rsp.delete(index);
@@ -624,7 +669,7 @@ module tb_sla #(
       next_flit.credit.req = 3'(sock_offer_left[0] > 7 ? 7 : sock_offer_left[0]);
       next_flit.credit.snp = 3'(sock_offer_left[1] > 7 ? 7 : sock_offer_left[1]);
       next_flit.credit.rsp = hold_rsp_credit ? 3'd0 : 3'(sock_offer_left[2] > 7 ? 7 : sock_offer_left[2]);
-      next_flit.credit.dat = 2'(sock_offer_left[3] > 3 ? 3 : sock_offer_left[3]);
+      next_flit.credit.dat = hold_dat_credit ? 2'd0 : 2'(sock_offer_left[3] > 3 ? 3 : sock_offer_left[3]);
       sock_offer_left[0] -= int'(next_flit.credit.req);
       sock_offer_left[1] -= int'(next_flit.credit.snp);
       sock_offer_left[2] -= int'(next_flit.credit.rsp);
@@ -833,7 +878,7 @@ module tb_sla #(
     end
 
     // Trackers take requests
-    rrt_req.ready <= chance(ready_percent);
+    rrt_req.ready <= chance(ready_percent) && chance(rrt_ready_percent);
     ucm_req.ready <= chance(ready_percent);
 
     // Tracker completions
@@ -899,6 +944,7 @@ module tb_sla #(
     ise_sock.req_buffer <= lb_id_t'(ise_current.buffer);
     ise_sock.rsp_ready <= chance(ready_percent);
     cat.query_valid <= cat_query;
+    cat.query_inv <= cat_query_inv;
     cat.query_line <= cat_query_line;
   end
 
@@ -961,7 +1007,7 @@ module tb_sla #(
       for (int tag = 0; tag < int'(SocketTags); tag++) begin
         // The link agent owns the bound for Defer and for its own error completions only
         if (sock_req[tag].active && sock_req[tag].sent_out && !sock_req[tag].got_first
-            && sock_req[tag].outcome_kind != EXPECT_CMP && credit_to_dut_rsp_ok())
+            && sock_req[tag].outcome_kind != EXPECT_CMP && first_credit_ok(sock_req[tag].outcome_kind))
           sock_req[tag].wait_cycles++;
       end
 
@@ -1054,8 +1100,10 @@ module tb_sla #(
     end
   end
 
-  function automatic bit credit_to_dut_rsp_ok();
-    return dut_credit[2] > 0 && dut_credit[3] > 0;
+  // Count an edge only while the controller holds credit on the channel of
+  // the first response it owes: DAT for an error line, RSP otherwise
+  function automatic bit first_credit_ok(input expect_e outcome);
+    return (outcome == EXPECT_ERR_DATA) ? dut_credit[3] > 0 : dut_credit[2] > 0;
   endfunction
 
 

@@ -51,6 +51,9 @@ task automatic model_reset();
   poison_snp.delete();
   poisoned_writes.delete();
   rrt_fail.delete();
+  use_once.delete();
+  compack_unsent.delete();
+  compack_line.delete();
   err_seen.delete();
   for (int tag = 0; tag < int'(SocketTags); tag++) cmp_waiting[tag] = 1'b0;
 endtask
@@ -209,6 +212,7 @@ initial begin
   sl_rx_valid = 1'b0;
   sl_rx_flit = '0;
   cat.query_valid = 1'b0;
+  cat.query_inv = 1'b0;
   cat.query_line = '0;
   if (!$value$plusargs("test=%s", test_name)) test_name = "sla_random_1";
   $display("test %s", test_name);
@@ -240,6 +244,7 @@ string directed_cases[] = '{
     "sla_defer_order",
     "sla_compack",
     "sla_compack_queued",
+    "sla_inv_queued",
     "sla_ht_writeback",
     "sla_snoop",
     "sla_socket_snoop",
@@ -278,6 +283,32 @@ task automatic cat_busy(input line_addr_t line, output bit busy);
   busy = cat.result_busy;
 endtask
 
+// Ask the table on behalf of an Inv for the line
+task automatic cat_busy_inv(input line_addr_t line, output bit busy);
+  @(negedge clk);
+  cat_query = 1;
+  cat_query_inv = 1;
+  cat_query_line = line;
+  @(negedge clk);
+  cat_query = 0;
+  cat_query_inv = 0;
+  @(posedge clk);
+  if (!cat.result_valid) fail("CompAck table gave no answer");
+  busy = cat.result_busy;
+endtask
+
+// Wait until the tracker has handed over the completion of a tag
+task automatic wait_handed_over(input int tag);
+  bit found;
+  last_progress = cycle;
+  do begin
+    @(posedge clk);
+    found = 0;
+    foreach (rrt_sent_wait[index]) if (int'(rrt_sent_wait[index].tag) == tag) found = 1;
+    if (cycle - last_progress > 300) fail($sformatf("completion of tag %0d never accepted", tag));
+  end while (!found);
+endtask
+
 task automatic run_case(input string name);
   int tag;
   int index;
@@ -301,6 +332,8 @@ task automatic run_case(input string name);
   read_delay = 0;
   compack_delay = 0;
   write_poison_percent = 0;
+  hold_dat_credit = 0;
+  rrt_ready_percent = 100;
   case (name)
     "sla_credit": begin
       cfg.running <= 1'b0;
@@ -511,6 +544,86 @@ task automatic run_case(input string name);
       cat_busy(line_of(addr), busy);
       if (busy) fail("line still busy after its CompAck");
       $display("  line free after CompAck");
+    end
+
+    "sla_inv_queued": begin
+      pa_t addr_a;
+      pa_t addr_b;
+      pa_t addr_c;
+      int  tag_a;
+      int  tag_b;
+      bit  busy;
+
+      // The socket gives no RSP or DAT credit, so Defers and data wait
+      hold_rsp_credit = 1;
+      hold_dat_credit = 1;
+      start(47);
+
+      // A read completion waits in the input queue behind its Defer. An Inv
+      // finds the line free and turns the completion into a use-once grant.
+      addr_a = region_addr(RegionRemote, 1600);
+      sock_send_request(SL_RD_SHARED, addr_a, tag_a);
+      wait_handed_over(tag_a);
+      wait_cycles(5);
+      cat_busy(line_of(addr_a), busy);
+      if (!busy) fail("line free for a forward while its completion waits");
+      cat_busy_inv(line_of(addr_a), busy);
+      if (busy) fail("Inv waits for a completion that has not left");
+      use_once[tag_a] = 1;
+      $display("  completion behind its Defer passed by an Inv");
+
+      // With RSP credit the completions move on and wait for data credit
+      hold_rsp_credit = 0;
+      addr_b = region_addr(RegionRemote, 1601);
+      sock_send_request(SL_RD_SHARED, addr_b, tag_b);
+      wait_handed_over(tag_b);
+      wait_cycles(20);
+      if (!sock_req[tag_b].got_defer) fail("Defer not sent with RSP credit");
+      if (u_dut.u_cat.valid_q == '0) fail("completions not in the CompAck table");
+      cat_busy_inv(line_of(addr_b), busy);
+      if (busy) fail("Inv waits for a completion held for data credit");
+      cat_busy(line_of(addr_b), busy);
+      if (!busy) fail("line free for a forward while its completion waits for data credit");
+      use_once[tag_b] = 1;
+      cat_busy_inv(line_of(addr_a), busy);
+      if (busy) fail("Inv waits for a use-once grant held for data credit");
+      $display("  completion held for data credit passed by an Inv");
+
+      // A grant of ownership is never downgraded, so its line stays busy
+      addr_c = region_addr(RegionRemote, 1602);
+      sock_send_request(SL_RD_OWN, addr_c, tag);
+      wait_handed_over(tag);
+      wait_cycles(10);
+      cat_busy_inv(line_of(addr_c), busy);
+      if (!busy) fail("Inv passes a queued grant of ownership");
+      hold_dat_credit = 0;
+      drain("completions held for data credit");
+      $display("  use-once grants and the ownership grant delivered");
+
+      // A completion that has left keeps the line busy for an Inv until its CompAck
+      compack_delay = 100;
+      addr_a = region_addr(RegionRemote, 1603);
+      sock_send_request(SL_RD_SHARED, addr_a, tag);
+      while (sock_req[tag].active) @(posedge clk);
+      cat_busy_inv(line_of(addr_a), busy);
+      if (!busy) fail("Inv passes a completion that has left and is not acknowledged");
+      compack_delay = 0;
+      drain("sent completion");
+      wait_cycles(120);
+      cat_busy_inv(line_of(addr_a), busy);
+      if (busy) fail("line busy for an Inv after its CompAck");
+      $display("  sent completion keeps the line busy for an Inv until its CompAck");
+
+      // A snoop waits in the link agent behind a sent completion of its line
+      compack_delay = 60;
+      addr_a = region_addr(RegionRemote, 1604);
+      sock_send_request(SL_RD_SHARED, addr_a, tag);
+      while (sock_req[tag].active) @(posedge clk);
+      ise_request(SL_SNP_INV, addr_a);
+      compack_delay = 0;
+      drain("snoop behind a sent completion");
+      $display("  snoop left only after the CompAck of its line");
+      check_pool();
     end
 
     "sla_ht_writeback": begin
