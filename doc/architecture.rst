@@ -311,56 +311,62 @@ Socket link agent
 
 The link agent answers a socket request by itself in two cases. It sends a
 Defer for every read that a tracker will complete, and an error completion
-for every refused request without write data. Both come from the first-response queue, which is
-filled in request order at ``RES`` and is never merged into the trackers'
-completion queues. A Defer or an error Cmp takes a message slot, ranked after
-the home tracker's request and the snoop, so it is placed in every flit for
-which the controller holds RSP credit. An error line (two poisoned beats, or
-one beat for UcRd) takes the data slot ahead of the queued data lines and
-waits only for the last beat of a queued line that is already on the link. A
-queued line is started only when both of its beats are in the beat queue, so
-its second beat never waits for the pool.
+for every refused request without write data. Both are queued in request
+order at ``RES`` and never merged into the trackers' completion queues. Defers
+and error Cmps go to the first-response queue, and error lines to an
+error-line queue of their own. A Defer or an error Cmp takes a message slot,
+ranked after the home tracker's request and the snoop, so it is placed in
+every flit for which the controller holds RSP credit, whatever waits for DAT
+credit. An error line (two poisoned beats, or one beat for UcRd) takes the
+data slot ahead of the queued data lines and waits only for the last beat of
+a queued line that is already on the link. A queued line is started only when
+both of its beats are in the beat queue and the controller holds DAT credit
+for both, so its second beat never waits for the pool or for the socket.
 
 .. list-table:: Cost of one first response ahead of a request
    :header-rows: 1
    :widths: 60 40
 
-   * - First response ahead
+   * - First response ahead, in the same queue
      - Edges
-   * - Defer, error Cmp, UcRd error beat
+   * - Defer or error Cmp, ahead of a Defer or error Cmp
      - 1
-   * - Error line of RdShared, RdOwn or Upgrade
+   * - UcRd error beat, ahead of an error line
+     - 1
+   * - Error line of RdShared, RdOwn or Upgrade, ahead of an error line
      - 2
 
 An idle link agent answers at the sixth edge after the one that sampled the
 request: the request queue at the first, the map result at the third, the
 first-response queue at the fourth, the output flop at the fifth and the
-socket's input at the sixth. Each first response ahead adds at most its cost
-from the table, and an open queued line adds one beat. At most 7 requests can
-be ahead in the request queue, because the socket holds at most 8 REQ
-credits, and at most 8 in the map stages and the first-response queue,
-because the map takes a request only while those hold fewer than 8. The
-worst case is therefore 6 + 1 + 15 × 2 = 37 edges against
-``SL_FIRST_RSP_BOUND`` (64), counted in edges at which the controller holds
-both RSP and DAT credit. ``make test-sla_no_ucm_random`` reports the longest
-first response it saw.
+socket's input at the sixth. Each first response ahead in the same queue adds
+at most its cost from the table, and an error line also waits for at most one
+beat of an open queued line. At most 7 requests can be ahead in the request
+queue, because the socket holds at most 8 REQ credits, and at most 8 in the
+map stages and either queue, because the map takes a request only while each
+queue and the map stages together hold fewer than 8. The worst case for a
+Defer or an error Cmp is therefore 6 + 15 = 21 edges at which the controller
+holds RSP credit, and for an error line 6 + 1 + 15 × 2 = 37 edges at which it
+holds DAT credit, against ``SL_FIRST_RSP_BOUND`` (64). ``make
+test-sla_no_ucm_random`` reports the longest first response it saw, counting
+only edges with credit on the response's own channel.
 
-A Defer behind an error line waits for that line's DAT credit. The count in
-"Interface" leaves out only edges without credit on the response's own
-channel, so the bound for a Defer relies on the socket returning DAT credit
-without waiting, as the interface requires. Error lines also go ahead of
-deferred data, so a socket that sends a stream of refused reads delays its own
-deferred responses.
+Error lines go ahead of deferred data, so a socket that sends a stream of
+refused reads delays its own deferred responses.
 
 An error line of a read is acknowledged, so its tag is marked in the CompAck
 table and the line waits while an earlier completion of that tag still waits
 for its CompAck. A socket that follows the tag rules has sent that CompAck in
 the flit of the new request or an earlier one, and the table clears it at
-the first edge, four edges before the error line can leave. Refused writes are outside this
-argument. A refused write is completed from dispatch once its data has
-arrived, through the Cmp queue that it shares with the trackers' Cmps, so its
-first response also waits for its own data and for the requests ahead of it
-in dispatch.
+the first edge, four edges before the error line can leave.
+
+A refused write is completed as soon as its data has arrived, whatever waits
+ahead of it in dispatch. The link agent numbers the writes in request order at
+``RES`` and counts the lines of write data as they arrive, which follow the
+same order, so a refused write's number tells when its data is in. Its Cmp
+then goes through the Cmp queue that it shares with the trackers' Cmps, and
+its buffer is freed later, when the write reaches the head of dispatch. Its
+first response therefore waits only for its own data and for RSP credit.
 
 Coherence protocol
 ------------------
@@ -711,7 +717,8 @@ Buffers and credits
      - Request queue, REQ credit returned when a request leaves dispatch
      - 8
    * - ``bnc_sla``
-     - First-response queue (Defer and error completions), dispatch queue
+     - First-response queue (Defer, error Cmp), error-line queue,
+       refused-write queue, dispatch queue
      - 8 each
    * - ``bnc_sla``
      - Completion input queue per tracker (RRT, UCM), whose lines count as

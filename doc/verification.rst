@@ -241,7 +241,13 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        for a writeback, HT requests with writeback data, snoop round trip,
        socket snoop answers, a writeback crossing a snoop, poisoned lines
        logged with the line of their request or snoop, and reads that the
-       RRT fails completed with poisoned beats.
+       RRT fails completed with poisoned beats. An Inv query finds a line
+       free while its shared grant waits behind its Defer or for DAT credit,
+       and that grant then arrives with state I, while a queued grant of M
+       and a sent, unacknowledged completion keep the line busy, and a snoop
+       waits behind the CompAck of a sent completion. A Defer and an error
+       Cmp pass an error line held for DAT credit, and refused writes
+       complete while the RRT takes no request.
      - written
    * - ``sla_backpressure``
      - Random traffic with a slow socket and slow units, then with all
@@ -255,15 +261,19 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
      - Random traffic in both directions on two seeds. The testbench
        checks credits, tags, Defer before the deferred response, data
        values and beat order, CompAck matching, tag reuse only after the
-       CompAck, and the first-response bound for Defers and error
-       completions. One write in ten carries poisoned beats, and the poison
+       CompAck, the granted state of every deferred response, no snoop of a
+       line before the socket has sent that line's CompAck, and the
+       first-response bound for Defers and error completions, counting only
+       edges with credit on the response's own channel. One write in ten
+       carries poisoned beats, and the poison
        reports must match them in number, each naming one of their
        addresses.
      - written
    * - ``sla_no_ucm``, ``sla_no_ucm_random``
      - The build without the uncached unit. Uncached requests and messages
        complete as decode errors, and random traffic keeps flowing behind
-       them.
+       them, then with the socket's DAT credit held and with the RRT taking
+       no request, under the first-response bound.
      - written
 
 Top-level directed tests
@@ -817,7 +827,9 @@ Checker modules
    * - ``bnc_sla_chk``
      - Credits never exceed the initial offer, no credit offered in reset or
        before enable, no message sent without a credit, first response within
-       its bound, no snoop to a line in the CompAck table.
+       its bound, no snoop placed behind a sent completion of its line that
+       waits for its CompAck, and no snoop taken while a queued completion of
+       its line still grants a copy.
    * - ``bnc_amap_chk``
      - At most one range hits, the result is stable for two stages.
    * - ``bnc_rrt_chk``

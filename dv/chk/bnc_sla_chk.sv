@@ -94,6 +94,10 @@ module bnc_sla_chk
     input logic wbuf_in_ready,
     input logic first_push,
     input logic first_in_ready,
+    input logic line_push,
+    input logic line_in_ready,
+    input logic werr_push,
+    input logic werr_in_ready,
     input logic disp_push,
     input logic disp_in_ready,
     input logic beat_push,
@@ -335,6 +339,10 @@ module bnc_sla_chk
   assert property (@(posedge clk) disable iff (!rst_n) wbuf_push |-> wbuf_in_ready);
   first_queue_a :
   assert property (@(posedge clk) disable iff (!rst_n) first_push |-> first_in_ready);
+  line_queue_a :
+  assert property (@(posedge clk) disable iff (!rst_n) line_push |-> line_in_ready);
+  werr_queue_a :
+  assert property (@(posedge clk) disable iff (!rst_n) werr_push |-> werr_in_ready);
   disp_queue_a :
   assert property (@(posedge clk) disable iff (!rst_n) disp_push |-> disp_in_ready);
   beat_queue_a :
@@ -589,6 +597,10 @@ bind bnc_sla bnc_sla_chk u_bnc_sla_chk (
     .wbuf_in_ready    (u_rx.u_data.wbuf_in_ready),
     .first_push       (u_req.first_push),
     .first_in_ready   (u_req.first_in_ready),
+    .line_push        (u_req.line_push),
+    .line_in_ready    (u_req.line_in_ready),
+    .werr_push        (u_req.werr_push),
+    .werr_in_ready    (u_req.werr_in_ready),
     .disp_push        (u_req.s2_valid_q && !(u_req.bypass && u_req.take)),
     .disp_in_ready    (u_req.disp_in_ready),
     .beat_push        (u_tx.beat_push),

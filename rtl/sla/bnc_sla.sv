@@ -63,12 +63,20 @@ module bnc_sla
   logic first_valid;
   sla_first_t first_data;
   logic first_pop;
+  logic line_valid;
+  sla_first_t line_data;
+  logic line_pop;
   logic rrt_cmp_held;
   logic ucm_cmp_held;
   logic werr_valid;
   sla_cmp_t werr_data;
   pa_t werr_addr;
   logic werr_ready;
+  logic wdrop_valid;
+  lb_id_t wdrop_id;
+  lb_class_e wdrop_class;
+  logic wdrop_ready;
+  logic wbuf_filled;
 
   // CompAck table inserts
   logic cat_insert_valid;
@@ -136,6 +144,7 @@ module bnc_sla
       .wbuf_valid      (wbuf_valid),
       .wbuf_data       (wbuf_data),
       .wbuf_pop        (wbuf_pop),
+      .wbuf_filled     (wbuf_filled),
       .data_poison     (data_poison),
       .data_poison_addr(data_poison_addr),
       .credit_in       (credit_in),
@@ -213,11 +222,15 @@ module bnc_sla
       .wbuf_valid      (wbuf_valid),
       .wbuf_data       (wbuf_data),
       .wbuf_pop        (wbuf_pop),
+      .wbuf_filled     (wbuf_filled),
       .data_poison     (data_poison),
       .data_poison_addr(data_poison_addr),
       .first_valid     (first_valid),
       .first_data      (first_data),
       .first_pop       (first_pop),
+      .line_valid      (line_valid),
+      .line_data       (line_data),
+      .line_pop        (line_pop),
       .rrt_cmp_tag     (in_head[InRrt].cmp.tag),
       .ucm_cmp_tag     (in_head[InUcm].cmp.tag),
       .rrt_cmp_held    (rrt_cmp_held),
@@ -226,6 +239,10 @@ module bnc_sla
       .werr_data       (werr_data),
       .werr_addr       (werr_addr),
       .werr_ready      (werr_ready),
+      .wdrop_valid     (wdrop_valid),
+      .wdrop_id        (wdrop_id),
+      .wdrop_class     (wdrop_class),
+      .wdrop_ready     (wdrop_ready),
       .amap            (amap),
       .rrt_req         (rrt_req),
       .rrt_look        (rrt_look),
@@ -420,12 +437,19 @@ module bnc_sla
       .first_valid        (first_valid),
       .first_data         (first_data),
       .first_pop          (first_pop),
+      .line_valid         (line_valid),
+      .line_data          (line_data),
+      .line_pop           (line_pop),
       .rrt_cmp_held       (rrt_cmp_held),
       .ucm_cmp_held       (ucm_cmp_held),
       .werr_valid         (werr_valid),
       .werr_data          (werr_data),
       .werr_addr          (werr_addr),
       .werr_ready         (werr_ready),
+      .wdrop_valid        (wdrop_valid),
+      .wdrop_id           (wdrop_id),
+      .wdrop_class        (wdrop_class),
+      .wdrop_ready        (wdrop_ready),
       .rrt_valid          (in_head_valid[InRrt]),
       .rrt_ready          (in_head_ready[InRrt]),
       .rrt_data           (in_head[InRrt].cmp),

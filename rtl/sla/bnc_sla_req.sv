@@ -16,19 +16,23 @@ module bnc_sla_req
     output logic req_pop,
     output logic req_done,
 
-    // Write data buffers
+    // Write data buffers, and the pulse of each one filled
     input logic wbuf_valid,
     input sla_wbuf_t wbuf_data,
     output logic wbuf_pop,
+    input logic wbuf_filled,
 
     // Poisoned line of a completion or snoop answer from the socket
     input logic data_poison,
     input pa_t  data_poison_addr,
 
-    // First responses made here
+    // First responses made here, messages and error lines apart
     output logic first_valid,
     output sla_first_t first_data,
     input logic first_pop,
+    output logic line_valid,
+    output sla_first_t line_data,
+    input logic line_pop,
     input sl_tag_t rrt_cmp_tag,
     input sl_tag_t ucm_cmp_tag,
     output logic rrt_cmp_held,
@@ -40,6 +44,12 @@ module bnc_sla_req
     output pa_t werr_addr,
     input logic werr_ready,
 
+    // Buffer of a refused write, freed when the write leaves dispatch
+    output logic wdrop_valid,
+    output lb_id_t wdrop_id,
+    output lb_class_e wdrop_class,
+    input logic wdrop_ready,
+
     bnc_amap_if.client amap,
     bnc_sreq_if.src rrt_req,
     bnc_rrt_look_if.agent rrt_look,
@@ -49,6 +59,7 @@ module bnc_sla_req
 
   localparam int FirstCountW = $clog2(SLA_FIRST_DEPTH + 1);
   localparam int DispCountW = $clog2(SLA_REQ_DEPTH + 1);
+  localparam int WriteSeqW = $clog2(SLA_REQ_DEPTH) + 3;
 
   // Map stages
   logic s1_valid_q;
@@ -56,11 +67,15 @@ module bnc_sla_req
   logic s2_valid_q;
   sla_req_t s2_req_q;
   logic [FirstCountW-1:0] first_count;
+  logic [FirstCountW-1:0] line_count;
+  logic [DispCountW-1:0] werr_count;
+  logic [FirstCountW-1:0] in_map;
 
   // Enter the map only with room for a first response of every request in it
-  assign req_pop = req_valid
-      && (FirstCountW'(first_count) + FirstCountW'(s1_valid_q) + FirstCountW'(s2_valid_q)
-          < FirstCountW'(SLA_FIRST_DEPTH));
+  assign in_map = FirstCountW'(s1_valid_q) + FirstCountW'(s2_valid_q);
+  assign req_pop = req_valid && (first_count + in_map < FirstCountW'(SLA_FIRST_DEPTH))
+      && (line_count + in_map < FirstCountW'(SLA_FIRST_DEPTH))
+      && (FirstCountW'(werr_count) + in_map < FirstCountW'(SLA_REQ_DEPTH));
 
   assign amap.lookup_valid = req_pop;
   assign amap.lookup_addr = req_data.addr;
@@ -96,10 +111,12 @@ module bnc_sla_req
   sla_dest_e dest;
   logic deferred;
   logic first_push;
+  logic line_push;
   sla_first_t first_in;
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic first_in_ready;
+  logic line_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign coherent_op = s2_req_q.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE, SL_WB_MTOI, SL_EVICT};
@@ -120,18 +137,21 @@ module bnc_sla_req
       (s2_req_q.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE});
   assign rrt_look.drop_tag = s2_req_q.tag;
 
-  // Queue Defer and the error completions that need no write data
+  // Queue Defer and the error completions that need no write data. Error
+  // lines wait for DAT credit in their own queue, so that a Defer or an error
+  // Cmp never waits behind one.
   always_comb begin
     first_in   = '{kind: SLA_FIRST_DEFER, tag: s2_req_q.tag, addr: s2_req_q.addr};
     first_push = 1'b0;
+    line_push  = 1'b0;
     if (s2_valid_q) begin
       if (deferred) begin
         first_push = 1'b1;
       end else if (!map_ok && s2_req_q.opcode == SL_UC_RD) begin
-        first_push = 1'b1;
+        line_push = 1'b1;
         first_in.kind = SLA_FIRST_ERR_WORD;
       end else if (!map_ok && sla_is_read(s2_req_q.opcode)) begin
-        first_push = 1'b1;
+        line_push = 1'b1;
         first_in.kind = SLA_FIRST_ERR_READ;
       end else if (!map_ok && !sla_is_write(s2_req_q.opcode)) begin
         first_push = 1'b1;
@@ -153,6 +173,21 @@ module bnc_sla_req
       .out_ready(first_pop),
       .out_data (first_data),
       .count    (first_count)
+  );
+
+  bnc_fifo #(
+      .WIDTH($bits(sla_first_t)),
+      .DEPTH(SLA_FIRST_DEPTH)
+  ) u_line_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (line_push),
+      .in_ready (line_in_ready),
+      .in_data  (first_in),
+      .out_valid(line_valid),
+      .out_ready(line_pop),
+      .out_data (line_data),
+      .count    (line_count)
   );
 
   // Remember the tags whose Defer has not left. A deferred response for one
@@ -268,11 +303,76 @@ module bnc_sla_req
   assign ucm_req.has_data = head.write;
   assign ucm_req.buffer = head.write ? wbuf_data.id : '0;
 
-  // A refused write completes once its data is in, and its buffer is freed
-  assign werr_valid = head_valid && head.dest == SLA_TO_ERR && head.write && wbuf_valid;
-  assign werr_addr = head.req.addr;
+  // Drop the data of a refused write in dispatch order
+  assign wdrop_valid = head_valid && head.dest == SLA_TO_ERR && head.write && wbuf_valid;
+  assign wdrop_id = wbuf_data.id;
+  assign wdrop_class = wbuf_data.buffer_class;
+
+  assign sink = head_valid && head.dest == SLA_TO_ERR && !head.write;
+  assign take = (rrt_req.valid && rrt_req.ready) || (ucm_req.valid && ucm_req.ready)
+      || (wdrop_valid && wdrop_ready) || sink;
+
+  // Number the writes in request order and count the lines of write data
+  // that have arrived, which follow the same order
+  logic [WriteSeqW-1:0] write_seq_q;
+  logic [WriteSeqW-1:0] write_filled_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_seq_q    <= '0;
+      write_filled_q <= '0;
+    end else begin
+      if (s2_valid_q && sla_is_write(s2_req_q.opcode)) begin
+        write_seq_q <= write_seq_q + 1'b1;
+      end
+      if (wbuf_filled) begin
+        write_filled_q <= write_filled_q + 1'b1;
+      end
+    end
+  end
+
+  // Complete a refused write as soon as its data has arrived, so that its
+  // first response never waits for the requests ahead of it in dispatch
+  typedef struct packed {
+    sl_tag_t tag;
+    pa_t addr;
+    logic [WriteSeqW-1:0] seq;
+  } werr_entry_t;
+
+  logic werr_push;
+  werr_entry_t werr_in;
+  logic werr_head_valid;
+  werr_entry_t werr_head;
+  logic [WriteSeqW-1:0] werr_lead;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic werr_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign werr_push = s2_valid_q && !map_ok && sla_is_write(s2_req_q.opcode);
+  assign werr_in   = '{tag: s2_req_q.tag, addr: s2_req_q.addr, seq: write_seq_q};
+
+  bnc_fifo #(
+      .WIDTH($bits(werr_entry_t)),
+      .DEPTH(SLA_REQ_DEPTH)
+  ) u_werr_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (werr_push),
+      .in_ready (werr_in_ready),
+      .in_data  (werr_in),
+      .out_valid(werr_head_valid),
+      .out_ready(werr_valid && werr_ready),
+      .out_data (werr_head),
+      .count    (werr_count)
+  );
+
+  // The data has arrived once the filled count has passed the write's number
+  assign werr_lead = write_filled_q - werr_head.seq;
+  assign werr_valid = werr_head_valid && werr_lead != '0 && !werr_lead[WriteSeqW-1];
+  assign werr_addr = werr_head.addr;
   assign werr_data = '{
-          tag: head.req.tag,
+          tag: werr_head.tag,
           state: MESI_I,
           error: 1'b1,
           ack: 1'b0,
@@ -280,15 +380,11 @@ module bnc_sla_req
           word: 1'b0,
           read_pool: 1'b0,
           poison: 1'b0,
-          buffer: wbuf_data.id,
-          buffer_class: wbuf_data.buffer_class,
-          free: 1'b1,
+          buffer: '0,
+          buffer_class: LB_CLS_RRT,
+          free: 1'b0,
           source: SLA_SRC_NONE
       };
-
-  assign sink = head_valid && head.dest == SLA_TO_ERR && !head.write;
-  assign take = (rrt_req.valid && rrt_req.ready) || (ucm_req.valid && ucm_req.ready)
-      || (werr_valid && werr_ready) || sink;
   assign disp_pop = disp_valid && take;
   assign wbuf_pop = take && head.write;
   assign req_done = take;

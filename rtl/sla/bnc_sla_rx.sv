@@ -22,6 +22,7 @@ module bnc_sla_rx
     output logic wbuf_valid,
     output sla_wbuf_t wbuf_data,
     input logic wbuf_pop,
+    output logic wbuf_filled,
 
     // Poisoned line of a completion or snoop answer, and its address
     output logic data_poison,
@@ -303,6 +304,7 @@ module bnc_sla_rx
       .wbuf_valid      (wbuf_valid),
       .wbuf_data       (wbuf_data),
       .wbuf_pop        (wbuf_pop),
+      .wbuf_filled     (wbuf_filled),
       .ht_data_valid   (ht_data_valid),
       .ht_data_pop     (ht_data_pop),
       .ht_data         (ht_data),

@@ -42,6 +42,7 @@ module bnc_sla_rx_data
     output logic wbuf_valid,
     output sla_wbuf_t wbuf_data,
     input logic wbuf_pop,
+    output logic wbuf_filled,
 
     // Complete lines toward the home tracker and the snoop engine
     output logic ht_data_valid,
@@ -274,6 +275,7 @@ module bnc_sla_rx_data
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign wbuf_push = dat_pop && dat_last && dat_write;
+  assign wbuf_filled = wbuf_push;
   assign ht_data_push = dat_pop && dat_last && dat.opcode == SL_DAT_CMP;
   assign ise_data_push = dat_pop && dat_last && dat.opcode == SL_DAT_SNP;
   assign wbuf_in = '{

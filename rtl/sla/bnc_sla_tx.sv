@@ -15,10 +15,16 @@ module bnc_sla_tx
     input logic [SL_MSG_SLOTS:0] owe_valid,
     input sl_tag_t [SL_MSG_SLOTS:0] owe_tag,
 
-    // First responses from the request path
+    // First responses from the request path, messages and error lines apart
     input logic first_valid,
     input sla_first_t first_data,
     output logic first_pop,
+    input logic line_valid,
+    // An error line carries no address
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sla_first_t line_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic line_pop,
     input logic rrt_cmp_held,
     input logic ucm_cmp_held,
 
@@ -27,6 +33,12 @@ module bnc_sla_tx
     input sla_cmp_t werr_data,
     input pa_t werr_addr,
     output logic werr_ready,
+
+    // Buffer of a refused write to free
+    input logic wdrop_valid,
+    input lb_id_t wdrop_id,
+    input lb_class_e wdrop_class,
+    output logic wdrop_ready,
 
     // Completions from the trackers
     input logic rrt_valid,
@@ -151,7 +163,7 @@ module bnc_sla_tx
     // Deferred responses wait until their own Defer has left
     offer_valid[SourceRrt] = rrt_valid && !rrt_cmp_held;
     offer_valid[SourceUcm] = ucm_valid && !ucm_cmp_held;
-    offer_valid[SourceWrite] = werr_valid && !data_free;
+    offer_valid[SourceWrite] = werr_valid;
     for (int source = 0; source < Sources; source++) begin
       offer_room[source] = offer[source].data ? job_in_ready : cmp_in_ready;
       cat_probe_tag[source] = offer[source].tag;
@@ -162,7 +174,7 @@ module bnc_sla_tx
       request[source] = offer_valid[source] && offer_room[source]
           && !(offer[source].ack && (cat_probe_hit[source] || cat_full));
     end
-    cat_probe_tag[ProbeFirst] = first_data.tag;
+    cat_probe_tag[ProbeFirst] = line_data.tag;
   end
 
   bnc_rr_arb #(
@@ -511,9 +523,8 @@ module bnc_sla_tx
   // -----------------------------------------------------------------
 
   // Defers and error completions never enter the completion queues. A Defer
-  // or an error Cmp takes a message slot, and an error line takes the data
-  // slot ahead of the queued lines.
-  logic first_line;
+  // or an error Cmp takes a message slot, and an error line, queued apart,
+  // takes the data slot ahead of the queued lines.
   logic first_acked;
   logic first_line_want;
   logic first_line_last;
@@ -523,13 +534,12 @@ module bnc_sla_tx
   logic pick_first;
   logic first_send;
 
-  assign first_line = first_data.kind inside {SLA_FIRST_ERR_READ, SLA_FIRST_ERR_WORD};
-  assign first_acked = first_data.kind == SLA_FIRST_ERR_READ;
-  assign first_line_last = first_data.kind == SLA_FIRST_ERR_WORD
+  assign first_acked = line_data.kind == SLA_FIRST_ERR_READ;
+  assign first_line_last = line_data.kind == SLA_FIRST_ERR_WORD
       || first_beat_q == BEAT_IDX_W'(BEATS_PER_LINE - 1);
 
   // An error line waits only while its tag still awaits a CompAck
-  assign first_line_want = first_valid && first_line
+  assign first_line_want = line_valid
       && (first_beat_q != '0 || !(first_acked && cat_probe_hit[ProbeFirst]));
 
   // Start a queued line only with both beats at hand and credit for both, so
@@ -556,7 +566,7 @@ module bnc_sla_tx
 
   // Hold the tag of an error line for its CompAck
   assign cat_mark_valid = first_send && first_line_last && first_acked;
-  assign cat_mark_tag   = first_data.tag;
+  assign cat_mark_tag   = line_data.tag;
 
   // -----------------------------------------------------------------
   // Flit packer
@@ -640,7 +650,7 @@ module bnc_sla_tx
   assign first_slot = '{
           valid: 1'b1,
           opcode: SL_DAT_CMP,
-          tag: first_data.tag,
+          tag: line_data.tag,
           beat: first_beat_q,
           state: MESI_I,
           poison: 1'b1,
@@ -660,7 +670,7 @@ module bnc_sla_tx
       .ht_msg       (ht_msg),
       .snoop_want   (snoop_valid && !cat_snoop_held),
       .snoop_msg    (snoop_msg),
-      .first_want   (first_valid && !first_line),
+      .first_want   (first_valid),
       .first_msg    (first_msg),
       .cmp_want     (cmp_valid),
       .cmp_msg      (cmp_msg),
@@ -682,12 +692,14 @@ module bnc_sla_tx
 
   assign snoop_pop = placed[SLA_CAND_SNOOP];
   assign cat_snoop_line = line_of(snoop_head.addr);
-  assign first_pop = placed[SLA_CAND_FIRST] || (first_send && first_line_last);
+  assign first_pop = placed[SLA_CAND_FIRST];
+  assign line_pop = first_send && first_line_last;
   assign cmp_pop = placed[SLA_CAND_CMP];
 
   // Release buffers
-  assign free_valid = data_free || (werr_valid && werr_ready);
-  assign free_class = data_free ? beat_head.hdr.job.buffer_class : werr_data.buffer_class;
-  assign free_id = data_free ? beat_head.hdr.job.buffer : werr_data.buffer;
+  assign wdrop_ready = !data_free;
+  assign free_valid = data_free || wdrop_valid;
+  assign free_class = data_free ? beat_head.hdr.job.buffer_class : wdrop_class;
+  assign free_id = data_free ? beat_head.hdr.job.buffer : wdrop_id;
 
 endmodule

@@ -245,6 +245,8 @@ string directed_cases[] = '{
     "sla_compack",
     "sla_compack_queued",
     "sla_inv_queued",
+    "sla_defer_behind_error",
+    "sla_refused_write_bound",
     "sla_ht_writeback",
     "sla_snoop",
     "sla_socket_snoop",
@@ -626,6 +628,56 @@ task automatic run_case(input string name);
       check_pool();
     end
 
+    "sla_defer_behind_error": begin
+      int refused;
+      int evict;
+      start(49);
+
+      // Use up the controller's data credit, then hold it back
+      hold_dat_credit = 1;
+      wait_cycles(20);
+      while (dut_credit[3] > 0) begin
+        sock_send_request(SL_RD_SHARED, region_addr(RegionRemote, 1700 + dut_credit[3]), tag);
+        while (sock_req[tag].active) @(posedge clk);
+      end
+
+      // An error line waits for data credit, and a Defer and an error Cmp
+      // behind it must not
+      sock_send_request(SL_RD_SHARED, region_addr(RegionNoMatch, 1710), refused);
+      sock_send_request(SL_RD_OWN, region_addr(RegionRemote, 1711), tag);
+      sock_send_request(SL_EVICT, region_addr(RegionFirewall, 1712), evict);
+      wait_cycles(2 * int'(SL_FIRST_RSP_BOUND));
+      if (sock_req[refused].got_first) fail("error line sent without data credit");
+      if (!sock_req[tag].got_defer) fail("Defer waits behind an error line for data credit");
+      if (sock_req[evict].active) fail("error Cmp waits behind an error line for data credit");
+      $display("  Defer and error Cmp passed an error line held for data credit");
+      hold_dat_credit = 0;
+      drain("error line held for data credit");
+      check_pool();
+    end
+
+    "sla_refused_write_bound": begin
+      int refused[2];
+      start(51);
+
+      // The tracker takes no request, so a writeback waits at the head of dispatch
+      rrt_ready_percent = 0;
+      sock_send_request(SL_WB_MTOI, region_addr(RegionRemote, 1800), tag);
+      sock_send_request(SL_WB_MTOI, region_addr(RegionNoMatch, 1801), refused[0]);
+      sock_send_request(SL_WB_MTOI, region_addr(RegionLocal, 1802), refused[1]);
+      wait_cycles(2 * int'(SL_FIRST_RSP_BOUND));
+      if (!sock_req[tag].active) fail("writeback completed while the tracker takes nothing");
+      foreach (refused[index]) begin
+        if (sock_req[refused[index]].active)
+          fail($sformatf("refused write of tag %0d waits behind a request in dispatch",
+                         refused[index]));
+      end
+      $display("  refused writes completed while the tracker stalls");
+      rrt_ready_percent = 100;
+      drain("refused writes behind a stalled tracker");
+      check_pool();
+    end
+
     "sla_ht_writeback": begin
       start(17);
       ht_request(SL_RD_SHARED, region_addr(RegionLocal, 1));
@@ -990,6 +1042,20 @@ task automatic run_case(input string name);
       credit_hold   = 2;
       random_traffic(3000, 50);
       drain("random traffic without the uncached unit");
+      check_pool();
+
+      // First responses keep their bound while the socket holds data credit
+      // and while the tracker takes no request
+      hold_dat_credit = 1;
+      random_traffic(400, 50);
+      hold_dat_credit = 0;
+      $display("  socket DAT credits withheld");
+      random_traffic(200, 50);
+      rrt_ready_percent = 0;
+      random_traffic(400, 50);
+      rrt_ready_percent = 100;
+      $display("  remote tracker stalled");
+      drain("first responses with data credit held and the tracker stalled");
       check_pool();
     end
 
