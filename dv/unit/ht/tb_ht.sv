@@ -249,6 +249,15 @@ module tb_ht;
   int stat_evict_upgrade;
   int stat_relink_snoop[2];
 
+  // One snoop timed to a HomeData, which reaches the link agent's input
+  // stage a cycle before the tracker sees it
+  bit arrive_pending;
+  line_addr_t arrive_line;
+  int arrive_delay;
+  longint arrive_at;
+  bit arrived[line_addr_t];
+  bit sock_offer_held;
+
   // A node that sends Upgrade for a line the directory evicts, when the
   // victim is handed back or when its back-invalidation leaves the home
   int upgrade_node;
@@ -1110,8 +1119,16 @@ module tb_ht;
         memory[line] = golden[line];
       end
       snoop_line.delete(tag);
+      arrived.delete(line);
       snoop_op.delete(tag);
     end
+
+    // No socket write may be first offered after a snoop of its line has
+    // reached the link agent
+    if (sock.req_valid && !sock_offer_held && sock.req_opcode inside {SL_WB_MTOS, SL_WB_MTOI} &&
+        arrived.exists(line_of(sock.req_addr)))
+      fail_now("writeback issued after a socket snoop of the line reached the link agent");
+    sock_offer_held = sock.req_valid && !sock.req_ready;
 
     // Socket requests from the home
     if (sock.req_valid && sock.req_ready) begin
@@ -1301,6 +1318,17 @@ module tb_ht;
       fab_rsp.pkt <= p;
     end
     sock_snp.req_valid <= snoop_q.size() > 0;
+
+    // Send the timed snoop into the link agent's input stage
+    if (arrive_pending && arrive_at < 0 && fab_rsp.valid && fab_rsp.ready &&
+        fab_rsp.pkt.hdr.opcode == F_HOME_DATA && line_of(fab_rsp.pkt.hdr.addr) == arrive_line)
+      arrive_at = cycle + longint'(arrive_delay);
+    if (arrive_pending && arrive_at >= 0 && cycle >= arrive_at) begin
+      snoop(SL_SNP_INV, arrive_line);
+      arrived[arrive_line] = 1'b1;
+      arrive_pending = 1'b0;
+      arrive_at = -1;
+    end
     if (snoop_q.size() > 0) begin
       sock_snp.req_opcode <= snoop_q[0].op;
       sock_snp.req_tag    <= snoop_q[0].tag;
@@ -1867,6 +1895,30 @@ module tb_ht;
     ready_percent = 80;
   endtask
 
+  // A socket snoop reaches the link agent's input stage a cycle before the
+  // tracker sees it. It is timed to each of the cycles after the owner's line
+  // reaches the home, so one of them meets the cycle in which the tracker
+  // would first offer its WbMtoS for the line.
+  task automatic snoop_arriving();
+    strict_link   = 1'b1;
+    ready_percent = 100;
+    arrive_at     = -1;
+    for (int delay = 0; delay < 8; delay++) begin
+      line_addr_t line;
+      line = line_at(100 + delay, 0);
+      issue(1, F_RD_OWN, line);
+      wait_quiet("owner");
+      arrive_line    = line;
+      arrive_delay   = delay;
+      arrive_pending = 1'b1;
+      issue(3, F_RD_SHARED, line);
+      wait_quiet($sformatf("read of an owned line, snoop %0d cycles after the line", delay));
+      if (arrive_pending) fail_now("the timed snoop was never sent");
+    end
+    strict_link   = 1'b0;
+    ready_percent = 80;
+  endtask
+
   // Present a remote RdOwn from node 4 and a SnpInv for one line, the snoop
   // in the same cycle (taken first) or one cycle later
   task automatic race_pair(input int order, input line_addr_t line);
@@ -1911,6 +1963,8 @@ module tb_ht;
       run_random(12000, strict_link);
     end else if (test == "ht_evict_upgrade") begin
       evict_upgrade();
+    end else if (test == "ht_snoop_arriving") begin
+      snoop_arriving();
     end else if (test == "ht_snoop_relink") begin
       snoop_relink();
     end else if (test == "ht_reset") begin
