@@ -1034,6 +1034,15 @@ buffers are short. Every flit sent on a credit is accepted and every data
 packet is written into the pool. The switch may offer at most 127 per
 network.
 
+After a reset of the controller alone the partner keeps its counts, so the
+first count the controller receives on a network can be anywhere from 0 to
+255 ahead of its own sent count of 0. The controller takes that difference
+modulo 256 like any other and sends while it is large enough. The flits it
+sends carry sequence numbers from 0 again, and the partner drops them as a
+gap or a duplicate, so they take no buffer there. Their replays bring the
+link to ``LINK_STATUS.FAILED`` as given in "Reset and start-up". The two ends
+count credits in agreement again only after both are reset.
+
 Routing
 ~~~~~~~
 

@@ -48,6 +48,8 @@ module bnc_fpl_chk
     input logic      [PORTS-1:0]                                  tx_pick_data,
     input logic      [PORTS-1:0][FAB_VNETS-1:0][FAB_CREDIT_W-1:0] tx_available,
     input logic      [PORTS-1:0][FAB_VNETS-1:0][FAB_CREDIT_W-1:0] tx_sent,
+    input logic      [PORTS-1:0]                                  tx_far_valid,
+    input logic      [PORTS-1:0][FAB_VNETS-1:0][FAB_CREDIT_W-1:0] tx_far_credit,
     input logic      [PORTS-1:0][FAB_SEQ_W-1:0]                   tx_unacked,
     input logic      [PORTS-1:0][  WindowW-1:0]                   tx_pending,
     input logic      [PORTS-1:0]                                  tx_new_flit,
@@ -62,38 +64,38 @@ module bnc_fpl_chk
     input logic      [PORTS-1:0]                                  tx_out_valid,
 
     // Receivers
-    input logic       [PORTS-1:0]                rx_accept,
-    input flit_type_e [PORTS-1:0]                rx_ftype,
-    input logic       [PORTS-1:0][FAB_VNETS-1:0] rx_queue_push,
-    input logic       [PORTS-1:0][FAB_VNETS-1:0] rx_queue_ready,
-    input logic       [PORTS-1:0][FAB_VNETS-1:0] rx_head_valid,
-    input logic       [PORTS-1:0][FAB_VNETS-1:0] rx_head_pop,
-    input logic       [PORTS-1:0]                rx_check_valid,
-    input logic       [PORTS-1:0][    CRC_W-1:0] rx_crc_calc,
-    input logic       [PORTS-1:0][    CRC_W-1:0] rx_crc_field,
-    input logic       [PORTS-1:0][FAB_SEQ_W-1:0] rx_seq,
-    input logic       [PORTS-1:0][FAB_SEQ_W-1:0] rx_expected,
-    input logic       [PORTS-1:0]                rx_stage_write,
-    input logic       [PORTS-1:0][StagePtrW-1:0] rx_stage_used,
-    input logic       [PORTS-1:0]                rx_out_push,
-    input logic       [PORTS-1:0]                rx_out_ready,
-    input logic       [PORTS-1:0]                rx_id_push,
-    input logic       [PORTS-1:0]                rx_id_ready,
-    input logic       [PORTS-1:0]                rx_spare_take,
-    input logic       [PORTS-1:0][SpareCountW-1:0] rx_spare_count,
+    input logic       [PORTS-1:0]                   rx_accept,
+    input flit_type_e [PORTS-1:0]                   rx_ftype,
+    input logic       [PORTS-1:0][   FAB_VNETS-1:0] rx_queue_push,
+    input logic       [PORTS-1:0][   FAB_VNETS-1:0] rx_queue_ready,
+    input logic       [PORTS-1:0][   FAB_VNETS-1:0] rx_head_valid,
+    input logic       [PORTS-1:0][   FAB_VNETS-1:0] rx_head_pop,
+    input logic       [PORTS-1:0]                   rx_check_valid,
+    input logic       [PORTS-1:0][       CRC_W-1:0] rx_crc_calc,
+    input logic       [PORTS-1:0][       CRC_W-1:0] rx_crc_field,
+    input logic       [PORTS-1:0][   FAB_SEQ_W-1:0] rx_seq,
+    input logic       [PORTS-1:0][   FAB_SEQ_W-1:0] rx_expected,
+    input logic       [PORTS-1:0]                   rx_stage_write,
+    input logic       [PORTS-1:0][   StagePtrW-1:0] rx_stage_used,
+    input logic       [PORTS-1:0]                   rx_out_push,
+    input logic       [PORTS-1:0]                   rx_out_ready,
+    input logic       [PORTS-1:0]                   rx_id_push,
+    input logic       [PORTS-1:0]                   rx_id_ready,
+    input logic       [PORTS-1:0]                   rx_spare_take,
+    input logic       [PORTS-1:0][ SpareCountW-1:0] rx_spare_count,
     input logic       [PORTS-1:0][FAB_CREDIT_W-1:0] rx_buffers_needed,
-    input logic       [PORTS-1:0]                rx_error,
-    input logic       [PORTS-1:0]                rx_episode,
-    input logic       [PORTS-1:0]                rx_nak,
+    input logic       [PORTS-1:0]                   rx_error,
+    input logic       [PORTS-1:0]                   rx_episode,
+    input logic       [PORTS-1:0]                   rx_nak,
 
     // Buffer release and reservation cancel
-    input logic   [     PORTS-1:0]      read_done,
-    input lb_id_t [     PORTS-1:0]      read_id,
-    input logic   [     PORTS-1:0]      free_push,
-    input logic   [     PORTS-1:0]      free_ready,
-    input logic                         free_valid,
-    input lb_id_t                       free_id,
-    input logic                         cancel_valid
+    input logic   [PORTS-1:0] read_done,
+    input lb_id_t [PORTS-1:0] read_id,
+    input logic   [PORTS-1:0] free_push,
+    input logic   [PORTS-1:0] free_ready,
+    input logic               free_valid,
+    input lb_id_t             free_id,
+    input logic               cancel_valid
 );
 
   localparam vnet_e SourceVnet[SOURCES] = '{VN_REQ, VN_REQ, VN_FWD, VN_RSP, VN_RSP, VN_RSP};
@@ -249,13 +251,34 @@ module bnc_fpl_chk
     assign pick_size = tx_pick_data[p] ? FAB_CREDIT_W'(2) : FAB_CREDIT_W'(1);
     assign pick_vnet = SourceVnet[tx_grant_index[p]];
 
-    // Credits: a pick has them, none is ever overdrawn, replays take none
+    // Count the far end's credit and the first sends apart from the transmitter
+    logic [FAB_VNETS-1:0][FAB_CREDIT_W-1:0] far_count_q;
+    logic [FAB_VNETS-1:0][FAB_CREDIT_W-1:0] spent_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        far_count_q <= '0;
+        spent_q     <= '0;
+      end else begin
+        if (tx_far_valid[p]) far_count_q <= tx_far_credit[p];
+        if (tx_pick[p]) spent_q[pick_vnet] <= spent_q[pick_vnet] + pick_size;
+      end
+    end
+
+    // Credits: a pick has them, none is ever overdrawn, replays take none.
+    // The difference is taken modulo 256 and may have its top bit set after
+    // a reset of the controller alone, because the far end keeps its count.
     pick_has_credit_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         tx_pick[p] |-> tx_available[p][pick_vnet] >= pick_size);
     for (genvar v = 0; v < FAB_VNETS; v++) begin : g_vnet
+      credit_count_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tx_available[p][v] == FAB_CREDIT_W'(far_count_q[v] - spent_q[v]));
       credit_not_overdrawn_a :
-      assert property (@(posedge clk) disable iff (!rst_n) !tx_available[p][v][FAB_CREDIT_W-1]);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tx_pick[p] && (pick_vnet == vnet_e'(v)) |->
+          FAB_CREDIT_W'(far_count_q[v] - spent_q[v]) >= pick_size);
       credit_first_send_a :
       assert property (@(posedge clk) disable iff (!rst_n)
           !(tx_pick[p] && pick_vnet == vnet_e'(v)) |=> $stable(
@@ -408,6 +431,8 @@ bind bnc_fpl bnc_fpl_chk #(
     .tx_pick_data({g_port[1].u_tx.pick_pkt.has_data, g_port[0].u_tx.pick_pkt.has_data}),
     .tx_available({g_port[1].u_tx.available, g_port[0].u_tx.available}),
     .tx_sent({g_port[1].u_tx.sent_q, g_port[0].u_tx.sent_q}),
+    .tx_far_valid({g_port[1].u_tx.far_valid, g_port[0].u_tx.far_valid}),
+    .tx_far_credit({g_port[1].u_tx.far_credit, g_port[0].u_tx.far_credit}),
     .tx_unacked({g_port[1].u_tx.unacked, g_port[0].u_tx.unacked}),
     .tx_pending({g_port[1].u_tx.pending_q, g_port[0].u_tx.pending_q}),
     .tx_new_flit({g_port[1].u_tx.new_flit, g_port[0].u_tx.new_flit}),
