@@ -227,7 +227,9 @@ mutants:
 # the module become flat ports. Port delays are SYN_IO_PERCENT of the
 # period. abc maps to SYN_ABC_PS, the period less the flip-flop clock to
 # output and setup times. Without TOP, bnc_top is taken at its default
-# parameters.
+# parameters. With SYN_KEEP_UNITS=1, the default for bnc_top, each instance
+# in the top is optimized and mapped on its own and the netlist is
+# flattened after mapping.
 # ---------------------------------------------------------------------------
 
 TOP            ?= bnc_top
@@ -236,11 +238,12 @@ SYN_CLOCK_PS   ?= 1667
 SYN_ABC_PS     ?= $(shell echo $$(( $(SYN_CLOCK_PS) - 150 )))
 SYN_IO_PERCENT ?= 30
 SYN_PATHS      ?= 40
+SYN_KEEP_UNITS ?= $(if $(filter bnc_top,$(TOP)),1,0)
 SYN_DIR        := $(BUILD)/syn/$(TOP)$(subst $(space),,$(subst =,_,$(addprefix _,$(PARAMS))))
 ASAP7_NLDM     := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_GZ_LIBS    := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120
 SYN_ENV         = SYN_TOP=$(TOP) SYN_PARAMS="$(PARAMS)" SYN_OUT=$(SYN_DIR) SYN_CLOCK_PS=$(SYN_CLOCK_PS) SYN_ABC_PS=$(SYN_ABC_PS) \
-                  SYN_IO_PERCENT=$(SYN_IO_PERCENT) SYN_PATHS=$(SYN_PATHS) SYN_MACROS="$(MACROS)" \
+                  SYN_IO_PERCENT=$(SYN_IO_PERCENT) SYN_PATHS=$(SYN_PATHS) SYN_MACROS="$(MACROS)" SYN_KEEP_UNITS=$(SYN_KEEP_UNITS) \
                   SYN_STD_LIBS="$(patsubst %,$(BUILD)/syn/lib/asap7sc7p5t_%.lib,$(SYN_GZ_LIBS)) \
                                 $(ASAP7_NLDM)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" \
                   SYN_MACRO_LIBS="$(patsubst %,$(ASAP7_NLDM)/%.lib,$(MACROS))"

@@ -76,6 +76,55 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count $path_coun
 }
 close $table
 
+# List the cell that drives each RAM macro control pin, with the macro
+# pins and all the pins it drives. The summary gives the most macro pins on
+# one driver of each control, leaving out the tie cells of constant address
+# bits.
+set control_drivers [dict create]
+foreach macro $macros {
+  foreach pin [get_pins -of_objects $macro -filter "direction == input"] {
+    if {![regexp {^(ce_in|we_in|addr_in)} [get_property $pin lib_pin_name] -> control]} {
+      continue
+    }
+    set net [get_nets -of_objects $pin]
+    set driver [get_pins -quiet -of_objects $net -filter "direction == output"]
+    set port [get_ports -quiet -of_objects $net]
+    if {[llength $driver] + [llength $port] != 1} {
+      puts "sta: FAIL $top: [get_full_name $pin] has [llength $driver] drivers"
+      exit 1
+    }
+    if {[llength $driver] == 1} {
+      set key [get_full_name $driver]
+      set cell [get_property [$driver instance] ref_name]
+    } else {
+      set key [get_full_name $port]
+      set cell port
+    }
+    if {![dict exists $control_drivers $key]} {
+      set loads [llength [get_pins -of_objects $net -filter "direction == input"]]
+      dict set control_drivers $key [list {} $cell 0 $loads]
+    }
+    lassign [dict get $control_drivers $key] kinds cell macro_pins loads
+    if {$control ni $kinds} {
+      lappend kinds $control
+    }
+    dict set control_drivers $key [list $kinds $cell [incr macro_pins] $loads]
+  }
+}
+set fanout_table [open $out/macro_controls.rpt w]
+puts $fanout_table [format "%-13s %-11s %-5s %-24s %s" controls macro_pins loads cell driver]
+set control_fanout [dict create ce_in 0 we_in 0 addr_in 0]
+foreach key [lsort [dict keys $control_drivers]] {
+  lassign [dict get $control_drivers $key] kinds cell macro_pins loads
+  puts $fanout_table [format "%-13s %-11d %-5d %-24s %s" [join $kinds ,] $macro_pins $loads $cell $key]
+  if {![string match TIE* $cell]} {
+    foreach kind $kinds {
+      dict set control_fanout $kind [expr {max([dict get $control_fanout $kind], $macro_pins)}]
+    }
+  }
+}
+close $fanout_table
+
 # Report the summary and the worst paths in full
 report_check_types -max_slew -max_capacitance -violators -digits 1 > $out/slew.rpt
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
@@ -85,6 +134,9 @@ puts $summary "top $top"
 puts $summary "clock_ps $clock_ps"
 puts $summary "io_delay_ps $io_delay"
 puts $summary "ram_macros [llength $macros]"
+foreach kind {ce_in we_in addr_in} {
+  puts $summary "most_macro_pins_per_${kind}_driver [dict get $control_fanout $kind]"
+}
 puts $summary "wns_ps [format %.1f [worst_slack -max]]"
 puts $summary "tns_ps [format %.1f [total_negative_slack -max]]"
 puts $summary "failing_endpoints [llength [find_timing_paths -path_delay max -slack_max 0 \

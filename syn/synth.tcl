@@ -7,6 +7,7 @@ set out        $::env(SYN_OUT)
 set abc_ps     $::env(SYN_ABC_PS)
 set std_libs   $::env(SYN_STD_LIBS)
 set macros     $::env(SYN_MACROS)
+set keep_units $::env(SYN_KEEP_UNITS)
 set dont_use   {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 # Print a step to the terminal and the log
@@ -35,9 +36,40 @@ foreach macro $macros {
 
 # Read the design with the RAM macros as black boxes
 step "reading $top $params"
+set hierarchy_args {}
+if {$keep_units} {
+  lappend hierarchy_args --keep-hierarchy
+}
 yosys read_slang -DSYNTHESIS -f rtl/bnc.f -f rtl/bnc_sim_macros.f \
-  --allow-toplevel-iface-ports {*}$macro_args --top $top {*}$param_args
+  --allow-toplevel-iface-ports {*}$hierarchy_args {*}$macro_args --top $top {*}$param_args
 yosys hierarchy -check -top $top
+
+# Keep each instance of the top apart until it is mapped, because Yosys's
+# FSM search and coarse optimization take far longer on the whole block
+# flattened than on its units one by one. The front end names each module
+# after its instance path, as <module>$<top>.<instance>.
+if {$keep_units} {
+  yosys tee -q -o $out/modules.txt ls
+  set prefix "\$$top."
+  set units {}
+  foreach line [split [read [open $out/modules.txt]] "\n"] {
+    set module [string trim $line]
+    set at [string first $prefix $module]
+    if {$at > 0} {
+      set instance [string range $module [expr {$at + [string length $prefix]}] end]
+      if {[string first . $instance] < 0} {
+        lappend units $module
+      }
+    }
+  }
+  if {[llength $units] == 0} {
+    error "synth: no instances found below $top"
+  }
+  step "keeping [llength $units] units apart until mapped"
+  foreach unit $units {
+    yosys setattr -mod -set keep_hierarchy 1 $unit
+  }
+}
 
 # Keep the flops that drive a wire marked keep. These are copies of one
 # register that split a high fanout, and opt_merge would join them again.
@@ -74,6 +106,14 @@ puts $constr "set_load 3.898"
 close $constr
 yosys abc -D $abc_ps -constr $out/abc.constr {*}$lib_args {*}$dont_use_args
 yosys opt_clean -purge
+
+# Join the mapped units into one netlist
+if {$keep_units} {
+  step "flattening the mapped units"
+  yosys setattr -mod -unset keep_hierarchy
+  yosys flatten
+  yosys opt_clean -purge
+}
 
 # Tie constants and clean up the netlist
 yosys setundef -zero -undriven
