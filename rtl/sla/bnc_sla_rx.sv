@@ -61,6 +61,7 @@ module bnc_sla_rx
     output logic snp_valid,
     input logic snp_ready,
     output sla_snp_t snp_data,
+    output logic snp_arriving,
 
     // Socket responses toward the home tracker and the snoop engine
     output logic ht_rsp_valid,
@@ -168,6 +169,10 @@ module bnc_sla_rx
   end
 
   assign ack_valid = slot_ack;
+
+  // Tell the home tracker of a socket snoop a cycle before it is queued,
+  // because a write that the tracker offers in that cycle would pass it
+  assign snp_arriving = |slot_snp;
 
   always_comb begin
     for (int slot = 0; slot < SL_MSG_SLOTS; slot++) begin

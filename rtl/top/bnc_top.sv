@@ -64,6 +64,10 @@ module bnc_top
   bnc_sl_txn_if ht_sock ();
   bnc_sl_txn_if ise_sock ();
   bnc_sl_txn_if sock_snp ();
+  // Early notice of a socket snoop, for the home tracker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic sock_snp_arriving;
+  /* verilator lint_on UNUSEDSIGNAL */
   bnc_sl_txn_if rrt_recall ();
   bnc_cat_if cat ();
   bnc_rrt_probe_if rrt_probe ();
@@ -185,6 +189,7 @@ module bnc_top
       .ht_sock(ht_sock),
       .ise_sock(ise_sock),
       .sock_snp(sock_snp),
+      .sock_snp_arriving(sock_snp_arriving),
       .cat(cat),
       .lb(lb_sla),
       .lb_wr(lbw_sla),

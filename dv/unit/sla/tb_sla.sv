@@ -35,6 +35,7 @@ module tb_sla #(
   bnc_sl_txn_if ht_sock ();
   bnc_sl_txn_if ise_sock ();
   bnc_sl_txn_if sock_snp ();
+  logic sock_snp_arriving;
   bnc_cat_if cat ();
   bnc_lb_ctl_if lb ();
   bnc_lb_wr_if lb_wr ();
@@ -61,6 +62,7 @@ module tb_sla #(
       .ht_sock    (ht_sock),
       .ise_sock   (ise_sock),
       .sock_snp   (sock_snp),
+      .sock_snp_arriving(sock_snp_arriving),
       .cat        (cat),
       .lb         (lb),
       .lb_wr      (lb_wr),
