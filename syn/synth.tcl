@@ -69,12 +69,45 @@ if {$keep_units} {
   foreach unit $units {
     yosys setattr -mod -set keep_hierarchy 1 $unit
   }
+
+  # Drop the all-x buffers that the front end puts on every modport output
+  # a module leaves undriven. Flattened beside the real driver of the net,
+  # they would conflict with it, and opt would keep the x.
+  yosys write_rtlil $out/read.il
+  exec awk {
+    /^  attribute / && !in_cell { held = held $0 "\n"; next }
+    /^  cell / { in_cell = 1; block = held $0 "\n"; held = ""; is_buf = ($2 == "$buf"); all_x = 0; next }
+    in_cell {
+      block = block $0 "\n"
+      if ($1 == "connect" && $2 == "\\A" && $3 ~ /^[0-9]+'x+$/) all_x = 1
+      if ($0 == "  end") {
+        if (is_buf && all_x) dropped++; else printf "%s", block
+        in_cell = 0
+      }
+      next
+    }
+    { printf "%s", held; held = ""; print }
+    END { print "synth: dropped " dropped + 0 " all-x buffers" > "/dev/stderr" }
+  } $out/read.il > $out/read_clean.il 2>@ stderr
+  yosys design -reset
+  yosys read_rtlil $out/read_clean.il
+  file delete $out/read.il $out/read_clean.il
+  yosys hierarchy -check -top $top
 }
 
 # Keep the flops that drive a wire marked keep. These are copies of one
 # register that split a high fanout, and opt_merge would join them again.
 yosys proc
 yosys setattr -set keep 1 a:keep %ci1 t:\$dff %i
+
+# Flatten each unit and stop on a net with two drivers
+if {$keep_units} {
+  yosys flatten
+  yosys tee -q -o $out/check_units.rpt check
+  if {[regexp {conflicting drivers} [read [open $out/check_units.rpt]]]} {
+    error "synth: nets with conflicting drivers, see $out/check_units.rpt"
+  }
+}
 
 # Load the cells as black boxes, so that checks know their pins
 foreach lib $std_libs {
@@ -109,6 +142,7 @@ yosys opt_clean -purge
 
 # Join the mapped units into one netlist
 if {$keep_units} {
+  yosys tee -q -o $out/units_area.rpt stat {*}$lib_args
   step "flattening the mapped units"
   yosys setattr -mod -unset keep_hierarchy
   yosys flatten
