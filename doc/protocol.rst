@@ -93,9 +93,9 @@ A snoop that meets a socket write already sent waits for the write's
 completion. The socket completes the write while its own snoop is open (link
 rule 3), so this wait always ends, and the snoop is then answered from the
 state the write left, without data. The tracker issues no socket write while
-a socket snoop waits at its input or is being matched against its entries,
-so a write is never sent after the snoop of its line has reached the
-tracker.
+a socket snoop is in the link agent's input flop, waits at the tracker's
+input or is being matched against its entries, so a write is never issued
+after the snoop of its line has reached the controller.
 
 .. list-table:: Serving a socket snoop
    :header-rows: 1

@@ -18,6 +18,7 @@ module bnc_ht
           bnc_amap_if.client      amap,
           bnc_sl_txn_if.initiator sock,
           bnc_sl_txn_if.target    sock_snp,
+    input logic                   sock_snp_arriving,
           bnc_lb_ctl_if.client    lb,
           bnc_err_if.source       err
 );
@@ -70,19 +71,20 @@ module bnc_ht
   bnc_ht_work #(
       .ENTRIES(Entries)
   ) u_work (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .live       (live),
-      .node_id    (cfg.node_id),
-      .node_count (cfg.node_count),
-      .ent        (ent),
-      .ev         (ev),
-      .fab_rsp    (fab_rsp),
-      .fab_fwd_out(fab_fwd_out),
-      .fab_rsp_out(fab_rsp_out),
-      .sock       (sock),
-      .sock_snp   (sock_snp),
-      .lb         (lb)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .live        (live),
+      .node_id     (cfg.node_id),
+      .node_count  (cfg.node_count),
+      .ent         (ent),
+      .ev          (ev),
+      .fab_rsp     (fab_rsp),
+      .fab_fwd_out (fab_fwd_out),
+      .fab_rsp_out (fab_rsp_out),
+      .sock        (sock),
+      .sock_snp    (sock_snp),
+      .snp_arriving(sock_snp_arriving),
+      .lb          (lb)
   );
 
   // Entry state

@@ -19,6 +19,7 @@ module bnc_ht_work
           bnc_pkt_if.src                             fab_rsp_out,
           bnc_sl_txn_if.initiator                    sock,
           bnc_sl_txn_if.target                       sock_snp,
+    input logic                                      snp_arriving,
           bnc_lb_ctl_if.client                       lb
 );
 
@@ -225,8 +226,8 @@ module bnc_ht_work
 
   // Keep socket writes away from a socket snoop. A write that is already
   // offered holds the snoop back, and no new write is offered while a snoop
-  // waits at the input or resolves, so no write is issued after a snoop of
-  // its line has reached the tracker.
+  // is in the link agent's input flop, waits at the input or resolves, so no
+  // write is issued after a snoop of its line has reached the controller.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ev.write_offer <= 1'b0;
@@ -235,7 +236,7 @@ module bnc_ht_work
     end
   end
 
-  assign write_block = !ev.write_offer && (sock_snp.req_valid || ev.res_snoop);
+  assign write_block = !ev.write_offer && (snp_arriving || sock_snp.req_valid || ev.res_snoop);
 
   // Serve a waiting snoop beside an active entry that waits on the socket
   logic side_found;

@@ -65,9 +65,7 @@ module bnc_top
   bnc_sl_txn_if ise_sock ();
   bnc_sl_txn_if sock_snp ();
   // Early notice of a socket snoop, for the home tracker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic sock_snp_arriving;
-  /* verilator lint_on UNUSEDSIGNAL */
   bnc_sl_txn_if rrt_recall ();
   bnc_cat_if cat ();
   bnc_rrt_probe_if rrt_probe ();
@@ -239,6 +237,7 @@ module bnc_top
       .amap(amap_fab),
       .sock(ht_sock),
       .sock_snp(sock_snp),
+      .sock_snp_arriving(sock_snp_arriving),
       .lb(lb_ht),
       .err(err_ht)
   );

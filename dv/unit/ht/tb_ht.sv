@@ -24,6 +24,7 @@ module tb_ht;
   logic clk = 1'b0;
   logic inject_exd = 1'b0;
   logic rst_n = 1'b0;
+  logic snp_arriving = 1'b0;
 
   always #5 clk = ~clk;
 
@@ -48,19 +49,20 @@ module tb_ht;
       .NUM_NODES    (32),
       .EVICT_ENTRIES(EVICT_ENTRIES)
   ) dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cfg        (cfg),
-      .fab_req    (fab_req),
-      .fab_rsp    (fab_rsp),
-      .fab_fwd_out(fab_fwd_out),
-      .fab_rsp_out(fab_rsp_out),
-      .exd        (exd),
-      .amap       (amap),
-      .sock       (sock),
-      .sock_snp   (sock_snp),
-      .lb         (lb),
-      .err        (err)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (cfg),
+      .fab_req          (fab_req),
+      .fab_rsp          (fab_rsp),
+      .fab_fwd_out      (fab_fwd_out),
+      .fab_rsp_out      (fab_rsp_out),
+      .exd              (exd),
+      .amap             (amap),
+      .sock             (sock),
+      .sock_snp         (sock_snp),
+      .sock_snp_arriving(snp_arriving),
+      .lb               (lb),
+      .err              (err)
   );
 
   bnc_exd #(
@@ -1320,12 +1322,14 @@ module tb_ht;
     sock_snp.req_valid <= snoop_q.size() > 0;
 
     // Send the timed snoop into the link agent's input stage
+    snp_arriving <= 1'b0;
     if (arrive_pending && arrive_at < 0 && fab_rsp.valid && fab_rsp.ready &&
         fab_rsp.pkt.hdr.opcode == F_HOME_DATA && line_of(fab_rsp.pkt.hdr.addr) == arrive_line)
       arrive_at = cycle + longint'(arrive_delay);
     if (arrive_pending && arrive_at >= 0 && cycle >= arrive_at) begin
       snoop(SL_SNP_INV, arrive_line);
       arrived[arrive_line] = 1'b1;
+      snp_arriving <= 1'b1;
       arrive_pending = 1'b0;
       arrive_at = -1;
     end
