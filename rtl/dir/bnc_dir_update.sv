@@ -295,6 +295,10 @@ module bnc_dir_update
       DIR_UPDATE: begin
         if (hit) begin
           applied[hit_way].state = cmp_q.state;
+          // The export directory's final update also clears the port's mark
+          if (!MARKS_IN_RAM) begin
+            applied[hit_way].marks = scrubbed[hit_way].marks & ~port_mark;
+          end
           if (invalid_state) begin
             applied[hit_way] = FreeWay;
           end

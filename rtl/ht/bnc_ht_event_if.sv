@@ -19,7 +19,6 @@ interface bnc_ht_event_if
   logic       [  ENTRIES-1:0] res_block;
   logic       [   IndexW-1:0] op_index;
   logic                       op_take;
-  logic                       op_last;
   logic                       op_alloc;
   logic                       res_snoop;
   logic                       cam_snoop;
@@ -123,7 +122,6 @@ interface bnc_ht_event_if
       output res_block,
       output op_index,
       output op_take,
-      output op_last,
       output op_alloc,
       output res_snoop,
       output cam_snoop,
@@ -220,8 +218,8 @@ interface bnc_ht_event_if
       output evict_release,
       input res_block,
       input op_index,
+      input op_alloc,
       input op_take,
-      input op_last,
       input res_snoop,
       input res_valid,
       input rsp_mine,
@@ -239,7 +237,6 @@ interface bnc_ht_event_if
   modport store(
       input op_index,
       input op_take,
-      input op_last,
       input op_alloc,
       input cam_snoop,
       input cam_take,

@@ -179,8 +179,7 @@ module bnc_ht_intake
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       want_op[entry] = ent.valid[entry] && !ev.res_block[entry] && (
           (ent.phase[entry] == HP_ALLOC && credit_ok) ||
-          (ent.phase[entry] == HP_RETIRE && !ent.next_valid[entry] && ent.has_way[entry] && !ent.dir_wait[entry]) ||
-          (ent.phase[entry] == HP_UNMARK && !ent.next_valid[entry]));
+          (ent.phase[entry] == HP_RETIRE && !ent.next_valid[entry] && ent.has_way[entry] && !ent.dir_wait[entry]));
     end
   end
 
@@ -200,7 +199,6 @@ module bnc_ht_intake
     op_code = DIR_UNMARK;
     op_state = ent.state[ev.op_index];
     op_quiet = 1'b1;
-    ev.op_last = 1'b1;
     ev.op_alloc = 1'b0;
     case (ent.phase[ev.op_index])
       HP_ALLOC: begin
@@ -208,15 +206,12 @@ module bnc_ht_intake
         op_state = ent.kind[ev.op_index] == HK_RD_SHARED ?
             ht_fresh_state(ent.req_node[ev.op_index]) : ht_gone_state(ent.req_node[ev.op_index]);
         op_quiet = 1'b0;
-        ev.op_last = 1'b0;
         ev.op_alloc = 1'b1;
       end
+      // The final update writes the state and clears the mark in one pass
       HP_RETIRE: begin
-        if (ent.state[ev.op_index].kind == EXD_INVALID) begin
+        if (ent.state[ev.op_index].kind == EXD_INVALID || !ent.dir_clean[ev.op_index]) begin
           op_code = DIR_UPDATE;
-        end else if (!ent.dir_clean[ev.op_index]) begin
-          op_code = DIR_UPDATE;
-          ev.op_last = 1'b0;
         end
       end
       default: begin

@@ -29,8 +29,7 @@ package bnc_ht_pkg;
     HP_DECIDE = 4'd4,
     HP_ALLOC  = 4'd5,
     HP_RUN    = 4'd6,
-    HP_RETIRE = 4'd7,
-    HP_UNMARK = 4'd8
+    HP_RETIRE = 4'd7
   } ht_phase_e;
 
   // What the owner's line is used for once it reaches the home

@@ -189,11 +189,9 @@ module bnc_ht_table
         if (ev.op_alloc) begin
           phase_q[ev.op_index]    <= HP_DIR;
           dir_wait_q[ev.op_index] <= 1'b1;
-        end else if (ev.op_last) begin
+        end else begin
           valid_q[ev.op_index] <= 1'b0;
           phase_q[ev.op_index] <= HP_IDLE;
-        end else begin
-          phase_q[ev.op_index] <= HP_UNMARK;
         end
       end
 

@@ -143,8 +143,7 @@ module bnc_ht_work
                          !ent.dir_wait[entry] &&
                          !ent.cancel_pend[entry] && !ent.has_reserve[entry];
       want_release[entry] = ent.valid[entry] && !ev.res_block[entry] && (
-          (ent.phase[entry] == HP_RETIRE && !ent.dir_wait[entry] && (ent.next_valid[entry] || !ent.has_way[entry])) ||
-          (ent.phase[entry] == HP_UNMARK && ent.next_valid[entry]));
+          (ent.phase[entry] == HP_RETIRE && !ent.dir_wait[entry] && (ent.next_valid[entry] || !ent.has_way[entry])));
     end
   end
 
@@ -264,7 +263,7 @@ module bnc_ht_work
   assign ev.side_cleared = ev.side_apply && ev.plan.state.kind == EXD_INVALID && ev.decide_state.kind != EXD_INVALID;
   assign ev.handover_index = ent.next[ev.release_index];
   assign ev.evict_release  = (ev.release_valid && evict_range[ev.release_index]) ||
-                          (ev.op_take && ev.op_last && evict_range[ev.op_index]);
+                          (ev.op_take && !ev.op_alloc && evict_range[ev.op_index]);
 
   // ---------------------------------------------------------------------
   // Responses to the home

@@ -338,7 +338,11 @@ module tb_dir;
       DIR_UPDATE: begin
         if (present) begin
           if (frees_line(request.state)) model_remove(request.line);
-          else lines[request.line].state = request.state;
+          else begin
+            lines[request.line].state = request.state;
+            // the export directory's update also clears the port's mark
+            if (IsExd) model_set_marks(request.line, entry.marks & ~port_bit);
+          end
         end
       end
       DIR_CLEAR: begin
