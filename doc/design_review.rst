@@ -171,7 +171,7 @@ Second review
      - data corruption
      - From an Inv until the entry's last deferred response is sent, no read
        merges and every deferred response grants I, with no RLD copy kept.
-     - ``top_inv_before_deferred`` (written)
+     - ``top_inv_before_deferred`` (passes)
    * - R15
      - Requests in full RLD sets need recall entries that all wait for WbAcks
        from a home whose HT is full of reads. Those reads wait for forwards
