@@ -64,17 +64,28 @@ proc point_name {pin} {
   return [get_full_name [$pin instance]]
 }
 
-# List the worst path to each of the worst end points
-set table [open $out/paths.rpt w]
-puts $table [format "%-9s %-6s %-8s %s -> %s" slack depth stage startpoint endpoint]
-foreach path_end [find_timing_paths -path_delay max -group_path_count $path_count \
-                    -endpoint_path_count 1 -sort_by_slack] {
-  lassign [path_depth $path_end] depth slowest
-  puts $table [format "%-9.1f %-6d %-8.1f %s -> %s" [get_property $path_end slack] \
-    $depth $slowest [point_name [get_property $path_end startpoint]] \
-    [point_name [get_property $path_end endpoint]]]
+# List the worst path to each of the worst end points, first over all
+# paths and then over the paths from a register or RAM macro to another
+proc write_paths {file path_ends} {
+  set table [open $file w]
+  puts $table [format "%-9s %-6s %-8s %s -> %s" slack depth stage startpoint endpoint]
+  foreach path_end $path_ends {
+    lassign [path_depth $path_end] depth slowest
+    puts $table [format "%-9.1f %-6d %-8.1f %s -> %s" [get_property $path_end slack] \
+      $depth $slowest [point_name [get_property $path_end startpoint]] \
+      [point_name [get_property $path_end endpoint]]]
+  }
+  close $table
 }
-close $table
+write_paths $out/paths.rpt [find_timing_paths -path_delay max -group_path_count $path_count \
+                              -endpoint_path_count 1 -sort_by_slack]
+set internal_from [concat [all_registers -clock_pins] [get_pins -quiet -of_objects $macros -filter "lib_pin_name == clk"]]
+set internal_to [concat [all_registers -data_pins] [get_pins -quiet -of_objects $macros \
+                   -filter "direction == input && lib_pin_name != clk"]]
+write_paths $out/paths_internal.rpt [find_timing_paths -path_delay max -from $internal_from \
+  -to $internal_to -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack]
+set internal_failing [llength [find_timing_paths -path_delay max -from $internal_from -to $internal_to \
+  -slack_max 0 -group_path_count 1000000 -endpoint_path_count 1]]
 
 # List the cell that drives each RAM macro control pin, with the macro
 # pins and all the pins it drives. The summary gives the most macro pins on
@@ -141,11 +152,12 @@ puts $summary "wns_ps [format %.1f [worst_slack -max]]"
 puts $summary "tns_ps [format %.1f [total_negative_slack -max]]"
 puts $summary "failing_endpoints [llength [find_timing_paths -path_delay max -slack_max 0 \
   -group_path_count 1000000 -endpoint_path_count 1]]"
+puts $summary "failing_internal_endpoints $internal_failing"
 puts $summary "slew_or_cap_violations [llength [regexp -all -inline -line {\(VIOLATED\)$} \
   [read [open $out/slew.rpt]]]]"
 close $summary
 puts [read [open $out/summary.rpt]]
-puts "sta: paths in $out/paths.rpt, full reports in $out/worst.rpt"
+puts "sta: paths in $out/paths.rpt and $out/paths_internal.rpt, full reports in $out/worst.rpt"
 
 # Fail on any negative setup slack
 set worst [worst_slack -max]
