@@ -419,10 +419,12 @@ All top-level tests run under ``make test`` on four nodes.
        before sending, and everything completes within the bound.
      - written
    * - ``top_home_wb_cross_snoop``
-     - The home's WbMtoS after a FwdRdShared is already sent when the socket
-       snoops the same line for a local write. The socket applies the WbMtoS
-       if it arrives before the controller's data answer and drops it
-       otherwise. The local write survives either way.
+     - The local write is issued in the cycle in which the home's WbMtoS
+       after a FwdRdShared leaves the controller, and node 0's socket link
+       has 12 cycles of wire delay, so in each of the 24 rounds the socket's
+       snoop crosses the WbMtoS on the wire. The test fails if a round
+       does not cross. The socket applies the WbMtoS while its snoop is
+       open, and the local write survives.
      - written
    * - ``top_one_vector_skip_home``
      - Pair-vector invalidation where the home's own pair is marked, for a

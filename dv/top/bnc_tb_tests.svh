@@ -526,7 +526,20 @@ task automatic test_recall_forward_cycle();
   final_sweep('{targets[0], targets[1], targets[2]});
 endtask
 
-// Decision 5: the home's WbMtoS crossing a socket snoop for a local write
+// A controller message on node n's socket link in this cycle
+function automatic bit ctrl_msg_sent(int n, sl_op_e opcode, line_addr_t line);
+  sl_flit_t flit;
+  if (sl_tx_valid[n] !== 1'b1) return 0;
+  flit = sl_tx_flit[n];
+  for (int s = 0; s < SL_MSG_SLOTS; s++)
+  if (flit.msg[s].valid && flit.msg[s].opcode == opcode && line_of(flit.msg[s].addr) == line)
+    return 1;
+  return 0;
+endfunction
+
+// Decision 5: the home's WbMtoS crossing a socket snoop for a local write.
+// The local write is issued when the WbMtoS leaves the controller, so its
+// snoop travels toward the controller while the WbMtoS is still on the wire.
 task automatic test_home_wb_cross_snoop();
   longint unsigned crossed;
   wire_delay[0] = 12;
@@ -536,19 +549,26 @@ task automatic test_home_wb_cross_snoop();
     line_addr_t line;
     tb_cop reader;
     tb_cop writer;
+    longint unsigned crossed_before;
     line = tb_line(0, 60 + k);
     run_op(1, 0, OP_STORE, line, "owner write");
+    crossed_before = sockets[0].wb_while_snoop_open;
     reader = issue(2, 0, OP_LOAD, line);
-    wait_cycles(2 * k);
+    for (int waited = 0; !ctrl_msg_sent(0, SL_WB_MTOS, line); waited++) begin
+      if (waited > watchdog_limit) tb_fail("home writeback crossing a snoop: no WbMtoS to the socket");
+      @(posedge clk);
+    end
+    wait_cycles(k % 4);
     writer = issue(0, 0, OP_STORE, line);
     wait_op(reader, "remote read");
     wait_op(writer, "local write");
+    if (sockets[0].wb_while_snoop_open == crossed_before)
+      tb_fail($sformatf("home writeback crossing a snoop: round %0d did not cross", k));
     run_op(3, 0, OP_LOAD, line, "read after the race");
   end
   drain("home writeback crossing a snoop");
   crossed = sockets[0].wb_while_snoop_open;
   $display("socket 0 received %0d controller writebacks while its own snoop was open", crossed);
-  if (crossed == 0) tb_fail("home writeback crossing a snoop: the crossing was never reached");
 endtask
 
 task automatic run_test(string name);
