@@ -478,8 +478,9 @@ messages so that the crossing happens as the model found it.
    * - ``top_cex_sharer_data``
      - After a FwdRdShared the socket applies the home's WbMtoS, holds its
        Cmp, and snoops the line with SnpInv for a local write. The
-       controller answers with data, which the socket takes as equal to
-       memory, and the local write survives.
+       controller holds the snoop while the Cmp is held (400 cycles), then
+       answers it without data once the Cmp arrives, and the local write
+       survives.
      - written
    * - ``top_cex_wb_before_snoop``
      - A FwdRdOwn reaches the ISE while the socket's CompAck for the line is

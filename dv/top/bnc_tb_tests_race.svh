@@ -223,17 +223,21 @@ task automatic test_cex_sharer_data();
     @(posedge clk);
   end
 
-  // Local write while the WbMtoS waits for its Cmp
+  // Local write while the WbMtoS waits for its Cmp. The controller holds the
+  // snoop until that Cmp arrives and then answers without data.
   data_answers = sockets[0].snoop_data_answers;
   writer = issue(0, 0, OP_STORE, line);
-  for (int waited = 0; !writer.done; waited++) begin
-    if (waited > watchdog_limit)
-      tb_fail("sharer data: the socket snoop waits for the home's WbMtoS completion");
+  for (int waited = 0; !sockets[0].get_line(line).snoop_out; waited++) begin
+    if (waited > watchdog_limit) tb_fail("sharer data: the local write never snooped the controller");
     @(posedge clk);
   end
-  if (sockets[0].snoop_data_answers == data_answers)
-    tb_fail("sharer data: the snoop that met the home's WbMtoS was answered without data");
+  wait_cycles(400);
+  if (writer.done)
+    tb_fail("sharer data: the socket snoop was answered while the home's WbMtoS was outstanding");
   sockets[0].release_wb_cmps(line);
+  wait_op(writer, "local write after the WbMtoS completion");
+  if (sockets[0].snoop_data_answers != data_answers)
+    tb_fail("sharer data: the snoop held behind the home's WbMtoS was answered with data");
   final_sweep('{line});
 endtask
 
