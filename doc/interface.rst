@@ -632,10 +632,11 @@ by the receiver's own state, the sender holds the line in M.
    finds no writeback and is answered from the sender's state, without data
    unless it holds the line in M again.
 #. The receiver of a writeback applies it while it still records the sender
-   as owner, even when its own snoop of the line is open. It completes the
-   writeback without applying it only when a data answer to its snoop has
-   already arrived, because that answer made the sender a non-owner and
-   carried the data. Memory and sharer state then do not change.
+   as owner, even when its own snoop of the line is open, and completes it
+   without waiting for that snoop's answer. Only when a data answer to its
+   snoop has already arrived does it complete the writeback without applying
+   it, because that answer made the sender a non-owner and carried the
+   data. Memory and sharer state then do not change.
 #. The controller never sends a writeback for a line while it holds an
    unanswered snoop of that line from its socket. It answers the snoop with
    the data it holds and drops the writeback.
