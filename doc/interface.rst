@@ -608,7 +608,10 @@ A CompAck that matches none is a protocol error.
 
 Neither side snoops a line for which it has sent such a completion until the
 CompAck for it has arrived. In the controller, every completed line stays in
-a CompAck table until then, and a forward or recall of that line waits.
+a CompAck table until then, and a forward or recall of that line waits. An
+Inv waits only for completions that have been sent. A shared grant of the
+line that has not been sent when the controller takes the Inv is sent with
+state I (a use-once grant).
 
 Snoops that meet requests and writebacks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -629,10 +632,11 @@ by the receiver's own state, the sender holds the line in M.
    finds no writeback and is answered from the sender's state, without data
    unless it holds the line in M again.
 #. The receiver of a writeback applies it while it still records the sender
-   as owner, even when its own snoop of the line is open. It completes the
-   writeback without applying it only when a data answer to its snoop has
-   already arrived, because that answer made the sender a non-owner and
-   carried the data. Memory and sharer state then do not change.
+   as owner, even when its own snoop of the line is open, and completes it
+   without waiting for that snoop's answer. Only when a data answer to its
+   snoop has already arrived does it complete the writeback without applying
+   it, because that answer made the sender a non-owner and carried the
+   data. Memory and sharer state then do not change.
 #. The controller never sends a writeback for a line while it holds an
    unanswered snoop of that line from its socket. It answers the snoop with
    the data it holds and drops the writeback.
@@ -1033,6 +1037,15 @@ and you will see fewer open credits than the offer whenever the port's
 buffers are short. Every flit sent on a credit is accepted and every data
 packet is written into the pool. The switch may offer at most 127 per
 network.
+
+After a reset of the controller alone the partner keeps its counts, so the
+first count the controller receives on a network can be anywhere from 0 to
+255 ahead of its own sent count of 0. The controller takes that difference
+modulo 256 like any other and sends while it is large enough. The flits it
+sends carry sequence numbers from 0 again, and the partner drops them as a
+gap or a duplicate, so they take no buffer there. Their replays bring the
+link to ``LINK_STATUS.FAILED`` as given in "Reset and start-up". The two ends
+count credits in agreement again only after both are reset.
 
 Routing
 ~~~~~~~

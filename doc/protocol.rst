@@ -93,9 +93,9 @@ A snoop that meets a socket write already sent waits for the write's
 completion. The socket completes the write while its own snoop is open (link
 rule 3), so this wait always ends, and the snoop is then answered from the
 state the write left, without data. The tracker issues no socket write while
-a socket snoop waits at its input or is being matched against its entries,
-so a write is never sent after the snoop of its line has reached the
-tracker.
+a socket snoop is in the link agent's input flop, waits at the tracker's
+input or is being matched against its entries, so a write is never issued
+after the snoop of its line has reached the controller.
 
 .. list-table:: Serving a socket snoop
    :header-rows: 1
@@ -232,7 +232,10 @@ Incoming snoop engine
 
 The ISE matches a forward against writeback and recall entries first, then
 against request entries. It never snoops a line while a completion of that
-line waits for its CompAck.
+line waits for its CompAck. For an Inv, a deferred response that the RRT
+has handed to the link agent but that has not started on the link is not
+waited for. It is sent as a use-once grant (I) instead, like every response
+the entry hands over after the Inv.
 
 .. list-table:: Forwards and invalidations at the ISE
    :header-rows: 1

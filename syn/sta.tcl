@@ -64,17 +64,77 @@ proc point_name {pin} {
   return [get_full_name [$pin instance]]
 }
 
-# List the worst path to each of the worst end points
-set table [open $out/paths.rpt w]
-puts $table [format "%-9s %-6s %-8s %s -> %s" slack depth stage startpoint endpoint]
-foreach path_end [find_timing_paths -path_delay max -group_path_count $path_count \
-                    -endpoint_path_count 1 -sort_by_slack] {
-  lassign [path_depth $path_end] depth slowest
-  puts $table [format "%-9.1f %-6d %-8.1f %s -> %s" [get_property $path_end slack] \
-    $depth $slowest [point_name [get_property $path_end startpoint]] \
-    [point_name [get_property $path_end endpoint]]]
+# List the worst path to each of the worst end points, first over all
+# paths and then over the paths from a register or RAM macro to another
+proc write_paths {file path_ends} {
+  set table [open $file w]
+  puts $table [format "%-9s %-6s %-8s %s -> %s" slack depth stage startpoint endpoint]
+  foreach path_end $path_ends {
+    lassign [path_depth $path_end] depth slowest
+    puts $table [format "%-9.1f %-6d %-8.1f %s -> %s" [get_property $path_end slack] \
+      $depth $slowest [point_name [get_property $path_end startpoint]] \
+      [point_name [get_property $path_end endpoint]]]
+  }
+  close $table
 }
-close $table
+write_paths $out/paths.rpt [find_timing_paths -path_delay max -group_path_count $path_count \
+                              -endpoint_path_count 1 -sort_by_slack]
+set internal_from [concat [all_registers -clock_pins] [get_pins -quiet -of_objects $macros -filter "lib_pin_name == clk"]]
+set internal_to [concat [all_registers -data_pins] [get_pins -quiet -of_objects $macros \
+                   -filter "direction == input && lib_pin_name != clk"]]
+write_paths $out/paths_internal.rpt [find_timing_paths -path_delay max -from $internal_from \
+  -to $internal_to -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack]
+set internal_failing [llength [find_timing_paths -path_delay max -from $internal_from -to $internal_to \
+  -slack_max 0 -group_path_count 1000000 -endpoint_path_count 1]]
+
+# List the cell that drives each RAM macro control pin, with the macro
+# pins and all the pins it drives. The summary gives the most macro pins on
+# one driver of each control, leaving out the tie cells of constant address
+# bits.
+set control_drivers [dict create]
+foreach macro $macros {
+  foreach pin [get_pins -of_objects $macro -filter "direction == input"] {
+    if {![regexp {^(ce_in|we_in|addr_in)} [get_property $pin lib_pin_name] -> control]} {
+      continue
+    }
+    set net [get_nets -of_objects $pin]
+    set driver [get_pins -quiet -of_objects $net -filter "direction == output"]
+    set port [get_ports -quiet -of_objects $net]
+    if {[llength $driver] + [llength $port] != 1} {
+      puts "sta: FAIL $top: [get_full_name $pin] has [llength $driver] drivers"
+      exit 1
+    }
+    if {[llength $driver] == 1} {
+      set key [get_full_name $driver]
+      set cell [get_property [$driver instance] ref_name]
+    } else {
+      set key [get_full_name $port]
+      set cell port
+    }
+    if {![dict exists $control_drivers $key]} {
+      set loads [llength [get_pins -of_objects $net -filter "direction == input"]]
+      dict set control_drivers $key [list {} $cell 0 $loads]
+    }
+    lassign [dict get $control_drivers $key] kinds cell macro_pins loads
+    if {$control ni $kinds} {
+      lappend kinds $control
+    }
+    dict set control_drivers $key [list $kinds $cell [incr macro_pins] $loads]
+  }
+}
+set fanout_table [open $out/macro_controls.rpt w]
+puts $fanout_table [format "%-13s %-11s %-5s %-24s %s" controls macro_pins loads cell driver]
+set control_fanout [dict create ce_in 0 we_in 0 addr_in 0]
+foreach key [lsort [dict keys $control_drivers]] {
+  lassign [dict get $control_drivers $key] kinds cell macro_pins loads
+  puts $fanout_table [format "%-13s %-11d %-5d %-24s %s" [join $kinds ,] $macro_pins $loads $cell $key]
+  if {![string match TIE* $cell]} {
+    foreach kind $kinds {
+      dict set control_fanout $kind [expr {max([dict get $control_fanout $kind], $macro_pins)}]
+    }
+  }
+}
+close $fanout_table
 
 # Report the summary and the worst paths in full
 report_check_types -max_slew -max_capacitance -violators -digits 1 > $out/slew.rpt
@@ -85,15 +145,19 @@ puts $summary "top $top"
 puts $summary "clock_ps $clock_ps"
 puts $summary "io_delay_ps $io_delay"
 puts $summary "ram_macros [llength $macros]"
+foreach kind {ce_in we_in addr_in} {
+  puts $summary "most_macro_pins_per_${kind}_driver [dict get $control_fanout $kind]"
+}
 puts $summary "wns_ps [format %.1f [worst_slack -max]]"
 puts $summary "tns_ps [format %.1f [total_negative_slack -max]]"
 puts $summary "failing_endpoints [llength [find_timing_paths -path_delay max -slack_max 0 \
   -group_path_count 1000000 -endpoint_path_count 1]]"
+puts $summary "failing_internal_endpoints $internal_failing"
 puts $summary "slew_or_cap_violations [llength [regexp -all -inline -line {\(VIOLATED\)$} \
   [read [open $out/slew.rpt]]]]"
 close $summary
 puts [read [open $out/summary.rpt]]
-puts "sta: paths in $out/paths.rpt, full reports in $out/worst.rpt"
+puts "sta: paths in $out/paths.rpt and $out/paths_internal.rpt, full reports in $out/worst.rpt"
 
 # Fail on any negative setup slack
 set worst [worst_slack -max]

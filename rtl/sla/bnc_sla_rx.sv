@@ -22,6 +22,7 @@ module bnc_sla_rx
     output logic wbuf_valid,
     output sla_wbuf_t wbuf_data,
     input logic wbuf_pop,
+    output logic wbuf_filled,
 
     // Poisoned line of a completion or snoop answer, and its address
     output logic data_poison,
@@ -60,6 +61,7 @@ module bnc_sla_rx
     output logic snp_valid,
     input logic snp_ready,
     output sla_snp_t snp_data,
+    output logic snp_arriving,
 
     // Socket responses toward the home tracker and the snoop engine
     output logic ht_rsp_valid,
@@ -167,6 +169,10 @@ module bnc_sla_rx
   end
 
   assign ack_valid = slot_ack;
+
+  // Tell the home tracker of a socket snoop a cycle before it is queued,
+  // because a write that the tracker offers in that cycle would pass it
+  assign snp_arriving = |slot_snp;
 
   always_comb begin
     for (int slot = 0; slot < SL_MSG_SLOTS; slot++) begin
@@ -303,6 +309,7 @@ module bnc_sla_rx
       .wbuf_valid      (wbuf_valid),
       .wbuf_data       (wbuf_data),
       .wbuf_pop        (wbuf_pop),
+      .wbuf_filled     (wbuf_filled),
       .ht_data_valid   (ht_data_valid),
       .ht_data_pop     (ht_data_pop),
       .ht_data         (ht_data),

@@ -15,10 +15,16 @@ module bnc_sla_tx
     input logic [SL_MSG_SLOTS:0] owe_valid,
     input sl_tag_t [SL_MSG_SLOTS:0] owe_tag,
 
-    // First responses from the request path
+    // First responses from the request path, messages and error lines apart
     input logic first_valid,
     input sla_first_t first_data,
     output logic first_pop,
+    input logic line_valid,
+    // An error line carries no address
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sla_first_t line_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic line_pop,
     input logic rrt_cmp_held,
     input logic ucm_cmp_held,
 
@@ -28,17 +34,25 @@ module bnc_sla_tx
     input pa_t werr_addr,
     output logic werr_ready,
 
+    // Buffer of a refused write to free
+    input logic wdrop_valid,
+    input lb_id_t wdrop_id,
+    input lb_class_e wdrop_class,
+    output logic wdrop_ready,
+
     // Completions from the trackers
     input logic rrt_valid,
     output logic rrt_ready,
     input sla_cmp_t rrt_data,
     input pa_t rrt_addr,
+    input logic rrt_use_once,
     output logic rrt_sent,
     output sl_tag_t rrt_sent_tag,
     input logic ucm_valid,
     output logic ucm_ready,
     input sla_cmp_t ucm_data,
     input pa_t ucm_addr,
+    input logic ucm_use_once,
     output logic ucm_sent,
     output sl_tag_t ucm_sent_tag,
 
@@ -46,7 +60,15 @@ module bnc_sla_tx
     output logic cat_insert_valid,
     output sl_tag_t cat_insert_tag,
     output line_addr_t cat_insert_line,
+    output logic cat_insert_owned,
+    output logic cat_insert_use_once,
     input logic cat_full,
+    output logic [1:0] cat_start_valid,
+    output sl_tag_t [1:0] cat_start_tag,
+    output sl_tag_t cat_send_tag,
+    input logic cat_send_use_once,
+    output line_addr_t cat_snoop_line,
+    input logic cat_snoop_held,
     output logic cat_mark_valid,
     output sl_tag_t cat_mark_tag,
     output sl_tag_t [SLA_CAT_PROBES-1:0] cat_probe_tag,
@@ -96,6 +118,7 @@ module bnc_sla_tx
 
   // Packer results used ahead of their definition
   logic data_send;
+  logic data_pair;
   logic queue_send;
   logic queue_last;
   sla_beat_t beat_head;
@@ -111,6 +134,7 @@ module bnc_sla_tx
 
   sla_cmp_t [Sources-1:0] offer;
   line_addr_t [Sources-1:0] offer_line;
+  logic [Sources-1:0] offer_use_once;
   logic [Sources-1:0] offer_valid;
   logic [Sources-1:0] offer_room;
   logic [Sources-1:0] request;
@@ -132,11 +156,14 @@ module bnc_sla_tx
     offer_line[SourceRrt] = line_of(rrt_addr);
     offer_line[SourceUcm] = line_of(ucm_addr);
     offer_line[SourceWrite] = line_of(werr_addr);
+    offer_use_once[SourceRrt] = rrt_use_once;
+    offer_use_once[SourceUcm] = ucm_use_once;
+    offer_use_once[SourceWrite] = 1'b0;
 
     // Deferred responses wait until their own Defer has left
     offer_valid[SourceRrt] = rrt_valid && !rrt_cmp_held;
     offer_valid[SourceUcm] = ucm_valid && !ucm_cmp_held;
-    offer_valid[SourceWrite] = werr_valid && !data_free;
+    offer_valid[SourceWrite] = werr_valid;
     for (int source = 0; source < Sources; source++) begin
       offer_room[source] = offer[source].data ? job_in_ready : cmp_in_ready;
       cat_probe_tag[source] = offer[source].tag;
@@ -147,7 +174,7 @@ module bnc_sla_tx
       request[source] = offer_valid[source] && offer_room[source]
           && !(offer[source].ack && (cat_probe_hit[source] || cat_full));
     end
-    cat_probe_tag[ProbeFirst] = first_data.tag;
+    cat_probe_tag[ProbeFirst] = line_data.tag;
   end
 
   bnc_rr_arb #(
@@ -171,6 +198,8 @@ module bnc_sla_tx
   assign cat_insert_valid = accept && chosen.ack;
   assign cat_insert_tag = chosen.tag;
   assign cat_insert_line = offer_line[grant_index];
+  assign cat_insert_owned = chosen.state == MESI_M;
+  assign cat_insert_use_once = offer_use_once[grant_index] || chosen.state == MESI_I;
 
   // Completions without data wait for a message slot
   logic cmp_valid;
@@ -494,9 +523,8 @@ module bnc_sla_tx
   // -----------------------------------------------------------------
 
   // Defers and error completions never enter the completion queues. A Defer
-  // or an error Cmp takes a message slot, and an error line takes the data
-  // slot ahead of the queued lines.
-  logic first_line;
+  // or an error Cmp takes a message slot, and an error line, queued apart,
+  // takes the data slot ahead of the queued lines.
   logic first_acked;
   logic first_line_want;
   logic first_line_last;
@@ -506,20 +534,20 @@ module bnc_sla_tx
   logic pick_first;
   logic first_send;
 
-  assign first_line = first_data.kind inside {SLA_FIRST_ERR_READ, SLA_FIRST_ERR_WORD};
-  assign first_acked = first_data.kind == SLA_FIRST_ERR_READ;
-  assign first_line_last = first_data.kind == SLA_FIRST_ERR_WORD
+  assign first_acked = line_data.kind == SLA_FIRST_ERR_READ;
+  assign first_line_last = line_data.kind == SLA_FIRST_ERR_WORD
       || first_beat_q == BEAT_IDX_W'(BEATS_PER_LINE - 1);
 
   // An error line waits only while its tag still awaits a CompAck
-  assign first_line_want = first_valid && first_line
+  assign first_line_want = line_valid
       && (first_beat_q != '0 || !(first_acked && cat_probe_hit[ProbeFirst]));
 
-  // Start a queued line only with both beats at hand, so that an open line
-  // never holds the data slot while it waits for the pool
+  // Start a queued line only with both beats at hand and credit for both, so
+  // that an open line never holds the data slot while it waits for the pool,
+  // and a completion that has started never waits for the socket
   assign queue_open = beat_valid && beat_head.hdr.beat != '0;
-  assign queue_ready = beat_valid
-      && (beat_head.hdr.beat != '0 || beat_head.hdr.job.word || beat_count > BeatCountW'(1));
+  assign queue_ready = beat_valid && (beat_head.hdr.beat != '0 || beat_head.hdr.job.word
+      || (beat_count > BeatCountW'(1) && data_pair));
   assign queue_last = beat_head.hdr.job.word
       || beat_head.hdr.beat == BEAT_IDX_W'(BEATS_PER_LINE - 1);
 
@@ -538,7 +566,7 @@ module bnc_sla_tx
 
   // Hold the tag of an error line for its CompAck
   assign cat_mark_valid = first_send && first_line_last && first_acked;
-  assign cat_mark_tag   = first_data.tag;
+  assign cat_mark_tag   = line_data.tag;
 
   // -----------------------------------------------------------------
   // Flit packer
@@ -594,12 +622,27 @@ module bnc_sla_tx
           info: '0,
           error: cmp_head.error
       };
+  // Send a shared grant that an Inv has passed as a use-once grant
+  logic  queue_cmp;
+  mesi_e queue_state;
+
+  assign queue_cmp = beat_head.hdr.job.opcode == SL_DAT_CMP;
+  assign cat_send_tag = beat_head.hdr.job.tag;
+  assign queue_state = (queue_cmp && cat_send_use_once && beat_head.hdr.job.state == MESI_S) ? MESI_I
+      : beat_head.hdr.job.state;
+
+  // Report each completion whose first transfer leaves
+  assign cat_start_valid[0] = placed[SLA_CAND_CMP];
+  assign cat_start_tag[0] = cmp_head.tag;
+  assign cat_start_valid[1] = queue_send && queue_cmp && beat_head.hdr.beat == '0;
+  assign cat_start_tag[1] = beat_head.hdr.job.tag;
+
   assign queue_slot = '{
           valid: 1'b1,
           opcode: beat_head.hdr.job.opcode,
           tag: beat_head.hdr.job.tag,
           beat: beat_head.hdr.beat,
-          state: beat_head.hdr.job.state,
+          state: queue_state,
           poison: beat_head.poison,
           error: beat_head.hdr.job.error,
           data: beat_head.data
@@ -607,7 +650,7 @@ module bnc_sla_tx
   assign first_slot = '{
           valid: 1'b1,
           opcode: SL_DAT_CMP,
-          tag: first_data.tag,
+          tag: line_data.tag,
           beat: first_beat_q,
           state: MESI_I,
           poison: 1'b1,
@@ -625,9 +668,9 @@ module bnc_sla_tx
       .owed         (owed),
       .ht_want      (ht_message),
       .ht_msg       (ht_msg),
-      .snoop_want   (snoop_valid),
+      .snoop_want   (snoop_valid && !cat_snoop_held),
       .snoop_msg    (snoop_msg),
-      .first_want   (first_valid && !first_line),
+      .first_want   (first_valid),
       .first_msg    (first_msg),
       .cmp_want     (cmp_valid),
       .cmp_msg      (cmp_msg),
@@ -638,6 +681,7 @@ module bnc_sla_tx
       .beat_last    (pick_first ? first_line_last : queue_last),
       .beat_source  (pick_first ? SLA_SRC_NONE : beat_head.hdr.job.source),
       .data_send    (data_send),
+      .data_pair    (data_pair),
       .rrt_sent     (rrt_sent),
       .rrt_sent_tag (rrt_sent_tag),
       .ucm_sent     (ucm_sent),
@@ -647,12 +691,15 @@ module bnc_sla_tx
   );
 
   assign snoop_pop = placed[SLA_CAND_SNOOP];
-  assign first_pop = placed[SLA_CAND_FIRST] || (first_send && first_line_last);
+  assign cat_snoop_line = line_of(snoop_head.addr);
+  assign first_pop = placed[SLA_CAND_FIRST];
+  assign line_pop = first_send && first_line_last;
   assign cmp_pop = placed[SLA_CAND_CMP];
 
   // Release buffers
-  assign free_valid = data_free || (werr_valid && werr_ready);
-  assign free_class = data_free ? beat_head.hdr.job.buffer_class : werr_data.buffer_class;
-  assign free_id = data_free ? beat_head.hdr.job.buffer : werr_data.buffer;
+  assign wdrop_ready = !data_free;
+  assign free_valid = data_free || wdrop_valid;
+  assign free_class = data_free ? beat_head.hdr.job.buffer_class : wdrop_class;
+  assign free_id = data_free ? beat_head.hdr.job.buffer : wdrop_id;
 
 endmodule

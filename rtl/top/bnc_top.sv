@@ -64,6 +64,8 @@ module bnc_top
   bnc_sl_txn_if ht_sock ();
   bnc_sl_txn_if ise_sock ();
   bnc_sl_txn_if sock_snp ();
+  // Early notice of a socket snoop, for the home tracker
+  logic sock_snp_arriving;
   bnc_sl_txn_if rrt_recall ();
   bnc_cat_if cat ();
   bnc_rrt_probe_if rrt_probe ();
@@ -185,6 +187,7 @@ module bnc_top
       .ht_sock(ht_sock),
       .ise_sock(ise_sock),
       .sock_snp(sock_snp),
+      .sock_snp_arriving(sock_snp_arriving),
       .cat(cat),
       .lb(lb_sla),
       .lb_wr(lbw_sla),
@@ -234,6 +237,7 @@ module bnc_top
       .amap(amap_fab),
       .sock(ht_sock),
       .sock_snp(sock_snp),
+      .sock_snp_arriving(sock_snp_arriving),
       .lb(lb_ht),
       .err(err_ht)
   );

@@ -24,6 +24,7 @@ module tb_ht;
   logic clk = 1'b0;
   logic inject_exd = 1'b0;
   logic rst_n = 1'b0;
+  logic snp_arriving = 1'b0;
 
   always #5 clk = ~clk;
 
@@ -48,19 +49,20 @@ module tb_ht;
       .NUM_NODES    (32),
       .EVICT_ENTRIES(EVICT_ENTRIES)
   ) dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cfg        (cfg),
-      .fab_req    (fab_req),
-      .fab_rsp    (fab_rsp),
-      .fab_fwd_out(fab_fwd_out),
-      .fab_rsp_out(fab_rsp_out),
-      .exd        (exd),
-      .amap       (amap),
-      .sock       (sock),
-      .sock_snp   (sock_snp),
-      .lb         (lb),
-      .err        (err)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (cfg),
+      .fab_req          (fab_req),
+      .fab_rsp          (fab_rsp),
+      .fab_fwd_out      (fab_fwd_out),
+      .fab_rsp_out      (fab_rsp_out),
+      .exd              (exd),
+      .amap             (amap),
+      .sock             (sock),
+      .sock_snp         (sock_snp),
+      .sock_snp_arriving(snp_arriving),
+      .lb               (lb),
+      .err              (err)
   );
 
   bnc_exd #(
@@ -247,6 +249,16 @@ module tb_ht;
   int stat_dropped;
   int stat_beside;
   int stat_evict_upgrade;
+  int stat_relink_snoop[2];
+
+  // One snoop timed to a HomeData, which reaches the link agent's input
+  // stage a cycle before the tracker sees it
+  bit arrive_pending;
+  line_addr_t arrive_line;
+  int arrive_delay;
+  longint arrive_at;
+  bit arrived[line_addr_t];
+  bit sock_offer_held;
 
   // A node that sends Upgrade for a line the directory evicts, when the
   // victim is handed back or when its back-invalidation leaves the home
@@ -1031,11 +1043,16 @@ module tb_ht;
         (sock_snp.rsp_valid && sock_snp.rsp_ready) || (fab_rsp.valid && fab_rsp.ready)) begin
       last_progress = cycle;
     end
-    if (|dut.linked_q) stat_linked++;
-    if (dut.res_valid_q && dut.res_victim_q && dut.res_head_found) stat_relink++;
-    if (dut.res_insert) stat_snoop_insert++;
-    if (dut.op_take && dut.op_alloc) stat_alloc_retry++;
-    if (dut.handover) stat_handover++;
+    if (|dut.ent.linked) stat_linked++;
+    if (dut.ev.res_valid && dut.ev.res_victim && dut.ev.res_head_found) begin
+      stat_relink++;
+      if (dut.ent.kind[dut.ev.relink_index] inside {bnc_ht_pkg::HK_SNP_INV, bnc_ht_pkg::HK_SNP_DATA})
+        stat_relink_snoop[0]++;
+      if (dut.ent.snoop_behind[dut.ev.relink_index]) stat_relink_snoop[1]++;
+    end
+    if (dut.ev.res_insert) stat_snoop_insert++;
+    if (dut.ev.op_take && dut.ev.op_alloc) stat_alloc_retry++;
+    if (dut.ev.handover) stat_handover++;
 
     // Requests accepted by the home, in the home's order per line
     if (fab_req.valid && fab_req.ready) begin
@@ -1104,8 +1121,16 @@ module tb_ht;
         memory[line] = golden[line];
       end
       snoop_line.delete(tag);
+      arrived.delete(line);
       snoop_op.delete(tag);
     end
+
+    // No socket write may be first offered after a snoop of its line has
+    // reached the link agent
+    if (sock.req_valid && !sock_offer_held && sock.req_opcode inside {SL_WB_MTOS, SL_WB_MTOI} &&
+        arrived.exists(line_of(sock.req_addr)))
+      fail_now("writeback issued after a socket snoop of the line reached the link agent");
+    sock_offer_held = sock.req_valid && !sock.req_ready;
 
     // Socket requests from the home
     if (sock.req_valid && sock.req_ready) begin
@@ -1295,6 +1320,19 @@ module tb_ht;
       fab_rsp.pkt <= p;
     end
     sock_snp.req_valid <= snoop_q.size() > 0;
+
+    // Send the timed snoop into the link agent's input stage
+    snp_arriving <= 1'b0;
+    if (arrive_pending && arrive_at < 0 && fab_rsp.valid && fab_rsp.ready &&
+        fab_rsp.pkt.hdr.opcode == F_HOME_DATA && line_of(fab_rsp.pkt.hdr.addr) == arrive_line)
+      arrive_at = cycle + longint'(arrive_delay);
+    if (arrive_pending && arrive_at >= 0 && cycle >= arrive_at) begin
+      snoop(SL_SNP_INV, arrive_line);
+      arrived[arrive_line] = 1'b1;
+      snp_arriving <= 1'b1;
+      arrive_pending = 1'b0;
+      arrive_at = -1;
+    end
     if (snoop_q.size() > 0) begin
       sock_snp.req_opcode <= snoop_q[0].op;
       sock_snp.req_tag    <= snoop_q[0].tag;
@@ -1350,7 +1388,7 @@ module tb_ht;
     if (req_q.size() > 0 || home_q.size() > 0 || flight.size() > 0 || snoop_q.size() > 0)
       return 1'b0;
     if (sock_q.size() > 0 || snoop_line.num() > 0) return 1'b0;
-    if (dut.valid_q != '0) return 1'b0;
+    if (dut.ent.valid != '0) return 1'b0;
     foreach (nodes[k]) if (nodes[k].busy || nodes[k].wb) return 1'b0;
     foreach (jobs[l]) if (jobs[l].size() > 0) return 1'b0;
     if (ht_reserved != 0) return 1'b0;
@@ -1361,16 +1399,16 @@ module tb_ht;
   // Print the busy entries of the tracker
   task automatic dump_entries();
     for (int e = 0; e < 64 + int'(EVICT_ENTRIES); e++) begin
-      if (dut.valid_q[e]) begin
+      if (dut.ent.valid[e]) begin
         $display(
             "  entry %0d line %0h kind %s phase %s linked %0b tail %0b next %0b/%0d dir_wait %0b way %0b",
-            e, dut.lines[e], dut.kind_q[e].name(), dut.phase_q[e].name(), dut.linked_q[e],
-            dut.tail_q[e], dut.next_valid_q[e], dut.next_q[e], dut.dir_wait_q[e], dut.has_way_q[e]);
+            e, dut.ent.lines[e], dut.ent.kind[e].name(), dut.ent.phase[e].name(), dut.ent.linked[e],
+            dut.ent.tail[e], dut.ent.next_valid[e], dut.ent.next[e], dut.ent.dir_wait[e], dut.ent.has_way[e]);
         $display(
             "    resv %0b buf %0b/%0b sock %0b/%0b rsp %0b fwd %0b inv %h acks %0d data %0b snp %0b free %0b",
-            dut.need_reserve_q[e], dut.need_buffer_q[e], dut.buf_held_q[e], dut.sock_pend_q[e],
-            dut.sock_wait_q[e], dut.rsp_pend_q[e], dut.fwd_pend_q[e], dut.inv_mask_q[e],
-            dut.acks_wait_q[e], dut.data_wait_q[e], dut.snp_pend_q[e], dut.free_pend_q[e]);
+            dut.ent.need_reserve[e], dut.ent.need_buffer[e], dut.ent.buf_held[e], dut.ent.sock_pend[e],
+            dut.ent.sock_wait[e], dut.ent.rsp_pend[e], dut.ent.fwd_pend[e], dut.ent.inv_mask[e],
+            dut.ent.acks_wait[e], dut.ent.data_wait[e], dut.ent.snp_pend[e], dut.ent.free_pend[e]);
       end
     end
   endtask
@@ -1812,6 +1850,79 @@ module tb_ht;
     $display("[%0d]   GrantM received %0d", cycle, stat_grant);
   endtask
 
+  // A directory victim whose line has a socket snoop waiting. Fifteen lines
+  // of a full set are kept busy by reads that the outputs hold back, so the
+  // sixteenth is the victim of the next allocation. The snoop is taken while
+  // that allocation is in the bank, either as the line's first entry or
+  // behind a read of the line. The victim's recall must drop its WbMtoI and
+  // answer the snoop with the recalled line.
+  task automatic snoop_relink();
+    line_addr_t victim;
+    int set;
+    int dropped;
+    int reached;
+    string variant_name[2];
+    variant_name[0] = "snoop first";
+    variant_name[1] = "snoop behind a read";
+    strict_link = 1'b1;
+    for (int variant = 0; variant < 2; variant++) begin
+      set = 90 + variant;
+      victim = line_at(set, 0);
+
+      // Fill the set with owned lines
+      ready_percent = 100;
+      for (int way = 0; way < 16; way++) issue(1, F_RD_OWN, line_at(set, way));
+      wait_quiet($sformatf("sixteen owned lines, %s", variant_name[variant]));
+
+      // Hold fifteen of them busy
+      ready_percent = 0;
+      for (int way = 1; way < 16; way++) issue(3, F_RD_SHARED, line_at(set, way));
+      while (req_q.size() > 0) @(posedge clk);
+      repeat (40) @(posedge clk);
+
+      // Allocate into the full set, then send the read and the snoop
+      dropped = stat_dropped;
+      reached = stat_relink_snoop[variant];
+      issue(6, F_RD_SHARED, line_at(set, 16));
+      if (variant == 1) issue(4, F_RD_SHARED, victim);
+      while (req_q.size() > 0) @(posedge clk);
+      snoop(SL_SNP_INV, victim);
+      repeat (40) @(posedge clk);
+      ready_percent = 100;
+      wait_quiet($sformatf("victim with a waiting snoop, %s", variant_name[variant]));
+      expect_equal($sformatf("victims that met a waiting snoop, %s", variant_name[variant]),
+                   stat_relink_snoop[variant] - reached, 1);
+      expect_equal("recall writes given to the snoop", stat_dropped - dropped, 1);
+      expect_equal("node 1 lost the line", node_of(1, victim).copy, CI);
+    end
+    strict_link   = 1'b0;
+    ready_percent = 80;
+  endtask
+
+  // A socket snoop reaches the link agent's input stage a cycle before the
+  // tracker sees it. It is timed to each of the cycles after the owner's line
+  // reaches the home, so one of them meets the cycle in which the tracker
+  // would first offer its WbMtoS for the line.
+  task automatic snoop_arriving();
+    strict_link   = 1'b1;
+    ready_percent = 100;
+    arrive_at     = -1;
+    for (int delay = 0; delay < 8; delay++) begin
+      line_addr_t line;
+      line = line_at(100 + delay, 0);
+      issue(1, F_RD_OWN, line);
+      wait_quiet("owner");
+      arrive_line    = line;
+      arrive_delay   = delay;
+      arrive_pending = 1'b1;
+      issue(3, F_RD_SHARED, line);
+      wait_quiet($sformatf("read of an owned line, snoop %0d cycles after the line", delay));
+      if (arrive_pending) fail_now("the timed snoop was never sent");
+    end
+    strict_link   = 1'b0;
+    ready_percent = 80;
+  endtask
+
   // Present a remote RdOwn from node 4 and a SnpInv for one line, the snoop
   // in the same cycle (taken first) or one cycle later
   task automatic race_pair(input int order, input line_addr_t line);
@@ -1856,6 +1967,10 @@ module tb_ht;
       run_random(12000, strict_link);
     end else if (test == "ht_evict_upgrade") begin
       evict_upgrade();
+    end else if (test == "ht_snoop_arriving") begin
+      snoop_arriving();
+    end else if (test == "ht_snoop_relink") begin
+      snoop_relink();
     end else if (test == "ht_reset") begin
       line_addr_t lines[$];
       for (int way = 0; way < 20; way++) lines.push_back(line_at(7, way));
@@ -1863,8 +1978,8 @@ module tb_ht;
         random_request(lines, 1'b0);
         @(posedge clk);
       end
-      $display("[%0d] reset in mid-traffic with %0d entries busy", cycle, $countones(dut.valid_q));
-      if (dut.valid_q == '0) fail_now("no traffic in flight at the reset");
+      $display("[%0d] reset in mid-traffic with %0d entries busy", cycle, $countones(dut.ent.valid));
+      if (dut.ent.valid == '0) fail_now("no traffic in flight at the reset");
       reset_machine(8);
       @(posedge clk);
       if (!fab_req.valid) fail_now("request not offered in the first cycle after reset");
