@@ -671,9 +671,10 @@ Each of the four classes (RRT with its writebacks and recalls, HT, ISE, and
 uncached) keeps a minimum of one eighth of the buffers, and the remaining
 half is shared. A reservation is taken from the class minimum first and then
 from the shared part, so no class can take the buffers another class needs
-to make progress. Recall buffers are in the RRT class because the ISE
-reserves one buffer for every idle entry, which at 64 buffers is more than
-its class minimum. A recall reservation waits only for RRT buffers that
+to make progress. The ISE keeps a reservation for at most four idle entries
+(``ISE_IDLE_RESERVE``), under its class minimum at 64 buffers, and puts an Inv
+or a recall, which needs no buffer of its own, into an entry without one where
+it can. Recall buffers are in the RRT class. A recall reservation waits only for RRT buffers that
 drain by themselves: a sent request frees its buffer after its deferred
 response, and a writeback entry after its WbAck. The request stock (4) and
 the link agent's WbMtoI stock (4) are the only RRT buffers held for later

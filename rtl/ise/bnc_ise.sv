@@ -38,20 +38,20 @@ module bnc_ise
   // ---------------------------------------------------------------------
 
   logic       [Entries-1:0] valid_q;
-  job_state_e               state_q         [Entries];
-  job_e                     job_q           [Entries];
-  fab_hdr_t                 hdr_q           [Entries];
-  sl_tag_t                  recall_tag_q    [Entries];
+  job_state_e               state_q          [Entries];
+  job_e                     job_q            [Entries];
+  fab_hdr_t                 hdr_q            [Entries];
+  sl_tag_t                  recall_tag_q     [Entries];
   logic       [Entries-1:0] reserved_q;
   logic       [Entries-1:0] buf_own_q;
-  lb_id_t                   buffer_q        [Entries];
+  lb_id_t                   buffer_q         [Entries];
   logic       [Entries-1:0] rld_hit_q;
   logic       [Entries-1:0] inv_marked_q;
   logic       [Entries-1:0] snooped_q;
   logic       [Entries-1:0] has_data_q;
   logic       [Entries-1:0] poison_q;
-  logic       [ RetryW-1:0] retry_q         [Entries];
-  logic       [UnreadW-1:0] unread_q        [Entries];
+  logic       [ RetryW-1:0] retry_q          [Entries];
+  logic       [UnreadW-1:0] unread_q         [Entries];
 
   // Free entries, with a pool reservation for snoop data
   logic       [Entries-1:0] free_ready;
@@ -63,13 +63,19 @@ module bnc_ise
   logic       [Entries-1:0] free_any;
   logic                     free_any_found;
   logic       [Entries-1:0] free_any_onehot;
+  logic       [Entries-1:0] free_bare;
+  logic                     free_bare_found;
+  logic       [Entries-1:0] free_bare_onehot;
   /* verilator lint_on UNUSEDSIGNAL */
   idx_t                     free_any_idx;
+  idx_t                     free_bare_idx;
+  idx_t                     spare_idx;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       free_ready[e] = !valid_q[e] && reserved_q[e];
       free_any[e]   = !valid_q[e];
+      free_bare[e]  = !valid_q[e] && !reserved_q[e];
     end
   end
 
@@ -91,6 +97,19 @@ module bnc_ise
       .index  (free_any_idx)
   );
 
+  bnc_ffs #(
+      .N(Entries)
+  ) u_free_bare_pick (
+      .request(free_bare),
+      .found  (free_bare_found),
+      .onehot (free_bare_onehot),
+      .index  (free_bare_idx)
+  );
+
+  // Put an Inv or a recall, which needs no pool buffer, into an entry without
+  // a reservation where one is free, so the reservations stay for forwards
+  assign spare_idx = free_bare_found ? free_bare_idx : free_any_idx;
+
   // ---------------------------------------------------------------------
   // Intake: released forwards first, then the FWD network, then recalls
   // ---------------------------------------------------------------------
@@ -108,12 +127,12 @@ module bnc_ise
   assign fab_fwd.ready = rst_n && !probe.release_valid &&
       (fwd_is_inv ? free_any_found : free_found);
   assign take_fwd = fab_fwd.valid && fab_fwd.ready;
-  assign recall.req_ready = rst_n && !probe.release_valid && !fab_fwd.valid && free_found;
+  assign recall.req_ready = rst_n && !probe.release_valid && !fab_fwd.valid && free_any_found;
   assign take_recall = recall.req_valid && recall.req_ready;
   assign take_hdr = take_release ? probe.release_hdr : fab_fwd.pkt.hdr;
 
   idx_t take_idx;
-  assign take_idx = (take_fwd && fwd_is_inv) ? free_any_idx : free_idx;
+  assign take_idx = (take_fwd && fwd_is_inv) ? spare_idx : free_idx;
 
   // ---------------------------------------------------------------------
   // Port arbiters
@@ -372,7 +391,7 @@ module bnc_ise
             F_FWD_RD_OWN:    job_q[e] <= JOB_FWD_OWN;
             default:         job_q[e] <= JOB_INV;
           endcase
-        end else if (take_recall && (free_idx == idx_t'(e))) begin
+        end else if (take_recall && (spare_idx == idx_t'(e))) begin
           valid_q[e]      <= 1'b1;
           state_q[e]      <= JS_CAT;
           job_q[e]        <= JOB_RECALL;

@@ -161,11 +161,22 @@ module bnc_ise_arb
   logic [Entries-1:0] buffer_free_onehot;
   idx_t               buffer_free_idx;
 
+  // Count the idle entries that already hold a reservation
+  logic [ISE_IDX_W:0] idle_reserved;
+
+  always_comb begin
+    idle_reserved = '0;
+    for (int e = 0; e < Entries; e++) begin
+      idle_reserved = idle_reserved + (ISE_IDX_W + 1)'(!entry_bus.valid[e] && entry_bus.reserved[e]);
+    end
+  end
+
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      want_reserve[e] = !entry_bus.valid[e] && !entry_bus.reserved[e];
-      want_alloc[e]   = entry_bus.valid[e] && (entry_bus.state[e] == JS_ALLOC);
-      want_free[e]    = entry_bus.valid[e] && (entry_bus.state[e] == JS_FREE_BUF);
+      want_reserve[e] = !entry_bus.valid[e] && !entry_bus.reserved[e]
+          && idle_reserved < (ISE_IDX_W + 1)'(ISE_IDLE_RESERVE);
+      want_alloc[e] = entry_bus.valid[e] && (entry_bus.state[e] == JS_ALLOC);
+      want_free[e] = entry_bus.valid[e] && (entry_bus.state[e] == JS_FREE_BUF);
     end
   end
 

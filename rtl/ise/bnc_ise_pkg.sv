@@ -7,6 +7,11 @@ package bnc_ise_pkg;
 
   typedef logic [ISE_IDX_W-1:0] ise_idx_t;
 
+  // Idle entries that hold a pool reservation ahead of a forward. Kept under
+  // the class minimum of the smallest pool (8 of 64 buffers), so that idle
+  // entries never hold the shared part of the pool.
+  localparam int unsigned ISE_IDLE_RESERVE = 4;
+
   typedef enum logic [1:0] {
     JOB_FWD_SHARED = 2'd0,
     JOB_FWD_OWN    = 2'd1,

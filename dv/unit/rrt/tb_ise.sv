@@ -74,6 +74,10 @@ module tb_ise;
   // ---------------------------------------------------------------------
 
   int reserved = 0;
+
+  // Class minimum of the smallest pool (one eighth of 64 buffers), which idle
+  // entries must not exceed so that they never hold the shared part
+  localparam int IdleReserveMax = 8;
   bit used[256];
   lb_id_t next_id;
 
@@ -493,6 +497,10 @@ module tb_ise;
     rst_n <= 1'b1;
     wait_cycles(30);
 
+    $display("case idle-reserve: idle entries hold at most %0d pool reservations", IdleReserveMax);
+    if (reserved > IdleReserveMax)
+      fail($sformatf("idle engine holds %0d pool reservations", reserved));
+
     $display("case fwd-shared: snoop with SnpData, DataS to the requester, the line to the home");
     present[1] = 1;
     sock_state[1] = MESI_M;
@@ -669,6 +677,8 @@ module tb_ise;
     if (!recall_data_q) fail("recall of an M line without data");
     settle("recall");
 
+    if ($countones(~u_dut.valid_q & u_dut.reserved_q) > IdleReserveMax)
+      fail("idle entries hold more pool reservations than the class minimum after the cases");
     $display("PASS %s", test_name);
     $finish;
   end
