@@ -183,3 +183,67 @@ on the chip enable of all 23 macros of a bank, driven by one gate. With the
 registered RAM controls it passes, and its worst path (228.8 ps of slack)
 runs from the victim pointer through the victim choice into the new row in
 ``MOD``.
+
+Requester throughput
+--------------------
+
+``make test-top_one_req_throughput`` measures the remote read rate of one
+controller at the default parameters. The socket model streams RdShared
+requests for 6,000 new remote lines as fast as the link agent takes them,
+and the node models of nodes 1 to 3 answer as homes. The working set fits
+the remote-line directory, so no line is recalled. The switch latency is set
+so that one unloaded read takes 240 cycles from its request flit leaving the
+controller's port to the first flit of its data arriving back. The socket
+offers 16 credits on every channel. The counts cover 8,000 cycles after
+2,000 cycles of warm-up. The figures below were taken on main ``69e1ea1``
+with the test added.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - Remote reads per cycle
+     - at least 0.45
+     - 0.148
+   * - Socket data channel toward the socket, beats per cycle
+     -
+     - 0.297
+   * - Message slots per flit, toward the socket and from it
+     -
+     - 0.148 and 0.296 of 4
+   * - Fabric flits per cycle, port 0 out and in
+     -
+     - 0.074 and 0.146
+   * - Fabric flits per cycle, port 1 out and in
+     -
+     - 0.074 and 0.151
+   * - Cycles in which the switch held an RSP packet for want of credit
+     -
+     - none
+   * - Mean RRT entry lifetime
+     - at most about 284 cycles (budget)
+     - 862 cycles
+   * - RRT entries busy on average
+     -
+     - 127.7 of 128
+
+The target is missed. Each read costs the remote request tracker three
+operations on its port of the remote-line directory (allocate, update and
+unmark). The update and the unmark of one line are sent one after the
+other, and the unmark waits in the port queue until the update has passed
+the bank pipeline, so every other operation of the tracker waits behind it.
+The port is full in 55 % of the cycles, although the tracker's resolve stage
+leaves it a free cycle in 85 % of them. An entry that has sent its
+deferred response stays in the tracker until both operations have passed,
+which holds 85.7 of the 128 entries on average.
+
+The fabric ports and the socket link run well below their capacity at this
+rate. A port offers REQ and RSP credit only against the pool buffers it
+holds, and the switch saw at most 12 open RSP credits on port 0 and 14 on
+port 1. From the open credits and the flit rate, a credit returns about 8
+to 13 cycles after the flit that took it, so the held buffers allow about
+1 flit per cycle on each port, about twice the 0.45 that the target needs.
+This is an estimate from the counts and has not been measured at the target
+rate.

@@ -628,6 +628,247 @@ task automatic test_home_throughput();
   drain("home throughput");
 endtask
 
+// Unloaded round trip of one remote read, from its request flit leaving the
+// controller's port to the first flit of its data arriving back
+task automatic measure_round_trip(line_addr_t line, output int cycles);
+  tb_cop op;
+  longint unsigned sent_at;
+  bit sent;
+  sent = 0;
+  sent_at = 0;
+  cycles = -1;
+  op = socket.push_op(0, OP_LOAD, line);
+  for (int waited = 0; cycles < 0; waited++) begin
+    @(negedge clk);
+    for (int p = 0; p < FAB_PORTS; p++) begin
+      fab_flit_t out_flit;
+      fab_flit_t in_flit;
+      out_flit = fab_flit_t'(fab_tx_flit[p]);
+      in_flit  = fab_flit_t'(fab_rx_flit[p]);
+      if (!sent && fab_tx_valid[p] && out_flit.sb.ftype == FT_CTRL &&
+          out_flit.sb.hdr.opcode == F_RD_SHARED && line_of(out_flit.sb.hdr.addr) == line) begin
+        sent = 1;
+        sent_at = tb_cycle;
+      end
+      if (sent && fab_rx_valid[p] && in_flit.sb.ftype == FT_DHEAD &&
+          in_flit.sb.hdr.opcode == F_DATA_S && line_of(in_flit.sb.hdr.addr) == line)
+        cycles = int'(tb_cycle - sent_at);
+    end
+    if (waited > 4000) tb_fail($sformatf("round trip of line %h not seen", line));
+  end
+  wait_op(op, "round trip read");
+endtask
+
+// Remote reads streamed from the socket to the three homes as fast as the
+// link agent takes them, with the switch latency set for a 240-cycle round trip
+task automatic test_req_throughput();
+  localparam real TARGET = 0.45;
+  localparam int ROUND_TRIP = 240;
+  localparam int PROBE_LATENCY = 100;
+  localparam int WARM_UP = 2000;
+  localparam int WINDOW = 8000;
+  localparam int LINES = 6000;
+  int measured;
+  int req_latency;
+  int rsp_latency;
+  longint unsigned reads_start;
+  longint unsigned data_beats;
+  longint unsigned slots_out;
+  longint unsigned slots_in;
+  longint unsigned flits_out[FAB_PORTS];
+  longint unsigned flits_in[FAB_PORTS];
+  longint unsigned rsp_waits[FAB_PORTS];
+  longint unsigned occupancy;
+  longint unsigned allocations;
+  logic [RRT_ENTRIES-1:0] valid_before;
+  longint unsigned in_state[bnc_rrt_pkg::ST_DONE+1];
+  longint unsigned asked_at[line_addr_t];
+  longint unsigned sent_at[line_addr_t];
+  longint unsigned request_path;
+  longint unsigned round_trips;
+  longint unsigned requests_seen;
+  longint unsigned data_seen;
+  longint unsigned send_no_way;
+  longint unsigned send_rld_pending;
+  longint unsigned stock_empty;
+  longint unsigned rld_ops[8];
+  longint unsigned resolve_busy;
+  longint unsigned rld_port_full;
+  longint unsigned rsp_open_sum[FAB_PORTS];
+  int rsp_open_most[FAB_PORTS];
+  real rate;
+  real lifetime;
+  setup_nodes(TB_NODES);
+  socket.rx_capacity = '{16, 16, 16, 16};
+  start_machine();
+  fabric.keep_log = 0;
+  tb_note("socket offers 16 credits on every channel");
+
+  // Set the switch latency for the round trip, then measure it again
+  fabric.latency_min = '{PROBE_LATENCY, PROBE_LATENCY, PROBE_LATENCY};
+  fabric.latency_max = fabric.latency_min;
+  measure_round_trip(tb_line(1, 'h100), measured);
+  req_latency = PROBE_LATENCY + (ROUND_TRIP - measured) / 2;
+  rsp_latency = PROBE_LATENCY + (ROUND_TRIP - measured) - (ROUND_TRIP - measured) / 2;
+  if (req_latency < 0 || rsp_latency < 0)
+    tb_fail($sformatf("round trip of %0d cycles at switch latency %0d leaves no room for %0d",
+                      measured, PROBE_LATENCY, ROUND_TRIP));
+  fabric.latency_min = '{req_latency, req_latency, rsp_latency};
+  fabric.latency_max = fabric.latency_min;
+  measure_round_trip(tb_line(2, 'h101), measured);
+  tb_note($sformatf("switch latency %0d on REQ and FWD, %0d on RSP: round trip %0d cycles",
+                    req_latency, rsp_latency, measured));
+  if (measured != ROUND_TRIP)
+    tb_fail($sformatf("round trip is %0d cycles, not %0d", measured, ROUND_TRIP));
+
+  // Stream reads of new lines, spread over the homes and ports
+  for (int k = 0; k < LINES; k++) socket.stream_lines.push_back(tb_line(1 + k % 3, 'h1000 + k));
+  socket.stream_window = RRT_ENTRIES * 4;
+  watchdog_limit = 50000;
+
+  // Count over the window
+  wait_cycles(WARM_UP);
+  tb_note($sformatf("window starts with %0d reads done", socket.stream_done));
+  reads_start = socket.stream_done;
+  data_beats = 0;
+  slots_out = 0;
+  slots_in = 0;
+  flits_out = '{0, 0};
+  flits_in = '{0, 0};
+  rsp_waits = '{0, 0};
+  occupancy = 0;
+  allocations = 0;
+  in_state = '{default: 0};
+  request_path = 0;
+  round_trips = 0;
+  requests_seen = 0;
+  data_seen = 0;
+  send_no_way = 0;
+  send_rld_pending = 0;
+  stock_empty = 0;
+  rld_ops = '{default: 0};
+  resolve_busy = 0;
+  rld_port_full = 0;
+  rsp_open_sum = '{0, 0};
+  rsp_open_most = '{0, 0};
+  valid_before = u_node.u_rrt.valid_q[RRT_ENTRIES-1:0];
+  for (int cycle = 0; cycle < WINDOW; cycle++) begin
+    sl_flit_t out_flit;
+    sl_flit_t in_flit;
+    logic [RRT_ENTRIES-1:0] valid_now;
+    @(negedge clk);
+    out_flit = sl_flit_t'(sl_tx_flit);
+    in_flit  = sl_flit_t'(sl_rx_flit);
+    if (sl_tx_valid) begin
+      data_beats += longint'(out_flit.dat.valid);
+      foreach (out_flit.msg[m]) slots_out += longint'(out_flit.msg[m].valid);
+    end
+    if (sl_rx_valid)
+      foreach (in_flit.msg[m]) begin
+        slots_in += longint'(in_flit.msg[m].valid);
+        if (in_flit.msg[m].valid && in_flit.msg[m].opcode == SL_RD_SHARED)
+          asked_at[line_of(in_flit.msg[m].addr)] = tb_cycle;
+      end
+    for (int p = 0; p < FAB_PORTS; p++) begin
+      fab_flit_t tx_flit;
+      fab_flit_t rx_flit;
+      tx_flit = fab_flit_t'(fab_tx_flit[p]);
+      rx_flit = fab_flit_t'(fab_rx_flit[p]);
+      flits_out[p] += longint'(fab_tx_valid[p] && tx_flit.sb.ftype != FT_IDLE);
+      flits_in[p] += longint'(fab_rx_valid[p] && rx_flit.sb.ftype != FT_IDLE);
+      rsp_waits[p] += longint'(rsp_held_for_credit(p));
+      if (fab_tx_valid[p] && tx_flit.sb.ftype == FT_CTRL && tx_flit.sb.hdr.opcode == F_RD_SHARED)
+      begin
+        line_addr_t line;
+        line = line_of(tx_flit.sb.hdr.addr);
+        sent_at[line] = tb_cycle;
+        if (asked_at.exists(line)) begin
+          request_path += tb_cycle - asked_at[line];
+          requests_seen++;
+        end
+      end
+      if (fab_rx_valid[p] && rx_flit.sb.ftype == FT_DHEAD && rx_flit.sb.hdr.opcode == F_DATA_S &&
+          sent_at.exists(line_of(rx_flit.sb.hdr.addr))) begin
+        round_trips += tb_cycle - sent_at[line_of(rx_flit.sb.hdr.addr)];
+        data_seen++;
+      end
+    end
+    valid_now = u_node.u_rrt.valid_q[RRT_ENTRIES-1:0];
+    occupancy += longint'($countones(valid_now));
+    allocations += longint'($countones(valid_now & ~valid_before));
+    valid_before = valid_now;
+    for (int e = 0; e < RRT_ENTRIES; e++)
+    if (valid_now[e] && u_node.u_rrt.state_q[e] <= bnc_rrt_pkg::ST_DONE) begin
+      in_state[u_node.u_rrt.state_q[e]]++;
+      if (u_node.u_rrt.state_q[e] == bnc_rrt_pkg::ST_SEND) begin
+        send_no_way += longint'(!u_node.u_rrt.way_ok_q[e]);
+        send_rld_pending += longint'(u_node.u_rrt.rld_pending_q[e]);
+      end
+    end
+    stock_empty += longint'(u_node.u_rrt.stock_q == '0);
+    if (u_node.rld_rrt.req_valid && u_node.rld_rrt.req_ready) rld_ops[u_node.rld_rrt.req_op]++;
+    resolve_busy += longint'(u_node.u_rrt.res_valid_q);
+    rld_port_full += longint'(!u_node.rld_rrt.req_ready);
+    for (int p = 0; p < FAB_PORTS; p++) begin
+      int open;
+      open = fabric.ports[DUT][p].credits(int'(VN_RSP));
+      rsp_open_sum[p] += longint'(open);
+      if (open > rsp_open_most[p]) rsp_open_most[p] = open;
+    end
+    if (cycle % 2000 == 1999)
+      tb_note($sformatf("%0d reads in %0d cycles of the window", socket.stream_done - reads_start,
+                        cycle + 1));
+  end
+
+  // Report
+  rate = real'(socket.stream_done - reads_start) / real'(WINDOW);
+  lifetime = allocations == 0 ? 0.0 : real'(occupancy) / real'(allocations);
+  $display("requester throughput: %0.3f reads per cycle (target %0.2f)", rate, TARGET);
+  $display("socket data channel to the socket: %0.3f beats per cycle", real'(data_beats) / WINDOW);
+  $display("socket message slots: %0.3f of 4 used toward the socket, %0.3f from it",
+           real'(slots_out) / WINDOW, real'(slots_in) / WINDOW);
+  for (int p = 0; p < FAB_PORTS; p++)
+    $display("fabric port %0d: %0.3f flits per cycle out, %0.3f in, RSP held for credit %0.3f",
+             p, real'(flits_out[p]) / WINDOW, real'(flits_in[p]) / WINDOW,
+             real'(rsp_waits[p]) / WINDOW);
+  $display("RRT: %0.1f entries busy on average, mean entry lifetime %0.1f cycles",
+           real'(occupancy) / WINDOW, lifetime);
+  $display("RRT entries by state: wait %0.1f, send %0.1f, grant %0.1f, cmp %0.1f, release %0.1f, done %0.1f",
+           real'(in_state[bnc_rrt_pkg::ST_WAIT]) / WINDOW, real'(in_state[bnc_rrt_pkg::ST_SEND]) / WINDOW,
+           real'(in_state[bnc_rrt_pkg::ST_GRANT]) / WINDOW, real'(in_state[bnc_rrt_pkg::ST_CMP]) / WINDOW,
+           real'(in_state[bnc_rrt_pkg::ST_RELEASE]) / WINDOW, real'(in_state[bnc_rrt_pkg::ST_DONE]) / WINDOW);
+  $display("entries in send without their way %0.1f, with a directory operation open %0.1f; no buffer stock in %0.3f of cycles",
+           real'(send_no_way) / WINDOW, real'(send_rld_pending) / WINDOW,
+           real'(stock_empty) / WINDOW);
+  $display("RLD operations from the RRT per cycle: lookup %0.3f, allocate %0.3f, update %0.3f, clear %0.3f, unmark %0.3f",
+           real'(rld_ops[DIR_LOOKUP]) / WINDOW, real'(rld_ops[DIR_ALLOCATE]) / WINDOW,
+           real'(rld_ops[DIR_UPDATE]) / WINDOW, real'(rld_ops[DIR_CLEAR]) / WINDOW,
+           real'(rld_ops[DIR_UNMARK]) / WINDOW);
+  $display("RLD request port of the RRT full in %0.3f of cycles, RRT resolve stage busy in %0.3f",
+           real'(rld_port_full) / WINDOW, real'(resolve_busy) / WINDOW);
+  for (int p = 0; p < FAB_PORTS; p++)
+    $display("fabric port %0d RSP credit seen by the switch: %0.1f open on average, %0d at most",
+             p, real'(rsp_open_sum[p]) / WINDOW, rsp_open_most[p]);
+  $display("mean socket request to fabric request %0.1f cycles, loaded fabric round trip %0.1f",
+           requests_seen == 0 ? 0.0 : real'(request_path) / requests_seen,
+           data_seen == 0 ? 0.0 : real'(round_trips) / data_seen);
+  if (rate < TARGET)
+    tb_fail($sformatf("%0.3f reads per cycle, below the target of %0.2f", rate, TARGET));
+  socket.stream_lines.delete();
+  drain("requester throughput");
+endtask
+
+// The switch holds a ready RSP packet for the controller's port for want of
+// credit
+function automatic bit rsp_held_for_credit(int port);
+  tb_pkt_queue queue;
+  queue = fabric.egress[fabric.slot(DUT, port, int'(VN_RSP))];
+  foreach (queue.items[i])
+  if (queue.items[i].ready_at <= tb_cycle)
+    return !fabric.ports[DUT][port].can_send(int'(VN_RSP), queue.items[i].flits());
+  return 0;
+endfunction
+
 // Sum of one statistic over the node models: completed requests, forwards
 // served or Invs acked
 function automatic longint unsigned fnode_total(int which);
@@ -677,6 +918,7 @@ task automatic run_test(string name);
     "overflow_inv": test_overflow_inv();
     "decode_fabric": test_decode_fabric();
     "home_throughput": test_home_throughput();
+    "req_throughput": test_req_throughput();
     default: tb_fail($sformatf("unknown case %s", name_case));
   endcase
 

@@ -12,6 +12,9 @@ ONE_PARAMS_mid  := -GNUM_NODES=32 -GRRT_ENTRIES=128 -GEXD_SETS=512 -GRLD_SETS=51
                    -GLB_ENTRIES=256 -GEVICT_ENTRIES=32
 ONE_PARAMS_high := -GNUM_NODES=32 -GRRT_ENTRIES=128 -GEXD_SETS=8192 -GRLD_SETS=512 -GDIR_BANKS=4 \
                    -GLB_ENTRIES=256 -GEVICT_ENTRIES=64
+# Shipped defaults, at which the throughput target is stated
+ONE_PARAMS_full := -GNUM_NODES=32 -GRRT_ENTRIES=128 -GEXD_SETS=8192 -GRLD_SETS=8192 -GDIR_BANKS=4 \
+                   -GLB_ENTRIES=256 -GEVICT_ENTRIES=32
 
 # Test name and the case it runs, per parameter set
 ONE_TESTS_low  := top_one_low_home:home top_one_low_remote:remote top_one_low_evict:evict \
@@ -22,6 +25,7 @@ ONE_TESTS_mid  := top_one_vector_skip_home:vector_skip_home top_one_vector_upgra
                   top_one_mid_evict:evict top_one_mid_random:random
 ONE_TESTS_high := top_one_high_home:home top_one_high_remote:remote top_one_high_evict:evict \
                   top_one_high_random:random top_one_home_throughput:home_throughput
+ONE_TESTS_full := top_one_req_throughput:req_throughput
 
 # Every test of one set runs the same build
 define ONE_SET
@@ -31,4 +35,4 @@ $(foreach entry,$(ONE_TESTS_$(1)),$(eval $(firstword $(subst :, ,$(entry)))_CMD 
 TESTS += $(foreach entry,$(ONE_TESTS_$(1)),$(firstword $(subst :, ,$(entry))))
 endef
 
-$(foreach set,low mid high,$(eval $(call ONE_SET,$(set))))
+$(foreach set,low mid high full,$(eval $(call ONE_SET,$(set))))
