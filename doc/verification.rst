@@ -328,9 +328,17 @@ All top-level tests run under ``make test`` on four nodes.
    * - ``top_local_remote_race_home``, ``_fresh``, ``_gone``
      - A local core upgrades a line in the same cycle as a remote RdOwn for
        it arrives at the home, with both arrival orders, for a line in HOME,
-       FRESH and GONE (one test each). The local store is placed from 12
-       cycles before to 24 cycles after the RdOwn's first flit reaches the
-       home's fabric input, in steps of two cycles.
+       FRESH and GONE (one test each). The local store is placed from the
+       RdOwn's issue to 30 cycles after its first flit reaches the home's
+       fabric input, one cycle apart. For FRESH and GONE the two
+       meet when the socket's SnpInv and the RdOwn reach the controller's
+       inputs, for HOME when the core's store and the controller's RdOwn
+       reach the socket, because the controller holds no copy to snoop. The
+       test fails unless the rounds meet in the same cycle and one and two
+       cycles apart in each order, and both orders of service occur. The
+       store served second must complete with the first one's data: the
+       RdOwn's DataM carries the local write, or the socket's SnpInv is
+       answered with the remote write.
      - written
    * - ``top_inv_merge``
      - The switch holds back DataS for a read. A write from another node sends
@@ -399,9 +407,13 @@ All top-level tests run under ``make test`` on four nodes.
        and a log entry at the refusing node.
      - written
    * - ``top_poison``
-     - Poisoned data from a socket travels through the pool and the fabric
-       and is delivered poisoned and counted.
-     - not yet written
+     - A poisoned memory beat at the home is read by remote nodes and the
+       home's own cores and granted to a writer. A poisoned store is read
+       three-hop, sent home and written back. Every packet and socket
+       completion carries the poison of each beat, and each controller's
+       ``POISON`` log counts every poisoned line it received, with the first
+       line's address and source.
+     - written
    * - ``top_upgrade_recall``
      - An Upgrade crossing an RLD recall of the same line. The RLD never picks
        a line with an active RRT entry, and an Upgrade whose line is missing
@@ -741,6 +753,20 @@ stand-ins, switched on only by their own self-test.
      - The stand-in answers some reads late and without Defer. The socket
        model must report the first-response bound.
      - written
+   * - ``top_selftest_socket_slow``
+     - The stand-in completes some deferred reads after the completion bound,
+       which the test shortens to 3000 cycles. The socket model must report
+       the completion bound.
+     - written
+   * - ``top_selftest_socket_stale_grant``
+     - The stand-in answers some RdOwn and Upgrade requests with a stale
+       copy. The reference model must catch the grant data.
+     - written
+   * - ``top_selftest_socket_poison_added``, ``_poison_dropped``
+     - The stand-in poisons clean read data, or loses the poison of the
+       socket's writebacks because it keeps none. The reference model must
+       catch the poison on a later load.
+     - written
    * - ``top_selftest_fnode``
      - The fabric-side node models against a behavioral home: the delayed
        Upgrade of review case R4, then random traffic with CRC errors and
@@ -802,7 +828,9 @@ change through the socket models.
      - Rule
    * - Load value
      - A load returns the value of one of the writes to that line that were
-       current between its issue and its completion.
+       current between its issue and its completion. The data of an
+       ownership grant (RdOwn, or Upgrade answered with data) is checked the
+       same way, because a real store keeps the rest of the line.
    * - Ownership
      - At every cycle each line has one writer or any number of readers
        across all sockets.
@@ -817,10 +845,12 @@ change through the socket models.
        a read after a write to the same register returns the written value.
    * - Poison
      - Poisoned data arrives poisoned and is never replaced by clean data.
+       The poison of each beat is part of the value that a load or grant
+       checks.
 
-The reference model makes the first four checks. The first-response bound is
-checked by the socket model. The uncached order and poison checks are not
-yet written.
+The reference model makes the load value, ownership, exactly-once, completion
+and poison checks. The first-response bound is checked by the socket model.
+The uncached order check is not yet written.
 
 Checker modules
 ---------------

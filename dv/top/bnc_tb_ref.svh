@@ -17,6 +17,7 @@ class tb_cop;
   longint unsigned done_at;
   longint unsigned request_at;
   longint unsigned token;
+  tb_poison_t poison;
   longint unsigned seen;
   bit done;
   bit started;
@@ -27,6 +28,7 @@ endclass
 class tb_write;
   longint unsigned cycle;
   longint unsigned token;
+  tb_poison_t poison;
 endclass
 
 class tb_ref;
@@ -37,6 +39,8 @@ class tb_ref;
   longint unsigned last_progress;
   longint unsigned completed;
   longint unsigned loads_checked;
+  longint unsigned grants_checked;
+  longint unsigned poisoned_seen;
   longint unsigned writes;
   longint unsigned bound;
   longint unsigned worst;
@@ -97,49 +101,83 @@ class tb_ref;
   endfunction
 
   // Record a write that became visible at this cycle
-  function void write(int agent, line_addr_t line, longint unsigned token);
-    tb_write entry;
+  function void write(int agent, line_addr_t line, longint unsigned token, tb_poison_t poison = '0);
     if (!holders.exists(line) || !holders[line].exists(agent) || holders[line][agent] != MESI_M)
       tb_fail($sformatf("agent %0d writes line %h without holding it in M", agent, line));
+    record(line, token, poison);
+  endfunction
+
+  // Poison a line in its home memory while no agent caches it, as a memory
+  // error would
+  function void poison_memory(line_addr_t line, longint unsigned token, tb_poison_t poison);
+    if (holders.exists(line) && holders[line].num() != 0)
+      tb_fail($sformatf("line %h poisoned in memory while it is cached", line));
+    record(line, token, poison);
+  endfunction
+
+  function void record(line_addr_t line, longint unsigned token, tb_poison_t poison);
+    tb_write entry;
     entry = new();
     entry.cycle = tb_cycle;
     entry.token = token;
+    entry.poison = poison;
     history[line].push_back(entry);
     writes++;
     prune(line);
   endfunction
 
   // Check a load against the writes current between its issue and completion
-  function void check_load(tb_cop op, line_data_t data);
+  function void check_load(tb_cop op, line_data_t data, tb_poison_t poison = '0);
+    check_value(op, data, poison, "load");
+    op.seen = tb_token_of(data);
+    loads_checked++;
+  endfunction
+
+  // Check the data of an ownership grant the same way, because a real store
+  // keeps the rest of the line
+  function void check_grant(tb_cop op, line_data_t data, tb_poison_t poison = '0);
+    check_value(op, data, poison, "ownership grant");
+    grants_checked++;
+  endfunction
+
+  // Data and poison must match the last write before issue or a later one
+  function void check_value(tb_cop op, line_data_t data, tb_poison_t poison, string what);
     longint unsigned token;
-    bit found;
     longint unsigned base;
+    tb_poison_t base_poison;
+    bit found;
     token = tb_token_of(data);
     if (!tb_pattern_ok(data))
       tb_fail($sformatf(
-              "agent %0d load of line %h returned a torn line (word 0 %h)", op.agent, op.line, token
+              "agent %0d %s of line %h returned a torn line (word 0 %h)", op.agent, what, op.line, token
               ));
-    base  = tb_init_token(op.line);
+    base = tb_init_token(op.line);
+    base_poison = '0;
     found = 0;
     if (history.exists(op.line)) begin
       foreach (history[op.line][i]) begin
-        if (history[op.line][i].cycle <= op.issue) base = history[op.line][i].token;
-        else if (history[op.line][i].cycle <= tb_cycle && history[op.line][i].token == token)
+        if (history[op.line][i].cycle <= op.issue) begin
+          base = history[op.line][i].token;
+          base_poison = history[op.line][i].poison;
+        end else if (history[op.line][i].cycle <= tb_cycle && history[op.line][i].token == token &&
+                     history[op.line][i].poison == poison)
           found = 1;
       end
     end
-    if (token == base) found = 1;
+    if (token == base && poison == base_poison) found = 1;
     if (!found)
       tb_fail($sformatf(
-              "agent %0d load of line %h issued at %0d returned %h, expected %h or a later write",
+              "agent %0d %s of line %h issued at %0d returned %h poison %b, expected %h poison %b or a later write",
               op.agent,
+              what,
               op.line,
               op.issue,
               token,
-              base
+              poison,
+              base,
+              base_poison
               ));
-    op.seen = token;
-    loads_checked++;
+    if (poison != 0) poisoned_seen++;
   endfunction
 
   // Track cache states: one writer or many readers per line, machine-wide

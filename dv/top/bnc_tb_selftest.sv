@@ -249,7 +249,8 @@ module bnc_tb_selftest;
   endtask
 
   // Socket model against the behavioral controller stand-in
-  task automatic run_socket(bit plant_stale, bit plant_late);
+  // Planted faults of the stand-in and the check that must catch each
+  task automatic run_socket(string plant);
     tb_ref reference;
     tb_socket socket;
     tb_standin standin;
@@ -285,14 +286,23 @@ module bnc_tb_selftest;
     end
     socket.random_on = 1;
     socket.random_ops_left = 6000;
-    if (plant_stale) begin
-      tb_expect_failure = 1;
-      standin.stale_pct = 20;
-    end
-    if (plant_late) begin
-      tb_expect_failure = 1;
-      standin.late_pct  = 5;
-    end
+    tb_expect_failure = plant != "";
+    case (plant)
+      "": ;
+      "stale": standin.stale_pct = 20;
+      "late": standin.late_pct = 5;
+      "stale_grant": standin.stale_grant_pct = 30;
+      // A short completion bound keeps the run short; the stand-in misses it
+      "slow": begin
+        socket.completion_bound = 3000;
+        standin.slow_pct = 2;
+        standin.slow_delay = 3200;
+      end
+      "poison_added": standin.poison_pct = 5;
+      // The stand-in keeps no poison, so it drops what the socket writes back
+      "poison_dropped": socket.poison_pct = 30;
+      default: tb_fail($sformatf("unknown planted fault %s", plant));
+    endcase
     socket_valid  = 0;
     standin_valid = 0;
     socket_flit   = '0;
@@ -319,33 +329,38 @@ module bnc_tb_selftest;
         standin.request_pct = 0;
       end
       if (socket.random_ops_left == 0 && reference.outstanding() == 0 && cyc % 1000 == 0) break;
-      if ((plant_stale || plant_late) && tb_caught != 0) break;
+      if (plant != "" && tb_caught != 0) break;
       if (tb_cycle - reference.last_progress > 5000 && reference.outstanding() != 0)
         tb_fail(
             $sformatf(
             "watchdog: no operation completed for 5000 cycles, %0d open", reference.outstanding()));
     end
-    if (plant_stale) begin
+    if (plant != "") begin
+      string expected;
       tb_expect_failure = 0;
-      if (tb_caught == 0) tb_fail("the reference model missed stale read data from the stand-in");
-      if (!contains(tb_caught_reason, "load of line"))
-        tb_fail($sformatf("stale data caught by the wrong check: %s", tb_caught_reason));
-      return;
-    end
-    if (plant_late) begin
-      tb_expect_failure = 0;
-      if (tb_caught == 0) tb_fail("the socket model missed a late first response");
-      if (!contains(tb_caught_reason, "no first response within"))
-        tb_fail($sformatf("late response caught by the wrong check: %s", tb_caught_reason));
+      case (plant)
+        "late": expected = "no first response within";
+        "slow": expected = "not completed within";
+        "stale_grant": expected = "ownership grant of line";
+        "poison_added", "poison_dropped": expected = " poison ";
+        default: expected = "load of line";
+      endcase
+      if (tb_caught == 0) tb_fail($sformatf("the planted fault %s went unnoticed", plant));
+      if (!contains(tb_caught_reason, expected) || contains(tb_caught_reason, "torn"))
+        tb_fail($sformatf("planted fault %s caught by the wrong check: %s", plant, tb_caught_reason));
+      $display("planted fault %s caught after %0d loads and %0d grants checked", plant,
+               reference.loads_checked, reference.grants_checked);
       return;
     end
     reference.check_drained("socket self-test");
     if (socket.random_ops_left != 0) tb_fail("socket self-test ran out of cycles");
     $display(
-        "socket: %0d operations, %0d loads checked, %0d writes, %0d requests sent, %0d snoops answered, stand-in sent %0d snoops and %0d requests, worst %0d cycles",
-        reference.completed, reference.loads_checked, reference.writes, socket.requests_sent,
+        "socket: %0d operations, %0d loads and %0d grants checked, %0d writes, %0d requests sent, %0d snoops answered, stand-in sent %0d snoops and %0d requests, worst %0d cycles",
+        reference.completed, reference.loads_checked, reference.grants_checked, reference.writes,
+        socket.requests_sent,
         socket.snoops_answered, standin.snoops_sent, standin.requests_sent, reference.worst);
-    if (standin.snoops_sent == 0 || standin.requests_sent == 0 || reference.loads_checked == 0)
+    if (standin.snoops_sent == 0 || standin.requests_sent == 0 || reference.loads_checked == 0 ||
+        reference.grants_checked == 0)
       tb_fail("socket self-test exercised too little");
   endtask
 
@@ -539,9 +554,13 @@ module bnc_tb_selftest;
       "top_selftest_crc": run_crc();
       "top_selftest_link": run_link();
       "top_selftest_switch": run_switch();
-      "top_selftest_socket": run_socket(0, 0);
-      "top_selftest_socket_stale": run_socket(1, 0);
-      "top_selftest_socket_late": run_socket(0, 1);
+      "top_selftest_socket": run_socket("");
+      "top_selftest_socket_stale": run_socket("stale");
+      "top_selftest_socket_late": run_socket("late");
+      "top_selftest_socket_stale_grant": run_socket("stale_grant");
+      "top_selftest_socket_slow": run_socket("slow");
+      "top_selftest_socket_poison_added": run_socket("poison_added");
+      "top_selftest_socket_poison_dropped": run_socket("poison_dropped");
       "top_selftest_fnode": run_fnode(0);
       "top_selftest_fnode_grant": run_fnode(1);
       "top_selftest_fnode_inv": run_fnode(2);

@@ -27,11 +27,13 @@ class tb_sline;
   bit local_line;
   mesi_e core_state[4];
   line_data_t data;
+  tb_poison_t data_poison;
   bit dirty;
   // Remote lines: permission granted by the controller. Local lines: what the
   // controller may hold.
   mesi_e perm;
   line_data_t memory;
+  tb_poison_t memory_poison;
   // Remote line requests outstanding
   int reads_out;
   bit own_out;
@@ -40,6 +42,7 @@ class tb_sline;
   bit wb_out;
   bit evict_out;
   line_data_t wb_data;
+  tb_poison_t wb_poison;
   int compack_unsent;
   // Local line ordering point
   tb_ltxn txn;
@@ -91,6 +94,7 @@ class tb_beats;
   int count;
   line_data_t data;
   bit poison;
+  tb_poison_t mask;
   mesi_e state;
   bit error;
 endclass
@@ -104,6 +108,11 @@ class tb_socket;
   int mem_latency = 20;
   int rx_stall_pct[4] = '{0, 0, 0, 0};
   bit rx_hold[4] = '{0, 0, 0, 0};
+  // Input channels held for a burst of up to rx_burst_max[ch] cycles, started
+  // with rx_burst_permille per cycle, so that the controller runs out of credit
+  int rx_burst_permille = 0;
+  int rx_burst_max[4] = '{16, 16, 40, 40};
+  int rx_burst_left[4];
   int tx_idle_pct = 0;
   bit tx_hold[3] = '{0, 0, 0};
   int defer_pct = 100;
@@ -146,6 +155,7 @@ class tb_socket;
   line_addr_t random_lines[$];
   int store_pct = 35;
   int evict_pct = 15;
+  int poison_pct = 0;
 
   // Line and request state
   tb_sline lines[line_addr_t];
@@ -158,6 +168,7 @@ class tb_socket;
   bit ctrl_snoop_open[line_addr_t];
   line_addr_t ctrl_snoop_tag[int];
   int ctrl_request_open[line_addr_t];
+  longint unsigned ctrl_read_at[line_addr_t];
   tb_beats in_beats[string];
   tb_cop current[4];
   tb_cop script[4][$];
@@ -167,6 +178,7 @@ class tb_socket;
   longint unsigned write_count;
   sl_msg_t wb_msgs[int];
   line_data_t wb_datas[int];
+  tb_poison_t wb_poisons[int];
   line_addr_t ctrl_compack[int];
   bit wb_crossed[int];
   bit ctrl_compack_optional[int];
@@ -175,6 +187,7 @@ class tb_socket;
   // Lines whose snoop answer carried data, seen at the flit that brought it
   bit snoop_data_in[line_addr_t];
   bit data_answer_seen[line_addr_t];
+  longint unsigned snoop_answer_token[line_addr_t];
 
   // Link state
   bit link_up;
@@ -204,6 +217,16 @@ class tb_socket;
   longint unsigned dataless_grants;
   longint unsigned errors_seen;
   longint unsigned errors_deferred;
+  longint unsigned poisoned_sent;
+  longint unsigned poisoned_received;
+  // Stimulus reached: core operations by locality and kind, messages by
+  // opcode in each direction, and edges at which the controller held no
+  // credit of a channel while the socket had something of it waiting
+  longint unsigned ops_issued[2][3];
+  longint unsigned sent_ops[int];
+  longint unsigned received_ops[int];
+  longint unsigned ctrl_starved[4];
+  longint unsigned socket_starved[4];
 
   function new(int node_id, tb_ref model_in, longint unsigned seed);
     node  = node_id;
@@ -223,6 +246,7 @@ class tb_socket;
     ctrl_snoop_tag.delete();
     ctrl_writebacks.delete();
     ctrl_request_open.delete();
+    ctrl_read_at.delete();
     open_beat_tag = -1;
     in_beats.delete();
     ctrl_txns.delete();
@@ -243,6 +267,7 @@ class tb_socket;
     tx_dat_q.delete();
     wb_msgs.delete();
     wb_datas.delete();
+    wb_poisons.delete();
     wb_crossed.delete();
     ctrl_compack.delete();
     ctrl_compack_optional.delete();
@@ -250,6 +275,7 @@ class tb_socket;
     held_cmps.delete();
     snoop_data_in.delete();
     data_answer_seen.delete();
+    snoop_answer_token.delete();
     compack_hold.delete();
     wb_cmp_hold.delete();
     answer_left_at.delete();
@@ -270,6 +296,15 @@ class tb_socket;
     stream_done = 0;
     stream_latency_sum = 0;
     stream_core = 0;
+    foreach (rx_burst_left[ch]) rx_burst_left[ch] = 0;
+  endfunction
+
+  function longint unsigned sent_count(sl_op_e opcode);
+    return sent_ops.exists(int'(opcode)) ? sent_ops[int'(opcode)] : 0;
+  endfunction
+
+  function longint unsigned received_count(sl_op_e opcode);
+    return received_ops.exists(int'(opcode)) ? received_ops[int'(opcode)] : 0;
   endfunction
 
   function int agent_of(int core);
@@ -286,6 +321,8 @@ class tb_socket;
     entry.perm   = MESI_I;
     entry.memory = tb_pattern(tb_init_token(line));
     entry.data   = entry.memory;
+    entry.memory_poison = '0;
+    entry.data_poison = '0;
     lines[line]  = entry;
     return entry;
   endfunction
@@ -326,6 +363,16 @@ class tb_socket;
     return ctrl_txns.size() == 0;
   endfunction
 
+  // Poison the memory copy of a local line that no agent caches
+  function void poison_line(line_addr_t line, tb_poison_t poison);
+    tb_sline entry;
+    entry = get_line(line);
+    if (!entry.local_line || entry.any_core() || entry.perm != MESI_I || entry.txn != null)
+      tb_fail($sformatf("socket %0d cannot poison line %h in use", node, line));
+    entry.memory_poison = poison;
+    model.poison_memory(line, tb_token_of(entry.memory), poison);
+  endfunction
+
   // ---------------------------------------------------------------------
   // Link transmit helpers
   // ---------------------------------------------------------------------
@@ -356,8 +403,10 @@ class tb_socket;
     tx_msg_q[sl_chan_of(msg.opcode)].push_back(msg);
   endfunction
 
-  function void send_data(sl_dat_op_e opcode, int tag, mesi_e state, line_data_t data);
+  function void send_data(sl_dat_op_e opcode, int tag, mesi_e state, line_data_t data,
+                         tb_poison_t poison = '0);
     sl_dat_t beat;
+    if (poison != 0) poisoned_sent++;
     for (int b = 0; b < BEATS_PER_LINE; b++) begin
       beat = '0;
       beat.valid = 1;
@@ -365,6 +414,7 @@ class tb_socket;
       beat.tag = sl_tag_t'(tag);
       beat.beat = BEAT_IDX_W'(b);
       beat.state = state;
+      beat.poison = poison[b];
       beat.data = data[b*BEAT_W+:BEAT_W];
       tx_dat_q.push_back(beat);
     end
@@ -470,13 +520,13 @@ class tb_socket;
 
   // Data or Cmp completing one of the socket's own requests
   function void complete_request(tb_sreq request, bit with_data, line_data_t data, mesi_e state,
-                                 bit error);
+                                 bit error, tb_poison_t poison = '0);
     tb_sline entry;
     tb_cop   op;
     entry = get_line(request.line);
     op = request.op;
     first_response(request, "completion");
-    if (error || request.poison) begin
+    if (error || request.poison && error_ok.exists(request.line)) begin
       complete_error(request, with_data, state, error);
       return;
     end
@@ -508,11 +558,11 @@ class tb_socket;
           tb_fail($sformatf("socket %0d RdShared line %h completed without data", node, request.line
                   ));
         entry.reads_out--;
-        model.check_load(op, data);
+        model.check_load(op, data, poison);
         if (state == MESI_I) begin
           use_once++;
         end else begin
-          if (entry.any_core() && entry.data != data)
+          if (entry.any_core() && (entry.data != data || entry.data_poison != poison))
             tb_fail($sformatf(
                     "socket %0d line %h: grant data %h differs from the copy held",
                     node,
@@ -521,7 +571,10 @@ class tb_socket;
                         data
                     )
                     ));
-          if (!entry.any_core()) entry.data = data;
+          if (!entry.any_core()) begin
+            entry.data = data;
+            entry.data_poison = poison;
+          end
           if (state == MESI_M) begin
             entry.perm = MESI_M;
             set_core(entry, op.core, entry.holders_except(op.core) == 0 ? MESI_E : MESI_S);
@@ -551,7 +604,9 @@ class tb_socket;
                     request.line
                     ));
         end else begin
+          model.check_grant(op, data, poison);
           entry.data = data;
+          entry.data_poison = poison;
         end
         entry.own_out = 0;
         entry.upgrade_out = 0;
@@ -636,7 +691,8 @@ class tb_socket;
   endfunction
 
   // Answer to a snoop the socket sent for a local line
-  function void snoop_answered(tb_sreq request, bit with_data, line_data_t data, mesi_e state);
+  function void snoop_answered(tb_sreq request, bit with_data, line_data_t data, mesi_e state,
+                              tb_poison_t poison = '0);
     tb_sline entry;
     entry = get_line(request.line);
     if (!entry.snoop_out || entry.txn == null)
@@ -667,6 +723,8 @@ class tb_socket;
                 )
                 ));
       entry.memory = data;
+      entry.memory_poison = poison;
+      snoop_answer_token[request.line] = tb_token_of(data);
       data_answer_seen[request.line] = 1;
       snoop_data_answers++;
     end else if (entry.perm == MESI_M) begin
@@ -792,16 +850,12 @@ class tb_socket;
     held = in_beats[key];
     held.data[int'(beat.beat)*BEAT_W+:BEAT_W] = beat.data;
     held.poison |= beat.poison;
+    held.mask[int'(beat.beat)] = beat.poison;
     held.error |= beat.error;
     held.count++;
     if (held.count < BEATS_PER_LINE) return;
     in_beats.delete(key);
-    if (held.poison && !(beat.opcode == SL_DAT_CMP && sreqs.exists(
-            tag
-        ) && error_ok.exists(
-            sreqs[tag].line
-        )))
-      tb_fail($sformatf("socket %0d poisoned data for tag %0d", node, tag));
+    if (held.poison) poisoned_received++;
     if (held.poison && sreqs.exists(tag)) sreqs[tag].poison = 1;
     case (beat.opcode)
       SL_DAT_CMP: begin
@@ -810,7 +864,7 @@ class tb_socket;
                   "socket %0d data completion for tag %0d with nothing outstanding", node, tag));
         request = sreqs[tag];
         sreqs.delete(tag);
-        complete_request(request, 1, held.data, held.state, held.error);
+        complete_request(request, 1, held.data, held.state, held.error, held.mask);
       end
       SL_DAT_SNP: begin
         if (!sreqs.exists(tag) || tag < TB_SSNP_TAG0)
@@ -818,12 +872,13 @@ class tb_socket;
                   ));
         request = sreqs[tag];
         sreqs.delete(tag);
-        snoop_answered(request, 1, held.data, held.state);
+        snoop_answered(request, 1, held.data, held.state, held.mask);
       end
       SL_DAT_WR: begin
         if (wb_datas.exists(tag))
           tb_fail($sformatf("socket %0d second writeback data on tag %0d", node, tag));
         wb_datas[tag] = held.data;
+        wb_poisons[tag] = held.mask;
         apply_writeback(tag);
       end
       default: tb_fail($sformatf("socket %0d unknown data opcode %0d", node, beat.opcode));
@@ -870,6 +925,7 @@ class tb_socket;
       request = issue_request(SL_WB_MTOI, line, op, 0);
       entry.wb_out = 1;
       entry.wb_data = entry.data;
+      entry.wb_poison = entry.data_poison;
       entry.perm = MESI_I;
       foreach (entry.core_state[c]) set_core(entry, c, MESI_I);
       wb_on_snoop = 0;
@@ -878,20 +934,21 @@ class tb_socket;
     end
 
     if (entry.wb_out) begin
-      send_data(SL_DAT_SNP, int'(msg.tag), MESI_I, entry.wb_data);
+      send_data(SL_DAT_SNP, int'(msg.tag), MESI_I, entry.wb_data, entry.wb_poison);
       return;
     end
     if (msg.opcode == SL_SNP_INV) begin
       if (entry.own_out && entry.upgrade_out && entry.perm == MESI_S) entry.upgrade_lost = 1;
       foreach (entry.core_state[c]) set_core(entry, c, MESI_I);
-      if (entry.perm == MESI_M) send_data(SL_DAT_SNP, int'(msg.tag), MESI_I, entry.data);
+      if (entry.perm == MESI_M)
+        send_data(SL_DAT_SNP, int'(msg.tag), MESI_I, entry.data, entry.data_poison);
       else send_msg(make_msg(SL_RSP_I, int'(msg.tag), line, MESI_I));
       entry.perm  = MESI_I;
       entry.dirty = 0;
     end else if (msg.opcode == SL_SNP_DATA) begin
       if (entry.perm == MESI_M) begin
         foreach (entry.core_state[c]) if (entry.core_state[c] != MESI_I) set_core(entry, c, MESI_S);
-        send_data(SL_DAT_SNP, int'(msg.tag), MESI_S, entry.data);
+        send_data(SL_DAT_SNP, int'(msg.tag), MESI_S, entry.data, entry.data_poison);
         entry.perm  = MESI_S;
         entry.dirty = 0;
       end else if (entry.perm == MESI_S) begin
@@ -956,6 +1013,7 @@ class tb_socket;
     ctrl_request_open[line] = int'(msg.tag);
     case (msg.opcode)
       SL_RD_SHARED, SL_RD_OWN: begin
+        ctrl_read_at[line] = tb_cycle;
         txn = new();
         txn.kind = LT_CTRL_READ;
         txn.request = msg;
@@ -985,11 +1043,14 @@ class tb_socket;
     tb_sline entry;
     sl_msg_t msg;
     line_data_t data;
+    tb_poison_t poison;
     line_addr_t line;
     bit crossed;
     if (!wb_msgs.exists(tag) || !wb_datas.exists(tag)) return;
     msg = wb_msgs[tag];
     data = wb_datas[tag];
+    poison = wb_poisons[tag];
+    wb_poisons.delete(tag);
     crossed = wb_crossed[tag];
     wb_msgs.delete(tag);
     wb_datas.delete(tag);
@@ -1016,6 +1077,7 @@ class tb_socket;
                 entry.perm.name()
                 ));
       entry.memory = data;
+      entry.memory_poison = poison;
       entry.perm   = msg.opcode == SL_WB_MTOS ? MESI_S : MESI_I;
     end
 
@@ -1041,8 +1103,9 @@ class tb_socket;
     token = {8'h5A, tb_epoch[7:0], 8'(op.agent), 40'(write_count)};
     op.token = token;
     entry.data = tb_pattern(token);
+    entry.data_poison = op.poison;
     entry.dirty = 1;
-    model.write(op.agent, entry.line, token);
+    model.write(op.agent, entry.line, token, op.poison);
   endfunction
 
   function void finish_op(tb_cop op);
@@ -1059,7 +1122,7 @@ class tb_socket;
 
   // Load completing from the socket copy
   function void load_hit(tb_sline entry, tb_cop op);
-    model.check_load(op, entry.data);
+    model.check_load(op, entry.data, entry.data_poison);
     finish_op(op);
   endfunction
 
@@ -1128,6 +1191,7 @@ class tb_socket;
             if (opcode == SL_WB_MTOI) begin
               entry.wb_out  = 1;
               entry.wb_data = entry.data;
+              entry.wb_poison = entry.data_poison;
             end else begin
               entry.evict_out = 1;
             end
@@ -1167,6 +1231,7 @@ class tb_socket;
           set_core(entry, core, MESI_I);
           if (!entry.any_core() && entry.dirty) begin
             entry.memory = entry.data;
+            entry.memory_poison = entry.data_poison;
             entry.dirty  = 0;
           end
         end
@@ -1220,12 +1285,16 @@ class tb_socket;
         continue;
       end
       // Pull the line from the other cores, writing dirty data to memory
-      if (!entry.any_core()) entry.data = entry.memory;
+      if (!entry.any_core()) begin
+        entry.data = entry.memory;
+        entry.data_poison = entry.memory_poison;
+      end
       if (txn.kind == LT_CORE_LOAD) begin
         foreach (entry.core_state[c])
         if (entry.core_state[c] inside {MESI_M, MESI_E}) set_core(entry, c, MESI_S);
         if (entry.dirty) begin
           entry.memory = entry.data;
+          entry.memory_poison = entry.data_poison;
           entry.dirty  = 0;
         end
         set_core(entry, txn.op.core, (entry.any_core() || entry.perm != MESI_I) ? MESI_S : MESI_E);
@@ -1257,6 +1326,7 @@ class tb_socket;
       // Take the line from the cores, dirty data to memory
       if (entry.dirty) begin
         entry.memory = entry.data;
+        entry.memory_poison = entry.data_poison;
         entry.dirty  = 0;
       end
       foreach (entry.core_state[c]) begin
@@ -1275,7 +1345,7 @@ class tb_socket;
   function void finish_ctrl_read(tb_sline entry, tb_ltxn txn);
     mesi_e state;
     state = txn.request.opcode == SL_RD_OWN ? MESI_M : MESI_S;
-    send_data(SL_DAT_CMP, int'(txn.request.tag), state, entry.memory);
+    send_data(SL_DAT_CMP, int'(txn.request.tag), state, entry.memory, entry.memory_poison);
     ctrl_compack[int'(txn.request.tag)] = entry.line;
     ctrl_compack_optional[int'(txn.request.tag)] = 0;
     ctrl_cmp_sent[int'(txn.request.tag)] = 0;
@@ -1296,6 +1366,7 @@ class tb_socket;
     pick = rng.below(100);
     kind = pick < store_pct ? OP_STORE : (pick < store_pct + evict_pct ? OP_EVICT : OP_LOAD);
     op   = push_op(core, kind, random_lines[rng.below(random_lines.size())]);
+    if (kind == OP_STORE && rng.chance(poison_pct)) op.poison = tb_poison_t'(1 + rng.below(3));
     random_ops_left--;
   endfunction
 
@@ -1332,6 +1403,7 @@ class tb_socket;
         if (script[core].size() != 0 && link_up) begin
           current[core] = script[core].pop_front();
           model.issue(current[core]);
+          ops_issued[get_line(current[core].line).local_line][int'(current[core].kind)]++;
           if (tb_verbose)
             tb_note($sformatf(
                     "socket %0d core %0d issues %s line %h",
@@ -1366,6 +1438,7 @@ class tb_socket;
     for (int s = 0; s < SL_MSG_SLOTS; s++) begin
       if (!flit.msg[s].valid) continue;
       channel = sl_chan_of(flit.msg[s].opcode);
+      received_ops[int'(flit.msg[s].opcode)]++;
       if (granted[channel] == 0)
         tb_fail($sformatf(
                 "socket %0d: controller sent %s on channel %s without a credit",
@@ -1420,12 +1493,19 @@ class tb_socket;
   function void process_rx();
     int budget;
 
+    // Start and run down hold bursts
+    for (int ch = 0; ch < 4; ch++) begin
+      if (rx_burst_left[ch] != 0) rx_burst_left[ch]--;
+      else if (rx_burst_permille != 0 && rng.below(1000) < rx_burst_permille)
+        rx_burst_left[ch] = rng.range(1, rx_burst_max[ch]);
+    end
+
     // Answers, completions and data in arrival order
     budget = 6;
     while (budget > 0 && rx_rsp_q.size() != 0) begin
       int channel;
       channel = rx_rsp_q[0].is_data ? 3 : int'(SL_CH_RSP);
-      if (rx_hold[channel] || rng.chance(rx_stall_pct[channel])) break;
+      if (rx_hold[channel] || rx_burst_left[channel] != 0 || rng.chance(rx_stall_pct[channel])) break;
       to_return[channel]++;
       budget--;
       if (rx_rsp_q[0].is_data) receive_beat(rx_rsp_q[0].dat);
@@ -1435,7 +1515,8 @@ class tb_socket;
 
     // Snoops, then requests of the controller
     for (int channel = int'(SL_CH_SNP); channel >= 0; channel--) begin
-      if (rx_hold[channel] || rng.chance(rx_stall_pct[channel])) continue;
+      if (rx_hold[channel] || rx_burst_left[channel] != 0 || rng.chance(rx_stall_pct[channel]))
+        continue;
       budget = 4;
       while (budget > 0 && rx_msg_q[channel].size() != 0) begin
         sl_msg_t msg;
@@ -1517,6 +1598,7 @@ class tb_socket;
   function void sent_msg(sl_msg_t msg);
     int tag;
     tag = int'(msg.tag);
+    sent_ops[int'(msg.opcode)]++;
     if (msg.opcode inside {SL_RSP_I, SL_RSP_S}) begin
       if (ctrl_snoop_tag.exists(tag)) answer_left_at[ctrl_snoop_tag[tag]] = tb_cycle;
       snoop_answer_sent(tag);
@@ -1536,7 +1618,8 @@ class tb_socket;
       sreqs[tag].sent = tb_cycle;
       if (sreqs[tag].op != null && sreqs[tag].op.request_at == 0) sreqs[tag].op.request_at = tb_cycle;
       if (msg.opcode == SL_WB_MTOI)
-        send_data(SL_DAT_WR, tag, MESI_I, get_line(sreqs[tag].line).wb_data);
+        send_data(SL_DAT_WR, tag, MESI_I, get_line(sreqs[tag].line).wb_data,
+                  get_line(sreqs[tag].line).wb_poison);
     end
   endfunction
 
@@ -1545,6 +1628,13 @@ class tb_socket;
   function void check_bounds();
     bit counts;
     counts = granted[SL_CH_RSP] > 0 && granted[3] > 0;
+
+    // Count edges without credit on each channel, both ways
+    for (int ch = 0; ch < 4; ch++) begin
+      if (link_up && granted[ch] == 0) ctrl_starved[ch]++;
+      if (link_up && tx_credit[ch] == 0 && (ch == 3 ? tx_dat_q.size() : tx_msg_q[ch].size()) != 0)
+        socket_starved[ch]++;
+    end
     foreach (sreqs[tag]) begin
       tb_sreq request;
       request = sreqs[tag];

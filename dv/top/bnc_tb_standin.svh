@@ -40,6 +40,13 @@ class tb_standin;
   int stale_pct = 0;
   // Planted fault for the self-test: answer some reads late and without Defer
   int late_pct = 0;
+  // Planted fault for the self-test: complete some deferred reads after slow_delay
+  int slow_pct = 0;
+  int slow_delay = 0;
+  // Planted fault for the self-test: grant ownership with a stale copy
+  int stale_grant_pct = 0;
+  // Planted fault for the self-test: poison read data of a clean line
+  int poison_pct = 0;
   int rx_capacity[4] = '{6, 6, 6, 4};
   line_addr_t remote_lines[$];
   line_addr_t local_lines[$];
@@ -90,6 +97,7 @@ class tb_standin;
     entry.line = line;
     entry.socket_perm = MESI_I;
     entry.memory = tb_pattern(tb_init_token(line));
+    entry.previous = '0;
     entry.state = MESI_I;
     lines[line] = entry;
     return entry;
@@ -120,7 +128,15 @@ class tb_standin;
     tx_msg_q[sl_chan_of(msg.opcode)].push_back(msg);
   endfunction
 
-  function void send_data(sl_dat_op_e opcode, int tag, mesi_e state, line_data_t data);
+  // Data of an ownership grant, stale where a fault is planted
+  function line_data_t grant_data(tb_standin_line entry);
+    if (stale_grant_pct != 0 && entry.previous != '0 && rng.chance(stale_grant_pct))
+      return entry.previous;
+    return entry.memory;
+  endfunction
+
+  function void send_data(sl_dat_op_e opcode, int tag, mesi_e state, line_data_t data,
+                         tb_poison_t poison = '0);
     sl_dat_t beat;
     if (tb_verbose)
       tb_note($sformatf("stand-in sends data %s tag %0d state %s", opcode.name(), tag, state.name()
@@ -132,6 +148,7 @@ class tb_standin;
       beat.tag = sl_tag_t'(tag);
       beat.beat = BEAT_IDX_W'(b);
       beat.state = state;
+      beat.poison = poison[b];
       beat.data = data[b*BEAT_W+:BEAT_W];
       tx_dat_q.push_back(beat);
     end
@@ -161,6 +178,10 @@ class tb_standin;
     // Complete short Evicts at once, defer everything else
     if (late_pct != 0 && msg.opcode == SL_RD_SHARED && rng.chance(late_pct))
       job.ready_at = tb_cycle + 200;
+    else if (slow_pct != 0 && msg.opcode == SL_RD_SHARED && rng.chance(slow_pct)) begin
+      job.ready_at = tb_cycle + longint'(slow_delay);
+      send_msg(make_msg(SL_DEFER, int'(msg.tag), line_of(msg.addr), MESI_I));
+    end
     else if (msg.opcode == SL_EVICT && !get_line(
             line_of(msg.addr)
         ).snoop_out && !get_line(
@@ -191,18 +212,19 @@ class tb_standin;
             send_data(SL_DAT_CMP, int'(job.msg.tag), MESI_S, entry.previous);
             if (entry.socket_perm == MESI_I) entry.socket_perm = MESI_S;
           end else begin
-            send_data(SL_DAT_CMP, int'(job.msg.tag), MESI_S, entry.memory);
+            send_data(SL_DAT_CMP, int'(job.msg.tag), MESI_S, entry.memory,
+                      rng.chance(poison_pct) ? tb_poison_t'(2) : tb_poison_t'(0));
             if (entry.socket_perm == MESI_I) entry.socket_perm = MESI_S;
           end
         end
         SL_RD_OWN: begin
-          send_data(SL_DAT_CMP, int'(job.msg.tag), MESI_M, entry.memory);
+          send_data(SL_DAT_CMP, int'(job.msg.tag), MESI_M, grant_data(entry));
           entry.socket_perm = MESI_M;
         end
         SL_UPGRADE: begin
           if (entry.socket_perm == MESI_S && rng.chance(60))
             send_msg(make_msg(SL_CMP, int'(job.msg.tag), line, MESI_M));
-          else send_data(SL_DAT_CMP, int'(job.msg.tag), MESI_M, entry.memory);
+          else send_data(SL_DAT_CMP, int'(job.msg.tag), MESI_M, grant_data(entry));
           entry.socket_perm = MESI_M;
         end
         SL_WB_MTOI: begin

@@ -68,6 +68,10 @@ class tb_switch;
   bit keep_log = 1;
   longint unsigned next_id;
   longint unsigned packets;
+  // Packets sent to a node ahead of an older one of the same network, and
+  // poisoned data packets delivered to each node
+  longint unsigned overtakes[FAB_VNETS];
+  longint unsigned poisoned_to[];
 
   function new(int node_count, longint unsigned seed);
     nodes = node_count;
@@ -76,6 +80,7 @@ class tb_switch;
     partial = new[nodes * FAB_PORTS * FAB_VNETS];
     egress = new[nodes * FAB_PORTS * FAB_VNETS];
     free_later = new[nodes * FAB_PORTS * FAB_VNETS];
+    poisoned_to = new[nodes];
     foreach (egress[i]) egress[i] = new();
     for (int n = 0; n < nodes; n++)
       for (int p = 0; p < FAB_PORTS; p++) begin
@@ -266,9 +271,18 @@ class tb_switch;
       packet = egress[slot(node, port, v)].items[pick];
       if (!link.can_send(v, packet.flits())) continue;
       egress[slot(node, port, v)].items.delete(pick);
+      if (older_waiting(node, v, packet.id)) overtakes[v]++;
+      if (packet.has_data && (packet.poison[0] || packet.poison[1])) poisoned_to[node]++;
       send_packet(link, packet);
       return;
     end
+  endfunction
+
+  function bit older_waiting(int node, int vnet, longint unsigned id);
+    for (int p = 0; p < FAB_PORTS; p++)
+    foreach (egress[slot(node, p, vnet)].items[i])
+    if (egress[slot(node, p, vnet)].items[i].id < id) return 1;
+    return 0;
   endfunction
 
   function void send_packet(tb_fab_link link, tb_pkt packet);

@@ -267,6 +267,92 @@ task automatic test_random(int ops);
            model.writes, model.worst);
 endtask
 
+// Each controller logs every poisoned line its socket and the switch sent it
+task automatic check_poison_log(line_addr_t first_line[NODES], bit first_from_fabric[NODES],
+                                bit check_first);
+  for (int n = 0; n < NODES; n++) begin
+    logic [PA_W-1:0] addr;
+    logic [31:0] count;
+    logic [31:0] detail;
+    logic [31:0] status;
+    longint unsigned expected;
+    expected = sockets[n].poisoned_sent + fabric.poisoned_to[n];
+    read_err_log(n, ERR_POISON, addr, count, detail);
+    read_reg(n, REG_ERR_STATUS, status);
+    $display("node %0d: POISON count %0d, expected %0d (%0d from the socket, %0d from the fabric), address %h detail %h",
+             n, count, expected, sockets[n].poisoned_sent, fabric.poisoned_to[n], addr, detail);
+    if (longint'(count) != expected)
+      tb_fail($sformatf("node %0d POISON count %0d, %0d poisoned lines were sent to it", n, count,
+                        expected));
+    if (status[int'(ERR_POISON)] != (expected != 0))
+      tb_fail($sformatf("node %0d ERR_STATUS %h after %0d poisoned lines", n, status, expected));
+    if (check_first && expected != 0 &&
+        (line_of(addr) != first_line[n] || detail[0] != first_from_fabric[n]))
+      tb_fail($sformatf("node %0d POISON log address %h detail %h, first poisoned line %h from the %s",
+                        n, addr, detail, first_line[n], first_from_fabric[n] ? "fabric" : "socket"));
+  end
+endtask
+
+function automatic void expect_poison(fab_op_e opcode, int src, int dst, line_addr_t line,
+                                      tb_poison_t poison, string what);
+  tb_pkt packet;
+  packet = find_packet(opcode, src, dst, line);
+  if (packet == null) tb_fail($sformatf("%s: no %s from %0d to %0d", what, opcode.name(), src, dst));
+  if ({packet.poison[1], packet.poison[0]} != poison)
+    tb_fail($sformatf("%s: %s from %0d to %0d carries poison %b, expected %b", what,
+                      opcode.name(), src, dst, {packet.poison[1], packet.poison[0]}, poison));
+endfunction
+
+// Poison from home memory and from a core store reaches every reader with
+// its beats, across the fabric and through writebacks
+task automatic test_poison();
+  line_addr_t memory_line;
+  line_addr_t stored_line;
+  line_addr_t first_line[NODES];
+  bit first_from_fabric[NODES];
+  tb_cop store;
+  start_machine(ROUTE_BOTH);
+  for (int n = 0; n < NODES; n++) allowed_errors[n][int'(ERR_POISON)] = 1;
+
+  // Poisoned memory beat, read remotely and locally, then overwritten
+  memory_line = tb_line(0, 70);
+  sockets[0].poison_line(memory_line, 2'b10);
+  run_op(1, 0, OP_LOAD, memory_line, "remote read of poisoned memory");
+  expect_poison(F_DATA_S, 0, 1, memory_line, 2'b10, "remote read of poisoned memory");
+  run_op(2, 0, OP_LOAD, memory_line, "second remote read of poisoned memory");
+  run_op(0, 1, OP_LOAD, memory_line, "local read of poisoned memory");
+  run_op(3, 0, OP_STORE, memory_line, "remote write over poisoned memory");
+  expect_poison(F_DATA_M, 0, 3, memory_line, 2'b10, "remote write over poisoned memory");
+  run_op(0, 0, OP_LOAD, memory_line, "local read after the write");
+
+  // Poisoned store forwarded to a reader and sent home
+  stored_line = tb_line(0, 72);
+  store = issue(1, 0, OP_STORE, stored_line);
+  store.poison = 2'b01;
+  wait_op(store, "poisoned store");
+  run_op(2, 0, OP_LOAD, stored_line, "three-hop read of poisoned data");
+  expect_poison(F_DATA_S, 1, 2, stored_line, 2'b01, "three-hop read of poisoned data");
+  expect_poison(F_HOME_DATA, 1, 0, stored_line, 2'b01, "three-hop read of poisoned data");
+  run_op(0, 0, OP_LOAD, stored_line, "local read after the home data");
+
+  // Poisoned store written back by its owner
+  store = issue(3, 0, OP_STORE, stored_line);
+  store.poison = 2'b11;
+  wait_op(store, "second poisoned store");
+  run_op(3, 0, OP_EVICT, stored_line, "writeback of poisoned data");
+  wait_packet(F_PUTM, 3, 0, stored_line, "writeback of poisoned data");
+  expect_poison(F_PUTM, 3, 0, stored_line, 2'b11, "writeback of poisoned data");
+  drain("poisoned writeback");
+  for (int n = 0; n < NODES; n++) run_op(n, 2, OP_LOAD, stored_line, "read after the writeback");
+  drain("poison");
+  $display("%0d loads and grants returned poisoned data", model.poisoned_seen);
+  for (int n = 0; n < NODES; n++) begin
+    first_line[n] = memory_line;
+    first_from_fabric[n] = n != 0;
+  end
+  check_poison_log(first_line, first_from_fabric, 1);
+endtask
+
 // Reset the machine, then in the first cycle after reset an APB read on
 // every node and a socket request queued on every socket
 task automatic reset_with_first_access(int cycles, output tb_cop first_ops[NODES]);
@@ -585,6 +671,7 @@ task automatic run_test(string name);
     "top_random_1", "top_random_2", "top_random_3", "top_random_4", "top_random_5", "top_random_full":
     test_random(1500);
     "top_reset_mid_traffic": test_reset_mid_traffic();
+    "top_poison": test_poison();
     "top_inv_merge": test_inv_merge();
     "top_wb_cross_wb_first": test_wb_cross_wb_first();
     "top_wb_cross_snoop_first": test_wb_cross_snoop_first();

@@ -290,12 +290,23 @@ task automatic test_cex_victim_update();
   final_sweep(lines);
 endtask
 
-// A local upgrade and a remote RdOwn meeting at the home, for each home state
+// A local upgrade and a remote RdOwn meeting at the home, for each home state.
+// The meeting cycle is where the two requests first compete: for FRESH and
+// GONE the socket's SnpInv and the RdOwn at the controller's inputs, for HOME
+// the core's store and the controller's RdOwn at the socket, where the
+// controller holds no copy to snoop.
+int race_deltas[int];
+int race_local_first;
+int race_remote_first;
+
 task automatic race_round(string state, int index, int offset, inout int arrival);
   line_addr_t line;
   tb_cop remote;
   tb_cop local_store;
   longint unsigned start;
+  int delta;
+  bit local_first;
+  tb_pkt grant;
   line = tb_line(0, 300 + index);
 
   // Bring the line to the state
@@ -318,6 +329,7 @@ task automatic race_round(string state, int index, int offset, inout int arrival
   watch_opcode = F_RD_OWN;
   watch_line = line;
   watch_at = 0;
+  watch_snoop_at = 0;
   start = tb_cycle;
   remote = issue(1, 0, OP_STORE, line);
   if (offset < 0) begin
@@ -334,29 +346,76 @@ task automatic race_round(string state, int index, int offset, inout int arrival
   end
   wait_op(remote, $sformatf("%s race remote RdOwn", state));
   wait_op(local_store, $sformatf("%s race local upgrade", state));
-  tb_note($sformatf("%s race offset %0d: RdOwn reached the home %0d cycles after issue", state, offset,
-                    watch_at == 0 ? -1 : int'(watch_at - start)));
   watch_node = -1;
+
+  // Cycle of the meeting, local side minus remote side
+  if (state == "HOME") begin
+    if (!sockets[0].ctrl_read_at.exists(line))
+      tb_fail("HOME race: the controller never read the line from its socket");
+    delta = int'(local_store.issue) - int'(sockets[0].ctrl_read_at[line]);
+  end else begin
+    if (watch_at == 0 || watch_snoop_at == 0)
+      tb_fail($sformatf("%s race: the RdOwn or the local SnpInv never reached the home controller",
+                        state));
+    delta = int'(watch_snoop_at) - int'(watch_at);
+  end
+  if (!race_deltas.exists(delta)) race_deltas[delta] = 0;
+  race_deltas[delta]++;
+
+  // The store served second completes with the data of the one served first
+  local_first = local_store.done_at < remote.done_at;
+  if (local_first) begin
+    race_local_first++;
+    grant = find_packet(F_DATA_M, 0, 1, line);
+    if (grant == null || grant.arrived < start || packet_token(grant) != local_store.token)
+      tb_fail($sformatf("%s race offset %0d: the local store went first, but the RdOwn got %s", state,
+                        offset, grant == null ? "no DataM from the home" : $sformatf(
+                        "DataM %h, not the local write %h", packet_token(grant), local_store.token)));
+  end else begin
+    race_remote_first++;
+    if (!sockets[0].snoop_answer_token.exists(line) ||
+        sockets[0].snoop_answer_token[line] != remote.token)
+      tb_fail($sformatf(
+              "%s race offset %0d: the RdOwn went first, but the local store's snoop was not answered with its write %h",
+              state, offset, remote.token));
+  end
+  tb_note($sformatf("%s race offset %0d: meeting at %0d cycles, %s served first", state, offset,
+                    delta, local_first ? "local store" : "remote RdOwn"));
   for (int n = 0; n < NODES; n++) run_op(n, 3, OP_LOAD, line, "read after the race");
 endtask
 
 task automatic test_local_remote_race(string state);
   int arrival;
   int index;
+  string seen;
   start_machine(ROUTE_BOTH);
   arrival = 0;
   index = 0;
+  race_deltas.delete();
+  race_local_first = 0;
+  race_remote_first = 0;
 
   // Measure the arrival time first, then place the local store around it
   race_round(state, index, 0, arrival);
   index++;
-  for (int offset = -12; offset <= 24; offset += 2) begin
+  for (int offset = -30; offset <= 30; offset++) begin
     if (offset < 0 && arrival + offset < 0) continue;
     race_round(state, index, offset, arrival);
     index++;
   end
   drain("local remote race");
-  $display("%0d race rounds on %s lines", index, state);
+  seen = "";
+  foreach (race_deltas[delta]) seen = {seen, $sformatf(" %0d", delta)};
+  $display("%0d race rounds on %s lines, %0d with the local store first, %0d with the RdOwn first",
+           index, state, race_local_first, race_remote_first);
+  $display("meeting cycles reached:%s", seen);
+
+  // Both orders, and the same cycle with its neighbours
+  if (race_local_first == 0 || race_remote_first == 0)
+    tb_fail($sformatf("%s race: only one order was reached", state));
+  for (int delta = -2; delta <= 2; delta++)
+    if (!race_deltas.exists(delta))
+      tb_fail($sformatf("%s race: no round met at %0d cycles", state, delta));
 endtask
 
 task automatic run_race_test(string name, output bit found);

@@ -141,6 +141,8 @@ module bnc_tb_top #(
   fab_op_e watch_opcode;
   line_addr_t watch_line;
   longint unsigned watch_at;
+  // First SnpInv of the watched line at the same controller's socket input
+  longint unsigned watch_snoop_at;
 
   // Last write of each line stored by a directed test
   longint unsigned written_token[line_addr_t];
@@ -227,7 +229,17 @@ module bnc_tb_top #(
 
   function automatic void watch_arrival(int n);
     fab_flit_t fflit;
-    if (n != watch_node || watch_at != 0) return;
+    sl_flit_t  flit;
+    if (n != watch_node) return;
+    if (watch_snoop_at == 0 && sl_rx_valid[n]) begin
+      flit = sl_rx_flit[n];
+      for (int s = 0; s < SL_MSG_SLOTS; s++)
+      if (flit.msg[s].valid && flit.msg[s].opcode == SL_SNP_INV && line_of(
+              flit.msg[s].addr
+          ) == watch_line)
+        watch_snoop_at = tb_cycle;
+    end
+    if (watch_at != 0) return;
     for (int p = 0; p < FAB_PORTS; p++) begin
       if (!fab_rx_valid[n][p]) continue;
       fflit = fab_rx_flit[n][p];

@@ -1,6 +1,7 @@
 // Testbench utilities
 
 typedef logic [2*BEAT_W-1:0] line_data_t;
+typedef bit [BEATS_PER_LINE-1:0] tb_poison_t;
 
 // Run-wide state shared by every model
 string tb_test_name = "unnamed";
