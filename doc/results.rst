@@ -14,12 +14,41 @@ external delay of 500 ps (30% of the period), so a path from an input
 straight to an output has 667 ps inside the unit. The reset input is not
 timed, because its buffer tree is built only in layout.
 
+The whole block is synthesized with ``make synth TOP=bnc_top``, which keeps
+its units apart until they are mapped (``SYN_KEEP_UNITS=1``, the default for
+``bnc_top``). Yosys reads the block with its hierarchy, flattens each unit
+into one module, optimizes and maps every unit on its own, and flattens the
+mapped netlist before timing, so OpenSTA times every path across units as
+in a flat netlist. Nothing is optimized across a unit boundary, which can
+only cost area and slack. On ``bnc_amap``, whose two lookups are instances
+of their own, keeping them apart cost 57.4 ps of slack (143.1 against
+200.5 ps) and 49 µm² (5,152 against 5,103 µm²) at ``83b9c10``. The
+hierarchy mode of the front end drives every modport output that a
+submodule leaves undriven with an all-x buffer, which would override the
+real driver of the net after flattening. The script drops these buffers and
+stops if any net still has two drivers.
+
+Flattened at the start, the block spent 11 minutes reaching Yosys's FSM
+search, which then took about 3 s for each candidate register (198 in the
+next 10 minutes, when the run was stopped). On ``bnc_rrt`` alone the same
+search takes under a second a register and recodes none. With the units
+apart, the whole word-level optimization of the block took about 40 minutes
+on a loaded machine.
+
 The netlist has no placement, wires or clock tree, and the only buffers in
 it are the ones that abc inserts. A net that drives many RAM macro pins is
 left unbuffered by abc and shows a slew far over the library limit. The
 directory banks therefore register the enable, write enable and address of
 their RAM inside the RAM wrapper, one flop for every six macros, and their
-macro pins are driven straight from these flops.
+macro pins are driven straight from these flops. The timing script lists the
+cell that drives each macro control pin in ``macro_controls.rpt`` beside
+the other reports, and gives the largest number of macro pins on one
+driver in ``summary.rpt``.
+
+Besides the worst paths over all end points (``paths.rpt``), the timing
+script lists the worst paths from a register or RAM macro to another
+(``paths_internal.rpt``) and counts their failing end points in
+``summary.rpt``.
 
 The commit column names the commit that was synthesized. Rows without one
 were taken before commits were recorded with the figures.
@@ -80,12 +109,12 @@ It excludes the RAM macros, which are listed by count.
      - not recorded
    * - ``bnc_sla``
      - defaults
-     - 52.5
+     - 102.8
      - 0
-     - 9,597
-     - 4,491
+     - 18,501
+     - 8,408
      - none
-     - not recorded
+     - ``5a92fae``
    * - ``bnc_rld``
      - ``RLD_SETS=512 DIR_BANKS=1``
      - 470.2
@@ -112,12 +141,12 @@ It excludes the RAM macros, which are listed by count.
      - ``f73a31f``
    * - ``bnc_exd``
      - ``EXD_SETS=8192 DIR_BANKS=4``
-     - 228.8
+     - 252.3
      - 0
-     - 24,354
-     - 8,210
+     - 24,530
+     - 8,211
      - 92 fakeram7_2048x39
-     - ``af11a21``
+     - ``21b9401``
    * - ``bnc_ht``
      - defaults
      - -1624.8
@@ -128,35 +157,33 @@ It excludes the RAM macros, which are listed by count.
      - ``72843dd``
    * - ``bnc_ise``
      - defaults
-     - 203.1
+     - 166.9
      - 0
-     - 2,773
-     - 835
+     - 2,738
+     - 837
      - none
-     - ``e283d9a``
+     - ``47d4f42``
    * - ``bnc_rrt``
      - defaults
-     - not measured
-     -
-     -
-     -
-     -
-     - ``e283d9a``
+     - -883.7
+     - 12,508
+     - 36,184
+     - 9,773
+     - none
+     - ``47d4f42``
 
 At ``LB_ENTRIES=64`` each data bank of the line buffer pool holds exactly
 4,096 bits, so the RAM wrapper builds it from flip-flops. That is why the
 small pool is larger than the full-size one.
 
-``bnc_rrt`` at ``e283d9a`` stops in the Yosys front end, because
-``rtl/rrt/bnc_rrt.sv`` uses seven registers before it declares them, so it
-has no timing figure.
-
-The whole block at the default parameters (``make synth TOP=bnc_top``,
-commit ``a584b98``) has no figure yet. On a shared machine that run was
-still in Yosys's coarse optimization after 80 minutes, so the standard-cell
-area, the macro count and the worst slack of ``bnc_top`` remain to be
-measured. A run at ``2977ebd`` of ``bnc_rrt`` alone was likewise not
-finished.
+The whole block at the default parameters has no figure yet. The flat run
+at ``a584b98`` was stopped in Yosys's coarse optimization after 80 minutes.
+The run with its units kept apart (``make synth TOP=bnc_top`` at
+``21b9401``) passed the check for nets with two drivers and finished the
+word-level optimization of all ten units, but had not reached abc when
+these results were written. Its standard-cell area, macro count and worst
+slack are therefore not recorded. abc maps the units one after another,
+and took about 35 minutes on ``bnc_rrt`` alone.
 
 Failing paths
 -------------
@@ -178,8 +205,45 @@ The following paths miss 1667 ps in the runs above.
   served, and a write from the snoop's decision into that entry) lies on
   the same decision path and has not been synthesized.
 
+- ``bnc_rrt`` at ``47d4f42``: 12,320 of its failing end points are
+  register to register, and the worst of these miss by 409.3 ps through 42
+  cells. The pick of an entry for background directory work (the 144-wide
+  ``u_bubble_pick`` over terms that include ``tokens_q`` and the retry tick)
+  is read out and broadcast to every entry's next state, its directory
+  context and the lookup slots in the same cycle. The CompAck pick read
+  through ``wl_head_q`` into ``u_cmp`` misses by 270.8 ps, and the
+  free-entry pick broadcast into the opened entry by 235.5 ps. The worst
+  path of all ends at the output port ``rld.req_state`` (-883.7 ps with the
+  500 ps output delay).
+
 ``bnc_exd`` at 8192 sets and four banks missed by 123.0 ps at ``72843dd``,
 on the chip enable of all 23 macros of a bank, driven by one gate. With the
-registered RAM controls it passes, and its worst path (228.8 ps of slack)
-runs from the victim pointer through the victim choice into the new row in
-``MOD``.
+registered RAM controls it passes, and its worst path (252.3 ps of slack at
+``21b9401``) runs from the victim pointer through the victim choice into
+the new row in ``MOD``.
+
+RAM controls of the export directory
+------------------------------------
+
+The netlist of ``make synth TOP=bnc_exd PARAMS="EXD_SETS=8192
+DIR_BANKS=4"`` at ``21b9401`` was checked pin by pin in
+``macro_controls.rpt``. Each bank has 23 macros in four groups (6, 6, 6 and
+5), and every chip enable, write enable and address pin of a macro is
+driven straight from a flip-flop (DFFHQx4) of its group, which drives
+nothing else.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Control
+     - Driving flip-flops
+     - Macro pins per flip-flop
+   * - Chip enable (``ce_in``)
+     - 16
+     - 6 (12 flops) or 5 (4 flops)
+   * - Write enable (``we_in``)
+     - 16
+     - 6 (12 flops) or 5 (4 flops)
+   * - Address (``addr_in``, 11 bits)
+     - 176
+     - 6 (132 flops) or 5 (44 flops)
