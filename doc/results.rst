@@ -195,8 +195,8 @@ the remote-line directory, so no line is recalled. The switch latency is set
 so that one unloaded read takes 240 cycles from its request flit leaving the
 controller's port to the first flit of its data arriving back. The socket
 offers 16 credits on every channel. The counts cover 8,000 cycles after
-2,000 cycles of warm-up. The figures below were taken on main ``69e1ea1``
-with the test added.
+2,000 cycles of warm-up. The figures below were taken on main ``41bd675``
+with the test in it.
 
 .. list-table::
    :header-rows: 1
