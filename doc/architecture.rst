@@ -514,16 +514,236 @@ without a mark, searched from a pointer that rotates on every allocation.
 In the RLD each client port sets its own mark: the RRT port the busy mark,
 the ISE port the snoop-pending mark. An allocation from the RRT port sets the
 busy mark in the same step, and the RRT removes it once the last request,
-writeback or recall entry for the line is freed. In the export directory
-every lookup that makes a line busy sets the busy mark of its way, on a hit
-as well as on an allocation. The entry's final update of the line writes the
-new state and clears the mark, or frees the way for HOME. The marks are kept
-in a table of 64 (set, way) pairs per bank, one per HT entry, because the
-entry has no room for them. An allocation or mark that finds this table full
-is answered as full. Because a victim is always an unmarked way, an
-allocation can never evict a line whose update is still in flight. After
+writeback or recall entry for the line is freed. In the export directory the marks are kept
+beside the RAM, one slot per HT entry, and the lookup applies the
+request's change of state in the same pass (see "Home directory
+sequencing"). Because a victim is always an unmarked way, an
+allocation can never evict a line that is still busy. After
 reset each bank clears one row per cycle, and the directory accepts no
 access until every bank is done.
+
+Home directory sequencing
+-------------------------
+
+The HT reaches the export directory through one port that takes one
+operation per cycle. A request for a line that is not busy costs one
+operation: its lookup reads the set row, changes the line's way to the state
+the request leads to, and writes the row back in the same pass. The busy
+mark that keeps the way from being chosen as a victim is held in a slot
+table beside the RAM, and the HT clears it directly when the entry is freed,
+without a second pass through the bank.
+
+Lookup
+~~~~~~
+
+Every new line, from the fabric or from a socket snoop, sends its lookup in
+the ``CAM`` stage, before the HT knows whether the line is busy. The lookup
+carries the HT entry number, an apply code and the requester R. In ``CMP``
+the bank finds the line's way and applies the code when the hit way carries
+no mark of another entry, or when the line misses and the code allocates.
+The new states are the ones the protocol tables reach at the end of each
+case ("Protocol state tables", Home tracker).
+
+.. list-table:: Change applied by a lookup
+   :header-rows: 1
+   :widths: 16 20 22 20 22
+
+   * - Code
+     - Sent for
+     - HOME (miss)
+     - FRESH(S)
+     - GONE(O)
+   * - ``SHARE``
+     - RdShared from R
+     - Allocate a way, FRESH{R}
+     - S plus R
+     - FRESH{O, R}
+   * - ``OWN``
+     - RdOwn or Upgrade from R
+     - Allocate a way, GONE(R)
+     - GONE(R)
+     - GONE(R)
+   * - ``PUTM``
+     - PutM from R
+     - No change
+     - No change
+     - HOME and the way freed if O is R, otherwise no change
+   * - ``SNP_INV``
+     - Socket SnpInv
+     - No change
+     - HOME, way freed
+     - HOME, way freed
+   * - ``SNP_DATA``
+     - Socket SnpData
+     - No change
+     - No change
+     - FRESH{O}
+
+Writing the end state early is safe because the line stays busy in the HT
+until its entry is freed. A later request for the line is linked behind the
+entry and works from the state the entry holds, and a later lookup that
+reaches the line's way finds the mark and changes nothing. A victim is
+always a way without a mark, so the early state is never handed to the
+eviction buffer while the line is busy.
+
+The answer carries the old state, the hit, the way, whether the change was
+applied, and the full, unknown and victim flags. The HT decides from the
+old state exactly as before. ``CMP`` selects the hit way's corrected state
+and its mark and registers them, and ``MOD`` computes the new state (the
+sharer addition of ``bnc_exd_sharers``) before it encodes the row, so the
+answer still leaves from the ``MOD`` registers in the same cycle.
+
+Busy marks
+~~~~~~~~~~
+
+Each bank has one mark slot per HT tracker entry (64 slots, each a valid bit,
+a row and a way). Eviction entries never mark. A lookup that leaves its line
+in a way, by a hit or an allocation, writes its entry's slot in ``WR``,
+whether or not it applied its change. Two entries can therefore mark one
+way, the active entry and one linked behind it. Only the HT clears a slot,
+with a strobe (``unmark_valid``, ``unmark_id``) that it sends for every
+tracker entry it frees. The strobe is registered once and applied in every
+bank at the next edge. An update leaves the marks alone.
+
+A tracker entry is freed only after the entry linked next behind it has had
+its own lookup answered. That lookup passed while the line was still marked
+by the entry ahead, so it found the mark, changed nothing and marked its own
+slot, and the line's way is never without a mark while the line is busy.
+Without this rule a lookup of another line in the same set, queued between
+the two, could take the unmarked way as a victim while the next entry
+already holds the line's state.
+
+The marks of a row are gathered in ``RD`` with the row. A clear that lands
+after the row's ``RD`` is seen by the next access to the row only, which
+errs towards busy. An entry is freed no sooner than the cycle after its
+lookup's answer leaves ``MOD``, so its clear lands after that lookup's
+``WR``. A lookup of the entry's next line reaches ``WR`` at least seven
+cycles after the entry is claimed again, so a late clear never removes the
+next occupant's mark. The table holds a slot for every entry, so it is never
+full. A lookup is answered as full only when its set has no free way and
+every valid way is marked.
+
+Final step
+~~~~~~~~~~
+
+When an entry has done its work, it compares the line's final state with the
+state its own lookup applied.
+
+- If the lookup applied its change, the entry became active from that
+  lookup, and the final state is the applied one, the entry is freed and
+  sends the clear strobe. No operation is sent.
+- Otherwise the entry sends one update, which writes the final state (HOME
+  frees the way). The entry is freed and sends the clear strobe when the
+  update's answer returns, so the line stays busy until then, as before.
+
+The second operation is needed only in these cases:
+
+- The entry became active by a handover, from an entry ahead of it on the
+  line or from the eviction buffer. Its own lookup was not applied, or was
+  applied to a row whose state the entry does not use.
+- Its lookup found the way marked by another entry whose clear had not
+  landed yet.
+- The final state differs from the applied one. A socket snoop served beside
+  a RdShared took the sharers, so the line ends FRESH{R} instead of S plus
+  R. Or the address check refused the request after its lookup, and the
+  update restores the old state or frees the allocated way.
+
+An eviction entry sends no operation, as before. A refused request whose
+lookup changed nothing (an unknown answer, a stale PutM) needs no update.
+
+No way for a new line
+~~~~~~~~~~~~~~~~~~~~~
+
+A read of a HOME line whose set has no free way and no unmarked way is
+answered as full and gets no way. The entry still serves the read and holds
+the new state (FRESH{R} or GONE(R)). When its work is done it evicts its
+own line instead of writing the directory: Inv to R with the home as ack
+target, or FwdRdOwn to R naming the home and then WbMtoI, exactly as for a
+victim ("Protocol state tables", Writebacks and evictions at the home). The
+line is HOME when the entry is freed, and requests linked behind it wait as
+they do behind any eviction. No second operation is sent. The same holds for
+any entry that ends with FRESH or GONE and holds no way, for example a read
+that was linked behind an entry and whose own lookup found the set full. A
+set is full only when 16 busy lines share it.
+
+Operation counts
+~~~~~~~~~~~~~~~~
+
+.. list-table:: Export directory operations per HT entry
+   :header-rows: 1
+   :widths: 52 16 32
+
+   * - Case
+     - Operations
+     - Row writes
+   * - Line not busy, final state as applied
+     - 1
+     - 1, or 0 when nothing changes (stale PutM, SnpData of FRESH)
+   * - Linked behind an active entry or behind the eviction buffer
+     - 2
+     - 1 or 2
+   * - Lookup met a mark not yet cleared
+     - 2
+     - 1
+   * - Final state changed by a snoop served beside, or refused after an
+       applied lookup
+     - 2
+     - 2
+   * - Unknown answer (miss in a set with a dead way)
+     - 1
+     - 0, or 1 to correct a correctable way
+   * - Full set
+     - 1
+     - 0
+   * - Eviction entry
+     - 0
+     - 0
+
+At 0.45 requests per cycle the port carries 0.45 operations per cycle in the
+common case. Each applied lookup writes its row and a bank takes at most one
+row write per two cycles, so one bank limits a controller to 0.5 requests
+per cycle, and four banks to four times that.
+
+Worked cases
+~~~~~~~~~~~~
+
+Two requests for one line
+   A (RdShared from node 1, line FRESH{2}) and B (RdOwn from node 3)
+   arrive a cycle apart. A's lookup applies FRESH{2, 1} and marks slot A. B's
+   lookup follows A's through the port queue, finds slot A's mark, changes
+   nothing and marks slot B, and B is linked behind A. A ends with
+   FRESH{2, 1}. B's lookup has been answered, so A is freed without an
+   operation and clears slot A. B takes the held state, sends Invs to nodes
+   1 and 2 and DataM, writes GONE(3) with one update, and clears slot B when
+   it is freed. A costs one operation and B two.
+
+Two busy lines in one set
+   X and Y share set s. Each lookup is a read-modify-write of row s, and the
+   bank holds the second in ``ARB`` until the first has written, so each
+   sees the other's change. Slot A marks X's way and slot B marks Y's way. A
+   third lookup that must allocate in s skips both ways. When X's entry is
+   freed its clear strobe touches only slot A, so Y's mark stays.
+
+A full set
+   All 16 ways of set s hold busy lines. A RdShared of a HOME line Z in s
+   misses, finds no free and no unmarked way, and is answered as full with
+   no change and no mark. The entry reads the socket and sends DataS, and
+   then evicts Z: Inv to R, and HOME when the InvAck arrives. Requests for Z
+   that arrived meanwhile wait behind the entry and start from HOME.
+
+An uncorrectable row
+   Way 3 of set s is uncorrectable. A lookup that misses in s is answered
+   as unknown, changes nothing, allocates nothing and sets no slot, and the
+   HT refuses the request (ErrRsp). A lookup that hits another way of s is
+   applied as usual, and the row is written back with way 3 dead, which is
+   never free and never a victim.
+
+Reset in mid-operation
+   The HT and the export directory share the core reset. Operations in the
+   port queue and the bank are dropped, the slot table is cleared, and the
+   bank sweep frees every way before the directory accepts an access, so
+   no early state and no mark survives. The HT accepts no new line while it
+   or the directory is in reset.
 
 Entry formats
 -------------

@@ -370,12 +370,24 @@ forwarding. Every access reads and writes the whole row without a write
 mask. The HT line CAM covers the entries and the eviction buffer, and
 requests for a busy line are linked behind it in arrival order.
 
-A lookup that makes a line busy sets the way's busy mark, whether it hits or
-allocates. The entry's final update writes the new state and clears the
-mark, or frees the way for HOME. A victim is a way without a mark. A lookup
-that finds its line in the eviction buffer is linked behind it. The line's
-directory state is one of HOME and two exported values, and the protocol
-around the entry is a free choice of the next value after any delay.
+Every request sends its lookup when it arrives, and lookups pass the bank in
+arrival order. A lookup applies a change of state chosen freely at issue
+(standing for the change its request leads to) when its way carries no busy
+mark, allocating a way on a miss or freeing it for HOME, and answers with
+the old state. The busy marks are kept beside the row, one per entry, set by
+the lookup and cleared by a strobe one clock after the entry is freed. A
+lookup that finds its way marked changes nothing. A request that arrives
+while its line is busy, or whose lookup meets the line in the eviction
+buffer, is linked behind it and later takes the held state by handover. An
+entry is freed only after the entry linked next behind it has had its
+lookup answered.
+
+The protocol around the entry is a free choice of the line's final state
+after any delay. An entry that became active from its own applied lookup and
+ends with the state that lookup applied is freed without an update. Any
+other entry sends one update, and an entry that ends with an exported state
+but holds no way evicts its own line. A victim is a way without a mark. An
+entry reaches its work once, so it sends one lookup and at most one update.
 
 .. list-table:: Pipeline model checks
    :header-rows: 1
@@ -387,11 +399,14 @@ around the entry is a free choice of the next value after any delay.
      - One active HT entry per line. An entry beside the eviction buffer for
        its line has not passed its lookup. No line holds two ways.
    * - Data
-     - Every lookup returns the state last chosen for the line. An idle
+     - Every lookup that makes its entry active returns the state last
+       chosen for the line. An idle
        line's way holds it. A victim moves with it.
    * - Order
-     - Requests for one line become active in arrival order. Busy marks
-       follow the entries exactly.
+     - Requests for one line become active in arrival order. The way of a
+       busy line carries a mark, and only live entries hold marks.
+   * - Victims
+     - A victim is never a line held by an entry that knows its state.
    * - Deadlock
      - rumur's deadlock check (a state whose every step returns to itself)
        and the liveness property that every entry can finish and the pipe
@@ -406,7 +421,12 @@ generates the checker with ``rumur --threads 2``, compiles it with
 compiler fails, if the checker reports an error or a missed cover, or if it
 reaches the time limit. The message model's liveness run is derived from
 ``bnc_msg.m`` with a budget of two requests and without cover statements,
-because rumur's liveness pass takes longer than the limit at three.
+because rumur's liveness pass takes longer than the limit at three. The
+pipeline model is cut down the same way. Its main run keeps one exported
+value (HOME and V1) and has no liveness property, and its liveness run has
+two entries and no covers. With all three values the main run explored
+2,445,210 states in about 1,400 s on a loaded machine, without an error and
+with every cover hit, and its liveness pass did not finish in 1,500 s.
 
 .. list-table:: Results of ``make model``
    :header-rows: 1
@@ -428,13 +448,19 @@ because rumur's liveness pass takes longer than the limit at three.
      - 5
      - pass
    * - ``bnc_home_pipe``
-     - safety, covers, deadlock, liveness
-     - 234,556
-     - 70
+     - safety, covers, deadlock
+     - 256,817
+     - 99
+     - pass
+   * - ``bnc_home_pipe_live``
+     - safety, deadlock, liveness
+     - 141,770
+     - 94
      - pass
 
 Times are wall-clock on two threads and include neither generation nor
-compilation. The ``bnc_msg`` time was taken on a loaded machine.
+compilation. The ``bnc_msg`` time and both ``bnc_home_pipe`` times were taken
+on a loaded machine.
 
 What the models leave out
 -------------------------
@@ -466,6 +492,14 @@ What the models leave out
        allocation by a line outside the model.
    * - ECC errors, dead ways, poison, ErrRsp, uncached traffic, fabric replay
      - Not protocol state. Their unit and top-level tests cover them.
+   * - Reset
+     - Neither model has one. After a reset the bank sweep frees every way
+       and the mark slots are clear ("Architecture", Home directory
+       sequencing), which is the models' start state.
+   * - The change each request applies
+     - The pipeline model's lookup applies a freely chosen value, so every
+       apply code, and every final state that differs from it (a snoop
+       served beside, a refused request), is one of its choices.
    * - Banks, more sets, lookups to other rows in flight
      - The pipeline model has one set, so the blocking policy lets one access
        at a time into the bank. The bank pipeline testbench covers

@@ -183,3 +183,32 @@ on the chip enable of all 23 macros of a bank, driven by one gate. With the
 registered RAM controls it passes, and its worst path (228.8 ps of slack)
 runs from the victim pointer through the victim choice into the new row in
 ``MOD``.
+
+Home request rate
+-----------------
+
+``make test-top_one_home_throughput`` offers 0.45 requests per cycle to one
+controller's home ("Verification", Home-only throughput). The rate is the
+number of requests completed over the 8000-cycle window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - Directory operations per FRESH or GONE request
+     - Sustained rate (requests per cycle)
+     - Backlog over the window
+     - Result
+   * - as recorded at ``47d4f42``
+     - 3
+     - 0.304
+     - grows
+     - fail
+   * - ``b71560d``
+     - 2
+     - 0.446
+     - 37 to 71 (limit +64)
+     - pass
+
+The one-operation sequencing in "Architecture" (Home directory sequencing)
+is not built yet, so no rate is measured for it.

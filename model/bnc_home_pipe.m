@@ -17,9 +17,14 @@ type
     valid: boolean;
     tag: Line;
     val: Val;
-    busy: boolean;
   end;
   Row: array[Way] of Slot;
+
+  -- busy mark of one HT entry, kept beside the RAM
+  Mark: record
+    valid: boolean;
+    way: Way;
+  end;
 
   OpKind: enum {OLook, OUpd};
   Op: record
@@ -29,17 +34,22 @@ type
     line: Line;
     nv: Val;
     row: Row;
+    marks: array[Way] of boolean;
     wr: boolean;
   end;
 
-  -- free, linked behind a busy line, lookup to issue, lookup in the bank,
-  -- held state while the protocol runs, update to issue, update in the bank
-  EntPh: enum {EFree, EWait, EIssue, ELook, EWork, EUpd, EUpdBank};
+  -- free, lookup to issue, lookup in the bank, answered and linked behind the
+  -- line's active entry, work with the held state, update to issue, update in
+  -- the bank, done and waiting for the answer of the entry behind
+  EntPh: enum {EFree, EIssue, ELook, EWait, EWork, EUpd, EUpdBank, EDone};
   Entry: record
     ph: EntPh;
     line: Line;
-    val: Val;
     nv: Val;
+    pv: Val;
+    linked: boolean;
+    handed: boolean;
+    applied: boolean;
   end;
 
   Evict: record
@@ -53,6 +63,8 @@ type
 
 var
   ram: Row;
+  mark: array[Ent] of Mark;
+  unmark: array[Ent] of boolean;
   pipe: array[Stage] of Op;
   ht: array[Ent] of Entry;
   older: array[Ent] of array[Ent] of boolean;
@@ -69,14 +81,24 @@ begin
   o.kind := OLook;
   o.nv := VHome;
   o.wr := false;
+  for w: Way do
+    o.marks[w] := false;
+  endfor;
 end;
 
 procedure ClearEntry(var e: Entry);
 begin
   undefine e;
   e.ph := EFree;
-  e.val := VHome;
-  e.nv := VHome;
+  e.linked := false;
+  e.handed := false;
+  e.applied := false;
+end;
+
+procedure ClearMark(var m: Mark);
+begin
+  undefine m;
+  m.valid := false;
 end;
 
 procedure ClearEvict(var x: Evict);
@@ -102,53 +124,136 @@ begin
   return false;
 end;
 
+-- an entry that holds the line: not linked behind another entry
 function Active(l: Line): boolean;
 begin
   for e: Ent do
-    if ht[e].ph != EFree & ht[e].ph != EWait & ht[e].line = l then
+    if ht[e].ph != EFree & !ht[e].linked & ht[e].line = l then
       return true;
     endif;
   endfor;
   return false;
 end;
 
--- wake the oldest entry linked behind line l
-procedure WakeNext(l: Line);
+-- the oldest entry linked behind line l
+function HasNext(l: Line): boolean;
+begin
+  for e: Ent do
+    if ht[e].ph != EFree & ht[e].linked & ht[e].line = l then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
+function NextOf(l: Line): Ent;
 var pick: boolean;
 begin
   for e: Ent do
-    if ht[e].ph = EWait & ht[e].line = l then
+    if ht[e].ph != EFree & ht[e].linked & ht[e].line = l then
       pick := true;
       for o: Ent do
-        if o != e & ht[o].ph = EWait & ht[o].line = l & older[o][e] then
+        if o != e & ht[o].ph != EFree & ht[o].linked & ht[o].line = l & older[o][e] then
           pick := false;
         endif;
       endfor;
       if pick then
-        ht[e].ph := EIssue;
-        return;
+        return e;
       endif;
     endif;
   endfor;
+  error "no entry linked behind the line";
 end;
 
+-- hand the line and its state to the oldest entry linked behind it
+procedure WakeNext(l: Line);
+var n: Ent;
+begin
+  if HasNext(l) then
+    n := NextOf(l);
+    ht[n].linked := false;
+    ht[n].handed := true;
+    ht[n].applied := false;
+    if ht[n].ph = EWait then
+      ht[n].ph := EWork;
+    endif;
+  endif;
+end;
+
+-- the entry next behind may take the line only once its own lookup is answered
+function NextAnswered(l: Line): boolean;
+var n: Ent;
+begin
+  if !HasNext(l) then
+    return true;
+  endif;
+  n := NextOf(l);
+  return ht[n].ph != EIssue & ht[n].ph != ELook;
+end;
+
+-- free an entry; its mark is cleared by a strobe that lands at the next clock
 procedure FreeEntry(e: Ent);
 begin
   ClearEntry(ht[e]);
+  unmark[e] := true;
   for o: Ent do
     older[e][o] := false;
     older[o][e] := false;
   endfor;
 end;
 
+function Marked(w: Way): boolean;
+begin
+  for e: Ent do
+    if mark[e].valid & mark[e].way = w then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
+-- free a finished entry at once if the entry behind it has its answer
+procedure Finish(e: Ent);
+var l: Line;
+begin
+  l := ht[e].line;
+  if NextAnswered(l) then
+    FreeEntry(e);
+    WakeNext(l);
+  else
+    cover "entry waits for the answer of the entry behind" true;
+    ht[e].ph := EDone;
+  endif;
+end;
+
 ------------------------------------------------------------------------
--- Compare stage: tag compare, busy marks and the row update
+-- Compare stage: tag compare, the lookup's change and the update
+
+-- the lookup's answer reaches its entry
+procedure Answer(e: Ent; old: Val; applied: boolean);
+begin
+  if ht[e].linked then
+    ht[e].ph := EWait;
+    undefine ht[e].pv;
+  elsif ht[e].handed then
+    ht[e].ph := EWork;
+    undefine ht[e].pv;
+  else
+    assert old = truth[ht[e].line] "lookup returned a stale directory state";
+    ht[e].applied := applied;
+    if !applied then
+      undefine ht[e].pv;
+    endif;
+    ht[e].ph := EWork;
+  endif;
+end;
 
 procedure Compare(var o: Op);
 var hit: boolean;
     w0: Way;
     found: boolean;
     free: boolean;
+    old: Val;
 begin
   hit := false;
   for w: Way do
@@ -173,36 +278,48 @@ begin
     else
       o.row[w0].val := o.nv;
     endif;
-    o.row[w0].busy := false;
     o.wr := true;
-    cover "update beside another busy line of the set"
-      exists e: Ent do ht[e].ph != EFree & ht[e].line != o.line endexists;
-
-    -- the line stays busy until its update has passed this stage
-    FreeEntry(o.ent);
-    WakeNext(o.line);
+    cover "update beside another busy line of the set" exists e: Ent do ht[e].ph != EFree & ht[e].line != o.line endexists;
+    Finish(o.ent);
     return;
   endif;
 
-  -- a line that is draining through the eviction buffer waits for it
-  if eb.valid & eb.line = o.line then
-    assert !hit "evicting line still holds a way";
-    cover "lookup waits for the eviction buffer" true;
-    ht[o.ent].ph := EWait;
-    return;
+  -- a line draining through the eviction buffer: the bank does not know and
+  -- may already hold a new way for it, the HT links the entry behind the eviction
+  if eb.valid & eb.line = o.line & !ht[o.ent].handed then
+    cover "lookup meets the eviction buffer" true;
+    ht[o.ent].linked := true;
   endif;
 
   if hit then
-    assert o.row[w0].val = truth[o.line] "lookup returned a stale directory state";
-    assert !o.row[w0].busy "lookup hit a way that is already busy";
-    o.row[w0].busy := true;
+    old := o.row[w0].val;
+    mark[o.ent].valid := true;
+    mark[o.ent].way := w0;
+    if o.marks[w0] then
+      -- the line is busy with another entry: no change
+      cover "lookup finds its way marked" true;
+      cover "lookup of an idle line finds a stale mark" !ht[o.ent].linked & !ht[o.ent].handed;
+      Answer(o.ent, old, false);
+      return;
+    endif;
+    if o.nv = VHome then
+      o.row[w0].valid := false;
+      undefine o.row[w0].tag;
+      o.row[w0].val := VHome;
+      ClearMark(mark[o.ent]);
+    else
+      o.row[w0].val := o.nv;
+    endif;
     o.wr := true;
-    ht[o.ent].val := o.row[w0].val;
-    ht[o.ent].ph := EWork;
+    Answer(o.ent, old, true);
     return;
   endif;
 
-  assert truth[o.line] = VHome "lookup missed an exported line";
+  -- a lookup whose change leaves the line HOME allocates nothing
+  if o.nv = VHome then
+    Answer(o.ent, VHome, true);
+    return;
+  endif;
 
   -- allocate a free way, or evict a way without a busy mark
   found := false;
@@ -215,7 +332,7 @@ begin
   endfor;
   if !found & !eb.valid then
     for w: Way do
-      if !found & !o.row[w].busy then
+      if !found & !o.marks[w] then
         found := true;
         free := false;
         w0 := w;
@@ -224,15 +341,19 @@ begin
   endif;
 
   if !found then
-    -- every way is busy or the eviction buffer is full; the lookup is repeated
-    cover "allocation finds every way busy" true;
-    ht[o.ent].ph := EIssue;
+    -- every way is busy or the eviction buffer is full
+    cover "allocation finds no way" true;
+    Answer(o.ent, VHome, false);
     return;
   endif;
 
   if !free then
     cover "victim moves to the eviction buffer" true;
     cover "victim line has a waiting request" Busy(o.row[w0].tag);
+    assert !exists e: Ent do
+              ht[e].ph != EFree & ht[e].line = o.row[w0].tag
+              & (ht[e].handed | (ht[e].ph != EIssue & ht[e].ph != ELook))
+            endexists "victim line is held by an entry";
     eb.valid := true;
     eb.line := o.row[w0].tag;
     eb.val := o.row[w0].val;
@@ -240,11 +361,11 @@ begin
   endif;
   o.row[w0].valid := true;
   o.row[w0].tag := o.line;
-  o.row[w0].val := VHome;
-  o.row[w0].busy := true;
+  o.row[w0].val := o.nv;
   o.wr := true;
-  ht[o.ent].val := VHome;
-  ht[o.ent].ph := EWork;
+  mark[o.ent].valid := true;
+  mark[o.ent].way := w0;
+  Answer(o.ent, VHome, true);
 end;
 
 ------------------------------------------------------------------------
@@ -256,17 +377,50 @@ begin
          | pipe[SMod].valid;
 end;
 
-procedure Clock(arrive: boolean; al: Line; ie: Ent);
-var n: Ent;
-    found: boolean;
-    issue: boolean;
-    ebStart: Evict;
-    busy: boolean;
+-- lookups leave in arrival order, through the port queue
+function OldestIssue(e: Ent): boolean;
 begin
-  ebStart := eb;
+  for o: Ent do
+    if o != e & ht[o].ph = EIssue & older[o][e] then
+      return false;
+    endif;
+  endfor;
+  return true;
+end;
 
-  -- ARB holds an access while its row is in RD to MOD or MOD writes next cycle
-  issue := !InFlight();
+-- issue one access; it reads the row and its marks in RD
+procedure Issue(ie: Ent; pv: Val);
+begin
+  pipe[SRd].valid := true;
+  pipe[SRd].ent := ie;
+  pipe[SRd].line := ht[ie].line;
+  pipe[SRd].row := ram;
+  for w: Way do
+    pipe[SRd].marks[w] := Marked(w);
+  endfor;
+  if ht[ie].ph = EIssue then
+    -- the change the request leads to, a free choice here
+    pipe[SRd].kind := OLook;
+    pipe[SRd].nv := pv;
+    ht[ie].pv := pv;
+    ht[ie].ph := ELook;
+  else
+    pipe[SRd].kind := OUpd;
+    pipe[SRd].nv := ht[ie].nv;
+    ht[ie].ph := EUpdBank;
+  endif;
+end;
+
+-- everything in a cycle up to the access: strobes, WR, CMP, and the pipe advance
+procedure Advance();
+begin
+  -- clear strobes of entries freed in the last cycle
+  for e: Ent do
+    if unmark[e] then
+      ClearMark(mark[e]);
+      unmark[e] := false;
+    endif;
+  endfor;
 
   -- write stage takes the RAM port
   if pipe[SWr].valid & pipe[SWr].wr then
@@ -276,9 +430,11 @@ begin
   -- compare stage; the answer is registered in MOD
   if pipe[SCmp].valid then
     Compare(pipe[SCmp]);
+    for w: Way do
+      pipe[SCmp].marks[w] := false;
+    endfor;
   endif;
 
-  -- advance the pipe
   pipe[SWr] := pipe[SMod];
   if !pipe[SWr].wr then
     ClearOp(pipe[SWr]);
@@ -288,77 +444,144 @@ begin
   pipe[SEcc] := pipe[SRo];
   pipe[SRo] := pipe[SRd];
   ClearOp(pipe[SRd]);
+end;
 
-  -- issue one access; it reads the row in RD
-  if issue & (ht[ie].ph = EIssue | ht[ie].ph = EUpd) then
-    pipe[SRd].valid := true;
-    pipe[SRd].ent := ie;
-    pipe[SRd].line := ht[ie].line;
-    pipe[SRd].row := ram;
-    if ht[ie].ph = EIssue then
-      pipe[SRd].kind := OLook;
-      ht[ie].ph := ELook;
-    else
-      pipe[SRd].kind := OUpd;
-      pipe[SRd].nv := ht[ie].nv;
-      ht[ie].ph := EUpdBank;
+-- accept one request from the fabric into a free entry; its lookup is sent at once
+procedure Arrive(al: Line; ebStart: Evict);
+var n: Ent;
+    found: boolean;
+    busy: boolean;
+begin
+  found := false;
+  for e: Ent do
+    if !found & ht[e].ph = EFree then
+      found := true;
+      n := e;
     endif;
-  endif;
-
-  -- accept one request from the fabric into a free entry
-  if arrive then
-    found := false;
+  endfor;
+  if found then
+    -- the CAM sees an entry freed this cycle but not a victim picked this cycle
+    busy := ebStart.valid & ebStart.line = al;
     for e: Ent do
-      if !found & ht[e].ph = EFree then
-        found := true;
-        n := e;
+      if ht[e].ph != EFree & ht[e].line = al then
+        busy := true;
       endif;
     endfor;
-    if found then
-      -- the CAM sees an entry freed this cycle but not a victim picked this cycle
-      busy := ebStart.valid & ebStart.line = al;
-      for e: Ent do
-        if ht[e].ph != EFree & ht[e].line = al then
-          busy := true;
-        endif;
-      endfor;
-      ht[n].line := al;
-      if busy then
-        ht[n].ph := EWait;
-      else
-        ht[n].ph := EIssue;
+    ht[n].line := al;
+    ht[n].ph := EIssue;
+    ht[n].linked := busy;
+    for o: Ent do
+      if o != n & ht[o].ph != EFree then
+        older[o][n] := true;
+        older[n][o] := false;
       endif;
-      for o: Ent do
-        if o != n & ht[o].ph != EFree then
-          older[o][n] := true;
-          older[n][o] := false;
-        endif;
-      endfor;
-    endif;
+    endfor;
   endif;
 end;
 
-ruleset arrive: boolean; al: Line; ie: Ent do
-  rule "clock"
+-- ARB holds an access while its row is in RD to MOD or MOD writes next cycle
+function CanIssue(e: Ent): boolean;
+begin
+  return !InFlight() & ((ht[e].ph = EIssue & OldestIssue(e)) | ht[e].ph = EUpd);
+end;
+
+-- a cycle may always pass without an access, because other sets hold the bank;
+-- the change a lookup applies is chosen freely, an update's is the entry's own
+rule "clock"
+  true
+==>
+begin
+  Advance();
+end;
+
+ruleset al: Line do
+  rule "clock, arrival"
     true
   ==>
+  var ebStart: Evict;
   begin
-    Clock(arrive, al, ie);
+    ebStart := eb;
+    Advance();
+    Arrive(al, ebStart);
+  end;
+endruleset;
+
+ruleset ie: Ent; pv: Val do
+  rule "clock, access"
+    CanIssue(ie) & (ht[ie].ph = EIssue | pv = VHome)
+  ==>
+  begin
+    Advance();
+    Issue(ie, pv);
+  end;
+endruleset;
+
+ruleset al: Line; ie: Ent; pv: Val do
+  rule "clock, access and arrival"
+    CanIssue(ie) & (ht[ie].ph = EIssue | pv = VHome)
+  ==>
+  var ebStart: Evict;
+  begin
+    ebStart := eb;
+    Advance();
+    Issue(ie, pv);
+    Arrive(al, ebStart);
   end;
 endruleset;
 
 ------------------------------------------------------------------------
 -- The protocol outside the pipe
 
+-- the newest copy of the row: in MOD or WR if an access changed it, else the RAM
+function LineHasWay(l: Line): boolean;
+var r: Row;
+begin
+  r := ram;
+  if pipe[SWr].valid & pipe[SWr].wr then
+    r := pipe[SWr].row;
+  endif;
+  if pipe[SMod].valid & pipe[SMod].wr then
+    r := pipe[SMod].row;
+  endif;
+  return exists w: Way do r[w].valid & r[w].tag = l endexists;
+end;
+
 -- an entry finishes its fabric and socket work with the line's next state
 ruleset e: Ent; v: Val do
   rule "entry finishes"
     ht[e].ph = EWork
   ==>
+  var l: Line;
   begin
-    truth[ht[e].line] := v;
-    ht[e].nv := v;
-    ht[e].ph := EUpd;
+    l := ht[e].line;
+    truth[l] := v;
+    if v != VHome & !LineHasWay(l) then
+      -- the set had no way for the line: it is evicted instead of written,
+      -- which ends it HOME
+      cover "entry evicts its own line" true;
+      truth[l] := VHome;
+      Finish(e);
+    elsif ht[e].applied & !ht[e].handed & v = ht[e].pv then
+      cover "entry freed without an update" true;
+      Finish(e);
+    elsif !LineHasWay(l) then
+      Finish(e);
+    else
+      cover "entry needs an update" true;
+      cover "update after an applied lookup" ht[e].applied & !ht[e].handed;
+      ht[e].nv := v;
+      ht[e].ph := EUpd;
+    endif;
+  end;
+endruleset;
+
+-- a finished entry is freed once the entry behind it has its answer
+ruleset e: Ent do
+  rule "entry freed"
+    ht[e].ph = EDone & NextAnswered(ht[e].line)
+  ==>
+  begin
+    Finish(e);
   end;
 endruleset;
 
@@ -385,13 +608,14 @@ begin
     undefine ram[w];
     ram[w].valid := false;
     ram[w].val := VHome;
-    ram[w].busy := false;
   endfor;
   for st: Stage do
     ClearOp(pipe[st]);
   endfor;
   for e: Ent do
     ClearEntry(ht[e]);
+    ClearMark(mark[e]);
+    unmark[e] := false;
     for o: Ent do
       older[e][o] := false;
     endfor;
@@ -405,17 +629,16 @@ end;
 ------------------------------------------------------------------------
 -- Properties
 
--- one owner per line: one active entry, and never an entry beside the eviction buffer
+-- one owner per line: one active entry, and never an active entry beside the eviction buffer
 invariant "one owner per line"
   forall l: Line do
     forall e: Ent do
       forall o: Ent do
-        (e != o & ht[e].ph != EFree & ht[e].ph != EWait & ht[e].line = l
-         & ht[o].ph != EFree & ht[o].ph != EWait & ht[o].line = l) -> false
+        (e != o & ht[e].ph != EFree & !ht[e].linked & ht[e].line = l
+         & ht[o].ph != EFree & !ht[o].linked & ht[o].line = l) -> false
       endforall
-      & ((eb.valid & ht[e].ph != EFree)
-          -> (eb.line = ht[e].line
-              -> (ht[e].ph = EWait | ht[e].ph = EIssue | ht[e].ph = ELook)))
+      & ((eb.valid & ht[e].ph != EFree & eb.line = ht[e].line)
+          -> (ht[e].linked | ht[e].ph = EIssue | ht[e].ph = ELook))
     endforall
   endforall;
 
@@ -423,7 +646,8 @@ invariant "one owner per line"
 invariant "arrival order per line"
   forall e: Ent do
     forall o: Ent do
-      (ht[e].ph != EFree & ht[e].ph != EWait & ht[o].ph = EWait & ht[e].line = ht[o].line)
+      (ht[e].ph != EFree & !ht[e].linked & ht[o].ph != EFree & ht[o].linked
+       & ht[e].line = ht[o].line)
         -> older[e][o]
     endforall
   endforall;
@@ -445,27 +669,22 @@ invariant "idle lines are current"
              & forall w: Way do !(ram[w].valid & ram[w].tag = l) endforall))
   endforall;
 
--- an exported line always has its way or sits in the eviction buffer
+-- an exported line always has its way, in the RAM or on its way there, or is busy
 invariant "exported lines are tracked"
   forall l: Line do
-    truth[l] != VHome
-      -> (Busy(l) | exists w: Way do ram[w].valid & ram[w].tag = l endexists)
+    truth[l] != VHome -> (Busy(l) | LineHasWay(l))
   endforall;
 
--- with the pipe empty, a way is marked exactly while its line's entry holds the state
+-- with the pipe empty, the way of a busy line carries a mark, and only live entries mark
 invariant "busy marks follow the entries"
   (!InFlight() & !pipe[SWr].valid)
     -> (forall w: Way do
-          (ram[w].valid & ram[w].busy)
-            -> exists e: Ent do
-                 (ht[e].ph = EWork | ht[e].ph = EUpd) & ht[e].line = ram[w].tag
-               endexists
+          (ram[w].valid & exists e: Ent do ht[e].ph != EFree & ht[e].line = ram[w].tag
+                                           & ht[e].ph != EIssue & ht[e].ph != ELook endexists)
+            -> Marked(w)
         endforall
         & forall e: Ent do
-            (ht[e].ph = EWork | ht[e].ph = EUpd)
-              -> exists w: Way do
-                   ram[w].valid & ram[w].busy & ram[w].tag = ht[e].line
-                 endexists
+            (mark[e].valid & !unmark[e]) -> ht[e].ph != EFree
           endforall);
 
 function Empty(): boolean;
