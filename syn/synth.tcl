@@ -7,6 +7,7 @@ set out        $::env(SYN_OUT)
 set abc_ps     $::env(SYN_ABC_PS)
 set std_libs   $::env(SYN_STD_LIBS)
 set macros     $::env(SYN_MACROS)
+set keep_units $::env(SYN_KEEP_UNITS)
 set dont_use   {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 # Print a step to the terminal and the log
@@ -35,14 +36,78 @@ foreach macro $macros {
 
 # Read the design with the RAM macros as black boxes
 step "reading $top $params"
+set hierarchy_args {}
+if {$keep_units} {
+  lappend hierarchy_args --keep-hierarchy
+}
 yosys read_slang -DSYNTHESIS -f rtl/bnc.f -f rtl/bnc_sim_macros.f \
-  --allow-toplevel-iface-ports {*}$macro_args --top $top {*}$param_args
+  --allow-toplevel-iface-ports {*}$hierarchy_args {*}$macro_args --top $top {*}$param_args
 yosys hierarchy -check -top $top
+
+# Keep each instance of the top apart until it is mapped, because Yosys's
+# FSM search and coarse optimization take far longer on the whole block
+# flattened than on its units one by one. The front end names each module
+# after its instance path, as <module>$<top>.<instance>.
+if {$keep_units} {
+  yosys tee -q -o $out/modules.txt ls
+  set prefix "\$$top."
+  set units {}
+  foreach line [split [read [open $out/modules.txt]] "\n"] {
+    set module [string trim $line]
+    set at [string first $prefix $module]
+    if {$at > 0} {
+      set instance [string range $module [expr {$at + [string length $prefix]}] end]
+      if {[string first . $instance] < 0} {
+        lappend units $module
+      }
+    }
+  }
+  if {[llength $units] == 0} {
+    error "synth: no instances found below $top"
+  }
+  step "keeping [llength $units] units apart until mapped"
+  foreach unit $units {
+    yosys setattr -mod -set keep_hierarchy 1 $unit
+  }
+
+  # Drop the all-x buffers that the front end puts on every modport output
+  # a module leaves undriven. Flattened beside the real driver of the net,
+  # they would conflict with it, and opt would keep the x.
+  yosys write_rtlil $out/read.il
+  exec awk {
+    /^  attribute / && !in_cell { held = held $0 "\n"; next }
+    /^  cell / { in_cell = 1; block = held $0 "\n"; held = ""; is_buf = ($2 == "$buf"); all_x = 0; next }
+    in_cell {
+      block = block $0 "\n"
+      if ($1 == "connect" && $2 == "\\A" && $3 ~ /^[0-9]+'x+$/) all_x = 1
+      if ($0 == "  end") {
+        if (is_buf && all_x) dropped++; else printf "%s", block
+        in_cell = 0
+      }
+      next
+    }
+    { printf "%s", held; held = ""; print }
+    END { print "synth: dropped " dropped + 0 " all-x buffers" > "/dev/stderr" }
+  } $out/read.il > $out/read_clean.il 2>@ stderr
+  yosys design -reset
+  yosys read_rtlil $out/read_clean.il
+  file delete $out/read.il $out/read_clean.il
+  yosys hierarchy -check -top $top
+}
 
 # Keep the flops that drive a wire marked keep. These are copies of one
 # register that split a high fanout, and opt_merge would join them again.
 yosys proc
 yosys setattr -set keep 1 a:keep %ci1 t:\$dff %i
+
+# Flatten each unit and stop on a net with two drivers
+if {$keep_units} {
+  yosys flatten
+  yosys tee -q -o $out/check_units.rpt check
+  if {[regexp {conflicting drivers} [read [open $out/check_units.rpt]]]} {
+    error "synth: nets with conflicting drivers, see $out/check_units.rpt"
+  }
+}
 
 # Load the cells as black boxes, so that checks know their pins
 foreach lib $std_libs {
@@ -74,6 +139,15 @@ puts $constr "set_load 3.898"
 close $constr
 yosys abc -D $abc_ps -constr $out/abc.constr {*}$lib_args {*}$dont_use_args
 yosys opt_clean -purge
+
+# Join the mapped units into one netlist
+if {$keep_units} {
+  yosys tee -q -o $out/units_area.rpt stat {*}$lib_args
+  step "flattening the mapped units"
+  yosys setattr -mod -unset keep_hierarchy
+  yosys flatten
+  yosys opt_clean -purge
+}
 
 # Tie constants and clean up the netlist
 yosys setundef -zero -undriven

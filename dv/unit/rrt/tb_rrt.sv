@@ -9,7 +9,8 @@ module tb_rrt;
   localparam int unsigned RLD_SETS = 1 << RLD_SET_W;
   localparam int unsigned RLD_WAYS = 4;
   localparam int unsigned RLD_LATENCY = 4;
-  localparam int unsigned LINES = 24;
+  localparam int unsigned LINES = 40;
+  localparam int unsigned RANDOM_LINES = 24;
   localparam int unsigned WATCHDOG = 20000;
   localparam node_t HOME = 5'd3;
   localparam node_t SELF = 5'd1;
@@ -503,6 +504,7 @@ module tb_rrt;
 
   rld_rsp_t rld_rsp_q[$];
   bit rld_stall = 0;
+  bit rld_rsp_hold = 0;
   logic rld_ready_q = 1'b0;
 
   assign rld.req_ready = rld_ready_q;
@@ -593,7 +595,7 @@ module tb_rrt;
   rld_rsp_t rld_head;
   logic rld_rsp_valid;
   always_comb begin
-    rld_rsp_valid = rst_n && (rld_rsp_q.size() != 0) && (rld_rsp_q[0].due <= cycle);
+    rld_rsp_valid = rst_n && !rld_rsp_hold && (rld_rsp_q.size() != 0) && (rld_rsp_q[0].due <= cycle);
     rld_head = (rld_rsp_q.size() != 0) ? rld_rsp_q[0] : '{default: 0};
   end
 
@@ -1127,6 +1129,7 @@ module tb_rrt;
     inject_errors = 0;
     cmp_hold = 0;
     rld_stall = 0;
+    rld_rsp_hold = 0;
     recall_hold = 0;
   endfunction
 
