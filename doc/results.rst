@@ -209,6 +209,11 @@ number of requests completed over the 8000-cycle window.
      - 0.446
      - 37 to 71 (limit +64)
      - pass
+   * - ``5da9225``
+     - 2
+     - 0.446
+     - 37 to 71 (limit +64)
+     - pass
 
 The one-operation sequencing in "Architecture" (Home directory sequencing)
 is not built yet, so no rate is measured for it.
