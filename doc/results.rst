@@ -126,6 +126,14 @@ It excludes the RAM macros, which are listed by count.
      - 7,707
      - none
      - ``72843dd``
+   * - ``bnc_ht``
+     - defaults
+     - -1661.3
+     - 24,296
+     - 27,570
+     - 8,750
+     - none
+     - ``b570328``
    * - ``bnc_ise``
      - defaults
      - 203.1
@@ -177,6 +185,15 @@ The following paths miss 1667 ps in the runs above.
   added after ``72843dd`` (a pick of the entry beside which a snoop is
   served, and a write from the snoop's decision into that entry) lies on
   the same decision path and has not been synthesized.
+
+At ``b570328`` (the home tracker split into ``bnc_ht_intake``,
+``bnc_ht_work`` and ``bnc_ht_table``, with the socket snoop handling added
+after ``72843dd``) ``bnc_ht`` misses by 1661.3 ps. Its worst path runs from
+an invalidation mask bit in ``u_table`` through the forward pick and the
+read of the picked entry to the forward packet output, which carries the
+500 ps output delay. The Yosys flip-flop area there is rounded to three
+digits (8.75E+03). The later commits of the home tracker were not
+synthesized.
 
 ``bnc_exd`` at 8192 sets and four banks missed by 123.0 ps at ``72843dd``,
 on the chip enable of all 23 macros of a bank, driven by one gate. With the
