@@ -155,6 +155,14 @@ It excludes the RAM macros, which are listed by count.
      - 7,707
      - none
      - ``72843dd``
+   * - ``bnc_ht``
+     - defaults
+     - -1661.3
+     - 24,296
+     - 27,570
+     - 8,750
+     - none
+     - ``b570328``
    * - ``bnc_ise``
      - defaults
      - 166.9
@@ -216,6 +224,15 @@ The following paths miss 1667 ps in the runs above.
   path of all ends at the output port ``rld.req_state`` (-883.7 ps with the
   500 ps output delay).
 
+At ``b570328`` (the home tracker split into ``bnc_ht_intake``,
+``bnc_ht_work`` and ``bnc_ht_table``, with the socket snoop handling added
+after ``72843dd``) ``bnc_ht`` misses by 1661.3 ps. Its worst path runs from
+an invalidation mask bit in ``u_table`` through the forward pick and the
+read of the picked entry to the forward packet output, which carries the
+500 ps output delay. The Yosys flip-flop area there is rounded to three
+digits (8.75E+03). The later commits of the home tracker were not
+synthesized.
+
 ``bnc_exd`` at 8192 sets and four banks missed by 123.0 ps at ``72843dd``,
 on the chip enable of all 23 macros of a bank, driven by one gate. With the
 registered RAM controls it passes, and its worst path (252.3 ps of slack at
@@ -247,6 +264,40 @@ nothing else.
    * - Address (``addr_in``, 11 bits)
      - 176
      - 6 (132 flops) or 5 (44 flops)
+
+Home request rate
+-----------------
+
+``make test-top_one_home_throughput`` offers 0.45 requests per cycle to one
+controller's home ("Verification", Home-only throughput). The rate is the
+number of requests completed over the 8000-cycle window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - Directory operations per FRESH or GONE request
+     - Sustained rate (requests per cycle)
+     - Backlog over the window
+     - Result
+   * - as recorded at ``47d4f42``
+     - 3
+     - 0.304
+     - grows
+     - fail
+   * - ``b71560d``
+     - 2
+     - 0.446
+     - 37 to 71 (limit +64)
+     - pass
+   * - ``5da9225``
+     - 2
+     - 0.446
+     - 37 to 71 (limit +64)
+     - pass
+
+The one-operation sequencing in "Architecture" (Home directory sequencing)
+is not built yet, so no rate is measured for it.
 
 Requester throughput
 --------------------
