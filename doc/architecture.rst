@@ -520,16 +520,27 @@ without a mark, searched from a pointer that rotates on every allocation.
 In the RLD each client port sets its own mark: the RRT port the busy mark,
 the ISE port the snoop-pending mark. An allocation from the RRT port sets the
 busy mark in the same step, and the RRT removes it once the last request,
-writeback or recall entry for the line is freed. In the export directory the marks are kept
-beside the RAM, one slot per HT entry, and the lookup applies the
-request's change of state in the same pass (see "Home directory
-sequencing"). Because a victim is always an unmarked way, an
+writeback or recall entry for the line is freed. In the export directory
+every lookup that makes a line busy sets the busy mark of its way, on a hit
+as well as on an allocation, and the entry's final update writes the new
+state and clears the mark, or frees the way for HOME. This is the built
+design, in which a request that changes a FRESH or GONE line costs two
+operations. "Home directory sequencing" below gives the one-pass design
+that is planned in its place. Because a victim is always an unmarked way, an
 allocation can never evict a line that is still busy. After
 reset each bank clears one row per cycle, and the directory accepts no
 access until every bank is done.
 
 Home directory sequencing
 -------------------------
+
+This section is the planned sequencing. The RTL does not build it yet: it
+sends a lookup that marks the way and a final update that writes the new
+state and clears the mark, as "Directory banks" describes. The pipeline
+model checks the planned sequencing. An independent review of it found nine
+open cases, two of which corrupt the directory ("Design review", Review of
+the one-pass directory sequencing), and they must be closed here and in the
+model before the RTL is written.
 
 The HT reaches the export directory through one port that takes one
 operation per cycle. A request for a line that is not busy costs one

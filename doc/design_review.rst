@@ -253,3 +253,96 @@ found.
        forward.
      - ``bnc_msg`` model run (run, pass), ``top_cex_wb_before_snoop`` (not
        yet written)
+
+Review of the one-pass directory sequencing
+-------------------------------------------
+
+The planned sequencing in "Architecture" (Home directory sequencing) was
+reviewed from the requirements and the specification alone, without the RTL
+or a model run, by working concrete cases through it by hand. Unlike the
+findings above, these are open: the sequencing is not built, and each fix
+below is proposed, not yet applied to the specification or the model. The
+two-operation sequencing that the RTL builds is not affected by them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 11 31 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Proposed fix
+     - Covered by
+   * - H1
+     - An entry that hands its line on sends an update that frees the way
+       an entry linked behind it has already allocated. A PutM from the
+       owner ends HOME, a RdShared from node 2 linked behind it allocates
+       the freed way, and a socket SnpData placed between them is handed
+       HOME and frees the way with its own update. The RdShared's later
+       update misses or overwrites another line, and node 2 holds an S
+       copy the directory does not record.
+     - data corruption
+     - Only the last entry on a line writes the directory. An entry that
+       hands the line on sends no update. The model decides an entry's
+       final step from its own answer, not from the RAM.
+     - not yet written (HT unit case with a bank model, then a top-level
+       RdOwn that must send an Inv to node 2)
+   * - H2
+     - A socket SnpInv served beside an active RdOwn sends its own final
+       update to HOME and frees the way. The RdOwn then ends with the
+       state its lookup applied and sends nothing, so the directory says
+       HOME while the requester holds the line in M.
+     - data corruption
+     - A snoop served beside an active entry sends no directory operation.
+     - not yet written (top-level SnpInv released while the home's RdOwn
+       to the socket is outstanding)
+   * - H3
+     - Several entries can be freed in one cycle, but marks are cleared by
+       one strobe. A queued clear can land after its entry was reused and
+       remove the new occupant's mark, and a dropped clear leaves a stale
+       mark.
+     - data corruption or lost capacity
+     - A 64-bit clear mask applied in every bank at the next edge, or an
+       entry returns to the free list only in the cycle its clear is sent.
+     - not yet written (four entries freed in one cycle and reused in one
+       set)
+   * - H4
+     - The lookup leaves in ``CAM`` but the address check answers in
+       ``RES``, so a refused request has already applied its change and
+       may have taken a victim, which recalls another node's line.
+     - lost capacity, firewall leak
+     - A cancel from ``RES`` that the bank applies in ``CMP``.
+     - not yet written (firewall refusal against a full set)
+   * - H5
+     - The specification does not say what a lookup does when it needs a
+       victim while the eviction buffer is full.
+     - unclear
+     - A no-victim bit in the lookup and a stated rule.
+     - not yet written
+   * - H6
+     - A lookup carries an entry number but is sent a cycle before the
+       request is given an entry.
+     - unclear
+     - A request reaches ``CAM`` only with a free entry already picked.
+     - not yet written
+   * - H7
+     - A socket snoop can be linked behind an entry in the cycle that entry
+       is freed, where nothing wakes it.
+     - unclear (deadlock if built one way)
+     - State which entry ``RES`` links the snoop behind in that cycle.
+     - not yet written (snoop arrival swept across the free cycle)
+   * - H8
+     - ``MOD`` gains the sharer addition before the SECDED encode with no
+       timing count.
+     - target at risk
+     - Count the path, or encode in a stage of its own before ``WR``.
+     - not yet run (``make synth TOP=bnc_exd``)
+   * - H9
+     - The pipeline model has no socket snoop entries, it clears a mark one
+       clock earlier than the architecture, and "Directory banks", the
+       model's "left out" table and the verification plan still describe
+       parts of the old sequencing.
+     - unclear
+     - Add snoop entries and the clear timing to the model, and bring the
+       other sections into line.
+     - not yet run

@@ -362,6 +362,12 @@ among them the crossings named in the tables above.
 Home tracker pipeline model
 ---------------------------
 
+The pipeline model follows the planned one-pass sequencing of
+"Architecture" (Home directory sequencing), not the built two-operation
+sequencing, and it has no socket snoop entries. The open cases of its review
+("Design review", Review of the one-pass directory sequencing) start where
+snoops and handovers meet, which the model does not reach.
+
 ``model/bnc_home_pipe.m`` runs one clock per rule. It has three lines, three
 HT entries, one eviction buffer entry and one bank with one set of two ways.
 The bank follows the pipeline in "Architecture" (``ARB``, ``RD``, ``RO``,
