@@ -99,9 +99,9 @@ foreach macro $macros {
     }
     set net [get_nets -of_objects $pin]
     set driver [get_pins -quiet -of_objects $net -filter "direction == output"]
-    set port [get_ports -quiet -of_objects $net]
+    set port [get_ports -quiet -of_objects $net -filter "direction == input"]
     if {[llength $driver] + [llength $port] != 1} {
-      puts "sta: FAIL $top: [get_full_name $pin] has [llength $driver] drivers"
+      puts "sta: FAIL $top: [get_full_name $pin] has [expr {[llength $driver] + [llength $port]}] drivers"
       exit 1
     }
     if {[llength $driver] == 1} {
