@@ -101,12 +101,12 @@ It excludes the RAM macros, which are listed by count.
      - not recorded
    * - ``bnc_fpl``
      - defaults
-     - 65.9
+     - 112.3
      - 0
-     - 20,792
-     - 9,877
+     - 22,200
+     - 10,294
      - 8 fakeram7_64x256
-     - not recorded
+     - ``b899cb8``
    * - ``bnc_sla``
      - defaults
      - 102.8
@@ -172,6 +172,10 @@ It excludes the RAM macros, which are listed by count.
      - none
      - ``47d4f42``
 
+In ``bnc_fpl`` the flop ``u_status.err_detail_q[30]`` drives a net over
+the slew and load limits of the library (423.9 ps against 320 ps). No path
+fails because of it, and layout buffers such a net.
+
 At ``LB_ENTRIES=64`` each data bank of the line buffer pool holds exactly
 4,096 bits, so the RAM wrapper builds it from flip-flops. That is why the
 small pool is larger than the full-size one.
@@ -180,10 +184,11 @@ The whole block at the default parameters has no figure yet. The flat run
 at ``a584b98`` was stopped in Yosys's coarse optimization after 80 minutes.
 The run with its units kept apart (``make synth TOP=bnc_top`` at
 ``21b9401``) passed the check for nets with two drivers and finished the
-word-level optimization of all ten units, but had not reached abc when
-these results were written. Its standard-cell area, macro count and worst
-slack are therefore not recorded. abc maps the units one after another,
-and took about 35 minutes on ``bnc_rrt`` alone.
+word-level optimization of all ten units. When these results were written,
+after 75 minutes, abc had mapped ``bnc_fpl`` and ``bnc_ise`` and was
+mapping ``bnc_rrt``, which took about 35 minutes alone, with ``bnc_ht`` and
+six more units to follow. The run did not finish, so the standard-cell
+area, macro count and worst slack of ``bnc_top`` are not recorded.
 
 Failing paths
 -------------
