@@ -93,12 +93,12 @@ It excludes the RAM macros, which are listed by count.
      - not recorded
    * - ``bnc_lbp``
      - ``LB_ENTRIES=256``
-     - 25.1
+     - 31.1
      - 0
-     - 6,676
+     - 6,682
      - 2,393
      - 8 fakeram7_64x256
-     - not recorded
+     - ``e1a5a06``
    * - ``bnc_fpl``
      - defaults
      - 112.3
