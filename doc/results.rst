@@ -130,7 +130,7 @@ It excludes the RAM macros, which are listed by count.
      - 15,215
      - 5,326
      - 76 fakeram7_2048x39
-     - ``a5dba5e``
+     - ``e1a5a06``
    * - ``bnc_exd``
      - ``EXD_SETS=512 DIR_BANKS=1``
      - 153.4
@@ -235,7 +235,8 @@ DIR_BANKS=4"`` at ``21b9401`` was checked pin by pin in
 ``macro_controls.rpt``. Each bank has 23 macros in four groups (6, 6, 6 and
 5), and every chip enable, write enable and address pin of a macro is
 driven straight from a flip-flop (DFFHQx4) of its group, which drives
-nothing else.
+nothing else. The remote-line directory at 8192 sets and four banks
+(``e1a5a06``) has at most six macro pins on one driver as well.
 
 .. list-table::
    :header-rows: 1
