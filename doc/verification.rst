@@ -516,7 +516,22 @@ Random tests
 
 Random tests run from fixed seeds under ``make test``. Each mixes local and
 remote traffic from every core with backpressure on every channel, switch
-reordering and random latency.
+reordering and random latency. The sockets stall their inputs at random and
+in bursts of up to 16 cycles on REQ and SNP and 40 cycles on RSP and DAT,
+and offer two SNP credits, so that the controller runs out of credit. It
+does so on SNP and DAT, but never on REQ and RSP, so the stimulus check below
+fails on those two channels until the random tests offer fewer REQ and RSP
+credits.
+
+At the end of each random test the testbench prints what the traffic reached
+and fails if any of the following never happened: local and remote loads,
+stores and evictions at every socket; RdShared, RdOwn, Upgrade, WbMtoI,
+Evict and socket snoops from every socket; controller reads and snoops to
+every socket; a controller writeback to a home socket; an edge at which the
+controller held no credit, for each of the four channels at every socket;
+a packet overtaking an older one of the same network to the same node in
+the switch, for each network; an ownership grant with data checked; and in
+the CRC tests a corrupted flit.
 
 .. list-table::
    :header-rows: 1
@@ -525,9 +540,15 @@ reordering and random latency.
    * - Test
      - Traffic
      - Status
-   * - ``top_random_1`` to ``top_random_5``
+   * - ``top_random_1`` to ``top_random_7``
      - Loads, stores, evictions and writebacks over a few hot lines and a
-       wide range, on five fixed seeds.
+       wide range, on seven fixed seeds.
+     - written
+   * - ``top_random_poison``
+     - The same traffic with one store in ten writing poisoned beats. Every
+       load checks the poison of each beat, and each controller's
+       ``POISON`` count must equal the poisoned lines its socket and the
+       switch sent it.
      - written
    * - ``top_random_full``
      - The same traffic at the default parameter set.

@@ -358,6 +358,7 @@ class tb_socket;
   endfunction
 
   function bit idle();
+    if (random_on && random_ops_left > 0) return 0;
     foreach (current[c]) if (current[c] != null || script[c].size() != 0) return 0;
     if (stream_lines.size() != 0 || stream_outstanding != 0) return 0;
     return ctrl_txns.size() == 0;

@@ -245,26 +245,93 @@ task automatic test_latency();
   drain("latency");
 endtask
 
+// Fail a random test whose traffic missed a kind of stimulus it must reach
+function automatic void require_count(string what, longint unsigned count);
+  if (count == 0) tb_fail($sformatf("random traffic never reached: %s", what));
+endfunction
+
+// Report and check what random traffic drove at every socket and the switch
+function automatic void check_stimulus(bit crc);
+  string kinds[3] = '{"loads", "stores", "evictions"};
+  string channels[4] = '{"REQ", "SNP", "RSP", "DAT"};
+  longint unsigned ctrl_writebacks;
+  longint unsigned ctrl_snoops;
+  ctrl_writebacks = 0;
+  ctrl_snoops = 0;
+  for (int n = 0; n < NODES; n++) begin
+    tb_socket socket;
+    socket = sockets[n];
+    $display(
+        "node %0d: %0d operations, %0d requests, %0d snoops answered, %0d use-once, %0d poisoned lines sent",
+        n, socket.ops_done, socket.requests_sent, socket.snoops_answered, socket.use_once,
+        socket.poisoned_sent);
+    $display("node %0d: local %0d/%0d/%0d remote %0d/%0d/%0d loads/stores/evictions", n,
+             socket.ops_issued[1][0], socket.ops_issued[1][1], socket.ops_issued[1][2],
+             socket.ops_issued[0][0], socket.ops_issued[0][1], socket.ops_issued[0][2]);
+    $display(
+        "node %0d: socket sent RdShared %0d RdOwn %0d Upgrade %0d WbMtoI %0d Evict %0d SnpInv %0d SnpData %0d",
+        n, socket.sent_count(SL_RD_SHARED), socket.sent_count(SL_RD_OWN),
+        socket.sent_count(SL_UPGRADE), socket.sent_count(SL_WB_MTOI), socket.sent_count(SL_EVICT),
+        socket.sent_count(SL_SNP_INV), socket.sent_count(SL_SNP_DATA));
+    $display(
+        "node %0d: controller sent RdShared %0d RdOwn %0d WbMtoI %0d WbMtoS %0d SnpInv %0d SnpData %0d",
+        n, socket.received_count(SL_RD_SHARED), socket.received_count(SL_RD_OWN),
+        socket.received_count(SL_WB_MTOI), socket.received_count(SL_WB_MTOS),
+        socket.received_count(SL_SNP_INV), socket.received_count(SL_SNP_DATA));
+    $display("node %0d: edges without credit, controller REQ %0d SNP %0d RSP %0d DAT %0d, socket REQ %0d SNP %0d RSP %0d DAT %0d",
+             n, socket.ctrl_starved[0], socket.ctrl_starved[1], socket.ctrl_starved[2],
+             socket.ctrl_starved[3], socket.socket_starved[0], socket.socket_starved[1],
+             socket.socket_starved[2], socket.socket_starved[3]);
+    for (int local_line = 0; local_line < 2; local_line++)
+      foreach (kinds[k])
+        require_count($sformatf("node %0d %s %s", n, local_line ? "local" : "remote", kinds[k]),
+                      socket.ops_issued[local_line][k]);
+    require_count($sformatf("node %0d RdShared", n), socket.sent_count(SL_RD_SHARED));
+    require_count($sformatf("node %0d RdOwn", n), socket.sent_count(SL_RD_OWN));
+    require_count($sformatf("node %0d Upgrade", n), socket.sent_count(SL_UPGRADE));
+    require_count($sformatf("node %0d WbMtoI", n), socket.sent_count(SL_WB_MTOI));
+    require_count($sformatf("node %0d Evict", n), socket.sent_count(SL_EVICT));
+    require_count($sformatf("node %0d socket snoops", n),
+                  socket.sent_count(SL_SNP_INV) + socket.sent_count(SL_SNP_DATA));
+    require_count($sformatf("node %0d controller reads of local lines", n),
+                  socket.received_count(SL_RD_SHARED) + socket.received_count(SL_RD_OWN));
+    require_count($sformatf("node %0d controller snoops", n),
+                  socket.received_count(SL_SNP_INV) + socket.received_count(SL_SNP_DATA));
+    foreach (channels[ch])
+      require_count($sformatf("node %0d controller out of %s credit", n, channels[ch]),
+                    socket.ctrl_starved[ch]);
+    ctrl_writebacks += socket.received_count(SL_WB_MTOI) + socket.received_count(SL_WB_MTOS);
+    ctrl_snoops += socket.received_count(SL_SNP_INV);
+  end
+  require_count("controller writebacks to a home socket", ctrl_writebacks);
+  $display("switch: %0d packets, overtakes REQ %0d FWD %0d RSP %0d", fabric.packets,
+           fabric.overtakes[0], fabric.overtakes[1], fabric.overtakes[2]);
+  for (int v = 0; v < FAB_VNETS; v++)
+    require_count($sformatf("switch reordering on network %0d", v), fabric.overtakes[v]);
+  $display("%0d loads and %0d ownership grants checked, %0d writes, worst operation %0d cycles",
+           model.loads_checked, model.grants_checked, model.writes, model.worst);
+  require_count("ownership grants with data checked", model.grants_checked);
+  if (crc) begin
+    longint unsigned corrupted;
+    corrupted = 0;
+    for (int n = 0; n < NODES; n++)
+      for (int p = 0; p < FAB_PORTS; p++)
+        corrupted += fabric.ports[n][p].corrupted + longint'(up_corrupted[n][p]);
+    require_count("CRC errors", corrupted);
+  end
+endfunction
+
 task automatic test_random(int ops);
   line_addr_t all[$];
   line_addr_t hot[$];
+  tight_credits();
   start_machine(ROUTE_BOTH);
   stress_models();
   traffic_lines(6, 40, all, hot);
   random_traffic(ops, all);
   drain("random traffic");
-  for (int n = 0; n < NODES; n++)
-    $display(
-        "node %0d: %0d operations, %0d requests, %0d snoops answered, %0d use-once",
-        n,
-        sockets[n].ops_done,
-        sockets[n].requests_sent,
-        sockets[n].snoops_answered,
-        sockets[n].use_once
-    );
+  check_stimulus(0);
   final_sweep(hot);
-  $display("%0d loads checked, %0d writes, worst operation %0d cycles", model.loads_checked,
-           model.writes, model.worst);
 endtask
 
 // Each controller logs every poisoned line its socket and the switch sent it
@@ -351,6 +418,29 @@ task automatic test_poison();
     first_from_fabric[n] = n != 0;
   end
   check_poison_log(first_line, first_from_fabric, 1);
+endtask
+
+// Random traffic whose stores write poisoned beats now and then
+task automatic test_random_poison();
+  line_addr_t all[$];
+  line_addr_t hot[$];
+  line_addr_t first_line[NODES];
+  bit first_from_fabric[NODES];
+  tight_credits();
+  start_machine(ROUTE_BOTH);
+  stress_models();
+  for (int n = 0; n < NODES; n++) begin
+    sockets[n].poison_pct = 10;
+    allowed_errors[n][int'(ERR_POISON)] = 1;
+  end
+  traffic_lines(6, 40, all, hot);
+  random_traffic(1000, all);
+  drain("random traffic with poison");
+  check_stimulus(0);
+  final_sweep(hot);
+  $display("%0d loads and grants returned poisoned data", model.poisoned_seen);
+  require_count("loads of poisoned data", model.poisoned_seen);
+  check_poison_log(first_line, first_from_fabric, 0);
 endtask
 
 // Reset the machine, then in the first cycle after reset an APB read on
@@ -668,10 +758,12 @@ task automatic run_test(string name);
     "top_merged_reads": test_merged_reads();
     "top_reset_first_access": test_reset_first_access();
     "top_latency": test_latency();
-    "top_random_1", "top_random_2", "top_random_3", "top_random_4", "top_random_5", "top_random_full":
+    "top_random_1", "top_random_2", "top_random_3", "top_random_4", "top_random_5", "top_random_6",
+        "top_random_7", "top_random_full":
     test_random(1500);
     "top_reset_mid_traffic": test_reset_mid_traffic();
     "top_poison": test_poison();
+    "top_random_poison": test_random_poison();
     "top_inv_merge": test_inv_merge();
     "top_wb_cross_wb_first": test_wb_cross_wb_first();
     "top_wb_cross_snoop_first": test_wb_cross_snoop_first();

@@ -459,6 +459,7 @@ task automatic test_random_crc();
   int first_port[NODES];
   longint unsigned first_at[NODES];
   expect_crc_errors = 1;
+  tight_credits();
   start_machine(ROUTE_BOTH);
   stress_models();
   fabric.strict = 0;
@@ -497,6 +498,7 @@ task automatic test_random_crc();
     if (tb_cycle > 400000) tb_fail("traffic with CRC errors did not finish");
   end
   drain("traffic with CRC errors");
+  check_stimulus(1);
   final_sweep(hot);
   for (int n = 0; n < NODES; n++) begin
     int down;

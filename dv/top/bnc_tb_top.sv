@@ -617,10 +617,17 @@ module bnc_tb_top #(
     for (int n = 0; n < NODES; n++) sockets[n] = new(n, model, seed * 13 + 64'(n) + 5);
   endfunction
 
+  // Offer two SNP credits instead of six from the next link-up, so that the
+  // controller's snoops run out of credit under random traffic
+  function automatic void tight_credits();
+    for (int n = 0; n < NODES; n++) sockets[n].rx_capacity[SL_CH_SNP] = 2;
+  endfunction
+
   // Backpressure, reordering and latency for random tests
   function automatic void stress_models();
     for (int n = 0; n < NODES; n++) begin
       sockets[n].rx_stall_pct = '{20, 10, 15, 15};
+      sockets[n].rx_burst_permille = 4;
       sockets[n].tx_idle_pct = 10;
       sockets[n].defer_pct = 50;
       sockets[n].mem_latency = 30;

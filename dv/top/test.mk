@@ -21,7 +21,8 @@ TOP_TESTS := top_remote_read top_remote_write top_upgrade top_three_hop top_inv_
              top_upgrade_recall top_request_behind_putm top_inv_before_deferred \
              top_recall_forward_cycle top_home_wb_cross_snoop \
              top_random_crc top_crc_replay_full top_ecc_exd top_ecc_rld top_decode_error \
-             top_random_4 top_random_5 top_random_crc_2 top_poison top_local_remote_race_home \
+             top_random_4 top_random_5 top_random_6 top_random_7 \
+             top_random_crc_2 top_poison top_random_poison top_local_remote_race_home \
              top_local_remote_race_fresh top_local_remote_race_gone \
              top_cex_recall_wb top_cex_read_before_answer top_cex_evict_before_answer \
              top_cex_wb_cmp_overtakes top_cex_sharer_data top_cex_wb_before_snoop top_cex_victim_update
