@@ -330,8 +330,8 @@ task automatic test_random(int ops);
   traffic_lines(6, 40, all, hot);
   random_traffic(ops, all);
   drain("random traffic");
-  check_stimulus(0);
   final_sweep(hot);
+  check_stimulus(0);
 endtask
 
 // Each controller logs every poisoned line its socket and the switch sent it
@@ -436,11 +436,11 @@ task automatic test_random_poison();
   traffic_lines(6, 40, all, hot);
   random_traffic(1000, all);
   drain("random traffic with poison");
-  check_stimulus(0);
   final_sweep(hot);
   $display("%0d loads and grants returned poisoned data", model.poisoned_seen);
   require_count("loads of poisoned data", model.poisoned_seen);
   check_poison_log(first_line, first_from_fabric, 0);
+  check_stimulus(0);
 endtask
 
 // Reset the machine, then in the first cycle after reset an APB read on

@@ -498,8 +498,8 @@ task automatic test_random_crc();
     if (tb_cycle > 400000) tb_fail("traffic with CRC errors did not finish");
   end
   drain("traffic with CRC errors");
-  check_stimulus(1);
   final_sweep(hot);
+  check_stimulus(1);
   for (int n = 0; n < NODES; n++) begin
     int down;
     int up;

@@ -617,10 +617,14 @@ module bnc_tb_top #(
     for (int n = 0; n < NODES; n++) sockets[n] = new(n, model, seed * 13 + 64'(n) + 5);
   endfunction
 
-  // Offer two SNP credits instead of six from the next link-up, so that the
-  // controller's snoops run out of credit under random traffic
+  // Offer one REQ and two SNP and RSP credits from the next link-up, so that
+  // the controller runs out of credit on those channels under random traffic
   function automatic void tight_credits();
-    for (int n = 0; n < NODES; n++) sockets[n].rx_capacity[SL_CH_SNP] = 2;
+    for (int n = 0; n < NODES; n++) begin
+      sockets[n].rx_capacity[SL_CH_REQ] = 1;
+      sockets[n].rx_capacity[SL_CH_SNP] = 2;
+      sockets[n].rx_capacity[SL_CH_RSP] = 2;
+    end
   endfunction
 
   // Backpressure, reordering and latency for random tests
