@@ -100,20 +100,20 @@ verification plan, design review and results.
 |---|---|---|---|
 | Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states | `make model` |
 | Home pipeline model (planned one-pass sequencing, cut down) | no error | no error, 256,817 states, and 141,770 states in the liveness run | `make model` |
-| Unit and top-level tests | all pass | 97 pass, 12 fail, each failure listed in `dv/known_fail.txt` | `make test` |
+| Unit and top-level tests | all pass | 107 pass, 13 fail, each failure listed in `dv/known_fail.txt` | `make test` |
 | Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp`, `bnc_fpl`, `bnc_sla`, `bnc_ise`, and `bnc_rld` and `bnc_exd` at 512 and 8192 sets; missed by `bnc_ht` (-1661.3 ps) and `bnc_rrt` (-883.7 ps); `bnc_top` not finished; see "Results" | `make synth TOP=<unit>` |
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
-| Home path, unloaded | <= 16 cycles | 13 cycles | `make test-top_latency` |
+| Home path, unloaded | <= 16 cycles | 14 cycles (worst node) | `make test-top_latency` |
 | Remote reads per cycle, one controller at the default parameters | >= 0.45 | 0.148 (test fails) | `make test-top_one_req_throughput` |
 | Throughput per node, four nodes | >= 0.45 reads/cycle | not measured | `make test-long` (`top_throughput`) |
 | Home requests per cycle, one controller | >= 0.45 | 0.446 sustained of 0.450 offered, backlog within its allowance (test passes) | `make test-top_one_home_throughput` |
 | Mutants killed | 30 of 30 | 29 of 30 killed, 1 surviving and listed in `dv/known_survivors.txt`, 0 waived | `make mutants` |
-| CI time, 8 cores | lint, test and elab about 10 minutes, mutants at most 20 | 2,070 s in all: lint 72 s, test 1,614 s, elab 125 s, mutants 259 s (11,181 s of processor time in test), measured on 8 cores | `.ci/run` |
+| CI time, 8 cores | lint, test and elab about 10 minutes, mutants at most 20 | 2,472 s in all: lint 49 s, test 1,886 s, elab 213 s, mutants 324 s (13,658 s of processor time in test), measured on 8 cores in a clean clone with an empty HOME | `.ci/run` |
 
 ## Known issues
 
 - The uncached and message path (`bnc_ucm`) is not built. Every UcRd, UcWr and IntMsg from the socket is refused as a decode error. A snoop answer cannot carry an error flag, so a snoop that meets an uncorrectable directory set is answered RspI without one. The reference model's uncached-order checks are not written.
-- The random tests at the four-node top ran only their final read sweep until the socket model's drain was fixed. They now run their traffic, and each fails its stimulus check or is not yet run to its end, as `dv/known_fail.txt` says for each (`top_random_1` to `_7`, `top_random_crc`, `top_random_crc_2`, `top_random_poison`, `top_reset_mid_traffic`). No design fault was seen in the traffic that ran. The first-response check skips an edge when either the RSP or the DAT credit is zero, which is looser than the specification.
+- The random tests at the four-node top ran only their final read sweep until the socket model's drain was fixed. They now run their traffic with one REQ and two SNP and RSP socket credits. `top_random_1`, `top_random_7` and `top_reset_mid_traffic` pass. `top_random_5` finds a socket snooped for a line before it has sent that line's CompAck, and `top_random_4` a CompAck later than 64 cycles, neither analysed. The other random tests check every load correct but fail their stimulus check, because a node is never out of SNP credit or never issues a WbMtoI in that seed (`dv/known_fail.txt` gives each). The first-response check skips an edge when either the RSP or the DAT credit is zero, which is looser than the specification.
 - A WbMtoI that meets the RLD snoop-pending mark is completed only when the mark clears, after the snoop engine's socket snoop, so it misses the 64-cycle first-response bound (`top_cex_wb_before_snoop`). Completing it at once would let the Cmp reach the socket before the snoop, which the socket would then answer without data. A Defer as the first response may be the fix. Not built.
 - `top_cex_recall_wb` reads home memory before a recall's PutM has been written, so its second half fails on the testbench's timing. Whether that PutM carries the right data is not checked.
 - After a reset of one controller alone, the switch accepts one flit from it (`top_one_reset_alone`, `top_one_reset_alone_stream`), where every such flit should be dropped. These tests passed on the packet layer's branch and fail on the merged tree. Not analysed.
@@ -130,5 +130,5 @@ verification plan, design review and results.
 - `bnc_sla_tx.sv` is 705 lines, over the 600-line guide. The snoop hold added to the flit packer compares the snoop's line with all 32 CompAck table entries and is not synthesized.
 - `make model` runs the home pipeline model cut down (one exported value, liveness at two entries). `bnc_msg` exceeded its 300 s limit on a loaded machine.
 - M003 survives its test and is listed in `dv/known_survivors.txt` as equivalent by reasoning, not proven with eqy.
-- The test step uses about 11,000 s of processor time, because every test build compiles at `-O0`, so on two cores it would take well over the ten-minute aim.
+- The test step uses about 13,700 s of processor time, because every test build compiles at `-O0`, so on two cores it would take well over the ten-minute aim.
 - Coverage and formal runs are not set up yet.
