@@ -519,8 +519,11 @@ A way is chosen for a new line in this order: a free way, then a valid way
 without a mark, searched from a pointer that rotates on every allocation.
 In the RLD each client port sets its own mark: the RRT port the busy mark,
 the ISE port the snoop-pending mark. An allocation from the RRT port sets the
-busy mark in the same step, and the RRT removes it once the last request,
-writeback or recall entry for the line is freed. In the export directory
+busy mark in the same step. The RRT's final update of the line writes its
+permission and clears the busy mark in the same pass, and the entry is freed
+as the update is sent. A use-once entry, which sends no update, removes the
+mark with an unmark or a clear instead. An update from the ISE port leaves
+the snoop-pending mark alone. In the export directory
 every lookup that makes a line busy sets the busy mark of its way, on a hit
 as well as on an allocation, and the entry's final update writes the new
 state and clears the mark, or frees the way for HOME. This is the built

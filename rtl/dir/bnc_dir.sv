@@ -9,7 +9,8 @@ module bnc_dir
     parameter int unsigned STATE_W = 2,
     parameter int unsigned KIND_W = 0,
     parameter bit MARKS_IN_RAM = 1'b1,
-    parameter int unsigned MARK_ENTRIES = 64
+    parameter int unsigned MARK_ENTRIES = 64,
+    parameter logic [PORTS-1:0] UPDATE_UNMARKS = '1
 ) (
     input logic clk,
     input logic rst_n,
@@ -170,6 +171,7 @@ module bnc_dir
         .KIND_W      (KIND_W),
         .MARKS_IN_RAM(MARKS_IN_RAM),
         .MARK_ENTRIES(MARK_ENTRIES),
+        .UPDATE_UNMARKS(UPDATE_UNMARKS),
         .ERR_DEPTH   (ErrDepth)
     ) u_bank (
         .clk             (clk),

@@ -12,6 +12,7 @@ module bnc_dir_bank
     parameter int unsigned KIND_W = 0,
     parameter bit MARKS_IN_RAM = 1'b1,
     parameter int unsigned MARK_ENTRIES = 64,
+    parameter logic [PORTS-1:0] UPDATE_UNMARKS = '1,
     parameter int unsigned ERR_DEPTH = 8,
     localparam int unsigned TagW = LINE_ADDR_W - SET_W,
     localparam int unsigned RowW = $clog2(ROWS),
@@ -372,6 +373,7 @@ module bnc_dir_bank
       .KIND_W      (KIND_W),
       .MARKS_IN_RAM(MARKS_IN_RAM),
       .MARK_ENTRIES(MARK_ENTRIES),
+      .UPDATE_UNMARKS(UPDATE_UNMARKS),
       .ERR_DEPTH   (ERR_DEPTH)
   ) u_update (
       .clk             (clk),

@@ -12,6 +12,7 @@ module bnc_dir_update
     parameter int unsigned KIND_W = 0,
     parameter bit MARKS_IN_RAM = 1'b1,
     parameter int unsigned MARK_ENTRIES = 64,
+    parameter logic [PORTS-1:0] UPDATE_UNMARKS = '1,
     parameter int unsigned ERR_DEPTH = 8,
     localparam int unsigned TagW = LINE_ADDR_W - SET_W,
     localparam int unsigned RowW = $clog2(ROWS),
@@ -295,10 +296,8 @@ module bnc_dir_update
       DIR_UPDATE: begin
         if (hit) begin
           applied[hit_way].state = cmp_q.state;
-          // The export directory's final update also clears the port's mark
-          if (!MARKS_IN_RAM) begin
-            applied[hit_way].marks = scrubbed[hit_way].marks & ~port_mark;
-          end
+          // A tracker's final update also clears its own mark
+          applied[hit_way].marks = scrubbed[hit_way].marks & ~(port_mark & UPDATE_UNMARKS);
           if (invalid_state) begin
             applied[hit_way] = FreeWay;
           end

@@ -54,7 +54,9 @@ module bnc_rld
   assign req_id[IsePort]    = ise.req_id;
 
   // Each port marks with its own bit: the RRT's busy mark and the ISE's
-  // snoop-pending mark. Both keep a way from being a victim.
+  // snoop-pending mark. Both keep a way from being a victim. An RRT update
+  // also clears the busy mark, so a released line costs the RRT one
+  // operation.
   bnc_dir #(
       .SETS        (RLD_SETS),
       .BANKS       (DIR_BANKS),
@@ -62,7 +64,8 @@ module bnc_rld
       .STATE_W     (StateW),
       .KIND_W      (0),
       .MARKS_IN_RAM(1'b1),
-      .MARK_ENTRIES(1)
+      .MARK_ENTRIES(1),
+      .UPDATE_UNMARKS(Ports'(1) << RrtPort)
   ) u_dir (
       .clk             (clk),
       .rst_n           (rst_n),

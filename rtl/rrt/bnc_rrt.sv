@@ -108,6 +108,7 @@ module bnc_rrt
   logic                          res_is_wb;
   item_t                         res_item_q;
   logic                          res_link;
+  logic         [   Entries-1:0] res_match_q;
   logic                          res_new;
   idx_t                          res_new_idx;
   dir_op_e                       res_rld_kind;
@@ -360,6 +361,7 @@ module bnc_rrt
       .res_is_wb(res_is_wb),
       .res_item_q(res_item_q),
       .res_link(res_link),
+      .res_match_q(res_match_q),
       .res_new(res_new),
       .res_new_idx(res_new_idx),
       .res_rld_kind(res_rld_kind),
@@ -415,6 +417,7 @@ module bnc_rrt
       .res_is_wb(res_is_wb),
       .res_item_q(res_item_q),
       .res_link(res_link),
+      .res_match_q(res_match_q),
       .res_merge(res_merge),
       .res_new(res_new),
       .res_new_idx(res_new_idx),

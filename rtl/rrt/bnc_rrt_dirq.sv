@@ -43,6 +43,7 @@ module bnc_rrt_dirq
     input item_t res_item_q,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic res_link,
+    input logic [Entries-1:0] res_match_q,
     input logic res_new,
     input logic [IDX_W-1:0] res_new_idx,
     input dir_op_e res_rld_kind,
@@ -283,9 +284,23 @@ module bnc_rrt_dirq
 
   logic    [RETRY_TICK_W-1:0] retry_count_q;
   logic                       retry_tick;
+  logic                       tokens_left;
   logic                       bubble;
+  logic                       release_slot;
+  logic                       port_slot;
   logic    [     Entries-1:0] bubble_any;
-  logic                       bubble_found;
+  logic                       cand_found;
+  logic    [     Entries-1:0] cand_onehot;
+  idx_t                       cand_idx;
+  logic                       pick_valid_q;
+  logic    [     Entries-1:0] pick_onehot_q;
+  idx_t                       pick_idx_q;
+  logic                       pick_update;
+  logic                       pick_free;
+  logic                       pick_rld;
+  logic                       pick_poll;
+  logic                       pick_wanted;
+  logic                       bubble_taken;
   idx_t                       bubble_idx;
   dir_op_e                    bubble_rld_kind;
 
@@ -297,7 +312,10 @@ module bnc_rrt_dirq
     end
   end
 
-  assign retry_tick = &retry_count_q;
+  // Keep the retry window open for two cycles, because an entry is picked a
+  // cycle before it is served
+  assign retry_tick  = &retry_count_q[RETRY_TICK_W-1:1];
+  assign tokens_left = tokens_q != '0;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
@@ -308,7 +326,7 @@ module bnc_rrt_dirq
       want_bubble_rld[e] = view.valid_q[e] && view.rld_todo_q[e] && !view.rld_pending_q[e] &&
           (view.state_q[e] != ST_WB_HOLD) &&
           (!view.full_retry_q[e] || retry_tick) &&
-          ((view.kind_q[e] != KIND_REQ) || view.token_q[e] || (tokens_q != '0));
+          ((view.kind_q[e] != KIND_REQ) || view.token_q[e] || tokens_left);
       want_bubble_poll[e] = view.valid_q[e] && (view.state_q[e] == ST_WB_HOLD) && !view.rld_pending_q[e] &&
           retry_tick && poll_clear[e];
     end
@@ -316,16 +334,46 @@ module bnc_rrt_dirq
   end
 
   assign bubble_work = |(want_bubble_update | want_bubble_free | want_bubble_rld);
-  assign bubble = !res_valid_q;
 
+  // Pick the next entry a cycle ahead, past the one in hand
   bnc_ffs #(
       .N(Entries)
   ) u_bubble_pick (
-      .request(bubble_any),
-      .found  (bubble_found),
-      .onehot (bubble_onehot),
-      .index  (bubble_idx)
+      .request(bubble_any & ~pick_onehot_q),
+      .found  (cand_found),
+      .onehot (cand_onehot),
+      .index  (cand_idx)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_q  <= 1'b0;
+      pick_onehot_q <= '0;
+      pick_idx_q    <= '0;
+    end else if (!pick_valid_q || !pick_wanted || bubble_taken) begin
+      pick_valid_q  <= cand_found;
+      pick_onehot_q <= cand_onehot;
+      pick_idx_q    <= cand_idx;
+    end
+  end
+
+  // Check the picked entry again against its state now
+  always_comb begin
+    pick_update = |(want_bubble_update & pick_onehot_q);
+    pick_free   = |(want_bubble_free & pick_onehot_q);
+    pick_rld    = |(want_bubble_rld & pick_onehot_q);
+    pick_poll   = |(want_bubble_poll & pick_onehot_q);
+  end
+
+  assign pick_wanted   = pick_update || pick_free || pick_rld || pick_poll;
+  assign bubble_idx    = pick_idx_q;
+  assign bubble_onehot = pick_onehot_q;
+
+  // A release may also take a resolve cycle whose item is on another line,
+  // since only the resolving line's entries are linked or probed
+  assign bubble       = !res_valid_q;
+  assign release_slot = bubble || !(|(res_match_q & pick_onehot_q));
+  assign port_slot    = rld_free && !res_rld_op;
 
   always_comb begin
     bubble_free       = 1'b0;
@@ -336,43 +384,46 @@ module bnc_rrt_dirq
     bubble_rld_kind   = DIR_LOOKUP;
     bubble_ctx        = CTX_NONE;
     token_take_bubble = 1'b0;
-    if (bubble && bubble_found) begin
-      if (want_bubble_update[bubble_idx]) begin
-        bubble_rld_kind = DIR_UPDATE;
-        bubble_update   = rld_free;
-      end else if (want_bubble_free[bubble_idx]) begin
-        if (view.is_req[bubble_idx] && view.release_line[bubble_idx]) begin
-          // A use-once entry removes only a line it installed itself, since an
-          // earlier grant of the same line may still be held by the socket
-          bubble_rld_kind = (view.final_invalid[bubble_idx] && view.installed_q[bubble_idx]) ?
-              DIR_CLEAR : DIR_UNMARK;
-          bubble_free = rld_free;
-        end else begin
-          bubble_free = 1'b1;
-        end
-        bubble_rld_op = bubble_free && view.is_req[bubble_idx] && view.release_line[bubble_idx];
-      end else if (want_bubble_rld[bubble_idx]) begin
-        bubble_rld = rld_free;
-        if (view.kind_q[bubble_idx] == KIND_REQ) begin
-          bubble_rld_kind   = DIR_ALLOCATE;
-          bubble_ctx        = CTX_ALLOCATE;
-          token_take_bubble = bubble_rld && !view.token_q[bubble_idx];
-        end else if ((view.kind_q[bubble_idx] == KIND_WB) && (view.state_q[bubble_idx] == ST_WB_CHECK)) begin
-          bubble_rld_kind = DIR_LOOKUP;
-          bubble_ctx      = CTX_WB_CHECK;
-        end else begin
-          bubble_rld_kind = DIR_CLEAR;
-        end
+    if (pick_update && release_slot) begin
+      // The update writes the final permission and clears the busy mark, so
+      // the entry is freed with it
+      bubble_rld_kind = DIR_UPDATE;
+      bubble_update   = port_slot;
+      bubble_free     = port_slot;
+    end else if (pick_free && release_slot) begin
+      if (view.is_req[bubble_idx] && view.release_line[bubble_idx]) begin
+        // A use-once entry removes only a line it installed itself, since an
+        // earlier grant of the same line may still be held by the socket
+        bubble_rld_kind = (view.final_invalid[bubble_idx] && view.installed_q[bubble_idx]) ?
+            DIR_CLEAR : DIR_UNMARK;
+        bubble_free = port_slot;
+        bubble_rld_op = port_slot;
       end else begin
+        bubble_free = 1'b1;
+      end
+    end else if (pick_rld && bubble) begin
+      bubble_rld = rld_free;
+      if (view.kind_q[bubble_idx] == KIND_REQ) begin
+        bubble_rld_kind   = DIR_ALLOCATE;
+        bubble_ctx        = CTX_ALLOCATE;
+        token_take_bubble = bubble_rld && !view.token_q[bubble_idx];
+      end else if ((view.kind_q[bubble_idx] == KIND_WB) && (view.state_q[bubble_idx] == ST_WB_CHECK)) begin
         bubble_rld_kind = DIR_LOOKUP;
-        bubble_ctx      = CTX_POLL;
-        bubble_poll     = rld_free;
+        bubble_ctx      = CTX_WB_CHECK;
+      end else begin
+        bubble_rld_kind = DIR_CLEAR;
       end
-      if (bubble_update || bubble_rld || bubble_poll) begin
-        bubble_rld_op = 1'b1;
-      end
+    end else if (pick_poll && bubble) begin
+      bubble_rld_kind = DIR_LOOKUP;
+      bubble_ctx      = CTX_POLL;
+      bubble_poll     = rld_free;
+    end
+    if (bubble_update || bubble_rld || bubble_poll) begin
+      bubble_rld_op = 1'b1;
     end
   end
+
+  assign bubble_taken = bubble_free || bubble_update || bubble_rld || bubble_poll;
 
   assign token_return_free = bubble_free && (view.kind_q[bubble_idx] inside {KIND_WB, KIND_RECALL});
 

@@ -40,6 +40,7 @@ module bnc_rrt_res
     output logic res_is_wb,
     output item_t res_item_q,
     output logic res_link,
+    output logic [Entries-1:0] res_match_q,
     output logic res_merge,
     output logic res_new,
     output logic [IDX_W-1:0] res_new_idx,
@@ -276,6 +277,7 @@ module bnc_rrt_res
   end
 
   assign res_created = res_new || res_victim_new;
+  assign res_match_q = match_q;
   assign res_created_idx = res_new_idx;
   assign token_return_victim = res_victim_flag;
 

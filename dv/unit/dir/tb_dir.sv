@@ -340,8 +340,8 @@ module tb_dir;
           if (frees_line(request.state)) model_remove(request.line);
           else begin
             lines[request.line].state = request.state;
-            // the export directory's update also clears the port's mark
-            if (IsExd) model_set_marks(request.line, entry.marks & ~port_bit);
+            // an update from the tracker port also clears that port's mark
+            if (port == 0) model_set_marks(request.line, entry.marks & ~port_bit);
           end
         end
       end

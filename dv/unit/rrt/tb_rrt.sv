@@ -567,7 +567,12 @@ module tb_rrt;
           end
         end
       end
-      DIR_UPDATE: if (w >= 0) rld_row[s][w].state = state;
+      DIR_UPDATE: begin
+        if (w >= 0) begin
+          rld_row[s][w].state = state;
+          rld_row[s][w].busy  = 1'b0;
+        end
+      end
       DIR_CLEAR:  if (w >= 0) rld_row[s][w].valid = 1'b0;
       DIR_UNMARK: if (w >= 0) rld_row[s][w].busy = 1'b0;
       default: begin
