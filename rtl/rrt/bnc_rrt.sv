@@ -603,9 +603,19 @@ module bnc_rrt
   logic                      follow_recall;
   logic                      recall_answered;
   logic        [Entries-1:0] follow_vec;
+  logic        [Entries-1:0] recall_vec;
+  logic        [Entries-1:0] answered_vec;
 
-  assign follow_recall   = res_new && res_is_wb && res_link && (kind_q[tail_idx] == KIND_RECALL);
-  assign recall_answered = rc_rsp_vec[tail_idx] && (state_q[tail_idx] == ST_RC_RSP);
+  // Read the tail's flags by its one-hot vector
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      recall_vec[e]   = kind_q[e] == KIND_RECALL;
+      answered_vec[e] = rc_rsp_vec[e] && (state_q[e] == ST_RC_RSP);
+    end
+  end
+
+  assign follow_recall   = res_new && res_is_wb && res_link && |(tail_vec & recall_vec);
+  assign recall_answered = |(tail_vec & answered_vec);
 
   // Pass a recall's answer to the writeback that follows it
   always_comb begin
@@ -634,7 +644,7 @@ module bnc_rrt
     open_data.buf_held = res_new && res_is_wb;
     open_data.follow = follow_recall;
     open_data.wb_cmp = follow_recall;
-    open_data.follow_data = recall_answered ? recall.rsp_has_data : rc_data_q[tail_idx];
+    open_data.follow_data = recall_answered ? recall.rsp_has_data : |(tail_vec & rc_data_q);
     if (res_victim_new) begin
       open_data.kind  = KIND_RECALL;
       open_data.state = ST_RC_RESERVE;
@@ -687,7 +697,7 @@ module bnc_rrt
         .link             (res_link && tail_vec[e]),
         .link_idx         (res_new_idx),
         .link_req         (res_new),
-        .merge            (res_merge && (tail_idx == idx_t'(e))),
+        .merge            (res_merge && tail_vec[e]),
         .waiter_pick      (waiter_pick_q),
         .promote          (promote_vec[e]),
         .mark_inv         (res_probe && probe_inv && req_chain[e]),

@@ -90,14 +90,39 @@ module bnc_rrt_cmp
     end
   end
 
+  // Pick the next entry a cycle ahead and check it again when used, to keep
+  // the pick out of the waiter read below
+  logic cmp_cand_found;
+  // The pick uses the index only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Entries-1:0] cmp_cand_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  idx_t cmp_cand_idx;
+  logic cmp_pick_valid_q;
+  idx_t cmp_pick_q;
+
   bnc_ffs #(
       .N(Entries)
   ) u_cmp_pick (
       .request(want_cmp),
-      .found  (cmp_found),
-      .onehot (cmp_onehot),
-      .index  (cmp_idx)
+      .found  (cmp_cand_found),
+      .onehot (cmp_cand_onehot),
+      .index  (cmp_cand_idx)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmp_pick_valid_q <= 1'b0;
+      cmp_pick_q       <= '0;
+    end else if (!cmp_found || cmp_fire) begin
+      cmp_pick_valid_q <= cmp_cand_found;
+      cmp_pick_q       <= cmp_cand_idx;
+    end
+  end
+
+  assign cmp_idx    = cmp_pick_q;
+  assign cmp_found  = cmp_pick_valid_q && want_cmp[cmp_pick_q];
+  assign cmp_onehot = cmp_found ? (Entries'(1) << cmp_pick_q) : '0;
 
   assign cmp_fire = cmp_found && slot_free_found && (!cmp_valid_q || cmp.ready);
   assign cmp_is_owner = (state_q[cmp_idx] != ST_CMP) || !own_done_q[cmp_idx];

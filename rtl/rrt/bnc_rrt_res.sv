@@ -214,7 +214,8 @@ module bnc_rrt_res
         wb_kind_hit = 1'b1;
       end
     end
-    tail_mergeable = view.mergeable[tail_idx];
+    // The tail is unique, so its mergeable flag is read without encoding it
+    tail_mergeable = |(tail_vec & view.mergeable);
   end
 
   // Decide what the item does

@@ -311,18 +311,26 @@ module bnc_rrt_side
       .index  (timeout_idx)
   );
 
+  // Register the pick before reading the entry's line. The entry stays open
+  // for that cycle, because only a free entry can be opened.
+  logic timeout_valid_q;
+  idx_t timeout_idx_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err.err_valid <= 1'b0;
+      timeout_valid_q <= 1'b0;
+      err.err_valid   <= 1'b0;
     end else begin
-      err.err_valid <= timeout_found;
+      timeout_valid_q <= timeout_found;
+      err.err_valid   <= timeout_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
+    timeout_idx_q  <= timeout_idx;
     err.err_class  <= ERR_TIMEOUT;
-    err.err_addr   <= pa_of(line_q[timeout_idx]);
-    err.err_detail <= APB_DATA_W'(timeout_idx);
+    err.err_addr   <= pa_of(line_q[timeout_idx_q]);
+    err.err_detail <= APB_DATA_W'(timeout_idx_q);
   end
 
 
