@@ -316,8 +316,8 @@ the remote-line directory, so no line is recalled. The switch latency is set
 so that one unloaded read takes 240 cycles from its request flit leaving the
 controller's port to the first flit of its data arriving back. The socket
 offers 16 credits on every channel. The counts cover 8,000 cycles after
-2,000 cycles of warm-up. The figures below were taken on main ``41bd675``
-with the test in it.
+2,000 cycles of warm-up. The figures below were taken at ``57a9564``, in
+which the tracker releases a line with one directory update.
 
 .. list-table::
    :header-rows: 1
@@ -327,44 +327,54 @@ with the test in it.
      - Measured
    * - Remote reads per cycle
      - at least 0.45
-     - 0.148
+     - 0.286
    * - Socket data channel toward the socket, beats per cycle
      -
-     - 0.297
+     - 0.571
    * - Message slots per flit, toward the socket and from it
      -
-     - 0.148 and 0.296 of 4
+     - 0.286 and 0.572 of 4
    * - Fabric flits per cycle, port 0 out and in
      -
-     - 0.074 and 0.146
+     - 0.156 and 0.312
    * - Fabric flits per cycle, port 1 out and in
      -
-     - 0.074 and 0.151
+     - 0.130 and 0.260
    * - Cycles in which the switch held an RSP packet for want of credit
      -
      - none
    * - Mean RRT entry lifetime
      - at most about 284 cycles (budget)
-     - 862 cycles
+     - 446 cycles
    * - RRT entries busy on average
      -
-     - 127.7 of 128
+     - 127.4 of 128
+   * - RRT entries waiting for a grant, in completion and released
+     -
+     - 72.0, 53.7 and 0.6
+   * - RRT directory operations per read, and cycles with its port full
+     -
+     - 2 (allocate and update), none
 
-The target is missed. Each read costs the remote request tracker three
-operations on its port of the remote-line directory (allocate, update and
-unmark). The update and the unmark of one line are sent one after the
-other, and the unmark waits in the port queue until the update has passed
-the bank pipeline, so every other operation of the tracker waits behind it.
-The port is full in 55 % of the cycles, although the tracker's resolve stage
-leaves it a free cycle in 85 % of them. An entry that has sent its
-deferred response stays in the tracker until both operations have passed,
-which holds 85.7 of the 128 entries on average.
+The target is missed. A read now costs the remote request tracker two
+operations on its port of the remote-line directory, and a released entry
+leaves the tracker with its update, so the port and the release no longer
+limit. The tracker is still full because its entries wait about 190 cycles
+in completion. The link agent reads a deferred response's data from the
+pool only while fewer than ``SLA_BEAT_DEPTH`` (4) beats are read or queued,
+and a beat takes about seven cycles from its read to its flit, so the socket
+data channel carries at most about 0.57 beats per cycle. The tracker's 16
+completion slots stay full behind it. At ``41bd675``, before this change,
+the rate was 0.148 reads per cycle, with 85.7 entries waiting to release and
+the directory port full in 55 % of the cycles.
 
-The fabric ports and the socket link run well below their capacity at this
-rate. A port offers REQ and RSP credit only against the pool buffers it
-holds, and the switch saw at most 12 open RSP credits on port 0 and 14 on
-port 1. From the open credits and the flit rate, a credit returns about 8
-to 13 cycles after the flit that took it, so the held buffers allow about
-1 flit per cycle on each port, about twice the 0.45 that the target needs.
-This is an estimate from the counts and has not been measured at the target
-rate.
+The fabric ports run well below their capacity at this rate, and the switch
+never held an RSP packet for want of credit. A port offers REQ and RSP
+credit only against the pool buffers it holds. The switch saw 9.5 open RSP
+credits on port 0 and 9.9 on port 1 on average, and at most 12 on each.
+From these and the flit rates, a credit returns about 30 to 38 cycles after
+the flit that took it, which includes the wait of the line's data for the
+socket data channel. At that delay 12 credits carry 0.32 to 0.39 flits per
+cycle on a port, under the 0.45 that the target needs on each. This is an
+estimate from the counts. It has not been measured with a faster socket
+data channel, where buffers are freed sooner.
