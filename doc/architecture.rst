@@ -534,13 +534,13 @@ access until every bank is done.
 Home directory sequencing
 -------------------------
 
-This section is the planned sequencing. The RTL does not build it yet: it
-sends a lookup that marks the way and a final update that writes the new
-state and clears the mark, as "Directory banks" describes. The pipeline
-model checks the planned sequencing. An independent review of it found nine
-open cases, two of which corrupt the directory ("Design review", Review of
-the one-pass directory sequencing), and they must be closed here and in the
-model before the RTL is written.
+This section is the planned sequencing. The RTL does not build it yet. It
+sends a lookup that marks the way (a read of a HOME line allocates with its
+end state at once) and a final update that writes the new state and clears
+the mark, as "Directory banks" describes, so a request that changes a FRESH
+or GONE line costs two operations. The pipeline model checks the planned
+sequencing, including the nine cases of its review ("Design review", Review
+of the one-pass directory sequencing), whose fixes are written in below.
 
 The HT reaches the export directory through one port that takes one
 operation per cycle. A request for a line that is not busy costs one
@@ -548,18 +548,25 @@ operation: its lookup reads the set row, changes the line's way to the state
 the request leads to, and writes the row back in the same pass. The busy
 mark that keeps the way from being chosen as a victim is held in a slot
 table beside the RAM, and the HT clears it directly when the entry is freed,
-without a second pass through the bank.
+without a second pass through the bank. No request costs more than two
+operations.
 
 Lookup
 ~~~~~~
 
 Every new line, from the fabric or from a socket snoop, sends its lookup in
-the ``CAM`` stage, before the HT knows whether the line is busy. The lookup
-carries the HT entry number, an apply code and the requester R. In ``CMP``
-the bank finds the line's way and applies the code when the hit way carries
-no mark of another entry, or when the line misses and the code allocates.
-The new states are the ones the protocol tables reach at the end of each
-case ("Protocol state tables", Home tracker).
+the ``CAM`` stage, before the HT knows whether the line is busy. A request
+enters ``CAM`` only with a free entry of its class already picked (56
+request entries, 8 reserved for snoops) and a place in the port queue.
+A fabric request that may allocate must also have an eviction entry
+reserved for it, counted from ``CAM`` until its answer returns. Otherwise
+the request stays in its network queue, so every lookup names a live entry
+and every victim has an eviction entry to go to. The lookup carries the HT
+entry number, an apply code and the requester R. In ``CMP`` the bank finds
+the line's way and applies the code when the hit way carries no mark of
+another entry, or when the line misses and the code allocates. The new
+states are the ones the protocol tables reach at the end of each case
+("Protocol state tables", Home tracker).
 
 .. list-table:: Change applied by a lookup
    :header-rows: 1
@@ -601,14 +608,31 @@ until its entry is freed. A later request for the line is linked behind the
 entry and works from the state the entry holds, and a later lookup that
 reaches the line's way finds the mark and changes nothing. A victim is
 always a way without a mark, so the early state is never handed to the
-eviction buffer while the line is busy.
+eviction buffer while the line is busy. The snoop codes never allocate.
+
+The address check answers in ``RES``, after the lookup has left. For a
+refused request (not homed here, or a sender outside the range's firewall)
+the HT sends a cancel strobe with the entry number to every bank. Each bank
+keeps a cancel bit per HT entry, set by the strobe and cleared when the
+entry's lookup leaves ``CMP``. A cancelled lookup changes nothing, allocates
+nothing, takes no victim and sets no slot. The cancel is sent two cycles
+after ``CAM`` and lands in the banks a cycle later, and the lookup reaches
+``CMP`` no earlier than five cycles after ``CAM``, so the cancel always
+comes first. The refused entry leaves
+the line CAM in ``RES``, is never linked, and is freed after its ErrRsp
+once the cancelled answer has returned.
 
 The answer carries the old state, the hit, the way, whether the change was
-applied, and the full, unknown and victim flags. The HT decides from the
-old state exactly as before. ``CMP`` selects the hit way's corrected state
-and its mark and registers them, and ``MOD`` computes the new state (the
-sharer addition of ``bnc_exd_sharers``) before it encodes the row, so the
-answer still leaves from the ``MOD`` registers in the same cycle.
+applied, the full and unknown flags, the victim, and the number of the entry
+whose mark it found. The HT decides from the old state exactly as before.
+``CMP`` selects the hit way's corrected state and its mark and registers
+them. ``MOD`` computes the new state (the sharer addition of
+``bnc_exd_sharers``) and registers it with the answer, which leaves from
+``MOD``. The row is encoded in a stage of its own (``ENC``) between ``MOD``
+and ``WR``, so that the sharer addition and the SECDED encode of the changed
+way never share a cycle. The home path is unchanged, and a second access to
+the same row waits one cycle longer in ``ARB``. This path has not been timed
+yet.
 
 Busy marks
 ~~~~~~~~~~
@@ -617,10 +641,13 @@ Each bank has one mark slot per HT tracker entry (64 slots, each a valid bit,
 a row and a way). Eviction entries never mark. A lookup that leaves its line
 in a way, by a hit or an allocation, writes its entry's slot in ``WR``,
 whether or not it applied its change. Two entries can therefore mark one
-way, the active entry and one linked behind it. Only the HT clears a slot,
-with a strobe (``unmark_valid``, ``unmark_id``) that it sends for every
-tracker entry it frees. The strobe is registered once and applied in every
-bank at the next edge. An update leaves the marks alone.
+way, the active entry and one linked behind it. Only the HT clears a slot.
+It sends a 64-bit clear mask with one bit for every tracker entry freed in
+the cycle, and the mask is registered once and applied in every bank at the
+next edge. Several entries can be freed in one cycle (one socket flit
+carries up to four completions, and each fabric port can deliver an InvAck
+or a line per cycle), so a single strobe would have to queue or drop clears.
+An update leaves the marks alone.
 
 A tracker entry is freed only after the entry linked next behind it has had
 its own lookup answered. That lookup passed while the line was still marked
@@ -635,38 +662,66 @@ after the row's ``RD`` is seen by the next access to the row only, which
 errs towards busy. An entry is freed no sooner than the cycle after its
 lookup's answer leaves ``MOD``, so its clear lands after that lookup's
 ``WR``. A lookup of the entry's next line reaches ``WR`` at least seven
-cycles after the entry is claimed again, so a late clear never removes the
-next occupant's mark. The table holds a slot for every entry, so it is never
-full. A lookup is answered as full only when its set has no free way and
-every valid way is marked.
+cycles after the entry is claimed again, and the clear lands within two, so
+a late clear never removes the next occupant's mark. The table holds a slot
+for every entry, so it is never full. A lookup is answered as full only when
+its set has no free way and every valid way carries a mark, live or not yet
+cleared.
 
 Final step
 ~~~~~~~~~~
 
-When an entry has done its work, it compares the line's final state with the
-state its own lookup applied.
+Only the last entry on a line writes the directory. When an entry has done
+its work, it takes the first of these that applies:
 
-- If the lookup applied its change, the entry became active from that
-  lookup, and the final state is the applied one, the entry is freed and
-  sends the clear strobe. No operation is sent.
-- Otherwise the entry sends one update, which writes the final state (HOME
-  frees the way). The entry is freed and sends the clear strobe when the
-  update's answer returns, so the line stays busy until then, as before.
+#. An entry is linked behind it. It hands the line and its final state to
+   that entry, sends no operation, and is freed once that entry's lookup is
+   answered.
+#. Its own answer gave it no way (a full set, or a miss for a code that does
+   not allocate) and the final state is FRESH or GONE. It evicts its own
+   line ("No way for a new line").
+#. It became active from its own applied lookup and the final state is the
+   applied one, or its answer gave it no way and the final state is HOME.
+   It is freed with no operation.
+#. Otherwise it sends one update, which writes the final state (HOME frees
+   the way). It is freed when the update's answer returns, so the line stays
+   busy until then.
 
-The second operation is needed only in these cases:
+The entry behind therefore always writes its final state or evicts its own
+line, and the update of an entry that hands the line on can never free or
+overwrite a way that a later entry has allocated or counts on. The update
+finds its way by tag, and its line always has one, because a successor's
+lookup reaches the bank after the lookups of every fabric entry ahead of it
+on the line, and the only entries placed ahead out of arrival order are
+socket snoops, whose codes never allocate.
 
-- The entry became active by a handover, from an entry ahead of it on the
-  line or from the eviction buffer. Its own lookup was not applied, or was
-  applied to a row whose state the entry does not use.
+An update leaves only in a cycle in which no entry is linked behind its
+entry and ``RES`` is not linking one. An entry that gains a successor while
+its update waits for the port hands the line on instead. Every lookup of
+the line that follows the update through the port queue therefore sees its
+result, and the rule of "Directory banks" that a tracker repeats a lookup
+which entered the queue before the line's last update is never needed here.
+
+A socket snoop served beside an active entry sends no directory operation.
+It changes only the state that the active entry holds, and the active entry
+compares its final state with its applied one as usual. The snoop is freed
+when it has answered the socket, and its clear leaves the active entry's
+mark in place. ``RES`` places a snoop behind the entry that is active after
+the frees of the same cycle, and an entry is not freed in a cycle in which
+``RES`` places a snoop directly behind it, so a snoop is never linked behind
+an entry that no longer exists.
+
+A second operation is needed only in these cases:
+
+- The entry is the last on its line and became active by a handover, from
+  an entry ahead of it or from the eviction buffer.
 - Its lookup found the way marked by another entry whose clear had not
   landed yet.
-- The final state differs from the applied one. A socket snoop served beside
-  a RdShared took the sharers, so the line ends FRESH{R} instead of S plus
-  R. Or the address check refused the request after its lookup, and the
-  update restores the old state or frees the allocated way.
+- The final state differs from the applied one, because a socket snoop
+  served beside a RdShared took the sharers and the line ends FRESH{R}
+  instead of S plus R.
 
-An eviction entry sends no operation, as before. A refused request whose
-lookup changed nothing (an unknown answer, a stale PutM) needs no update.
+An eviction entry sends no operation, as before.
 
 No way for a new line
 ~~~~~~~~~~~~~~~~~~~~~
@@ -679,9 +734,11 @@ target, or FwdRdOwn to R naming the home and then WbMtoI, exactly as for a
 victim ("Protocol state tables", Writebacks and evictions at the home). The
 line is HOME when the entry is freed, and requests linked behind it wait as
 they do behind any eviction. No second operation is sent. The same holds for
-any entry that ends with FRESH or GONE and holds no way, for example a read
-that was linked behind an entry and whose own lookup found the set full. A
-set is full only when 16 busy lines share it.
+any last entry that ends with FRESH or GONE and holds no way. A lookup that
+needs a victim always has its eviction entry reserved ("Lookup"), so a full
+answer means that every valid way of the set is marked. A stale mark whose
+clear has not landed can make a set look full for a few cycles, which costs
+an eviction but never a wrong state.
 
 Operation counts
 ~~~~~~~~~~~~~~~~
@@ -696,16 +753,24 @@ Operation counts
    * - Line not busy, final state as applied
      - 1
      - 1, or 0 when nothing changes (stale PutM, SnpData of FRESH)
-   * - Linked behind an active entry or behind the eviction buffer
+   * - Hands the line to an entry linked behind
+     - 1
+     - 0 or 1
+   * - Last entry, active by a handover
      - 2
      - 1 or 2
    * - Lookup met a mark not yet cleared
      - 2
      - 1
-   * - Final state changed by a snoop served beside, or refused after an
-       applied lookup
+   * - Final state changed by a snoop served beside
      - 2
      - 2
+   * - Snoop served beside an active entry
+     - 1
+     - 0
+   * - Refused in ``RES`` (cancelled lookup)
+     - 1
+     - 0
    * - Unknown answer (miss in a set with a dead way)
      - 1
      - 0, or 1 to correct a correctable way
@@ -719,7 +784,8 @@ Operation counts
 At 0.45 requests per cycle the port carries 0.45 operations per cycle in the
 common case. Each applied lookup writes its row and a bank takes at most one
 row write per two cycles, so one bank limits a controller to 0.5 requests
-per cycle, and four banks to four times that.
+per cycle, and four banks to four times that. ``top_one_home_throughput``
+reports the operations per request that the built sequencing measures.
 
 Worked cases
 ~~~~~~~~~~~~
@@ -729,17 +795,34 @@ Two requests for one line
    arrive a cycle apart. A's lookup applies FRESH{2, 1} and marks slot A. B's
    lookup follows A's through the port queue, finds slot A's mark, changes
    nothing and marks slot B, and B is linked behind A. A ends with
-   FRESH{2, 1}. B's lookup has been answered, so A is freed without an
-   operation and clears slot A. B takes the held state, sends Invs to nodes
-   1 and 2 and DataM, writes GONE(3) with one update, and clears slot B when
-   it is freed. A costs one operation and B two.
+   FRESH{2, 1}. B's lookup has been answered, so A hands the line on without
+   an operation and clears slot A. B takes the held state, sends Invs to
+   nodes 1 and 2 and DataM, writes GONE(3) with one update, and clears slot B
+   when it is freed. A costs one operation and B two.
+
+PutM from the owner with a snoop and a read behind it
+   X is GONE(1) in way 5. PutM P from node 1 applies HOME and frees way 5.
+   RdShared B from node 2 is linked behind P, misses, and allocates way 5
+   with FRESH{2}. The socket's SnpData S is placed directly behind P, ahead
+   of B, misses and changes nothing. P hands HOME to S without an operation,
+   S answers the socket and hands HOME to B without an operation, and B
+   serves the read and writes FRESH{2} into way 5, which its own lookup gave
+   it. Had P or S written HOME, way 5 would have been freed under B.
+
+Snoop served beside a RdOwn
+   X is FRESH{2}. RdOwn A from node 1 applies GONE(1) and sends RdOwn to
+   the socket. The socket's SnpInv S, ordered ahead of that RdOwn, is
+   placed behind A, served beside it (Inv to node 2, RspI) and freed with no
+   operation, leaving HOME in A's held state. A then sends DataM with an ack
+   count of zero and ends GONE(1), the state its lookup applied, so it too
+   sends no operation.
 
 Two busy lines in one set
    X and Y share set s. Each lookup is a read-modify-write of row s, and the
    bank holds the second in ``ARB`` until the first has written, so each
    sees the other's change. Slot A marks X's way and slot B marks Y's way. A
    third lookup that must allocate in s skips both ways. When X's entry is
-   freed its clear strobe touches only slot A, so Y's mark stays.
+   freed its bit of the clear mask touches only slot A, so Y's mark stays.
 
 A full set
    All 16 ways of set s hold busy lines. A RdShared of a HOME line Z in s
@@ -747,6 +830,13 @@ A full set
    no change and no mark. The entry reads the socket and sends DataS, and
    then evicts Z: Inv to R, and HOME when the InvAck arrives. Requests for Z
    that arrived meanwhile wait behind the entry and start from HOME.
+
+A refused request in a full set
+   The firewall of X's range excludes node 5, and set s holds 16 idle
+   exported lines. A RdOwn of X from node 5 sends its lookup, and ``RES``
+   refuses it and sends the cancel. The lookup reaches ``CMP`` with its
+   cancel bit set, takes no victim and changes nothing, and node 5 gets
+   ErrRsp.
 
 An uncorrectable row
    Way 3 of set s is uncorrectable. A lookup that misses in s is answered
@@ -757,10 +847,21 @@ An uncorrectable row
 
 Reset in mid-operation
    The HT and the export directory share the core reset. Operations in the
-   port queue and the bank are dropped, the slot table is cleared, and the
-   bank sweep frees every way before the directory accepts an access, so
-   no early state and no mark survives. The HT accepts no new line while it
-   or the directory is in reset.
+   port queue and the bank are dropped, the slot table and the cancel bits
+   are cleared, and the bank sweep frees every way before the directory
+   accepts an access, so no early state and no mark survives. The HT accepts
+   no new line while it or the directory is in reset.
+
+Checks for the build
+~~~~~~~~~~~~~~~~~~~~
+
+When the sequencing is built, ``bnc_exd_chk`` checks that the entry named by
+an answer's mark is live or was freed within the last two cycles, and
+``bnc_ht_chk`` checks that every lookup names a live entry of the same line,
+that an entry which hands its line on sends no operation, and that a snoop
+served beside sends none. ``dir_exd_*`` then fills the slot table instead of
+the busy table, and ``top_cex_victim_update`` races a victim against the
+lookup of another busy line of the set instead of its final update.
 
 Entry formats
 -------------

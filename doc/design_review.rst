@@ -259,10 +259,13 @@ Review of the one-pass directory sequencing
 
 The planned sequencing in "Architecture" (Home directory sequencing) was
 reviewed from the requirements and the specification alone, without the RTL
-or a model run, by working concrete cases through it by hand. Unlike the
-findings above, these are open: the sequencing is not built, and each fix
-below is proposed, not yet applied to the specification or the model. The
-two-operation sequencing that the RTL builds is not affected by them.
+or a model run, by working concrete cases through it by hand. Each fix below
+is written into that section and into the pipeline model, whose runs pass
+with it ("Protocol state tables", Home tracker pipeline model). The
+sequencing itself is not built yet, so the RTL tests named for H1 to H3 and
+H5 to H7 cannot be written until it is. H4 also holds for the built
+sequencing, in which a read allocates in its first operation before the
+address check answers.
 
 .. list-table::
    :header-rows: 1
@@ -271,7 +274,7 @@ two-operation sequencing that the RTL builds is not affected by them.
    * - Case
      - Failing case
      - Severity
-     - Proposed fix
+     - Fix
      - Covered by
    * - H1
      - An entry that hands its line on sends an update that frees the way
@@ -283,10 +286,12 @@ two-operation sequencing that the RTL builds is not affected by them.
        copy the directory does not record.
      - data corruption
      - Only the last entry on a line writes the directory. An entry that
-       hands the line on sends no update. The model decides an entry's
-       final step from its own answer, not from the RAM.
-     - not yet written (HT unit case with a bank model, then a top-level
-       RdOwn that must send an Inv to node 2)
+       hands the line on sends no update, an update leaves only while no
+       entry is linked behind, and the last entry decides its final step
+       from its own answer, not from the RAM.
+     - ``bnc_home_pipe_snoop`` model run (pass), which fails on a copy
+       without the rule. HT unit case and top-level RdOwn expecting an Inv
+       to node 2 not yet written (sequencing not built).
    * - H2
      - A socket SnpInv served beside an active RdOwn sends its own final
        update to HOME and frees the way. The RdOwn then ends with the
@@ -294,55 +299,71 @@ two-operation sequencing that the RTL builds is not affected by them.
        HOME while the requester holds the line in M.
      - data corruption
      - A snoop served beside an active entry sends no directory operation.
-     - not yet written (top-level SnpInv released while the home's RdOwn
-       to the socket is outstanding)
+     - ``bnc_home_pipe_snoop`` model run (pass), which fails on a copy in
+       which the snoop writes HOME. Top-level case not yet written
+       (sequencing not built).
    * - H3
      - Several entries can be freed in one cycle, but marks are cleared by
        one strobe. A queued clear can land after its entry was reused and
        remove the new occupant's mark, and a dropped clear leaves a stale
        mark.
      - data corruption or lost capacity
-     - A 64-bit clear mask applied in every bank at the next edge, or an
-       entry returns to the free list only in the cycle its clear is sent.
-     - not yet written (four entries freed in one cycle and reused in one
-       set)
+     - A 64-bit clear mask, registered once and applied in every bank at
+       the next edge.
+     - ``bnc_home_pipe`` and ``bnc_home_pipe_snoop`` model runs (pass),
+       which model the mask landing two clocks after the free and assert
+       that no slot is written under a pending clear. HT unit case not yet
+       written (sequencing not built).
    * - H4
      - The lookup leaves in ``CAM`` but the address check answers in
        ``RES``, so a refused request has already applied its change and
        may have taken a victim, which recalls another node's line.
      - lost capacity, firewall leak
-     - A cancel from ``RES`` that the bank applies in ``CMP``.
-     - not yet written (firewall refusal against a full set)
+     - A cancel strobe from ``RES`` that sets a per-entry bit in every bank,
+       so the lookup applies nothing in ``CMP``. The refused entry is never
+       linked.
+     - ``top_one_refused_victim`` (written) against the built sequencing
    * - H5
      - The specification does not say what a lookup does when it needs a
        victim while the eviction buffer is full.
      - unclear
-     - A no-victim bit in the lookup and a stated rule.
-     - not yet written
+     - A lookup that may allocate leaves ``CAM`` only with an eviction
+       entry reserved, as the built HT already does. A full answer then
+       means every valid way is marked.
+     - model runs (pass), which assert that a victim always finds the
+       eviction entry free
    * - H6
      - A lookup carries an entry number but is sent a cycle before the
        request is given an entry.
      - unclear
-     - A request reaches ``CAM`` only with a free entry already picked.
-     - not yet written
+     - A request reaches ``CAM`` only with a free entry of its class
+       already picked and a place in the port queue.
+     - not a fault in the built HT, which picks the free entry a cycle
+       ahead. ``bnc_ht_chk`` assertion not yet written.
    * - H7
      - A socket snoop can be linked behind an entry in the cycle that entry
        is freed, where nothing wakes it.
      - unclear (deadlock if built one way)
-     - State which entry ``RES`` links the snoop behind in that cycle.
-     - not yet written (snoop arrival swept across the free cycle)
+     - ``RES`` places a snoop behind the entry that is active after the
+       frees of the same cycle, and an entry is not freed in a cycle in
+       which a snoop is placed directly behind it.
+     - no run yet. The pipeline model places a snoop and frees an entry in
+       one step, so it cannot reach the case. HT unit sweep not yet written
+       (sequencing not built).
    * - H8
      - ``MOD`` gains the sharer addition before the SECDED encode with no
        timing count.
      - target at risk
-     - Count the path, or encode in a stage of its own before ``WR``.
-     - not yet run (``make synth TOP=bnc_exd``)
+     - The row is encoded in its own stage (``ENC``) between ``MOD`` and
+       ``WR``. The answer still leaves from ``MOD``.
+     - not yet run (``make synth`` of the export directory once built)
    * - H9
      - The pipeline model has no socket snoop entries, it clears a mark one
        clock earlier than the architecture, and "Directory banks", the
        model's "left out" table and the verification plan still describe
        parts of the old sequencing.
      - unclear
-     - Add snoop entries and the clear timing to the model, and bring the
-       other sections into line.
-     - not yet run
+     - Snoop entries, the two-clock clear, the eviction reservation and the
+       last-entry rule added to the model. The sequencing section states
+       which checks and tests change when it is built.
+     - ``make model`` (see "Protocol state tables", Running the models)

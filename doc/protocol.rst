@@ -364,36 +364,44 @@ Home tracker pipeline model
 
 The pipeline model follows the planned one-pass sequencing of
 "Architecture" (Home directory sequencing), not the built two-operation
-sequencing, and it has no socket snoop entries. The open cases of its review
-("Design review", Review of the one-pass directory sequencing) start where
-snoops and handovers meet, which the model does not reach.
+sequencing. It includes the fixes to the cases of that sequencing's review
+("Design review", Review of the one-pass directory sequencing).
 
 ``model/bnc_home_pipe.m`` runs one clock per rule. It has three lines, three
 HT entries, one eviction buffer entry and one bank with one set of two ways.
 The bank follows the pipeline in "Architecture" (``ARB``, ``RD``, ``RO``,
 ``ECC``, ``CMP``, ``MOD``, ``WR``) with its blocking policy and no
 forwarding. Every access reads and writes the whole row without a write
-mask. The HT line CAM covers the entries and the eviction buffer, and
-requests for a busy line are linked behind it in arrival order.
+mask. The HT line CAM covers the entries and the eviction buffer. Requests
+for a busy line are linked behind it in arrival order, and a socket snoop is
+placed directly behind the line's active entry or eviction entry, ahead of
+the requests linked there. At most one snoop entry is live at a time.
 
-Every request sends its lookup when it arrives, and lookups pass the bank in
+Every entry sends its lookup when it arrives, and lookups pass the bank in
 arrival order. A lookup applies a change of state chosen freely at issue
 (standing for the change its request leads to) when its way carries no busy
 mark, allocating a way on a miss or freeing it for HOME, and answers with
-the old state. The busy marks are kept beside the row, one per entry, set by
-the lookup and cleared by a strobe one clock after the entry is freed. A
-lookup that finds its way marked changes nothing. A request that arrives
-while its line is busy, or whose lookup meets the line in the eviction
-buffer, is linked behind it and later takes the held state by handover. An
-entry is freed only after the entry linked next behind it has had its
-lookup answered.
+the old state and whether it left the entry a way. A snoop's lookup never
+allocates. A lookup that may allocate is issued only while the eviction
+buffer entry is free, which stands for the reservation made in ``CAM``. The
+busy marks are kept beside the row, one per entry, set by the lookup and
+cleared by a clear mask that is registered once and lands two clocks after
+the entry is freed. A lookup that finds its way marked changes nothing. A
+request that arrives while its line is busy, or whose lookup meets the line
+in the eviction buffer, is linked behind it and later takes the held state
+by handover. An entry is freed only after the entry linked next behind it
+has had its lookup answered.
 
 The protocol around the entry is a free choice of the line's final state
-after any delay. An entry that became active from its own applied lookup and
-ends with the state that lookup applied is freed without an update. Any
-other entry sends one update, and an entry that ends with an exported state
-but holds no way evicts its own line. A victim is a way without a mark. An
-entry reaches its work once, so it sends one lookup and at most one update.
+after any delay, and a snoop placed behind an active entry may instead be
+served beside it and freed with no operation, its change of the held state
+being part of the active entry's free choice. An entry with an entry linked
+behind it hands the line on with no operation. The last entry on the line
+decides from its own answer: with no way it evicts its own line, as applied
+it is freed, and otherwise it sends one update. An update is issued only
+while no entry is linked behind, and an entry that gains one first hands the
+line on instead. An entry reaches its work once, so it sends one lookup and
+at most one update.
 
 .. list-table:: Pipeline model checks
    :header-rows: 1
@@ -406,13 +414,17 @@ entry reaches its work once, so it sends one lookup and at most one update.
        its line has not passed its lookup. No line holds two ways.
    * - Data
      - Every lookup that makes its entry active returns the state last
-       chosen for the line. An idle
-       line's way holds it. A victim moves with it.
+       chosen for the line. An idle line's way holds it. A victim moves with
+       it. An update always finds its line, and a line whose last entry has
+       no way has no way in the row.
    * - Order
-     - Requests for one line become active in arrival order. The way of a
-       busy line carries a mark, and only live entries hold marks.
+     - Entries for one line become active in chain order. The way of a busy
+       line carries a mark, only live entries and entries freed in the last
+       two clocks hold marks, and a lookup never writes a slot whose clear
+       has not landed.
    * - Victims
-     - A victim is never a line held by an entry that knows its state.
+     - A victim is never a line held by an entry that knows its state, and
+       a victim always has the eviction buffer entry free.
    * - Deadlock
      - rumur's deadlock check (a state whose every step returns to itself)
        and the liveness property that every entry can finish and the pipe
@@ -428,11 +440,15 @@ compiler fails, if the checker reports an error or a missed cover, or if it
 reaches the time limit. The message model's liveness run is derived from
 ``bnc_msg.m`` with a budget of two requests and without cover statements,
 because rumur's liveness pass takes longer than the limit at three. The
-pipeline model is cut down the same way. Its main run keeps one exported
-value (HOME and V1) and has no liveness property, and its liveness run has
-two entries and no covers. With all three values the main run explored
-2,445,210 states in about 1,400 s on a loaded machine, without an error and
-with every cover hit, and its liveness pass did not finish in 1,500 s.
+pipeline model is cut down in three runs, each with one exported value
+(HOME and V1). Its main run has no snoop entries and no liveness property.
+Its snoop run has one snoop entry, two lines and a set of one way, and no
+liveness property. Its liveness run has two entries, at most one of them a
+snoop entry, and no covers. With three entries, one snoop entry and three
+lines in two ways, the safety run explored more than 820,000 states without
+an error before it reached the 300 s limit on a loaded machine. With two
+entries and all three values, the liveness run explored 310,000 states and
+was stopped after about 300 s in its liveness pass.
 
 .. list-table:: Results of ``make model``
    :header-rows: 1
@@ -455,18 +471,24 @@ with every cover hit, and its liveness pass did not finish in 1,500 s.
      - pass
    * - ``bnc_home_pipe``
      - safety, covers, deadlock
-     - 256,817
-     - 99
+     - 273,891
+     - 170
+     - pass
+   * - ``bnc_home_pipe_snoop``
+     - safety, covers, deadlock
+     - 121,102
+     - 55
      - pass
    * - ``bnc_home_pipe_live``
      - safety, deadlock, liveness
-     - 141,770
-     - 94
+     - 36,797
+     - 49
      - pass
 
 Times are wall-clock on two threads and include neither generation nor
-compilation. The ``bnc_msg`` time and both ``bnc_home_pipe`` times were taken
-on a loaded machine.
+compilation. Every time was taken on a loaded machine. The ``bnc_msg`` runs
+were not repeated after the pipeline model changed, because they do not
+share its source.
 
 What the models leave out
 -------------------------
@@ -510,10 +532,17 @@ What the models leave out
      - The pipeline model has one set, so the blocking policy lets one access
        at a time into the bank. The bank pipeline testbench covers
        back-to-back lookups to different rows.
-   * - Socket snoop entries in the pipeline model, and the lookup started
-       beside the CAM and dropped for a busy line
-     - The model issues a lookup only for the active entry. The message
-       model covers the snoop entries.
+   * - More than one snoop entry at a time in the pipeline model, and snoops
+       in its three-line run
+     - The runs stay under the time limit only with at most one snoop entry,
+       and the snoop run has two lines and one way. A snoop placed directly
+       behind an active entry is the case in which arrival order and chain
+       order differ, and one snoop is enough to reach it.
+   * - A request refused by the address check, in the pipeline model
+     - Its cancelled lookup changes nothing and sets no slot, and its entry
+       is never linked, so for the bank it is an idle cycle. The refusal
+       itself is covered by ``top_one_decode_fabric`` and
+       ``top_one_refused_victim``.
 
 Choices made for the models
 ---------------------------
@@ -632,3 +661,8 @@ folder, never to the model.
      - busy marks follow the entries
    * - The CAM sees an entry freed in the same cycle
      - deadlock (a request linked behind a freed entry is never woken)
+   * - Only the last entry on a line writes (``bnc_home_pipe_snoop``)
+     - a way of the line is known to no entry
+   * - A snoop served beside sends no operation (``bnc_home_pipe_snoop``,
+       the snoop writes HOME instead)
+     - exported lines are tracked

@@ -8,7 +8,7 @@ RUMUR_FLAGS = --threads 2 --pack-state off
 TIME_LIMIT = 300
 
 # Checker runs
-RUNS = bnc_msg bnc_msg_live bnc_home_pipe bnc_home_pipe_live
+RUNS = bnc_msg bnc_msg_live bnc_home_pipe bnc_home_pipe_snoop bnc_home_pipe_live
 
 .PHONY: all clean $(RUNS)
 
@@ -23,14 +23,23 @@ $(BUILD)/bnc_msg.m: bnc_msg.m | $(BUILD)
 $(BUILD)/bnc_msg_live.m: bnc_msg.m | $(BUILD)
 	sed -e 's/^  OPS: [0-9]*;/  OPS: 2;/' -e '/cover "/d' $< > $@
 
-# Pipeline model with three entries and one exported value: safety, covers
-# and stuck states
+# Pipeline model with three entries, one exported value and no snoop
+# entries: safety, covers and stuck states
 $(BUILD)/bnc_home_pipe.m: bnc_home_pipe.m | $(BUILD)
-	sed -e '/^liveness/d' -e 's/Val: enum {VHome, V1, V2};/Val: enum {VHome, V1};/' $< > $@
+	sed -e '/^liveness/d' -e 's/Val: enum {VHome, V1, V2};/Val: enum {VHome, V1};/' \
+	    -e 's/^  SNOOP_ENTRIES: [0-9]*;/  SNOOP_ENTRIES: 0;/' -e '/cover ".*snoop/d' $< > $@
 
-# Pipeline model with two entries, the liveness property and no covers
+# Pipeline model with one snoop entry in a set of one way over two lines:
+# safety, covers and stuck states
+$(BUILD)/bnc_home_pipe_snoop.m: bnc_home_pipe.m | $(BUILD)
+	sed -e '/^liveness/d' -e 's/Val: enum {VHome, V1, V2};/Val: enum {VHome, V1};/' \
+	    -e 's/^  LINES: [0-9]*;/  LINES: 2;/' -e 's/^  WAYS: [0-9]*;/  WAYS: 1;/' $< > $@
+
+# Pipeline model with two entries, at most one of them a snoop entry, one
+# exported value, the liveness property and no covers
 $(BUILD)/bnc_home_pipe_live.m: bnc_home_pipe.m | $(BUILD)
-	sed -e 's/^  ENTRIES: [0-9]*;/  ENTRIES: 2;/' -e '/cover "/d' $< > $@
+	sed -e 's/^  ENTRIES: [0-9]*;/  ENTRIES: 2;/' -e 's/Val: enum {VHome, V1, V2};/Val: enum {VHome, V1};/' \
+	    -e '/cover "/d' $< > $@
 
 $(BUILD):
 	mkdir -p $@
@@ -38,6 +47,7 @@ $(BUILD):
 bnc_msg: DEADLOCK = stuck
 bnc_msg_live: DEADLOCK = stuck
 bnc_home_pipe: DEADLOCK = stuttering
+bnc_home_pipe_snoop: DEADLOCK = stuttering
 bnc_home_pipe_live: DEADLOCK = stuttering
 
 # Generate, compile and run one checker, failing on an error, a missed cover or the time limit

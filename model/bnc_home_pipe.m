@@ -4,6 +4,7 @@ const
   LINES: 3;
   WAYS: 2;
   ENTRIES: 3;
+  SNOOP_ENTRIES: 1;
 
 type
   Line: scalarset(LINES);
@@ -50,6 +51,8 @@ type
     linked: boolean;
     handed: boolean;
     applied: boolean;
+    hasway: boolean;
+    snoop: boolean;
   end;
 
   Evict: record
@@ -65,9 +68,11 @@ var
   ram: Row;
   mark: array[Ent] of Mark;
   unmark: array[Ent] of boolean;
+  unmarkq: array[Ent] of boolean;
   pipe: array[Stage] of Op;
   ht: array[Ent] of Entry;
   older: array[Ent] of array[Ent] of boolean;
+  arrived: array[Ent] of array[Ent] of boolean;
   eb: Evict;
   truth: array[Line] of Val;
 
@@ -93,6 +98,8 @@ begin
   e.linked := false;
   e.handed := false;
   e.applied := false;
+  e.hasway := false;
+  e.snoop := false;
 end;
 
 procedure ClearMark(var m: Mark);
@@ -199,6 +206,8 @@ begin
   for o: Ent do
     older[e][o] := false;
     older[o][e] := false;
+    arrived[e][o] := false;
+    arrived[o][e] := false;
   endfor;
 end;
 
@@ -230,8 +239,9 @@ end;
 -- Compare stage: tag compare, the lookup's change and the update
 
 -- the lookup's answer reaches its entry
-procedure Answer(e: Ent; old: Val; applied: boolean);
+procedure Answer(e: Ent; old: Val; applied: boolean; way: boolean);
 begin
+  ht[e].hasway := way;
   if ht[e].linked then
     ht[e].ph := EWait;
     undefine ht[e].pv;
@@ -286,10 +296,22 @@ begin
 
   -- a line draining through the eviction buffer: the bank does not know and
   -- may already hold a new way for it, the HT links the entry behind the eviction
-  if eb.valid & eb.line = o.line & !ht[o.ent].handed then
+  if eb.valid & eb.line = o.line & !ht[o.ent].handed & !ht[o.ent].linked then
     cover "lookup meets the eviction buffer" true;
     ht[o.ent].linked := true;
+    if ht[o.ent].snoop then
+      -- a snoop goes directly behind the eviction entry
+      for x: Ent do
+        if x != o.ent & ht[x].ph != EFree & ht[x].linked & ht[x].line = o.line then
+          older[o.ent][x] := true;
+          older[x][o.ent] := false;
+        endif;
+      endfor;
+    endif;
   endif;
+
+  -- a slot is written only after the clear of its last occupant has landed
+  assert !unmark[o.ent] & !unmarkq[o.ent] "late clear would meet the entry's next occupant";
 
   if hit then
     old := o.row[w0].val;
@@ -299,7 +321,8 @@ begin
       -- the line is busy with another entry: no change
       cover "lookup finds its way marked" true;
       cover "lookup of an idle line finds a stale mark" !ht[o.ent].linked & !ht[o.ent].handed;
-      Answer(o.ent, old, false);
+      cover "snoop lookup finds its way marked" ht[o.ent].snoop;
+      Answer(o.ent, old, false, true);
       return;
     endif;
     if o.nv = VHome then
@@ -307,17 +330,20 @@ begin
       undefine o.row[w0].tag;
       o.row[w0].val := VHome;
       ClearMark(mark[o.ent]);
-    else
-      o.row[w0].val := o.nv;
+      o.wr := true;
+      Answer(o.ent, old, true, false);
+      return;
     endif;
+    o.row[w0].val := o.nv;
     o.wr := true;
-    Answer(o.ent, old, true);
+    Answer(o.ent, old, true, true);
     return;
   endif;
 
-  -- a lookup whose change leaves the line HOME allocates nothing
-  if o.nv = VHome then
-    Answer(o.ent, VHome, true);
+  -- a lookup whose change leaves the line HOME allocates nothing, and a
+  -- snoop's code never allocates
+  if o.nv = VHome | ht[o.ent].snoop then
+    Answer(o.ent, VHome, o.nv = VHome, false);
     return;
   endif;
 
@@ -330,7 +356,8 @@ begin
       w0 := w;
     endif;
   endfor;
-  if !found & !eb.valid then
+  if !found then
+    assert !eb.valid "victim needed without a reserved eviction entry";
     for w: Way do
       if !found & !o.marks[w] then
         found := true;
@@ -341,9 +368,9 @@ begin
   endif;
 
   if !found then
-    -- every way is busy or the eviction buffer is full
+    -- every way is busy
     cover "allocation finds no way" true;
-    Answer(o.ent, VHome, false);
+    Answer(o.ent, VHome, false, false);
     return;
   endif;
 
@@ -365,7 +392,7 @@ begin
   o.wr := true;
   mark[o.ent].valid := true;
   mark[o.ent].way := w0;
-  Answer(o.ent, VHome, true);
+  Answer(o.ent, VHome, true, true);
 end;
 
 ------------------------------------------------------------------------
@@ -381,7 +408,7 @@ end;
 function OldestIssue(e: Ent): boolean;
 begin
   for o: Ent do
-    if o != e & ht[o].ph = EIssue & older[o][e] then
+    if o != e & ht[o].ph = EIssue & arrived[o][e] then
       return false;
     endif;
   endfor;
@@ -414,12 +441,14 @@ end;
 -- everything in a cycle up to the access: strobes, WR, CMP, and the pipe advance
 procedure Advance();
 begin
-  -- clear strobes of entries freed in the last cycle
+  -- the clear mask of entries freed in the last cycle is registered once and
+  -- lands in the bank one edge later
   for e: Ent do
-    if unmark[e] then
+    if unmarkq[e] then
       ClearMark(mark[e]);
-      unmark[e] := false;
     endif;
+    unmarkq[e] := unmark[e];
+    unmark[e] := false;
   endfor;
 
   -- write stage takes the RAM port
@@ -446,8 +475,9 @@ begin
   ClearOp(pipe[SRd]);
 end;
 
--- accept one request from the fabric into a free entry; its lookup is sent at once
-procedure Arrive(al: Line; ebStart: Evict);
+-- accept one request from the fabric or one socket snoop into a free entry;
+-- its lookup is sent at once, and a snoop goes directly behind the active entry
+procedure Arrive(al: Line; ebStart: Evict; snoop: boolean);
 var n: Ent;
     found: boolean;
     busy: boolean;
@@ -470,19 +500,44 @@ begin
     ht[n].line := al;
     ht[n].ph := EIssue;
     ht[n].linked := busy;
+    ht[n].snoop := snoop;
     for o: Ent do
       if o != n & ht[o].ph != EFree then
-        older[o][n] := true;
-        older[n][o] := false;
+        arrived[o][n] := true;
+        arrived[n][o] := false;
+        if snoop & ht[o].linked & ht[o].line = al then
+          older[n][o] := true;
+          older[o][n] := false;
+        else
+          older[o][n] := true;
+          older[n][o] := false;
+        endif;
       endif;
     endfor;
   endif;
 end;
 
--- ARB holds an access while its row is in RD to MOD or MOD writes next cycle
-function CanIssue(e: Ent): boolean;
+-- snoop entries are limited to keep the runs under the time limit
+function SnoopRoom(): boolean;
+var count: 0..ENTRIES;
 begin
-  return !InFlight() & ((ht[e].ph = EIssue & OldestIssue(e)) | ht[e].ph = EUpd);
+  count := 0;
+  for e: Ent do
+    if ht[e].ph != EFree & ht[e].snoop then
+      count := count + 1;
+    endif;
+  endfor;
+  return count < SNOOP_ENTRIES;
+end;
+
+-- ARB holds an access while its row is in RD to MOD or MOD writes next cycle
+-- an update leaves only while no entry is linked behind its line, and a
+-- lookup that may allocate only with the eviction entry reserved
+function CanIssue(e: Ent; pv: Val): boolean;
+begin
+  return !InFlight()
+         & ((ht[e].ph = EIssue & OldestIssue(e) & (pv = VHome | ht[e].snoop | !eb.valid))
+            | (ht[e].ph = EUpd & pv = VHome & !HasNext(ht[e].line)));
 end;
 
 -- a cycle may always pass without an access, because other sets hold the bank;
@@ -502,13 +557,38 @@ ruleset al: Line do
   begin
     ebStart := eb;
     Advance();
-    Arrive(al, ebStart);
+    Arrive(al, ebStart, false);
+  end;
+endruleset;
+
+ruleset al: Line do
+  rule "clock, snoop arrival"
+    SnoopRoom()
+  ==>
+  var ebStart: Evict;
+  begin
+    ebStart := eb;
+    Advance();
+    Arrive(al, ebStart, true);
+  end;
+endruleset;
+
+ruleset al: Line; ie: Ent; pv: Val do
+  rule "clock, access and snoop arrival"
+    CanIssue(ie, pv) & SnoopRoom()
+  ==>
+  var ebStart: Evict;
+  begin
+    ebStart := eb;
+    Advance();
+    Issue(ie, pv);
+    Arrive(al, ebStart, true);
   end;
 endruleset;
 
 ruleset ie: Ent; pv: Val do
   rule "clock, access"
-    CanIssue(ie) & (ht[ie].ph = EIssue | pv = VHome)
+    CanIssue(ie, pv)
   ==>
   begin
     Advance();
@@ -518,14 +598,14 @@ endruleset;
 
 ruleset al: Line; ie: Ent; pv: Val do
   rule "clock, access and arrival"
-    CanIssue(ie) & (ht[ie].ph = EIssue | pv = VHome)
+    CanIssue(ie, pv)
   ==>
   var ebStart: Evict;
   begin
     ebStart := eb;
     Advance();
     Issue(ie, pv);
-    Arrive(al, ebStart);
+    Arrive(al, ebStart, false);
   end;
 endruleset;
 
@@ -555,23 +635,54 @@ ruleset e: Ent; v: Val do
   begin
     l := ht[e].line;
     truth[l] := v;
-    if v != VHome & !LineHasWay(l) then
-      -- the set had no way for the line: it is evicted instead of written,
+    if HasNext(l) then
+      -- only the last entry on a line writes: hand the line on
+      cover "entry hands its line on without an operation" true;
+      cover "snoop entry hands its line on" ht[e].snoop;
+      Finish(e);
+    elsif !ht[e].hasway then
+      -- its own answer gave it no way: evict its own line instead of writing,
       -- which ends it HOME
-      cover "entry evicts its own line" true;
-      truth[l] := VHome;
+      assert !LineHasWay(l) "a way of the line is known to no entry";
+      if v != VHome then
+        cover "entry evicts its own line" true;
+        truth[l] := VHome;
+      endif;
       Finish(e);
     elsif ht[e].applied & !ht[e].handed & v = ht[e].pv then
       cover "entry freed without an update" true;
       Finish(e);
-    elsif !LineHasWay(l) then
-      Finish(e);
     else
       cover "entry needs an update" true;
       cover "update after an applied lookup" ht[e].applied & !ht[e].handed;
+      cover "handed snoop writes its line" ht[e].snoop & ht[e].handed;
       ht[e].nv := v;
       ht[e].ph := EUpd;
     endif;
+  end;
+endruleset;
+
+-- an entry linked behind before the update leaves takes the line instead
+ruleset e: Ent do
+  rule "update withdrawn"
+    ht[e].ph = EUpd & HasNext(ht[e].line)
+  ==>
+  begin
+    cover "update withdrawn for an entry linked behind" true;
+    Finish(e);
+  end;
+endruleset;
+
+-- a snoop placed directly behind an active entry is served beside it from the
+-- held state, which the active entry's final choice covers, and sends no operation
+ruleset s: Ent do
+  rule "snoop served beside"
+    ht[s].ph = EWait & ht[s].snoop & NextOf(ht[s].line) = s
+    & exists a: Ent do ht[a].ph = EWork & !ht[a].linked & ht[a].line = ht[s].line endexists
+  ==>
+  begin
+    cover "snoop served beside the active entry" true;
+    FreeEntry(s);
   end;
 endruleset;
 
@@ -616,8 +727,10 @@ begin
     ClearEntry(ht[e]);
     ClearMark(mark[e]);
     unmark[e] := false;
+    unmarkq[e] := false;
     for o: Ent do
       older[e][o] := false;
+      arrived[e][o] := false;
     endfor;
   endfor;
   ClearEvict(eb);
@@ -642,8 +755,9 @@ invariant "one owner per line"
     endforall
   endforall;
 
--- requests for one line become active in arrival order
-invariant "arrival order per line"
+-- entries for one line become active in chain order: arrival order, with a
+-- snoop placed directly behind the active entry
+invariant "chain order per line"
   forall e: Ent do
     forall o: Ent do
       (ht[e].ph != EFree & !ht[e].linked & ht[o].ph != EFree & ht[o].linked
@@ -684,7 +798,7 @@ invariant "busy marks follow the entries"
             -> Marked(w)
         endforall
         & forall e: Ent do
-            (mark[e].valid & !unmark[e]) -> ht[e].ph != EFree
+            (mark[e].valid & !unmark[e] & !unmarkq[e]) -> ht[e].ph != EFree
           endforall);
 
 function Empty(): boolean;
