@@ -707,8 +707,9 @@ link ends and the node models keep their state. The test checks:
 
 - every output takes its reset value from the second reset edge,
 - an APB read of ``ID`` whose setup phase is in the first cycle after reset
-  completes, and a socket read issued in that cycle on each port waits for
-  its credits,
+  completes, the socket's first credit returns and a random flit on each
+  fabric input are sampled at the first edge after reset, and a socket read
+  issued in that cycle on each port waits for its credits,
 - ``STATUS``, ``ERR_STATUS``, ``LINK_STATUS`` and ``LINK_CTRL`` read their
   reset values,
 - after the controller is enabled again with ``TIMEOUT`` 200 and ``LIMIT``
@@ -716,7 +717,8 @@ link ends and the node models keep their state. The test checks:
   ``LINK_FATAL`` log entry and ``irq_err``,
 - the switch side replays its stored flits at least four times by its own
   timer with none acked,
-- no sequenced flit from the controller is accepted by the switch, no home
+- from the first reset edge on, no sequenced flit from the controller is
+  accepted by the switch, no home
   request reaches it (``EVENT[1]`` is 0), its socket is never snooped, and
   the reads that need node 0 never complete,
 - 72 operations between node models on lines that never met node 0 complete,

@@ -56,6 +56,8 @@ class tb_fab_link;
   longint unsigned corrupted;
   longint unsigned first_corrupted_at;
   longint unsigned accepted;
+  longint unsigned last_accepted_at;
+  fab_flit_t last_accepted;
   longint unsigned duplicates;
 
   function new(string link_name, longint unsigned seed);
@@ -286,6 +288,8 @@ class tb_fab_link;
     tail_due = flit.sb.ftype == FT_DHEAD;
     expected++;
     accepted++;
+    last_accepted_at = tb_cycle;
+    last_accepted = flit;
     held[int'(flit.sb.vnet)]++;
     if (held[int'(flit.sb.vnet)] > rx_capacity[int'(flit.sb.vnet)])
       tb_fail($sformatf("%s: peer sent on %s beyond its credits", name, flit.sb.vnet.name()));

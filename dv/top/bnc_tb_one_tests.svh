@@ -438,12 +438,15 @@ task automatic test_reset_alone(bit random_traffic);
   // Stop new traffic and let the switch see the controller's gap without failing
   foreach (fnodes[k]) fnodes[k].random_on = 0;
   fabric.strict = 0;
-  for (int p = 0; p < FAB_PORTS; p++) accepted_before[p] = fabric.ports[DUT][p].accepted;
-  packets_before = fabric.log.size();
   reset_at = tb_cycle;
 
-  // Reset the controller with junk flits on its inputs and an APB access held open
+  // Reset the controller with junk flits on its inputs and an APB access held open.
+  // Take the switch's counts at the falling edge, after it has taken the
+  // controller's last flit before the reset; sampled at the rising edge they
+  // could miss that flit, depending on which process ran first.
   @(negedge clk);
+  for (int p = 0; p < FAB_PORTS; p++) accepted_before[p] = fabric.ports[DUT][p].accepted;
+  packets_before = fabric.log.size();
   junk_inputs = 1;
   rst_n = 0;
   psel = 1;
@@ -463,6 +466,17 @@ task automatic test_reset_alone(bit random_traffic);
   socket.early_credits = 1;
   enable_written = 0;
   rst_n = 1;
+
+  // Present the socket's first credits and a junk flit on each fabric port at
+  // the first edge after reset
+  begin
+    bit valid;
+    sl_flit_t flit;
+    drive_junk();
+    socket.first_flit(valid, flit);
+    sl_rx_valid <= valid;
+    sl_rx_flit  <= flit;
+  end
 
   // Start an APB read and a socket read on each port in the first cycle after reset
   for (int p = 0; p < FAB_PORTS; p++)
@@ -550,9 +564,14 @@ task automatic test_reset_alone(bit random_traffic);
   for (int p = 0; p < FAB_PORTS; p++)
     if (fabric.ports[DUT][p].accepted != accepted_before[p])
       tb_fail($sformatf(
-              "port %0d: the switch accepted %0d flits from the controller after its reset",
+              "port %0d: the switch accepted %0d flits from the controller after its reset (reset at cycle %0d, enabled at %0d, last one %s seq %0d at cycle %0d)",
               p,
-              fabric.ports[DUT][p].accepted - accepted_before[p]
+              fabric.ports[DUT][p].accepted - accepted_before[p],
+              reset_at,
+              enabled_at,
+              fabric.ports[DUT][p].last_accepted.sb.ftype.name(),
+              fabric.ports[DUT][p].last_accepted.sb.seq,
+              fabric.ports[DUT][p].last_accepted_at
               ));
   for (int i = packets_before; i < fabric.log.size(); i++)
     if (int'(fabric.log[i].hdr.src) == DUT)

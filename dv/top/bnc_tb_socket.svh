@@ -1589,6 +1589,13 @@ class tb_socket;
     if (valid) flits_sent++;
   endfunction
 
+  // Credit returns in the flit that reaches the controller at the first edge
+  // after reset, before the controller has offered any
+  function void first_flit(output bit valid, output sl_flit_t flit);
+    offer_credits();
+    build_flit(valid, flit);
+  endfunction
+
   function void snoop_answer_sent(int tag);
     if (!ctrl_snoop_tag.exists(tag)) return;
     ctrl_snoop_open.delete(ctrl_snoop_tag[tag]);
