@@ -872,7 +872,11 @@ change through the socket models.
        checks.
 
 The reference model makes the load value, ownership, exactly-once, completion
-and poison checks. The first-response bound is checked by the socket model.
+and poison checks. The socket model checks the first-response bound and the
+CompAck bound at the controller's ports as "Interface", section "Response
+bounds", counts them. It leaves out each edge for which the controller held
+no credit of the channel that the response actually came on (RSP or DAT),
+allowing for the wire delay between the model and the controller.
 The uncached order check is not yet written.
 
 Checker modules

@@ -270,6 +270,7 @@ module bnc_tb_selftest;
       down_flit.push_back('0);
     end
     socket = new(0, reference, seed);
+    socket.wire_delay = 6;
     standin = new(1, reference, seed + 7);
     socket.mem_latency = 12;
     socket.rx_stall_pct = '{30, 20, 20, 20};

@@ -74,7 +74,8 @@ class tb_sreq;
   line_addr_t line;
   tb_cop op;
   longint unsigned sent;
-  int waited;
+  int waited_rsp;
+  int waited_dat;
   bit first_seen;
   bit deferred;
   int beats;
@@ -119,6 +120,14 @@ class tb_socket;
   int rx_capacity[4] = '{6, 6, 6, 4};
   int first_rsp_bound = SL_FIRST_RSP_BOUND;
   int completion_bound = REQ_COMPLETION_BOUND;
+  // Cycles of wire between this model and the controller's ports, each way
+  int wire_delay = 0;
+  // SNP credit returns withheld for a phase of snp_phase_min to snp_phase_max
+  // cycles, started with snp_phase_permille per cycle
+  int snp_phase_permille = 0;
+  int snp_phase_min = 60;
+  int snp_phase_max = 300;
+  int snp_phase_left;
   // Offer the socket's credits right after reset instead of after the controller's
   bit early_credits = 0;
   // Answer a snoop of a line held in M by first sending WbMtoI for it
@@ -156,6 +165,9 @@ class tb_socket;
   int store_pct = 35;
   int evict_pct = 15;
   int poison_pct = 0;
+  // Chance that a core evicts the remote line it has just stored to
+  int writeback_pct = 0;
+  tb_cop last_drawn[4];
 
   // Line and request state
   tb_sline lines[line_addr_t];
@@ -195,6 +207,11 @@ class tb_socket;
   int tx_credit[4];
   int granted[4];
   int to_return[4];
+  // Credits returned and taken so far, and the totals returned after each
+  // of the last few flits, to tell what the controller held at each edge
+  longint unsigned credit_given[4];
+  longint unsigned credit_taken[4];
+  longint unsigned given_history[4][$];
   sl_msg_t rx_msg_q[3][$];
   tb_rx_item_t rx_rsp_q[$];
   sl_msg_t tx_msg_q[3][$];
@@ -258,7 +275,12 @@ class tb_socket;
       tx_credit[ch] = 0;
       granted[ch]   = 0;
       to_return[ch] = 0;
+      credit_given[ch] = 0;
+      credit_taken[ch] = 0;
+      given_history[ch].delete();
     end
+    snp_phase_left = 0;
+    foreach (last_drawn[c]) last_drawn[c] = null;
     for (int ch = 0; ch < 3; ch++) begin
       rx_msg_q[ch].delete();
       tx_msg_q[ch].delete();
@@ -1364,10 +1386,21 @@ class tb_socket;
     int pick;
     tb_op_kind_e kind;
     if (!random_on || random_ops_left <= 0 || random_lines.size() == 0) return;
+
+    // Evict a remote line just stored to, which sends WbMtoI if it is still held in M
+    if (writeback_pct != 0 && last_drawn[core] != null && last_drawn[core].kind == OP_STORE &&
+        !get_line(last_drawn[core].line).local_line && rng.chance(writeback_pct)) begin
+      op = push_op(core, OP_EVICT, last_drawn[core].line);
+      last_drawn[core] = op;
+      random_ops_left--;
+      return;
+    end
+
     pick = rng.below(100);
     kind = pick < store_pct ? OP_STORE : (pick < store_pct + evict_pct ? OP_EVICT : OP_LOAD);
     op   = push_op(core, kind, random_lines[rng.below(random_lines.size())]);
     if (kind == OP_STORE && rng.chance(poison_pct)) op.poison = tb_poison_t'(1 + rng.below(3));
+    last_drawn[core] = op;
     random_ops_left--;
   endfunction
 
@@ -1448,10 +1481,12 @@ class tb_socket;
                 channel.name()
                 ));
       granted[channel]--;
+      credit_taken[channel]++;
       if (channel == SL_CH_RSP) begin
         tb_rx_item_t item;
-        if (sreqs.exists(int'(flit.msg[s].tag)) && flit.msg[s].opcode != SL_COMP_ACK)
-          sreqs[int'(flit.msg[s].tag)].first_seen = 1;
+        if (flit.msg[s].opcode == SL_COMP_ACK) compack_arrived(int'(flit.msg[s].tag));
+        else if (sreqs.exists(int'(flit.msg[s].tag)))
+          response_arrived(sreqs[int'(flit.msg[s].tag)], 0);
         item = '0;
         item.msg = flit.msg[s];
         rx_rsp_q.push_back(item);
@@ -1477,8 +1512,9 @@ class tb_socket;
       if (granted[3] == 0)
         tb_fail($sformatf("socket %0d: controller sent a data beat without a credit", node));
       granted[3]--;
+      credit_taken[3]++;
       if (flit.dat.opcode == SL_DAT_CMP && sreqs.exists(int'(flit.dat.tag)))
-        sreqs[int'(flit.dat.tag)].first_seen = 1;
+        response_arrived(sreqs[int'(flit.dat.tag)], 1);
       if (flit.dat.opcode == SL_DAT_SNP && sreqs.exists(int'(flit.dat.tag)))
         snoop_data_in[sreqs[int'(flit.dat.tag)].line] = 1;
       begin
@@ -1573,12 +1609,20 @@ class tb_socket;
       end
     end
     if (early_credits) offer_credits();
+
+    // Start and run down phases without SNP credit returns
+    if (snp_phase_left != 0) snp_phase_left--;
+    else if (link_up && snp_phase_permille != 0 && rng.below(1000) < snp_phase_permille)
+      snp_phase_left = rng.range(snp_phase_min, snp_phase_max);
+
     if (credits_offered) begin
       int give[4];
       for (int ch = 0; ch < 4; ch++) begin
         give[ch] = to_return[ch] > (ch == 3 ? 3 : 7) ? (ch == 3 ? 3 : 7) : to_return[ch];
+        if (ch == int'(SL_CH_SNP) && snp_phase_left != 0) give[ch] = 0;
         to_return[ch] -= give[ch];
         granted[ch] += give[ch];
+        credit_given[ch] += longint'(give[ch]);
       end
       flit.credit.req = SL_MSG_CREDIT_W'(give[0]);
       flit.credit.snp = SL_MSG_CREDIT_W'(give[1]);
@@ -1587,6 +1631,12 @@ class tb_socket;
     end
     valid = slot != 0 || flit.dat.valid || flit.credit != '0;
     if (valid) flits_sent++;
+
+    // Keep the totals of the flits the controller samples in the next edges
+    for (int ch = 0; ch < 4; ch++) begin
+      given_history[ch].push_back(credit_given[ch]);
+      while (given_history[ch].size() > 2 * wire_delay + 2) void'(given_history[ch].pop_front());
+    end
   endfunction
 
   // Credit returns in the flit that reaches the controller at the first edge
@@ -1631,13 +1681,90 @@ class tb_socket;
     end
   endfunction
 
-  // First-response bound, counting only cycles in which the controller held a
-  // response credit
-  function void check_bounds();
-    bit counts;
-    counts = granted[SL_CH_RSP] > 0 && granted[3] > 0;
+  // Response bounds, counted as "Interface", Response bounds, states: from
+  // the edge after the one that samples the request (or the completion's last
+  // beat) at the controller's port, to the edge that samples the response,
+  // leaving out each edge for which the controller held no credit of the
+  // channel of the response that it actually sends
 
-    // Count edges without credit on each channel, both ways
+  function bit data_possible(sl_op_e opcode);
+    return opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE};
+  endfunction
+
+  // Edge of the controller's port whose flit is taken in this cycle, counted
+  // from a message that this model sent in cycle sent_at
+  function bit edge_counts(longint unsigned sent_at);
+    return sent_at != 0 && tb_cycle >= sent_at + 2 + 2 * longint'(wire_delay);
+  endfunction
+
+  // Count the edge whose flit is taken this cycle, before the flit is taken
+  function void count_edges();
+    bit usable[4];
+    for (int ch = 0; ch < 4; ch++) begin
+      longint unsigned given;
+      given = given_history[ch].size() == 2 * wire_delay + 2 ? given_history[ch][0] : 0;
+      usable[ch] = given > credit_taken[ch];
+    end
+
+    // Requests still waiting for their first response
+    foreach (sreqs[tag]) begin
+      tb_sreq request;
+      request = sreqs[tag];
+      if (request.first_seen || tag >= TB_SSNP_TAG0 || !edge_counts(request.sent)) continue;
+      if (usable[SL_CH_RSP]) request.waited_rsp++;
+      if (usable[3]) request.waited_dat++;
+      if (request.waited_rsp > first_rsp_bound &&
+          (!data_possible(request.opcode) || request.waited_dat > first_rsp_bound))
+        tb_fail($sformatf(
+                "socket %0d %s tag %0d line %h: no first response within %0d cycles",
+                node,
+                request.opcode.name(),
+                tag,
+                request.line,
+                first_rsp_bound
+                ));
+    end
+
+    // CompAcks for the socket's own read completions
+    foreach (ctrl_cmp_waited[tag]) begin
+      if (!edge_counts(ctrl_cmp_sent[tag])) continue;
+      if (usable[SL_CH_RSP]) ctrl_cmp_waited[tag]++;
+      if (ctrl_cmp_waited[tag] > first_rsp_bound)
+        tb_fail($sformatf(
+                "socket %0d: no CompAck for tag %0d within %0d cycles", node, tag, first_rsp_bound
+                ));
+    end
+  endfunction
+
+  // Check a first response on the channel it came on
+  function void response_arrived(tb_sreq request, bit on_data);
+    int waited;
+    if (request.first_seen || int'(request.tag) >= TB_SSNP_TAG0) return;
+    request.first_seen = 1;
+    waited = on_data ? request.waited_dat : request.waited_rsp;
+    if (waited > first_rsp_bound)
+      tb_fail($sformatf(
+              "socket %0d %s tag %0d line %h: first response on %s after %0d counted cycles, over %0d",
+              node,
+              request.opcode.name(),
+              request.tag,
+              request.line,
+              on_data ? "DAT" : "RSP",
+              waited,
+              first_rsp_bound
+              ));
+  endfunction
+
+  // Stop the CompAck count when the CompAck reaches the port; the model may
+  // take it from its own queue later
+  function void compack_arrived(int tag);
+    if (!ctrl_cmp_waited.exists(tag)) return;
+    ctrl_cmp_sent.delete(tag);
+    ctrl_cmp_waited.delete(tag);
+  endfunction
+
+  // Completion bound and edges without credit
+  function void check_bounds();
     for (int ch = 0; ch < 4; ch++) begin
       if (link_up && granted[ch] == 0) ctrl_starved[ch]++;
       if (link_up && tx_credit[ch] == 0 && (ch == 3 ? tx_dat_q.size() : tx_msg_q[ch].size()) != 0)
@@ -1656,33 +1783,12 @@ class tb_socket;
                 request.line,
                 completion_bound
                 ));
-      if (request.first_seen || tag >= TB_SSNP_TAG0) continue;
-      if (counts) request.waited++;
-      if (request.waited > first_rsp_bound + 1)
-        tb_fail($sformatf(
-                "socket %0d %s tag %0d line %h: no first response within %0d cycles",
-                node,
-                request.opcode.name(),
-                tag,
-                request.line,
-                first_rsp_bound
-                ));
-    end
-
-    // CompAck for the socket's own read completions
-    foreach (ctrl_cmp_waited[tag]) begin
-      // Count from the flit that carries the last beat of the completion
-      if (ctrl_cmp_sent[tag] == 0) continue;
-      if (granted[SL_CH_RSP] > 0) ctrl_cmp_waited[tag]++;
-      if (ctrl_cmp_waited[tag] > first_rsp_bound + 1)
-        tb_fail($sformatf(
-                "socket %0d: no CompAck for tag %0d within %0d cycles", node, tag, first_rsp_bound
-                ));
     end
   endfunction
 
   function void cycle(input bit rx_valid, input sl_flit_t rx_flit, output bit tx_valid,
                       output sl_flit_t tx_flit);
+    count_edges();
     take_flit(rx_valid, rx_flit);
     process_rx();
     step_ctrl_txns();

@@ -719,7 +719,7 @@ endfunction
 task automatic test_home_wb_cross_snoop();
   longint unsigned crossed;
   wire_delay[0] = 12;
-  sockets[0].first_rsp_bound = SL_FIRST_RSP_BOUND + 2 * wire_delay[0];
+  sockets[0].wire_delay = wire_delay[0];
   start_machine(ROUTE_BOTH);
   for (int k = 0; k < 24; k++) begin
     line_addr_t line;
