@@ -471,8 +471,10 @@ messages so that the crossing happens as the model found it.
        rounds the socket writes back the whole set 0 to 10 cycles after the
        request that recalls, so that the victim's WbMtoI can arrive before
        the recall snoop is sent. Which of the two a round reaches is not
-       seen at the ports. Every WbMtoI gets Cmp, each line sends at most one
-       PutM, and the home's memory holds the written data.
+       seen at the ports. Every WbMtoI gets Cmp and each line sends at most
+       one PutM. Once the home has sent the WbAck of a PutM and its socket
+       has taken the write, the PutM must have carried the written data and
+       the home's memory must hold it.
      - written
    * - ``top_cex_read_before_answer``
      - The socket answers a FwdRdOwn snoop and at once sends RdShared for the

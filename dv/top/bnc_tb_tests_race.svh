@@ -34,8 +34,28 @@ task automatic store_lines(line_addr_t lines[$], int count, string what);
   foreach (ops[i]) written_token[ops[i].line] = ops[i].token;
 endtask
 
-// Each of the first count lines got at most one PutM, and the home holds the
-// last write of each line that did
+// Wait until the home has acked every PutM that node 1 sent for the first
+// count lines and its socket has taken the write. A recall is no socket
+// operation, so drain() can return while its PutM is still in flight.
+task automatic wait_written_home(line_addr_t lines[$], int count, string what);
+  for (int i = 0; i < count; i++) begin
+    tb_socket home;
+    if (count_packets(F_PUTM, 1, -1, lines[i]) == 0) continue;
+    home = sockets[tb_home_of(lines[i])];
+    wait_packet(F_WB_ACK, -1, 1, lines[i], what);
+    for (int waited = 0;
+         !home.ctrl_writebacks.exists(lines[i]) || home.ctrl_request_open.exists(lines[i]);
+         waited++) begin
+      if (waited > watchdog_limit)
+        tb_fail($sformatf("%s: the home socket never took the write of line %h after its PutM",
+                          what, lines[i]));
+      @(posedge clk);
+    end
+  end
+endtask
+
+// Each of the first count lines got at most one PutM, which carried the last
+// write, and the home holds that write
 function automatic int check_written_home(line_addr_t lines[$], int count, string what);
   int putm_lines;
   putm_lines = 0;
@@ -45,7 +65,12 @@ function automatic int check_written_home(line_addr_t lines[$], int count, strin
     if (putms > 1)
       tb_fail($sformatf("%s: line %h sent %0d PutM packets, expected at most one", what, lines[i], putms));
     if (putms == 1) begin
+      longint unsigned carried;
       putm_lines++;
+      carried = packet_token(find_packet(F_PUTM, 1, -1, lines[i]));
+      if (carried != written_token[lines[i]])
+        tb_fail($sformatf("%s: the PutM of line %h carried %h, expected the write %h", what,
+                          lines[i], carried, written_token[lines[i]]));
       if (memory_token(lines[i]) != written_token[lines[i]])
         tb_fail($sformatf(
                 "%s: home memory of line %h holds %h after the PutM, expected the write %h",
@@ -81,6 +106,7 @@ task automatic test_cex_recall_wb();
   sockets[1].wb_on_snoop_any = 0;
   if (sockets[1].wb_across_snoop == 0)
     tb_fail("recall across a writeback: no recall snoop met a modified line");
+  wait_written_home(lines, DIR_WAYS + 1, "recall across a writeback");
   putm_lines = check_written_home(lines, DIR_WAYS + 1, "recall across a writeback");
   if (putm_lines == 0) tb_fail("recall across a writeback: the recalled line never reached its home");
   tb_note($sformatf("%0d WbMtoI sent across a recall snoop, %0d lines went home",
@@ -102,6 +128,10 @@ task automatic test_cex_recall_wb();
     wait_op(extra, "store that recalls");
     written_token[lines[DIR_WAYS]] = extra.token;
     drain("recall crossing writebacks");
+
+    // Every written-back line sends one PutM, which can leave after its Cmp
+    for (int i = 0; i < DIR_WAYS; i++) wait_packet(F_PUTM, 1, -1, lines[i], "recall crossing writebacks");
+    wait_written_home(lines, DIR_WAYS, "recall crossing writebacks");
     putm_lines = check_written_home(lines, DIR_WAYS, "recall crossing writebacks");
     if (putm_lines != DIR_WAYS)
       tb_fail($sformatf("recall crossing writebacks: %0d of %0d written-back lines reached their home",
