@@ -321,9 +321,11 @@ All top-level tests run under ``make test`` on four nodes.
        one RRT entry and complete from one DataS.
      - written
    * - ``top_reset_first_access``
-     - An APB access and a socket request presented in the first cycle after
-       reset ends. APB answers, the socket request waits for its credit, and
-       the first request after enable completes.
+     - An APB access, the socket's first credit returns and an idle flit on
+       every fabric input, all sampled at the first edge after reset ends,
+       and a socket request issued in that cycle. APB answers, the socket
+       request waits for its credit, and the first request after enable
+       completes.
      - written
    * - ``top_local_remote_race_home``, ``_fresh``, ``_gone``
      - A local core upgrades a line in the same cycle as a remote RdOwn for
@@ -570,9 +572,10 @@ the CRC tests a corrupted flit.
    * - ``top_reset_mid_traffic``
      - Two resets of the whole machine, each at a seed-dependent cycle of
        random traffic. Every controller and model restarts. In the first
-       cycle after each reset ends, every node gets an APB read and every
-       socket queues a request, which waits for its credit and must
-       complete after enable. Traffic then starts again.
+       cycle after each reset ends, every node gets an APB read, the
+       socket's first credit returns and an idle flit on each fabric input,
+       and every socket queues a request, which waits for its credit and
+       must complete after enable. Traffic then starts again.
      - written
 
 The four-node tests are built for two parameter sets. The small set is

@@ -199,10 +199,11 @@ task automatic test_reset_first_access();
   line_addr_t line;
   tb_cop op;
   line = tb_line(0, 3);
-  machine_reset(8);
+  machine_reset(8, 1);
   for (int n = 0; n < NODES; n++) sockets[n].early_credits = 1;
 
-  // First cycle after reset: APB read and a socket request waiting for credit
+  // First cycle after reset: APB read, socket credits, an idle fabric flit and
+  // a socket request waiting for credit
   op = issue(1, 0, OP_LOAD, line);
   apb_read_now(2, REG_ID, data);
   if (data !== BNC_ID_VALUE)
@@ -444,9 +445,10 @@ task automatic test_random_poison();
 endtask
 
 // Reset the machine, then in the first cycle after reset an APB read on
-// every node and a socket request queued on every socket
+// every node, socket credits and an idle fabric flit on every input, and a
+// socket request queued on every socket
 task automatic reset_with_first_access(int cycles, output tb_cop first_ops[NODES]);
-  machine_reset(cycles);
+  machine_reset(cycles, 1);
   for (int n = 0; n < NODES; n++) first_ops[n] = issue(n, 0, OP_LOAD, tb_line((n + 1) % NODES, 3));
   for (int n = 0; n < NODES; n++) begin
     fork

@@ -134,6 +134,8 @@ module bnc_tb_top #(
   int home_port_of[NODES][line_addr_t];
   bit measure = 0;
   int reset_cycles_seen;
+  // Drive a flit on every socket and fabric input in the first cycle after reset
+  bit first_access_due = 0;
   bit enable_written[NODES];
 
   // First arrival of a chosen packet at a controller's fabric input
@@ -342,6 +344,27 @@ module bnc_tb_top #(
         for (int p = 0; p < FAB_PORTS; p++) begin
           fab_rx_valid[n][p] <= 0;
           fab_rx_flit[n][p]  <= '0;
+        end
+      end
+
+      // Present the socket's first credits and an idle fabric flit at the first edge after reset
+      if (first_access_due) begin
+        first_access_due = 0;
+        for (int n = 0; n < NODES; n++) begin
+          bit valid;
+          sl_flit_t flit;
+          fab_flit_t idle;
+          sockets[n].first_flit(valid, flit);
+          sl_rx_valid[n] <= valid;
+          sl_rx_flit[n]  <= flit;
+          idle = '0;
+          idle.sb.ftype = FT_IDLE;
+          idle.sb.ack = '1;
+          idle.sb.crc = tb_flit_crc(idle);
+          for (int p = 0; p < FAB_PORTS; p++) begin
+            fab_rx_valid[n][p] <= 1;
+            fab_rx_flit[n][p]  <= idle;
+          end
         end
       end
     end else if (models_on) begin
@@ -582,7 +605,7 @@ module bnc_tb_top #(
   // Reset and models
   // ---------------------------------------------------------------------
 
-  task automatic machine_reset(int cycles);
+  task automatic machine_reset(int cycles, bit first_access = 0);
     @(negedge clk);
     rst_n = 0;
     for (int n = 0; n < NODES; n++) begin
@@ -607,7 +630,9 @@ module bnc_tb_top #(
     model.clear();
     for (int n = 0; n < NODES; n++) enable_written[n] = 0;
     tb_epoch++;
-    repeat (cycles) @(negedge clk);
+    repeat (cycles - 1) @(negedge clk);
+    first_access_due = first_access;
+    @(negedge clk);
     rst_n = 1;
   endtask
 
