@@ -521,11 +521,12 @@ Random tests
 Random tests run from fixed seeds under ``make test``. Each mixes local and
 remote traffic from every core with backpressure on every channel, switch
 reordering and random latency. The sockets stall their inputs at random and
-in bursts of up to 16 cycles on REQ and SNP and 40 cycles on RSP and DAT,
-and offer two SNP credits, so that the controller runs out of credit. It
-does so on SNP and DAT, but never on REQ and RSP, so the stimulus check below
-fails on those two channels until the random tests offer fewer REQ and RSP
-credits.
+in bursts of up to 16 cycles on REQ and SNP and 40 cycles on RSP and DAT.
+They offer one REQ, two SNP and two RSP credits, and now and then withhold
+their SNP credit returns for 60 to 300 cycles, so that the controller runs
+out of credit on every channel. A core that has stored to a remote line
+evicts it next with a chance of one in four, so that every socket sends
+WbMtoI.
 
 At the end of each random test the testbench prints what the traffic reached
 and fails if any of the following never happened: local and remote loads,

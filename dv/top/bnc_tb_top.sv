@@ -660,6 +660,8 @@ module bnc_tb_top #(
       sockets[n].tx_idle_pct = 10;
       sockets[n].defer_pct = 50;
       sockets[n].mem_latency = 30;
+      sockets[n].snp_phase_permille = 2;
+      sockets[n].writeback_pct = 25;
     end
     fabric.reorder = 1;
     fabric.cross_ports = 1;
