@@ -415,9 +415,15 @@ The receiver at the home node is the socket, which writes memory. The
 receiver at a requesting node is the controller. It applies a WbMtoI by
 taking its data, which normally goes home as PutM. A WbMtoI that arrives
 while the line carries the snoop-pending mark, or while a recall snoop of the
-line is open, is completed without a PutM of its own. The ISE or the recall
-entry keeps its data and uses it when the snoop answer comes back without
-data.
+line is open, is completed without a PutM of its own. Its completion is not
+held for the snoop answer, because the ISE snoops only after the CompAck of
+the line's last completion, and the socket may hold that CompAck for up to
+``SL_FIRST_RSP_BOUND`` cycles. Under the mark the writeback entry keeps the
+data. When the ISE's snoop answer comes back without data, the ISE returns
+its snoop buffer, probes the RRT again and serves the forward from the
+writeback entry's buffer, as it does for a forward that finds the entry
+first. The recall entry keeps the data of a WbMtoI that meets its snoop in
+the same way.
 
 Requester side
 ~~~~~~~~~~~~~~
@@ -440,8 +446,9 @@ goes to the recall entry, which sends it home as PutM.
 A WbMtoI whose directory check misses may have lost its way to an
 allocation whose victim has not reached the RRT line CAM yet. The writeback
 entry therefore waits until every victim that left the directory before its
-check has been matched against the CAM. If its line was one of them, it
-sends PutM, and otherwise it is completed and dropped.
+check has been matched against the CAM. It is completed at once and keeps
+its data while it waits. If its line was one of them, it sends PutM, and
+otherwise it drops the data.
 
 An RLD victim has no request, writeback or recall entry, no ISE operation
 and no mark.

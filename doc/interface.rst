@@ -661,7 +661,10 @@ the flit that carries it.
 
 In the controller, applying a WbMtoI from the socket means taking its data,
 which normally goes home as PutM. The controller completes every WbMtoI
-with Cmp in state I. It sends no PutM of its own in these cases:
+with Cmp in state I as soon as it holds the data, and never waits for the
+answer to its own snoop of the line (rule 3), so the Cmp meets
+``SL_FIRST_RSP_BOUND`` without Defer. It sends no PutM of its own in these
+cases:
 
 .. list-table:: WbMtoI from the socket that meets a snoop of the controller
    :header-rows: 1

@@ -175,7 +175,8 @@ RRT line CAM beside the request entries.
        mark. Otherwise RdOwn.
    * - WbMtoI
      - RLD M without the mark: writeback entry, PutM, completion, RLD miss.
-       Under the mark: completion, no PutM, and the ISE keeps the data. With
+       Under the mark: completion at once, no PutM, and the writeback entry
+       keeps the data for the forward. With
        a recall entry that has not snooped yet: the recall takes the data
        and sends PutM. With a recall snoop open: completion, and the recall
        keeps the data. After the recall's answer, or on an RLD miss:
@@ -272,6 +273,11 @@ the entry hands over after the Inv.
      - InvAck at once.
      - Error unless the line was marked and a WbMtoI supplied the data.
      - As FwdRdShared.
+
+A forward whose snoop answer has no data probes the RRT again. The
+writeback entry of a WbMtoI that met the mark then serves it from its
+buffer, and the ISE updates the RLD as after a data answer. If no entry holds
+the data, the forward is answered with ErrRsp.
 
 A request entry keeps its RLD way when the snoop answer removes the socket's
 copy.

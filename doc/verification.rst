@@ -144,7 +144,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        WbMtoI whose line is the last victim of a burst of 4 to 12 held
        directory answers (its data must reach the home), a WbMtoI
        that finds a recall of its line (completed within 64 cycles, one
-       PutM), a WbMtoI that meets the snoop-pending mark, the request
+       PutM), a WbMtoI that meets the snoop-pending mark (completed within
+       64 cycles with no PutM, its data serving the forward when the snoop
+       answer has none, and dropped when the answer has the data), the request
        timeout, Evict with and without an entry ahead of it, a forward
        served from one writeback while another waits for its WbAck, a
        forward that meets its line's victim on the way to a recall entry,
@@ -153,7 +155,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
      - written
    * - ``rrt_random``, ``rrt_random_128``
      - Random socket requests over lines in a few sets, with random home
-       answers, Invs and forwards, at ``RRT_ENTRIES`` 16 and 128. One early
+       answers, Invs and forwards, at ``RRT_ENTRIES`` 16 and 128. Half of
+       the forwards wait up to 40 cycles before their snoop, as for a
+       CompAck, so that WbMtoIs cross them. One early
        lookup in eight is skipped, and lookups of requests that the map
        refuses are mixed in and dropped two cycles later.
      - written
@@ -166,7 +170,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        forward served from a writeback entry whose data packet the fabric
        holds back for 100 cycles must be reported served only after the
        packet layer has read it. Two forwards back to back must be probed
-       one at a time.
+       one at a time. A forward whose snoop answer has no data must return
+       its snoop buffer and be served from the writeback entry that a second
+       probe finds, or be answered with ErrRsp when there is none.
      - written
    * - ``ht_directed``
      - HT with the export directory against a home directory model written

@@ -48,6 +48,7 @@ module bnc_ise
   logic       [Entries-1:0] rld_hit_q;
   logic       [Entries-1:0] inv_marked_q;
   logic       [Entries-1:0] snooped_q;
+  logic       [Entries-1:0] kept_q;
   logic       [Entries-1:0] has_data_q;
   logic       [Entries-1:0] poison_q;
   logic       [ RetryW-1:0] retry_q          [Entries];
@@ -365,6 +366,7 @@ module bnc_ise
         rld_hit_q[e]    <= 1'b0;
         inv_marked_q[e] <= 1'b0;
         snooped_q[e]    <= 1'b0;
+        kept_q[e]       <= 1'b0;
         has_data_q[e]   <= 1'b0;
         poison_q[e]     <= 1'b0;
         retry_q[e]      <= '0;
@@ -383,6 +385,7 @@ module bnc_ise
           rld_hit_q[e]    <= 1'b0;
           inv_marked_q[e] <= 1'b0;
           snooped_q[e]    <= 1'b0;
+          kept_q[e]       <= 1'b0;
           has_data_q[e]   <= 1'b0;
           poison_q[e]     <= 1'b0;
           unread_q[e]     <= '0;
@@ -439,6 +442,8 @@ module bnc_ise
               state_q[e]    <= JS_SEND_FIRST;
             end else if (probe.result == ProbeParked) begin
               state_q[e] <= JS_UNMARK;
+            end else if ((probe.result == ProbeMiss) && kept_q[e]) begin
+              state_q[e] <= JS_SEND_FIRST;
             end else if (probe.result == ProbeMiss) begin
               state_q[e] <= JS_CAT;
             end else begin
@@ -486,10 +491,16 @@ module bnc_ise
               (state_q[e] == JS_SNOOP_WAIT)) begin
             has_data_q[e] <= sock.rsp_has_data;
             poison_q[e]   <= sock.rsp_poison;
-            case (job_q[e])
-              JOB_RECALL: state_q[e] <= JS_RECALL_RSP;
-              default:    state_q[e] <= JS_SEND_FIRST;
-            endcase
+            if (job_q[e] == JOB_RECALL) begin
+              state_q[e] <= JS_RECALL_RSP;
+            end else if ((job_q[e] != JOB_INV) && !sock.rsp_has_data) begin
+              // The writeback's completion overtook the snoop, so return the
+              // snoop buffer and probe again for the data the tracker kept
+              state_q[e] <= JS_FREE_BUF;
+              kept_q[e]  <= 1'b1;
+            end else begin
+              state_q[e] <= JS_SEND_FIRST;
+            end
           end
 
           // Recall answered
@@ -514,7 +525,7 @@ module bnc_ise
             end
           end
           if (served_onehot[e] && served_found) begin
-            state_q[e] <= JS_UNMARK;
+            state_q[e] <= kept_q[e] ? JS_UPDATE : JS_UNMARK;
           end
 
           // Report a forward served from a writeback entry's buffer only once
@@ -536,7 +547,10 @@ module bnc_ise
               state_q[e] <= JS_SERVED;
             end
           end
-          if (entry_bus.buffer_free[e]) begin
+          if (entry_bus.buffer_free[e] && kept_q[e] && (state_q[e] == JS_FREE_BUF) && !has_data_q[e]) begin
+            buf_own_q[e] <= 1'b0;
+            state_q[e]   <= JS_PROBE;
+          end else if (entry_bus.buffer_free[e]) begin
             valid_q[e]   <= 1'b0;
             buf_own_q[e] <= 1'b0;
             state_q[e]   <= JS_FREE;

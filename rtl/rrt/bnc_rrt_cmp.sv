@@ -86,7 +86,8 @@ module bnc_rrt_cmp
           (((state_q[e] == ST_CMP) && (!own_done_q[e] || wl_any_q[e]) &&
             !(cmp_last[e] && buf_held_q[e] && (cmp_out_q[e] != '0))) ||
            (wb_cmp_q[e] &&
-            (state_q[e] inside {ST_WAIT, ST_EVICT, ST_WB_PUTM, ST_WB_ACK, ST_WB_SERVE, ST_WB_END})));
+            (state_q[e] inside {ST_WAIT, ST_EVICT, ST_WB_PUTM, ST_WB_ACK, ST_WB_SERVE, ST_WB_HOLD,
+                                 ST_WB_END})));
     end
   end
 

@@ -271,11 +271,13 @@ module bnc_rrt_entry
             end
           end
           // A miss is held like a mark until a victim in flight has had the
-          // chance to flag the entry
+          // chance to flag the entry. A held writeback is completed at once
+          // and keeps its data, which serves the forward if the completion
+          // overtakes the snoop.
           CTX_WB_CHECK: begin
+            wb_cmp_q <= 1'b1;
             if (victimized_q || (!rr_marked && (rr_hit || rr_unknown))) begin
               state_q    <= ST_WB_PUTM;
-              wb_cmp_q   <= 1'b1;
               rld_todo_q <= !victimized_q;
             end else begin
               state_q <= ST_WB_HOLD;
@@ -284,11 +286,9 @@ module bnc_rrt_entry
           CTX_POLL: begin
             if (state_q == ST_WB_HOLD) begin
               if (victimized_q) begin
-                state_q  <= ST_WB_PUTM;
-                wb_cmp_q <= 1'b1;
+                state_q <= ST_WB_PUTM;
               end else if (!rr_marked) begin
-                state_q  <= ST_WB_END;
-                wb_cmp_q <= 1'b1;
+                state_q <= ST_WB_END;
               end
             end
           end
@@ -390,8 +390,7 @@ module bnc_rrt_entry
         if (state_q == ST_WB_SERVE) begin
           state_q <= ST_WB_END;
         end else if (state_q == ST_WB_HOLD) begin
-          state_q  <= ST_WB_END;
-          wb_cmp_q <= 1'b1;
+          state_q <= ST_WB_END;
         end
       end
 

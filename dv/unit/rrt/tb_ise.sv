@@ -193,6 +193,7 @@ module tb_ise;
   // ---------------------------------------------------------------------
 
   logic [2:0] probe_answer[int];
+  bit kept_on_snoop[int];
   lb_id_t wb_buffer;
   int probes = 0;
   logic result_valid_q = 1'b0;
@@ -288,6 +289,8 @@ module tb_ise;
       s.due  = cycle + 4;
       s.tag  = sock.req_tag;
       s.data = sock_state.exists(l) && (sock_state[l] == MESI_M);
+      // A writeback completed ahead of this snoop left its data in the tracker
+      if (kept_on_snoop.exists(l)) probe_answer[l] = 3'd2;
       if (s.data && !used[sock.req_buffer] && sock.req_buffer < 150)
         fail("snoop data into a free buffer");
       if (sock.req_opcode == SL_SNP_INV) sock_state[l] = MESI_I;
@@ -600,6 +603,42 @@ module tb_ise;
     end
     probe_latency = 2;
     settle("fwd-pair");
+
+    $display("case fwd-kept: a snoop answered without data is served from the kept writeback");
+    present[17] = 1;
+    sock_state[17] = MESI_I;
+    kept_on_snoop[17] = 1;
+    begin
+      automatic int probes_before = probes;
+      automatic int served_before = served_count;
+      send_fwd(F_FWD_RD_OWN, 17);
+      expect_out(F_DATA_M, REQUESTER, 0, 1);
+      wait_cycles(60);
+      if (!snoop_cycle.exists(17)) fail("kept forward did not snoop the socket first");
+      if (probes - probes_before != 2) fail("kept forward not probed again after the answer");
+      if (served_count != served_before + 1) fail("kept forward not reported served");
+    end
+    settle("fwd-kept");
+    if (mark[17]) fail("kept forward left the mark");
+    if (present[17] && perm[17][1:0] != RLD_INVALID) fail("kept forward left the line with a permission");
+
+    $display("case fwd-kept-shared: the same for FwdRdShared, DataS and the line to the home");
+    present[18] = 1;
+    sock_state[18] = MESI_I;
+    kept_on_snoop[18] = 1;
+    send_fwd(F_FWD_RD_SHARED, 18);
+    expect_out(F_DATA_S, REQUESTER, 0, 1);
+    expect_out(F_HOME_DATA, HOME, 1, 1);
+    settle("fwd-kept-shared");
+    if (mark[18]) fail("kept shared forward left the mark");
+
+    $display("case fwd-lost: a snoop answered without data and nothing kept gets ErrRsp");
+    present[19] = 1;
+    sock_state[19] = MESI_I;
+    send_fwd(F_FWD_RD_OWN, 19);
+    expect_out(F_ERR_RSP, REQUESTER, 0, 0);
+    settle("fwd-lost");
+    if (mark[19]) fail("lost forward left the mark");
 
     $display("case rld-hold: a refused directory request holds while a lower entry wants the port");
     present[15] = 1;

@@ -660,6 +660,7 @@ module tb_rrt;
   bit fwd_parked[LINES];
   int last_write[LINES];
   int forwards_done = 0;
+  int kept_serves = 0;
   int wb_epoch[LINES];
   bit inject_errors = 0;
   bit sharer[LINES];
@@ -1084,6 +1085,7 @@ module tb_rrt;
     reads_sent = 0;
     remote_reads = 0;
     forwards_done = 0;
+    kept_serves = 0;
     probe_valid_q = 1'b0;
     for (int l = 0; l < LINES; l++) begin
       sock_state[l] = SK_I;

@@ -311,27 +311,64 @@ task automatic case_recall();
 endtask
 
 task automatic case_crossing();
-  sl_tag_t  tag;
+  sl_tag_t tag;
   cmp_rec_t c;
-  $display("case crossing: a WbMtoI that meets the snoop-pending mark sends no PutM");
+  logic [2:0] result;
+  lb_id_t buffer;
+  int version;
+  $display("case crossing: a WbMtoI under the snoop-pending mark is completed at once and keeps its data");
   establish(11, SL_RD_OWN);
   wait_cycles(20);
   rld_mark(11, 1'b1);
   auto_home = 0;
+  version = sock_version[11];
   tag = new_tag();
   sock_issue(SL_WB_MTOI, 11, tag);
-  wait_cycles(60);
+  wait_cmp(tag, c, SL_FIRST_RSP_BOUND);
+  if (c.state != MESI_I) fail("crossing writeback not completed with state I");
+  wait_cycles(20);
   if (pkt_seen(11)) fail("PutM sent while the line is marked");
-  if (!tag_open.exists(int'(tag))) fail("crossing writeback completed before the snoop answer");
-  // The snoop is answered with the writeback data, which clears the line
+
+  // The completion overtook the snoop, so the socket answered without data
+  // and the forward is served from the kept buffer
+  send_probe(F_FWD_RD_OWN, 11, result, buffer);
+  expect_result(result, PROBE_WRITEBACK, "forward after a crossing writeback");
+  if (!buffer_used[buffer] || buffer_version[buffer] != version)
+    fail("crossing writeback's buffer does not hold its data");
+  mem_version[11] = next_version++;
+  min_version[11] = mem_version[11];
+  pulse_served(11);
   rld_mark(11, 1'b0);
   begin
     int w = rld_find(line_n(11));
     if (w >= 0) rld_row[set_of(line_n(11))][w].valid = 1'b0;
   end
-  wait_cmp(tag, c);
-  wait_cycles(20);
+  wait_cycles(60);
   if (pkt_seen(11)) fail("PutM sent for a crossing writeback");
+  if (buffer_used[buffer]) fail("kept writeback buffer not freed after the forward");
+endtask
+
+task automatic case_crossing_answered();
+  sl_tag_t tag;
+  cmp_rec_t c;
+  $display("case crossing-answered: the snoop answer carries the data and the kept copy is dropped");
+  establish(20, SL_RD_OWN);
+  wait_cycles(20);
+  rld_mark(20, 1'b1);
+  auto_home = 0;
+  tag = new_tag();
+  sock_issue(SL_WB_MTOI, 20, tag);
+  wait_cmp(tag, c, SL_FIRST_RSP_BOUND);
+  wait_cycles(20);
+  if (pkt_seen(20)) fail("PutM sent while the line is marked");
+  // The snoop met the writeback at the socket and took the data, which clears the line
+  rld_mark(20, 1'b0);
+  begin
+    int w = rld_find(line_n(20));
+    if (w >= 0) rld_row[set_of(line_n(20))][w].valid = 1'b0;
+  end
+  wait_cycles(80);
+  if (pkt_seen(20)) fail("PutM sent for a crossing writeback");
 endtask
 
 task automatic case_timeout();
@@ -627,21 +664,40 @@ function automatic void forward_served(input int line, input int version);
   fwd_pending[line] = 1'b0;
 endfunction
 
-// Snoop the socket for a forward once its completions have been acked
+// Snoop the socket for a forward once its completions have been acked. A
+// writeback completed ahead of the snoop leaves the data in the tracker,
+// which the snoop engine then finds by probing again.
 task automatic forward_snoop(input int line);
   int version;
+  bit kept = 0;
+  logic [2:0] result;
+  lb_id_t buffer;
+  // Give a WbMtoI the time to cross the snoop, as the wait for a CompAck does
+  if ($urandom_range(1) == 0) wait_cycles($urandom_range(40));
   while (line_pending_cmps(line) != 0) @(posedge clk);
   if (sock_state[line] == SK_M || sock_wb[line]) begin
     version = sock_version[line];
     sock_state[line] = SK_I;
   end else begin
-    fail($sformatf("forward for line %0d found no data in the socket", line));
+    forever begin
+      send_probe(F_FWD_RD_OWN, line, result, buffer);
+      if (result != PROBE_RETRY) break;
+      wait_cycles(8);
+    end
+    if (result != PROBE_WRITEBACK)
+      fail($sformatf("forward for line %0d found no data in the socket or the tracker", line));
+    if (!buffer_used[buffer] || buffer_line[buffer] != line_n(line))
+      fail("kept forward served from a buffer that does not hold the line");
+    version = buffer_version[buffer];
+    kept = 1;
+    kept_serves++;
   end
   begin
     int w = rld_find(line_n(line));
     if (w >= 0) rld_row[set_of(line_n(line))][w].valid = 1'b0;
   end
   forward_served(line, version);
+  if (kept) pulse_served(line);
 endtask
 
 // Act as the snoop engine for one FwdRdOwn
@@ -762,8 +818,8 @@ task automatic run_random(input int requests, input bit with_inv);
   wait_idle(40000);
   for (int l = 0; l < LINES; l++) if (fwd_parked[l]) fail("parked forward never released");
   $display(
-      "  %0d socket requests completed in %0d cycles, %0d fabric requests, %0d recalls, %0d forwards",
-      completed_tags, cycle - start, reads_sent, recalls_seen, forwards_done);
+      "  %0d socket requests completed in %0d cycles, %0d fabric requests, %0d recalls, %0d forwards, %0d from kept writebacks",
+      completed_tags, cycle - start, reads_sent, recalls_seen, forwards_done, kept_serves);
 endtask
 
 // Drain checks that hold after any traffic
@@ -838,6 +894,9 @@ initial begin
     check_drained();
     reset_all();
     case_crossing();
+    check_drained();
+    reset_all();
+    case_crossing_answered();
     case_evict();
     case_timeout();
     check_drained();
