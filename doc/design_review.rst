@@ -251,8 +251,8 @@ found.
        parked forward handed over by the RRT, before it waits for the
        CompAck. The WbMtoI then meets the mark and its data is kept for the
        forward.
-     - ``bnc_msg`` model run (run, pass), ``top_cex_wb_before_snoop`` (not
-       yet written)
+     - ``bnc_msg`` model run (run, pass), ``top_cex_wb_before_snoop``
+       (written)
 
 Review of the one-pass directory sequencing
 -------------------------------------------

@@ -114,7 +114,6 @@ verification plan, design review and results.
 
 - The uncached and message path (`bnc_ucm`) is not built. Every UcRd, UcWr and IntMsg from the socket is refused as a decode error. A snoop answer cannot carry an error flag, so a snoop that meets an uncorrectable directory set is answered RspI without one. The reference model's uncached-order checks are not written.
 - The random tests at the four-node top ran only their final read sweep until the socket model's drain was fixed. They now run their traffic with one REQ and two SNP and RSP socket credits. `top_random_1`, `top_random_7` and `top_reset_mid_traffic` pass. `top_random_5` finds a socket snooped for a line before it has sent that line's CompAck, and `top_random_4` a CompAck later than 64 cycles, neither analysed. The other random tests check every load correct but fail their stimulus check, because a node is never out of SNP credit or never issues a WbMtoI in that seed (`dv/known_fail.txt` gives each). The first-response check skips an edge when either the RSP or the DAT credit is zero, which is looser than the specification.
-- A WbMtoI that meets the RLD snoop-pending mark is completed only when the mark clears, after the snoop engine's socket snoop, so it misses the 64-cycle first-response bound (`top_cex_wb_before_snoop`). Completing it at once would let the Cmp reach the socket before the snoop, which the socket would then answer without data. A Defer as the first response may be the fix. Not built.
 - `top_cex_recall_wb` reads home memory before a recall's PutM has been written, so its second half fails on the testbench's timing. Whether that PutM carries the right data is not checked.
 - After a reset of one controller alone, the switch accepts one flit from it (`top_one_reset_alone`, `top_one_reset_alone_stream`), where every such flit should be dropped. These tests passed on the packet layer's branch and fail on the merged tree. Not analysed.
 - One controller sustains 0.148 of the 0.45 remote reads per cycle (`top_one_req_throughput`). Each read costs the RRT three operations on its RLD port (allocate, update and unmark), and the unmark stalls the port behind the update. On modified copies, removing the unmark gave 0.284, and the link agent's four-beat window and the RRT's release work, which runs only in idle resolve cycles, were the next limits. None of these is fixed.
