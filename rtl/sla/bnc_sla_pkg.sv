@@ -16,7 +16,9 @@ package bnc_sla_pkg;
   localparam int unsigned SLA_FIRST_DEPTH = 8;
   localparam int unsigned SLA_CMP_DEPTH = 4;
   localparam int unsigned SLA_JOB_DEPTH = 4;
-  localparam int unsigned SLA_BEAT_DEPTH = 4;
+  // A beat takes about seven cycles from its pool read to its flit, so eight
+  // in flight keep the data slot near 0.9 beats a cycle
+  localparam int unsigned SLA_BEAT_DEPTH = 8;
   localparam int unsigned SLA_HT_DEPTH = 4;
   localparam int unsigned SLA_SNOOP_DEPTH = 2;
 
