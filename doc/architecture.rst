@@ -368,6 +368,11 @@ then goes through the Cmp queue that it shares with the trackers' Cmps, and
 its buffer is freed later, when the write reaches the head of dispatch. Its
 first response therefore waits only for its own data and for RSP credit.
 
+The data engine reads each beat of a line from the pool and queues it for
+the data slot. A beat takes about seven cycles from its pool read to its
+flit, so the engine keeps up to eight beats in flight (``SLA_BEAT_DEPTH``),
+enough for 0.9 beats a cycle on the socket data channel.
+
 Coherence protocol
 ------------------
 

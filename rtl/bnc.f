@@ -57,6 +57,8 @@ rtl/sla/bnc_sla_rx_data.sv
 rtl/sla/bnc_sla_rx.sv
 rtl/sla/bnc_sla_req.sv
 rtl/sla/bnc_sla_pack.sv
+rtl/sla/bnc_sla_beat_if.sv
+rtl/sla/bnc_sla_beat.sv
 rtl/sla/bnc_sla_tx.sv
 rtl/sla/bnc_sla.sv
 

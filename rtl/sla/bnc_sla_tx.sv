@@ -106,8 +106,6 @@ module bnc_sla_tx
 );
 
   localparam int CmpCountW = $clog2(SLA_CMP_DEPTH + 1);
-  localparam int JobCountW = $clog2(SLA_JOB_DEPTH + 1);
-  localparam int BeatCountW = $clog2(SLA_BEAT_DEPTH + 1);
   localparam int HtCountW = $clog2(SLA_HT_DEPTH + 1);
   localparam int SnoopCountW = $clog2(SLA_SNOOP_DEPTH + 1);
   localparam int Sources = 3;
@@ -122,11 +120,14 @@ module bnc_sla_tx
   logic queue_send;
   logic queue_last;
   sla_beat_t beat_head;
+  logic beat_valid;
   // The packer sends and clears CompAcks on its own
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SLA_CANDIDATES-1:0] placed;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SLA_HT_TAGS-1:0] owed;
+
+  bnc_sla_beat_if beats ();
 
   // -----------------------------------------------------------------
   // Completion arbitration
@@ -231,16 +232,9 @@ module bnc_sla_tx
   );
 
   // Completions with data wait for the data slot
-  sla_job_t cmp_job;
-  logic cmp_job_valid;
-  logic cmp_job_pop;
-  sla_job_t cmp_job_head;
-  // Pushes wait for ready, so the fill level is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [JobCountW-1:0] cmp_job_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign cmp_job = '{
+  assign beats.cmp_job_valid = accept && chosen.data;
+  assign job_in_ready = beats.cmp_job_ready;
+  assign beats.cmp_job = '{
           opcode: SL_DAT_CMP,
           tag: chosen.tag,
           state: chosen.state,
@@ -253,21 +247,6 @@ module bnc_sla_tx
           free: chosen.free,
           source: chosen.source
       };
-
-  bnc_fifo #(
-      .WIDTH($bits(sla_job_t)),
-      .DEPTH(SLA_JOB_DEPTH)
-  ) u_cmp_job_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (accept && chosen.data),
-      .in_ready (job_in_ready),
-      .in_data  (cmp_job),
-      .out_valid(cmp_job_valid),
-      .out_ready(cmp_job_pop),
-      .out_data (cmp_job_head),
-      .count    (cmp_job_count)
-  );
 
   // -----------------------------------------------------------------
   // Home tracker stream
@@ -319,16 +298,8 @@ module bnc_sla_tx
   );
 
   // Data of the stream keeps stream order in its own job queue
-  sla_job_t ht_job;
   logic ht_job_push;
   logic ht_job_in_ready;
-  logic ht_job_valid;
-  logic ht_job_pop;
-  sla_job_t ht_job_head;
-  // Pushes wait for ready, so the fill level is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [JobCountW-1:0] ht_job_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic ht_message;
   logic ht_data_only;
   logic ht_head_owed;
@@ -344,7 +315,9 @@ module bnc_sla_tx
   assign ht_pop = placed[SLA_CAND_HT] || (ht_data_only && ht_job_in_ready);
   assign ht_job_push = ht_pop && ht_head.has_data;
 
-  assign ht_job = '{
+  assign beats.ht_job_valid = ht_job_push;
+  assign ht_job_in_ready = beats.ht_job_ready;
+  assign beats.ht_job = '{
           opcode: ht_head.answer ? SL_DAT_SNP : SL_DAT_WR,
           tag: ht_head.tag,
           state: ht_head.state,
@@ -357,21 +330,6 @@ module bnc_sla_tx
           free: ht_head.answer,
           source: SLA_SRC_NONE
       };
-
-  bnc_fifo #(
-      .WIDTH($bits(sla_job_t)),
-      .DEPTH(SLA_JOB_DEPTH)
-  ) u_ht_job_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (ht_job_push),
-      .in_ready (ht_job_in_ready),
-      .in_data  (ht_job),
-      .out_valid(ht_job_valid),
-      .out_ready(ht_job_pop),
-      .out_data (ht_job_head),
-      .count    (ht_job_count)
-  );
 
   // Snoops from the snoop engine
   logic snoop_valid;
@@ -401,122 +359,23 @@ module bnc_sla_tx
   // Data engine
   // -----------------------------------------------------------------
 
-  logic job_valid_q;
-  sla_job_t job_q;
-  logic [BEAT_IDX_W-1:0] job_beat_q;
-  logic [1:0] job_grant;
-  // The one-hot grant is used instead
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [0:0] job_grant_index;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic job_load;
-  logic job_finish;
-  logic issue;
-  logic issue_room;
-  logic pending_valid;
-  logic pending_pop;
-  sla_beat_hdr_t pending_head;
-  // Read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic pending_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic job_last;
-  logic [BeatCountW-1:0] pending_count;
-  logic beat_valid;
-  logic beat_push;
-  // Read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic beat_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  sla_beat_t beat_in;
-  logic [BeatCountW-1:0] beat_count;
-  sla_beat_hdr_t issue_hdr;
-
-  assign issue_hdr = '{job: job_q, beat: job_beat_q};
-
-  // Keep reads in flight and beats waiting within the beat queue
-  assign issue_room = (pending_count + beat_count) < BeatCountW'(SLA_BEAT_DEPTH);
-  assign rd_req_valid = job_valid_q && job_q.read_pool && issue_room;
-  assign rd_req_id = job_q.buffer;
-  assign rd_req_beat = job_beat_q;
-  assign issue = job_valid_q && issue_room && (!job_q.read_pool || rd_req_ready);
-  assign job_last = job_q.word || job_beat_q == BEAT_IDX_W'(BEATS_PER_LINE - 1);
-  assign job_finish = issue && job_last;
-  assign job_load = !job_valid_q || job_finish;
-
-  bnc_rr_arb #(
-      .N(2)
-  ) u_job_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    ({ht_job_valid, cmp_job_valid}),
-      .accept     (job_load && (cmp_job_valid || ht_job_valid)),
-      .grant      (job_grant),
-      .grant_index(job_grant_index)
+  bnc_sla_beat u_beat (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .beats        (beats),
+      .rd_req_valid (rd_req_valid),
+      .rd_req_ready (rd_req_ready),
+      .rd_req_id    (rd_req_id),
+      .rd_req_beat  (rd_req_beat),
+      .rd_rsp_valid (rd_rsp_valid),
+      .rd_rsp_ready (rd_rsp_ready),
+      .rd_rsp_data  (rd_rsp_data),
+      .rd_rsp_poison(rd_rsp_poison)
   );
 
-  assign cmp_job_pop = job_load && job_grant[0];
-  assign ht_job_pop  = job_load && job_grant[1];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      job_valid_q <= 1'b0;
-      job_beat_q  <= '0;
-    end else begin
-      if (job_load) begin
-        job_valid_q <= cmp_job_valid || ht_job_valid;
-        job_beat_q  <= '0;
-      end else if (issue) begin
-        job_beat_q <= job_beat_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (job_load) begin
-      job_q <= job_grant[1] ? ht_job_head : cmp_job_head;
-    end
-  end
-
-  bnc_fifo #(
-      .WIDTH($bits(sla_beat_hdr_t)),
-      .DEPTH(SLA_BEAT_DEPTH)
-  ) u_pending_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (issue),
-      .in_ready (pending_in_ready),
-      .in_data  (issue_hdr),
-      .out_valid(pending_valid),
-      .out_ready(pending_pop),
-      .out_data (pending_head),
-      .count    (pending_count)
-  );
-
-  // Pair each beat with its pool data, or with no data for an error line
-  assign rd_rsp_ready = pending_valid && pending_head.job.read_pool;
-  assign beat_push = pending_valid && (!pending_head.job.read_pool || rd_rsp_valid);
-  assign pending_pop = beat_push;
-  assign beat_in = '{
-          hdr: pending_head,
-          data: pending_head.job.read_pool ? rd_rsp_data : '0,
-          poison: pending_head.job.poison || (pending_head.job.read_pool && rd_rsp_poison)
-      };
-
-  bnc_fifo #(
-      .WIDTH($bits(sla_beat_t)),
-      .DEPTH(SLA_BEAT_DEPTH)
-  ) u_beat_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (beat_push),
-      .in_ready (beat_in_ready),
-      .in_data  (beat_in),
-      .out_valid(beat_valid),
-      .out_ready(queue_send),
-      .out_data (beat_head),
-      .count    (beat_count)
-  );
+  assign beat_valid = beats.beat_valid;
+  assign beat_head = beats.beat_head;
+  assign beats.beat_pop = queue_send;
 
   // -----------------------------------------------------------------
   // First responses
@@ -547,7 +406,7 @@ module bnc_sla_tx
   // and a completion that has started never waits for the socket
   assign queue_open = beat_valid && beat_head.hdr.beat != '0;
   assign queue_ready = beat_valid && (beat_head.hdr.beat != '0 || beat_head.hdr.job.word
-      || (beat_count > BeatCountW'(1) && data_pair));
+      || (beats.beat_pair && data_pair));
   assign queue_last = beat_head.hdr.job.word
       || beat_head.hdr.beat == BEAT_IDX_W'(BEATS_PER_LINE - 1);
 

@@ -972,8 +972,8 @@ task automatic run_case(input string name);
         if (step % 7 == 0 && ht_active.size() < 32)
           ht_request(SL_WB_MTOS, region_addr(RegionLocal, 1400 + step));
         @(posedge clk);
-        if (int'(u_dut.u_tx.pending_count) + int'(u_dut.u_tx.beat_count) > beat_peak)
-          beat_peak = int'(u_dut.u_tx.pending_count) + int'(u_dut.u_tx.beat_count);
+        if (int'(u_dut.u_tx.u_beat.pending_count) + int'(u_dut.u_tx.u_beat.beat_count) > beat_peak)
+          beat_peak = int'(u_dut.u_tx.u_beat.pending_count) + int'(u_dut.u_tx.u_beat.beat_count);
         for (int cls = 0; cls < 2; cls++) begin
           if (int'(u_dut.u_rx.u_data.u_stock.stock_count[cls]) > stock_peak)
             stock_peak = int'(u_dut.u_rx.u_data.u_stock.stock_count[cls]);
