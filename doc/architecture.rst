@@ -317,14 +317,17 @@ Defer for every read that a tracker will complete, and an error completion
 for every refused request without write data. Both are queued in request
 order at ``RES`` and never merged into the trackers' completion queues. Defers
 and error Cmps go to the first-response queue, and error lines to an
-error-line queue of their own. A Defer or an error Cmp takes a message slot,
-ranked after the home tracker's request and the snoop, so it is placed in
-every flit for which the controller holds RSP credit, whatever waits for DAT
-credit. An error line (two poisoned beats, or one beat for UcRd) takes the
-data slot ahead of the queued data lines and waits only for the last beat of
-a queued line that is already on the link. A queued line is started only when
-both of its beats are in the beat queue and the controller holds DAT credit
-for both, so its second beat never waits for the pool or for the socket.
+error-line queue of their own. A Defer or an error Cmp takes a message slot
+after the home tracker's stream and the snoop, whatever waits for DAT
+credit. The first-response queue, the Cmp queue and the held CompAck share
+the RSP credit in rotation. The one that leads keeps the lead until it is
+placed or has nothing to send, so each waits behind at most one message of
+each of the other two. An error line (two poisoned beats, or one beat for
+UcRd) takes the data slot ahead of the queued data lines and waits only for
+the last beat of a queued line that is already on the link. A queued line
+is started only when both of its beats are in the beat queue and the
+controller holds DAT credit for both, so its second beat never waits for the
+pool or for the socket.
 
 .. list-table:: Cost of one first response ahead of a request
    :header-rows: 1
@@ -348,9 +351,9 @@ beat of an open queued line. At most 7 requests can be ahead in the request
 queue, because the socket holds at most 8 REQ credits, and at most 8 in the
 map stages and either queue, because the map takes a request only while each
 queue and the map stages together hold fewer than 8. The worst case for a
-Defer or an error Cmp is therefore 6 + 15 = 21 edges at which the controller
-holds RSP credit, and for an error line 6 + 1 + 15 × 2 = 37 edges at which it
-holds DAT credit, against ``SL_FIRST_RSP_BOUND`` (64). ``make
+Defer or an error Cmp is therefore 6 + 2 + 15 × 3 = 53 edges at which the
+controller holds RSP credit, and for an error line 6 + 1 + 15 × 2 = 37 edges
+at which it holds DAT credit, against ``SL_FIRST_RSP_BOUND`` (64). ``make
 test-sla_no_ucm_random`` reports the longest first response it saw, counting
 only edges with credit on the response's own channel.
 

@@ -142,16 +142,33 @@ module bnc_sla_pack
     end
   end
 
-  // Alternate Cmp and CompAck so that neither starves the other
-  logic swap_q;
+  // Rotate Defer, Cmp and CompAck, which share the RSP credits, so that
+  // none of them starves. The leader keeps its rank until it is placed or
+  // has nothing to send, so a credit pattern that repeats cannot skip it.
+  logic [1:0] rotate_q;
+  logic rotate;
   sla_cand_e [SLA_CANDIDATES-1:0] order;
 
   always_comb begin
     order[0] = SLA_CAND_HT;
     order[1] = SLA_CAND_SNOOP;
-    order[2] = SLA_CAND_FIRST;
-    order[3] = swap_q ? SLA_CAND_ACK : SLA_CAND_CMP;
-    order[4] = swap_q ? SLA_CAND_CMP : SLA_CAND_ACK;
+    case (rotate_q)
+      2'd1: begin
+        order[2] = SLA_CAND_CMP;
+        order[3] = SLA_CAND_ACK;
+        order[4] = SLA_CAND_FIRST;
+      end
+      2'd2: begin
+        order[2] = SLA_CAND_ACK;
+        order[3] = SLA_CAND_FIRST;
+        order[4] = SLA_CAND_CMP;
+      end
+      default: begin
+        order[2] = SLA_CAND_FIRST;
+        order[3] = SLA_CAND_CMP;
+        order[4] = SLA_CAND_ACK;
+      end
+    endcase
   end
 
   // Fill the slots in candidate order within the socket's credits. Each
@@ -233,11 +250,12 @@ module bnc_sla_pack
   // Track CompAcks owed to the socket, and refill the held one once it is sent
   assign ack_take = placed[SLA_CAND_ACK];
   assign ack_load = !ack_valid_q || ack_take;
+  assign rotate   = take[2] || !ranked_want[2];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       owed_q      <= '0;
-      swap_q      <= 1'b0;
+      rotate_q    <= '0;
       ack_valid_q <= 1'b0;
       ack_index_q <= '0;
     end else begin
@@ -253,7 +271,9 @@ module bnc_sla_pack
         end
       end
       owed_q <= next;
-      swap_q <= !swap_q;
+      if (rotate) begin
+        rotate_q <= (rotate_q == 2'd2) ? 2'd0 : rotate_q + 2'd1;
+      end
     end
   end
 
