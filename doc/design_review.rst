@@ -322,7 +322,8 @@ address check answers.
      - A cancel strobe from ``RES`` that sets a per-entry bit in every bank,
        so the lookup applies nothing in ``CMP``. The refused entry is never
        linked.
-     - ``top_one_refused_victim`` (written) against the built sequencing
+     - ``top_one_refused_victim`` (written). It fails on the built
+       sequencing, which has no cancel, and is listed as a known failure.
    * - H5
      - The specification does not say what a lookup does when it needs a
        victim while the eviction buffer is full.

@@ -302,6 +302,12 @@ number of requests completed over the 8000-cycle window.
      - 37 to 71 (limit +64)
      - pass
 
+The test also counts the operations that the HT sends to the export
+directory. On the RTL of main ``9359627`` it reported 1.996 operations per
+request completed in the window: 3,568 allocations, 1,588 updates and 1,962
+mark clears for 3,566 requests. Every request, a read of a HOME line
+included, costs its allocating lookup and one final operation.
+
 The one-operation sequencing in "Architecture" (Home directory sequencing)
 is not built yet, so no rate is measured for it.
 

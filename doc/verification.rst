@@ -618,7 +618,8 @@ test of a build runs the same binary with its own ``+case`` plusarg.
        ``DIR_BANKS`` 2, ``LB_ENTRIES`` 256, ``EVICT_ENTRIES`` 32
      - ``top_one_vector_skip_home``, ``top_one_vector_upgrade``,
        ``top_one_overflow_inv``, ``top_one_decode_fabric``,
-       ``top_one_mid_evict``, ``top_one_mid_random``
+       ``top_one_refused_victim``, ``top_one_mid_evict``,
+       ``top_one_mid_random``
    * - ``one_high``
      - ``NUM_NODES`` 32, ``RRT_ENTRIES`` 128, ``EXD_SETS`` 8192, ``RLD_SETS``
        512, ``DIR_BANKS`` 4, ``LB_ENTRIES`` 256, ``EVICT_ENTRIES`` 64
@@ -674,6 +675,12 @@ test of a build runs the same binary with its own ``+case`` plusarg.
      - A fabric request for a line the controller does not home, and one
        from a node outside the range's firewall, get ErrRsp and a DECODE log
        entry. Traffic goes on.
+     - written
+   * - ``refused_victim``
+     - Sixteen lines of one export directory set are read by node models and
+       left idle. A RdOwn from a node outside the firewall to a HOME line of
+       that set gets ErrRsp, and none of the sixteen lines is invalidated or
+       recalled.
      - written
    * - ``reset_alone``, ``reset_alone_stream``
      - See below.
@@ -732,7 +739,10 @@ in S gets an Upgrade, one it holds in I a RdShared (60 %) or a RdOwn, so
 lines pass through HOME, FRESH and GONE. After 2000 cycles of warm-up the
 test counts completed requests over 8000 cycles and reports the sustained
 rate. It fails when the backlog of offered but uncompleted requests grows by
-more than 64 over the window.
+more than 64 over the window. It also counts the operations that the HT
+sends to the export directory over the window, by code, and reports them per
+completed request. It fails if the window holds more than two operations
+for every request completed in it or still open at its end.
 
 Testbench self-tests
 --------------------

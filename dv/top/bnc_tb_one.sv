@@ -93,6 +93,14 @@ module bnc_tb_one #(
   longint firewall_of[TB_NODES] = '{default: -1};
   bit enable_written;
 
+  // Export directory operations taken from the home tracker, by code
+  longint unsigned exd_ops[8];
+
+  always @(posedge clk) begin
+    if (rst_n && u_node.exd_ht.req_valid && u_node.exd_ht.req_ready)
+      exd_ops[int'(u_node.exd_ht.req_op)]++;
+  end
+
   // Reset of the controller alone, with its inputs driven by junk flits
   bit dut_reset_only = 0;
   bit junk_inputs = 0;

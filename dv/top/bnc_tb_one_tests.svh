@@ -304,6 +304,45 @@ task automatic test_remote();
   sweep_lines(filled);
 endtask
 
+// A request refused by the firewall, to a HOME line of a set full of idle
+// exported lines, must take no victim
+task automatic test_refused_victim();
+  line_addr_t lines[$];
+  line_addr_t target;
+  int count;
+  tb_fnode agent;
+  setup_nodes(6);
+  firewall_of[0] = 64'hFFFF_FFFF & ~(64'h1 << 5);
+  allowed_errors = 1 << int'(ERR_DECODE);
+  start_machine();
+
+  // Fill one set with idle exported lines
+  for (int k = 0; k < DIR_WAYS; k++) begin
+    lines.push_back(tb_line(0, 'h45 + k * int'(EXD_SETS)));
+    run_op(1 + k % 4, OP_LOAD, lines[k], "set fill");
+  end
+  tb_note($sformatf("%0d idle exported lines in one set", lines.size()));
+
+  // Send a RdOwn from the excluded node to a HOME line of the set
+  target = tb_line(0, 'h45 + DIR_WAYS * int'(EXD_SETS));
+  agent = fnode(5);
+  agent.error_ok[target] = 1;
+  run_op(5, OP_STORE, target, "refused request in a full set");
+  expect_packet(F_ERR_RSP, DUT, 5, target, "refused request in a full set");
+  if (count_packets(F_DATA_M, -1, 5, target) != 0) tb_fail("refused request was granted");
+
+  // Check no holder of the set lost its line
+  count = 0;
+  foreach (lines[i])
+    count += count_packets(F_INV, DUT, -1, lines[i]) +
+        count_packets(F_FWD_RD_OWN, DUT, -1, lines[i]) +
+        count_packets(F_FWD_RD_SHARED, DUT, -1, lines[i]);
+  tb_note($sformatf("%0d invalidations or recalls of the set after the refusal", count));
+  if (count != 0)
+    tb_fail($sformatf("refused request took a victim: %0d invalidations or recalls", count));
+  sweep_lines(lines);
+endtask
+
 // Export directory set fill from many nodes at once, so evictions queue
 task automatic test_evict();
   line_addr_t lines[$];
@@ -586,6 +625,10 @@ task automatic test_home_throughput();
   longint unsigned start[4];
   longint unsigned backlog_start;
   longint unsigned backlog_end;
+  longint unsigned ops_start[8];
+  longint unsigned ops_window;
+  longint unsigned done_window;
+  real ops_per_request;
   real rate;
   setup_nodes(int'(NUM_NODES));
   start_machine();
@@ -600,6 +643,7 @@ task automatic test_home_throughput();
     if (cycle == WARM_UP) begin
       start = '{fnode_total(0), fnode_total(1), fnode_total(2), offered};
       backlog_start = offered - start[0];
+      ops_start = exd_ops;
     end
 
     // Offer the next requests at the set rate
@@ -617,6 +661,31 @@ task automatic test_home_throughput();
   $display("window: %0d forwards served by owners, %0d Invs acked", fnode_total(1) - start[1],
            fnode_total(2) - start[2]);
   $display("backlog %0d at the start of the window, %0d at the end", backlog_start, backlog_end);
+
+  // Report export directory operations per request over the window
+  ops_window = 0;
+  foreach (exd_ops[code]) ops_window += exd_ops[code] - ops_start[code];
+  done_window = fnode_total(0) - start[0];
+  ops_per_request = done_window == 0 ? 0.0 : real'(ops_window) / real'(done_window);
+  $display("directory: %0.3f operations per request (%0d operations, %0d requests done)",
+           ops_per_request, ops_window, done_window);
+  $display("directory operations: %0d allocate, %0d mark, %0d update, %0d unmark, %0d lookup",
+           exd_ops[int'(DIR_ALLOCATE)] - ops_start[int'(DIR_ALLOCATE)],
+           exd_ops[int'(DIR_MARK)] - ops_start[int'(DIR_MARK)],
+           exd_ops[int'(DIR_UPDATE)] - ops_start[int'(DIR_UPDATE)],
+           exd_ops[int'(DIR_UNMARK)] - ops_start[int'(DIR_UNMARK)],
+           exd_ops[int'(DIR_LOOKUP)] - ops_start[int'(DIR_LOOKUP)]);
+  if (done_window == 0) tb_fail("no home request finished in the window");
+
+  // Requests still open at the end may have sent operations in the window,
+  // so at most two per request allows for the backlog as well
+  if (ops_window > 2 * (done_window + backlog_end))
+    tb_fail($sformatf(
+            "%0d directory operations for %0d requests done and %0d open, more than two each",
+            ops_window,
+            done_window,
+            backlog_end
+            ));
   if (backlog_end > backlog_start + BACKLOG_SLACK)
     tb_fail($sformatf(
             "backlog grew from %0d to %0d requests, sustained %0.3f of %0.2f per cycle",
@@ -917,6 +986,7 @@ task automatic run_test(string name);
     "vector_upgrade": test_vector_upgrade();
     "overflow_inv": test_overflow_inv();
     "decode_fabric": test_decode_fabric();
+    "refused_victim": test_refused_victim();
     "home_throughput": test_home_throughput();
     "req_throughput": test_req_throughput();
     default: tb_fail($sformatf("unknown case %s", name_case));

@@ -22,6 +22,7 @@ ONE_TESTS_low  := top_one_low_home:home top_one_low_remote:remote top_one_low_ev
                   top_one_reset_alone_stream:reset_alone_stream
 ONE_TESTS_mid  := top_one_vector_skip_home:vector_skip_home top_one_vector_upgrade:vector_upgrade \
                   top_one_overflow_inv:overflow_inv top_one_decode_fabric:decode_fabric \
+                  top_one_refused_victim:refused_victim \
                   top_one_mid_evict:evict top_one_mid_random:random
 ONE_TESTS_high := top_one_high_home:home top_one_high_remote:remote top_one_high_evict:evict \
                   top_one_high_random:random top_one_home_throughput:home_throughput

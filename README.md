@@ -99,7 +99,7 @@ verification plan, design review and results.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states | `make model` |
-| Home pipeline model (planned one-pass sequencing, cut down) | no error | no error, 256,817 states, and 141,770 states in the liveness run | `make model` |
+| Home pipeline model (planned one-pass sequencing, cut down) | no error | no error, 273,891 states, 121,102 states in the snoop run and 36,797 states in the liveness run | `make model` |
 | Unit and top-level tests | all pass | 107 pass, 13 fail, each failure listed in `dv/known_fail.txt` | `make test` |
 | Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp`, `bnc_fpl`, `bnc_sla`, `bnc_ise`, and `bnc_rld` and `bnc_exd` at 512 and 8192 sets; missed by `bnc_ht` (-1661.3 ps) and `bnc_rrt` (-883.7 ps); `bnc_top` not finished; see "Results" | `make synth TOP=<unit>` |
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
@@ -118,7 +118,8 @@ verification plan, design review and results.
 - `top_cex_recall_wb` reads home memory before a recall's PutM has been written, so its second half fails on the testbench's timing. Whether that PutM carries the right data is not checked.
 - After a reset of one controller alone, the switch accepts one flit from it (`top_one_reset_alone`, `top_one_reset_alone_stream`), where every such flit should be dropped. These tests passed on the packet layer's branch and fail on the merged tree. Not analysed.
 - One controller sustains 0.148 of the 0.45 remote reads per cycle (`top_one_req_throughput`). Each read costs the RRT three operations on its RLD port (allocate, update and unmark), and the unmark stalls the port behind the update. On modified copies, removing the unmark gave 0.284, and the link agent's four-beat window and the RRT's release work, which runs only in idle resolve cycles, were the next limits. None of these is fixed.
-- The home tracker sustains 0.446 of the 0.45 requests per cycle offered in `top_one_home_throughput`, which passes within its backlog allowance of 64 requests. A FRESH or GONE request costs two directory operations. The one-pass sequencing in the architecture's "Home directory sequencing" section is planned and checked in a cut-down pipeline model, but not built, and its review has nine open cases (two of them directory corruption) in the design review's last section. The pipeline model now follows the planned sequencing, so the built two-operation sequencing is no longer model-checked.
+- The home tracker sustains 0.446 of the 0.45 requests per cycle offered in `top_one_home_throughput`, which passes within its backlog allowance of 64 requests. The test measured 1.996 export directory operations per request, because every request, a read of a HOME line included, costs an allocating lookup and a final update or mark clear. The one-pass sequencing in the architecture's "Home directory sequencing" section is planned, and the nine cases of its review are resolved in the specification and the cut-down pipeline model, but it is not built, so the RTL tests of those cases are not written. The pipeline model follows the planned sequencing, so the built two-operation sequencing is no longer model-checked.
+- A fabric read refused by the address check has already sent its allocating lookup, so in a full export directory set it takes a victim and another node loses its line (`top_one_refused_victim`, review case H4). The cancel that fixes it belongs to the planned sequencing and is not built.
 - `bnc_ht` misses 1667 ps by 1661.3 ps (`make synth TOP=bnc_ht` after the split). The worst path runs from an invalidation mask bit through the forward pick and the read of the picked entry. An earlier attempt that registered every pick reached -394.6 ps but added three cycles to the home path, and the restructuring that moves the picks a cycle ahead was not started. The victim-relink and snoop-hold fixes since are not synthesized.
 - `bnc_rrt` misses 1667 ps by 883.7 ps at the output port and by 409.3 ps register to register (the background-work pick over 144 terms broadcast into every entry). `bnc_top` has not been synthesized to a result: the run with its units kept apart passed its checks and the word-level optimization but had not finished mapping. `make pnr` has not been run.
 - The request path is exactly at its 12-cycle limit. An early RLD lookup whose request merges into another entry leaves a way without permission until it is chosen as a victim, which costs capacity only.
@@ -128,7 +129,7 @@ verification plan, design review and results.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound. A one-beat completion from the socket is not taken as a whole line.
 - The four-node tests at the default parameters (`top_random_full`, `top_throughput`) are in `make test-long` and have never run to a result. The four-node copies of the wide cases are still in the four-node testbench, but no make target runs them.
 - `bnc_sla_tx.sv` is 705 lines, over the 600-line guide. The snoop hold added to the flit packer compares the snoop's line with all 32 CompAck table entries and is not synthesized.
-- `make model` runs the home pipeline model cut down (one exported value, liveness at two entries). `bnc_msg` exceeded its 300 s limit on a loaded machine.
+- `make model` runs the home pipeline model cut down (one exported value, at most one snoop entry and then only over two lines in a one-way set, liveness at two entries). `bnc_msg` exceeded its 300 s limit on a loaded machine.
 - M003 survives its test and is listed in `dv/known_survivors.txt` as equivalent by reasoning, not proven with eqy.
 - The test step uses about 13,700 s of processor time, because every test build compiles at `-O0`, so on two cores it would take well over the ten-minute aim.
 - Coverage and formal runs are not set up yet.
