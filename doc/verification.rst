@@ -597,8 +597,11 @@ and of every node model. The testbench builds much faster than the four-node
 one, so it carries the cases that need node numbers past four and the
 parameter ranges.
 
-Each parameter is taken to both ends of its range over three builds. Every
-test of a build runs the same binary with its own ``+case`` plusarg.
+Each parameter is taken to both ends of its range over three builds, and
+``DIR_BANKS`` to 1, 2 and 4. The ``one_high`` build uses the shipped default
+of every parameter. Every build runs the ``remote``, ``evict`` and ``random``
+cases, and every test of a build runs the same binary with its own ``+case``
+plusarg.
 
 .. list-table::
    :header-rows: 1
@@ -615,16 +618,16 @@ test of a build runs the same binary with its own ``+case`` plusarg.
        ``top_one_reset_alone_stream``
    * - ``one_mid``
      - ``NUM_NODES`` 32, ``RRT_ENTRIES`` 128, 512 sets in both directories,
-       ``DIR_BANKS`` 2, ``LB_ENTRIES`` 256, ``EVICT_ENTRIES`` 32
+       ``DIR_BANKS`` 2, ``LB_ENTRIES`` 256, ``EVICT_ENTRIES`` 64
      - ``top_one_vector_skip_home``, ``top_one_vector_upgrade``,
        ``top_one_overflow_inv``, ``top_one_decode_fabric``,
-       ``top_one_mid_evict``, ``top_one_mid_random``
+       ``top_one_mid_remote``, ``top_one_mid_evict``, ``top_one_mid_random``
    * - ``one_high``
      - ``NUM_NODES`` 32, ``RRT_ENTRIES`` 128, ``EXD_SETS`` 8192, ``RLD_SETS``
-       512, ``DIR_BANKS`` 4, ``LB_ENTRIES`` 256, ``EVICT_ENTRIES`` 64
+       8192, ``DIR_BANKS`` 4, ``LB_ENTRIES`` 256, ``EVICT_ENTRIES`` 32
      - ``top_one_high_home``, ``top_one_high_remote``,
        ``top_one_high_evict``, ``top_one_high_random``,
-       ``top_one_home_throughput``
+       ``top_one_home_throughput``, ``top_one_req_throughput``
 
 .. list-table::
    :header-rows: 1
@@ -640,20 +643,30 @@ test of a build runs the same binary with its own ``+case`` plusarg.
        back. The socket then reads it.
      - written
    * - ``remote``
-     - The socket reads, upgrades and writes lines homed by node models, a
-       node model reads a line the socket owns, the socket streams four
-       times ``RRT_ENTRIES`` reads, and 24 lines of one RLD set are read or
-       written so that victims are recalled.
+     - The socket reads, upgrades and writes lines homed by node models, and
+       a node model reads a line the socket owns. The socket then streams
+       four times ``RRT_ENTRIES`` reads of new lines with twice
+       ``RRT_ENTRIES`` outstanding, while the switch holds every response
+       for 16 times ``RRT_ENTRIES`` cycles. A read whose RdShared has left
+       the controller and whose data has not come back holds a tracker
+       entry, so the number of such reads, counted at the ports every
+       cycle, must reach ``RRT_ENTRIES`` and never pass it. Last, 24 lines
+       of one RLD set are read or written, and once they drain the socket
+       may hold at most 16 of them.
      - written
    * - ``evict``
      - Node models read or write 48 lines of one export directory set at
        once, so evictions queue for the eviction buffer. At least 31
-       back-invalidations or recalls must be sent.
+       back-invalidations or recalls must be sent, and once the lines drain
+       the node models may hold at most 16 of them.
      - written
    * - ``random``
-     - Random loads, stores and evictions from the socket and up to seven
-       node models over lines of four homes, with backpressure, reordering
-       and random latency, then a read sweep.
+     - Random loads, stores and evictions from the socket and a node model
+       for every other node of the build (3 or 31) over lines of four homes,
+       with backpressure, reordering and random latency, then a read sweep.
+       The test fails unless the controller sent RdShared, RdOwn or Upgrade,
+       and PutM, received each of them as home (from the last node too),
+       sent Invs and forwards as home, and received both as a sharer.
      - written
    * - ``vector_skip_home``
      - Pair-vector invalidation where the home's own pair, the requester's

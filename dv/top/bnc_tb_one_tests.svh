@@ -271,6 +271,7 @@ endtask
 task automatic test_remote();
   line_addr_t line;
   line_addr_t filled[$];
+  int most_open;
   setup_nodes(TB_NODES);
   start_machine();
   line = tb_line(1, 21);
@@ -285,14 +286,7 @@ task automatic test_remote();
   run_op(DUT, OP_STORE, tb_line(2, 22), "remote write");
   expect_packet(F_RD_OWN, DUT, 2, tb_line(2, 22), "remote write");
 
-  // Stream four times as many reads as the tracker holds
-  for (int k = 0; k < 4 * int'(RRT_ENTRIES); k++) begin
-    line = tb_line(1 + k % 3, 'h1000 + k);
-    socket.stream_lines.push_back(line);
-  end
-  socket.stream_window = 2 * int'(RRT_ENTRIES);
-  drain("reads past the tracker size");
-  tb_note($sformatf("%0d streamed reads done", socket.stream_done));
+  fill_tracker(most_open);
 
   // Fill one remote-line directory set past its ways, so victims are recalled
   for (int k = 0; k < DIR_WAYS + 8; k++) begin
@@ -301,7 +295,107 @@ task automatic test_remote();
     filled.push_back(line);
   end
   drain("remote-line directory set fill");
+  check_set_held("remote-line directory set", filled, 1);
   sweep_lines(filled);
+
+  // Check the tracker filled, after the set fill has run
+  if (most_open != int'(RRT_ENTRIES))
+    tb_fail($sformatf("at most %0d of %0d tracker entries held reads open on the fabric",
+                      most_open, RRT_ENTRIES));
+endtask
+
+// Check at most DIR_WAYS lines of one directory set are still held where the
+// directory must track them: in the socket, or in the node models
+function automatic void check_set_held(string what, line_addr_t lines[$], bit in_socket);
+  int held;
+  held = 0;
+  foreach (lines[i]) begin
+    bit found;
+    found = 0;
+    if (in_socket) begin
+      for (int c = 0; c < 4; c++) if (socket.core_state(c, lines[i]) != MESI_I) found = 1;
+    end else begin
+      foreach (fnodes[k]) if (fnodes[k].state_of(lines[i]) != MESI_I) found = 1;
+    end
+    held += int'(found);
+  end
+  tb_note($sformatf("%s: %0d of %0d lines still held", what, held, lines.size()));
+  if (held > DIR_WAYS)
+    tb_fail($sformatf("%s: %0d lines held in a %0d-way set", what, held, DIR_WAYS));
+endfunction
+
+// Stream four times as many reads as the tracker holds while the switch holds
+// every response long enough for the tracker to fill. Reads that are open on
+// the fabric (request sent, data not yet back) each hold a tracker entry, so
+// their count must reach RRT_ENTRIES and never pass it.
+task automatic fill_tracker(output int most);
+  int latency_min[FAB_VNETS];
+  int latency_max[FAB_VNETS];
+  bit streamed[line_addr_t];
+  bit sent[line_addr_t];
+  bit open_reads[line_addr_t];
+  int reached_at;
+  longint unsigned start;
+  latency_min = fabric.latency_min;
+  latency_max = fabric.latency_max;
+  fabric.latency_min[int'(VN_RSP)] = 16 * int'(RRT_ENTRIES);
+  fabric.latency_max[int'(VN_RSP)] = 16 * int'(RRT_ENTRIES);
+  for (int k = 0; k < 4 * int'(RRT_ENTRIES); k++) begin
+    line_addr_t line;
+    line = tb_line(1 + k % 3, 'h1000 + k);
+    socket.stream_lines.push_back(line);
+    streamed[line] = 1;
+  end
+  socket.stream_window = 2 * int'(RRT_ENTRIES);
+  most = 0;
+  reached_at = -1;
+  start = tb_cycle;
+
+  // Count the reads open on the fabric every cycle
+  while (socket.stream_lines.size() != 0 || sent.size() < streamed.size() || open_reads.size() != 0)
+  begin
+    @(negedge clk);
+    for (int p = 0; p < FAB_PORTS; p++) begin
+      fab_flit_t tx_flit;
+      fab_flit_t rx_flit;
+      line_addr_t line;
+      tx_flit = fab_flit_t'(fab_tx_flit[p]);
+      rx_flit = fab_flit_t'(fab_rx_flit[p]);
+      line = line_of(tx_flit.sb.hdr.addr);
+      if (fab_tx_valid[p] && tx_flit.sb.ftype == FT_CTRL && tx_flit.sb.hdr.opcode == F_RD_SHARED &&
+          streamed.exists(line) && !sent.exists(line)) begin
+        sent[line] = 1;
+        open_reads[line] = 1;
+      end
+      line = line_of(rx_flit.sb.hdr.addr);
+      if (fab_rx_valid[p] && rx_flit.sb.ftype inside {FT_CTRL, FT_DHEAD} &&
+          rx_flit.sb.hdr.opcode inside {F_DATA_S, F_DATA_M, F_GRANT_M, F_ERR_RSP})
+        open_reads.delete(line);
+    end
+    if (open_reads.size() > most) begin
+      most = open_reads.size();
+      if (most == int'(RRT_ENTRIES)) reached_at = int'(tb_cycle - start);
+    end
+    if (open_reads.size() > int'(RRT_ENTRIES))
+      tb_fail($sformatf("%0d reads open on the fabric with %0d tracker entries", open_reads.size(),
+                        RRT_ENTRIES));
+    if (tb_cycle - start > 200000) tb_fail("tracker fill: the stream did not finish");
+    if ((tb_cycle - start) % 512 == 0)
+      tb_note($sformatf(
+              "tracker fill: %0d reads done, %0d outstanding at the socket, %0d open on the fabric",
+              socket.stream_done,
+              socket.stream_outstanding,
+              open_reads.size()
+              ));
+  end
+  fabric.latency_min = latency_min;
+  fabric.latency_max = latency_max;
+  drain("reads past the tracker size");
+  tb_note($sformatf("%0d streamed reads done, at most %0d of %0d reads open on the fabric",
+                    socket.stream_done, most, RRT_ENTRIES));
+  if (reached_at >= 0)
+    tb_note($sformatf("all %0d tracker entries open %0d cycles into the stream", RRT_ENTRIES,
+                      reached_at));
 endtask
 
 // Export directory set fill from many nodes at once, so evictions queue
@@ -321,6 +415,7 @@ task automatic test_evict();
   foreach (lines[i])
     count += count_packets(F_INV, DUT, -1, lines[i]) + count_packets(F_FWD_RD_OWN, DUT, -1, lines[i]);
   tb_note($sformatf("%0d lines in one set, %0d back-invalidations", lines.size(), count));
+  check_set_held("export directory set", lines, 0);
   if (count < 2 * DIR_WAYS - 1)
     tb_fail($sformatf(
             "%0d lines in a %0d-way set caused only %0d back-invalidations",
@@ -353,15 +448,29 @@ task automatic start_random(int ops, line_addr_t lines[$]);
     fnodes[k].random_lines.delete();
     foreach (lines[i])
       if (int'(tb_home_of(lines[i])) != fnodes[k].node) fnodes[k].random_lines.push_back(lines[i]);
-    fnodes[k].random_ops_left = ops / 4;
+    fnodes[k].random_ops_left = fnodes.size() > 7 ? ops * 7 / (4 * fnodes.size()) : ops / 4;
     fnodes[k].random_on = 1;
   end
 endtask
 
+// Packets of one opcode in the fabric log, from and to a node or any (-1)
+function automatic int count_kind(fab_op_e opcode, int src, int dst);
+  int count;
+  count = 0;
+  foreach (fabric.log[i])
+  if (fabric.log[i].hdr.opcode == opcode && (src < 0 || int'(fabric.log[i].hdr.src) == src) &&
+      (dst < 0 || int'(fabric.log[i].hdr.dst) == dst))
+    count++;
+  return count;
+endfunction
+
+// Random traffic with every node of the build
 task automatic test_random();
   line_addr_t all[$];
   line_addr_t hot[$];
-  setup_nodes(NUM_NODES > 8 ? 8 : int'(NUM_NODES));
+  int reached[string];
+  int last_node_requests;
+  setup_nodes(int'(NUM_NODES));
   start_machine();
   stress_models();
   random_lines(6, 30, all, hot);
@@ -369,6 +478,32 @@ task automatic test_random();
   drain("random traffic");
   $display("socket: %0d operations, %0d requests, %0d snoops answered, %0d use-once",
            socket.ops_done, socket.requests_sent, socket.snoops_answered, socket.use_once);
+
+  // Check the controller was requester, home and sharer
+  reached["RdShared sent"] = count_kind(F_RD_SHARED, DUT, -1);
+  reached["RdOwn or Upgrade sent"] = count_kind(F_RD_OWN, DUT, -1) + count_kind(F_UPGRADE, DUT, -1);
+  reached["PutM sent"] = count_kind(F_PUTM, DUT, -1);
+  reached["RdShared at the home"] = count_kind(F_RD_SHARED, -1, DUT);
+  reached["RdOwn or Upgrade at the home"] = count_kind(F_RD_OWN, -1, DUT) +
+      count_kind(F_UPGRADE, -1, DUT);
+  reached["PutM at the home"] = count_kind(F_PUTM, -1, DUT);
+  reached["Inv at the home's sharers"] = count_kind(F_INV, DUT, -1);
+  reached["forwards from the home"] = count_kind(F_FWD_RD_SHARED, DUT, -1) +
+      count_kind(F_FWD_RD_OWN, DUT, -1);
+  reached["Inv to the controller"] = count_kind(F_INV, -1, DUT);
+  reached["forwards to the controller"] = count_kind(F_FWD_RD_SHARED, -1, DUT) +
+      count_kind(F_FWD_RD_OWN, -1, DUT);
+  last_node_requests = count_kind(F_RD_SHARED, node_count - 1, DUT) +
+      count_kind(F_RD_OWN, node_count - 1, DUT) + count_kind(F_UPGRADE, node_count - 1, DUT);
+  foreach (reached[what]) begin
+    $display("stimulus: %0d %s", reached[what], what);
+    if (reached[what] == 0) tb_fail($sformatf("random traffic reached no %s", what));
+  end
+  $display("stimulus: %0d requests at the home from node %0d", last_node_requests,
+           node_count - 1);
+  if (last_node_requests == 0)
+    tb_fail($sformatf("node %0d sent no request to the controller's home", node_count - 1));
+
   sweep_lines(hot);
   $display("%0d loads checked, %0d writes, worst operation %0d cycles", model.loads_checked,
            model.writes, model.worst);
