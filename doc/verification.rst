@@ -1051,12 +1051,24 @@ Each counterexample that a model found becomes a directed test under
      - 3
      - run, pass
    * - ``bnc_home_pipe``
-     - safety, covers, deadlock, liveness
-     - 234,556
-     - 70
+     - safety, covers, deadlock
+     - 273,891
+     - 170
+     - run, pass
+   * - ``bnc_home_pipe_snoop``
+     - safety, covers, deadlock
+     - 121,102
+     - 55
+     - run, pass
+   * - ``bnc_home_pipe_live``
+     - safety, deadlock, liveness
+     - 36,797
+     - 49
      - run, pass
 
-Times are wall-clock on two threads.
+Times are wall-clock on two threads. The three ``bnc_home_pipe`` runs were
+taken on a loaded machine after the pipeline model gained snoop entries, and
+the ``bnc_msg`` runs were not repeated then.
 
 Mutants
 -------
