@@ -368,6 +368,21 @@ completion slots stay full behind it. At ``41bd675``, before this change,
 the rate was 0.148 reads per cycle, with 85.7 entries waiting to release and
 the directory port full in 55 % of the cycles.
 
+With the link agent's window raised to 8 beats (``SLA_BEAT_DEPTH``, changed
+only for this run on the RTL of ``8ebf4da``), the same test measured 0.404
+reads per cycle, 0.807 beats per cycle on the socket data channel and a mean
+RRT entry lifetime of 315 cycles, against about 284 in the budget. On
+average 101.9 entries waited for a grant, 6.4 were in completion, 3.3 were
+waiting to send and 15.5 had sent their deferred responses and waited to
+release. The tracker's directory port then carried 0.81 operations per
+cycle (an allocate and an update per read) and was full in 17 % of the
+cycles. Every operation of the remote-line directory writes its row, and a
+bank holds an access whose read would meet the write of an earlier access
+in the same cycle, which stops the port's in-order queue behind it. The
+target needs 0.9 operations per cycle on the port, more than it carried
+here, so the released entries queue for it. The switch held an RSP packet
+for want of credit in 4.9 % of the cycles on port 0.
+
 The fabric ports run well below their capacity at this rate, and the switch
 never held an RSP packet for want of credit. A port offers REQ and RSP
 credit only against the pool buffers it holds. The switch saw 9.5 open RSP
