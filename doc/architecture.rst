@@ -1020,11 +1020,83 @@ only when its 4-entry response queue has room. Read data passes through
 grant, RAM, output register and response queue.
 
 A unit reserves a buffer before it sends anything that will bring data back.
-Each of the four classes (RRT with its writebacks and recalls, HT, ISE, and
-uncached) keeps a minimum of one eighth of the buffers, and the remaining
-half is shared. A reservation is taken from the class minimum first and then
-from the shared part, so no class can take the buffers another class needs
-to make progress. The ISE keeps a reservation for at most four idle entries
+Reservations are counted in four classes (RRT with its writebacks and
+recalls, HT, ISE, and uncached). A reservation is taken from the class
+minimum first and then from the shared remainder, so no class can take the
+buffers another class needs to make progress. The minimums of the RRT, HT and
+UC classes also carry the write stocks described below. Buffers parked in the
+client stashes or held at the packet layer's ports are allocated but not
+reserved, so they are kept out of every class and out of the shared part.
+Otherwise a reservation holder could find no free buffer. The split is given
+below (divisions round down).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 42 12 12
+
+   * - Part
+     - Buffers
+     - At 64
+     - At 256
+   * - RRT minimum
+     - ``LB_ENTRIES`` / 8 + 4
+     - 12
+     - 36
+   * - HT minimum
+     - ``LB_ENTRIES`` / 8 + 6
+     - 14
+     - 38
+   * - ISE minimum
+     - ``LB_ENTRIES`` / 8
+     - 8
+     - 32
+   * - UC minimum
+     - 10
+     - 10
+     - 10
+   * - Client stashes
+     - 12
+     - 12
+     - 12
+   * - Packet layer ports
+     - 2 × (``LB_ENTRIES`` / 32)
+     - 4
+     - 16
+   * - Shared
+     - the rest
+     - 4
+     - 112
+
+Reads open on the fabric are capped by the pool, not only by the tracker.
+Every sent request holds an RRT reservation until its deferred response, and
+the link agent's WbMtoI stock (4) is held in the same class. The RRT can
+therefore have at most ``LB_ENTRIES`` / 8 plus the shared part reads open at
+once. It reaches min(``RRT_ENTRIES``, that sum) when enough reads wait and no
+writeback, recall or other class holds an RRT or shared buffer. While no
+recall holds an RRT buffer, ``LB_ENTRIES`` / 8 reads are always open to it.
+The sum reaches 16 from 68 buffers and 128 from 230 buffers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - ``LB_ENTRIES``
+     - Reads open at most
+     - Reads always open without recalls
+   * - 64
+     - 12
+     - 8
+   * - 128
+     - 56
+     - 16
+   * - 192
+     - 100
+     - 24
+   * - 256
+     - 144
+     - 32
+
+The ISE keeps a reservation for at most four idle entries
 (``ISE_IDLE_RESERVE``), under its class minimum at 64 buffers, and puts an Inv
 or a recall, which needs no buffer of its own, into an entry without one where
 it can. Recall buffers are in the RRT class. A recall reservation waits only for RRT buffers that
