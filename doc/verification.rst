@@ -152,6 +152,10 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        forward that meets its line's victim on the way to a recall entry,
        and reset in mid-traffic with a request in the first cycle after it.
        Every request goes through an early lookup two cycles ahead of it.
+       The burst case also passes on a copy without the writeback's wait for
+       earlier victims. In each of its five rounds the victim is matched
+       within one cycle of the check's answer and the first poll is issued 4
+       to 11 cycles later, so the race that the wait closes is not reached.
      - written
    * - ``rrt_random``, ``rrt_random_128``
      - Random socket requests over lines in a few sets, with random home
