@@ -115,6 +115,14 @@ It excludes the RAM macros, which are listed by count.
      - 8,408
      - none
      - ``5a92fae``
+   * - ``bnc_sla``
+     - defaults
+     - 52.2
+     - 0
+     - 19,438
+     - 8,877
+     - none
+     - ``69c99da``
    * - ``bnc_rld``
      - ``RLD_SETS=512 DIR_BANKS=1``
      - 470.2
@@ -183,6 +191,15 @@ It excludes the RAM macros, which are listed by count.
 In ``bnc_fpl`` the flop ``u_status.err_detail_q[30]`` drives a net over
 the slew and load limits of the library (423.9 ps against 320 ps). No path
 fails because of it, and layout buffers such a net.
+
+The ``bnc_sla`` run (``make synth TOP=bnc_sla``) at ``69c99da`` has the
+eight-beat data window and the registered snoop hold. Before the hold was
+registered, the compare of the snoop's line with the 32 CompAck table
+entries fed the flit packer directly. Its worst path now runs from the
+table's valid bits through the free-entry pick and the completion
+arbitration into the use-once flags of the table (52.2 ps of slack). The
+flop ``u_req.err_class_q[1]`` drives a net over the slew and load limits
+(354.1 ps against 320 ps), which layout buffers.
 
 At ``LB_ENTRIES=64`` each data bank of the line buffer pool holds exactly
 4,096 bits, so the RAM wrapper builds it from flip-flops. That is why the
