@@ -229,7 +229,10 @@ mutants:
 # output and setup times. Without TOP, bnc_top is taken at its default
 # parameters. With SYN_KEEP_UNITS=1, the default for bnc_top, each instance
 # in the top is optimized and mapped on its own and the netlist is
-# flattened after mapping.
+# flattened after mapping. The units are then mapped in separate Yosys runs,
+# SYN_JOBS at a time, and joined into one netlist for timing.
+# SYN_ABC_SIZE_ITERATIONS bounds the gate sizing steps of abc, whose default
+# is 1000.
 # ---------------------------------------------------------------------------
 
 TOP            ?= bnc_top
@@ -239,11 +242,14 @@ SYN_ABC_PS     ?= $(shell echo $$(( $(SYN_CLOCK_PS) - 150 )))
 SYN_IO_PERCENT ?= 30
 SYN_PATHS      ?= 40
 SYN_KEEP_UNITS ?= $(if $(filter bnc_top,$(TOP)),1,0)
+SYN_JOBS       ?= 2
+SYN_ABC_SIZE_ITERATIONS ?= 1000
 SYN_DIR        := $(BUILD)/syn/$(TOP)$(subst $(space),,$(subst =,_,$(addprefix _,$(PARAMS))))
 ASAP7_NLDM     := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_GZ_LIBS    := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120
 SYN_ENV         = SYN_TOP=$(TOP) SYN_PARAMS="$(PARAMS)" SYN_OUT=$(SYN_DIR) SYN_CLOCK_PS=$(SYN_CLOCK_PS) SYN_ABC_PS=$(SYN_ABC_PS) \
                   SYN_IO_PERCENT=$(SYN_IO_PERCENT) SYN_PATHS=$(SYN_PATHS) SYN_MACROS="$(MACROS)" SYN_KEEP_UNITS=$(SYN_KEEP_UNITS) \
+                  SYN_ABC_SIZE_ITERATIONS=$(SYN_ABC_SIZE_ITERATIONS) \
                   SYN_STD_LIBS="$(patsubst %,$(BUILD)/syn/lib/asap7sc7p5t_%.lib,$(SYN_GZ_LIBS)) \
                                 $(ASAP7_NLDM)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" \
                   SYN_MACRO_LIBS="$(patsubst %,$(ASAP7_NLDM)/%.lib,$(MACROS))"
@@ -257,5 +263,16 @@ synth:
 	  file=$(BUILD)/syn/lib/asap7sc7p5t_$$lib.lib; \
 	  [ -s $$file ] || { gunzip -c $(ASAP7_NLDM)/asap7sc7p5t_$$lib.lib.gz > $$file.tmp$$$$ && mv $$file.tmp$$$$ $$file; }; \
 	done
-	$(SYN_ENV) TERM=xterm TMPDIR=/tmp yosys -q -l $(SYN_DIR)/synth.log -c syn/synth.tcl
+	@set -e; export $(SYN_ENV) TERM=xterm TMPDIR=/tmp SYN_START=$$(date +%s); \
+	if [ "$(SYN_KEEP_UNITS)" = 1 ]; then \
+	  SYN_STAGE=split yosys -q -l $(SYN_DIR)/synth.log -c syn/synth.tcl; \
+	  echo "synth: units written after $$(( $$(date +%s) - SYN_START )) s, mapping $(SYN_JOBS) at a time"; \
+	  cut -d' ' -f1 $(SYN_DIR)/units.txt | xargs -P $(SYN_JOBS) -I{} bash -c \
+	    'SYN_STAGE=unit SYN_UNIT={} yosys -q -l $(SYN_DIR)/unit_{}.log -c syn/synth.tcl && \
+	     echo "synth: unit {} mapped after $$(( $$(date +%s) - SYN_START )) s"'; \
+	  SYN_STAGE=join yosys -q -l $(SYN_DIR)/join.log -c syn/synth.tcl; \
+	else \
+	  SYN_STAGE=all yosys -q -l $(SYN_DIR)/synth.log -c syn/synth.tcl; \
+	fi; \
+	echo "synth: netlist written after $$(( $$(date +%s) - SYN_START )) s"
 	set -o pipefail; $(SYN_ENV) sta -no_init -exit syn/sta.tcl | tee $(SYN_DIR)/sta.log
