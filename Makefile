@@ -75,6 +75,13 @@ help:
 # build from 199 to 108 s CPU while its run grew from 1.6 to 6.4 s.
 VL_CFLAGS ?= -O0
 
+# The shared builds in VL_HARNESS_KEYS run tests that take far longer than
+# their build, so they are compiled at VL_HARNESS_CFLAGS. On the testbench
+# self-tests' build, -O1 took the build from 171 to 213 s CPU and the run of
+# top_selftest_fnode from 280 to 37 s.
+VL_HARNESS_KEYS   ?= top_selftest
+VL_HARNESS_CFLAGS ?= -O1
+
 # Keep every generated C++ file apart. Verilator otherwise joins them into as
 # many files as -j asks for, which left the four-node build two files of 50 MB
 # each for its eight build jobs, and made every mutant recompile its whole
@@ -92,8 +99,10 @@ TESTS :=
 LONG_TESTS :=
 BNC_TEST_DIR = $(TEST_OUT)/$*
 BNC_VFLAGS   = --binary --timing --assert -Wall -Wno-fatal -j $(VL_JOBS) --x-assign unique --x-initial unique \
-               -fno-dfg --output-groups 0 -CFLAGS $(VL_CFLAGS) $(if $(OBJCACHE),-MAKEFLAGS OBJCACHE=$(OBJCACHE)) \
+               -fno-dfg --output-groups 0 $(BNC_CFLAGS) \
                $(WAIVERS) -f $(RTL_F) -f $(CHK_F)
+BNC_CFLAGS   = -CFLAGS $(if $(filter $(VL_HARNESS_KEYS),$(1)),$(VL_HARNESS_CFLAGS),$(VL_CFLAGS)) \
+               $(if $(OBJCACHE),-MAKEFLAGS OBJCACHE=$(OBJCACHE))
 BNC_VBUILD   = scripts/shared_build.sh --keyed $(TEST_OUT)/shared $(BNC_TEST_DIR)/obj verilator $(BNC_VFLAGS)
 BNC_VRUN     = timeout $(TEST_TIMEOUT) $(BNC_TEST_DIR)/obj/Vtb +test=$* +verilator+seed+$(SEED) +verilator+rand+reset+2
 
