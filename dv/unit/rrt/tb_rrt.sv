@@ -567,7 +567,12 @@ module tb_rrt;
           end
         end
       end
-      DIR_UPDATE: if (w >= 0) rld_row[s][w].state = state;
+      DIR_UPDATE: begin
+        if (w >= 0) begin
+          rld_row[s][w].state = state;
+          rld_row[s][w].busy  = 1'b0;
+        end
+      end
       DIR_CLEAR:  if (w >= 0) rld_row[s][w].valid = 1'b0;
       DIR_UNMARK: if (w >= 0) rld_row[s][w].busy = 1'b0;
       default: begin
@@ -660,6 +665,7 @@ module tb_rrt;
   bit fwd_parked[LINES];
   int last_write[LINES];
   int forwards_done = 0;
+  int kept_serves = 0;
   int wb_epoch[LINES];
   bit inject_errors = 0;
   bit sharer[LINES];
@@ -1084,6 +1090,7 @@ module tb_rrt;
     reads_sent = 0;
     remote_reads = 0;
     forwards_done = 0;
+    kept_serves = 0;
     probe_valid_q = 1'b0;
     for (int l = 0; l < LINES; l++) begin
       sock_state[l] = SK_I;
