@@ -75,6 +75,13 @@ help:
 # build from 199 to 108 s CPU while its run grew from 1.6 to 6.4 s.
 VL_CFLAGS ?= -O0
 
+# The shared builds in VL_HARNESS_KEYS run tests that take far longer than
+# their build, so they are compiled at VL_HARNESS_CFLAGS. On the testbench
+# self-tests' build, -O1 took the build from 171 to 213 s CPU and the run of
+# top_selftest_fnode from 280 to 37 s.
+VL_HARNESS_KEYS   ?= top_selftest
+VL_HARNESS_CFLAGS ?= -O1
+
 # Keep every generated C++ file apart. Verilator otherwise joins them into as
 # many files as -j asks for, which left the four-node build two files of 50 MB
 # each for its eight build jobs, and made every mutant recompile its whole
@@ -92,8 +99,10 @@ TESTS :=
 LONG_TESTS :=
 BNC_TEST_DIR = $(TEST_OUT)/$*
 BNC_VFLAGS   = --binary --timing --assert -Wall -Wno-fatal -j $(VL_JOBS) --x-assign unique --x-initial unique \
-               -fno-dfg --output-groups 0 -CFLAGS $(VL_CFLAGS) $(if $(OBJCACHE),-MAKEFLAGS OBJCACHE=$(OBJCACHE)) \
+               -fno-dfg --output-groups 0 $(BNC_CFLAGS) \
                $(WAIVERS) -f $(RTL_F) -f $(CHK_F)
+BNC_CFLAGS   = -CFLAGS $(if $(filter $(VL_HARNESS_KEYS),$(1)),$(VL_HARNESS_CFLAGS),$(VL_CFLAGS)) \
+               $(if $(OBJCACHE),-MAKEFLAGS OBJCACHE=$(OBJCACHE))
 BNC_VBUILD   = scripts/shared_build.sh --keyed $(TEST_OUT)/shared $(BNC_TEST_DIR)/obj verilator $(BNC_VFLAGS)
 BNC_VRUN     = timeout $(TEST_TIMEOUT) $(BNC_TEST_DIR)/obj/Vtb +test=$* +verilator+seed+$(SEED) +verilator+rand+reset+2
 
@@ -229,7 +238,10 @@ mutants:
 # output and setup times. Without TOP, bnc_top is taken at its default
 # parameters. With SYN_KEEP_UNITS=1, the default for bnc_top, each instance
 # in the top is optimized and mapped on its own and the netlist is
-# flattened after mapping.
+# flattened after mapping. The units are then mapped in separate Yosys runs,
+# SYN_JOBS at a time, and joined into one netlist for timing.
+# SYN_ABC_SIZE_ITERATIONS bounds the gate sizing steps of abc, whose default
+# is 1000.
 # ---------------------------------------------------------------------------
 
 TOP            ?= bnc_top
@@ -239,11 +251,14 @@ SYN_ABC_PS     ?= $(shell echo $$(( $(SYN_CLOCK_PS) - 150 )))
 SYN_IO_PERCENT ?= 30
 SYN_PATHS      ?= 40
 SYN_KEEP_UNITS ?= $(if $(filter bnc_top,$(TOP)),1,0)
+SYN_JOBS       ?= 2
+SYN_ABC_SIZE_ITERATIONS ?= 1000
 SYN_DIR        := $(BUILD)/syn/$(TOP)$(subst $(space),,$(subst =,_,$(addprefix _,$(PARAMS))))
 ASAP7_NLDM     := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_GZ_LIBS    := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120
 SYN_ENV         = SYN_TOP=$(TOP) SYN_PARAMS="$(PARAMS)" SYN_OUT=$(SYN_DIR) SYN_CLOCK_PS=$(SYN_CLOCK_PS) SYN_ABC_PS=$(SYN_ABC_PS) \
                   SYN_IO_PERCENT=$(SYN_IO_PERCENT) SYN_PATHS=$(SYN_PATHS) SYN_MACROS="$(MACROS)" SYN_KEEP_UNITS=$(SYN_KEEP_UNITS) \
+                  SYN_ABC_SIZE_ITERATIONS=$(SYN_ABC_SIZE_ITERATIONS) \
                   SYN_STD_LIBS="$(patsubst %,$(BUILD)/syn/lib/asap7sc7p5t_%.lib,$(SYN_GZ_LIBS)) \
                                 $(ASAP7_NLDM)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" \
                   SYN_MACRO_LIBS="$(patsubst %,$(ASAP7_NLDM)/%.lib,$(MACROS))"
@@ -257,5 +272,16 @@ synth:
 	  file=$(BUILD)/syn/lib/asap7sc7p5t_$$lib.lib; \
 	  [ -s $$file ] || { gunzip -c $(ASAP7_NLDM)/asap7sc7p5t_$$lib.lib.gz > $$file.tmp$$$$ && mv $$file.tmp$$$$ $$file; }; \
 	done
-	$(SYN_ENV) TERM=xterm TMPDIR=/tmp yosys -q -l $(SYN_DIR)/synth.log -c syn/synth.tcl
+	@set -e; export $(SYN_ENV) TERM=xterm TMPDIR=/tmp SYN_START=$$(date +%s); \
+	if [ "$(SYN_KEEP_UNITS)" = 1 ]; then \
+	  SYN_STAGE=split yosys -q -l $(SYN_DIR)/synth.log -c syn/synth.tcl; \
+	  echo "synth: units written after $$(( $$(date +%s) - SYN_START )) s, mapping $(SYN_JOBS) at a time"; \
+	  cut -d' ' -f1 $(SYN_DIR)/units.txt | xargs -P $(SYN_JOBS) -I{} bash -c \
+	    'SYN_STAGE=unit SYN_UNIT={} yosys -q -l $(SYN_DIR)/unit_{}.log -c syn/synth.tcl && \
+	     echo "synth: unit {} mapped after $$(( $$(date +%s) - SYN_START )) s"'; \
+	  SYN_STAGE=join yosys -q -l $(SYN_DIR)/join.log -c syn/synth.tcl; \
+	else \
+	  SYN_STAGE=all yosys -q -l $(SYN_DIR)/synth.log -c syn/synth.tcl; \
+	fi; \
+	echo "synth: netlist written after $$(( $$(date +%s) - SYN_START )) s"
 	set -o pipefail; $(SYN_ENV) sta -no_init -exit syn/sta.tcl | tee $(SYN_DIR)/sta.log
