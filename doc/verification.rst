@@ -331,9 +331,11 @@ All top-level tests run under ``make test`` on four nodes.
        one RRT entry and complete from one DataS.
      - written
    * - ``top_reset_first_access``
-     - An APB access and a socket request presented in the first cycle after
-       reset ends. APB answers, the socket request waits for its credit, and
-       the first request after enable completes.
+     - An APB access, the socket's first credit returns and an idle flit on
+       every fabric input, all sampled at the first edge after reset ends,
+       and a socket request issued in that cycle. APB answers, the socket
+       request waits for its credit, and the first request after enable
+       completes.
      - written
    * - ``top_local_remote_race_home``, ``_fresh``, ``_gone``
      - A local core upgrades a line in the same cycle as a remote RdOwn for
@@ -481,8 +483,10 @@ messages so that the crossing happens as the model found it.
        rounds the socket writes back the whole set 0 to 10 cycles after the
        request that recalls, so that the victim's WbMtoI can arrive before
        the recall snoop is sent. Which of the two a round reaches is not
-       seen at the ports. Every WbMtoI gets Cmp, each line sends at most one
-       PutM, and the home's memory holds the written data.
+       seen at the ports. Every WbMtoI gets Cmp and each line sends at most
+       one PutM. Once the home has sent the WbAck of a PutM and its socket
+       has taken the write, the PutM must have carried the written data and
+       the home's memory must hold it.
      - written
    * - ``top_cex_read_before_answer``
      - The socket answers a FwdRdOwn snoop and at once sends RdShared for the
@@ -527,11 +531,12 @@ Random tests
 Random tests run from fixed seeds under ``make test``. Each mixes local and
 remote traffic from every core with backpressure on every channel, switch
 reordering and random latency. The sockets stall their inputs at random and
-in bursts of up to 16 cycles on REQ and SNP and 40 cycles on RSP and DAT,
-and offer two SNP credits, so that the controller runs out of credit. It
-does so on SNP and DAT, but never on REQ and RSP, so the stimulus check below
-fails on those two channels until the random tests offer fewer REQ and RSP
-credits.
+in bursts of up to 16 cycles on REQ and SNP and 40 cycles on RSP and DAT.
+They offer one REQ, two SNP and two RSP credits, and now and then withhold
+their SNP credit returns for 60 to 300 cycles, so that the controller runs
+out of credit on every channel. A core that has stored to a remote line
+evicts it next with a chance of one in four, so that every socket sends
+WbMtoI.
 
 At the end of each random test the testbench prints what the traffic reached
 and fails if any of the following never happened: local and remote loads,
@@ -578,9 +583,10 @@ the CRC tests a corrupted flit.
    * - ``top_reset_mid_traffic``
      - Two resets of the whole machine, each at a seed-dependent cycle of
        random traffic. Every controller and model restarts. In the first
-       cycle after each reset ends, every node gets an APB read and every
-       socket queues a request, which waits for its credit and must
-       complete after enable. Traffic then starts again.
+       cycle after each reset ends, every node gets an APB read, the
+       socket's first credit returns and an idle flit on each fabric input,
+       and every socket queues a request, which waits for its credit and
+       must complete after enable. Traffic then starts again.
      - written
 
 The four-node tests are built for two parameter sets. The small set is
@@ -905,7 +911,11 @@ change through the socket models.
        checks.
 
 The reference model makes the load value, ownership, exactly-once, completion
-and poison checks. The first-response bound is checked by the socket model.
+and poison checks. The socket model checks the first-response bound and the
+CompAck bound at the controller's ports as "Interface", section "Response
+bounds", counts them. It leaves out each edge for which the controller held
+no credit of the channel that the response actually came on (RSP or DAT),
+allowing for the wire delay between the model and the controller.
 The uncached order check is not yet written.
 
 Checker modules
