@@ -304,7 +304,10 @@ head of its queue is not placed while a completion of its line has started
 and waits for its CompAck, and a queued line starts only when the controller
 holds DAT credit for both of its beats. A completion that has started
 therefore never waits for the socket, and the snoop behind it waits only for
-the CompAck.
+the CompAck. The compare of the snoop's line with the table is registered to
+keep it out of the flit packer, so a snoop is placed at the earliest in its
+second cycle at the head of the queue, and a CompAck releases it a cycle
+later than the compare alone would.
 
 Socket link agent
 -----------------
@@ -314,14 +317,17 @@ Defer for every read that a tracker will complete, and an error completion
 for every refused request without write data. Both are queued in request
 order at ``RES`` and never merged into the trackers' completion queues. Defers
 and error Cmps go to the first-response queue, and error lines to an
-error-line queue of their own. A Defer or an error Cmp takes a message slot,
-ranked after the home tracker's request and the snoop, so it is placed in
-every flit for which the controller holds RSP credit, whatever waits for DAT
-credit. An error line (two poisoned beats, or one beat for UcRd) takes the
-data slot ahead of the queued data lines and waits only for the last beat of
-a queued line that is already on the link. A queued line is started only when
-both of its beats are in the beat queue and the controller holds DAT credit
-for both, so its second beat never waits for the pool or for the socket.
+error-line queue of their own. A Defer or an error Cmp takes a message slot
+after the home tracker's stream and the snoop, whatever waits for DAT
+credit. The first-response queue, the Cmp queue and the held CompAck share
+the RSP credit in rotation. The one that leads keeps the lead until it is
+placed or has nothing to send, so each waits behind at most one message of
+each of the other two. An error line (two poisoned beats, or one beat for
+UcRd) takes the data slot ahead of the queued data lines and waits only for
+the last beat of a queued line that is already on the link. A queued line
+is started only when both of its beats are in the beat queue and the
+controller holds DAT credit for both, so its second beat never waits for the
+pool or for the socket.
 
 .. list-table:: Cost of one first response ahead of a request
    :header-rows: 1
@@ -345,9 +351,9 @@ beat of an open queued line. At most 7 requests can be ahead in the request
 queue, because the socket holds at most 8 REQ credits, and at most 8 in the
 map stages and either queue, because the map takes a request only while each
 queue and the map stages together hold fewer than 8. The worst case for a
-Defer or an error Cmp is therefore 6 + 15 = 21 edges at which the controller
-holds RSP credit, and for an error line 6 + 1 + 15 × 2 = 37 edges at which it
-holds DAT credit, against ``SL_FIRST_RSP_BOUND`` (64). ``make
+Defer or an error Cmp is therefore 6 + 2 + 15 × 3 = 53 edges at which the
+controller holds RSP credit, and for an error line 6 + 1 + 15 × 2 = 37 edges
+at which it holds DAT credit, against ``SL_FIRST_RSP_BOUND`` (64). ``make
 test-sla_no_ucm_random`` reports the longest first response it saw, counting
 only edges with credit on the response's own channel.
 
@@ -367,6 +373,11 @@ same order, so a refused write's number tells when its data is in. Its Cmp
 then goes through the Cmp queue that it shares with the trackers' Cmps, and
 its buffer is freed later, when the write reaches the head of dispatch. Its
 first response therefore waits only for its own data and for RSP credit.
+
+The data engine reads each beat of a line from the pool and queues it for
+the data slot. A beat takes about seven cycles from its pool read to its
+flit, so the engine keeps up to eight beats in flight (``SLA_BEAT_DEPTH``),
+enough for 0.9 beats a cycle on the socket data channel.
 
 Coherence protocol
 ------------------
@@ -415,9 +426,15 @@ The receiver at the home node is the socket, which writes memory. The
 receiver at a requesting node is the controller. It applies a WbMtoI by
 taking its data, which normally goes home as PutM. A WbMtoI that arrives
 while the line carries the snoop-pending mark, or while a recall snoop of the
-line is open, is completed without a PutM of its own. The ISE or the recall
-entry keeps its data and uses it when the snoop answer comes back without
-data.
+line is open, is completed without a PutM of its own. Its completion is not
+held for the snoop answer, because the ISE snoops only after the CompAck of
+the line's last completion, and the socket may hold that CompAck for up to
+``SL_FIRST_RSP_BOUND`` cycles. Under the mark the writeback entry keeps the
+data. When the ISE's snoop answer comes back without data, the ISE returns
+its snoop buffer, probes the RRT again and serves the forward from the
+writeback entry's buffer, as it does for a forward that finds the entry
+first. The recall entry keeps the data of a WbMtoI that meets its snoop in
+the same way.
 
 Requester side
 ~~~~~~~~~~~~~~
@@ -440,8 +457,9 @@ goes to the recall entry, which sends it home as PutM.
 A WbMtoI whose directory check misses may have lost its way to an
 allocation whose victim has not reached the RRT line CAM yet. The writeback
 entry therefore waits until every victim that left the directory before its
-check has been matched against the CAM. If its line was one of them, it
-sends PutM, and otherwise it is completed and dropped.
+check has been matched against the CAM. It is completed at once and keeps
+its data while it waits. If its line was one of them, it sends PutM, and
+otherwise it drops the data.
 
 An RLD victim has no request, writeback or recall entry, no ISE operation
 and no mark.
@@ -1002,11 +1020,83 @@ only when its 4-entry response queue has room. Read data passes through
 grant, RAM, output register and response queue.
 
 A unit reserves a buffer before it sends anything that will bring data back.
-Each of the four classes (RRT with its writebacks and recalls, HT, ISE, and
-uncached) keeps a minimum of one eighth of the buffers, and the remaining
-half is shared. A reservation is taken from the class minimum first and then
-from the shared part, so no class can take the buffers another class needs
-to make progress. The ISE keeps a reservation for at most four idle entries
+Reservations are counted in four classes (RRT with its writebacks and
+recalls, HT, ISE, and uncached). A reservation is taken from the class
+minimum first and then from the shared remainder, so no class can take the
+buffers another class needs to make progress. The minimums of the RRT, HT and
+UC classes also carry the write stocks described below. Buffers parked in the
+client stashes or held at the packet layer's ports are allocated but not
+reserved, so they are kept out of every class and out of the shared part.
+Otherwise a reservation holder could find no free buffer. The split is given
+below (divisions round down).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 42 12 12
+
+   * - Part
+     - Buffers
+     - At 64
+     - At 256
+   * - RRT minimum
+     - ``LB_ENTRIES`` / 8 + 4
+     - 12
+     - 36
+   * - HT minimum
+     - ``LB_ENTRIES`` / 8 + 6
+     - 14
+     - 38
+   * - ISE minimum
+     - ``LB_ENTRIES`` / 8
+     - 8
+     - 32
+   * - UC minimum
+     - 10
+     - 10
+     - 10
+   * - Client stashes
+     - 12
+     - 12
+     - 12
+   * - Packet layer ports
+     - 2 × (``LB_ENTRIES`` / 32)
+     - 4
+     - 16
+   * - Shared
+     - the rest
+     - 4
+     - 112
+
+Reads open on the fabric are capped by the pool, not only by the tracker.
+Every sent request holds an RRT reservation until its deferred response, and
+the link agent's WbMtoI stock (4) is held in the same class. The RRT can
+therefore have at most ``LB_ENTRIES`` / 8 plus the shared part reads open at
+once. It reaches min(``RRT_ENTRIES``, that sum) when enough reads wait and no
+writeback, recall or other class holds an RRT or shared buffer. While no
+recall holds an RRT buffer, ``LB_ENTRIES`` / 8 reads are always open to it.
+The sum reaches 16 from 68 buffers and 128 from 230 buffers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - ``LB_ENTRIES``
+     - Reads open at most
+     - Reads always open without recalls
+   * - 64
+     - 12
+     - 8
+   * - 128
+     - 56
+     - 16
+   * - 192
+     - 100
+     - 24
+   * - 256
+     - 144
+     - 32
+
+The ISE keeps a reservation for at most four idle entries
 (``ISE_IDLE_RESERVE``), under its class minimum at 64 buffers, and puts an Inv
 or a recall, which needs no buffer of its own, into an entry without one where
 it can. Recall buffers are in the RRT class. A recall reservation waits only for RRT buffers that

@@ -115,6 +115,14 @@ It excludes the RAM macros, which are listed by count.
      - 8,408
      - none
      - ``5a92fae``
+   * - ``bnc_sla``
+     - defaults
+     - 52.2
+     - 0
+     - 19,438
+     - 8,877
+     - none
+     - ``69c99da``
    * - ``bnc_rld``
      - ``RLD_SETS=512 DIR_BANKS=1``
      - 470.2
@@ -183,6 +191,15 @@ It excludes the RAM macros, which are listed by count.
 In ``bnc_fpl`` the flop ``u_status.err_detail_q[30]`` drives a net over
 the slew and load limits of the library (423.9 ps against 320 ps). No path
 fails because of it, and layout buffers such a net.
+
+The ``bnc_sla`` run (``make synth TOP=bnc_sla``) at ``69c99da`` has the
+eight-beat data window and the registered snoop hold. Before the hold was
+registered, the compare of the snoop's line with the 32 CompAck table
+entries fed the flit packer directly. Its worst path now runs from the
+table's valid bits through the free-entry pick and the completion
+arbitration into the use-once flags of the table (52.2 ps of slack). The
+flop ``u_req.err_class_q[1]`` drives a net over the slew and load limits
+(354.1 ps against 320 ps), which layout buffers.
 
 At ``LB_ENTRIES=64`` each data bank of the line buffer pool holds exactly
 4,096 bits, so the RAM wrapper builds it from flip-flops. That is why the
@@ -302,6 +319,12 @@ number of requests completed over the 8000-cycle window.
      - 37 to 71 (limit +64)
      - pass
 
+The test also counts the operations that the HT sends to the export
+directory. On the RTL of main ``9359627`` it reported 1.996 operations per
+request completed in the window: 3,568 allocations, 1,588 updates and 1,962
+mark clears for 3,566 requests. Every request, a read of a HOME line
+included, costs its allocating lookup and one final operation.
+
 The one-operation sequencing in "Architecture" (Home directory sequencing)
 is not built yet, so no rate is measured for it.
 
@@ -367,6 +390,21 @@ data channel carries at most about 0.57 beats per cycle. The tracker's 16
 completion slots stay full behind it. At ``41bd675``, before this change,
 the rate was 0.148 reads per cycle, with 85.7 entries waiting to release and
 the directory port full in 55 % of the cycles.
+
+With the link agent's window raised to 8 beats (``SLA_BEAT_DEPTH``, changed
+only for this run on the RTL of ``8ebf4da``), the same test measured 0.404
+reads per cycle, 0.807 beats per cycle on the socket data channel and a mean
+RRT entry lifetime of 315 cycles, against about 284 in the budget. On
+average 101.9 entries waited for a grant, 6.4 were in completion, 3.3 were
+waiting to send and 15.5 had sent their deferred responses and waited to
+release. The tracker's directory port then carried 0.81 operations per
+cycle (an allocate and an update per read) and was full in 17 % of the
+cycles. Every operation of the remote-line directory writes its row, and a
+bank holds an access whose read would meet the write of an earlier access
+in the same cycle, which stops the port's in-order queue behind it. The
+target needs 0.9 operations per cycle on the port, more than it carried
+here, so the released entries queue for it. The switch held an RSP packet
+for want of credit in 4.9 % of the cycles on port 0.
 
 The fabric ports run well below their capacity at this rate, and the switch
 never held an RSP packet for want of credit. A port offers REQ and RSP
