@@ -695,16 +695,31 @@ plusarg.
      - See below.
      - written
 
-The ``one_low`` build, measured by ``make test-top_one_low_home`` and
-``make test-top_one_reset_alone_stream`` with ``VL_JOBS=2`` on a shared
-machine with a load of 25 to 45, took 917 s, 1392 s, 1818 s and 1255 s of
-wall time in four runs, and 11 to 13 minutes of processor time. Verilator
-writes 40 MB of C++ in 126 files for it, against 118 MB in 699 files for the
-four-node build. Under the same load the ``one_mid`` build, started by
-``make test-top_one_vector_skip_home``, passed the 2400 s test timeout, and
-the ``one_high`` build has not been timed. Three builds of this size do not
-fit the ten minutes that CI aims at unless they run on idle cores in
-parallel.
+The builds were last timed with ``VL_JOBS=2`` on a shared machine of eight
+cores with a load of 25 to 45, where the four-node build at the default
+parameters took 4393 s beside them. Each time is the wall time of the build
+alone, as the test log gives it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Started by
+     - Build time
+   * - ``one_low``
+     - ``make test-top_one_low_remote``
+     - 923 s
+   * - ``one_mid``
+     - ``make test-top_one_mid_remote`` and the other ``one_mid`` tests
+     - 1700 s
+   * - ``one_high``
+     - ``make test-top_one_high_remote``
+     - 1560 s
+
+Verilator writes 40 MB of C++ in 126 files for the ``one_low`` build,
+against 118 MB in 699 files for the small four-node build. Three builds of
+this size do not fit the ten minutes that CI aims at unless they run on idle
+cores in parallel.
 
 Reset of the controller alone
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
