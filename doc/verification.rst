@@ -144,16 +144,24 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        WbMtoI whose line is the last victim of a burst of 4 to 12 held
        directory answers (its data must reach the home), a WbMtoI
        that finds a recall of its line (completed within 64 cycles, one
-       PutM), a WbMtoI that meets the snoop-pending mark, the request
+       PutM), a WbMtoI that meets the snoop-pending mark (completed within
+       64 cycles with no PutM, its data serving the forward when the snoop
+       answer has none, and dropped when the answer has the data), the request
        timeout, Evict with and without an entry ahead of it, a forward
        served from one writeback while another waits for its WbAck, a
        forward that meets its line's victim on the way to a recall entry,
        and reset in mid-traffic with a request in the first cycle after it.
        Every request goes through an early lookup two cycles ahead of it.
+       The burst case also passes on a copy without the writeback's wait for
+       earlier victims. In each of its five rounds the victim is matched
+       within one cycle of the check's answer and the first poll is issued 4
+       to 11 cycles later, so the race that the wait closes is not reached.
      - written
    * - ``rrt_random``, ``rrt_random_128``
      - Random socket requests over lines in a few sets, with random home
-       answers, Invs and forwards, at ``RRT_ENTRIES`` 16 and 128. One early
+       answers, Invs and forwards, at ``RRT_ENTRIES`` 16 and 128. Half of
+       the forwards wait up to 40 cycles before their snoop, as for a
+       CompAck, so that WbMtoIs cross them. One early
        lookup in eight is skipped, and lookups of requests that the map
        refuses are mixed in and dropped two cycles later.
      - written
@@ -166,7 +174,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        forward served from a writeback entry whose data packet the fabric
        holds back for 100 cycles must be reported served only after the
        packet layer has read it. Two forwards back to back must be probed
-       one at a time.
+       one at a time. A forward whose snoop answer has no data must return
+       its snoop buffer and be served from the writeback entry that a second
+       probe finds, or be answered with ErrRsp when there is none.
      - written
    * - ``ht_directed``
      - HT with the export directory against a home directory model written
@@ -621,7 +631,8 @@ plusarg.
        ``DIR_BANKS`` 2, ``LB_ENTRIES`` 256, ``EVICT_ENTRIES`` 64
      - ``top_one_vector_skip_home``, ``top_one_vector_upgrade``,
        ``top_one_overflow_inv``, ``top_one_decode_fabric``,
-       ``top_one_mid_remote``, ``top_one_mid_evict``, ``top_one_mid_random``
+       ``top_one_refused_victim``, ``top_one_mid_remote``,
+       ``top_one_mid_evict``, ``top_one_mid_random``
    * - ``one_high``
      - ``NUM_NODES`` 32, ``RRT_ENTRIES`` 128, ``EXD_SETS`` 8192, ``RLD_SETS``
        8192, ``DIR_BANKS`` 4, ``LB_ENTRIES`` 256, ``EVICT_ENTRIES`` 32
@@ -688,6 +699,12 @@ plusarg.
        from a node outside the range's firewall, get ErrRsp and a DECODE log
        entry. Traffic goes on.
      - written
+   * - ``refused_victim``
+     - Sixteen lines of one export directory set are read by node models and
+       left idle. A RdOwn from a node outside the firewall to a HOME line of
+       that set gets ErrRsp, and none of the sixteen lines is invalidated or
+       recalled.
+     - written
    * - ``reset_alone``, ``reset_alone_stream``
      - See below.
      - written
@@ -735,8 +752,9 @@ link ends and the node models keep their state. The test checks:
 
 - every output takes its reset value from the second reset edge,
 - an APB read of ``ID`` whose setup phase is in the first cycle after reset
-  completes, and a socket read issued in that cycle on each port waits for
-  its credits,
+  completes, the socket's first credit returns and a random flit on each
+  fabric input are sampled at the first edge after reset, and a socket read
+  issued in that cycle on each port waits for its credits,
 - ``STATUS``, ``ERR_STATUS``, ``LINK_STATUS`` and ``LINK_CTRL`` read their
   reset values,
 - after the controller is enabled again with ``TIMEOUT`` 200 and ``LIMIT``
@@ -744,7 +762,8 @@ link ends and the node models keep their state. The test checks:
   ``LINK_FATAL`` log entry and ``irq_err``,
 - the switch side replays its stored flits at least four times by its own
   timer with none acked,
-- no sequenced flit from the controller is accepted by the switch, no home
+- from the first reset edge on, no sequenced flit from the controller is
+  accepted by the switch, no home
   request reaches it (``EVENT[1]`` is 0), its socket is never snooped, and
   the reads that need node 0 never complete,
 - 72 operations between node models on lines that never met node 0 complete,
@@ -760,7 +779,10 @@ in S gets an Upgrade, one it holds in I a RdShared (60 %) or a RdOwn, so
 lines pass through HOME, FRESH and GONE. After 2000 cycles of warm-up the
 test counts completed requests over 8000 cycles and reports the sustained
 rate. It fails when the backlog of offered but uncompleted requests grows by
-more than 64 over the window.
+more than 64 over the window. It also counts the operations that the HT
+sends to the export directory over the window, by code, and reports them per
+completed request. It fails if the window holds more than two operations
+for every request completed in it or still open at its end.
 
 Testbench self-tests
 --------------------
@@ -1067,12 +1089,24 @@ Each counterexample that a model found becomes a directed test under
      - 3
      - run, pass
    * - ``bnc_home_pipe``
-     - safety, covers, deadlock, liveness
-     - 234,556
-     - 70
+     - safety, covers, deadlock
+     - 273,891
+     - 170
+     - run, pass
+   * - ``bnc_home_pipe_snoop``
+     - safety, covers, deadlock
+     - 121,102
+     - 55
+     - run, pass
+   * - ``bnc_home_pipe_live``
+     - safety, deadlock, liveness
+     - 36,797
+     - 49
      - run, pass
 
-Times are wall-clock on two threads.
+Times are wall-clock on two threads. The three ``bnc_home_pipe`` runs were
+taken on a loaded machine after the pipeline model gained snoop entries, and
+the ``bnc_msg`` runs were not repeated then.
 
 Mutants
 -------
