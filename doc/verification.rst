@@ -660,8 +660,10 @@ plusarg.
        ``RRT_ENTRIES`` outstanding, while the switch holds every response
        for 16 times ``RRT_ENTRIES`` cycles. A read whose RdShared has left
        the controller and whose data has not come back holds a tracker
-       entry, so the number of such reads, counted at the ports every
-       cycle, must reach ``RRT_ENTRIES`` and never pass it. Last, 24 lines
+       entry and a pool buffer. The number of such reads, counted at the
+       ports every cycle, must reach the lower of ``RRT_ENTRIES`` and the
+       pool's limit in "Architecture", Line buffer pool (12 at
+       ``LB_ENTRIES`` 64), and never pass it. Last, 24 lines
        of one RLD set are read or written, and once they drain the socket
        may hold at most 16 of them.
      - written

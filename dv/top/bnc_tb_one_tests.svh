@@ -299,10 +299,20 @@ task automatic test_remote();
   sweep_lines(filled);
 
   // Check the tracker filled, after the set fill has run
-  if (most_open != int'(RRT_ENTRIES))
-    tb_fail($sformatf("at most %0d of %0d tracker entries held reads open on the fabric",
-                      most_open, RRT_ENTRIES));
+  if (most_open != reads_open_limit())
+    tb_fail($sformatf("at most %0d reads were open on the fabric, where %0d can be", most_open,
+                      reads_open_limit()));
 endtask
+
+// Reads that can be open on the fabric at once: the tracker entries, or the
+// pool's RRT class minimum and shared part less the link agent's WbMtoI stock
+function automatic int reads_open_limit();
+  int shared;
+  int pool_reads;
+  shared = int'(LB_ENTRIES) - 3 * (int'(LB_ENTRIES) / 8) - 2 * (int'(LB_ENTRIES) / 32) - 32;
+  pool_reads = int'(LB_ENTRIES) / 8 + shared;
+  return pool_reads < int'(RRT_ENTRIES) ? pool_reads : int'(RRT_ENTRIES);
+endfunction
 
 // Check at most DIR_WAYS lines of one directory set are still held where the
 // directory must track them: in the socket, or in the node models
@@ -326,8 +336,9 @@ endfunction
 
 // Stream four times as many reads as the tracker holds while the switch holds
 // every response long enough for the tracker to fill. Reads that are open on
-// the fabric (request sent, data not yet back) each hold a tracker entry, so
-// their count must reach RRT_ENTRIES and never pass it.
+// the fabric (request sent, data not yet back) each hold a tracker entry and
+// a pool buffer, so their count must reach reads_open_limit() and never pass
+// it.
 task automatic fill_tracker(output int most);
   int latency_min[FAB_VNETS];
   int latency_max[FAB_VNETS];
@@ -374,11 +385,11 @@ task automatic fill_tracker(output int most);
     end
     if (open_reads.size() > most) begin
       most = open_reads.size();
-      if (most == int'(RRT_ENTRIES)) reached_at = int'(tb_cycle - start);
+      if (most == reads_open_limit()) reached_at = int'(tb_cycle - start);
     end
-    if (open_reads.size() > int'(RRT_ENTRIES))
-      tb_fail($sformatf("%0d reads open on the fabric with %0d tracker entries", open_reads.size(),
-                        RRT_ENTRIES));
+    if (open_reads.size() > reads_open_limit())
+      tb_fail($sformatf("%0d reads open on the fabric, where %0d can be", open_reads.size(),
+                        reads_open_limit()));
     if (tb_cycle - start > 200000) tb_fail("tracker fill: the stream did not finish");
     if ((tb_cycle - start) % 512 == 0)
       tb_note($sformatf(
@@ -392,10 +403,9 @@ task automatic fill_tracker(output int most);
   fabric.latency_max = latency_max;
   drain("reads past the tracker size");
   tb_note($sformatf("%0d streamed reads done, at most %0d of %0d reads open on the fabric",
-                    socket.stream_done, most, RRT_ENTRIES));
+                    socket.stream_done, most, reads_open_limit()));
   if (reached_at >= 0)
-    tb_note($sformatf("all %0d tracker entries open %0d cycles into the stream", RRT_ENTRIES,
-                      reached_at));
+    tb_note($sformatf("%0d reads open %0d cycles into the stream", reads_open_limit(), reached_at));
 endtask
 
 // A request refused by the firewall, to a HOME line of a set full of idle
