@@ -16,24 +16,32 @@ timed, because its buffer tree is built only in layout.
 
 The whole block is synthesized with ``make synth TOP=bnc_top``, which keeps
 its units apart until they are mapped (``SYN_KEEP_UNITS=1``, the default for
-``bnc_top``). Yosys reads the block with its hierarchy, flattens each unit
-into one module, optimizes and maps every unit on its own, and flattens the
-mapped netlist before timing, so OpenSTA times every path across units as
-in a flat netlist. Nothing is optimized across a unit boundary, which can
-only cost area and slack. On ``bnc_amap``, whose two lookups are instances
-of their own, keeping them apart cost 57.4 ps of slack (143.1 against
-200.5 ps) and 49 µm² (5,152 against 5,103 µm²) at ``83b9c10``. The
-hierarchy mode of the front end drives every modport output that a
-submodule leaves undriven with an all-x buffer, which would override the
-real driver of the net after flattening. The script drops these buffers and
-stops if any net still has two drivers.
+``bnc_top``). A first Yosys run reads the block with its hierarchy,
+flattens each unit into one module and writes the ten units to one RTLIL
+file. Each unit is then optimized and mapped by a Yosys run of its own,
+``SYN_JOBS`` runs at a time (default 2), largest unit first. A last run maps
+the logic of ``bnc_top`` itself around black boxes of its units, puts the
+mapped unit netlists in their place and flattens the result, so OpenSTA
+times every path across units as in a flat netlist. Nothing is optimized
+across a unit boundary, which can only cost area and slack. The hierarchy
+mode of the front end drives every modport output that a submodule leaves
+undriven with an all-x buffer, which would override the real driver of the
+net after flattening. The script drops these buffers and stops if any net
+still has two drivers. The joined netlist must contain library cells and
+RAM macros only, or the run fails.
 
-Flattened at the start, the block spent 11 minutes reaching Yosys's FSM
-search, which then took about 3 s for each candidate register (198 in the
-next 10 minutes, when the run was stopped). On ``bnc_rrt`` alone the same
-search takes under a second a register and recodes none. With the units
-apart, the whole word-level optimization of the block took about 40 minutes
-on a loaded machine.
+The unit runs leave out Yosys's FSM search. Flattened at the start, the
+block spent 11 minutes reaching it, and it then took about 3 s for each
+candidate register. On ``bnc_rrt`` alone it takes under a second a
+register and recodes none. abc runs Yosys's default script for a Liberty
+library with a delay target, and prints the time of each of its steps to
+the log of the unit (``unit_<n>.log``). ``SYN_ABC_SIZE_ITERATIONS`` bounds
+abc's gate upsizing and is left at abc's own default of 1000.
+
+On ``bnc_amap``, whose two lookups are instances of their own, the split
+flow (``make synth TOP=bnc_amap SYN_KEEP_UNITS=1`` at ``9359627``) gives
+153.5 ps of slack and 5,142 µm². The flat run gave 200.5 ps and 5,103 µm²
+at ``83b9c10``.
 
 The netlist has no placement, wires or clock tree, and the only buffers in
 it are the ones that abc inserts. A net that drives many RAM macro pins is
@@ -188,15 +196,110 @@ At ``LB_ENTRIES=64`` each data bank of the line buffer pool holds exactly
 4,096 bits, so the RAM wrapper builds it from flip-flops. That is why the
 small pool is larger than the full-size one.
 
-The whole block at the default parameters has no figure yet. The flat run
-at ``a584b98`` was stopped in Yosys's coarse optimization after 80 minutes.
-The run with its units kept apart (``make synth TOP=bnc_top`` at
-``21b9401``) passed the check for nets with two drivers and finished the
-word-level optimization of all ten units. When these results were written,
-after 75 minutes, abc had mapped ``bnc_fpl`` and ``bnc_ise`` and was
-mapping ``bnc_rrt``, which took about 35 minutes alone, with ``bnc_ht`` and
-six more units to follow. The run did not finish, so the standard-cell
-area, macro count and worst slack of ``bnc_top`` are not recorded.
+The whole block at the default parameters has no figure yet. The split
+flow was started on main at ``9359627`` with two unit runs at a time, on a
+machine that other jobs kept at a load of 23 to 45 on its 8 cores, so each
+Yosys run had about a quarter of a core. The first run took 327 s (158 s of
+CPU time). ``bnc_rrt`` and ``bnc_ht`` were mapped after 5,760 and 5,802 s,
+and the eight smaller units were still being mapped when these results were
+written, so the standard-cell area, macro count and worst slack of
+``bnc_top`` are not recorded. Whether the flow finishes within an hour on
+two free cores has not been shown. The two large units took about 32
+minutes of CPU time each (word-level optimization 9.9 and 6.2 minutes,
+abc about 23 and 25 minutes).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit at ``9359627``
+     - Cell area (µm²)
+     - Flip-flop area (µm²)
+     - Cells
+   * - ``bnc_rrt``
+     - 36,016
+     - 9,811
+     - 307,456
+   * - ``bnc_ht``
+     - 27,721
+     - 8,746
+     - 214,484
+
+The step times that abc printed show where its time goes. They are wall
+times on the loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - abc steps
+     - ``bnc_rrt`` (s)
+     - ``bnc_ht`` (s)
+   * - ``strash``, ``&fraig -x``, ``scorr``, ``dc2``, ``dretime``, ``retime``
+     - 404
+     - 866
+   * - ``&dch -f``
+     - 2,342
+     - 2,985
+   * - ``&nf``
+     - 101
+     - 102
+   * - ``buffer``, ``upsize``
+     - 18
+     - 24
+   * - ``dnsize``
+     - 191
+     - 135
+
+The structural choices of ``&dch -f`` take three quarters of the mapping
+time, and the gate sizing takes under a tenth. A script
+without ``&dch`` would be the next step to try, and its effect on slack
+and area would have to be measured on the units first.
+
+Test step time
+--------------
+
+The test step of ``.ci/run`` took 1,886 s on 8 cores and 13,658 s of CPU
+time at ``3bfe6a5``. Its logs show where the time went. The four-node
+harness (``top_small``) was built once in 683 s, and its 44 tests then ran
+at the same time. The 34 that passed used 2,914 s of CPU time, and the
+failing random tests print no CPU time but ran as long as the passing ones,
+which used 390 to 480 s each, so these runs took about 6,000 s in all. The
+builds of all test benches took most of the rest. Because the harness runs
+are compiled at -O0 and share the 8 cores, the random tests needed about
+1,200 s of wall time each after the build, which sets the length of the
+step.
+
+The build of the testbench self-tests (``top_selftest``) is now compiled
+at -O1. Both builds below were made with ``make test-top_selftest_fnode
+NPROC=2`` in the same hour on the same loaded machine, and the 13 self-tests
+were then run with ``make test-<name>``. The build's CPU time is the user
+and system time of the whole make run less the CPU time that the
+simulation reports for its own run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - -O0
+     - -O1
+   * - Build, CPU time (s)
+     - 171
+     - 213
+   * - ``top_selftest_fnode`` run, CPU time (s)
+     - 280
+     - 37
+   * - All 13 self-tests, run CPU time (s)
+     - 341 (CI run at ``3bfe6a5``)
+     - 41
+   * - Self-tests passing
+     - 13
+     - 13
+
+The four-node harness is still compiled at -O0. Its testbench's initial
+block is one coroutine of about 76,000 lines in one 5.5 MB file, which gcc
+compiles in 76 s of CPU time at -O0 and had not finished after 250 s at
+-O1, when the build was stopped. A build of the harness at -O1, with that
+one file left at -O0, was not completed on the loaded machine, so its
+effect on the test step is not measured.
 
 Failing paths
 -------------
