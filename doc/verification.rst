@@ -727,7 +727,7 @@ alone, as the test log gives it.
      - Build time
    * - ``one_low``
      - ``make test-top_one_low_remote``
-     - 923 s
+     - 923 s, and 696 s at a load of 25
    * - ``one_mid``
      - ``make test-top_one_mid_remote`` and the other ``one_mid`` tests
      - 1700 s

@@ -126,7 +126,7 @@ verification plan, design review and results.
 - A fabric port offers REQ and RSP credit only against the pool buffers it holds. At 0.148 reads per cycle the switch never waited for RSP credit. By estimate from the counts the held buffers allow about one flit per cycle per port, but this is not measured at the target rate.
 - The RRT's guard against a late recall victim after a writeback poll has a unit case that also passes on the unguarded RTL, so the race was never reproduced.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound. A one-beat completion from the socket is not taken as a whole line.
-- The four-node tests at the default parameters (`top_random_full`, `top_throughput`) are in `make test-long` and have never run to a result. The four-node copies of the wide cases are still in the four-node testbench, but no make target runs them.
+- The four-node tests at the default parameters (`top_random_full`, `top_throughput`) are in `make test-long`. `top_random_full` has run once to a result (seed 1, main `9359627`, `VL_JOBS=2` on a loaded machine, 4393 s to build and about 1950 s to run): the random traffic and the final read sweep finished with every load checked, and the test failed its stimulus check because node 1's controller was never out of SNP credit. `top_throughput` has never run to a result. The four-node copies of the wide cases are still in the four-node testbench, but no make target runs them.
 - `bnc_sla_tx.sv` is 705 lines, over the 600-line guide. The snoop hold added to the flit packer compares the snoop's line with all 32 CompAck table entries and is not synthesized.
 - `make model` runs the home pipeline model cut down (one exported value, at most one snoop entry and then only over two lines in a one-way set, liveness at two entries). `bnc_msg` exceeded its 300 s limit on a loaded machine.
 - M003 survives its test and is listed in `dv/known_survivors.txt` as equivalent by reasoning, not proven with eqy.
