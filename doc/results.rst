@@ -179,6 +179,14 @@ It excludes the RAM macros, which are listed by count.
      - 9,773
      - none
      - ``47d4f42``
+   * - ``bnc_rrt``
+     - defaults
+     - -387.9
+     - 147
+     - 36,109
+     - 9,874
+     - none
+     - ``8ebf4da``
 
 In ``bnc_fpl`` the flop ``u_status.err_detail_q[30]`` drives a net over
 the slew and load limits of the library (423.9 ps against 320 ps). No path
@@ -228,6 +236,17 @@ The following paths miss 1667 ps in the runs above.
   free-entry pick broadcast into the opened entry by 235.5 ps. The worst
   path of all ends at the output port ``rld.req_state`` (-883.7 ps with the
   500 ps output delay).
+
+- ``bnc_rrt`` at ``8ebf4da``: no register-to-register path fails (the worst
+  has 58.2 ps of slack). The background-work pick and the completion pick
+  are registered a cycle ahead, and the timeout pick before its line is
+  read. All 147 failing end points are output ports with the 500 ps output
+  delay. The worst runs from an entry's state through the recall pick in
+  ``bnc_rrt_side`` to ``recall.req_addr`` (-387.9 ps). Next is the early
+  lookup from ``look.look_addr`` through the slot compare to ``rld.req_id``
+  (-362.1 ps), a path from input port to output port. Registering the
+  directory request would add a cycle to the early lookup, which lies on the
+  request path at its 12-cycle limit, so it is not done.
 
 At ``b570328`` (the home tracker split into ``bnc_ht_intake``,
 ``bnc_ht_work`` and ``bnc_ht_table``, with the socket snoop handling added
