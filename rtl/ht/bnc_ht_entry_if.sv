@@ -35,6 +35,7 @@ interface bnc_ht_entry_if
   logic       [  ENTRIES-1:0] has_reserve;
   logic       [  ENTRIES-1:0] cancel_pend;
   logic       [  ENTRIES-1:0] need_buffer;
+  logic       [  ENTRIES-1:0] spare;
   logic       [  ENTRIES-1:0] sock_pend;
   logic       [  ENTRIES-1:0] sock_wait;
   sl_op_e                     sock_op      [ENTRIES];
@@ -88,6 +89,7 @@ interface bnc_ht_entry_if
       output has_reserve,
       output cancel_pend,
       output need_buffer,
+      output spare,
       output sock_pend,
       output sock_wait,
       output sock_op,
@@ -158,6 +160,7 @@ interface bnc_ht_entry_if
       input has_reserve,
       input cancel_pend,
       input need_buffer,
+      input spare,
       input sock_pend,
       input sock_wait,
       input sock_op,

@@ -51,6 +51,9 @@ interface bnc_ht_event_if
   logic                       rsp_gain;
   logic                       rsp_head;
   logic                       rsp_alloc_op;
+  logic                       rsp_new;
+  ht_kind_e                   rsp_kind;
+  node_t                      rsp_req_node;
   logic                       decide_block;
   logic       [   IndexW-1:0] relink_index;
   logic                       dir_hit;
@@ -151,6 +154,9 @@ interface bnc_ht_event_if
       output rsp_gain,
       output rsp_head,
       output rsp_alloc_op,
+      output rsp_new,
+      output rsp_kind,
+      output rsp_req_node,
       output decide_block,
       output relink_index,
       output dir_hit,
@@ -227,6 +233,9 @@ interface bnc_ht_event_if
       input rsp_gain,
       input rsp_head,
       input rsp_alloc_op,
+      input rsp_new,
+      input rsp_kind,
+      input rsp_req_node,
       input decide_block,
       input dir_hit,
       input dir_full,

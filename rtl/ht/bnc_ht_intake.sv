@@ -125,6 +125,47 @@ module bnc_ht_intake
   end
 
   // ---------------------------------------------------------------------
+  // Directory answer, registered before any use
+  // ---------------------------------------------------------------------
+
+  logic                       rsp_valid_q;
+  ht_kind_e                   rsp_kind_q;
+  logic                       rsp_alloc_op_q;
+  node_t                      rsp_req_node_q;
+  logic       [    TXN_W-1:0] rsp_id_q;
+  logic                       rsp_hit_q;
+  logic                       rsp_unknown_q;
+  logic                       rsp_full_q;
+  logic       [DIR_WAY_W-1:0] rsp_way_q;
+  exd_state_t                 rsp_state_q;
+  logic                       rsp_victim_valid_q;
+  line_addr_t                 rsp_victim_line_q;
+  exd_state_t                 rsp_victim_state_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= exd.rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rsp_id_q           <= exd.rsp_id;
+    rsp_kind_q         <= ent.kind[exd.rsp_id[IndexW-1:0]];
+    rsp_req_node_q     <= ent.req_node[exd.rsp_id[IndexW-1:0]];
+    rsp_alloc_op_q     <= ent.alloc_op[exd.rsp_id[IndexW-1:0]];
+    rsp_hit_q          <= exd.rsp_hit;
+    rsp_unknown_q      <= exd.rsp_unknown;
+    rsp_full_q         <= exd.rsp_full;
+    rsp_way_q          <= exd.rsp_way;
+    rsp_state_q        <= exd_state_t'(exd.rsp_state);
+    rsp_victim_valid_q <= exd.rsp_victim_valid;
+    rsp_victim_line_q  <= exd.rsp_victim_line;
+    rsp_victim_state_q <= exd_state_t'(exd.rsp_victim_state);
+  end
+
+  // ---------------------------------------------------------------------
   // Eviction buffer credits and victim queue
   // ---------------------------------------------------------------------
 
@@ -137,8 +178,14 @@ module bnc_ht_intake
   logic                 alloc_issue;
   logic                 alloc_answer;
 
-  assign credit_ok = (evict_used_q + alloc_out_q + CountW'(victim_count)) < CountW'(EVICT_ENTRIES);
-  assign ev.victim_push = exd.rsp_valid && exd.rsp_victim_valid;
+  logic                 credit_ok_q;
+  logic    [CountW-1:0] credit_used;
+
+  // Register the credit check. An issue in this cycle is counted at once,
+  // and a credit returned in this cycle is seen one cycle late.
+  assign credit_used = evict_used_q + alloc_out_q + CountW'(victim_count);
+  assign credit_ok = credit_ok_q;
+  assign ev.victim_push = rsp_valid_q && rsp_victim_valid_q;
 
   bnc_fifo #(
       .WIDTH($bits(victim_t)),
@@ -148,7 +195,7 @@ module bnc_ht_intake
       .rst_n    (rst_n),
       .in_valid (ev.victim_push),
       .in_ready (ev.victim_in_ready),
-      .in_data  ({exd.rsp_victim_line, exd.rsp_victim_state}),
+      .in_data  ({rsp_victim_line_q, rsp_victim_state_q}),
       .out_valid(victim_valid),
       .out_ready(ev.victim_take),
       .out_data (victim_head),
@@ -159,9 +206,12 @@ module bnc_ht_intake
     if (!rst_n) begin
       evict_used_q <= '0;
       alloc_out_q  <= '0;
+      credit_ok_q  <= 1'b0;
     end else begin
+      credit_ok_q  <= alloc_issue ? credit_used < CountW'(EVICT_ENTRIES - 1)
+                                  : credit_used < CountW'(EVICT_ENTRIES);
       evict_used_q <= evict_used_q + CountW'(ev.victim_take) - CountW'(ev.evict_release);
-      alloc_out_q  <= alloc_out_q + CountW'(alloc_issue) - CountW'(alloc_answer);
+      alloc_out_q <= alloc_out_q + CountW'(alloc_issue) - CountW'(alloc_answer);
     end
   end
 
@@ -186,12 +236,14 @@ module bnc_ht_intake
   bnc_ht_pick #(
       .N(ENTRIES)
   ) u_op_pick (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(want_op),
-      .accept (ev.op_take),
-      .valid  (op_valid),
-      .index  (ev.op_index)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (want_op),
+      .accept    (ev.op_take),
+      .load_valid(1'b0),
+      .load_index('0),
+      .valid     (op_valid),
+      .index     (ev.op_index)
   );
 
   // Choose the operation of the picked entry
@@ -469,10 +521,10 @@ module bnc_ht_intake
   // Directory answers
   // ---------------------------------------------------------------------
 
-  assign ev.rsp_index = exd.rsp_id[IndexW-1:0];
-  assign ev.rsp_mine = exd.rsp_valid && !exd.rsp_id[DIR_QUIET_BIT] && ent.dir_wait[ev.rsp_index];
-  assign ev.rsp_alloc_op = ent.alloc_op[ev.rsp_index];
-  assign ev.rsp_gain = exd.rsp_hit || (ev.rsp_alloc_op && !exd.rsp_full);
+  assign ev.rsp_index = rsp_id_q[IndexW-1:0];
+  assign ev.rsp_mine = rsp_valid_q && !rsp_id_q[DIR_QUIET_BIT] && ent.dir_wait[ev.rsp_index];
+  assign ev.rsp_alloc_op = rsp_alloc_op_q;
+  assign ev.rsp_gain = rsp_hit_q || (ev.rsp_alloc_op && !rsp_full_q);
   assign ev.rsp_head = ev.rsp_mine && ent.phase[ev.rsp_index] == HP_DIR;
   assign alloc_answer = ev.rsp_mine && ev.rsp_alloc_op;
 
@@ -481,12 +533,16 @@ module bnc_ht_intake
   assign ev.decide_block = victim_valid || (ev.res_valid && ev.res_victim);
   assign ev.relink_index = res_head_index;
 
-  // Directory answer fields for the decision and the table
-  assign ev.dir_hit = exd.rsp_hit;
-  assign ev.dir_full = exd.rsp_full;
-  assign ev.dir_state = exd_state_t'(exd.rsp_state);
-  assign ev.dir_unknown = exd.rsp_unknown;
-  assign ev.dir_way = exd.rsp_way;
+  // Directory answer fields for the decision and the table. The request's
+  // own fields are read with the answer, a cycle ahead of the decision.
+  assign ev.rsp_new = rsp_valid_q && !rsp_id_q[DIR_QUIET_BIT];
+  assign ev.rsp_kind = rsp_kind_q;
+  assign ev.rsp_req_node = rsp_req_node_q;
+  assign ev.dir_hit = rsp_hit_q;
+  assign ev.dir_full = rsp_full_q;
+  assign ev.dir_state = rsp_state_q;
+  assign ev.dir_unknown = rsp_unknown_q;
+  assign ev.dir_way = rsp_way_q;
   assign ev.snp_tag = sock_snp.req_tag;
   assign ev.victim_state = victim_head.state;
 

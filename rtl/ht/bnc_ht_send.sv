@@ -21,6 +21,12 @@ module bnc_ht_send
     input logic [ENTRIES-1:0] want_rsp,
     input logic [ENTRIES-1:0] want_fwd,
 
+    // Entries known to ask next
+    input logic              buffer_load_valid,
+    input logic [IndexW-1:0] buffer_load_index,
+    input logic              sock_load_valid,
+    input logic [IndexW-1:0] sock_load_index,
+
     // Entry fields
     input line_addr_t [ENTRIES-1:0] lines,
     input lb_id_t                   buffer   [ENTRIES],
@@ -76,45 +82,53 @@ module bnc_ht_send
   bnc_ht_pick #(
       .N(ENTRIES)
   ) u_reserve_pick (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(want_reserve),
-      .accept (lb.reserve_grant),
-      .valid  (reserve_valid),
-      .index  (reserve_index)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (want_reserve),
+      .accept    (lb.reserve_grant),
+      .load_valid(1'b0),
+      .load_index('0),
+      .valid     (reserve_valid),
+      .index     (reserve_index)
   );
 
   bnc_ht_pick #(
       .N(ENTRIES)
   ) u_buffer_pick (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(want_buffer),
-      .accept (lb.alloc_grant),
-      .valid  (buffer_valid),
-      .index  (buffer_index)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (want_buffer),
+      .accept    (lb.alloc_grant),
+      .load_valid(buffer_load_valid),
+      .load_index(buffer_load_index),
+      .valid     (buffer_valid),
+      .index     (buffer_index)
   );
 
   bnc_ht_pick #(
       .N(ENTRIES)
   ) u_free_pick (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(want_free),
-      .accept (1'b1),
-      .valid  (free_valid),
-      .index  (free_index)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (want_free),
+      .accept    (1'b1),
+      .load_valid(1'b0),
+      .load_index('0),
+      .valid     (free_valid),
+      .index     (free_index)
   );
 
   bnc_ht_pick #(
       .N(ENTRIES)
   ) u_cancel_pick (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(want_cancel),
-      .accept (1'b1),
-      .valid  (cancel_valid),
-      .index  (cancel_index)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (want_cancel),
+      .accept    (1'b1),
+      .load_valid(1'b0),
+      .load_index('0),
+      .valid     (cancel_valid),
+      .index     (cancel_index)
   );
 
   assign lb.reserve_valid = reserve_valid;
@@ -127,17 +141,24 @@ module bnc_ht_send
   assign lb.cancel_valid  = cancel_valid;
   assign lb.cancel_class  = LB_CLS_HT;
 
-  // Socket requests
+  // Socket requests. An entry whose buffer is granted now asks next.
+  logic   sock_next_valid;
+  index_t sock_next_index;
+
+  assign sock_next_valid = (buffer_valid && lb.alloc_grant) || sock_load_valid;
+  assign sock_next_index = (buffer_valid && lb.alloc_grant) ? buffer_index : sock_load_index;
 
   bnc_ht_pick #(
       .N(ENTRIES)
   ) u_sock_pick (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(want_sock),
-      .accept (sock.req_ready),
-      .valid  (sock_valid),
-      .index  (sock_index)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (want_sock),
+      .accept    (sock.req_ready),
+      .load_valid(sock_next_valid),
+      .load_index(sock_next_index),
+      .valid     (sock_valid),
+      .index     (sock_index)
   );
 
   assign sock.req_valid    = sock_valid;
@@ -153,12 +174,14 @@ module bnc_ht_send
   bnc_ht_pick #(
       .N(ENTRIES)
   ) u_snp_pick (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(want_snp),
-      .accept (sock_snp.rsp_ready),
-      .valid  (snp_valid),
-      .index  (snp_index)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (want_snp),
+      .accept    (sock_snp.rsp_ready),
+      .load_valid(1'b0),
+      .load_index('0),
+      .valid     (snp_valid),
+      .index     (snp_index)
   );
 
   assign sock_snp.rsp_valid    = snp_valid;
@@ -175,12 +198,14 @@ module bnc_ht_send
   bnc_ht_pick #(
       .N(ENTRIES)
   ) u_rsp_pick (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(want_rsp),
-      .accept (fab_rsp_out.ready),
-      .valid  (rsp_valid),
-      .index  (rsp_pick)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (want_rsp),
+      .accept    (fab_rsp_out.ready),
+      .load_valid(1'b0),
+      .load_index('0),
+      .valid     (rsp_valid),
+      .index     (rsp_pick)
   );
 
   always_comb begin
@@ -211,12 +236,14 @@ module bnc_ht_send
   bnc_ht_pick #(
       .N(ENTRIES)
   ) u_fwd_pick (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(want_fwd),
-      .accept (fab_fwd_out.ready),
-      .valid  (fwd_valid),
-      .index  (fwd_pick)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (want_fwd),
+      .accept    (fab_fwd_out.ready),
+      .load_valid(1'b0),
+      .load_index('0),
+      .valid     (fwd_valid),
+      .index     (fwd_pick)
   );
 
   assign fwd_mask = inv_mask[fwd_pick];

@@ -49,6 +49,7 @@ module bnc_ht_table
   logic         [  ENTRIES-1:0] has_reserve_q;
   logic         [  ENTRIES-1:0] cancel_pend_q;
   logic         [  ENTRIES-1:0] need_buffer_q;
+  logic         [  ENTRIES-1:0] spare_q;
   logic         [  ENTRIES-1:0] sock_pend_q;
   logic         [  ENTRIES-1:0] sock_wait_q;
   sl_op_e                       sock_op_q      [ENTRIES];
@@ -89,6 +90,21 @@ module bnc_ht_table
   assign relink_snoop = relink_valid && kind_q[ev.relink_index] inside {HK_SNP_INV, HK_SNP_DATA};
   assign relink_move  = relink_valid && snoop_behind_q[ev.relink_index];
   assign relink_next  = next_q[ev.relink_index];
+
+  // A buffer taken early and then not needed (a GONE line, a refused read)
+  // is a spare, freed before anything else uses the entry's buffer field
+  logic early_read;
+  logic decide_buffer_held;
+  logic decide_need_reserve;
+  logic decide_spare;
+
+  assign early_read = !ev.res_tail_found && !ev.res_insert &&
+      kind_q[ev.res_index] inside {HK_RD_SHARED, HK_RD_OWN, HK_UPGRADE};
+  assign decide_buffer_held = buf_held_q[ev.decide_index];
+  assign decide_need_reserve = ev.plan.need_reserve && !has_reserve_q[ev.decide_index] &&
+      !(ev.plan.need_buffer && decide_buffer_held);
+  assign decide_spare = !ev.plan.need_buffer && decide_buffer_held &&
+      kind_q[ev.decide_index] inside {HK_RD_SHARED, HK_RD_OWN, HK_UPGRADE};
 
   // ---------------------------------------------------------------------
   // Entry updates
@@ -230,6 +246,7 @@ module bnc_ht_table
       has_reserve_q  <= '0;
       cancel_pend_q  <= '0;
       need_buffer_q  <= '0;
+      spare_q        <= '0;
       sock_pend_q    <= '0;
       sock_wait_q    <= '0;
       rsp_pend_q     <= '0;
@@ -269,6 +286,7 @@ module bnc_ht_table
         has_reserve_q[ev.cam_index] <= 1'b0;
         cancel_pend_q[ev.cam_index] <= 1'b0;
         need_buffer_q[ev.cam_index] <= 1'b0;
+        spare_q[ev.cam_index] <= 1'b0;
         sock_pend_q[ev.cam_index] <= 1'b0;
         sock_wait_q[ev.cam_index] <= 1'b0;
         rsp_pend_q[ev.cam_index] <= 1'b0;
@@ -302,6 +320,7 @@ module bnc_ht_table
         has_reserve_q[ev.evict_index]  <= 1'b0;
         cancel_pend_q[ev.evict_index]  <= 1'b0;
         need_buffer_q[ev.evict_index]  <= 1'b0;
+        spare_q[ev.evict_index]        <= 1'b0;
         sock_pend_q[ev.evict_index]    <= 1'b0;
         sock_wait_q[ev.evict_index]    <= 1'b0;
         rsp_pend_q[ev.evict_index]     <= 1'b0;
@@ -316,11 +335,11 @@ module bnc_ht_table
         pass_data_q[ev.evict_index]    <= 1'b0;
       end
 
-      // Reserve a buffer for a new active read while its directory answer is
+      // Take a buffer for a new active read while its directory answer is
       // on the way, so the socket read can leave as soon as it is decided
       if (ev.res_valid && !ev.res_victim) begin
-        need_reserve_q[ev.res_index] <= !ev.res_tail_found && !ev.res_insert &&
-            kind_q[ev.res_index] inside {HK_RD_SHARED, HK_RD_OWN, HK_UPGRADE};
+        need_reserve_q[ev.res_index] <= early_read;
+        need_buffer_q[ev.res_index]  <= early_read;
       end
 
       // Address check result
@@ -373,9 +392,10 @@ module bnc_ht_table
         state_q[ev.decide_index]        <= ev.plan.state;
         state_known_q[ev.decide_index]  <= 1'b1;
         dir_clean_q[ev.decide_index]    <= ev.plan.dir_clean;
-        need_reserve_q[ev.decide_index] <= ev.plan.need_reserve && !has_reserve_q[ev.decide_index];
+        need_reserve_q[ev.decide_index] <= decide_need_reserve;
         cancel_pend_q[ev.decide_index]  <= !ev.plan.need_reserve && has_reserve_q[ev.decide_index];
-        need_buffer_q[ev.decide_index]  <= ev.plan.need_buffer;
+        need_buffer_q[ev.decide_index]  <= ev.plan.need_buffer && !decide_buffer_held;
+        spare_q[ev.decide_index]        <= decide_spare;
         sock_pend_q[ev.decide_index]    <= ev.plan.sock_pend;
         sock_op_q[ev.decide_index]      <= ev.plan.sock_op;
         rsp_pend_q[ev.decide_index]     <= ev.plan.rsp_pend;
@@ -456,8 +476,12 @@ module bnc_ht_table
         buf_held_q[ev.buffer_index]    <= 1'b1;
       end
       if (ev.free_valid) begin
-        buf_held_q[ev.free_index]  <= 1'b0;
-        free_pend_q[ev.free_index] <= 1'b0;
+        buf_held_q[ev.free_index] <= 1'b0;
+        if (spare_q[ev.free_index]) begin
+          spare_q[ev.free_index] <= 1'b0;
+        end else begin
+          free_pend_q[ev.free_index] <= 1'b0;
+        end
       end
 
       // Socket requests and completions
@@ -582,6 +606,7 @@ module bnc_ht_table
   assign ent.has_reserve = has_reserve_q;
   assign ent.cancel_pend = cancel_pend_q;
   assign ent.need_buffer = need_buffer_q;
+  assign ent.spare = spare_q;
   assign ent.sock_pend = sock_pend_q;
   assign ent.sock_wait = sock_wait_q;
   assign ent.sock_op = sock_op_q;

@@ -33,16 +33,29 @@ module bnc_ht_work
     end
   end
 
-  logic                 write_block;
+  logic                     write_block;
 
   // Decision, from a directory answer or a waiting entry
 
-  logic   [ENTRIES-1:0] want_decide;
-  logic                 decide_pick_valid;
-  index_t               decide_pick;
-  logic                 decide_has_way;
-  logic                 decide_own_alloc;
-  logic                 decide_unknown;
+  logic       [ENTRIES-1:0] want_decide;
+  logic                     decide_pick_valid;
+  index_t                   decide_pick;
+  logic                     decide_has_way;
+  logic                     decide_own_alloc;
+  logic                     decide_unknown;
+  ht_kind_e                 decide_kind;
+  node_t                    decide_requester;
+  logic                     read_take;
+  logic                     read_done;
+  logic                     read_use;
+  logic                     read_valid_q;
+  index_t                   read_index_q;
+  ht_kind_e                 read_kind_q;
+  node_t                    read_requester_q;
+  exd_state_t               read_state_q;
+  logic                     read_has_way_q;
+  logic                     read_own_alloc_q;
+  logic                     read_unknown_q;
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
@@ -56,23 +69,59 @@ module bnc_ht_work
   bnc_ht_pick #(
       .N(ENTRIES)
   ) u_decide_pick (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(want_decide),
-      .accept (!ev.bypass),
-      .valid  (decide_pick_valid),
-      .index  (decide_pick)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (want_decide),
+      .accept    (!read_valid_q || read_done),
+      .load_valid(1'b0),
+      .load_index('0),
+      .valid     (decide_pick_valid),
+      .index     (decide_pick)
   );
 
-  assign ev.decide_valid = ev.bypass || decide_pick_valid;
-  assign ev.decide_index = ev.bypass ? ev.rsp_index : decide_pick;
+  // Read the picked entry's fields into the decision registers. They stay
+  // unchanged while the entry waits in HP_DECIDE, and the entry is checked
+  // again when the decision is made.
+  assign read_done = !ev.rsp_new;
+  assign read_take = decide_pick_valid && (!read_valid_q || read_done);
+  assign read_use  = read_valid_q && want_decide[read_index_q];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+    end else if (read_take || read_done) begin
+      read_valid_q <= read_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_take) begin
+      read_index_q     <= decide_pick;
+      read_kind_q      <= ent.kind[decide_pick];
+      read_requester_q <= ent.req_node[decide_pick];
+      read_state_q     <= ent.state[decide_pick];
+      read_has_way_q   <= ent.has_way[decide_pick];
+      read_own_alloc_q <= ent.own_alloc[decide_pick];
+      read_unknown_q   <= ent.unknown[decide_pick];
+    end
+  end
+
+  // A directory answer takes the decision stage in its cycle and holds the
+  // read entry back. Its request fields come with the answer, so the bypass
+  // term gates only the writes and not the inputs of the decision.
+  assign ev.decide_valid = ev.rsp_new ? ev.bypass : read_use;
+  assign ev.decide_index = ev.rsp_new ? ev.rsp_index : read_index_q;
 
   always_comb begin
-    ev.decide_state  = ent.state[ev.decide_index];
-    decide_has_way   = ent.has_way[ev.decide_index];
-    decide_own_alloc = ent.own_alloc[ev.decide_index];
-    decide_unknown   = ent.unknown[ev.decide_index];
-    if (ev.bypass) begin
+    decide_kind      = read_kind_q;
+    decide_requester = read_requester_q;
+    ev.decide_state  = read_state_q;
+    decide_has_way   = read_has_way_q;
+    decide_own_alloc = read_own_alloc_q;
+    decide_unknown   = read_unknown_q;
+    if (ev.rsp_new) begin
+      decide_kind      = ev.rsp_kind;
+      decide_requester = ev.rsp_req_node;
       ev.decide_state  = ev.dir_hit ? exd_state_t'(ev.dir_state) : ht_home_state();
       decide_has_way   = ev.rsp_gain;
       decide_own_alloc = ev.rsp_alloc_op && !ev.dir_hit && !ev.dir_full;
@@ -81,13 +130,13 @@ module bnc_ht_work
   end
 
   bnc_ht_decide u_decide (
-      .kind      (ent.kind[ev.decide_index]),
+      .kind      (decide_kind),
       .state     (ev.decide_state),
       .has_way   (decide_has_way),
       .own_alloc (decide_own_alloc),
       .unknown   (decide_unknown),
       .refused   (ent.refused[ev.decide_index]),
-      .requester (ent.req_node[ev.decide_index]),
+      .requester (decide_requester),
       .home_node (node_id),
       .node_count(node_count),
       .plan      (ev.plan)
@@ -120,7 +169,8 @@ module bnc_ht_work
       want_reserve[entry] = ent.valid[entry] && ent.need_reserve[entry] &&
                             (run[entry] || (ent.phase[entry] == HP_DIR && !(ev.rsp_mine && ev.rsp_index == index_t'(entry))));
       want_cancel[entry] = ent.valid[entry] && ent.cancel_pend[entry];
-      want_buffer[entry] = run[entry] && !ent.need_reserve[entry] && ent.need_buffer[entry];
+      want_buffer[entry] = ent.valid[entry] && !ent.need_reserve[entry] && ent.need_buffer[entry] &&
+                           (run[entry] || (ent.phase[entry] == HP_DIR && !(ev.rsp_mine && ev.rsp_index == index_t'(entry))));
       sock_write[entry] = ent.sock_op[entry] inside {SL_WB_MTOI, SL_WB_MTOS};
       sock_read[entry] = ent.sock_op[entry] inside {SL_RD_SHARED, SL_RD_OWN};
       want_sock[entry] = run[entry] && ent.sock_pend[entry] && !ent.need_reserve[entry] &&
@@ -131,13 +181,14 @@ module bnc_ht_work
       want_side[entry] = run[entry] && ent.snoop_behind[entry] && sock_read[entry] &&
                          (ent.sock_pend[entry] || ent.sock_wait[entry]);
       want_rsp[entry] = run[entry] && ent.rsp_pend[entry] && (ent.rsp_early[entry] || socket_done[entry]);
-      want_fwd[entry] = run[entry] && !ent.need_reserve[entry] &&
+      want_fwd[entry] = run[entry] && !ent.need_reserve[entry] && !ent.spare[entry] &&
                         (ent.fwd_pend[entry] || (|ent.inv_mask[entry] && socket_done[entry]));
       want_snp[entry] = run[entry] && ent.snp_pend[entry] && ent.acks_wait[entry] == '0 &&
                         !ent.data_wait[entry] && !ent.need_reserve[entry];
-      want_free[entry] = run[entry] && ent.free_pend[entry] && ent.buf_held[entry] && socket_done[entry] &&
+      want_free[entry] = run[entry] && ((ent.spare[entry] && ent.buf_held[entry]) ||
+                         (ent.free_pend[entry] && ent.buf_held[entry] && socket_done[entry] &&
                          !(ent.rsp_pend[entry] && ent.rsp_data[entry]) && !ent.data_wait[entry] &&
-                         !ent.snp_pend[entry];
+                         !ent.snp_pend[entry]));
       ev.work_done[entry] = run[entry] && socket_done[entry] && !ent.rsp_pend[entry] && !ent.fwd_pend[entry] &&
                          ent.inv_mask[entry] == '0 && ent.acks_wait[entry] == '0 && !ent.data_wait[entry] &&
                          !ent.snp_pend[entry] && (!ent.buf_held[entry] || ent.pass_data[entry]) &&
@@ -148,64 +199,76 @@ module bnc_ht_work
     end
   end
 
-  // Output picks and packets
+  // Output picks and packets. A decided read asks for its buffer next, and
+  // an entry that already holds its buffer asks for the socket next.
+  logic decide_buffer;
+  logic decide_sock;
+
+  assign decide_buffer = ev.decide_valid && !ev.plan.need_way && ev.plan.need_buffer &&
+                         !ent.buf_held[ev.decide_index];
+  assign decide_sock = ev.decide_valid && !ev.plan.need_way && ev.plan.sock_pend &&
+                       (!ev.plan.need_buffer || ent.buf_held[ev.decide_index]);
 
   bnc_ht_send #(
       .ENTRIES(ENTRIES)
   ) u_send (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .live         (live),
-      .node_id      (node_id),
-      .want_reserve (want_reserve),
-      .want_buffer  (want_buffer),
-      .want_free    (want_free),
-      .want_cancel  (want_cancel),
-      .want_sock    (want_sock),
-      .want_snp     (want_snp),
-      .want_rsp     (want_rsp),
-      .want_fwd     (want_fwd),
-      .lines        (ent.lines),
-      .buffer       (ent.buffer),
-      .buf_held     (ent.buf_held),
-      .sock_op      (ent.sock_op),
-      .snp_state    (ent.snp_state),
-      .snp_tag      (ent.snp_tag),
-      .rsp_op       (ent.rsp_op),
-      .req_node     (ent.req_node),
-      .req_txn      (ent.req_txn),
-      .ack_cnt      (ent.ack_cnt),
-      .rsp_stale    (ent.rsp_stale),
-      .rsp_data     (ent.rsp_data),
-      .fwd_pend     (ent.fwd_pend),
-      .fwd_op       (ent.fwd_op),
-      .fwd_dst      (ent.fwd_dst),
-      .to_home      (ent.to_home),
-      .inv_mask     (ent.inv_mask),
-      .reserve_valid(ev.reserve_valid),
-      .reserve_index(ev.reserve_index),
-      .buffer_valid (ev.buffer_valid),
-      .buffer_index (ev.buffer_index),
-      .free_valid   (ev.free_valid),
-      .free_index   (ev.free_index),
-      .cancel_valid (ev.cancel_valid),
-      .cancel_index (ev.cancel_index),
-      .sock_valid   (ev.sock_valid),
-      .sock_index   (ev.sock_index),
-      .snp_valid    (ev.snp_valid),
-      .snp_index    (ev.snp_index),
-      .rsp_valid    (ev.rsp_valid),
-      .rsp_pick     (ev.rsp_pick),
-      .fwd_valid    (ev.fwd_valid),
-      .fwd_pick     (ev.fwd_pick),
-      .fwd_inv      (ev.fwd_inv),
-      .fwd_mask     (ev.fwd_mask),
-      .inv_onehot   (ev.inv_onehot),
-      .lb           (lb),
-      .sock         (sock),
-      .sock_snp     (sock_snp),
-      .fab_rsp_out  (fab_rsp_out),
-      .fab_fwd_out  (fab_fwd_out)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .live             (live),
+      .node_id          (node_id),
+      .want_reserve     (want_reserve),
+      .want_buffer      (want_buffer),
+      .want_free        (want_free),
+      .want_cancel      (want_cancel),
+      .want_sock        (want_sock),
+      .want_snp         (want_snp),
+      .want_rsp         (want_rsp),
+      .want_fwd         (want_fwd),
+      .buffer_load_valid(decide_buffer),
+      .buffer_load_index(ev.decide_index),
+      .sock_load_valid  (decide_sock),
+      .sock_load_index  (ev.decide_index),
+      .lines            (ent.lines),
+      .buffer           (ent.buffer),
+      .buf_held         (ent.buf_held),
+      .sock_op          (ent.sock_op),
+      .snp_state        (ent.snp_state),
+      .snp_tag          (ent.snp_tag),
+      .rsp_op           (ent.rsp_op),
+      .req_node         (ent.req_node),
+      .req_txn          (ent.req_txn),
+      .ack_cnt          (ent.ack_cnt),
+      .rsp_stale        (ent.rsp_stale),
+      .rsp_data         (ent.rsp_data),
+      .fwd_pend         (ent.fwd_pend),
+      .fwd_op           (ent.fwd_op),
+      .fwd_dst          (ent.fwd_dst),
+      .to_home          (ent.to_home),
+      .inv_mask         (ent.inv_mask),
+      .reserve_valid    (ev.reserve_valid),
+      .reserve_index    (ev.reserve_index),
+      .buffer_valid     (ev.buffer_valid),
+      .buffer_index     (ev.buffer_index),
+      .free_valid       (ev.free_valid),
+      .free_index       (ev.free_index),
+      .cancel_valid     (ev.cancel_valid),
+      .cancel_index     (ev.cancel_index),
+      .sock_valid       (ev.sock_valid),
+      .sock_index       (ev.sock_index),
+      .snp_valid        (ev.snp_valid),
+      .snp_index        (ev.snp_index),
+      .rsp_valid        (ev.rsp_valid),
+      .rsp_pick         (ev.rsp_pick),
+      .fwd_valid        (ev.fwd_valid),
+      .fwd_pick         (ev.fwd_pick),
+      .fwd_inv          (ev.fwd_inv),
+      .fwd_mask         (ev.fwd_mask),
+      .inv_onehot       (ev.inv_onehot),
+      .lb               (lb),
+      .sock             (sock),
+      .sock_snp         (sock_snp),
+      .fab_rsp_out      (fab_rsp_out),
+      .fab_fwd_out      (fab_fwd_out)
   );
 
   // Entry release without a directory write
@@ -213,12 +276,14 @@ module bnc_ht_work
   bnc_ht_pick #(
       .N(ENTRIES)
   ) u_release_pick (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(want_release),
-      .accept (1'b1),
-      .valid  (ev.release_valid),
-      .index  (ev.release_index)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (want_release),
+      .accept    (1'b1),
+      .load_valid(1'b0),
+      .load_index('0),
+      .valid     (ev.release_valid),
+      .index     (ev.release_index)
   );
 
   assign ev.handover = ev.release_valid && ent.next_valid[ev.release_index];
