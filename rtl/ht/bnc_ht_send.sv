@@ -24,6 +24,7 @@ module bnc_ht_send
     // Entries known to ask next
     input logic              buffer_load_valid,
     input logic [IndexW-1:0] buffer_load_index,
+    input logic              buffer_run,
     input logic              sock_load_valid,
     input logic [IndexW-1:0] sock_load_index,
 
@@ -141,12 +142,16 @@ module bnc_ht_send
   assign lb.cancel_valid  = cancel_valid;
   assign lb.cancel_class  = LB_CLS_HT;
 
-  // Socket requests. An entry whose buffer is granted now asks next.
+  // Socket requests. A decided entry whose buffer is granted now asks next.
+  // A buffer taken during the lookup loads nothing, because its entry has
+  // no socket request yet.
+  logic   buffer_to_sock;
   logic   sock_next_valid;
   index_t sock_next_index;
 
-  assign sock_next_valid = (buffer_valid && lb.alloc_grant) || sock_load_valid;
-  assign sock_next_index = (buffer_valid && lb.alloc_grant) ? buffer_index : sock_load_index;
+  assign buffer_to_sock  = buffer_valid && lb.alloc_grant && buffer_run;
+  assign sock_next_valid = buffer_to_sock || sock_load_valid;
+  assign sock_next_index = buffer_to_sock ? buffer_index : sock_load_index;
 
   bnc_ht_pick #(
       .N(ENTRIES)

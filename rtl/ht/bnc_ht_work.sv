@@ -226,6 +226,7 @@ module bnc_ht_work
       .want_fwd         (want_fwd),
       .buffer_load_valid(decide_buffer),
       .buffer_load_index(ev.decide_index),
+      .buffer_run       (run[ev.buffer_index]),
       .sock_load_valid  (decide_sock),
       .sock_load_index  (ev.decide_index),
       .lines            (ent.lines),
@@ -302,24 +303,24 @@ module bnc_ht_work
 
   assign write_block = !ev.write_offer && (snp_arriving || sock_snp.req_valid || ev.res_snoop);
 
-  // Serve a waiting snoop beside an active entry that waits on the socket
-  logic side_found;
+  // Serve a waiting snoop beside an active entry that waits on the socket.
+  // The chain is left alone while a new line resolves against it.
+  logic side_valid;
 
-  // verilator lint_off UNUSEDSIGNAL
-  logic [ENTRIES-1:0] side_onehot;
-  // verilator lint_on UNUSEDSIGNAL
-
-  bnc_ffs #(
+  bnc_ht_pick #(
       .N(ENTRIES)
-  ) u_side (
-      .request(want_side),
-      .found  (side_found),
-      .onehot (side_onehot),
-      .index  (ev.side_host)
+  ) u_side_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (want_side),
+      .accept    (!ev.res_valid),
+      .load_valid(1'b0),
+      .load_index('0),
+      .valid     (side_valid),
+      .index     (ev.side_host)
   );
 
-  // The chain is left alone while a new line resolves against it
-  assign ev.side_start = side_found && !ev.res_valid;
+  assign ev.side_start = side_valid && !ev.res_valid;
   assign ev.side_snoop = ent.next[ev.side_host];
 
   // A side snoop's state change reaches its host entry
