@@ -232,20 +232,24 @@ the state held by the line's active entry and drops the lookup result.
      - ``RES`` / ``ARB``
      - ``bnc_ht``, ``bnc_exd``
      - HT resolve and allocate, address map second stage. The bank accepts
-       the lookup.
+       the lookup. A new active read asks for a pool buffer.
    * - 7 to 11
      - ``RD`` to ``MOD``
      - ``bnc_exd``
      - Bank pipeline. The response is driven from the ``MOD`` registers in
-       cycle 11.
+       cycle 11, and the HT registers it with the request's kind and
+       requester. Meanwhile the HT takes the read's reservation (cycle 8)
+       and its buffer (cycle 10).
    * - 12
      - ``DCS``
      - ``bnc_ht``
-     - State decision and choice of the socket request.
+     - State decision from the registered answer. A read that holds its
+       buffer is loaded straight into the socket request pick.
    * - 13
      - ``HTQ``
-     - ``bnc_sla``
-     - The request enters the link agent's HT queue.
+     - ``bnc_ht``, ``bnc_sla``
+     - The HT offers the request from its registered pick, and it enters
+       the link agent's HT queue.
    * - 14
      - ``PACK``
      - ``bnc_sla``
@@ -259,10 +263,10 @@ The packet layer's stages (the HT sees the request in cycle 5 when the flit
 was on the pins in cycle 1), the bank pipeline (a lookup presented in cycle
 *t* is arbitrated in *t* + 1 and answered in *t* + 6) and the link agent's
 stages (a request taken in cycle *t* is on the link in *t* + 2) are as
-built. The HT stages are counted as planned. The path is therefore 15 cycles
-by design, against the specification's limit of 16, and no test has
-measured it yet (``top_latency``). The margin is one cycle, so any extra
-stage in the HT uses it up.
+built, and so are the HT stages. The path is therefore 15 cycles by design,
+against the specification's limit of 16. The measured figure is given in
+the README (``make test-top_latency``). The margin is one cycle, so any
+extra stage in the HT uses it up.
 
 Snoop and response paths
 ------------------------
@@ -1051,6 +1055,35 @@ directory lookup finds its line in the eviction buffer (moved there by an
 allocation that passed the bank after the CAM match) is linked behind the
 eviction entry in the same way. Later requests for a busy line are linked
 behind its active entry and handled in arrival order.
+
+Every choice among the HT entries (the directory operation, the decision,
+the pool requests, the socket request and snoop answer, the fabric
+response and forward, the release and the host beside which a waiting
+snoop is served) is made a cycle ahead and held in a register. In the next cycle the held entry is checked again and its fields
+are read to drive the port, so no stage both searches the entries and reads
+the one it found. A held entry that no longer asks is dropped, and a new
+choice is made in the same cycle. Where the HT knows which entry asks next,
+it loads that entry into the register directly: a read decided with its
+buffer in hand goes to the socket request, a read decided without one goes
+to the buffer request, and a read whose buffer is granted goes to the
+socket request.
+
+The decision works on registered values only. A directory answer is
+registered together with the kind, the requester and the allocation flag
+of its entry, and is decided in the next cycle. An entry that waits for its
+decision for another reason (a hand-over, a victim that must be linked
+first, a snoop served beside its host) has its fields read into the
+decision registers in one cycle and is decided in the next. Nothing changes
+those fields while the entry waits, and the entry is checked again before
+the decision is applied.
+
+A new active read takes its reservation and its pool buffer while its
+lookup is in the bank, so the socket read leaves in the cycle after the
+decision. If the decision needs no buffer (a GONE line, or a request that is
+refused), the buffer is freed before the entry sends a forward, because the
+owner's data would otherwise arrive into the same buffer field. The
+eviction buffer credit check is registered. It counts an allocation issued
+in the current cycle at once and sees a returned credit one cycle late.
 
 In both line CAMs, an entry that is freed in a cycle no longer matches in
 that cycle. A request that arrives as its line's last entry is freed finds
