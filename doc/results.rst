@@ -115,6 +115,14 @@ It excludes the RAM macros, which are listed by count.
      - 8,408
      - none
      - ``5a92fae``
+   * - ``bnc_sla``
+     - defaults
+     - 52.2
+     - 0
+     - 19,438
+     - 8,877
+     - none
+     - ``69c99da``
    * - ``bnc_rld``
      - ``RLD_SETS=512 DIR_BANKS=1``
      - 470.2
@@ -183,6 +191,15 @@ It excludes the RAM macros, which are listed by count.
 In ``bnc_fpl`` the flop ``u_status.err_detail_q[30]`` drives a net over
 the slew and load limits of the library (423.9 ps against 320 ps). No path
 fails because of it, and layout buffers such a net.
+
+The ``bnc_sla`` run (``make synth TOP=bnc_sla``) at ``69c99da`` has the
+eight-beat data window and the registered snoop hold. Before the hold was
+registered, the compare of the snoop's line with the 32 CompAck table
+entries fed the flit packer directly. Its worst path now runs from the
+table's valid bits through the free-entry pick and the completion
+arbitration into the use-once flags of the table (52.2 ps of slack). The
+flop ``u_req.err_class_q[1]`` drives a net over the slew and load limits
+(354.1 ps against 320 ps), which layout buffers.
 
 At ``LB_ENTRIES=64`` each data bank of the line buffer pool holds exactly
 4,096 bits, so the RAM wrapper builds it from flip-flops. That is why the
@@ -302,6 +319,12 @@ number of requests completed over the 8000-cycle window.
      - 37 to 71 (limit +64)
      - pass
 
+The test also counts the operations that the HT sends to the export
+directory. On the RTL of main ``9359627`` it reported 1.996 operations per
+request completed in the window: 3,568 allocations, 1,588 updates and 1,962
+mark clears for 3,566 requests. Every request, a read of a HOME line
+included, costs its allocating lookup and one final operation.
+
 The one-operation sequencing in "Architecture" (Home directory sequencing)
 is not built yet, so no rate is measured for it.
 
@@ -316,8 +339,8 @@ the remote-line directory, so no line is recalled. The switch latency is set
 so that one unloaded read takes 240 cycles from its request flit leaving the
 controller's port to the first flit of its data arriving back. The socket
 offers 16 credits on every channel. The counts cover 8,000 cycles after
-2,000 cycles of warm-up. The figures below were taken on main ``41bd675``
-with the test in it.
+2,000 cycles of warm-up. The figures below were taken at ``57a9564``, in
+which the tracker releases a line with one directory update.
 
 .. list-table::
    :header-rows: 1
@@ -327,44 +350,69 @@ with the test in it.
      - Measured
    * - Remote reads per cycle
      - at least 0.45
-     - 0.148
+     - 0.286
    * - Socket data channel toward the socket, beats per cycle
      -
-     - 0.297
+     - 0.571
    * - Message slots per flit, toward the socket and from it
      -
-     - 0.148 and 0.296 of 4
+     - 0.286 and 0.572 of 4
    * - Fabric flits per cycle, port 0 out and in
      -
-     - 0.074 and 0.146
+     - 0.156 and 0.312
    * - Fabric flits per cycle, port 1 out and in
      -
-     - 0.074 and 0.151
+     - 0.130 and 0.260
    * - Cycles in which the switch held an RSP packet for want of credit
      -
      - none
    * - Mean RRT entry lifetime
      - at most about 284 cycles (budget)
-     - 862 cycles
+     - 446 cycles
    * - RRT entries busy on average
      -
-     - 127.7 of 128
+     - 127.4 of 128
+   * - RRT entries waiting for a grant, in completion and released
+     -
+     - 72.0, 53.7 and 0.6
+   * - RRT directory operations per read, and cycles with its port full
+     -
+     - 2 (allocate and update), none
 
-The target is missed. Each read costs the remote request tracker three
-operations on its port of the remote-line directory (allocate, update and
-unmark). The update and the unmark of one line are sent one after the
-other, and the unmark waits in the port queue until the update has passed
-the bank pipeline, so every other operation of the tracker waits behind it.
-The port is full in 55 % of the cycles, although the tracker's resolve stage
-leaves it a free cycle in 85 % of them. An entry that has sent its
-deferred response stays in the tracker until both operations have passed,
-which holds 85.7 of the 128 entries on average.
+The target is missed. A read now costs the remote request tracker two
+operations on its port of the remote-line directory, and a released entry
+leaves the tracker with its update, so the port and the release no longer
+limit. The tracker is still full because its entries wait about 190 cycles
+in completion. The link agent reads a deferred response's data from the
+pool only while fewer than ``SLA_BEAT_DEPTH`` (4) beats are read or queued,
+and a beat takes about seven cycles from its read to its flit, so the socket
+data channel carries at most about 0.57 beats per cycle. The tracker's 16
+completion slots stay full behind it. At ``41bd675``, before this change,
+the rate was 0.148 reads per cycle, with 85.7 entries waiting to release and
+the directory port full in 55 % of the cycles.
 
-The fabric ports and the socket link run well below their capacity at this
-rate. A port offers REQ and RSP credit only against the pool buffers it
-holds, and the switch saw at most 12 open RSP credits on port 0 and 14 on
-port 1. From the open credits and the flit rate, a credit returns about 8
-to 13 cycles after the flit that took it, so the held buffers allow about
-1 flit per cycle on each port, about twice the 0.45 that the target needs.
-This is an estimate from the counts and has not been measured at the target
-rate.
+With the link agent's window raised to 8 beats (``SLA_BEAT_DEPTH``, changed
+only for this run on the RTL of ``8ebf4da``), the same test measured 0.404
+reads per cycle, 0.807 beats per cycle on the socket data channel and a mean
+RRT entry lifetime of 315 cycles, against about 284 in the budget. On
+average 101.9 entries waited for a grant, 6.4 were in completion, 3.3 were
+waiting to send and 15.5 had sent their deferred responses and waited to
+release. The tracker's directory port then carried 0.81 operations per
+cycle (an allocate and an update per read) and was full in 17 % of the
+cycles. Every operation of the remote-line directory writes its row, and a
+bank holds an access whose read would meet the write of an earlier access
+in the same cycle, which stops the port's in-order queue behind it. The
+target needs 0.9 operations per cycle on the port, more than it carried
+here, so the released entries queue for it. The switch held an RSP packet
+for want of credit in 4.9 % of the cycles on port 0.
+
+The fabric ports run well below their capacity at this rate, and the switch
+never held an RSP packet for want of credit. A port offers REQ and RSP
+credit only against the pool buffers it holds. The switch saw 9.5 open RSP
+credits on port 0 and 9.9 on port 1 on average, and at most 12 on each.
+From these and the flit rates, a credit returns about 30 to 38 cycles after
+the flit that took it, which includes the wait of the line's data for the
+socket data channel. At that delay 12 credits carry 0.32 to 0.39 flits per
+cycle on a port, under the 0.45 that the target needs on each. This is an
+estimate from the counts. It has not been measured with a faster socket
+data channel, where buffers are freed sooner.
