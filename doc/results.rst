@@ -255,6 +255,18 @@ read of the picked entry to the forward packet output, which carries the
 digits (8.75E+03). The later commits of the home tracker were not
 synthesized.
 
+From ``9a9ad37`` every pick over the home tracker's entries is made a cycle
+ahead, the decision works on registered values, and a read takes its pool
+buffer during the lookup (see "Trackers" in the architecture). The home
+path stays at 14 cycles in ``make test-top_latency``, measured on the tree
+of ``9a9ad37`` without its last two changes to the decision inputs (the
+read stage for entries that wait for their decision, and the allocation
+flag registered with the answer). Neither changes the cycle in which a new
+line is decided. ``make synth
+TOP=bnc_ht`` at ``9a9ad37`` had not finished its abc mapping after 80
+minutes on a loaded machine, so the restructured tracker has no slack
+figure yet. ``9ba998f`` (the side snoop pick) was not synthesized.
+
 ``bnc_exd`` at 8192 sets and four banks missed by 123.0 ps at ``72843dd``,
 on the chip enable of all 23 macros of a bank, driven by one gate. With the
 registered RAM controls it passes, and its worst path (252.3 ps of slack at
