@@ -171,6 +171,14 @@ It excludes the RAM macros, which are listed by count.
      - 8,750
      - none
      - ``b570328``
+   * - ``bnc_ht``
+     - defaults
+     - -1040.2
+     - 6,887
+     - 28,450
+     - 8,846
+     - none
+     - ``9a9ad37``
    * - ``bnc_ise``
      - defaults
      - 166.9
@@ -263,9 +271,16 @@ of ``9a9ad37`` without its last two changes to the decision inputs (the
 read stage for entries that wait for their decision, and the allocation
 flag registered with the answer). Neither changes the cycle in which a new
 line is decided. ``make synth
-TOP=bnc_ht`` at ``9a9ad37`` had not finished its abc mapping after 80
-minutes on a loaded machine, so the restructured tracker has no slack
-figure yet. ``9ba998f`` (the side snoop pick) was not synthesized.
+TOP=bnc_ht`` at ``9a9ad37`` misses by 1040.2 ps with 6,887 failing end
+points (5,985 register to register), 28,450 µm² of cells and 8,846 µm² of
+flip-flops. Every worst path now ends in the round-robin pointer of an
+output pick, which is computed from the entries' requests in the same
+cycle: from the socket snoop input through the write block and the socket
+request pick (the worst, with the 500 ps input delay), and from
+``u_table.valid_q`` through the snoop answer pick (-698.5 ps) or from the
+registered answer through the reservation pick (-695.8 ps) among the
+register-to-register paths. ``9ba998f`` (the side snoop pick) was not
+synthesized.
 
 ``bnc_exd`` at 8192 sets and four banks missed by 123.0 ps at ``72843dd``,
 on the chip enable of all 23 macros of a bank, driven by one gate. With the
