@@ -304,10 +304,7 @@ head of its queue is not placed while a completion of its line has started
 and waits for its CompAck, and a queued line starts only when the controller
 holds DAT credit for both of its beats. A completion that has started
 therefore never waits for the socket, and the snoop behind it waits only for
-the CompAck. The compare of the snoop's line with the table is registered to
-keep it out of the flit packer, so a snoop is placed at the earliest in its
-second cycle at the head of the queue, and a CompAck releases it a cycle
-later than the compare alone would.
+the CompAck.
 
 Socket link agent
 -----------------

@@ -32,9 +32,8 @@ module bnc_sla_cat
     input sl_tag_t send_tag,
     output logic send_use_once,
 
-    // Snoop at the head of the snoop queue, held in the next cycle while a
-    // completion of its line that has started on the link waits for its
-    // CompAck
+    // Snoop at the head of the snoop queue, held while a completion of its line
+    // that has started on the link waits for its CompAck
     input line_addr_t snoop_line,
     output logic snoop_held,
 
@@ -196,29 +195,13 @@ module bnc_sla_cat
 
   // Hold a snoop behind a completion of its line already on the link. One
   // that starts in the snoop's own flit is fine, because the message slots
-  // come ahead of the data slot. The line compare is registered to keep it
-  // out of the packer, so the snoop queue offers a head only from the second
-  // cycle it is there, and a CompAck releases the snoop a cycle late.
-  logic snoop_match;
-  logic snoop_held_q;
-
+  // come ahead of the data slot.
   always_comb begin
-    snoop_match = 1'b0;
+    snoop_held = 1'b0;
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      snoop_match = snoop_match
-          || (valid_q[entry] && (started_q[entry] || starting[entry]) && line_q[entry] == snoop_line);
+      snoop_held = snoop_held || (valid_q[entry] && started_q[entry] && line_q[entry] == snoop_line);
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      snoop_held_q <= 1'b0;
-    end else begin
-      snoop_held_q <= snoop_match;
-    end
-  end
-
-  assign snoop_held = snoop_held_q;
 
   // Answer a query in the next cycle. An insert in the query cycle counts,
   // and so does a completion still queued ahead of the table. For an Inv only

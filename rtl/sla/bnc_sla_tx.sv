@@ -334,7 +334,6 @@ module bnc_sla_tx
   // Snoops from the snoop engine
   logic snoop_valid;
   logic snoop_pop;
-  logic snoop_checked_q;
   sla_snp_t snoop_head;
   // Pushes wait for ready, so the fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -355,15 +354,6 @@ module bnc_sla_tx
       .out_data (snoop_head),
       .count    (snoop_count)
   );
-
-  // Offer a snoop once the table has compared its line, which takes a cycle
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      snoop_checked_q <= 1'b0;
-    end else begin
-      snoop_checked_q <= snoop_valid && !snoop_pop;
-    end
-  end
 
   // -----------------------------------------------------------------
   // Data engine
@@ -537,7 +527,7 @@ module bnc_sla_tx
       .owed         (owed),
       .ht_want      (ht_message),
       .ht_msg       (ht_msg),
-      .snoop_want   (snoop_valid && snoop_checked_q && !cat_snoop_held),
+      .snoop_want   (snoop_valid && !cat_snoop_held),
       .snoop_msg    (snoop_msg),
       .first_want   (first_valid),
       .first_msg    (first_msg),
