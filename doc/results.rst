@@ -195,9 +195,14 @@ fails because of it, and layout buffers such a net.
 The ``bnc_sla`` run (``make synth TOP=bnc_sla``) at ``69c99da`` has the
 eight-beat data window and the registered snoop hold. Before the hold was
 registered, the compare of the snoop's line with the 32 CompAck table
-entries fed the flit packer directly. Its worst path now runs from the
+entries fed the flit packer directly. Its worst path runs from the
 table's valid bits through the free-entry pick and the completion
 arbitration into the use-once flags of the table (52.2 ps of slack). The
+registered hold keeps every snoop a cycle at the head of its queue. With
+it, top_random_1 and top_random_7 failed their stimulus checks because the
+controller never ran out of SNP credit, which that cycle can explain, so
+the hold was taken out again without a further run. The compare feeds the
+packer as at ``5a92fae``, where it passed. The
 flop ``u_req.err_class_q[1]`` drives a net over the slew and load limits
 (354.1 ps against 320 ps), which layout buffers.
 
