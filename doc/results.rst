@@ -234,17 +234,39 @@ At ``LB_ENTRIES=64`` each data bank of the line buffer pool holds exactly
 4,096 bits, so the RAM wrapper builds it from flip-flops. That is why the
 small pool is larger than the full-size one.
 
-The whole block at the default parameters has no figure yet. The split
-flow was started on main at ``9359627`` with two unit runs at a time, on a
-machine that other jobs kept at a load of 23 to 45 on its 8 cores, so each
-Yosys run had about a quarter of a core. The first run took 327 s (158 s of
-CPU time). ``bnc_rrt`` and ``bnc_ht`` were mapped after 5,760 and 5,802 s,
-and the eight smaller units were still being mapped when these results were
-written, so the standard-cell area, macro count and worst slack of
-``bnc_top`` are not recorded. Whether the flow finishes within an hour on
-two free cores has not been shown. The two large units took about 32
-minutes of CPU time each (word-level optimization 9.9 and 6.2 minutes,
-abc about 23 and 25 minutes).
+The whole block at the default parameters was synthesized once, at
+``9359627``, with ``make synth TOP=bnc_top`` (split flow, two unit runs at a
+time). The first run took 327 s, and the ten unit runs were done after
+7,105 s on a machine that other jobs kept at a load of 23 to 45 on its 8
+cores. The join run and OpenSTA were then started again by hand with the
+same settings, because the make run had been stopped during the join. They
+took 467 s and 393 s. The two large units took about 32 minutes
+of CPU time each (word-level optimization 9.9 and 6.2 minutes, abc about 23
+and 25 minutes).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``bnc_top`` at ``9359627``, default parameters
+     - Value
+   * - Standard-cell area without macros
+     - 155,044 µm² (53,770 µm² of it flip-flops)
+   * - RAM macros
+     - 184 (168 ``fakeram7_2048x39`` and 16 ``fakeram7_64x256``)
+   * - Worst setup slack at 1667 ps
+     - -2012.6 ps
+   * - Failing end points
+     - 38,905, all register to register
+   * - Slew or load violations
+     - none
+
+The worst path runs from the home tracker's invalidation mask
+(``u_ht.u_table.inv_mask_q``) through its forward pick and the read of the
+picked entry into the packet layer's transmit queue on port 0, so the home
+tracker's unregistered forward output costs about 350 ps more across the
+unit boundary than in ``bnc_ht`` alone (-1661.3 ps). The home tracker and
+the RRT have been restructured since this commit, and the block has not been
+synthesized again.
 
 .. list-table::
    :header-rows: 1
