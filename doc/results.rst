@@ -567,9 +567,10 @@ completion slots stay full behind it. At ``41bd675``, before this change,
 the rate was 0.148 reads per cycle, with 85.7 entries waiting to release and
 the directory port full in 55 % of the cycles.
 
-With the link agent's window raised to 8 beats (``SLA_BEAT_DEPTH``, changed
-only for this run on the RTL of ``8ebf4da``), the same test measured 0.404
-reads per cycle, 0.807 beats per cycle on the socket data channel and a mean
+The link agent's window is now 8 beats (``SLA_BEAT_DEPTH``). With it the
+same test measured 0.404 reads per cycle, first on the RTL of ``8ebf4da``
+with only the window changed and then unchanged in ``make test`` at
+``3b0ed11``, with 0.807 beats per cycle on the socket data channel and a mean
 RRT entry lifetime of 315 cycles, against about 284 in the budget. On
 average 101.9 entries waited for a grant, 6.4 were in completion, 3.3 were
 waiting to send and 15.5 had sent their deferred responses and waited to
