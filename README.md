@@ -117,7 +117,7 @@ verification plan, design review and results.
 | Throughput per node, four nodes | >= 0.45 reads/cycle | not measured | `make test-long` (`top_throughput`) |
 | Home requests per cycle, one controller | >= 0.45 | 0.445 sustained of 0.450 offered, backlog within its allowance (test passes) | `make test-top_one_home_throughput` |
 | Mutants killed | 30 of 30 | 29 of 30 killed, 1 surviving and listed in `dv/known_survivors.txt`, 0 waived | `make mutants` |
-| CI time, 8 cores | lint, test and elab about 10 minutes, mutants at most 20 | 2,472 s in all: lint 49 s, test 1,886 s, elab 213 s, mutants 324 s (13,658 s of processor time in test), measured on 8 cores in a clean clone with an empty HOME | `.ci/run` |
+| CI time, 8 cores | lint, test and elab about 10 minutes, mutants at most 20 | 2,466 s in all: lint 48 s, test 1,971 s, elab 154 s, mutants 292 s (13,832 s of processor time in test), measured on 8 cores in a clean clone with an empty HOME | `.ci/run` |
 
 ## Known issues
 
