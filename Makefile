@@ -285,3 +285,11 @@ synth:
 	fi; \
 	echo "synth: netlist written after $$(( $$(date +%s) - SYN_START )) s"
 	set -o pipefail; $(SYN_ENV) sta -no_init -exit syn/sta.tcl | tee $(SYN_DIR)/sta.log
+
+# make sta TOP=<module> times the netlist of the last make synth run again,
+# for example after a change to the module's SDC
+.PHONY: sta
+
+sta:
+	@test -s $(SYN_DIR)/netlist.v || { echo "sta: no netlist in $(SYN_DIR), run make synth first"; exit 1; }
+	set -o pipefail; $(SYN_ENV) sta -no_init -exit syn/sta.tcl | tee $(SYN_DIR)/sta.log

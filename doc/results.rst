@@ -234,6 +234,39 @@ At ``LB_ENTRIES=64`` each data bank of the line buffer pool holds exactly
 4,096 bits, so the RAM wrapper builds it from flip-flops. That is why the
 small pool is larger than the full-size one.
 
+The ports of ``bnc_top`` take their delays from ``syn/bnc_top.sdc`` in
+place of the 30% of the unit runs, and the timing script stops if a port is
+left out of its groups. The socket link and the fabric ports are captured
+in a flop at the port and leave from a flop, so their partners get most of
+the cycle. The APB inputs feed the register decode and the address map
+write in the same cycle and keep the unit budget. The minimum delays are 0
+ps on every port, so hold is checked as if each partner flop sat at the
+port. Before layout the reset input is not timed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Maximum delay (ps)
+     - Reason
+   * - ``sl_rx_*``, ``fab0_rx_*``, ``fab1_rx_*`` in
+     - 1000.2 (60%)
+     - Captured in a flop at the port, behind at most a load enable or one
+       AND gate
+   * - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb`` in
+     - 500.1 (30%)
+     - Decoded in the cycle they arrive
+   * - ``rst_n`` in
+     - 500.1 (30%)
+     - From a synchronizer flop, buffered in layout
+   * - ``sl_tx_*``, ``fab0_tx_*``, ``fab1_tx_*`` out
+     - 1000.2 (60%)
+     - Driven straight from a flop
+   * - ``prdata``, ``pready``, ``pslverr``, ``irq_err`` out
+     - 833.5 (50%)
+     - Driven from a flop, and the bridge needs half the cycle for its read
+       mux
+
 The whole block at the default parameters was synthesized once, at
 ``9359627``, with ``make synth TOP=bnc_top`` (split flow, two unit runs at a
 time). The first run took 327 s, and the ten unit runs were done after

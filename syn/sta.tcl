@@ -17,14 +17,35 @@ foreach lib [concat $::env(SYN_STD_LIBS) $::env(SYN_MACRO_LIBS)] {
 read_verilog $out/netlist.v
 link_design $top
 
-# Constrain the clock and ports
-set io_delay [expr {$clock_ps * $io_percent / 100.0}]
-create_clock -name clk -period $clock_ps [get_ports clk]
+# Constrain the clock and ports, from the module's own SDC where it has one
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk}]]
-set_input_delay $io_delay -clock clk $data_inputs
-set_output_delay $io_delay -clock clk [all_outputs]
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
-set_load 3.898 [all_outputs]
+set sdc_file syn/$top.sdc
+if {[file exists $sdc_file]} {
+  set port_note "port delays from $sdc_file"
+  set port_summary "port_delays $sdc_file"
+  source $sdc_file
+  if {[get_property [get_clocks clk] period] != $clock_ps} {
+    puts "sta: FAIL $top: $sdc_file sets a clock period other than $clock_ps ps"
+    exit 1
+  }
+
+  # Stop on a port that no group of the SDC constrains
+  set grouped [concat $all_data_inputs $socket_outputs $fabric_outputs $apb_outputs $irq_outputs]
+  set ungrouped [concat [delete_from_list $data_inputs $grouped] [delete_from_list [all_outputs] $grouped]]
+  if {[llength $ungrouped] > 0} {
+    puts "sta: FAIL $top: ports without a delay in $sdc_file: [lrange [get_full_name $ungrouped] 0 9]"
+    exit 1
+  }
+} else {
+  set io_delay [expr {$clock_ps * $io_percent / 100.0}]
+  set port_note "port delays $io_delay ps"
+  set port_summary "io_delay_ps $io_delay"
+  create_clock -name clk -period $clock_ps [get_ports clk]
+  set_input_delay $io_delay -clock clk $data_inputs
+  set_output_delay $io_delay -clock clk [all_outputs]
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+  set_load 3.898 [all_outputs]
+}
 
 # Leave the reset untimed, because its tree is only built in layout
 set_false_path -from [get_ports rst_n]
@@ -36,7 +57,7 @@ if {[llength $macros] > 0} {
 }
 group_path -name port_to_port -from $data_inputs -to [all_outputs]
 
-puts "sta: $top, clock $clock_ps ps, port delays $io_delay ps"
+puts "sta: $top, clock $clock_ps ps, $port_note"
 
 # Count the cells a path passes through after its start point, and find
 # its slowest stage, which shows an unbuffered fanout
@@ -143,7 +164,7 @@ report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
 set summary [open $out/summary.rpt w]
 puts $summary "top $top"
 puts $summary "clock_ps $clock_ps"
-puts $summary "io_delay_ps $io_delay"
+puts $summary $port_summary
 puts $summary "ram_macros [llength $macros]"
 foreach kind {ce_in we_in addr_in} {
   puts $summary "most_macro_pins_per_${kind}_driver [dict get $control_fanout $kind]"

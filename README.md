@@ -93,6 +93,7 @@ refuses uncached requests from its socket as decode errors.
 | `make mutants` | Runs the due rows of the mutant table `dv/mutants.tsv` |
 | `make model` | Murphi protocol models (needs `apt-get install rumur`, not run in CI) |
 | `make synth TOP=<unit> PARAMS="..."` | Synthesis to ASAP7 and setup timing at 600 MHz (not run in CI) |
+| `make sta TOP=<unit>` | Setup timing of the last `make synth` netlist again, for example after an SDC change |
 | `make test-long` | Four-node tests at the default parameters (`top_random_full`, `top_throughput`), whose build takes tens of minutes (not in CI) |
 | `make test-<name>` | One test, log in `build/tests/<name>.log` |
 
