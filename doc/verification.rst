@@ -962,6 +962,8 @@ Checker modules
      - One active entry per line, the ack count equals the Invs sent, no Inv
        to the home's own node, no GrantM unless an exact pointer names the
        requester.
+   * - ``bnc_ht_table_chk``
+     - No free HT entry waiting for a pool reservation or buffer.
    * - ``bnc_exd_chk``
      - Entry width within 60 bits, pointers valid below the node count, no
        two accesses to one row between read and write, no marked way chosen
@@ -1143,6 +1145,15 @@ change), and a baseline that fails fails the step. The summary gives the
 killed rows, the survivors listed in ``dv/known_survivors.txt`` with the test
 each one still needs, and the waived rows as separate counts. A survivor that
 is not listed fails the step.
+
+M003 widens the condition under which a resolving HT entry takes its early
+pool requests. The extra write lands only on an eviction entry, whose flags
+are already clear, or, in the first cycle after a reset, on entry 0 while it
+is free. No port shows either, because a claim clears the flags before any
+pool pick reads them. The assertion of ``bnc_ht_table_chk`` that a free
+entry waits for no reservation or buffer catches it in ``ht_reset``, whose
+mid-traffic reset leaves a read kind in entry 0. It survived
+``ht_directed``, whose reset comes before any traffic.
 
 When a row's line no longer holds its old text, the runner looks for the text
 in the same file and then in the other files of the unit's folder. Where the

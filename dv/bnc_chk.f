@@ -16,5 +16,6 @@ dv/chk/bnc_dir_port_chk.sv
 dv/chk/bnc_rld_chk.sv
 dv/chk/bnc_exd_chk.sv
 dv/chk/bnc_ht_chk.sv
+dv/chk/bnc_ht_table_chk.sv
 dv/chk/bnc_rrt_chk.sv
 dv/chk/bnc_ise_chk.sv

@@ -117,7 +117,7 @@ verification plan, design review and results.
 | Remote reads per cycle, one controller at the default parameters | >= 0.45 | 0.404 (test fails) | `make test-top_one_req_throughput` |
 | Throughput per node, four nodes | >= 0.45 reads/cycle | not measured | `make test-long` (`top_throughput`) |
 | Home requests per cycle, one controller | >= 0.45 | 0.445 sustained of 0.450 offered, backlog within its allowance (test passes) | `make test-top_one_home_throughput` |
-| Mutants killed | 30 of 30 | 29 of 30 killed, 1 surviving and listed in `dv/known_survivors.txt`, 0 waived | `make mutants` |
+| Mutants killed | 30 of 30 | 29 of 30 killed, 1 surviving, 0 waived in the last full run; the survivor M003 was then killed by `ht_reset` in a run of that row alone (`python3 scripts/mutants.py run M003`) | `make mutants` |
 | CI time, 8 cores | lint, test and elab about 10 minutes, mutants at most 20 | 2,466 s in all: lint 48 s, test 1,971 s, elab 154 s, mutants 292 s (13,832 s of processor time in test), measured on 8 cores in a clean clone with an empty HOME | `.ci/run` |
 
 ## Known issues
@@ -142,6 +142,5 @@ verification plan, design review and results.
 - The one-controller tests use three builds (`one_low`, `one_mid`, `one_high`), which took 12 to 28 minutes each on the loaded machine. `top_one_req_throughput` reads RRT state inside the design for its report.
 - The link agent's registered snoop hold was taken out again, because on one build with it `top_random_1` and `top_random_7` failed their SNP-credit stimulus check (the link between the two was inferred, not shown). The compare in the flit packer that is back passed synthesis with 102.8 ps at `5a92fae`, and the link agent has not been synthesized since the revert.
 - `make model` runs the home pipeline model cut down (one exported value, at most one snoop entry over two lines in a one-way set, liveness at two entries). The `bnc_msg` state counts differ between the protocol tables and the verification plan, and it exceeded its 300 s limit on a loaded machine.
-- M003 survives its test and is listed in `dv/known_survivors.txt` as equivalent by reasoning, not proven with eqy.
 - The test step uses about 13,800 s of processor time, because the four-node harness compiles at `-O0` and its random tests run about 30 minutes each, so on two cores it would take well over the ten-minute aim.
 - Coverage and formal runs are not set up yet.
