@@ -298,8 +298,18 @@ The worst path runs from the home tracker's invalidation mask
 picked entry into the packet layer's transmit queue on port 0, so the home
 tracker's unregistered forward output costs about 350 ps more across the
 unit boundary than in ``bnc_ht`` alone (-1661.3 ps). The home tracker and
-the RRT have been restructured since this commit, and the block has not been
-synthesized again.
+the RRT have been restructured since this commit.
+
+A second run of ``make synth TOP=bnc_top SYN_JOBS=3`` at ``077d16b``, with
+the port delays above, did not finish. Other jobs kept the machine at a
+load of 43 to 67 on its 8 cores and its memory nearly full, so each Yosys
+run got about a sixth of a core. The first run took 186 s. After 73
+minutes only ``bnc_exd`` was mapped (24,468 µm² of cells), and the RRT and
+HT runs were still in abc after 12 and 15 minutes of CPU time, of the about
+32 minutes each took at ``9359627``. The run was stopped there, because at
+that rate it needed about two more hours. No whole-block slack, area or
+macro count exists for the current RTL, and the RRT's recall and early
+lookup paths have not been timed in the whole block.
 
 .. list-table::
    :header-rows: 1

@@ -129,7 +129,7 @@ verification plan, design review and results.
 - `top_cex_recall_wb` passes its first half with the PutM data and home memory checked. In its second half, after the whole set has been written back across a recall, node 1 sends no PutM for one line within about 42,000 cycles. Not analysed.
 - `bnc_ht` misses 1667 ps by 1040.2 ps (`make synth TOP=bnc_ht` at `9a9ad37`, after its picks were moved a cycle ahead, from -1661.3 ps). Every worst path ends in an output pick's round-robin pointer, which is computed from the entries' request vectors in the same cycle. The resolve stage and the path from a new fabric request to the directory port are not restructured. The last change to the side-snoop pick was not synthesized.
 - `bnc_rrt` misses 1667 ps by 387.9 ps at its output ports (`make synth TOP=bnc_rrt` at `8ebf4da`): the recall pick to the recall request address, and the early lookup's address from input to output. Register to register it passes with 58.2 ps. Registering the directory request would add a cycle to the request path, which is at its 12-cycle limit.
-- `bnc_top` was synthesized once, at `9359627`, before the home tracker and RRT changes above: 155,044 µm² of standard cells, 184 RAM macros, worst slack -2012.6 ps from the home tracker's forward pick into the packet layer's transmit queue. It has not been run again, and `make pnr` has not been run. The unit runs took about two hours on the loaded machine, and whether the flow finishes within an hour on two free cores is not shown.
+- `bnc_top` was synthesized once, at `9359627`, before the home tracker and RRT changes above: 155,044 µm² of standard cells, 184 RAM macros, worst slack -2012.6 ps from the home tracker's forward pick into the packet layer's transmit queue. A second run at `077d16b`, with the port delays of `syn/bnc_top.sdc`, was stopped unfinished after 73 minutes on a machine at a load of 43 to 67, with only `bnc_exd` mapped, so the current RTL has no whole-block figures and the RRT's recall and early lookup paths are not judged in the whole block. `make pnr` has not been run. The unit runs took about two hours on the loaded machine, and whether the flow finishes within an hour on two free cores is not shown.
 - `bnc_rrt.sv` holds 694 lines of logic, over the 600-line guide, and is not split yet.
 - An early RLD lookup whose request merges into an entry that ends as a use-once grant leaves its new way without permission until it is chosen as a victim, which costs capacity only.
 - The pool lets the RRT hold at most LB_ENTRIES/8 plus the shared part of reads open, so at small pools some of RRT_ENTRIES cannot be used (12 of 16 at LB_ENTRIES 64). A recall can wait about 100 cycles for an RRT buffer while the set's WbMtoIs hold theirs.
