@@ -446,6 +446,17 @@ The following paths miss 1667 ps in the runs above.
   directory request would add a cycle to the early lookup, which lies on the
   request path at its 12-cycle limit, so it is not done.
 
+  In the whole block the recall address ends in the snoop engine, where it
+  is loaded into the header of the spare entry, and the early lookup starts
+  at the head of the link agent's request queue and ends in the two-entry
+  input queue of the remote-line directory. Neither path has been timed
+  there. From the unit figures alone, the recall address reaches the RRT's
+  port about 1,555 ps after the clock, which leaves about 110 ps for the
+  entry load mux, its fanout and the setup, too close to call without a
+  run. The early lookup spends about 1,030 ps inside the RRT, so with a
+  queue read and a queue write of a few gates each it should meet the
+  cycle. These are estimates, not timing results.
+
 At ``b570328`` (the home tracker split into ``bnc_ht_intake``,
 ``bnc_ht_work`` and ``bnc_ht_table``, with the socket snoop handling added
 after ``72843dd``) ``bnc_ht`` misses by 1661.3 ps. Its worst path runs from
