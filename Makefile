@@ -234,8 +234,9 @@ mutants:
 # to the ASAP7 RVT cells and times it at the slow corner, with the RAM
 # macros as black boxes that keep their Liberty timing. Interface ports of
 # the module become flat ports. Port delays are SYN_IO_PERCENT of the
-# period. abc maps to SYN_ABC_PS, the period less the flip-flop clock to
-# output and setup times. Without TOP, bnc_top is taken at its default
+# period, unless syn/<module>.sdc gives them, as it does for bnc_top. abc
+# maps to SYN_ABC_PS, the period less the flip-flop clock to output and
+# setup times. Without TOP, bnc_top is taken at its default
 # parameters. With SYN_KEEP_UNITS=1, the default for bnc_top, each instance
 # in the top is optimized and mapped on its own and the netlist is
 # flattened after mapping. The units are then mapped in separate Yosys runs,
