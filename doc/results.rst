@@ -131,6 +131,14 @@ It excludes the RAM macros, which are listed by count.
      - 8,877
      - none
      - ``69c99da``
+   * - ``bnc_sla``
+     - defaults
+     - 51.3
+     - 0
+     - 19,441
+     - 8,876
+     - none
+     - ``077d16b``
    * - ``bnc_rld``
      - ``RLD_SETS=512 DIR_BANKS=1``
      - 470.2
@@ -229,6 +237,13 @@ the hold was taken out again without a further run. The compare feeds the
 packer as at ``5a92fae``, where it passed. The
 flop ``u_req.err_class_q[1]`` drives a net over the slew and load limits
 (354.1 ps against 320 ps), which layout buffers.
+
+``make synth TOP=bnc_sla`` at ``077d16b``, after the revert, passes with
+51.3 ps. Its worst path again runs from the CompAck table's valid bits into
+its use-once flags. The snoop's compare with the table entries now reaches
+the flit packer's owed counts from the head of the line queue with 69.2 ps
+to spare. ``u_req.err_class_q[1]`` still drives a net over the slew limit
+(354.5 ps).
 
 At ``LB_ENTRIES=64`` each data bank of the line buffer pool holds exactly
 4,096 bits, so the RAM wrapper builds it from flip-flops. That is why the
