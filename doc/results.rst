@@ -240,10 +240,10 @@ flop ``u_req.err_class_q[1]`` drives a net over the slew and load limits
 
 ``make synth TOP=bnc_sla`` at ``077d16b``, after the revert, passes with
 51.3 ps. Its worst path again runs from the CompAck table's valid bits into
-its use-once flags. The snoop's compare with the table entries now reaches
-the flit packer's owed counts from the head of the line queue with 69.2 ps
-to spare. ``u_req.err_class_q[1]`` still drives a net over the slew limit
-(354.5 ps).
+its use-once flags. The worst path into the flit packer runs from the head
+of the request line queue into the packer's owed CompAck flags, with 69.2
+ps. ``u_req.err_class_q[1]`` still drives a net over the slew limit (354.5
+ps).
 
 At ``LB_ENTRIES=64`` each data bank of the line buffer pool holds exactly
 4,096 bits, so the RAM wrapper builds it from flip-flops. That is why the
