@@ -319,10 +319,10 @@ A second run of ``make synth TOP=bnc_top SYN_JOBS=3`` at ``077d16b``, with
 the port delays above, did not finish. Other jobs kept the machine at a
 load of 43 to 67 on its 8 cores and its memory nearly full, so each Yosys
 run got a tenth to a fifth of a core. The first Yosys run, which writes the
-units apart, took 186 s. After 73
-minutes only ``bnc_exd`` was mapped (24,468 µm² of cells), and the RRT and
-HT runs were still in abc after 12 and 15 minutes of CPU time, of the about
-32 minutes each took at ``9359627``. The run was stopped there, because at
+units apart, took 186 s. After 73 minutes only ``bnc_exd`` was mapped
+(24,468 µm² of cells), and the RRT and HT runs were still in abc after 12
+and 15 minutes of CPU time, of the about 32 minutes each took at
+``9359627``. The run was stopped there, because at
 that rate it needed about two more hours. No whole-block slack, area or
 macro count exists for the current RTL, and the RRT's recall and early
 lookup paths have not been timed in the whole block.
