@@ -49,6 +49,7 @@ module bnc_ise
   logic       [Entries-1:0] inv_marked_q;
   logic       [Entries-1:0] snooped_q;
   logic       [Entries-1:0] kept_q;
+  logic       [Entries-1:0] wb_data_q;
   logic       [Entries-1:0] has_data_q;
   logic       [Entries-1:0] poison_q;
   logic       [ RetryW-1:0] retry_q          [Entries];
@@ -152,6 +153,7 @@ module bnc_ise
       entry_bus.reserved[e]   = reserved_q[e];
       entry_bus.has_data[e]   = has_data_q[e];
       entry_bus.poison[e]     = poison_q[e];
+      entry_bus.no_copy[e]    = kept_q[e] || wb_data_q[e];
     end
   end
 
@@ -367,6 +369,7 @@ module bnc_ise
         inv_marked_q[e] <= 1'b0;
         snooped_q[e]    <= 1'b0;
         kept_q[e]       <= 1'b0;
+        wb_data_q[e]    <= 1'b0;
         has_data_q[e]   <= 1'b0;
         poison_q[e]     <= 1'b0;
         retry_q[e]      <= '0;
@@ -386,6 +389,7 @@ module bnc_ise
           inv_marked_q[e] <= 1'b0;
           snooped_q[e]    <= 1'b0;
           kept_q[e]       <= 1'b0;
+          wb_data_q[e]    <= 1'b0;
           has_data_q[e]   <= 1'b0;
           poison_q[e]     <= 1'b0;
           unread_q[e]     <= '0;
@@ -439,6 +443,7 @@ module bnc_ise
             end else if (probe.result == ProbeWriteback) begin
               buffer_q[e]   <= probe.result_buffer;
               has_data_q[e] <= 1'b1;
+              wb_data_q[e]  <= 1'b1;
               state_q[e]    <= JS_SEND_FIRST;
             end else if (probe.result == ProbeParked) begin
               state_q[e] <= JS_UNMARK;
@@ -524,8 +529,9 @@ module bnc_ise
               state_q[e] <= JS_UNMARK;
             end
           end
+          // Served from a writeback, so the socket keeps no copy
           if (served_onehot[e] && served_found) begin
-            state_q[e] <= kept_q[e] ? JS_UPDATE : JS_UNMARK;
+            state_q[e] <= JS_UPDATE;
           end
 
           // Report a forward served from a writeback entry's buffer only once

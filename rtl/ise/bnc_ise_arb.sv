@@ -82,10 +82,12 @@ module bnc_ise_arb
   assign rld.req_line = line_of(entry_bus.hdr[rld_sel].addr);
   // A snoop that removed the copy leaves the way without permission rather
   // than freeing it, since a request entry that arrived under the mark may
-  // hold the way
+  // hold the way. A shared forward served from a writeback's data leaves no
+  // copy either, because the socket has written the line back.
   assign rld.req_state = RldStateW'({
     entry_bus.hdr[rld_sel].src,
-    (entry_bus.job[rld_sel] == JOB_FWD_SHARED) ? RLD_SHARED : RLD_INVALID
+    ((entry_bus.job[rld_sel] == JOB_FWD_SHARED) && !entry_bus.no_copy[rld_sel]) ?
+        RLD_SHARED : RLD_INVALID
   });
   assign rld.req_way = '0;
   // The top bit asks for the result

@@ -14,6 +14,7 @@ interface bnc_ise_entry_if;
   logic       [ISE_ENTRIES-1:0] reserved;
   logic       [ISE_ENTRIES-1:0] has_data;
   logic       [ISE_ENTRIES-1:0] poison;
+  logic       [ISE_ENTRIES-1:0] no_copy;
 
   // Entries served by an arbiter this cycle
   logic       [ISE_ENTRIES-1:0] rld_fire;
@@ -38,6 +39,7 @@ interface bnc_ise_entry_if;
       output reserved,
       output has_data,
       output poison,
+      output no_copy,
       input rld_fire,
       input mark_answer,
       input mark_index,
@@ -61,6 +63,7 @@ interface bnc_ise_entry_if;
       input reserved,
       input has_data,
       input poison,
+      input no_copy,
       output rld_fire,
       output mark_answer,
       output mark_index,

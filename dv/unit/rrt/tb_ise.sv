@@ -631,6 +631,22 @@ module tb_ise;
     expect_out(F_HOME_DATA, HOME, 1, 1);
     settle("fwd-kept-shared");
     if (mark[18]) fail("kept shared forward left the mark");
+    if (present[18] && perm[18][1:0] != RLD_INVALID)
+      fail("kept shared forward left the written-back line with a permission");
+
+    $display("case fwd-writeback-shared: FwdRdShared served from a writeback held under the mark");
+    present[20] = 1;
+    perm[20] = {NODE_W'(0), RLD_MODIFIED};
+    sock_state[20] = MESI_I;
+    probe_answer[20] = 3'd2;
+    send_fwd(F_FWD_RD_SHARED, 20);
+    expect_out(F_DATA_S, REQUESTER, 0, 1);
+    expect_out(F_HOME_DATA, HOME, 1, 1);
+    settle("fwd-writeback-shared");
+    if (snoop_cycle.exists(20)) fail("socket snooped for a shared forward served from a writeback");
+    if (mark[20]) fail("shared forward served from a writeback left the mark");
+    if (present[20] && perm[20][1:0] != RLD_INVALID)
+      fail("shared forward served from a writeback left the line with a permission");
 
     $display("case fwd-lost: a snoop answered without data and nothing kept gets ErrRsp");
     present[19] = 1;
