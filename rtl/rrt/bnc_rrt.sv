@@ -119,6 +119,7 @@ module bnc_rrt
   logic                          rr_hit_q;
   rld_ctx_e                      rr_kind_q;
   logic                          rr_marked_q;
+  logic                          rr_empty_q;
   logic                          rr_unknown_q;
   logic         [   Entries-1:0] rr_vec;
   logic         [   VictimW-1:0] victim_data;
@@ -384,6 +385,11 @@ module bnc_rrt
       .victim_push(victim_push),
       .victim_valid(victim_valid)
   );
+
+  // Register whether the answered way is empty, beside the port's own result
+  always_ff @(posedge clk) begin
+    rr_empty_q <= rld.rsp_state[$bits(rld_perm_e)-1:0] == RLD_INVALID;
+  end
 
   // Tracker CAM and resolve stages
   bnc_rrt_res #(
@@ -717,6 +723,7 @@ module bnc_rrt
         .rr_hit           (rr_hit_q),
         .rr_unknown       (rr_unknown_q),
         .rr_marked        (rr_marked_q),
+        .rr_empty         (rr_empty_q),
         .rsp              (rsp_vec[e]),
         .rsp_data         (rsp_data),
         .served           (served_vec[e]),

@@ -37,6 +37,7 @@ module bnc_rrt_entry
     input  logic                         rr_hit,
     input  logic                         rr_unknown,
     input  logic                         rr_marked,
+    input  logic                         rr_empty,
     // Fabric response
     input  logic                         rsp,
     input  entry_rsp_t                   rsp_data,
@@ -267,7 +268,10 @@ module bnc_rrt_entry
               way_ok_q <= 1'b1;
               token_q <= 1'b0;
               rld_hit_q <= rr_hit && !rr_unknown && !rr_marked;
-              installed_q <= !rr_hit;
+              // A way without permission is taken over as if installed,
+              // since the early lookup of a read merged into this entry may
+              // have put it there first
+              installed_q <= !rr_hit || rr_empty;
             end
           end
           // A miss is held like a mark until a victim in flight has had the

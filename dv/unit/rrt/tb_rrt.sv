@@ -267,6 +267,7 @@ module tb_rrt;
   // Random runs also skip lookups and send lookups of refused requests,
   // whose lines lie outside the traffic's lines
   bit look_random = 0;
+  bit skip_next_look = 0;
   logic look_valid_q = 1'b0;
   sl_tag_t look_tag_q;
   line_addr_t look_line_q;
@@ -306,7 +307,9 @@ module tb_rrt;
         next_refused = (next_refused == 1023) ? 500 : next_refused + 1;
       end else if (next >= 0) begin
         req_queue[next].look_cycle = cycle;
-        if ((req_queue[next].op inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE}) &&
+        if (skip_next_look) begin
+          skip_next_look = 0;
+        end else if ((req_queue[next].op inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE}) &&
             !(look_random && ($urandom_range(7) == 0))) begin
           look_valid_q <= 1'b1;
           look_tag_q <= req_queue[next].tag;
@@ -498,6 +501,7 @@ module tb_rrt;
     logic victim_valid;
     line_addr_t victim_line;
     logic [6:0] victim_state;
+    logic [6:0] state;
     logic full;
     txn_t id;
   } rld_rsp_t;
@@ -524,6 +528,9 @@ module tb_rrt;
   // Recalls the model expects, by line
   bit recall_expected[LINES];
 
+  // Lines whose way an early lookup installed
+  bit look_installed[LINES];
+
   function automatic rld_rsp_t rld_apply(input dir_op_e op, input line_addr_t line,
                                          input logic [6:0] state);
     rld_rsp_t r;
@@ -532,6 +539,7 @@ module tb_rrt;
     r = '{default: 0};
     r.hit = (w >= 0);
     r.marked = (w >= 0) && rld_row[s][w].marked;
+    if (w >= 0) r.state = rld_row[s][w].state;
     unique case (op)
       DIR_ALLOCATE: begin
         if (w >= 0) begin
@@ -564,6 +572,7 @@ module tb_rrt;
             r.full = 1'b1;
           end else begin
             rld_row[s][free_way] = '{valid: 1, line: line, state: state, busy: 1, marked: 0};
+            if (u_dut.u_dirq.look_issue) look_installed[line_index(line)] = 1'b1;
           end
         end
       end
@@ -609,7 +618,7 @@ module tb_rrt;
   assign rld.rsp_hit = rld_head.hit;
   assign rld.rsp_unknown = 1'b0;
   assign rld.rsp_way = '0;
-  assign rld.rsp_state = '0;
+  assign rld.rsp_state = rld_head.state;
   assign rld.rsp_marked = rld_head.marked;
   assign rld.rsp_victim_valid = rld_head.victim_valid;
   assign rld.rsp_victim_line = rld_head.victim_line;
@@ -1092,7 +1101,9 @@ module tb_rrt;
     forwards_done = 0;
     kept_serves = 0;
     probe_valid_q = 1'b0;
+    skip_next_look = 0;
     for (int l = 0; l < LINES; l++) begin
+      look_installed[l] = 1'b0;
       sock_state[l] = SK_I;
       sock_reads[l] = 0;
       sock_own[l] = 0;

@@ -109,6 +109,38 @@ task automatic case_use_once();
   if (rld_holds(3)) fail("directory keeps a use-once line");
 endtask
 
+// The second read's early lookup installs the way before the first read's
+// own allocation hits it, the second read merges, and an Inv makes both
+// grants use-once
+task automatic case_merge_look_use_once();
+  sl_tag_t first = new_tag();
+  sl_tag_t second = new_tag();
+  cmp_rec_t c;
+  pkt_t p;
+  logic [2:0] result;
+  lb_id_t buffer;
+  int version;
+  $display("case merge-look-use-once: merged read's lookup installs the way, then an Inv");
+  auto_home = 0;
+  skip_next_look = 1;
+  sock_issue(SL_RD_SHARED, 2, first);
+  sock_issue(SL_RD_SHARED, 2, second);
+  wait_pkt(F_RD_SHARED, 2, p);
+  if (!look_installed[2]) fail("merge-look-use-once: the second read's lookup did not install the way");
+  version = mem_version[2];
+  send_probe(F_INV, 2, result, buffer);
+  expect_result(result, PROBE_INV_MARKED, "Inv of the merged reads");
+  inv_applied(2);
+  respond(F_DATA_S, p, 0, 0, version);
+  wait_cmp(first, c);
+  if (c.state != MESI_I) fail("first read after Inv not granted use-once I");
+  wait_cmp(second, c);
+  if (c.state != MESI_I) fail("merged read after Inv not granted use-once I");
+  if (reads_sent != 1) fail("merge-look-use-once: the second read was not merged");
+  wait_cycles(40);
+  if (rld_holds(2)) fail("directory keeps the way of a line granted only use-once");
+endtask
+
 task automatic case_inv_after_data();
   sl_tag_t tag = new_tag();
   cmp_rec_t c;
@@ -857,6 +889,11 @@ initial begin
     reset_all();
     case_park();
     case_use_once();
+    check_drained();
+    reset_all();
+    case_merge_look_use_once();
+    check_drained();
+    reset_all();
     case_inv_after_data();
     case_no_merge_after_inv();
     check_drained();
