@@ -14,6 +14,7 @@ dv/chk/bnc_dir_chk.sv
 dv/chk/bnc_dir_update_chk.sv
 dv/chk/bnc_dir_port_chk.sv
 dv/chk/bnc_rld_chk.sv
+dv/chk/bnc_rld_incl_chk.sv
 dv/chk/bnc_exd_chk.sv
 dv/chk/bnc_ht_chk.sv
 dv/chk/bnc_rrt_chk.sv
