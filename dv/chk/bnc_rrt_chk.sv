@@ -159,6 +159,45 @@ module bnc_rrt_chk
       !rst_n |-> !bnc_rrt.req.ready && !bnc_rrt.fab_rsp.ready && !bnc_rrt.probe.probe_ready &&
                  !bnc_rrt.recall.rsp_ready);
 
+  // Count directory victims as they leave the directory and as they meet the
+  // CAM, and note at each writeback check how many had left before it
+  localparam int unsigned WbBase = RRT_ENTRIES;
+  longint unsigned victims_left_q;
+  longint unsigned victims_matched_q;
+  longint unsigned victims_before_check_q[WB_ENTRIES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      victims_left_q    <= 0;
+      victims_matched_q <= 0;
+      for (int w = 0; w < WB_ENTRIES; w++) victims_before_check_q[w] <= 0;
+    end else begin
+      victims_left_q <= victims_left_q + longint'(bnc_rrt.victim_push);
+      victims_matched_q <= victims_matched_q +
+          longint'(bnc_rrt.res_valid_q && (bnc_rrt.res_item_q.kind == ITEM_VICTIM));
+      for (int w = 0; w < WB_ENTRIES; w++) begin
+        if (bnc_rrt.rr_vec[WbBase+w] && (bnc_rrt.rr_kind_q == CTX_WB_CHECK)) begin
+          victims_before_check_q[w] <= victims_left_q;
+        end
+      end
+    end
+  end
+
+  // A held writeback polls only after every victim that left the directory
+  // before its check has met the CAM, so a victim of its own line has flagged
+  // it before a poll can drop its data
+  for (genvar w = 0; w < WB_ENTRIES; w++) begin : g_wb
+    a_poll_after_victims :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bnc_rrt.bubble_poll && bnc_rrt.bubble_onehot[WbBase+w]
+        |-> victims_matched_q >= victims_before_check_q[w]);
+
+    a_poll_answer_after_victims :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bnc_rrt.rr_vec[WbBase+w] && (bnc_rrt.rr_kind_q == CTX_POLL)
+        |-> victims_matched_q >= victims_before_check_q[w]);
+  end
+
   // A probe is answered two cycles after it is taken
   a_probe_answered :
   assert property (@(posedge clk) disable iff (!rst_n)
