@@ -203,6 +203,22 @@ class tb_ref;
     holders[line][agent] = state;
   endfunction
 
+  // Fail an operation that is still open past the bound, so that a stall is
+  // reported by the bound even where nothing waits for the operation
+  function void check_open_bound();
+    foreach (open_ops[id]) begin
+      if (tb_cycle - open_ops[id].issue > bound)
+        tb_fail($sformatf(
+                "agent %0d %s line %h open for %0d cycles, over the bound of %0d",
+                open_ops[id].agent,
+                open_ops[id].kind.name(),
+                open_ops[id].line,
+                tb_cycle - open_ops[id].issue,
+                bound
+                ));
+    end
+  endfunction
+
   // Drop writes that no open load can still see
   function void prune(line_addr_t line);
     longint unsigned oldest;

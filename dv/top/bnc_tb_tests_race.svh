@@ -86,6 +86,45 @@ function automatic int check_written_home(line_addr_t lines[$], int count, strin
   return putm_lines;
 endfunction
 
+// Open a model operation for each line that node 1 writes back. It completes
+// once the home has taken the line's PutM, so a writeback that never leaves
+// fails by the model's completion bound.
+function automatic void open_home_writes(line_addr_t lines[$], int count, output tb_cop homeward[$]);
+  homeward.delete();
+  for (int i = 0; i < count; i++) begin
+    tb_cop op;
+    op = new();
+    op.agent = sockets[1].agent_of(0);
+    op.kind = OP_EVICT;
+    op.line = lines[i];
+    model.issue(op);
+    homeward.push_back(op);
+  end
+endfunction
+
+function automatic bit home_took_putm(line_addr_t line);
+  tb_socket home;
+  home = sockets[tb_home_of(line)];
+  return find_packet(F_PUTM, 1, -1, line) != null && find_packet(F_WB_ACK, -1, 1, line) != null &&
+      home.ctrl_writebacks.exists(line) && !home.ctrl_request_open.exists(line);
+endfunction
+
+// Complete each line's model operation as its home takes the PutM. The wait
+// has no limit of its own, because the model's bound ends it.
+task automatic wait_home_writes(tb_cop homeward[$]);
+  int left;
+  left = homeward.size();
+  while (left != 0) begin
+    @(posedge clk);
+    foreach (homeward[i]) begin
+      if (!homeward[i].done && home_took_putm(homeward[i].line)) begin
+        model.complete(homeward[i]);
+        left--;
+      end
+    end
+  end
+endtask
+
 // Recall meets a socket writeback, while the recall snoop is open and
 // before it is sent
 task automatic test_cex_recall_wb();
@@ -115,23 +154,33 @@ task automatic test_cex_recall_wb();
 
   // The WbMtoIs of the whole set leave a few cycles after the request that
   // recalls one of them, so that its WbMtoI meets the recall before its snoop
-  // is sent, while it is open or after its answer, depending on the delay
+  // is sent, while it is open or after its answer, depending on the delay.
+  // Each line is written back by the core that stored it, because an evict
+  // from a core without a copy sends nothing. Core 0 is left to the store
+  // that recalls.
+  // The watchdog is set above the model's bound, which limits the writebacks.
+  watchdog_limit = 2 * int'(model.bound);
   for (int round = 0; round < 6; round++) begin
     int delay;
+    tb_cop stores[$];
+    tb_cop homeward[$];
     delay = 2 * round;
     tb_note($sformatf("recall with the set written back %0d cycles after the request", delay));
     rld_set_lines(100 + round, DIR_WAYS + 1, lines);
-    store_lines(lines, DIR_WAYS, "set fill");
+    stores.delete();
+    for (int i = 0; i < DIR_WAYS; i++) stores.push_back(issue(1, 1 + i % 3, OP_STORE, lines[i]));
+    foreach (stores[i]) wait_op(stores[i], "set fill");
+    foreach (stores[i]) written_token[stores[i].line] = stores[i].token;
     extra = issue(1, 0, OP_STORE, lines[DIR_WAYS]);
     wait_cycles(delay);
     for (int i = 0; i < DIR_WAYS; i++) void'(issue(1, 1 + i % 3, OP_EVICT, lines[i]));
+    open_home_writes(lines, DIR_WAYS, homeward);
     wait_op(extra, "store that recalls");
     written_token[lines[DIR_WAYS]] = extra.token;
-    drain("recall crossing writebacks");
 
     // Every written-back line sends one PutM, which can leave after its Cmp
-    for (int i = 0; i < DIR_WAYS; i++) wait_packet(F_PUTM, 1, -1, lines[i], "recall crossing writebacks");
-    wait_written_home(lines, DIR_WAYS, "recall crossing writebacks");
+    wait_home_writes(homeward);
+    drain("recall crossing writebacks");
     putm_lines = check_written_home(lines, DIR_WAYS, "recall crossing writebacks");
     if (putm_lines != DIR_WAYS)
       tb_fail($sformatf("recall crossing writebacks: %0d of %0d written-back lines reached their home",

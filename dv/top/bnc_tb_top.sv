@@ -451,7 +451,8 @@ module bnc_tb_top #(
         for (int p = 0; p < FAB_PORTS; p++) fnodes[k].transmit(p);
       end
 
-      // Watchdog and run limit
+      // Watchdog, completion bound and run limit
+      if (tb_cycle % 256 == 0) model.check_open_bound();
       if (model.outstanding() != 0 && tb_cycle - model.last_progress > longint'(watchdog_limit))
         tb_fail($sformatf(
                 "watchdog: no operation completed for %0d cycles, %0d open",
