@@ -541,7 +541,11 @@ the ISE port the snoop-pending mark. An allocation from the RRT port sets the
 busy mark in the same step. The RRT's final update of the line writes its
 permission and clears the busy mark in the same pass, and the entry is freed
 as the update is sent. A use-once entry, which sends no update, removes the
-mark with an unmark or a clear instead. An update from the ISE port leaves
+mark with an unmark or a clear instead. It clears a way that it installed
+or that held permission I when its allocation hit it, since such a way
+may have been installed by the early lookup of a read that merged into the
+entry, and the socket holds no copy of it. It only unmarks a way that held
+S or M, which the socket may still hold from an earlier grant. An update from the ISE port leaves
 the snoop-pending mark alone. In the export directory
 every lookup that makes a line busy sets the busy mark of its way, on a hit
 as well as on an allocation, and the entry's final update writes the new
@@ -992,7 +996,21 @@ Invs sent. The same rule applies to a back-invalidation of an evicted entry.
 An RLD way is allocated, with the RRT's busy mark, when the RRT takes a
 request. Its permission is final when the entry's last deferred response is
 sent. A deferred response that grants I leaves no valid way. The way is
-cleared when the socket evicts the line, writes it back or is snooped out.
+cleared when the socket evicts the line or writes it back. A snoop that
+takes the line out of the socket, and a forward served from a writeback's
+data, leave the way at permission I, because a request entry that arrived
+under the snoop-pending mark may hold the way.
+
+Every valid way therefore names a line that the socket may hold, with the
+permission of its last grant, or with I when the socket has given the line
+up since. Two rules keep this true, and ``bnc_rld_incl_chk`` checks both at
+the two client ports of the RLD:
+
+- A way that an RRT allocation installed is cleared or given a permission
+  by an RRT update. It is never only unmarked.
+- Once the socket has given a line up (an RRT lookup for a writeback, or an
+  RRT clear), only an RRT update gives its way S or M again. Every ISE
+  operation leaves such a way at I.
 A request that needs a way in a full set takes a victim that carries no
 mark and whose line has no ISE operation. The victim moves into a recall
 entry at once, and the way is reused.

@@ -134,7 +134,10 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
      - RRT with stand-ins for the socket, the remote-line directory, the
        snoop engine, the pool and the home, one case after another: merged
        reads, a forward parked until the deferred response, use-once grants
-       after an Inv before and after the data, no merge after an Inv,
+       after an Inv before and after the data, a read merged into an entry
+       whose own allocation hits the way that the merged read's early lookup
+       installed, made use-once by an Inv (the way must be cleared), no merge
+       after an Inv,
        Upgrade sent as RdOwn after an Inv or a directory miss, a stale WbAck
        holding the data until the forward, a read waiting for its line's
        WbAck, a recall into a full set with its PutM, a read into a set
@@ -176,7 +179,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        packet layer has read it. Two forwards back to back must be probed
        one at a time. A forward whose snoop answer has no data must return
        its snoop buffer and be served from the writeback entry that a second
-       probe finds, or be answered with ErrRsp when there is none.
+       probe finds, or be answered with ErrRsp when there is none. A
+       FwdRdShared served from a writeback entry, at once or after a snoop
+       answer without data, must leave the RLD way at permission I.
      - written
    * - ``ht_directed``
      - HT with the export directory against a home directory model written
@@ -486,7 +491,11 @@ messages so that the crossing happens as the model found it.
        seen at the ports. Every WbMtoI gets Cmp and each line sends at most
        one PutM. Once the home has sent the WbAck of a PutM and its socket
        has taken the write, the PutM must have carried the written data and
-       the home's memory must hold it.
+       the home's memory must hold it. In the six rounds each line is
+       stored and evicted by the same core, and each written-back line is an
+       operation of the reference model from its Evict until its home has
+       taken the PutM, so a PutM that never leaves fails by the model's
+       completion bound.
      - written
    * - ``top_cex_read_before_answer``
      - The socket answers a FwdRdOwn snoop and at once sends RdShared for the
@@ -954,10 +963,20 @@ Checker modules
      - At most one range hits, the result is stable for two stages.
    * - ``bnc_rrt_chk``
      - One owner entry per line, no merge after an Inv, no request sent
-       before its RLD way is secured, at most one parked forward per entry.
+       before its RLD way is secured, at most one parked forward per entry,
+       and no writeback poll issued or answered before every RLD victim that
+       left the directory ahead of the writeback's check has met the CAM.
    * - ``bnc_rld_chk``
      - No busy or snoop-marked way chosen as victim, no two accesses to one
        row between read and write.
+   * - ``bnc_rld_incl_chk``
+     - Bound in ``bnc_top`` at the two client ports of the RLD. It follows
+       each line's operations and checks the two rules of "Architecture",
+       "Entry formats": a way that an RRT allocation installed is
+       never only unmarked, and the ISE never gives S to, or leaves S or M
+       on, a line that the socket has given up since its last RRT update.
+       It is not bound in the directory's own testbench, whose random
+       operations follow no client protocol.
    * - ``bnc_ht_chk``
      - One active entry per line, the ack count equals the Invs sent, no Inv
        to the home's own node, no GrantM unless an exact pointer names the
