@@ -130,10 +130,9 @@ verification plan, design review and results.
 - `bnc_rrt` misses 1667 ps by 387.9 ps at its output ports (`make synth TOP=bnc_rrt` at `8ebf4da`): the recall pick to the recall request address, and the early lookup's address from input to output. Register to register it passes with 58.2 ps. Registering the directory request would add a cycle to the request path, which is at its 12-cycle limit.
 - `bnc_top` was synthesized once, at `9359627`, before the home tracker and RRT changes above: 155,044 µm² of standard cells, 184 RAM macros, worst slack -2012.6 ps from the home tracker's forward pick into the packet layer's transmit queue. It has not been run again, and `make pnr` has not been run. The unit runs took about two hours on the loaded machine, and whether the flow finishes within an hour on two free cores is not shown.
 - `bnc_rrt.sv` holds 694 lines of logic, over the 600-line guide, and is not split yet.
-- An early RLD lookup whose request merges into an entry that ends as a use-once grant leaves its new way without permission until it is chosen as a victim, which costs capacity only.
 - The pool lets the RRT hold at most LB_ENTRIES/8 plus the shared part of reads open, so at small pools some of RRT_ENTRIES cannot be used (12 of 16 at LB_ENTRIES 64). A recall can wait about 100 cycles for an RRT buffer while the set's WbMtoIs hold theirs.
-- The RRT's guard against a late recall victim after a writeback poll cannot be reached in the current pipeline by reasoning, and its unit case also passes with the guard removed.
-- After a FwdRdShared the snoop engine writes the line as shared in the remote-line directory even when the data came from a writeback, where the line is gone from the socket. This costs directory capacity only.
+- The RRT's guard against a late recall victim after a writeback poll is still in `bnc_rrt_dirq.sv`, and no test reaches it. `bnc_rrt_chk` now asserts the race that it closes (a poll issued or answered before every victim ahead of the writeback's check has met the CAM), so the guard can be taken out with that assertion in its place. The assertion has not been run on a copy without the guard.
+- An RRT allocation that hits a way left at I by a snoop counts as a directory hit. An Upgrade whose allocation reached the directory only after the snoop engine had finished an Inv of its line would therefore be sent as Upgrade rather than RdOwn. Whether an Upgrade can be that late is not analysed, and no test reaches it.
 - A CompAck the controller owes its socket becomes due only when the completion's data leaves the receive data queue, so a blocked write beat ahead of it could delay it past its bound. Not seen in a run.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound. A one-beat completion from the socket is not taken as a whole line.
 - The socket model judges the CompAck rule when it handles a snoop rather than when the snoop reaches its port, so it can fail a run that the controller passes. The home tracker's random snoop test once saw a snoop served beside a read send its first message before the read's socket request, which the unit model rejects although both orders give the same result.
