@@ -89,7 +89,8 @@ endfunction
 // Open a model operation for each line that node 1 writes back. It completes
 // once the home has taken the line's PutM, so a writeback that never leaves
 // fails by the model's completion bound.
-function automatic void open_home_writes(line_addr_t lines[$], int count, output tb_cop homeward[$]);
+function automatic void open_home_writes(line_addr_t lines[$], int count,
+                                         output tb_cop homeward[$]);
   homeward.delete();
   for (int i = 0; i < count; i++) begin
     tb_cop op;
@@ -105,8 +106,9 @@ endfunction
 function automatic bit home_took_putm(line_addr_t line);
   tb_socket home;
   home = sockets[tb_home_of(line)];
-  return find_packet(F_PUTM, 1, -1, line) != null && find_packet(F_WB_ACK, -1, 1, line) != null &&
-      home.ctrl_writebacks.exists(line) && !home.ctrl_request_open.exists(line);
+  if (find_packet(F_PUTM, 1, -1, line) == null) return 0;
+  if (find_packet(F_WB_ACK, -1, 1, line) == null) return 0;
+  return home.ctrl_writebacks.exists(line) && !home.ctrl_request_open.exists(line);
 endfunction
 
 // Complete each line's model operation as its home takes the PutM. The wait

@@ -529,7 +529,7 @@ module tb_rrt;
   bit recall_expected[LINES];
 
   // Lines whose way an early lookup installed
-  bit look_installed[LINES];
+  bit look_installed [LINES];
 
   function automatic rld_rsp_t rld_apply(input dir_op_e op, input line_addr_t line,
                                          input logic [6:0] state);

@@ -126,7 +126,8 @@ task automatic case_merge_look_use_once();
   sock_issue(SL_RD_SHARED, 2, first);
   sock_issue(SL_RD_SHARED, 2, second);
   wait_pkt(F_RD_SHARED, 2, p);
-  if (!look_installed[2]) fail("merge-look-use-once: the second read's lookup did not install the way");
+  if (!look_installed[2])
+    fail("merge-look-use-once: the second read's lookup did not install the way");
   version = mem_version[2];
   send_probe(F_INV, 2, result, buffer);
   expect_result(result, PROBE_INV_MARKED, "Inv of the merged reads");
