@@ -134,10 +134,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
      - RRT with stand-ins for the socket, the remote-line directory, the
        snoop engine, the pool and the home, one case after another: merged
        reads, a forward parked until the deferred response, use-once grants
-       after an Inv before and after the data, a read merged into an entry
-       whose own allocation hits the way that the merged read's early lookup
-       installed, made use-once by an Inv (the way must be cleared), no merge
-       after an Inv,
+       after an Inv before and after the data, two reads of one line made
+       use-once by an Inv, the first without an early lookup (the way must
+       be cleared), no merge after an Inv,
        Upgrade sent as RdOwn after an Inv or a directory miss, a stale WbAck
        holding the data until the forward, a read waiting for its line's
        WbAck, a recall into a full set with its PutM, a read into a set
@@ -159,6 +158,11 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        earlier victims. In each of its five rounds the victim is matched
        within one cycle of the check's answer and the first poll is issued 4
        to 11 cycles later, so the race that the wait closes is not reached.
+       In the two-read use-once case the first read takes over the second
+       read's lookup, which it finds by line, so the case does not reach the
+       order that leaves a way behind (the merged read's lookup issued after
+       the first read has resolved and before its own allocation). It also
+       passes on the RTL before the use-once release clears an empty way.
      - written
    * - ``rrt_random``, ``rrt_random_128``
      - Random socket requests over lines in a few sets, with random home

@@ -109,9 +109,9 @@ task automatic case_use_once();
   if (rld_holds(3)) fail("directory keeps a use-once line");
 endtask
 
-// The second read's early lookup installs the way before the first read's
-// own allocation hits it, the second read merges, and an Inv makes both
-// grants use-once
+// Two reads of one line, the first without an early lookup, merge and an Inv
+// makes both grants use-once. The first read takes over the second read's
+// lookup by its line, so the way the lookup installed is its own.
 task automatic case_merge_look_use_once();
   sl_tag_t first = new_tag();
   sl_tag_t second = new_tag();
@@ -120,7 +120,7 @@ task automatic case_merge_look_use_once();
   logic [2:0] result;
   lb_id_t buffer;
   int version;
-  $display("case merge-look-use-once: merged read's lookup installs the way, then an Inv");
+  $display("case merge-look-use-once: two reads, the first without a lookup, then an Inv");
   auto_home = 0;
   skip_next_look = 1;
   sock_issue(SL_RD_SHARED, 2, first);

@@ -131,6 +131,7 @@ verification plan, design review and results.
 - `bnc_top` was synthesized once, at `9359627`, before the home tracker and RRT changes above: 155,044 µm² of standard cells, 184 RAM macros, worst slack -2012.6 ps from the home tracker's forward pick into the packet layer's transmit queue. It has not been run again, and `make pnr` has not been run. The unit runs took about two hours on the loaded machine, and whether the flow finishes within an hour on two free cores is not shown.
 - `bnc_rrt.sv` holds 694 lines of logic, over the 600-line guide, and is not split yet.
 - The pool lets the RRT hold at most LB_ENTRIES/8 plus the shared part of reads open, so at small pools some of RRT_ENTRIES cannot be used (12 of 16 at LB_ENTRIES 64). A recall can wait about 100 cycles for an RRT buffer while the set's WbMtoIs hold theirs.
+- A use-once entry now clears a way that held permission I when its allocation hit it, which closes the way that an early lookup of a merged read could leave without permission. No unit case reaches that order: it needs the merged read's lookup to be issued after the first read has resolved and before the first read's own allocation, and `rrt_directed` passes on the RTL before the change. `bnc_rld_incl_chk` checks for the left-over way in the top-level tests, where it has not yet run.
 - The RRT's guard against a late recall victim after a writeback poll is still in `bnc_rrt_dirq.sv`, and no test reaches it. `bnc_rrt_chk` now asserts the race that it closes (a poll issued or answered before every victim ahead of the writeback's check has met the CAM), so the guard can be taken out with that assertion in its place. The assertion has not been run on a copy without the guard.
 - An RRT allocation that hits a way left at I by a snoop counts as a directory hit. An Upgrade whose allocation reached the directory only after the snoop engine had finished an Inv of its line would therefore be sent as Upgrade rather than RdOwn. Whether an Upgrade can be that late is not analysed, and no test reaches it.
 - A CompAck the controller owes its socket becomes due only when the completion's data leaves the receive data queue, so a blocked write beat ahead of it could delay it past its bound. Not seen in a run.
