@@ -484,9 +484,10 @@ completion has arrived and, for RdShared, RdOwn or Upgrade, its CompAck has
 been sent. The
 responder copies the tag into Defer, the completion and the snoop response.
 A CompAck carries the tag of the completion that it acknowledges. The
-controller tags its own requests with 0 to 127 and its own snoops with 512 to
-575, and it does not reuse a request tag until the socket's CompAck for it
-has arrived.
+controller tags its own requests with 0 to 135 (128 to 135 for the uncached
+operations it performs for other nodes) and its own snoops with 512 to 575,
+and it does not reuse a request tag until the socket's CompAck for it has
+arrived.
 
 Requests and completions
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -513,7 +514,7 @@ traffic to the controller. The controller answers as follows.
    * - Evict
      - Cmp with state I once the remote-line directory has dropped the line.
    * - UcRd
-     - Defer, then one ``CMP`` beat.
+     - Defer, then one ``CMP`` beat with state I.
    * - UcWr
      - Cmp as soon as the write is queued.
    * - IntMsg
@@ -1119,15 +1120,180 @@ a directory must hold evicts one of the others.
 Uncached access and interrupt messages
 --------------------------------------
 
-An uncached access or interrupt message goes to the node that the address
-map names for its address. The source keeps its uncached operations in
-socket order and has at most one outstanding per destination node, while
-operations to different destinations proceed in parallel. A posted UcWr or
-IntMsg is completed to the socket when it is queued. The target issues each
-operation to its socket in arrival order and answers with UcData or UcAck.
-An uncached write followed by a read of the same remote register therefore
-returns the written value. UcRd and UcWr address an aligned 8-byte word
-(address bits 2:0 are zero), and ``info`` bit i selects its byte i.
+The socket reaches the registers and the interrupt controller of other nodes
+through UcRd, UcWr and IntMsg. The controller of the source node sends each
+operation as a fabric packet to the node that the address map names for its
+address (the target). The controller of the target performs it on its own
+socket and answers with UcData or UcAck. Operations to one destination are
+performed one at a time in socket order, and operations to different
+destinations proceed in parallel.
+
+UcRd and UcWr address an aligned 8-byte word (address bits 2:0 are zero), and
+``info`` bit i selects byte i of the word. Their data is one beat with the
+eight bytes in bits 63:0. An IntMsg carries its vector in ``info`` and has
+no data.
+
+Source node
+~~~~~~~~~~~
+
+The link agent checks each operation against the address map as given in
+"Errors and poison". UcRd and UcWr must fall in an uncached range, and an
+IntMsg may fall in any range. An accepted operation enters the uncached
+queue of the source, and the socket sees the answers below.
+
+.. list-table:: Answers to the socket at the source
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Request
+     - Answer
+   * - UcRd
+     - Defer, then one ``CMP`` beat with state I when UcData arrives. The
+       beat is poisoned if the UcData was poisoned.
+   * - UcWr
+     - Cmp with state I as soon as the write is queued. This is a posted
+       write, so the Cmp does not wait for the target.
+   * - IntMsg
+     - Cmp with state I as soon as the message is queued.
+
+Per destination node, the source sends the next operation only after the
+previous one has been answered or has timed out. A UcWr followed by a UcRd of
+the same remote register therefore returns the written value, because the
+UcRd leaves only after the UcAck of the write, and the target sends that
+UcAck only after its socket has completed the write. The socket sees the Cmp
+of the write at once, and the Defer and data of the read later. The same
+holds for an IntMsg and the operations before and after it.
+
+The source sends a UcRd only once it holds a pool buffer reservation for the
+UcData, and it holds at most two such reservations at once. Further reads
+wait in the queue, and operations to other destinations can pass them. The
+queue holds eight operations, queued or sent. When it is full, the link
+agent's dispatch waits, and the coherent requests behind the operation wait
+with it.
+
+There is no order between uncached operations and coherent requests, even
+to the same address.
+
+Target node
+~~~~~~~~~~~
+
+The target checks each request against its own address map. It performs the
+request when the address is homed on the target, the range's firewall admits
+the sending node, and a UcRd or UcWr falls in an uncached range. Otherwise it
+answers ErrRsp and logs a ``DECODE`` error (see "Errors").
+
+The target issues the operations to its socket in the order in which they
+arrived, with the address and ``info`` of the fabric request. A UcWr carries
+its beat, poisoned if the fabric packet was poisoned. The target has at most
+eight operations outstanding on its socket, and at most one UcRd. A request
+that finds no free entry waits in the packet layer, which can hold back REQ
+packets. The socket answers as given in "Requests and completions", and the
+target then answers the source.
+
+.. list-table:: Target answers
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Socket answer
+     - Fabric answer
+   * - ``CMP`` beat of a UcRd
+     - UcData with the beat, poisoned if the beat was poisoned.
+   * - Cmp of a UcWr or IntMsg
+     - UcAck.
+
+The ``error`` flag of the socket's answer is not passed on. A socket reports
+a failed read with a poisoned beat. An IntMsg reaches the target's socket as
+IntMsg with the address and vector that the source's socket sent. The
+socket link does not name the source node.
+
+Packets
+~~~~~~~
+
+Every uncached packet has ``home_txn``, ``to_home``, ``ack_cnt`` and
+``stale`` at zero.
+
+.. list-table:: Header fields of uncached packets
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Field
+     - UcRd, UcWr, IntMsg
+     - UcData, UcAck, ErrRsp
+   * - ``dst``
+     - Target node.
+     - Source node.
+   * - ``src``
+     - Source node.
+     - Target node.
+   * - ``req_node``
+     - Source node.
+     - Copied from the request.
+   * - ``req_txn``
+     - Source queue entry, 0 to 7.
+     - Copied from the request.
+   * - ``addr``
+     - Address of the socket's request.
+     - Copied from the request.
+   * - ``info``
+     - Byte enables or vector.
+     - Zero.
+
+The data of UcWr and UcData is in bits 63:0 of the ``DHEAD`` payload, and its
+poison in the ``DHEAD`` flit's ``poison`` bit. A switch routes these packets
+like any other, so the address hash of "Routing" can send the operations of
+one source to one target over both ports. The order rule at the source does
+not depend on the path.
+
+Timeout
+~~~~~~~
+
+Each sent operation has a timer, which starts when its packet is handed to
+the packet layer and counts every cycle. When it reaches
+``UC_TIMEOUT.CYCLES`` before the answer arrives, the operation times out and
+a ``TIMEOUT`` error is logged with the operation's address. A UcRd that times
+out is completed with one ``CMP`` beat with ``error`` and ``poison`` set and
+state I. A UcWr or IntMsg has already been completed, so nothing more is sent
+to the socket. With no other uncached operation to that destination ahead of
+it and fabric credit available, the completion of a timed-out UcRd reaches
+the socket at least ``UC_TIMEOUT.CYCLES`` and at most
+``UC_TIMEOUT.CYCLES`` + 64 cycles after the flit that carried the request.
+
+After a timeout the destination counts as silent until the late answer of
+the timed-out operation arrives. That answer is dropped. While a destination
+is silent, each later operation to it is not sent but completed at once as
+if it had timed out, and each is logged as ``TIMEOUT``. So a node that never
+answers costs one timeout, and a node that answers late is used again once
+its answer has arrived.
+
+A value of 0 turns the timeout off. Operations to a node that does not
+answer then never complete, and the queue can fill.
+
+Errors
+~~~~~~
+
+.. list-table:: Uncached errors
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Error
+     - The socket at the source gets
+     - Logged
+   * - Refused by the source's map
+     - The refused-request completion of "Requests and completions" (UcRd:
+       one beat with ``error`` and ``poison``; UcWr, IntMsg: Cmp with
+       ``error``).
+     - ``DECODE`` at the source.
+   * - Refused by the target's map (ErrRsp)
+     - UcRd: one beat with ``error`` and ``poison``. UcWr, IntMsg: nothing
+       more, the Cmp has been sent.
+     - ``DECODE`` at the target, with bit 16 of ``DETAIL`` set and the
+       source node in bits 12:8.
+   * - Timeout, or a silent destination
+     - As for ErrRsp.
+     - ``TIMEOUT`` at the source.
+   * - Poisoned data
+     - The data poisoned, no ``error``.
+     - ``POISON`` at each node that receives the beat, as for lines.
 
 Errors and poison
 -----------------
@@ -1166,13 +1332,13 @@ line received poisoned from the socket or a fabric port is logged.
      - A poisoned line was received.
    * - 6
      - ``TIMEOUT``
-     - A request entry was active for ``REQ_COMPLETION_BOUND`` cycles.
+     - A request entry was active for ``REQ_COMPLETION_BOUND`` cycles, or an
+       uncached operation timed out (see "Uncached access and interrupt
+       messages").
 
 A socket request is refused when its address matches no range, matches a
 range homed on this node, matches a range whose firewall excludes this node,
-or is coherent in an uncached range or uncached in a coherent range.
-While the uncached unit is not built, every UcRd, UcWr and IntMsg from the
-socket is refused as well. A
+or is coherent in an uncached range or uncached in a coherent range. A
 fabric request is refused at the home when its address is not homed there or
 its range's firewall excludes the sending node. The home answers a refused
 fabric request with ErrRsp, and the requester completes its socket request
@@ -1254,6 +1420,9 @@ of a register write sees either the old or the new value.
    * - 0x024
      - ``LINK_STATUS``
      - Per-port link state.
+   * - 0x028
+     - ``UC_TIMEOUT``
+     - Timeout of uncached operations.
    * - 0x040 + 4n
      - ``EVENT[n]``, n = 0 to 3
      - Event counters.
@@ -1367,6 +1536,12 @@ of a register write sees either the old or the new value.
      - 8p+1
      - RO, 0
      - Port p has reached its replay limit. Stays set until reset.
+   * - ``UC_TIMEOUT``
+     - ``CYCLES``
+     - 14:0
+     - RW, 8192
+     - Cycles an uncached operation waits for its answer. 0 turns the
+       timeout off.
    * - ``EVENT[n]``
      - ``COUNT``
      - 31:0
@@ -1482,7 +1657,8 @@ and log 0.
    * - ``POISON``
      - Bit 0 set when the line came from a fabric port.
    * - ``TIMEOUT``
-     - Request entry number in bits 7:0.
+     - Request entry number in bits 7:0. For an uncached operation, bit 8 is
+       set and bits 4:0 hold the destination node.
 
 An injection is armed when ``ERR_INJECT.EXD`` or ``ERR_INJECT.RLD`` rises
 from 0 to 1. ``DOUBLE`` is taken in the same cycle, so you write it together
@@ -1567,8 +1743,18 @@ Where requests meet
    * - Two requests for lines in one directory set
      - Both complete. Their order in the bank is free.
    * - Uncached operations to one destination
-     - Performed in socket order.
+     - Performed in socket order, one at a time.
    * - Uncached operations to different destinations
+     - Order free.
+   * - A UcWr followed by a UcRd of the same remote register
+     - The read returns the written value, unless the write timed out or
+       was refused.
+   * - Uncached operations of several nodes at one target
+     - Performed on the target's socket in the order of their arrival. The
+       order between source nodes is free.
+   * - An answer that arrives as its operation times out
+     - Either outcome. The socket gets exactly one completion.
+   * - Uncached operations and coherent requests
      - Order free.
    * - Packets to one node on the two ports
      - Order free.
