@@ -932,6 +932,11 @@ of an uncached packet are ignored.
      - RSP
      - no
      - The request was refused or hit an unknown directory lookup.
+   * - UcErr
+     - 25
+     - RSP
+     - no
+     - An uncached request or interrupt message was refused by the target.
 
 Codes not listed are reserved and are never sent. REQ packets can wait on
 anything. FWD packets wait only on socket snoop answers and RSP credits,
@@ -1180,7 +1185,7 @@ Target node
 The target checks each request against its own address map. It performs the
 request when the address is homed on the target, the range's firewall admits
 the sending node, and a UcRd or UcWr falls in an uncached range. Otherwise it
-answers ErrRsp and logs a ``DECODE`` error (see "Errors").
+answers UcErr and logs a ``DECODE`` error (see "Errors").
 
 The target issues the operations to its socket in the order in which they
 arrived, with the address and ``info`` of the fabric request. A UcWr carries
@@ -1218,7 +1223,7 @@ Every uncached packet has ``home_txn``, ``to_home``, ``ack_cnt`` and
 
    * - Field
      - UcRd, UcWr, IntMsg
-     - UcData, UcAck, ErrRsp
+     - UcData, UcAck, UcErr
    * - ``dst``
      - Target node.
      - Source node.
@@ -1283,13 +1288,13 @@ Errors
        one beat with ``error`` and ``poison``; UcWr, IntMsg: Cmp with
        ``error``).
      - ``DECODE`` at the source.
-   * - Refused by the target's map (ErrRsp)
+   * - Refused by the target's map (UcErr)
      - UcRd: one beat with ``error`` and ``poison``. UcWr, IntMsg: nothing
        more, the Cmp has been sent.
      - ``DECODE`` at the target, with bit 16 of ``DETAIL`` set and the
        source node in bits 12:8.
    * - Timeout, or a silent destination
-     - As for ErrRsp.
+     - As for UcErr.
      - ``TIMEOUT`` at the source.
    * - Poisoned data
      - The data poisoned, no ``error``.
@@ -1339,10 +1344,12 @@ line received poisoned from the socket or a fabric port is logged.
 A socket request is refused when its address matches no range, matches a
 range homed on this node, matches a range whose firewall excludes this node,
 or is coherent in an uncached range or uncached in a coherent range. A
-fabric request is refused at the home when its address is not homed there or
+coherent fabric request is refused at the home when its address is not homed there or
 its range's firewall excludes the sending node. The home answers a refused
 fabric request with ErrRsp, and the requester completes its socket request
 with an error in the form given for refused requests, after its Defer.
+Uncached requests at the target are checked as given in "Uncached access and
+interrupt messages".
 
 A miss in a directory set that holds a way with an uncorrectable error is
 unknown, because the way's tag is lost. At the home, a request that gets an
