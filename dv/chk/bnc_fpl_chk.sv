@@ -117,7 +117,7 @@ module bnc_fpl_chk
       F_RD_SHARED, F_RD_OWN, F_UPGRADE, F_PUTM: return 0;
       F_UC_RD, F_UC_WR, F_INT_MSG: return 1;
       F_FWD_RD_SHARED, F_FWD_RD_OWN, F_INV: return 2;
-      default: return to_home ? 3 : (opcode inside {F_UC_DATA, F_UC_ACK}) ? 4 : 5;
+      default: return to_home ? 3 : (opcode inside {F_UC_DATA, F_UC_ACK, F_UC_ERR}) ? 4 : 5;
     endcase
   endfunction
 

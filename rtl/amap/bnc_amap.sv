@@ -8,6 +8,7 @@ module bnc_amap
     bnc_regbus_if.device regs,
     bnc_amap_if.map sock,
     bnc_amap_if.map fab,
+    bnc_amap_if.map uc,
     bnc_cfg_if.unit cfg
 );
 
@@ -89,7 +90,7 @@ module bnc_amap
     endcase
   end
 
-  // Socket and fabric lookup ports
+  // Socket, fabric and uncached target lookup ports
   bnc_amap_lookup u_sock_lookup (
       .clk(clk),
       .rst_n(rst_n),
@@ -104,6 +105,14 @@ module bnc_amap
       .ranges(ranges),
       .node_id(cfg.node_id),
       .port(fab)
+  );
+
+  bnc_amap_lookup u_uc_lookup (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ranges(ranges),
+      .node_id(cfg.node_id),
+      .port(uc)
   );
 
 endmodule

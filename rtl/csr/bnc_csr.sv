@@ -83,7 +83,8 @@ module bnc_csr
   // Decode the window
   always_comb begin
     sel_ctrl = paddr inside {REG_ID, REG_CTRL, REG_NODE, REG_STATUS, REG_ERR_STATUS,
-                             REG_ERR_ENABLE, REG_ERR_INJECT, REG_LINK_CTRL, REG_LINK_STATUS};
+                             REG_ERR_ENABLE, REG_ERR_INJECT, REG_LINK_CTRL, REG_LINK_STATUS,
+                             REG_UC_TIMEOUT};
     sel_err_log = (paddr >= REG_ERR_LOG_BASE) && (paddr < ERR_LOG_END);
     sel_event = (paddr >= REG_EVENT_BASE) && (paddr < EVENT_END);
     sel_route = (paddr >= REG_ROUTE_BASE) && (paddr < ROUTE_END);
@@ -109,6 +110,7 @@ module bnc_csr
   logic [ERR_CLASSES-1:0] err_enable;
   logic [LINK_TIMEOUT_W-1:0] replay_timeout;
   logic [LINK_LIMIT_W-1:0] replay_limit;
+  logic [UC_TIMEOUT_W-1:0] uc_timeout;
   route_e [MAX_NODES-1:0] route;
   logic inject_exd;
   logic inject_rld;
@@ -127,6 +129,7 @@ module bnc_csr
         write_data[LINK_TIMEOUT_LSB+:LINK_TIMEOUT_W] = replay_timeout;
         write_data[LINK_LIMIT_LSB+:LINK_LIMIT_W] = replay_limit;
       end
+      REG_UC_TIMEOUT: write_data[UC_TIMEOUT_W-1:0] = uc_timeout;
       default: ;
     endcase
     write_data = (write_data & ~write_mask) | (pwdata & write_mask);
@@ -140,6 +143,7 @@ module bnc_csr
       err_enable <= '0;
       replay_timeout <= LINK_TIMEOUT_RESET;
       replay_limit <= LINK_LIMIT_RESET;
+      uc_timeout <= UC_TIMEOUT_RESET;
     end else if (do_write) begin
       case (paddr)
         REG_CTRL: ctrl_enable <= ctrl_enable | write_data[CTRL_ENABLE_BIT];
@@ -152,6 +156,7 @@ module bnc_csr
           replay_timeout <= write_data[LINK_TIMEOUT_LSB+:LINK_TIMEOUT_W];
           replay_limit <= write_data[LINK_LIMIT_LSB+:LINK_LIMIT_W];
         end
+        REG_UC_TIMEOUT: uc_timeout <= write_data[UC_TIMEOUT_W-1:0];
         default: ;
       endcase
     end
@@ -213,6 +218,7 @@ module bnc_csr
   assign cfg.inject_rld = inject_rld;
   assign cfg.inject_double = inject_double;
   assign cfg.running = running;
+  assign cfg.uc_timeout = uc_timeout;
 
   // Error logs and event counters
   logic [SOURCES-1:0] report_valid;
@@ -329,6 +335,7 @@ module bnc_csr
           read_data[p*LINK_STATUS_PORT_STRIDE+LINK_STATUS_FAILED_BIT] = cfg.link_failed[p];
         end
       end
+      REG_UC_TIMEOUT: read_data[UC_TIMEOUT_W-1:0] = uc_timeout;
       default: begin
         if (sel_err_log) begin
           case (int'(log_offset))

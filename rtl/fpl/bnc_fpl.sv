@@ -81,7 +81,7 @@ module bnc_fpl
     end
     if (vnet == VN_FWD) return OUT_ISE_FWD;
     if (to_home) return OUT_HT_RSP;
-    if (opcode inside {F_UC_DATA, F_UC_ACK}) return OUT_UCM_RSP;
+    if (opcode inside {F_UC_DATA, F_UC_ACK, F_UC_ERR}) return OUT_UCM_RSP;
     return OUT_RRT_RSP;
   endfunction
 

@@ -13,6 +13,7 @@ interface bnc_cfg_if;
   logic inject_exd;
   logic inject_rld;
   logic inject_double;
+  logic [UC_TIMEOUT_W-1:0] uc_timeout;
 
   // Status
   logic exd_sweep_done;
@@ -28,10 +29,10 @@ interface bnc_cfg_if;
   modport csr(output enable, output node_id, output node_count, output route,
               output replay_timeout, output replay_limit, output inject_exd, output inject_rld,
               output inject_double, input exd_sweep_done, input rld_sweep_done, input link_up, input link_failed,
-              input exd_injected, input rld_injected, output running);
+              input exd_injected, input rld_injected, output running, output uc_timeout);
 
   modport unit(input enable, input node_id, input node_count, input route,
-               input replay_timeout, input replay_limit, input running);
+               input replay_timeout, input replay_limit, input running, input uc_timeout);
 
   modport exd(input node_id, input node_count, input inject_exd, input inject_double,
               output exd_sweep_done, output exd_injected);

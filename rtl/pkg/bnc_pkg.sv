@@ -32,6 +32,13 @@ package bnc_pkg;
   localparam int unsigned LB_MAX_ENTRIES = 256;
   localparam int unsigned ACK_CNT_W = 6;
 
+  // Uncached path: source queue, UcRd reservations held by the source, and
+  // target entries, whose socket tags follow the home tracker's
+  localparam int unsigned UCM_SOURCE_ENTRIES = 8;
+  localparam int unsigned UCM_SOURCE_READS = 2;
+  localparam int unsigned UCM_TARGET_ENTRIES = 8;
+  localparam int unsigned UCM_TAG_BASE = HT_ENTRIES + EVICT_MAX_ENTRIES;
+
   // Directories
   localparam int unsigned DIR_WAYS = 16;
   localparam int unsigned DIR_WAY_W = 4;
@@ -222,7 +229,8 @@ package bnc_pkg;
     F_HOME_DATA     = 5'd21,
     F_UC_DATA       = 5'd22,
     F_UC_ACK        = 5'd23,
-    F_ERR_RSP       = 5'd24
+    F_ERR_RSP       = 5'd24,
+    F_UC_ERR        = 5'd25
   } fab_op_e;
 
   // Packet header. The requester (req_node, req_txn) is the node and entry
@@ -421,6 +429,7 @@ package bnc_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_INJECT = 12'h018;
   localparam logic [APB_ADDR_W-1:0] REG_LINK_CTRL = 12'h020;
   localparam logic [APB_ADDR_W-1:0] REG_LINK_STATUS = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_UC_TIMEOUT = 12'h028;
   localparam logic [APB_ADDR_W-1:0] REG_EVENT_BASE = 12'h040;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_LOG_BASE = 12'h100;
   localparam logic [APB_ADDR_W-1:0] REG_ROUTE_BASE = 12'h200;
@@ -492,6 +501,10 @@ package bnc_pkg;
   localparam int unsigned LINK_STATUS_UP_BIT = 0;
   localparam int unsigned LINK_STATUS_FAILED_BIT = 1;
   localparam int unsigned LINK_STATUS_PORT_STRIDE = 8;
+
+  // REG_UC_TIMEOUT fields
+  localparam int unsigned UC_TIMEOUT_W = 15;
+  localparam logic [UC_TIMEOUT_W-1:0] UC_TIMEOUT_RESET = 15'd8192;
 
 endpackage
 // verilator lint_on UNUSEDPARAM

@@ -27,6 +27,7 @@ module tb_csr;
   bnc_regbus_if amap_regs ();
   bnc_amap_if amap_sock ();
   bnc_amap_if amap_fab ();
+  bnc_amap_if amap_uc ();
   bnc_err_if err_src[8] ();
 
   bnc_csr u_csr (
@@ -60,6 +61,7 @@ module tb_csr;
       .regs(amap_regs),
       .sock(amap_sock),
       .fab(amap_fab),
+      .uc(amap_uc),
       .cfg(cfg)
   );
 
@@ -201,6 +203,7 @@ module tb_csr;
 
   lookup_t sock_queue[$];
   lookup_t fab_queue[$];
+  lookup_t uc_queue[$];
   int unsigned results = 0;
 
   task automatic check_result(input string port, ref lookup_t queue[$], input logic valid,
@@ -232,6 +235,8 @@ module tb_csr;
                    amap_sock.result_home, amap_sock.result_uncached);
       check_result("fab", fab_queue, amap_fab.result_valid, amap_fab.result_status,
                    amap_fab.result_home, amap_fab.result_uncached);
+      check_result("uc", uc_queue, amap_uc.result_valid, amap_uc.result_status,
+                   amap_uc.result_home, amap_uc.result_uncached);
     end
   end
 
@@ -263,6 +268,9 @@ module tb_csr;
     amap_fab.lookup_addr = 0;
     amap_sock.lookup_src = 0;
     amap_fab.lookup_src = 0;
+    amap_uc.lookup_valid = 0;
+    amap_uc.lookup_addr = 0;
+    amap_uc.lookup_src = 0;
 
     $display("tb_csr: reset");
     repeat (5) @(posedge clk);
@@ -277,6 +285,12 @@ module tb_csr;
     check(data[NODE_COUNT_LSB+:NODE_COUNT_W] == MAX_NODES, "node count reset");
     apb_read(REG_LINK_CTRL, data, err);
     check(data[LINK_TIMEOUT_LSB+:LINK_TIMEOUT_W] == LINK_TIMEOUT_RESET, "replay timeout reset");
+    apb_read(REG_UC_TIMEOUT, data, err);
+    check(data == 32'd8192 && !err, "uncached timeout reset");
+    apb_write(REG_UC_TIMEOUT, 32'hFFFF_FFFF);
+    apb_read(REG_UC_TIMEOUT, data, err);
+    check(data == 32'h0000_7FFF && cfg.uc_timeout == 15'h7FFF, "uncached timeout field");
+    apb_write(REG_UC_TIMEOUT, 32'd8192);
     apb_read(12'h0FC, data, err);
     check(err, "unmapped address answers with an error");
     apb_read(REG_LINK_STATUS, data, err);
@@ -384,12 +398,18 @@ module tb_csr;
       if (amap_sock.lookup_valid) sock_queue.push_back('{amap_sock.lookup_addr, my_node});
       if (amap_fab.lookup_valid)
         fab_queue.push_back('{amap_fab.lookup_addr, amap_fab.lookup_src});
+      amap_uc.lookup_valid = ($urandom_range(0, 2) == 0);
+      amap_uc.lookup_addr = addr_pool[$urandom_range(0, 63)];
+      amap_uc.lookup_src = 5'($urandom_range(0, 31));
+      if (amap_uc.lookup_valid) uc_queue.push_back('{amap_uc.lookup_addr, amap_uc.lookup_src});
     end
     @(negedge clk);
     amap_sock.lookup_valid = 0;
     amap_fab.lookup_valid = 0;
+    amap_uc.lookup_valid = 0;
     repeat (4) @(posedge clk);
-    check(sock_queue.size() == 0 && fab_queue.size() == 0, "lookups without results");
+    check(sock_queue.size() == 0 && fab_queue.size() == 0 && uc_queue.size() == 0,
+          "lookups without results");
 
     $display("tb_csr: error logs, counts and interrupt");
     apb_write(REG_ERR_ENABLE, 32'h0000_0002);
