@@ -18,3 +18,4 @@ dv/chk/bnc_exd_chk.sv
 dv/chk/bnc_ht_chk.sv
 dv/chk/bnc_rrt_chk.sv
 dv/chk/bnc_ise_chk.sv
+dv/chk/bnc_ucm_chk.sv

@@ -22,6 +22,7 @@ rtl/if/bnc_rrt_probe_if.sv
 rtl/if/bnc_scmp_if.sv
 rtl/if/bnc_sl_txn_if.sv
 rtl/if/bnc_sreq_if.sv
+rtl/if/bnc_uc_sock_if.sv
 
 // Common cells
 rtl/common/bnc_ffs.sv
@@ -101,6 +102,12 @@ rtl/ise/bnc_ise_pkg.sv
 rtl/ise/bnc_ise_entry_if.sv
 rtl/ise/bnc_ise_arb.sv
 rtl/ise/bnc_ise.sv
+
+// Uncached and message path
+rtl/ucm/bnc_ucm_pkg.sv
+rtl/ucm/bnc_ucm_src.sv
+rtl/ucm/bnc_ucm_tgt.sv
+rtl/ucm/bnc_ucm.sv
 
 // Top
 rtl/top/bnc_top.sv
