@@ -7,7 +7,6 @@ module bnc_sla_chk
     input logic clk,
     input logic rst_n,
     input logic running,
-    input logic ucm_present,
 
     // Socket link
     input logic sl_rx_valid,
@@ -406,11 +405,6 @@ module bnc_sla_chk
       ack_valid
   ));
 
-  // Nothing goes to an uncached unit that is not built
-  ucm_absent_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !ucm_present |-> !ucm_req_valid && !ucm_cmp_valid);
-
   // No snoop leaves behind a completion of its line that has not been
   // acknowledged
   logic snoop_hits_sent;
@@ -525,7 +519,6 @@ bind bnc_sla bnc_sla_chk u_bnc_sla_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .running          (cfg.running),
-    .ucm_present      (UCM_PRESENT),
     .sl_rx_valid      (sl_rx_valid),
     .sl_rx_flit       (sl_rx_flit),
     .sl_tx_valid      (sl_tx_valid),
@@ -539,8 +532,8 @@ bind bnc_sla bnc_sla_chk u_bnc_sla_chk (
     .snp_req_valid    (sock_snp.req_valid),
     .snp_req_ready    (sock_snp.req_ready),
     .snp_req_payload  (snp_data),
-    .ht_rsp_valid     (ht_sock.rsp_valid),
-    .ht_rsp_ready     (ht_sock.rsp_ready),
+    .ht_rsp_valid     (stream_rsp_valid),
+    .ht_rsp_ready     (stream_rsp_ready),
     .ht_rsp_payload   (ht_rsp),
     .ise_rsp_valid    (ise_sock.rsp_valid),
     .ise_rsp_ready    (ise_sock.rsp_ready),
@@ -557,8 +550,8 @@ bind bnc_sla bnc_sla_chk u_bnc_sla_chk (
     .ucm_cmp_valid    (ucm_cmp.valid),
     .ucm_cmp_ready    (ucm_cmp.ready),
     .ucm_cmp_payload  (ucm_data),
-    .ht_req_valid     (ht_sock.req_valid),
-    .ht_req_ready     (ht_sock.req_ready),
+    .ht_req_valid     (stream_req_valid),
+    .ht_req_ready     (stream_req_ready),
     .ht_req_payload   (ht_req),
     .snp_rsp_valid    (sock_snp.rsp_valid),
     .snp_rsp_ready    (sock_snp.rsp_ready),

@@ -6,10 +6,8 @@ module bnc_sla
 #(
     // The node count does not shape the link agent; it is kept for a uniform header
     /* verilator lint_off UNUSEDPARAM */
-    parameter int unsigned NUM_NODES = 32,
+    parameter int unsigned NUM_NODES = 32
     /* verilator lint_on UNUSEDPARAM */
-    // The uncached unit is built and takes UcRd, UcWr and IntMsg
-    parameter bit UCM_PRESENT = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,6 +26,7 @@ module bnc_sla
     bnc_scmp_if.dst ucm_cmp,
     bnc_sl_txn_if.target ht_sock,
     bnc_sl_txn_if.target ise_sock,
+    bnc_uc_sock_if.target uc_sock,
     bnc_sl_txn_if.initiator sock_snp,
     output logic sock_snp_arriving,
     bnc_cat_if.table_port cat,
@@ -100,6 +99,20 @@ module bnc_sla
   // Transactions toward the socket
   logic ht_req_fire;
   logic ise_req_fire;
+  logic stream_req_valid;
+  logic stream_req_ready;
+  // Only the uncached grant bit steers the stream
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] stream_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // The one-hot grant is used instead
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [0:0] stream_grant_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  sla_rsp_t stream_rsp;
+  logic stream_rsp_valid;
+  logic stream_rsp_ready;
+  logic stream_rsp_uc;
   sla_ht_t ht_req;
   sla_ht_t ht_answer;
   sla_snp_t ise_req;
@@ -129,7 +142,7 @@ module bnc_sla
   /* verilator lint_on UNUSEDSIGNAL */
   logic cat_inv_query;
 
-  assign ht_req_fire  = ht_sock.req_valid && ht_sock.req_ready;
+  assign ht_req_fire  = stream_req_valid && stream_req_ready;
   assign ise_req_fire = ise_sock.req_valid && ise_sock.req_ready;
 
   bnc_sla_rx u_rx (
@@ -155,10 +168,10 @@ module bnc_sla
       .owe_valid       (owe_valid),
       .owe_tag         (owe_tag),
       .ht_req_fire     (ht_req_fire),
-      .ht_req_opcode   (ht_sock.req_opcode),
-      .ht_req_tag      (ht_sock.req_tag),
-      .ht_req_addr     (ht_sock.req_addr),
-      .ht_req_buffer   (ht_sock.req_buffer),
+      .ht_req_opcode   (ht_req.opcode),
+      .ht_req_tag      (ht_req.tag),
+      .ht_req_addr     (ht_req.addr),
+      .ht_req_buffer   (ht_req.buffer),
       .ise_req_fire    (ise_req_fire),
       .ise_req_tag     (ise_sock.req_tag),
       .ise_req_addr    (ise_sock.req_addr),
@@ -167,9 +180,9 @@ module bnc_sla
       .snp_ready       (sock_snp.req_ready),
       .snp_data        (snp_data),
       .snp_arriving    (sock_snp_arriving),
-      .ht_rsp_valid    (ht_sock.rsp_valid),
-      .ht_rsp_ready    (ht_sock.rsp_ready),
-      .ht_rsp          (ht_rsp),
+      .ht_rsp_valid    (stream_rsp_valid),
+      .ht_rsp_ready    (stream_rsp_ready),
+      .ht_rsp          (stream_rsp),
       .ise_rsp_valid   (ise_sock.rsp_valid),
       .ise_rsp_ready   (ise_sock.rsp_ready),
       .ise_rsp         (ise_rsp),
@@ -195,7 +208,14 @@ module bnc_sla
   assign sock_snp.req_has_data = 1'b0;
   assign sock_snp.req_buffer = '0;
 
-  // Socket responses to the home tracker and the snoop engine
+  // Socket responses to the home tracker, the uncached target and the snoop
+  // engine. The uncached target has tags of its own in the stream.
+  assign stream_rsp_uc = sla_is_uc_tag(stream_rsp.tag);
+  assign ht_rsp = stream_rsp;
+  assign ht_sock.rsp_valid = stream_rsp_valid && !stream_rsp_uc;
+  assign uc_sock.rsp_valid = stream_rsp_valid && stream_rsp_uc;
+  assign stream_rsp_ready = stream_rsp_uc ? uc_sock.rsp_ready : ht_sock.rsp_ready;
+  assign uc_sock.rsp_tag = stream_rsp.tag;
   assign ht_sock.rsp_opcode = ht_rsp.opcode;
   assign ht_sock.rsp_tag = ht_rsp.tag;
   assign ht_sock.rsp_state = ht_rsp.state;
@@ -211,9 +231,7 @@ module bnc_sla
   assign ise_sock.rsp_buffer = ise_rsp.buffer;
   assign ise_sock.rsp_addr = '0;
 
-  bnc_sla_req #(
-      .UCM_PRESENT(UCM_PRESENT)
-  ) u_req (
+  bnc_sla_req u_req (
       .clk             (clk),
       .rst_n           (rst_n),
       .node_id         (cfg.node_id),
@@ -253,12 +271,15 @@ module bnc_sla
   );
 
   // Note which socket requests are reads, by tag, because a tracker
-  // completion does not say what it completes
+  // completion does not say what it completes. Dispatch hands on one
+  // request a cycle, so one write port serves both trackers.
   logic [SLA_SOCKET_TAGS-1:0] sock_acked_q;
 
   always_ff @(posedge clk) begin
     if (rrt_req.valid && rrt_req.ready) begin
       sock_acked_q[rrt_req.tag] <= sla_is_acked(rrt_req.opcode);
+    end else if (ucm_req.valid && ucm_req.ready) begin
+      sock_acked_q[ucm_req.tag] <= ucm_req.opcode == SL_UC_RD;
     end
   end
 
@@ -284,16 +305,19 @@ module bnc_sla
           free: rrt_cmp.has_data && !rrt_cmp.keep_buffer,
           source: SLA_SRC_RRT
       };
-  // Data from the uncached unit is one beat
+  // Data from the uncached unit is one beat, poisoned for a failed read
+  logic ucm_failed_read;
+
+  assign ucm_failed_read = ucm_cmp.error && sock_acked_q[ucm_cmp.tag];
   assign ucm_data = '{
           tag: ucm_cmp.tag,
           state: ucm_cmp.state,
           error: ucm_cmp.error,
           ack: 1'b0,
-          data: ucm_cmp.has_data,
-          word: ucm_cmp.has_data,
+          data: ucm_cmp.has_data || ucm_failed_read,
+          word: 1'b1,
           read_pool: ucm_cmp.has_data,
-          poison: 1'b0,
+          poison: ucm_failed_read,
           buffer: ucm_cmp.buffer,
           buffer_class: ucm_cmp.buffer_class,
           free: ucm_cmp.has_data,
@@ -403,7 +427,57 @@ module bnc_sla
   end
 
   // Home tracker requests and snoop answers
-  assign ht_req = '{
+  // Home tracker and uncached target requests enter one stream in turn
+  bnc_rr_arb #(
+      .N(2)
+  ) u_stream_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    ({uc_sock.req_valid, ht_sock.req_valid}),
+      .accept     (stream_req_valid && stream_req_ready),
+      .grant      (stream_grant),
+      .grant_index(stream_grant_index)
+  );
+
+  // Keep the offered request until it is taken
+  logic stream_hold_q;
+  logic stream_held_uc_q;
+  logic stream_pick_uc;
+
+  assign stream_pick_uc = stream_hold_q ? stream_held_uc_q : stream_grant[1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stream_hold_q <= 1'b0;
+    end else begin
+      stream_hold_q <= stream_req_valid && !stream_req_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stream_held_uc_q <= stream_pick_uc;
+  end
+
+  assign stream_req_valid  = ht_sock.req_valid || uc_sock.req_valid;
+  assign ht_sock.req_ready = stream_req_ready && !stream_pick_uc;
+  assign uc_sock.req_ready = stream_req_ready && stream_pick_uc;
+
+  always_comb begin
+    if (stream_pick_uc) begin
+      ht_req = '{
+          answer: 1'b0,
+          opcode: uc_sock.req_opcode,
+          tag: uc_sock.req_tag,
+          addr: uc_sock.req_addr,
+          state: MESI_I,
+          has_data: uc_sock.req_has_data,
+          poison: 1'b0,
+          buffer: uc_sock.req_buffer,
+          info: uc_sock.req_info,
+          word: 1'b1
+      };
+    end else begin
+      ht_req = '{
           answer: 1'b0,
           opcode: ht_sock.req_opcode,
           tag: ht_sock.req_tag,
@@ -411,8 +485,12 @@ module bnc_sla
           state: MESI_I,
           has_data: ht_sock.req_has_data,
           poison: 1'b0,
-          buffer: ht_sock.req_buffer
+          buffer: ht_sock.req_buffer,
+          info: '0,
+          word: 1'b0
       };
+    end
+  end
   assign ht_answer = '{
           answer: 1'b1,
           opcode: sock_snp.rsp_opcode,
@@ -421,7 +499,9 @@ module bnc_sla
           state: sock_snp.rsp_state,
           has_data: sock_snp.rsp_has_data,
           poison: sock_snp.rsp_poison,
-          buffer: sock_snp.rsp_buffer
+          buffer: sock_snp.rsp_buffer,
+          info: '0,
+          word: 1'b0
       };
   assign ise_req = '{
           opcode: ise_sock.req_opcode,
@@ -482,8 +562,8 @@ module bnc_sla
       .cat_mark_tag       (cat_mark_tag),
       .cat_probe_tag      (cat_probe_tag),
       .cat_probe_hit      (cat_probe_hit),
-      .ht_req_valid       (ht_sock.req_valid),
-      .ht_req_ready       (ht_sock.req_ready),
+      .ht_req_valid       (stream_req_valid),
+      .ht_req_ready       (stream_req_ready),
       .ht_req             (ht_req),
       .ht_answer_valid    (sock_snp.rsp_valid),
       .ht_answer_ready    (sock_snp.rsp_ready),

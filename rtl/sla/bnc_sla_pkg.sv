@@ -34,8 +34,9 @@ package bnc_sla_pkg;
   // Tags that the socket may give its requests
   localparam int unsigned SLA_SOCKET_TAGS = 1 << SL_TAG_W;
 
-  // Tags of the controller's own transactions
-  localparam int unsigned SLA_HT_TAGS = HT_ENTRIES + EVICT_MAX_ENTRIES;
+  // Tags of the controller's own transactions. The uncached target's
+  // requests share the home tracker's stream and follow its tags.
+  localparam int unsigned SLA_HT_TAGS = UCM_TAG_BASE + UCM_TARGET_ENTRIES;
   localparam int unsigned SLA_HT_TAG_W = $clog2(SLA_HT_TAGS);
   localparam int unsigned SLA_ISE_TAGS = 64;
   localparam int unsigned SLA_ISE_TAG_W = $clog2(SLA_ISE_TAGS);
@@ -164,7 +165,8 @@ package bnc_sla_pkg;
     logic poison;
   } sla_beat_t;
 
-  // Home tracker stream: its requests and its snoop answers, kept in order
+  // Home tracker stream: its requests and its snoop answers, kept in order,
+  // and the uncached target's requests
   typedef struct packed {
     logic answer;
     sl_op_e opcode;
@@ -174,6 +176,9 @@ package bnc_sla_pkg;
     logic has_data;
     logic poison;
     lb_id_t buffer;
+    logic [SL_INFO_W-1:0] info;
+    // One beat of uncached data in place of a line
+    logic word;
   } sla_ht_t;
 
   // Snoop toward the socket or from it
@@ -192,6 +197,10 @@ package bnc_sla_pkg;
     logic poison;
     lb_id_t buffer;
   } sla_rsp_t;
+
+  function automatic logic sla_is_uc_tag(input sl_tag_t tag);
+    return tag >= sl_tag_t'(UCM_TAG_BASE) && tag < sl_tag_t'(SLA_HT_TAGS);
+  endfunction
 
   function automatic logic sla_is_write(input sl_op_e opcode);
     return opcode inside {SL_WB_MTOI, SL_UC_WR};

@@ -3,9 +3,7 @@
 module bnc_sla_req
   import bnc_pkg::*;
   import bnc_sla_pkg::*;
-#(
-    parameter bit UCM_PRESENT = 1'b0
-) (
+(
     input logic  clk,
     input logic  rst_n,
     input node_t node_id,
@@ -106,7 +104,6 @@ module bnc_sla_req
   logic uncached_op;
   logic message_op;
   logic kind_ok;
-  logic unit_ok;
   logic map_ok;
   sla_dest_e dest;
   logic deferred;
@@ -124,11 +121,7 @@ module bnc_sla_req
   assign message_op = s2_req_q.opcode == SL_INT_MSG;
   assign kind_ok = (coherent_op && !amap.result_uncached) || (uncached_op && amap.result_uncached)
       || message_op;
-  assign map_ok = amap.result_status == AMAP_OK && kind_ok && unit_ok;
-
-  // Refuse uncached requests and messages while the uncached unit is absent,
-  // because nothing else would ever complete them
-  assign unit_ok = coherent_op || UCM_PRESENT;
+  assign map_ok = amap.result_status == AMAP_OK && kind_ok;
   assign dest = !map_ok ? SLA_TO_ERR : coherent_op ? SLA_TO_RRT : SLA_TO_UCM;
   assign deferred = map_ok && sla_is_read(s2_req_q.opcode);
 
@@ -294,7 +287,7 @@ module bnc_sla_req
   assign rrt_req.has_data = head.write;
   assign rrt_req.buffer = head.write ? wbuf_data.id : '0;
 
-  assign ucm_req.valid = UCM_PRESENT && head_valid && head.dest == SLA_TO_UCM && buffer_ok;
+  assign ucm_req.valid = head_valid && head.dest == SLA_TO_UCM && buffer_ok;
   assign ucm_req.opcode = head.req.opcode;
   assign ucm_req.tag = head.req.tag;
   assign ucm_req.addr = head.req.addr;

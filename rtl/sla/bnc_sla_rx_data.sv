@@ -195,10 +195,15 @@ module bnc_sla_rx_data
   logic poison_q;
   sla_rsp_t data_rsp;
 
-  // A UcWr carries a single beat, so its beat 0 also ends the write
+  // A UcWr carries a single beat, so its beat 0 also ends the write, and so
+  // does the socket's answer to a UcRd of the uncached target
+  logic dat_word;
+
   assign dat_write = dat.opcode == SL_DAT_WR;
   assign dat_first = dat.beat == '0;
-  assign dat_last = (dat.beat == BEAT_IDX_W'(BEATS_PER_LINE - 1)) || (dat_write && order_uc == 1'b1);
+  assign dat_word = dat.opcode == SL_DAT_CMP && sla_is_uc_tag(dat.tag);
+  assign dat_last = (dat.beat == BEAT_IDX_W'(BEATS_PER_LINE - 1)) || (dat_write && order_uc == 1'b1)
+      || dat_word;
   assign dat_class = order_uc;
   assign write_class = (dat_class == 1'b1) ? LB_CLS_UC : LB_CLS_RRT;
 
@@ -258,7 +263,7 @@ module bnc_sla_rx_data
           tag: dat.tag,
           state: dat.state,
           has_data: 1'b1,
-          poison: poison_q || dat.poison,
+          poison: (!dat_first && poison_q) || dat.poison,
           buffer: wr_id
       };
 
@@ -283,7 +288,7 @@ module bnc_sla_rx_data
           buffer_class: dat_first ? write_class : current_class_q,
           poison: (!dat_first && poison_q) || dat.poison
       };
-  assign data_poison = (ht_data_push || ise_data_push) && (poison_q || dat.poison);
+  assign data_poison = (ht_data_push || ise_data_push) && ((!dat_first && poison_q) || dat.poison);
   assign data_poison_addr = pa_of(
       ht_data_push ? ht_line_q[dat.tag[SLA_HT_TAG_W-1:0]] : ise_line_q[dat.tag[SLA_ISE_TAG_W-1:0]]
   );

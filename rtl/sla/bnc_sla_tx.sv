@@ -323,7 +323,7 @@ module bnc_sla_tx
           state: ht_head.state,
           error: 1'b0,
           poison: ht_head.poison,
-          word: 1'b0,
+          word: ht_head.word,
           read_pool: 1'b1,
           buffer: ht_head.buffer,
           buffer_class: LB_CLS_HT,
@@ -444,7 +444,7 @@ module bnc_sla_tx
           tag: ht_head.tag,
           addr: ht_head.addr,
           state: ht_head.state,
-          info: '0,
+          info: ht_head.info,
           error: 1'b0
       };
   assign snoop_msg = '{

@@ -55,6 +55,7 @@ module bnc_top
   bnc_regbus_if amap_regs ();
   bnc_amap_if amap_sock ();
   bnc_amap_if amap_fab ();
+  bnc_amap_if amap_uc ();
 
   bnc_sreq_if sla_rrt_req ();
   bnc_rrt_look_if sla_rrt_look ();
@@ -63,6 +64,7 @@ module bnc_top
   bnc_scmp_if ucm_cmp ();
   bnc_sl_txn_if ht_sock ();
   bnc_sl_txn_if ise_sock ();
+  bnc_uc_sock_if uc_sock ();
   bnc_sl_txn_if sock_snp ();
   // Early notice of a socket snoop, for the home tracker
   logic sock_snp_arriving;
@@ -143,6 +145,7 @@ module bnc_top
       .regs(amap_regs),
       .sock(amap_sock),
       .fab(amap_fab),
+      .uc(amap_uc),
       .cfg(cfg)
   );
 
@@ -168,8 +171,7 @@ module bnc_top
 
   // Socket link agent
   bnc_sla #(
-      .NUM_NODES(NUM_NODES),
-      .UCM_PRESENT(1'b0)
+      .NUM_NODES(NUM_NODES)
   ) u_sla (
       .clk(clk),
       .rst_n(rst_n),
@@ -186,6 +188,7 @@ module bnc_top
       .ucm_cmp(ucm_cmp),
       .ht_sock(ht_sock),
       .ise_sock(ise_sock),
+      .uc_sock(uc_sock),
       .sock_snp(sock_snp),
       .sock_snp_arriving(sock_snp_arriving),
       .cat(cat),
@@ -315,18 +318,21 @@ module bnc_top
       .err(err_fpl)
   );
 
-  // The uncached path is not built: its ports stay idle
-  assign sla_ucm_req.ready = 1'b0;
-  assign ucm_cmp.valid = 1'b0;
-  assign ucm_fab_req.valid = 1'b0;
-  assign ucm_fab_rsp.valid = 1'b0;
-  assign fab_ucm_req.ready = 1'b0;
-  assign fab_ucm_rsp.ready = 1'b0;
-  assign lb_ucm.reserve_valid = 1'b0;
-  assign lb_ucm.alloc_valid = 1'b0;
-  assign lb_ucm.free_valid = 1'b0;
-  assign lb_ucm.cancel_valid = 1'b0;
-  assign err_ucm.err_valid = 1'b0;
-  assign err_ucm.event_pulse = '0;
+  // Uncached and message path
+  bnc_ucm u_ucm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .req(sla_ucm_req),
+      .cmp(ucm_cmp),
+      .fab_req(ucm_fab_req),
+      .fab_rsp_in(fab_ucm_rsp),
+      .fab_req_in(fab_ucm_req),
+      .fab_rsp(ucm_fab_rsp),
+      .amap(amap_uc),
+      .sock(uc_sock),
+      .lb(lb_ucm),
+      .err(err_ucm)
+  );
 
 endmodule

@@ -1,8 +1,6 @@
 // Socket link agent testbench
 
-module tb_sla #(
-    parameter bit UcmPresent = 1'b1
-);
+module tb_sla;
   import bnc_pkg::*;
 
   localparam int unsigned NodeId = 1;
@@ -34,6 +32,7 @@ module tb_sla #(
   bnc_scmp_if ucm_cmp ();
   bnc_sl_txn_if ht_sock ();
   bnc_sl_txn_if ise_sock ();
+  bnc_uc_sock_if uc_sock ();
   bnc_sl_txn_if sock_snp ();
   logic sock_snp_arriving;
   bnc_cat_if cat ();
@@ -43,8 +42,7 @@ module tb_sla #(
   bnc_err_if err ();
 
   bnc_sla #(
-      .NUM_NODES  (32),
-      .UCM_PRESENT(UcmPresent)
+      .NUM_NODES(32)
   ) u_dut (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -61,6 +59,7 @@ module tb_sla #(
       .ucm_cmp    (ucm_cmp),
       .ht_sock    (ht_sock),
       .ise_sock   (ise_sock),
+      .uc_sock    (uc_sock),
       .sock_snp   (sock_snp),
       .sock_snp_arriving(sock_snp_arriving),
       .cat        (cat),
@@ -71,6 +70,16 @@ module tb_sla #(
   );
 
   always #5 clk = !clk;
+
+  // The uncached target's socket port stays idle here
+  assign uc_sock.req_valid = 1'b0;
+  assign uc_sock.req_opcode = SL_UC_RD;
+  assign uc_sock.req_tag = '0;
+  assign uc_sock.req_addr = '0;
+  assign uc_sock.req_info = '0;
+  assign uc_sock.req_has_data = 1'b0;
+  assign uc_sock.req_buffer = '0;
+  assign uc_sock.rsp_ready = 1'b1;
 
   // -----------------------------------------------------------------
   // Run state and knobs
@@ -297,8 +306,8 @@ module tb_sla #(
     tag = free_tags.pop_front();
     region = addr[45:43];
     if ((region == RegionRemote && opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE, SL_WB_MTOI, SL_EVICT})
-        || (UcmPresent && region == RegionUncached && opcode inside {SL_UC_RD, SL_UC_WR})
-        || (UcmPresent && region inside {RegionRemote, RegionUncached} && opcode == SL_INT_MSG)) begin
+        || (region == RegionUncached && opcode inside {SL_UC_RD, SL_UC_WR})
+        || (region inside {RegionRemote, RegionUncached} && opcode == SL_INT_MSG)) begin
       if (opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UC_RD}) outcome = EXPECT_DEFER_DATA;
       else if (opcode == SL_UPGRADE) outcome = EXPECT_DEFER_CMP;
       else outcome = EXPECT_CMP;

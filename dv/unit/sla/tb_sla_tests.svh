@@ -988,60 +988,15 @@ task automatic run_case(input string name);
       check_pool();
     end
 
-    "sla_no_ucm": begin
-      if (UcmPresent) fail("sla_no_ucm needs the build without the uncached unit");
+    "sla_credit_hold": begin
       start(43);
 
-      // Uncached requests and messages complete as decode errors
-      sock_send_request(SL_UC_RD, region_addr(RegionUncached, 1), tag);
-      sock_send_request(SL_UC_WR, region_addr(RegionUncached, 2), tag);
-      sock_send_request(SL_INT_MSG, region_addr(RegionUncached, 3), tag);
-      sock_send_request(SL_INT_MSG, region_addr(RegionRemote, 4), tag);
-      sock_send_request(SL_RD_SHARED, region_addr(RegionRemote, 5), tag);
-      sock_send_request(SL_UC_RD, region_addr(RegionNoMatch, 6), tag);
-      drain("uncached requests refused");
-      if (completions != 6) fail($sformatf("%0d of 6 requests completed", completions));
-      if (err_logged != 5) fail($sformatf("%0d errors logged, 5 expected", err_logged));
-
-      // Map status 0 and no wrong-kind bit, except for the address with no range
-      begin
-        logic [APB_DATA_W-1:0] detail[5] = '{0, 0, 0, 0, 1};
-        int line[5] = '{1, 2, 3, 4, 6};
-        logic [2:0] region[5] = '{
-            RegionUncached,
-            RegionUncached,
-            RegionUncached,
-            RegionRemote,
-            RegionNoMatch
-        };
-        for (int entry = 0; entry < 5; entry++) begin
-          if (err_seen[entry].err_class != ERR_DECODE
-              || err_seen[entry].detail != (detail[entry] | (APB_DATA_W'(NodeId) << 8))
-              || err_seen[entry].addr != region_addr(
-                  region[entry], line[entry]
-              ))
-            fail($sformatf(
-                 "decode error %0d logged as class %0d detail %h address %h",
-                 entry,
-                 err_seen[entry].err_class,
-                 err_seen[entry].detail,
-                 err_seen[entry].addr
-                 ));
-        end
-      end
-      $display("  uncached requests refused with their decode details");
-      check_pool();
-    end
-
-    "sla_no_ucm_random": begin
-      run_case("sla_no_ucm");
-
-      // Random traffic keeps flowing behind refused uncached requests
+      // Random traffic with backpressure on every side
       ready_percent = 80;
       grant_percent = 80;
       credit_hold   = 2;
       random_traffic(3000, 50);
-      drain("random traffic without the uncached unit");
+      drain("random traffic with backpressure");
       check_pool();
 
       // First responses keep their bound while the socket holds data credit
