@@ -1171,7 +1171,7 @@ Buffers and credits
    * - ``bnc_sla``
      - Tag tables for the controller's own requests and snoops (buffer,
        line, read flag)
-     - 128 HT tags, 64 ISE tags
+     - 136 HT and uncached target tags, 64 ISE tags
    * - ``bnc_sla``
      - Read flag of every socket tag, and the CompAck mark of an error
        completion of a read
@@ -1194,6 +1194,12 @@ Buffers and credits
    * - ``bnc_fpl``
      - Allocated pool buffers held per port for REQ and RSP data
      - ``LB_ENTRIES`` / 32
+   * - ``bnc_ucm``
+     - Source entries, posted and read completion queues
+     - 8, 2, 4
+   * - ``bnc_ucm``
+     - Target map queue, target entries
+     - 4, 8
    * - ``bnc_dir``
      - Request queue per client port, error queue per bank
      - 2, 8
@@ -1281,6 +1287,57 @@ that cycle. A request that arrives as its line's last entry is freed finds
 the line idle and is never linked behind the freed entry, because nothing
 would wake it.
 
+Uncached and message path
+-------------------------
+
+The uncached unit has a source side and a target side, which share its pool
+port and its error report. The ordering rules that software sees are given
+in "Interface", section "Uncached access and interrupt messages".
+
+The source keeps eight entries for the UcRd, UcWr and IntMsg that the link
+agent dispatches to it. An age matrix records, for every entry, which
+entries were already held when it arrived. An entry may be sent when no
+older entry of its destination is still held, so each destination has at
+most one operation outstanding and its operations leave in socket order. A
+round-robin arbiter picks one such entry into an issue register, which
+takes the pool reservation of a read and then offers the packet. A read
+that is refused a reservation leaves the register, so that the other
+destinations get their turn. An entry is picked every other cycle at most,
+which is ample for uncached traffic. UcWr and IntMsg are completed from a
+two-entry queue as soon as they are taken. Read completions, errors and
+timeouts share a four-entry queue, and an output register holds the
+completion until the link agent takes it.
+
+Each sent entry counts down from ``UC_TIMEOUT.CYCLES``. When the count
+reaches zero before the answer, the entry is completed with an error, its
+destination is marked silent and the entry is freed. A timed-out read keeps
+its reservation, because its UcData may still arrive into a pool buffer,
+which the unit then frees against that reservation. A node that never
+answers therefore holds one UC reservation until reset. An answer matches its
+entry by ``req_txn`` and its source node. An answer that matches no entry
+comes from a silent destination, whose mark it clears.
+
+The target checks each request on its own lookup port of the address map,
+two cycles, and then queues it in arrival order (four entries). It enters
+the map only with room in the queue for every request in the map pipeline,
+and otherwise holds the packet layer's REQ output. A request that passes is
+given one of eight entries, whose number plus 128 is its socket tag, and is
+issued to the link agent in order. The link agent merges these requests
+into the home tracker's request stream with a round-robin choice, and sends
+their socket answers back by tag. A UcWr is sent with its single beat from
+the pool buffer in which the packet layer received it, and the unit frees
+that buffer when it loads the UcAck. A UcRd takes a UC reservation and a
+buffer before it is issued, and its UcData releases the buffer once the
+packet layer has read it. A refused request is answered UcErr from the
+head of the queue, with its write buffer freed and a ``DECODE`` report.
+
+UC reservations come from the shared part of the pool, because the UC
+minimum holds only the two write stocks. The source holds at most two read
+reservations and the target one, with a second that the packet layer
+releases after its read. Once the other classes have drained, which none of
+them needs the uncached path to do, four shared buffers therefore let every
+UC read finish, and the smallest pool (64 buffers) has four.
+
 Flow control and deadlock freedom
 ---------------------------------
 
@@ -1331,6 +1388,16 @@ on anything that the home can hold.
      - RLD banks, a free recall entry, a writeback or recall entry of the
        same line, REQ egress, the pool
      -
+   * - Uncached source entries
+     - An older entry of the same destination, the pool (reads), REQ
+       egress, the answer or the timeout
+     - Other destinations, HT, RRT
+   * - Uncached answers at the source
+     - The link agent's completion queue, which drains to the socket
+     - REQ, the pool
+   * - Uncached target entries
+     - REQ ingress, the pool (one read), the socket's answers, RSP egress
+     - REQ egress, HT, RRT
 
 The two rows for the RRT request entry close the cycle between a parked
 forward, the recall that frees an RLD way, the PutM of the recalled line and

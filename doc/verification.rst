@@ -7,8 +7,9 @@ instances into one machine with four socket models, one fabric switch model
 and one transaction-level reference model. Expected values come from the
 reference model or from an independent implementation in the testbench.
 Unit testbenches exist for the common cells, the registers with the address
-map, the line buffer pool, the socket link agent and the hardest units: the
-directory bank pipeline, the RRT and the fabric packet layer.
+map, the line buffer pool, the socket link agent, the uncached path and the
+hardest units: the directory bank pipeline, the RRT and the fabric packet
+layer.
 
 Every test prints its progress and ends with exactly one line, either
 ``PASS <test>`` or ``FAIL <test>: <reason>``, and exits non-zero on failure.
@@ -283,11 +284,36 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        reports must match them in number, each naming one of their
        addresses.
      - written
-   * - ``sla_no_ucm``, ``sla_no_ucm_random``
-     - The build without the uncached unit. Uncached requests and messages
-       complete as decode errors, and random traffic keeps flowing behind
-       them, then with the socket's DAT credit held and with the RRT taking
-       no request, under the first-response bound.
+   * - ``sla_credit_hold``
+     - Random traffic with backpressure on every side, then with the
+       socket's DAT credit held and with the RRT taking no request, under
+       the first-response bound.
+     - written
+   * - ``ucm_directed``
+     - Uncached unit with a testbench model of the link agent, the pool,
+       the address map, the remote targets and the local socket. A posted
+       write completes before its target answers, and a read of the same
+       register behind it returns the written value. A fast destination
+       completes while a slow one is outstanding. Reads to six slow nodes
+       with writes behind them, operations refused by the target (UcErr),
+       and a node that never answers: the read times out within
+       ``UC_TIMEOUT`` + 64 cycles, later operations to that node fail at
+       once without a packet and are logged, the late answer frees its
+       buffer and the node is used again. At the target, each refusal
+       class is logged with its detail and answered UcErr, and an IntMsg
+       in a coherent range is performed.
+     - written
+   * - ``ucm_random_1``, ``ucm_random_2``
+     - Random reads, writes and messages on both sides at once, with and
+       without backpressure and pool grants withheld, the second with slow
+       answers to two destinations. Expected read values come from socket
+       order at the source and from arrival order at the target, so any
+       reordering shows as a wrong value. Class UC reservations and buffers
+       are counted and must return to zero.
+     - written
+   * - ``ucm_reset``
+     - Reset in mid-traffic. Nothing leaves or is taken while reset is
+       asserted, and traffic starts again in the first cycle after it.
      - written
 
 Top-level directed tests
@@ -933,7 +959,8 @@ CompAck bound at the controller's ports as "Interface", section "Response
 bounds", counts them. It leaves out each edge for which the controller held
 no credit of the channel that the response actually came on (RSP or DAT),
 allowing for the wire delay between the model and the controller.
-The uncached order check is not yet written.
+The uncached order check is not yet written. The unit test of the uncached
+path checks the same order against its own socket-order model.
 
 Checker modules
 ---------------
@@ -979,7 +1006,12 @@ Checker modules
    * - ``bnc_lbp_chk``
      - No buffer allocated twice or freed twice, per-class minimums kept.
    * - ``bnc_ucm_chk``
-     - At most one operation outstanding per destination.
+     - Handshakes held until taken and never unknown, operations sent or
+       failed in socket order per destination, at most one outstanding per
+       destination and none sent to a silent one, at most two reads holding
+       a reservation, every answer matched, exactly one completion per
+       socket operation, and at the target only asked-for socket answers and
+       one read at a time.
    * - ``bnc_csr_chk``
      - APB protocol, read-only fields unchanged by writes.
    * - common cell checkers
@@ -991,7 +1023,8 @@ agent, the packet layer, the directory bank pipeline and its ports, both
 directories, the pool allocator and data banks, and those of the common
 cells (FIFO, arbiter, find-first-set, SECDED decoder, RAM) are written. They
 have not yet been compared with the list above. The checkers of the RRT, the
-HT, the ISE and the uncached path are not yet written.
+HT, the ISE and the uncached path are also written, and of these only the
+uncached path's has been compared with the list above.
 
 Cover points
 ------------

@@ -43,7 +43,8 @@ nodes hold. The design is SystemVerilog for one 600 MHz clock on ASAP7.
   and CompAck take turns for response credit. Up to eight data beats are in
   flight toward the socket.
 - Address map of 32 ranges with power-of-two interleave over up to eight
-  nodes, uncached flag and partition firewall, two pipelined lookup ports.
+  nodes, uncached flag and partition firewall, three pipelined lookup ports
+  (socket requests, fabric requests, uncached target).
 - Remote request tracker (16 to 128 entries) with a line CAM, merged reads,
   the parked-forward slot, use-once grants after an Inv, writeback and recall
   entries outside the request entries. A read leaves only once its
@@ -76,12 +77,18 @@ nodes hold. The design is SystemVerilog for one 600 MHz clock on ASAP7.
   shared remainder, and a poison bit per beat. The pool caps the reads the
   RRT holds open at LB_ENTRIES/8 plus the shared part (12 at 64 buffers, 144
   at 256), as "Architecture", Line buffer pool gives.
+- Uncached and message path: remote MMIO reads, posted writes and
+  interrupt messages, one at a time and in socket order per destination,
+  with different destinations in parallel. The target checks its address
+  map, performs each operation on its socket through the link agent in
+  arrival order and answers with UcData, UcAck or UcErr. A read takes its
+  pool reservation before it is sent. An operation that gets no answer
+  within `UC_TIMEOUT` completes with an error (poisoned data for a read)
+  and is logged, and later operations to that node fail at once until its
+  late answer arrives.
 - APB registers: configuration, routing table, address map, per-class error
-  logs with a first address and a count, event counters, error interrupt.
-  The C header is `sw/bnc_regs.h`.
-
-The uncached and message path (`bnc_ucm`) is not built. The controller
-refuses uncached requests from its socket as decode errors.
+  logs with a first address and a count, event counters, error interrupt,
+  uncached timeout. The C header is `sw/bnc_regs.h`.
 
 ## Using it
 
@@ -121,7 +128,8 @@ verification plan, design review and results.
 
 ## Known issues
 
-- The uncached and message path (`bnc_ucm`) is not built. Every UcRd, UcWr and IntMsg from the socket is refused as a decode error. A snoop answer cannot carry an error flag, so a snoop that meets an uncorrectable directory set is answered RspI without one. The snoop engine's ErrRsp for a forward that finds no data anywhere is not logged. The reference model's uncached-order checks are not written.
+- A snoop answer cannot carry an error flag, so a snoop that meets an uncorrectable directory set is answered RspI without one. The snoop engine's ErrRsp for a forward that finds no data anywhere is not logged. The reference model's uncached-order checks are not written.
+- The uncached path has unit tests (`ucm_*`) but no top-level test of its own yet, and its design has not had an independent review. A node that never answers holds one pool reservation of class UC until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states.
 - One controller sustains 0.404 of the 0.45 remote reads per cycle (`top_one_req_throughput`, fails). A line is now released with one directory update, and the link agent keeps eight data beats in flight, which took the figure from 0.148 through 0.286 to 0.404. The limit left is the RRT's remote-line directory port, which carries about 0.81 operations per cycle where 0.45 reads need 0.9: every operation writes its set row, and the bank holds a read behind a write to the same row, which stops the port's in-order queue. Fixing it needs busy marks kept beside the RAM or a port queue that lets a later operation pass a held one. At this rate fabric port 0 held an RSP packet for credit in 4.9 % of cycles, which may be the next limit.
 - The home tracker sustains 0.445 of the 0.45 requests per cycle offered in `top_one_home_throughput`, which passes within its backlog allowance of 64 requests. Every request costs two export directory operations (1.997 measured), a read of a HOME line included. The one-pass sequencing in the architecture's "Home directory sequencing" section has its nine review cases resolved in the specification and checked in the cut-down pipeline model, but it is not built, and the pipeline model follows the planned sequencing, so the built one is not model-checked.
 - A fabric read refused by the address check has already sent its allocating lookup, so in a full export directory set it takes a victim and another node loses its line (`top_one_refused_victim`, review case H4). The cancel that fixes it belongs to the planned sequencing and is not built.
@@ -135,7 +143,7 @@ verification plan, design review and results.
 - The RRT's guard against a late recall victim after a writeback poll cannot be reached in the current pipeline by reasoning, and its unit case also passes with the guard removed.
 - After a FwdRdShared the snoop engine writes the line as shared in the remote-line directory even when the data came from a writeback, where the line is gone from the socket. This costs directory capacity only.
 - A CompAck the controller owes its socket becomes due only when the completion's data leaves the receive data queue, so a blocked write beat ahead of it could delay it past its bound. Not seen in a run.
-- A refused write's first response depends on the socket sending its data promptly, which the specification does not bound. A one-beat completion from the socket is not taken as a whole line.
+- A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
 - The socket model judges the CompAck rule when it handles a snoop rather than when the snoop reaches its port, so it can fail a run that the controller passes. The home tracker's random snoop test once saw a snoop served beside a read send its first message before the read's socket request, which the unit model rejects although both orders give the same result.
 - The four-node tests at the default parameters are in `make test-long`. `top_random_full` ran once to a result, at `9359627` before the random stimulus withheld SNP credit (4,393 s to build and about 1,950 s to run): every load checked correct, and it failed its stimulus check because node 1 was never out of SNP credit. `top_throughput` has never run to a result.
 - The one-controller tests use three builds (`one_low`, `one_mid`, `one_high`), which took 12 to 28 minutes each on the loaded machine. `top_one_req_throughput` reads RRT state inside the design for its report.
