@@ -3,7 +3,8 @@
 typedef enum int {
   OP_LOAD  = 0,
   OP_STORE = 1,
-  OP_EVICT = 2
+  OP_EVICT = 2,
+  OP_UNCACHED = 3
 } tb_op_kind_e;
 
 // One core operation, from issue to completion
@@ -23,6 +24,16 @@ class tb_cop;
   bit started;
   bit stream;
   bit failed;
+  // Uncached access or interrupt message
+  sl_op_e uc_opcode;
+  pa_t addr;
+  int target;
+  logic [7:0] info;
+  longint unsigned uc_data;
+  bit uc_poison;
+  longint unsigned expect_data;
+  bit expect_poison;
+  longint unsigned result;
 endclass
 
 class tb_write;
@@ -44,6 +55,14 @@ class tb_ref;
   longint unsigned writes;
   longint unsigned bound;
   longint unsigned worst;
+  // Uncached operations per source and target in socket order, not yet
+  // performed at the target, and each register as its source wrote it
+  tb_cop uc_order[int][$];
+  longint unsigned uc_regs[pa_t];
+  bit uc_reg_poison[pa_t];
+  longint unsigned uc_performed_count;
+  longint unsigned uc_reads_checked;
+  longint unsigned uc_failed;
 
   function new(longint unsigned completion_bound);
     bound = completion_bound;
@@ -55,6 +74,9 @@ class tb_ref;
     history.delete();
     holders.delete();
     open_ops.delete();
+    uc_order.delete();
+    uc_regs.delete();
+    uc_reg_poison.delete();
     next_id = 1;
     last_progress = tb_cycle;
   endfunction
@@ -215,6 +237,7 @@ class tb_ref;
 
   // Report operations still open at the end of a run
   function void check_drained(string where);
+    check_uc_drained(where);
     foreach (open_ops[id]) begin
       tb_fail($sformatf(
               "%s: agent %0d %s line %h issued at %0d never completed",
@@ -225,5 +248,127 @@ class tb_ref;
               open_ops[id].issue
               ));
     end
+  endfunction
+  // ---------------------------------------------------------------------
+  // Uncached order
+  // ---------------------------------------------------------------------
+
+  function int uc_key(int source, int target);
+    return source * MAX_NODES + target;
+  endfunction
+
+  // An uncached operation leaves its socket: queue it for its target and
+  // apply a write to the register, or note what a read must return
+  function void uc_sent(int source, tb_cop op);
+    longint unsigned value;
+    bit poison;
+    value  = uc_regs.exists(op.addr) ? uc_regs[op.addr] : tb_uc_init(op.addr);
+    poison = uc_reg_poison.exists(op.addr) ? uc_reg_poison[op.addr] : 1'b0;
+    uc_order[uc_key(source, op.target)].push_back(op);
+    case (op.uc_opcode)
+      SL_UC_WR: begin
+        uc_regs[op.addr] = tb_uc_merge(value, op.uc_data, op.info);
+        uc_reg_poison[op.addr] = op.uc_poison;
+      end
+      SL_UC_RD: begin
+        op.expect_data   = value;
+        op.expect_poison = poison;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // The target's socket performs an uncached operation. It must be the
+  // oldest one of its source to that target that has not failed.
+  function void uc_performed(int target, sl_op_e opcode, pa_t addr, logic [7:0] info,
+                             longint unsigned data, bit poison);
+    int source;
+    int key;
+    tb_cop expected;
+    source = int'(tb_uc_source(addr));
+    key = uc_key(source, target);
+    while (uc_order.exists(key) && uc_order[key].size() != 0 && uc_order[key][0].failed)
+      void'(uc_order[key].pop_front());
+    if (!uc_order.exists(key) || uc_order[key].size() == 0)
+      tb_fail($sformatf(
+              "node %0d performs %s at %h for node %0d, which has nothing outstanding to it",
+              target,
+              opcode.name(),
+              addr,
+              source
+              ));
+    expected = uc_order[key][0];
+    if (expected.uc_opcode != opcode || expected.addr != addr || expected.info != info ||
+        opcode == SL_UC_WR && (tb_uc_bytes(data, info) != tb_uc_bytes(expected.uc_data, info) ||
+                               poison != expected.uc_poison))
+      tb_fail($sformatf(
+              "node %0d performs %s at %h info %h data %h poison %b from node %0d, socket order expects %s at %h info %h data %h poison %b",
+              target,
+              opcode.name(),
+              addr,
+              info,
+              data,
+              poison,
+              source,
+              expected.uc_opcode.name(),
+              expected.addr,
+              expected.info,
+              expected.uc_data,
+              expected.uc_poison
+              ));
+    void'(uc_order[key].pop_front());
+    uc_performed_count++;
+    last_progress = tb_cycle;
+  endfunction
+
+  // Completion at the source; a read returns what its source last wrote
+  function void uc_complete(tb_cop op, longint unsigned data, bit poison, bit error);
+    complete(op);
+    op.result = data;
+    if (error) begin
+      op.failed = 1;
+      uc_failed++;
+      return;
+    end
+    if (op.uc_opcode != SL_UC_RD) return;
+    if (tb_uc_bytes(data, op.info) != tb_uc_bytes(op.expect_data, op.info) ||
+        poison != op.expect_poison)
+      tb_fail($sformatf(
+              "UcRd of %h by node %0d returned %h poison %b, the last write in socket order left %h poison %b (byte enables %h)",
+              op.addr,
+              op.agent / 4,
+              tb_uc_bytes(
+                  data, op.info
+              ),
+              poison,
+              tb_uc_bytes(
+                  op.expect_data, op.info
+              ),
+              op.expect_poison,
+              op.info
+              ));
+    uc_reads_checked++;
+  endfunction
+
+  // Operations sent and not yet performed, failed ones left out
+  function int unsigned uc_pending();
+    int unsigned count;
+    count = 0;
+    foreach (uc_order[key]) foreach (uc_order[key][i]) if (!uc_order[key][i].failed) count++;
+    return count;
+  endfunction
+
+  function void check_uc_drained(string where);
+    foreach (uc_order[key])
+    foreach (uc_order[key][i])
+    if (!uc_order[key][i].failed)
+      tb_fail($sformatf(
+              "%s: %s at %h from node %0d was never performed at node %0d",
+              where,
+              uc_order[key][i].uc_opcode.name(),
+              uc_order[key][i].addr,
+              key / MAX_NODES,
+              key % MAX_NODES
+              ));
   endfunction
 endclass

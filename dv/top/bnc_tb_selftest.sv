@@ -287,9 +287,11 @@ module bnc_tb_selftest;
     end
     socket.random_on = 1;
     socket.random_ops_left = 6000;
-    tb_expect_failure = plant != "";
+    tb_expect_failure = plant != "" && plant != "compack_edge";
     case (plant)
       "": ;
+      "compack_edge": standin.snoop_on_compack = 1;
+      "early_snoop": standin.early_snoop_pct = 20;
       "stale": standin.stale_pct = 20;
       "late": standin.late_pct = 5;
       "stale_grant": standin.stale_grant_pct = 30;
@@ -336,7 +338,7 @@ module bnc_tb_selftest;
             $sformatf(
             "watchdog: no operation completed for 5000 cycles, %0d open", reference.outstanding()));
     end
-    if (plant != "") begin
+    if (tb_expect_failure) begin
       string expected;
       tb_expect_failure = 0;
       case (plant)
@@ -344,6 +346,7 @@ module bnc_tb_selftest;
         "slow": expected = "not completed within";
         "stale_grant": expected = "ownership grant of line";
         "poison_added", "poison_dropped": expected = " poison ";
+        "early_snoop": expected = "before the CompAck";
         default: expected = "load of line";
       endcase
       if (tb_caught == 0) tb_fail($sformatf("the planted fault %s went unnoticed", plant));
@@ -562,6 +565,8 @@ module bnc_tb_selftest;
       "top_selftest_socket_slow": run_socket("slow");
       "top_selftest_socket_poison_added": run_socket("poison_added");
       "top_selftest_socket_poison_dropped": run_socket("poison_dropped");
+      "top_selftest_socket_compack_edge": run_socket("compack_edge");
+      "top_selftest_socket_early_snoop": run_socket("early_snoop");
       "top_selftest_fnode": run_fnode(0);
       "top_selftest_fnode_grant": run_fnode(1);
       "top_selftest_fnode_inv": run_fnode(2);

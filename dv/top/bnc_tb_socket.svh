@@ -83,6 +83,14 @@ class tb_sreq;
   bit poison;
 endclass
 
+// Read completion from the controller, from the flit that carries it until
+// its CompAck has reached the controller's port
+class tb_owed;
+  int tag;
+  line_addr_t line;
+  longint unsigned ack_left;
+endclass
+
 // Response message or data beat, kept in arrival order
 typedef struct packed {
   logic is_data;
@@ -144,6 +152,26 @@ class tb_socket;
   // are held until released
   bit compack_hold[line_addr_t];
   bit wb_cmp_hold[line_addr_t];
+  // Write beats wait this many cycles after their message, and other beats
+  // may pass them
+  int wr_hold_cycles = 0;
+
+  // Uncached operations in socket order, up to uc_window outstanding
+  tb_cop uc_script[$];
+  int uc_window = 4;
+  int uc_outstanding;
+  // Uncached target: device registers, operations from the controller in
+  // arrival order, and the interrupts delivered
+  longint unsigned uc_regs[pa_t];
+  bit uc_reg_poison[pa_t];
+  sl_msg_t uc_target_q[$];
+  longint unsigned uc_target_ready[$];
+  bit uc_wr_expected[int];
+  longint unsigned uc_wr_data[int];
+  bit uc_wr_poison[int];
+  bit uc_defer_unsent[int];
+  int uc_latency = 6;
+  sl_msg_t interrupts[$];
 
   // Lines whose requests may be refused or answered with an error, and local
   // lines sent to the controller as if they were remote
@@ -216,6 +244,11 @@ class tb_socket;
   tb_rx_item_t rx_rsp_q[$];
   sl_msg_t tx_msg_q[3][$];
   sl_dat_t tx_dat_q[$];
+  longint unsigned tx_dat_ready[$];
+  bit tx_beat_open;
+  int tx_open_index;
+  // Read completions whose CompAck has not yet reached the controller
+  tb_owed owed[$];
 
   // Statistics
   longint unsigned flits_sent;
@@ -236,6 +269,10 @@ class tb_socket;
   longint unsigned errors_deferred;
   longint unsigned poisoned_sent;
   longint unsigned poisoned_received;
+  longint unsigned uc_sent;
+  longint unsigned uc_performed;
+  longint unsigned uc_posted_defers;
+  longint unsigned cmp_passed_wr;
   // Stimulus reached: core operations by locality and kind, messages by
   // opcode in each direction, and edges at which the controller held no
   // credit of a channel while the socket had something of it waiting
@@ -287,6 +324,21 @@ class tb_socket;
     end
     rx_rsp_q.delete();
     tx_dat_q.delete();
+    tx_dat_ready.delete();
+    tx_beat_open = 0;
+    owed.delete();
+    uc_script.delete();
+    uc_outstanding = 0;
+    uc_regs.delete();
+    uc_reg_poison.delete();
+    uc_target_q.delete();
+    uc_target_ready.delete();
+    uc_wr_expected.delete();
+    uc_wr_data.delete();
+    uc_wr_poison.delete();
+    uc_defer_unsent.delete();
+    interrupts.delete();
+    wr_hold_cycles = 0;
     wb_msgs.delete();
     wb_datas.delete();
     wb_poisons.delete();
@@ -383,6 +435,7 @@ class tb_socket;
     if (random_on && random_ops_left > 0) return 0;
     foreach (current[c]) if (current[c] != null || script[c].size() != 0) return 0;
     if (stream_lines.size() != 0 || stream_outstanding != 0) return 0;
+    if (uc_script.size() != 0 || uc_outstanding != 0 || uc_target_q.size() != 0) return 0;
     return ctrl_txns.size() == 0;
   endfunction
 
@@ -439,8 +492,29 @@ class tb_socket;
       beat.state = state;
       beat.poison = poison[b];
       beat.data = data[b*BEAT_W+:BEAT_W];
-      tx_dat_q.push_back(beat);
+      push_beat(beat);
     end
+  endfunction
+
+  // One-beat transfer of uncached data, the eight bytes in bits 63:0
+  function void send_uc_beat(sl_dat_op_e opcode, int tag, longint unsigned data, bit poison,
+                             bit error = 0);
+    sl_dat_t beat;
+    if (poison) poisoned_sent++;
+    beat = '0;
+    beat.valid = 1;
+    beat.opcode = opcode;
+    beat.tag = sl_tag_t'(tag);
+    beat.state = MESI_I;
+    beat.poison = poison;
+    beat.error = error;
+    beat.data[63:0] = data;
+    push_beat(beat);
+  endfunction
+
+  function void push_beat(sl_dat_t beat);
+    tx_dat_q.push_back(beat);
+    tx_dat_ready.push_back(beat.opcode == SL_DAT_WR ? tb_cycle + longint'(wr_hold_cycles) : 0);
   endfunction
 
   function int alloc_tag();
@@ -794,7 +868,8 @@ class tb_socket;
               )
               ));
     request = sreqs[tag];
-    if (line_of(msg.addr) != request.line && msg.opcode != SL_DEFER)
+    if (line_of(msg.addr) != request.line && msg.opcode != SL_DEFER &&
+        !(request.opcode inside {SL_UC_RD, SL_UC_WR, SL_INT_MSG}))
       tb_fail($sformatf(
               "socket %0d got %s tag %0d for line %h, request was for %h",
               node,
@@ -808,13 +883,16 @@ class tb_socket;
     case (msg.opcode)
       SL_DEFER: begin
         if (request.deferred) tb_fail($sformatf("socket %0d second Defer for tag %0d", node, tag));
+        if (request.opcode inside {SL_UC_WR, SL_INT_MSG}) uc_posted_defers++;
         request.deferred = 1;
         defers++;
         first_response(request, "Defer");
       end
       SL_CMP: begin
         sreqs.delete(tag);
-        complete_request(request, 0, '0, msg.state, msg.error);
+        if (request.opcode inside {SL_UC_RD, SL_UC_WR, SL_INT_MSG})
+          complete_uc(request, 0, 0, 0, msg.error);
+        else complete_request(request, 0, '0, msg.state, msg.error);
       end
       SL_RSP_I, SL_RSP_S: begin
         if (tag < TB_SSNP_TAG0)
@@ -851,6 +929,13 @@ class tb_socket;
     int tag;
     tag = int'(beat.tag);
     key = $sformatf("%0d:%0d", beat.opcode, tag);
+
+    // Uncached data is one beat
+    if (beat.opcode == SL_DAT_CMP && sreqs.exists(tag) && sreqs[tag].opcode == SL_UC_RD ||
+        beat.opcode == SL_DAT_WR && uc_wr_expected.exists(tag)) begin
+      receive_uc_beat(beat);
+      return;
+    end
 
     // Beats of one transfer come back to back, beat 0 first
     if (open_beat_tag < 0) begin
@@ -921,8 +1006,6 @@ class tb_socket;
     ctrl_snoop_tag[int'(msg.tag)] = line;
     if (entry.local_line)
       tb_fail($sformatf("socket %0d snooped by the controller for its own line %h", node, line));
-    if (entry.compack_unsent != 0)
-      tb_fail($sformatf("socket %0d snooped for line %h before its CompAck was sent", node, line));
     if (tb_verbose)
       tb_note($sformatf(
               "socket %0d receives %s tag %0d line %h (perm %s wb %0d)",
@@ -1014,7 +1097,7 @@ class tb_socket;
     line_addr_t line;
     line  = line_of(msg.addr);
     entry = get_line(line);
-    if (!entry.local_line)
+    if (!entry.local_line && !(msg.opcode inside {SL_UC_RD, SL_UC_WR, SL_INT_MSG}))
       tb_fail($sformatf(
               "socket %0d: controller %s for remote line %h", node, msg.opcode.name(), line));
     if (tb_verbose)
@@ -1025,6 +1108,10 @@ class tb_socket;
               msg.tag,
               line
               ));
+    if (msg.opcode inside {SL_UC_RD, SL_UC_WR, SL_INT_MSG}) begin
+      receive_uc_request(msg);
+      return;
+    end
     if (ctrl_request_open.exists(line))
       tb_fail($sformatf(
               "socket %0d: controller %s line %h while its tag %0d is still open",
@@ -1453,6 +1540,198 @@ class tb_socket;
   endfunction
 
   // ---------------------------------------------------------------------
+  // Uncached source
+  // ---------------------------------------------------------------------
+
+  // Queue an uncached access or interrupt message in socket order
+  function tb_cop push_uc(sl_op_e opcode, pa_t addr, logic [7:0] info,
+                          longint unsigned data = 0, bit poison = 0);
+    tb_cop op;
+    op = new();
+    op.agent = agent_of(3);
+    op.core = 3;
+    op.kind = OP_UNCACHED;
+    op.line = line_of(addr);
+    op.uc_opcode = opcode;
+    op.addr = addr;
+    op.target = int'(tb_uc_target(addr));
+    op.info = info;
+    op.uc_data = data;
+    op.uc_poison = poison;
+    uc_script.push_back(op);
+    return op;
+  endfunction
+
+  function void step_uc();
+    while (link_up && uc_script.size() != 0 && uc_outstanding < uc_window &&
+           tx_msg_q[SL_CH_REQ].size() < 8) begin
+      tb_cop op;
+      tb_sreq request;
+      sl_msg_t msg;
+      int tag;
+      tag = alloc_tag();
+      if (tag < 0) break;
+      op = uc_script.pop_front();
+      model.issue(op);
+      request = new();
+      request.opcode = op.uc_opcode;
+      request.tag = sl_tag_t'(tag);
+      request.line = op.line;
+      request.op = op;
+      request.sent = 0;
+      sreqs[tag] = request;
+      msg = make_msg(op.uc_opcode, tag, op.line, MESI_I);
+      msg.addr = op.addr;
+      msg.info = op.info;
+      send_msg(msg);
+      requests_sent++;
+      uc_outstanding++;
+    end
+  endfunction
+
+  function void receive_uc_beat(sl_dat_t beat);
+    int tag;
+    tag = int'(beat.tag);
+    if (open_beat_tag >= 0 || beat.beat != 0)
+      tb_fail($sformatf(
+              "socket %0d: uncached beat %0d of tag %0d inside another transfer or not beat 0",
+              node,
+              beat.beat,
+              tag
+              ));
+    if (beat.poison) poisoned_received++;
+    if (beat.opcode == SL_DAT_WR) begin
+      uc_wr_expected.delete(tag);
+      uc_wr_data[tag]   = beat.data[63:0];
+      uc_wr_poison[tag] = beat.poison;
+      return;
+    end
+    begin
+      tb_sreq request;
+      request = sreqs[tag];
+      sreqs.delete(tag);
+      complete_uc(request, 1, beat.data[63:0], beat.poison, beat.error);
+    end
+  endfunction
+
+  // Completion of one of the socket's uncached operations
+  function void complete_uc(tb_sreq request, bit with_data, longint unsigned data, bit poison,
+                            bit error);
+    tb_cop op;
+    op = request.op;
+    first_response(request, "completion");
+    uc_outstanding--;
+    ops_done++;
+    if (tb_verbose)
+      tb_note($sformatf(
+              "socket %0d %s tag %0d at %h completes, data %h poison %b error %b",
+              node,
+              request.opcode.name(),
+              request.tag,
+              op.addr,
+              data,
+              poison,
+              error
+              ));
+    if (error) begin
+      if (!error_ok.exists(request.line))
+        tb_fail($sformatf(
+                "socket %0d %s at %h completed with an error", node, request.opcode.name(), op.addr));
+      if (request.opcode == SL_UC_RD && !(with_data && poison))
+        tb_fail($sformatf(
+                "socket %0d error completion of UcRd at %h without poisoned data", node, op.addr));
+      errors_seen++;
+      if (request.deferred) errors_deferred++;
+      tb_note($sformatf(
+              "socket %0d %s at %h completed with an error%s",
+              node,
+              request.opcode.name(),
+              op.addr,
+              request.deferred ? " after its Defer" : ", no Defer"
+              ));
+      model.uc_complete(op, data, poison, 1);
+      return;
+    end
+    if (request.opcode == SL_UC_RD) begin
+      if (!with_data)
+        tb_fail($sformatf("socket %0d UcRd at %h completed without data", node, op.addr));
+      if (!request.deferred)
+        tb_fail($sformatf("socket %0d UcRd at %h completed without a Defer", node, op.addr));
+    end else if (with_data) begin
+      tb_fail($sformatf("socket %0d %s at %h completed with data", node, request.opcode.name(),
+                        op.addr));
+    end
+    model.uc_complete(op, data, poison, 0);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Uncached target
+  // ---------------------------------------------------------------------
+
+  function void receive_uc_request(sl_msg_t msg);
+    if (tb_uc_target(msg.addr) != node || msg.addr < TB_UC_BASE)
+      tb_fail($sformatf(
+              "socket %0d: controller %s at %h, which is not one of this node's registers",
+              node,
+              msg.opcode.name(),
+              msg.addr
+              ));
+    if (msg.opcode != SL_INT_MSG && msg.addr[2:0] != 0)
+      tb_fail($sformatf("socket %0d: controller %s at unaligned %h", node, msg.opcode.name(),
+                        msg.addr));
+    if (rng.chance(msg.opcode == SL_UC_RD ? defer_pct : defer_pct / 2)) begin
+      send_msg(make_msg(SL_DEFER, int'(msg.tag), line_of(msg.addr), MESI_I));
+      uc_defer_unsent[int'(msg.tag)] = 1;
+    end
+    uc_target_q.push_back(msg);
+    uc_target_ready.push_back(tb_cycle + longint'(rng.range(1, uc_latency)));
+  endfunction
+
+  // Perform the controller's uncached operations in arrival order
+  function void step_uc_target();
+    while (uc_target_q.size() != 0 && uc_target_ready[0] <= tb_cycle) begin
+      sl_msg_t msg;
+      pa_t addr;
+      int tag;
+      longint unsigned value;
+      bit poison;
+      msg  = uc_target_q[0];
+      addr = msg.addr;
+      tag  = int'(msg.tag);
+      if (msg.opcode == SL_UC_WR && !uc_wr_data.exists(tag)) break;
+
+      // The data of a read must not leave before its Defer
+      if (msg.opcode == SL_UC_RD && uc_defer_unsent.exists(tag)) break;
+      void'(uc_target_q.pop_front());
+      void'(uc_target_ready.pop_front());
+      value  = uc_regs.exists(addr) ? uc_regs[addr] : tb_uc_init(addr);
+      poison = uc_reg_poison.exists(addr) ? uc_reg_poison[addr] : 1'b0;
+      uc_performed++;
+      case (msg.opcode)
+        SL_UC_WR: begin
+          model.uc_performed(node, SL_UC_WR, addr, msg.info, uc_wr_data[tag], uc_wr_poison[tag]);
+          uc_regs[addr] = tb_uc_merge(value, uc_wr_data[tag], msg.info);
+          uc_reg_poison[addr] = uc_wr_poison[tag];
+          uc_wr_data.delete(tag);
+          uc_wr_poison.delete(tag);
+          send_msg(make_msg(SL_CMP, tag, line_of(addr), MESI_I));
+        end
+        SL_UC_RD: begin
+          model.uc_performed(node, SL_UC_RD, addr, msg.info, 0, 0);
+          send_uc_beat(SL_DAT_CMP, tag, value, poison);
+        end
+        default: begin
+          model.uc_performed(node, SL_INT_MSG, addr, msg.info, 0, 0);
+          interrupts.push_back(msg);
+          tb_note($sformatf("socket %0d takes interrupt vector %0d from node %0d", node, msg.info,
+                            tb_uc_source(addr)));
+          send_msg(make_msg(SL_CMP, tag, line_of(addr), MESI_I));
+        end
+      endcase
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
   // One clock cycle of the link
   // ---------------------------------------------------------------------
 
@@ -1473,6 +1752,9 @@ class tb_socket;
       if (!flit.msg[s].valid) continue;
       channel = sl_chan_of(flit.msg[s].opcode);
       received_ops[int'(flit.msg[s].opcode)]++;
+      if (channel == SL_CH_SNP) check_snoop_at_port(flit.msg[s]);
+      if (flit.msg[s].opcode == SL_CMP) note_read_completion(int'(flit.msg[s].tag));
+      if (flit.msg[s].opcode == SL_UC_WR) uc_wr_expected[int'(flit.msg[s].tag)] = 1;
       if (granted[channel] == 0)
         tb_fail($sformatf(
                 "socket %0d: controller sent %s on channel %s without a credit",
@@ -1515,6 +1797,8 @@ class tb_socket;
       credit_taken[3]++;
       if (flit.dat.opcode == SL_DAT_CMP && sreqs.exists(int'(flit.dat.tag)))
         response_arrived(sreqs[int'(flit.dat.tag)], 1);
+      if (flit.dat.opcode == SL_DAT_CMP && flit.dat.beat == 0)
+        note_read_completion(int'(flit.dat.tag));
       if (flit.dat.opcode == SL_DAT_SNP && sreqs.exists(int'(flit.dat.tag)))
         snoop_data_in[sreqs[int'(flit.dat.tag)].line] = 1;
       begin
@@ -1524,6 +1808,45 @@ class tb_socket;
         item.dat = flit.dat;
         rx_rsp_q.push_back(item);
       end
+    end
+  endfunction
+
+  // A completion of one of the socket's reads reaches the port. Its CompAck
+  // is owed from this flit, the first beat if it has data.
+  function void note_read_completion(int tag);
+    tb_owed entry;
+    if (!sreqs.exists(tag) || !(sreqs[tag].opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE}))
+      return;
+    entry = new();
+    entry.tag = tag;
+    entry.line = sreqs[tag].line;
+    entry.ack_left = 0;
+    owed.push_back(entry);
+  endfunction
+
+  // The CompAck rule is judged where the snoop reaches the port: the
+  // controller must have received the CompAck of every read completion of
+  // the line that it sent before the snoop
+  function void check_snoop_at_port(sl_msg_t msg);
+    line_addr_t line;
+    line = line_of(msg.addr);
+    for (int i = 0; i < owed.size(); i++) begin
+      if (owed[i].ack_left != 0 && edge_counts(owed[i].ack_left)) begin
+        owed.delete(i);
+        i--;
+        continue;
+      end
+      if (owed[i].line != line) continue;
+      tb_fail($sformatf(
+              "socket %0d: controller %s tag %0d line %h reaches the port before the CompAck of read tag %0d reached the controller (%s)",
+              node,
+              msg.opcode.name(),
+              msg.tag,
+              line,
+              owed[i].tag,
+              owed[i].ack_left == 0 ? "CompAck not yet sent" : $sformatf(
+              "CompAck sent at cycle %0d", owed[i].ack_left)
+              ));
     end
   endfunction
 
@@ -1576,8 +1899,35 @@ class tb_socket;
     for (int ch = 0; ch < 4; ch++) to_return[ch] += rx_capacity[ch];
   endfunction
 
+  // A write beat ahead of index i that is still held
+  function bit wr_waiting_before(int i);
+    for (int j = 0; j < i; j++) if (tx_dat_q[j].opcode == SL_DAT_WR) return 1;
+    return 0;
+  endfunction
+
+  // Next beat to send: the second beat of an open transfer, else the oldest
+  // first beat that may go. Write beats keep their order among themselves.
+  function int next_beat();
+    bit wr_held;
+    if (tx_beat_open) return tx_open_index;
+    wr_held = 0;
+    foreach (tx_dat_q[i]) begin
+      if (tx_dat_q[i].beat != 0) continue;
+      if (tx_dat_q[i].opcode == SL_DAT_WR) begin
+        if (wr_held) continue;
+        if (tx_dat_ready[i] > tb_cycle) begin
+          wr_held = 1;
+          continue;
+        end
+      end
+      return i;
+    end
+    return -1;
+  endfunction
+
   function void build_flit(output bit valid, output sl_flit_t flit);
     int slot;
+    int pick;
     flit = '0;
     slot = 0;
     if (link_up && !rng.chance(tx_idle_pct)) begin
@@ -1592,8 +1942,19 @@ class tb_socket;
           sent_msg(msg);
         end
       end
-      if (tx_dat_q.size() != 0 && tx_credit[3] > 0) begin
-        flit.dat = tx_dat_q.pop_front();
+      pick = next_beat();
+      if (pick >= 0 && tx_credit[3] > 0) begin
+        flit.dat = tx_dat_q[pick];
+        if (flit.dat.opcode == SL_DAT_CMP && flit.dat.beat == 0 && wr_waiting_before(pick))
+          cmp_passed_wr++;
+        tx_dat_q.delete(pick);
+        tx_dat_ready.delete(pick);
+        tx_beat_open = 0;
+        if (flit.dat.beat == 0 && pick < tx_dat_q.size() && tx_dat_q[pick].tag == flit.dat.tag &&
+            tx_dat_q[pick].opcode == flit.dat.opcode && tx_dat_q[pick].beat == 1) begin
+          tx_beat_open = 1;
+          tx_open_index = pick;
+        end
         tx_credit[3]--;
         if (flit.dat.opcode == SL_DAT_SNP && flit.dat.beat == 0 &&
             ctrl_snoop_tag.exists(int'(flit.dat.tag)))
@@ -1657,6 +2018,7 @@ class tb_socket;
     int tag;
     tag = int'(msg.tag);
     sent_ops[int'(msg.opcode)]++;
+    if (msg.opcode == SL_DEFER) uc_defer_unsent.delete(tag);
     if (msg.opcode inside {SL_RSP_I, SL_RSP_S}) begin
       if (ctrl_snoop_tag.exists(tag)) answer_left_at[ctrl_snoop_tag[tag]] = tb_cycle;
       snoop_answer_sent(tag);
@@ -1667,6 +2029,21 @@ class tb_socket;
       entry = get_line(line_of(msg.addr));
       entry.compack_unsent--;
       tags_held.delete(tag);
+      foreach (owed[i])
+      if (owed[i].tag == tag && owed[i].ack_left == 0) begin
+        owed[i].ack_left = tb_cycle;
+        break;
+      end
+      return;
+    end
+    if (msg.opcode inside {SL_UC_RD, SL_UC_WR, SL_INT_MSG} && sreqs.exists(tag)) begin
+      tb_cop op;
+      op = sreqs[tag].op;
+      sreqs[tag].sent = tb_cycle;
+      op.request_at = tb_cycle;
+      model.uc_sent(node, op);
+      uc_sent++;
+      if (msg.opcode == SL_UC_WR) send_uc_beat(SL_DAT_WR, tag, op.uc_data, op.uc_poison);
       return;
     end
     if (msg.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE, SL_WB_MTOI, SL_EVICT,
@@ -1688,7 +2065,7 @@ class tb_socket;
   // channel of the response that it actually sends
 
   function bit data_possible(sl_op_e opcode);
-    return opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE};
+    return opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE, SL_UC_RD};
   endfunction
 
   // Edge of the controller's port whose flit is taken in this cycle, counted
@@ -1795,6 +2172,8 @@ class tb_socket;
     step_local_txns();
     step_cores();
     step_stream();
+    step_uc();
+    step_uc_target();
     build_flit(tx_valid, tx_flit);
     check_bounds();
   endfunction

@@ -47,6 +47,10 @@ class tb_standin;
   int stale_grant_pct = 0;
   // Planted fault for the self-test: poison read data of a clean line
   int poison_pct = 0;
+  // Planted fault for the self-test: snoop a line whose CompAck has not arrived
+  int early_snoop_pct = 0;
+  // Snoop a line in the cycle its CompAck arrives, the earliest the rule allows
+  bit snoop_on_compack = 0;
   int rx_capacity[4] = '{6, 6, 6, 4};
   line_addr_t remote_lines[$];
   line_addr_t local_lines[$];
@@ -259,12 +263,18 @@ class tb_standin;
   function void maybe_snoop();
     tb_standin_line entry;
     line_addr_t line;
-    int tag;
-    bit pending_request;
     if (remote_lines.size() == 0 || !rng.chance(snoop_pct)) return;
     line  = remote_lines[rng.below(remote_lines.size())];
     entry = get_line(line);
-    if (entry.socket_perm == MESI_I || entry.snoop_out || entry.compack_wait) return;
+    if (entry.socket_perm == MESI_I || entry.snoop_out) return;
+    if (entry.compack_wait && !(early_snoop_pct != 0 && rng.chance(early_snoop_pct))) return;
+    snoop_now(line);
+  endfunction
+
+  function void snoop_now(line_addr_t line);
+    tb_standin_line entry;
+    int tag;
+    entry = get_line(line);
     tag = 512 + next_snoop;
     next_snoop = (next_snoop + 1) % 64;
     if (snoop_line.exists(tag)) return;
@@ -463,6 +473,8 @@ class tb_standin;
           tb_standin_line entry;
           entry = get_line(compack_line[tag]);
           entry.compack_wait = 0;
+          if (snoop_on_compack && entry.socket_perm != MESI_I && !entry.snoop_out)
+            snoop_now(entry.line);
         end
         compack_line.delete(tag);
       end

@@ -149,6 +149,9 @@ module bnc_tb_top #(
   // Last write of each line stored by a directed test
   longint unsigned written_token[line_addr_t];
 
+  // Program the uncached ranges, one per target node
+  bit uc_ranges = 0;
+
   // ---------------------------------------------------------------------
   // Clocked model step
   // ---------------------------------------------------------------------
@@ -545,10 +548,28 @@ module bnc_tb_top #(
       apb_write(n, base + APB_ADDR_W'(AMAP_REG_FIREWALL),
                 firewall_of[r] >= 0 ? 32'(firewall_of[r]) : 32'((64'd1 << node_count) - 1));
     end
+    if (uc_ranges) program_uc_ranges(n);
     for (int d = 0; d < node_count; d++)
       apb_write(n, REG_ROUTE_BASE + APB_ADDR_W'(4 * d), 32'(int'(route)));
     apb_write(n, REG_CTRL, 32'h1 << CTRL_ENABLE_BIT);
     enable_written[n] = 1;
+  endtask
+
+  task automatic program_uc_ranges(int n);
+    for (int d = 0; d < NODES; d++) begin
+      logic [APB_ADDR_W-1:0] base;
+      pa_t first;
+      first = tb_uc_addr(d, 0, 0);
+      base  = REG_AMAP_BASE + APB_ADDR_W'((int'(TB_UC_FIRST_RANGE) + d) * AMAP_STRIDE);
+      apb_write(n, base + APB_ADDR_W'(AMAP_REG_BASE), 32'(first >> 20));
+      apb_write(n, base + APB_ADDR_W'(AMAP_REG_LIMIT),
+                32'((first >> 20) + (1 << (TB_HOME_SHIFT - 20)) - 1));
+      apb_write(n, base + APB_ADDR_W'(AMAP_REG_CFG),
+                32'((1 << AMAP_CFG_VALID_BIT) | (1 << AMAP_CFG_UNCACHED_BIT)));
+      apb_write(n, base + APB_ADDR_W'(AMAP_REG_NODES_LO), 32'(d));
+      apb_write(n, base + APB_ADDR_W'(AMAP_REG_NODES_HI), 32'h0);
+      apb_write(n, base + APB_ADDR_W'(AMAP_REG_FIREWALL), 32'((64'd1 << node_count) - 1));
+    end
   endtask
 
   task automatic wait_enabled(int n);
@@ -692,7 +713,7 @@ module bnc_tb_top #(
   function automatic bit all_idle();
     for (int n = 0; n < NODES; n++) if (!sockets[n].idle()) return 0;
     foreach (fnodes[k]) if (!fnodes[k].idle()) return 0;
-    return model.outstanding() == 0;
+    return model.outstanding() == 0 && model.uc_pending() == 0;
   endfunction
 
   task automatic drain(string what);
@@ -777,6 +798,7 @@ module bnc_tb_top #(
   `include "bnc_tb_tests_fabric.svh"
   `include "bnc_tb_tests.svh"
   `include "bnc_tb_tests_race.svh"
+  `include "bnc_tb_tests_uc.svh"
 
   // ---------------------------------------------------------------------
   // Test selection

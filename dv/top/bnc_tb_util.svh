@@ -13,6 +13,45 @@ bit tb_verbose = 0;
 localparam int unsigned TB_HOME_SHIFT = 30;
 localparam int TB_NODES = 4;
 
+// Uncached ranges sit above the coherent ones, one per target node. Each
+// source node writes only its own registers at a target, so the source of an
+// uncached access can be read back from its address.
+localparam pa_t TB_UC_BASE = pa_t'(1) << 32;
+localparam int unsigned TB_UC_SOURCE_SHIFT = 16;
+localparam int unsigned TB_UC_FIRST_RANGE = 4;
+
+function automatic pa_t tb_uc_addr(int unsigned target, int unsigned source, int unsigned index);
+  return TB_UC_BASE + (pa_t'(target) << TB_HOME_SHIFT) + (pa_t'(source) << TB_UC_SOURCE_SHIFT) +
+      (pa_t'(index) << 3);
+endfunction
+
+function automatic int unsigned tb_uc_source(pa_t addr);
+  return int'(addr[TB_UC_SOURCE_SHIFT+:5]);
+endfunction
+
+function automatic int unsigned tb_uc_target(pa_t addr);
+  return int'(addr[TB_HOME_SHIFT+:2]);
+endfunction
+
+// Value a device register holds after reset
+function automatic longint unsigned tb_uc_init(pa_t addr);
+  return {8'hC3, tb_epoch[7:0], 48'(addr)};
+endfunction
+
+// Write the enabled bytes of an uncached access into a register value
+function automatic longint unsigned tb_uc_merge(longint unsigned old, longint unsigned data,
+                                                logic [7:0] enables);
+  longint unsigned merged;
+  merged = old;
+  for (int b = 0; b < 8; b++) if (enables[b]) merged[b*8+:8] = data[b*8+:8];
+  return merged;
+endfunction
+
+// Enabled bytes of a value, the others zero
+function automatic longint unsigned tb_uc_bytes(longint unsigned data, logic [7:0] enables);
+  return tb_uc_merge(64'h0, data, enables);
+endfunction
+
 // Socket link tag ranges the socket model uses for its own messages
 localparam int unsigned TB_SREQ_TAGS = 384;
 localparam int unsigned TB_SSNP_TAG0 = 384;
