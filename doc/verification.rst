@@ -37,7 +37,10 @@ Environment
        writeback, Evict for every dropped remote line, use-once grants). It
        drives loads, stores, evictions and writebacks to local and remote
        lines, applies backpressure on every channel and checks the bound on
-       the first response.
+       the first response. It sends uncached operations in a queue of its
+       own, and as a target it performs the controller's UcRd, UcWr and
+       IntMsg in arrival order on 8-byte device registers and takes the
+       interrupts.
    * - Fabric switch model
      - One pair of ports per controller port, with its own link layer
        (CRC-32C, sequence numbers, cumulative acks and credits, replay).
@@ -402,12 +405,50 @@ All top-level tests run under ``make test`` on four nodes.
      - written
    * - ``top_uc_write_read``
      - An uncached write followed by a read to the same remote register
-       returns the written value. UC traffic to two destinations proceeds in
-       parallel.
-     - not yet written
+       returns the written value, for whole and partial writes and for every
+       ordered pair of nodes. While the switch holds the UcData of a read to
+       one node, a write and a read to another node complete.
+     - written
    * - ``top_int_msg``
-     - Interrupt messages between every pair of nodes.
-     - not yet written
+     - Two rounds of interrupt messages between every ordered pair of nodes.
+       Each target socket takes each source's vectors once and in order.
+     - written
+   * - ``top_uc_timeout``
+     - The switch holds a UcRd, so its target never answers. The read
+       completes with ``error`` and a poisoned beat between
+       ``UC_TIMEOUT.CYCLES`` and ``UC_TIMEOUT.CYCLES`` + 64 cycles after its
+       request flit, and ``TIMEOUT`` is logged with its address and
+       destination. While the target is silent, an IntMsg and two reads to
+       it are completed at once and logged, and a read to another node
+       completes normally. After the late UcData is released and dropped,
+       a write and a read to the target work again. A UcRd in a coherent
+       range is refused and logged as ``DECODE``.
+     - written
+   * - ``top_poison_e2e``
+     - A poisoned store is written back and reaches the home socket's memory
+       with the poison of each beat. Poisoned home memory reaches a remote
+       reader's socket. A poisoned line held in M is read three-hop, so the
+       reader and the home memory get it poisoned, and is taken three-hop by
+       a writer. Each controller's ``POISON`` log counts every poisoned line
+       it received and holds the first one's address and source.
+     - written
+   * - ``top_compack_hold``
+     - Node 0's socket writes back remote lines while the other nodes read
+       and write its local lines. In the first round its write beats wait 24
+       cycles after their messages and the completions of the controller's
+       reads pass them, in the second they go at once with completions right
+       behind. The socket model checks the CompAck bound.
+     - written
+   * - ``top_ras_apb``
+     - Event counters after reads and after a full export directory set,
+       against the counts in the switch log, and their clear on write.
+       Correctable and uncorrectable errors injected through ``ERR_INJECT``
+       into both directories, a poisoned line, a bad CRC, a link failure at a
+       replay limit of 1, an uncached decode error and an uncached timeout.
+       Each log is read back over APB with its address, count and detail,
+       and cleared. ``irq_err`` is raised, masked, raised again and cleared,
+       and a cleared status captures the next address.
+     - written
    * - ``top_registers``
      - Reset value and access type of every register, ``pslverr`` outside
        the map, error logs and ``irq_err`` driven by real errors, event
@@ -576,10 +617,13 @@ the CRC tests a corrupted flit.
      - CRC errors injected on random data, control and idle flits on both
        ports, on two fixed seeds.
      - written
-   * - ``top_random_uc``
-     - Uncached reads, posted writes and interrupt messages mixed with
-       coherent traffic.
-     - not yet written
+   * - ``top_uc_random``
+     - Uncached reads, posted writes (one in twenty poisoned) and interrupt
+       messages from every node to random other nodes, eight in flight per
+       socket, mixed with coherent traffic under the random tests' switch
+       reordering and backpressure. The reference model checks the order and
+       every read, and the ``POISON`` counts are checked.
+     - written
    * - ``top_reset_mid_traffic``
      - Two resets of the whole machine, each at a seed-dependent cycle of
        random traffic. Every controller and model restarts. In the first
@@ -846,6 +890,15 @@ stand-ins, switched on only by their own self-test.
        socket's writebacks because it keeps none. The reference model must
        catch the poison on a later load.
      - written
+   * - ``top_selftest_socket_compack_edge``
+     - The stand-in snoops each line in the cycle in which the CompAck of
+       its read arrives, the earliest that the CompAck rule allows. The
+       socket model must not report it.
+     - written
+   * - ``top_selftest_socket_early_snoop``
+     - The stand-in snoops some lines whose CompAck has not yet arrived. The
+       socket model must report the CompAck rule at its port.
+     - written
    * - ``top_selftest_fnode``
      - The fabric-side node models against a behavioral home: the delayed
        Upgrade of review case R4, then random traffic with CRC errors and
@@ -933,7 +986,21 @@ CompAck bound at the controller's ports as "Interface", section "Response
 bounds", counts them. It leaves out each edge for which the controller held
 no credit of the channel that the response actually came on (RSP or DAT),
 allowing for the wire delay between the model and the controller.
-The uncached order check is not yet written.
+For the uncached order check each source writes only its own registers at
+a target, so the target's socket model tells the source from the address.
+The reference model queues each operation per source and destination when
+it leaves the source socket, and the target must perform the oldest one
+that has not failed, with the same opcode, address, byte enables and data.
+A read must return the enabled bytes and poison that the source's earlier
+writes left. The top-level tests of the uncached path also check at the
+fabric ports that a source sends an operation to a destination only after
+the previous one there has been answered.
+
+The socket model judges the CompAck rule where a snoop reaches its port. A
+snoop of a line is an error if a read completion of that line (its first
+beat, or its Cmp) reached the port in an earlier flit or earlier in the same
+flit, and its CompAck had not been sampled by the controller at an edge
+before the one at which the snoop was sent.
 
 Checker modules
 ---------------

@@ -27,6 +27,10 @@ TOP_TESTS := top_remote_read top_remote_write top_upgrade top_three_hop top_inv_
              top_cex_recall_wb top_cex_read_before_answer top_cex_evict_before_answer \
              top_cex_wb_cmp_overtakes top_cex_sharer_data top_cex_wb_before_snoop top_cex_victim_update
 
+# Uncached, interrupt, poison end to end and RAS register tests
+TOP_TESTS += top_uc_write_read top_uc_random top_int_msg top_uc_timeout top_poison_e2e \
+             top_compack_hold top_ras_apb
+
 # Tests at the default parameters
 TOP_FULL_TESTS := top_random_full top_throughput
 
@@ -36,6 +40,10 @@ TOP_SELFTESTS := top_selftest_crc top_selftest_link top_selftest_switch top_self
                  top_selftest_socket_slow \
                  top_selftest_socket_poison_added top_selftest_socket_poison_dropped top_selftest_fnode \
                  top_selftest_fnode_grant top_selftest_fnode_inv
+
+# The CompAck rule judged at the socket's port, at its earliest legal snoop
+# and against a stand-in that snoops too early
+TOP_SELFTESTS += top_selftest_socket_compack_edge top_selftest_socket_early_snoop
 
 TESTS += $(TOP_TESTS) $(TOP_SELFTESTS)
 
