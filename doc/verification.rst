@@ -1012,8 +1012,6 @@ CompAck bound at the controller's ports as "Interface", section "Response
 bounds", counts them. It leaves out each edge for which the controller held
 no credit of the channel that the response actually came on (RSP or DAT),
 allowing for the wire delay between the model and the controller.
-The unit test of the uncached path checks the same order against its own
-socket-order model.
 For the uncached order check each source writes only its own registers at
 a target, so the target's socket model tells the source from the address.
 The reference model queues each operation per source and destination when
@@ -1022,7 +1020,8 @@ that has not failed, with the same opcode, address, byte enables and data.
 A read must return the enabled bytes and poison that the source's earlier
 writes left. The top-level tests of the uncached path also check at the
 fabric ports that a source sends an operation to a destination only after
-the previous one there has been answered.
+the previous one there has been answered. The unit test of the uncached path
+checks the same order against its own socket-order model.
 
 The socket model judges the CompAck rule where a snoop reaches its port. A
 snoop of a line is an error if a read completion of that line (its first
