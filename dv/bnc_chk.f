@@ -20,3 +20,4 @@ dv/chk/bnc_ht_chk.sv
 dv/chk/bnc_ht_table_chk.sv
 dv/chk/bnc_rrt_chk.sv
 dv/chk/bnc_ise_chk.sv
+dv/chk/bnc_ucm_chk.sv
