@@ -272,7 +272,9 @@ Link flit layout
        otherwise.
    * - ``error``
      - 0
-     - The transaction failed.
+     - The transaction failed. It is set in the Cmp of a refused request and
+       in a RspI from the controller whose snoop met an unknown directory
+       lookup (see "Errors and poison"). Every other message carries 0.
 
 .. list-table:: Data slot (``sl_dat_t``, bits relative to the slot)
    :header-rows: 1
@@ -605,6 +607,11 @@ completion is acknowledged, so the Cmp of a writeback, Evict, UcWr or IntMsg
 and the data of a UcRd get no CompAck, and neither does a Defer. Every
 CompAck must match an unacknowledged completion of a read with the same tag.
 A CompAck that matches none is a protocol error.
+
+The controller's CompAck bound holds whatever happens to the write data that
+the socket has sent ahead of the completion. A CompAck is owed from the flit
+that carries the completion (its last beat if it has data), even while
+earlier ``WR`` beats still wait in the controller for a write buffer.
 
 Neither side snoops a line for which it has sent such a completion until the
 CompAck for it has arrived. In the controller, every completed line stays in
@@ -1136,6 +1143,21 @@ Data carries a poison bit per beat through the socket link, the pool and the
 fabric. Poisoned data is delivered poisoned, never dropped or cleaned. Every
 line received poisoned from the socket or a fabric port is logged.
 
+Poison follows the line on every path, beat by beat:
+
+* A socket writeback, or a socket snoop answer with data, that carries a
+  poisoned beat reaches the home socket as a ``WR`` beat with ``poison`` set,
+  through the home's WbMtoI or WbMtoS.
+* Home memory data with a poisoned beat reaches the requesting socket as a
+  ``CMP`` beat with ``poison`` set, whether the home sends it or the owner
+  sends it directly in a three-hop transfer.
+* A data beat that the controller receives from its socket with ``error``
+  set is treated as poisoned.
+
+A line is logged once per arrival at each controller that receives it, so a
+poisoned line that crosses the fabric is logged at the sending and at the
+receiving node. The log holds the line's address.
+
 .. list-table:: Error classes
    :header-rows: 1
    :widths: 6 16 78
@@ -1181,7 +1203,10 @@ with an error in the form given for refused requests, after its Defer.
 A miss in a directory set that holds a way with an uncorrectable error is
 unknown, because the way's tag is lost. At the home, a request that gets an
 unknown lookup is answered with ErrRsp and the line is never granted. A socket
-snoop that gets an unknown lookup is answered with RspI and ``error`` set. At
+snoop that gets an unknown lookup is answered with RspI and ``error`` set.
+Such an answer tells the socket that other nodes
+may still hold the line, because the controller cannot tell which ones, so
+the socket must treat the line as failed. Only RspI carries the flag. At
 the requester, a forward or Inv that gets an unknown lookup snoops the socket
 as for a hit, and a socket request treats it as a miss, so an Upgrade is sent
 as RdOwn.
@@ -1480,7 +1505,10 @@ and log 0.
        this node), wrong access kind in bit 2, requesting node in bits 12:8,
        bit 16 set for a fabric request.
    * - ``POISON``
-     - Bit 0 set when the line came from a fabric port.
+     - Bit 0 set when the line came from a fabric port. Bit 1 set when a
+       forward found no data at this node, neither in the socket nor in a
+       writeback, and was answered with ErrRsp. Such a line is logged in
+       this class with its address, because its data is lost.
    * - ``TIMEOUT``
      - Request entry number in bits 7:0.
 
