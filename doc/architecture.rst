@@ -361,6 +361,16 @@ only edges with credit on the response's own channel.
 Error lines go ahead of deferred data, so a socket that sends a stream of
 refused reads delays its own deferred responses.
 
+The CompAck that the controller owes its socket is marked in the flit packer
+when the completion's Cmp or last ``CMP`` beat reaches the input flop, not
+when the line leaves the receive data queue. All data beats share that queue
+in arrival order, and a beat at its head can wait without bound for the
+pool's write port, the write buffer queue, the home tracker or the snoop
+engine. The CompAck is then placed within a few flits, sharing the RSP
+credit in rotation as above. The home tracker cannot reuse the tag early,
+because its entry stays open until the line's data has been handed over, and
+a socket snoop of the line waits behind that entry.
+
 An error line of a read is acknowledged, so its tag is marked in the CompAck
 table and the line waits while an earlier completion of that tag still waits
 for its CompAck. A socket that follows the tag rules has sent that CompAck in

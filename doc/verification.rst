@@ -261,7 +261,13 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        and a sent, unacknowledged completion keep the line busy, and a snoop
        waits behind the CompAck of a sent completion. A Defer and an error
        Cmp pass an error line held for DAT credit, and refused writes
-       complete while the RRT takes no request.
+       complete while the RRT takes no request. A socket snoop answered by
+       the home tracker with the error flag reaches the socket as RspI with
+       ``error`` set. With the pool's write port held, two writebacks' beats
+       and then the data of two HT reads wait in the receive data queue, and
+       both CompAcks must still be sent within ``SL_FIRST_RSP_BOUND`` edges
+       with RSP credit (``sla_compack_write_held``). Every CompAck the
+       controller sends is timed against that bound in every case.
      - written
    * - ``sla_backpressure``
      - Random traffic with a slow socket and slow units, then with all
@@ -949,7 +955,9 @@ Checker modules
        before enable, no message sent without a credit, first response within
        its bound, no snoop placed behind a sent completion of its line that
        waits for its CompAck, and no snoop taken while a queued completion of
-       its line still grants a copy.
+       its line still grants a copy. Every CompAck the controller owes its
+       socket leaves within ``SL_FIRST_RSP_BOUND`` cycles with RSP credit
+       of the flit that brought the completion, timed at the link ports.
    * - ``bnc_amap_chk``
      - At most one range hits, the result is stable for two stages.
    * - ``bnc_rrt_chk``

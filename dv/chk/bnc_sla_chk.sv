@@ -11,7 +11,7 @@ module bnc_sla_chk
 
     // Socket link
     input logic sl_rx_valid,
-    // Credits carried by received flits are checked on the transmit side
+    // Only the completions of received flits are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input sl_flit_t sl_rx_flit,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -457,6 +457,74 @@ module bnc_sla_chk
 
   snoop_after_queue_a :
   assert property (@(posedge clk) disable iff (!rst_n) ise_fire |-> !snoop_hits_queue);
+
+  // Age each CompAck owed to the socket, from the flit that brings the
+  // completion to the flit that carries the CompAck, in cycles with RSP credit
+  logic [SLA_HT_TAGS-1:0] read_out_q;
+  logic [SLA_HT_TAGS-1:0] ack_due_q;
+  int unsigned ack_age_q[SLA_HT_TAGS];
+  int unsigned ack_age_max;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_out_q <= '0;
+      ack_due_q  <= '0;
+      for (int tag = 0; tag < SLA_HT_TAGS; tag++) ack_age_q[tag] <= 0;
+    end else begin
+      logic [SLA_HT_TAGS-1:0] due;
+      due = ack_due_q;
+
+      // Age what is due
+      for (int tag = 0; tag < SLA_HT_TAGS; tag++) begin
+        if (due[tag] && credit_rsp != '0) ack_age_q[tag] <= ack_age_q[tag] + 1;
+      end
+
+      // Note the controller's reads as they leave, and their CompAcks
+      if (sl_tx_valid) begin
+        for (int slot = 0; slot < SL_MSG_SLOTS; slot++) begin
+          sl_msg_t message;
+          message = sl_tx_flit.msg[slot];
+          if (message.valid && int'(message.tag) < SLA_HT_TAGS) begin
+            if (sl_chan_of(message.opcode) == SL_CH_REQ) begin
+              read_out_q[message.tag[SLA_HT_TAG_W-1:0]] <= sla_is_acked(message.opcode);
+            end
+            if (message.opcode == SL_COMP_ACK) due[message.tag[SLA_HT_TAG_W-1:0]] = 1'b0;
+          end
+        end
+      end
+
+      // Start the count at a completion from the socket
+      if (sl_rx_valid) begin
+        for (int slot = 0; slot < SL_MSG_SLOTS; slot++) begin
+          sl_msg_t message;
+          message = sl_rx_flit.msg[slot];
+          if (message.valid && message.opcode == SL_CMP && int'(message.tag) < SLA_HT_TAGS
+              && read_out_q[message.tag[SLA_HT_TAG_W-1:0]]) begin
+            due[message.tag[SLA_HT_TAG_W-1:0]] = 1'b1;
+            ack_age_q[message.tag[SLA_HT_TAG_W-1:0]] <= 0;
+          end
+        end
+        if (sl_rx_flit.dat.valid && sl_rx_flit.dat.opcode == SL_DAT_CMP
+            && sl_rx_flit.dat.beat == BEAT_IDX_W'(BEATS_PER_LINE - 1)
+            && int'(sl_rx_flit.dat.tag) < SLA_HT_TAGS
+            && read_out_q[sl_rx_flit.dat.tag[SLA_HT_TAG_W-1:0]]) begin
+          due[sl_rx_flit.dat.tag[SLA_HT_TAG_W-1:0]] = 1'b1;
+          ack_age_q[sl_rx_flit.dat.tag[SLA_HT_TAG_W-1:0]] <= 0;
+        end
+      end
+      ack_due_q <= due;
+    end
+  end
+
+  always_comb begin
+    ack_age_max = 0;
+    for (int tag = 0; tag < SLA_HT_TAGS; tag++) begin
+      if (ack_due_q[tag] && ack_age_q[tag] > ack_age_max) ack_age_max = ack_age_q[tag];
+    end
+  end
+
+  compack_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_age_max <= SL_FIRST_RSP_BOUND);
 
   // The held CompAck has left the owed tags, so no tag is sent twice, and a
   // CompAck is held whenever one is owed

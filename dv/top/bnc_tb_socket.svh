@@ -234,6 +234,8 @@ class tb_socket;
   longint unsigned dataless_grants;
   longint unsigned errors_seen;
   longint unsigned errors_deferred;
+  // Snoop answers with the error flag, which only lines in error_ok may get
+  longint unsigned snoop_errors;
   longint unsigned poisoned_sent;
   longint unsigned poisoned_received;
   // Stimulus reached: core operations by locality and kind, messages by
@@ -819,6 +821,16 @@ class tb_socket;
       SL_RSP_I, SL_RSP_S: begin
         if (tag < TB_SSNP_TAG0)
           tb_fail($sformatf("socket %0d got %s for request tag %0d", node, msg.opcode.name(), tag));
+        if (msg.error) begin
+          if (msg.opcode != SL_RSP_I)
+            tb_fail($sformatf("socket %0d got %s with the error flag for line %h", node,
+                              msg.opcode.name(), request.line));
+          if (!error_ok.exists(request.line))
+            tb_fail($sformatf("socket %0d snoop of line %h answered with an error", node,
+                              request.line));
+          snoop_errors++;
+          errors_seen++;
+        end
         sreqs.delete(tag);
         snoop_answered(request, 0, '0, msg.opcode == SL_RSP_S ? MESI_S : MESI_I);
       end

@@ -45,6 +45,7 @@ module bnc_ht_send
     input fab_op_e                  fwd_op   [ENTRIES],
     input node_t                    fwd_dst  [ENTRIES],
     input logic       [ENTRIES-1:0] to_home,
+    input logic       [ENTRIES-1:0] unknown,
     input node_mask_t               inv_mask [ENTRIES],
 
     // Picks
@@ -195,6 +196,7 @@ module bnc_ht_send
   assign sock_snp.rsp_state    = snp_state[snp_index];
   assign sock_snp.rsp_has_data = buf_held[snp_index];
   assign sock_snp.rsp_poison   = 1'b0;
+  assign sock_snp.rsp_error    = unknown[snp_index] && snp_state[snp_index] == MESI_I;
   assign sock_snp.rsp_buffer   = buffer[snp_index];
   assign sock_snp.rsp_addr     = pa_of(lines[snp_index]);
 

@@ -245,6 +245,7 @@ module bnc_ht_work
       .fwd_op           (ent.fwd_op),
       .fwd_dst          (ent.fwd_dst),
       .to_home          (ent.to_home),
+      .unknown          (ent.unknown),
       .inv_mask         (ent.inv_mask),
       .reserve_valid    (ev.reserve_valid),
       .reserve_index    (ev.reserve_index),

@@ -23,6 +23,8 @@ interface bnc_sl_txn_if;
   mesi_e rsp_state;
   logic rsp_has_data;
   logic rsp_poison;
+  // Snoop answer whose directory lookup was unknown
+  logic rsp_error;
   lb_id_t rsp_buffer;
   // Line of the request or snoop that is answered
   pa_t rsp_addr;
@@ -30,12 +32,12 @@ interface bnc_sl_txn_if;
   modport initiator(output req_valid, input req_ready, output req_opcode, output req_tag,
                     output req_addr, output req_has_data, output req_buffer,
                     input rsp_valid, output rsp_ready, input rsp_opcode, input rsp_tag,
-                    input rsp_state, input rsp_has_data, input rsp_poison, input rsp_buffer,
-                    input rsp_addr);
+                    input rsp_state, input rsp_has_data, input rsp_poison, input rsp_error,
+                    input rsp_buffer, input rsp_addr);
 
   modport target(input req_valid, output req_ready, input req_opcode, input req_tag,
                  input req_addr, input req_has_data, input req_buffer,
                  output rsp_valid, input rsp_ready, output rsp_opcode, output rsp_tag,
-                 output rsp_state, output rsp_has_data, output rsp_poison, output rsp_buffer,
-                 output rsp_addr);
+                 output rsp_state, output rsp_has_data, output rsp_poison, output rsp_error,
+                 output rsp_buffer, output rsp_addr);
 endinterface

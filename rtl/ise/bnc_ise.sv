@@ -344,12 +344,30 @@ module bnc_ise
   );
 
   assign probe.served_valid = served_found;
-  assign probe.served_line = line_of(hdr_q[served_idx].addr);
+  assign probe.served_line  = line_of(hdr_q[served_idx].addr);
 
-  assign err.err_valid = 1'b0;
+  // Log a forward answered with ErrRsp, whose line is lost
+  logic lost_valid_q;
+  pa_t  lost_addr_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost_valid_q <= 1'b0;
+    end else begin
+      lost_valid_q <= send_fire && send_pkt.hdr.opcode == F_ERR_RSP;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send_fire) begin
+      lost_addr_q <= pa_of(line_of(send_hdr.addr));
+    end
+  end
+
+  assign err.err_valid = lost_valid_q;
   assign err.err_class = ERR_POISON;
-  assign err.err_addr = '0;
-  assign err.err_detail = '0;
+  assign err.err_addr = lost_addr_q;
+  assign err.err_detail = APB_DATA_W'(2);
   assign err.event_pulse = '0;
 
   // ---------------------------------------------------------------------

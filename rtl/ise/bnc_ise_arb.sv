@@ -303,6 +303,7 @@ module bnc_ise_arb
   assign recall.rsp_state = MESI_I;
   assign recall.rsp_has_data = entry_bus.has_data[recall_rsp_idx];
   assign recall.rsp_poison = entry_bus.poison[recall_rsp_idx];
+  assign recall.rsp_error = 1'b0;
   assign recall.rsp_buffer = entry_bus.buffer[recall_rsp_idx];
   assign recall.rsp_addr = entry_bus.hdr[recall_rsp_idx].addr;
 

@@ -202,6 +202,7 @@ module bnc_sla
   assign ht_sock.rsp_has_data = ht_rsp.has_data;
   assign ht_sock.rsp_poison = ht_rsp.poison;
   assign ht_sock.rsp_buffer = ht_rsp.buffer;
+  assign ht_sock.rsp_error = 1'b0;
   assign ht_sock.rsp_addr = '0;
   assign ise_sock.rsp_opcode = ise_rsp.opcode;
   assign ise_sock.rsp_tag = ise_rsp.tag;
@@ -209,6 +210,7 @@ module bnc_sla
   assign ise_sock.rsp_has_data = ise_rsp.has_data;
   assign ise_sock.rsp_poison = ise_rsp.poison;
   assign ise_sock.rsp_buffer = ise_rsp.buffer;
+  assign ise_sock.rsp_error = 1'b0;
   assign ise_sock.rsp_addr = '0;
 
   bnc_sla_req #(
@@ -411,6 +413,7 @@ module bnc_sla
           state: MESI_I,
           has_data: ht_sock.req_has_data,
           poison: 1'b0,
+          error: 1'b0,
           buffer: ht_sock.req_buffer
       };
   assign ht_answer = '{
@@ -421,6 +424,7 @@ module bnc_sla
           state: sock_snp.rsp_state,
           has_data: sock_snp.rsp_has_data,
           poison: sock_snp.rsp_poison,
+          error: sock_snp.rsp_error,
           buffer: sock_snp.rsp_buffer
       };
   assign ise_req = '{

@@ -173,6 +173,7 @@ package bnc_sla_pkg;
     mesi_e state;
     logic has_data;
     logic poison;
+    logic error;
     lb_id_t buffer;
   } sla_ht_t;
 

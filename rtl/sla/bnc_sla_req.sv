@@ -413,7 +413,6 @@ module bnc_sla_req
   err_class_e                                  err_class_q;
   pa_t                                         err_addr_q;
   logic       [APB_DATA_W-1:0]                 err_detail_q;
-  logic                                        remote_read_q;
 
   // Form the decode detail: map status, wrong access kind, requesting node
   always_comb begin
@@ -455,7 +454,6 @@ module bnc_sla_req
       err_class_q       <= ERR_DECODE;
       err_addr_q        <= '0;
       err_detail_q      <= '0;
-      remote_read_q     <= 1'b0;
     end else begin
       err_valid_q <= err_pick;
       if (err_pick) begin
@@ -476,19 +474,15 @@ module bnc_sla_req
           err_held_detail_q[e] <= err_arrive_detail[e];
         end
       end
-      remote_read_q <= rrt_req.valid && rrt_req.ready
-          && head.req.opcode inside {SL_RD_SHARED, SL_RD_OWN};
     end
   end
 
-  assign err.err_valid  = err_valid_q;
-  assign err.err_class  = err_class_q;
-  assign err.err_addr   = err_addr_q;
+  assign err.err_valid = err_valid_q;
+  assign err.err_class = err_class_q;
+  assign err.err_addr = err_addr_q;
   assign err.err_detail = err_detail_q;
 
-  always_comb begin
-    err.event_pulse = '0;
-    err.event_pulse[int'(EV_REMOTE_READ)] = remote_read_q;
-  end
+  // Remote reads are counted by the RRT as it sends them
+  assign err.event_pulse = '0;
 
 endmodule

@@ -107,7 +107,7 @@ module bnc_sla_rx_data
 
   // Data beat buffer
   logic dat_valid;
-  // Valid is implied by the queue and a data error flag travels as poison
+  // Valid is implied by the queue
   /* verilator lint_off UNUSEDSIGNAL */
   sl_dat_t dat;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -229,7 +229,7 @@ module bnc_sla_rx_data
   assign wr_valid  = dat_valid && dat_ok;
   assign wr_beat   = dat.beat;
   assign wr_data   = dat.data;
-  assign wr_poison = dat.poison;
+  assign wr_poison = dat.poison || dat.error;
   assign dat_pop   = wr_valid && wr_ready;
   assign order_pop = dat_pop && dat_write && dat_first;
 
@@ -242,7 +242,7 @@ module bnc_sla_rx_data
     if (dat_pop && !dat_last) begin
       current_id_q <= wr_id;
       current_class_q <= write_class;
-      poison_q <= dat.poison;
+      poison_q <= dat.poison || dat.error;
     end
   end
 
@@ -258,7 +258,7 @@ module bnc_sla_rx_data
           tag: dat.tag,
           state: dat.state,
           has_data: 1'b1,
-          poison: poison_q || dat.poison,
+          poison: poison_q || dat.poison || dat.error,
           buffer: wr_id
       };
 
@@ -281,9 +281,9 @@ module bnc_sla_rx_data
   assign wbuf_in = '{
           id: wr_id,
           buffer_class: dat_first ? write_class : current_class_q,
-          poison: (!dat_first && poison_q) || dat.poison
+          poison: (!dat_first && poison_q) || dat.poison || dat.error
       };
-  assign data_poison = (ht_data_push || ise_data_push) && (poison_q || dat.poison);
+  assign data_poison = (ht_data_push || ise_data_push) && (poison_q || dat.poison || dat.error);
   assign data_poison_addr = pa_of(
       ht_data_push ? ht_line_q[dat.tag[SLA_HT_TAG_W-1:0]] : ise_line_q[dat.tag[SLA_ISE_TAG_W-1:0]]
   );
@@ -333,7 +333,11 @@ module bnc_sla_rx_data
       .count    (ise_data_count)
   );
 
-  assign ht_line_done = ht_data_push;
-  assign ht_line_tag  = dat.tag;
+  // Owe the CompAck when the completion's last beat arrives rather than when
+  // it leaves the queue, because a write beat ahead of it may wait there for
+  // its write buffer queue without bound
+  assign ht_line_done = flit_valid && flit_dat.valid && flit_dat.opcode == SL_DAT_CMP
+      && flit_dat.beat == BEAT_IDX_W'(BEATS_PER_LINE - 1);
+  assign ht_line_tag = flit_dat.tag;
 
 endmodule

@@ -445,7 +445,7 @@ module bnc_sla_tx
           addr: ht_head.addr,
           state: ht_head.state,
           info: '0,
-          error: 1'b0
+          error: ht_head.error
       };
   assign snoop_msg = '{
           valid: 1'b1,

@@ -439,6 +439,18 @@ module tb_ise;
     repeat (n) @(posedge clk);
   endtask
 
+  // Record error reports
+  pa_t err_addr_log[$];
+  logic [31:0] err_detail_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n && err.err_valid) begin
+      if (err.err_class != ERR_POISON) fail("snoop engine error logged with the wrong class");
+      err_addr_log.push_back(err.err_addr);
+      err_detail_log.push_back(err.err_detail);
+    end
+  end
+
   task automatic send_fwd(input fab_op_e op, input int line, input bit to_home = 0);
     fab_hdr_t h;
     h = '0;
@@ -639,6 +651,11 @@ module tb_ise;
     expect_out(F_ERR_RSP, REQUESTER, 0, 0);
     settle("fwd-lost");
     if (mark[19]) fail("lost forward left the mark");
+    if (err_addr_log.size() != 1 || err_addr_log[0] != pa_of(line_n(19)) || err_detail_log[0] != 32'd2)
+      fail($sformatf("lost forward logged %0d errors, first at %h", err_addr_log.size(),
+                     err_addr_log.size() > 0 ? err_addr_log[0] : '0));
+    err_addr_log.delete();
+    err_detail_log.delete();
 
     $display("case rld-hold: a refused directory request holds while a lower entry wants the port");
     present[15] = 1;

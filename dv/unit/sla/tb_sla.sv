@@ -88,9 +88,10 @@ module tb_sla #(
   int     rrt_ready_percent = 100;  // readiness of the remote tracker for requests
   bit     hold_all_credit = 0;  // socket withholds every credit
   bit     refuse_rrt_class = 0;  // pool grants no RRT reservation
+  bit     hold_pool_write = 0;  // pool takes no write beat
   int     read_delay = 0;  // extra pool read latency
   int     compack_delay = 0;  // extra cycles before the socket sends CompAck
-  int     ht_answer_kind = -1;  // -1 random, 0 RspI, 1 RspS, 2 data
+  int     ht_answer_kind = -1;  // -1 random, 0 RspI, 1 RspS, 2 data, 3 RspI with error
   int     sock_answer_kind = -1;
   int     completions = 0;
   int     write_poison_percent = 0;  // random writes sent with poisoned beats
@@ -276,11 +277,17 @@ module tb_sla #(
   pa_t ht_seen_addr[SocketTags * 4];
   int ht_seen_beats[SocketTags * 4];
   bit ht_wait_ack[SocketTags * 4];
+  // Cycles each CompAck owed to the socket has waited while the controller
+  // held RSP credit
+  int ack_wait[SocketTags * 4];
+  int ack_wait_max = 0;
   int ise_seen[$];
 
   // Socket snoops to the controller
   pa_t sock_snoop_addr[64];
   bit sock_snoop_active[64];
+  // Answers the home tracker stand-in gave with the error flag, by tag
+  bit snoop_error_expected[int];
   int sock_snoop_beats[64];
   int sock_snoops_done = 0;
 
@@ -451,11 +458,17 @@ module tb_sla #(
         SL_COMP_ACK: begin
           if (!ht_wait_ack[tag]) fail($sformatf("CompAck for tag %0d without a completion", tag));
           ht_wait_ack[tag] = 1'b0;
+          if (ack_wait[tag] > ack_wait_max) ack_wait_max = ack_wait[tag];
+          if (ack_wait[tag] > int'(SL_FIRST_RSP_BOUND))
+            fail($sformatf("CompAck for tag %0d sent after %0d cycles with credit, %0d allowed", tag,
+                           ack_wait[tag], SL_FIRST_RSP_BOUND));
         end
         SL_RSP_I, SL_RSP_S: begin
           link_log.push_back($sformatf("answer %0d", tag));
           if (tag < int'(SnoopTagBase) || !sock_snoop_active[tag-SnoopTagBase])
             fail($sformatf("snoop answer for tag %0d", tag));
+          if (message.error != (snoop_error_expected.exists(tag) && snoop_error_expected[tag]))
+            fail($sformatf("snoop answer for tag %0d has error flag %0d", tag, message.error));
           sock_snoop_active[tag-SnoopTagBase] = 1'b0;
           sock_snoops_done++;
           last_progress = cycle;
@@ -616,7 +629,10 @@ module tb_sla #(
       if (out_rsp_time[index] > cycle || credit_to_dut[2] == 0) continue;
       if (out_rsp[index].opcode == SL_CMP
           && ht_seen_op[out_rsp[index].tag] inside {SL_RD_SHARED, SL_RD_OWN})
+      begin
         ht_wait_ack[out_rsp[index].tag] = 1'b1;
+        ack_wait[out_rsp[index].tag] = 0;
+      end
       if (out_rsp[index].opcode == SL_COMP_ACK) compack_sent(int'(out_rsp[index].tag));
       next_flit.msg[used++] = out_rsp[index];
       credit_to_dut[2]--;
@@ -654,7 +670,10 @@ module tb_sla #(
     end else if (out_dat.size() > 0 && credit_to_dut[3] > 0 && !wdat_mid_line) begin
       next_flit.dat = out_dat.pop_front();
       dat_mid_line  = next_flit.dat.beat == 1'b0;
-      if (next_flit.dat.opcode == SL_DAT_CMP) ht_wait_ack[next_flit.dat.tag] = next_flit.dat.beat;
+      if (next_flit.dat.opcode == SL_DAT_CMP) begin
+        ht_wait_ack[next_flit.dat.tag] = next_flit.dat.beat;
+        ack_wait[next_flit.dat.tag] = 0;
+      end
       credit_to_dut[3]--;
     end
 
@@ -869,7 +888,7 @@ module tb_sla #(
         lb.alloc_id <= lb_id_t'(id);
       end
     end
-    lb_wr.ready <= chance(ready_percent);
+    lb_wr.ready <= chance(ready_percent) && !hold_pool_write;
     lb_rd.req_ready <= chance(ready_percent);
     if (read_queue_id.size() > 0 && read_queue_time[0] <= cycle) begin
       lb_rd.rsp_valid  <= 1'b1;
@@ -925,12 +944,14 @@ module tb_sla #(
         end
       end
     end
+    if (snp_presenting) snoop_error_expected[snp_current.tag] = snp_answer_kind == 3;
     sock_snp.rsp_valid <= snp_presenting;
     sock_snp.rsp_opcode <= (snp_answer_kind == 1) ? SL_RSP_S : SL_RSP_I;
     sock_snp.rsp_tag <= sl_tag_t'(snp_current.tag);
     sock_snp.rsp_state <= (snp_answer_kind == 1) ? MESI_S : MESI_I;
     sock_snp.rsp_has_data <= snp_answer_kind == 2;
     sock_snp.rsp_poison <= 1'b0;
+    sock_snp.rsp_error <= snp_answer_kind == 3;
     sock_snp.rsp_buffer <= lb_id_t'(snp_answer_buffer);
 
     // Snoop engine
@@ -1006,6 +1027,11 @@ module tb_sla #(
         if (rrt_req.valid) $display("%0d rrt_req %0d tag %0d", cycle, rrt_req.ready, rrt_req.tag);
         if (rrt_cmp.valid) $display("%0d rrt_cmp %0d tag %0d", cycle, rrt_cmp.ready, rrt_cmp.tag);
       end
+      // Count the wait of each CompAck owed to the socket
+      for (int tag = 0; tag < int'(SocketTags) * 4; tag++) begin
+        if (ht_wait_ack[tag] && dut_credit[2] > 0) ack_wait[tag]++;
+      end
+
       for (int tag = 0; tag < int'(SocketTags); tag++) begin
         // The link agent owns the bound for Defer and for its own error completions only
         if (sock_req[tag].active && sock_req[tag].sent_out && !sock_req[tag].got_first

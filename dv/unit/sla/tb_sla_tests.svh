@@ -231,6 +231,8 @@ initial begin
       cmp_wait_max, data_wait_max);
   $display("  longest first response from the link agent: %0d cycles with credit, %0d allowed",
            first_wait_max, SL_FIRST_RSP_BOUND);
+  $display("  longest CompAck to the socket: %0d cycles with credit, %0d allowed", ack_wait_max,
+           SL_FIRST_RSP_BOUND);
   if (errors == 0) $display("PASS %s", test_name);
   $finish;
 end
@@ -255,6 +257,7 @@ string directed_cases[] = '{
     "sla_cmp_bound",
     "sla_rrt_error",
     "sla_stock_exhausted",
+    "sla_compack_write_held",
     "sla_tag_reuse",
     "sla_uc_write",
     "sla_queue_limits"
@@ -331,6 +334,7 @@ task automatic run_case(input string name);
   check_bound = 1;
   check_cmp_bound = 0;
   refuse_rrt_class = 0;
+  hold_pool_write = 0;
   read_delay = 0;
   compack_delay = 0;
   write_poison_percent = 0;
@@ -702,12 +706,13 @@ task automatic run_case(input string name);
 
     "sla_socket_snoop": begin
       start(21);
-      for (int kind = 0; kind < 3; kind++) begin
+      // Kind 3 is RspI with the error flag, for an unknown directory lookup
+      for (int kind = 0; kind < 4; kind++) begin
         ht_answer_kind = kind;
         sock_snoop(SL_SNP_DATA, region_addr(RegionLocal, 500 + kind), index);
         drain($sformatf("socket snoop answered %0d", kind));
       end
-      if (sock_snoops_done != 3) fail("socket snoops incomplete");
+      if (sock_snoops_done != 4) fail("socket snoops incomplete");
       check_pool();
     end
 
@@ -893,6 +898,35 @@ task automatic run_case(input string name);
       // The stock refills once the pool grants again
       refuse_rrt_class = 0;
       drain("stock refilled");
+      check_pool();
+    end
+
+    "sla_compack_write_held": begin
+      int held_reads;
+      start(39);
+
+      // Hold every beat at the pool write port, then queue two writebacks
+      // and, behind their data, the data of two home tracker reads
+      hold_pool_write = 1;
+      for (int count = 0; count < 2; count++)
+      sock_send_request(SL_WB_MTOI, region_addr(RegionRemote, 1300 + count), tag);
+      wait_cycles(20);
+      for (int count = 0; count < 2; count++)
+      ht_request(SL_RD_SHARED, region_addr(RegionLocal, 1400 + count));
+      wait_cycles(4 * int'(SL_FIRST_RSP_BOUND));
+
+      // Every CompAck has left although the read data is still queued
+      held_reads = ht_active.size();
+      if (held_reads != 2) fail($sformatf("%0d of 2 reads held behind the write beats", held_reads));
+      if (socket_outstanding != 2) fail("writebacks completed while their data was held");
+      for (int index = 0; index < int'(SocketTags) * 4; index++) begin
+        if (ht_wait_ack[index]) fail($sformatf("CompAck for tag %0d still owed", index));
+      end
+      $display("  %0d reads held behind write beats, every CompAck sent, longest wait %0d cycles",
+               held_reads, ack_wait_max);
+
+      hold_pool_write = 0;
+      drain("write beats released");
       check_pool();
     end
 
