@@ -176,7 +176,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        packet layer has read it. Two forwards back to back must be probed
        one at a time. A forward whose snoop answer has no data must return
        its snoop buffer and be served from the writeback entry that a second
-       probe finds, or be answered with ErrRsp when there is none.
+       probe finds, or be answered with ErrRsp when there is none. That
+       ErrRsp must be logged once in ``POISON`` with the line's address and
+       detail bit 1.
      - written
    * - ``ht_directed``
      - HT with the export directory against a home directory model written
@@ -186,7 +188,8 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        count), PutM from the owner and a stale PutM, requests linked behind
        each other, socket snoops, refused addresses with the detail word of
        their decode log, evictions from a full set, an unknown lookup after
-       an uncorrectable error, and the local-versus-remote race: a SnpInv
+       an uncorrectable error (a socket snoop that gets one is answered RspI
+       with the error flag, and no other answer carries it), and the local-versus-remote race: a SnpInv
        from the socket and a remote RdOwn reaching the home in the same
        cycle, in both orders, for a line in HOME, FRESH and GONE, and an
        Upgrade from a listed sharer raced by a SnpInv. The socket holds the

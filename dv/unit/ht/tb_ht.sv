@@ -417,8 +417,9 @@ module tb_ht;
   function automatic void plan_snoop(input job_c j, input dir_model_c d, input bit dead);
     node_mask_t mask;
     j.started = 1'b1;
+    // An unknown lookup is answered RspI with the error flag
     if (dead) begin
-      j.expect_q.push_back($sformatf("ANS I %0d", j.with_data));
+      j.expect_q.push_back($sformatf("ANS I %0d E", j.with_data));
       return;
     end
     case (d.kind)
@@ -1097,8 +1098,8 @@ module tb_ht;
       if (!snoop_line.exists(tag)) fail_now("snoop answer without a snoop");
       line = snoop_line[tag];
       observe(line, 1, 0, 0, tag, 0, $sformatf(
-              "ANS %s %0d", string'(sock_snp.rsp_state == MESI_S ? "S" : "I"), sock_snp.rsp_has_data
-              ));
+              "ANS %s %0d%s", string'(sock_snp.rsp_state == MESI_S ? "S" : "I"), sock_snp.rsp_has_data,
+              sock_snp.rsp_error ? " E" : ""));
       for (int node = 0; node < 32; node++) begin
         if (nodes.exists(key(node, line))) begin
           if (nodes[key(node, line)].copy == CM)
