@@ -257,7 +257,8 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        data, CompAck table busy until the CompAck of a read and never held
        for a writeback, HT requests with writeback data, snoop round trip,
        socket snoop answers, a writeback crossing a snoop, poisoned lines
-       logged with the line of their request or snoop, and reads that the
+       logged with the line of their request or snoop (a completion beat
+       with the error flag among them, delivered poisoned), and reads that the
        RRT fails completed with poisoned beats. An Inv query finds a line
        free while its shared grant waits behind its Defer or for DAT credit,
        and that grant then arrives with state I, while a queued grant of M

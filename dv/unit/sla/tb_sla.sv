@@ -100,6 +100,9 @@ module tb_sla #(
   // Beats the socket sends poisoned, by tag, bit b for beat b
   int     poison_wr                                                          [int];
   int     poison_cmp                                                         [int];
+  // Completion beats the socket sends with the error flag, which the
+  // controller must treat as poisoned
+  int     error_cmp                                                          [int];
   int     poison_snp                                                         [int];
 
   // Socket reads that the remote request tracker completes with an error, by tag
@@ -390,11 +393,13 @@ module tb_sla #(
           ht_seen_addr[tag] = message.addr;
           out_dat.push_back('{valid: 1'b1, opcode: SL_DAT_CMP, tag: message.tag, beat: 1'b0,
                             state: (message.opcode == SL_RD_OWN) ? MESI_M : MESI_S,
-                            poison: poison_cmp.exists(tag) && poison_cmp[tag][0], error: 1'b0,
+                            poison: poison_cmp.exists(tag) && poison_cmp[tag][0],
+                            error: error_cmp.exists(tag) && error_cmp[tag][0],
                             data: pattern("C", tag, message.addr, 0)});
           out_dat.push_back('{valid: 1'b1, opcode: SL_DAT_CMP, tag: message.tag, beat: 1'b1,
                             state: (message.opcode == SL_RD_OWN) ? MESI_M : MESI_S,
-                            poison: poison_cmp.exists(tag) && poison_cmp[tag][1], error: 1'b0,
+                            poison: poison_cmp.exists(tag) && poison_cmp[tag][1],
+                            error: error_cmp.exists(tag) && error_cmp[tag][1],
                             data: pattern("C", tag, message.addr, 1)});
         end
         SL_WB_MTOI, SL_WB_MTOS: begin
@@ -1158,10 +1163,12 @@ module tb_sla #(
       for (int beat = 0; beat < 2; beat++) begin
         if (pool_data[txn.buffer][beat] != pattern("C", tag, txn.addr, beat))
           fail($sformatf("socket data for home tracker tag %0d wrong", tag));
-        if (pool_poison[txn.buffer][beat] != (poison_cmp.exists(tag) && poison_cmp[tag][beat]))
+        if (pool_poison[txn.buffer][beat] != (poison_cmp.exists(tag) && poison_cmp[tag][beat]
+            || error_cmp.exists(tag) && error_cmp[tag][beat]))
           fail($sformatf("socket data for home tracker tag %0d beat %0d poison wrong", tag, beat));
       end
-      if (ht_sock.rsp_poison != (poison_cmp.exists(tag) && poison_cmp[tag] != 0))
+      if (ht_sock.rsp_poison != (poison_cmp.exists(tag) && poison_cmp[tag] != 0
+          || error_cmp.exists(tag) && error_cmp[tag] != 0))
         fail($sformatf("home tracker response %0d poison flag wrong", tag));
     end else if (ht_sock.rsp_has_data || ht_sock.rsp_opcode != SL_CMP) begin
       fail("writeback response is not Cmp");

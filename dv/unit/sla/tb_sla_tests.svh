@@ -48,6 +48,7 @@ task automatic model_reset();
   link_log.delete();
   poison_wr.delete();
   poison_cmp.delete();
+  error_cmp.delete();
   poison_snp.delete();
   poisoned_writes.delete();
   rrt_fail.delete();
@@ -756,7 +757,9 @@ task automatic run_case(input string name);
       pa_t wb_addr;
       pa_t uc_addr;
       pa_t cmp_addr;
+      pa_t err_cmp_addr;
       pa_t snp_addr;
+      bit  err_cmp_seen;
       bit  cmp_seen;
       bit  snp_seen;
       int  wb_tag;
@@ -783,6 +786,11 @@ task automatic run_case(input string name);
       sock_answer_kind = 2;
       ise_request(SL_SNP_DATA, snp_addr);
 
+      // A completion whose second beat carries the error flag counts as poisoned
+      err_cmp_addr = region_addr(RegionLocal, 706);
+      error_cmp[ht_next_tag] = 2;
+      ht_request(SL_RD_SHARED, err_cmp_addr);
+
       // Clean lines of each kind beside them
       sock_send_request(SL_WB_MTOI, region_addr(RegionRemote, 704), tag);
       ht_request(SL_RD_OWN, region_addr(RegionLocal, 705));
@@ -793,6 +801,7 @@ task automatic run_case(input string name);
       wb_seen = 0;
       uc_seen = 0;
       cmp_seen = 0;
+      err_cmp_seen = 0;
       snp_seen = 0;
       foreach (err_seen[report]) begin
         if (err_seen[report].err_class != ERR_POISON) continue;
@@ -801,14 +810,16 @@ task automatic run_case(input string name);
         if (err_seen[report].addr == wb_addr) wb_seen = 1;
         else if (err_seen[report].addr == uc_addr) uc_seen = 1;
         else if (err_seen[report].addr == cmp_addr) cmp_seen = 1;
+        else if (err_seen[report].addr == err_cmp_addr) err_cmp_seen = 1;
         else if (err_seen[report].addr == snp_addr) snp_seen = 1;
         else fail($sformatf("poison logged with address %h", err_seen[report].addr));
       end
-      if (count != 4) fail($sformatf("%0d poisoned lines logged, 4 expected", count));
+      if (count != 5) fail($sformatf("%0d poisoned lines logged, 5 expected", count));
       if (!wb_seen || !uc_seen) fail("poisoned write logged without its address");
       if (!cmp_seen) fail("poisoned completion logged without the line of its request");
+      if (!err_cmp_seen) fail("completion with the error flag not logged as poisoned");
       if (!snp_seen) fail("poisoned snoop answer logged without the line of its snoop");
-      $display("  four poisoned lines logged with their addresses and delivered poisoned");
+      $display("  five poisoned lines logged with their addresses and delivered poisoned");
       check_pool();
     end
 
