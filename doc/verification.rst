@@ -187,9 +187,11 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        packet layer has read it. Two forwards back to back must be probed
        one at a time. A forward whose snoop answer has no data must return
        its snoop buffer and be served from the writeback entry that a second
-       probe finds, or be answered with ErrRsp when there is none. A
-       FwdRdShared served from a writeback entry, at once or after a snoop
-       answer without data, must leave the RLD way at permission I.
+       probe finds, or be answered with ErrRsp when there is none. That
+       ErrRsp must be logged once in ``POISON`` with the line's address and
+       detail bit 1. A FwdRdShared served from a writeback entry, at once
+       or after a snoop answer without data, must leave the RLD way at
+       permission I.
      - written
    * - ``ht_directed``
      - HT with the export directory against a home directory model written
@@ -199,7 +201,8 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        count), PutM from the owner and a stale PutM, requests linked behind
        each other, socket snoops, refused addresses with the detail word of
        their decode log, evictions from a full set, an unknown lookup after
-       an uncorrectable error, and the local-versus-remote race: a SnpInv
+       an uncorrectable error (a socket snoop that gets one is answered RspI
+       with the error flag, and no other answer carries it), and the local-versus-remote race: a SnpInv
        from the socket and a remote RdOwn reaching the home in the same
        cycle, in both orders, for a line in HOME, FRESH and GONE, and an
        Upgrade from a listed sharer raced by a SnpInv. The socket holds the
@@ -267,14 +270,21 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        data, CompAck table busy until the CompAck of a read and never held
        for a writeback, HT requests with writeback data, snoop round trip,
        socket snoop answers, a writeback crossing a snoop, poisoned lines
-       logged with the line of their request or snoop, and reads that the
+       logged with the line of their request or snoop (a completion beat
+       with the error flag among them, delivered poisoned), and reads that the
        RRT fails completed with poisoned beats. An Inv query finds a line
        free while its shared grant waits behind its Defer or for DAT credit,
        and that grant then arrives with state I, while a queued grant of M
        and a sent, unacknowledged completion keep the line busy, and a snoop
        waits behind the CompAck of a sent completion. A Defer and an error
        Cmp pass an error line held for DAT credit, and refused writes
-       complete while the RRT takes no request.
+       complete while the RRT takes no request. A socket snoop answered by
+       the home tracker with the error flag reaches the socket as RspI with
+       ``error`` set. With the pool's write port held, two writebacks' beats
+       and then the data of two HT reads wait in the receive data queue, and
+       both CompAcks must still be sent within ``SL_FIRST_RSP_BOUND`` edges
+       with RSP credit (``sla_compack_write_held``). Every CompAck the
+       controller sends is timed against that bound in every case.
      - written
    * - ``sla_backpressure``
      - Random traffic with a slow socket and slow units, then with all
@@ -1056,7 +1066,9 @@ Checker modules
        before enable, no message sent without a credit, first response within
        its bound, no snoop placed behind a sent completion of its line that
        waits for its CompAck, and no snoop taken while a queued completion of
-       its line still grants a copy.
+       its line still grants a copy. Every CompAck the controller owes its
+       socket leaves within ``SL_FIRST_RSP_BOUND`` cycles with RSP credit
+       of the flit that brought the completion, timed at the link ports.
    * - ``bnc_amap_chk``
      - At most one range hits, the result is stable for two stages.
    * - ``bnc_rrt_chk``

@@ -175,6 +175,7 @@ package bnc_sla_pkg;
     mesi_e state;
     logic has_data;
     logic poison;
+    logic error;
     lb_id_t buffer;
     logic [SL_INFO_W-1:0] info;
     // One beat of uncached data in place of a line

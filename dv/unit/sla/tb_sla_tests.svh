@@ -48,6 +48,7 @@ task automatic model_reset();
   link_log.delete();
   poison_wr.delete();
   poison_cmp.delete();
+  error_cmp.delete();
   poison_snp.delete();
   poisoned_writes.delete();
   rrt_fail.delete();
@@ -231,6 +232,8 @@ initial begin
       cmp_wait_max, data_wait_max);
   $display("  longest first response from the link agent: %0d cycles with credit, %0d allowed",
            first_wait_max, SL_FIRST_RSP_BOUND);
+  $display("  longest CompAck to the socket: %0d cycles with credit, %0d allowed", ack_wait_max,
+           SL_FIRST_RSP_BOUND);
   if (errors == 0) $display("PASS %s", test_name);
   $finish;
 end
@@ -255,6 +258,7 @@ string directed_cases[] = '{
     "sla_cmp_bound",
     "sla_rrt_error",
     "sla_stock_exhausted",
+    "sla_compack_write_held",
     "sla_tag_reuse",
     "sla_uc_write",
     "sla_queue_limits"
@@ -331,6 +335,7 @@ task automatic run_case(input string name);
   check_bound = 1;
   check_cmp_bound = 0;
   refuse_rrt_class = 0;
+  hold_pool_write = 0;
   read_delay = 0;
   compack_delay = 0;
   write_poison_percent = 0;
@@ -702,12 +707,13 @@ task automatic run_case(input string name);
 
     "sla_socket_snoop": begin
       start(21);
-      for (int kind = 0; kind < 3; kind++) begin
+      // Kind 3 is RspI with the error flag, for an unknown directory lookup
+      for (int kind = 0; kind < 4; kind++) begin
         ht_answer_kind = kind;
         sock_snoop(SL_SNP_DATA, region_addr(RegionLocal, 500 + kind), index);
         drain($sformatf("socket snoop answered %0d", kind));
       end
-      if (sock_snoops_done != 3) fail("socket snoops incomplete");
+      if (sock_snoops_done != 4) fail("socket snoops incomplete");
       check_pool();
     end
 
@@ -751,7 +757,9 @@ task automatic run_case(input string name);
       pa_t wb_addr;
       pa_t uc_addr;
       pa_t cmp_addr;
+      pa_t err_cmp_addr;
       pa_t snp_addr;
+      bit  err_cmp_seen;
       bit  cmp_seen;
       bit  snp_seen;
       int  wb_tag;
@@ -778,6 +786,11 @@ task automatic run_case(input string name);
       sock_answer_kind = 2;
       ise_request(SL_SNP_DATA, snp_addr);
 
+      // A completion whose second beat carries the error flag counts as poisoned
+      err_cmp_addr = region_addr(RegionLocal, 706);
+      error_cmp[ht_next_tag] = 2;
+      ht_request(SL_RD_SHARED, err_cmp_addr);
+
       // Clean lines of each kind beside them
       sock_send_request(SL_WB_MTOI, region_addr(RegionRemote, 704), tag);
       ht_request(SL_RD_OWN, region_addr(RegionLocal, 705));
@@ -788,6 +801,7 @@ task automatic run_case(input string name);
       wb_seen = 0;
       uc_seen = 0;
       cmp_seen = 0;
+      err_cmp_seen = 0;
       snp_seen = 0;
       foreach (err_seen[report]) begin
         if (err_seen[report].err_class != ERR_POISON) continue;
@@ -796,14 +810,16 @@ task automatic run_case(input string name);
         if (err_seen[report].addr == wb_addr) wb_seen = 1;
         else if (err_seen[report].addr == uc_addr) uc_seen = 1;
         else if (err_seen[report].addr == cmp_addr) cmp_seen = 1;
+        else if (err_seen[report].addr == err_cmp_addr) err_cmp_seen = 1;
         else if (err_seen[report].addr == snp_addr) snp_seen = 1;
         else fail($sformatf("poison logged with address %h", err_seen[report].addr));
       end
-      if (count != 4) fail($sformatf("%0d poisoned lines logged, 4 expected", count));
+      if (count != 5) fail($sformatf("%0d poisoned lines logged, 5 expected", count));
       if (!wb_seen || !uc_seen) fail("poisoned write logged without its address");
       if (!cmp_seen) fail("poisoned completion logged without the line of its request");
+      if (!err_cmp_seen) fail("completion with the error flag not logged as poisoned");
       if (!snp_seen) fail("poisoned snoop answer logged without the line of its snoop");
-      $display("  four poisoned lines logged with their addresses and delivered poisoned");
+      $display("  five poisoned lines logged with their addresses and delivered poisoned");
       check_pool();
     end
 
@@ -893,6 +909,35 @@ task automatic run_case(input string name);
       // The stock refills once the pool grants again
       refuse_rrt_class = 0;
       drain("stock refilled");
+      check_pool();
+    end
+
+    "sla_compack_write_held": begin
+      int held_reads;
+      start(39);
+
+      // Hold every beat at the pool write port, then queue two writebacks
+      // and, behind their data, the data of two home tracker reads
+      hold_pool_write = 1;
+      for (int count = 0; count < 2; count++)
+      sock_send_request(SL_WB_MTOI, region_addr(RegionRemote, 1300 + count), tag);
+      wait_cycles(20);
+      for (int count = 0; count < 2; count++)
+      ht_request(SL_RD_SHARED, region_addr(RegionLocal, 1400 + count));
+      wait_cycles(4 * int'(SL_FIRST_RSP_BOUND));
+
+      // Every CompAck has left although the read data is still queued
+      held_reads = ht_active.size();
+      if (held_reads != 2) fail($sformatf("%0d of 2 reads held behind the write beats", held_reads));
+      if (socket_outstanding != 2) fail("writebacks completed while their data was held");
+      for (int index = 0; index < int'(SocketTags) * 4; index++) begin
+        if (ht_wait_ack[index]) fail($sformatf("CompAck for tag %0d still owed", index));
+      end
+      $display("  %0d reads held behind write beats, every CompAck sent, longest wait %0d cycles",
+               held_reads, ack_wait_max);
+
+      hold_pool_write = 0;
+      drain("write beats released");
       check_pool();
     end
 
