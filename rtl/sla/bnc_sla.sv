@@ -474,6 +474,7 @@ module bnc_sla
           state: MESI_I,
           has_data: uc_sock.req_has_data,
           poison: 1'b0,
+          error: 1'b0,
           buffer: uc_sock.req_buffer,
           info: uc_sock.req_info,
           word: 1'b1
