@@ -129,7 +129,6 @@ verification plan, design review and results.
 
 ## Known issues
 
-- The reference model's uncached-order checks are not written.
 - The uncached path has unit tests (`ucm_*`) but no top-level test of its own yet, and its design has not had an independent review. A node that never answers holds one pool reservation of class UC until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states.
 - One controller sustains 0.404 of the 0.45 remote reads per cycle (`top_one_req_throughput`, fails). A line is now released with one directory update, and the link agent keeps eight data beats in flight, which took the figure from 0.148 through 0.286 to 0.404. The limit left is the RRT's remote-line directory port, which carries about 0.81 operations per cycle where 0.45 reads need 0.9: every operation writes its set row, and the bank holds a read behind a write to the same row, which stops the port's in-order queue. Fixing it needs busy marks kept beside the RAM or a port queue that lets a later operation pass a held one. At this rate fabric port 0 held an RSP packet for credit in 4.9 % of cycles, which may be the next limit.
 - The home tracker sustains 0.445 of the 0.45 requests per cycle offered in `top_one_home_throughput`, which passes within its backlog allowance of 64 requests. Every request costs two export directory operations (1.997 measured), a read of a HOME line included. The one-pass sequencing in the architecture's "Home directory sequencing" section has its nine review cases resolved in the specification and checked in the cut-down pipeline model, but it is not built, and the pipeline model follows the planned sequencing, so the built one is not model-checked.
@@ -144,7 +143,7 @@ verification plan, design review and results.
 - The RRT's guard against a late recall victim after a writeback poll is still in `bnc_rrt_dirq.sv`, and no test reaches it. `bnc_rrt_chk` now asserts the race that it closes (a poll issued or answered before every victim ahead of the writeback's check has met the CAM), so the guard can be taken out with that assertion in its place. The assertion has not been run on a copy without the guard.
 - An RRT allocation that hits a way left at I by a snoop counts as a directory hit. An Upgrade whose allocation reached the directory only after the snoop engine had finished an Inv of its line would therefore be sent as Upgrade rather than RdOwn. Whether an Upgrade can be that late is not analysed, and no test reaches it.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
-- The socket model judges the CompAck rule when it handles a snoop rather than when the snoop reaches its port, so it can fail a run that the controller passes. The home tracker's random snoop test once saw a snoop served beside a read send its first message before the read's socket request, which the unit model rejects although both orders give the same result.
+- The home tracker's random snoop test once saw a snoop served beside a read send its first message before the read's socket request, which the unit model rejects although both orders give the same result.
 - The four-node tests at the default parameters are in `make test-long`. `top_random_full` ran once to a result, at `9359627` before the random stimulus withheld SNP credit (4,393 s to build and about 1,950 s to run): every load checked correct, and it failed its stimulus check because node 1 was never out of SNP credit. `top_throughput` has never run to a result.
 - The one-controller tests use three builds (`one_low`, `one_mid`, `one_high`), which took 12 to 28 minutes each on the loaded machine. `top_one_req_throughput` reads RRT state inside the design for its report.
 - The link agent's registered snoop hold was taken out again, because on one build with it `top_random_1` and `top_random_7` failed their SNP-credit stimulus check (the link between the two was inferred, not shown). The compare in the flit packer that is back passed synthesis with 102.8 ps at `5a92fae`, and after the revert `make synth TOP=bnc_sla` passes with 51.3 ps at `077d16b`.
