@@ -47,8 +47,7 @@ First review
        searched by the HT line CAM, which waits only on RSP and the socket's
        writeback completion. The throughput target is measured with a working
        set inside the directories.
-     - ``top_random_full_dir`` and ``top_throughput_evict`` (not yet
-       written)
+     - ``top_random_full_dir`` and ``top_throughput_evict`` (written)
    * - R4
      - A line in pair-vector mode has the requester's pair marked. Its
        Upgrade is delayed, a writer invalidates it, other nodes mark the pair
@@ -104,7 +103,7 @@ First review
      - target missed in eviction steady state
      - The target is stated for a working set inside the directories, and the
        eviction-bound rate is reported beside it. No requirement was eased.
-     - ``top_throughput_evict`` (not yet written)
+     - ``top_throughput_evict`` (written)
    * - R10
      - The RRT CAM with allocate, the 64-entry HT CAM and the receive CRC with
        its compare each take longer than 1667 ps in one stage.

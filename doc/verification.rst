@@ -381,10 +381,24 @@ All top-level tests run under ``make test`` on four nodes.
      - Pointer overflow to the pair vector, then a write that invalidates
        partners that never shared. Their Invs are acked from an RLD miss.
      - written
-   * - ``top_evict_cross_upgrade``
+   * - ``top_evict_upgrade_before_ptr``, ``_after_ptr``,
+       ``_before_vec``, ``_after_vec``
      - An export directory eviction's back-invalidation crosses an Upgrade
-       from the invalidated node.
-     - not yet written
+       from the invalidated node 1, which is held once in an exact pointer
+       and once in pair-vector mode with node models 4 to 7 as further
+       sharers. Node 2 owns the other fifteen lines of the set, and reads of
+       them whose forwards the switch holds keep their ways busy, so the
+       read of a seventeenth line must take node 1's line as its victim.
+       The switch holds the Upgrade and releases it either before the Inv
+       leaves the home (the switch returns no forward credit to the home
+       until the Upgrade has arrived) or after the Inv has left it (the
+       switch holds the Inv). In both orders no grant reaches node 1 for 300
+       cycles while the eviction waits for its InvAck. The Upgrade then
+       gets DataM with an ack count of zero after the Inv, the store leaves
+       the core in M, exactly the expected nodes get an Inv, and every node
+       reads the stored data. The ``_vec`` cases need node numbers past four
+       and run on the wide build.
+     - written
    * - ``top_ecc_exd``
      - Correctable and uncorrectable errors injected through the register
        interface into the export directory. A correctable error is logged
@@ -569,9 +583,14 @@ the CRC tests a corrupted flit.
      - The same traffic at the default parameter set.
      - written
    * - ``top_random_full_dir``
-     - Both directories at 512 sets and filled, so that every allocation
-       evicts and recalls.
-     - not yet written
+     - Every node first streams reads of 9,216 new remote lines, so that
+       every export directory and remote-line directory at 512 sets is full
+       and has evicted. Random traffic then runs over a working set of
+       three times the export directory of each home (24,576 lines a home)
+       with six hot lines a home drawn about a third of the time. Every
+       home must send back-invalidations during the fill and during the
+       random traffic.
+     - written
    * - ``top_random_crc``, ``top_random_crc_2``
      - CRC errors injected on random data, control and idle flits on both
        ports, on two fixed seeds.
@@ -589,12 +608,15 @@ the CRC tests a corrupted flit.
        must complete after enable. Traffic then starts again.
      - written
 
-The four-node tests are built for two parameter sets. The small set is
+The four-node tests are built for three parameter sets. The small set is
 ``NUM_NODES`` 4, ``RRT_ENTRIES`` 16, 512 sets, one bank, ``LB_ENTRIES`` 64
-and ``EVICT_ENTRIES`` 8. The full set uses every default and runs
-``top_random_full`` and ``top_throughput``. The full build takes tens of
-minutes, so its tests run under ``make test-long``, outside ``make test``
-and CI. The cases whose fabric-side node models raise the node count past
+and ``EVICT_ENTRIES`` 8. The wide set has ``NUM_NODES`` 8, ``RRT_ENTRIES``
+128, 512 sets, four banks, ``LB_ENTRIES`` 256 and ``EVICT_ENTRIES`` 32, and
+runs ``top_throughput``, ``top_throughput_evict`` and the ``_vec`` cases of
+the eviction crossing, whose node models take node numbers 4 to 7. The full
+set uses every default and runs ``top_random_full``. The wide and full
+builds take tens of minutes, so their tests run under ``make test-long``,
+outside ``make test`` and CI. The cases whose fabric-side node models raise the node count past
 four run on the one-controller builds below. The unit tests
 of the directory bank and the RRT also run at the top of each range
 (``EXD_SETS`` 8192, ``RRT_ENTRIES`` 128). Lint covers every shipped
@@ -878,20 +900,28 @@ one is missed.
        output. Both are measured on every node and both ports.
      - 12 and 16 cycles
    * - ``top_throughput``
-     - All four nodes read remote lines with a switch latency that makes the
-       fabric round trip 240 cycles, with the working set inside the
-       directories. Line reads completed per cycle per node after warm-up,
-       message slot occupancy per direction, and the mean RRT entry lifetime
-       are reported.
-     - at least 0.45
+     - On the wide build, all four nodes stream reads of 7,000 new remote
+       lines each, spread over the other three homes, with a switch latency
+       that makes the unloaded fabric round trip 240 cycles and the working
+       set inside the directories. Over 8,000 cycles after 3,000 cycles of
+       warm-up it reports per node the line reads completed per cycle, the
+       socket data beats and message slots used per cycle in each
+       direction, the fabric flits per cycle in and out of each port, and
+       the remote reads open and their mean lifetime. A read is open at the
+       socket port from its request flit to the last flit of its
+       completion, when the RRT frees its entry, so these two figures stand
+       for the RRT's occupancy and entry lifetime. Every load is checked by
+       the reference model.
+     - at least 0.45 on every node
    * - ``top_throughput_evict``
-     - The same traffic with a working set larger than the export directory.
-       The eviction-bound rate is reported and not compared with the target.
+     - The same traffic, but every node first completes 10,240 reads, so
+       that each home has had more new lines than its export directory at
+       512 sets holds, and the window then runs with both directories full.
+       Every home must send back-invalidations in the window. The rate is
+       reported and not compared with the target.
      - reported only
 
-``top_latency`` and ``top_throughput`` are written, and
-``top_throughput_evict`` is not. Every figure quoted in the README names the
-make target that measured it.
+Every figure quoted in the README names the make target that measured it.
 
 Reference model checks
 ----------------------

@@ -53,6 +53,7 @@ class tb_switch;
   tb_pkt partial[];
   tb_pkt_queue egress[];
   int free_later[];
+  bit credit_frozen[];
 
   // Settings
   int latency_min[FAB_VNETS] = '{4, 4, 4};
@@ -80,6 +81,7 @@ class tb_switch;
     partial = new[nodes * FAB_PORTS * FAB_VNETS];
     egress = new[nodes * FAB_PORTS * FAB_VNETS];
     free_later = new[nodes * FAB_PORTS * FAB_VNETS];
+    credit_frozen = new[nodes * FAB_PORTS * FAB_VNETS];
     poisoned_to = new[nodes];
     foreach (egress[i]) egress[i] = new();
     for (int n = 0; n < nodes; n++)
@@ -103,6 +105,7 @@ class tb_switch;
         partial[slot(n, p, v)] = null;
         egress[slot(n, p, v)].items.delete();
         free_later[slot(n, p, v)] = 0;
+        credit_frozen[slot(n, p, v)] = 0;
       end
     end
     holds.delete();
@@ -121,6 +124,11 @@ class tb_switch;
     entry.count = count;
     holds.push_back(entry);
     return entry;
+  endfunction
+
+  // Stop or restart the credit returns of one network to a node on both ports
+  function void freeze_credits(int node, int vnet, bit frozen);
+    for (int p = 0; p < FAB_PORTS; p++) credit_frozen[slot(node, p, vnet)] = frozen;
   endfunction
 
   function void release_hold(tb_hold entry);
@@ -311,7 +319,8 @@ class tb_switch;
     link.rx_cycle(rx_valid, rx_flit);
     collect(node, port);
     for (int v = 0; v < FAB_VNETS; v++) begin
-      if (free_later[slot(node, port, v)] != 0 && !rng.chance(credit_hold_pct)) begin
+      if (free_later[slot(node, port, v)] != 0 && !credit_frozen[slot(node, port, v)] &&
+          !rng.chance(credit_hold_pct)) begin
         link.free(v, free_later[slot(node, port, v)]);
         free_later[slot(node, port, v)] = 0;
       end

@@ -788,6 +788,7 @@ task automatic run_test(string name);
     default: begin
       bit found;
       run_race_test(name, found);
+      if (!found) run_evict_test(name, found);
       if (!found) tb_fail($sformatf("unknown test %s", name));
     end
   endcase

@@ -118,6 +118,14 @@ module bnc_tb_top #(
   longint unsigned beats_to_socket[NODES];
   longint unsigned beats_from_socket[NODES];
 
+  // Remote reads open at the socket port
+  bit track_reads = 0;
+  bit rrt_count_on = 0;
+  longint unsigned read_open_at[NODES][int];
+  longint unsigned rrt_open_sum[NODES];
+  longint unsigned rrt_life_sum[NODES];
+  longint unsigned rrt_life_count[NODES];
+
   // Wire delay between a controller and its socket model
   bit up_valid_q[NODES][$];
   sl_flit_t up_flit_q[NODES][$];
@@ -157,6 +165,17 @@ module bnc_tb_top #(
     return opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE};
   endfunction
 
+  // A remote read's entry is counted from its request flit to the last flit
+  // of its completion, when the RRT frees it
+  function automatic void close_read(int n, int tag);
+    if (!read_open_at[n].exists(tag)) return;
+    if (rrt_count_on) begin
+      rrt_life_sum[n] += tb_cycle - read_open_at[n][tag];
+      rrt_life_count[n]++;
+    end
+    read_open_at[n].delete(tag);
+  endfunction
+
   // Record fabric round trips and socket link slot use
   function automatic void monitor_load(int n);
     sl_flit_t  flit;
@@ -186,6 +205,25 @@ module bnc_tb_top #(
         end
       end
     end
+    if (track_reads && sl_rx_valid[n]) begin
+      flit = sl_rx_flit[n];
+      for (int s = 0; s < SL_MSG_SLOTS; s++)
+      if (flit.msg[s].valid && is_coherent_request(
+              flit.msg[s].opcode
+          ) && tb_home_of(
+              line_of(flit.msg[s].addr)
+          ) != n)
+        read_open_at[n][int'(flit.msg[s].tag)] = tb_cycle;
+    end
+    if (track_reads && sl_tx_valid[n]) begin
+      flit = sl_tx_flit[n];
+      for (int s = 0; s < SL_MSG_SLOTS; s++)
+      if (flit.msg[s].valid && flit.msg[s].opcode == SL_CMP) close_read(n, int'(flit.msg[s].tag));
+      if (flit.dat.valid && flit.dat.opcode == SL_DAT_CMP &&
+          int'(flit.dat.beat) == BEATS_PER_LINE - 1)
+        close_read(n, int'(flit.dat.tag));
+    end
+    if (rrt_count_on) rrt_open_sum[n] += longint'(read_open_at[n].num());
     if (measure_slots) begin
       if (sl_tx_valid[n]) begin
         flit = sl_tx_flit[n];
@@ -777,6 +815,7 @@ module bnc_tb_top #(
   `include "bnc_tb_tests_fabric.svh"
   `include "bnc_tb_tests.svh"
   `include "bnc_tb_tests_race.svh"
+  `include "bnc_tb_tests_evict.svh"
 
   // ---------------------------------------------------------------------
   // Test selection

@@ -25,10 +25,20 @@ TOP_TESTS := top_remote_read top_remote_write top_upgrade top_three_hop top_inv_
              top_random_crc_2 top_poison top_random_poison top_local_remote_race_home \
              top_local_remote_race_fresh top_local_remote_race_gone \
              top_cex_recall_wb top_cex_read_before_answer top_cex_evict_before_answer \
-             top_cex_wb_cmp_overtakes top_cex_sharer_data top_cex_wb_before_snoop top_cex_victim_update
+             top_cex_wb_cmp_overtakes top_cex_sharer_data top_cex_wb_before_snoop top_cex_victim_update \
+             top_random_full_dir top_evict_upgrade_before_ptr top_evict_upgrade_after_ptr
+
+# Four controllers with the largest trackers and pool, small directories,
+# and node numbers past four for the node models
+TOP_WIDE_PARAMS := -GNUM_NODES=8 -GRRT_ENTRIES=128 -GEXD_SETS=512 -GRLD_SETS=512 -GDIR_BANKS=4 \
+                   -GLB_ENTRIES=256 -GEVICT_ENTRIES=32
 
 # Tests at the default parameters
-TOP_FULL_TESTS := top_random_full top_throughput
+TOP_FULL_TESTS := top_random_full
+
+# Tests of the wide build
+TOP_WIDE_TESTS := top_throughput top_throughput_evict top_evict_upgrade_before_vec \
+                  top_evict_upgrade_after_vec
 
 # Self-tests of the testbench models, which exercise no RTL
 TOP_SELFTESTS := top_selftest_crc top_selftest_link top_selftest_switch top_selftest_socket \
@@ -41,7 +51,7 @@ TESTS += $(TOP_TESTS) $(TOP_SELFTESTS)
 
 # The wide and full builds take tens of minutes, so their tests run under
 # make test-long and not in make test
-LONG_TESTS += $(TOP_FULL_TESTS)
+LONG_TESTS += $(TOP_FULL_TESTS) $(TOP_WIDE_TESTS)
 
 # Every test of one parameter set runs the same build
 TOP_CMD = $(call BNC_SHARED_VBUILD,top_small) $(TOP_TB) $(TOP_PARAMS) --top-module bnc_tb_top \
@@ -52,6 +62,10 @@ TOP_SELFTEST_CMD = $(call BNC_SHARED_VBUILD,top_selftest) $(TOP_TB) --top-module
 TOP_FULL_CMD = $(call BNC_SHARED_VBUILD,top_full) $(TOP_TB) $(TOP_FULL_PARAMS) --top-module bnc_tb_top \
                $(TOP_DIR)/bnc_tb_top.sv && $(call BNC_SHARED_VRUN,top_full)
 
+TOP_WIDE_CMD = $(call BNC_SHARED_VBUILD,top_wide) $(TOP_TB) $(TOP_WIDE_PARAMS) --top-module bnc_tb_top \
+               $(TOP_DIR)/bnc_tb_top.sv && $(call BNC_SHARED_VRUN,top_wide)
+
 $(foreach test,$(TOP_TESTS),$(eval $(test)_CMD = $$(TOP_CMD)))
+$(foreach test,$(TOP_WIDE_TESTS),$(eval $(test)_CMD = $$(TOP_WIDE_CMD)))
 $(foreach test,$(TOP_FULL_TESTS),$(eval $(test)_CMD = $$(TOP_FULL_CMD)))
 $(foreach test,$(TOP_SELFTESTS),$(eval $(test)_CMD = $$(TOP_SELFTEST_CMD)))

@@ -93,7 +93,7 @@ refuses uncached requests from its socket as decode errors.
 | `make mutants` | Runs the due rows of the mutant table `dv/mutants.tsv` |
 | `make model` | Murphi protocol models (needs `apt-get install rumur`, not run in CI) |
 | `make synth TOP=<unit> PARAMS="..."` | Synthesis to ASAP7 and setup timing at 600 MHz (not run in CI) |
-| `make test-long` | Four-node tests at the default parameters (`top_random_full`, `top_throughput`), whose build takes tens of minutes (not in CI) |
+| `make test-long` | Four-node tests whose builds take tens of minutes (not in CI): `top_random_full` at the default parameters, and `top_throughput`, `top_throughput_evict` and the pair-vector eviction crossings on the wide build |
 | `make test-<name>` | One test, log in `build/tests/<name>.log` |
 
 `.ci/run` runs lint, test, elab and mutants and prints the wall-clock and CPU
