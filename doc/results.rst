@@ -593,3 +593,13 @@ socket data channel. At that delay 12 credits carry 0.32 to 0.39 flits per
 cycle on a port, under the 0.45 that the target needs on each. This is an
 estimate from the counts. It has not been measured with a faster socket
 data channel, where buffers are freed sooner.
+
+Four-node read rate
+-------------------
+
+``make test-top_throughput`` measures the read rate of four controllers
+that are each requester and home, on the wide build ("Verification",
+Measurements), and ``make test-top_throughput_evict`` measures it again with
+every export directory full. Both are in ``make test-long``. The wide build
+was started once and stopped unfinished after about 45 minutes on a machine
+loaded by other builds, so neither test has run and no figure is recorded.

@@ -114,7 +114,7 @@ verification plan, design review and results.
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
 | Home path, unloaded | <= 16 cycles | 14 cycles (worst node) | `make test-top_latency` |
 | Remote reads per cycle, one controller at the default parameters | >= 0.45 | 0.404 (test fails) | `make test-top_one_req_throughput` |
-| Throughput per node, four nodes | >= 0.45 reads/cycle | not measured | `make test-long` (`top_throughput`) |
+| Throughput per node, four nodes | >= 0.45 reads/cycle | not measured, the wide build did not complete | `make test-top_throughput` (in `make test-long`) |
 | Home requests per cycle, one controller | >= 0.45 | 0.445 sustained of 0.450 offered, backlog within its allowance (test passes) | `make test-top_one_home_throughput` |
 | Mutants killed | 30 of 30 | 29 of 30 killed, 1 surviving and listed in `dv/known_survivors.txt`, 0 waived | `make mutants` |
 | CI time, 8 cores | lint, test and elab about 10 minutes, mutants at most 20 | 2,466 s in all: lint 48 s, test 1,971 s, elab 154 s, mutants 292 s (13,832 s of processor time in test), measured on 8 cores in a clean clone with an empty HOME | `.ci/run` |
@@ -137,7 +137,8 @@ verification plan, design review and results.
 - A CompAck the controller owes its socket becomes due only when the completion's data leaves the receive data queue, so a blocked write beat ahead of it could delay it past its bound. Not seen in a run.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound. A one-beat completion from the socket is not taken as a whole line.
 - The socket model judges the CompAck rule when it handles a snoop rather than when the snoop reaches its port, so it can fail a run that the controller passes. The home tracker's random snoop test once saw a snoop served beside a read send its first message before the read's socket request, which the unit model rejects although both orders give the same result.
-- The four-node tests at the default parameters are in `make test-long`. `top_random_full` ran once to a result, at `9359627` before the random stimulus withheld SNP credit (4,393 s to build and about 1,950 s to run): every load checked correct, and it failed its stimulus check because node 1 was never out of SNP credit. `top_throughput` has never run to a result.
+- The four-node tests at the default parameters are in `make test-long`. `top_random_full` ran once to a result, at `9359627` before the random stimulus withheld SNP credit (4,393 s to build and about 1,950 s to run): every load checked correct, and it failed its stimulus check because node 1 was never out of SNP credit.
+- `top_throughput`, `top_throughput_evict`, `top_evict_upgrade_before_vec` and `top_evict_upgrade_after_vec` run on the wide build (four controllers with `NUM_NODES` 8, 128 RRT entries, 256 pool buffers, 32 eviction entries and 512 sets), which is in `make test-long`. Its one build was stopped unfinished after about 45 minutes on the loaded machine, with a twentieth of its C++ compiled, so none of the four has run and the four-node read rate is not measured.
 - The one-controller tests use three builds (`one_low`, `one_mid`, `one_high`), which took 12 to 28 minutes each on the loaded machine. `top_one_req_throughput` reads RRT state inside the design for its report.
 - The link agent's registered snoop hold was taken out again, because on one build with it `top_random_1` and `top_random_7` failed their SNP-credit stimulus check (the link between the two was inferred, not shown). The compare in the flit packer that is back passed synthesis with 102.8 ps at `5a92fae`, and the link agent has not been synthesized since the revert.
 - `make model` runs the home pipeline model cut down (one exported value, at most one snoop entry over two lines in a one-way set, liveness at two entries). The `bnc_msg` state counts differ between the protocol tables and the verification plan, and it exceeded its 300 s limit on a loaded machine.
