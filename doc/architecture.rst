@@ -1009,8 +1009,8 @@ the two client ports of the RLD:
 - A way that an RRT allocation installed is cleared or given a permission
   by an RRT update. It is never only unmarked.
 - Once the socket has given a line up (an RRT lookup for a writeback, or an
-  RRT clear), only an RRT update gives its way S or M again. Every ISE
-  operation leaves such a way at I.
+  RRT clear), every ISE operation leaves its way at I until the RRT
+  allocates the line again.
 A request that needs a way in a full set takes a victim that carries no
 mark and whose line has no ISE operation. The victim moves into a recall
 entry at once, and the way is reused.

@@ -978,7 +978,8 @@ Checker modules
        each line's operations and checks the two rules of "Architecture",
        "Entry formats": a way that an RRT allocation installed is
        never only unmarked, and the ISE never gives S to, or leaves S or M
-       on, a line that the socket has given up since its last RRT update.
+       on, a line that the socket has given up and the RRT has not
+       allocated since.
        It is not bound in the directory's own testbench, whose random
        operations follow no client protocol.
    * - ``bnc_ht_chk``

@@ -106,6 +106,9 @@ module bnc_rld_incl_chk
             given_up[line] = 1'b1;
           end
           DIR_LOOKUP: given_up[line] = 1'b1;
+          // A new request may grant the line before its update is sent, and
+          // a finished entry no longer parks a forward
+          DIR_ALLOCATE: given_up.delete(line);
           DIR_UNMARK: begin
             if (ways.exists(line) && ways[line].installed) begin
               unmark_installed_q <= 1'b1;
