@@ -10,6 +10,7 @@ rtl/if/bnc_amap_if.sv
 rtl/if/bnc_cat_if.sv
 rtl/if/bnc_cfg_if.sv
 rtl/if/bnc_dir_if.sv
+rtl/if/bnc_exd_ctl_if.sv
 rtl/if/bnc_err_if.sv
 rtl/if/bnc_lb_ctl_if.sv
 rtl/if/bnc_lb_rd_if.sv

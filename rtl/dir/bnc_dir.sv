@@ -10,7 +10,8 @@ module bnc_dir
     parameter int unsigned KIND_W = 0,
     parameter bit MARKS_IN_RAM = 1'b1,
     parameter int unsigned MARK_ENTRIES = 64,
-    parameter logic [PORTS-1:0] UPDATE_UNMARKS = '1
+    parameter logic [PORTS-1:0] UPDATE_UNMARKS = '1,
+    localparam int unsigned MarkIdW = (MARK_ENTRIES > 1) ? $clog2(MARK_ENTRIES) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,6 +36,10 @@ module bnc_dir
     output line_addr_t [PORTS-1:0]                rsp_victim_line,
     output logic       [PORTS-1:0][  STATE_W-1:0] rsp_victim_state,
     output logic       [PORTS-1:0]                rsp_full,
+
+    // Cancel of a lookup already sent
+    input logic               cancel_valid,
+    input logic [MarkIdW-1:0] cancel_entry,
 
     // Error injection and status
     input  logic inject,
@@ -128,6 +133,26 @@ module bnc_dir
   end
 
   // ---------------------------------------------------------------------
+  // Cancel strobe
+  // ---------------------------------------------------------------------
+
+  // Register the strobe once and send it to every bank
+  logic               cancel_valid_q;
+  logic [MarkIdW-1:0] cancel_entry_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cancel_valid_q <= 1'b0;
+    end else begin
+      cancel_valid_q <= cancel_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cancel_entry_q <= cancel_entry;
+  end
+
+  // ---------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------
 
@@ -184,6 +209,8 @@ module bnc_dir
         .head_state      (head_state),
         .head_id         (head_id),
         .grant           (bank_grant[bank]),
+        .cancel_valid    (cancel_valid_q),
+        .cancel_entry    (cancel_entry_q),
         .rsp_valid       (bank_rsp_valid[bank]),
         .rsp_port        (bank_rsp_port[bank]),
         .rsp_id          (bank_rsp_id[bank]),

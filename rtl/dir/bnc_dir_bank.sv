@@ -16,7 +16,8 @@ module bnc_dir_bank
     parameter int unsigned ERR_DEPTH = 8,
     localparam int unsigned TagW = LINE_ADDR_W - SET_W,
     localparam int unsigned RowW = $clog2(ROWS),
-    localparam int unsigned PortW = (PORTS > 1) ? $clog2(PORTS) : 1
+    localparam int unsigned PortW = (PORTS > 1) ? $clog2(PORTS) : 1,
+    localparam int unsigned MarkIdW = (MARK_ENTRIES > 1) ? $clog2(MARK_ENTRIES) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,6 +31,10 @@ module bnc_dir_bank
     input  logic    [PORTS-1:0][STATE_W-1:0] head_state,
     input  logic    [PORTS-1:0][  TXN_W-1:0] head_id,
     output logic    [PORTS-1:0]              grant,
+
+    // Cancel of a lookup, by its entry
+    input logic               cancel_valid,
+    input logic [MarkIdW-1:0] cancel_entry,
 
     // Response
     output logic                       rsp_valid,
@@ -338,6 +343,42 @@ module bnc_dir_bank
     end
   end
 
+  // ---------------------------------------------------------------------
+  // Cancel bits
+  // ---------------------------------------------------------------------
+
+  // The strobe reaches the bank three cycles after its lookup was queued,
+  // and the lookup needs four cycles to reach ECC, so the bit is always set
+  // by the time ECC reads it.
+  logic [(1<<MarkIdW)-1:0] cancel_q;
+  logic                    ecc_lookup;
+  logic                    cmp_lookup;
+  logic                    cmp_cancel_q;
+
+  assign ecc_lookup = ecc_q.op inside {DIR_ALLOCATE, DIR_MARK} && 32'(ecc_q.id) < MARK_ENTRIES;
+  assign cmp_lookup = cmp_q.op inside {DIR_ALLOCATE, DIR_MARK} && 32'(cmp_q.id) < MARK_ENTRIES;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cancel_q <= '0;
+    end else begin
+      if (cmp_valid_q && cmp_lookup) begin
+        cancel_q[cmp_q.id[MarkIdW-1:0]] <= 1'b0;
+      end
+      if (cancel_valid) begin
+        cancel_q[cancel_entry] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmp_cancel_q <= 1'b0;
+    end else if (ecc_valid_q) begin
+      cmp_cancel_q <= ecc_lookup && cancel_q[ecc_q.id[MarkIdW-1:0]];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (ecc_valid_q) begin
       cmp_q      <= ecc_q;
@@ -354,6 +395,7 @@ module bnc_dir_bank
   assign row.cmp_row    = cmp_q.row;
   assign row.cmp_state  = cmp_q.state;
   assign row.cmp_id     = cmp_q.id;
+  assign row.cmp_cancel = cmp_cancel_q;
   assign row.cmp_ways   = cmp_ways_q;
   assign row.cmp_ce     = cmp_ce_q;
   assign row.cmp_ue     = cmp_ue_q;

@@ -22,6 +22,7 @@ interface bnc_dir_row_if #(
   logic    [       ROW_W-1:0]            cmp_row;
   logic    [     STATE_W-1:0]            cmp_state;
   logic    [       TXN_W-1:0]            cmp_id;
+  logic                                  cmp_cancel;
   logic    [    DIR_WAYS-1:0][WAY_W-1:0] cmp_ways;
   logic    [    DIR_WAYS-1:0]            cmp_ce;
   logic    [    DIR_WAYS-1:0]            cmp_ue;
@@ -52,6 +53,7 @@ interface bnc_dir_row_if #(
       output cmp_row,
       output cmp_state,
       output cmp_id,
+      output cmp_cancel,
       output cmp_ways,
       output cmp_ce,
       output cmp_ue,
@@ -77,6 +79,7 @@ interface bnc_dir_row_if #(
       input cmp_row,
       input cmp_state,
       input cmp_id,
+      input cmp_cancel,
       input cmp_ways,
       input cmp_ce,
       input cmp_ue,

@@ -273,7 +273,9 @@ module bnc_dir_update
     set_full    = 1'b0;
     target      = hit ? hit_way : '0;
 
-    case (cmp_q.op)
+    // A cancelled lookup allocates nothing. On a hit it still marks the way,
+    // because its refused entry holds the line until it has answered.
+    case ((row.cmp_cancel && !hit) ? DIR_LOOKUP : cmp_q.op)
       DIR_ALLOCATE: begin
         if (hit) begin
           applied[hit_way].marks = scrubbed[hit_way].marks | port_mark;

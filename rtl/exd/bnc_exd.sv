@@ -7,11 +7,12 @@ module bnc_exd
     parameter int unsigned DIR_BANKS = 4,
     parameter int unsigned NUM_NODES = 32
 ) (
-    input logic             clk,
-    input logic             rst_n,
-          bnc_cfg_if.exd    cfg,
-          bnc_dir_if.dir    ht,
-          bnc_err_if.source err
+    input logic              clk,
+    input logic              rst_n,
+          bnc_cfg_if.exd     cfg,
+          bnc_dir_if.dir     ht,
+          bnc_exd_ctl_if.exd ht_ctl,
+          bnc_err_if.source  err
 );
 
   localparam int unsigned StateW = $bits(exd_state_t);
@@ -58,6 +59,8 @@ module bnc_exd
       .rsp_victim_line (ht.rsp_victim_line),
       .rsp_victim_state(ht.rsp_victim_state),
       .rsp_full        (ht.rsp_full),
+      .cancel_valid    (ht_ctl.cancel_valid),
+      .cancel_entry    (ht_ctl.cancel_entry),
       .inject          (cfg.inject_exd),
       .inject_double   (cfg.inject_double),
       .injected        (cfg.exd_injected),

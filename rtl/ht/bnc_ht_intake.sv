@@ -15,6 +15,7 @@ module bnc_ht_intake
           bnc_ht_event_if.intake ev,
           bnc_pkt_if.dst         fab_req,
           bnc_dir_if.client      exd,
+          bnc_exd_ctl_if.ht      exd_ctl,
           bnc_amap_if.client     amap,
           bnc_sl_txn_if.target   sock_snp,
           bnc_err_if.source      err
@@ -22,6 +23,7 @@ module bnc_ht_intake
 
   localparam int unsigned CountW = $clog2(EVICT_MAX_ENTRIES + 1) + 1;
   localparam int unsigned VictimDepth = 4;
+  localparam int unsigned TrackerW = $clog2(HT_ENTRIES);
 
   typedef logic [IndexW-1:0] index_t;
 
@@ -486,6 +488,10 @@ module bnc_ht_intake
   end
 
   assign ev.check_bad = amap.result_status != AMAP_LOCAL;
+
+  // Cancel a refused request's lookup, which left two cycles ago
+  assign exd_ctl.cancel_valid = ev.check_valid && ev.check_bad;
+  assign exd_ctl.cancel_entry = TrackerW'(ev.check_index);
 
   // Log a refused request
   logic                  err_valid_q;

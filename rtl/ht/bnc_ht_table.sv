@@ -350,7 +350,8 @@ module bnc_ht_table
 
       // Directory answer: the way always, the state only for an active entry
       if (ev.rsp_mine) begin
-        if (ev.rsp_gain && !side_q[ev.rsp_index]) begin
+        // A refused request's lookup was cancelled and allocated no way
+        if ((ev.dir_hit || (ev.rsp_gain && !refused_q[ev.rsp_index])) && !side_q[ev.rsp_index]) begin
           has_way_q[ev.rsp_index] <= 1'b1;
           way_q[ev.rsp_index]     <= ev.dir_way;
         end

@@ -86,6 +86,8 @@ module bnc_rld
       .rsp_victim_line (rsp_victim_line),
       .rsp_victim_state(rsp_victim_state),
       .rsp_full        (rsp_full),
+      .cancel_valid    (1'b0),
+      .cancel_entry    ('0),
       .inject          (cfg.inject_rld),
       .inject_double   (cfg.inject_double),
       .injected        (cfg.rld_injected),

@@ -121,6 +121,11 @@ module tb_dir;
   assign sweep_done     = cfg.exd_sweep_done;
   assign injected       = cfg.exd_injected;
 
+  bnc_exd_ctl_if exd_ctl ();
+
+  assign exd_ctl.cancel_valid = 1'b0;
+  assign exd_ctl.cancel_entry = '0;
+
   bnc_exd #(
       .EXD_SETS (SETS),
       .DIR_BANKS(BANKS),
@@ -130,6 +135,7 @@ module tb_dir;
       .rst_n(rst_n),
       .cfg  (cfg),
       .ht   (dir_port[0]),
+      .ht_ctl(exd_ctl),
       .err  (err)
   );
 `else

@@ -38,6 +38,7 @@ module tb_ht;
   bnc_pkt_if fab_fwd_out ();
   bnc_pkt_if fab_rsp_out ();
   bnc_dir_if #(.STATE_W($bits(exd_state_t))) exd ();
+  bnc_exd_ctl_if exd_ctl ();
   bnc_amap_if amap ();
   bnc_sl_txn_if sock ();
   bnc_sl_txn_if sock_snp ();
@@ -57,6 +58,7 @@ module tb_ht;
       .fab_fwd_out      (fab_fwd_out),
       .fab_rsp_out      (fab_rsp_out),
       .exd              (exd),
+      .exd_ctl          (exd_ctl),
       .amap             (amap),
       .sock             (sock),
       .sock_snp         (sock_snp),
@@ -74,6 +76,7 @@ module tb_ht;
       .rst_n(rst_n),
       .cfg  (cfg),
       .ht   (exd),
+      .ht_ctl(exd_ctl),
       .err  (exd_err)
   );
 
@@ -259,6 +262,7 @@ module tb_ht;
   longint arrive_at;
   bit arrived[line_addr_t];
   bit sock_offer_held;
+  bit sock_hold;
 
   // A node that sends Upgrade for a line the directory evicts, when the
   // victim is handed back or when its back-invalidation leaves the home
@@ -566,6 +570,11 @@ module tb_ht;
         if (position < 0) fail_now($sformatf("snoop answer for line %0h without a snoop", line));
         j = jobs[line][position];
         if (!j.started) begin
+          // A snoop may be served beside the line's active read before the
+          // read's socket request leaves, so start a read at the front that
+          // will be served from the socket. A snoop placed ahead of it
+          // instead would give the same messages.
+          if (position > 0 && socket_read_next(jobs[line][0], line)) plan_job(jobs[line][0], line);
           front = 0;
           host  = null;
           for (int i = 0; i < position; i++) begin
@@ -650,6 +659,14 @@ module tb_ht;
       end
     end
     return 1'b0;
+  endfunction
+
+  // A request not yet started that the home will serve with a socket read
+  function automatic bit socket_read_next(input job_c j, input line_addr_t line);
+    if (j.started || j.kind != 0 || j.op == int'(F_PUTM)) return 1'b0;
+    if (map_status(pa_of(line), node_t'(j.node)) != AMAP_LOCAL) return 1'b0;
+    if (dead_set[line%EXD_SETS]) return 1'b0;
+    return dir_of(line).kind != 3;
   endfunction
 
   function automatic bit awaits_response(input job_c j);
@@ -1340,7 +1357,7 @@ module tb_ht;
     end
 
     // Random readiness
-    sock_ready_q <= rng.chance(ready_percent);
+    sock_ready_q <= !sock_hold && rng.chance(ready_percent);
     fwd_ready_q  <= rng.chance(ready_percent);
     rsp_ready_q  <= rng.chance(ready_percent);
     snp_ready_q  <= rng.chance(ready_percent);
@@ -1899,6 +1916,43 @@ module tb_ht;
     ready_percent = 80;
   endtask
 
+  // A SnpInv served beside a RdOwn sends its Invs while the RdOwn's own
+  // socket request is still held, so the snoop's first message comes before
+  // the read's first message
+  task automatic snoop_before_read();
+    line_addr_t line;
+    int beside;
+    int inv_home;
+    strict_link   = 1'b1;
+    ready_percent = 100;
+    line          = line_at(70, 0);
+
+    // Make two sharers
+    issue(1, F_RD_SHARED, line);
+    issue(3, F_RD_SHARED, line);
+    wait_quiet("two sharers");
+
+    // Hold the socket request port, then send the RdOwn and the snoop
+    beside    = stat_beside;
+    inv_home  = stat_inv_home;
+    sock_hold = 1'b1;
+    issue(4, F_RD_OWN, line);
+    while (req_q.size() > 0) @(posedge clk);
+    repeat (30) @(posedge clk);
+    snoop(SL_SNP_INV, line);
+    repeat (60) @(posedge clk);
+    expect_equal("snoop Invs sent before the socket read", stat_inv_home - inv_home, 2);
+
+    // Let the RdOwn reach the socket
+    sock_hold = 1'b0;
+    wait_quiet("snoop served beside a held RdOwn");
+    expect_equal("snoop served beside the RdOwn", stat_beside - beside, 1);
+    expect_equal("node 4 owns the line", node_of(4, line).copy, CM);
+    expect_equal("ack count after the snoop took the sharers", last_ack, 0);
+    strict_link   = 1'b0;
+    ready_percent = 80;
+  endtask
+
   // A socket snoop reaches the link agent's input stage a cycle before the
   // tracker sees it. It is timed to each of the cycles after the owner's line
   // reaches the home, so one of them meets the cycle in which the tracker
@@ -1948,6 +2002,7 @@ module tb_ht;
     strict_link = 1'b0;
     measure = 1'b0;
     snoop_tag_next = 0;
+    sock_hold = 1'b0;
     clear_models();
     fab_req.valid      = 1'b0;
     fab_rsp.valid      = 1'b0;
@@ -1971,6 +2026,8 @@ module tb_ht;
       snoop_arriving();
     end else if (test == "ht_snoop_relink") begin
       snoop_relink();
+    end else if (test == "ht_snoop_before_read") begin
+      snoop_before_read();
     end else if (test == "ht_reset") begin
       line_addr_t lines[$];
       for (int way = 0; way < 20; way++) lines.push_back(line_at(7, way));
