@@ -65,12 +65,14 @@ rtl/sla/bnc_sla.sv
 
 // Directory bank pipeline
 rtl/dir/bnc_dir_marks.sv
+rtl/dir/bnc_dir_slots.sv
 rtl/dir/bnc_dir_row_if.sv
 rtl/dir/bnc_dir_update.sv
 rtl/dir/bnc_dir_bank.sv
 rtl/dir/bnc_dir.sv
 rtl/rld/bnc_rld.sv
 rtl/exd/bnc_exd_sharers.sv
+rtl/exd/bnc_exd_apply.sv
 rtl/exd/bnc_exd.sv
 
 // Home tracker

@@ -40,6 +40,10 @@ module bnc_rld
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                  evicted;
   /* verilator lint_on UNUSEDSIGNAL */
+  // Only export directory lookups apply a change
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [Ports-1:0]                rsp_applied;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Gather the two ports
   assign req_valid[RrtPort] = rrt.req_valid;
@@ -75,6 +79,7 @@ module bnc_rld
       .req_line        (req_line),
       .req_state       (req_state),
       .req_id          (req_id),
+      .req_apply       ('0),
       .rsp_valid       (rsp_valid),
       .rsp_id          (rsp_id),
       .rsp_hit         (rsp_hit),
@@ -86,8 +91,10 @@ module bnc_rld
       .rsp_victim_line (rsp_victim_line),
       .rsp_victim_state(rsp_victim_state),
       .rsp_full        (rsp_full),
+      .rsp_applied     (rsp_applied),
       .cancel_valid    (1'b0),
       .cancel_entry    ('0),
+      .clear_mask      ('0),
       .inject          (cfg.inject_rld),
       .inject_double   (cfg.inject_double),
       .injected        (cfg.rld_injected),

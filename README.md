@@ -107,7 +107,7 @@ verification plan, design review and results.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states | `make model` |
-| Home pipeline model (planned one-pass sequencing, cut down) | no error | no error, 273,891 states, 121,102 states in the snoop run and 36,797 states in the liveness run | `make model` |
+| Home pipeline model (one-pass sequencing, cut down) | no error | no error, 273,891 states, 121,102 states in the snoop run and 36,797 states in the liveness run | `make model` |
 | Unit and top-level tests | all pass | 119 pass, 3 fail, each failure listed in `dv/known_fail.txt` | `make test` |
 | Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp`, `bnc_fpl`, `bnc_sla`, `bnc_ise`, and `bnc_rld` and `bnc_exd` at 512 and 8192 sets; missed by `bnc_ht` (-1040.2 ps), `bnc_rrt` (-387.9 ps, at its output ports) and `bnc_top` (-2012.6 ps, before the home tracker and RRT changes); see "Results" | `make synth TOP=<unit>` |
 | Whole block at the default parameters, without layout | | 155,044 µm² of standard cells and 184 RAM macros at `9359627` | `make synth TOP=bnc_top` |
@@ -115,7 +115,7 @@ verification plan, design review and results.
 | Home path, unloaded | <= 16 cycles | 14 cycles (worst node) | `make test-top_latency` |
 | Remote reads per cycle, one controller at the default parameters | >= 0.45 | 0.404 (test fails) | `make test-top_one_req_throughput` |
 | Throughput per node, four nodes | >= 0.45 reads/cycle | not measured | `make test-long` (`top_throughput`) |
-| Home requests per cycle, one controller | >= 0.45 | 0.445 sustained of 0.450 offered, backlog within its allowance (test passes) | `make test-top_one_home_throughput` |
+| Home requests per cycle, one controller | >= 0.45 | 0.445 sustained of 0.450 offered, backlog within its allowance (test passes), measured before the one-pass sequencing and not run on it | `make test-top_one_home_throughput` |
 | Mutants killed | 30 of 30 | 29 of 30 killed, 1 surviving and listed in `dv/known_survivors.txt`, 0 waived | `make mutants` |
 | CI time, 8 cores | lint, test and elab about 10 minutes, mutants at most 20 | 2,466 s in all: lint 48 s, test 1,971 s, elab 154 s, mutants 292 s (13,832 s of processor time in test), measured on 8 cores in a clean clone with an empty HOME | `.ci/run` |
 
@@ -123,8 +123,8 @@ verification plan, design review and results.
 
 - The uncached and message path (`bnc_ucm`) is not built. Every UcRd, UcWr and IntMsg from the socket is refused as a decode error. A snoop answer cannot carry an error flag, so a snoop that meets an uncorrectable directory set is answered RspI without one. The snoop engine's ErrRsp for a forward that finds no data anywhere is not logged. The reference model's uncached-order checks are not written.
 - One controller sustains 0.404 of the 0.45 remote reads per cycle (`top_one_req_throughput`, fails). A line is now released with one directory update, and the link agent keeps eight data beats in flight, which took the figure from 0.148 through 0.286 to 0.404. The limit left is the RRT's remote-line directory port, which carries about 0.81 operations per cycle where 0.45 reads need 0.9: every operation writes its set row, and the bank holds a read behind a write to the same row, which stops the port's in-order queue. Fixing it needs busy marks kept beside the RAM or a port queue that lets a later operation pass a held one. At this rate fabric port 0 held an RSP packet for credit in 4.9 % of cycles, which may be the next limit.
-- The home tracker sustains 0.445 of the 0.45 requests per cycle offered in `top_one_home_throughput`, which passes within its backlog allowance of 64 requests. Every request costs two export directory operations (1.997 measured), a read of a HOME line included. The one-pass sequencing in the architecture's "Home directory sequencing" section has its nine review cases resolved in the specification and checked in the cut-down pipeline model, but it is not built, and the pipeline model follows the planned sequencing, so the built one is not model-checked.
-- A fabric read refused by the address check has already sent its allocating lookup, so in a full export directory set it takes a victim and another node loses its line (`top_one_refused_victim`, review case H4). The cancel that fixes it belongs to the planned sequencing and is not built.
+- The home tracker builds the one-pass directory sequencing, and its HT and directory unit tests pass on it, but `top_one_home_throughput`, `top_latency`, the race tests and the four-node random tests have not been run on it. The last throughput run, on the two-pass sequencing, sustained 0.445 of the 0.45 requests per cycle offered at 1.997 operations per request. The sharer addition of a lookup is made in the bank's `CMP` stage beside the tag compare and has not been synthesized (review case H8). Review cases H1 and H2 are covered by HT unit cases only, because the top level cannot time their chains.
+- A fabric read refused by the address check has its lookup cancelled in the export directory, so it no longer takes a victim (review case H4). The cancel passes its directory unit cases. `top_one_refused_victim` ran once on the one-pass RTL before the last cancel fix: the set kept all its lines, and the test then failed in its final read sweep, which sends loads from node 5, the node that the test's own firewall refuses. It has not been run on the final RTL.
 - `top_cex_recall_wb` passes its first half with the PutM data and home memory checked. In its second half, after the whole set has been written back across a recall, node 1 sends no PutM for one line within about 42,000 cycles. Not analysed.
 - `bnc_ht` misses 1667 ps by 1040.2 ps (`make synth TOP=bnc_ht` at `9a9ad37`, after its picks were moved a cycle ahead, from -1661.3 ps). Every worst path ends in an output pick's round-robin pointer, which is computed from the entries' request vectors in the same cycle. The resolve stage and the path from a new fabric request to the directory port are not restructured. The last change to the side-snoop pick was not synthesized.
 - `bnc_rrt` misses 1667 ps by 387.9 ps at its output ports (`make synth TOP=bnc_rrt` at `8ebf4da`): the recall pick to the recall request address, and the early lookup's address from input to output. Register to register it passes with 58.2 ps. Registering the directory request would add a cycle to the request path, which is at its 12-cycle limit.
@@ -136,11 +136,13 @@ verification plan, design review and results.
 - After a FwdRdShared the snoop engine writes the line as shared in the remote-line directory even when the data came from a writeback, where the line is gone from the socket. This costs directory capacity only.
 - A CompAck the controller owes its socket becomes due only when the completion's data leaves the receive data queue, so a blocked write beat ahead of it could delay it past its bound. Not seen in a run.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound. A one-beat completion from the socket is not taken as a whole line.
-- The socket model judges the CompAck rule when it handles a snoop rather than when the snoop reaches its port, so it can fail a run that the controller passes. The home tracker's random snoop test once saw a snoop served beside a read send its first message before the read's socket request, which the unit model rejects although both orders give the same result.
+- The socket model judges the CompAck rule when it handles a snoop rather than when the snoop reaches its port, so it can fail a run that the controller passes.
 - The four-node tests at the default parameters are in `make test-long`. `top_random_full` ran once to a result, at `9359627` before the random stimulus withheld SNP credit (4,393 s to build and about 1,950 s to run): every load checked correct, and it failed its stimulus check because node 1 was never out of SNP credit. `top_throughput` has never run to a result.
 - The one-controller tests use three builds (`one_low`, `one_mid`, `one_high`), which took 12 to 28 minutes each on the loaded machine. `top_one_req_throughput` reads RRT state inside the design for its report.
 - The link agent's registered snoop hold was taken out again, because on one build with it `top_random_1` and `top_random_7` failed their SNP-credit stimulus check (the link between the two was inferred, not shown). The compare in the flit packer that is back passed synthesis with 102.8 ps at `5a92fae`, and the link agent has not been synthesized since the revert.
 - `make model` runs the home pipeline model cut down (one exported value, at most one snoop entry over two lines in a one-way set, liveness at two entries). The `bnc_msg` state counts differ between the protocol tables and the verification plan, and it exceeded its 300 s limit on a loaded machine.
+- `ht_one_pass` fails in its own H1 check, which expects one Inv for the RdOwn that follows the PutM chain. When the SnpData reaches the home before the PutM, the owner is forwarded to and stays a sharer, so two Invs are correct. The home directory model accepted every message of the run.
+- Mutant M031 sits in the busy table (`rtl/dir/bnc_dir_marks.sv`), which no directory uses since the export directory keeps its marks in slots, so its test `dir_exd_512x4` cannot reach it. Its row needs a test on a directory that uses the table, or a new line.
 - M003 survives its test and is listed in `dv/known_survivors.txt` as equivalent by reasoning, not proven with eqy.
 - The test step uses about 13,800 s of processor time, because the four-node harness compiles at `-O0` and its random tests run about 30 minutes each, so on two cores it would take well over the ten-minute aim.
 - Coverage and formal runs are not set up yet.
