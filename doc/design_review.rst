@@ -287,7 +287,7 @@ builds the sequencing with the fixes, and the tests named below run on it.
        entry is linked behind, and the last entry decides its final step
        from its own answer, not from the RAM.
      - ``bnc_home_pipe_snoop`` model run (pass), which fails on a copy
-       without the rule. ``ht_one_pass`` (written; it fails in its own H1 count check and is listed): the PutM, SnpData and
+       without the rule. ``ht_one_pass`` (pass): the PutM, SnpData and
        RdShared chain at eight snoop delays, each followed by a RdOwn that
        must send an Inv to the reader. The top level cannot time the chain,
        so no top-level case is written.
@@ -299,7 +299,7 @@ builds the sequencing with the fixes, and the tests named below run on it.
      - data corruption
      - A snoop served beside an active entry sends no directory operation.
      - ``bnc_home_pipe_snoop`` model run (pass), which fails on a copy in
-       which the snoop writes HOME. ``ht_one_pass`` (written; it fails in its own H1 count check and is listed): a SnpInv served
+       which the snoop writes HOME. ``ht_one_pass`` (pass): a SnpInv served
        beside a RdOwn, then a RdShared that must be forwarded to the new
        owner. ``bnc_ht_chk`` asserts that a snoop served beside sends no
        update.
@@ -359,7 +359,7 @@ builds the sequencing with the fixes, and the tests named below run on it.
        frees of the same cycle, and an entry is not freed in a cycle in
        which a snoop is placed directly behind it.
      - The pipeline model places a snoop and frees an entry in one step, so
-       it cannot reach the case. ``ht_one_pass`` (written; it fails in its own H1 count check and is listed) sends a snoop at each
+       it cannot reach the case. ``ht_one_pass`` (pass) sends a snoop at each
        of 40 delays after a read of its line, and every snoop is answered.
    * - H8
      - ``MOD`` gains the sharer addition before the SECDED encode with no

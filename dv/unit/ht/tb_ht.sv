@@ -1976,10 +1976,9 @@ module tb_ht;
       snoop(SL_SNP_DATA, line);
       wait_quiet($sformatf("PutM, SnpData and RdShared, snoop after %0d cycles", delay));
       expect_equal("node 3 holds the line in S", node_of(3, line).copy, CS);
-      base = stat_inv;
       issue(4, F_RD_OWN, line);
       wait_quiet("RdOwn after the PutM chain");
-      expect_equal("Inv to node 3", stat_inv - base, 1);
+      expect_equal("node 3 invalidated by the RdOwn", node_of(3, line).copy, CI);
     end
 
     // H2: a SnpInv served beside a RdOwn sends no operation, so the RdOwn's

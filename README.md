@@ -141,7 +141,6 @@ verification plan, design review and results.
 - The one-controller tests use three builds (`one_low`, `one_mid`, `one_high`), which took 12 to 28 minutes each on the loaded machine. `top_one_req_throughput` reads RRT state inside the design for its report.
 - The link agent's registered snoop hold was taken out again, because on one build with it `top_random_1` and `top_random_7` failed their SNP-credit stimulus check (the link between the two was inferred, not shown). The compare in the flit packer that is back passed synthesis with 102.8 ps at `5a92fae`, and the link agent has not been synthesized since the revert.
 - `make model` runs the home pipeline model cut down (one exported value, at most one snoop entry over two lines in a one-way set, liveness at two entries). The `bnc_msg` state counts differ between the protocol tables and the verification plan, and it exceeded its 300 s limit on a loaded machine.
-- `ht_one_pass` fails in its own H1 check, which expects one Inv for the RdOwn that follows the PutM chain. When the SnpData reaches the home before the PutM, the owner is forwarded to and stays a sharer, so two Invs are correct. The home directory model accepted every message of the run.
 - Mutant M031 sits in the busy table (`rtl/dir/bnc_dir_marks.sv`), which no directory uses since the export directory keeps its marks in slots, so its test `dir_exd_512x4` cannot reach it. Its row needs a test on a directory that uses the table, or a new line.
 - M003 survives its test and is listed in `dv/known_survivors.txt` as equivalent by reasoning, not proven with eqy.
 - The test step uses about 13,800 s of processor time, because the four-node harness compiles at `-O0` and its random tests run about 30 minutes each, so on two cores it would take well over the ten-minute aim.
