@@ -129,7 +129,7 @@ verification plan, design review and results.
 
 ## Known issues
 
-- The uncached path has unit tests (`ucm_*`) but no top-level test of its own yet, and its design has not had an independent review. A node that never answers holds one pool reservation of class UC until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states.
+- The uncached path passes its unit tests (`ucm_*`), `top_int_msg`, `top_remote_read` and `top_decode_error`, and its design has not had an independent review. `top_uc_write_read` performs every operation in order with every read right, but fails because node 0 logs a POISON error: an uncached data packet's DTAIL carries the stale poison bit of the unused beat 1 of its buffer, and the receiving packet layer logs a line with either beat poisoned. `top_uc_timeout` sees a timed-out UcRd complete 669 cycles after its request with `UC_TIMEOUT` at 600, 5 cycles past the specification's 64-cycle allowance. `top_uc_random` fails the first-response bound for an IntMsg, because a posted operation gets its Cmp only once the uncached source queue takes it, and the queue can be full. A node that never answers holds one pool reservation of class UC until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states.
 - One controller sustains 0.404 of the 0.45 remote reads per cycle (`top_one_req_throughput`, fails). A line is now released with one directory update, and the link agent keeps eight data beats in flight, which took the figure from 0.148 through 0.286 to 0.404. The limit left is the RRT's remote-line directory port, which carries about 0.81 operations per cycle where 0.45 reads need 0.9: every operation writes its set row, and the bank holds a read behind a write to the same row, which stops the port's in-order queue. Fixing it needs busy marks kept beside the RAM or a port queue that lets a later operation pass a held one. At this rate fabric port 0 held an RSP packet for credit in 4.9 % of cycles, which may be the next limit.
 - The home tracker builds the one-pass directory sequencing, and its HT and directory unit tests pass on it, but `top_one_home_throughput`, `top_latency`, the race tests and the four-node random tests have not been run on it. The last throughput run, on the two-pass sequencing, sustained 0.445 of the 0.45 requests per cycle offered at 1.997 operations per request. The sharer addition of a lookup is made in the bank's `CMP` stage beside the tag compare and has not been synthesized (review case H8). Review cases H1 and H2 are covered by HT unit cases only, because the top level cannot time their chains.
 - A fabric read refused by the address check has its lookup cancelled in the export directory, so it no longer takes a victim (review case H4). The cancel passes its directory unit cases. `top_one_refused_victim` ran once on the one-pass RTL before the last cancel fix: the set kept all its lines, and the test then failed in its final read sweep, which sends loads from node 5, the node that the test's own firewall refuses. It has not been run on the final RTL.
