@@ -536,9 +536,9 @@ from every access in flight.
 
 A way is chosen for a new line in this order: a free way, then a valid way
 without a mark, searched from a pointer that rotates on every allocation.
-In the RLD each client port sets its own mark: the RRT port the busy mark,
-the ISE port the snoop-pending mark. An allocation from the RRT port sets the
-busy mark in the same step. The RRT's final update of the line writes its
+In the RLD each directory port sets its own mark: the RRT the busy mark,
+through the port of the line's bank, and the ISE port the snoop-pending mark.
+An allocation from the RRT sets the busy mark in the same step. The RRT's final update of the line writes its
 permission and clears the busy mark in the same pass, and the entry is freed
 as the update is sent. A use-once entry, which sends no update, removes the
 mark with an unmark or a clear instead. An update from the ISE port leaves
@@ -552,6 +552,96 @@ that is planned in its place. Because a victim is always an unmarked way, an
 allocation can never evict a line that is still busy. After
 reset each bank clears one row per cycle, and the directory accepts no
 access until every bank is done.
+
+Remote-line directory port
+--------------------------
+
+Every operation of the RLD writes its row, because the marks are kept in the
+RAM, so a bank takes at most one RRT operation per two cycles and holds the
+next one while its row write takes the RAM port. The RRT therefore reaches
+the RLD through one directory port per bank (``DIR_BANKS`` ports, plus the
+ISE's port), and an operation held in one bank, for a row write or for a
+row hazard, never stops the RRT's operations to the other banks. The RRT
+still issues one operation per cycle and still receives the answers in the
+order it issued them. ``bnc_rld`` places each operation in a 2-entry queue
+of its bank, or passes it straight to the bank's port when that queue is
+empty, and gives it the next of 12 reorder slots. The slot number travels
+through the bank as the operation's id. An answer leaves for the RRT in the
+cycle it comes out of ``MOD`` when every earlier operation has left, and
+otherwise waits in its slot.
+
+.. list-table:: RRT operation through the remote-line directory
+   :header-rows: 1
+   :widths: 8 14 78
+
+   * - Cycle
+     - Stage
+     - Work
+   * - 0
+     - ``ISSUE``
+     - The RRT picks one operation: an early lookup first, then the
+       resolve stage's operation, then a release, an allocation retry, a
+       writeback check or poll, then a clear of a refused lookup. The RLD
+       takes it when every bank queue has a free entry and a reorder slot is
+       free, and enters it into the port queue of its bank.
+   * - 1 to 6
+     - ``ARB`` to ``MOD``
+     - The bank pipeline of "Directory banks". An operation that finds its
+       bank busy waits in ``ARB`` without holding the other banks.
+   * - 6
+     - ``ORDER``
+     - The answer leaves for the RRT from ``MOD`` if it is the oldest
+       open one, and otherwise from its reorder slot when the answers ahead
+       of it have left. At most one answer leaves per cycle.
+   * - 7
+     - ``RR``
+     - The RRT registers the answer with its context.
+
+An unloaded early lookup is therefore answered six cycles after it is
+issued, as before. Operations on one line always use the same bank and
+port, so the rule of "Directory banks" that a lookup sees every update
+issued before it on the same port still holds for each line. An answer
+reflects the row when its operation passed ``CMP``. It can reach the RRT
+later than that by up to the wait in its reorder slot, which is longer than
+before only when an earlier operation was held in another bank. The ISE
+keeps its single port, whose answers leave in request order from ``MOD``.
+
+Each RRT bank port has its own mark bit in every way, as every directory
+port does, although only the bit of the way's own bank is ever set. The RLD
+entry is therefore ``DIR_BANKS`` - 1 bits wider than with one RRT port
+(three bits at four banks).
+
+.. list-table:: RLD operations per socket request
+   :header-rows: 1
+   :widths: 52 16 32
+
+   * - Case
+     - Operations
+     - Row writes
+   * - RdShared or RdOwn of a line not in the RLD (allocation, final update)
+     - 2
+     - 2
+   * - RdShared, RdOwn or Upgrade of a line already in the RLD (allocation
+       that marks the hit way, final update)
+     - 2
+     - 2
+   * - Read ending in a use-once grant (allocation, unmark or clear)
+     - 2
+     - 2
+   * - Allocation answered full, or no lookup slot or recall token free
+     - one more per allocation retry
+     - one more per retry that finds a way
+   * - WbMtoI (check, clear)
+     - 2
+     - 1 or 2
+   * - WbMtoI held under a snoop-pending mark
+     - one more per poll
+     - 0
+
+At the target of 0.45 reads per cycle the RRT port carries 0.9 operations
+per cycle and each of four banks 0.225, which is under half of what a bank
+can take. ``make test-top_one_req_throughput`` reports the operations per
+read and the cycles in which the RRT port was full.
 
 Home directory sequencing
 -------------------------
@@ -925,6 +1015,9 @@ by an extended Hamming code (SECDED) with 7 check bits.
    * - tag
      - 40 - log2(``RLD_SETS``)
      - Line address above the set index.
+   * - home
+     - 5
+     - Home node of the line.
    * - permission
      - 2
      - S or M, as granted to the socket.
@@ -932,8 +1025,8 @@ by an extended Hamming code (SECDED) with 7 check bits.
      - 1
      - The way holds a line.
    * - marks
-     - 2
-     - RRT busy mark and ISE snoop-pending mark.
+     - ``DIR_BANKS`` + 1
+     - RRT busy mark, one bit per bank port, and ISE snoop-pending mark.
    * - check
      - 7
      - SECDED over the fields above.
@@ -951,35 +1044,36 @@ by an extended Hamming code (SECDED) with 7 check bits.
      - 31
      - 60
      - 960
-     - 43
-     - 688
+     - 51
+     - 816
    * - 1024
      - 30
      - 59
      - 944
-     - 42
-     - 672
+     - 50
+     - 800
    * - 2048
      - 29
      - 58
      - 928
-     - 41
-     - 656
+     - 49
+     - 784
    * - 4096
      - 28
      - 57
      - 912
-     - 40
-     - 640
+     - 48
+     - 768
    * - 8192
      - 27
      - 56
      - 896
-     - 39
-     - 624
+     - 47
+     - 752
 
-Widths include the check bits. Every set count keeps the export directory
-entry at or below the specification's 60 bits. A bank holds
+Widths include the check bits, and the RLD widths are given for four
+banks. Every set count keeps the export directory entry at or below the
+specification's 60 bits. A bank holds
 ``EXD_SETS``/``DIR_BANKS`` (or ``RLD_SETS``/``DIR_BANKS``) rows.
 
 A fifth sharer converts an export directory entry to the pair vector, and it

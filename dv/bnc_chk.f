@@ -17,4 +17,5 @@ dv/chk/bnc_rld_chk.sv
 dv/chk/bnc_exd_chk.sv
 dv/chk/bnc_ht_chk.sv
 dv/chk/bnc_rrt_chk.sv
+dv/chk/bnc_rrt_stat_chk.sv
 dv/chk/bnc_ise_chk.sv

@@ -68,6 +68,7 @@ rtl/dir/bnc_dir_row_if.sv
 rtl/dir/bnc_dir_update.sv
 rtl/dir/bnc_dir_bank.sv
 rtl/dir/bnc_dir.sv
+rtl/rld/bnc_rld_order.sv
 rtl/rld/bnc_rld.sv
 rtl/exd/bnc_exd_sharers.sv
 rtl/exd/bnc_exd.sv

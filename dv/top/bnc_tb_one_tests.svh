@@ -913,7 +913,6 @@ task automatic test_req_throughput();
   longint unsigned rsp_waits[FAB_PORTS];
   longint unsigned occupancy;
   longint unsigned allocations;
-  logic [RRT_ENTRIES-1:0] valid_before;
   longint unsigned in_state[bnc_rrt_pkg::ST_DONE+1];
   longint unsigned asked_at[line_addr_t];
   longint unsigned sent_at[line_addr_t];
@@ -925,6 +924,8 @@ task automatic test_req_throughput();
   longint unsigned send_rld_pending;
   longint unsigned stock_empty;
   longint unsigned rld_ops[8];
+  longint unsigned rld_total;
+  longint unsigned reads;
   longint unsigned resolve_busy;
   longint unsigned rld_port_full;
   longint unsigned rsp_open_sum[FAB_PORTS];
@@ -969,26 +970,27 @@ task automatic test_req_throughput();
   flits_out = '{0, 0};
   flits_in = '{0, 0};
   rsp_waits = '{0, 0};
-  occupancy = 0;
-  allocations = 0;
-  in_state = '{default: 0};
+  // The tracker's occupancy comes from the counters of its bound checker,
+  // read between clock edges
+  @(negedge clk);
+  occupancy = u_node.u_rrt.u_bnc_rrt_stat_chk.busy_sum;
+  allocations = u_node.u_rrt.u_bnc_rrt_stat_chk.allocations;
+  foreach (in_state[state]) in_state[state] = u_node.u_rrt.u_bnc_rrt_stat_chk.state_sum[state];
+  send_no_way = u_node.u_rrt.u_bnc_rrt_stat_chk.send_no_way_sum;
+  send_rld_pending = u_node.u_rrt.u_bnc_rrt_stat_chk.send_pending_sum;
+  stock_empty = u_node.u_rrt.u_bnc_rrt_stat_chk.stock_empty_sum;
+  resolve_busy = u_node.u_rrt.u_bnc_rrt_stat_chk.resolve_busy_sum;
   request_path = 0;
   round_trips = 0;
   requests_seen = 0;
   data_seen = 0;
-  send_no_way = 0;
-  send_rld_pending = 0;
-  stock_empty = 0;
   rld_ops = '{default: 0};
-  resolve_busy = 0;
   rld_port_full = 0;
   rsp_open_sum = '{0, 0};
   rsp_open_most = '{0, 0};
-  valid_before = u_node.u_rrt.valid_q[RRT_ENTRIES-1:0];
   for (int cycle = 0; cycle < WINDOW; cycle++) begin
     sl_flit_t out_flit;
     sl_flit_t in_flit;
-    logic [RRT_ENTRIES-1:0] valid_now;
     @(negedge clk);
     out_flit = sl_flit_t'(sl_tx_flit);
     in_flit  = sl_flit_t'(sl_rx_flit);
@@ -1026,21 +1028,7 @@ task automatic test_req_throughput();
         data_seen++;
       end
     end
-    valid_now = u_node.u_rrt.valid_q[RRT_ENTRIES-1:0];
-    occupancy += longint'($countones(valid_now));
-    allocations += longint'($countones(valid_now & ~valid_before));
-    valid_before = valid_now;
-    for (int e = 0; e < RRT_ENTRIES; e++)
-    if (valid_now[e] && u_node.u_rrt.state_q[e] <= bnc_rrt_pkg::ST_DONE) begin
-      in_state[u_node.u_rrt.state_q[e]]++;
-      if (u_node.u_rrt.state_q[e] == bnc_rrt_pkg::ST_SEND) begin
-        send_no_way += longint'(!u_node.u_rrt.way_ok_q[e]);
-        send_rld_pending += longint'(u_node.u_rrt.rld_pending_q[e]);
-      end
-    end
-    stock_empty += longint'(u_node.u_rrt.stock_q == '0);
     if (u_node.rld_rrt.req_valid && u_node.rld_rrt.req_ready) rld_ops[u_node.rld_rrt.req_op]++;
-    resolve_busy += longint'(u_node.u_rrt.res_valid_q);
     rld_port_full += longint'(!u_node.rld_rrt.req_ready);
     for (int p = 0; p < FAB_PORTS; p++) begin
       int open;
@@ -1053,8 +1041,21 @@ task automatic test_req_throughput();
                         cycle + 1));
   end
 
+  // Take the checker's counts over the window
+  occupancy = u_node.u_rrt.u_bnc_rrt_stat_chk.busy_sum - occupancy;
+  allocations = u_node.u_rrt.u_bnc_rrt_stat_chk.allocations - allocations;
+  foreach (in_state[state])
+    in_state[state] = u_node.u_rrt.u_bnc_rrt_stat_chk.state_sum[state] - in_state[state];
+  send_no_way = u_node.u_rrt.u_bnc_rrt_stat_chk.send_no_way_sum - send_no_way;
+  send_rld_pending = u_node.u_rrt.u_bnc_rrt_stat_chk.send_pending_sum - send_rld_pending;
+  stock_empty = u_node.u_rrt.u_bnc_rrt_stat_chk.stock_empty_sum - stock_empty;
+  resolve_busy = u_node.u_rrt.u_bnc_rrt_stat_chk.resolve_busy_sum - resolve_busy;
+
   // Report
   rate = real'(socket.stream_done - reads_start) / real'(WINDOW);
+  reads = socket.stream_done - reads_start;
+  rld_total = 0;
+  foreach (rld_ops[op]) rld_total += rld_ops[op];
   lifetime = allocations == 0 ? 0.0 : real'(occupancy) / real'(allocations);
   $display("requester throughput: %0.3f reads per cycle (target %0.2f)", rate, TARGET);
   $display("socket data channel to the socket: %0.3f beats per cycle", real'(data_beats) / WINDOW);
@@ -1077,8 +1078,9 @@ task automatic test_req_throughput();
            real'(rld_ops[DIR_LOOKUP]) / WINDOW, real'(rld_ops[DIR_ALLOCATE]) / WINDOW,
            real'(rld_ops[DIR_UPDATE]) / WINDOW, real'(rld_ops[DIR_CLEAR]) / WINDOW,
            real'(rld_ops[DIR_UNMARK]) / WINDOW);
-  $display("RLD request port of the RRT full in %0.3f of cycles, RRT resolve stage busy in %0.3f",
-           real'(rld_port_full) / WINDOW, real'(resolve_busy) / WINDOW);
+  $display("RLD operations per read %0.3f, request port of the RRT full in %0.3f of cycles (%0d cycles), RRT resolve stage busy in %0.3f",
+           reads == 0 ? 0.0 : real'(rld_total) / real'(reads), real'(rld_port_full) / WINDOW,
+           rld_port_full, real'(resolve_busy) / WINDOW);
   for (int p = 0; p < FAB_PORTS; p++)
     $display("fabric port %0d RSP credit seen by the switch: %0.1f open on average, %0d at most",
              p, real'(rsp_open_sum[p]) / WINDOW, rsp_open_most[p]);

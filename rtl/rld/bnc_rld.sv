@@ -14,34 +14,80 @@ module bnc_rld
           bnc_err_if.source err
 );
 
-  localparam int unsigned Ports = 2;
+  localparam int unsigned Clients = 2;
   localparam int unsigned RrtPort = 0;
   localparam int unsigned IsePort = 1;
   localparam int unsigned StateW = RLD_STATE_W;
+  localparam int unsigned BankW = (DIR_BANKS > 1) ? $clog2(DIR_BANKS) : 1;
+  localparam int unsigned DirPorts = DIR_BANKS + 1;
+  localparam int unsigned DirIsePort = DIR_BANKS;
+  localparam int unsigned Slots = 12;
+  localparam int unsigned SlotW = $clog2(Slots);
+  localparam logic [DirPorts-1:0] RrtMarks = DirPorts'((1 << DIR_BANKS) - 1);
 
-  logic       [Ports-1:0]                req_valid;
-  logic       [Ports-1:0]                req_ready;
-  dir_op_e    [Ports-1:0]                req_op;
-  line_addr_t [Ports-1:0]                req_line;
-  logic       [Ports-1:0][   StateW-1:0] req_state;
-  logic       [Ports-1:0][    TXN_W-1:0] req_id;
-  logic       [Ports-1:0]                rsp_valid;
-  logic       [Ports-1:0][    TXN_W-1:0] rsp_id;
-  logic       [Ports-1:0]                rsp_hit;
-  logic       [Ports-1:0]                rsp_unknown;
-  logic       [Ports-1:0][DIR_WAY_W-1:0] rsp_way;
-  logic       [Ports-1:0][   StateW-1:0] rsp_state;
-  logic       [Ports-1:0][    Ports-1:0] rsp_marks;
-  logic       [Ports-1:0]                rsp_victim_valid;
-  line_addr_t [Ports-1:0]                rsp_victim_line;
-  logic       [Ports-1:0][   StateW-1:0] rsp_victim_state;
-  logic       [Ports-1:0]                rsp_full;
+  typedef struct packed {
+    dir_op_e           op;
+    line_addr_t        line;
+    logic [StateW-1:0] state;
+    logic [TXN_W-1:0]  id;
+  } request_t;
+
+  typedef struct packed {
+    logic                 hit;
+    logic                 unknown;
+    logic [DIR_WAY_W-1:0] way;
+    logic [StateW-1:0]    state;
+    logic                 marked;
+    logic                 victim_valid;
+    line_addr_t           victim_line;
+    logic [StateW-1:0]    victim_state;
+    logic                 full;
+  } answer_t;
+
+  // Client ports as the RRT and the ISE see them
+  logic       [ Clients-1:0]                req_valid;
+  logic       [ Clients-1:0]                req_ready;
+  dir_op_e    [ Clients-1:0]                req_op;
+  line_addr_t [ Clients-1:0]                req_line;
+  logic       [ Clients-1:0][   StateW-1:0] req_state;
+  logic       [ Clients-1:0][    TXN_W-1:0] req_id;
+  logic       [ Clients-1:0]                rsp_valid;
+  logic       [ Clients-1:0][    TXN_W-1:0] rsp_id;
+  logic       [ Clients-1:0]                rsp_hit;
+  logic       [ Clients-1:0]                rsp_unknown;
+  logic       [ Clients-1:0][DIR_WAY_W-1:0] rsp_way;
+  logic       [ Clients-1:0][   StateW-1:0] rsp_state;
+  logic       [ Clients-1:0]                rsp_marked;
+  logic       [ Clients-1:0]                rsp_victim_valid;
+  line_addr_t [ Clients-1:0]                rsp_victim_line;
+  logic       [ Clients-1:0][   StateW-1:0] rsp_victim_state;
+  logic       [ Clients-1:0]                rsp_full;
+
+  // Directory ports: one per bank for the RRT, then the ISE
+  logic       [DirPorts-1:0]                dir_req_valid;
+  logic       [DirPorts-1:0]                dir_req_ready;
+  dir_op_e    [DirPorts-1:0]                dir_req_op;
+  line_addr_t [DirPorts-1:0]                dir_req_line;
+  logic       [DirPorts-1:0][   StateW-1:0] dir_req_state;
+  logic       [DirPorts-1:0][    TXN_W-1:0] dir_req_id;
+  logic       [DirPorts-1:0]                dir_rsp_valid;
+  logic       [DirPorts-1:0][    TXN_W-1:0] dir_rsp_id;
+  logic       [DirPorts-1:0]                dir_rsp_hit;
+  logic       [DirPorts-1:0]                dir_rsp_unknown;
+  logic       [DirPorts-1:0][DIR_WAY_W-1:0] dir_rsp_way;
+  logic       [DirPorts-1:0][   StateW-1:0] dir_rsp_state;
+  logic       [DirPorts-1:0][ DirPorts-1:0] dir_rsp_marks;
+  logic       [DirPorts-1:0]                dir_rsp_victim_valid;
+  line_addr_t [DirPorts-1:0]                dir_rsp_victim_line;
+  logic       [DirPorts-1:0][   StateW-1:0] dir_rsp_victim_state;
+  logic       [DirPorts-1:0]                dir_rsp_full;
+  logic                                     sweep_done;
   // Remote-line victims are counted as recalls by the RRT, not here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                  evicted;
+  logic                                     evicted;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Gather the two ports
+  // Gather the two clients
   assign req_valid[RrtPort] = rrt.req_valid;
   assign req_op[RrtPort]    = rrt.req_op;
   assign req_line[RrtPort]  = rrt.req_line;
@@ -53,43 +99,126 @@ module bnc_rld
   assign req_state[IsePort] = ise.req_state;
   assign req_id[IsePort]    = ise.req_id;
 
-  // Each port marks with its own bit: the RRT's busy mark and the ISE's
-  // snoop-pending mark. Both keep a way from being a victim. An RRT update
-  // also clears the busy mark, so a released line costs the RRT one
-  // operation.
+  // ---------------------------------------------------------------------
+  // RRT bank queues
+  // ---------------------------------------------------------------------
+
+  // The RRT reaches each bank through a directory port of its own, so an
+  // access held in one bank for a row hazard or a row write never stops the
+  // RRT's accesses to the other banks. A two-entry queue per bank in front
+  // of the port's own queue lets the tracker keep issuing while one bank is
+  // held. Its ready is the same for every bank, because the tracker picks
+  // the line in the same cycle.
+  logic                     rrt_take;
+  logic     [    BankW-1:0] rrt_bank;
+  logic     [DIR_BANKS-1:0] queue_in_ready;
+  logic                     order_room;
+  logic     [    SlotW-1:0] order_slot;
+  request_t                 rrt_request;
+
+  if (DIR_BANKS > 1) begin : g_bank_select
+    assign rrt_bank = req_line[RrtPort][BankW-1:0];
+  end else begin : g_single_bank
+    assign rrt_bank = '0;
+  end
+
+  assign req_ready[RrtPort] = (&queue_in_ready) && order_room && sweep_done && rst_n;
+  assign rrt_take = req_valid[RrtPort] && req_ready[RrtPort];
+
+  // The bank answers carry the reorder slot in place of the RRT's id
+  assign rrt_request.op    = req_op[RrtPort];
+  assign rrt_request.line  = req_line[RrtPort];
+  assign rrt_request.state = req_state[RrtPort];
+  assign rrt_request.id    = TXN_W'(order_slot);
+
+  for (genvar bank = 0; bank < DIR_BANKS; bank++) begin : g_queue
+    logic           take;
+    logic           queue_push;
+    logic           queue_valid;
+    request_t       queue_head;
+    request_t       sent;
+    // The occupancy is not needed beside its ready
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic     [1:0] queue_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign take = rrt_take && rrt_bank == BankW'(bank);
+
+    // Send straight to the port while the queue is empty and the port takes it
+    assign queue_push = take && (queue_valid || !dir_req_ready[bank]);
+
+    bnc_fifo #(
+        .WIDTH($bits(request_t)),
+        .DEPTH(2)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (queue_push),
+        .in_ready (queue_in_ready[bank]),
+        .in_data  (rrt_request),
+        .out_valid(queue_valid),
+        .out_ready(dir_req_ready[bank]),
+        .out_data (queue_head),
+        .count    (queue_count)
+    );
+
+    assign sent                = queue_valid ? queue_head : rrt_request;
+    assign dir_req_valid[bank] = queue_valid || take;
+    assign dir_req_op[bank]    = sent.op;
+    assign dir_req_line[bank]  = sent.line;
+    assign dir_req_state[bank] = sent.state;
+    assign dir_req_id[bank]    = sent.id;
+  end
+
+  // The ISE keeps its single in-order port
+  assign dir_req_valid[DirIsePort] = req_valid[IsePort];
+  assign dir_req_op[DirIsePort]    = req_op[IsePort];
+  assign dir_req_line[DirIsePort]  = req_line[IsePort];
+  assign dir_req_state[DirIsePort] = req_state[IsePort];
+  assign dir_req_id[DirIsePort]    = req_id[IsePort];
+  assign req_ready[IsePort]        = dir_req_ready[DirIsePort];
+
+  // ---------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------
+
+  // Each port marks with its own bit: the RRT's busy mark, held in the bit
+  // of the line's bank port, and the ISE's snoop-pending mark. Both keep a
+  // way from being a victim. An RRT update also clears the busy mark, so a
+  // released line costs the RRT one operation.
   bnc_dir #(
-      .SETS        (RLD_SETS),
-      .BANKS       (DIR_BANKS),
-      .PORTS       (Ports),
-      .STATE_W     (StateW),
-      .KIND_W      (0),
-      .MARKS_IN_RAM(1'b1),
-      .MARK_ENTRIES(1),
-      .UPDATE_UNMARKS(Ports'(1) << RrtPort)
+      .SETS          (RLD_SETS),
+      .BANKS         (DIR_BANKS),
+      .PORTS         (DirPorts),
+      .STATE_W       (StateW),
+      .KIND_W        (0),
+      .MARKS_IN_RAM  (1'b1),
+      .MARK_ENTRIES  (1),
+      .UPDATE_UNMARKS(RrtMarks)
   ) u_dir (
       .clk             (clk),
       .rst_n           (rst_n),
-      .req_valid       (req_valid),
-      .req_ready       (req_ready),
-      .req_op          (req_op),
-      .req_line        (req_line),
-      .req_state       (req_state),
-      .req_id          (req_id),
-      .rsp_valid       (rsp_valid),
-      .rsp_id          (rsp_id),
-      .rsp_hit         (rsp_hit),
-      .rsp_unknown     (rsp_unknown),
-      .rsp_way         (rsp_way),
-      .rsp_state       (rsp_state),
-      .rsp_marks       (rsp_marks),
-      .rsp_victim_valid(rsp_victim_valid),
-      .rsp_victim_line (rsp_victim_line),
-      .rsp_victim_state(rsp_victim_state),
-      .rsp_full        (rsp_full),
+      .req_valid       (dir_req_valid),
+      .req_ready       (dir_req_ready),
+      .req_op          (dir_req_op),
+      .req_line        (dir_req_line),
+      .req_state       (dir_req_state),
+      .req_id          (dir_req_id),
+      .rsp_valid       (dir_rsp_valid),
+      .rsp_id          (dir_rsp_id),
+      .rsp_hit         (dir_rsp_hit),
+      .rsp_unknown     (dir_rsp_unknown),
+      .rsp_way         (dir_rsp_way),
+      .rsp_state       (dir_rsp_state),
+      .rsp_marks       (dir_rsp_marks),
+      .rsp_victim_valid(dir_rsp_victim_valid),
+      .rsp_victim_line (dir_rsp_victim_line),
+      .rsp_victim_state(dir_rsp_victim_state),
+      .rsp_full        (dir_rsp_full),
       .inject          (cfg.inject_rld),
       .inject_double   (cfg.inject_double),
       .injected        (cfg.rld_injected),
-      .sweep_done      (cfg.rld_sweep_done),
+      .sweep_done      (sweep_done),
       .evicted         (evicted),
       .err_valid       (err.err_valid),
       .err_class       (err.err_class),
@@ -97,34 +226,105 @@ module bnc_rld
       .err_detail      (err.err_detail)
   );
 
+  assign cfg.rld_sweep_done = sweep_done;
+
+  // ---------------------------------------------------------------------
+  // RRT answers in request order
+  // ---------------------------------------------------------------------
+
+  logic    [DIR_BANKS-1:0]            answer_valid;
+  logic    [DIR_BANKS-1:0][SlotW-1:0] answer_slot;
+  answer_t [DIR_BANKS-1:0]            answer;
+  answer_t                            ordered;
+  logic                               ordered_valid;
+  logic    [    TXN_W-1:0]            ordered_id;
+
+  for (genvar bank = 0; bank < DIR_BANKS; bank++) begin : g_answer
+    assign answer_valid[bank]        = dir_rsp_valid[bank];
+    assign answer_slot[bank]         = dir_rsp_id[bank][SlotW-1:0];
+    assign answer[bank].hit          = dir_rsp_hit[bank];
+    assign answer[bank].unknown      = dir_rsp_unknown[bank];
+    assign answer[bank].way          = dir_rsp_way[bank];
+    assign answer[bank].state        = dir_rsp_state[bank];
+    assign answer[bank].marked       = dir_rsp_marks[bank][DirIsePort];
+    assign answer[bank].victim_valid = dir_rsp_victim_valid[bank];
+    assign answer[bank].victim_line  = dir_rsp_victim_line[bank];
+    assign answer[bank].victim_state = dir_rsp_victim_state[bank];
+    assign answer[bank].full         = dir_rsp_full[bank];
+  end
+
+  bnc_rld_order #(
+      .SOURCES(DIR_BANKS),
+      .SLOTS  (Slots),
+      .TAG_W  (TXN_W),
+      .DATA_W ($bits(answer_t))
+  ) u_order (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .issue       (rrt_take),
+      .issue_tag   (req_id[RrtPort]),
+      .issue_slot  (order_slot),
+      .room        (order_room),
+      .answer_valid(answer_valid),
+      .answer_slot (answer_slot),
+      .answer_data (answer),
+      .out_valid   (ordered_valid),
+      .out_tag     (ordered_id),
+      .out_data    (ordered)
+  );
+
+  assign rsp_valid[RrtPort]        = ordered_valid;
+  assign rsp_id[RrtPort]           = ordered_id;
+  assign rsp_hit[RrtPort]          = ordered.hit;
+  assign rsp_unknown[RrtPort]      = ordered.unknown;
+  assign rsp_way[RrtPort]          = ordered.way;
+  assign rsp_state[RrtPort]        = ordered.state;
+  assign rsp_marked[RrtPort]       = ordered.marked;
+  assign rsp_victim_valid[RrtPort] = ordered.victim_valid;
+  assign rsp_victim_line[RrtPort]  = ordered.victim_line;
+  assign rsp_victim_state[RrtPort] = ordered.victim_state;
+  assign rsp_full[RrtPort]         = ordered.full;
+
+  assign rsp_valid[IsePort]        = dir_rsp_valid[DirIsePort];
+  assign rsp_id[IsePort]           = dir_rsp_id[DirIsePort];
+  assign rsp_hit[IsePort]          = dir_rsp_hit[DirIsePort];
+  assign rsp_unknown[IsePort]      = dir_rsp_unknown[DirIsePort];
+  assign rsp_way[IsePort]          = dir_rsp_way[DirIsePort];
+  assign rsp_state[IsePort]        = dir_rsp_state[DirIsePort];
+  assign rsp_marked[IsePort]       = dir_rsp_marks[DirIsePort][DirIsePort];
+  assign rsp_victim_valid[IsePort] = dir_rsp_victim_valid[DirIsePort];
+  assign rsp_victim_line[IsePort]  = dir_rsp_victim_line[DirIsePort];
+  assign rsp_victim_state[IsePort] = dir_rsp_victim_state[DirIsePort];
+  assign rsp_full[IsePort]         = dir_rsp_full[DirIsePort];
+
   // Drive the RRT port
-  assign rrt.req_ready        = req_ready[RrtPort];
-  assign rrt.rsp_valid        = rsp_valid[RrtPort];
-  assign rrt.rsp_id           = rsp_id[RrtPort];
-  assign rrt.rsp_hit          = rsp_hit[RrtPort];
-  assign rrt.rsp_unknown      = rsp_unknown[RrtPort];
-  assign rrt.rsp_way          = rsp_way[RrtPort];
-  assign rrt.rsp_state        = rsp_state[RrtPort];
-  assign rrt.rsp_marked       = rsp_marks[RrtPort][IsePort];
-  assign rrt.rsp_victim_valid = rsp_victim_valid[RrtPort];
-  assign rrt.rsp_victim_line  = rsp_victim_line[RrtPort];
-  assign rrt.rsp_victim_state = rsp_victim_state[RrtPort];
-  assign rrt.rsp_full         = rsp_full[RrtPort];
+  assign rrt.req_ready             = req_ready[RrtPort];
+  assign rrt.rsp_valid             = rsp_valid[RrtPort];
+  assign rrt.rsp_id                = rsp_id[RrtPort];
+  assign rrt.rsp_hit               = rsp_hit[RrtPort];
+  assign rrt.rsp_unknown           = rsp_unknown[RrtPort];
+  assign rrt.rsp_way               = rsp_way[RrtPort];
+  assign rrt.rsp_state             = rsp_state[RrtPort];
+  assign rrt.rsp_marked            = rsp_marked[RrtPort];
+  assign rrt.rsp_victim_valid      = rsp_victim_valid[RrtPort];
+  assign rrt.rsp_victim_line       = rsp_victim_line[RrtPort];
+  assign rrt.rsp_victim_state      = rsp_victim_state[RrtPort];
+  assign rrt.rsp_full              = rsp_full[RrtPort];
 
   // Drive the ISE port
-  assign ise.req_ready        = req_ready[IsePort];
-  assign ise.rsp_valid        = rsp_valid[IsePort];
-  assign ise.rsp_id           = rsp_id[IsePort];
-  assign ise.rsp_hit          = rsp_hit[IsePort];
-  assign ise.rsp_unknown      = rsp_unknown[IsePort];
-  assign ise.rsp_way          = rsp_way[IsePort];
-  assign ise.rsp_state        = rsp_state[IsePort];
-  assign ise.rsp_marked       = rsp_marks[IsePort][IsePort];
-  assign ise.rsp_victim_valid = rsp_victim_valid[IsePort];
-  assign ise.rsp_victim_line  = rsp_victim_line[IsePort];
-  assign ise.rsp_victim_state = rsp_victim_state[IsePort];
-  assign ise.rsp_full         = rsp_full[IsePort];
+  assign ise.req_ready             = req_ready[IsePort];
+  assign ise.rsp_valid             = rsp_valid[IsePort];
+  assign ise.rsp_id                = rsp_id[IsePort];
+  assign ise.rsp_hit               = rsp_hit[IsePort];
+  assign ise.rsp_unknown           = rsp_unknown[IsePort];
+  assign ise.rsp_way               = rsp_way[IsePort];
+  assign ise.rsp_state             = rsp_state[IsePort];
+  assign ise.rsp_marked            = rsp_marked[IsePort];
+  assign ise.rsp_victim_valid      = rsp_victim_valid[IsePort];
+  assign ise.rsp_victim_line       = rsp_victim_line[IsePort];
+  assign ise.rsp_victim_state      = rsp_victim_state[IsePort];
+  assign ise.rsp_full              = rsp_full[IsePort];
 
-  assign err.event_pulse      = '0;
+  assign err.event_pulse           = '0;
 
 endmodule

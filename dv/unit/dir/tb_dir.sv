@@ -40,6 +40,19 @@ module tb_dir;
     logic [APB_DATA_W-1:0] detail;
   } err_event_t;
 
+  typedef struct packed {
+    logic [7:0] id;
+    logic       hit;
+    logic       unknown;
+    logic [3:0] way;
+    state_t     state;
+    logic       marked;
+    logic       victim_valid;
+    line_addr_t victim_line;
+    state_t     victim_state;
+    logic       full;
+  } answer_t;
+
   // Model entry of one line
   typedef struct {
     int unsigned way;
@@ -249,7 +262,8 @@ module tb_dir;
   longint unsigned unknown_seen;
   longint unsigned hits_seen;
 
-  task automatic check_response(input int unsigned port, input request_t request);
+  task automatic check_response(input int unsigned port, input request_t request,
+                                input answer_t answer);
     int unsigned       set;
     bit                present;
     bit                expect_unknown;
@@ -268,25 +282,23 @@ module tb_dir;
     what =
         $sformatf("port %0d %s line %h id %0d", port, request.op.name(), request.line, request.id);
 
-    if (rsp_id[port] != request.id)
-      fail($sformatf("%s: response id %0d out of order", what, rsp_id[port]));
-    if (rsp_hit[port] != present)
-      fail($sformatf("%s: hit %0b, model %0b", what, rsp_hit[port], present));
-    if (rsp_unknown[port] != expect_unknown) begin
-      fail($sformatf("%s: unknown %0b, model %0b", what, rsp_unknown[port], expect_unknown));
+    if (answer.id != request.id)
+      fail($sformatf("%s: response id %0d out of order", what, answer.id));
+    if (answer.hit != present) fail($sformatf("%s: hit %0b, model %0b", what, answer.hit, present));
+    if (answer.unknown != expect_unknown) begin
+      fail($sformatf("%s: unknown %0b, model %0b", what, answer.unknown, expect_unknown));
     end
     if (present) begin
       entry = lines[request.line];
       hits_seen++;
-      if (rsp_way[port] != 4'(entry.way))
-        fail($sformatf("%s: way %0d, model %0d", what, rsp_way[port], entry.way));
-      if (rsp_state[port] != entry.state)
-        fail($sformatf("%s: state %h, model %h", what, rsp_state[port], entry.state));
-      if (rsp_marked[port] != reported_mark(entry.marks))
-        fail($sformatf("%s: marked %0b", what, rsp_marked[port]));
+      if (answer.way != 4'(entry.way))
+        fail($sformatf("%s: way %0d, model %0d", what, answer.way, entry.way));
+      if (answer.state != entry.state)
+        fail($sformatf("%s: state %h, model %h", what, answer.state, entry.state));
+      if (answer.marked != reported_mark(entry.marks))
+        fail($sformatf("%s: marked %0b", what, answer.marked));
     end else begin
-      if (rsp_state[port] != '0 || rsp_marked[port])
-        fail($sformatf("%s: state or mark on a miss", what));
+      if (answer.state != '0 || answer.marked) fail($sformatf("%s: state or mark on a miss", what));
     end
     if (expect_unknown) unknown_seen++;
 
@@ -312,24 +324,24 @@ module tb_dir;
               candidates++;
           end
           if (free_ways > 0) begin
-            if (slot_taken(set, int'(rsp_way[port])))
-              fail($sformatf("%s: way %0d is not free", what, rsp_way[port]));
-            model_insert(request.line, 32'(rsp_way[port]), request.state, port_bit);
+            if (slot_taken(set, int'(answer.way)))
+              fail($sformatf("%s: way %0d is not free", what, answer.way));
+            model_insert(request.line, 32'(answer.way), request.state, port_bit);
           end else if (candidates > 0) begin
             line_addr_t victim;
             expect_victim = 1'b1;
-            if (!rsp_victim_valid[port]) fail($sformatf("%s: no victim in a full set", what));
-            victim = rsp_victim_line[port];
+            if (!answer.victim_valid) fail($sformatf("%s: no victim in a full set", what));
+            victim = answer.victim_line;
             if (!lines.exists(victim) || set_of(victim) != set)
               fail($sformatf("%s: victim %h not in the set", what, victim));
             if (lines[victim].marks != 0) fail($sformatf("%s: victim %h is marked", what, victim));
-            if (lines[victim].way != 32'(rsp_way[port]))
-              fail($sformatf("%s: victim way %0d", what, rsp_way[port]));
-            if (lines[victim].state != rsp_victim_state[port])
+            if (lines[victim].way != 32'(answer.way))
+              fail($sformatf("%s: victim way %0d", what, answer.way));
+            if (lines[victim].state != answer.victim_state)
               fail($sformatf("%s: victim state", what));
             victims_seen++;
             model_remove(victim);
-            model_insert(request.line, 32'(rsp_way[port]), request.state, port_bit);
+            model_insert(request.line, 32'(answer.way), request.state, port_bit);
           end else begin
             expect_full = 1'b1;
           end
@@ -361,12 +373,12 @@ module tb_dir;
       end
     endcase
 
-    if (rsp_full[port] != expect_full)
-      fail($sformatf("%s: full %0b, model %0b", what, rsp_full[port], expect_full));
-    if (rsp_victim_valid[port] != expect_victim)
-      fail($sformatf("%s: victim %0b, model %0b", what, rsp_victim_valid[port], expect_victim));
-    if (!present && !(request.op == DIR_ALLOCATE && !expect_full) && rsp_way[port] != '0) begin
-      fail($sformatf("%s: way %0d on a miss", what, rsp_way[port]));
+    if (answer.full != expect_full)
+      fail($sformatf("%s: full %0b, model %0b", what, answer.full, expect_full));
+    if (answer.victim_valid != expect_victim)
+      fail($sformatf("%s: victim %0b, model %0b", what, answer.victim_valid, expect_victim));
+    if (!present && !(request.op == DIR_ALLOCATE && !expect_full) && answer.way != '0) begin
+      fail($sformatf("%s: way %0d on a miss", what, answer.way));
     end
     if (expect_full) full_seen++;
     checked++;
@@ -394,6 +406,28 @@ module tb_dir;
   bit                first_accepted;
   bit                sweep_done_seen;
   longint            accept_cycle    [Ports] [$];
+
+  // The RLD numbers the RRT's accesses in a ring of this many reorder slots
+  localparam int unsigned RldSlots = 12;
+  request_t        by_slot      [int unsigned];
+  answer_t         bank_answer  [logic          [7:0]];
+  int unsigned     next_slot;
+  longint unsigned bank_answers;
+
+  function automatic answer_t port_answer(input int unsigned port);
+    answer_t answer;
+    answer.id           = rsp_id[port];
+    answer.hit          = rsp_hit[port];
+    answer.unknown      = rsp_unknown[port];
+    answer.way          = rsp_way[port];
+    answer.state        = rsp_state[port];
+    answer.marked       = rsp_marked[port];
+    answer.victim_valid = rsp_victim_valid[port];
+    answer.victim_line  = rsp_victim_line[port];
+    answer.victim_state = rsp_victim_state[port];
+    answer.full         = rsp_full[port];
+    return answer;
+  endfunction
 
   function automatic state_t random_state(input bit allocate);
     state_t state;
@@ -449,6 +483,9 @@ module tb_dir;
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
     if (!rst_n) begin
+      by_slot.delete();
+      bank_answer.delete();
+      next_slot = 0;
       for (int port = 0; port < int'(Ports); port++) begin
         inflight_q[port].delete();
         req_valid[port] <= 1'b0;
@@ -472,13 +509,56 @@ module tb_dir;
         end
       end
 
+`ifndef DIR_EXD
+      // Check each RRT access against the model when its bank answers
+      for (int bank = 0; bank < int'(BANKS); bank++) begin
+        if (dut.dir_rsp_valid[bank]) begin
+          int unsigned slot;
+          request_t    request;
+          answer_t     answer;
+          slot = 32'(dut.dir_rsp_id[bank]) % RldSlots;
+          if (!by_slot.exists(slot))
+            fail($sformatf("bank %0d answered slot %0d, never issued", bank, slot));
+          request = by_slot[slot];
+          by_slot.delete(slot);
+          answer.id           = request.id;
+          answer.hit          = dut.dir_rsp_hit[bank];
+          answer.unknown      = dut.dir_rsp_unknown[bank];
+          answer.way          = dut.dir_rsp_way[bank];
+          answer.state        = dut.dir_rsp_state[bank];
+          answer.marked       = dut.dir_rsp_marks[bank][BANKS];
+          answer.victim_valid = dut.dir_rsp_victim_valid[bank];
+          answer.victim_line  = dut.dir_rsp_victim_line[bank];
+          answer.victim_state = dut.dir_rsp_victim_state[bank];
+          answer.full         = dut.dir_rsp_full[bank];
+          check_response(0, request, answer);
+          bank_answer[request.id] = answer;
+          bank_answers++;
+        end
+      end
+
+      // The RRT port gives the bank answers back in request order
+      if (rsp_valid[0]) begin
+        request_t request;
+        if (inflight_q[0].size() == 0) fail("port 0 response without a request");
+        request = inflight_q[0].pop_front();
+        if (!bank_answer.exists(request.id))
+          fail($sformatf("port 0 answered id %0d before its bank did", request.id));
+        if (port_answer(0) != bank_answer[request.id])
+          fail($sformatf("port 0 id %0d: answer differs from its bank's", request.id));
+        bank_answer.delete(request.id);
+      end
+`endif
+
       // Check responses in answer order
-      for (int port = 0; port < int'(Ports); port++) begin
+      for (int port = IsExd ? 0 : 1; port < int'(Ports); port++) begin
         if (rsp_valid[port]) begin
           if (inflight_q[port].size() == 0)
             fail($sformatf("port %0d response without a request", port));
-          check_response(port, inflight_q[port].pop_front());
+          check_response(port, inflight_q[port].pop_front(), port_answer(port));
         end
+      end
+      for (int port = 0; port < int'(Ports); port++) begin
         if (inflight_q[port].size() > 0 && cycle - inflight_q[port][0].issued > longint'(MaxLatency)) begin
           fail($sformatf(
                "port %0d request %0d unanswered for %0d cycles",
@@ -496,6 +576,10 @@ module tb_dir;
           accepted        = current[port];
           accepted.issued = cycle;
           inflight_q[port].push_back(accepted);
+          if (!IsExd && port == 0) begin
+            by_slot[next_slot] = accepted;
+            next_slot = (next_slot + 1) % RldSlots;
+          end
           accept_cycle[port].push_back(cycle);
           if (hold_first && port == 0) begin
             if (sweep_done_seen)
@@ -551,7 +635,8 @@ module tb_dir;
   // rewrites every way of a row clean, so it can never leave errors in two
   // ways of one row.
   localparam int unsigned TagW = LINE_ADDR_W - SetW;
-  localparam int unsigned CodeW = TagW + StateW + (IsExd ? 0 : 1 + Ports) + DIR_ECC_W;
+  // The RLD keeps a mark bit for each bank port of the RRT and one for the ISE
+  localparam int unsigned CodeW = TagW + StateW + (IsExd ? 0 : 1 + BANKS + 1) + DIR_ECC_W;
 
   typedef struct {
     int unsigned bank;
@@ -745,6 +830,31 @@ module tb_dir;
     end
     wait_idle();
     expect_no_errors("mark table");
+  endtask
+
+  // Hold one bank on a row hazard and check that the RRT port keeps taking
+  // accesses to the other banks at one per cycle
+  task automatic step_bank_hold();
+    int unsigned others;
+    longint first;
+    longint last;
+    $display("[%0d] one bank held, the others served", cycle);
+    valid_percent = 100;
+    others = 12;
+    accept_cycle[0].delete();
+    send(0, DIR_LOOKUP, make_line(800, 0), '0);
+    send(0, DIR_LOOKUP, make_line(801, 0), '0);
+    for (int unsigned index = 0; index < others; index++) begin
+      send(0, DIR_LOOKUP, make_line(802, (index % (BANKS - 1) + 1) + BANKS * (index + 1)), '0);
+    end
+    wait_idle();
+    first = accept_cycle[0][0];
+    last  = accept_cycle[0][accept_cycle[0].size()-1];
+    $display("[%0d] port 0 took %0d accesses in %0d cycles", cycle, others + 2,
+             last - first + 64'd1);
+    if (last - first + 1 > 64'(others + 2))
+      fail("a held access in one bank stopped the accesses to the other banks");
+    expect_no_errors("bank hold");
   endtask
 
   task automatic step_throughput();
@@ -1014,6 +1124,7 @@ module tb_dir;
     hold_first     = 1'b0;
     first_accepted = 1'b0;
     checked        = 0;
+    bank_answers   = 0;
     victims_seen   = 0;
     full_seen      = 0;
     unknown_seen   = 0;
@@ -1033,6 +1144,7 @@ module tb_dir;
     step_victims();
     if (IsExd) step_mark_table();
     step_throughput();
+    if (!IsExd && BANKS > 1) step_bank_hold();
     step_random("dense", RANDOM_OPS, 100);
     step_random("sparse", RANDOM_OPS / 4, 40);
     expect_no_errors("random");
@@ -1050,6 +1162,11 @@ module tb_dir;
     if (victims_seen == 0 || full_seen == 0 || unknown_seen == 0)
       fail("a response class was never reached");
     $display("[%0d] %0d responses checked", cycle, checked);
+    if (!IsExd) begin
+      if (bank_answers == 0) fail("no RRT access was checked at its bank");
+      $display("[%0d] %0d RRT accesses checked at their banks and again in request order", cycle,
+               bank_answers);
+    end
     pass();
     $finish;
   end
