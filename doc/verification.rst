@@ -117,7 +117,11 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        uncorrectable way, followed at once by a second error in the same
        bank, and the three reports are checked in order. In the remote-line
        directory with four banks, two banks find an error in the same
-       cycle.
+       cycle. Every RRT access is checked against the model when its bank
+       answers, and its answer is checked again when it leaves the RLD in
+       request order. With more than one bank, two accesses to one row of
+       bank 0 are followed by 12 accesses to the other banks, and the RRT
+       port must take all 14 in 14 cycles.
      - written
    * - ``dir_exd_512x1``, ``dir_exd_512x4``, ``dir_exd_8192x4``
      - The same checks on the export directory, with the 64-entry busy
@@ -791,6 +795,22 @@ more than 64 over the window. It also counts the operations that the HT
 sends to the export directory over the window, by code, and reports them per
 completed request. It fails if the window holds more than two operations
 for every request completed in it or still open at its end.
+
+Requester throughput
+~~~~~~~~~~~~~~~~~~~~
+
+``top_one_req_throughput`` runs on the ``one_high`` build. The socket model
+streams RdShared requests for 6,000 new remote lines, spread over three node
+models as homes, as fast as the link agent takes them. The switch latency
+is set so that one unloaded read takes 240 cycles from its request flit
+leaving the controller to the first flit of its data coming back, and the
+test fails if the measured round trip differs. After 2000 cycles of warm-up
+it counts completed reads over 8000 cycles and fails below 0.45 per cycle.
+It also reports the socket data channel and message slots, fabric flits per
+port, the RLD operations per read and the cycles in which the RRT's RLD port
+was not ready. The RRT's occupancy, its mean entry lifetime and the entries
+by state come from the counters of ``bnc_rrt_stat_chk``, which is bound to
+``bnc_rrt`` and read at the start and end of the window.
 
 Testbench self-tests
 --------------------

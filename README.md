@@ -49,9 +49,11 @@ nodes hold. The design is SystemVerilog for one 600 MHz clock on ASAP7.
   entries outside the request entries. A read leaves only once its
   remote-line directory way is secured, and a directory victim is recalled
   from the socket into a recall entry with its own pool buffer. A line is
-  released with one directory update that also clears its busy mark. A
-  WbMtoI that meets a snoop is completed at once and keeps its data for the
-  snoop engine.
+  released with one directory update that also clears its busy mark. The
+  tracker reaches the remote-line directory through one port per bank and
+  gets the answers back in request order, so an access held in one bank
+  never stops its accesses to the others. A WbMtoI that meets a snoop is
+  completed at once and keeps its data for the snoop engine.
 - Home tracker with 64 entries, a line CAM, per-line chains, and an eviction
   buffer that back-invalidates or recalls export-directory victims. A socket
   snoop is served beside an entry that waits for its own socket read, and a
@@ -138,7 +140,7 @@ verification plan, design review and results.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound. A one-beat completion from the socket is not taken as a whole line.
 - The socket model judges the CompAck rule when it handles a snoop rather than when the snoop reaches its port, so it can fail a run that the controller passes. The home tracker's random snoop test once saw a snoop served beside a read send its first message before the read's socket request, which the unit model rejects although both orders give the same result.
 - The four-node tests at the default parameters are in `make test-long`. `top_random_full` ran once to a result, at `9359627` before the random stimulus withheld SNP credit (4,393 s to build and about 1,950 s to run): every load checked correct, and it failed its stimulus check because node 1 was never out of SNP credit. `top_throughput` has never run to a result.
-- The one-controller tests use three builds (`one_low`, `one_mid`, `one_high`), which took 12 to 28 minutes each on the loaded machine. `top_one_req_throughput` reads RRT state inside the design for its report.
+- The one-controller tests use three builds (`one_low`, `one_mid`, `one_high`), which took 12 to 28 minutes each on the loaded machine.
 - The link agent's registered snoop hold was taken out again, because on one build with it `top_random_1` and `top_random_7` failed their SNP-credit stimulus check (the link between the two was inferred, not shown). The compare in the flit packer that is back passed synthesis with 102.8 ps at `5a92fae`, and the link agent has not been synthesized since the revert.
 - `make model` runs the home pipeline model cut down (one exported value, at most one snoop entry over two lines in a one-way set, liveness at two entries). The `bnc_msg` state counts differ between the protocol tables and the verification plan, and it exceeded its 300 s limit on a loaded machine.
 - M003 survives its test and is listed in `dv/known_survivors.txt` as equivalent by reasoning, not proven with eqy.
