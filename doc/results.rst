@@ -515,8 +515,12 @@ the remote-line directory, so no line is recalled. The switch latency is set
 so that one unloaded read takes 240 cycles from its request flit leaving the
 controller's port to the first flit of its data arriving back. The socket
 offers 16 credits on every channel. The counts cover 8,000 cycles after
-2,000 cycles of warm-up. The figures below were taken at ``57a9564``, in
-which the tracker releases a line with one directory update.
+2,000 cycles of warm-up. The figures below were taken on the RTL of
+``f6c752b``, in which the tracker reaches the remote-line directory through
+one port per bank (the later edits to ``bnc_rld`` before that commit only
+renamed signals for lint and formatted the file). That run still read the
+tracker's state inside the design for its report, and the report now takes
+it from ``bnc_rrt_stat_chk`` instead.
 
 .. list-table::
    :header-rows: 1
@@ -526,49 +530,65 @@ which the tracker releases a line with one directory update.
      - Measured
    * - Remote reads per cycle
      - at least 0.45
-     - 0.286
+     - 0.458
    * - Socket data channel toward the socket, beats per cycle
      -
-     - 0.571
+     - 0.916
    * - Message slots per flit, toward the socket and from it
      -
-     - 0.286 and 0.572 of 4
+     - 0.458 and 0.915 of 4
    * - Fabric flits per cycle, port 0 out and in
      -
-     - 0.156 and 0.312
+     - 0.261 and 0.517
    * - Fabric flits per cycle, port 1 out and in
      -
-     - 0.130 and 0.260
-   * - Cycles in which the switch held an RSP packet for want of credit
+     - 0.197 and 0.398
+   * - Cycles in which the switch held an RSP packet for want of credit,
+       port 0 and port 1
      -
-     - none
+     - 0.5 % and 0.4 %
    * - Mean RRT entry lifetime
      - at most about 284 cycles (budget)
-     - 446 cycles
+     - 277.6 cycles
    * - RRT entries busy on average
      -
-     - 127.4 of 128
-   * - RRT entries waiting for a grant, in completion and released
+     - 127.1 of 128
+   * - RRT entries waiting to send, waiting for a grant, in completion and
+       done
      -
-     - 72.0, 53.7 and 0.6
-   * - RRT directory operations per read, and cycles with its port full
+     - 2.4, 115.6, 7.6 and 1.5
+   * - RLD operations from the RRT per read, and cycles with its port full
      -
-     - 2 (allocate and update), none
+     - 2 (0.458 allocations and 0.458 updates per cycle), none
+   * - Socket request to fabric request, loaded, and loaded fabric round trip
+     -
+     - 24.6 and 240.5 cycles
 
-The target is missed. A read now costs the remote request tracker two
-operations on its port of the remote-line directory, and a released entry
-leaves the tracker with its update, so the port and the release no longer
-limit. The tracker is still full because its entries wait about 190 cycles
-in completion. The link agent reads a deferred response's data from the
-pool only while fewer than ``SLA_BEAT_DEPTH`` (4) beats are read or queued,
-and a beat takes about seven cycles from its read to its flit, so the socket
-data channel carries at most about 0.57 beats per cycle. The tracker's 16
-completion slots stay full behind it. At ``41bd675``, before this change,
-the rate was 0.148 reads per cycle, with 85.7 entries waiting to release and
-the directory port full in 55 % of the cycles.
+The target is met. With one directory port per bank the tracker's port
+carried its 0.92 operations per cycle without once being full, and released
+entries no longer wait for it. The tracker now holds 127.1 of its 128
+entries on average, so its entry count and the 277.6-cycle lifetime set the
+rate (128 / 277.6 = 0.461), and the margin over the target is small. Of the
+lifetime, 240 cycles are the fabric round trip.
 
-The link agent's window is now 8 beats (``SLA_BEAT_DEPTH``). With it the
-same test measured 0.404 reads per cycle, first on the RTL of ``8ebf4da``
+Earlier figures
+~~~~~~~~~~~~~~~
+
+At ``57a9564``, before the link agent's window was widened, the test
+measured 0.286 reads per cycle. A read then cost the remote request tracker
+two operations on its port of the remote-line directory, and a released
+entry left the tracker with its update. The tracker was full because its
+entries waited about 190 cycles in completion. The link agent reads a
+deferred response's data from the pool only while fewer than
+``SLA_BEAT_DEPTH`` (4) beats are read or queued, and a beat takes about
+seven cycles from its read to its flit, so the socket data channel carries
+at most about 0.57 beats per cycle. The tracker's 16 completion slots stay
+full behind it. At ``41bd675``, before this change, the rate was 0.148 reads
+per cycle, with 85.7 entries waiting to release and the directory port full
+in 55 % of the cycles.
+
+With the link agent's window at 8 beats (``SLA_BEAT_DEPTH``) the same
+test measured 0.404 reads per cycle, first on the RTL of ``8ebf4da``
 with only the window changed and then unchanged in ``make test`` at
 ``3b0ed11``, with 0.807 beats per cycle on the socket data channel and a mean
 RRT entry lifetime of 315 cycles, against about 284 in the budget. On
