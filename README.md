@@ -50,9 +50,11 @@ nodes hold. The design is SystemVerilog for one 600 MHz clock on ASAP7.
   entries outside the request entries. A read leaves only once its
   remote-line directory way is secured, and a directory victim is recalled
   from the socket into a recall entry with its own pool buffer. A line is
-  released with one directory update that also clears its busy mark. A
-  WbMtoI that meets a snoop is completed at once and keeps its data for the
-  snoop engine.
+  released with one directory update that also clears its busy mark. The
+  tracker reaches the remote-line directory through one port per bank and
+  gets the answers back in request order, so an access held in one bank
+  never stops its accesses to the others. A WbMtoI that meets a snoop is
+  completed at once and keeps its data for the snoop engine.
 - Home tracker with 64 entries, a line CAM, per-line chains, and an eviction
   buffer that back-invalidates or recalls export-directory victims. A socket
   snoop is served beside an entry that waits for its own socket read, and a
@@ -121,7 +123,7 @@ verification plan, design review and results.
 | Whole block at the default parameters, without layout | | 155,044 µm² of standard cells and 184 RAM macros at `9359627` | `make synth TOP=bnc_top` |
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
 | Home path, unloaded | <= 16 cycles | 14 cycles (worst node) | `make test-top_latency` |
-| Remote reads per cycle, one controller at the default parameters | >= 0.45 | 0.404 (test fails) | `make test-top_one_req_throughput` |
+| Remote reads per cycle, one controller at the default parameters | >= 0.45 | 0.458 on the RTL of `f6c752b`, 2 RLD operations per read, RLD port never full, mean RRT entry lifetime 277.6 cycles (test passes) | `make test-top_one_req_throughput` |
 | Throughput per node, four nodes | >= 0.45 reads/cycle | not measured, the wide build did not complete | `make test-top_throughput` (in `make test-long`) |
 | Home requests per cycle, one controller | >= 0.45 | 0.445 sustained of 0.450 offered, backlog within its allowance (test passes), measured before the one-pass sequencing and not run on it | `make test-top_one_home_throughput` |
 | Mutants killed | 30 of 30 | 29 of 30 killed, 1 surviving, 0 waived in the last full run; the survivor M003 was then killed by `ht_reset` in a run of that row alone (`python3 scripts/mutants.py run M003`) | `make mutants` |
@@ -130,7 +132,8 @@ verification plan, design review and results.
 ## Known issues
 
 - The uncached path passes its unit tests (`ucm_*`), `top_int_msg`, `top_remote_read` and `top_decode_error`, and its design has not had an independent review. `top_uc_write_read` performs every operation in order with every read right, but fails because node 0 logs a POISON error: an uncached data packet's DTAIL carries the stale poison bit of the unused beat 1 of its buffer, and the receiving packet layer logs a line with either beat poisoned. `top_uc_timeout` sees a timed-out UcRd complete 669 cycles after its request with `UC_TIMEOUT` at 600, 5 cycles past the specification's 64-cycle allowance. `top_uc_random` fails the first-response bound for an IntMsg, because a posted operation gets its Cmp only once the uncached source queue takes it, and the queue can be full. A node that never answers holds one pool reservation of class UC until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states.
-- One controller sustains 0.404 of the 0.45 remote reads per cycle (`top_one_req_throughput`, fails). A line is now released with one directory update, and the link agent keeps eight data beats in flight, which took the figure from 0.148 through 0.286 to 0.404. The limit left is the RRT's remote-line directory port, which carries about 0.81 operations per cycle where 0.45 reads need 0.9: every operation writes its set row, and the bank holds a read behind a write to the same row, which stops the port's in-order queue. Fixing it needs busy marks kept beside the RAM or a port queue that lets a later operation pass a held one. At this rate fabric port 0 held an RSP packet for credit in 4.9 % of cycles, which may be the next limit.
+- One controller sustains 0.458 remote reads per cycle (`top_one_req_throughput`, target 0.45), so its margin is small. The tracker holds 127.1 of its 128 entries on average with a mean lifetime of 277.6 cycles, so the entry count is now the limit. That figure was taken before the test's report read the tracker's occupancy from `bnc_rrt_stat_chk`, and the run with the new report had not finished when this was written.
+- The RRT reaches the remote-line directory through one port per bank, and every directory port keeps its own mark bit in each way, although only the bit of the way's own bank is ever set. An RLD entry is therefore `DIR_BANKS` - 1 bits wider than needed (47 instead of 44 bits at the default parameters, about 7 % more RLD RAM). Letting the RRT's ports share one mark bit needs a parameter in `bnc_dir`. The bank ports and the reorder buffer of `bnc_rld` have not had a design review of their own, and `bnc_rld` has not been synthesized with them. The reorder mux adds logic to the path from the RLD answer into the RRT's early-lookup decision, which is on the request path.
 - The home tracker builds the one-pass directory sequencing, and its HT and directory unit tests pass on it, but `top_one_home_throughput`, `top_latency`, the race tests and the four-node random tests have not been run on it. The last throughput run, on the two-pass sequencing, sustained 0.445 of the 0.45 requests per cycle offered at 1.997 operations per request. The sharer addition of a lookup is made in the bank's `CMP` stage beside the tag compare and has not been synthesized (review case H8). Review cases H1 and H2 are covered by HT unit cases only, because the top level cannot time their chains.
 - A fabric read refused by the address check has its lookup cancelled in the export directory, so it no longer takes a victim (review case H4). The cancel passes its directory unit cases. `top_one_refused_victim` ran once on the one-pass RTL before the last cancel fix: the set kept all its lines, and the test then failed in its final read sweep, which sends loads from node 5, the node that the test's own firewall refuses. It has not been run on the final RTL.
 - `bnc_ht` misses 1667 ps by 1040.2 ps (`make synth TOP=bnc_ht` at `9a9ad37`, after its picks were moved a cycle ahead, from -1661.3 ps). Every worst path ends in an output pick's round-robin pointer, which is computed from the entries' request vectors in the same cycle. The resolve stage and the path from a new fabric request to the directory port are not restructured. The last change to the side-snoop pick was not synthesized.
@@ -147,7 +150,7 @@ verification plan, design review and results.
 - The four-node tests at the default parameters are in `make test-long`. `top_random_full` ran once to a result, at `9359627` before the random stimulus withheld SNP credit (4,393 s to build and about 1,950 s to run): every load checked correct, and it failed its stimulus check because node 1 was never out of SNP credit. `top_throughput` has never run to a result.
 - `top_evict_upgrade_before_ptr` and `top_evict_upgrade_after_ptr` fail in their set-up on the small build. Each needs 15 reads of node 2's lines to wait at home 0 for their held forwards, so that the read of a seventeenth line must evict the requester's line, but only 12 forwards reached the switch and the watchdog stopped the run. Where the other three waited is not seen from the ports. REQ packets may wait on anything, and at `LB_ENTRIES` 64 the pool buffers of the home or of the requesters may run short, so this is taken as a limit of the stimulus, which should run on the wide build or with fewer waiting reads. The crossing itself has not been reached at the top level.
 - `top_throughput`, `top_throughput_evict`, `top_evict_upgrade_before_vec` and `top_evict_upgrade_after_vec` run on the wide build (four controllers with `NUM_NODES` 8, 128 RRT entries, 256 pool buffers, 32 eviction entries and 512 sets), which is in `make test-long`. Its one build was stopped unfinished after about 45 minutes on the loaded machine, with a twentieth of its C++ compiled, so none of the four has run and the four-node read rate is not measured.
-- The one-controller tests use three builds (`one_low`, `one_mid`, `one_high`), which took 12 to 28 minutes each on the loaded machine. `top_one_req_throughput` reads RRT state inside the design for its report.
+- The one-controller tests use three builds (`one_low`, `one_mid`, `one_high`), which took 12 to 28 minutes each on the loaded machine.
 - The link agent's registered snoop hold was taken out again, because on one build with it `top_random_1` and `top_random_7` failed their SNP-credit stimulus check (the link between the two was inferred, not shown). The compare in the flit packer that is back passed synthesis with 102.8 ps at `5a92fae`, and after the revert `make synth TOP=bnc_sla` passes with 51.3 ps at `077d16b`.
 - `make model` runs the home pipeline model cut down (one exported value, at most one snoop entry over two lines in a one-way set, liveness at two entries). The `bnc_msg` state counts differ between the protocol tables and the verification plan, and it exceeded its 300 s limit on a loaded machine.
 - Mutant M031 sits in the busy table (`rtl/dir/bnc_dir_marks.sv`), which no directory uses since the export directory keeps its marks in slots, so its test `dir_exd_512x4` cannot reach it. Its row needs a test on a directory that uses the table, or a new line.
