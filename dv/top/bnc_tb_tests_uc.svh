@@ -410,6 +410,21 @@ endtask
 // Poison end to end
 // ---------------------------------------------------------------------
 
+// Wait until the home socket has applied one more controller writeback of a line
+task automatic wait_home_write(int home, line_addr_t line, int before, string what);
+  for (int waited = 0;; waited++) begin
+    if (sockets[home].ctrl_writebacks.exists(line) && sockets[home].ctrl_writebacks[line] > before &&
+        !sockets[home].ctrl_request_open.exists(line))
+      break;
+    if (waited > watchdog_limit) tb_fail($sformatf("%s: home never wrote line %h", what, line));
+    @(posedge clk);
+  end
+endtask
+
+function automatic int home_writes(int home, line_addr_t line);
+  return sockets[home].ctrl_writebacks.exists(line) ? sockets[home].ctrl_writebacks[line] : 0;
+endfunction
+
 function automatic void expect_memory_poison(int home, line_addr_t line, tb_poison_t poison,
                                              string what);
   tb_sline entry;
@@ -445,6 +460,7 @@ task automatic test_poison_e2e();
   line_addr_t memory_line;
   line_addr_t shared;
   line_addr_t owned;
+  int writes_before;
   line_addr_t first_line[NODES];
   bit first_from_fabric[NODES];
   tb_cop store;
@@ -458,6 +474,7 @@ task automatic test_poison_e2e();
   wait_op(store, "poisoned store");
   run_op(1, 0, OP_EVICT, written, "writeback of the poisoned line");
   wait_packet(F_PUTM, 1, 0, written, "writeback of the poisoned line");
+  wait_home_write(0, written, 0, "writeback of the poisoned line");
   drain("poisoned writeback");
   expect_poison(F_PUTM, 1, 0, written, 2'b01, "writeback of the poisoned line");
   expect_memory_poison(0, written, 2'b01, "poisoned writeback");
@@ -474,10 +491,12 @@ task automatic test_poison_e2e();
   store = issue(3, 0, OP_STORE, shared);
   store.poison = 2'b11;
   wait_op(store, "poisoned store at the owner");
+  writes_before = home_writes(0, shared);
   run_op(2, 1, OP_LOAD, shared, "three-hop read of poisoned data");
   expect_poison(F_DATA_S, 3, 2, shared, 2'b11, "three-hop read of poisoned data");
   expect_poison(F_HOME_DATA, 3, 0, shared, 2'b11, "three-hop read of poisoned data");
   expect_copy_poison(2, shared, 2'b11, "three-hop read of poisoned data");
+  wait_home_write(0, shared, writes_before, "home data of the three-hop read");
   drain("three-hop read");
   expect_memory_poison(0, shared, 2'b11, "home data of the three-hop read");
 

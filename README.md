@@ -136,7 +136,7 @@ verification plan, design review and results.
 - After a FwdRdShared the snoop engine writes the line as shared in the remote-line directory even when the data came from a writeback, where the line is gone from the socket. This costs directory capacity only.
 - A CompAck the controller owes its socket becomes due only when the completion's data leaves the receive data queue, so a blocked write beat ahead of it could delay it past its bound. Not seen in a run.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound. A one-beat completion from the socket is not taken as a whole line.
-- `top_uc_write_read`, `top_int_msg`, `top_uc_random`, `top_uc_timeout` and `top_ras_apb` have run only on a build without the uncached path, which refuses every uncached request, so they fail at their first uncached operation. They have not yet run with `bnc_ucm`.
+- `top_uc_write_read`, `top_int_msg`, `top_uc_random`, `top_uc_timeout` and `top_ras_apb` have run only on a build without the uncached path, which refuses every uncached request, so they fail at their first uncached operation. They have not yet run with `bnc_ucm`. `top_poison_e2e` failed its one run on a testbench race that has since been fixed, and it and `top_compack_hold` have not run to a result since.
 - The home tracker's random snoop test once saw a snoop served beside a read send its first message before the read's socket request, which the unit model rejects although both orders give the same result.
 - The four-node tests at the default parameters are in `make test-long`. `top_random_full` ran once to a result, at `9359627` before the random stimulus withheld SNP credit (4,393 s to build and about 1,950 s to run): every load checked correct, and it failed its stimulus check because node 1 was never out of SNP credit. `top_throughput` has never run to a result.
 - The one-controller tests use three builds (`one_low`, `one_mid`, `one_high`), which took 12 to 28 minutes each on the loaded machine. `top_one_req_throughput` reads RRT state inside the design for its report.
