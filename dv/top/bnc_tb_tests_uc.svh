@@ -411,10 +411,14 @@ endtask
 // ---------------------------------------------------------------------
 
 // Wait until the home socket has applied one more controller writeback of a line
-task automatic wait_home_write(int home, line_addr_t line, int before, string what);
+task automatic wait_home_write(int home, line_addr_t line, int previous, string what);
   for (int waited = 0;; waited++) begin
-    if (sockets[home].ctrl_writebacks.exists(line) && sockets[home].ctrl_writebacks[line] > before &&
-        !sockets[home].ctrl_request_open.exists(line))
+    if (sockets[home].ctrl_writebacks.exists(
+            line
+        ) && sockets[home].ctrl_writebacks[line] > previous &&
+            !sockets[home].ctrl_request_open.exists(
+            line
+        ))
       break;
     if (waited > watchdog_limit) tb_fail($sformatf("%s: home never wrote line %h", what, line));
     @(posedge clk);
