@@ -124,7 +124,7 @@ verification plan, design review and results.
 ## Known issues
 
 - The uncached and message path (`bnc_ucm`) is not built. Every UcRd, UcWr and IntMsg from the socket is refused as a decode error. A snoop answer cannot carry an error flag, so a snoop that meets an uncorrectable directory set is answered RspI without one. The snoop engine's ErrRsp for a forward that finds no data anywhere is not logged. The reference model's uncached-order checks are not written.
-- One controller sustains 0.458 remote reads per cycle (`top_one_req_throughput`, target 0.45), so its margin is small. The tracker holds 127.1 of its 128 entries on average with a mean lifetime of 277.6 cycles, so the entry count is now the limit. That figure was taken before the test's report read the tracker's occupancy from `bnc_rrt_stat_chk`, and the run with the new report had not finished when this was written.
+- One controller sustains 0.458 remote reads per cycle (`top_one_req_throughput`, target 0.45), so its margin is small. The tracker holds 127.1 of its 128 entries on average with a mean lifetime of 277.6 cycles, so the entry count is now the limit. The same figures were measured again at `e113f92` with the report reading the tracker's occupancy from `bnc_rrt_stat_chk` (1.999 RLD operations per read).
 - The RRT reaches the remote-line directory through one port per bank, and every directory port keeps its own mark bit in each way, although only the bit of the way's own bank is ever set. An RLD entry is therefore `DIR_BANKS` - 1 bits wider than needed (47 instead of 44 bits at the default parameters, about 7 % more RLD RAM). Letting the RRT's ports share one mark bit needs a parameter in `bnc_dir`. The bank ports and the reorder buffer of `bnc_rld` have not had a design review of their own, and `bnc_rld` has not been synthesized with them. The reorder mux adds logic to the path from the RLD answer into the RRT's early-lookup decision, which is on the request path.
 - The home tracker sustains 0.445 of the 0.45 requests per cycle offered in `top_one_home_throughput`, which passes within its backlog allowance of 64 requests. Every request costs two export directory operations (1.997 measured), a read of a HOME line included. The one-pass sequencing in the architecture's "Home directory sequencing" section has its nine review cases resolved in the specification and checked in the cut-down pipeline model, but it is not built, and the pipeline model follows the planned sequencing, so the built one is not model-checked.
 - A fabric read refused by the address check has already sent its allocating lookup, so in a full export directory set it takes a victim and another node loses its line (`top_one_refused_victim`, review case H4). The cancel that fixes it belongs to the planned sequencing and is not built.
