@@ -132,7 +132,7 @@ verification plan, design review and results.
 ## Known issues
 
 - The uncached path passes its unit tests (`ucm_*`), `top_int_msg`, `top_remote_read` and `top_decode_error`, and its design has not had an independent review. `top_uc_write_read` performs every operation in order with every read right, but fails because node 0 logs a POISON error: an uncached data packet's DTAIL carries the stale poison bit of the unused beat 1 of its buffer, and the receiving packet layer logs a line with either beat poisoned. `top_uc_timeout` sees a timed-out UcRd complete 669 cycles after its request with `UC_TIMEOUT` at 600, 5 cycles past the specification's 64-cycle allowance. `top_uc_random` fails the first-response bound for an IntMsg, because a posted operation gets its Cmp only once the uncached source queue takes it, and the queue can be full. A node that never answers holds one pool reservation of class UC until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states.
-- One controller sustains 0.458 remote reads per cycle (`top_one_req_throughput`, target 0.45), so its margin is small. The tracker holds 127.1 of its 128 entries on average with a mean lifetime of 277.6 cycles, so the entry count is now the limit. That figure was taken before the test's report read the tracker's occupancy from `bnc_rrt_stat_chk`, and the run with the new report had not finished when this was written.
+- One controller sustains 0.458 remote reads per cycle (`top_one_req_throughput`, target 0.45), so its margin is small. The tracker holds 127.1 of its 128 entries on average with a mean lifetime of 277.6 cycles, so the entry count is now the limit. The same figures were measured again at `e113f92` with the report reading the tracker's occupancy from `bnc_rrt_stat_chk` (1.999 RLD operations per read).
 - The RRT reaches the remote-line directory through one port per bank, and every directory port keeps its own mark bit in each way, although only the bit of the way's own bank is ever set. An RLD entry is therefore `DIR_BANKS` - 1 bits wider than needed (47 instead of 44 bits at the default parameters, about 7 % more RLD RAM). Letting the RRT's ports share one mark bit needs a parameter in `bnc_dir`. The bank ports and the reorder buffer of `bnc_rld` have not had a design review of their own, and `bnc_rld` has not been synthesized with them. The reorder mux adds logic to the path from the RLD answer into the RRT's early-lookup decision, which is on the request path.
 - The home tracker builds the one-pass directory sequencing, and its HT and directory unit tests pass on it, but `top_one_home_throughput`, `top_latency`, the race tests and the four-node random tests have not been run on it. The last throughput run, on the two-pass sequencing, sustained 0.445 of the 0.45 requests per cycle offered at 1.997 operations per request. The sharer addition of a lookup is made in the bank's `CMP` stage beside the tag compare and has not been synthesized (review case H8). Review cases H1 and H2 are covered by HT unit cases only, because the top level cannot time their chains.
 - A fabric read refused by the address check has its lookup cancelled in the export directory, so it no longer takes a victim (review case H4). The cancel passes its directory unit cases. `top_one_refused_victim` ran once on the one-pass RTL before the last cancel fix: the set kept all its lines, and the test then failed in its final read sweep, which sends loads from node 5, the node that the test's own firewall refuses. It has not been run on the final RTL.
