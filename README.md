@@ -139,7 +139,7 @@ verification plan, design review and results.
 - The socket model judges the CompAck rule when it handles a snoop rather than when the snoop reaches its port, so it can fail a run that the controller passes. The home tracker's random snoop test once saw a snoop served beside a read send its first message before the read's socket request, which the unit model rejects although both orders give the same result.
 - The four-node tests at the default parameters are in `make test-long`. `top_random_full` ran once to a result, at `9359627` before the random stimulus withheld SNP credit (4,393 s to build and about 1,950 s to run): every load checked correct, and it failed its stimulus check because node 1 was never out of SNP credit.
 - `top_evict_upgrade_before_ptr` and `top_evict_upgrade_after_ptr` fail in their set-up on the small build. Each needs 15 reads of node 2's lines to wait at home 0 for their held forwards, so that the read of a seventeenth line must evict the requester's line, but only 12 forwards reached the switch and the watchdog stopped the run. Where the other three waited is not seen from the ports. REQ packets may wait on anything, and at `LB_ENTRIES` 64 the pool buffers of the home or of the requesters may run short, so this is taken as a limit of the stimulus, which should run on the wide build or with fewer waiting reads. The crossing itself has not been reached at the top level.
-- `top_random_full_dir` fills both directories of every node with streamed reads before its random traffic. Its one run, on the small build with the machine loaded by other builds, had not ended after 28 minutes (20 minutes of processor time), so its result and its length are not known, and it may exceed the 2,400 s limit of one simulation.
+- `top_random_full_dir` fails in its directory fill, before the random traffic: node 0's RdShared of line 0x102000f, its 16th streamed read, was not completed within the 32,768-cycle bound, and the run stopped at cycle 66,625 after 1,912 s. Not analysed.
 - `top_throughput`, `top_throughput_evict`, `top_evict_upgrade_before_vec` and `top_evict_upgrade_after_vec` run on the wide build (four controllers with `NUM_NODES` 8, 128 RRT entries, 256 pool buffers, 32 eviction entries and 512 sets), which is in `make test-long`. Its one build was stopped unfinished after about 45 minutes on the loaded machine, with a twentieth of its C++ compiled, so none of the four has run and the four-node read rate is not measured.
 - The one-controller tests use three builds (`one_low`, `one_mid`, `one_high`), which took 12 to 28 minutes each on the loaded machine. `top_one_req_throughput` reads RRT state inside the design for its report.
 - The link agent's registered snoop hold was taken out again, because on one build with it `top_random_1` and `top_random_7` failed their SNP-credit stimulus check (the link between the two was inferred, not shown). The compare in the flit packer that is back passed synthesis with 102.8 ps at `5a92fae`, and the link agent has not been synthesized since the revert.
