@@ -39,11 +39,7 @@ module bnc_ht_table
   logic         [  ENTRIES-1:0] has_way_q;
   logic         [DIR_WAY_W-1:0] way_q          [ENTRIES];
   logic         [  ENTRIES-1:0] unknown_q;
-  logic         [  ENTRIES-1:0] applied_q;
-  logic         [  ENTRIES-1:0] own_answer_q;
-  logic         [  ENTRIES-1:0] update_sent_q;
-  logic         [  ENTRIES-1:0] update_wait_q;
-  logic         [  ENTRIES-1:0] next_wait_q;
+  logic         [  ENTRIES-1:0] own_alloc_q;
   logic         [  ENTRIES-1:0] dir_clean_q;
   logic         [  ENTRIES-1:0] dir_wait_q;
   logic         [  ENTRIES-1:0] alloc_op_q;
@@ -201,16 +197,24 @@ module bnc_ht_table
 
       // Apply a decision
       if (ev.decide_valid) begin
-        phase_q[ev.decide_index] <= HP_RUN;
+        phase_q[ev.decide_index] <= ev.plan.need_way ? HP_ALLOC : HP_RUN;
       end
 
-      // Finish the work, or evict a line that was left without a way
+      // Issue a directory operation
+      if (ev.op_take) begin
+        if (ev.op_alloc) begin
+          phase_q[ev.op_index]    <= HP_DIR;
+          dir_wait_q[ev.op_index] <= 1'b1;
+        end else begin
+          valid_q[ev.op_index] <= 1'b0;
+          phase_q[ev.op_index] <= HP_IDLE;
+        end
+      end
+
+      // Finish the work
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
         if (ev.work_done[entry]) begin
           phase_q[entry] <= HP_RETIRE;
-        end
-        if (ev.evict_self[entry]) begin
-          phase_q[entry] <= HP_DECIDE;
         end
       end
 
@@ -235,10 +239,7 @@ module bnc_ht_table
       state_known_q  <= '0;
       has_way_q      <= '0;
       unknown_q      <= '0;
-      applied_q      <= '0;
-      own_answer_q   <= '0;
-      update_sent_q  <= '0;
-      update_wait_q  <= '0;
+      own_alloc_q    <= '0;
       dir_clean_q    <= '0;
       alloc_op_q     <= '0;
       need_reserve_q <= '0;
@@ -278,12 +279,9 @@ module bnc_ht_table
         state_known_q[ev.cam_index] <= 1'b0;
         has_way_q[ev.cam_index] <= 1'b0;
         unknown_q[ev.cam_index] <= 1'b0;
-        applied_q[ev.cam_index] <= 1'b0;
-        own_answer_q[ev.cam_index] <= 1'b0;
-        update_sent_q[ev.cam_index] <= 1'b0;
-        update_wait_q[ev.cam_index] <= 1'b0;
+        own_alloc_q[ev.cam_index] <= 1'b0;
         dir_clean_q[ev.cam_index] <= 1'b0;
-        alloc_op_q[ev.cam_index] <= ev.cam_alloc;
+        alloc_op_q[ev.cam_index] <= ev.cam_op == DIR_ALLOCATE;
         need_reserve_q[ev.cam_index] <= 1'b0;
         has_reserve_q[ev.cam_index] <= 1'b0;
         cancel_pend_q[ev.cam_index] <= 1'b0;
@@ -315,10 +313,7 @@ module bnc_ht_table
         state_known_q[ev.evict_index]  <= 1'b1;
         has_way_q[ev.evict_index]      <= 1'b0;
         unknown_q[ev.evict_index]      <= 1'b0;
-        applied_q[ev.evict_index]      <= 1'b0;
-        own_answer_q[ev.evict_index]   <= 1'b0;
-        update_sent_q[ev.evict_index]  <= 1'b0;
-        update_wait_q[ev.evict_index]  <= 1'b0;
+        own_alloc_q[ev.evict_index]    <= 1'b0;
         dir_clean_q[ev.evict_index]    <= 1'b0;
         alloc_op_q[ev.evict_index]     <= 1'b0;
         need_reserve_q[ev.evict_index] <= 1'b0;
@@ -355,34 +350,17 @@ module bnc_ht_table
 
       // Directory answer: the way always, the state only for an active entry
       if (ev.rsp_mine) begin
-        applied_q[ev.rsp_index] <= ev.rsp_applied;
         if (ev.rsp_gain && !side_q[ev.rsp_index]) begin
           has_way_q[ev.rsp_index] <= 1'b1;
           way_q[ev.rsp_index]     <= ev.dir_way;
-        end
-        if (ev.rsp_head) begin
-          own_answer_q[ev.rsp_index] <= 1'b1;
         end
         if (ev.rsp_head && !state_known_q[ev.rsp_index]) begin
           state_q[ev.rsp_index]       <= ev.dir_hit ? exd_state_t'(ev.dir_state) : ht_home_state();
           state_known_q[ev.rsp_index] <= 1'b1;
           unknown_q[ev.rsp_index]     <= ev.dir_unknown;
-        end
-      end
-
-      // Final update sent and answered
-      if (ev.op_take) begin
-        update_sent_q[ev.op_index] <= 1'b1;
-        update_wait_q[ev.op_index] <= 1'b1;
-      end
-      if (ev.update_done) begin
-        update_wait_q[ev.rsp_index] <= 1'b0;
-      end
-
-      // Evict the entry's own line
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (ev.evict_self[entry]) begin
-          kind_q[entry] <= HK_EVICT;
+          own_alloc_q[ev.rsp_index]   <= ev.rsp_alloc_op && !ev.dir_hit && !ev.dir_full;
+        end else if (ev.rsp_head) begin
+          own_alloc_q[ev.rsp_index] <= ev.rsp_alloc_op && !ev.dir_hit && !ev.dir_full;
         end
       end
 
@@ -403,14 +381,14 @@ module bnc_ht_table
         state_known_q[ev.side_snoop] <= 1'b1;
         has_way_q[ev.side_snoop]     <= 1'b0;
         unknown_q[ev.side_snoop]     <= 1'b0;
-        applied_q[ev.side_snoop]     <= 1'b0;
+        own_alloc_q[ev.side_snoop]   <= 1'b0;
       end
 
       // Apply a decision
       if (ev.decide_valid) begin
         base_state_q[ev.decide_index] <= ev.decide_state;
       end
-      if (ev.decide_valid) begin
+      if (ev.decide_valid && !ev.plan.need_way) begin
         state_q[ev.decide_index]        <= ev.plan.state;
         state_known_q[ev.decide_index]  <= 1'b1;
         dir_clean_q[ev.decide_index]    <= ev.plan.dir_clean;
@@ -445,8 +423,7 @@ module bnc_ht_table
       end
       if (ev.side_cleared) begin
         if (kind_q[ev.side_target] == HK_RD_SHARED) begin
-          state_q[ev.side_target]     <= ht_fresh_state(req_node_q[ev.side_target]);
-          dir_clean_q[ev.side_target] <= 1'b0;
+          state_q[ev.side_target] <= ht_fresh_state(req_node_q[ev.side_target]);
         end else begin
           inv_mask_q[ev.side_target] <= '0;
           ack_cnt_q[ev.side_target]  <= '0;
@@ -469,10 +446,17 @@ module bnc_ht_table
       if (ev.bypass) begin
         state_known_q[ev.rsp_index] <= 1'b1;
         unknown_q[ev.rsp_index]     <= ev.dir_unknown;
+        own_alloc_q[ev.rsp_index]   <= ev.rsp_alloc_op && !ev.dir_hit && !ev.dir_full;
+        if (ev.plan.need_way) begin
+          state_q[ev.rsp_index] <= ev.decide_state;
+        end
       end
 
-      // An update to HOME frees the way
-      if (ev.op_take && state_q[ev.op_index].kind == EXD_INVALID) begin
+      // Directory operation issued
+      if (ev.op_take && ev.op_alloc) begin
+        alloc_op_q[ev.op_index] <= 1'b1;
+      end
+      if (ev.op_take && !ev.op_alloc && state_q[ev.op_index].kind == EXD_INVALID) begin
         has_way_q[ev.op_index] <= 1'b0;
       end
 
@@ -561,49 +545,14 @@ module bnc_ht_table
           buffer_q[ev.handover_index]   <= buffer_q[ev.release_index];
           buf_held_q[ev.handover_index] <= 1'b1;
         end
-        // The next entry keeps the way its own lookup found
         state_q[ev.handover_index]       <= state_q[ev.release_index];
         state_known_q[ev.handover_index] <= 1'b1;
         unknown_q[ev.handover_index]     <= unknown_q[ev.release_index];
-        applied_q[ev.handover_index]     <= 1'b0;
-        own_answer_q[ev.handover_index]  <= 1'b0;
-      end
-    end
-  end
-
-  // An entry is freed only after the entry linked next behind it has had its
-  // lookup answered, so that the line's way keeps a mark while it is busy
-  logic [ENTRIES-1:0] dir_wait_now;
-  logic [ENTRIES-1:0] next_wait_now;
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      dir_wait_now[entry]  = dir_wait_q[entry] && !(ev.rsp_mine && ev.rsp_index == index_t'(entry));
-      next_wait_now[entry] = next_wait_q[entry] && !(ev.rsp_mine && ev.rsp_index == next_q[entry]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      next_wait_q <= '0;
-    end else begin
-      next_wait_q <= next_wait_now;
-      if (ev.side_start) begin
-        next_wait_q[ev.side_host] <= next_wait_now[ev.side_snoop];
-      end
-      if (ev.res_insert) begin
-        next_wait_q[ev.res_index]        <= next_wait_now[ev.res_active_index];
-        next_wait_q[ev.res_active_index] <= 1'b1;
-      end else if (ev.res_valid && !ev.res_victim && ev.res_tail_found) begin
-        next_wait_q[ev.res_tail_index] <= 1'b1;
-      end
-      if (relink_valid) begin
-        next_wait_q[ev.res_index] <= relink_move ? dir_wait_now[relink_next] :
-                                                   dir_wait_now[ev.relink_index];
-      end
-      if (relink_move) begin
-        next_wait_q[relink_next]     <= dir_wait_now[ev.relink_index];
-        next_wait_q[ev.relink_index] <= next_wait_now[relink_next];
+        own_alloc_q[ev.handover_index]   <= 1'b0;
+        if (has_way_q[ev.release_index]) begin
+          has_way_q[ev.handover_index] <= 1'b1;
+          way_q[ev.handover_index]     <= way_q[ev.release_index];
+        end
       end
     end
   end
@@ -649,11 +598,7 @@ module bnc_ht_table
   assign ent.has_way = has_way_q;
   assign ent.way = way_q;
   assign ent.unknown = unknown_q;
-  assign ent.applied = applied_q;
-  assign ent.own_answer = own_answer_q;
-  assign ent.update_sent = update_sent_q;
-  assign ent.update_wait = update_wait_q;
-  assign ent.next_wait = next_wait_q;
+  assign ent.own_alloc = own_alloc_q;
   assign ent.dir_clean = dir_clean_q;
   assign ent.dir_wait = dir_wait_q;
   assign ent.alloc_op = alloc_op_q;
