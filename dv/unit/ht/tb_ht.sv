@@ -1094,12 +1094,15 @@ module tb_ht;
     if (sock_snp.rsp_valid && sock_snp.rsp_ready) begin
       line_addr_t line;
       int tag;
+      string error_mark;
+      error_mark = "";
+      if (sock_snp.rsp_error) error_mark = " E";
       tag = int'(sock_snp.rsp_tag);
       if (!snoop_line.exists(tag)) fail_now("snoop answer without a snoop");
       line = snoop_line[tag];
       observe(line, 1, 0, 0, tag, 0, $sformatf(
               "ANS %s %0d%s", string'(sock_snp.rsp_state == MESI_S ? "S" : "I"), sock_snp.rsp_has_data,
-              sock_snp.rsp_error ? " E" : ""));
+              error_mark));
       for (int node = 0; node < 32; node++) begin
         if (nodes.exists(key(node, line))) begin
           if (nodes[key(node, line)].copy == CM)
