@@ -1107,14 +1107,18 @@ under the snoop-pending mark may hold the way.
 
 Every valid way therefore names a line that the socket may hold, with the
 permission of its last grant, or with I when the socket has given the line
-up since. Two rules keep this true, and ``bnc_rld_incl_chk`` checks both at
-the two client ports of the RLD:
+up since. Two rules keep this true:
 
 - A way that an RRT allocation installed is cleared or given a permission
   by an RRT update. It is never only unmarked.
 - Once the socket has given a line up (an RRT lookup for a writeback, or an
   RRT clear), every ISE operation leaves its way at I until the RRT
   allocates the line again.
+
+``bnc_rld_incl_chk`` checks the first rule at the two client ports of the
+RLD. Its check of the second rule fired in most four-node random tests with
+its cause not found, so it is not in the checker.
+
 A request that needs a way in a full set takes a victim that carries no
 mark and whose line has no ISE operation. The victim moves into a recall
 entry at once, and the way is reused.

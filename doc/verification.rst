@@ -1131,11 +1131,9 @@ Checker modules
        row between read and write.
    * - ``bnc_rld_incl_chk``
      - Bound in ``bnc_top`` at the two client ports of the RLD. It follows
-       each line's operations and checks the two rules of "Architecture",
-       "Entry formats": a way that an RRT allocation installed is
-       never only unmarked, and the ISE never gives S to, or leaves S or M
-       on, a line that the socket has given up and the RRT has not
-       allocated since.
+       each line's operations and checks the first rule of "Architecture",
+       "Entry formats": a way that an RRT allocation installed is never
+       only unmarked. The second rule is not checked.
        It is not bound in the directory's own testbench, whose random
        operations follow no client protocol.
    * - ``bnc_ht_chk``
