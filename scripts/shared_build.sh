@@ -97,5 +97,9 @@ fi
 echo "building $dir after $((SECONDS - wait_start)) s in the queue"
 start=$SECONDS
 rm -rf "$dir/obj"
-"$@" --Mdir "$dir/obj" -o Vtb
+
+# Build outside make's job server. Verilator passes its -j or --build-jobs to
+# make only where MAKEFLAGS names no job server, and under make test every
+# waiting test holds one of the server's slots, so the build got one job.
+env -u MAKEFLAGS -u MFLAGS "$@" --Mdir "$dir/obj" -o Vtb
 echo "built $dir in $((SECONDS - start)) s"
