@@ -51,6 +51,13 @@ if [ "${1:-}" = "--summary" ]; then
   for name in "$@"; do
     [ -f "$out/$name.result" ] && echo "$(cut -d' ' -f3 "$out/$name.result" | tr -d s) $name"
   done | sort -rn | head -10 | awk '{ printf "  %6d s  %s\n", $1, $2 }'
+
+  # List the largest CPU users, because the tests share the cores
+  echo "most CPU time, each with the shared build it made, if any:"
+  for name in "$@"; do
+    [ -f "$out/$name.result" ] && echo "$(cut -d' ' -f7 "$out/$name.result" | tr -d s) $name"
+  done | sort -rn | awk '{ total += $1 } NR <= 10 { printf "  %6d s  %s\n", $1, $2 }
+    END { printf "  %6d s  in all\n", total }'
   for line in "${known_passing[@]}"; do echo "known failing test now passes: $line"; done
   for line in "${known_failing[@]}"; do echo "known failing: $line"; done
   for line in "${unexpected[@]}"; do echo "failed: $line"; done
@@ -72,6 +79,14 @@ timeout "$limit" bash -o pipefail "$out/$name.sh" >"$log" 2>&1 </dev/null
 code=$?
 seconds=$((SECONDS - start))
 
+# Add up the user and system time of the test's processes. times must run in
+# this shell, because a subshell has no children.
+times >"$out/$name/times"
+cpu=$(tail -1 "$out/$name/times" | awk '{
+  total = 0
+  for (i = 1; i <= 2; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] }
+  printf "%d", total }')
+
 # Pass only on exit 0 with the pass line and no fail line
 if [ $code -eq 124 ]; then
   result=TIMEOUT
@@ -80,5 +95,5 @@ elif [ $code -eq 0 ] && grep -qx "PASS $name" "$log" && ! grep -q '^FAIL ' "$log
 else
   result=FAIL
 fi
-echo "$result $name ${seconds}s exit $code" | tee "$out/$name.result"
+echo "$result $name ${seconds}s exit $code cpu ${cpu}s" | tee "$out/$name.result"
 [ "$result" = PASS ]
