@@ -130,7 +130,14 @@ test-%: $(TEST_OUT)/%.result
 	@grep -q "^PASS" $<
 
 # Every test starts at once and waits for its build, and at most JOBS builds
-# run at a time, so a test that waits for a shared build holds no build slot
+# run at a time, so a test that waits for a shared build holds no build slot.
+# The waiting tests hold every slot of make's job server, so each build runs
+# outside it (scripts/shared_build.sh) and compiles with its own -j, the
+# four-node and self-test harnesses with --build-jobs $(NPROC). Built so under
+# make -j3 with three self-tests, the self-test harness took 297 s, not 421 s
+# with one compile job, at 227 and 213 s of CPU time, on 8 cores at a load of
+# 31 to 35. Alone on that machine the four-node harness took 2,066 s, and 2,030
+# of its 2,189 s of CPU time were the compile, which one job runs in series.
 test:
 	@echo "running $(words $(TESTS)) tests, $(JOBS) builds at a time, logs in $(TEST_OUT)"
 	@BNC_BUILD_SLOTS=$(JOBS) $(MAKE) --no-print-directory -k -j$(words $(TESTS)) $(RESULTS) || true

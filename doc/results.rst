@@ -420,6 +420,42 @@ compiles in 76 s of CPU time at -O0 and had not finished after 250 s at
 one file left at -O0, was not completed on the loaded machine, so its
 effect on the test step is not measured.
 
+Under ``make test`` every waiting test holds one slot of make's job server,
+and Verilator joins that server rather than pass its own ``-j`` to make, so
+the harnesses compiled one file at a time. Each build now runs outside the
+job server. The table gives one build of the self-test harness before and
+after that change, each made with ``make -j3`` on three ``top_selftest_*``
+results with ``BNC_BUILD_SLOTS=4`` and ccache off, as ``make test`` runs
+them, on 8 cores that other jobs kept at a load of 31 to 35.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - Compile jobs at once, mean and most
+     - 0.9, 1
+     - 5.6, 8
+   * - Build, wall time (s)
+     - 421
+     - 297
+   * - make run, wall time (s)
+     - 432
+     - 308
+   * - make run, CPU time (s)
+     - 213
+     - 227
+
+The four-node harness was built once after the change, alone with eight
+jobs on the same machine at a load of 21 to 41. It took 2,066 s, 165 s of
+them in Verilator, and 2,189 s of CPU time, of which 2,030 s were the
+compile of its 850 files. One job compiles those files in series, so built
+the old way on this machine it would have needed at least that compile time.
+It was not built the old way here, and in the CI run above it took 683 s. Because the test step already uses about
+7 of the 8 cores on average, the change shortens it by at most the time
+those cores stood idle, and the four-node random tests set its length.
+
 Failing paths
 -------------
 

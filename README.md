@@ -154,7 +154,6 @@ verification plan, design review and results.
 - The one-controller tests use three builds (`one_low`, `one_mid`, `one_high`), which took 12 to 28 minutes each on the loaded machine.
 - The link agent's registered snoop hold was taken out again, because on one build with it `top_random_1` and `top_random_7` failed their SNP-credit stimulus check (the link between the two was inferred, not shown). The compare in the flit packer that is back passed synthesis with 102.8 ps at `5a92fae`, and after the revert `make synth TOP=bnc_sla` passes with 51.3 ps at `077d16b`.
 - `make model` runs the home pipeline model cut down (one exported value, at most one snoop entry over two lines in a one-way set, liveness at two entries). The `bnc_msg` state counts differ between the protocol tables and the verification plan, and it exceeded its 300 s limit on a loaded machine.
-- The test step uses about 13,800 s of processor time, because the four-node harness compiles at `-O0` and its random tests run about 30 minutes each, so on two cores it would take well over the ten-minute aim.
+- The test step uses about 13,800 s of processor time, so on 8 cores it cannot take much less than 29 minutes, whatever order the builds run in. Each build now runs outside make's job server, whose slots the waiting tests hold, so the four-node harness compiles with one job per core under `make test` instead of one job (see "Results", Test step time: the self-test harness built in 297 s instead of 421 s that way on the loaded machine). The four-node harness runs at `-O0`, and its runs took about 9,000 s of CPU time in the CI run recorded there. The four-node random tests dominate: each used 390 to 480 s, about 6,000 s in all, and the fill of `top_random_full_dir` alone runs about 29 cycles per CPU second, so it needs about 1,150 s to reach its failure and, once that is fixed, about 1,400 s for its 40,960 cycles. Compiling the harness at `-O1` cut a self-test run from 280 to 37 s, so it is the next step toward the ten-minute aim, with the 9.6 MB file of the test coroutine kept at `-O0`. `make test` now ends with the ten tests that used the most CPU time, each with the build it made, if any.
 - The uncached unit has no rows in the mutant table yet.
-- In `make test` the four-node harness compiles with a single job, because the tests that wait for its build hold the job slots of make's job server.
 - Coverage and formal runs are not set up yet.
