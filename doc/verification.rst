@@ -677,13 +677,17 @@ the CRC tests a corrupted flit.
      - The same traffic at the default parameter set.
      - written
    * - ``top_random_full_dir``
-     - Every node first streams reads of 9,216 new remote lines, so that
-       every export directory and remote-line directory at 512 sets is full
-       and has evicted. Random traffic then runs over a working set of
-       three times the export directory of each home (24,576 lines a home)
-       with six hot lines a home drawn about a third of the time. Every
-       home must send back-invalidations during the fill and during the
-       random traffic.
+     - The test uses 64 of the 512 sets of both directories, spread so that
+       every set index bit changes. Every node first streams reads of new
+       remote lines in those sets, 16 at a time, for 40,960 cycles (the
+       completion bound and 8,192 more, so that a read held back by the
+       stream is seen to miss the bound) and until it has read 1,152, so
+       that each of those sets at every home and every node is full and has
+       evicted. Random traffic then runs over a working set of three times
+       the export directory of each home (24,576 lines a home, all in those
+       sets) with six hot lines a home drawn about a third of the time.
+       Every home must send back-invalidations during the fill and during
+       the random traffic.
      - written
    * - ``top_random_crc``, ``top_random_crc_2``
      - CRC errors injected on random data, control and idle flits on both

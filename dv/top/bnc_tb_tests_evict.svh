@@ -367,27 +367,66 @@ task automatic test_throughput_evict();
   measure_read_rate(1, worst);
 endtask
 
-// Random traffic once both directories of every node are full. Streams of
-// new remote lines fill them first, and the random working set is three
-// times the export directory of each home, with a few hot lines drawn often.
+// Random traffic once the directory sets it uses are full, in 64 of the 512
+// sets of both directories. Streams of new remote lines in those sets run
+// for longer than the completion bound, so that a read the stream holds back
+// is caught. The random working set is three times the export directory of
+// each home, all in those sets, with a few hot lines drawn often.
 task automatic test_random_full_dir();
+  localparam int SETS_USED = 64;
   localparam int HOT = 6;
   localparam int HOT_WEIGHT = 2000;
+  localparam int WINDOW = 16;
+  localparam int FILL_LIMIT = 400000;
+  localparam longint unsigned STREAM_CYCLES = longint'(REQ_COMPLETION_BOUND) + 8192;
   line_addr_t lines[$];
   line_addr_t hot[$];
+  int sets_used[SETS_USED];
+  int stride;
   int capacity;
   int fill;
+  int stream_max;
   longint unsigned since;
   tb_rng pick;
   capacity = DIR_WAYS * int'(EXD_SETS);
-  fill = capacity + capacity / 8;
+  stride = int'(EXD_SETS > RLD_SETS ? EXD_SETS : RLD_SETS);
+  fill = DIR_WAYS * SETS_USED + DIR_WAYS * SETS_USED / 8;
   pick = new(seed + 77);
+
+  // Spread the sets so that every set index bit changes
+  foreach (sets_used[j])
+    sets_used[j] = j * int'(EXD_SETS) / SETS_USED + j % (int'(EXD_SETS) / SETS_USED);
+
+  // Give each node more lines than it can read at half a line per cycle,
+  // so that its stream never runs dry before it is stopped
+  stream_max = int'(STREAM_CYCLES) / 2;
   tight_credits();
   start_machine(ROUTE_BOTH);
 
-  // Fill the directories
-  for (int n = 0; n < NODES; n++) stream_remote(n, 'h20000, fill, 16);
-  wait_streamed(fill, 2000000, "directory fill");
+  // Fill the sets
+  for (int n = 0; n < NODES; n++) begin
+    for (int k = 0; k < stream_max; k++)
+    sockets[n].stream_lines.push_back(tb_line(
+        (n + 1 + k % 3) % NODES,
+        sets_used[k%SETS_USED] + stride * (256 + 512 * n + k / SETS_USED)
+    ));
+    sockets[n].stream_window = WINDOW;
+  end
+  since = tb_cycle;
+  for (int waited = 0;; waited++) begin
+    bit filled;
+    filled = 1;
+    for (int n = 0; n < NODES; n++) if (sockets[n].stream_done < longint'(fill)) filled = 0;
+    if (filled && tb_cycle - since >= STREAM_CYCLES) break;
+    if (waited > FILL_LIMIT)
+      tb_fail($sformatf("directory fill: not every node completed %0d reads in %0d cycles", fill,
+                        FILL_LIMIT));
+    @(posedge clk);
+  end
+  for (int n = 0; n < NODES; n++) begin
+    tb_note($sformatf("directory fill: node %0d completed %0d reads", n, sockets[n].stream_done));
+    sockets[n].stream_lines.delete();
+  end
   drain("directory fill");
   for (int n = 0; n < NODES; n++) begin
     if (back_invalidations(n, 0) == 0)
@@ -395,16 +434,19 @@ task automatic test_random_full_dir();
     $display("node %0d: %0d back-invalidations while filling", n, back_invalidations(n, 0));
   end
 
-  // Working set of three directories per home, filled lines first
+  // Working set of three directories per home in the filled sets
   for (int h = 0; h < NODES; h++) begin
     for (int i = 0; i < HOT; i++) begin
-      hot.push_back(tb_line(h, i));
-      for (int w = 0; w < HOT_WEIGHT; w++) lines.push_back(tb_line(h, i));
+      hot.push_back(tb_line(h, sets_used[i]));
+      for (int w = 0; w < HOT_WEIGHT; w++) lines.push_back(tb_line(h, sets_used[i]));
     end
     for (int i = 0; i < 3 * capacity; i++)
-    lines.push_back(tb_line(h, 'h20000 + int'(pick.below(4 * 'h10000))));
+    lines.push_back(tb_line(
+        h, sets_used[pick.below(SETS_USED)] + stride * (256 + int'(pick.below(4096)))
+    ));
   end
-  $display("random working set of %0d lines per home, %0d of them hot", 3 * capacity + HOT, HOT);
+  $display("random working set of %0d lines per home in %0d sets, %0d of them hot",
+           3 * capacity + HOT, SETS_USED, HOT);
 
   // Random traffic with backpressure
   since = tb_cycle;

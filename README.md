@@ -149,11 +149,11 @@ verification plan, design review and results.
 - The home tracker's random snoop test once saw a snoop served beside a read send its first message before the read's socket request, which the unit model rejects although both orders give the same result.
 - The four-node tests at the default parameters are in `make test-long`. `top_random_full` ran once to a result, at `9359627` before the random stimulus withheld SNP credit (4,393 s to build and about 1,950 s to run): every load checked correct, and it failed its stimulus check because node 1 was never out of SNP credit. `top_throughput` has never run to a result.
 - `top_evict_upgrade_before_ptr` and `top_evict_upgrade_after_ptr` fail in their set-up on the small build. Each needs 15 reads of node 2's lines to wait at home 0 for their held forwards, so that the read of a seventeenth line must evict the requester's line, but only 12 forwards reached the switch and the watchdog stopped the run. Where the other three waited is not seen from the ports. REQ packets may wait on anything, and at `LB_ENTRIES` 64 the pool buffers of the home or of the requesters may run short, so this is taken as a limit of the stimulus, which should run on the wide build or with fewer waiting reads. The crossing itself has not been reached at the top level.
-- `top_random_full_dir` fails in its directory fill, before the random traffic: node 0's RdShared of line 0x102000f, its 16th streamed read, was not completed within the 32,768-cycle bound, and the run stopped at cycle 66,625 after 1,912 s. Not analysed.
+- `top_random_full_dir` fails in its directory fill on a read that the requester never sends. Each socket keeps 16 reads of new remote lines outstanding, and the home sockets offer one REQ credit. In a run of the fill over all 512 sets (seed 1), every node's 16th read (tag 15, queued at cycle 528) got its first response, since the socket's first-response check stayed quiet, but had not left on the fabric by cycle 20,651, while about 2,550 later reads of each node completed with a median of 107 cycles. Node 0's is the RdShared of line 0x102000f for home 1. The `req_txn` field of the fabric reads names the requester's RRT entry: entries 0 to 13 had each carried 153 to 192 reads on every node, entry 14 only 13 to 21, and entry 15, which holds the stalled read, none. The RRT holds 16 reads and the pool lets at most 12 of them be open at 64 buffers, so four always wait, and the ports show that the waiting entry with the highest number is passed over for as long as lower ones wait. That breaks the completion bound of "Interface", Response bounds, so it is a design fault. The RTL was not read, and which pick (pool reservation, allocation retry or send) is at fault is not known. The fill now streams for 40,960 cycles in 64 sets, longer than that bound, so the stall is caught whatever the read rate. Run that way, node 0's 16th read (line 0x102007f) is reported as not completed within 32,768 cycles at simulation time 66,625, which is about cycle 33,300 at two time units a cycle (the earlier report gave that time as the cycle), after 1,345 s of run on the loaded machine.
 - `top_throughput`, `top_throughput_evict`, `top_evict_upgrade_before_vec` and `top_evict_upgrade_after_vec` run on the wide build (four controllers with `NUM_NODES` 8, 128 RRT entries, 256 pool buffers, 32 eviction entries and 512 sets), which is in `make test-long`. Its one build was stopped unfinished after about 45 minutes on the loaded machine, with a twentieth of its C++ compiled, so none of the four has run and the four-node read rate is not measured.
 - The one-controller tests use three builds (`one_low`, `one_mid`, `one_high`), which took 12 to 28 minutes each on the loaded machine.
 - The link agent's registered snoop hold was taken out again, because on one build with it `top_random_1` and `top_random_7` failed their SNP-credit stimulus check (the link between the two was inferred, not shown). The compare in the flit packer that is back passed synthesis with 102.8 ps at `5a92fae`, and after the revert `make synth TOP=bnc_sla` passes with 51.3 ps at `077d16b`.
 - `make model` runs the home pipeline model cut down (one exported value, at most one snoop entry over two lines in a one-way set, liveness at two entries). The `bnc_msg` state counts differ between the protocol tables and the verification plan, and it exceeded its 300 s limit on a loaded machine.
-- The test step uses about 13,800 s of processor time, so on 8 cores it cannot take much less than 29 minutes, whatever order the builds run in. Each build now runs outside make's job server, whose slots the waiting tests hold, so the four-node harness compiles with one job per core under `make test` instead of one job (see "Results", Test step time: the self-test harness built in 297 s instead of 421 s that way on the loaded machine). The four-node harness runs at `-O0`, and its runs took about 9,000 s of CPU time in the CI run recorded there. The four-node random tests dominate: each used 390 to 480 s, about 6,000 s in all, and the fill of `top_random_full_dir` alone runs about 29 cycles per CPU second, so it needs about 1,150 s to reach its failure and, once that is fixed, about 1,400 s for its 40,960 cycles. Compiling the harness at `-O1` cut a self-test run from 280 to 37 s, so it is the next step toward the ten-minute aim, with the 9.6 MB file of the test coroutine kept at `-O0`. `make test` now ends with the ten tests that used the most CPU time, each with the build it made, if any.
+- The test step uses about 13,800 s of processor time, so on 8 cores it cannot take much less than 29 minutes, whatever order the builds run in. Each build now runs outside make's job server, whose slots the waiting tests hold, so the four-node harness compiles with one job per core under `make test` instead of one job (see "Results", Test step time: the self-test harness built in 297 s instead of 421 s that way on the loaded machine). The four-node harness runs at `-O0`, and its runs took about 9,000 s of CPU time in the CI run recorded there. The four-node random tests dominate: each used 390 to 480 s, about 6,000 s in all, and the fill of `top_random_full_dir` alone runs about 25 to 29 cycles per CPU second, so it needs about 1,300 s to reach its failure and, once that is fixed, about 1,500 s for its 40,960 cycles. Compiling the harness at `-O1` cut a self-test run from 280 to 37 s, so it is the next step toward the ten-minute aim, with the 9.6 MB file of the test coroutine kept at `-O0`. `make test` now ends with the ten tests that used the most CPU time, each with the build it made, if any.
 - The uncached unit has no rows in the mutant table yet.
 - Coverage and formal runs are not set up yet.
