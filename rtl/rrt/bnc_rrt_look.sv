@@ -51,6 +51,7 @@ module bnc_rrt_look
   logic       [LOOK_SLOTS-1:0] stale_q;
   logic       [LOOK_SLOTS-1:0] orphan_q;
   logic       [LOOK_SLOTS-1:0] dropped_q;
+  logic       [LOOK_SLOTS-1:0] dup_q;
   logic       [LOOK_SLOTS-1:0] ok_q;
   logic       [LOOK_SLOTS-1:0] hit_q;
   logic       [LOOK_SLOTS-1:0] installed_q;
@@ -74,7 +75,10 @@ module bnc_rrt_look
     end
   end
 
-  // Take a lookup into a free slot unless its line already has one
+  // Take every lookup into a free slot. The compare with the slots' lines is
+  // too slow to gate the directory request from the port, so a lookup whose
+  // line already has a slot is issued as well and marked as a duplicate,
+  // which no request binds.
   line_addr_t                  look_line;
   logic       [LOOK_SLOTS-1:0] slot_free;
   logic                        free_found;
@@ -106,7 +110,7 @@ module bnc_rrt_look
       .index  (free_index)
   );
 
-  assign issue = rst_n && look.look_valid && port_free && token_free && free_found && !look_dup;
+  assign issue = rst_n && look.look_valid && port_free && token_free && free_found;
   assign issue_line = look_line;
   assign issue_slot = free_index;
 
@@ -120,7 +124,7 @@ module bnc_rrt_look
     find_slot = '0;
     for (int s = 0; s < LOOK_SLOTS; s++) begin
       find_vec[s] = res_req && valid_q[s] && !bound_q[s] && !dropped_q[s] && !stale_q[s] &&
-          (line_q[s] == res_line);
+          !dup_q[s] && (line_q[s] == res_line);
       tag_vec[s] = res_req && valid_q[s] && !bound_q[s] && (tag_q[s] == res_tag);
       if (find_vec[s]) begin
         find_slot = find_slot | LOOK_W'(s);
@@ -134,15 +138,20 @@ module bnc_rrt_look
     bind_vec       = res_open ? find_vec : '0;
   end
 
-  // Give back the way of a refused request once its lookup is done
+  // Give back the way of a refused request once its lookup is done. A
+  // duplicate gives back only a way it installed itself, because any mark it
+  // found belongs to the slot ahead of it, which gives that back.
   logic [LOOK_SLOTS-1:0] want_clean;
   logic                  clean_found;
   logic [LOOK_SLOTS-1:0] clean_onehot;
   logic [    LOOK_W-1:0] clean_slot;
+  logic [LOOK_SLOTS-1:0] keeps_nothing;
 
   always_comb begin
     for (int s = 0; s < LOOK_SLOTS; s++) begin
-      want_clean[s] = valid_q[s] && dropped_q[s] && !pending_q[s] && ok_q[s];
+      want_clean[s] = valid_q[s] && dropped_q[s] && !pending_q[s] && ok_q[s] &&
+          (!dup_q[s] || installed_q[s]);
+      keeps_nothing[s] = !ok_now[s] || (dup_q[s] && !installed_now[s]);
     end
   end
 
@@ -176,6 +185,7 @@ module bnc_rrt_look
       stale_q     <= '0;
       orphan_q    <= '0;
       dropped_q   <= '0;
+      dup_q       <= '0;
       bound_q     <= '0;
       ok_q        <= '0;
       hit_q       <= '0;
@@ -188,6 +198,7 @@ module bnc_rrt_look
           stale_q[s]     <= 1'b0;
           orphan_q[s]    <= 1'b0;
           dropped_q[s]   <= 1'b0;
+          dup_q[s]       <= look_dup;
           bound_q[s]     <= 1'b0;
           ok_q[s]        <= 1'b0;
           hit_q[s]       <= 1'b0;
@@ -218,7 +229,7 @@ module bnc_rrt_look
             valid_q[s] <= 1'b0;
             bound_q[s] <= 1'b0;
           end
-          if ((dropped_q[s] || drop_vec[s]) && done_now[s] && !ok_now[s]) begin
+          if ((dropped_q[s] || drop_vec[s]) && done_now[s] && keeps_nothing[s]) begin
             valid_q[s] <= 1'b0;
           end
           if (clean_take && clean_onehot[s]) begin

@@ -61,7 +61,6 @@ module bnc_rrt_side
   logic    [Entries-1:0] want_free_buffer;
   logic    [Entries-1:0] want_rc_reserve;
   logic    [Entries-1:0] want_rc_alloc;
-  logic    [Entries-1:0] want_rc_snoop;
   logic    [Entries-1:0] want_timeout;
 
   // ---------------------------------------------------------------------
@@ -160,9 +159,6 @@ module bnc_rrt_side
   logic               rc_alloc_found;
   idx_t               rc_alloc_idx;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [Entries-1:0] rc_snoop_onehot;
-  logic               rc_snoop_found;
-  idx_t               rc_snoop_idx;
   logic [Entries-1:0] free_onehot;
   logic               free_found;
   idx_t               free_idx;
@@ -172,7 +168,6 @@ module bnc_rrt_side
     for (int e = 0; e < Entries; e++) begin
       want_rc_reserve[e] = valid_q[e] && (state_q[e] == ST_RC_RESERVE);
       want_rc_alloc[e] = valid_q[e] && (state_q[e] == ST_RC_ALLOC);
-      want_rc_snoop[e] = valid_q[e] && (state_q[e] == ST_RC_SNOOP);
       want_free_buffer[e] = valid_q[e] && (state_q[e] == ST_WB_END) && buf_held_q[e] &&
           (!lent_q[e] || served_q[e]);
     end
@@ -196,36 +191,53 @@ module bnc_rrt_side
       .index  (rc_alloc_idx)
   );
 
-  logic [Entries-1:0] rc_snoop_pick_onehot;
-  logic               rc_snoop_pick_found;
-  idx_t               rc_snoop_pick_idx;
-  logic               rc_hold_q;
-  idx_t               rc_hold_idx_q;
+  // Pick the next recall a cycle ahead into the snoop request register,
+  // past the one it holds, so that the snoop engine gets its address from a
+  // flop. Only writeback slots recall.
+  logic [WB_ENTRIES-1:0] rc_snoop_want;
+  logic                  rc_snoop_pick_found;
+  // The register takes the index only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [WB_ENTRIES-1:0] rc_snoop_pick_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [    WbIdxW-1:0] rc_snoop_pick_slot;
+  logic                  rc_hold_q;
+  logic [    WbIdxW-1:0] rc_hold_slot_q;
+  logic                  rc_load;
+
+  always_comb begin
+    for (int w = 0; w < WB_ENTRIES; w++) begin
+      rc_snoop_want[w] = valid_q[WbBase+w] && (state_q[WbBase+w] == ST_RC_SNOOP) &&
+          !(rc_hold_q && (rc_hold_slot_q == WbIdxW'(w)));
+    end
+  end
 
   bnc_ffs #(
-      .N(Entries)
+      .N(WB_ENTRIES)
   ) u_rc_snoop_pick (
-      .request(want_rc_snoop),
+      .request(rc_snoop_want),
       .found  (rc_snoop_pick_found),
       .onehot (rc_snoop_pick_onehot),
-      .index  (rc_snoop_pick_idx)
+      .index  (rc_snoop_pick_slot)
   );
 
-  // Keep offering the same recall until it is taken
-  assign rc_snoop_found = rc_hold_q || rc_snoop_pick_found;
-  assign rc_snoop_idx = rc_hold_q ? rc_hold_idx_q : rc_snoop_pick_idx;
-  assign rc_snoop_onehot = rc_hold_q ? (Entries'(1) << rc_hold_idx_q) : rc_snoop_pick_onehot;
+  assign rc_load = !rc_hold_q || recall.req_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rc_hold_q <= 1'b0;
-    end else begin
-      rc_hold_q <= rc_snoop_found && !recall.req_ready;
+    end else if (rc_load) begin
+      rc_hold_q <= rc_snoop_pick_found;
     end
   end
 
   always_ff @(posedge clk) begin
-    rc_hold_idx_q <= rc_snoop_idx;
+    if (rc_load) begin
+      rc_hold_slot_q    <= rc_snoop_pick_slot;
+      recall.req_tag    <= sl_tag_t'(WB_TXN_BASE) + sl_tag_t'(rc_snoop_pick_slot);
+      recall.req_addr   <= pa_of(line_q[WbBase+int'(rc_snoop_pick_slot)]);
+      recall.req_buffer <= buffer_q[WbBase+int'(rc_snoop_pick_slot)];
+    end
   end
 
   bnc_ffs #(
@@ -260,13 +272,10 @@ module bnc_rrt_side
   assign lb.free_id = buffer_q[free_idx];
   assign free_vec = free_found ? free_onehot : '0;
 
-  assign recall.req_valid = rc_snoop_found;
+  assign recall.req_valid = rc_hold_q;
   assign recall.req_opcode = SL_SNP_INV;
-  assign recall.req_tag = sl_tag_t'(WB_TXN_BASE) + sl_tag_t'(WbIdxW'(rc_snoop_idx - idx_t'(WbBase)));
-  assign recall.req_addr = pa_of(line_q[rc_snoop_idx]);
   assign recall.req_has_data = 1'b0;
-  assign recall.req_buffer = buffer_q[rc_snoop_idx];
-  assign rc_snoop_vec = (rc_snoop_found && recall.req_ready) ? rc_snoop_onehot : '0;
+  assign rc_snoop_vec = (rc_hold_q && recall.req_ready) ? (Entries'(1) << (WbBase + int'(rc_hold_slot_q))) : '0;
 
   assign recall.rsp_ready = rst_n;
   assign rc_rsp_idx = idx_t'(WbBase) + idx_t'(recall.rsp_tag - sl_tag_t'(WB_TXN_BASE));
