@@ -90,6 +90,7 @@ rtl/ht/bnc_ht.sv
 // Remote request tracker and snoop engine
 rtl/rrt/bnc_rrt_pkg.sv
 rtl/rrt/bnc_rrt_view_if.sv
+rtl/rrt/bnc_rrt_event_if.sv
 rtl/rrt/bnc_rrt_cam.sv
 rtl/rrt/bnc_rrt_entry.sv
 rtl/rrt/bnc_rrt_side.sv
@@ -98,6 +99,7 @@ rtl/rrt/bnc_rrt_look.sv
 rtl/rrt/bnc_rrt_dirq.sv
 rtl/rrt/bnc_rrt_res.sv
 rtl/rrt/bnc_rrt_send.sv
+rtl/rrt/bnc_rrt_table.sv
 rtl/rrt/bnc_rrt.sv
 rtl/ise/bnc_ise_pkg.sv
 rtl/ise/bnc_ise_entry_if.sv

@@ -32,95 +32,76 @@ module bnc_rrt
 
   typedef logic [IdxW-1:0] idx_t;
 
-  // ---------------------------------------------------------------------
-  // Entry state
-  // ---------------------------------------------------------------------
+  // Entry state, owned by the table and read by the stages
+  bnc_rrt_view_if #(
+      .ENTRIES(Entries),
+      .IDX_W  (IdxW)
+  ) view ();
 
-  logic         [   Entries-1:0] valid_q;
-  entry_state_e                  state_q         [   Entries];
-  entry_kind_e                   kind_q          [   Entries];
-  req_op_e                       op_q            [   Entries];
-  line_addr_t                    line_q          [   Entries];
-  node_t                         home_q          [   Entries];
-  sl_tag_t                       tag_q           [   Entries];
-  idx_t                          next_q          [   Entries];
-  logic         [   Entries-1:0] has_prev_q;
-  logic         [   Entries-1:0] has_next_q;
-  logic         [   Entries-1:0] token_q;
-  logic         [   Entries-1:0] rld_todo_q;
-  logic         [   Entries-1:0] rld_pending_q;
-  logic         [   Entries-1:0] full_retry_q;
-  logic         [   Entries-1:0] way_ok_q;
-  logic         [   Entries-1:0] rld_hit_q;
-  logic         [   Entries-1:0] inv_q;
-  logic         [   Entries-1:0] grant_m_q;
-  logic         [   Entries-1:0] error_q;
-  logic         [   Entries-1:0] buf_held_q;
-  lb_id_t                        buffer_q        [   Entries];
-  logic         [   Entries-1:0] own_done_q;
-  logic         [   Entries-1:0] wl_any_q;
-  logic         [  WAITER_W-1:0] wl_head_q       [   Entries];
-  logic         [  WAITER_W-1:0] wl_tail_q       [   Entries];
-  logic         [ CMP_OUT_W-1:0] cmp_out_q       [   Entries];
-  logic         [   Entries-1:0] park_q;
-  parked_t                       parked_q        [   Entries];
-  logic         [   Entries-1:0] served_q;
-  logic         [   Entries-1:0] wb_cmp_q;
-  logic         [   Entries-1:0] lent_q;
-  logic         [   Entries-1:0] updated_q;
-  logic         [   Entries-1:0] rc_data_q;
-  logic         [     AGE_W-1:0] age_q           [   Entries];
-  logic         [   Entries-1:0] timed_out_q;
+  // Stage events for the table
+  bnc_rrt_event_if #(
+      .ENTRIES(Entries),
+      .IDX_W  (IdxW)
+  ) ev ();
 
-  // Merged socket reads
-  logic         [   WAITERS-1:0] waiter_valid_q;
-  logic         [  WAITER_W-1:0] waiter_next_q   [   WAITERS];
+  // Name the entry state that the bound checkers read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [Entries-1:0] valid_q;
+  entry_state_e               state_q      [Entries];
+  req_op_e                    op_q         [Entries];
+  line_addr_t                 line_q       [Entries];
+  logic         [Entries-1:0] is_req;
+  logic         [Entries-1:0] has_prev_q;
+  logic         [Entries-1:0] token_q;
+  logic         [Entries-1:0] way_ok_q;
+  logic         [Entries-1:0] rld_pending_q;
+  logic         [Entries-1:0] inv_q;
+  logic         [Entries-1:0] buf_held_q;
+  logic         [Entries-1:0] park_q;
+  logic       [CMP_OUT_W-1:0] cmp_out_q    [Entries];
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Per-entry views
-  logic         [   Entries-1:0] is_req;
-  logic         [   Entries-1:0] is_wb_range;
-  logic         [   Entries-1:0] mergeable;
-  logic         [   Entries-1:0] final_invalid;
-  logic         [   Entries-1:0] next_req_q;
-  logic         [   Entries-1:0] installed_q;
-  logic         [   Entries-1:0] release_line;
-  logic         [   Entries-1:0] cmp_last;
+  assign valid_q       = view.valid_q;
+  assign state_q       = view.state_q;
+  assign op_q          = view.op_q;
+  assign line_q        = view.line_q;
+  assign is_req        = view.is_req;
+  assign has_prev_q    = view.has_prev_q;
+  assign token_q       = view.token_q;
+  assign way_ok_q      = view.way_ok_q;
+  assign rld_pending_q = view.rld_pending_q;
+  assign inv_q         = view.inv_q;
+  assign buf_held_q    = view.buf_held_q;
+  assign park_q        = view.park_q;
+  assign cmp_out_q     = view.cmp_out_q;
 
-  // Signals between the tracker's stages
-  rld_ctx_e                      bubble_ctx;
+  // Signals between the stages
   logic                          bubble_free;
   logic         [   Entries-1:0] bubble_onehot;
   logic                          bubble_poll;
-  logic                          bubble_rld;
-  logic                          bubble_update;
   logic                          bubble_work;
   logic         [      CtxW-1:0] ctx_out_data;
   logic                          ctx_out_valid;
   logic         [LOOK_SLOTS-1:0] look_bound;
-  logic                          look_done;
   idx_t                          look_entry      [LOOK_SLOTS];
+  logic                          look_done;
   logic                          look_find;
   logic                          look_hit;
-  logic                          look_installed;
   logic                          look_ok;
-  logic                          look_open;
-  logic         [   Entries-1:0] promote_vec;
-  logic                          res_is_wb;
   item_t                         res_item_q;
-  logic                          res_link;
+  logic                          res_valid_q;
   logic         [   Entries-1:0] res_match_q;
   logic                          res_new;
   idx_t                          res_new_idx;
-  dir_op_e                       res_rld_kind;
+  logic                          res_link;
+  logic                          res_merge;
+  logic                          res_fast;
+  logic                          res_req;
+  logic                          res_is_wb;
   logic                          res_rld_op;
-  logic                          res_valid_q;
+  dir_op_e                       res_rld_kind;
   logic                          rld_free;
-  logic                          rr_full_q;
-  logic                          rr_hit_q;
   rld_ctx_e                      rr_kind_q;
-  logic                          rr_marked_q;
-  logic                          rr_empty_q;
-  logic                          rr_unknown_q;
   logic         [   Entries-1:0] rr_vec;
   logic         [   VictimW-1:0] victim_data;
   logic                          victim_pop;
@@ -129,78 +110,13 @@ module bnc_rrt
   logic                          pkt_load_ok;
   logic                          pkt_valid_q;
   idx_t                          probe_idx;
-  logic                          probe_inv;
-  logic                          probe_lend;
   logic                          probe_park;
-  parked_t                       probe_parked;
-  logic         [   Entries-1:0] req_chain;
-  logic                          res_created;
-  logic                          res_fast;
-  logic                          res_is_evict;
-  logic                          res_merge;
-  logic                          res_probe;
-  logic                          res_req;
-  logic                          res_victim_flag;
-  logic                          res_victim_new;
   idx_t                          tail_idx;
-  logic         [   Entries-1:0] tail_vec;
-  logic         [   Entries-1:0] wb_match;
   logic                          event_read_q;
-  idx_t                          fast_idx;
-  logic                          rsp_fast;
-  // The release fields of a received packet concern only the packet layer
-  /* verilator lint_off UNUSEDSIGNAL */
-  pkt_t                          rsp_pkt_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic         [   Entries-1:0] rsp_vec;
   logic                          send_fire;
   logic         [   Entries-1:0] send_onehot;
-
-  // Entry state seen by the stages
-  bnc_rrt_view_if #(
-      .ENTRIES(Entries),
-      .IDX_W  (IdxW)
-  ) view ();
-
-  assign view.valid_q = valid_q;
-  assign view.state_q = state_q;
-  assign view.kind_q = kind_q;
-  assign view.op_q = op_q;
-  assign view.line_q = line_q;
-  assign view.home_q = home_q;
-  assign view.next_q = next_q;
-  assign view.has_prev_q = has_prev_q;
-  assign view.has_next_q = has_next_q;
-  assign view.token_q = token_q;
-  assign view.rld_todo_q = rld_todo_q;
-  assign view.rld_pending_q = rld_pending_q;
-  assign view.full_retry_q = full_retry_q;
-  assign view.way_ok_q = way_ok_q;
-  assign view.rld_hit_q = rld_hit_q;
-  assign view.inv_q = inv_q;
-  assign view.grant_m_q = grant_m_q;
-  assign view.buf_held_q = buf_held_q;
-  assign view.buffer_q = buffer_q;
-  assign view.park_q = park_q;
-  assign view.updated_q = updated_q;
-  assign view.is_req = is_req;
-  assign view.is_wb_range = is_wb_range;
-  assign view.mergeable = mergeable;
-  assign view.final_invalid = final_invalid;
-  assign view.installed_q = installed_q;
-  assign view.release_line = release_line;
-
-  always_comb begin
-    for (int e = 0; e < Entries; e++) begin
-      is_wb_range[e] = (e >= WbBase);
-      is_req[e] = valid_q[e] && (kind_q[e] == KIND_REQ);
-      // The busy mark stays only for a request entry that follows on the line
-      release_line[e] = !has_next_q[e] || !next_req_q[e];
-      final_invalid[e] = (inv_q[e] && (op_q[e] == REQ_RD_SHARED)) || error_q[e];
-      mergeable[e] = is_req[e] && (op_q[e] == REQ_RD_SHARED) && !inv_q[e] &&
-          (state_q[e] inside {ST_WAIT, ST_SEND, ST_GRANT});
-    end
-  end
+  logic                          cmp_fire;
+  logic         [   WAITERS-1:0] waiter_valid_q;
 
   // ---------------------------------------------------------------------
   // Free entry, writeback slot and waiter picks, made a cycle early
@@ -341,12 +257,12 @@ module bnc_rrt
       .look(look),
       .rld(rld),
       .view(view),
-      .bubble_ctx(bubble_ctx),
+      .bubble_ctx(ev.bubble_ctx),
       .bubble_free(bubble_free),
       .bubble_onehot(bubble_onehot),
       .bubble_poll(bubble_poll),
-      .bubble_rld(bubble_rld),
-      .bubble_update(bubble_update),
+      .bubble_rld(ev.bubble_rld),
+      .bubble_update(ev.bubble_update),
       .bubble_work(bubble_work),
       .ctx_out_data(ctx_out_data),
       .ctx_out_valid(ctx_out_valid),
@@ -355,10 +271,10 @@ module bnc_rrt
       .look_entry(look_entry),
       .look_find(look_find),
       .look_hit(look_hit),
-      .look_installed(look_installed),
+      .look_installed(ev.look_installed),
       .look_ok(look_ok),
-      .look_open(look_open),
-      .promote_vec(promote_vec),
+      .look_open(ev.look_open),
+      .promote_vec(ev.promote_vec),
       .res_is_wb(res_is_wb),
       .res_item_q(res_item_q),
       .res_link(res_link),
@@ -369,11 +285,11 @@ module bnc_rrt
       .res_rld_op(res_rld_op),
       .res_valid_q(res_valid_q),
       .rld_free(rld_free),
-      .rr_full_q(rr_full_q),
-      .rr_hit_q(rr_hit_q),
+      .rr_full_q(ev.rr_full),
+      .rr_hit_q(ev.rr_hit),
       .rr_kind_q(rr_kind_q),
-      .rr_marked_q(rr_marked_q),
-      .rr_unknown_q(rr_unknown_q),
+      .rr_marked_q(ev.rr_marked),
+      .rr_unknown_q(ev.rr_unknown),
       .rr_vec(rr_vec),
       .token_return_free(token_return_free),
       .token_return_rld(token_return_rld),
@@ -388,7 +304,7 @@ module bnc_rrt
 
   // Register whether the answered way is empty, beside the port's own result
   always_ff @(posedge clk) begin
-    rr_empty_q <= rld.rsp_state[$bits(rld_perm_e)-1:0] == RLD_INVALID;
+    ev.rr_empty <= rld.rsp_state[$bits(rld_perm_e)-1:0] == RLD_INVALID;
   end
 
   // Tracker CAM and resolve stages
@@ -410,16 +326,16 @@ module bnc_rrt
       .pkt_load_ok(pkt_load_ok),
       .pkt_valid_q(pkt_valid_q),
       .probe_idx(probe_idx),
-      .probe_inv(probe_inv),
-      .probe_lend(probe_lend),
+      .probe_inv(ev.probe_inv),
+      .probe_lend(ev.probe_lend),
       .probe_park(probe_park),
-      .probe_parked(probe_parked),
+      .probe_parked(ev.probe_parked),
       .req_cand_found(req_cand_found),
-      .req_chain(req_chain),
+      .req_chain(ev.req_chain),
       .req_pick_q(req_pick_q),
-      .res_created(res_created),
+      .res_created(ev.res_created),
       .res_fast(res_fast),
-      .res_is_evict(res_is_evict),
+      .res_is_evict(ev.res_is_evict),
       .res_is_wb(res_is_wb),
       .res_item_q(res_item_q),
       .res_link(res_link),
@@ -427,18 +343,18 @@ module bnc_rrt
       .res_merge(res_merge),
       .res_new(res_new),
       .res_new_idx(res_new_idx),
-      .res_probe(res_probe),
+      .res_probe(ev.res_probe),
       .res_req(res_req),
       .res_rld_kind(res_rld_kind),
       .res_rld_op(res_rld_op),
       .res_take_wb(res_take_wb),
       .res_valid_q(res_valid_q),
-      .res_victim_flag(res_victim_flag),
-      .res_victim_new(res_victim_new),
+      .res_victim_flag(ev.res_victim_flag),
+      .res_victim_new(ev.res_victim_new),
       .rld_free(rld_free),
       .stock_q(stock_q),
       .tail_idx(tail_idx),
-      .tail_vec(tail_vec),
+      .tail_vec(ev.tail_vec),
       .token_return_victim(token_return_victim),
       .token_take_res(token_take_res),
       .token_take_wb(token_take_wb),
@@ -448,7 +364,7 @@ module bnc_rrt
       .victim_push(victim_push),
       .victim_valid(victim_valid),
       .waiter_pick_valid_q(waiter_pick_valid_q),
-      .wb_match(wb_match),
+      .wb_match(ev.wb_match),
       .wb_pick_q(wb_pick_q)
   );
 
@@ -468,7 +384,7 @@ module bnc_rrt
       .ctx_out_data(ctx_out_data),
       .ctx_out_valid(ctx_out_valid),
       .event_read_q(event_read_q),
-      .fast_idx(fast_idx),
+      .fast_idx(ev.fast_idx),
       .look_bound(look_bound),
       .look_entry(look_entry),
       .look_hit(look_hit),
@@ -478,75 +394,36 @@ module bnc_rrt
       .res_item_q(res_item_q),
       .res_new_idx(res_new_idx),
       .res_req(res_req),
-      .rsp_fast(rsp_fast),
-      .rsp_pkt_q(rsp_pkt_q),
-      .rsp_vec(rsp_vec),
+      .rsp_fast(ev.rsp_fast),
+      .rsp_data(ev.rsp_data),
+      .rsp_vec(ev.rsp_vec),
       .send_fire(send_fire),
       .send_onehot(send_onehot),
       .stock_q(stock_q),
       .stock_use(stock_use)
   );
 
-  // ---------------------------------------------------------------------
   // Socket completions and merged reads
-  // ---------------------------------------------------------------------
-
-  logic [Entries-1:0] cmp_onehot;
-  logic               cmp_fire;
-  logic [Entries-1:0] sent_vec;
-
   bnc_rrt_cmp #(
       .ENTRIES(Entries),
       .IDX_W  (IdxW)
   ) u_cmp (
       .clk           (clk),
       .rst_n         (rst_n),
-      .valid_q       (valid_q),
-      .state_q       (state_q),
-      .op_q          (op_q),
-      .line_q        (line_q),
-      .tag_q         (tag_q),
-      .buffer_q      (buffer_q),
-      .own_done_q    (own_done_q),
-      .wl_any_q      (wl_any_q),
-      .wl_head_q     (wl_head_q),
-      .cmp_last      (cmp_last),
-      .buf_held_q    (buf_held_q),
-      .cmp_out_q     (cmp_out_q),
-      .wb_cmp_q      (wb_cmp_q),
-      .error_q       (error_q),
-      .final_invalid (final_invalid),
-      .grant_m_q     (grant_m_q),
-      .inv_q         (inv_q),
+      .view          (view),
       .res_merge     (res_merge),
       .waiter_pick_q (waiter_pick_q),
       .merge_tag     (res_item_q.tag),
-      .tail_wl_any   (wl_any_q[tail_idx]),
-      .tail_wl_tail  (wl_tail_q[tail_idx]),
+      .tail_idx      (tail_idx),
       .cmp           (cmp),
       .cmp_fire      (cmp_fire),
-      .cmp_onehot    (cmp_onehot),
-      .sent_vec      (sent_vec),
+      .cmp_onehot    (ev.cmp_onehot),
+      .sent_vec      (ev.sent_vec),
       .waiter_valid_q(waiter_valid_q),
-      .waiter_next_q (waiter_next_q)
+      .waiter_next_q (ev.waiter_next)
   );
 
-  // ---------------------------------------------------------------------
   // Side ports: parked release, recalls, pool and timeout
-  // ---------------------------------------------------------------------
-
-  logic               release_fire;
-  logic [Entries-1:0] release_onehot;
-  logic [Entries-1:0] served_vec;
-  logic [Entries-1:0] rc_reserve_vec;
-  logic [Entries-1:0] rc_alloc_vec;
-  logic [Entries-1:0] rc_snoop_vec;
-  logic [Entries-1:0] rc_rsp_vec;
-  logic [Entries-1:0] free_vec;
-  logic               age_tick;
-  logic               timeout_found;
-  logic [Entries-1:0] timeout_onehot;
-
   bnc_rrt_side #(
       .ENTRIES(Entries),
       .WB_BASE(WbBase),
@@ -555,19 +432,7 @@ module bnc_rrt
       .clk           (clk),
       .rst_n         (rst_n),
       .node_id       (cfg.node_id),
-      .valid_q       (valid_q),
-      .state_q       (state_q),
-      .kind_q        (kind_q),
-      .park_q        (park_q),
-      .parked_q      (parked_q),
-      .line_q        (line_q),
-      .buffer_q      (buffer_q),
-      .buf_held_q    (buf_held_q),
-      .lent_q        (lent_q),
-      .served_q      (served_q),
-      .is_req        (is_req),
-      .age_q         (age_q),
-      .timed_out_q   (timed_out_q),
+      .view          (view),
       .stock_low     (rst_n && (stock_q < STOCK_W'(STOCK)) && !stock_use),
       .release_valid (probe.release_valid),
       .release_ready (probe.release_ready),
@@ -577,18 +442,18 @@ module bnc_rrt
       .recall        (recall),
       .lb            (lb),
       .err           (err),
-      .release_fire  (release_fire),
-      .release_onehot(release_onehot),
-      .served_vec    (served_vec),
-      .rc_reserve_vec(rc_reserve_vec),
-      .rc_alloc_vec  (rc_alloc_vec),
-      .rc_snoop_vec  (rc_snoop_vec),
-      .rc_rsp_vec    (rc_rsp_vec),
-      .free_vec      (free_vec),
+      .release_fire  (ev.release_fire),
+      .release_onehot(ev.release_onehot),
+      .served_vec    (ev.served_vec),
+      .rc_reserve_vec(ev.rc_reserve_vec),
+      .rc_alloc_vec  (ev.rc_alloc_vec),
+      .rc_snoop_vec  (ev.rc_snoop_vec),
+      .rc_rsp_vec    (ev.rc_rsp_vec),
+      .free_vec      (ev.free_vec),
       .stock_refill  (stock_refill),
-      .age_tick      (age_tick),
-      .timeout_found (timeout_found),
-      .timeout_onehot(timeout_onehot)
+      .age_tick      (ev.age_tick),
+      .timeout_found (ev.timeout_found),
+      .timeout_onehot(ev.timeout_onehot)
   );
 
   always_comb begin
@@ -596,192 +461,44 @@ module bnc_rrt
     err.event_pulse[int'(EV_REMOTE_READ)] = event_read_q;
   end
 
-  // ---------------------------------------------------------------------
-  // Entries
-  // ---------------------------------------------------------------------
+  // Pass the shared stage signals to the table
+  assign ev.res_item       = res_item_q;
+  assign ev.res_new_idx    = res_new_idx;
+  assign ev.res_new        = res_new;
+  assign ev.res_link       = res_link;
+  assign ev.res_merge      = res_merge;
+  assign ev.res_fast       = res_fast;
+  assign ev.res_is_wb      = res_is_wb;
+  assign ev.res_rld_op     = res_rld_op;
+  assign ev.res_rld_kind   = res_rld_kind;
+  assign ev.token_take_res = token_take_res;
+  assign ev.waiter_pick    = waiter_pick_q;
+  assign ev.look_find      = look_find;
+  assign ev.look_done      = look_done;
+  assign ev.look_ok        = look_ok;
+  assign ev.look_hit       = look_hit;
+  assign ev.probe_park     = probe_park;
+  assign ev.probe_idx      = probe_idx;
+  assign ev.bubble_onehot  = bubble_onehot;
+  assign ev.bubble_poll    = bubble_poll;
+  assign ev.bubble_free    = bubble_free;
+  assign ev.rr_vec         = rr_vec;
+  assign ev.rr_kind        = rr_kind_q;
+  assign ev.send_fire      = send_fire;
+  assign ev.send_onehot    = send_onehot;
+  assign ev.cmp_fire       = cmp_fire;
+  assign ev.alloc_id       = lb.alloc_id;
+  assign ev.rc_rsp_data    = recall.rsp_has_data;
 
-  entry_open_t               open_data;
-  entry_rsp_t                rsp_data;
-
-  // A writeback that finds a recall of its line is completed at once and
-  // follows the recall, because the recall's snoop may already be past the
-  // socket's writeback
-  logic                      follow_recall;
-  logic                      recall_answered;
-  logic        [Entries-1:0] follow_vec;
-  logic        [Entries-1:0] recall_vec;
-  logic        [Entries-1:0] answered_vec;
-
-  // Read the tail's flags by its one-hot vector
-  always_comb begin
-    for (int e = 0; e < Entries; e++) begin
-      recall_vec[e]   = kind_q[e] == KIND_RECALL;
-      answered_vec[e] = rc_rsp_vec[e] && (state_q[e] == ST_RC_RSP);
-    end
-  end
-
-  assign follow_recall   = res_new && res_is_wb && res_link && |(tail_vec & recall_vec);
-  assign recall_answered = |(tail_vec & answered_vec);
-
-  // Pass a recall's answer to the writeback that follows it
-  always_comb begin
-    follow_vec = '0;
-    for (int e = 0; e < Entries; e++) begin
-      if (rc_rsp_vec[e] && (state_q[e] == ST_RC_RSP) && has_next_q[e]) begin
-        follow_vec[next_q[e]] = 1'b1;
-      end
-    end
-  end
-
-  // Build the contents of a new entry
-  always_comb begin
-    open_data = '0;
-    open_data.line = res_item_q.line;
-    open_data.home = res_item_q.home;
-    open_data.tag = res_item_q.tag;
-    open_data.buffer = res_item_q.buffer;
-    open_data.has_prev = res_link;
-    open_data.token = token_take_res;
-    open_data.rld_pending = (res_rld_op && ((res_rld_kind == DIR_ALLOCATE) || res_is_wb)) ||
-        (look_open && look_find && !look_done);
-    open_data.way_ok = look_open && look_find && look_done && look_ok;
-    open_data.rld_hit = look_open && look_find && look_done && look_hit;
-    open_data.installed = look_open && look_find && look_done && look_installed;
-    open_data.buf_held = res_new && res_is_wb;
-    open_data.follow = follow_recall;
-    open_data.wb_cmp = follow_recall;
-    open_data.follow_data = recall_answered ? recall.rsp_has_data : |(tail_vec & rc_data_q);
-    if (res_victim_new) begin
-      open_data.kind  = KIND_RECALL;
-      open_data.state = ST_RC_RESERVE;
-      open_data.op    = REQ_RD_OWN;
-    end else begin
-      case (res_item_q.opcode)
-        SL_RD_SHARED: open_data.op = REQ_RD_SHARED;
-        SL_UPGRADE:   open_data.op = REQ_UPGRADE;
-        default:      open_data.op = REQ_RD_OWN;
-      endcase
-      if (res_is_wb) begin
-        open_data.kind = KIND_WB;
-      end else if (res_is_evict) begin
-        open_data.kind = KIND_EVICT;
-      end else begin
-        open_data.kind = KIND_REQ;
-      end
-      if (res_link) begin
-        open_data.state = ST_WAIT;
-      end else begin
-        open_data.rld_todo = (look_open && look_find) ? (look_done && !look_ok) : !res_rld_op;
-        if (res_is_wb) begin
-          open_data.state = ST_WB_CHECK;
-        end else if (res_is_evict) begin
-          open_data.state  = ST_EVICT;
-          open_data.wb_cmp = 1'b1;
-        end else begin
-          open_data.state = res_fast ? ST_GRANT : ST_SEND;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    rsp_data.opcode   = rsp_pkt_q.hdr.opcode;
-    rsp_data.ack_cnt  = rsp_pkt_q.hdr.ack_cnt;
-    rsp_data.stale    = rsp_pkt_q.hdr.stale;
-    rsp_data.has_data = rsp_pkt_q.has_data;
-    rsp_data.buffer   = rsp_pkt_q.buffer;
-  end
-
-  for (genvar e = 0; e < Entries; e++) begin : g_entry
-    bnc_rrt_entry #(
-        .IDX_W(IdxW)
-    ) u_entry (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .open             (res_created && (res_new_idx == idx_t'(e))),
-        .open_data        (open_data),
-        .link             (res_link && tail_vec[e]),
-        .link_idx         (res_new_idx),
-        .link_req         (res_new),
-        .merge            (res_merge && tail_vec[e]),
-        .waiter_pick      (waiter_pick_q),
-        .promote          (promote_vec[e]),
-        .mark_inv         (res_probe && probe_inv && req_chain[e]),
-        .park             (probe_park && (probe_idx == idx_t'(e))),
-        .parked           (probe_parked),
-        .lend             (probe_lend && (probe_idx == idx_t'(e))),
-        .victimize        (res_victim_flag && wb_match[e] && (kind_q[e] == KIND_WB)),
-        .bubble           (bubble_onehot[e]),
-        .bubble_update    (bubble_update),
-        .bubble_rld       (bubble_rld),
-        .bubble_rld_result(bubble_ctx != CTX_NONE),
-        .bubble_poll      (bubble_poll),
-        .bubble_free      (bubble_free),
-        .rr               (rr_vec[e]),
-        .rr_kind          (rr_kind_q),
-        .rr_full          (rr_full_q),
-        .rr_hit           (rr_hit_q),
-        .rr_unknown       (rr_unknown_q),
-        .rr_marked        (rr_marked_q),
-        .rr_empty         (rr_empty_q),
-        .rsp              (rsp_vec[e]),
-        .rsp_data         (rsp_data),
-        .served           (served_vec[e]),
-        .send             ((send_fire && send_onehot[e]) || (rsp_fast && (fast_idx == idx_t'(e)))),
-        .cmp_issue        (cmp_fire && cmp_onehot[e]),
-        .waiter_next      (waiter_next_q[wl_head_q[e]]),
-        .sent             (sent_vec[e]),
-        .rc_reserved      (rc_reserve_vec[e]),
-        .rc_alloc         (rc_alloc_vec[e]),
-        .alloc_id         (lb.alloc_id),
-        .rc_snooped       (rc_snoop_vec[e]),
-        .rc_rsp           (rc_rsp_vec[e]),
-        .rc_rsp_data      (recall.rsp_has_data),
-        .follow_set       (follow_vec[e]),
-        .follow_set_data  (recall.rsp_has_data),
-        .buf_freed        (free_vec[e]),
-        .released         (release_fire && release_onehot[e]),
-        .age_tick         (age_tick),
-        .timeout_logged   (timeout_found && timeout_onehot[e]),
-        .valid_q          (valid_q[e]),
-        .state_q          (state_q[e]),
-        .kind_q           (kind_q[e]),
-        .op_q             (op_q[e]),
-        .line_q           (line_q[e]),
-        .home_q           (home_q[e]),
-        .tag_q            (tag_q[e]),
-        .next_q           (next_q[e]),
-        .has_prev_q       (has_prev_q[e]),
-        .has_next_q       (has_next_q[e]),
-        .next_req_q       (next_req_q[e]),
-        .token_q          (token_q[e]),
-        .rld_todo_q       (rld_todo_q[e]),
-        .rld_pending_q    (rld_pending_q[e]),
-        .full_retry_q     (full_retry_q[e]),
-        .way_ok_q         (way_ok_q[e]),
-        .rld_hit_q        (rld_hit_q[e]),
-        .installed_q      (installed_q[e]),
-        .inv_q            (inv_q[e]),
-        .grant_m_q        (grant_m_q[e]),
-        .error_q          (error_q[e]),
-        .buf_held_q       (buf_held_q[e]),
-        .buffer_q         (buffer_q[e]),
-        .own_done_q       (own_done_q[e]),
-        .wl_any_q         (wl_any_q[e]),
-        .wl_head_q        (wl_head_q[e]),
-        .wl_tail_q        (wl_tail_q[e]),
-        .cmp_out_q        (cmp_out_q[e]),
-        .park_q           (park_q[e]),
-        .parked_q         (parked_q[e]),
-        .served_q         (served_q[e]),
-        .wb_cmp_q         (wb_cmp_q[e]),
-        .lent_q           (lent_q[e]),
-        .updated_q        (updated_q[e]),
-        .age_q            (age_q[e]),
-        .timed_out_q      (timed_out_q[e]),
-        .rc_data_q        (rc_data_q[e]),
-        .cmp_last         (cmp_last[e])
-    );
-  end
+  // Entry table
+  bnc_rrt_table #(
+      .RRT_ENTRIES(RRT_ENTRIES),
+      .IDX_W      (IdxW)
+  ) u_table (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .view (view),
+      .ev   (ev)
+  );
 
 endmodule

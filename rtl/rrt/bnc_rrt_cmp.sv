@@ -9,30 +9,12 @@ module bnc_rrt_cmp
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
-    // Entry state
-    input  logic           [  ENTRIES-1:0] valid_q,
-    input  entry_state_e                   state_q       [ENTRIES],
-    input  req_op_e                        op_q          [ENTRIES],
-    input  line_addr_t                     line_q        [ENTRIES],
-    input  sl_tag_t                        tag_q         [ENTRIES],
-    input  lb_id_t                         buffer_q      [ENTRIES],
-    input  logic           [  ENTRIES-1:0] own_done_q,
-    input  logic           [  ENTRIES-1:0] wl_any_q,
-    input  logic           [ WAITER_W-1:0] wl_head_q     [ENTRIES],
-    input  logic           [  ENTRIES-1:0] cmp_last,
-    input  logic           [  ENTRIES-1:0] buf_held_q,
-    input  logic           [CMP_OUT_W-1:0] cmp_out_q     [ENTRIES],
-    input  logic           [  ENTRIES-1:0] wb_cmp_q,
-    input  logic           [  ENTRIES-1:0] error_q,
-    input  logic           [  ENTRIES-1:0] final_invalid,
-    input  logic           [  ENTRIES-1:0] grant_m_q,
-    input  logic           [  ENTRIES-1:0] inv_q,
+    bnc_rrt_view_if.reader view,
     // A read merged into the tail entry of its line
     input  logic                           res_merge,
     input  logic           [ WAITER_W-1:0] waiter_pick_q,
     input  sl_tag_t                        merge_tag,
-    input  logic                           tail_wl_any,
-    input  logic           [ WAITER_W-1:0] tail_wl_tail,
+    input  logic           [    IDX_W-1:0] tail_idx,
     // Link agent
            bnc_scmp_if.src                 cmp,
     // Events for the entries
@@ -82,11 +64,11 @@ module bnc_rrt_cmp
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      want_cmp[e] = valid_q[e] &&
-          (((state_q[e] == ST_CMP) && (!own_done_q[e] || wl_any_q[e]) &&
-            !(cmp_last[e] && buf_held_q[e] && (cmp_out_q[e] != '0))) ||
-           (wb_cmp_q[e] &&
-            (state_q[e] inside {ST_WAIT, ST_EVICT, ST_WB_PUTM, ST_WB_ACK, ST_WB_SERVE, ST_WB_HOLD,
+      want_cmp[e] = view.valid_q[e] &&
+          (((view.state_q[e] == ST_CMP) && (!view.own_done_q[e] || view.wl_any_q[e]) &&
+            !(view.cmp_last[e] && view.buf_held_q[e] && (view.cmp_out_q[e] != '0))) ||
+           (view.wb_cmp_q[e] &&
+            (view.state_q[e] inside {ST_WAIT, ST_EVICT, ST_WB_PUTM, ST_WB_ACK, ST_WB_SERVE, ST_WB_HOLD,
                                  ST_WB_END})));
     end
   end
@@ -126,8 +108,8 @@ module bnc_rrt_cmp
   assign cmp_onehot = cmp_found ? (Entries'(1) << cmp_pick_q) : '0;
 
   assign cmp_fire = cmp_found && slot_free_found && (!cmp_valid_q || cmp.ready);
-  assign cmp_is_owner = (state_q[cmp_idx] != ST_CMP) || !own_done_q[cmp_idx];
-  assign cmp_data = (state_q[cmp_idx] == ST_CMP) && buf_held_q[cmp_idx] && !error_q[cmp_idx];
+  assign cmp_is_owner = (view.state_q[cmp_idx] != ST_CMP) || !view.own_done_q[cmp_idx];
+  assign cmp_data = (view.state_q[cmp_idx] == ST_CMP) && view.buf_held_q[cmp_idx] && !view.error_q[cmp_idx];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -141,25 +123,25 @@ module bnc_rrt_cmp
 
   always_ff @(posedge clk) begin
     if (cmp_fire) begin
-      cmp.tag          <= cmp_is_owner ? tag_q[cmp_idx] : waiter_tag_q[wl_head_q[cmp_idx]];
-      cmp.addr         <= pa_of(line_q[cmp_idx]);
-      cmp.error        <= (state_q[cmp_idx] == ST_CMP) && error_q[cmp_idx];
+      cmp.tag          <= cmp_is_owner ? view.tag_q[cmp_idx] : waiter_tag_q[view.wl_head_q[cmp_idx]];
+      cmp.addr         <= pa_of(view.line_q[cmp_idx]);
+      cmp.error        <= (view.state_q[cmp_idx] == ST_CMP) && view.error_q[cmp_idx];
       cmp.has_data     <= cmp_data;
-      cmp.buffer       <= buffer_q[cmp_idx];
+      cmp.buffer       <= view.buffer_q[cmp_idx];
       cmp.buffer_class <= LB_CLS_RRT;
-      cmp.keep_buffer  <= cmp_data && !cmp_last[cmp_idx];
+      cmp.keep_buffer  <= cmp_data && !view.cmp_last[cmp_idx];
       cmp_idx_q        <= cmp_idx;
-      if ((state_q[cmp_idx] != ST_CMP) || final_invalid[cmp_idx]) begin
+      if ((view.state_q[cmp_idx] != ST_CMP) || view.final_invalid[cmp_idx]) begin
         cmp_state_q <= MESI_I;
       end else begin
-        cmp_state_q <= grant_m_q[cmp_idx] ? MESI_M : MESI_S;
+        cmp_state_q <= view.grant_m_q[cmp_idx] ? MESI_M : MESI_S;
       end
     end
   end
 
   // An Inv that reaches a waiting completion turns it into a use-once grant
   assign cmp.valid = cmp_valid_q;
-  assign cmp.state = (inv_q[cmp_idx_q] && (op_q[cmp_idx_q] == REQ_RD_SHARED)) ? MESI_I : cmp_state_q;
+  assign cmp.state = (view.inv_q[cmp_idx_q] && (view.op_q[cmp_idx_q] == REQ_RD_SHARED)) ? MESI_I : cmp_state_q;
 
   // Track completions until the link agent reports them sent
   always_comb begin
@@ -182,7 +164,7 @@ module bnc_rrt_cmp
 
   always_ff @(posedge clk) begin
     if (cmp_fire) begin
-      slot_tag_q[slot_free_index] <= cmp_is_owner ? tag_q[cmp_idx] : waiter_tag_q[wl_head_q[cmp_idx]];
+      slot_tag_q[slot_free_index] <= cmp_is_owner ? view.tag_q[cmp_idx] : waiter_tag_q[view.wl_head_q[cmp_idx]];
       slot_idx_q[slot_free_index] <= cmp_idx;
     end
   end
@@ -196,7 +178,7 @@ module bnc_rrt_cmp
   always_comb begin
     waiter_pop = '0;
     if (cmp_fire && !cmp_is_owner) begin
-      waiter_pop[wl_head_q[cmp_idx]] = 1'b1;
+      waiter_pop[view.wl_head_q[cmp_idx]] = 1'b1;
     end
   end
 
@@ -212,8 +194,8 @@ module bnc_rrt_cmp
   always_ff @(posedge clk) begin
     if (res_merge) begin
       waiter_tag_q[waiter_pick_q] <= merge_tag;
-      if (tail_wl_any) begin
-        waiter_next_q[tail_wl_tail] <= waiter_pick_q;
+      if (view.wl_any_q[tail_idx]) begin
+        waiter_next_q[view.wl_tail_q[tail_idx]] <= waiter_pick_q;
       end
     end
   end

@@ -37,7 +37,7 @@ module bnc_rrt_send
     input logic [IDX_W-1:0] res_new_idx,
     input logic res_req,
     output logic rsp_fast,
-    output pkt_t rsp_pkt_q,
+    output entry_rsp_t rsp_data,
     output logic [Entries-1:0] rsp_vec,
     output logic send_fire,
     output logic [Entries-1:0] send_onehot,
@@ -57,6 +57,7 @@ module bnc_rrt_send
   logic rsp_valid_q;
   // The release fields of a received packet concern only the packet layer
   /* verilator lint_off UNUSEDSIGNAL */
+  pkt_t rsp_pkt_q;
   /* verilator lint_on UNUSEDSIGNAL */
   idx_t rsp_idx;
   logic rsp_in_range;
@@ -73,6 +74,14 @@ module bnc_rrt_send
 
   always_ff @(posedge clk) begin
     rsp_pkt_q <= fab_rsp.pkt;
+  end
+
+  always_comb begin
+    rsp_data.opcode   = rsp_pkt_q.hdr.opcode;
+    rsp_data.ack_cnt  = rsp_pkt_q.hdr.ack_cnt;
+    rsp_data.stale    = rsp_pkt_q.hdr.stale;
+    rsp_data.has_data = rsp_pkt_q.has_data;
+    rsp_data.buffer   = rsp_pkt_q.buffer;
   end
 
   always_comb begin

@@ -11,20 +11,7 @@ module bnc_rrt_side
     input  logic                                 clk,
     input  logic                                 rst_n,
     input  node_t                                node_id,
-    // Entry state
-    input  logic                   [ENTRIES-1:0] valid_q,
-    input  entry_state_e                         state_q       [ENTRIES],
-    input  entry_kind_e                          kind_q        [ENTRIES],
-    input  logic                   [ENTRIES-1:0] park_q,
-    input  parked_t                              parked_q      [ENTRIES],
-    input  line_addr_t                           line_q        [ENTRIES],
-    input  lb_id_t                               buffer_q      [ENTRIES],
-    input  logic                   [ENTRIES-1:0] buf_held_q,
-    input  logic                   [ENTRIES-1:0] lent_q,
-    input  logic                   [ENTRIES-1:0] served_q,
-    input  logic                   [ENTRIES-1:0] is_req,
-    input  logic                   [  AGE_W-1:0] age_q         [ENTRIES],
-    input  logic                   [ENTRIES-1:0] timed_out_q,
+           bnc_rrt_view_if.reader                view,
     input  logic                                 stock_low,
     // Parked forwards and served forwards
     output logic                                 release_valid,
@@ -74,10 +61,10 @@ module bnc_rrt_side
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      want_release[e] = valid_q[e] && park_q[e] &&
-          ((state_q[e] == ST_RELEASE) ||
-           ((kind_q[e] == KIND_RECALL) &&
-            (state_q[e] inside {ST_WB_PUTM, ST_WB_ACK, ST_WB_SERVE, ST_WB_END})));
+      want_release[e] = view.valid_q[e] && view.park_q[e] &&
+          ((view.state_q[e] == ST_RELEASE) ||
+           ((view.kind_q[e] == KIND_RECALL) &&
+            (view.state_q[e] inside {ST_WB_PUTM, ST_WB_ACK, ST_WB_SERVE, ST_WB_END})));
     end
   end
 
@@ -91,7 +78,7 @@ module bnc_rrt_side
   );
 
   assign release_fire   = release_found && (!release_valid_q || release_ready);
-  assign release_parked = parked_q[release_idx];
+  assign release_parked = view.parked_q[release_idx];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -113,7 +100,7 @@ module bnc_rrt_side
       release_hdr.req_txn  <= release_parked.req_txn;
       release_hdr.home_txn <= release_parked.home_txn;
       release_hdr.to_home  <= release_parked.to_home;
-      release_hdr.addr     <= pa_of(line_q[release_idx]);
+      release_hdr.addr     <= pa_of(view.line_q[release_idx]);
     end
   end
 
@@ -141,8 +128,8 @@ module bnc_rrt_side
   always_comb begin
     served_vec = '0;
     for (int w = 0; w < WB_ENTRIES; w++) begin
-      served_vec[WbBase+w] = served_valid_q && valid_q[WbBase+w] &&
-          (line_q[WbBase+w] == served_line_q);
+      served_vec[WbBase+w] = served_valid_q && view.valid_q[WbBase+w] &&
+          (view.line_q[WbBase+w] == served_line_q);
     end
   end
 
@@ -166,10 +153,10 @@ module bnc_rrt_side
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      want_rc_reserve[e] = valid_q[e] && (state_q[e] == ST_RC_RESERVE);
-      want_rc_alloc[e] = valid_q[e] && (state_q[e] == ST_RC_ALLOC);
-      want_free_buffer[e] = valid_q[e] && (state_q[e] == ST_WB_END) && buf_held_q[e] &&
-          (!lent_q[e] || served_q[e]);
+      want_rc_reserve[e] = view.valid_q[e] && (view.state_q[e] == ST_RC_RESERVE);
+      want_rc_alloc[e] = view.valid_q[e] && (view.state_q[e] == ST_RC_ALLOC);
+      want_free_buffer[e] = view.valid_q[e] && (view.state_q[e] == ST_WB_END) && view.buf_held_q[e] &&
+          (!view.lent_q[e] || view.served_q[e]);
     end
   end
 
@@ -207,7 +194,7 @@ module bnc_rrt_side
 
   always_comb begin
     for (int w = 0; w < WB_ENTRIES; w++) begin
-      rc_snoop_want[w] = valid_q[WbBase+w] && (state_q[WbBase+w] == ST_RC_SNOOP) &&
+      rc_snoop_want[w] = view.valid_q[WbBase+w] && (view.state_q[WbBase+w] == ST_RC_SNOOP) &&
           !(rc_hold_q && (rc_hold_slot_q == WbIdxW'(w)));
     end
   end
@@ -235,8 +222,8 @@ module bnc_rrt_side
     if (rc_load) begin
       rc_hold_slot_q    <= rc_snoop_pick_slot;
       recall.req_tag    <= sl_tag_t'(WB_TXN_BASE) + sl_tag_t'(rc_snoop_pick_slot);
-      recall.req_addr   <= pa_of(line_q[WbBase+int'(rc_snoop_pick_slot)]);
-      recall.req_buffer <= buffer_q[WbBase+int'(rc_snoop_pick_slot)];
+      recall.req_addr   <= pa_of(view.line_q[WbBase+int'(rc_snoop_pick_slot)]);
+      recall.req_buffer <= view.buffer_q[WbBase+int'(rc_snoop_pick_slot)];
     end
   end
 
@@ -269,7 +256,7 @@ module bnc_rrt_side
 
   assign lb.free_valid = free_found;
   assign lb.free_class = LB_CLS_RRT;
-  assign lb.free_id = buffer_q[free_idx];
+  assign lb.free_id = view.buffer_q[free_idx];
   assign free_vec = free_found ? free_onehot : '0;
 
   assign recall.req_valid = rc_hold_q;
@@ -307,7 +294,7 @@ module bnc_rrt_side
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      want_timeout[e] = is_req[e] && (&age_q[e]) && !timed_out_q[e];
+      want_timeout[e] = view.is_req[e] && (&view.age_q[e]) && !view.timed_out_q[e];
     end
   end
 
@@ -338,7 +325,7 @@ module bnc_rrt_side
   always_ff @(posedge clk) begin
     timeout_idx_q  <= timeout_idx;
     err.err_class  <= ERR_TIMEOUT;
-    err.err_addr   <= pa_of(line_q[timeout_idx_q]);
+    err.err_addr   <= pa_of(view.line_q[timeout_idx_q]);
     err.err_detail <= APB_DATA_W'(timeout_idx_q);
   end
 

@@ -34,6 +34,20 @@ interface bnc_rrt_view_if #(
   logic [ENTRIES-1:0] final_invalid;
   logic [ENTRIES-1:0] installed_q;
   logic [ENTRIES-1:0] release_line;
+  sl_tag_t tag_q[ENTRIES];
+  logic [ENTRIES-1:0] error_q;
+  logic [ENTRIES-1:0] own_done_q;
+  logic [ENTRIES-1:0] wl_any_q;
+  logic [WAITER_W-1:0] wl_head_q[ENTRIES];
+  logic [WAITER_W-1:0] wl_tail_q[ENTRIES];
+  logic [ENTRIES-1:0] cmp_last;
+  logic [CMP_OUT_W-1:0] cmp_out_q[ENTRIES];
+  logic [ENTRIES-1:0] wb_cmp_q;
+  parked_t parked_q[ENTRIES];
+  logic [ENTRIES-1:0] lent_q;
+  logic [ENTRIES-1:0] served_q;
+  logic [AGE_W-1:0] age_q[ENTRIES];
+  logic [ENTRIES-1:0] timed_out_q;
 
   modport tracker(
       output valid_q,
@@ -62,7 +76,21 @@ interface bnc_rrt_view_if #(
       output mergeable,
       output final_invalid,
       output installed_q,
-      output release_line
+      output release_line,
+      output tag_q,
+      output error_q,
+      output own_done_q,
+      output wl_any_q,
+      output wl_head_q,
+      output wl_tail_q,
+      output cmp_last,
+      output cmp_out_q,
+      output wb_cmp_q,
+      output parked_q,
+      output lent_q,
+      output served_q,
+      output age_q,
+      output timed_out_q
   );
 
   modport reader(
@@ -92,6 +120,20 @@ interface bnc_rrt_view_if #(
       input mergeable,
       input final_invalid,
       input installed_q,
-      input release_line
+      input release_line,
+      input tag_q,
+      input error_q,
+      input own_done_q,
+      input wl_any_q,
+      input wl_head_q,
+      input wl_tail_q,
+      input cmp_last,
+      input cmp_out_q,
+      input wb_cmp_q,
+      input parked_q,
+      input lent_q,
+      input served_q,
+      input age_q,
+      input timed_out_q
   );
 endinterface

@@ -1024,20 +1024,20 @@ always @(posedge clk) begin
             e,
             u_dut.state_q[e].name(),
             u_dut.has_prev_q[e],
-            u_dut.has_next_q[e],
+            u_dut.view.has_next_q[e],
             u_dut.token_q[e],
-            u_dut.rld_todo_q[e],
+            u_dut.view.rld_todo_q[e],
             u_dut.rld_pending_q[e],
             u_dut.way_ok_q[e],
             ,
-            u_dut.own_done_q[e],
-            u_dut.wl_any_q[e],
+            u_dut.view.own_done_q[e],
+            u_dut.view.wl_any_q[e],
             u_dut.cmp_out_q[e],
             " lent %0d served %0d buf %0d wbc %0d",
-            u_dut.lent_q[e],
-            u_dut.served_q[e],
+            u_dut.view.lent_q[e],
+            u_dut.view.served_q[e],
             u_dut.buf_held_q[e],
-            u_dut.wb_cmp_q[e]
+            u_dut.view.wb_cmp_q[e]
         );
     end
   end
