@@ -276,6 +276,9 @@ module tb_rrt;
   int refused_due[$];
   sl_tag_t refused_tag[$];
   int next_refused = 500;
+  // Refused lookups of one line on consecutive cycles, for a directed case
+  int forced_refused = 0;
+  int forced_refused_line;
   int looks_sent = 0;
 
   assign look.look_valid = look_valid_q;
@@ -298,10 +301,11 @@ module tb_rrt;
         drop_tag_q <= refused_tag.pop_front();
         void'(refused_due.pop_front());
       end
-      if (look_random && ($urandom_range(15) == 0)) begin
+      if (forced_refused > 0 || (look_random && ($urandom_range(15) == 0))) begin
         look_valid_q <= 1'b1;
         look_tag_q <= sl_tag_t'(next_refused);
-        look_line_q <= line_n(LINES + $urandom_range(7));
+        look_line_q <= line_n(forced_refused > 0 ? forced_refused_line : LINES + $urandom_range(7));
+        if (forced_refused > 0) forced_refused--;
         refused_tag.push_back(sl_tag_t'(next_refused));
         refused_due.push_back(cycle + 2);
         next_refused = (next_refused == 1023) ? 500 : next_refused + 1;

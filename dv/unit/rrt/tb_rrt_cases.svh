@@ -856,6 +856,23 @@ task automatic run_random(input int requests, input bit with_inv);
 endtask
 
 // Drain checks that hold after any traffic
+// Three refused reads of one line are looked up on consecutive cycles. The
+// second and third lookups are duplicates, so only the first slot may give
+// back the way, and every token must come back.
+task automatic case_refused_duplicates();
+  int line = LINES + 2;
+  int w;
+  $display("case refused-duplicates: three refused lookups of one line back to back");
+  forced_refused_line = line;
+  forced_refused = 3;
+  wait_cycles(60);
+  w = rld_find(line_n(line));
+  if (w >= 0 && rld_row[set_of(line_n(line))][w].busy)
+    fail("refused duplicate lookups left their line's way busy");
+  if (int'(u_dut.tokens_q) != WB_ENTRIES)
+    fail($sformatf("%0d of %0d recall tokens back after refused lookups", u_dut.tokens_q, WB_ENTRIES));
+endtask
+
 task automatic check_drained();
   wait_cycles(60);
   if (tag_open.size() != 0) fail("requests left open");
@@ -886,6 +903,9 @@ initial begin
   wait_cycles(5);
   if (test_name inside {"rrt_directed", "rrt"}) begin
     case_merge();
+    check_drained();
+    reset_all();
+    case_refused_duplicates();
     check_drained();
     reset_all();
     case_park();
