@@ -112,6 +112,18 @@ then, the packet is built in ``RES`` as below. Otherwise the packet is built
 in the cycle the answer arrives. A request that the map refuses is dropped
 from its slot in ``MAP2`` and its way is given back.
 
+The RRT issues every early lookup that finds a free slot, a recall token and
+room on its port, without first comparing its line with the slots, because
+that compare is too slow to gate the directory request that leaves for the
+RLD in the same cycle. The compare is registered with the new slot instead.
+A lookup whose line already had a slot is a duplicate. No request binds it,
+and its answer is dropped. The way that its allocation marks or installs is
+taken over by the request it looked up: by that request's own allocation, or
+by the entry that the request merges into or waits behind, as for a lookup
+whose request merged. A refused duplicate gives back only a way that it
+installed itself, because a mark that it found belongs to the refused slot
+ahead of it, which gives that way back.
+
 .. list-table:: Request path, socket request flit in to fabric flit out
    :header-rows: 1
    :widths: 8 12 14 66
@@ -645,6 +657,9 @@ entry is therefore ``DIR_BANKS`` - 1 bits wider than with one RRT port
    * - Allocation answered full, or no lookup slot or recall token free
      - one more per allocation retry
      - one more per retry that finds a way
+   * - Read looked up while a lookup of its line is in a slot (duplicate)
+     - one more
+     - one more
    * - WbMtoI (check, clear)
      - 2
      - 1 or 2
@@ -1369,6 +1384,10 @@ for a line that has a writeback or recall entry waits until that entry's
 WbAck has arrived and, after a stale WbAck, until the forward it implies has
 been served. A request entry is freed when its last deferred response is
 sent.
+
+A recall entry that is ready to snoop the socket is picked a cycle ahead into
+a request register, and the recall snoop leaves for the snoop engine from
+that register.
 
 The HT has 64 entries, eight of which are reserved for socket snoops. The
 controller offers its socket four SNP credits, so the reserved entries are

@@ -141,7 +141,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
    * - ``rrt_directed``
      - RRT with stand-ins for the socket, the remote-line directory, the
        snoop engine, the pool and the home, one case after another: merged
-       reads, a forward parked until the deferred response, use-once grants
+       reads, three refused reads of one line looked up on consecutive
+       cycles (their line's way must not stay busy and every recall token
+       must come back), a forward parked until the deferred response, use-once grants
        after an Inv before and after the data, two reads of one line made
        use-once by an Inv, the first without an early lookup (the way must
        be cleared), no merge after an Inv,
