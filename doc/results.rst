@@ -139,6 +139,14 @@ It excludes the RAM macros, which are listed by count.
      - 8,876
      - none
      - ``077d16b``
+   * - ``bnc_sla``
+     - defaults
+     - -54.1
+     - 6
+     - 20,623
+     - 9,050
+     - none
+     - ``8f3b9b0``
    * - ``bnc_rld``
      - ``RLD_SETS=512 DIR_BANKS=1``
      - 470.2
@@ -244,6 +252,15 @@ its use-once flags. The worst path into the flit packer runs from the head
 of the request line queue into the packer's owed CompAck flags, with 69.2
 ps. ``u_req.err_class_q[1]`` still drives a net over the slew limit (354.5
 ps).
+
+``make synth TOP=bnc_sla`` at ``8f3b9b0``, which holds the uncached path,
+the owed CompAck flags and the snoop error flag added since ``077d16b``,
+misses by 54.1 ps with six failing end points, all register to register.
+Every one runs from the packer's owed CompAck flags (``u_tx.u_pack.owed_q``)
+through a chain of about twenty OR gates, which picks the next owed
+CompAck, into its index register ``u_tx.u_pack.ack_index_q``. No fix has
+been tried. ``u_req.err_class_q[1]`` again drives a net over the slew limit
+(354.5 ps).
 
 At ``LB_ENTRIES=64`` each data bank of the line buffer pool holds exactly
 4,096 bits, so the RAM wrapper builds it from flip-flops. That is why the
