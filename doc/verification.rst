@@ -1349,6 +1349,14 @@ file and line into the table with ``python3 scripts/mutants.py relocate``,
 which also removes rows whose text is gone. An ambiguous row is left as it is
 and fails the step.
 
+M024 and M027 keep their fault on the same line after the RRT's entry table
+moved into ``bnc_rrt_table``, where the line reads the entry view or the
+event interface, so their old and new text follow that spelling. M028's line
+now resets the valid flag of the registered recall snoop request, which took
+the place of the flag that held an offered recall. The three rows were run
+again with ``python3 scripts/mutants.py run M024 M027 M028`` at ``d560128``,
+and ``rrt_directed`` kills all three.
+
 Make targets
 ------------
 

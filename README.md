@@ -126,7 +126,7 @@ verification plan, design review and results.
 | Remote reads per cycle, one controller at the default parameters | >= 0.45 | 0.458, 1.999 RLD operations per read, RLD port never full, mean RRT entry lifetime 277.6 cycles (test passes) | `make test-top_one_req_throughput` |
 | Throughput per node, four nodes | >= 0.45 reads/cycle | not measured, the wide build did not complete | `make test-top_throughput` (in `make test-long`) |
 | Home requests per cycle, one controller | >= 0.45 | 0.445 sustained of 0.450 offered, backlog within its allowance (test passes) | `make test-top_one_home_throughput` |
-| Mutants killed | 30 of 30 | 30 of 30 killed, none surviving, on the merged RTL in two runs: 27 in the full run, and the three rows whose test is `ht_directed` in a run of those rows after a testbench fix that their baseline needed (`python3 scripts/mutants.py run M007 M008 M025`); M003 is now killed by `ht_reset` | `make mutants` |
+| Mutants killed | 30 of 30 | 30 of 30 killed, none surviving, on the merged RTL in two runs: 27 in the full run, and the three rows whose test is `ht_directed` in a run of those rows after a testbench fix that their baseline needed (`python3 scripts/mutants.py run M007 M008 M025`); M003 is now killed by `ht_reset`; M024, M027 and M028, whose lines changed with the RRT split and its registered recall request, were run again at `d560128` and are killed by `rrt_directed` | `make mutants` |
 | CI time, 8 cores | lint, test and elab about 10 minutes, mutants at most 20 | 2,466 s in all: lint 48 s, test 1,971 s, elab 154 s, mutants 292 s (13,832 s of processor time in test), measured on 8 cores in a clean clone with an empty HOME | `.ci/run` |
 
 ## Known issues
