@@ -46,19 +46,19 @@ module bnc_rrt
 
   // Name the entry state that the bound checkers read
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [Entries-1:0] valid_q;
-  entry_state_e               state_q      [Entries];
-  req_op_e                    op_q         [Entries];
-  line_addr_t                 line_q       [Entries];
-  logic         [Entries-1:0] is_req;
-  logic         [Entries-1:0] has_prev_q;
-  logic         [Entries-1:0] token_q;
-  logic         [Entries-1:0] way_ok_q;
-  logic         [Entries-1:0] rld_pending_q;
-  logic         [Entries-1:0] inv_q;
-  logic         [Entries-1:0] buf_held_q;
-  logic         [Entries-1:0] park_q;
-  logic       [CMP_OUT_W-1:0] cmp_out_q    [Entries];
+  logic         [  Entries-1:0] valid_q;
+  entry_state_e                 state_q       [Entries];
+  req_op_e                      op_q          [Entries];
+  line_addr_t                   line_q        [Entries];
+  logic         [  Entries-1:0] is_req;
+  logic         [  Entries-1:0] has_prev_q;
+  logic         [  Entries-1:0] token_q;
+  logic         [  Entries-1:0] way_ok_q;
+  logic         [  Entries-1:0] rld_pending_q;
+  logic         [  Entries-1:0] inv_q;
+  logic         [  Entries-1:0] buf_held_q;
+  logic         [  Entries-1:0] park_q;
+  logic         [CMP_OUT_W-1:0] cmp_out_q     [Entries];
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign valid_q       = view.valid_q;
@@ -76,77 +76,77 @@ module bnc_rrt
   assign cmp_out_q     = view.cmp_out_q;
 
   // Signals between the stages
-  logic                          bubble_free;
-  logic         [   Entries-1:0] bubble_onehot;
-  logic                          bubble_poll;
-  logic                          bubble_work;
-  logic         [      CtxW-1:0] ctx_out_data;
-  logic                          ctx_out_valid;
-  logic         [LOOK_SLOTS-1:0] look_bound;
-  idx_t                          look_entry      [LOOK_SLOTS];
-  logic                          look_done;
-  logic                          look_find;
-  logic                          look_hit;
-  logic                          look_ok;
-  item_t                         res_item_q;
-  logic                          res_valid_q;
-  logic         [   Entries-1:0] res_match_q;
-  logic                          res_new;
-  idx_t                          res_new_idx;
-  logic                          res_link;
-  logic                          res_merge;
-  logic                          res_fast;
-  logic                          res_req;
-  logic                          res_is_wb;
-  logic                          res_rld_op;
-  dir_op_e                       res_rld_kind;
-  logic                          rld_free;
-  rld_ctx_e                      rr_kind_q;
-  logic         [   Entries-1:0] rr_vec;
-  logic         [   VictimW-1:0] victim_data;
-  logic                          victim_pop;
-  logic                          victim_push;
-  logic                          victim_valid;
-  logic                          pkt_load_ok;
-  logic                          pkt_valid_q;
-  idx_t                          probe_idx;
-  logic                          probe_park;
-  idx_t                          tail_idx;
-  logic                          event_read_q;
-  logic                          send_fire;
-  logic         [   Entries-1:0] send_onehot;
-  logic                          cmp_fire;
-  logic         [   WAITERS-1:0] waiter_valid_q;
+  logic                       bubble_free;
+  logic     [    Entries-1:0] bubble_onehot;
+  logic                       bubble_poll;
+  logic                       bubble_work;
+  logic     [       CtxW-1:0] ctx_out_data;
+  logic                       ctx_out_valid;
+  logic     [ LOOK_SLOTS-1:0] look_bound;
+  idx_t                       look_entry          [LOOK_SLOTS];
+  logic                       look_done;
+  logic                       look_find;
+  logic                       look_hit;
+  logic                       look_ok;
+  item_t                      res_item_q;
+  logic                       res_valid_q;
+  logic     [    Entries-1:0] res_match_q;
+  logic                       res_new;
+  idx_t                       res_new_idx;
+  logic                       res_link;
+  logic                       res_merge;
+  logic                       res_fast;
+  logic                       res_req;
+  logic                       res_is_wb;
+  logic                       res_rld_op;
+  dir_op_e                    res_rld_kind;
+  logic                       rld_free;
+  rld_ctx_e                   rr_kind_q;
+  logic     [    Entries-1:0] rr_vec;
+  logic     [    VictimW-1:0] victim_data;
+  logic                       victim_pop;
+  logic                       victim_push;
+  logic                       victim_valid;
+  logic                       pkt_load_ok;
+  logic                       pkt_valid_q;
+  idx_t                       probe_idx;
+  logic                       probe_park;
+  idx_t                       tail_idx;
+  logic                       event_read_q;
+  logic                       send_fire;
+  logic     [    Entries-1:0] send_onehot;
+  logic                       cmp_fire;
+  logic     [    WAITERS-1:0] waiter_valid_q;
 
   // ---------------------------------------------------------------------
   // Free entry, writeback slot and waiter picks, made a cycle early
   // ---------------------------------------------------------------------
 
-  logic [RRT_ENTRIES-1:0] req_avail;
-  logic                   req_cand_found;
+  logic     [RRT_ENTRIES-1:0] req_avail;
+  logic                       req_cand_found;
   // Picks use the index only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [RRT_ENTRIES-1:0] req_cand_onehot;
-  logic [    ReqIdxW-1:0] req_cand_index;
-  logic                   req_pick_valid_q;
-  logic [    ReqIdxW-1:0] req_pick_q;
+  logic     [RRT_ENTRIES-1:0] req_cand_onehot;
+  logic     [    ReqIdxW-1:0] req_cand_index;
+  logic                       req_pick_valid_q;
+  logic     [    ReqIdxW-1:0] req_pick_q;
 
-  logic [ WB_ENTRIES-1:0] wb_avail;
-  logic                   wb_cand_found;
-  logic [ WB_ENTRIES-1:0] wb_cand_onehot;
-  logic [     WbIdxW-1:0] wb_cand_index;
-  logic                   wb_pick_valid_q;
-  logic [     WbIdxW-1:0] wb_pick_q;
+  logic     [ WB_ENTRIES-1:0] wb_avail;
+  logic                       wb_cand_found;
+  logic     [ WB_ENTRIES-1:0] wb_cand_onehot;
+  logic     [     WbIdxW-1:0] wb_cand_index;
+  logic                       wb_pick_valid_q;
+  logic     [     WbIdxW-1:0] wb_pick_q;
 
-  logic [    WAITERS-1:0] waiter_avail;
-  logic                   waiter_cand_found;
-  logic [    WAITERS-1:0] waiter_cand_onehot;
+  logic     [    WAITERS-1:0] waiter_avail;
+  logic                       waiter_cand_found;
+  logic     [    WAITERS-1:0] waiter_cand_onehot;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [   WAITER_W-1:0] waiter_cand_index;
-  logic                   waiter_pick_valid_q;
-  logic [   WAITER_W-1:0] waiter_pick_q;
+  logic     [   WAITER_W-1:0] waiter_cand_index;
+  logic                       waiter_pick_valid_q;
+  logic     [   WAITER_W-1:0] waiter_pick_q;
 
-  logic                   res_take_wb;
+  logic                       res_take_wb;
 
   // Skip the current pick, since the resolve stage may be taking it now
   always_comb begin

@@ -7,22 +7,22 @@ module bnc_rrt_cmp
     parameter int unsigned ENTRIES = 144,
     parameter int unsigned IDX_W   = 8
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    bnc_rrt_view_if.reader view,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+           bnc_rrt_view_if.reader                view,
     // A read merged into the tail entry of its line
-    input  logic                           res_merge,
-    input  logic           [ WAITER_W-1:0] waiter_pick_q,
-    input  sl_tag_t                        merge_tag,
-    input  logic           [    IDX_W-1:0] tail_idx,
+    input  logic                                 res_merge,
+    input  logic                  [WAITER_W-1:0] waiter_pick_q,
+    input  sl_tag_t                              merge_tag,
+    input  logic                  [   IDX_W-1:0] tail_idx,
     // Link agent
-           bnc_scmp_if.src                 cmp,
+           bnc_scmp_if.src                       cmp,
     // Events for the entries
-    output logic                           cmp_fire,
-    output logic           [  ENTRIES-1:0] cmp_onehot,
-    output logic           [  ENTRIES-1:0] sent_vec,
-    output logic           [  WAITERS-1:0] waiter_valid_q,
-    output logic           [ WAITER_W-1:0] waiter_next_q [WAITERS]
+    output logic                                 cmp_fire,
+    output logic                  [ ENTRIES-1:0] cmp_onehot,
+    output logic                  [ ENTRIES-1:0] sent_vec,
+    output logic                  [ WAITERS-1:0] waiter_valid_q,
+    output logic                  [WAITER_W-1:0] waiter_next_q [WAITERS]
 );
 
   localparam int unsigned Entries = ENTRIES;
@@ -103,8 +103,8 @@ module bnc_rrt_cmp
     end
   end
 
-  assign cmp_idx    = cmp_pick_q;
-  assign cmp_found  = cmp_pick_valid_q && want_cmp[cmp_pick_q];
+  assign cmp_idx = cmp_pick_q;
+  assign cmp_found = cmp_pick_valid_q && want_cmp[cmp_pick_q];
   assign cmp_onehot = cmp_found ? (Entries'(1) << cmp_pick_q) : '0;
 
   assign cmp_fire = cmp_found && slot_free_found && (!cmp_valid_q || cmp.ready);
@@ -123,14 +123,14 @@ module bnc_rrt_cmp
 
   always_ff @(posedge clk) begin
     if (cmp_fire) begin
-      cmp.tag          <= cmp_is_owner ? view.tag_q[cmp_idx] : waiter_tag_q[view.wl_head_q[cmp_idx]];
-      cmp.addr         <= pa_of(view.line_q[cmp_idx]);
-      cmp.error        <= (view.state_q[cmp_idx] == ST_CMP) && view.error_q[cmp_idx];
-      cmp.has_data     <= cmp_data;
-      cmp.buffer       <= view.buffer_q[cmp_idx];
+      cmp.tag <= cmp_is_owner ? view.tag_q[cmp_idx] : waiter_tag_q[view.wl_head_q[cmp_idx]];
+      cmp.addr <= pa_of(view.line_q[cmp_idx]);
+      cmp.error <= (view.state_q[cmp_idx] == ST_CMP) && view.error_q[cmp_idx];
+      cmp.has_data <= cmp_data;
+      cmp.buffer <= view.buffer_q[cmp_idx];
       cmp.buffer_class <= LB_CLS_RRT;
-      cmp.keep_buffer  <= cmp_data && !view.cmp_last[cmp_idx];
-      cmp_idx_q        <= cmp_idx;
+      cmp.keep_buffer <= cmp_data && !view.cmp_last[cmp_idx];
+      cmp_idx_q <= cmp_idx;
       if ((view.state_q[cmp_idx] != ST_CMP) || view.final_invalid[cmp_idx]) begin
         cmp_state_q <= MESI_I;
       end else begin

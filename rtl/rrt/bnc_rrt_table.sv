@@ -9,22 +9,22 @@ module bnc_rrt_table
     localparam int unsigned Entries = RRT_ENTRIES + WB_ENTRIES,
     localparam int unsigned WbBase = RRT_ENTRIES
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-          bnc_rrt_view_if.tracker   view,
-          bnc_rrt_event_if.entries  ev
+    input logic                    clk,
+    input logic                    rst_n,
+          bnc_rrt_view_if.tracker  view,
+          bnc_rrt_event_if.entries ev
 );
 
   typedef logic [IDX_W-1:0] idx_t;
 
   logic         [  Entries-1:0] valid_q;
-  entry_state_e                 state_q    [Entries];
-  entry_kind_e                  kind_q     [Entries];
-  req_op_e                      op_q       [Entries];
-  line_addr_t                   line_q     [Entries];
-  node_t                        home_q     [Entries];
-  sl_tag_t                      tag_q      [Entries];
-  idx_t                         next_q     [Entries];
+  entry_state_e                 state_q       [Entries];
+  entry_kind_e                  kind_q        [Entries];
+  req_op_e                      op_q          [Entries];
+  line_addr_t                   line_q        [Entries];
+  node_t                        home_q        [Entries];
+  sl_tag_t                      tag_q         [Entries];
+  idx_t                         next_q        [Entries];
   logic         [  Entries-1:0] has_prev_q;
   logic         [  Entries-1:0] has_next_q;
   logic         [  Entries-1:0] next_req_q;
@@ -39,26 +39,26 @@ module bnc_rrt_table
   logic         [  Entries-1:0] grant_m_q;
   logic         [  Entries-1:0] error_q;
   logic         [  Entries-1:0] buf_held_q;
-  lb_id_t                       buffer_q   [Entries];
+  lb_id_t                       buffer_q      [Entries];
   logic         [  Entries-1:0] own_done_q;
   logic         [  Entries-1:0] wl_any_q;
-  logic         [ WAITER_W-1:0] wl_head_q  [Entries];
-  logic         [ WAITER_W-1:0] wl_tail_q  [Entries];
-  logic         [CMP_OUT_W-1:0] cmp_out_q  [Entries];
+  logic         [ WAITER_W-1:0] wl_head_q     [Entries];
+  logic         [ WAITER_W-1:0] wl_tail_q     [Entries];
+  logic         [CMP_OUT_W-1:0] cmp_out_q     [Entries];
   logic         [  Entries-1:0] park_q;
-  parked_t                      parked_q   [Entries];
+  parked_t                      parked_q      [Entries];
   logic         [  Entries-1:0] served_q;
   logic         [  Entries-1:0] wb_cmp_q;
   logic         [  Entries-1:0] lent_q;
   logic         [  Entries-1:0] updated_q;
   logic         [  Entries-1:0] rc_data_q;
-  logic         [    AGE_W-1:0] age_q      [Entries];
+  logic         [    AGE_W-1:0] age_q         [Entries];
   logic         [  Entries-1:0] timed_out_q;
   logic         [  Entries-1:0] cmp_last;
 
   // Derive the per-entry flags that the stages read
-  logic [Entries-1:0] is_req;
-  logic [Entries-1:0] final_invalid;
+  logic         [  Entries-1:0] is_req;
+  logic         [  Entries-1:0] final_invalid;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
@@ -211,92 +211,91 @@ module bnc_rrt_table
     bnc_rrt_entry #(
         .IDX_W(IDX_W)
     ) u_entry (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .open             (ev.res_created && (ev.res_new_idx == idx_t'(e))),
-        .open_data        (open_data),
-        .link             (ev.res_link && ev.tail_vec[e]),
-        .link_idx         (ev.res_new_idx),
-        .link_req         (ev.res_new),
-        .merge            (ev.res_merge && ev.tail_vec[e]),
-        .waiter_pick      (ev.waiter_pick),
-        .promote          (ev.promote_vec[e]),
-        .mark_inv         (ev.res_probe && ev.probe_inv && ev.req_chain[e]),
-        .park             (ev.probe_park && (ev.probe_idx == idx_t'(e))),
-        .parked           (ev.probe_parked),
-        .lend             (ev.probe_lend && (ev.probe_idx == idx_t'(e))),
-        .victimize        (ev.res_victim_flag && ev.wb_match[e] && (kind_q[e] == KIND_WB)),
-        .bubble           (ev.bubble_onehot[e]),
-        .bubble_update    (ev.bubble_update),
-        .bubble_rld       (ev.bubble_rld),
+        .clk(clk),
+        .rst_n(rst_n),
+        .open(ev.res_created && (ev.res_new_idx == idx_t'(e))),
+        .open_data(open_data),
+        .link(ev.res_link && ev.tail_vec[e]),
+        .link_idx(ev.res_new_idx),
+        .link_req(ev.res_new),
+        .merge(ev.res_merge && ev.tail_vec[e]),
+        .waiter_pick(ev.waiter_pick),
+        .promote(ev.promote_vec[e]),
+        .mark_inv(ev.res_probe && ev.probe_inv && ev.req_chain[e]),
+        .park(ev.probe_park && (ev.probe_idx == idx_t'(e))),
+        .parked(ev.probe_parked),
+        .lend(ev.probe_lend && (ev.probe_idx == idx_t'(e))),
+        .victimize(ev.res_victim_flag && ev.wb_match[e] && (kind_q[e] == KIND_WB)),
+        .bubble(ev.bubble_onehot[e]),
+        .bubble_update(ev.bubble_update),
+        .bubble_rld(ev.bubble_rld),
         .bubble_rld_result(ev.bubble_ctx != CTX_NONE),
-        .bubble_poll      (ev.bubble_poll),
-        .bubble_free      (ev.bubble_free),
-        .rr               (ev.rr_vec[e]),
-        .rr_kind          (ev.rr_kind),
-        .rr_full          (ev.rr_full),
-        .rr_hit           (ev.rr_hit),
-        .rr_unknown       (ev.rr_unknown),
-        .rr_marked        (ev.rr_marked),
-        .rr_empty         (ev.rr_empty),
-        .rsp              (ev.rsp_vec[e]),
-        .rsp_data         (ev.rsp_data),
-        .served           (ev.served_vec[e]),
-        .send             ((ev.send_fire && ev.send_onehot[e]) ||
-                           (ev.rsp_fast && (ev.fast_idx == idx_t'(e)))),
-        .cmp_issue        (ev.cmp_fire && ev.cmp_onehot[e]),
-        .waiter_next      (ev.waiter_next[wl_head_q[e]]),
-        .sent             (ev.sent_vec[e]),
-        .rc_reserved      (ev.rc_reserve_vec[e]),
-        .rc_alloc         (ev.rc_alloc_vec[e]),
-        .alloc_id         (ev.alloc_id),
-        .rc_snooped       (ev.rc_snoop_vec[e]),
-        .rc_rsp           (ev.rc_rsp_vec[e]),
-        .rc_rsp_data      (ev.rc_rsp_data),
-        .follow_set       (follow_vec[e]),
-        .follow_set_data  (ev.rc_rsp_data),
-        .buf_freed        (ev.free_vec[e]),
-        .released         (ev.release_fire && ev.release_onehot[e]),
-        .age_tick         (ev.age_tick),
-        .timeout_logged   (ev.timeout_found && ev.timeout_onehot[e]),
-        .valid_q          (valid_q[e]),
-        .state_q          (state_q[e]),
-        .kind_q           (kind_q[e]),
-        .op_q             (op_q[e]),
-        .line_q           (line_q[e]),
-        .home_q           (home_q[e]),
-        .tag_q            (tag_q[e]),
-        .next_q           (next_q[e]),
-        .has_prev_q       (has_prev_q[e]),
-        .has_next_q       (has_next_q[e]),
-        .next_req_q       (next_req_q[e]),
-        .token_q          (token_q[e]),
-        .rld_todo_q       (rld_todo_q[e]),
-        .rld_pending_q    (rld_pending_q[e]),
-        .full_retry_q     (full_retry_q[e]),
-        .way_ok_q         (way_ok_q[e]),
-        .rld_hit_q        (rld_hit_q[e]),
-        .installed_q      (installed_q[e]),
-        .inv_q            (inv_q[e]),
-        .grant_m_q        (grant_m_q[e]),
-        .error_q          (error_q[e]),
-        .buf_held_q       (buf_held_q[e]),
-        .buffer_q         (buffer_q[e]),
-        .own_done_q       (own_done_q[e]),
-        .wl_any_q         (wl_any_q[e]),
-        .wl_head_q        (wl_head_q[e]),
-        .wl_tail_q        (wl_tail_q[e]),
-        .cmp_out_q        (cmp_out_q[e]),
-        .park_q           (park_q[e]),
-        .parked_q         (parked_q[e]),
-        .served_q         (served_q[e]),
-        .wb_cmp_q         (wb_cmp_q[e]),
-        .lent_q           (lent_q[e]),
-        .updated_q        (updated_q[e]),
-        .age_q            (age_q[e]),
-        .timed_out_q      (timed_out_q[e]),
-        .rc_data_q        (rc_data_q[e]),
-        .cmp_last         (cmp_last[e])
+        .bubble_poll(ev.bubble_poll),
+        .bubble_free(ev.bubble_free),
+        .rr(ev.rr_vec[e]),
+        .rr_kind(ev.rr_kind),
+        .rr_full(ev.rr_full),
+        .rr_hit(ev.rr_hit),
+        .rr_unknown(ev.rr_unknown),
+        .rr_marked(ev.rr_marked),
+        .rr_empty(ev.rr_empty),
+        .rsp(ev.rsp_vec[e]),
+        .rsp_data(ev.rsp_data),
+        .served(ev.served_vec[e]),
+        .send((ev.send_fire && ev.send_onehot[e]) || (ev.rsp_fast && (ev.fast_idx == idx_t'(e)))),
+        .cmp_issue(ev.cmp_fire && ev.cmp_onehot[e]),
+        .waiter_next(ev.waiter_next[wl_head_q[e]]),
+        .sent(ev.sent_vec[e]),
+        .rc_reserved(ev.rc_reserve_vec[e]),
+        .rc_alloc(ev.rc_alloc_vec[e]),
+        .alloc_id(ev.alloc_id),
+        .rc_snooped(ev.rc_snoop_vec[e]),
+        .rc_rsp(ev.rc_rsp_vec[e]),
+        .rc_rsp_data(ev.rc_rsp_data),
+        .follow_set(follow_vec[e]),
+        .follow_set_data(ev.rc_rsp_data),
+        .buf_freed(ev.free_vec[e]),
+        .released(ev.release_fire && ev.release_onehot[e]),
+        .age_tick(ev.age_tick),
+        .timeout_logged(ev.timeout_found && ev.timeout_onehot[e]),
+        .valid_q(valid_q[e]),
+        .state_q(state_q[e]),
+        .kind_q(kind_q[e]),
+        .op_q(op_q[e]),
+        .line_q(line_q[e]),
+        .home_q(home_q[e]),
+        .tag_q(tag_q[e]),
+        .next_q(next_q[e]),
+        .has_prev_q(has_prev_q[e]),
+        .has_next_q(has_next_q[e]),
+        .next_req_q(next_req_q[e]),
+        .token_q(token_q[e]),
+        .rld_todo_q(rld_todo_q[e]),
+        .rld_pending_q(rld_pending_q[e]),
+        .full_retry_q(full_retry_q[e]),
+        .way_ok_q(way_ok_q[e]),
+        .rld_hit_q(rld_hit_q[e]),
+        .installed_q(installed_q[e]),
+        .inv_q(inv_q[e]),
+        .grant_m_q(grant_m_q[e]),
+        .error_q(error_q[e]),
+        .buf_held_q(buf_held_q[e]),
+        .buffer_q(buffer_q[e]),
+        .own_done_q(own_done_q[e]),
+        .wl_any_q(wl_any_q[e]),
+        .wl_head_q(wl_head_q[e]),
+        .wl_tail_q(wl_tail_q[e]),
+        .cmp_out_q(cmp_out_q[e]),
+        .park_q(park_q[e]),
+        .parked_q(parked_q[e]),
+        .served_q(served_q[e]),
+        .wb_cmp_q(wb_cmp_q[e]),
+        .lent_q(lent_q[e]),
+        .updated_q(updated_q[e]),
+        .age_q(age_q[e]),
+        .timed_out_q(timed_out_q[e]),
+        .rc_data_q(rc_data_q[e]),
+        .cmp_last(cmp_last[e])
     );
   end
 
