@@ -163,6 +163,14 @@ It excludes the RAM macros, which are listed by count.
      - 5,326
      - 76 fakeram7_2048x39
      - ``e1a5a06``
+   * - ``bnc_rld``
+     - ``RLD_SETS=8192 DIR_BANKS=4``
+     - 328.8
+     - 0
+     - 17,992
+     - 6,230
+     - 80 fakeram7_2048x39
+     - ``d3ae3ab``
    * - ``bnc_exd``
      - ``EXD_SETS=512 DIR_BANKS=1``
      - 153.4
@@ -523,6 +531,16 @@ on the chip enable of all 23 macros of a bank, driven by one gate. With the
 registered RAM controls it passes, and its worst path (252.3 ps of slack at
 ``21b9401``) runs from the victim pointer through the victim choice into
 the new row in ``MOD``.
+
+``make synth TOP=bnc_rld PARAMS="RLD_SETS=8192 DIR_BANKS=4"`` at
+``d3ae3ab`` is the first run with the RRT's bank ports, their two-entry
+queues and the reorder buffer. It passes with 328.8 ps. The worst path runs
+inside a bank, from the victim pointer of ``bnc_dir_update`` into the new
+row, as in the export directory. Every path through the bank queues and the
+reorder buffer, the RRT's request and answer ports included, has more slack
+than that. The macro count grew from 76 to 80 because every RRT bank port
+keeps its own mark bit in each way (47-bit entries in place of 44). The
+Yosys flip-flop area is rounded to three digits (6.23E+03).
 
 RAM controls of the export directory
 ------------------------------------
