@@ -235,6 +235,14 @@ It excludes the RAM macros, which are listed by count.
      - 9,874
      - none
      - ``8ebf4da``
+   * - ``bnc_rrt``
+     - ``RRT_ENTRIES=16``
+     - -10.0
+     - 10
+     - 9,374
+     - 2,910
+     - none
+     - ``0a5e9c7``
 
 In ``bnc_fpl`` the flop ``u_status.err_detail_q[30]`` drives a net over
 the slew and load limits of the library (423.9 ps against 320 ps). No path
@@ -497,6 +505,29 @@ The following paths miss 1667 ps in the runs above.
   run. The early lookup spends about 1,030 ps inside the RRT, so with a
   queue read and a queue write of a few gates each it should meet the
   cycle. These are estimates, not timing results.
+
+- ``bnc_rrt`` from ``0a5e9c7``: the recall snoop request is picked a cycle
+  ahead, over the 16 writeback slots only, into a register that drives
+  ``recall.req_addr``, its tag and its buffer. Every early lookup is issued
+  without waiting for the compare of its line with the lookup slots, whose
+  result is registered with the new slot (see "Architecture", Request
+  path), so ``look.look_addr`` reaches the directory port only as data.
+  The request path stays at 12 cycles in ``make test-top_latency``.
+
+  ``make synth TOP=bnc_rrt`` at the default parameters was started at
+  ``0a5e9c7`` and had not left abc after more than an hour, on a machine
+  that other jobs kept at a load of 30 to 40 on its 8 cores, so no
+  full-size figure exists for these changes. ``make synth TOP=bnc_rrt
+  PARAMS="RRT_ENTRIES=16"`` at ``0a5e9c7`` misses by 10.0 ps with 10
+  failing end points, all output ports, and passes register to register
+  with 388.9 ps. Neither the recall address nor the early lookup's address
+  is among its 40 worst paths. The worst path runs from the input
+  ``rld.req_ready`` through the choice of the directory operation in
+  ``bnc_rrt_dirq`` (the early lookup first, then the resolve stage, the
+  background work and a refused lookup's clear) to ``rld.req_line``
+  (-10.0 ps). The choice qualifies every candidate with the port's ready,
+  so the line waits for it. The other eight run from an entry's state
+  through the pick of a buffer to free into ``lb.free_id`` (-4.1 ps).
 
 At ``b570328`` (the home tracker split into ``bnc_ht_intake``,
 ``bnc_ht_work`` and ``bnc_ht_table``, with the socket snoop handling added
