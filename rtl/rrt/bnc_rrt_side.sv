@@ -44,20 +44,20 @@ module bnc_rrt_side
 
   typedef logic [IDX_W-1:0] idx_t;
 
-  logic    [Entries-1:0] want_release;
-  logic    [Entries-1:0] want_free_buffer;
-  logic    [Entries-1:0] want_rc_reserve;
-  logic    [Entries-1:0] want_rc_alloc;
-  logic    [Entries-1:0] want_timeout;
+  logic    [   Entries-1:0] want_release;
+  logic    [WB_ENTRIES-1:0] want_free_buffer;
+  logic    [WB_ENTRIES-1:0] want_rc_reserve;
+  logic    [WB_ENTRIES-1:0] want_rc_alloc;
+  logic    [   Entries-1:0] want_timeout;
 
   // ---------------------------------------------------------------------
   // Parked forward release
   // ---------------------------------------------------------------------
 
-  logic                  release_found;
-  idx_t                  release_idx;
-  logic                  release_valid_q;
-  parked_t               release_parked;
+  logic                     release_found;
+  idx_t                     release_idx;
+  logic                     release_valid_q;
+  parked_t                  release_parked;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
@@ -137,45 +137,47 @@ module bnc_rrt_side
   // Recalls and pool traffic of writeback and recall entries
   // ---------------------------------------------------------------------
 
-  logic [Entries-1:0] rc_reserve_onehot;
-  logic               rc_reserve_found;
+  logic [WB_ENTRIES-1:0] rc_reserve_onehot;
+  logic                  rc_reserve_found;
   // Reserve and alloc steps act on the one-hot pick
   /* verilator lint_off UNUSEDSIGNAL */
-  idx_t               rc_reserve_idx;
-  logic [Entries-1:0] rc_alloc_onehot;
-  logic               rc_alloc_found;
-  idx_t               rc_alloc_idx;
+  logic [    WbIdxW-1:0] rc_reserve_slot;
+  logic [WB_ENTRIES-1:0] rc_alloc_onehot;
+  logic                  rc_alloc_found;
+  logic [    WbIdxW-1:0] rc_alloc_slot;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [Entries-1:0] free_onehot;
-  logic               free_found;
-  idx_t               free_idx;
-  idx_t               rc_rsp_idx;
+  logic [WB_ENTRIES-1:0] free_onehot;
+  logic                  free_found;
+  logic [    WbIdxW-1:0] free_slot;
+  idx_t                  rc_rsp_idx;
 
+  // Only writeback slots reserve, take and free pool buffers, so the picks
+  // for the pool ports cover them alone
   always_comb begin
-    for (int e = 0; e < Entries; e++) begin
-      want_rc_reserve[e] = view.valid_q[e] && (view.state_q[e] == ST_RC_RESERVE);
-      want_rc_alloc[e] = view.valid_q[e] && (view.state_q[e] == ST_RC_ALLOC);
-      want_free_buffer[e] = view.valid_q[e] && (view.state_q[e] == ST_WB_END) && view.buf_held_q[e] &&
-          (!view.lent_q[e] || view.served_q[e]);
+    for (int w = 0; w < WB_ENTRIES; w++) begin
+      want_rc_reserve[w] = view.valid_q[WbBase+w] && (view.state_q[WbBase+w] == ST_RC_RESERVE);
+      want_rc_alloc[w] = view.valid_q[WbBase+w] && (view.state_q[WbBase+w] == ST_RC_ALLOC);
+      want_free_buffer[w] = view.valid_q[WbBase+w] && (view.state_q[WbBase+w] == ST_WB_END) &&
+          view.buf_held_q[WbBase+w] && (!view.lent_q[WbBase+w] || view.served_q[WbBase+w]);
     end
   end
 
   bnc_ffs #(
-      .N(Entries)
+      .N(WB_ENTRIES)
   ) u_rc_reserve_pick (
       .request(want_rc_reserve),
       .found  (rc_reserve_found),
       .onehot (rc_reserve_onehot),
-      .index  (rc_reserve_idx)
+      .index  (rc_reserve_slot)
   );
 
   bnc_ffs #(
-      .N(Entries)
+      .N(WB_ENTRIES)
   ) u_rc_alloc_pick (
       .request(want_rc_alloc),
       .found  (rc_alloc_found),
       .onehot (rc_alloc_onehot),
-      .index  (rc_alloc_idx)
+      .index  (rc_alloc_slot)
   );
 
   // Pick the next recall a cycle ahead into the snoop request register,
@@ -228,12 +230,12 @@ module bnc_rrt_side
   end
 
   bnc_ffs #(
-      .N(Entries)
+      .N(WB_ENTRIES)
   ) u_free_pick (
       .request(want_free_buffer),
       .found  (free_found),
       .onehot (free_onehot),
-      .index  (free_idx)
+      .index  (free_slot)
   );
 
   // Reserve for a recall first, then refill the request stock. Recall
@@ -248,16 +250,16 @@ module bnc_rrt_side
   end
 
   assign stock_refill = lb.reserve_valid && lb.reserve_grant && !rc_reserve_found;
-  assign rc_reserve_vec = (rc_reserve_found && lb.reserve_grant) ? rc_reserve_onehot : '0;
+  assign rc_reserve_vec = (rc_reserve_found && lb.reserve_grant) ? (Entries'(rc_reserve_onehot) << WbBase) : '0;
 
   assign lb.alloc_valid = rc_alloc_found;
   assign lb.alloc_class = LB_CLS_RRT;
-  assign rc_alloc_vec = (rc_alloc_found && lb.alloc_grant) ? rc_alloc_onehot : '0;
+  assign rc_alloc_vec = (rc_alloc_found && lb.alloc_grant) ? (Entries'(rc_alloc_onehot) << WbBase) : '0;
 
   assign lb.free_valid = free_found;
   assign lb.free_class = LB_CLS_RRT;
-  assign lb.free_id = view.buffer_q[free_idx];
-  assign free_vec = free_found ? free_onehot : '0;
+  assign lb.free_id = view.buffer_q[WbBase+int'(free_slot)];
+  assign free_vec = free_found ? (Entries'(free_onehot) << WbBase) : '0;
 
   assign recall.req_valid = rc_hold_q;
   assign recall.req_opcode = SL_SNP_INV;
