@@ -236,6 +236,14 @@ It excludes the RAM macros, which are listed by count.
      - none
      - ``8ebf4da``
    * - ``bnc_rrt``
+     - defaults
+     - -410.6
+     - 120
+     - 34,693
+     - 9,890
+     - none
+     - ``0a5e9c7``
+   * - ``bnc_rrt``
      - ``RRT_ENTRIES=16``
      - -10.0
      - 10
@@ -514,20 +522,46 @@ The following paths miss 1667 ps in the runs above.
   path), so ``look.look_addr`` reaches the directory port only as data.
   The request path stays at 12 cycles in ``make test-top_latency``.
 
-  ``make synth TOP=bnc_rrt`` at the default parameters was started at
-  ``0a5e9c7`` and had not left abc after more than an hour, on a machine
-  that other jobs kept at a load of 30 to 40 on its 8 cores, so no
-  full-size figure exists for these changes. ``make synth TOP=bnc_rrt
-  PARAMS="RRT_ENTRIES=16"`` at ``0a5e9c7`` misses by 10.0 ps with 10
-  failing end points, all output ports, and passes register to register
-  with 388.9 ps. Neither the recall address nor the early lookup's address
-  is among its 40 worst paths. The worst path runs from the input
-  ``rld.req_ready`` through the choice of the directory operation in
-  ``bnc_rrt_dirq`` (the early lookup first, then the resolve stage, the
-  background work and a refused lookup's clear) to ``rld.req_line``
-  (-10.0 ps). The choice qualifies every candidate with the port's ready,
-  so the line waits for it. The other eight run from an entry's state
-  through the pick of a buffer to free into ``lb.free_id`` (-4.1 ps).
+  ``make synth TOP=bnc_rrt`` at ``0a5e9c7`` (netlist after 6,543 s on a
+  machine that other jobs kept at a load of 30 to 40 on its 8 cores)
+  misses by 410.6 ps with 120 failing end points, all output ports, and
+  passes register to register with 54.7 ps. Neither the recall address nor
+  the early lookup's address is among its 40 worst paths. The failing
+  groups are listed below.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Path at ``0a5e9c7``, default parameters
+       - Worst slack (ps)
+     * - Entry state through the pick of a buffer to free, over all 144
+         entries, into ``lb.free_id``
+       - -410.6
+     * - Entry state through the recall reservation pick into
+         ``lb.reserve_valid``
+       - -282.5
+     * - ``tokens_q`` through the choice of the directory operation in
+         ``bnc_rrt_dirq`` into ``rld.req_line``
+       - -132.9
+     * - Input ``rld.req_ready`` through the same choice into
+         ``rld.req_id`` and ``rld.req_line``
+       - -126.5
+     * - ``u_dirq.pick_idx_q`` through the background work's read of its
+         entry into ``rld.req_state``
+       - -117.1
+
+  Only writeback slots reserve, take and free pool buffers, so from
+  ``aa73bcb`` the three pool picks cover the 16 writeback slots instead of
+  all entries. That commit has not been synthesized at the default
+  parameters. ``make synth TOP=bnc_rrt PARAMS="RRT_ENTRIES=16"`` misses by
+  10.0 ps at ``0a5e9c7``, with two of its ten failing end points on
+  ``rld.req_line`` from ``rld.req_ready`` and eight on ``lb.free_id``
+  (-4.1 ps). On a working copy of ``b29d0a8`` with the free pick alone
+  restricted, the same run misses by 30.9 ps, and every failing end point
+  is ``rld.req_line`` or ``rld.req_id`` from ``rld.req_ready``. The
+  directory operation choice in ``bnc_rrt_dirq`` qualifies each candidate
+  with the port's ready and picks the line after it, so the line waits for
+  the ready. It was not changed.
 
 At ``b570328`` (the home tracker split into ``bnc_ht_intake``,
 ``bnc_ht_work`` and ``bnc_ht_table``, with the socket snoop handling added
