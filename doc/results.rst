@@ -734,6 +734,11 @@ it from ``bnc_rrt_stat_chk`` instead.
      -
      - 24.6 and 240.5 cycles
 
+The test gave the same figures at ``d3ae3ab``, with every early lookup
+issued without the slot compare and the tracker's entry table split out
+(0.458 reads per cycle, 127.1 entries busy, 277.6 cycles, 1.999 RLD
+operations per read, port never full).
+
 The target is met. With one directory port per bank the tracker's port
 carried its 0.92 operations per cycle without once being full, and released
 entries no longer wait for it. The tracker now holds 127.1 of its 128
