@@ -251,6 +251,14 @@ It excludes the RAM macros, which are listed by count.
      - 2,910
      - none
      - ``0a5e9c7``
+   * - ``bnc_rrt``
+     - ``RRT_ENTRIES=16``
+     - 0.9
+     - 0
+     - 9,254
+     - 2,900
+     - none
+     - ``aa73bcb``
 
 In ``bnc_fpl`` the flop ``u_status.err_detail_q[30]`` drives a net over
 the slew and load limits of the library (423.9 ps against 320 ps). No path
@@ -561,7 +569,12 @@ The following paths miss 1667 ps in the runs above.
   is ``rld.req_line`` or ``rld.req_id`` from ``rld.req_ready``. The
   directory operation choice in ``bnc_rrt_dirq`` qualifies each candidate
   with the port's ready and picks the line after it, so the line waits for
-  the ready. It was not changed.
+  the ready. It was not changed. At ``aa73bcb`` the same small run passes
+  with 0.9 ps, its worst path again from ``rld.req_ready`` to
+  ``rld.req_id``, and 342.9 ps register to register. The path through
+  the choice therefore sits within a few tens of picoseconds of the budget
+  from one abc run to the next, and at the default parameters it missed by
+  up to 132.9 ps.
 
 At ``b570328`` (the home tracker split into ``bnc_ht_intake``,
 ``bnc_ht_work`` and ``bnc_ht_table``, with the socket snoop handling added

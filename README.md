@@ -137,7 +137,7 @@ verification plan, design review and results.
 - The home tracker sustains 0.445 of the 0.45 requests per cycle offered in `top_one_home_throughput`, which passes within its backlog allowance of 64 requests. Every request costs two export directory operations (1.997 measured), a read of a HOME line included. The one-pass sequencing in the architecture's "Home directory sequencing" section has its nine review cases resolved in the specification and checked in the cut-down pipeline model, but it is not in the design. A build of it passed the home tracker and directory unit tests but let an export directory set hold 21 lines in 16 ways with two and four banks (`top_one_mid_evict`, `top_one_high_evict`), so it was left out until that is found.
 - A fabric read refused by the address check has already sent its allocating lookup, so in a full export directory set it takes a victim and another node loses its line (`top_one_refused_victim`, review case H4). The cancel that fixes it belongs to the planned sequencing and is not built.
 - `bnc_ht` misses 1667 ps by 1040.2 ps (`make synth TOP=bnc_ht` at `9a9ad37`, after its picks were moved a cycle ahead, from -1661.3 ps). Every worst path ends in an output pick's round-robin pointer, which is computed from the entries' request vectors in the same cycle. The resolve stage and the path from a new fabric request to the directory port are not restructured. The last change to the side-snoop pick was not synthesized.
-- `bnc_rrt` misses 1667 ps by 410.6 ps at its output ports (`make synth TOP=bnc_rrt` at `0a5e9c7`), and register to register it passes with 54.7 ps. The two paths that failed at `8ebf4da` (-387.9 ps) are gone: the recall snoop request now leaves from a register, and every early lookup is issued without waiting for the slot compare, with the request path still at 12 cycles (`top_latency`). The worst paths left run from the entries into the pool's free port (`lb.free_id`, -410.6 ps) and reservation request (`lb.reserve_valid`, -282.5 ps), whose picks covered all 144 entries, and from `tokens_q`, the input `rld.req_ready` and the background pick through the directory operation choice in `bnc_rrt_dirq` into `rld.req_line`, `rld.req_id` and `rld.req_state` (-117 to -133 ps). From `aa73bcb` the pool picks cover only the 16 writeback slots, which alone use them, but that commit has not been synthesized at full size. The operation choice qualifies every candidate with the port's ready before it picks the line, and `bnc_rrt_dirq` was not changed. With `RRT_ENTRIES=16` the unit misses by 10.0 ps at `0a5e9c7` and by 30.9 ps with the free pick restricted, every failing end point of the latter on that choice. The top-level tests of these changes ran at `b29d0a8`, before the pool picks were restricted, and `aa73bcb` itself passed only `rrt_directed`, `rrt_random` and `rrt_random_128`.
+- `bnc_rrt` misses 1667 ps by 410.6 ps at its output ports (`make synth TOP=bnc_rrt` at `0a5e9c7`), and register to register it passes with 54.7 ps. The two paths that failed at `8ebf4da` (-387.9 ps) are gone: the recall snoop request now leaves from a register, and every early lookup is issued without waiting for the slot compare, with the request path still at 12 cycles (`top_latency`). The worst paths left run from the entries into the pool's free port (`lb.free_id`, -410.6 ps) and reservation request (`lb.reserve_valid`, -282.5 ps), whose picks covered all 144 entries, and from `tokens_q`, the input `rld.req_ready` and the background pick through the directory operation choice in `bnc_rrt_dirq` into `rld.req_line`, `rld.req_id` and `rld.req_state` (-117 to -133 ps). From `aa73bcb` the pool picks cover only the 16 writeback slots, which alone use them, but that commit has not been synthesized at full size. The operation choice qualifies every candidate with the port's ready before it picks the line, and `bnc_rrt_dirq` was not changed. With `RRT_ENTRIES=16` the unit misses by 10.0 ps at `0a5e9c7`, by 30.9 ps with the free pick alone restricted, and passes with 0.9 ps at `aa73bcb`, the worst path each time on that choice. The top-level tests of these changes ran at `b29d0a8`, before the pool picks were restricted, and `aa73bcb` itself passed only `rrt_directed`, `rrt_random` and `rrt_random_128`.
 - `bnc_top` was synthesized once, at `9359627`, before the home tracker and RRT changes above: 155,044 µm² of standard cells, 184 RAM macros, worst slack -2012.6 ps from the home tracker's forward pick into the packet layer's transmit queue. A second run at `077d16b`, with the port delays of `syn/bnc_top.sdc`, was stopped unfinished after 73 minutes on a machine at a load of 43 to 67, with only `bnc_exd` mapped, so the current RTL has no whole-block figures and the RRT's recall and early lookup paths are not judged in the whole block. `make pnr` has not been run. The unit runs took about two hours on the loaded machine, and whether the flow finishes within an hour on two free cores is not shown.
 - The pool lets the RRT hold at most LB_ENTRIES/8 plus the shared part of reads open, so at small pools some of RRT_ENTRIES cannot be used (12 of 16 at LB_ENTRIES 64). A recall can wait about 100 cycles for an RRT buffer while the set's WbMtoIs hold theirs.
 - A use-once entry now clears a way that held permission I when its allocation hit it, which closes the way that an early lookup of a merged read could leave without permission. No unit case reaches that order: it needs the merged read's lookup to be issued after the first read has resolved and before the first read's own allocation, and `rrt_directed` passes on the RTL before the change.
