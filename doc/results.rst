@@ -139,6 +139,14 @@ It excludes the RAM macros, which are listed by count.
      - 8,876
      - none
      - ``077d16b``
+   * - ``bnc_sla``
+     - defaults
+     - -54.1
+     - 6
+     - 20,623
+     - 9,050
+     - none
+     - ``8f3b9b0``
    * - ``bnc_rld``
      - ``RLD_SETS=512 DIR_BANKS=1``
      - 470.2
@@ -155,6 +163,14 @@ It excludes the RAM macros, which are listed by count.
      - 5,326
      - 76 fakeram7_2048x39
      - ``e1a5a06``
+   * - ``bnc_rld``
+     - ``RLD_SETS=8192 DIR_BANKS=4``
+     - 328.8
+     - 0
+     - 17,992
+     - 6,230
+     - 80 fakeram7_2048x39
+     - ``d3ae3ab``
    * - ``bnc_exd``
      - ``EXD_SETS=512 DIR_BANKS=1``
      - 153.4
@@ -219,6 +235,30 @@ It excludes the RAM macros, which are listed by count.
      - 9,874
      - none
      - ``8ebf4da``
+   * - ``bnc_rrt``
+     - defaults
+     - -410.6
+     - 120
+     - 34,693
+     - 9,890
+     - none
+     - ``0a5e9c7``
+   * - ``bnc_rrt``
+     - ``RRT_ENTRIES=16``
+     - -10.0
+     - 10
+     - 9,374
+     - 2,910
+     - none
+     - ``0a5e9c7``
+   * - ``bnc_rrt``
+     - ``RRT_ENTRIES=16``
+     - 0.9
+     - 0
+     - 9,254
+     - 2,900
+     - none
+     - ``aa73bcb``
 
 In ``bnc_fpl`` the flop ``u_status.err_detail_q[30]`` drives a net over
 the slew and load limits of the library (423.9 ps against 320 ps). No path
@@ -244,6 +284,15 @@ its use-once flags. The worst path into the flit packer runs from the head
 of the request line queue into the packer's owed CompAck flags, with 69.2
 ps. ``u_req.err_class_q[1]`` still drives a net over the slew limit (354.5
 ps).
+
+``make synth TOP=bnc_sla`` at ``8f3b9b0``, which holds the uncached path,
+the owed CompAck flags and the snoop error flag added since ``077d16b``,
+misses by 54.1 ps with six failing end points, all register to register.
+Every one runs from the packer's owed CompAck flags (``u_tx.u_pack.owed_q``)
+through a chain of about twenty OR gates, which picks the next owed
+CompAck, into its index register ``u_tx.u_pack.ack_index_q``. No fix has
+been tried. ``u_req.err_class_q[1]`` again drives a net over the slew limit
+(354.5 ps).
 
 At ``LB_ENTRIES=64`` each data bank of the line buffer pool holds exactly
 4,096 bits, so the RAM wrapper builds it from flip-flops. That is why the
@@ -509,6 +558,60 @@ The following paths miss 1667 ps in the runs above.
   queue read and a queue write of a few gates each it should meet the
   cycle. These are estimates, not timing results.
 
+- ``bnc_rrt`` from ``0a5e9c7``: the recall snoop request is picked a cycle
+  ahead, over the 16 writeback slots only, into a register that drives
+  ``recall.req_addr``, its tag and its buffer. Every early lookup is issued
+  without waiting for the compare of its line with the lookup slots, whose
+  result is registered with the new slot (see "Architecture", Request
+  path), so ``look.look_addr`` reaches the directory port only as data.
+  The request path stays at 12 cycles in ``make test-top_latency``.
+
+  ``make synth TOP=bnc_rrt`` at ``0a5e9c7`` (netlist after 6,543 s on a
+  machine that other jobs kept at a load of 30 to 40 on its 8 cores)
+  misses by 410.6 ps with 120 failing end points, all output ports, and
+  passes register to register with 54.7 ps. Neither the recall address nor
+  the early lookup's address is among its 40 worst paths. The failing
+  groups are listed below.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Path at ``0a5e9c7``, default parameters
+       - Worst slack (ps)
+     * - Entry state through the pick of a buffer to free, over all 144
+         entries, into ``lb.free_id``
+       - -410.6
+     * - Entry state through the recall reservation pick into
+         ``lb.reserve_valid``
+       - -282.5
+     * - ``tokens_q`` through the choice of the directory operation in
+         ``bnc_rrt_dirq`` into ``rld.req_line``
+       - -132.9
+     * - Input ``rld.req_ready`` through the same choice into
+         ``rld.req_id`` and ``rld.req_line``
+       - -126.5
+     * - ``u_dirq.pick_idx_q`` through the background work's read of its
+         entry into ``rld.req_state``
+       - -117.1
+
+  Only writeback slots reserve, take and free pool buffers, so from
+  ``aa73bcb`` the three pool picks cover the 16 writeback slots instead of
+  all entries. That commit has not been synthesized at the default
+  parameters. ``make synth TOP=bnc_rrt PARAMS="RRT_ENTRIES=16"`` misses by
+  10.0 ps at ``0a5e9c7``, with two of its ten failing end points on
+  ``rld.req_line`` from ``rld.req_ready`` and eight on ``lb.free_id``
+  (-4.1 ps). On a working copy of ``b29d0a8`` with the free pick alone
+  restricted, the same run misses by 30.9 ps, and every failing end point
+  is ``rld.req_line`` or ``rld.req_id`` from ``rld.req_ready``. The
+  directory operation choice in ``bnc_rrt_dirq`` qualifies each candidate
+  with the port's ready and picks the line after it, so the line waits for
+  the ready. It was not changed. At ``aa73bcb`` the same small run passes
+  with 0.9 ps, its worst path again from ``rld.req_ready`` to
+  ``rld.req_id``, and 342.9 ps register to register. The path through
+  the choice therefore sits within a few tens of picoseconds of the budget
+  from one abc run to the next, and at the default parameters it missed by
+  up to 132.9 ps.
+
 At ``b570328`` (the home tracker split into ``bnc_ht_intake``,
 ``bnc_ht_work`` and ``bnc_ht_table``, with the socket snoop handling added
 after ``72843dd``) ``bnc_ht`` misses by 1661.3 ps. Its worst path runs from
@@ -542,6 +645,16 @@ on the chip enable of all 23 macros of a bank, driven by one gate. With the
 registered RAM controls it passes, and its worst path (252.3 ps of slack at
 ``21b9401``) runs from the victim pointer through the victim choice into
 the new row in ``MOD``.
+
+``make synth TOP=bnc_rld PARAMS="RLD_SETS=8192 DIR_BANKS=4"`` at
+``d3ae3ab`` is the first run with the RRT's bank ports, their two-entry
+queues and the reorder buffer. It passes with 328.8 ps. The worst path runs
+inside a bank, from the victim pointer of ``bnc_dir_update`` into the new
+row, as in the export directory. Every path through the bank queues and the
+reorder buffer, the RRT's request and answer ports included, has more slack
+than that. The macro count grew from 76 to 80 because every RRT bank port
+keeps its own mark bit in each way (47-bit entries in place of 44). The
+Yosys flip-flop area is rounded to three digits (6.23E+03).
 
 RAM controls of the export directory
 ------------------------------------
@@ -669,6 +782,11 @@ it from ``bnc_rrt_stat_chk`` instead.
    * - Socket request to fabric request, loaded, and loaded fabric round trip
      -
      - 24.6 and 240.5 cycles
+
+The test gave the same figures at ``d3ae3ab``, with every early lookup
+issued without the slot compare and the tracker's entry table split out
+(0.458 reads per cycle, 127.1 entries busy, 277.6 cycles, 1.999 RLD
+operations per read, port never full).
 
 The target is met. With one directory port per bank the tracker's port
 carried its 0.92 operations per cycle without once being full, and released

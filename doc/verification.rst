@@ -141,7 +141,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
    * - ``rrt_directed``
      - RRT with stand-ins for the socket, the remote-line directory, the
        snoop engine, the pool and the home, one case after another: merged
-       reads, a forward parked until the deferred response, use-once grants
+       reads, three refused reads of one line looked up on consecutive
+       cycles (their line's way must not stay busy and every recall token
+       must come back), a forward parked until the deferred response, use-once grants
        after an Inv before and after the data, two reads of one line made
        use-once by an Inv, the first without an early lookup (the way must
        be cleared), no merge after an Inv,
@@ -1350,6 +1352,14 @@ resemble those of the drawn line in the git history. You can write the new
 file and line into the table with ``python3 scripts/mutants.py relocate``,
 which also removes rows whose text is gone. An ambiguous row is left as it is
 and fails the step.
+
+M024 and M027 keep their fault on the same line after the RRT's entry table
+moved into ``bnc_rrt_table``, where the line reads the entry view or the
+event interface, so their old and new text follow that spelling. M028's line
+now resets the valid flag of the registered recall snoop request, which took
+the place of the flag that held an offered recall. The three rows were run
+again with ``python3 scripts/mutants.py run M024 M027 M028`` at ``d560128``,
+and ``rrt_directed`` kills all three.
 
 Make targets
 ------------

@@ -11,20 +11,7 @@ module bnc_rrt_side
     input  logic                                 clk,
     input  logic                                 rst_n,
     input  node_t                                node_id,
-    // Entry state
-    input  logic                   [ENTRIES-1:0] valid_q,
-    input  entry_state_e                         state_q       [ENTRIES],
-    input  entry_kind_e                          kind_q        [ENTRIES],
-    input  logic                   [ENTRIES-1:0] park_q,
-    input  parked_t                              parked_q      [ENTRIES],
-    input  line_addr_t                           line_q        [ENTRIES],
-    input  lb_id_t                               buffer_q      [ENTRIES],
-    input  logic                   [ENTRIES-1:0] buf_held_q,
-    input  logic                   [ENTRIES-1:0] lent_q,
-    input  logic                   [ENTRIES-1:0] served_q,
-    input  logic                   [ENTRIES-1:0] is_req,
-    input  logic                   [  AGE_W-1:0] age_q         [ENTRIES],
-    input  logic                   [ENTRIES-1:0] timed_out_q,
+           bnc_rrt_view_if.reader                view,
     input  logic                                 stock_low,
     // Parked forwards and served forwards
     output logic                                 release_valid,
@@ -57,28 +44,27 @@ module bnc_rrt_side
 
   typedef logic [IDX_W-1:0] idx_t;
 
-  logic    [Entries-1:0] want_release;
-  logic    [Entries-1:0] want_free_buffer;
-  logic    [Entries-1:0] want_rc_reserve;
-  logic    [Entries-1:0] want_rc_alloc;
-  logic    [Entries-1:0] want_rc_snoop;
-  logic    [Entries-1:0] want_timeout;
+  logic    [   Entries-1:0] want_release;
+  logic    [WB_ENTRIES-1:0] want_free_buffer;
+  logic    [WB_ENTRIES-1:0] want_rc_reserve;
+  logic    [WB_ENTRIES-1:0] want_rc_alloc;
+  logic    [   Entries-1:0] want_timeout;
 
   // ---------------------------------------------------------------------
   // Parked forward release
   // ---------------------------------------------------------------------
 
-  logic                  release_found;
-  idx_t                  release_idx;
-  logic                  release_valid_q;
-  parked_t               release_parked;
+  logic                     release_found;
+  idx_t                     release_idx;
+  logic                     release_valid_q;
+  parked_t                  release_parked;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      want_release[e] = valid_q[e] && park_q[e] &&
-          ((state_q[e] == ST_RELEASE) ||
-           ((kind_q[e] == KIND_RECALL) &&
-            (state_q[e] inside {ST_WB_PUTM, ST_WB_ACK, ST_WB_SERVE, ST_WB_END})));
+      want_release[e] = view.valid_q[e] && view.park_q[e] &&
+          ((view.state_q[e] == ST_RELEASE) ||
+           ((view.kind_q[e] == KIND_RECALL) &&
+            (view.state_q[e] inside {ST_WB_PUTM, ST_WB_ACK, ST_WB_SERVE, ST_WB_END})));
     end
   end
 
@@ -92,7 +78,7 @@ module bnc_rrt_side
   );
 
   assign release_fire   = release_found && (!release_valid_q || release_ready);
-  assign release_parked = parked_q[release_idx];
+  assign release_parked = view.parked_q[release_idx];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -114,7 +100,7 @@ module bnc_rrt_side
       release_hdr.req_txn  <= release_parked.req_txn;
       release_hdr.home_txn <= release_parked.home_txn;
       release_hdr.to_home  <= release_parked.to_home;
-      release_hdr.addr     <= pa_of(line_q[release_idx]);
+      release_hdr.addr     <= pa_of(view.line_q[release_idx]);
     end
   end
 
@@ -142,8 +128,8 @@ module bnc_rrt_side
   always_comb begin
     served_vec = '0;
     for (int w = 0; w < WB_ENTRIES; w++) begin
-      served_vec[WbBase+w] = served_valid_q && valid_q[WbBase+w] &&
-          (line_q[WbBase+w] == served_line_q);
+      served_vec[WbBase+w] = served_valid_q && view.valid_q[WbBase+w] &&
+          (view.line_q[WbBase+w] == served_line_q);
     end
   end
 
@@ -151,90 +137,105 @@ module bnc_rrt_side
   // Recalls and pool traffic of writeback and recall entries
   // ---------------------------------------------------------------------
 
-  logic [Entries-1:0] rc_reserve_onehot;
-  logic               rc_reserve_found;
+  logic [WB_ENTRIES-1:0] rc_reserve_onehot;
+  logic                  rc_reserve_found;
   // Reserve and alloc steps act on the one-hot pick
   /* verilator lint_off UNUSEDSIGNAL */
-  idx_t               rc_reserve_idx;
-  logic [Entries-1:0] rc_alloc_onehot;
-  logic               rc_alloc_found;
-  idx_t               rc_alloc_idx;
+  logic [    WbIdxW-1:0] rc_reserve_slot;
+  logic [WB_ENTRIES-1:0] rc_alloc_onehot;
+  logic                  rc_alloc_found;
+  logic [    WbIdxW-1:0] rc_alloc_slot;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [Entries-1:0] rc_snoop_onehot;
-  logic               rc_snoop_found;
-  idx_t               rc_snoop_idx;
-  logic [Entries-1:0] free_onehot;
-  logic               free_found;
-  idx_t               free_idx;
-  idx_t               rc_rsp_idx;
+  logic [WB_ENTRIES-1:0] free_onehot;
+  logic                  free_found;
+  logic [    WbIdxW-1:0] free_slot;
+  idx_t                  rc_rsp_idx;
 
+  // Only writeback slots reserve, take and free pool buffers, so the picks
+  // for the pool ports cover them alone
   always_comb begin
-    for (int e = 0; e < Entries; e++) begin
-      want_rc_reserve[e] = valid_q[e] && (state_q[e] == ST_RC_RESERVE);
-      want_rc_alloc[e] = valid_q[e] && (state_q[e] == ST_RC_ALLOC);
-      want_rc_snoop[e] = valid_q[e] && (state_q[e] == ST_RC_SNOOP);
-      want_free_buffer[e] = valid_q[e] && (state_q[e] == ST_WB_END) && buf_held_q[e] &&
-          (!lent_q[e] || served_q[e]);
+    for (int w = 0; w < WB_ENTRIES; w++) begin
+      want_rc_reserve[w] = view.valid_q[WbBase+w] && (view.state_q[WbBase+w] == ST_RC_RESERVE);
+      want_rc_alloc[w] = view.valid_q[WbBase+w] && (view.state_q[WbBase+w] == ST_RC_ALLOC);
+      want_free_buffer[w] = view.valid_q[WbBase+w] && (view.state_q[WbBase+w] == ST_WB_END) &&
+          view.buf_held_q[WbBase+w] && (!view.lent_q[WbBase+w] || view.served_q[WbBase+w]);
     end
   end
 
   bnc_ffs #(
-      .N(Entries)
+      .N(WB_ENTRIES)
   ) u_rc_reserve_pick (
       .request(want_rc_reserve),
       .found  (rc_reserve_found),
       .onehot (rc_reserve_onehot),
-      .index  (rc_reserve_idx)
+      .index  (rc_reserve_slot)
   );
 
   bnc_ffs #(
-      .N(Entries)
+      .N(WB_ENTRIES)
   ) u_rc_alloc_pick (
       .request(want_rc_alloc),
       .found  (rc_alloc_found),
       .onehot (rc_alloc_onehot),
-      .index  (rc_alloc_idx)
+      .index  (rc_alloc_slot)
   );
 
-  logic [Entries-1:0] rc_snoop_pick_onehot;
-  logic               rc_snoop_pick_found;
-  idx_t               rc_snoop_pick_idx;
-  logic               rc_hold_q;
-  idx_t               rc_hold_idx_q;
+  // Pick the next recall a cycle ahead into the snoop request register,
+  // past the one it holds, so that the snoop engine gets its address from a
+  // flop. Only writeback slots recall.
+  logic [WB_ENTRIES-1:0] rc_snoop_want;
+  logic                  rc_snoop_pick_found;
+  // The register takes the index only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [WB_ENTRIES-1:0] rc_snoop_pick_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [    WbIdxW-1:0] rc_snoop_pick_slot;
+  logic                  rc_hold_q;
+  logic [    WbIdxW-1:0] rc_hold_slot_q;
+  logic                  rc_load;
+
+  always_comb begin
+    for (int w = 0; w < WB_ENTRIES; w++) begin
+      rc_snoop_want[w] = view.valid_q[WbBase+w] && (view.state_q[WbBase+w] == ST_RC_SNOOP) &&
+          !(rc_hold_q && (rc_hold_slot_q == WbIdxW'(w)));
+    end
+  end
 
   bnc_ffs #(
-      .N(Entries)
+      .N(WB_ENTRIES)
   ) u_rc_snoop_pick (
-      .request(want_rc_snoop),
+      .request(rc_snoop_want),
       .found  (rc_snoop_pick_found),
       .onehot (rc_snoop_pick_onehot),
-      .index  (rc_snoop_pick_idx)
+      .index  (rc_snoop_pick_slot)
   );
 
-  // Keep offering the same recall until it is taken
-  assign rc_snoop_found = rc_hold_q || rc_snoop_pick_found;
-  assign rc_snoop_idx = rc_hold_q ? rc_hold_idx_q : rc_snoop_pick_idx;
-  assign rc_snoop_onehot = rc_hold_q ? (Entries'(1) << rc_hold_idx_q) : rc_snoop_pick_onehot;
+  assign rc_load = !rc_hold_q || recall.req_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rc_hold_q <= 1'b0;
-    end else begin
-      rc_hold_q <= rc_snoop_found && !recall.req_ready;
+    end else if (rc_load) begin
+      rc_hold_q <= rc_snoop_pick_found;
     end
   end
 
   always_ff @(posedge clk) begin
-    rc_hold_idx_q <= rc_snoop_idx;
+    if (rc_load) begin
+      rc_hold_slot_q    <= rc_snoop_pick_slot;
+      recall.req_tag    <= sl_tag_t'(WB_TXN_BASE) + sl_tag_t'(rc_snoop_pick_slot);
+      recall.req_addr   <= pa_of(view.line_q[WbBase+int'(rc_snoop_pick_slot)]);
+      recall.req_buffer <= view.buffer_q[WbBase+int'(rc_snoop_pick_slot)];
+    end
   end
 
   bnc_ffs #(
-      .N(Entries)
+      .N(WB_ENTRIES)
   ) u_free_pick (
       .request(want_free_buffer),
       .found  (free_found),
       .onehot (free_onehot),
-      .index  (free_idx)
+      .index  (free_slot)
   );
 
   // Reserve for a recall first, then refill the request stock. Recall
@@ -249,24 +250,21 @@ module bnc_rrt_side
   end
 
   assign stock_refill = lb.reserve_valid && lb.reserve_grant && !rc_reserve_found;
-  assign rc_reserve_vec = (rc_reserve_found && lb.reserve_grant) ? rc_reserve_onehot : '0;
+  assign rc_reserve_vec = (rc_reserve_found && lb.reserve_grant) ? (Entries'(rc_reserve_onehot) << WbBase) : '0;
 
   assign lb.alloc_valid = rc_alloc_found;
   assign lb.alloc_class = LB_CLS_RRT;
-  assign rc_alloc_vec = (rc_alloc_found && lb.alloc_grant) ? rc_alloc_onehot : '0;
+  assign rc_alloc_vec = (rc_alloc_found && lb.alloc_grant) ? (Entries'(rc_alloc_onehot) << WbBase) : '0;
 
   assign lb.free_valid = free_found;
   assign lb.free_class = LB_CLS_RRT;
-  assign lb.free_id = buffer_q[free_idx];
-  assign free_vec = free_found ? free_onehot : '0;
+  assign lb.free_id = view.buffer_q[WbBase+int'(free_slot)];
+  assign free_vec = free_found ? (Entries'(free_onehot) << WbBase) : '0;
 
-  assign recall.req_valid = rc_snoop_found;
+  assign recall.req_valid = rc_hold_q;
   assign recall.req_opcode = SL_SNP_INV;
-  assign recall.req_tag = sl_tag_t'(WB_TXN_BASE) + sl_tag_t'(WbIdxW'(rc_snoop_idx - idx_t'(WbBase)));
-  assign recall.req_addr = pa_of(line_q[rc_snoop_idx]);
   assign recall.req_has_data = 1'b0;
-  assign recall.req_buffer = buffer_q[rc_snoop_idx];
-  assign rc_snoop_vec = (rc_snoop_found && recall.req_ready) ? rc_snoop_onehot : '0;
+  assign rc_snoop_vec = (rc_hold_q && recall.req_ready) ? (Entries'(1) << (WbBase + int'(rc_hold_slot_q))) : '0;
 
   assign recall.rsp_ready = rst_n;
   assign rc_rsp_idx = idx_t'(WbBase) + idx_t'(recall.rsp_tag - sl_tag_t'(WB_TXN_BASE));
@@ -298,7 +296,7 @@ module bnc_rrt_side
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      want_timeout[e] = is_req[e] && (&age_q[e]) && !timed_out_q[e];
+      want_timeout[e] = view.is_req[e] && (&view.age_q[e]) && !view.timed_out_q[e];
     end
   end
 
@@ -329,7 +327,7 @@ module bnc_rrt_side
   always_ff @(posedge clk) begin
     timeout_idx_q  <= timeout_idx;
     err.err_class  <= ERR_TIMEOUT;
-    err.err_addr   <= pa_of(line_q[timeout_idx_q]);
+    err.err_addr   <= pa_of(view.line_q[timeout_idx_q]);
     err.err_detail <= APB_DATA_W'(timeout_idx_q);
   end
 

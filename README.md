@@ -119,40 +119,41 @@ verification plan, design review and results.
 | Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states | `make model` |
 | Home pipeline model (planned one-pass sequencing, not built, cut down) | no error | no error, 273,891 states, 121,102 states in the snoop run and 36,797 states in the liveness run | `make model` |
 | Unit and top-level tests | all pass | 120 pass and 16 fail of the 136 that finished, and `top_random_2`, `top_random_3` and `top_random_full_dir` did not finish in time; every failure is listed in `dv/known_fail.txt`, nine of them four-node random tests stopped by an RLD inclusion assertion that is no longer in the checker | `make test` |
-| Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp`, `bnc_fpl`, `bnc_sla`, `bnc_ise`, and `bnc_rld` and `bnc_exd` at 512 and 8192 sets; missed by `bnc_ht` (-1040.2 ps), `bnc_rrt` (-387.9 ps, at its output ports) and `bnc_top` (-2012.6 ps, before the home tracker and RRT changes); see "Results" | `make synth TOP=<unit>` |
+| Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp`, `bnc_fpl`, `bnc_ise`, and `bnc_rld` and `bnc_exd` at 512 and 8192 sets (`bnc_rld` with its bank ports at `d3ae3ab`, 328.8 ps); missed by `bnc_sla` (-54.1 ps at `8f3b9b0`), `bnc_ht` (-1040.2 ps), `bnc_rrt` (-410.6 ps at its output ports at `0a5e9c7`, register to register 54.7 ps) and `bnc_top` (-2012.6 ps, before the home tracker and RRT changes); see "Results" | `make synth TOP=<unit>` |
 | Whole block at the default parameters, without layout | | 155,044 µm² of standard cells and 184 RAM macros at `9359627` | `make synth TOP=bnc_top` |
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
 | Home path, unloaded | <= 16 cycles | 14 cycles (worst node) | `make test-top_latency` |
-| Remote reads per cycle, one controller at the default parameters | >= 0.45 | 0.458, 1.999 RLD operations per read, RLD port never full, mean RRT entry lifetime 277.6 cycles (test passes) | `make test-top_one_req_throughput` |
+| Remote reads per cycle, one controller at the default parameters | >= 0.45 | 0.458, 1.999 RLD operations per read, RLD port never full, mean RRT entry lifetime 277.6 cycles (test passes, again at `d3ae3ab`) | `make test-top_one_req_throughput` |
 | Throughput per node, four nodes | >= 0.45 reads/cycle | not measured, the wide build did not complete | `make test-top_throughput` (in `make test-long`) |
 | Home requests per cycle, one controller | >= 0.45 | 0.445 sustained of 0.450 offered, backlog within its allowance (test passes) | `make test-top_one_home_throughput` |
-| Mutants killed | 30 of 30 | 30 of 30 killed, none surviving, on the merged RTL in two runs: 27 in the full run, and the three rows whose test is `ht_directed` in a run of those rows after a testbench fix that their baseline needed (`python3 scripts/mutants.py run M007 M008 M025`); M003 is now killed by `ht_reset` | `make mutants` |
+| Mutants killed | 30 of 30 | 30 of 30 killed, none surviving, on the merged RTL in two runs: 27 in the full run, and the three rows whose test is `ht_directed` in a run of those rows after a testbench fix that their baseline needed (`python3 scripts/mutants.py run M007 M008 M025`); M003 is now killed by `ht_reset`; M024, M027 and M028, whose lines changed with the RRT split and its registered recall request, were run again at `d560128` and are killed by `rrt_directed` | `make mutants` |
 | CI time, 8 cores | lint, test and elab about 10 minutes, mutants at most 20 | 2,466 s in all: lint 48 s, test 1,971 s, elab 154 s, mutants 292 s (13,832 s of processor time in test), measured on 8 cores in a clean clone with an empty HOME | `.ci/run` |
 
 ## Known issues
 
 - The uncached path passes its unit tests (`ucm_*`), `top_int_msg`, `top_poison_e2e`, `top_compack_hold`, `top_remote_read` and `top_decode_error`, and its design has not had an independent review. `top_uc_write_read` performs every operation in order with every read right, but fails because node 0 logs a POISON error: an uncached data packet's DTAIL carries the stale poison bit of the unused beat 1 of its buffer, and the receiving packet layer logs a line with either beat poisoned. `top_uc_timeout` sees a timed-out UcRd complete 669 cycles after its request with `UC_TIMEOUT` at 600, 5 cycles past the specification's 64-cycle allowance. `top_uc_random` fails the first-response bound for an IntMsg, because a posted operation gets its Cmp only once the uncached source queue takes it, and the queue can be full. A node that never answers holds one pool reservation of class UC until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states. `top_ras_apb` passes its event counter, directory ECC, poison and link phases and then fails in its decode and uncached phase, where node 0 performs a UcRd at 0x100030008 for node 3 while the reference model holds nothing outstanding to that node (seed 1). Whether the controller or the test is wrong there is not analysed.
 - One controller sustains 0.458 remote reads per cycle (`top_one_req_throughput`, target 0.45), so its margin is small. The tracker holds 127.1 of its 128 entries on average with a mean lifetime of 277.6 cycles, so the entry count is now the limit. The same figures were measured again at `e113f92` with the report reading the tracker's occupancy from `bnc_rrt_stat_chk` (1.999 RLD operations per read).
-- The RRT reaches the remote-line directory through one port per bank, and every directory port keeps its own mark bit in each way, although only the bit of the way's own bank is ever set. An RLD entry is therefore `DIR_BANKS` - 1 bits wider than needed (47 instead of 44 bits at the default parameters, about 7 % more RLD RAM). Letting the RRT's ports share one mark bit needs a parameter in `bnc_dir`. The bank ports and the reorder buffer of `bnc_rld` have not had a design review of their own, and `bnc_rld` has not been synthesized with them. The reorder mux adds logic to the path from the RLD answer into the RRT's early-lookup decision, which is on the request path.
+- The RRT reaches the remote-line directory through one port per bank, and every directory port keeps its own mark bit in each way, although only the bit of the way's own bank is ever set. An RLD entry is therefore `DIR_BANKS` - 1 bits wider than needed (47 instead of 44 bits at the default parameters, about 7 % more RLD RAM). Letting the RRT's ports share one mark bit needs a parameter in `bnc_dir`. The bank ports and the reorder buffer of `bnc_rld` have not had a design review of their own. With them, `make synth TOP=bnc_rld PARAMS="RLD_SETS=8192 DIR_BANKS=4"` passes with 328.8 ps at `d3ae3ab` (80 RAM macros, 76 before the extra mark bits). The reorder mux adds logic to the path from the RLD answer into the RRT's early-lookup decision, which is on the request path, and that path has been timed only in the unit runs.
 - The home tracker sustains 0.445 of the 0.45 requests per cycle offered in `top_one_home_throughput`, which passes within its backlog allowance of 64 requests. Every request costs two export directory operations (1.997 measured), a read of a HOME line included. The one-pass sequencing in the architecture's "Home directory sequencing" section has its nine review cases resolved in the specification and checked in the cut-down pipeline model, but it is not in the design. A build of it passed the home tracker and directory unit tests but let an export directory set hold 21 lines in 16 ways with two and four banks (`top_one_mid_evict`, `top_one_high_evict`), so it was left out until that is found.
 - A fabric read refused by the address check has already sent its allocating lookup, so in a full export directory set it takes a victim and another node loses its line (`top_one_refused_victim`, review case H4). The cancel that fixes it belongs to the planned sequencing and is not built.
 - `bnc_ht` misses 1667 ps by 1040.2 ps (`make synth TOP=bnc_ht` at `9a9ad37`, after its picks were moved a cycle ahead, from -1661.3 ps). Every worst path ends in an output pick's round-robin pointer, which is computed from the entries' request vectors in the same cycle. The resolve stage and the path from a new fabric request to the directory port are not restructured. The last change to the side-snoop pick was not synthesized.
-- `bnc_rrt` misses 1667 ps by 387.9 ps at its output ports (`make synth TOP=bnc_rrt` at `8ebf4da`): the recall pick to the recall request address, and the early lookup's address from input to output. Register to register it passes with 58.2 ps. Registering the directory request would add a cycle to the request path, which is at its 12-cycle limit.
+- `bnc_rrt` misses 1667 ps by 410.6 ps at its output ports (`make synth TOP=bnc_rrt` at `0a5e9c7`), and register to register it passes with 54.7 ps. The two paths that failed at `8ebf4da` (-387.9 ps) are gone: the recall snoop request now leaves from a register, and every early lookup is issued without waiting for the slot compare, with the request path still at 12 cycles (`top_latency`). The worst paths left run from the entries into the pool's free port (`lb.free_id`, -410.6 ps) and reservation request (`lb.reserve_valid`, -282.5 ps), whose picks covered all 144 entries, and from `tokens_q`, the input `rld.req_ready` and the background pick through the directory operation choice in `bnc_rrt_dirq` into `rld.req_line`, `rld.req_id` and `rld.req_state` (-117 to -133 ps). From `aa73bcb` the pool picks cover only the 16 writeback slots, which alone use them, but that commit has not been synthesized at full size. The operation choice qualifies every candidate with the port's ready before it picks the line, and `bnc_rrt_dirq` was not changed. With `RRT_ENTRIES=16` the unit misses by 10.0 ps at `0a5e9c7`, by 30.9 ps with the free pick alone restricted, and passes with 0.9 ps at `aa73bcb`, the worst path each time on that choice. The top-level tests of these changes ran at `b29d0a8`, before the pool picks were restricted, and `aa73bcb` itself passed only `rrt_directed`, `rrt_random` and `rrt_random_128`.
 - `bnc_top` was synthesized once, at `9359627`, before the home tracker and RRT changes above: 155,044 µm² of standard cells, 184 RAM macros, worst slack -2012.6 ps from the home tracker's forward pick into the packet layer's transmit queue. A second run at `077d16b`, with the port delays of `syn/bnc_top.sdc`, was stopped unfinished after 73 minutes on a machine at a load of 43 to 67, with only `bnc_exd` mapped, so the current RTL has no whole-block figures and the RRT's recall and early lookup paths are not judged in the whole block. `make pnr` has not been run. The unit runs took about two hours on the loaded machine, and whether the flow finishes within an hour on two free cores is not shown.
-- `bnc_rrt.sv` holds 694 lines of logic, over the 600-line guide, and is not split yet.
 - The pool lets the RRT hold at most LB_ENTRIES/8 plus the shared part of reads open, so at small pools some of RRT_ENTRIES cannot be used (12 of 16 at LB_ENTRIES 64). A recall can wait about 100 cycles for an RRT buffer while the set's WbMtoIs hold theirs.
 - A use-once entry now clears a way that held permission I when its allocation hit it, which closes the way that an early lookup of a merged read could leave without permission. No unit case reaches that order: it needs the merged read's lookup to be issued after the first read has resolved and before the first read's own allocation, and `rrt_directed` passes on the RTL before the change.
 - `bnc_rld_incl_chk` asserts only that the RRT never merely unmarks a way it installed. Its rule that a snoop engine operation leaves a line the socket has given up at permission I fired in nine of the four-node random tests (for example `top_random_1` at cycle 5687, line 0x2008478, node 1), also after the checker was changed to end the given-up state at a new RRT allocation. Whether the checker or the snoop engine is wrong is not analysed, so that assertion is not in the checker, and a way left with S after a forward served from a writeback may still occur (capacity only). The nine tests, and `top_random_2` and `top_random_3`, which it stopped on an earlier build, stay in `dv/known_fail.txt` until they have run to their end without it.
 - The RRT's guard against a late recall victim after a writeback poll is still in `bnc_rrt_dirq.sv`, and no test reaches it. `bnc_rrt_chk` now asserts the race that it closes (a poll issued or answered before every victim ahead of the writeback's check has met the CAM), so the guard can be taken out with that assertion in its place. The assertion has not been run on a copy without the guard.
 - An RRT allocation that hits a way left at I by a snoop counts as a directory hit. An Upgrade whose allocation reached the directory only after the snoop engine had finished an Inv of its line would therefore be sent as Upgrade rather than RdOwn. Whether an Upgrade can be that late is not analysed, and no test reaches it.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
+- The RRT issues every early lookup without comparing its line with the lookup slots first, so a second lookup of a line already in a slot costs one more RLD operation, a recall token and a slot until it is answered, and its allocation may mark or install the line's way ahead of the request's own. `rrt_directed` covers refused duplicates (`case refused-duplicates`) and merged reads with duplicates, and the random unit tests send duplicates of refused and accepted lines. The order in which the first lookup is answered full and its duplicate then installs the way is reasoned through (the request's own allocation takes the way over) but reached by no test.
 - The home tracker's random snoop test once saw a snoop served beside a read send its first message before the read's socket request, which the unit model rejects although both orders give the same result.
 - The four-node tests at the default parameters are in `make test-long`. `top_random_full` ran once to a result, at `9359627` before the random stimulus withheld SNP credit (4,393 s to build and about 1,950 s to run): every load checked correct, and it failed its stimulus check because node 1 was never out of SNP credit. `top_throughput` has never run to a result.
 - `top_evict_upgrade_before_ptr` and `top_evict_upgrade_after_ptr` fail in their set-up on the small build. Each needs 15 reads of node 2's lines to wait at home 0 for their held forwards, so that the read of a seventeenth line must evict the requester's line, but only 12 forwards reached the switch and the watchdog stopped the run. Where the other three waited is not seen from the ports. REQ packets may wait on anything, and at `LB_ENTRIES` 64 the pool buffers of the home or of the requesters may run short, so this is taken as a limit of the stimulus, which should run on the wide build or with fewer waiting reads. The crossing itself has not been reached at the top level.
 - `top_random_full_dir` fails in its directory fill on a read that the requester never sends. Each socket keeps 16 reads of new remote lines outstanding, and the home sockets offer one REQ credit. In a run of the fill over all 512 sets (seed 1), every node's 16th read (tag 15, queued at cycle 528) got its first response, since the socket's first-response check stayed quiet, but had not left on the fabric by cycle 20,651, while about 2,550 later reads of each node completed with a median of 107 cycles. Node 0's is the RdShared of line 0x102000f for home 1. The `req_txn` field of the fabric reads names the requester's RRT entry: entries 0 to 13 had each carried 153 to 192 reads on every node, entry 14 only 13 to 21, and entry 15, which holds the stalled read, none. The RRT holds 16 reads and the pool lets at most 12 of them be open at 64 buffers, so four always wait, and the ports show that the waiting entry with the highest number is passed over for as long as lower ones wait. That breaks the completion bound of "Interface", Response bounds, so it is a design fault. The RTL was not read, and which pick (pool reservation, allocation retry or send) is at fault is not known. The fill now streams for 40,960 cycles in 64 sets, longer than that bound, so the stall is caught whatever the read rate. Run that way, node 0's 16th read (line 0x102007f) is reported as not completed within 32,768 cycles at simulation time 66,625, which is about cycle 33,300 at two time units a cycle (the earlier report gave that time as the cycle), after 1,345 s of run on the loaded machine.
 - `top_throughput`, `top_throughput_evict`, `top_evict_upgrade_before_vec` and `top_evict_upgrade_after_vec` run on the wide build (four controllers with `NUM_NODES` 8, 128 RRT entries, 256 pool buffers, 32 eviction entries and 512 sets), which is in `make test-long`. Its one build was stopped unfinished after about 45 minutes on the loaded machine, with a twentieth of its C++ compiled, so none of the four has run and the four-node read rate is not measured.
 - The one-controller tests use three builds (`one_low`, `one_mid`, `one_high`), which took 12 to 28 minutes each on the loaded machine.
-- The link agent's registered snoop hold was taken out again, because on one build with it `top_random_1` and `top_random_7` failed their SNP-credit stimulus check (the link between the two was inferred, not shown). The compare in the flit packer that is back passed synthesis with 102.8 ps at `5a92fae`, and after the revert `make synth TOP=bnc_sla` passes with 51.3 ps at `077d16b`.
+- The link agent's registered snoop hold was taken out again, because on one build with it `top_random_1` and `top_random_7` failed their SNP-credit stimulus check (the link between the two was inferred, not shown). The compare in the flit packer that is back passed synthesis with 102.8 ps at `5a92fae`, and after the revert `make synth TOP=bnc_sla` passed with 51.3 ps at `077d16b`.
+- `bnc_sla` misses 1667 ps by 54.1 ps with six failing end points (`make synth TOP=bnc_sla` at `8f3b9b0`, after the uncached path and the owed CompAck flags were added). Every failing path runs from the flit packer's owed CompAck flags through a chain of about twenty OR gates, which picks the next owed CompAck, into its index register. No fix has been tried.
 - `make model` runs the home pipeline model cut down (one exported value, at most one snoop entry over two lines in a one-way set, liveness at two entries). The `bnc_msg` state counts differ between the protocol tables and the verification plan, and it exceeded its 300 s limit on a loaded machine.
 - The test step uses about 13,800 s of processor time, so on 8 cores it cannot take much less than 29 minutes, whatever order the builds run in. Each build now runs outside make's job server, whose slots the waiting tests hold, so the four-node harness compiles with one job per core under `make test` instead of one job (see "Results", Test step time: the self-test harness built in 297 s instead of 421 s that way on the loaded machine). The four-node harness runs at `-O0`, and its runs took about 9,000 s of CPU time in the CI run recorded there. The four-node random tests dominate: each used 390 to 480 s, about 6,000 s in all, and the fill of `top_random_full_dir` alone runs about 25 to 29 cycles per CPU second, so it needs about 1,300 s to reach its failure and, once that is fixed, about 1,500 s for its 40,960 cycles. Compiling the harness at `-O1` cut a self-test run from 280 to 37 s, so it is the next step toward the ten-minute aim, with the 9.6 MB file of the test coroutine kept at `-O0`. `make test` now ends with the ten tests that used the most CPU time, each with the build it made, if any.
 - The uncached unit has no rows in the mutant table yet.
