@@ -49,8 +49,8 @@ module bnc_ise
   logic       [Entries-1:0] inv_marked_q;
   logic       [Entries-1:0] snooped_q;
   logic       [Entries-1:0] kept_q;
-  logic       [Entries-1:0] wb_data_q;
   logic       [Entries-1:0] has_data_q;
+  logic       [Entries-1:0] shared_left_q;
   logic       [Entries-1:0] poison_q;
   logic       [ RetryW-1:0] retry_q          [Entries];
   logic       [UnreadW-1:0] unread_q         [Entries];
@@ -153,7 +153,7 @@ module bnc_ise
       entry_bus.reserved[e]   = reserved_q[e];
       entry_bus.has_data[e]   = has_data_q[e];
       entry_bus.poison[e]     = poison_q[e];
-      entry_bus.no_copy[e]    = kept_q[e] || wb_data_q[e];
+      entry_bus.no_copy[e]    = !shared_left_q[e];
     end
   end
 
@@ -379,19 +379,19 @@ module bnc_ise
   always_ff @(posedge clk) begin
     for (int e = 0; e < Entries; e++) begin
       if (!rst_n) begin
-        valid_q[e]      <= 1'b0;
-        state_q[e]      <= JS_FREE;
-        reserved_q[e]   <= 1'b0;
-        buf_own_q[e]    <= 1'b0;
-        rld_hit_q[e]    <= 1'b0;
-        inv_marked_q[e] <= 1'b0;
-        snooped_q[e]    <= 1'b0;
-        kept_q[e]       <= 1'b0;
-        wb_data_q[e]    <= 1'b0;
-        has_data_q[e]   <= 1'b0;
-        poison_q[e]     <= 1'b0;
-        retry_q[e]      <= '0;
-        unread_q[e]     <= '0;
+        valid_q[e]       <= 1'b0;
+        state_q[e]       <= JS_FREE;
+        reserved_q[e]    <= 1'b0;
+        buf_own_q[e]     <= 1'b0;
+        rld_hit_q[e]     <= 1'b0;
+        inv_marked_q[e]  <= 1'b0;
+        snooped_q[e]     <= 1'b0;
+        kept_q[e]        <= 1'b0;
+        has_data_q[e]    <= 1'b0;
+        shared_left_q[e] <= 1'b0;
+        poison_q[e]      <= 1'b0;
+        retry_q[e]       <= '0;
+        unread_q[e]      <= '0;
       end else begin
         if (entry_bus.reserve_grant[e]) begin
           reserved_q[e] <= 1'b1;
@@ -399,18 +399,18 @@ module bnc_ise
 
         // Open a job
         if ((take_release || take_fwd) && (take_idx == idx_t'(e))) begin
-          valid_q[e]      <= 1'b1;
-          state_q[e]      <= JS_MARK;
-          hdr_q[e]        <= take_hdr;
-          buf_own_q[e]    <= 1'b0;
-          rld_hit_q[e]    <= 1'b0;
-          inv_marked_q[e] <= 1'b0;
-          snooped_q[e]    <= 1'b0;
-          kept_q[e]       <= 1'b0;
-          wb_data_q[e]    <= 1'b0;
-          has_data_q[e]   <= 1'b0;
-          poison_q[e]     <= 1'b0;
-          unread_q[e]     <= '0;
+          valid_q[e]       <= 1'b1;
+          state_q[e]       <= JS_MARK;
+          hdr_q[e]         <= take_hdr;
+          buf_own_q[e]     <= 1'b0;
+          rld_hit_q[e]     <= 1'b0;
+          inv_marked_q[e]  <= 1'b0;
+          snooped_q[e]     <= 1'b0;
+          kept_q[e]        <= 1'b0;
+          has_data_q[e]    <= 1'b0;
+          shared_left_q[e] <= 1'b0;
+          poison_q[e]      <= 1'b0;
+          unread_q[e]      <= '0;
           case (take_hdr.opcode)
             F_FWD_RD_SHARED: job_q[e] <= JOB_FWD_SHARED;
             F_FWD_RD_OWN:    job_q[e] <= JOB_FWD_OWN;
@@ -461,7 +461,6 @@ module bnc_ise
             end else if (probe.result == ProbeWriteback) begin
               buffer_q[e]   <= probe.result_buffer;
               has_data_q[e] <= 1'b1;
-              wb_data_q[e]  <= 1'b1;
               state_q[e]    <= JS_SEND_FIRST;
             end else if (probe.result == ProbeParked) begin
               state_q[e] <= JS_UNMARK;
@@ -513,7 +512,10 @@ module bnc_ise
           if (sock.rsp_valid && (entry_bus.snoop_answer_index == idx_t'(e)) &&
               (state_q[e] == JS_SNOOP_WAIT)) begin
             has_data_q[e] <= sock.rsp_has_data;
-            poison_q[e]   <= sock.rsp_poison;
+            poison_q[e] <= sock.rsp_poison;
+            // A socket with a writeback of the line out answers with the data
+            // in state I, so only the state it reports shows that it kept S
+            shared_left_q[e] <= sock.rsp_has_data && (sock.rsp_state == MESI_S);
             if (job_q[e] == JOB_RECALL) begin
               state_q[e] <= JS_RECALL_RSP;
             end else if ((job_q[e] != JOB_INV) && !sock.rsp_has_data) begin

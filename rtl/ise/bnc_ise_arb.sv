@@ -82,8 +82,9 @@ module bnc_ise_arb
   assign rld.req_line = line_of(entry_bus.hdr[rld_sel].addr);
   // A snoop that removed the copy leaves the way without permission rather
   // than freeing it, since a request entry that arrived under the mark may
-  // hold the way. A shared forward served from a writeback's data leaves no
-  // copy either, because the socket has written the line back.
+  // hold the way. A shared forward keeps S only where the socket's data
+  // answer reports S. Served from a writeback entry, or answered by a socket
+  // whose writeback of the line is out, it leaves no copy.
   assign rld.req_state = RldStateW'({
     entry_bus.hdr[rld_sel].src,
     ((entry_bus.job[rld_sel] == JOB_FWD_SHARED) && !entry_bus.no_copy[rld_sel]) ?

@@ -270,10 +270,14 @@ module tb_ise;
     int due;
     sl_tag_t tag;
     logic data;
+    mesi_e state;
   } snp_t;
   snp_t snp_q[$];
   int snoops = 0;
   int snoop_cycle[int];
+  // Lines whose socket has a WbMtoI out, so it answers every snoop with the
+  // data in state I
+  bit wb_out[int];
 
   assign sock.req_ready = rst_n;
 
@@ -288,13 +292,14 @@ module tb_ise;
       if (sock.req_tag < sl_tag_t'(512)) fail("snoop tag below 512");
       s.due  = cycle + 4;
       s.tag  = sock.req_tag;
-      s.data = sock_state.exists(l) && (sock_state[l] == MESI_M);
+      s.data = (sock_state.exists(l) && (sock_state[l] == MESI_M)) || wb_out.exists(l);
       // A writeback completed ahead of this snoop left its data in the tracker
       if (kept_on_snoop.exists(l)) probe_answer[l] = 3'd2;
       if (s.data && !used[sock.req_buffer] && sock.req_buffer < 150)
         fail("snoop data into a free buffer");
-      if (sock.req_opcode == SL_SNP_INV) sock_state[l] = MESI_I;
+      if (sock.req_opcode == SL_SNP_INV || wb_out.exists(l)) sock_state[l] = MESI_I;
       else if (s.data) sock_state[l] = MESI_S;
+      s.state = sock_state.exists(l) ? sock_state[l] : MESI_I;
       snp_q.push_back(s);
     end
   end
@@ -302,10 +307,11 @@ module tb_ise;
   logic snp_valid_q = 1'b0;
   sl_tag_t snp_tag_q;
   logic snp_data_q;
+  mesi_e snp_state_q;
   assign sock.rsp_valid = snp_valid_q;
   assign sock.rsp_opcode = snp_data_q ? SL_CMP : SL_RSP_I;
   assign sock.rsp_tag = snp_tag_q;
-  assign sock.rsp_state = MESI_I;
+  assign sock.rsp_state = snp_state_q;
   assign sock.rsp_has_data = snp_data_q;
   assign sock.rsp_poison = 1'b0;
   assign sock.rsp_buffer = '0;
@@ -317,6 +323,7 @@ module tb_ise;
       snp_valid_q <= 1'b1;
       snp_tag_q <= answer.tag;
       snp_data_q <= answer.data;
+      snp_state_q <= answer.state;
     end
   end
 
@@ -525,6 +532,22 @@ module tb_ise;
     settle("fwd-shared");
     if (!present[1] || mark[1]) fail("shared line not kept unmarked in the directory");
     if (sock_state[1] != MESI_S) fail("SnpData not used for FwdRdShared");
+    if (perm[1][1:0] != RLD_SHARED) fail("shared line not left with S after the socket kept S");
+
+    $display("case fwd-shared-wb-out: the socket answers FwdRdShared's snoop in state I, its WbMtoI out");
+    present[21] = 1;
+    perm[21] = {NODE_W'(0), RLD_MODIFIED};
+    sock_state[21] = MESI_I;
+    wb_out[21] = 1;
+    send_fwd(F_FWD_RD_SHARED, 21);
+    expect_out(F_DATA_S, REQUESTER, 0, 1);
+    expect_out(F_HOME_DATA, HOME, 1, 1);
+    settle("fwd-shared-wb-out");
+    if (!snoop_cycle.exists(21)) fail("forward with the writeback out did not snoop the socket");
+    if (mark[21]) fail("forward with the writeback out left the mark");
+    if (present[21] && perm[21][1:0] != RLD_INVALID)
+      fail("shared forward answered in state I left the written-back line with a permission");
+    wb_out.delete(21);
 
     $display("case fwd-own: snoop with SnpInv, DataM to the requester, line cleared");
     present[2] = 1;
