@@ -467,10 +467,17 @@ goes to the recall entry, which sends it home as PutM.
 
 A WbMtoI whose directory check misses may have lost its way to an
 allocation whose victim has not reached the RRT line CAM yet. The writeback
-entry therefore waits until every victim that left the directory before its
-check has been matched against the CAM. It is completed at once and keeps
-its data while it waits. If its line was one of them, it sends PutM, and
-otherwise it drops the data.
+entry is completed at once, keeps its data and polls the directory. If a
+victim of its line meets the CAM first, the entry sends PutM, and otherwise
+the poll's answer ends it and the data is dropped. The victim always comes
+first, with no wait of its own. A poll is issued only in a cycle in which
+the resolve stage holds no item, and the victim queue takes that stage ahead
+of every other item. Every victim that left the directory before the check
+has therefore met the CAM when the poll is issued. The one exception is a
+cycle in which the stage was held empty for starved bubble work, and then
+the victim meets the CAM in the next cycle, long before the poll is
+answered. ``bnc_rrt_chk`` asserts that no poll is issued or answered before
+those victims have met the CAM.
 
 An RLD victim has no request, writeback or recall entry, no ISE operation
 and no mark.
@@ -1103,7 +1110,10 @@ sent. A deferred response that grants I leaves no valid way. The way is
 cleared when the socket evicts the line or writes it back. A snoop that
 takes the line out of the socket, and a forward served from a writeback's
 data, leave the way at permission I, because a request entry that arrived
-under the snoop-pending mark may hold the way.
+under the snoop-pending mark may hold the way. A FwdRdShared leaves S only
+when the socket's data answer reports state S. A socket whose WbMtoI of the
+line is outstanding answers with the data in state I, and the forward then
+leaves I, although its data went to the requester and the home as usual.
 
 Every valid way therefore names a line that the socket may hold, with the
 permission of its last grant, or with I when the socket has given the line
@@ -1115,9 +1125,7 @@ up since. Two rules keep this true:
   RRT clear), every ISE operation leaves its way at I until the RRT
   allocates the line again.
 
-``bnc_rld_incl_chk`` checks the first rule at the two client ports of the
-RLD. Its check of the second rule fired in most four-node random tests with
-its cause not found, so it is not in the checker.
+``bnc_rld_incl_chk`` checks both rules at the two client ports of the RLD.
 
 A request that needs a way in a full set takes a victim that carries no
 mark and whose line has no ISE operation. The victim moves into a recall

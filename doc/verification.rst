@@ -162,10 +162,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        forward that meets its line's victim on the way to a recall entry,
        and reset in mid-traffic with a request in the first cycle after it.
        Every request goes through an early lookup two cycles ahead of it.
-       The burst case also passes on a copy without the writeback's wait for
-       earlier victims. In each of its five rounds the victim is matched
-       within one cycle of the check's answer and the first poll is issued 4
-       to 11 cycles later, so the race that the wait closes is not reached.
+       In each of the burst case's five rounds the victim is matched within
+       one cycle of the check's answer and the first poll is issued 4 to 11
+       cycles later. ``bnc_rrt_chk`` asserts that order.
        In the two-read use-once case the first read takes over the second
        read's lookup, which it finds by line, so the case does not reach the
        order that leaves a way behind (the merged read's lookup issued after
@@ -193,9 +192,11 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        its snoop buffer and be served from the writeback entry that a second
        probe finds, or be answered with ErrRsp when there is none. That
        ErrRsp must be logged once in ``POISON`` with the line's address and
-       detail bit 1. A FwdRdShared served from a writeback entry, at once
-       or after a snoop answer without data, must leave the RLD way at
-       permission I.
+       detail bit 1. A FwdRdShared whose socket answers with the data in
+       state S must leave the RLD way at S. A FwdRdShared served from a
+       writeback entry, at once or after a snoop answer without data, or
+       answered with the data in state I by a socket whose WbMtoI of the
+       line is outstanding, must leave the way at permission I.
      - written
    * - ``ht_directed``
      - HT with the export directory against a home directory model written
@@ -1131,9 +1132,12 @@ Checker modules
        row between read and write.
    * - ``bnc_rld_incl_chk``
      - Bound in ``bnc_top`` at the two client ports of the RLD. It follows
-       each line's operations and checks the first rule of "Architecture",
+       each line's operations and checks both rules of "Architecture",
        "Entry formats": a way that an RRT allocation installed is never
-       only unmarked. The second rule is not checked.
+       only unmarked, and once the socket has given a line up (an RRT
+       writeback check or poll, or an RRT clear), no ISE update writes S or
+       M to its way and no ISE unmark leaves it with either, until the RRT
+       allocates or updates the line again.
        It is not bound in the directory's own testbench, whose random
        operations follow no client protocol.
    * - ``bnc_ht_chk``

@@ -32,10 +32,13 @@ module bnc_rld_incl_chk
   } way_t;
 
   way_t       ways                  [line_addr_t];
+  bit         given_up              [line_addr_t];
   dir_op_e    pending_op            [          2] [$];
   line_addr_t pending_line          [          2] [$];
 
   logic       unmark_installed_q;
+  logic       ise_shared_given_up_q;
+  logic       ise_left_given_up_q;
   line_addr_t bad_line_q;
 
   // Only the set bits of the lines are read
@@ -54,8 +57,11 @@ module bnc_rld_incl_chk
 
   always @(posedge clk) begin
     unmark_installed_q    <= 1'b0;
+    ise_shared_given_up_q <= 1'b0;
+    ise_left_given_up_q   <= 1'b0;
     if (!rst_n) begin
       ways.delete();
+      given_up.delete();
       for (int port = 0; port < 2; port++) begin
         pending_op[port].delete();
         pending_line[port].delete();
@@ -93,10 +99,16 @@ module bnc_rld_incl_chk
               ways[line].perm = rld_perm_e'(req_state[RrtPort][PermW-1:0]);
               ways[line].installed = 1'b0;
             end
+            given_up.delete(line);
           end
           DIR_CLEAR: begin
             ways.delete(line);
+            given_up[line] = 1'b1;
           end
+          DIR_LOOKUP: given_up[line] = 1'b1;
+          // A new request may grant the line before its update is sent, and
+          // a finished entry no longer parks a forward
+          DIR_ALLOCATE: given_up.delete(line);
           DIR_UNMARK: begin
             if (ways.exists(line) && ways[line].installed) begin
               unmark_installed_q <= 1'b1;
@@ -116,7 +128,19 @@ module bnc_rld_incl_chk
         pending_op[IsePort].push_back(req_op[IsePort]);
         pending_line[IsePort].push_back(line);
         if (ways.exists(line)) begin
-          if (req_op[IsePort] == DIR_UPDATE) ways[line].perm = perm;
+          if (req_op[IsePort] == DIR_UPDATE) begin
+            if (perm != RLD_INVALID && given_up.exists(line)) begin
+              ise_shared_given_up_q <= 1'b1;
+              bad_line_q <= line;
+            end
+            ways[line].perm = perm;
+          end
+          if (req_op[IsePort] == DIR_UNMARK && given_up.exists(
+                  line
+              ) && ways[line].perm != RLD_INVALID) begin
+            ise_left_given_up_q <= 1'b1;
+            bad_line_q <= line;
+          end
         end
       end
     end
@@ -126,6 +150,15 @@ module bnc_rld_incl_chk
   rrt_unmark_installed_a :
   assert property (@(posedge clk) disable iff (!rst_n) !unmark_installed_q)
   else $error("RLD line %h: tracker unmarked a way it installed and never granted", bad_line_q);
+
+  // Once the socket has given a line up, only the tracker grants it again
+  ise_shared_given_up_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !ise_shared_given_up_q)
+  else $error("RLD line %h: snoop engine wrote S for a line the socket has given up", bad_line_q);
+
+  ise_left_given_up_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !ise_left_given_up_q)
+  else $error("RLD line %h: snoop engine left a given-up line with a permission", bad_line_q);
 
 endmodule
 

@@ -326,9 +326,9 @@ module bnc_rrt_dirq
 
   // A release may also take a resolve cycle whose item is on another line,
   // since only the resolving line's entries are linked or probed
-  assign bubble       = !res_valid_q;
-  assign release_slot = bubble || !(|(res_match_q & pick_onehot_q));
-  assign port_slot    = rld_free && !res_rld_op;
+  assign bubble        = !res_valid_q;
+  assign release_slot  = bubble || !(|(res_match_q & pick_onehot_q));
+  assign port_slot     = rld_free && !res_rld_op;
 
   always_comb begin
     bubble_free       = 1'b0;
