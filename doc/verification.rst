@@ -1183,6 +1183,28 @@ have not yet been compared with the list above. The checkers of the RRT, the
 HT, the ISE and the uncached path are also written, and of these only the
 uncached path's has been compared with the list above.
 
+Planted faults
+~~~~~~~~~~~~~~
+
+Two checks that no passing test reaches were shown to be live by planting a
+fault in a copy of the tree, never in the product, and running the test
+named below on that copy. These are deliberate test bugs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Fault planted in the copy
+     - Test run
+     - Result
+   * - A writeback whose check is in flight sends one poll right behind it,
+       without waiting for the check's answer (``bnc_rrt_dirq``).
+     - ``rrt_directed``
+     - Fails in the burst case with 12 victims ahead on
+       ``a_poll_answer_after_victims`` of ``bnc_rrt_chk``, because the
+       poll's answer arrives before the writeback's own victim has met the
+       CAM.
+
 Cover points
 ------------
 

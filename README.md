@@ -118,7 +118,7 @@ verification plan, design review and results.
 |---|---|---|---|
 | Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states | `make model` |
 | Home pipeline model (planned one-pass sequencing, not built, cut down) | no error | no error, 273,891 states, 121,102 states in the snoop run and 36,797 states in the liveness run | `make model` |
-| Unit and top-level tests | all pass | 120 pass and 16 fail of the 136 that finished, and `top_random_2`, `top_random_3` and `top_random_full_dir` did not finish in time; every failure is listed in `dv/known_fail.txt`, nine of them four-node random tests stopped by an RLD inclusion assertion that is no longer in the checker | `make test` |
+| Unit and top-level tests | all pass | 120 pass and 16 fail of the 136 that finished, and `top_random_2`, `top_random_3` and `top_random_full_dir` did not finish in time; every failure is listed in `dv/known_fail.txt`, nine of them four-node random tests stopped by the RLD inclusion checker's given-up-line rule, whose cause in the snoop engine has since been fixed (three of the nine now pass) | `make test` |
 | Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp`, `bnc_fpl`, `bnc_sla`, `bnc_ise`, and `bnc_rld` and `bnc_exd` at 512 and 8192 sets; missed by `bnc_ht` (-1040.2 ps), `bnc_rrt` (-387.9 ps, at its output ports) and `bnc_top` (-2012.6 ps, before the home tracker and RRT changes); see "Results" | `make synth TOP=<unit>` |
 | Whole block at the default parameters, without layout | | 155,044 µm² of standard cells and 184 RAM macros at `9359627` | `make synth TOP=bnc_top` |
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
@@ -142,8 +142,8 @@ verification plan, design review and results.
 - `bnc_rrt.sv` holds 694 lines of logic, over the 600-line guide, and is not split yet.
 - The pool lets the RRT hold at most LB_ENTRIES/8 plus the shared part of reads open, so at small pools some of RRT_ENTRIES cannot be used (12 of 16 at LB_ENTRIES 64). A recall can wait about 100 cycles for an RRT buffer while the set's WbMtoIs hold theirs.
 - A use-once entry now clears a way that held permission I when its allocation hit it, which closes the way that an early lookup of a merged read could leave without permission. No unit case reaches that order: it needs the merged read's lookup to be issued after the first read has resolved and before the first read's own allocation, and `rrt_directed` passes on the RTL before the change.
-- `bnc_rld_incl_chk` asserts only that the RRT never merely unmarks a way it installed. Its rule that a snoop engine operation leaves a line the socket has given up at permission I fired in nine of the four-node random tests (for example `top_random_1` at cycle 5687, line 0x2008478, node 1), also after the checker was changed to end the given-up state at a new RRT allocation. Whether the checker or the snoop engine is wrong is not analysed, so that assertion is not in the checker, and a way left with S after a forward served from a writeback may still occur (capacity only). The nine tests, and `top_random_2` and `top_random_3`, which it stopped on an earlier build, stay in `dv/known_fail.txt` until they have run to their end without it.
-- The RRT's guard against a late recall victim after a writeback poll is still in `bnc_rrt_dirq.sv`, and no test reaches it. `bnc_rrt_chk` now asserts the race that it closes (a poll issued or answered before every victim ahead of the writeback's check has met the CAM), so the guard can be taken out with that assertion in its place. The assertion has not been run on a copy without the guard.
+- The snoop engine used to write S after every FwdRdShared answered with data, also when the socket answered in state I because its WbMtoI of the line was outstanding, so the way was left shared for a line the socket had given up. This stopped nine four-node random tests on the given-up-line rule of `bnc_rld_incl_chk` (in `top_random_1` at simulation time 5687, cycle 2843, line 0x2008478 on node 1, after that line's socket received a SnpData with its WbMtoI out). The engine now keeps S only where the answer reports S (`ise_directed`, which fails on the earlier engine), the rule is back in the checker, and `top_random_1`, `top_random_6` and `top_random_7` pass to their end with it (seed 1, at `e48b357`). `top_random_2` to `top_random_5`, `top_random_crc`, `top_random_crc_2`, `top_random_poison` and `top_reset_mid_traffic` have not been run again and stay in `dv/known_fail.txt`.
+- The RRT polls a held writeback without waiting for earlier RLD victims, because the victim queue takes the resolve stage ahead of every other item and a poll goes out only when that stage is empty. `bnc_rrt_chk` asserts that no poll is issued or answered before every victim that left the directory ahead of the writeback's check has met the CAM, and a poll planted right behind the check trips it in `rrt_directed`. A cycle that the resolve stage leaves empty for starved bubble work could let a poll out while such a victim is still queued. The victim then meets the CAM in the next cycle, long before the poll's answer, but the issue-time assertion would fail. No test has reached that cycle, so whether the assertion is too strict there is not shown. `rrt_directed`, `rrt_random`, `rrt_random_128`, `ise_directed` and the four-node tests named here pass without the guard.
 - An RRT allocation that hits a way left at I by a snoop counts as a directory hit. An Upgrade whose allocation reached the directory only after the snoop engine had finished an Inv of its line would therefore be sent as Upgrade rather than RdOwn. Whether an Upgrade can be that late is not analysed, and no test reaches it.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
 - The home tracker's random snoop test once saw a snoop served beside a read send its first message before the read's socket request, which the unit model rejects although both orders give the same result.
