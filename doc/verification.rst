@@ -1186,9 +1186,9 @@ uncached path's has been compared with the list above.
 Planted faults
 ~~~~~~~~~~~~~~
 
-Two checks that no passing test reaches were shown to be live by planting a
+Checks that no passing test reaches were shown to be live by planting a
 fault in a copy of the tree, never in the product, and running the test
-named below on that copy. These are deliberate test bugs.
+named below on that copy (seed 1). These are deliberate test bugs.
 
 .. list-table::
    :header-rows: 1
@@ -1204,6 +1204,18 @@ named below on that copy. These are deliberate test bugs.
        ``a_poll_answer_after_victims`` of ``bnc_rrt_chk``, because the
        poll's answer arrives before the writeback's own victim has met the
        CAM.
+   * - Writeback entries never send their PutM and stay open
+       (``bnc_rrt_send``).
+     - ``top_cex_recall_wb``
+     - Fails in the first round at simulation time 84361 on
+       ``a_entry_freed`` of ``bnc_rrt_chk``, whose bound of 40,000 cycles
+       ends before the reference model's completion bound of 65,536 cycles.
+   * - A writeback entry whose check hits drops its data and ends without
+       sending PutM (``bnc_rrt_entry``).
+     - ``top_cex_recall_wb``
+     - Fails in the first round on the reference model's completion bound
+       (an Evict of line 0x264 open for 65,677 cycles), not on the
+       watchdog, which this test sets to twice the bound.
 
 Cover points
 ------------
