@@ -143,7 +143,7 @@ verification plan, design review and results.
 - The pool lets the RRT hold at most LB_ENTRIES/8 plus the shared part of reads open, so at small pools some of RRT_ENTRIES cannot be used (12 of 16 at LB_ENTRIES 64). A recall can wait about 100 cycles for an RRT buffer while the set's WbMtoIs hold theirs.
 - A use-once entry now clears a way that held permission I when its allocation hit it, which closes the way that an early lookup of a merged read could leave without permission. No unit case reaches that order: it needs the merged read's lookup to be issued after the first read has resolved and before the first read's own allocation, and `rrt_directed` passes on the RTL before the change.
 - The snoop engine used to write S after every FwdRdShared answered with data, also when the socket answered in state I because its WbMtoI of the line was outstanding, so the way was left shared for a line the socket had given up. This stopped nine four-node random tests on the given-up-line rule of `bnc_rld_incl_chk` (in `top_random_1` at simulation time 5687, cycle 2843, line 0x2008478 on node 1, after that line's socket received a SnpData with its WbMtoI out). The engine now keeps S only where the answer reports S (`ise_directed`, which fails on the earlier engine), the rule is back in the checker, and `top_random_1`, `top_random_6` and `top_random_7` pass to their end with it (seed 1, at `e48b357`). `top_random_2` to `top_random_5`, `top_random_crc`, `top_random_crc_2`, `top_random_poison` and `top_reset_mid_traffic` have not been run again and stay in `dv/known_fail.txt`.
-- The RRT polls a held writeback without waiting for earlier RLD victims, because the victim queue takes the resolve stage ahead of every other item and a poll goes out only when that stage is empty. `bnc_rrt_chk` asserts that no poll is issued or answered before every victim that left the directory ahead of the writeback's check has met the CAM, and a poll planted right behind the check trips it in `rrt_directed`. A cycle that the resolve stage leaves empty for starved bubble work could let a poll out while such a victim is still queued. The victim then meets the CAM in the next cycle, long before the poll's answer, but the issue-time assertion would fail. No test has reached that cycle, so whether the assertion is too strict there is not shown. `rrt_directed`, `rrt_random`, `rrt_random_128`, `ise_directed` and the four-node tests named here pass without the guard.
+- The RRT polls a held writeback without waiting for earlier RLD victims, because the victim queue takes the resolve stage ahead of every other item and a poll goes out only when that stage is empty. `bnc_rrt_chk` asserts that no poll is issued or answered before every victim that left the directory ahead of the writeback's check has met the CAM, and a poll planted right behind the check trips it in `rrt_directed`. A cycle that the resolve stage leaves empty for starved bubble work could let a poll out while such a victim is still queued. The victim then meets the CAM in the next cycle, long before the poll's answer, but the issue-time assertion would fail. No test has reached that cycle, so whether the assertion is too strict there is not shown. `rrt_directed`, `rrt_random`, `rrt_random_128` and `ise_directed` pass without the guard, and so do `top_random_1`, `top_random_6`, `top_random_7`, `top_cex_recall_wb`, `top_wb_cross_wb_first` and `top_wb_cross_snoop_first` (seed 1, at `e48b357`).
 - An RRT allocation that hits a way left at I by a snoop counts as a directory hit. An Upgrade whose allocation reached the directory only after the snoop engine had finished an Inv of its line would therefore be sent as Upgrade rather than RdOwn. Whether an Upgrade can be that late is not analysed, and no test reaches it.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
 - The home tracker's random snoop test once saw a snoop served beside a read send its first message before the read's socket request, which the unit model rejects although both orders give the same result.
