@@ -32,26 +32,34 @@ function automatic tb_pkt grant_since(int home, int dst, line_addr_t line, longi
 endfunction
 
 // A back-invalidation of home 0's export directory crossing an Upgrade from
-// node 1. Node 2 owns the other fifteen lines of the set, and reads of them
-// whose forwards the switch holds keep their ways busy, so the read of a
-// seventeenth line can only evict the requester's line. With the Upgrade
-// first, the switch stops node 0's forward credits, so the Inv cannot leave
-// until the Upgrade has reached the home.
+// node 1. The other fifteen ways of the set are kept busy, so the read of a
+// seventeenth line can only evict the requester's line. Node 2 owns most of
+// them, and reads of those lines wait at the home for forwards that the
+// switch holds. The home tracker's pool class admits only so many such reads,
+// so the ways left over are held by socket snoops at the home whose Invs the
+// switch holds. With the Upgrade first, the switch stops node 0's forward
+// credits, so the Inv cannot leave until the Upgrade has reached the home.
 task automatic test_evict_upgrade(bit upgrade_first, bit vector_mode);
   localparam int REQUESTER = 1;
   localparam int OWNER = 2;
   localparam int READER = 3;
   localparam int SETTLE = 300;
+  localparam int SNP_CREDITS = 4;
   string what;
   line_addr_t line;
   line_addr_t fresh;
   line_addr_t busy[$];
+  line_addr_t snooped[$];
   int sharers[$];
+  int ht_reads;
+  int forward_ways;
   tb_cop writes[$];
+  tb_cop snoops[$];
   tb_cop upgrade;
   tb_cop fresh_read;
   tb_hold upgrade_hold;
   tb_hold forward_hold;
+  tb_hold snoop_hold;
   tb_hold inv_hold;
   tb_pkt inv;
   tb_pkt grant;
@@ -67,20 +75,37 @@ task automatic test_evict_upgrade(bit upgrade_first, bit vector_mode);
       vector_mode ? "pair vector" : "exact pointer"
   );
 
+  // Split the busy ways between held forwards and held snoops. The home
+  // tracker holds at most LB_ENTRIES/8 plus the pool's shared part of reads
+  // ("Architecture", Line buffer pool), and the read of the seventeenth line
+  // needs one of them.
+  ht_reads = int'(LB_ENTRIES) / 8 + int'(LB_ENTRIES) - (3 * (int'(LB_ENTRIES) / 8) + 32 +
+             2 * (int'(LB_ENTRIES) / 32));
+  forward_ways = ht_reads - 1 < DIR_WAYS - 1 ? ht_reads - 1 : DIR_WAYS - 1;
+  if (DIR_WAYS - 1 - forward_ways > SNP_CREDITS)
+    tb_fail($sformatf("%s: %0d busy ways need more snoops than the socket has SNP credit", what,
+                      DIR_WAYS - 1 - forward_ways));
+  $display("%s: %0d ways busy with held forwards and %0d with held snoops", what, forward_ways,
+           DIR_WAYS - 1 - forward_ways);
+
   // Sharers past four need node models
   if (vector_mode) setup_nodes(8);
 
-  // Give node 0 only as many forward credits as there are busy lines
+  // Give node 0 only as many forward credits as there are busy ways
   fabric.ports[0][0].rx_capacity[int'(VN_FWD)] = DIR_WAYS - 1;
   start_machine(ROUTE_PORT0);
 
   line  = tb_line(0, 600);
   fresh = tb_line(0, 600 + DIR_WAYS * int'(EXD_SETS));
-  for (int k = 1; k < DIR_WAYS; k++) busy.push_back(tb_line(0, 600 + k * int'(EXD_SETS)));
+  for (int k = 1; k < DIR_WAYS; k++) begin
+    if (k <= forward_ways) busy.push_back(tb_line(0, 600 + k * int'(EXD_SETS)));
+    else snooped.push_back(tb_line(0, 600 + k * int'(EXD_SETS)));
+  end
 
   // Fill the set
   foreach (busy[k]) writes.push_back(issue(OWNER, k % 4, OP_STORE, busy[k]));
   foreach (writes[k]) wait_op(writes[k], "owner write");
+  foreach (snooped[k]) run_op(READER, k % 4, OP_LOAD, snooped[k], "reader of a snooped line");
   if (vector_mode) sharers = '{REQUESTER, 3, 4, 5, 6, 7};
   else sharers = '{REQUESTER};
   share_line(line, sharers, "sharer");
@@ -91,14 +116,19 @@ task automatic test_evict_upgrade(bit upgrade_first, bit vector_mode);
   upgrade = issue(REQUESTER, 0, OP_STORE, line);
   wait_held(upgrade_hold, what);
 
-  // Mark the fifteen other ways busy
-  forward_hold = fabric.hold(F_FWD_RD_SHARED, OWNER, 1, line, DIR_WAYS - 1);
+  // Mark the other fifteen ways busy
+  forward_hold = fabric.hold(F_FWD_RD_SHARED, OWNER, 1, line, forward_ways);
   if (upgrade_first) fabric.freeze_credits(0, int'(VN_FWD), 1);
   else inv_hold = fabric.hold(F_INV, REQUESTER, 0, line, 1);
   foreach (busy[k]) sockets[k%2?REQUESTER : READER].stream_lines.push_back(busy[k]);
   sockets[REQUESTER].stream_window = DIR_WAYS;
   sockets[READER].stream_window = DIR_WAYS;
-  wait_held_count(forward_hold, DIR_WAYS - 1, "forwards of the busy lines");
+  wait_held_count(forward_hold, forward_ways, "forwards of the busy lines");
+  if (snooped.size() != 0) begin
+    snoop_hold = fabric.hold(F_INV, READER, 1, line, snooped.size());
+    foreach (snooped[k]) snoops.push_back(issue(0, k % 4, OP_STORE, snooped[k]));
+    wait_held_count(snoop_hold, snooped.size(), "Invs of the home's snoops");
+  end
   if (upgrade_first && fabric.ports[0][0].held[int'(VN_FWD)] != DIR_WAYS - 1)
     tb_fail($sformatf(
             "%s: node 0 still has forward credit, %0d of %0d switch buffers taken",
@@ -106,6 +136,10 @@ task automatic test_evict_upgrade(bit upgrade_first, bit vector_mode);
             fabric.ports[0][0].held[int'(VN_FWD)],
             DIR_WAYS - 1
             ));
+  foreach (snoops[k])
+    if (snoops[k].done)
+      tb_fail($sformatf("%s: node 0's store to line %h completed before its Inv", what,
+                        snooped[k]));
   tb_note($sformatf("%s: fifteen ways busy", what));
 
   // Evict the requester's line
@@ -159,6 +193,8 @@ task automatic test_evict_upgrade(bit upgrade_first, bit vector_mode);
             ));
   if (!inv.hdr.to_home)
     tb_fail($sformatf("%s: the back-invalidation does not name the home as ack target", what));
+  tb_note($sformatf("%s: Inv of line %h at the switch in cycle %0d, Upgrade at node 0 in cycle %0d",
+                    what, line, inv.arrived, upgrade_in));
   expect_packet(F_INV_ACK, REQUESTER, 0, line, what);
   grant = grant_since(0, REQUESTER, line, since);
   if (grant == null || grant.hdr.opcode != F_DATA_M)
@@ -189,9 +225,11 @@ task automatic test_evict_upgrade(bit upgrade_first, bit vector_mode);
 
   // Free the busy lines and read everything back
   fabric.release_hold(forward_hold);
+  if (snooped.size() != 0) fabric.release_hold(snoop_hold);
   drain(what);
   sweep_all(line);
   sweep_all(fresh);
+  foreach (snooped[k]) busy.push_back(snooped[k]);
   final_sweep(busy);
 endtask
 
