@@ -692,4 +692,9 @@ that are each requester and home, on the wide build ("Verification",
 Measurements), and ``make test-top_throughput_evict`` measures it again with
 every export directory full. Both are in ``make test-long``. The wide build
 was started once and stopped unfinished after about 45 minutes on a machine
-loaded by other builds, so neither test has run and no figure is recorded.
+loaded by other builds. It was started again at ``5483837``, compiled at
+``-O1`` because its tests run far longer than the unit tests, on a machine
+at a load of 30 to 38. Of its 1,074 C++ files, all but one compiled in about
+60 minutes. The last, the testbench module with every test task, which
+Verilator compiles at ``-Os``, was still compiling after more than 70
+minutes, so neither test has run and no figure is recorded.

@@ -438,9 +438,15 @@ All top-level tests run under ``make test`` on four nodes.
      - An export directory eviction's back-invalidation crosses an Upgrade
        from the invalidated node 1, which is held once in an exact pointer
        and once in pair-vector mode with node models 4 to 7 as further
-       sharers. Node 2 owns the other fifteen lines of the set, and reads of
-       them whose forwards the switch holds keep their ways busy, so the
+       sharers. The other fifteen ways of the set are kept busy, so the
        read of a seventeenth line must take node 1's line as its victim.
+       Node 2 owns most of those lines, and reads of them wait at the home
+       for forwards that the switch holds. The home holds at most
+       ``LB_ENTRIES``/8 plus the pool's shared part of reads, and the
+       seventeenth read needs one of them, so on the small build 11 ways
+       are held this way. The other four lines are shared by node 3, and
+       stores from node 0's own cores make the home's socket snoop them.
+       The switch holds the Invs of these snoops.
        The switch holds the Upgrade and releases it either before the Inv
        leaves the home (the switch returns no forward credit to the home
        until the Upgrade has arrived) or after the Inv has left it (the
