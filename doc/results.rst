@@ -695,6 +695,8 @@ was started once and stopped unfinished after about 45 minutes on a machine
 loaded by other builds. It was started again at ``5483837``, compiled at
 ``-O1`` because its tests run far longer than the unit tests, on a machine
 at a load of 30 to 38. Of its 1,074 C++ files, all but one compiled in about
-60 minutes. The last, the testbench module with every test task, which
-Verilator compiles at ``-Os``, was still compiling after more than 70
-minutes, so neither test has run and no figure is recorded.
+60 minutes. The last, the testbench module with every test task (a
+135,000-line C++ file, ``Vbnc_tb_top_bnc_tb_top__0.cpp``), had taken 47
+minutes of processor time at ``-O1`` and was still compiling after 83
+minutes, so neither test has run and no figure is recorded. Whether that
+file compiles much faster at ``-O0`` was not measured.
