@@ -70,10 +70,6 @@ TOP_SELFTEST_CMD = $(call BNC_SHARED_VBUILD,top_selftest) $(TOP_TB) --top-module
 TOP_FULL_CMD = $(call BNC_SHARED_VBUILD,top_full) $(TOP_TB) $(TOP_FULL_PARAMS) --top-module bnc_tb_top \
                $(TOP_DIR)/bnc_tb_top.sv && $(call BNC_SHARED_VRUN,top_full)
 
-# The wide tests stream tens of thousands of reads through four controllers
-# with the largest trackers, so their build is compiled like the self-tests'
-VL_HARNESS_KEYS += top_wide
-
 TOP_WIDE_CMD = $(call BNC_SHARED_VBUILD,top_wide) $(TOP_TB) $(TOP_WIDE_PARAMS) --top-module bnc_tb_top \
                $(TOP_DIR)/bnc_tb_top.sv && $(call BNC_SHARED_VRUN,top_wide)
 
