@@ -148,9 +148,9 @@ verification plan, design review and results.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
 - The home tracker's random snoop test once saw a snoop served beside a read send its first message before the read's socket request, which the unit model rejects although both orders give the same result.
 - The four-node tests at the default parameters are in `make test-long`. `top_random_full` ran once to a result, at `9359627` before the random stimulus withheld SNP credit (4,393 s to build and about 1,950 s to run): every load checked correct, and it failed its stimulus check because node 1 was never out of SNP credit. `top_throughput` has never run to a result.
-- `top_evict_upgrade_before_ptr` and `top_evict_upgrade_after_ptr` stopped in their set-up on the small build, because only 12 of the 15 reads whose forwards the switch held could wait at home 0. The home tracker holds at most `LB_ENTRIES`/8 plus the pool's shared part of reads, which is 12 at 64 buffers ("Architecture", Line buffer pool). The stimulus now keeps 11 ways busy with such reads, leaving one for the read of the seventeenth line, and the other 4 with stores from node 0's own cores to lines that node 3 shares, whose socket snoops wait at the home for Invs that the switch holds. The reworked tests have not been run on the small build yet, so the crossing is still not shown there, and whether a socket snoop at the home takes a pool reservation of its own (which would stop the set-up again) is not known. On the wide build the stimulus is unchanged (15 held forwards, no snoops).
+- `top_evict_upgrade_before_ptr` and `top_evict_upgrade_after_ptr` stopped in their set-up on the small build, because only 12 of the 15 reads whose forwards the switch held reached the switch. The count matches the limit of the home tracker's reads, `LB_ENTRIES`/8 plus the pool's shared part, which is 12 at 64 buffers ("Architecture", Line buffer pool). This cause is inferred from the specification and the count, not seen at the ports. The stimulus now keeps 11 ways busy with such reads, leaving one for the read of the seventeenth line, and the other 4 with stores from node 0's own cores to lines that node 3 shares, whose socket snoops wait at the home for Invs that the switch holds. The reworked tests have not been run on the small build yet, so the crossing is still not shown there, and whether a socket snoop at the home takes a pool reservation of its own (which would stop the set-up again) is not known. On the wide build the stimulus is unchanged (15 held forwards, no snoops).
 - `top_random_full_dir` fails in its directory fill, before the random traffic: node 0's RdShared of line 0x102000f, its 16th streamed read, was not completed within the 32,768-cycle bound, and the run stopped at cycle 66,625 after 1,912 s. Not analysed.
-- `top_throughput`, `top_throughput_evict`, `top_evict_upgrade_before_vec` and `top_evict_upgrade_after_vec` run on the wide build (four controllers with `NUM_NODES` 8, 128 RRT entries, 256 pool buffers, 32 eviction entries and 512 sets), which is in `make test-long`. It was built again at `5483837` at `-O1` on a machine at a load of 30 to 38, and its 1,074 C++ files compiled in about 60 minutes except one, the testbench module (`Vbnc_tb_top_bnc_tb_top__0.cpp`, a 135,000-line file that holds every test task), which had taken 47 minutes of processor time at `-O1` and was still compiling after 83 minutes, so the wide build is compiled at `-O0` again, as the small build is. How long the four tests run at `-O0` is not known. None of the four has run, so the four-node read rate is not measured. Every edit of a four-node test recompiles that file.
+- `top_throughput`, `top_throughput_evict`, `top_evict_upgrade_before_vec` and `top_evict_upgrade_after_vec` run on the wide build (four controllers with `NUM_NODES` 8, 128 RRT entries, 256 pool buffers, 32 eviction entries and 512 sets), which is in `make test-long`. It was built again at `5483837` at `-O1` on a machine at a load of 30 to 38. Its 1,074 C++ files compiled in about 60 minutes except one, the testbench module (`Vbnc_tb_top_bnc_tb_top__0.cpp`, a 135,000-line file that holds every test task), which had taken 47 minutes of processor time and was still compiling after 83 minutes. None of the four tests has run, so the four-node read rate is not measured. The wide build is compiled at `-O0` again, as the small build is, and its build and run times at `-O0` are not known. Every edit of a four-node test recompiles that file.
 - The one-controller tests use three builds (`one_low`, `one_mid`, `one_high`), which took 12 to 28 minutes each on the loaded machine.
 - The link agent's registered snoop hold was taken out again, because on one build with it `top_random_1` and `top_random_7` failed their SNP-credit stimulus check (the link between the two was inferred, not shown). The compare in the flit packer that is back passed synthesis with 102.8 ps at `5a92fae`, and after the revert `make synth TOP=bnc_sla` passes with 51.3 ps at `077d16b`.
 - `make model` runs the home pipeline model cut down (one exported value, at most one snoop entry over two lines in a one-way set, liveness at two entries). The `bnc_msg` state counts differ between the protocol tables and the verification plan, and it exceeded its 300 s limit on a loaded machine.
