@@ -696,8 +696,9 @@ loaded by other builds. It was started again at ``5483837``, compiled at
 ``-O1`` because its tests run far longer than the unit tests, on a machine
 at a load of 30 to 38. Of its 1,074 C++ files, all but one compiled in about
 60 minutes. The last, the testbench module with every test task (a
-135,000-line C++ file, ``Vbnc_tb_top_bnc_tb_top__0.cpp``), had taken 47
-minutes of processor time at ``-O1`` and was still compiling after 83
-minutes, so neither test has run and no figure is recorded. The wide build
+135,000-line C++ file, ``Vbnc_tb_top_bnc_tb_top__0.cpp``), was still
+compiling at ``-O1`` after about 94 minutes and 55 minutes of processor
+time, when the test's wall-clock limit of 7,200 s (``TEST_LIMIT``) stopped
+the build. Neither test has run and no figure is recorded. The wide build
 is therefore compiled at ``-O0`` again, as the small four-node build is.
 Neither its build time nor its run time at ``-O0`` has been measured.

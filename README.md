@@ -124,7 +124,7 @@ verification plan, design review and results.
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
 | Home path, unloaded | <= 16 cycles | 14 cycles (worst node) | `make test-top_latency` |
 | Remote reads per cycle, one controller at the default parameters | >= 0.45 | 0.458, 1.999 RLD operations per read, RLD port never full, mean RRT entry lifetime 277.6 cycles (test passes) | `make test-top_one_req_throughput` |
-| Throughput per node, four nodes | >= 0.45 reads/cycle | not measured, the wide build at `5483837` did not complete | `make test-top_throughput` (in `make test-long`) |
+| Throughput per node, four nodes | >= 0.45 reads/cycle | not measured, the wide build at `5483837` was stopped by the 7,200 s test limit before it completed | `make test-top_throughput` (in `make test-long`) |
 | Home requests per cycle, one controller | >= 0.45 | 0.445 sustained of 0.450 offered, backlog within its allowance (test passes) | `make test-top_one_home_throughput` |
 | Mutants killed | 30 of 30 | 30 of 30 killed, none surviving, on the merged RTL in two runs: 27 in the full run, and the three rows whose test is `ht_directed` in a run of those rows after a testbench fix that their baseline needed (`python3 scripts/mutants.py run M007 M008 M025`); M003 is now killed by `ht_reset` | `make mutants` |
 | CI time, 8 cores | lint, test and elab about 10 minutes, mutants at most 20 | 2,466 s in all: lint 48 s, test 1,971 s, elab 154 s, mutants 292 s (13,832 s of processor time in test), measured on 8 cores in a clean clone with an empty HOME | `.ci/run` |
@@ -150,7 +150,7 @@ verification plan, design review and results.
 - The four-node tests at the default parameters are in `make test-long`. `top_random_full` ran once to a result, at `9359627` before the random stimulus withheld SNP credit (4,393 s to build and about 1,950 s to run): every load checked correct, and it failed its stimulus check because node 1 was never out of SNP credit. `top_throughput` has never run to a result.
 - `top_evict_upgrade_before_ptr` and `top_evict_upgrade_after_ptr` stopped in their set-up on the small build, because only 12 of the 15 reads whose forwards the switch held reached the switch. The count matches the limit of the home tracker's reads, `LB_ENTRIES`/8 plus the pool's shared part, which is 12 at 64 buffers ("Architecture", Line buffer pool). This cause is inferred from the specification and the count, not seen at the ports. The stimulus now keeps 11 ways busy with such reads, leaving one for the read of the seventeenth line, and the other 4 with stores from node 0's own cores to lines that node 3 shares, whose socket snoops wait at the home for Invs that the switch holds. The reworked tests have not been run on the small build yet, so the crossing is still not shown there, and whether a socket snoop at the home takes a pool reservation of its own (which would stop the set-up again) is not known. On the wide build the stimulus is unchanged (15 held forwards, no snoops).
 - `top_random_full_dir` fails in its directory fill, before the random traffic: node 0's RdShared of line 0x102000f, its 16th streamed read, was not completed within the 32,768-cycle bound, and the run stopped at cycle 66,625 after 1,912 s. Not analysed.
-- `top_throughput`, `top_throughput_evict`, `top_evict_upgrade_before_vec` and `top_evict_upgrade_after_vec` run on the wide build (four controllers with `NUM_NODES` 8, 128 RRT entries, 256 pool buffers, 32 eviction entries and 512 sets), which is in `make test-long`. It was built again at `5483837` at `-O1` on a machine at a load of 30 to 38. Its 1,074 C++ files compiled in about 60 minutes except one, the testbench module (`Vbnc_tb_top_bnc_tb_top__0.cpp`, a 135,000-line file that holds every test task), which had taken 47 minutes of processor time and was still compiling after 83 minutes. None of the four tests has run, so the four-node read rate is not measured. The wide build is compiled at `-O0` again, as the small build is, and its build and run times at `-O0` are not known. Every edit of a four-node test recompiles that file.
+- `top_throughput`, `top_throughput_evict`, `top_evict_upgrade_before_vec` and `top_evict_upgrade_after_vec` run on the wide build (four controllers with `NUM_NODES` 8, 128 RRT entries, 256 pool buffers, 32 eviction entries and 512 sets), which is in `make test-long`. It was built again at `5483837` at `-O1` on a machine at a load of 30 to 38. Its 1,074 C++ files compiled in about 60 minutes except one, the testbench module (`Vbnc_tb_top_bnc_tb_top__0.cpp`, a 135,000-line file that holds every test task), which was still compiling after about 94 minutes and 55 minutes of processor time when the test's 7,200 s wall-clock limit (`TEST_LIMIT`) stopped the build. None of the four tests has run, so the four-node read rate is not measured. The wide build is compiled at `-O0` again, as the small build is, and its build and run times at `-O0` are not known. Every edit of a four-node test recompiles that file.
 - The one-controller tests use three builds (`one_low`, `one_mid`, `one_high`), which took 12 to 28 minutes each on the loaded machine.
 - The link agent's registered snoop hold was taken out again, because on one build with it `top_random_1` and `top_random_7` failed their SNP-credit stimulus check (the link between the two was inferred, not shown). The compare in the flit packer that is back passed synthesis with 102.8 ps at `5a92fae`, and after the revert `make synth TOP=bnc_sla` passes with 51.3 ps at `077d16b`.
 - `make model` runs the home pipeline model cut down (one exported value, at most one snoop entry over two lines in a one-way set, liveness at two entries). The `bnc_msg` state counts differ between the protocol tables and the verification plan, and it exceeded its 300 s limit on a loaded machine.
