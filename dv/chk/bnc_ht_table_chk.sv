@@ -17,12 +17,12 @@ module bnc_ht_table_chk #(
 
 endmodule
 
-bind bnc_ht_table bnc_ht_table_chk #(
-    .ENTRIES(ENTRIES)
+bind bnc_ht bnc_ht_table_chk #(
+    .ENTRIES(Entries)
 ) u_bnc_ht_table_chk (
     .clk         (clk),
     .rst_n       (rst_n),
-    .valid       (valid_q),
-    .need_reserve(need_reserve_q),
-    .need_buffer (need_buffer_q)
+    .valid       (ent.valid),
+    .need_reserve(ent.need_reserve),
+    .need_buffer (ent.need_buffer)
 );

@@ -87,10 +87,20 @@ module bnc_ht
       .lb          (lb)
   );
 
-  // Entry state
+  // Entry chain and phase
   bnc_ht_table #(
       .ENTRIES(Entries)
   ) u_table (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ent  (ent),
+      .ev   (ev)
+  );
+
+  // Entry fields
+  bnc_ht_fields #(
+      .ENTRIES(Entries)
+  ) u_fields (
       .clk    (clk),
       .rst_n  (rst_n),
       .node_id(cfg.node_id),

@@ -61,9 +61,21 @@ interface bnc_ht_entry_if
   logic       [  ENTRIES-1:0] pass_data;
   line_addr_t [  ENTRIES-1:0] lines;
 
-  modport store(
+  // Entry chain and phase
+  modport chain(
       output valid,
       output phase,
+      output linked,
+      output tail,
+      output next_valid,
+      output next,
+      output dir_wait,
+      output host,
+      input snoop_behind
+  );
+
+  // Entry fields
+  modport fields(
       output kind,
       output req_node,
       output req_txn,
@@ -72,10 +84,6 @@ interface bnc_ht_entry_if
       output buf_held,
       output amap_wait,
       output refused,
-      output linked,
-      output tail,
-      output next_valid,
-      output next,
       output state,
       output state_known,
       output has_way,
@@ -83,7 +91,6 @@ interface bnc_ht_entry_if
       output unknown,
       output own_alloc,
       output dir_clean,
-      output dir_wait,
       output alloc_op,
       output need_reserve,
       output has_reserve,
@@ -111,7 +118,6 @@ interface bnc_ht_entry_if
       output free_pend,
       output snoop_behind,
       output side,
-      output host,
       output pass_data
   );
 
