@@ -555,14 +555,12 @@ mark with an unmark or a clear instead. It clears a way that it installed
 or that held permission I when its allocation hit it, since such a way
 may have been installed by the early lookup of a read that merged into the
 entry, and the socket holds no copy of it. It only unmarks a way that held
-S or M, which the socket may still hold from an earlier grant. An update from the ISE port leaves
-the snoop-pending mark alone. In the export directory
-every lookup that makes a line busy sets the busy mark of its way, on a hit
-as well as on an allocation, and the entry's final update writes the new
-state and clears the mark, or frees the way for HOME. This is the built
-design, in which a request that changes a FRESH or GONE line costs two
-operations. "Home directory sequencing" below gives the one-pass design
-that is planned in its place. Because a victim is always an unmarked way, an
+S or M, which the socket may still hold from an earlier grant. An update
+from the ISE port leaves the snoop-pending mark alone. In the export
+directory the marks are kept one slot per HT tracker entry beside the RAM.
+A lookup applies its request's change and writes its entry's slot in the
+same pass, and the HT clears the slot when it frees the entry ("Home
+directory sequencing"). Because a victim is always an unmarked way, an
 allocation can never evict a line that is still busy. After
 reset each bank clears one row per cycle, and the directory accepts no
 access until every bank is done.
@@ -660,13 +658,9 @@ read and the cycles in which the RRT port was full.
 Home directory sequencing
 -------------------------
 
-This section is the planned sequencing. The RTL does not build it yet. It
-sends a lookup that marks the way (a read of a HOME line allocates with its
-end state at once) and a final update that writes the new state and clears
-the mark, as "Directory banks" describes, so a request that changes a FRESH
-or GONE line costs two operations. The pipeline model checks the planned
-sequencing, including the nine cases of its review ("Design review", Review
-of the one-pass directory sequencing), whose fixes are written in below.
+The pipeline model checks this sequencing, including the nine cases of its
+review ("Design review", Review of the one-pass directory sequencing), whose
+fixes are written in below.
 
 The HT reaches the export directory through one port that takes one
 operation per cycle. A request for a line that is not busy costs one
@@ -736,29 +730,33 @@ reaches the line's way finds the mark and changes nothing. A victim is
 always a way without a mark, so the early state is never handed to the
 eviction buffer while the line is busy. The snoop codes never allocate.
 
-The address check answers in ``RES``, after the lookup has left. For a
-refused request (not homed here, or a sender outside the range's firewall)
-the HT sends a cancel strobe with the entry number to every bank. Each bank
-keeps a cancel bit per HT entry, set by the strobe and cleared when the
-entry's lookup leaves ``CMP``. A cancelled lookup changes nothing, allocates
-nothing, takes no victim and sets no slot. The cancel is sent two cycles
-after ``CAM`` and lands in the banks a cycle later, and the lookup reaches
-``CMP`` no earlier than five cycles after ``CAM``, so the cancel always
-comes first. The refused entry leaves
-the line CAM in ``RES``, is never linked, and is freed after its ErrRsp
-once the cancelled answer has returned.
+The address check answers in the cycle after ``RES``, when the lookup has
+left and the entry has already been linked. For a refused request (not homed
+here, or a sender outside the range's firewall) the HT sends a cancel strobe
+with the entry number to every bank. Each bank keeps a cancel bit per HT
+entry, set by the strobe and cleared when the entry's lookup leaves ``CMP``.
+Only the line's bank sees the lookup, so the entry's bit of the clear mask
+also clears the cancel bit in every bank before the entry can send its next
+lookup.
+A cancelled lookup changes nothing, allocates nothing and takes no victim.
+On a hit it still writes its entry's slot, because the refused entry holds
+the line until it has sent its ErrRsp. The strobe is sent two cycles after
+``CAM`` and is registered once before it reaches the banks, so the bit is
+set in the cycle the lookup can first be in ``ECC``, where the bit is read.
+The refused entry keeps the line state it was given and hands it on like any
+other entry. As the last entry it is freed with no operation when it became
+active from its own answer, and otherwise it writes the held state with one
+update.
 
-The answer carries the old state, the hit, the way, whether the change was
-applied, the full and unknown flags, the victim, and the number of the entry
-whose mark it found. The HT decides from the old state exactly as before.
-``CMP`` selects the hit way's corrected state and its mark and registers
-them. ``MOD`` computes the new state (the sharer addition of
-``bnc_exd_sharers``) and registers it with the answer, which leaves from
-``MOD``. The row is encoded in a stage of its own (``ENC``) between ``MOD``
-and ``WR``, so that the sharer addition and the SECDED encode of the changed
-way never share a cycle. The home path is unchanged, and a second access to
-the same row waits one cycle longer in ``ARB``. This path has not been timed
-yet.
+The answer carries the old state, the hit, the way, whether the hit way was
+marked, whether the change was applied, the full and unknown flags and the
+victim. The HT decides from the old state exactly as before. ``CMP`` works
+out the changed state of all 16 ways beside the tag compare (the sharer
+addition of ``bnc_exd_sharers``, in ``bnc_exd_apply``) and keeps the hit
+way's, so the row is encoded in ``MOD`` as before and no stage is added. The
+home path and the row hazard window are unchanged. This path has not been
+timed yet. A row write is skipped when the change leaves the state as it
+was (a stale PutM, a SnpData of a FRESH line).
 
 Busy marks
 ~~~~~~~~~~
@@ -770,10 +768,11 @@ whether or not it applied its change. Two entries can therefore mark one
 way, the active entry and one linked behind it. Only the HT clears a slot.
 It sends a 64-bit clear mask with one bit for every tracker entry freed in
 the cycle, and the mask is registered once and applied in every bank at the
-next edge. Several entries can be freed in one cycle (one socket flit
+next edge. Several entries can finish in one cycle (one socket flit
 carries up to four completions, and each fabric port can deliver an InvAck
 or a line per cycle), so a single strobe would have to queue or drop clears.
-An update leaves the marks alone.
+The built HT frees at most one tracker entry per cycle, from one release
+pick, and the mask carries its bit. An update leaves the marks alone.
 
 A tracker entry is freed only after the entry linked next behind it has had
 its own lookup answered. That lookup passed while the line was still marked
@@ -807,8 +806,8 @@ its work, it takes the first of these that applies:
    not allocate) and the final state is FRESH or GONE. It evicts its own
    line ("No way for a new line").
 #. It became active from its own applied lookup and the final state is the
-   applied one, or its answer gave it no way and the final state is HOME.
-   It is freed with no operation.
+   applied one, or it was refused on its own answer, or its answer gave it
+   no way and the final state is HOME. It is freed with no operation.
 #. Otherwise it sends one update, which writes the final state (HOME frees
    the way). It is freed when the update's answer returns, so the line stays
    busy until then.
@@ -846,6 +845,7 @@ A second operation is needed only in these cases:
 - The final state differs from the applied one, because a socket snoop
   served beside a RdShared took the sharers and the line ends FRESH{R}
   instead of S plus R.
+- A refused entry that was handed the line writes the held state.
 
 An eviction entry sends no operation, as before.
 
@@ -894,9 +894,12 @@ Operation counts
    * - Snoop served beside an active entry
      - 1
      - 0
-   * - Refused in ``RES`` (cancelled lookup)
+   * - Refused, active from its own answer (cancelled lookup)
      - 1
      - 0
+   * - Refused, last entry after a handover
+     - 2
+     - 1
    * - Unknown answer (miss in a set with a dead way)
      - 1
      - 0, or 1 to correct a correctable way
@@ -908,10 +911,12 @@ Operation counts
      - 0
 
 At 0.45 requests per cycle the port carries 0.45 operations per cycle in the
-common case. Each applied lookup writes its row and a bank takes at most one
-row write per two cycles, so one bank limits a controller to 0.5 requests
-per cycle, and four banks to four times that. ``top_one_home_throughput``
-reports the operations per request that the built sequencing measures.
+common case. Each applied lookup that changes its line writes its row, and a
+bank takes at most one row write per two cycles, so one bank limits a
+controller to 0.5 changing requests per cycle, and four banks to four times
+that. ``top_one_home_throughput`` reports the operations per request, and
+``ht_one_pass`` checks that three requests to an idle line cost three
+lookups and no update.
 
 Worked cases
 ~~~~~~~~~~~~
@@ -978,16 +983,19 @@ Reset in mid-operation
    accepts an access, so no early state and no mark survives. The HT accepts
    no new line while it or the directory is in reset.
 
-Checks for the build
-~~~~~~~~~~~~~~~~~~~~
+Checks
+~~~~~~
 
-When the sequencing is built, ``bnc_exd_chk`` checks that the entry named by
-an answer's mark is live or was freed within the last two cycles, and
-``bnc_ht_chk`` checks that every lookup names a live entry of the same line,
-that an entry which hands its line on sends no operation, and that a snoop
-served beside sends none. ``dir_exd_*`` then fills the slot table instead of
-the busy table, and ``top_cex_victim_update`` races a victim against the
-lookup of another busy line of the set instead of its final update.
+``bnc_ht_chk`` checks that every lookup leaves with a free entry of its
+class picked and names that entry's line once it is claimed, that only the
+last entry on a line sends an update and never a snoop served beside, that
+the clear mask names exactly the tracker entries freed in the cycle, and
+that a line left without a way is freed only in HOME. ``bnc_dir_chk`` checks
+that no slot is written in the cycle its entry's clear lands. The answer does
+not name the entry whose mark it found, so the check that such an entry is
+live is not made. ``dir_exd_*`` fills the slot table, clears it by entry and
+cancels lookups. ``top_cex_victim_update`` takes victims in a set whose
+other lines are busy, which now hold their ways by slot marks.
 
 Entry formats
 -------------

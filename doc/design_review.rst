@@ -260,11 +260,8 @@ The planned sequencing in "Architecture" (Home directory sequencing) was
 reviewed from the requirements and the specification alone, without the RTL
 or a model run, by working concrete cases through it by hand. Each fix below
 is written into that section and into the pipeline model, whose runs pass
-with it ("Protocol state tables", Home tracker pipeline model). The
-sequencing itself is not built yet, so the RTL tests named for H1 to H3 and
-H5 to H7 cannot be written until it is. H4 also holds for the built
-sequencing, in which a read allocates in its first operation before the
-address check answers.
+with it ("Protocol state tables", Home tracker pipeline model). The RTL
+builds the sequencing with the fixes, and the tests named below run on it.
 
 .. list-table::
    :header-rows: 1
@@ -289,8 +286,10 @@ address check answers.
        entry is linked behind, and the last entry decides its final step
        from its own answer, not from the RAM.
      - ``bnc_home_pipe_snoop`` model run (pass), which fails on a copy
-       without the rule. HT unit case and top-level RdOwn expecting an Inv
-       to node 2 not yet written (sequencing not built).
+       without the rule. ``ht_one_pass`` (pass): the PutM, SnpData and
+       RdShared chain at eight snoop delays, each followed by a RdOwn that
+       must send an Inv to the reader. The top level cannot time the chain,
+       so no top-level case is written.
    * - H2
      - A socket SnpInv served beside an active RdOwn sends its own final
        update to HOME and frees the way. The RdOwn then ends with the
@@ -299,8 +298,10 @@ address check answers.
      - data corruption
      - A snoop served beside an active entry sends no directory operation.
      - ``bnc_home_pipe_snoop`` model run (pass), which fails on a copy in
-       which the snoop writes HOME. Top-level case not yet written
-       (sequencing not built).
+       which the snoop writes HOME. ``ht_one_pass`` (pass): a SnpInv served
+       beside a RdOwn, then a RdShared that must be forwarded to the new
+       owner. ``bnc_ht_chk`` asserts that a snoop served beside sends no
+       update.
    * - H3
      - Several entries can be freed in one cycle, but marks are cleared by
        one strobe. A queued clear can land after its entry was reused and
@@ -311,8 +312,11 @@ address check answers.
        the next edge.
      - ``bnc_home_pipe`` and ``bnc_home_pipe_snoop`` model runs (pass),
        which model the mask landing two clocks after the free and assert
-       that no slot is written under a pending clear. HT unit case not yet
-       written (sequencing not built).
+       that no slot is written under a pending clear. ``bnc_ht_chk`` asserts
+       that the mask names exactly the entries freed in the cycle and
+       ``bnc_dir_chk`` that no slot is written as its clear lands, in every
+       HT unit test (ht_directed, ht_random_* and the other HT unit tests pass). The built HT frees at most one tracker entry per
+       cycle.
    * - H4
      - The lookup leaves in ``CAM`` but the address check answers in
        ``RES``, so a refused request has already applied its change and
@@ -321,8 +325,13 @@ address check answers.
      - A cancel strobe from ``RES`` that sets a per-entry bit in every bank,
        so the lookup applies nothing in ``CMP``. The refused entry is never
        linked.
-     - ``top_one_refused_victim`` (written). It fails on the built
-       sequencing, which has no cancel, and is listed as a known failure.
+     - ``top_one_refused_victim`` (run once before the last cancel fix: the set lost no line, then the test failed in its final read sweep on node 5's refused loads, and it is listed). The cancel step of ``dir_exd_*``
+       (pass) cancels lookups on a hit and on a miss. The refused entry is
+       linked like any other, because the address check answers a cycle
+       after ``RES``, so its cancelled lookup still marks a hit way. With
+       four banks the bit set in a bank that never saw the lookup stayed
+       set and cancelled the entry's next lookup (``dir_exd_512x4``), so the
+       entry's bit of the clear mask now clears it in every bank.
    * - H5
      - The specification does not say what a lookup does when it needs a
        victim while the eviction buffer is full.
@@ -339,7 +348,8 @@ address check answers.
      - A request reaches ``CAM`` only with a free entry of its class
        already picked and a place in the port queue.
      - not a fault in the built HT, which picks the free entry a cycle
-       ahead. ``bnc_ht_chk`` assertion not yet written.
+       ahead. ``bnc_ht_chk`` asserts it (``lookup_free_entry_a``,
+       ``lookup_live_entry_a``) in every HT unit test (ht_directed, ht_random_* and the other HT unit tests pass).
    * - H7
      - A socket snoop can be linked behind an entry in the cycle that entry
        is freed, where nothing wakes it.
@@ -347,16 +357,17 @@ address check answers.
      - ``RES`` places a snoop behind the entry that is active after the
        frees of the same cycle, and an entry is not freed in a cycle in
        which a snoop is placed directly behind it.
-     - no run yet. The pipeline model places a snoop and frees an entry in
-       one step, so it cannot reach the case. HT unit sweep not yet written
-       (sequencing not built).
+     - The pipeline model places a snoop and frees an entry in one step, so
+       it cannot reach the case. ``ht_one_pass`` (pass) sends a snoop at each
+       of 40 delays after a read of its line, and every snoop is answered.
    * - H8
      - ``MOD`` gains the sharer addition before the SECDED encode with no
        timing count.
      - target at risk
-     - The row is encoded in its own stage (``ENC``) between ``MOD`` and
-       ``WR``. The answer still leaves from ``MOD``.
-     - not yet run (``make synth`` of the export directory once built)
+     - The changed state of every way is worked out in ``CMP`` beside the
+       tag compare and the hit way's is kept, so ``MOD`` encodes as before
+       and no stage is added.
+     - not run (``make synth TOP=bnc_exd`` of the built sequencing)
    * - H9
      - The pipeline model has no socket snoop entries, it clears a mark one
        clock earlier than the architecture, and "Directory banks", the

@@ -368,10 +368,10 @@ among them the crossings named in the tables above.
 Home tracker pipeline model
 ---------------------------
 
-The pipeline model follows the planned one-pass sequencing of
-"Architecture" (Home directory sequencing), not the built two-operation
-sequencing. It includes the fixes to the cases of that sequencing's review
-("Design review", Review of the one-pass directory sequencing).
+The pipeline model follows the one-pass sequencing of "Architecture" (Home
+directory sequencing), which the RTL builds. It includes the fixes to the
+cases of that sequencing's review ("Design review", Review of the one-pass
+directory sequencing).
 
 ``model/bnc_home_pipe.m`` runs one clock per rule. It has three lines, three
 HT entries, one eviction buffer entry and one bank with one set of two ways.
@@ -478,23 +478,24 @@ was stopped after about 300 s in its liveness pass.
    * - ``bnc_home_pipe``
      - safety, covers, deadlock
      - 273,891
-     - 170
+     - 120
      - pass
    * - ``bnc_home_pipe_snoop``
      - safety, covers, deadlock
      - 121,102
-     - 55
+     - 38
      - pass
    * - ``bnc_home_pipe_live``
      - safety, deadlock, liveness
      - 36,797
-     - 49
+     - 45
      - pass
 
 Times are wall-clock on two threads and include neither generation nor
-compilation. Every time was taken on a loaded machine. The ``bnc_msg`` runs
-were not repeated after the pipeline model changed, because they do not
-share its source.
+compilation. Every time was taken on a loaded machine. The three pipeline
+runs were repeated once the RTL built the one-pass sequencing, with the
+model unchanged, and the ``bnc_msg`` runs were not repeated, because they
+do not share its source.
 
 What the models leave out
 -------------------------
@@ -545,10 +546,13 @@ What the models leave out
        behind an active entry is the case in which arrival order and chain
        order differ, and one snoop is enough to reach it.
    * - A request refused by the address check, in the pipeline model
-     - Its cancelled lookup changes nothing and sets no slot, and its entry
-       is never linked, so for the bank it is an idle cycle. The refusal
-       itself is covered by ``top_one_decode_fabric`` and
-       ``top_one_refused_victim``.
+     - Its entry is linked like any other. Its cancelled lookup changes
+       nothing and allocates nothing and writes its slot on a hit, which is
+       the model's lookup whose chosen value is the line's old state (HOME
+       on a miss, where the model's lookup allocates nothing). Its end state
+       is the held one, also one of the model's choices. The refusal itself
+       is covered by ``top_one_decode_fabric``, ``top_one_refused_victim``
+       and the cancel step of ``dir_exd_*``.
 
 Choices made for the models
 ---------------------------

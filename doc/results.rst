@@ -571,8 +571,24 @@ request completed in the window: 3,568 allocations, 1,588 updates and 1,962
 mark clears for 3,566 requests. Every request, a read of a HOME line
 included, costs its allocating lookup and one final operation.
 
-The one-operation sequencing in "Architecture" (Home directory sequencing)
-is not built yet, so no rate is measured for it.
+The RTL now builds the one-pass sequencing of "Architecture" (Home directory
+sequencing). ``top_one_home_throughput`` has not been run on it yet. In
+``make test-ht_random_2``, where twenty lines share one set of a one-bank
+directory, the HT sent 3,146 lookups and 585 updates for 3,613 jobs, of
+which 467 were evictions, which send no operation. That is 1.19 operations
+for each request or snoop under this contention. The figure was taken on the
+RTL before the cancel bits were also cleared by the clear mask, which does
+not act with one bank. ``make test-ht_one_pass`` checks that three requests
+to an idle line cost three lookups and no update.
+
+Home pipeline model
+~~~~~~~~~~~~~~~~~~~
+
+``make model`` ran the three pipeline model runs again once the RTL built
+the one-pass sequencing, with the model unchanged. Each found no error, with
+273,891 states in ``bnc_home_pipe``, 121,102 in ``bnc_home_pipe_snoop`` and
+36,797 in ``bnc_home_pipe_live`` ("Protocol state tables", Running the
+models).
 
 Requester throughput
 --------------------

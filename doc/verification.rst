@@ -128,8 +128,13 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        port must take all 14 in 14 cycles.
      - written
    * - ``dir_exd_512x1``, ``dir_exd_512x4``, ``dir_exd_8192x4``
-     - The same checks on the export directory, with the 64-entry busy
-       table per bank filled until allocations are answered as full.
+     - The same checks on the export directory, where an allocation and a
+       mark are lookups that apply a change. The random traffic sends every
+       apply code against a model of the state tables, cancels some
+       lookups two cycles after they are taken, and clears mark slots by
+       entry while the port is idle. A directed step fills all 64 slots,
+       clears them by line and by entry, and cancels a lookup on a miss and
+       on a hit.
      - written
    * - ``dir_exd_sharers``
      - Sharer update of the export directory against an independent model:
@@ -218,6 +223,18 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        snoops, with a socket that holds the home's reads while its own
        snoop of the line is open and checks that no write is sent while a
        snoop of its line is unanswered.
+     - written
+   * - ``ht_snoop_before_read``
+     - A SnpInv served beside a RdOwn while the socket holds the RdOwn's
+       request, so the snoop's Invs leave before the read's first message.
+     - written
+   * - ``ht_one_pass``
+     - The one-pass sequencing: three requests to an idle line cost three
+       lookups and no update. A PutM from the owner, a SnpData and a
+       RdShared on one line at eight snoop delays, each followed by a RdOwn
+       that must invalidate the reader. A SnpInv served beside a RdOwn,
+       followed by a read that must be forwarded to the new owner. A snoop
+       sent at each of 40 delays after a read of its line.
      - written
    * - ``ht_evict_upgrade``
      - A back-invalidation of an export directory victim crossing an
@@ -909,7 +926,8 @@ rate. It fails when the backlog of offered but uncompleted requests grows by
 more than 64 over the window. It also counts the operations that the HT
 sends to the export directory over the window, by code, and reports them per
 completed request. It fails if the window holds more than two operations
-for every request completed in it or still open at its end.
+for every request completed in it or still open at its end. In the
+common case a request costs one lookup.
 
 Requester throughput
 ~~~~~~~~~~~~~~~~~~~~

@@ -10,6 +10,7 @@ rtl/if/bnc_amap_if.sv
 rtl/if/bnc_cat_if.sv
 rtl/if/bnc_cfg_if.sv
 rtl/if/bnc_dir_if.sv
+rtl/if/bnc_exd_ctl_if.sv
 rtl/if/bnc_err_if.sv
 rtl/if/bnc_lb_ctl_if.sv
 rtl/if/bnc_lb_rd_if.sv
@@ -65,6 +66,7 @@ rtl/sla/bnc_sla.sv
 
 // Directory bank pipeline
 rtl/dir/bnc_dir_marks.sv
+rtl/dir/bnc_dir_slots.sv
 rtl/dir/bnc_dir_row_if.sv
 rtl/dir/bnc_dir_update.sv
 rtl/dir/bnc_dir_bank.sv
@@ -72,6 +74,7 @@ rtl/dir/bnc_dir.sv
 rtl/rld/bnc_rld_order.sv
 rtl/rld/bnc_rld.sv
 rtl/exd/bnc_exd_sharers.sv
+rtl/exd/bnc_exd_apply.sv
 rtl/exd/bnc_exd.sv
 
 // Home tracker

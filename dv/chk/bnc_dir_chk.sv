@@ -7,36 +7,40 @@ module bnc_dir_chk
     parameter int unsigned PORTS = 1,
     parameter bit MARKS_IN_RAM = 1'b1,
     parameter int unsigned MARK_ENTRIES = 64,
+    parameter bit ONE_PASS = 1'b0,
     localparam int unsigned RowW = $clog2(ROWS),
+    localparam int unsigned MarkIdW = (MARK_ENTRIES > 1) ? $clog2(MARK_ENTRIES) : 1,
     localparam int unsigned MarkCountW = $clog2(MARK_ENTRIES + 1)
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  enable,
-    input logic [     PORTS-1:0] grant,
-    input logic                  sweep_active_q,
-    input logic                  sweep_write_q,
-    input logic                  sweep_done_q,
-    input logic                  rd_valid_q,
-    input logic                  ro_valid_q,
-    input logic                  ecc_valid_q,
-    input logic                  cmp_valid_q,
-    input logic                  mod_valid,
-    input logic [      RowW-1:0] rd_row,
-    input logic [      RowW-1:0] ro_row,
-    input logic [      RowW-1:0] ecc_row,
-    input logic [      RowW-1:0] cmp_row,
-    input logic [      RowW-1:0] mod_row,
-    input logic                  ram_write,
-    input logic                  ram_enable_next,
-    input logic                  ram_write_next,
-    input logic [      RowW-1:0] ram_addr_next,
-    input logic [      RowW-1:0] ram_addr,
-    input logic                  wr_valid,
-    // Read only with the mark table
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    enable,
+    input logic [       PORTS-1:0] grant,
+    input logic                    sweep_active_q,
+    input logic                    sweep_write_q,
+    input logic                    sweep_done_q,
+    input logic                    rd_valid_q,
+    input logic                    ro_valid_q,
+    input logic                    ecc_valid_q,
+    input logic                    cmp_valid_q,
+    input logic                    mod_valid,
+    input logic [        RowW-1:0] rd_row,
+    input logic [        RowW-1:0] ro_row,
+    input logic [        RowW-1:0] ecc_row,
+    input logic [        RowW-1:0] cmp_row,
+    input logic [        RowW-1:0] mod_row,
+    input logic                    ram_write,
+    input logic                    ram_enable_next,
+    input logic                    ram_write_next,
+    input logic [        RowW-1:0] ram_addr_next,
+    input logic [        RowW-1:0] ram_addr,
+    input logic                    wr_valid,
+    // Read only with a mark table or mark slots
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                  wr_insert,
-    input logic [MarkCountW-1:0] mark_count
+    input logic                    wr_insert,
+    input logic [  MarkCountW-1:0] mark_count,
+    input logic [       TXN_W-1:0] wr_id,
+    input logic [MARK_ENTRIES-1:0] clear_mask
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -83,8 +87,16 @@ module bnc_dir_chk
       ram_addr_next
   ) == ram_addr);
 
+  // A slot is never written in the cycle its clear lands, and every slot
+  // write comes from a tracker entry
+  if (ONE_PASS) begin : g_slots
+    slot_write_clear_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr_valid && wr_insert |-> 32'(wr_id) < MARK_ENTRIES && !clear_mask[wr_id[MarkIdW-1:0]]);
+  end
+
   // Busy marks are never dropped
-  if (!MARKS_IN_RAM) begin : g_table
+  if (!MARKS_IN_RAM && !ONE_PASS) begin : g_table
     mark_room_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         wr_valid && wr_insert |-> mark_count < MarkCountW'(MARK_ENTRIES));
@@ -96,7 +108,8 @@ bind bnc_dir_bank bnc_dir_chk #(
     .ROWS        (ROWS),
     .PORTS       (PORTS),
     .MARKS_IN_RAM(MARKS_IN_RAM),
-    .MARK_ENTRIES(MARK_ENTRIES)
+    .MARK_ENTRIES(MARK_ENTRIES),
+    .ONE_PASS    (ONE_PASS)
 ) u_bnc_dir_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -122,5 +135,7 @@ bind bnc_dir_bank bnc_dir_chk #(
     .ram_addr(sweep_write_q ? sweep_row_q - 1'b1 : (row.wr_valid && row.wr_write) ? row.wr_row : rd_q.row),
     .wr_valid(row.wr_valid),
     .wr_insert(row.wr_insert),
-    .mark_count(mark_count)
+    .mark_count(mark_count),
+    .wr_id(row.wr_id),
+    .clear_mask(clear_mask)
 );

@@ -87,10 +87,12 @@ module bnc_dir_port_chk
   // Response fields fit the operation
   victim_on_allocate_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_valid && rsp_victim_valid |-> oldest_op == DIR_ALLOCATE && !rsp_hit && !rsp_full);
+      rsp_valid && rsp_victim_valid |-> oldest_op inside {DIR_ALLOCATE, DIR_APPLY} && !rsp_hit &&
+      !rsp_full);
   full_on_allocate_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_valid && rsp_full |-> oldest_op == DIR_ALLOCATE || (MARK_FULL && oldest_op == DIR_MARK));
+      rsp_valid && rsp_full |-> oldest_op inside {DIR_ALLOCATE, DIR_APPLY} ||
+      (MARK_FULL && oldest_op == DIR_MARK));
   unknown_on_miss_a :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid && rsp_hit |-> !rsp_unknown);
 

@@ -65,7 +65,8 @@ module bnc_exd_chk
 
   pointers_valid_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid && req_op inside {DIR_ALLOCATE, DIR_UPDATE} && req_state.kind == EXD_FRESH_PTR
+      req_valid && req_op inside {DIR_ALLOCATE, DIR_UPDATE, DIR_APPLY} &&
+      req_state.kind == EXD_FRESH_PTR
       |-> pointers_present);
   allocate_valid_kind_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -8,59 +8,63 @@ module bnc_ht_chk
     parameter int unsigned LIFE_BOUND = 20000,
     localparam int unsigned IndexW = $clog2(ENTRIES)
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic       [ENTRIES-1:0] valid,
-    input logic       [ENTRIES-1:0] linked,
-    input logic       [ENTRIES-1:0] tail,
-    input logic       [ENTRIES-1:0] next_valid,
-    input logic       [ENTRIES-1:0] side,
-    input logic       [ IndexW-1:0] next            [ENTRIES],
-    input ht_phase_e                phase           [ENTRIES],
-    input line_addr_t [ENTRIES-1:0] lines,
-    input logic       [ENTRIES-1:0] has_way,
-    input exd_state_t               state           [ENTRIES],
-    input logic                     res_valid,
-    input logic                     res_victim,
-    input logic       [ENTRIES-1:0] res_tail_vec,
-    input logic       [ENTRIES-1:0] res_head_vec,
-    input logic                     victim_take,
-    input logic                     evict_free_valid,
-    input logic                     victim_in_ready,
-    input logic                     exd_req_valid,
-    input logic                     exd_req_ready,
-    input dir_op_e                  exd_req_op,
-    input line_addr_t               exd_req_line,
-    input logic       [  TXN_W-1:0] exd_req_id,
-    input logic                     fwd_valid,
-    input logic                     fwd_ready,
-    input pkt_t                     fwd_pkt,
-    input logic                     rsp_valid,
-    input logic                     rsp_ready,
-    input pkt_t                     rsp_pkt,
-    input logic                     sock_req_valid,
-    input logic                     sock_req_ready,
-    input sl_op_e                   sock_req_opcode,
-    input sl_tag_t                  sock_req_tag,
-    input pa_t                      sock_req_addr,
-    input logic                     snp_rsp_valid,
-    input logic                     snp_rsp_ready,
-    input sl_tag_t                  snp_rsp_tag,
-    input logic                     home_ack,
-    input logic                     home_data,
-    input logic       [ IndexW-1:0] home_index,
-    input ack_cnt_t                 acks_wait       [ENTRIES],
-    input logic       [ENTRIES-1:0] data_wait,
-    input logic                     fab_req_ready,
-    input logic                     snp_req_ready,
-    input logic                     fab_rsp_ready,
-    input logic                     lb_free_valid,
-    input lb_id_t                   lb_free_id,
-    input logic                     lb_alloc_take,
-    input lb_id_t                   lb_alloc_id,
-    input logic                     fab_req_take,
-    input lb_id_t                   fab_req_buffer,
-    input lb_id_t                   home_buffer
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic       [   ENTRIES-1:0] valid,
+    input logic       [   ENTRIES-1:0] linked,
+    input logic       [   ENTRIES-1:0] tail,
+    input logic       [   ENTRIES-1:0] next_valid,
+    input logic       [   ENTRIES-1:0] side,
+    input logic       [    IndexW-1:0] next            [ENTRIES],
+    input ht_phase_e                   phase           [ENTRIES],
+    input line_addr_t [   ENTRIES-1:0] lines,
+    input logic       [   ENTRIES-1:0] has_way,
+    input exd_state_t                  state           [ENTRIES],
+    input logic                        res_valid,
+    input logic                        res_victim,
+    input logic       [   ENTRIES-1:0] res_tail_vec,
+    input logic       [   ENTRIES-1:0] res_head_vec,
+    input logic                        victim_take,
+    input logic                        evict_free_valid,
+    input logic                        victim_in_ready,
+    input logic                        exd_req_valid,
+    input logic                        exd_req_ready,
+    input dir_op_e                     exd_req_op,
+    input line_addr_t                  exd_req_line,
+    input logic       [     TXN_W-1:0] exd_req_id,
+    input exd_apply_e                  exd_req_apply,
+    input logic       [HT_ENTRIES-1:0] clear_mask,
+    input logic                        release_valid,
+    input logic       [    IndexW-1:0] release_index,
+    input logic                        fwd_valid,
+    input logic                        fwd_ready,
+    input pkt_t                        fwd_pkt,
+    input logic                        rsp_valid,
+    input logic                        rsp_ready,
+    input pkt_t                        rsp_pkt,
+    input logic                        sock_req_valid,
+    input logic                        sock_req_ready,
+    input sl_op_e                      sock_req_opcode,
+    input sl_tag_t                     sock_req_tag,
+    input pa_t                         sock_req_addr,
+    input logic                        snp_rsp_valid,
+    input logic                        snp_rsp_ready,
+    input sl_tag_t                     snp_rsp_tag,
+    input logic                        home_ack,
+    input logic                        home_data,
+    input logic       [    IndexW-1:0] home_index,
+    input ack_cnt_t                    acks_wait       [ENTRIES],
+    input logic       [   ENTRIES-1:0] data_wait,
+    input logic                        fab_req_ready,
+    input logic                        snp_req_ready,
+    input logic                        fab_rsp_ready,
+    input logic                        lb_free_valid,
+    input lb_id_t                      lb_free_id,
+    input logic                        lb_alloc_take,
+    input lb_id_t                      lb_alloc_id,
+    input logic                        fab_req_take,
+    input lb_id_t                      fab_req_buffer,
+    input lb_id_t                      home_buffer
 );
 
   // One active entry per line, and a well-formed chain behind it
@@ -144,20 +148,60 @@ module bnc_ht_chk
   victim_queue_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) victim_in_ready);
 
-  // A line left in a state other than HOME keeps its directory way
-  logic retire_without_way;
+  // The last entry frees a line it holds without a way only in HOME. A
+  // line left in another state is evicted by the entry first.
+  exported_line_has_way_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid && !next_valid[release_index] && !side[release_index] && !has_way[release_index]
+      |-> state[release_index].kind == EXD_INVALID);
+
+  // A lookup leaves only with a free entry of its class already picked,
+  // and names that entry's line once it is claimed
+  logic              lookup_take;
+  logic [IndexW-1:0] lookup_entry;
+  logic              lookup_snoop;
+  logic [IndexW-1:0] update_entry;
+
+  assign lookup_take  = exd_req_valid && exd_req_ready && exd_req_op == DIR_APPLY;
+  assign lookup_entry = exd_req_id[IndexW-1:0];
+  assign lookup_snoop = exd_req_apply inside {EXD_APPLY_SNP_INV, EXD_APPLY_SNP_DATA};
+  assign update_entry = exd_req_id[IndexW-1:0];
+
+  lookup_free_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      exd_req_valid && exd_req_op == DIR_APPLY |-> !valid[lookup_entry] &&
+      (lookup_snoop ? (lookup_entry >= IndexW'(SNOOP_BASE) && lookup_entry < IndexW'(HT_ENTRIES))
+                    : lookup_entry < IndexW'(SNOOP_BASE)));
+  lookup_live_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_take |=> valid[$past(
+      lookup_entry
+  )] && lines[$past(
+      lookup_entry
+  )] == $past(
+      exd_req_line
+  ));
+
+  // Only the last entry on a line writes the directory, and never a snoop
+  // served beside an active entry
+  update_last_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      exd_req_valid && exd_req_op == DIR_UPDATE |-> valid[update_entry] &&
+      !next_valid[update_entry] && !side[update_entry] && update_entry < IndexW'(HT_ENTRIES));
+
+  // Each bit of the clear mask names a tracker entry freed in this cycle
+  logic [HT_ENTRIES-1:0] freed;
+
   always_comb begin
-    retire_without_way = 1'b0;
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      if (valid[entry] && phase[entry] == HP_RETIRE && !next_valid[entry] && !has_way[entry] &&
-          !side[entry] && state[entry].kind != EXD_INVALID) begin
-        retire_without_way = 1'b1;
-      end
+    freed = '0;
+    if (release_valid && release_index < IndexW'(HT_ENTRIES)) begin
+      freed[release_index[$clog2(HT_ENTRIES)-1:0]] = 1'b1;
     end
   end
 
-  exported_line_has_way_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !retire_without_way);
+  clear_mask_freed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_mask == freed);
+  clear_mask_c :
+  cover property (@(posedge clk) disable iff (!rst_n) |clear_mask);
 
   // Responses to the home find an entry waiting for them
   home_ack_expected_a :
@@ -295,6 +339,10 @@ bind bnc_ht bnc_ht_chk #(
     .exd_req_op      (exd.req_op),
     .exd_req_line    (exd.req_line),
     .exd_req_id      (exd.req_id),
+    .exd_req_apply   (exd_ctl.apply),
+    .clear_mask      (exd_ctl.clear_mask),
+    .release_valid   (ev.release_valid),
+    .release_index   (ev.release_index),
     .fwd_valid       (fab_fwd_out.valid),
     .fwd_ready       (fab_fwd_out.ready),
     .fwd_pkt         (fab_fwd_out.pkt),

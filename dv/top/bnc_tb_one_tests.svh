@@ -833,7 +833,8 @@ task automatic test_home_throughput();
   ops_per_request = done_window == 0 ? 0.0 : real'(ops_window) / real'(done_window);
   $display("directory: %0.3f operations per request (%0d operations, %0d requests done)",
            ops_per_request, ops_window, done_window);
-  $display("directory operations: %0d allocate, %0d mark, %0d update, %0d unmark, %0d lookup",
+  $display("directory operations: %0d apply, %0d allocate, %0d mark, %0d update, %0d unmark, %0d lookup",
+           exd_ops[int'(DIR_APPLY)] - ops_start[int'(DIR_APPLY)],
            exd_ops[int'(DIR_ALLOCATE)] - ops_start[int'(DIR_ALLOCATE)],
            exd_ops[int'(DIR_MARK)] - ops_start[int'(DIR_MARK)],
            exd_ops[int'(DIR_UPDATE)] - ops_start[int'(DIR_UPDATE)],

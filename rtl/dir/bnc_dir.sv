@@ -10,7 +10,9 @@ module bnc_dir
     parameter int unsigned KIND_W = 0,
     parameter bit MARKS_IN_RAM = 1'b1,
     parameter int unsigned MARK_ENTRIES = 64,
-    parameter logic [PORTS-1:0] UPDATE_UNMARKS = '1
+    parameter logic [PORTS-1:0] UPDATE_UNMARKS = '1,
+    parameter bit ONE_PASS = 1'b0,
+    localparam int unsigned MarkIdW = (MARK_ENTRIES > 1) ? $clog2(MARK_ENTRIES) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,6 +24,7 @@ module bnc_dir
     input  line_addr_t [PORTS-1:0]              req_line,
     input  logic       [PORTS-1:0][STATE_W-1:0] req_state,
     input  logic       [PORTS-1:0][  TXN_W-1:0] req_id,
+    input  exd_apply_e [PORTS-1:0]              req_apply,
 
     // Responses
     output logic       [PORTS-1:0]                rsp_valid,
@@ -35,6 +38,12 @@ module bnc_dir
     output line_addr_t [PORTS-1:0]                rsp_victim_line,
     output logic       [PORTS-1:0][  STATE_W-1:0] rsp_victim_state,
     output logic       [PORTS-1:0]                rsp_full,
+    output logic       [PORTS-1:0]                rsp_applied,
+
+    // Cancel of a lookup already sent, and marks cleared by entry
+    input logic                    cancel_valid,
+    input logic [     MarkIdW-1:0] cancel_entry,
+    input logic [MARK_ENTRIES-1:0] clear_mask,
 
     // Error injection and status
     input  logic inject,
@@ -65,6 +74,7 @@ module bnc_dir
     line_addr_t         line;
     logic [STATE_W-1:0] state;
     logic [TXN_W-1:0]   id;
+    exd_apply_e         apply;
   } request_t;
 
   // ---------------------------------------------------------------------
@@ -80,6 +90,7 @@ module bnc_dir
   logic     [PORTS-1:0][      RowW-1:0] head_row;
   logic     [PORTS-1:0][   STATE_W-1:0] head_state;
   logic     [PORTS-1:0][     TXN_W-1:0] head_id;
+  exd_apply_e [PORTS-1:0]               head_apply;
   logic     [PORTS-1:0][BankIndexW-1:0] head_bank;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port
@@ -93,6 +104,7 @@ module bnc_dir
     assign request.line  = req_line[port];
     assign request.state = req_state[port];
     assign request.id    = req_id[port];
+    assign request.apply = req_apply[port];
 
     // Accept nothing in reset or until every bank has been cleared. The
     // reset term is needed because the flops clear only at the next edge.
@@ -119,12 +131,36 @@ module bnc_dir
     assign head_row[port]   = head[port].line[SetW-1:BankW];
     assign head_state[port] = head[port].state;
     assign head_id[port]    = head[port].id;
+    assign head_apply[port] = head[port].apply;
 
     if (BANKS > 1) begin : g_bank_select
       assign head_bank[port] = head[port].line[BankW-1:0];
     end else begin : g_single_bank
       assign head_bank[port] = '0;
     end
+  end
+
+  // ---------------------------------------------------------------------
+  // Cancel strobe
+  // ---------------------------------------------------------------------
+
+  // Register the strobe and the clear mask once and send them to every bank
+  logic                    cancel_valid_q;
+  logic [     MarkIdW-1:0] cancel_entry_q;
+  logic [MARK_ENTRIES-1:0] clear_mask_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cancel_valid_q <= 1'b0;
+      clear_mask_q   <= '0;
+    end else begin
+      cancel_valid_q <= cancel_valid;
+      clear_mask_q   <= clear_mask;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cancel_entry_q <= cancel_entry;
   end
 
   // ---------------------------------------------------------------------
@@ -145,6 +181,7 @@ module bnc_dir
   line_addr_t [BANKS-1:0]                bank_rsp_victim_line;
   logic       [BANKS-1:0][  STATE_W-1:0] bank_rsp_victim_state;
   logic       [BANKS-1:0]                bank_rsp_full;
+  logic       [BANKS-1:0]                bank_rsp_applied;
   logic       [BANKS-1:0]                bank_err_valid;
   logic       [BANKS-1:0]                bank_err_ready;
   logic       [BANKS-1:0][     SetW-1:0] bank_err_set;
@@ -172,6 +209,7 @@ module bnc_dir
         .MARKS_IN_RAM(MARKS_IN_RAM),
         .MARK_ENTRIES(MARK_ENTRIES),
         .UPDATE_UNMARKS(UPDATE_UNMARKS),
+        .ONE_PASS    (ONE_PASS),
         .ERR_DEPTH   (ErrDepth)
     ) u_bank (
         .clk             (clk),
@@ -183,7 +221,11 @@ module bnc_dir
         .head_row        (head_row),
         .head_state      (head_state),
         .head_id         (head_id),
+        .head_apply      (head_apply),
         .grant           (bank_grant[bank]),
+        .cancel_valid    (cancel_valid_q),
+        .cancel_entry    (cancel_entry_q),
+        .clear_mask      (clear_mask_q),
         .rsp_valid       (bank_rsp_valid[bank]),
         .rsp_port        (bank_rsp_port[bank]),
         .rsp_id          (bank_rsp_id[bank]),
@@ -196,6 +238,7 @@ module bnc_dir
         .rsp_victim_line (bank_rsp_victim_line[bank]),
         .rsp_victim_state(bank_rsp_victim_state[bank]),
         .rsp_full        (bank_rsp_full[bank]),
+        .rsp_applied     (bank_rsp_applied[bank]),
         .err_valid       (bank_err_valid[bank]),
         .err_ready       (bank_err_ready[bank]),
         .err_set         (bank_err_set[bank]),
@@ -237,6 +280,7 @@ module bnc_dir
     rsp_victim_line  = '0;
     rsp_victim_state = '0;
     rsp_full         = '0;
+    rsp_applied      = '0;
     evicted          = 1'b0;
     for (int bank = 0; bank < int'(BANKS); bank++) begin
       for (int port = 0; port < int'(PORTS); port++) begin
@@ -252,6 +296,7 @@ module bnc_dir
           rsp_victim_line[port]  = rsp_victim_line[port] | bank_rsp_victim_line[bank];
           rsp_victim_state[port] = rsp_victim_state[port] | bank_rsp_victim_state[bank];
           rsp_full[port]         = rsp_full[port] | bank_rsp_full[bank];
+          rsp_applied[port]      = rsp_applied[port] | bank_rsp_applied[bank];
         end
       end
       evicted = evicted || (bank_rsp_valid[bank] && bank_rsp_victim_valid[bank]);

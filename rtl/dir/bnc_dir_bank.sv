@@ -13,10 +13,12 @@ module bnc_dir_bank
     parameter bit MARKS_IN_RAM = 1'b1,
     parameter int unsigned MARK_ENTRIES = 64,
     parameter logic [PORTS-1:0] UPDATE_UNMARKS = '1,
+    parameter bit ONE_PASS = 1'b0,
     parameter int unsigned ERR_DEPTH = 8,
     localparam int unsigned TagW = LINE_ADDR_W - SET_W,
     localparam int unsigned RowW = $clog2(ROWS),
-    localparam int unsigned PortW = (PORTS > 1) ? $clog2(PORTS) : 1
+    localparam int unsigned PortW = (PORTS > 1) ? $clog2(PORTS) : 1,
+    localparam int unsigned MarkIdW = (MARK_ENTRIES > 1) ? $clog2(MARK_ENTRIES) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,7 +31,13 @@ module bnc_dir_bank
     input  logic    [PORTS-1:0][   RowW-1:0] head_row,
     input  logic    [PORTS-1:0][STATE_W-1:0] head_state,
     input  logic    [PORTS-1:0][  TXN_W-1:0] head_id,
+    input  exd_apply_e [PORTS-1:0]           head_apply,
     output logic    [PORTS-1:0]              grant,
+
+    // Cancel of a lookup, and marks cleared, by entry
+    input logic                    cancel_valid,
+    input logic [     MarkIdW-1:0] cancel_entry,
+    input logic [MARK_ENTRIES-1:0] clear_mask,
 
     // Response
     output logic                       rsp_valid,
@@ -44,6 +52,7 @@ module bnc_dir_bank
     output line_addr_t                 rsp_victim_line,
     output logic       [  STATE_W-1:0] rsp_victim_state,
     output logic                       rsp_full,
+    output logic                       rsp_applied,
 
     // Error reports
     output logic                err_valid,
@@ -83,6 +92,7 @@ module bnc_dir_bank
     logic [RowW-1:0]    row;
     logic [STATE_W-1:0] state;
     logic [TXN_W-1:0]   id;
+    exd_apply_e         apply;
   } access_t;
 
   if (!MARKS_IN_RAM && PORTS != 1) begin : g_config_error
@@ -175,6 +185,7 @@ module bnc_dir_bank
     granted.row   = head_row[grant_index];
     granted.state = head_state[grant_index];
     granted.id    = head_id[grant_index];
+    granted.apply = head_apply[grant_index];
   end
 
   // ---------------------------------------------------------------------
@@ -222,6 +233,24 @@ module bnc_dir_bank
   if (MARKS_IN_RAM) begin : g_ram_marks
     assign table_marks = '0;
     assign mark_count  = '0;
+  end else if (ONE_PASS) begin : g_slot_marks
+    // Every entry has a slot, so the table is never full
+    assign mark_count = '0;
+
+    bnc_dir_slots #(
+        .ROWS   (ROWS),
+        .ENTRIES(MARK_ENTRIES)
+    ) u_slots (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .lookup_row (rd_q.row),
+        .lookup_mask(table_marks),
+        .write_valid(row.wr_valid && row.wr_insert),
+        .write_entry(row.wr_id[MarkIdW-1:0]),
+        .write_row  (row.wr_row),
+        .write_way  (row.wr_insert_way),
+        .clear_mask (clear_mask)
+    );
   end else begin : g_table_marks
     bnc_dir_marks #(
         .ROWS   (ROWS),
@@ -338,6 +367,49 @@ module bnc_dir_bank
     end
   end
 
+  // ---------------------------------------------------------------------
+  // Cancel bits
+  // ---------------------------------------------------------------------
+
+  // The strobe reaches the bank three cycles after its lookup was queued,
+  // and the lookup needs four cycles to reach ECC, so the bit is always set
+  // by the time ECC reads it. Every bank sets the bit, but only the line's
+  // bank sees the lookup, so the entry's bit of the clear mask clears it in
+  // the others before the entry can send its next lookup.
+  localparam int unsigned CancelW = 1 << MarkIdW;
+
+  logic [CancelW-1:0] cancel_q;
+  logic                    ecc_lookup;
+  logic                    cmp_lookup;
+  logic                    cmp_cancel_q;
+
+  assign ecc_lookup = ecc_q.op inside {DIR_ALLOCATE, DIR_MARK, DIR_APPLY} &&
+                      32'(ecc_q.id) < MARK_ENTRIES;
+  assign cmp_lookup = cmp_q.op inside {DIR_ALLOCATE, DIR_MARK, DIR_APPLY} &&
+                      32'(cmp_q.id) < MARK_ENTRIES;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cancel_q <= '0;
+    end else begin
+      cancel_q <= cancel_q & ~CancelW'(clear_mask);
+      if (cmp_valid_q && cmp_lookup) begin
+        cancel_q[cmp_q.id[MarkIdW-1:0]] <= 1'b0;
+      end
+      if (cancel_valid) begin
+        cancel_q[cancel_entry] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmp_cancel_q <= 1'b0;
+    end else if (ecc_valid_q) begin
+      cmp_cancel_q <= ecc_lookup && cancel_q[ecc_q.id[MarkIdW-1:0]];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (ecc_valid_q) begin
       cmp_q      <= ecc_q;
@@ -354,6 +426,8 @@ module bnc_dir_bank
   assign row.cmp_row    = cmp_q.row;
   assign row.cmp_state  = cmp_q.state;
   assign row.cmp_id     = cmp_q.id;
+  assign row.cmp_apply  = cmp_q.apply;
+  assign row.cmp_cancel = cmp_cancel_q;
   assign row.cmp_ways   = cmp_ways_q;
   assign row.cmp_ce     = cmp_ce_q;
   assign row.cmp_ue     = cmp_ue_q;
@@ -374,6 +448,7 @@ module bnc_dir_bank
       .MARKS_IN_RAM(MARKS_IN_RAM),
       .MARK_ENTRIES(MARK_ENTRIES),
       .UPDATE_UNMARKS(UPDATE_UNMARKS),
+      .ONE_PASS    (ONE_PASS),
       .ERR_DEPTH   (ERR_DEPTH)
   ) u_update (
       .clk             (clk),
@@ -391,6 +466,7 @@ module bnc_dir_bank
       .rsp_victim_line (rsp_victim_line),
       .rsp_victim_state(rsp_victim_state),
       .rsp_full        (rsp_full),
+      .rsp_applied     (rsp_applied),
       .err_valid       (err_valid),
       .err_ready       (err_ready),
       .err_set         (err_set),

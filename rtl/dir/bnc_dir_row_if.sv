@@ -15,34 +15,37 @@ interface bnc_dir_row_if #(
   localparam int unsigned PortW = (PORTS > 1) ? $clog2(PORTS) : 1;
 
   // Corrected row at CMP
-  logic                                  cmp_valid;
-  logic    [       PortW-1:0]            cmp_port;
-  dir_op_e                               cmp_op;
-  logic    [       TAG_W-1:0]            cmp_tag;
-  logic    [       ROW_W-1:0]            cmp_row;
-  logic    [     STATE_W-1:0]            cmp_state;
-  logic    [       TXN_W-1:0]            cmp_id;
-  logic    [    DIR_WAYS-1:0][WAY_W-1:0] cmp_ways;
-  logic    [    DIR_WAYS-1:0]            cmp_ce;
-  logic    [    DIR_WAYS-1:0]            cmp_ue;
-  logic    [MARK_COUNT_W-1:0]            mark_count;
+  logic                                     cmp_valid;
+  logic       [       PortW-1:0]            cmp_port;
+  dir_op_e                                  cmp_op;
+  logic       [       TAG_W-1:0]            cmp_tag;
+  logic       [       ROW_W-1:0]            cmp_row;
+  logic       [     STATE_W-1:0]            cmp_state;
+  logic       [       TXN_W-1:0]            cmp_id;
+  logic                                     cmp_cancel;
+  exd_apply_e                               cmp_apply;
+  logic       [    DIR_WAYS-1:0][WAY_W-1:0] cmp_ways;
+  logic       [    DIR_WAYS-1:0]            cmp_ce;
+  logic       [    DIR_WAYS-1:0]            cmp_ue;
+  logic       [MARK_COUNT_W-1:0]            mark_count;
 
   // Stage state of MOD and WR
-  logic                                  mod_valid;
-  logic                                  mod_write;
-  logic    [       ROW_W-1:0]            mod_row;
-  logic    [  ROW_DATA_W-1:0]            wr_data;
+  logic                                     mod_valid;
+  logic                                     mod_write;
+  logic       [       ROW_W-1:0]            mod_row;
+  logic       [  ROW_DATA_W-1:0]            wr_data;
   // The write stage is read by the busy table, where the marks are kept in
   // a table, and by the bank checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                  wr_valid;
-  logic                                  wr_write;
-  logic    [       ROW_W-1:0]            wr_row;
-  logic                                  wr_insert;
-  logic    [   DIR_WAY_W-1:0]            wr_insert_way;
-  logic    [    DIR_WAYS-1:0]            wr_remove;
+  logic                                     wr_valid;
+  logic                                     wr_write;
+  logic       [       ROW_W-1:0]            wr_row;
+  logic                                     wr_insert;
+  logic       [       TXN_W-1:0]            wr_id;
+  logic       [   DIR_WAY_W-1:0]            wr_insert_way;
+  logic       [    DIR_WAYS-1:0]            wr_remove;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic    [ ERR_COUNT_W-1:0]            err_count;
+  logic       [ ERR_COUNT_W-1:0]            err_count;
 
   modport read(
       output cmp_valid,
@@ -52,6 +55,8 @@ interface bnc_dir_row_if #(
       output cmp_row,
       output cmp_state,
       output cmp_id,
+      output cmp_cancel,
+      output cmp_apply,
       output cmp_ways,
       output cmp_ce,
       output cmp_ue,
@@ -64,6 +69,7 @@ interface bnc_dir_row_if #(
       input wr_row,
       input wr_data,
       input wr_insert,
+      input wr_id,
       input wr_insert_way,
       input wr_remove,
       input err_count
@@ -77,6 +83,8 @@ interface bnc_dir_row_if #(
       input cmp_row,
       input cmp_state,
       input cmp_id,
+      input cmp_cancel,
+      input cmp_apply,
       input cmp_ways,
       input cmp_ce,
       input cmp_ue,
@@ -89,6 +97,7 @@ interface bnc_dir_row_if #(
       output wr_row,
       output wr_data,
       output wr_insert,
+      output wr_id,
       output wr_insert_way,
       output wr_remove,
       output err_count

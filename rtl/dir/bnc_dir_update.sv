@@ -13,6 +13,7 @@ module bnc_dir_update
     parameter bit MARKS_IN_RAM = 1'b1,
     parameter int unsigned MARK_ENTRIES = 64,
     parameter logic [PORTS-1:0] UPDATE_UNMARKS = '1,
+    parameter bit ONE_PASS = 1'b0,
     parameter int unsigned ERR_DEPTH = 8,
     localparam int unsigned TagW = LINE_ADDR_W - SET_W,
     localparam int unsigned RowW = $clog2(ROWS),
@@ -35,6 +36,7 @@ module bnc_dir_update
     output line_addr_t                 rsp_victim_line,
     output logic       [  STATE_W-1:0] rsp_victim_state,
     output logic                       rsp_full,
+    output logic                       rsp_applied,
 
     // Error reports
     output logic                err_valid,
@@ -72,6 +74,7 @@ module bnc_dir_update
     logic [RowW-1:0]    row;
     logic [STATE_W-1:0] state;
     logic [TXN_W-1:0]   id;
+    exd_apply_e         apply;
   } access_t;
 
   typedef struct packed {
@@ -99,6 +102,7 @@ module bnc_dir_update
   assign cmp_q.row   = row.cmp_row;
   assign cmp_q.state = row.cmp_state;
   assign cmp_q.id    = row.cmp_id;
+  assign cmp_q.apply = row.cmp_apply;
   assign cmp_ways_q  = row.cmp_ways;
   assign cmp_ce_q    = row.cmp_ce;
   assign cmp_ue_q    = row.cmp_ue;
@@ -125,6 +129,8 @@ module bnc_dir_update
   line_addr_t                  mod_victim_line_q;
   logic       [   STATE_W-1:0] mod_victim_state_q;
   logic                        mod_full_q;
+  logic                        mod_applied_q;
+  logic       [     TXN_W-1:0] wr_id_q;
   logic                        wr_valid_q;
   logic                        wr_write_q;
   logic       [      RowW-1:0] wr_row_q;
@@ -223,6 +229,29 @@ module bnc_dir_update
     assign cmp_set = {cmp_q.row, BANK_W'(BANK_INDEX)};
   end
 
+  // Work out each way's state after a lookup's change, beside the tag compare
+  logic [DIR_WAYS-1:0][STATE_W-1:0] apply_state;
+  logic [DIR_WAYS-1:0]              apply_frees;
+
+  if (ONE_PASS) begin : g_apply
+    for (genvar way = 0; way < DIR_WAYS; way++) begin : g_way
+      exd_state_t state_out;
+
+      bnc_exd_apply u_apply (
+          .code         (cmp_q.apply),
+          .request_state(exd_state_t'(cmp_q.state)),
+          .state_in     (exd_state_t'(cmp_ways_q[way].state)),
+          .state_out    (state_out)
+      );
+
+      assign apply_state[way] = STATE_W'(state_out);
+      assign apply_frees[way] = state_out.kind == EXD_INVALID;
+    end
+  end else begin : g_no_apply
+    assign apply_state = '0;
+    assign apply_frees = '0;
+  end
+
   // Apply the operation to the corrected row
   way_t [ DIR_WAYS-1:0] scrubbed;
   way_t [ DIR_WAYS-1:0] applied;
@@ -241,12 +270,16 @@ module bnc_dir_update
   logic                 table_room;
   logic                 blocked;
   logic                 invalid_state;
+  logic                 lookup_applied;
+  logic                 apply_allocates;
 
   always_comb begin
     for (int port = 0; port < int'(PORTS); port++) begin
       port_mark[port] = cmp_q.port == PortW'(unsigned'(port));
     end
   end
+
+  assign apply_allocates = cmp_q.apply inside {EXD_APPLY_SHARE, EXD_APPLY_OWN};
 
   if (KIND_W == 0) begin : g_state_any
     assign invalid_state = 1'b0;
@@ -266,14 +299,16 @@ module bnc_dir_update
       scrubbed[way] = cmp_ue_q[way] ? DeadWay : cmp_ways_q[way];
     end
 
-    applied     = scrubbed;
-    ram_change  = 1'b0;
-    allocated   = 1'b0;
-    victim_used = 1'b0;
-    set_full    = 1'b0;
-    target      = hit ? hit_way : '0;
+    applied        = scrubbed;
+    ram_change     = 1'b0;
+    allocated      = 1'b0;
+    victim_used    = 1'b0;
+    set_full       = 1'b0;
+    lookup_applied = 1'b0;
+    target         = hit ? hit_way : '0;
 
-    case (cmp_q.op)
+    // A cancelled lookup changes nothing and allocates nothing
+    case (row.cmp_cancel ? DIR_LOOKUP : cmp_q.op)
       DIR_ALLOCATE: begin
         if (hit) begin
           applied[hit_way].marks = scrubbed[hit_way].marks | port_mark;
@@ -322,6 +357,36 @@ module bnc_dir_update
           ram_change = MARKS_IN_RAM;
         end
       end
+      // A lookup changes an unmarked line, or allocates in a set without a
+      // dead way, and leaves a marked line alone
+      DIR_APPLY: begin
+        if (hit) begin
+          if (!marked[hit_way]) begin
+            applied[hit_way].state = apply_state[hit_way];
+            if (apply_frees[hit_way]) begin
+              applied[hit_way] = FreeWay;
+            end
+            ram_change     = apply_state[hit_way] != scrubbed[hit_way].state;
+            lookup_applied = 1'b1;
+          end
+        end else if (apply_allocates && !(|dead)) begin
+          if (free_found) begin
+            target            = free_way;
+            applied[free_way] = new_line;
+            ram_change        = 1'b1;
+            allocated         = 1'b1;
+          end else if (victim_found) begin
+            target              = victim_way;
+            applied[victim_way] = new_line;
+            ram_change          = 1'b1;
+            allocated           = 1'b1;
+            victim_used         = 1'b1;
+          end else begin
+            set_full = 1'b1;
+          end
+          lookup_applied = allocated;
+        end
+      end
       default: begin
       end
     endcase
@@ -333,7 +398,7 @@ module bnc_dir_update
       old_mask[way]     = |cmp_ways_q[way].marks;
       applied_mask[way] = |applied[way].marks;
     end
-    insert_needed = !MARKS_IN_RAM && |(applied_mask & ~old_mask);
+    insert_needed = !MARKS_IN_RAM && !ONE_PASS && |(applied_mask & ~old_mask);
     table_room = (32'(mark_count) + 32'(mod_valid_q && mod_insert_q) + 32'(wr_valid_q && wr_insert_q))
                  < (MARK_ENTRIES + 32'(mod_valid_q ? mod_removed : '0) + 32'(wr_valid_q ? wr_removed_q : '0));
     blocked = insert_needed && !table_room;
@@ -367,7 +432,12 @@ module bnc_dir_update
       mod_ways_q <= next_ways;
       mod_write_q <= (|cmp_ce_q) || (|cmp_ue_q) || (ram_change && !blocked);
       mod_target_q <= target;
-      mod_insert_q <= !MARKS_IN_RAM && |(next_mask & ~old_mask);
+      // A lookup that leaves its line in a way writes its entry's slot,
+      // whether or not it applied its change. A cancelled one writes it on a
+      // hit, because its refused entry holds the line until it has answered.
+      mod_insert_q <= ONE_PASS ? cmp_q.op == DIR_APPLY &&
+                                 ((hit && !(lookup_applied && apply_frees[hit_way])) || allocated)
+                               : !MARKS_IN_RAM && |(next_mask & ~old_mask);
       mod_insert_way_q <= target;
       mod_remove_q <= MARKS_IN_RAM ? '0 : old_mask & ~next_mask;
       mod_hit_q <= hit;
@@ -379,6 +449,7 @@ module bnc_dir_update
       mod_victim_line_q <= {cmp_ways_q[victim_way].tag, cmp_set};
       mod_victim_state_q <= cmp_ways_q[victim_way].state;
       mod_full_q <= set_full || blocked;
+      mod_applied_q <= lookup_applied && !blocked;
     end
   end
 
@@ -468,6 +539,7 @@ module bnc_dir_update
       wr_row_q        <= mod_row_q;
       wr_data_q       <= injected;
       wr_insert_q     <= mod_insert_q;
+      wr_id_q         <= mod_id_q;
       wr_insert_way_q <= mod_insert_way_q;
       wr_remove_q     <= mod_remove_q;
       wr_removed_q    <= mod_removed;
@@ -490,6 +562,7 @@ module bnc_dir_update
   assign rsp_victim_line   = mod_victim_line_q;
   assign rsp_victim_state  = mod_victim_state_q;
   assign rsp_full          = mod_full_q;
+  assign rsp_applied       = mod_applied_q;
 
   // ---------------------------------------------------------------------
   // Stage state for the read half
@@ -503,6 +576,7 @@ module bnc_dir_update
   assign row.wr_row        = wr_row_q;
   assign row.wr_data       = wr_data_q;
   assign row.wr_insert     = wr_insert_q;
+  assign row.wr_id         = wr_id_q;
   assign row.wr_insert_way = wr_insert_way_q;
   assign row.wr_remove     = wr_remove_q;
   assign row.err_count     = err_count;

@@ -7,11 +7,12 @@ module bnc_exd
     parameter int unsigned DIR_BANKS = 4,
     parameter int unsigned NUM_NODES = 32
 ) (
-    input logic             clk,
-    input logic             rst_n,
-          bnc_cfg_if.exd    cfg,
-          bnc_dir_if.dir    ht,
-          bnc_err_if.source err
+    input logic              clk,
+    input logic              rst_n,
+          bnc_cfg_if.exd     cfg,
+          bnc_dir_if.dir     ht,
+          bnc_exd_ctl_if.exd ht_ctl,
+          bnc_err_if.source  err
 );
 
   localparam int unsigned StateW = $bits(exd_state_t);
@@ -28,16 +29,19 @@ module bnc_exd
     $error("bnc_exd: NUM_NODES %0d is out of range", NUM_NODES);
   end
 
-  // Busy marks are kept in a table beside the RAM, because a 512-set
-  // entry already fills the 60 bits. The HT holds at most HT_ENTRIES lines.
+  // Busy marks are kept beside the RAM, one slot per HT tracker entry,
+  // because a 512-set entry already fills the 60 bits. A lookup applies
+  // its request's change in its own pass, and the HT clears the slots.
   bnc_dir #(
-      .SETS        (EXD_SETS),
-      .BANKS       (DIR_BANKS),
-      .PORTS       (1),
-      .STATE_W     (StateW),
-      .KIND_W      (KindW),
-      .MARKS_IN_RAM(1'b0),
-      .MARK_ENTRIES(HT_ENTRIES)
+      .SETS          (EXD_SETS),
+      .BANKS         (DIR_BANKS),
+      .PORTS         (1),
+      .STATE_W       (StateW),
+      .KIND_W        (KindW),
+      .MARKS_IN_RAM  (1'b0),
+      .MARK_ENTRIES  (HT_ENTRIES),
+      .UPDATE_UNMARKS(1'b0),
+      .ONE_PASS      (1'b1)
   ) u_dir (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -47,6 +51,7 @@ module bnc_exd
       .req_line        (ht.req_line),
       .req_state       (ht.req_state),
       .req_id          (ht.req_id),
+      .req_apply       (ht_ctl.apply),
       .rsp_valid       (ht.rsp_valid),
       .rsp_id          (ht.rsp_id),
       .rsp_hit         (ht.rsp_hit),
@@ -58,6 +63,10 @@ module bnc_exd
       .rsp_victim_line (ht.rsp_victim_line),
       .rsp_victim_state(ht.rsp_victim_state),
       .rsp_full        (ht.rsp_full),
+      .rsp_applied     (ht_ctl.applied),
+      .cancel_valid    (ht_ctl.cancel_valid),
+      .cancel_entry    (ht_ctl.cancel_entry),
+      .clear_mask      (ht_ctl.clear_mask),
       .inject          (cfg.inject_exd),
       .inject_double   (cfg.inject_double),
       .injected        (cfg.exd_injected),

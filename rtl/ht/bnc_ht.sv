@@ -15,6 +15,7 @@ module bnc_ht
           bnc_pkt_if.src          fab_fwd_out,
           bnc_pkt_if.src          fab_rsp_out,
           bnc_dir_if.client       exd,
+          bnc_exd_ctl_if.ht       exd_ctl,
           bnc_amap_if.client      amap,
           bnc_sl_txn_if.initiator sock,
           bnc_sl_txn_if.target    sock_snp,
@@ -62,6 +63,7 @@ module bnc_ht
       .ev      (ev),
       .fab_req (fab_req),
       .exd     (exd),
+      .exd_ctl (exd_ctl),
       .amap    (amap),
       .sock_snp(sock_snp),
       .err     (err)

@@ -6,8 +6,8 @@ module bnc_ht_decide
 (
     input  ht_kind_e                      kind,
     input  exd_state_t                    state,
-    input  logic                          has_way,
-    input  logic                          own_alloc,
+    input  logic                          applied,
+    input  logic                          own_answer,
     input  logic                          unknown,
     input  logic                          refused,
     input  node_t                         requester,
@@ -48,6 +48,10 @@ module bnc_ht_decide
     plan.fwd_dst   = owner;
     plan.data_use  = HD_NONE;
     plan.snp_state = MESI_I;
+
+    // The directory already holds the end state when the entry's own lookup
+    // applied it, or when the entry was refused on its own answer
+    plan.dir_clean = applied || (own_answer && (refused || unknown));
 
     // Refuse a failed address check or an unknown directory answer
     if ((refused || unknown) && kind inside {HK_RD_SHARED, HK_RD_OWN, HK_UPGRADE, HK_PUTM}) begin
@@ -124,9 +128,7 @@ module bnc_ht_decide
 
         // Reads
         default: begin
-          if (state.kind == EXD_INVALID && !has_way) begin
-            plan.need_way = 1'b1;
-          end else if (state.kind == EXD_GONE) begin
+          if (state.kind == EXD_GONE) begin
             plan.fwd_pend = 1'b1;
             if (kind == HK_RD_SHARED) begin
               plan.need_reserve = 1'b1;
@@ -145,7 +147,6 @@ module bnc_ht_decide
             plan.sock_pend    = 1'b1;
             plan.rsp_pend     = 1'b1;
             plan.free_pend    = 1'b1;
-            plan.dir_clean    = own_alloc && state.kind == EXD_INVALID;
             if (kind == HK_RD_SHARED) begin
               plan.sock_op  = SL_RD_SHARED;
               plan.rsp_op   = F_DATA_S;

@@ -27,7 +27,11 @@ interface bnc_ht_entry_if
   logic       [  ENTRIES-1:0] has_way;
   logic       [DIR_WAY_W-1:0] way          [ENTRIES];
   logic       [  ENTRIES-1:0] unknown;
-  logic       [  ENTRIES-1:0] own_alloc;
+  logic       [  ENTRIES-1:0] applied;
+  logic       [  ENTRIES-1:0] own_answer;
+  logic       [  ENTRIES-1:0] update_sent;
+  logic       [  ENTRIES-1:0] update_wait;
+  logic       [  ENTRIES-1:0] next_wait;
   logic       [  ENTRIES-1:0] dir_clean;
   logic       [  ENTRIES-1:0] dir_wait;
   logic       [  ENTRIES-1:0] alloc_op;
@@ -71,6 +75,7 @@ interface bnc_ht_entry_if
       output next,
       output dir_wait,
       output host,
+      output next_wait,
       input snoop_behind
   );
 
@@ -89,7 +94,10 @@ interface bnc_ht_entry_if
       output has_way,
       output way,
       output unknown,
-      output own_alloc,
+      output applied,
+      output own_answer,
+      output update_sent,
+      output update_wait,
       output dir_clean,
       output alloc_op,
       output need_reserve,
@@ -135,6 +143,7 @@ interface bnc_ht_entry_if
       input dir_clean,
       input dir_wait,
       input alloc_op,
+      input update_sent,
       output lines
   );
 
@@ -158,7 +167,11 @@ interface bnc_ht_entry_if
       input has_way,
       input way,
       input unknown,
-      input own_alloc,
+      input applied,
+      input own_answer,
+      input update_sent,
+      input update_wait,
+      input next_wait,
       input dir_clean,
       input dir_wait,
       input alloc_op,

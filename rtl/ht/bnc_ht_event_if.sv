@@ -19,12 +19,11 @@ interface bnc_ht_event_if
   logic       [  ENTRIES-1:0] res_block;
   logic       [   IndexW-1:0] op_index;
   logic                       op_take;
-  logic                       op_alloc;
   logic                       res_snoop;
   logic                       cam_snoop;
   logic                       cam_take;
   logic       [   IndexW-1:0] cam_index;
-  dir_op_e                    cam_op;
+  logic                       cam_alloc;
   ht_kind_e                   cam_kind;
   // The table keeps only the requester fields of the packet
   /* verilator lint_off UNUSEDSIGNAL */
@@ -51,13 +50,14 @@ interface bnc_ht_event_if
   logic                       rsp_gain;
   logic                       rsp_head;
   logic                       rsp_alloc_op;
+  logic                       rsp_applied;
+  logic                       update_done;
   logic                       rsp_new;
   ht_kind_e                   rsp_kind;
   node_t                      rsp_req_node;
   logic                       decide_block;
   logic       [   IndexW-1:0] relink_index;
   logic                       dir_hit;
-  logic                       dir_full;
   exd_state_t                 dir_state;
   logic                       dir_unknown;
   logic       [DIR_WAY_W-1:0] dir_way;
@@ -72,6 +72,7 @@ interface bnc_ht_event_if
   ht_plan_t                   plan;
   logic       [  ENTRIES-1:0] work_done;
   logic       [  ENTRIES-1:0] drop_write;
+  logic       [  ENTRIES-1:0] evict_self;
   logic                       reserve_valid;
   logic       [   IndexW-1:0] reserve_index;
   logic                       buffer_valid;
@@ -125,12 +126,11 @@ interface bnc_ht_event_if
       output res_block,
       output op_index,
       output op_take,
-      output op_alloc,
       output res_snoop,
       output cam_snoop,
       output cam_take,
       output cam_index,
-      output cam_op,
+      output cam_alloc,
       output cam_kind,
       output req_pkt,
       output evict_claim,
@@ -154,20 +154,23 @@ interface bnc_ht_event_if
       output rsp_gain,
       output rsp_head,
       output rsp_alloc_op,
+      output rsp_applied,
+      output update_done,
       output rsp_new,
       output rsp_kind,
       output rsp_req_node,
       output decide_block,
       output relink_index,
       output dir_hit,
-      output dir_full,
       output dir_state,
       output dir_unknown,
       output dir_way,
       output snp_tag,
       output victim_state,
       input write_offer,
-      input evict_release
+      input evict_release,
+      input release_valid,
+      input release_index
   );
 
   modport work(
@@ -179,6 +182,7 @@ interface bnc_ht_event_if
       output plan,
       output work_done,
       output drop_write,
+      output evict_self,
       output reserve_valid,
       output reserve_index,
       output buffer_valid,
@@ -224,7 +228,6 @@ interface bnc_ht_event_if
       output evict_release,
       input res_block,
       input op_index,
-      input op_alloc,
       input op_take,
       input res_snoop,
       input res_valid,
@@ -233,12 +236,12 @@ interface bnc_ht_event_if
       input rsp_gain,
       input rsp_head,
       input rsp_alloc_op,
+      input rsp_applied,
       input rsp_new,
       input rsp_kind,
       input rsp_req_node,
       input decide_block,
       input dir_hit,
-      input dir_full,
       input dir_state,
       input dir_unknown
   );
@@ -246,11 +249,10 @@ interface bnc_ht_event_if
   modport store(
       input op_index,
       input op_take,
-      input op_alloc,
       input cam_snoop,
       input cam_take,
       input cam_index,
-      input cam_op,
+      input cam_alloc,
       input cam_kind,
       input req_pkt,
       input evict_claim,
@@ -272,9 +274,10 @@ interface bnc_ht_event_if
       input rsp_gain,
       input rsp_head,
       input rsp_alloc_op,
+      input rsp_applied,
+      input update_done,
       input relink_index,
       input dir_hit,
-      input dir_full,
       input dir_state,
       input dir_unknown,
       input dir_way,
@@ -287,6 +290,7 @@ interface bnc_ht_event_if
       input plan,
       input work_done,
       input drop_write,
+      input evict_self,
       input reserve_valid,
       input reserve_index,
       input buffer_valid,

@@ -28,7 +28,10 @@ module bnc_ht_fields
   logic         [  ENTRIES-1:0] has_way_q;
   logic         [DIR_WAY_W-1:0] way_q          [ENTRIES];
   logic         [  ENTRIES-1:0] unknown_q;
-  logic         [  ENTRIES-1:0] own_alloc_q;
+  logic         [  ENTRIES-1:0] applied_q;
+  logic         [  ENTRIES-1:0] own_answer_q;
+  logic         [  ENTRIES-1:0] update_sent_q;
+  logic         [  ENTRIES-1:0] update_wait_q;
   logic         [  ENTRIES-1:0] dir_clean_q;
   logic         [  ENTRIES-1:0] alloc_op_q;
 
@@ -98,7 +101,10 @@ module bnc_ht_fields
       state_known_q  <= '0;
       has_way_q      <= '0;
       unknown_q      <= '0;
-      own_alloc_q    <= '0;
+      applied_q      <= '0;
+      own_answer_q   <= '0;
+      update_sent_q  <= '0;
+      update_wait_q  <= '0;
       dir_clean_q    <= '0;
       alloc_op_q     <= '0;
       need_reserve_q <= '0;
@@ -138,9 +144,12 @@ module bnc_ht_fields
         state_known_q[ev.cam_index] <= 1'b0;
         has_way_q[ev.cam_index] <= 1'b0;
         unknown_q[ev.cam_index] <= 1'b0;
-        own_alloc_q[ev.cam_index] <= 1'b0;
+        applied_q[ev.cam_index] <= 1'b0;
+        own_answer_q[ev.cam_index] <= 1'b0;
+        update_sent_q[ev.cam_index] <= 1'b0;
+        update_wait_q[ev.cam_index] <= 1'b0;
         dir_clean_q[ev.cam_index] <= 1'b0;
-        alloc_op_q[ev.cam_index] <= ev.cam_op == DIR_ALLOCATE;
+        alloc_op_q[ev.cam_index] <= ev.cam_alloc;
         need_reserve_q[ev.cam_index] <= 1'b0;
         has_reserve_q[ev.cam_index] <= 1'b0;
         cancel_pend_q[ev.cam_index] <= 1'b0;
@@ -172,7 +181,10 @@ module bnc_ht_fields
         state_known_q[ev.evict_index]  <= 1'b1;
         has_way_q[ev.evict_index]      <= 1'b0;
         unknown_q[ev.evict_index]      <= 1'b0;
-        own_alloc_q[ev.evict_index]    <= 1'b0;
+        applied_q[ev.evict_index]      <= 1'b0;
+        own_answer_q[ev.evict_index]   <= 1'b0;
+        update_sent_q[ev.evict_index]  <= 1'b0;
+        update_wait_q[ev.evict_index]  <= 1'b0;
         dir_clean_q[ev.evict_index]    <= 1'b0;
         alloc_op_q[ev.evict_index]     <= 1'b0;
         need_reserve_q[ev.evict_index] <= 1'b0;
@@ -209,17 +221,34 @@ module bnc_ht_fields
 
       // Directory answer: the way always, the state only for an active entry
       if (ev.rsp_mine) begin
+        applied_q[ev.rsp_index] <= ev.rsp_applied;
         if (ev.rsp_gain && !side_q[ev.rsp_index]) begin
           has_way_q[ev.rsp_index] <= 1'b1;
           way_q[ev.rsp_index]     <= ev.dir_way;
+        end
+        if (ev.rsp_head) begin
+          own_answer_q[ev.rsp_index] <= 1'b1;
         end
         if (ev.rsp_head && !state_known_q[ev.rsp_index]) begin
           state_q[ev.rsp_index]       <= ev.dir_hit ? exd_state_t'(ev.dir_state) : ht_home_state();
           state_known_q[ev.rsp_index] <= 1'b1;
           unknown_q[ev.rsp_index]     <= ev.dir_unknown;
-          own_alloc_q[ev.rsp_index]   <= ev.rsp_alloc_op && !ev.dir_hit && !ev.dir_full;
-        end else if (ev.rsp_head) begin
-          own_alloc_q[ev.rsp_index] <= ev.rsp_alloc_op && !ev.dir_hit && !ev.dir_full;
+        end
+      end
+
+      // Final update sent and answered
+      if (ev.op_take) begin
+        update_sent_q[ev.op_index] <= 1'b1;
+        update_wait_q[ev.op_index] <= 1'b1;
+      end
+      if (ev.update_done) begin
+        update_wait_q[ev.rsp_index] <= 1'b0;
+      end
+
+      // Evict the entry's own line
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (ev.evict_self[entry]) begin
+          kind_q[entry] <= HK_EVICT;
         end
       end
 
@@ -240,14 +269,14 @@ module bnc_ht_fields
         state_known_q[ev.side_snoop] <= 1'b1;
         has_way_q[ev.side_snoop]     <= 1'b0;
         unknown_q[ev.side_snoop]     <= 1'b0;
-        own_alloc_q[ev.side_snoop]   <= 1'b0;
+        applied_q[ev.side_snoop]     <= 1'b0;
       end
 
       // Apply a decision
       if (ev.decide_valid) begin
         base_state_q[ev.decide_index] <= ev.decide_state;
       end
-      if (ev.decide_valid && !ev.plan.need_way) begin
+      if (ev.decide_valid) begin
         state_q[ev.decide_index]        <= ev.plan.state;
         state_known_q[ev.decide_index]  <= 1'b1;
         dir_clean_q[ev.decide_index]    <= ev.plan.dir_clean;
@@ -282,7 +311,8 @@ module bnc_ht_fields
       end
       if (ev.side_cleared) begin
         if (kind_q[ev.side_target] == HK_RD_SHARED) begin
-          state_q[ev.side_target] <= ht_fresh_state(req_node_q[ev.side_target]);
+          state_q[ev.side_target]     <= ht_fresh_state(req_node_q[ev.side_target]);
+          dir_clean_q[ev.side_target] <= 1'b0;
         end else begin
           inv_mask_q[ev.side_target] <= '0;
           ack_cnt_q[ev.side_target]  <= '0;
@@ -305,17 +335,10 @@ module bnc_ht_fields
       if (ev.bypass) begin
         state_known_q[ev.rsp_index] <= 1'b1;
         unknown_q[ev.rsp_index]     <= ev.dir_unknown;
-        own_alloc_q[ev.rsp_index]   <= ev.rsp_alloc_op && !ev.dir_hit && !ev.dir_full;
-        if (ev.plan.need_way) begin
-          state_q[ev.rsp_index] <= ev.decide_state;
-        end
       end
 
-      // Directory operation issued
-      if (ev.op_take && ev.op_alloc) begin
-        alloc_op_q[ev.op_index] <= 1'b1;
-      end
-      if (ev.op_take && !ev.op_alloc && state_q[ev.op_index].kind == EXD_INVALID) begin
+      // An update to HOME frees the way
+      if (ev.op_take && state_q[ev.op_index].kind == EXD_INVALID) begin
         has_way_q[ev.op_index] <= 1'b0;
       end
 
@@ -404,14 +427,12 @@ module bnc_ht_fields
           buffer_q[ev.handover_index]   <= buffer_q[ev.release_index];
           buf_held_q[ev.handover_index] <= 1'b1;
         end
+        // The next entry keeps the way its own lookup found
         state_q[ev.handover_index]       <= state_q[ev.release_index];
         state_known_q[ev.handover_index] <= 1'b1;
         unknown_q[ev.handover_index]     <= unknown_q[ev.release_index];
-        own_alloc_q[ev.handover_index]   <= 1'b0;
-        if (has_way_q[ev.release_index]) begin
-          has_way_q[ev.handover_index] <= 1'b1;
-          way_q[ev.handover_index]     <= way_q[ev.release_index];
-        end
+        applied_q[ev.handover_index]     <= 1'b0;
+        own_answer_q[ev.handover_index]  <= 1'b0;
       end
     end
   end
@@ -430,7 +451,10 @@ module bnc_ht_fields
   assign ent.has_way = has_way_q;
   assign ent.way = way_q;
   assign ent.unknown = unknown_q;
-  assign ent.own_alloc = own_alloc_q;
+  assign ent.applied = applied_q;
+  assign ent.own_answer = own_answer_q;
+  assign ent.update_sent = update_sent_q;
+  assign ent.update_wait = update_wait_q;
   assign ent.dir_clean = dir_clean_q;
   assign ent.alloc_op = alloc_op_q;
   assign ent.need_reserve = need_reserve_q;

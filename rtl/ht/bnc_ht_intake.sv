@@ -15,6 +15,7 @@ module bnc_ht_intake
           bnc_ht_event_if.intake ev,
           bnc_pkt_if.dst         fab_req,
           bnc_dir_if.client      exd,
+          bnc_exd_ctl_if.ht      exd_ctl,
           bnc_amap_if.client     amap,
           bnc_sl_txn_if.target   sock_snp,
           bnc_err_if.source      err
@@ -22,6 +23,7 @@ module bnc_ht_intake
 
   localparam int unsigned CountW = $clog2(EVICT_MAX_ENTRIES + 1) + 1;
   localparam int unsigned VictimDepth = 4;
+  localparam int unsigned TrackerW = $clog2(HT_ENTRIES);
 
   typedef logic [IndexW-1:0] index_t;
 
@@ -135,7 +137,7 @@ module bnc_ht_intake
   logic       [    TXN_W-1:0] rsp_id_q;
   logic                       rsp_hit_q;
   logic                       rsp_unknown_q;
-  logic                       rsp_full_q;
+  logic                       rsp_applied_q;
   logic       [DIR_WAY_W-1:0] rsp_way_q;
   exd_state_t                 rsp_state_q;
   logic                       rsp_victim_valid_q;
@@ -157,7 +159,7 @@ module bnc_ht_intake
     rsp_alloc_op_q     <= ent.alloc_op[exd.rsp_id[IndexW-1:0]];
     rsp_hit_q          <= exd.rsp_hit;
     rsp_unknown_q      <= exd.rsp_unknown;
-    rsp_full_q         <= exd.rsp_full;
+    rsp_applied_q      <= exd_ctl.applied;
     rsp_way_q          <= exd.rsp_way;
     rsp_state_q        <= exd_state_t'(exd.rsp_state);
     rsp_victim_valid_q <= exd.rsp_victim_valid;
@@ -216,20 +218,19 @@ module bnc_ht_intake
   end
 
   // ---------------------------------------------------------------------
-  // Directory port: entry operations first, then new lines
+  // Directory port: final updates first, then new lines
   // ---------------------------------------------------------------------
 
-  logic       [ENTRIES-1:0] want_op;
-  logic                     op_valid;
-  dir_op_e                  op_code;
-  exd_state_t               op_state;
-  logic                     op_quiet;
+  // Only the last entry on a line writes the directory, and its update
+  // leaves only while no entry is linked behind it or resolving against it
+  logic [ENTRIES-1:0] want_op;
+  logic               op_valid;
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      want_op[entry] = ent.valid[entry] && !ev.res_block[entry] && (
-          (ent.phase[entry] == HP_ALLOC && credit_ok) ||
-          (ent.phase[entry] == HP_RETIRE && !ent.next_valid[entry] && ent.has_way[entry] && !ent.dir_wait[entry]));
+      want_op[entry] = ent.valid[entry] && !ev.res_block[entry] && ent.phase[entry] == HP_RETIRE &&
+                       !ent.next_valid[entry] && ent.has_way[entry] && !ent.dir_wait[entry] &&
+                       !ent.dir_clean[entry] && !ent.update_sent[entry];
     end
   end
 
@@ -245,31 +246,6 @@ module bnc_ht_intake
       .valid     (op_valid),
       .index     (ev.op_index)
   );
-
-  // Choose the operation of the picked entry
-  always_comb begin
-    op_code = DIR_UNMARK;
-    op_state = ent.state[ev.op_index];
-    op_quiet = 1'b1;
-    ev.op_alloc = 1'b0;
-    case (ent.phase[ev.op_index])
-      HP_ALLOC: begin
-        op_code = DIR_ALLOCATE;
-        op_state = ent.kind[ev.op_index] == HK_RD_SHARED ?
-            ht_fresh_state(ent.req_node[ev.op_index]) : ht_gone_state(ent.req_node[ev.op_index]);
-        op_quiet = 1'b0;
-        ev.op_alloc = 1'b1;
-      end
-      // The final update writes the state and clears the mark in one pass
-      HP_RETIRE: begin
-        if (ent.state[ev.op_index].kind == EXD_INVALID || !ent.dir_clean[ev.op_index]) begin
-          op_code = DIR_UPDATE;
-        end
-      end
-      default: begin
-      end
-    endcase
-  end
 
   // New line from the fabric or from a socket snoop
   logic       cam_lock_q;
@@ -313,22 +289,29 @@ module bnc_ht_intake
     end
   end
 
-  // Reads allocate at once, placing the state they give a HOME line. A
-  // snoop's mark carries a fixed state, because the fabric request beside
-  // it can change while the snoop's offer waits.
+  // The lookup applies the change its request leads to. Its state is the
+  // one a read gives a HOME line, and names the requester in pointer 0.
+  // A snoop's lookup carries a fixed state, because the fabric request
+  // beside it can change while the snoop's offer waits.
+  exd_apply_e cam_apply;
+
   always_comb begin
-    ev.cam_op = DIR_MARK;
     cam_state = ht_home_state();
     if (!ev.cam_snoop) begin
-      cam_state = ht_fresh_state(ev.req_pkt.hdr.req_node);
+      cam_state = ev.cam_kind == HK_RD_SHARED ? ht_fresh_state(ev.req_pkt.hdr.req_node) :
+          ht_gone_state(ev.req_pkt.hdr.req_node);
     end
-    if (!ev.cam_snoop && req_needs_alloc) begin
-      ev.cam_op = DIR_ALLOCATE;
-      if (ev.cam_kind != HK_RD_SHARED) begin
-        cam_state = ht_gone_state(ev.req_pkt.hdr.req_node);
-      end
-    end
+    case (ev.cam_kind)
+      HK_RD_SHARED: cam_apply = EXD_APPLY_SHARE;
+      HK_RD_OWN, HK_UPGRADE: cam_apply = EXD_APPLY_OWN;
+      HK_PUTM: cam_apply = EXD_APPLY_PUTM;
+      HK_SNP_INV: cam_apply = EXD_APPLY_SNP_INV;
+      HK_SNP_DATA: cam_apply = EXD_APPLY_SNP_DATA;
+      default: cam_apply = EXD_APPLY_NONE;
+    endcase
   end
+
+  assign ev.cam_alloc = !ev.cam_snoop && req_needs_alloc;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -340,15 +323,16 @@ module bnc_ht_intake
     end
   end
 
-  assign alloc_issue = (ev.cam_take && ev.cam_op == DIR_ALLOCATE) || (ev.op_take && ev.op_alloc);
+  assign alloc_issue = ev.cam_take && ev.cam_alloc;
 
   assign exd.req_valid = sel_cam ? cam_offer : op_valid;
-  assign exd.req_op = sel_cam ? ev.cam_op : op_code;
+  assign exd.req_op = sel_cam ? DIR_APPLY : DIR_UPDATE;
   assign exd.req_line = sel_cam ? cam_line : ent.lines[ev.op_index];
-  assign exd.req_state = sel_cam ? cam_state : op_state;
+  assign exd.req_state = sel_cam ? cam_state : ent.state[ev.op_index];
   assign exd.req_way = sel_cam ? '0 : ent.way[ev.op_index];
   assign exd.req_id    = sel_cam ? TXN_W'(ev.cam_index)
-                                 : (TXN_W'(ev.op_index) | (TXN_W'(op_quiet) << DIR_QUIET_BIT));
+                                 : (TXN_W'(ev.op_index) | (TXN_W'(1) << DIR_UPDATE_BIT));
+  assign exd_ctl.apply = sel_cam ? cam_apply : EXD_APPLY_NONE;
 
   assign fab_req.ready = ev.cam_take && !ev.cam_snoop;
   assign sock_snp.req_ready = ev.cam_take && ev.cam_snoop;
@@ -487,6 +471,18 @@ module bnc_ht_intake
 
   assign ev.check_bad = amap.result_status != AMAP_LOCAL;
 
+  // Cancel a refused request's lookup, which left two cycles ago
+  assign exd_ctl.cancel_valid = ev.check_valid && ev.check_bad;
+  assign exd_ctl.cancel_entry = TrackerW'(ev.check_index);
+
+  // Clear the busy mark of a tracker entry as it is freed
+  always_comb begin
+    exd_ctl.clear_mask = '0;
+    if (ev.release_valid && tracker_range[ev.release_index]) begin
+      exd_ctl.clear_mask[TrackerW'(ev.release_index)] = 1'b1;
+    end
+  end
+
   // Log a refused request
   logic                  err_valid_q;
   pa_t                   err_addr_q;
@@ -522,9 +518,11 @@ module bnc_ht_intake
   // ---------------------------------------------------------------------
 
   assign ev.rsp_index = rsp_id_q[IndexW-1:0];
-  assign ev.rsp_mine = rsp_valid_q && !rsp_id_q[DIR_QUIET_BIT] && ent.dir_wait[ev.rsp_index];
+  assign ev.rsp_mine = rsp_valid_q && !rsp_id_q[DIR_UPDATE_BIT] && ent.dir_wait[ev.rsp_index];
   assign ev.rsp_alloc_op = rsp_alloc_op_q;
-  assign ev.rsp_gain = rsp_hit_q || (ev.rsp_alloc_op && !rsp_full_q);
+  assign ev.rsp_applied = rsp_applied_q;
+  assign ev.rsp_gain = rsp_hit_q || rsp_applied_q;
+  assign ev.update_done = rsp_valid_q && rsp_id_q[DIR_UPDATE_BIT];
   assign ev.rsp_head = ev.rsp_mine && ent.phase[ev.rsp_index] == HP_DIR;
   assign alloc_answer = ev.rsp_mine && ev.rsp_alloc_op;
 
@@ -535,11 +533,10 @@ module bnc_ht_intake
 
   // Directory answer fields for the decision and the table. The request's
   // own fields are read with the answer, a cycle ahead of the decision.
-  assign ev.rsp_new = rsp_valid_q && !rsp_id_q[DIR_QUIET_BIT];
+  assign ev.rsp_new = rsp_valid_q && !rsp_id_q[DIR_UPDATE_BIT];
   assign ev.rsp_kind = rsp_kind_q;
   assign ev.rsp_req_node = rsp_req_node_q;
   assign ev.dir_hit = rsp_hit_q;
-  assign ev.dir_full = rsp_full_q;
   assign ev.dir_state = rsp_state_q;
   assign ev.dir_unknown = rsp_unknown_q;
   assign ev.dir_way = rsp_way_q;
@@ -549,7 +546,7 @@ module bnc_ht_intake
   // Ports read only in part
   // verilator lint_off UNUSEDSIGNAL
   logic unused_ports;
-  assign unused_ports = ^{exd.rsp_marked, amap.result_valid, amap.result_home, amap.result_uncached,
+  assign unused_ports = ^{exd.rsp_marked, exd.rsp_full, amap.result_valid, amap.result_home, amap.result_uncached,
                           sock_snp.req_has_data, sock_snp.req_buffer, victim_count, res_tail_onehot};
   // verilator lint_on UNUSEDSIGNAL
 

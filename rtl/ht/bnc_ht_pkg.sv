@@ -8,8 +8,8 @@ package bnc_ht_pkg;
   localparam int unsigned SNOOP_BASE = REQ_ENTRIES;
   localparam int unsigned EVICT_BASE = HT_ENTRIES;
 
-  // A directory operation whose answer is not wanted carries this id bit
-  localparam int unsigned DIR_QUIET_BIT = TXN_W - 1;
+  // The answer to a final update only frees its entry. Its id carries this bit.
+  localparam int unsigned DIR_UPDATE_BIT = TXN_W - 1;
 
   typedef enum logic [2:0] {
     HK_RD_SHARED = 3'd0,
@@ -27,7 +27,6 @@ package bnc_ht_pkg;
     HP_LINK   = 4'd2,
     HP_DIR    = 4'd3,
     HP_DECIDE = 4'd4,
-    HP_ALLOC  = 4'd5,
     HP_RUN    = 4'd6,
     HP_RETIRE = 4'd7
   } ht_phase_e;
@@ -42,7 +41,6 @@ package bnc_ht_pkg;
 
   // Work an entry takes on when its line state is known
   typedef struct packed {
-    logic         need_way;
     exd_state_t   state;
     logic         dir_clean;
     logic         need_reserve;

@@ -128,24 +128,16 @@ module bnc_ht_table
 
       // Apply a decision
       if (ev.decide_valid) begin
-        phase_q[ev.decide_index] <= ev.plan.need_way ? HP_ALLOC : HP_RUN;
+        phase_q[ev.decide_index] <= HP_RUN;
       end
 
-      // Issue a directory operation
-      if (ev.op_take) begin
-        if (ev.op_alloc) begin
-          phase_q[ev.op_index]    <= HP_DIR;
-          dir_wait_q[ev.op_index] <= 1'b1;
-        end else begin
-          valid_q[ev.op_index] <= 1'b0;
-          phase_q[ev.op_index] <= HP_IDLE;
-        end
-      end
-
-      // Finish the work
+      // Finish the work, or evict a line that was left without a way
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
         if (ev.work_done[entry]) begin
           phase_q[entry] <= HP_RETIRE;
+        end
+        if (ev.evict_self[entry]) begin
+          phase_q[entry] <= HP_DECIDE;
         end
       end
 
@@ -182,6 +174,44 @@ module bnc_ht_table
     end
   end
 
+  // An entry is freed only after the entry linked next behind it has had its
+  // lookup answered, so that the line's way keeps a mark while it is busy
+  logic [ENTRIES-1:0] dir_wait_now;
+  logic [ENTRIES-1:0] next_wait_now;
+  logic [ENTRIES-1:0] next_wait_q;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      dir_wait_now[entry]  = dir_wait_q[entry] && !(ev.rsp_mine && ev.rsp_index == index_t'(entry));
+      next_wait_now[entry] = next_wait_q[entry] && !(ev.rsp_mine && ev.rsp_index == next_q[entry]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_wait_q <= '0;
+    end else begin
+      next_wait_q <= next_wait_now;
+      if (ev.side_start) begin
+        next_wait_q[ev.side_host] <= next_wait_now[ev.side_snoop];
+      end
+      if (ev.res_insert) begin
+        next_wait_q[ev.res_index]        <= next_wait_now[ev.res_active_index];
+        next_wait_q[ev.res_active_index] <= 1'b1;
+      end else if (ev.res_valid && !ev.res_victim && ev.res_tail_found) begin
+        next_wait_q[ev.res_tail_index] <= 1'b1;
+      end
+      if (relink_valid) begin
+        next_wait_q[ev.res_index] <= relink_move ? dir_wait_now[relink_next] :
+                                                   dir_wait_now[ev.relink_index];
+      end
+      if (relink_move) begin
+        next_wait_q[relink_next]     <= dir_wait_now[ev.relink_index];
+        next_wait_q[ev.relink_index] <= next_wait_now[relink_next];
+      end
+    end
+  end
+
   // Chain state seen by the other stages
   assign ent.valid = valid_q;
   assign ent.phase = phase_q;
@@ -191,5 +221,6 @@ module bnc_ht_table
   assign ent.next = next_q;
   assign ent.dir_wait = dir_wait_q;
   assign ent.host = host_q;
+  assign ent.next_wait = next_wait_q;
 
 endmodule

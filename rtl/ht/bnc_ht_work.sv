@@ -40,8 +40,8 @@ module bnc_ht_work
   logic       [ENTRIES-1:0] want_decide;
   logic                     decide_pick_valid;
   index_t                   decide_pick;
-  logic                     decide_has_way;
-  logic                     decide_own_alloc;
+  logic                     decide_applied;
+  logic                     decide_own_answer;
   logic                     decide_unknown;
   ht_kind_e                 decide_kind;
   node_t                    decide_requester;
@@ -53,8 +53,8 @@ module bnc_ht_work
   ht_kind_e                 read_kind_q;
   node_t                    read_requester_q;
   exd_state_t               read_state_q;
-  logic                     read_has_way_q;
-  logic                     read_own_alloc_q;
+  logic                     read_applied_q;
+  logic                     read_own_answer_q;
   logic                     read_unknown_q;
 
   always_comb begin
@@ -96,13 +96,13 @@ module bnc_ht_work
 
   always_ff @(posedge clk) begin
     if (read_take) begin
-      read_index_q     <= decide_pick;
-      read_kind_q      <= ent.kind[decide_pick];
-      read_requester_q <= ent.req_node[decide_pick];
-      read_state_q     <= ent.state[decide_pick];
-      read_has_way_q   <= ent.has_way[decide_pick];
-      read_own_alloc_q <= ent.own_alloc[decide_pick];
-      read_unknown_q   <= ent.unknown[decide_pick];
+      read_index_q      <= decide_pick;
+      read_kind_q       <= ent.kind[decide_pick];
+      read_requester_q  <= ent.req_node[decide_pick];
+      read_state_q      <= ent.state[decide_pick];
+      read_applied_q    <= ent.applied[decide_pick];
+      read_own_answer_q <= ent.own_answer[decide_pick];
+      read_unknown_q    <= ent.unknown[decide_pick];
     end
   end
 
@@ -113,27 +113,27 @@ module bnc_ht_work
   assign ev.decide_index = ev.rsp_new ? ev.rsp_index : read_index_q;
 
   always_comb begin
-    decide_kind      = read_kind_q;
-    decide_requester = read_requester_q;
-    ev.decide_state  = read_state_q;
-    decide_has_way   = read_has_way_q;
-    decide_own_alloc = read_own_alloc_q;
-    decide_unknown   = read_unknown_q;
+    decide_kind       = read_kind_q;
+    decide_requester  = read_requester_q;
+    ev.decide_state   = read_state_q;
+    decide_applied    = read_applied_q;
+    decide_own_answer = read_own_answer_q;
+    decide_unknown    = read_unknown_q;
     if (ev.rsp_new) begin
-      decide_kind      = ev.rsp_kind;
-      decide_requester = ev.rsp_req_node;
-      ev.decide_state  = ev.dir_hit ? exd_state_t'(ev.dir_state) : ht_home_state();
-      decide_has_way   = ev.rsp_gain;
-      decide_own_alloc = ev.rsp_alloc_op && !ev.dir_hit && !ev.dir_full;
-      decide_unknown   = ev.dir_unknown;
+      decide_kind       = ev.rsp_kind;
+      decide_requester  = ev.rsp_req_node;
+      ev.decide_state   = ev.dir_hit ? exd_state_t'(ev.dir_state) : ht_home_state();
+      decide_applied    = ev.rsp_applied;
+      decide_own_answer = 1'b1;
+      decide_unknown    = ev.dir_unknown;
     end
   end
 
   bnc_ht_decide u_decide (
       .kind      (decide_kind),
       .state     (ev.decide_state),
-      .has_way   (decide_has_way),
-      .own_alloc (decide_own_alloc),
+      .applied   (decide_applied),
+      .own_answer(decide_own_answer),
       .unknown   (decide_unknown),
       .refused   (ent.refused[ev.decide_index]),
       .requester (decide_requester),
@@ -194,8 +194,17 @@ module bnc_ht_work
                          !ent.snp_pend[entry] && (!ent.buf_held[entry] || ent.pass_data[entry]) &&
                          !ent.dir_wait[entry] &&
                          !ent.cancel_pend[entry] && !ent.has_reserve[entry];
-      want_release[entry] = ent.valid[entry] && !ev.res_block[entry] && (
-          (ent.phase[entry] == HP_RETIRE && !ent.dir_wait[entry] && (ent.next_valid[entry] || !ent.has_way[entry])));
+      // Hand the line on once the next entry's lookup is answered, or free
+      // the entry when the directory holds its end state
+      want_release[entry] = ent.valid[entry] && !ev.res_block[entry] && ent.phase[entry] == HP_RETIRE &&
+                            !ent.dir_wait[entry] && !ent.update_wait[entry] &&
+                            (ent.next_valid[entry] ? !ent.next_wait[entry] :
+                             (ent.side[entry] || ent.update_sent[entry] || ent.dir_clean[entry] ||
+                              (!ent.has_way[entry] && ent.state[entry].kind == EXD_INVALID)));
+      // The last entry on a line it holds without a way evicts the line
+      ev.evict_self[entry] = ent.valid[entry] && !ev.res_block[entry] && ent.phase[entry] == HP_RETIRE &&
+                             !ent.dir_wait[entry] && !ent.next_valid[entry] && !ent.has_way[entry] &&
+                             !ent.side[entry] && ent.state[entry].kind != EXD_INVALID;
     end
   end
 
@@ -204,9 +213,8 @@ module bnc_ht_work
   logic decide_buffer;
   logic decide_sock;
 
-  assign decide_buffer = ev.decide_valid && !ev.plan.need_way && ev.plan.need_buffer &&
-                         !ent.buf_held[ev.decide_index];
-  assign decide_sock = ev.decide_valid && !ev.plan.need_way && ev.plan.sock_pend &&
+  assign decide_buffer = ev.decide_valid && ev.plan.need_buffer && !ent.buf_held[ev.decide_index];
+  assign decide_sock = ev.decide_valid && ev.plan.sock_pend &&
                        (!ev.plan.need_buffer || ent.buf_held[ev.decide_index]);
 
   bnc_ht_send #(
@@ -330,8 +338,7 @@ module bnc_ht_work
   assign ev.side_apply = ev.decide_valid && ent.side[ev.decide_index];
   assign ev.side_cleared = ev.side_apply && ev.plan.state.kind == EXD_INVALID && ev.decide_state.kind != EXD_INVALID;
   assign ev.handover_index = ent.next[ev.release_index];
-  assign ev.evict_release  = (ev.release_valid && evict_range[ev.release_index]) ||
-                          (ev.op_take && !ev.op_alloc && evict_range[ev.op_index]);
+  assign ev.evict_release = ev.release_valid && evict_range[ev.release_index];
 
   // ---------------------------------------------------------------------
   // Responses to the home

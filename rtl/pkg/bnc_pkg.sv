@@ -373,6 +373,16 @@ package bnc_pkg;
     sharers_t sharers;
   } exd_state_t;
 
+  // Change of state that an export directory lookup applies to its line
+  typedef enum logic [2:0] {
+    EXD_APPLY_NONE     = 3'd0,
+    EXD_APPLY_SHARE    = 3'd1,
+    EXD_APPLY_OWN      = 3'd2,
+    EXD_APPLY_PUTM     = 3'd3,
+    EXD_APPLY_SNP_INV  = 3'd4,
+    EXD_APPLY_SNP_DATA = 3'd5
+  } exd_apply_e;
+
   // A remote-line directory entry's state is {home node, permission}
   typedef enum logic [1:0] {
     RLD_INVALID = 2'd0,
@@ -388,7 +398,8 @@ package bnc_pkg;
     DIR_UPDATE   = 3'd2,
     DIR_CLEAR    = 3'd3,
     DIR_MARK     = 3'd4,
-    DIR_UNMARK   = 3'd5
+    DIR_UNMARK   = 3'd5,
+    DIR_APPLY    = 3'd6
   } dir_op_e;
 
   // ---------------------------------------------------------------------

@@ -86,6 +86,10 @@ module bnc_rld
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                     evicted;
   /* verilator lint_on UNUSEDSIGNAL */
+  // Only export directory lookups apply a change
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [DirPorts-1:0]             rsp_applied;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Gather the two clients
   assign req_valid[RrtPort] = rrt.req_valid;
@@ -204,6 +208,7 @@ module bnc_rld
       .req_line        (dir_req_line),
       .req_state       (dir_req_state),
       .req_id          (dir_req_id),
+      .req_apply       ('0),
       .rsp_valid       (dir_rsp_valid),
       .rsp_id          (dir_rsp_id),
       .rsp_hit         (dir_rsp_hit),
@@ -215,6 +220,10 @@ module bnc_rld
       .rsp_victim_line (dir_rsp_victim_line),
       .rsp_victim_state(dir_rsp_victim_state),
       .rsp_full        (dir_rsp_full),
+      .rsp_applied     (rsp_applied),
+      .cancel_valid    (1'b0),
+      .cancel_entry    ('0),
+      .clear_mask      ('0),
       .inject          (cfg.inject_rld),
       .inject_double   (cfg.inject_double),
       .injected        (cfg.rld_injected),

@@ -75,6 +75,7 @@ module bnc_top
   bnc_dir_if #(.STATE_W(RLD_STATE_W)) rld_rrt ();
   bnc_dir_if #(.STATE_W(RLD_STATE_W)) rld_ise ();
   bnc_dir_if #(.STATE_W(EXD_STATE_W)) exd_ht ();
+  bnc_exd_ctl_if exd_ctl ();
 
   bnc_pkt_if rrt_fab_req ();
   bnc_pkt_if ht_fab_fwd ();
@@ -221,6 +222,7 @@ module bnc_top
       .rst_n(rst_n),
       .cfg(cfg),
       .ht(exd_ht),
+      .ht_ctl(exd_ctl),
       .err(err_exd)
   );
 
@@ -237,6 +239,7 @@ module bnc_top
       .fab_fwd_out(ht_fab_fwd),
       .fab_rsp_out(ht_fab_rsp),
       .exd(exd_ht),
+      .exd_ctl(exd_ctl),
       .amap(amap_fab),
       .sock(ht_sock),
       .sock_snp(sock_snp),

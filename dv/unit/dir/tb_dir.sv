@@ -26,12 +26,20 @@ module tb_dir;
 
   typedef logic [StateW-1:0] state_t;
 
+  // In the export directory a mark is an entry's slot. DIR_UNMARK is then
+  // not sent but stands for a clear of the slots that mark the line, or of
+  // a random set of slots, given once the port is idle.
   typedef struct {
     dir_op_e    op;
     line_addr_t line;
     state_t     state;
     logic [7:0] id;
     longint     issued;
+    exd_apply_e apply;
+    bit         cancel;
+    bit         clear_random;
+    bit         clear_all;
+    bit         clear_one;
   } request_t;
 
   typedef struct {
@@ -119,10 +127,17 @@ module tb_dir;
     assign rsp_full[port]           = dir_port[port].rsp_full;
   end
 
-  logic inject;
-  logic inject_double;
-  logic sweep_done;
-  logic injected;
+  logic                        inject;
+  logic                        inject_double;
+  logic                        sweep_done;
+  logic                        injected;
+
+  // Export directory side band
+  exd_apply_e                  req_apply;
+  logic                        cancel_valid;
+  logic       [           5:0] cancel_entry;
+  logic       [HT_ENTRIES-1:0] clear_mask;
+  logic                        rsp_applied;
 
   assign cfg.inject_double = inject_double;
   assign cfg.node_id       = '0;
@@ -134,6 +149,14 @@ module tb_dir;
   assign sweep_done     = cfg.exd_sweep_done;
   assign injected       = cfg.exd_injected;
 
+  bnc_exd_ctl_if exd_ctl ();
+
+  assign exd_ctl.apply        = req_apply;
+  assign exd_ctl.cancel_valid = cancel_valid;
+  assign exd_ctl.cancel_entry = cancel_entry;
+  assign exd_ctl.clear_mask   = clear_mask;
+  assign rsp_applied          = exd_ctl.applied;
+
   bnc_exd #(
       .EXD_SETS (SETS),
       .DIR_BANKS(BANKS),
@@ -143,6 +166,7 @@ module tb_dir;
       .rst_n(rst_n),
       .cfg  (cfg),
       .ht   (dir_port[0]),
+      .ht_ctl(exd_ctl),
       .err  (err)
   );
 `else
@@ -150,6 +174,7 @@ module tb_dir;
   assign cfg.inject_exd = 1'b0;
   assign sweep_done     = cfg.rld_sweep_done;
   assign injected       = cfg.rld_injected;
+  assign rsp_applied    = 1'b0;
 
   bnc_rld #(
       .RLD_SETS (SETS),
@@ -168,10 +193,13 @@ module tb_dir;
   // Reference model: lines by address, ways by set
   // ---------------------------------------------------------------------
 
-  entry_t     lines     [line_addr_t];
-  line_addr_t slot_line [int unsigned];
-  bit         slot_dead [int unsigned];
-  int         bank_marks[int unsigned];
+  entry_t      lines     [line_addr_t];
+  line_addr_t  slot_line [int unsigned];
+  bit          slot_dead [int unsigned];
+  int          bank_marks[int unsigned];
+  // Export directory mark slots: the set and way each entry marks, kept per
+  // bank because every bank has a slot for every entry
+  int unsigned mark_slot [int unsigned];
 
   // Only the set bits of the line are read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -208,6 +236,104 @@ module tb_dir;
     slot_line.delete();
     slot_dead.delete();
     bank_marks.delete();
+    mark_slot.delete();
+  endfunction
+
+  function automatic int unsigned slot_key(input line_addr_t line, input logic [7:0] id);
+    return bank_of(line) * HT_ENTRIES + 32'(id);
+  endfunction
+
+  function automatic bit entry_has_slot(input logic [7:0] id);
+    foreach (mark_slot[key]) if (key % HT_ENTRIES == 32'(id)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit way_marked(input int unsigned set, input int unsigned way);
+    foreach (mark_slot[entry]) if (mark_slot[entry] == slot_of(set, way)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A line is marked by its port bits, or in the export directory by a slot
+  function automatic bit line_marked(input line_addr_t line);
+    if (IsExd) return way_marked(set_of(line), lines[line].way);
+    return lines[line].marks != 0;
+  endfunction
+
+  // Entries whose slot marks a line's way
+  function automatic logic [HT_ENTRIES-1:0] slots_of_line(input line_addr_t line);
+    logic [HT_ENTRIES-1:0] mask;
+    mask = '0;
+    if (!lines.exists(line)) return mask;
+    foreach (mark_slot[entry]) begin
+      if (mark_slot[entry] == slot_of(set_of(line), lines[line].way)) mask[entry%HT_ENTRIES] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  // Change applied by an export directory lookup, written from the state
+  // tables: pointers fill the first unused slot, then overflow to pairs
+  function automatic state_t model_apply(input exd_apply_e code, input state_t request_state,
+                                         input state_t old);
+    exd_state_t                  prior;
+    exd_state_t                  changed;
+    node_t                       requester;
+    node_t                       pointer   [PTR_SLOTS];
+    bit                          used      [PTR_SLOTS];
+    bit                          named;
+    int                          free_slot;
+    logic       [PAIR_VEC_W-1:0] pairs;
+    prior    = exd_state_t'(old);
+    changed  = prior;
+    requester = request_state[NODE_W-1:0];
+    for (int slot = 0; slot < PTR_SLOTS; slot++) begin
+      pointer[slot] = prior.sharers[slot*NODE_W+:NODE_W];
+      used[slot]    = slot == 0 || pointer[slot] != pointer[0];
+    end
+    case (code)
+      EXD_APPLY_SHARE: begin
+        if (prior.kind == EXD_GONE) begin
+          changed.kind = EXD_FRESH_PTR;
+          for (int slot = 0; slot < PTR_SLOTS; slot++)
+          changed.sharers[slot*NODE_W+:NODE_W] = pointer[0];
+          changed.sharers[NODE_W+:NODE_W] = requester;
+        end else if (prior.kind == EXD_FRESH_PTR) begin
+          named = 1'b0;
+          free_slot = -1;
+          for (int slot = 0; slot < PTR_SLOTS; slot++) begin
+            if (used[slot] && pointer[slot] == requester) named = 1'b1;
+            if (!used[slot] && free_slot < 0) free_slot = slot;
+          end
+          if (!named && free_slot >= 0) begin
+            changed.sharers[free_slot*NODE_W+:NODE_W] = requester;
+          end else if (!named) begin
+            pairs = '0;
+            for (int slot = 0; slot < PTR_SLOTS; slot++) pairs[pointer[slot][NODE_W-1:1]] = 1'b1;
+            pairs[requester[NODE_W-1:1]] = 1'b1;
+            changed.kind    = EXD_FRESH_VEC;
+            changed.sharers = SHARER_W'(pairs);
+          end
+        end else if (prior.kind == EXD_FRESH_VEC) begin
+          pairs = prior.sharers[PAIR_VEC_W-1:0];
+          pairs[requester[NODE_W-1:1]] = 1'b1;
+          changed.sharers = SHARER_W'(pairs);
+        end
+      end
+      EXD_APPLY_OWN: changed = exd_state_t'(request_state);
+      EXD_APPLY_PUTM: begin
+        if (prior.kind == EXD_GONE && pointer[0] == requester) changed = '0;
+      end
+      EXD_APPLY_SNP_INV: changed = '0;
+      EXD_APPLY_SNP_DATA: begin
+        if (prior.kind == EXD_GONE) begin
+          changed.kind = EXD_FRESH_PTR;
+          for (int slot = 0; slot < PTR_SLOTS; slot++)
+          changed.sharers[slot*NODE_W+:NODE_W] = pointer[0];
+        end
+      end
+      default: begin
+      end
+    endcase
+    return state_t'(changed);
   endfunction
 
   function automatic void model_insert(input line_addr_t line, input int unsigned way,
@@ -261,6 +387,7 @@ module tb_dir;
   longint unsigned full_seen;
   longint unsigned unknown_seen;
   longint unsigned hits_seen;
+  longint unsigned cancels_seen;
 
   task automatic check_response(input int unsigned port, input request_t request,
                                 input answer_t answer);
@@ -271,6 +398,8 @@ module tb_dir;
     logic        [1:0] port_bit;
     bit                expect_full;
     bit                expect_victim;
+    bit                expect_applied;
+    bit                allocated;
     string             what;
 
     set = set_of(request.line);
@@ -279,6 +408,8 @@ module tb_dir;
     port_bit = (port == 0) ? 2'b01 : 2'b10;
     expect_full = 1'b0;
     expect_victim = 1'b0;
+    expect_applied = 1'b0;
+    allocated = 1'b0;
     what =
         $sformatf("port %0d %s line %h id %0d", port, request.op.name(), request.line, request.id);
 
@@ -295,7 +426,7 @@ module tb_dir;
         fail($sformatf("%s: way %0d, model %0d", what, answer.way, entry.way));
       if (answer.state != entry.state)
         fail($sformatf("%s: state %h, model %h", what, answer.state, entry.state));
-      if (answer.marked != reported_mark(entry.marks))
+      if (answer.marked != (IsExd ? line_marked(request.line) : reported_mark(entry.marks)))
         fail($sformatf("%s: marked %0b", what, answer.marked));
     end else begin
       if (answer.state != '0 || answer.marked) fail($sformatf("%s: state or mark on a miss", what));
@@ -369,15 +500,75 @@ module tb_dir;
       DIR_UNMARK: begin
         if (present) model_set_marks(request.line, entry.marks & ~port_bit);
       end
+      // An unmarked line takes the change. A miss allocates for a read,
+      // except in a set with a dead way. Every lookup that leaves its line
+      // in a way writes its slot, a cancelled one only on a hit.
+      DIR_APPLY: begin
+        if (present) begin
+          bit freed;
+          freed = 1'b0;
+          if (!request.cancel && !line_marked(request.line)) begin
+            state_t changed;
+            expect_applied = 1'b1;
+            changed = model_apply(request.apply, request.state, entry.state);
+            freed = frees_line(changed);
+            if (freed) model_remove(request.line);
+            else lines[request.line].state = changed;
+          end
+          if (!freed) mark_slot[slot_key(request.line, request.id)] = slot_of(set, entry.way);
+        end else if (!request.cancel && !expect_unknown &&
+                     request.apply inside {EXD_APPLY_SHARE, EXD_APPLY_OWN}) begin
+          int unsigned free_ways;
+          int unsigned candidates;
+          free_ways  = 0;
+          candidates = 0;
+          for (int unsigned way = 0; way < DIR_WAYS; way++) begin
+            if (!slot_taken(set, way)) free_ways++;
+            else if (slot_line.exists(slot_of(set, way)) && !way_marked(set, way)) candidates++;
+          end
+          if (free_ways > 0) begin
+            if (slot_taken(set, int'(rsp_way[port])))
+              fail($sformatf("%s: way %0d is not free", what, rsp_way[port]));
+            allocated = 1'b1;
+          end else if (candidates > 0) begin
+            line_addr_t victim;
+            expect_victim = 1'b1;
+            if (!rsp_victim_valid[port]) fail($sformatf("%s: no victim in a full set", what));
+            victim = rsp_victim_line[port];
+            if (!lines.exists(victim) || set_of(victim) != set)
+              fail($sformatf("%s: victim %h not in the set", what, victim));
+            if (line_marked(victim)) fail($sformatf("%s: victim %h is marked", what, victim));
+            if (lines[victim].way != 32'(rsp_way[port]))
+              fail($sformatf("%s: victim way %0d", what, rsp_way[port]));
+            if (lines[victim].state != rsp_victim_state[port])
+              fail($sformatf("%s: victim state", what));
+            victims_seen++;
+            model_remove(victim);
+            allocated = 1'b1;
+          end else begin
+            expect_full = 1'b1;
+          end
+          if (allocated) begin
+            expect_applied = 1'b1;
+            model_insert(request.line, 32'(rsp_way[port]), request.state, '0);
+            mark_slot[slot_key(request.line, request.id)] = slot_of(set, 32'(rsp_way[port]));
+          end
+        end
+      end
       default: begin
       end
     endcase
+
+    if (rsp_applied != (IsExd && expect_applied))
+      fail($sformatf("%s: applied %0b, model %0b", what, rsp_applied, expect_applied));
+    if (request.cancel) cancels_seen++;
 
     if (answer.full != expect_full)
       fail($sformatf("%s: full %0b, model %0b", what, answer.full, expect_full));
     if (answer.victim_valid != expect_victim)
       fail($sformatf("%s: victim %0b, model %0b", what, answer.victim_valid, expect_victim));
-    if (!present && !(request.op == DIR_ALLOCATE && !expect_full) && answer.way != '0) begin
+    if (!present && !(request.op == DIR_ALLOCATE && !expect_full) && !allocated &&
+        answer.way != '0) begin
       fail($sformatf("%s: way %0d on a miss", what, answer.way));
     end
     if (expect_full) full_seen++;
@@ -388,24 +579,30 @@ module tb_dir;
   // Client: request queues, random traffic, response checks
   // ---------------------------------------------------------------------
 
-  bnc_random         rng;
-  request_t          send_q          [Ports] [$];
-  request_t          inflight_q      [Ports] [$];
-  request_t          current         [Ports];
-  int                valid_percent;
-  bit                random_on;
-  int unsigned       random_left;
-  int unsigned       hot_sets        [    $];
-  int unsigned       tag_pool;
-  int unsigned       mark_percent;
-  logic        [7:0] next_id         [Ports];
-  err_event_t        err_q           [    $];
-  int unsigned       injected_count;
-  bit                hold_first;
-  request_t          hold_request;
-  bit                first_accepted;
-  bit                sweep_done_seen;
-  longint            accept_cycle    [Ports] [$];
+  bnc_random                        rng;
+  request_t                         send_q          [Ports] [$];
+  request_t                         inflight_q      [Ports] [$];
+  request_t                         current         [Ports];
+  int                               valid_percent;
+  bit                               random_on;
+  int unsigned                      random_left;
+  int unsigned                      hot_sets        [    $];
+  int unsigned                      tag_pool;
+  int unsigned                      mark_percent;
+  logic            [           7:0] next_id         [Ports];
+  err_event_t                       err_q           [    $];
+  int unsigned                      injected_count;
+  bit                               hold_first;
+  request_t                         hold_request;
+  bit                               first_accepted;
+  bit                               sweep_done_seen;
+  longint                           accept_cycle    [Ports] [$];
+  logic            [           5:0] cancel_q        [    $];
+  bit                               clearing;
+  int unsigned                      clear_wait;
+  logic            [HT_ENTRIES-1:0] clear_pending;
+  request_t                         clear_request;
+  longint unsigned                  clears_seen;
 
   // The RLD numbers the RRT's accesses in a ring of this many reorder slots
   localparam int unsigned RldSlots = 12;
@@ -456,6 +653,24 @@ module tb_dir;
     int unsigned pick;
     pick = rng.below(100);
     request.line = random_line();
+    request.apply = EXD_APPLY_NONE;
+    request.cancel = 1'b0;
+    request.clear_random = 1'b0;
+    request.clear_all = 1'b0;
+    request.clear_one = 1'b0;
+    if (IsExd) begin
+      if (pick < 18) request.op = DIR_LOOKUP;
+      else if (pick < 64) request.op = DIR_APPLY;
+      else if (pick < 80) request.op = DIR_UPDATE;
+      else if (pick < 88) request.op = DIR_CLEAR;
+      else if (pick < 90) request.op = DIR_UNMARK;
+      else request.op = DIR_LOOKUP;
+      request.state = random_state(request.op == DIR_APPLY);
+      request.apply = exd_apply_e'(rng.below(6));
+      request.cancel = request.op == DIR_APPLY && rng.chance(6);
+      request.clear_random = 1'b1;
+      return request;
+    end
     if (pick < 20) request.op = DIR_LOOKUP;
     else if (pick < 46) request.op = DIR_ALLOCATE;
     else if (pick < 58) request.op = DIR_UPDATE;
@@ -468,13 +683,39 @@ module tb_dir;
 
   // A port number is below the port count, which may be one
   /* verilator lint_off UNUSEDSIGNAL */
+  // In the export directory an allocation is a lookup that takes the
+  // request's state, and a mark is a lookup that changes nothing
   task automatic send(input int unsigned port, input dir_op_e op, input line_addr_t line,
                       input state_t state);
     request_t request;
-    request.op    = op;
-    request.line  = line;
-    request.state = state;
+    request.op           = op;
+    request.line         = line;
+    request.state        = state;
+    request.apply        = EXD_APPLY_NONE;
+    request.cancel       = 1'b0;
+    request.clear_random = 1'b0;
+    request.clear_all    = 1'b0;
+    request.clear_one    = 1'b0;
+    if (IsExd && op == DIR_ALLOCATE) begin
+      request.op    = DIR_APPLY;
+      request.apply = EXD_APPLY_OWN;
+    end
+    if (IsExd && op == DIR_MARK) request.op = DIR_APPLY;
     send_q[port].push_back(request);
+  endtask
+
+  task automatic send_apply(input exd_apply_e code, input line_addr_t line, input state_t state,
+                            input bit cancel);
+    request_t request;
+    request.op           = DIR_APPLY;
+    request.line         = line;
+    request.state        = state;
+    request.apply        = code;
+    request.cancel       = cancel;
+    request.clear_random = 1'b0;
+    request.clear_all    = 1'b0;
+    request.clear_one    = 1'b0;
+    send_q[0].push_back(request);
   endtask
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -491,6 +732,10 @@ module tb_dir;
         req_valid[port] <= 1'b0;
         if (req_ready[port]) fail("request ready in reset");
       end
+      cancel_q.delete();
+      cancel_valid <= 1'b0;
+      clear_mask   <= '0;
+      clearing = 1'b0;
       if (hold_first) begin
         current[0]    = hold_request;
         current[0].id = next_id[0];
@@ -500,6 +745,7 @@ module tb_dir;
         req_line[0]  <= current[0].line;
         req_state[0] <= current[0].state;
         req_id[0]    <= current[0].id;
+        req_apply    <= current[0].apply;
       end
       sweep_done_seen <= 1'b0;
     end else begin
@@ -569,6 +815,37 @@ module tb_dir;
         end
       end
 
+      // Send each cancel two cycles after its lookup was taken, as the
+      // tracker does from its address check
+      cancel_valid <= 1'b0;
+      if (cancel_q.size() > 0) begin
+        cancel_valid <= 1'b1;
+        cancel_entry <= cancel_q.pop_front();
+      end
+
+      // Give a clear of mark slots once the port is idle, and apply it to
+      // the model when it has landed
+      clear_mask <= '0;
+      if (clearing) begin
+        if (clear_wait == 0 && inflight_q[0].size() == 0 && !req_valid[0]) begin
+          // Work out the mask once every earlier lookup has been answered
+          if (clear_request.clear_all) clear_pending = '1;
+          else if (clear_request.clear_one) clear_pending = HT_ENTRIES'(1) << clear_request.id;
+          else if (clear_request.clear_random) clear_pending = HT_ENTRIES'(rng.next());
+          else clear_pending = slots_of_line(clear_request.line);
+          clear_mask <= clear_pending;
+          clear_wait = 1;
+        end else if (clear_wait > 0 && clear_wait < 4) begin
+          clear_wait++;
+        end else if (clear_wait == 4) begin
+          foreach (mark_slot[entry]) begin
+            if (clear_pending[entry%HT_ENTRIES]) mark_slot.delete(entry);
+          end
+          clears_seen++;
+          clearing = 1'b0;
+        end
+      end
+
       // Record accepted requests
       for (int port = 0; port < int'(Ports); port++) begin
         if (req_valid[port] && req_ready[port]) begin
@@ -576,6 +853,7 @@ module tb_dir;
           accepted        = current[port];
           accepted.issued = cycle;
           inflight_q[port].push_back(accepted);
+          if (accepted.cancel) cancel_q.push_back(accepted.id[5:0]);
           if (!IsExd && port == 0) begin
             by_slot[next_slot] = accepted;
             next_slot = (next_slot + 1) % RldSlots;
@@ -591,22 +869,57 @@ module tb_dir;
       end
       sweep_done_seen <= sweep_done;
 
-      // Drive the next requests
+      // Drive the next requests. A clear of mark slots waits in the queue
+      // like a request and holds the requests behind it.
       for (int port = 0; port < int'(Ports); port++) begin
         if (!req_valid[port] || req_ready[port]) begin
           if (send_q[port].size() == 0 && random_on && random_left > 0) begin
             send_q[port].push_back(random_request());
             random_left--;
           end
-          if (send_q[port].size() > 0 && rng.below(100) < valid_percent) begin
-            current[port]    = send_q[port].pop_front();
+          if (IsExd && !clearing && send_q[port].size() > 0 && send_q[port][0].op == DIR_UNMARK) begin
+            clear_request = send_q[port].pop_front();
+            clearing      = 1'b1;
+            clear_wait    = 0;
+            req_valid[port] <= 1'b0;
+          end else if (IsExd && !clearing && send_q[port].size() > 0 &&
+                       send_q[port][0].op == DIR_APPLY && entry_has_slot(
+                  next_id[port]
+              )) begin
+            // Clear an entry's old slot before the entry is used again, as
+            // the tracker's free does
+            request_t clear;
+            clear = send_q[port][0];
+            clear.op = DIR_UNMARK;
+            clear.id = next_id[port];
+            clear.cancel = 1'b0;
+            clear.clear_random = 1'b0;
+            clear.clear_all = 1'b0;
+            clear.clear_one = 1'b1;
+            send_q[port].push_front(clear);
+            req_valid[port] <= 1'b0;
+          end else if (!clearing && send_q[port].size() > 0 && rng.below(100) < valid_percent) begin
+            current[port] = send_q[port].pop_front();
             current[port].id = next_id[port];
-            next_id[port]    = next_id[port] + 1'b1;
+            next_id[port] = IsExd ? (next_id[port] + 1'b1) % 8'(HT_ENTRIES) : next_id[port] + 1'b1;
             req_valid[port] <= 1'b1;
             req_op[port]    <= current[port].op;
             req_line[port]  <= current[port].line;
             req_state[port] <= current[port].state;
             req_id[port]    <= current[port].id;
+            if (port == 0) req_apply <= current[port].apply;
+            // Free a cancelled lookup's entry before it is used again, as
+            // the tracker does, so that every bank drops its cancel bit
+            if (current[port].cancel) begin
+              request_t clear;
+              clear = current[port];
+              clear.op = DIR_UNMARK;
+              clear.cancel = 1'b0;
+              clear.clear_random = 1'b0;
+              clear.clear_all = 1'b0;
+              clear.clear_one = 1'b1;
+              send_q[port].push_front(clear);
+            end
           end else begin
             req_valid[port] <= 1'b0;
           end
@@ -692,6 +1005,7 @@ module tb_dir;
       for (int port = 0; port < int'(Ports); port++) begin
         if (send_q[port].size() != 0 || inflight_q[port].size() != 0 || req_valid[port]) quiet = 0;
       end
+      if (clearing) quiet = 0;
       if (random_on && random_left != 0) quiet = 0;
     end
   endtask
@@ -708,11 +1022,16 @@ module tb_dir;
     @(posedge clk);
     rst_n <= 1'b0;
     @(posedge clk);
-    hold_request.op    = DIR_LOOKUP;
-    hold_request.line  = make_line(64'h5A5, 3 % SETS);
-    hold_request.state = '0;
-    hold_first         = 1'b1;
-    first_accepted     = 1'b0;
+    hold_request.op           = DIR_LOOKUP;
+    hold_request.line         = make_line(64'h5A5, 3 % SETS);
+    hold_request.state        = '0;
+    hold_request.apply        = EXD_APPLY_NONE;
+    hold_request.cancel       = 1'b0;
+    hold_request.clear_random = 1'b0;
+    hold_request.clear_all    = 1'b0;
+    hold_request.clear_one    = 1'b0;
+    hold_first                = 1'b1;
+    first_accepted            = 1'b0;
     repeat (cycles) @(posedge clk);
     model_reset();
     rst_n <= 1'b1;
@@ -816,20 +1135,64 @@ module tb_dir;
     expect_no_errors("victims");
   endtask
 
-  task automatic step_mark_table();
-    $display("[%0d] busy table limit", cycle);
+  // Mark slots of the export directory: one per entry, cleared by entry,
+  // and the cancel of a lookup already sent
+  task automatic step_slots();
+    int unsigned set;
+    line_addr_t  line;
+    $display("[%0d] mark slots and cancels", cycle);
     valid_percent = 100;
-    for (int index = 0; index < int'(MarkLimit) + 4; index++) begin
-      send(0, DIR_ALLOCATE, make_line(600, (index * BANKS) % SETS), random_state(1));
+    unmark_all();
+    wait_idle();
+
+    // Every entry marks a line of its own, and all marks hold
+    for (int index = 0; index < int'(HT_ENTRIES); index++) begin
+      send(0, DIR_ALLOCATE, make_line(620, (index * BANKS) % SETS), random_state(1));
     end
     wait_idle();
-    if (bank_marks[0] != int'(MarkLimit)) fail($sformatf("bank 0 holds %0d marks", bank_marks[0]));
-    for (int index = 0; index < int'(MarkLimit) + 4; index++) begin
-      send(0, DIR_UNMARK, make_line(600, (index * BANKS) % SETS), '0);
-      send(0, DIR_CLEAR, make_line(600, (index * BANKS) % SETS), '0);
+    if (mark_slot.size() != int'(HT_ENTRIES)) fail($sformatf("%0d slots held", mark_slot.size()));
+    for (int index = 0; index < int'(HT_ENTRIES); index++) begin
+      send(0, DIR_LOOKUP, make_line(620, (index * BANKS) % SETS), '0);
     end
     wait_idle();
-    expect_no_errors("mark table");
+
+    // A marked line takes no change, and two entries can mark one way. The
+    // line is marked again first, because an entry's old slot is cleared
+    // when the entry is used again.
+    send(0, DIR_MARK, make_line(620, 0), '0);
+    send_apply(EXD_APPLY_SNP_INV, make_line(620, 0), '0, 1'b0);
+    send(0, DIR_LOOKUP, make_line(620, 0), '0);
+    wait_idle();
+    if (!lines.exists(make_line(620, 0))) fail("a marked line was changed");
+
+    // Clear the marks of one line, then of all
+    send(0, DIR_UNMARK, make_line(620, 0), '0);
+    send_apply(EXD_APPLY_SNP_INV, make_line(620, 0), '0, 1'b0);
+    wait_idle();
+    if (lines.exists(make_line(620, 0))) fail("an unmarked line was not changed");
+    unmark_all();
+    for (int index = 0; index < int'(HT_ENTRIES); index++) begin
+      send(0, DIR_CLEAR, make_line(620, (index * BANKS) % SETS), '0);
+    end
+    wait_idle();
+
+    // A cancelled lookup allocates nothing, and on a hit changes nothing
+    set  = 13 % SETS;
+    line = make_line(630, set);
+    send_apply(EXD_APPLY_OWN, line, random_state(1), 1'b1);
+    send(0, DIR_LOOKUP, line, '0);
+    wait_idle();
+    if (lines.exists(line)) fail("a cancelled lookup allocated");
+    send(0, DIR_ALLOCATE, line, random_state(1));
+    unmark_all();
+    send_apply(EXD_APPLY_SNP_INV, line, '0, 1'b1);
+    send(0, DIR_LOOKUP, line, '0);
+    wait_idle();
+    if (!lines.exists(line)) fail("a cancelled lookup changed its line");
+    unmark_all();
+    send(0, DIR_CLEAR, line, '0);
+    wait_idle();
+    expect_no_errors("mark slots");
   endtask
 
   // Hold one bank on a row hazard and check that the RRT port keeps taking
@@ -911,6 +1274,15 @@ module tb_dir;
 
   // Clear every mark the model holds, from the port that set it
   task automatic unmark_all();
+    if (IsExd) begin
+      request_t clear;
+      clear.op = DIR_UNMARK;
+      clear.clear_all = 1'b1;
+      clear.clear_one = 1'b0;
+      clear.clear_random = 1'b0;
+      clear.cancel = 1'b0;
+      send_q[0].push_back(clear);
+    end
     foreach (lines[line]) begin
       for (int port = 0; port < int'(Ports); port++) begin
         if (lines[line].marks[port]) send(port, DIR_UNMARK, line, '0);
@@ -1129,6 +1501,13 @@ module tb_dir;
     full_seen      = 0;
     unknown_seen   = 0;
     hits_seen      = 0;
+    cancels_seen   = 0;
+    clears_seen    = 0;
+    clearing       = 1'b0;
+    req_apply      = EXD_APPLY_NONE;
+    cancel_valid   = 1'b0;
+    cancel_entry   = '0;
+    clear_mask     = '0;
     for (int port = 0; port < int'(Ports); port++) begin
       next_id[port] = '0;
     end
@@ -1142,7 +1521,7 @@ module tb_dir;
 
     step_hazards();
     step_victims();
-    if (IsExd) step_mark_table();
+    if (IsExd) step_slots();
     step_throughput();
     if (!IsExd && BANKS > 1) step_bank_hold();
     step_random("dense", RANDOM_OPS, 100);
@@ -1161,6 +1540,10 @@ module tb_dir;
 
     if (victims_seen == 0 || full_seen == 0 || unknown_seen == 0)
       fail("a response class was never reached");
+    if (IsExd && (cancels_seen == 0 || clears_seen == 0))
+      fail("no cancel or no slot clear was made");
+    if (IsExd)
+      $display("[%0d] %0d cancelled lookups, %0d slot clears", cycle, cancels_seen, clears_seen);
     $display("[%0d] %0d responses checked", cycle, checked);
     if (!IsExd) begin
       if (bank_answers == 0) fail("no RRT access was checked at its bank");

@@ -38,6 +38,7 @@ module tb_ht;
   bnc_pkt_if fab_fwd_out ();
   bnc_pkt_if fab_rsp_out ();
   bnc_dir_if #(.STATE_W($bits(exd_state_t))) exd ();
+  bnc_exd_ctl_if exd_ctl ();
   bnc_amap_if amap ();
   bnc_sl_txn_if sock ();
   bnc_sl_txn_if sock_snp ();
@@ -57,6 +58,7 @@ module tb_ht;
       .fab_fwd_out      (fab_fwd_out),
       .fab_rsp_out      (fab_rsp_out),
       .exd              (exd),
+      .exd_ctl          (exd_ctl),
       .amap             (amap),
       .sock             (sock),
       .sock_snp         (sock_snp),
@@ -74,6 +76,7 @@ module tb_ht;
       .rst_n(rst_n),
       .cfg  (cfg),
       .ht   (exd),
+      .ht_ctl(exd_ctl),
       .err  (exd_err)
   );
 
@@ -244,7 +247,9 @@ module tb_ht;
   int stat_dir_ue;
   int stat_relink;
   int stat_snoop_insert;
-  int stat_alloc_retry;
+  int stat_lookups;
+  int stat_updates;
+  int stat_self_evict;
   int stat_handover;
   int stat_dropped;
   int stat_beside;
@@ -259,6 +264,7 @@ module tb_ht;
   longint arrive_at;
   bit arrived[line_addr_t];
   bit sock_offer_held;
+  bit sock_hold;
 
   // A node that sends Upgrade for a line the directory evicts, when the
   // victim is handed back or when its back-invalidation leaves the home
@@ -545,6 +551,7 @@ module tb_ht;
         end
         jobs[line].push_front(j);
         evict_jobs[evict] = j;
+        if (evict < 64) stat_self_evict++;
         plan_job(j, line);
       end
       j = evict_jobs[evict];
@@ -567,6 +574,11 @@ module tb_ht;
         if (position < 0) fail_now($sformatf("snoop answer for line %0h without a snoop", line));
         j = jobs[line][position];
         if (!j.started) begin
+          // A snoop may be served beside the line's active read before the
+          // read's socket request leaves, so start a read at the front that
+          // will be served from the socket. A snoop placed ahead of it
+          // instead would give the same messages.
+          if (position > 0 && socket_read_next(jobs[line][0], line)) plan_job(jobs[line][0], line);
           front = 0;
           host  = null;
           for (int i = 0; i < position; i++) begin
@@ -651,6 +663,31 @@ module tb_ht;
       end
     end
     return 1'b0;
+  endfunction
+
+  // A message to the home's own entry is an eviction when it comes from the
+  // eviction buffer, or from a tracker entry whose job on the line has
+  // ended. A tracker entry evicts its line itself when the line was left
+  // without a directory way.
+  function automatic bit own_eviction(input line_addr_t line, input int entry, input string text);
+    if (entry >= 64 || evict_jobs.exists(entry)) return 1'b1;
+    if (entry < int'(SNOOP_TXN_BASE)) return 1'b1;
+    if (jobs.exists(line)) begin
+      foreach (jobs[line][i]) begin
+        if (jobs[line][i].kind != 1) continue;
+        if (!jobs[line][i].started) return 1'b0;
+        foreach (jobs[line][i].expect_q[k]) if (jobs[line][i].expect_q[k] == text) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // A request not yet started that the home will serve with a socket read
+  function automatic bit socket_read_next(input job_c j, input line_addr_t line);
+    if (j.started || j.kind != 0 || j.op == int'(F_PUTM)) return 1'b0;
+    if (map_status(pa_of(line), node_t'(j.node)) != AMAP_LOCAL) return 1'b0;
+    if (dead_set[line%EXD_SETS]) return 1'b0;
+    return dir_of(line).kind != 3;
   endfunction
 
   function automatic bit awaits_response(input job_c j);
@@ -1052,7 +1089,10 @@ module tb_ht;
       if (dut.ent.snoop_behind[dut.ev.relink_index]) stat_relink_snoop[1]++;
     end
     if (dut.ev.res_insert) stat_snoop_insert++;
-    if (dut.ev.op_take && dut.ev.op_alloc) stat_alloc_retry++;
+    if (exd.req_valid && exd.req_ready) begin
+      if (exd.req_op == DIR_APPLY) stat_lookups++;
+      else stat_updates++;
+    end
     if (dut.ev.handover) stat_handover++;
 
     // Requests accepted by the home, in the home's order per line
@@ -1146,7 +1186,7 @@ module tb_ht;
       if (measure && path_cycles < 0) path_cycles = cycle - path_start;
       if (sock_busy.exists(line) && sock_busy[line]) fail_now("two socket requests for one line");
       sock_busy[line] = 1'b1;
-      observe(line, tag >= 64 ? 2 : (tag >= int'(SNOOP_TXN_BASE) ? 1 : 0),
+      observe(line, (tag >= 64 || evict_jobs.exists(tag)) ? 2 : (tag >= int'(SNOOP_TXN_BASE) ? 1 : 0),
               jobs[line].size() > 0 ? jobs[line][0].node : 0,
               jobs[line].size() > 0 ? jobs[line][0].txn : 0, -1, tag, $sformatf(
               "SOCK %s", sock.req_opcode.name()));
@@ -1257,7 +1297,6 @@ module tb_ht;
       if (int'(p.hdr.dst) == int'(HOME) || int'(p.hdr.dst) >= int'(NODE_COUNT)) begin
         fail_now($sformatf("forward to node %0d", p.hdr.dst));
       end
-      kind   = !p.hdr.to_home ? 0 : (int'(p.hdr.home_txn) >= 64 ? 2 : 1);
       prefix = "";
       if (p.hdr.to_home) prefix = "H";
       if (p.hdr.opcode == F_INV) begin
@@ -1268,6 +1307,7 @@ module tb_ht;
       end else begin
         text = $sformatf("FWD%s %s %0d", prefix, p.hdr.opcode.name(), p.hdr.dst);
       end
+      kind = !p.hdr.to_home ? 0 : (own_eviction(line, int'(p.hdr.home_txn), text) ? 2 : 1);
       observe(line, kind, int'(p.hdr.req_node), int'(p.hdr.req_txn), -1, int'(p.hdr.home_txn),
               text);
       r = make(TO_NODE, p.hdr.opcode, int'(p.hdr.dst), line);
@@ -1344,7 +1384,7 @@ module tb_ht;
     end
 
     // Random readiness
-    sock_ready_q <= rng.chance(ready_percent);
+    sock_ready_q <= !sock_hold && rng.chance(ready_percent);
     fwd_ready_q  <= rng.chance(ready_percent);
     rsp_ready_q  <= rng.chance(ready_percent);
     snp_ready_q  <= rng.chance(ready_percent);
@@ -1903,6 +1943,116 @@ module tb_ht;
     ready_percent = 80;
   endtask
 
+  // One directory pass per request: the cases of the sequencing's review
+  // that only a chain of entries on one line reaches
+  task automatic one_pass();
+    line_addr_t line;
+    int base;
+    int lookups;
+    int updates;
+    strict_link   = 1'b1;
+    ready_percent = 100;
+
+    // A read of an idle line costs one operation. Node 2 is the home.
+    line    = line_at(110, 0);
+    lookups = stat_lookups;
+    updates = stat_updates;
+    issue(1, F_RD_SHARED, line);
+    wait_quiet("read of a HOME line");
+    issue(3, F_RD_SHARED, line);
+    wait_quiet("read of a FRESH line");
+    issue(4, F_RD_OWN, line);
+    wait_quiet("RdOwn of a FRESH line");
+    expect_equal("lookups for three requests", stat_lookups - lookups, 3);
+    expect_equal("updates for three requests", stat_updates - updates, 0);
+
+    // H1: a PutM from the owner ends HOME and frees the way, a RdShared
+    // linked behind it allocates the way, and a SnpData placed between them
+    // hands the line on without writing HOME. Each snoop delay gives its own
+    // order, and a RdOwn afterwards must find the reader in the directory.
+    for (int delay = 0; delay < 8; delay++) begin
+      line = line_at(120 + delay, 0);
+      issue(1, F_RD_OWN, line);
+      wait_quiet("owner");
+      issue(1, F_PUTM, line);
+      issue(3, F_RD_SHARED, line);
+      repeat (delay) @(posedge clk);
+      snoop(SL_SNP_DATA, line);
+      wait_quiet($sformatf("PutM, SnpData and RdShared, snoop after %0d cycles", delay));
+      expect_equal("node 3 holds the line in S", node_of(3, line).copy, CS);
+      issue(4, F_RD_OWN, line);
+      wait_quiet("RdOwn after the PutM chain");
+      expect_equal("node 3 invalidated by the RdOwn", node_of(3, line).copy, CI);
+    end
+
+    // H2: a SnpInv served beside a RdOwn sends no operation, so the RdOwn's
+    // applied GONE stays, and a later read forwards to the new owner
+    line = line_at(130, 0);
+    issue(1, F_RD_SHARED, line);
+    issue(3, F_RD_SHARED, line);
+    wait_quiet("two sharers");
+    base = stat_beside;
+    issue(4, F_RD_OWN, line);
+    @(posedge clk);
+    snoop(SL_SNP_INV, line);
+    wait_quiet("SnpInv beside a RdOwn");
+    expect_equal("snoop served beside the RdOwn", stat_beside - base, 1);
+    expect_equal("node 4 owns the line", node_of(4, line).copy, CM);
+    issue(5, F_RD_SHARED, line);
+    wait_quiet("read after the RdOwn");
+    expect_equal("node 4 kept a shared copy after the forward", node_of(4, line).copy, CS);
+
+    // H7: a snoop timed to every cycle around the free of the line's
+    // entry is either linked behind it and woken, or finds the line idle
+    for (int delay = 0; delay < 40; delay++) begin
+      line = line_at(140 + delay, 0);
+      issue(1, F_RD_SHARED, line);
+      while (req_q.size() > 0) @(posedge clk);
+      repeat (delay) @(posedge clk);
+      snoop(delay % 2 == 0 ? SL_SNP_INV : SL_SNP_DATA, line);
+      wait_quiet($sformatf("snoop %0d cycles after a read", delay));
+    end
+    strict_link   = 1'b0;
+    ready_percent = 80;
+  endtask
+
+  // A SnpInv served beside a RdOwn sends its Invs while the RdOwn's own
+  // socket request is still held, so the snoop's first message comes before
+  // the read's first message
+  task automatic snoop_before_read();
+    line_addr_t line;
+    int beside;
+    int inv_home;
+    strict_link   = 1'b1;
+    ready_percent = 100;
+    line          = line_at(70, 0);
+
+    // Make two sharers
+    issue(1, F_RD_SHARED, line);
+    issue(3, F_RD_SHARED, line);
+    wait_quiet("two sharers");
+
+    // Hold the socket request port, then send the RdOwn and the snoop
+    beside    = stat_beside;
+    inv_home  = stat_inv_home;
+    sock_hold = 1'b1;
+    issue(4, F_RD_OWN, line);
+    while (req_q.size() > 0) @(posedge clk);
+    repeat (30) @(posedge clk);
+    snoop(SL_SNP_INV, line);
+    repeat (60) @(posedge clk);
+    expect_equal("snoop Invs sent before the socket read", stat_inv_home - inv_home, 2);
+
+    // Let the RdOwn reach the socket
+    sock_hold = 1'b0;
+    wait_quiet("snoop served beside a held RdOwn");
+    expect_equal("snoop served beside the RdOwn", stat_beside - beside, 1);
+    expect_equal("node 4 owns the line", node_of(4, line).copy, CM);
+    expect_equal("ack count after the snoop took the sharers", last_ack, 0);
+    strict_link   = 1'b0;
+    ready_percent = 80;
+  endtask
+
   // A socket snoop reaches the link agent's input stage a cycle before the
   // tracker sees it. It is timed to each of the cycles after the owner's line
   // reaches the home, so one of them meets the cycle in which the tracker
@@ -1952,6 +2102,7 @@ module tb_ht;
     strict_link = 1'b0;
     measure = 1'b0;
     snoop_tag_next = 0;
+    sock_hold = 1'b0;
     clear_models();
     fab_req.valid      = 1'b0;
     fab_rsp.valid      = 1'b0;
@@ -1975,6 +2126,10 @@ module tb_ht;
       snoop_arriving();
     end else if (test == "ht_snoop_relink") begin
       snoop_relink();
+    end else if (test == "ht_snoop_before_read") begin
+      snoop_before_read();
+    end else if (test == "ht_one_pass") begin
+      one_pass();
     end else if (test == "ht_reset") begin
       line_addr_t lines[$];
       for (int way = 0; way < 20; way++) lines.push_back(line_at(7, way));
@@ -1999,8 +2154,9 @@ module tb_ht;
         cycle, stat_done, stat_inv, stat_inv_home, stat_grant, stat_stale, stat_evict_fresh,
         stat_evict_gone, stat_wb_s, stat_wb_i);
     $display(
-        "[%0d] handovers %0d, victims ahead of a waiting entry %0d, snoops behind an active entry %0d, allocations retried %0d",
-        cycle, stat_handover, stat_relink, stat_snoop_insert, stat_alloc_retry);
+        "[%0d] handovers %0d, victims ahead of a waiting entry %0d, snoops behind an active entry %0d, lines evicted by their own entry %0d",
+        cycle, stat_handover, stat_relink, stat_snoop_insert, stat_self_evict);
+    $display("[%0d] directory lookups %0d, updates %0d", cycle, stat_lookups, stat_updates);
     $display("[%0d] snoops served beside a socket read %0d, socket writes given to a snoop %0d",
              cycle, stat_beside, stat_dropped);
     $display("[%0d] lines freed by the packet layer after reading them %0d", cycle, stat_fpl_free);
