@@ -993,8 +993,14 @@ the clear mask names exactly the tracker entries freed in the cycle, and
 that a line left without a way is freed only in HOME. ``bnc_dir_chk`` checks
 that no slot is written in the cycle its entry's clear lands. The answer does
 not name the entry whose mark it found, so the check that such an entry is
-live is not made. ``dir_exd_*`` fills the slot table, clears it by entry and
-cancels lookups. ``top_cex_victim_update`` takes victims in a set whose
+live is not made. ``bnc_exd_chk`` keeps a shadow of the lines each set
+holds, built from the answers alone: an applied allocation adds its line,
+and a victim, a change that frees the way or an update to HOME removes one.
+Every hit and miss must agree with the shadow, a victim and a full answer
+come only from a set that holds 16 lines, the HT's final update always finds
+its line, and no set ever holds more lines than ways. The shadow stops at
+the first double-bit injection, because the dead way loses its tag.
+``dir_exd_*`` fills the slot table, clears it by entry and cancels lookups. ``top_cex_victim_update`` takes victims in a set whose
 other lines are busy, which now hold their ways by slot marks.
 
 Entry formats
