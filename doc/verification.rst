@@ -812,8 +812,10 @@ plusarg.
    * - ``evict``
      - Node models read or write 48 lines of one export directory set at
        once, so evictions queue for the eviction buffer. At least 31
-       back-invalidations or recalls must be sent, and once the lines drain
-       the node models may hold at most 16 of them.
+       back-invalidations or recalls must be sent. Once the lines drain and
+       no packet has crossed the fabric for 1,000 cycles, the node models
+       may hold at most 16 of them. The wait is needed because the home
+       evicts a victim after the request that displaced it has completed.
      - written
    * - ``random``
      - Random loads, stores and evictions from the socket and a node model
@@ -847,7 +849,8 @@ plusarg.
      - Sixteen lines of one export directory set are read by node models and
        left idle. A RdOwn from a node outside the firewall to a HOME line of
        that set gets ErrRsp, and none of the sixteen lines is invalidated or
-       recalled.
+       recalled. In the read sweep that follows, the excluded node's loads
+       of the set may complete with ErrRsp.
      - written
    * - ``reset_alone``, ``reset_alone_stream``
      - See below.
@@ -1163,7 +1166,9 @@ Checker modules
    * - ``bnc_exd_chk``
      - Entry width within 60 bits, pointers valid below the node count, no
        two accesses to one row between read and write, no marked way chosen
-       as victim.
+       as victim. A shadow of the lines of every set, built from the
+       answers, agrees with every hit and miss and never holds more lines
+       than ways ("Architecture", Home directory sequencing).
    * - ``bnc_ise_chk``
      - Forwards matched against writeback and recall entries first, the
        snoop-pending mark set when a forward is taken, before the wait for

@@ -314,6 +314,25 @@ function automatic int reads_open_limit();
   return pool_reads < int'(RRT_ENTRIES) ? pool_reads : int'(RRT_ENTRIES);
 endfunction
 
+// Wait until no packet has crossed the fabric for a while. The home evicts
+// directory victims on its own, after the requests that displaced them have
+// completed, so a drained machine may still have back-invalidations to send.
+task automatic settle_fabric(string what);
+  int last;
+  int quiet;
+  longint unsigned start;
+  last = -1;
+  quiet = 0;
+  start = tb_cycle;
+  while (quiet < 1000) begin
+    @(posedge clk);
+    quiet = (fabric.log.size() == last && all_idle()) ? quiet + 1 : 0;
+    last = fabric.log.size();
+    if (tb_cycle - start > 50000) tb_fail($sformatf("%s: the fabric did not settle", what));
+  end
+  tb_note($sformatf("%s: fabric quiet after %0d cycles", what, tb_cycle - start));
+endtask
+
 // Check at most DIR_WAYS lines of one directory set are still held where the
 // directory must track them: in the socket, or in the node models
 function automatic void check_set_held(string what, line_addr_t lines[$], bit in_socket);
@@ -444,6 +463,9 @@ task automatic test_refused_victim();
   tb_note($sformatf("%0d invalidations or recalls of the set after the refusal", count));
   if (count != 0)
     tb_fail($sformatf("refused request took a victim: %0d invalidations or recalls", count));
+
+  // Check every line in a read sweep, in which the firewall refuses node 5
+  foreach (lines[i]) agent.error_ok[lines[i]] = 1;
   sweep_lines(lines);
 endtask
 
@@ -460,6 +482,7 @@ task automatic test_evict();
     void'(fnodes[k%fnodes.size()].push_op(k % 4 == 0 ? OP_STORE : OP_LOAD, line));
   end
   drain("export directory set fill");
+  settle_fabric("export directory set fill");
   count = 0;
   foreach (lines[i])
     count += count_packets(F_INV, DUT, -1, lines[i]) + count_packets(F_FWD_RD_OWN, DUT, -1, lines[i]);
