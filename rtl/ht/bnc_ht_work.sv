@@ -60,7 +60,7 @@ module bnc_ht_work
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       want_decide[entry] = ent.valid[entry] && ent.phase[entry] == HP_DECIDE && !ent.dir_wait[entry] &&
-                           !ent.amap_wait[entry] && !ev.decide_block;
+                           !ent.amap_wait[entry];
     end
   end
 
@@ -84,7 +84,10 @@ module bnc_ht_work
   // again when the decision is made.
   assign read_done = !ev.rsp_new;
   assign read_take = decide_pick_valid && (!read_valid_q || read_done);
-  assign read_use  = read_valid_q && want_decide[read_index_q];
+  // A victim on its way in holds back only the decision, not the pick. A
+  // pick dropped in every blocked cycle starved the eviction entries when
+  // allocating lookups answered once every six cycles.
+  assign read_use  = read_valid_q && want_decide[read_index_q] && !ev.decide_block;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
