@@ -325,8 +325,9 @@ builds the sequencing with the fixes, and the tests named below run on it.
      - A cancel strobe from ``RES`` that sets a per-entry bit in every bank,
        so the lookup applies nothing in ``CMP``. The refused entry is never
        linked.
-     - ``top_one_refused_victim`` (run once before the last cancel fix: the set lost no line, then the test failed in its final read sweep on node 5's refused loads, and it is listed). The cancel step of ``dir_exd_*``
-       (pass) cancels lookups on a hit and on a miss. The refused entry is
+     - ``top_one_refused_victim`` (pass): the set keeps all sixteen
+       lines. The cancel step of ``dir_exd_*`` (pass) cancels lookups on a
+       hit and on a miss. The refused entry is
        linked like any other, because the address check answers a cycle
        after ``RES``, so its cancelled lookup still marks a hit way. With
        four banks the bit set in a bank that never saw the lookup stayed
@@ -367,7 +368,9 @@ builds the sequencing with the fixes, and the tests named below run on it.
      - The changed state of every way is worked out in ``CMP`` beside the
        tag compare and the hit way's is kept, so ``MOD`` encodes as before
        and no stage is added.
-     - not run (``make synth TOP=bnc_exd`` of the built sequencing)
+     - ``make synth TOP=bnc_exd`` at ``fa301b8`` (pass, 453.2 ps of
+       slack at 8192 sets and four banks). The 512-set build was not
+       synthesized with the change.
    * - H9
      - The pipeline model has no socket snoop entries, it clears a mark one
        clock earlier than the architecture, and "Directory banks", the

@@ -478,24 +478,25 @@ was stopped after about 300 s in its liveness pass.
    * - ``bnc_home_pipe``
      - safety, covers, deadlock
      - 273,891
-     - 120
+     - 156
      - pass
    * - ``bnc_home_pipe_snoop``
      - safety, covers, deadlock
      - 121,102
-     - 38
+     - 39
      - pass
    * - ``bnc_home_pipe_live``
      - safety, deadlock, liveness
      - 36,797
-     - 45
+     - 33
      - pass
 
 Times are wall-clock on two threads and include neither generation nor
 compilation. Every time was taken on a loaded machine. The three pipeline
-runs were repeated once the RTL built the one-pass sequencing, with the
-model unchanged, and the ``bnc_msg`` runs were not repeated, because they
-do not share its source.
+runs were repeated on the built one-pass sequencing, with the model
+unchanged. The ``bnc_msg`` run of that ``make model`` reached its 300 s
+limit on a machine at a load of about 35, so its figures are from an
+earlier run.
 
 What the models leave out
 -------------------------

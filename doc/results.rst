@@ -165,12 +165,12 @@ It excludes the RAM macros, which are listed by count.
      - ``f73a31f``
    * - ``bnc_exd``
      - ``EXD_SETS=8192 DIR_BANKS=4``
-     - 252.3
+     - 453.2
      - 0
-     - 24,530
-     - 8,211
+     - 25,497
+     - 8,297
      - 92 fakeram7_2048x39
-     - ``21b9401``
+     - ``fa301b8``
    * - ``bnc_ht``
      - defaults
      - -1624.8
@@ -505,7 +505,11 @@ synthesized.
 on the chip enable of all 23 macros of a bank, driven by one gate. With the
 registered RAM controls it passes, and its worst path (252.3 ps of slack at
 ``21b9401``) runs from the victim pointer through the victim choice into
-the new row in ``MOD``.
+the new row in ``MOD``. With the one-pass sequencing (``fa301b8``, the
+change of every way worked out in ``CMP`` and the mark slots beside each
+bank) the worst path is the same one with 453.2 ps of slack, and the cell
+area grew from 24,530 to 25,497 µm². The run took 3,585 s to the netlist on
+a machine at a load of about 35.
 
 RAM controls of the export directory
 ------------------------------------
@@ -564,6 +568,11 @@ number of requests completed over the 8000-cycle window.
      - 0.446
      - 37 to 71 (limit +64)
      - pass
+   * - ``41d842e``
+     - 1
+     - 0.450
+     - 27 to 27 (limit +64)
+     - pass
 
 The test also counts the operations that the HT sends to the export
 directory. On the RTL of main ``9359627`` it reported 1.996 operations per
@@ -572,23 +581,28 @@ mark clears for 3,566 requests. Every request, a read of a HOME line
 included, costs its allocating lookup and one final operation.
 
 The RTL now builds the one-pass sequencing of "Architecture" (Home directory
-sequencing). ``top_one_home_throughput`` has not been run on it yet. In
-``make test-ht_random_2``, where twenty lines share one set of a one-bank
-directory, the HT sent 3,146 lookups and 585 updates for 3,613 jobs, of
-which 467 were evictions, which send no operation. That is 1.19 operations
-for each request or snoop under this contention. The figure was taken on the
-RTL before the cancel bits were also cleared by the clear mask, which does
-not act with one bank. ``make test-ht_one_pass`` checks that three requests
-to an idle line cost three lookups and no update.
+sequencing). At ``41d842e`` ``top_one_home_throughput`` sustained the
+0.450 requests per cycle that it offered, with the backlog at 27 requests at
+both ends of the window, and reported 1.003 operations per request: 3,600
+lookups and 12 updates for 3,600 requests completed in the window. In ``make test-ht_random_2``, where twenty lines
+share one set of a one-bank directory, an earlier build of the sequencing
+sent 3,146 lookups and 585 updates for 3,613 jobs, of which 467 were
+evictions, which send no operation. That is 1.19 operations for each
+request or snoop under this contention. ``make test-ht_one_pass`` checks
+that three requests to an idle line cost three lookups and no update.
 
 Home pipeline model
 ~~~~~~~~~~~~~~~~~~~
 
-``make model`` ran the three pipeline model runs again once the RTL built
-the one-pass sequencing, with the model unchanged. Each found no error, with
-273,891 states in ``bnc_home_pipe``, 121,102 in ``bnc_home_pipe_snoop`` and
-36,797 in ``bnc_home_pipe_live`` ("Protocol state tables", Running the
-models).
+``make model`` ran the three pipeline model runs again on the built
+sequencing, with the model unchanged, because the RTL follows the sequencing
+it models. Each found no error, with 273,891 states in ``bnc_home_pipe``
+(156 s), 121,102 in ``bnc_home_pipe_snoop`` (39 s) and 36,797 in
+``bnc_home_pipe_live`` (33 s), on a machine at a load of about 35 ("Protocol
+state tables", Running the models). The ``bnc_msg`` run of the same
+``make model`` reached its 300 s limit on that machine, and the runs of the
+pipeline model were then made alone with ``make -C model bnc_home_pipe
+bnc_home_pipe_snoop bnc_home_pipe_live``.
 
 Requester throughput
 --------------------

@@ -117,7 +117,7 @@ verification plan, design review and results.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states | `make model` |
-| Home pipeline model (planned one-pass sequencing, not built, cut down) | no error | no error, 273,891 states, 121,102 states in the snoop run and 36,797 states in the liveness run | `make model` |
+| Home pipeline model (one-pass sequencing, cut down) | no error | no error, 273,891 states, 121,102 states in the snoop run and 36,797 states in the liveness run, run again on the built sequencing | `make model` |
 | Unit and top-level tests | all pass | 120 pass and 16 fail of the 136 that finished, and `top_random_2`, `top_random_3` and `top_random_full_dir` did not finish in time; every failure is listed in `dv/known_fail.txt`, nine of them four-node random tests stopped by an RLD inclusion assertion that is no longer in the checker | `make test` |
 | Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp`, `bnc_fpl`, `bnc_sla`, `bnc_ise`, and `bnc_rld` and `bnc_exd` at 512 and 8192 sets; missed by `bnc_ht` (-1040.2 ps), `bnc_rrt` (-387.9 ps, at its output ports) and `bnc_top` (-2012.6 ps, before the home tracker and RRT changes); see "Results" | `make synth TOP=<unit>` |
 | Whole block at the default parameters, without layout | | 155,044 µm² of standard cells and 184 RAM macros at `9359627` | `make synth TOP=bnc_top` |
@@ -125,7 +125,7 @@ verification plan, design review and results.
 | Home path, unloaded | <= 16 cycles | 14 cycles (worst node) | `make test-top_latency` |
 | Remote reads per cycle, one controller at the default parameters | >= 0.45 | 0.458, 1.999 RLD operations per read, RLD port never full, mean RRT entry lifetime 277.6 cycles (test passes) | `make test-top_one_req_throughput` |
 | Throughput per node, four nodes | >= 0.45 reads/cycle | not measured, the wide build did not complete | `make test-top_throughput` (in `make test-long`) |
-| Home requests per cycle, one controller | >= 0.45 | 0.445 sustained of 0.450 offered, backlog within its allowance (test passes) | `make test-top_one_home_throughput` |
+| Home requests per cycle, one controller | >= 0.45 | 0.450 sustained of 0.450 offered, backlog 27 at both ends of the window, 1.003 export directory operations per request at `41d842e` (test passes) | `make test-top_one_home_throughput` |
 | Mutants killed | 30 of 30 | 30 of 30 killed, none surviving, on the merged RTL in two runs: 27 in the full run, and the three rows whose test is `ht_directed` in a run of those rows after a testbench fix that their baseline needed (`python3 scripts/mutants.py run M007 M008 M025`); M003 is now killed by `ht_reset` | `make mutants` |
 | CI time, 8 cores | lint, test and elab about 10 minutes, mutants at most 20 | 2,466 s in all: lint 48 s, test 1,971 s, elab 154 s, mutants 292 s (13,832 s of processor time in test), measured on 8 cores in a clean clone with an empty HOME | `.ci/run` |
 
@@ -134,8 +134,9 @@ verification plan, design review and results.
 - The uncached path passes its unit tests (`ucm_*`), `top_int_msg`, `top_poison_e2e`, `top_compack_hold`, `top_remote_read` and `top_decode_error`, and its design has not had an independent review. `top_uc_write_read` performs every operation in order with every read right, but fails because node 0 logs a POISON error: an uncached data packet's DTAIL carries the stale poison bit of the unused beat 1 of its buffer, and the receiving packet layer logs a line with either beat poisoned. `top_uc_timeout` sees a timed-out UcRd complete 669 cycles after its request with `UC_TIMEOUT` at 600, 5 cycles past the specification's 64-cycle allowance. `top_uc_random` fails the first-response bound for an IntMsg, because a posted operation gets its Cmp only once the uncached source queue takes it, and the queue can be full. A node that never answers holds one pool reservation of class UC until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states. `top_ras_apb` passes its event counter, directory ECC, poison and link phases and then fails in its decode and uncached phase, where node 0 performs a UcRd at 0x100030008 for node 3 while the reference model holds nothing outstanding to that node (seed 1). Whether the controller or the test is wrong there is not analysed.
 - One controller sustains 0.458 remote reads per cycle (`top_one_req_throughput`, target 0.45), so its margin is small. The tracker holds 127.1 of its 128 entries on average with a mean lifetime of 277.6 cycles, so the entry count is now the limit. The same figures were measured again at `e113f92` with the report reading the tracker's occupancy from `bnc_rrt_stat_chk` (1.999 RLD operations per read).
 - The RRT reaches the remote-line directory through one port per bank, and every directory port keeps its own mark bit in each way, although only the bit of the way's own bank is ever set. An RLD entry is therefore `DIR_BANKS` - 1 bits wider than needed (47 instead of 44 bits at the default parameters, about 7 % more RLD RAM). Letting the RRT's ports share one mark bit needs a parameter in `bnc_dir`. The bank ports and the reorder buffer of `bnc_rld` have not had a design review of their own, and `bnc_rld` has not been synthesized with them. The reorder mux adds logic to the path from the RLD answer into the RRT's early-lookup decision, which is on the request path.
-- The home tracker sustains 0.445 of the 0.45 requests per cycle offered in `top_one_home_throughput`, which passes within its backlog allowance of 64 requests. Every request costs two export directory operations (1.997 measured), a read of a HOME line included. The one-pass sequencing in the architecture's "Home directory sequencing" section has its nine review cases resolved in the specification and checked in the cut-down pipeline model, but it is not in the design. A build of it passed the home tracker and directory unit tests but let an export directory set hold 21 lines in 16 ways with two and four banks (`top_one_mid_evict`, `top_one_high_evict`), so it was left out until that is found.
-- A fabric read refused by the address check has already sent its allocating lookup, so in a full export directory set it takes a victim and another node loses its line (`top_one_refused_victim`, review case H4). The cancel that fixes it belongs to the planned sequencing and is not built.
+- The home tracker builds the one-pass directory sequencing of the architecture's "Home directory sequencing" section. The 21 lines that an earlier build of it left held in one 16-way set (`top_one_mid_evict`) were lines whose back-invalidations were still in flight when the test counted: the set itself never held more than 16 lines, which `bnc_exd_chk` now asserts. The eviction entries had been starved while allocating lookups answered every six cycles, because the decision pick was dropped in each cycle in which a victim entered the eviction buffer, so their Invs left only once the lookups stopped. Only the decision is held back now, and `top_one_mid_evict` counts the set once the fabric is quiet.
+- The sharer addition of a lookup is worked out in the bank's `CMP` stage beside the tag compare instead of in an `ENC` stage of its own (review case H8). `make synth TOP=bnc_exd` at `fa301b8` passes at the default parameters with 453.2 ps of slack (cell area 25,497 µm², from 24,530), so the stage was not needed there. The 512-set build was not synthesized with the change.
+- The directory's busy table (`rtl/dir/bnc_dir_marks.sv`) is no longer used by either directory, since the remote-line directory keeps its marks in the RAM and the export directory in slots, so it is dead logic behind a parameter, and mutant M031, whose line is in it, cannot be killed by its test `dir_exd_512x4`. The table and its row should be taken out together.
 - `bnc_ht` misses 1667 ps by 1040.2 ps (`make synth TOP=bnc_ht` at `9a9ad37`, after its picks were moved a cycle ahead, from -1661.3 ps). Every worst path ends in an output pick's round-robin pointer, which is computed from the entries' request vectors in the same cycle. The resolve stage and the path from a new fabric request to the directory port are not restructured. The last change to the side-snoop pick was not synthesized.
 - `bnc_rrt` misses 1667 ps by 387.9 ps at its output ports (`make synth TOP=bnc_rrt` at `8ebf4da`): the recall pick to the recall request address, and the early lookup's address from input to output. Register to register it passes with 58.2 ps. Registering the directory request would add a cycle to the request path, which is at its 12-cycle limit.
 - `bnc_top` was synthesized once, at `9359627`, before the home tracker and RRT changes above: 155,044 µm² of standard cells, 184 RAM macros, worst slack -2012.6 ps from the home tracker's forward pick into the packet layer's transmit queue. A second run at `077d16b`, with the port delays of `syn/bnc_top.sdc`, was stopped unfinished after 73 minutes on a machine at a load of 43 to 67, with only `bnc_exd` mapped, so the current RTL has no whole-block figures and the RRT's recall and early lookup paths are not judged in the whole block. `make pnr` has not been run. The unit runs took about two hours on the loaded machine, and whether the flow finishes within an hour on two free cores is not shown.
@@ -146,7 +147,6 @@ verification plan, design review and results.
 - The RRT's guard against a late recall victim after a writeback poll is still in `bnc_rrt_dirq.sv`, and no test reaches it. `bnc_rrt_chk` now asserts the race that it closes (a poll issued or answered before every victim ahead of the writeback's check has met the CAM), so the guard can be taken out with that assertion in its place. The assertion has not been run on a copy without the guard.
 - An RRT allocation that hits a way left at I by a snoop counts as a directory hit. An Upgrade whose allocation reached the directory only after the snoop engine had finished an Inv of its line would therefore be sent as Upgrade rather than RdOwn. Whether an Upgrade can be that late is not analysed, and no test reaches it.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
-- The home tracker's random snoop test once saw a snoop served beside a read send its first message before the read's socket request, which the unit model rejects although both orders give the same result.
 - The four-node tests at the default parameters are in `make test-long`. `top_random_full` ran once to a result, at `9359627` before the random stimulus withheld SNP credit (4,393 s to build and about 1,950 s to run): every load checked correct, and it failed its stimulus check because node 1 was never out of SNP credit. `top_throughput` has never run to a result.
 - `top_evict_upgrade_before_ptr` and `top_evict_upgrade_after_ptr` fail in their set-up on the small build. Each needs 15 reads of node 2's lines to wait at home 0 for their held forwards, so that the read of a seventeenth line must evict the requester's line, but only 12 forwards reached the switch and the watchdog stopped the run. Where the other three waited is not seen from the ports. REQ packets may wait on anything, and at `LB_ENTRIES` 64 the pool buffers of the home or of the requesters may run short, so this is taken as a limit of the stimulus, which should run on the wide build or with fewer waiting reads. The crossing itself has not been reached at the top level.
 - `top_random_full_dir` fails in its directory fill, before the random traffic: node 0's RdShared of line 0x102000f, its 16th streamed read, was not completed within the 32,768-cycle bound, and the run stopped at cycle 66,625 after 1,912 s. Not analysed.
