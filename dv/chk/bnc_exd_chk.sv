@@ -96,9 +96,9 @@ module bnc_exd_chk
     logic [TXN_W-1:0] id;
   } pending_t;
 
-  pending_t pending[$];
-  bit       held[line_addr_t];
-  int       set_lines[int];
+  pending_t pending   [          $];
+  bit       held      [line_addr_t];
+  int       set_lines [int];
   bit       shadow_on;
 
   function automatic int set_of(line_addr_t line);
@@ -124,7 +124,8 @@ module bnc_exd_chk
     end else begin
       // Record accepted requests, answered in order
       if (req_valid && req_ready) begin
-        pending.push_back('{op: req_op, line: req_line, state: req_state, apply: req_apply, id: req_id});
+        pending.push_back('{op: req_op, line: req_line, state: req_state, apply: req_apply,
+                          id: req_id});
       end
       if (injected && inject_double) begin
         shadow_on <= 1'b0;
@@ -138,22 +139,37 @@ module bnc_exd_chk
         lines_before = set_lines.exists(set_of(oldest.line)) ? set_lines[set_of(oldest.line)] : 0;
         if (shadow_on && !rsp_unknown) begin
           if (rsp_hit != held.exists(oldest.line))
-            $error("bnc_exd_chk: line %h %s in the directory but the shadow %s it", oldest.line,
-                   rsp_hit ? "hits" : "misses", rsp_hit ? "lacks" : "holds");
+            $error(
+                "bnc_exd_chk: line %h %s in the directory but the shadow %s it",
+                oldest.line,
+                rsp_hit ? "hits" : "misses",
+                rsp_hit ? "lacks" : "holds"
+            );
           // The HT sets the top id bit on its final updates
           if (oldest.op == DIR_UPDATE && oldest.id[TXN_W-1] && !rsp_hit)
             $error("bnc_exd_chk: the final update of line %h finds no way", oldest.line);
           if (rsp_full && lines_before != DIR_WAYS)
-            $error("bnc_exd_chk: set %h answered full with %0d lines", set_of(oldest.line),
-                   lines_before);
+            $error(
+                "bnc_exd_chk: set %h answered full with %0d lines",
+                set_of(
+                    oldest.line
+                ),
+                lines_before
+            );
           if (rsp_victim_valid && !held.exists(rsp_victim_line))
             $error("bnc_exd_chk: victim %h is not held", rsp_victim_line);
           if (rsp_victim_valid && set_of(rsp_victim_line) != set_of(oldest.line))
-            $error("bnc_exd_chk: victim %h is not in the set of line %h", rsp_victim_line,
-                   oldest.line);
+            $error(
+                "bnc_exd_chk: victim %h is not in the set of line %h", rsp_victim_line, oldest.line
+            );
           if (rsp_victim_valid && lines_before != DIR_WAYS)
-            $error("bnc_exd_chk: victim taken from set %h with %0d lines", set_of(oldest.line),
-                   lines_before);
+            $error(
+                "bnc_exd_chk: victim taken from set %h with %0d lines",
+                set_of(
+                    oldest.line
+                ),
+                lines_before
+            );
           if (oldest.op == DIR_APPLY && !rsp_hit && rsp_applied && !rsp_victim_valid &&
               lines_before >= DIR_WAYS)
             $error("bnc_exd_chk: line %h allocated in a full set without a victim", oldest.line);
@@ -169,10 +185,11 @@ module bnc_exd_chk
               if (rsp_applied && !rsp_hit && !held.exists(oldest.line)) begin
                 shadow_add(oldest.line);
               end
-              if (rsp_applied && rsp_hit && held.exists(oldest.line) &&
-                  (oldest.apply == EXD_APPLY_SNP_INV ||
-                   (oldest.apply == EXD_APPLY_PUTM && rsp_state.kind == EXD_GONE &&
-                    rsp_state.sharers[NODE_W-1:0] == oldest.state.sharers[NODE_W-1:0]))) begin
+              if (rsp_applied && rsp_hit && held.exists(
+                      oldest.line
+                  ) && (oldest.apply == EXD_APPLY_SNP_INV ||
+                        (oldest.apply == EXD_APPLY_PUTM && rsp_state.kind == EXD_GONE &&
+                         rsp_state.sharers[NODE_W-1:0] == oldest.state.sharers[NODE_W-1:0]))) begin
                 shadow_remove(oldest.line);
               end
             end
@@ -195,8 +212,16 @@ module bnc_exd_chk
             end
           endcase
           if (set_lines.exists(set_of(oldest.line)) && set_lines[set_of(oldest.line)] > DIR_WAYS)
-            $error("bnc_exd_chk: set %h holds %0d lines in %0d ways", set_of(oldest.line),
-                   set_lines[set_of(oldest.line)], DIR_WAYS);
+            $error(
+                "bnc_exd_chk: set %h holds %0d lines in %0d ways",
+                set_of(
+                    oldest.line
+                ),
+                set_lines[set_of(
+                    oldest.line
+                )],
+                DIR_WAYS
+            );
         end
 
       end
