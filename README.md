@@ -134,7 +134,7 @@ verification plan, design review and results.
 - The uncached path passes its unit tests (`ucm_*`), `top_int_msg`, `top_poison_e2e`, `top_compack_hold`, `top_remote_read` and `top_decode_error`, and its design has not had an independent review. `top_uc_write_read` performs every operation in order with every read right, but fails because node 0 logs a POISON error: an uncached data packet's DTAIL carries the stale poison bit of the unused beat 1 of its buffer, and the receiving packet layer logs a line with either beat poisoned. `top_uc_timeout` sees a timed-out UcRd complete 669 cycles after its request with `UC_TIMEOUT` at 600, 5 cycles past the specification's 64-cycle allowance. `top_uc_random` fails the first-response bound for an IntMsg, because a posted operation gets its Cmp only once the uncached source queue takes it, and the queue can be full. A node that never answers holds one pool reservation of class UC until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states. `top_ras_apb` passes its event counter, directory ECC, poison and link phases and then fails in its decode and uncached phase, where node 0 performs a UcRd at 0x100030008 for node 3 while the reference model holds nothing outstanding to that node (seed 1). Whether the controller or the test is wrong there is not analysed.
 - One controller sustains 0.458 remote reads per cycle (`top_one_req_throughput`, target 0.45), so its margin is small. The tracker holds 127.1 of its 128 entries on average with a mean lifetime of 277.6 cycles, so the entry count is now the limit. The same figures were measured again at `e113f92` with the report reading the tracker's occupancy from `bnc_rrt_stat_chk` (1.999 RLD operations per read).
 - The RRT reaches the remote-line directory through one port per bank, and every directory port keeps its own mark bit in each way, although only the bit of the way's own bank is ever set. An RLD entry is therefore `DIR_BANKS` - 1 bits wider than needed (47 instead of 44 bits at the default parameters, about 7 % more RLD RAM). Letting the RRT's ports share one mark bit needs a parameter in `bnc_dir`. The bank ports and the reorder buffer of `bnc_rld` have not had a design review of their own, and `bnc_rld` has not been synthesized with them. The reorder mux adds logic to the path from the RLD answer into the RRT's early-lookup decision, which is on the request path.
-- The home tracker builds the one-pass directory sequencing of the architecture's "Home directory sequencing" section. The 21 lines that an earlier build of it left held in one 16-way set (`top_one_mid_evict`) were lines whose back-invalidations were still in flight when the test counted, and the set itself never held more than 16 lines, which `bnc_exd_chk` now asserts. The eviction entries had been starved while allocating lookups answered every six cycles, because the decision pick was dropped in each cycle in which a victim entered the eviction buffer, so their Invs left only once the lookups stopped. Only the decision is held back now, and `top_one_mid_evict` counts the set once the fabric is quiet. The tests of the `one_mid` build (`top_one_mid_*`, `top_one_refused_victim`, `top_one_decode_fabric`, `top_one_vector_*`, `top_one_overflow_inv`) passed on the RTL before that change (`0b7713b`) and were not run after it. `top_latency` and the four-node tests were not run on the one-pass sequencing. At `41d842e` the tests of the `one_low` and `one_high` builds pass, among them `top_one_low_evict`, `top_one_high_evict` and `top_one_home_throughput`, and so do the `ht_*` and `dir_*` unit tests.
+- The home tracker builds the one-pass directory sequencing of the architecture's "Home directory sequencing" section. The 21 lines that an earlier build of it left held in one 16-way set (`top_one_mid_evict`) were lines whose back-invalidations were still in flight when the test counted, and the set itself never held more than 16 lines, which `bnc_exd_chk` now asserts. The eviction entries had been starved while allocating lookups answered every six cycles, because the decision pick was dropped in each cycle in which a victim entered the eviction buffer, so their Invs left only once the lookups stopped. Only the decision is held back now, and `top_one_mid_evict` counts the set once the fabric is quiet. The tests of the `one_mid` build (`top_one_mid_*`, `top_one_refused_victim`, `top_one_decode_fabric`, `top_one_vector_*`, `top_one_overflow_inv`) passed on the RTL before that change (`0b7713b`) and were not run after it. `top_latency` passes at `41d842e` with the home path at 14 of 16 cycles, and the other four-node tests were not run on the one-pass sequencing. At `41d842e` the tests of the `one_low` and `one_high` builds pass, among them `top_one_low_evict`, `top_one_high_evict` and `top_one_home_throughput`, and so do the `ht_*` and `dir_*` unit tests.
 - The sharer addition of a lookup is worked out in the bank's `CMP` stage beside the tag compare instead of in an `ENC` stage of its own (review case H8). `make synth TOP=bnc_exd` at `fa301b8` passes at the default parameters with 453.2 ps of slack (cell area 25,497 µm², from 24,530), so the stage was not needed there. The 512-set build was not synthesized with the change.
 - The directory's busy table (`rtl/dir/bnc_dir_marks.sv`) is no longer used by either directory, since the remote-line directory keeps its marks in the RAM and the export directory in slots, so it is dead logic behind a parameter, and mutant M031, whose line is in it, cannot be killed by its test `dir_exd_512x4`. The table and its row should be taken out together.
 - `bnc_ht` misses 1667 ps by 1040.2 ps (`make synth TOP=bnc_ht` at `9a9ad37`, after its picks were moved a cycle ahead, from -1661.3 ps). Every worst path ends in an output pick's round-robin pointer, which is computed from the entries' request vectors in the same cycle. The resolve stage and the path from a new fabric request to the directory port are not restructured. The last change to the side-snoop pick was not synthesized.
