@@ -128,8 +128,13 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        port must take all 14 in 14 cycles.
      - written
    * - ``dir_exd_512x1``, ``dir_exd_512x4``, ``dir_exd_8192x4``
-     - The same checks on the export directory, with the 64-entry busy
-       table per bank filled until allocations are answered as full.
+     - The same checks on the export directory, where an allocation and a
+       mark are lookups that apply a change. The random traffic sends every
+       apply code against a model of the state tables, cancels some
+       lookups two cycles after they are taken, and clears mark slots by
+       entry while the port is idle. A directed step fills all 64 slots,
+       clears them by line and by entry, and cancels a lookup on a miss and
+       on a hit.
      - written
    * - ``dir_exd_sharers``
      - Sharer update of the export directory against an independent model:
@@ -221,6 +226,18 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        snoops, with a socket that holds the home's reads while its own
        snoop of the line is open and checks that no write is sent while a
        snoop of its line is unanswered.
+     - written
+   * - ``ht_snoop_before_read``
+     - A SnpInv served beside a RdOwn while the socket holds the RdOwn's
+       request, so the snoop's Invs leave before the read's first message.
+     - written
+   * - ``ht_one_pass``
+     - The one-pass sequencing: three requests to an idle line cost three
+       lookups and no update. A PutM from the owner, a SnpData and a
+       RdShared on one line at eight snoop delays, each followed by a RdOwn
+       that must invalidate the reader. A SnpInv served beside a RdOwn,
+       followed by a read that must be forwarded to the new owner. A snoop
+       sent at each of 40 delays after a read of its line.
      - written
    * - ``ht_evict_upgrade``
      - A back-invalidation of an export directory victim crossing an
@@ -808,8 +825,10 @@ plusarg.
    * - ``evict``
      - Node models read or write 48 lines of one export directory set at
        once, so evictions queue for the eviction buffer. At least 31
-       back-invalidations or recalls must be sent, and once the lines drain
-       the node models may hold at most 16 of them.
+       back-invalidations or recalls must be sent. Once the lines drain and
+       no packet has crossed the fabric for 1,000 cycles, the node models
+       may hold at most 16 of them. The wait is needed because the home
+       evicts a victim after the request that displaced it has completed.
      - written
    * - ``random``
      - Random loads, stores and evictions from the socket and a node model
@@ -843,7 +862,8 @@ plusarg.
      - Sixteen lines of one export directory set are read by node models and
        left idle. A RdOwn from a node outside the firewall to a HOME line of
        that set gets ErrRsp, and none of the sixteen lines is invalidated or
-       recalled.
+       recalled. In the read sweep that follows, the excluded node's loads
+       of the set may complete with ErrRsp.
      - written
    * - ``reset_alone``, ``reset_alone_stream``
      - See below.
@@ -922,7 +942,8 @@ rate. It fails when the backlog of offered but uncompleted requests grows by
 more than 64 over the window. It also counts the operations that the HT
 sends to the export directory over the window, by code, and reports them per
 completed request. It fails if the window holds more than two operations
-for every request completed in it or still open at its end.
+for every request completed in it or still open at its end. In the
+common case a request costs one lookup.
 
 Requester throughput
 ~~~~~~~~~~~~~~~~~~~~
@@ -1161,7 +1182,9 @@ Checker modules
    * - ``bnc_exd_chk``
      - Entry width within 60 bits, pointers valid below the node count, no
        two accesses to one row between read and write, no marked way chosen
-       as victim.
+       as victim. A shadow of the lines of every set, built from the
+       answers, agrees with every hit and miss and never holds more lines
+       than ways ("Architecture", Home directory sequencing).
    * - ``bnc_ise_chk``
      - Forwards matched against writeback and recall entries first, the
        snoop-pending mark set when a forward is taken, before the wait for
