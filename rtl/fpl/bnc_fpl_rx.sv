@@ -276,13 +276,16 @@ module bnc_fpl_rx
   vnet_e                    cur_vnet_q;
   lb_id_t                   cur_id_q;
   logic                     cur_poison_q;
+  logic                     cur_word_q;
   ticket_t  [FAB_VNETS-1:0] ticket_q;
+  logic                     tail_poison;
 
   assign spare_take = acc_head;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cur_poison_q <= 1'b0;
+      cur_word_q <= 1'b0;
       ticket_q <= '0;
       cur_hdr_q <= '0;
       cur_vnet_q <= VN_REQ;
@@ -293,14 +296,17 @@ module bnc_fpl_rx
         cur_vnet_q   <= acc_vnet_q;
         cur_id_q     <= spare_id;
         cur_poison_q <= acc_poison_q;
+        cur_word_q   <= acc_hdr_q.opcode inside {F_UC_WR, F_UC_DATA};
       end else if (acc_tail) begin
         ticket_q[cur_vnet_q] <= ticket_q[cur_vnet_q] + ticket_t'(1);
       end
     end
   end
 
-  // Log a line that arrives with either beat poisoned
-  assign poison_error = acc_tail && (cur_poison_q || acc_poison_q);
+  // Log a line that arrives with either beat poisoned. Uncached data is
+  // beat 0 alone, so the poison bit of its tail is dropped.
+  assign tail_poison = acc_poison_q && !cur_word_q;
+  assign poison_error = acc_tail && (cur_poison_q || tail_poison);
   assign poison_error_addr = cur_hdr_q.addr;
 
   // -------------------------------------------------------------------------
@@ -311,7 +317,7 @@ module bnc_fpl_rx
 
   assign beat_bus.beat_valid  = acc_head || acc_tail;
   assign beat_bus.beat_index  = acc_tail ? BEAT_IDX_W'(1) : '0;
-  assign beat_bus.beat_poison = acc_poison_q;
+  assign beat_bus.beat_poison = acc_tail ? tail_poison : acc_poison_q;
   assign beat_bus.beat_data   = acc_data_q;
   assign beat_bus.id_valid    = acc_head;
   assign beat_bus.id_vnet     = acc_vnet_q;

@@ -81,6 +81,11 @@ module bnc_fpl_tx
 
   localparam logic [SOURCES-1:0] RequestSources = request_sources();
 
+  // Uncached data is one beat, so the tail of its packet carries nothing
+  function automatic logic word_packet(input fab_op_e opcode);
+    return opcode inside {F_UC_WR, F_UC_DATA};
+  endfunction
+
   // Flit waiting for its sequence number. The buffer fields are used on a
   // tail only.
   typedef struct packed {
@@ -91,6 +96,7 @@ module bnc_fpl_tx
     logic       release_buffer;
     lb_class_e  buffer_class;
     logic       report;
+    logic       blank;
   } desc_t;
 
   // Beat read from the pool with its payload CRC
@@ -163,6 +169,7 @@ module bnc_fpl_tx
   logic                              tail_release_q;
   lb_class_e                         tail_class_q;
   logic                              tail_report_q;
+  logic                              tail_blank_q;
   logic                              desc_room_one;
   logic                              desc_room_two;
   logic                              read_room_two;
@@ -239,7 +246,8 @@ module bnc_fpl_tx
       desc_in.release_buffer = tail_release_q;
       desc_in.buffer_class   = tail_class_q;
       desc_in.report         = tail_report_q;
-      read_push              = 1'b1;
+      desc_in.blank          = tail_blank_q;
+      read_push              = !tail_blank_q;
       read_in.id             = tail_id_q;
       read_in.beat           = BEAT_IDX_W'(1);
     end else if (pick) begin
@@ -263,6 +271,7 @@ module bnc_fpl_tx
       tail_release_q <= 1'b0;
       tail_class_q   <= LB_CLS_RRT;
       tail_report_q  <= 1'b0;
+      tail_blank_q   <= 1'b0;
       pending_q      <= '0;
     end else begin
       if (pick) begin
@@ -275,6 +284,7 @@ module bnc_fpl_tx
         tail_release_q <= pick_pkt.release_buffer;
         tail_class_q   <= pick_pkt.buffer_class;
         tail_report_q  <= grant_index == ($clog2(SOURCES))'(SourceIse);
+        tail_blank_q   <= word_packet(pick_pkt.hdr.opcode);
       end
       pending_q <= pending_q + (pick ? (pick_pkt.has_data ? WindowTwo : WindowOne) : '0) -
                    WindowW'(new_flit);
@@ -475,7 +485,9 @@ module bnc_fpl_tx
   fab_flit_t                 out_flit_q;
   logic                      data_flit;
 
-  assign data_flit = desc_head.ftype inside {FT_DHEAD, FT_DTAIL};
+  // Send the tail of an uncached packet with a zero payload and no poison,
+  // without reading beat 1 of its buffer, which was never written
+  assign data_flit = desc_head.ftype inside {FT_DHEAD, FT_DTAIL} && !desc_head.blank;
   assign new_flit = running && desc_valid && !replay_active_q && !replay_valid_q &&
                     (!data_flit || payload_valid);
   assign desc_pop = new_flit;

@@ -284,6 +284,7 @@ module tb_fpl
   // Sender buffers: packets sent from each, beats read, and whether the
   // packet layer must free it
   int         send_count                [DUTS] [  POOL_IDS];
+  int         beats_due                 [DUTS] [  POOL_IDS];
   int         beats_read                [DUTS] [  POOL_IDS];
   bit         released                  [DUTS] [  POOL_IDS];
   bit         shared_buffer             [DUTS] [  POOL_IDS];
@@ -336,6 +337,7 @@ module tb_fpl
 
   function automatic void sender_clear(input int d, input int id);
     send_count[d][id] = 0;
+    beats_due[d][id] = 0;
     beats_read[d][id] = 0;
     released[d][id] = 1'b0;
     shared_buffer[d][id] = 1'b0;
@@ -356,13 +358,13 @@ module tb_fpl
                  freed_class,
                  release_class[d][id]
                  ));
-    end else if (beats_read[d][id] != 2 * send_count[d][id]) begin
+    end else if (beats_read[d][id] != beats_due[d][id]) begin
       pool_error($sformatf(
                  "dut %0d freed buffer %0d after %0d of %0d beat reads",
                  d,
                  id,
                  beats_read[d][id],
-                 2 * send_count[d][id]
+                 beats_due[d][id]
                  ));
     end else begin
       frees[d]++;
@@ -632,6 +634,9 @@ module tb_fpl
     generated++;
     if (pkt.has_data) begin
       send_count[d][pkt.buffer]++;
+
+      // An uncached packet reads beat 0 alone
+      beats_due[d][pkt.buffer] += (pkt.hdr.opcode inside {F_UC_WR, F_UC_DATA}) ? 1 : 2;
       if (s == 4) ise_unread[d][pkt.buffer]++;
 
       // The receiver must log the line by its address
@@ -692,6 +697,13 @@ module tb_fpl
         item.poison[b] = ($urandom_range(9) == 0);
         pool_data[d][buffer][b] = item.data[b];
         pool_poison[d][buffer][b] = item.poison[b];
+      end
+
+      // Uncached data is beat 0 alone, and its tail arrives empty whatever
+      // beat 1 of the buffer holds
+      if (pkt.hdr.opcode inside {F_UC_WR, F_UC_DATA}) begin
+        item.data[1] = '0;
+        item.poison[1] = 1'b0;
       end
       pkt.buffer = lb_id_t'(buffer);
       pkt.buffer_class = lb_class_e'($urandom_range(LB_CLASSES - 1));
