@@ -827,9 +827,14 @@ Packets and virtual networks
 
 A control packet is one ``CTRL`` flit. A data packet is a ``DHEAD`` flit with
 beat 0 followed by a ``DTAIL`` flit with beat 1, with consecutive sequence
-numbers on the same port. Uncached data is carried in bits 63:0 of the
-``DHEAD`` payload. The rest of that payload and the whole ``DTAIL`` payload
-of an uncached packet are ignored.
+numbers on the same port.
+
+An uncached data packet (UcWr, UcData) carries one beat. Its eight bytes are
+in bits 63:0 of the ``DHEAD`` payload and its poison in the ``DHEAD`` flit's
+``poison`` bit, and the rest of that payload is ignored. Its ``DTAIL`` flit
+carries no data. The sender sends it with ``payload`` and ``poison`` at zero,
+and the receiver ignores both, so a poison bit on the ``DTAIL`` of an
+uncached packet is neither delivered nor logged.
 
 .. list-table:: Fabric packets
    :header-rows: 1
@@ -1250,8 +1255,8 @@ Every uncached packet has ``home_txn``, ``to_home``, ``ack_cnt`` and
      - Byte enables or vector.
      - Zero.
 
-The data of UcWr and UcData is in bits 63:0 of the ``DHEAD`` payload, and its
-poison in the ``DHEAD`` flit's ``poison`` bit. A switch routes these packets
+UcWr and UcData carry their beat as given in "Packets and virtual
+networks". A switch routes these packets
 like any other, so the address hash of "Routing" can send the operations of
 one source to one target over both ports. The order rule at the source does
 not depend on the path.
