@@ -1434,6 +1434,15 @@ two-entry queue as soon as they are taken. Read completions, errors and
 timeouts share a four-entry queue, and an output register holds the
 completion until the link agent takes it.
 
+The source reports the entries that end in each cycle (at most two, an
+answer and the timeout of another entry) to the link agent on its uncached
+port. The link agent returns the socket REQ credit of an uncached operation
+only then, not when the operation leaves dispatch. With eight entries and
+eight request buffers, an entry is free for every operation that dispatch
+can offer, so a full queue never holds up dispatch and the coherent
+requests behind it. ``bnc_ucm_chk`` asserts both the free entry and the
+count.
+
 Each sent entry counts down from ``UC_TIMEOUT.CYCLES``. When the count
 reaches zero before the answer, the entry is completed with an error, its
 destination is marked silent and the entry is freed. A timed-out read keeps

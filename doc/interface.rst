@@ -357,6 +357,12 @@ holds four buffers of each kind, so the socket never holds more than four
 unused REQ credits, and the REQ offer rises to four only as the buffers are
 gathered after ``STATUS.ENABLED``.
 
+A request frees its receive buffer, and its REQ credit becomes due, when it
+leaves the link agent's dispatch. A UcRd, UcWr or IntMsg that enters the
+uncached queue of "Uncached access and interrupt messages" keeps its credit
+until it leaves that queue, answered, timed out or failed at a silent
+destination.
+
 The socket must return RSP and DAT credits without waiting for any request
 or snoop that it has sent, because the controller sinks its completions into
 those buffers. The controller does the same for the socket.
@@ -1184,9 +1190,14 @@ holds for an IntMsg and the operations before and after it.
 The source sends a UcRd only once it holds a pool buffer reservation for the
 UcData, and it holds at most two such reservations at once. Further reads
 wait in the queue, and operations to other destinations can pass them. The
-queue holds eight operations, queued or sent. When it is full, the link
-agent's dispatch waits, and the coherent requests behind the operation wait
-with it.
+queue holds eight operations, queued or sent, as many as the controller has
+request buffers. Each keeps its REQ credit while it is in the queue (see
+"Link credits"), so the socket never has more operations in the queue and in
+the link agent together than there are request buffers. The queue therefore
+always has room for the operation at the head of the link agent's dispatch,
+dispatch never waits for it, and a UcWr or IntMsg gets its Cmp within
+``SL_FIRST_RSP_BOUND``. Note that operations waiting for a slow or silent
+destination leave the socket fewer REQ credits for its other requests.
 
 There is no order between uncached operations and coherent requests, even
 to the same address.
@@ -1283,7 +1294,8 @@ answers costs one timeout, and a node that answers late is used again once
 its answer has arrived.
 
 A value of 0 turns the timeout off. Operations to a node that does not
-answer then never complete, and the queue can fill.
+answer then never complete and keep their REQ credits, so eight of them
+leave the socket with no REQ credit until reset.
 
 Errors
 ~~~~~~

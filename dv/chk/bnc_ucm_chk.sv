@@ -39,6 +39,8 @@ module bnc_ucm_chk
     input sl_tag_t sock_rsp_tag,
 
     // Source state
+    input logic free_found,
+    input logic [1:0] source_freed,
     input logic intake,
     input logic [UCM_SOURCE_IDX_W-1:0] intake_index,
     input logic send_fire,
@@ -123,6 +125,29 @@ module bnc_ucm_chk
   source_order_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       send_fire || fail_go |-> number_q[act_index] == performed_q[act_dest]);
+
+  // The link agent hands on an operation only against a REQ credit that an
+  // entry gave back, so an entry is always free, and every entry that ends
+  // is reported once
+  int unsigned held;
+
+  always_comb begin
+    held = 0;
+    for (int e = 0; e < UCM_SOURCE_ENTRIES; e++) held += int'(src_valid[e]);
+  end
+
+  entry_for_request_a :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> free_found);
+  freed_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> held == $past(
+      held
+  ) + int'($past(
+      intake
+  )) - int'($past(
+      source_freed
+  )));
 
   // At most one operation is sent to each destination, and none to a silent one
   logic [UCM_SOURCE_ENTRIES-1:0][UCM_SOURCE_ENTRIES-1:0] same_sent;
@@ -231,6 +256,8 @@ bind bnc_ucm bnc_ucm_chk u_bnc_ucm_chk (
     .fab_req_in_ready(fab_req_in.ready),
     .sock_rsp_valid(sock.rsp_valid),
     .sock_rsp_tag(sock.rsp_tag),
+    .free_found(u_src.free_found),
+    .source_freed(u_src.freed),
     .intake(u_src.intake),
     .intake_index(u_src.free_index),
     .send_fire(u_src.send_fire),

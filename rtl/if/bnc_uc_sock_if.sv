@@ -1,4 +1,4 @@
-// Uncached operation performed on the socket for another node
+// Uncached unit at the link agent
 
 interface bnc_uc_sock_if;
   import bnc_pkg::*;
@@ -17,6 +17,10 @@ interface bnc_uc_sock_if;
   logic rsp_ready;
   sl_tag_t rsp_tag;
 
+  // Source entries freed in the cycle. Each gives back the socket REQ
+  // credit that its operation kept.
+  logic [1:0] source_freed;
+
   modport initiator(
       output req_valid,
       input req_ready,
@@ -28,7 +32,8 @@ interface bnc_uc_sock_if;
       output req_buffer,
       input rsp_valid,
       output rsp_ready,
-      input rsp_tag
+      input rsp_tag,
+      output source_freed
   );
 
   modport target(
@@ -42,6 +47,7 @@ interface bnc_uc_sock_if;
       input req_buffer,
       output rsp_valid,
       input rsp_ready,
-      output rsp_tag
+      output rsp_tag,
+      input source_freed
   );
 endinterface

@@ -41,6 +41,7 @@ module bnc_sla
   sla_req_t req_data;
   logic req_pop;
   logic req_done;
+  logic [1:0] req_freed;
   logic wbuf_valid;
   sla_wbuf_t wbuf_data;
   logic wbuf_pop;
@@ -154,7 +155,7 @@ module bnc_sla
       .req_valid       (req_valid),
       .req_data        (req_data),
       .req_pop         (req_pop),
-      .req_done        (req_done),
+      .req_done        (req_freed),
       .wbuf_valid      (wbuf_valid),
       .wbuf_data       (wbuf_data),
       .wbuf_pop        (wbuf_pop),
@@ -200,6 +201,10 @@ module bnc_sla
       .alloc_grant     (lb.alloc_grant),
       .alloc_id        (lb.alloc_id)
   );
+
+  // Return REQ credit for requests that leave dispatch and for uncached
+  // operations that leave the uncached unit
+  assign req_freed = 2'(req_done) + uc_sock.source_freed;
 
   // Socket snoops to the home tracker
   assign sock_snp.req_opcode = snp_data.opcode;

@@ -380,7 +380,9 @@ module bnc_sla_req
       };
   assign disp_pop = disp_valid && take;
   assign wbuf_pop = take && head.write;
-  assign req_done = take;
+  // An uncached operation keeps its REQ credit until the uncached unit frees
+  // its entry, which bounds what that unit holds
+  assign req_done = take && !(ucm_req.valid && ucm_req.ready);
 
   // Log refused requests and poisoned lines, counting every error of each
   // source until it is reported, one a cycle. An error held behind others

@@ -16,7 +16,8 @@ module bnc_sla_rx
     output logic req_valid,
     output sla_req_t req_data,
     input logic req_pop,
-    input logic req_done,
+    // Request buffers freed in the cycle
+    input logic [1:0] req_done,
 
     // Write data buffers toward dispatch
     output logic wbuf_valid,

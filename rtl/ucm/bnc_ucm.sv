@@ -29,6 +29,7 @@ module bnc_ucm
   logic src_cancel_valid;
   logic src_free_valid;
   lb_id_t src_free_id;
+  logic [1:0] src_freed;
   logic src_err_valid;
   pa_t src_err_addr;
   logic [APB_DATA_W-1:0] src_err_detail;
@@ -58,6 +59,7 @@ module bnc_ucm
       .cancel_valid (src_cancel_valid),
       .free_valid   (src_free_valid),
       .free_id      (src_free_id),
+      .freed        (src_freed),
       .err_valid    (src_err_valid),
       .err_addr     (src_err_addr),
       .err_detail   (src_err_detail)
@@ -84,6 +86,8 @@ module bnc_ucm
       .err_addr     (tgt_err_addr),
       .err_detail   (tgt_err_detail)
   );
+
+  assign sock.source_freed = src_freed;
 
   // Share the pool port, the target first for reservations and the source
   // first for frees, which it cannot hold back

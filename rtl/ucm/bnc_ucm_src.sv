@@ -21,6 +21,9 @@ module bnc_ucm_src
     output logic   free_valid,
     output lb_id_t free_id,
 
+    // Entries freed in the cycle, each returning a socket REQ credit
+    output logic [1:0] freed,
+
     // Timeout reports
     output logic err_valid,
     output pa_t err_addr,
@@ -32,6 +35,12 @@ module bnc_ucm_src
   localparam int unsigned ReadCountW = $clog2(UCM_SOURCE_READS + 1);
   localparam int unsigned CmpDepth = 4;
   localparam int unsigned PostDepth = 2;
+
+  // Every operation keeps its socket REQ credit until its entry is freed, so
+  // an entry is free for every operation the link agent can hand on
+  if (UCM_SOURCE_ENTRIES < SL_RX_REQ_CREDITS) begin : g_entry_check
+    $error("bnc_ucm_src: fewer entries than socket REQ credits");
+  end
 
   // Entries in socket order per destination
   logic [Entries-1:0] valid_q;
@@ -472,6 +481,10 @@ module bnc_ucm_src
       && (rsp_cmp || (rsp_late && orphan_read_q[rsp_hdr.src]));
   assign free_valid = (rsp_take && rsp_free) || (fail_go && act_entry.kind == UCM_WRITE);
   assign free_id = (rsp_take && rsp_free) ? fab_rsp.pkt.buffer : act_entry.buffer;
+
+  // Count the entries that end: an answer and a timeout of another entry can
+  // share a cycle, and an operation to a silent destination fails alone
+  assign freed = 2'(rsp_take && rsp_match) + 2'(tmo_go) + 2'(fail_go);
 
   // Report a timeout with the address of its operation
   assign err_valid = tmo_go || fail_go;

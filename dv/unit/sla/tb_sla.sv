@@ -81,6 +81,9 @@ module tb_sla;
   assign uc_sock.req_buffer = '0;
   assign uc_sock.rsp_ready = 1'b1;
 
+  // The uncached stand-in frees each operation's entry with its completion
+  assign uc_sock.source_freed = 2'(ucm_cmp.valid && ucm_cmp.ready);
+
   // -----------------------------------------------------------------
   // Run state and knobs
   // -----------------------------------------------------------------

@@ -9,6 +9,7 @@ module tb_ucm;
   localparam int unsigned TargetTags = 8;
   localparam int unsigned TimeoutReset = 8192;
   localparam int unsigned TimeoutSlack = 64;
+  localparam int unsigned RequestCredits = 8;
 
   // Testbench knobs
   localparam int unsigned Registers = 4;
@@ -349,6 +350,8 @@ module tb_ucm;
 
     tag_owed[tag] = 1'b1;
     @(negedge clk);
+    if (source_credits == 0) credit_waits++;
+    while (source_credits == 0) @(negedge clk);
     req.valid = 1'b1;
     req.opcode = kind == KIND_READ ? SL_UC_RD : kind == KIND_WRITE ? SL_UC_WR : SL_INT_MSG;
     req.tag = sl_tag_t'(tag);
@@ -366,6 +369,22 @@ module tb_ucm;
     @(negedge clk);
     req.valid = 1'b0;
   endtask
+
+  // Socket REQ credits of the link agent. An operation keeps its credit
+  // until the unit reports its entry freed.
+  int source_credits = RequestCredits;
+  int unsigned credit_waits = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      source_credits = RequestCredits;
+    end else begin
+      source_credits += int'(sock.source_freed);
+      if (req.valid && req.ready) source_credits--;
+      check(source_credits >= 0 && source_credits <= int'(RequestCredits), $sformatf(
+            "%0d REQ credits after the freed count, %0d given", source_credits, RequestCredits));
+    end
+  end
 
   // Completions, taken with random backpressure
   always @(negedge clk) cmp.ready = chance(ready_percent);
@@ -878,8 +897,10 @@ module tb_ucm;
     check(reports_expected.size() == 0, $sformatf(
           "%s: %0d expected reports missing", what, reports_expected.size()));
     check(usage == 0, $sformatf("%s: class UC holds %0d after the drain", what, usage));
-    $display("  %s: %0d socket operations, %0d fabric requests, %0d reports", what,
-             source_completed, target_answered, reports_seen);
+    check(source_credits == int'(RequestCredits), $sformatf(
+          "%s: %0d of %0d REQ credits given back", what, source_credits, RequestCredits));
+    $display("  %s: %0d socket operations, %0d fabric requests, %0d reports, %0d waits for REQ credit",
+             what, source_completed, target_answered, reports_seen, credit_waits);
   endtask
 
   function automatic kind_e random_kind();
