@@ -1090,6 +1090,9 @@ a target, so the target's socket model tells the source from the address.
 The reference model queues each operation per source and destination when
 it leaves the source socket, and the target must perform the oldest one
 that has not failed, with the same opcode, address, byte enables and data.
+A failed operation ahead of that one may also be performed, because an
+operation that timed out was sent and can still arrive late. The failed
+operations ahead of the one performed are then dropped.
 A read must return the enabled bytes and poison that the source's earlier
 writes left. The top-level tests of the uncached path also check at the
 fabric ports that a source sends an operation to a destination only after

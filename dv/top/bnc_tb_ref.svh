@@ -294,18 +294,40 @@ class tb_ref;
     endcase
   endfunction
 
+  function bit uc_same(tb_cop op, sl_op_e opcode, pa_t addr, logic [7:0] info,
+                       longint unsigned data, bit poison);
+    return op.uc_opcode == opcode && op.addr == addr && op.info == info &&
+        (opcode != SL_UC_WR || (tb_uc_bytes(data, info) == tb_uc_bytes(op.uc_data, info) &&
+                                poison == op.uc_poison));
+  endfunction
+
   // The target's socket performs an uncached operation. It must be the
-  // oldest one of its source to that target that has not failed.
+  // oldest one of its source to that target that has not failed, or a
+  // failed one ahead of that. A timed-out operation has failed at its source
+  // but can still arrive late, and the rest of the failed ones were never
+  // sent. The failed operations before the one performed are dropped.
   function void uc_performed(int target, sl_op_e opcode, pa_t addr, logic [7:0] info,
                              longint unsigned data, bit poison);
     int source;
     int key;
+    int found;
     tb_cop expected;
     source = int'(tb_uc_source(addr));
     key = uc_key(source, target);
-    while (uc_order.exists(key) && uc_order[key].size() != 0 && uc_order[key][0].failed)
-      void'(uc_order[key].pop_front());
-    if (!uc_order.exists(key) || uc_order[key].size() == 0)
+    found = -1;
+    expected = null;
+    if (uc_order.exists(key))
+      foreach (uc_order[key][i]) begin
+        if (uc_same(uc_order[key][i], opcode, addr, info, data, poison)) begin
+          found = i;
+          break;
+        end
+        if (!uc_order[key][i].failed) begin
+          expected = uc_order[key][i];
+          break;
+        end
+      end
+    if (found < 0 && expected == null) begin
       tb_fail($sformatf(
               "node %0d performs %s at %h for node %0d, which has nothing outstanding to it",
               target,
@@ -313,10 +335,9 @@ class tb_ref;
               addr,
               source
               ));
-    expected = uc_order[key][0];
-    if (expected.uc_opcode != opcode || expected.addr != addr || expected.info != info ||
-        opcode == SL_UC_WR && (tb_uc_bytes(data, info) != tb_uc_bytes(expected.uc_data, info) ||
-                               poison != expected.uc_poison))
+      return;
+    end
+    if (found < 0) begin
       tb_fail($sformatf(
               "node %0d performs %s at %h info %h data %h poison %b from node %0d, socket order expects %s at %h info %h data %h poison %b",
               target,
@@ -332,7 +353,12 @@ class tb_ref;
               expected.uc_data,
               expected.uc_poison
               ));
-    void'(uc_order[key].pop_front());
+      return;
+    end
+    if (uc_order[key][found].failed)
+      tb_note($sformatf("node %0d performs the failed %s at %h from node %0d late", target,
+                        opcode.name(), addr, source));
+    for (int i = 0; i <= found; i++) void'(uc_order[key].pop_front());
     uc_performed_count++;
     last_progress = tb_cycle;
   endfunction
