@@ -78,18 +78,22 @@ function automatic tb_cop uc_op(int source, sl_op_e opcode, pa_t addr, logic [7:
   return sockets[source].push_uc(opcode, addr, info, data, poison);
 endfunction
 
-// Wait until every uncached operation sent so far is performed
-task automatic wait_uc_performed(string what);
-  for (int waited = 0; model.uc_pending() != 0; waited++) begin
+// Wait until the operation a source has just queued for a target is sent
+// and answered at the source's fabric port, and then for the answer to pass
+// the receive pipeline, so that no operation to that target is left ahead of
+// the next one
+task automatic wait_uc_answered(int source, int target, string what);
+  for (int waited = 0; !uc_in_flight[source][target]; waited++) begin
     if (waited > watchdog_limit)
-      tb_fail($sformatf(
-              "%s: %0d uncached operations not performed after %0d cycles",
-              what,
-              model.uc_pending(),
-              watchdog_limit
-              ));
+      tb_fail($sformatf("%s: node %0d sent nothing to node %0d", what, source, target));
     @(posedge clk);
   end
+  for (int waited = 0; uc_in_flight[source][target]; waited++) begin
+    if (waited > watchdog_limit)
+      tb_fail($sformatf("%s: node %0d got no answer from node %0d", what, source, target));
+    @(posedge clk);
+  end
+  wait_cycles(16);
 endtask
 
 function automatic void print_uc_counts();
@@ -331,7 +335,7 @@ task automatic test_uc_timeout();
   // A write that node 2 performs
   silent_reg = tb_uc_addr(2, 1, 3);
   write = uc_op(1, SL_UC_WR, silent_reg, 8'hFF, 64'hDEAD_BEEF_0000_0001);
-  wait_uc_performed("write before the timeout");
+  wait_uc_answered(1, 2, "write before the timeout");
 
   // Node 2 never sees the read, which times out with poisoned data
   hold = fabric.hold(F_UC_RD, 2, 1, '0, 1);
