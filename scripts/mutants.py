@@ -4,7 +4,9 @@
 Each mutant is a deliberate test bug. It is applied only to a copy of the
 tree under build/mutants/<id>/ and never to the sources.
 
-  mutants.py draw [--count 30] [--add]   add rows to dv/mutants.tsv
+  mutants.py draw [--count 30] [--add] [--unit U]
+                                         add rows to dv/mutants.tsv, drawn
+                                         from the lines of rtl/U alone if given
   mutants.py relocate                    follow rows whose line has moved
   mutants.py run [--jobs N] [id ...]     run the rows marked due
 """
@@ -182,7 +184,8 @@ def draw(arguments):
     if rows and not arguments.add:
         sys.exit("mutants: the table already has rows; later draws only add, with --add")
     taken = {(row["file"], row["line"]) for row in rows}
-    pool = [entry for entry in candidates() if (entry[0], str(entry[1])) not in taken]
+    pool = [entry for entry in candidates() if (entry[0], str(entry[1])) not in taken
+            and (not arguments.unit or Path(entry[0]).parent.name == arguments.unit)]
     build = Path("build/mutants")
     build.mkdir(parents=True, exist_ok=True)
     random_source(build / "random_source")
@@ -494,6 +497,7 @@ def main():
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--add", action="store_true")
+    draw_parser.add_argument("--unit")
     commands.add_parser("relocate")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=max(1, os.cpu_count() or 2))
