@@ -335,7 +335,12 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        answers to two destinations. Expected read values come from socket
        order at the source and from arrival order at the target, so any
        reordering shows as a wrong value. Class UC reservations and buffers
-       are counted and must return to zero.
+       are counted and must return to zero. The testbench hands on an
+       operation only against a socket REQ credit, which the unit gives back
+       as it frees the entry, and every credit must be back after the
+       drain. The first test ends with random traffic while one node stops
+       answering: its first operation, a read, times out, every later one
+       fails at once, and its late answer makes it usable again.
      - written
    * - ``ucm_reset``
      - Reset in mid-traffic. Nothing leaves or is taken while reset is
@@ -1320,7 +1325,9 @@ fixed list of operators. The table (old text, new text, the test that must
 catch it) is committed before any run. A survivor gets a new test or is
 proved equivalent with eqy or mcy, and at most two are waived, each with a
 reason. A unit's rows join CI when its own tests first pass. The table is
-``dv/mutants.tsv``.
+``dv/mutants.tsv``. The six rows of the uncached unit (M035 to M040) were
+added later, drawn from the lines of ``rtl/ucm`` alone with ``python3
+scripts/mutants.py draw --add --unit ucm --count 6``.
 
 Each row is built and run in its own copy under ``build/mutants/``, one row
 per core with one build job each. A row counts as killed only when its test

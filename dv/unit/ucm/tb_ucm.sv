@@ -1042,6 +1042,31 @@ module tb_ucm;
     drain("timeout");
   endtask
 
+  // Random traffic while one node stops answering. Its first operation, a
+  // read, times out, and every later one fails at once as the node is silent.
+  task automatic case_random_silent();
+    int first;
+    longint limit;
+    $display("tb_ucm: random traffic with a node that stops answering");
+    timeout_cycles = 300;
+    dead[5] = 1'b1;
+    source_issue(KIND_READ, 5, 0, 8'hFF, '0, first);
+    random_traffic(400, 6);
+    limit = cycle + 20000;
+    while (source_ops.size() != 0 && cycle < limit) @(posedge clk);
+    check(source_ops.size() == 0, "operations left after the silent node's traffic");
+
+    // Its late answer makes the node usable again
+    dest_queue[5].delete();
+    dead[5] = 1'b0;
+    answers.push_back('{cycle, dropped[5], 64'hDEAD});
+    remote_busy[5] = 1'b1;
+    repeat (20) @(negedge clk);
+    random_traffic(100, 6);
+    timeout_cycles = UC_TIMEOUT_W'(TimeoutReset);
+    drain("random with a silent node");
+  endtask
+
   task automatic case_target();
     $display("tb_ucm: target checks and performs requests");
     target_send(0, KIND_WRITE, RegionLocalUc, 0, 8'hFF, 64'h1111_2222_3333_4444);
@@ -1134,6 +1159,7 @@ module tb_ucm;
         socket_delay_max = 30;
         random_traffic(800, 6);
         drain("random with backpressure");
+        case_random_silent();
       end
       "ucm_random_2": begin
         start(37);
