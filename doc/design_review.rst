@@ -367,3 +367,85 @@ address check answers.
        last-entry rule added to the model. The sequencing section states
        which checks and tests change when it is built.
      - ``make model`` (see "Protocol state tables", Running the models)
+
+Review of the uncached and message path
+---------------------------------------
+
+The uncached unit was reviewed after it was built, from "Interface"
+(Uncached access and interrupt messages) and the failing top-level tests, by
+working each case through the source and target sides cycle by cycle. The
+review was made by the unit's designer and not by an independent reviewer.
+U1 and U2 were faults of the built design, U3 and U4 were faults of its
+tests, and U5 and U6 are cases that the design already handled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 11 31 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - A UcWr or UcData carries beat 0 alone, but the transmitter read beat
+       1 of the buffer, which was never written, and sent its stale poison
+       bit in the ``DTAIL`` flit. The receiver logged a clean write as a
+       poisoned line.
+     - false error report
+     - The transmitter sends the tail of an uncached packet with payload
+       and poison at zero without reading the pool, and the receiver
+       ignores its poison bit. The rule is in "Interface", Packets and
+       virtual networks.
+     - ``top_uc_write_read``, and ``fpl_link``, which leaves beat 1 of every
+       uncached buffer random and expects an empty tail
+   * - U2
+     - Eight operations wait in the source queue for slow destinations. The
+       socket's next UcWr or IntMsg waits at the head of dispatch for an
+       entry, so its Cmp, and the Cmp of any WbMtoI or Evict behind it,
+       misses ``SL_FIRST_RSP_BOUND``.
+     - response bound missed
+     - An uncached operation keeps its socket REQ credit until its source
+       entry is freed, so the queue always has an entry for the operation
+       that dispatch offers. Fewer REQ credits are left for coherent
+       requests while uncached operations wait.
+     - ``ucm_random_1`` and ``ucm_random_2``, which wait for REQ credit
+       hundreds of times, and the ``bnc_ucm_chk`` assertions on the free
+       entry and the freed count. ``top_uc_random`` keeps the bound but
+       fails for another reason (see the known issues).
+   * - U3
+     - A UcRd times out while the switch holds it, and the switch then
+       delivers it. The target performs it and answers late. The reference
+       model had already dropped the operation and reported an operation
+       performed with nothing outstanding.
+     - test fault
+     - None in the design, whose behaviour is the one specified. The model
+       accepts a failed operation ahead of the oldest open one.
+     - ``top_ras_apb``, ``top_uc_timeout``
+   * - U4
+     - The timeout bound of a UcRd was measured with a UcWr to the same
+       node queued in the same cycle, so the read left only after the
+       write's UcAck and completed 669 cycles after its request with
+       ``UC_TIMEOUT`` at 600.
+     - test fault
+     - None in the design. The bound holds only with no operation to the
+       destination ahead of the read, as "Interface" states, and the read
+       took 606 cycles from its own packet to its completion. The test waits
+       for the write's answer first.
+     - ``top_uc_timeout``
+   * - U5
+     - A UcRd times out and returns its reservation, and its UcData then
+       arrives into a pool buffer that no reservation covers.
+     - pool overrun
+     - A timed-out read keeps its reservation until its late answer
+       arrives. A node that never answers holds one UC reservation until
+       reset.
+     - ``ucm_directed`` (timeout case), ``top_uc_timeout``
+   * - U6
+     - A UcWr and the UcRd of the same register after it take different
+       fabric ports, and the read overtakes the write.
+     - data corruption
+     - One operation outstanding per destination, so the read leaves only
+       after the write's UcAck.
+     - ``top_uc_write_read`` (both ports), and the order check of
+       ``top_uc_random`` at the fabric ports
