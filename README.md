@@ -87,7 +87,9 @@ nodes hold. The design is SystemVerilog for one 600 MHz clock on ASAP7.
   pool reservation before it is sent. An operation that gets no answer
   within `UC_TIMEOUT` completes with an error (poisoned data for a read)
   and is logged, and later operations to that node fail at once until its
-  late answer arrives.
+  late answer arrives. Each operation keeps its socket REQ credit until the
+  unit frees its entry, so the source queue never holds up the link agent's
+  dispatch. The tail flit of an uncached data packet is sent empty.
 - APB registers: configuration, routing table, address map, per-class error
   logs with a first address and a count, event counters, error interrupt,
   uncached timeout. The C header is `sw/bnc_regs.h`.
@@ -118,7 +120,7 @@ verification plan, design review and results.
 |---|---|---|---|
 | Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states | `make model` |
 | Home pipeline model (planned one-pass sequencing, not built, cut down) | no error | no error, 273,891 states, 121,102 states in the snoop run and 36,797 states in the liveness run | `make model` |
-| Unit and top-level tests | all pass | 120 pass and 16 fail of the 136 that finished, and `top_random_2`, `top_random_3` and `top_random_full_dir` did not finish in time; every failure is listed in `dv/known_fail.txt`, nine of them four-node random tests stopped by an RLD inclusion assertion that is no longer in the checker | `make test` |
+| Unit and top-level tests | all pass | 120 pass and 16 fail of the 136 that finished, and `top_random_2`, `top_random_3` and `top_random_full_dir` did not finish in time; every failure is listed in `dv/known_fail.txt`, nine of them four-node random tests stopped by an RLD inclusion assertion that is no longer in the checker; since then `top_uc_write_read`, `top_uc_timeout` and `top_ras_apb` have passed at `b0e90dc` in runs of the uncached tests alone, and `top_uc_random` fails for another reason | `make test` |
 | Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp`, `bnc_fpl`, `bnc_sla`, `bnc_ise`, and `bnc_rld` and `bnc_exd` at 512 and 8192 sets; missed by `bnc_ht` (-1040.2 ps), `bnc_rrt` (-387.9 ps, at its output ports) and `bnc_top` (-2012.6 ps, before the home tracker and RRT changes); see "Results" | `make synth TOP=<unit>` |
 | Whole block at the default parameters, without layout | | 155,044 µm² of standard cells and 184 RAM macros at `9359627` | `make synth TOP=bnc_top` |
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
@@ -126,12 +128,12 @@ verification plan, design review and results.
 | Remote reads per cycle, one controller at the default parameters | >= 0.45 | 0.458, 1.999 RLD operations per read, RLD port never full, mean RRT entry lifetime 277.6 cycles (test passes) | `make test-top_one_req_throughput` |
 | Throughput per node, four nodes | >= 0.45 reads/cycle | not measured, the wide build did not complete | `make test-top_throughput` (in `make test-long`) |
 | Home requests per cycle, one controller | >= 0.45 | 0.445 sustained of 0.450 offered, backlog within its allowance (test passes) | `make test-top_one_home_throughput` |
-| Mutants killed | 30 of 30 | 30 of 30 killed, none surviving, on the merged RTL in two runs: 27 in the full run, and the three rows whose test is `ht_directed` in a run of those rows after a testbench fix that their baseline needed (`python3 scripts/mutants.py run M007 M008 M025`); M003 is now killed by `ht_reset` | `make mutants` |
+| Mutants killed | 30 of 30 | 30 of 30 killed, none surviving, on the merged RTL in two runs: 27 in the full run, and the three rows whose test is `ht_directed` in a run of those rows after a testbench fix that their baseline needed (`python3 scripts/mutants.py run M007 M008 M025`); M003 is now killed by `ht_reset`; M006 has since left the table because the uncached tail change replaced its line. The six rows of the uncached unit, M035 to M040, drawn later from `rtl/ucm` alone, are all killed by `ucm_random_1` (`python3 scripts/mutants.py run M035 M036 M037 M038 M039 M040` at `30bb3ce`) | `make mutants` |
 | CI time, 8 cores | lint, test and elab about 10 minutes, mutants at most 20 | 2,466 s in all: lint 48 s, test 1,971 s, elab 154 s, mutants 292 s (13,832 s of processor time in test), measured on 8 cores in a clean clone with an empty HOME | `.ci/run` |
 
 ## Known issues
 
-- The uncached path passes its unit tests (`ucm_*`), `top_int_msg`, `top_poison_e2e`, `top_compack_hold`, `top_remote_read` and `top_decode_error`, and its design has not had an independent review. `top_uc_write_read` performs every operation in order with every read right, but fails because node 0 logs a POISON error: an uncached data packet's DTAIL carries the stale poison bit of the unused beat 1 of its buffer, and the receiving packet layer logs a line with either beat poisoned. `top_uc_timeout` sees a timed-out UcRd complete 669 cycles after its request with `UC_TIMEOUT` at 600, 5 cycles past the specification's 64-cycle allowance. `top_uc_random` fails the first-response bound for an IntMsg, because a posted operation gets its Cmp only once the uncached source queue takes it, and the queue can be full. A node that never answers holds one pool reservation of class UC until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states. `top_ras_apb` passes its event counter, directory ECC, poison and link phases and then fails in its decode and uncached phase, where node 0 performs a UcRd at 0x100030008 for node 3 while the reference model holds nothing outstanding to that node (seed 1). Whether the controller or the test is wrong there is not analysed.
+- The uncached unit was reviewed by its designer alone ("Design review", cases U1 to U6), not independently. An uncached operation keeps its socket REQ credit until its source entry is freed, so operations that wait for a slow or silent node leave the socket fewer REQ credits for coherent requests, and with `UC_TIMEOUT` at 0, eight operations to a node that never answers leave it none until reset. A node that never answers holds one pool reservation of class UC until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states. The reference model cannot tell a timed-out operation from one that failed at once without a packet, so it accepts a late performance of either; a packet to a silent node is caught by `bnc_ucm_chk` and by the packet count of `top_uc_timeout` instead. `top_uc_random` still fails (`dv/known_fail.txt`): it kept the first-response bound, but from cycle 4270 of seed 1 no fabric packet moves on any node until an uncached read times out. Node 2's uncached source and target stop first, with its source reads unsent and the next request at its target never issued. A suspected cause, not shown: a UcWr waiting in the source queue holds a buffer that its write stock replaced from the shared part of the pool, so at 64 buffers eight such writes can take the four shared buffers that uncached reads need, and reads at the sources and targets of several nodes then wait on one another. Whether the REQ credit or uncached tail changes play a part is not ruled out.
 - One controller sustains 0.458 remote reads per cycle (`top_one_req_throughput`, target 0.45), so its margin is small. The tracker holds 127.1 of its 128 entries on average with a mean lifetime of 277.6 cycles, so the entry count is now the limit. The same figures were measured again at `e113f92` with the report reading the tracker's occupancy from `bnc_rrt_stat_chk` (1.999 RLD operations per read).
 - The RRT reaches the remote-line directory through one port per bank, and every directory port keeps its own mark bit in each way, although only the bit of the way's own bank is ever set. An RLD entry is therefore `DIR_BANKS` - 1 bits wider than needed (47 instead of 44 bits at the default parameters, about 7 % more RLD RAM). Letting the RRT's ports share one mark bit needs a parameter in `bnc_dir`. The bank ports and the reorder buffer of `bnc_rld` have not had a design review of their own, and `bnc_rld` has not been synthesized with them. The reorder mux adds logic to the path from the RLD answer into the RRT's early-lookup decision, which is on the request path.
 - The home tracker sustains 0.445 of the 0.45 requests per cycle offered in `top_one_home_throughput`, which passes within its backlog allowance of 64 requests. Every request costs two export directory operations (1.997 measured), a read of a HOME line included. The one-pass sequencing in the architecture's "Home directory sequencing" section has its nine review cases resolved in the specification and checked in the cut-down pipeline model, but it is not in the design. A build of it passed the home tracker and directory unit tests but let an export directory set hold 21 lines in 16 ways with two and four banks (`top_one_mid_evict`, `top_one_high_evict`), so it was left out until that is found.
@@ -155,6 +157,5 @@ verification plan, design review and results.
 - The link agent's registered snoop hold was taken out again, because on one build with it `top_random_1` and `top_random_7` failed their SNP-credit stimulus check (the link between the two was inferred, not shown). The compare in the flit packer that is back passed synthesis with 102.8 ps at `5a92fae`, and after the revert `make synth TOP=bnc_sla` passes with 51.3 ps at `077d16b`.
 - `make model` runs the home pipeline model cut down (one exported value, at most one snoop entry over two lines in a one-way set, liveness at two entries). The `bnc_msg` state counts differ between the protocol tables and the verification plan, and it exceeded its 300 s limit on a loaded machine.
 - The test step uses about 13,800 s of processor time, because the four-node harness compiles at `-O0` and its random tests run about 30 minutes each, so on two cores it would take well over the ten-minute aim.
-- The uncached unit has no rows in the mutant table yet.
 - In `make test` the four-node harness compiles with a single job, because the tests that wait for its build hold the job slots of make's job server.
 - Coverage and formal runs are not set up yet.
