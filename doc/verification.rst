@@ -1327,7 +1327,9 @@ proved equivalent with eqy or mcy, and at most two are waived, each with a
 reason. A unit's rows join CI when its own tests first pass. The table is
 ``dv/mutants.tsv``. The six rows of the uncached unit (M035 to M040) were
 added later, drawn from the lines of ``rtl/ucm`` alone with ``python3
-scripts/mutants.py draw --add --unit ucm --count 6``.
+scripts/mutants.py draw --add --unit ucm --count 6``. M006 left the table
+when the packet layer change that sends the tail of an uncached packet empty
+replaced its line.
 
 Each row is built and run in its own copy under ``build/mutants/``, one row
 per core with one build job each. A row counts as killed only when its test
