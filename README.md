@@ -133,7 +133,7 @@ verification plan, design review and results.
 
 ## Known issues
 
-- The uncached unit was reviewed by its designer alone ("Design review", cases U1 to U6), not independently. An uncached operation keeps its socket REQ credit until its source entry is freed, so operations that wait for a slow or silent node leave the socket fewer REQ credits for coherent requests, and with `UC_TIMEOUT` at 0, eight operations to a node that never answers leave it none until reset. A node that never answers holds one pool reservation of class UC until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states. The reference model cannot tell a timed-out operation from one that failed at once without a packet, so it accepts a late performance of either; a packet to a silent node is caught by `bnc_ucm_chk` and by the packet count of `top_uc_timeout` instead. `top_uc_random` still fails (`dv/known_fail.txt`): it kept the first-response bound, but from cycle 4270 of seed 1 no fabric packet moves on any node until an uncached read times out. Node 2's uncached source and target stop first, with its source reads unsent and the next request at its target never issued. A suspected cause, not shown: a UcWr waiting in the source queue holds a buffer that its write stock replaced from the shared part of the pool, so at 64 buffers eight such writes can take the four shared buffers that uncached reads need, and reads at the sources and targets of several nodes then wait on one another. Whether the REQ credit or uncached tail changes play a part is not ruled out.
+- The uncached unit was reviewed by its designer alone ("Design review", cases U1 to U6), not independently. An uncached operation keeps its socket REQ credit until its source entry is freed, so operations that wait for a slow or silent node leave the socket fewer REQ credits for coherent requests, and with `UC_TIMEOUT` at 0, eight operations to a node that never answers leave it none until reset. A node that never answers holds one pool reservation of class UC until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states. The reference model cannot tell a timed-out operation from one that failed at once without a packet, so it accepts a late performance of either; a packet to a silent node is caught by `bnc_ucm_chk` and by the packet count of `top_uc_timeout` instead. `top_uc_random` still fails (`dv/known_fail.txt`): it kept the first-response bound, but from cycle 4270 of seed 1 no fabric packet moves on any node until an uncached read times out. Node 2's uncached source and target stop first, with its source reads unsent and the next request at its target never issued. A suspected cause, not shown: the UC class minimum of `bnc_lbp_alloc` covers only the write stocks, so a UcWr that waits in the source queue holds a buffer above that minimum, which its stock replaced from the shared part of the pool. At 64 buffers a few such writes can use up the shared part, and then a UcRd ahead of them never gets its reservation, and the writes behind it to the same node never leave. Keeping the reservations of uncached reads out of the shared part would close it. Whether the REQ credit or uncached tail changes play a part is not ruled out.
 - One controller sustains 0.458 remote reads per cycle (`top_one_req_throughput`, target 0.45), so its margin is small. The tracker holds 127.1 of its 128 entries on average with a mean lifetime of 277.6 cycles, so the entry count is now the limit. The same figures were measured again at `e113f92` with the report reading the tracker's occupancy from `bnc_rrt_stat_chk` (1.999 RLD operations per read).
 - The RRT reaches the remote-line directory through one port per bank, and every directory port keeps its own mark bit in each way, although only the bit of the way's own bank is ever set. An RLD entry is therefore `DIR_BANKS` - 1 bits wider than needed (47 instead of 44 bits at the default parameters, about 7 % more RLD RAM). Letting the RRT's ports share one mark bit needs a parameter in `bnc_dir`. The bank ports and the reorder buffer of `bnc_rld` have not had a design review of their own, and `bnc_rld` has not been synthesized with them. The reorder mux adds logic to the path from the RLD answer into the RRT's early-lookup decision, which is on the request path.
 - The home tracker sustains 0.445 of the 0.45 requests per cycle offered in `top_one_home_throughput`, which passes within its backlog allowance of 64 requests. Every request costs two export directory operations (1.997 measured), a read of a HOME line included. The one-pass sequencing in the architecture's "Home directory sequencing" section has its nine review cases resolved in the specification and checked in the cut-down pipeline model, but it is not in the design. A build of it passed the home tracker and directory unit tests but let an export directory set hold 21 lines in 16 ways with two and four banks (`top_one_mid_evict`, `top_one_high_evict`), so it was left out until that is found.
