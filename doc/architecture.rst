@@ -1147,8 +1147,8 @@ only when its 4-entry response queue has room. Read data passes through
 grant, RAM, output register and response queue.
 
 A unit reserves a buffer before it sends anything that will bring data back.
-Reservations are counted in four classes (RRT with its writebacks and
-recalls, HT, ISE, and uncached). A reservation is taken from the class
+Reservations are counted in five classes (RRT with its writebacks and
+recalls, HT, ISE, uncached writes and uncached reads). A reservation is taken from the class
 minimum first and then from the shared remainder, so no class can take the
 buffers another class needs to make progress. The minimums of the RRT, HT and
 UC classes also carry the write stocks described below. Buffers parked in the
@@ -1181,6 +1181,10 @@ below (divisions round down).
      - 10
      - 10
      - 10
+   * - UC read minimum
+     - 3
+     - 3
+     - 3
    * - Client stashes
      - 12
      - 12
@@ -1191,8 +1195,8 @@ below (divisions round down).
      - 16
    * - Shared
      - the rest
-     - 4
-     - 112
+     - 1
+     - 109
 
 Reads open on the fabric are capped by the pool, not only by the tracker.
 Every sent request holds an RRT reservation until its deferred response, and
@@ -1201,7 +1205,7 @@ therefore have at most ``LB_ENTRIES`` / 8 plus the shared part reads open at
 once. It reaches min(``RRT_ENTRIES``, that sum) when enough reads wait and no
 writeback, recall or other class holds an RRT or shared buffer. While no
 recall holds an RRT buffer, ``LB_ENTRIES`` / 8 reads are always open to it.
-The sum reaches 16 from 68 buffers and 128 from 230 buffers.
+The sum reaches 16 from 71 buffers and 128 from 235 buffers.
 
 .. list-table::
    :header-rows: 1
@@ -1211,16 +1215,16 @@ The sum reaches 16 from 68 buffers and 128 from 230 buffers.
      - Reads open at most
      - Reads always open without recalls
    * - 64
-     - 12
+     - 9
      - 8
    * - 128
-     - 56
+     - 53
      - 16
    * - 192
-     - 100
+     - 97
      - 24
    * - 256
-     - 144
+     - 141
      - 32
 
 The ISE keeps a reservation for at most four idle entries
@@ -1448,7 +1452,7 @@ reaches zero before the answer, the entry is completed with an error, its
 destination is marked silent and the entry is freed. A timed-out read keeps
 its reservation, because its UcData may still arrive into a pool buffer,
 which the unit then frees against that reservation. A node that never
-answers therefore holds one UC reservation until reset. An answer matches its
+answers therefore holds one UC read reservation until reset. An answer matches its
 entry by ``req_txn`` and its source node. An answer that matches no entry
 comes from a silent destination, whose mark it clears.
 
@@ -1461,17 +1465,27 @@ issued to the link agent in order. The link agent merges these requests
 into the home tracker's request stream with a round-robin choice, and sends
 their socket answers back by tag. A UcWr is sent with its single beat from
 the pool buffer in which the packet layer received it, and the unit frees
-that buffer when it loads the UcAck. A UcRd takes a UC reservation and a
-buffer before it is issued, and its UcData releases the buffer once the
+that buffer when it loads the UcAck. A UcRd takes a UC read reservation and
+a buffer before it is issued, and its UcData releases the buffer once the
 packet layer has read it. A refused request is answered UcErr from the
 head of the queue, with its write buffer freed and a ``DECODE`` report.
 
-UC reservations come from the shared part of the pool, because the UC
-minimum holds only the two write stocks. The source holds at most two read
-reservations and the target one, with a second that the packet layer
-releases after its read. Once the other classes have drained, which none of
-them needs the uncached path to do, four shared buffers therefore let every
-UC read finish, and the smallest pool (64 buffers) has four.
+Uncached reads are counted in a class of their own, the UC read class, and
+uncached writes in the UC class. The unit reserves only for reads, and the
+buffer of a read carries the UC read class to the unit that frees it (the
+link agent after the completion at the source, the packet layer after the
+UcData at the target). The write data that a UcWr holds while it waits in a
+source or target queue is in the UC class, whose write stocks refill from the
+shared part. A write can wait behind a read to the same node at the source,
+and behind the read at the head of the target's queue, so a read that drew
+on the shared part could wait for ever on the writes behind it. The UC read
+minimum (3) therefore covers the two reads that the source may have open
+and the target's one open read, and no read within it waits for the shared
+part. The target's next read waits only for the packet layer to read the
+UcData of the one before. A timed-out read whose destination stays silent
+keeps its reservation, so while it is held the reads of the source and the
+target can exceed the minimum, and the read beyond it waits for the shared
+part.
 
 Flow control and deadlock freedom
 ---------------------------------
@@ -1524,15 +1538,16 @@ on anything that the home can hold.
        same line, REQ egress, the pool
      -
    * - Uncached source entries
-     - An older entry of the same destination, the pool (reads), REQ
-       egress, the answer or the timeout
-     - Other destinations, HT, RRT
+     - An older entry of the same destination, the UC read minimum of the
+       pool (reads), REQ egress, the answer or the timeout
+     - Other destinations, UcWr buffers, HT, RRT
    * - Uncached answers at the source
      - The link agent's completion queue, which drains to the socket
      - REQ, the pool
    * - Uncached target entries
-     - REQ ingress, the pool (one read), the socket's answers, RSP egress
-     - REQ egress, HT, RRT
+     - REQ ingress, the UC read minimum of the pool (one read), the socket's
+       answers, RSP egress
+     - REQ egress, UcWr buffers, HT, RRT
 
 The two rows for the RRT request entry close the cycle between a parked
 forward, the recall that frees an RLD way, the PutM of the recalled line and

@@ -106,8 +106,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        a reference copy of the map.
      - written
    * - ``lbp_traffic``
-     - Line buffer pool: reservations per class until refused, writers and
-       readers on every port, data checked against a model.
+     - Line buffer pool: reservations per class until refused, the UC read
+       minimum while class UC holds the shared part, writers and readers on
+       every port, data checked against a model.
      - written
    * - ``dir_rld_512x1``, ``dir_rld_512x4``, ``dir_rld_8192x4``
      - Remote-line directory bank pipeline at 512 sets with one and four
@@ -334,8 +335,10 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        without backpressure and pool grants withheld, the second with slow
        answers to two destinations. Expected read values come from socket
        order at the source and from arrival order at the target, so any
-       reordering shows as a wrong value. Class UC reservations and buffers
-       are counted and must return to zero. The testbench hands on an
+       reordering shows as a wrong value. Reservations and buffers are
+       counted in classes UC (write data) and UC_RD (reads), every buffer
+       must be freed in the class it was taken in, and both counts must
+       return to zero. The testbench hands on an
        operation only against a socket REQ credit, which the unit gives back
        as it frees the entry, and every credit must be back after the
        drain. The first test ends with random traffic while one node stops

@@ -39,19 +39,25 @@ module bnc_lbp_alloc
   localparam int unsigned MIN_ISE = BASE_MIN;
   localparam int unsigned MIN_UC = LB_FPL_STOCK + LB_SLA_STOCK;
 
+  // Every read the uncached source may have open, and the target's one open
+  // read, is reserved below the minimum. A queued UcWr holds a buffer that
+  // its stock replaced from the shared part, so a UcRd drawn from the shared
+  // part could wait forever on the writes queued behind it.
+  localparam int unsigned MIN_UC_RD = UCM_SOURCE_READS + 1;
+
   // Buffers parked in client stashes or held by the packet layer's ports are
   // never counted as reservable, so a reservation holder always finds a
   // buffer in the free map or its stash.
   localparam int unsigned HELD = CLIENTS * STASH_DEPTH + FAB_PORTS * lb_fpl_spares(ENTRIES);
-  localparam int unsigned SHARED = ENTRIES - MIN_RRT - MIN_HT - MIN_ISE - MIN_UC - HELD;
+  localparam int unsigned SHARED = ENTRIES - MIN_RRT - MIN_HT - MIN_ISE - MIN_UC - MIN_UC_RD - HELD;
 
   typedef logic [COUNT_W-1:0] count_t;
 
   localparam count_t [LB_CLASSES-1:0] CLASS_MIN = {
-    count_t'(MIN_UC), count_t'(MIN_ISE), count_t'(MIN_HT), count_t'(MIN_RRT)
+    count_t'(MIN_UC_RD), count_t'(MIN_UC), count_t'(MIN_ISE), count_t'(MIN_HT), count_t'(MIN_RRT)
   };
 
-  if (MIN_RRT + MIN_HT + MIN_ISE + MIN_UC + HELD >= ENTRIES) begin : g_size_check
+  if (MIN_RRT + MIN_HT + MIN_ISE + MIN_UC + MIN_UC_RD + HELD >= ENTRIES) begin : g_size_check
     $error("bnc_lbp_alloc: pool too small for its class minimums");
   end
 

@@ -281,12 +281,15 @@ package bnc_pkg;
     return opcode inside {F_PUTM, F_UC_WR, F_DATA_S, F_DATA_M, F_HOME_DATA, F_UC_DATA};
   endfunction
 
-  // Line buffer pool classes
-  typedef enum logic [1:0] {
-    LB_CLS_RRT = 2'd0,
-    LB_CLS_HT  = 2'd1,
-    LB_CLS_ISE = 2'd2,
-    LB_CLS_UC  = 2'd3
+  // Line buffer pool classes. Uncached writes and uncached reads are counted
+  // apart, because a UcRd must get its buffer while the UcWr behind it hold
+  // theirs.
+  typedef enum logic [2:0] {
+    LB_CLS_RRT   = 3'd0,
+    LB_CLS_HT    = 3'd1,
+    LB_CLS_ISE   = 3'd2,
+    LB_CLS_UC    = 3'd3,
+    LB_CLS_UC_RD = 3'd4
   } lb_class_e;
 
   // Packet between a unit and the packet layer. Data rides in a pool buffer.
@@ -306,7 +309,7 @@ package bnc_pkg;
   // Line buffer pool
   // ---------------------------------------------------------------------
 
-  localparam int unsigned LB_CLASSES = 4;
+  localparam int unsigned LB_CLASSES = 5;
 
   // Buffers the packet layer and the link agent each hold ready for write
   // data that arrives without a reservation (PutM, UcWr, WbMtoI)

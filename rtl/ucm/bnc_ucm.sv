@@ -28,6 +28,7 @@ module bnc_ucm
   logic src_reserve_grant;
   logic src_cancel_valid;
   logic src_free_valid;
+  lb_class_e src_free_class;
   lb_id_t src_free_id;
   logic [1:0] src_freed;
   logic src_err_valid;
@@ -58,6 +59,7 @@ module bnc_ucm
       .reserve_grant(src_reserve_grant),
       .cancel_valid (src_cancel_valid),
       .free_valid   (src_free_valid),
+      .free_class   (src_free_class),
       .free_id      (src_free_id),
       .freed        (src_freed),
       .err_valid    (src_err_valid),
@@ -90,22 +92,23 @@ module bnc_ucm
   assign sock.source_freed = src_freed;
 
   // Share the pool port, the target first for reservations and the source
-  // first for frees, which it cannot hold back
+  // first for frees, which it cannot hold back. Both sides reserve only for
+  // reads, and the target frees only write buffers.
   assign lb.reserve_valid = tgt_reserve_valid || src_reserve_valid;
-  assign lb.reserve_class = LB_CLS_UC;
+  assign lb.reserve_class = LB_CLS_UC_RD;
   assign tgt_reserve_grant = lb.reserve_grant && tgt_reserve_valid;
   assign src_reserve_grant = lb.reserve_grant && !tgt_reserve_valid;
 
   assign lb.alloc_valid = tgt_alloc_valid;
-  assign lb.alloc_class = LB_CLS_UC;
+  assign lb.alloc_class = LB_CLS_UC_RD;
 
   assign lb.free_valid = src_free_valid || tgt_free_valid;
-  assign lb.free_class = LB_CLS_UC;
+  assign lb.free_class = src_free_valid ? src_free_class : LB_CLS_UC;
   assign lb.free_id = src_free_valid ? src_free_id : tgt_free_id;
   assign tgt_free_ready = !src_free_valid;
 
   assign lb.cancel_valid = src_cancel_valid;
-  assign lb.cancel_class = LB_CLS_UC;
+  assign lb.cancel_class = LB_CLS_UC_RD;
 
   // Register one report a cycle, timeouts first
   logic err_valid_q;

@@ -18,8 +18,9 @@ module bnc_ucm_src
     output logic   reserve_valid,
     input  logic   reserve_grant,
     output logic   cancel_valid,
-    output logic   free_valid,
-    output lb_id_t free_id,
+    output logic      free_valid,
+    output lb_class_e free_class,
+    output lb_id_t    free_id,
 
     // Entries freed in the cycle, each returning a socket REQ credit
     output logic [1:0] freed,
@@ -472,7 +473,7 @@ module bnc_ucm_src
   assign cmp.error = out_q.error;
   assign cmp.has_data = out_q.has_data;
   assign cmp.buffer = out_q.buffer;
-  assign cmp.buffer_class = LB_CLS_UC;
+  assign cmp.buffer_class = LB_CLS_UC_RD;
   assign cmp.keep_buffer = 1'b0;
 
   // Give back the reservation of a refused read, or the buffers of late data
@@ -480,6 +481,7 @@ module bnc_ucm_src
   assign cancel_valid = rsp_take && rsp_refused
       && (rsp_cmp || (rsp_late && orphan_read_q[rsp_hdr.src]));
   assign free_valid = (rsp_take && rsp_free) || (fail_go && act_entry.kind == UCM_WRITE);
+  assign free_class = (rsp_take && rsp_free) ? LB_CLS_UC_RD : LB_CLS_UC;
   assign free_id = (rsp_take && rsp_free) ? fab_rsp.pkt.buffer : act_entry.buffer;
 
   // Count the entries that end: an answer and a timeout of another entry can

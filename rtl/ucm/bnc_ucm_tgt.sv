@@ -322,7 +322,7 @@ module bnc_ucm_tgt
         has_data: read,
         buffer: source.buffer,
         release_buffer: read,
-        buffer_class: LB_CLS_UC
+        buffer_class: LB_CLS_UC_RD
     };
   end
 

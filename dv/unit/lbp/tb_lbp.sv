@@ -7,15 +7,17 @@ module tb_lbp;
   localparam int unsigned CLIENTS = 6;
   // Class minimums as the specification gives them: an eighth of the pool
   // each for RRT, HT and ISE, plus the write stocks of the packet layer (6,
-  // in HT and UC) and of the link agent (4, in RRT and UC). Two buffers per
-  // client stash and the buffers held at the two fabric ports (a
-  // thirty-second of the pool each) are kept out of the shared remainder.
+  // in HT and UC) and of the link agent (4, in RRT and UC), and 3 uncached
+  // reads. Two buffers per client stash and the buffers held at the two
+  // fabric ports (a thirty-second of the pool each) are kept out of the
+  // shared remainder.
   localparam int unsigned MIN_RRT = ENTRIES / 8 + 4;
   localparam int unsigned MIN_HT = ENTRIES / 8 + 6;
   localparam int unsigned MIN_ISE = ENTRIES / 8;
   localparam int unsigned MIN_UC = 10;
+  localparam int unsigned MIN_UC_RD = 3;
   localparam int unsigned HELD = 2 * CLIENTS + 2 * (ENTRIES / 32);
-  localparam int unsigned SHARED = ENTRIES - MIN_RRT - MIN_HT - MIN_ISE - MIN_UC - HELD;
+  localparam int unsigned SHARED = ENTRIES - MIN_RRT - MIN_HT - MIN_ISE - MIN_UC - MIN_UC_RD - HELD;
   localparam int unsigned RANDOM_CYCLES = 20000;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
 
@@ -287,9 +289,9 @@ module tb_lbp;
     rd_req_valid = '0;
     rd_rsp_ready = '1;
     for (int i = 0; i < CLIENTS; i++) begin
-      reserve_class[i] = lb_class_e'(i % 4);
-      free_class[i] = lb_class_e'(i % 4);
-      cancel_class[i] = lb_class_e'(i % 4);
+      reserve_class[i] = lb_class_e'(i % LB_CLASSES);
+      free_class[i] = lb_class_e'(i % LB_CLASSES);
+      cancel_class[i] = lb_class_e'(i % LB_CLASSES);
       free_id[i] = '0;
     end
     for (int p = 0; p < 3; p++) begin
@@ -345,16 +347,25 @@ module tb_lbp;
     cancel_many(2, granted1);
     reserve_until_refused(3, granted1);
     check(granted1 == MIN_UC + SHARED, $sformatf("after cancel got %0d", granted1));
+
+    $display("tb_lbp: uncached reads keep their minimum while uncached writes hold the rest");
+    reserve_until_refused(4, granted0);
+    check(granted0 == MIN_UC_RD, $sformatf("uncached reads got %0d", granted0));
+    cancel_many(4, granted0);
     cancel_many(3, granted1);
 
     $display("tb_lbp: every class full, then every reservation allocated");
     begin
-      int held[4];
+      int held[LB_CLASSES];
       int got;
-      for (int c = 0; c < 4; c++) reserve_until_refused(c, held[c]);
-      check(held[0] + held[1] + held[2] + held[3] == ENTRIES - HELD,
-            $sformatf("pool reserved %0d", held[0] + held[1] + held[2] + held[3]));
-      for (int c = 0; c < 4; c++) begin
+      int total;
+      total = 0;
+      for (int c = 0; c < LB_CLASSES; c++) begin
+        reserve_until_refused(c, held[c]);
+        total += held[c];
+      end
+      check(total == ENTRIES - HELD, $sformatf("pool reserved %0d", total));
+      for (int c = 0; c < LB_CLASSES; c++) begin
         got = 0;
         for (int n = 0; n < held[c]; n++) begin
           int waited;

@@ -174,7 +174,7 @@ module tb_sla;
   beat_t pool_data[PoolEntries][2];
   bit pool_poison[PoolEntries][2];
   int pool_owner[PoolEntries];  // -1 free, else class
-  int reserved_by_dut[4];
+  int reserved_by_dut[LB_CLASSES];
   int stock_taken = 0;
   int read_queue_id[$];
   int read_queue_beat[$];
@@ -780,7 +780,7 @@ module tb_sla;
     if (opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UC_RD} && !(unit == 0 && rrt_fail.exists(
             int'(tag)
         ))) begin
-      job.buffer = lb_id_t'(pool_take((unit == 0) ? int'(LB_CLS_RRT) : int'(LB_CLS_UC)));
+      job.buffer = lb_id_t'(pool_take((unit == 0) ? int'(LB_CLS_RRT) : int'(LB_CLS_UC_RD)));
       for (int beat = 0; beat < 2; beat++) begin
         pool_data[job.buffer][beat]   = pattern("R", int'(tag), addr, beat);
         pool_poison[job.buffer][beat] = 1'b0;
@@ -1011,7 +1011,7 @@ module tb_sla;
       ucm_cmp.error <= 1'b0;
       ucm_cmp.has_data <= data;
       ucm_cmp.buffer <= job.buffer;
-      ucm_cmp.buffer_class <= LB_CLS_UC;
+      ucm_cmp.buffer_class <= LB_CLS_UC_RD;
     end
   endtask
 

@@ -171,30 +171,40 @@ module tb_ucm;
   // Line buffer pool model
   // -----------------------------------------------------------------
 
-  // Class UC as the pool counts it: reservations, and buffers handed over
-  // with a UC reservation behind them
+  // Classes UC and UC_RD as the pool counts them: reservations, and buffers
+  // handed over with a reservation behind them. Write data is held in class
+  // UC and read data in class UC_RD.
   int usage = 0;
+  int read_usage = 0;
   bit buffer_used[256];
+  lb_class_e buffer_class_of[256];
   logic [63:0] buffer_data[256];
 
-  function automatic int take_buffer();
+  function automatic int take_buffer(input lb_class_e cls);
     int start = $urandom_range(255, 0);
     for (int i = 0; i < 256; i++) begin
       int id = (start + i) % 256;
       if (!buffer_used[id]) begin
         buffer_used[id] = 1'b1;
+        buffer_class_of[id] = cls;
         return id;
       end
     end
     return -1;
   endfunction
 
-  task automatic give_back(input int id, input string who);
-    if (id < 0 || id > 255 || !buffer_used[id])
+  task automatic give_back(input int id, input lb_class_e cls, input string who);
+    if (id < 0 || id > 255 || !buffer_used[id]) begin
       fail($sformatf("%s frees buffer %0d, not in use", who, id));
-    else buffer_used[id] = 1'b0;
-    usage--;
-    if (usage < 0) fail($sformatf("%s takes class UC below zero", who));
+    end else begin
+      buffer_used[id] = 1'b0;
+      if (cls != buffer_class_of[id])
+        fail($sformatf("%s frees buffer %0d in class %s, held in %s", who, id, cls.name(),
+                       buffer_class_of[id].name()));
+    end
+    if (cls == LB_CLS_UC_RD) read_usage--;
+    else usage--;
+    if (usage < 0 || read_usage < 0) fail($sformatf("%s takes class %s below zero", who, cls.name()));
   endtask
 
   int next_alloc_id = 0;
@@ -210,28 +220,27 @@ module tb_ucm;
     grant_roll = chance(grant_percent);
     if (alloc_taken) next_alloc_id = -1;
     alloc_taken = 1'b0;
-    if (next_alloc_id < 0) next_alloc_id = take_buffer();
+    if (next_alloc_id < 0) next_alloc_id = take_buffer(LB_CLS_UC_RD);
   end
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (lb.reserve_valid && lb.reserve_grant) begin
-        check(lb.reserve_class == LB_CLS_UC, "reservation outside class UC");
-        usage++;
+        check(lb.reserve_class == LB_CLS_UC_RD, "reservation outside class UC_RD");
+        read_usage++;
       end
       if (lb.alloc_valid && lb.alloc_grant) begin
-        check(lb.alloc_class == LB_CLS_UC, "allocation outside class UC");
-        check(usage > 0, "allocation without a reservation");
+        check(lb.alloc_class == LB_CLS_UC_RD, "allocation outside class UC_RD");
+        check(read_usage > 0, "allocation without a reservation");
         alloc_taken = 1'b1;
       end
       if (lb.free_valid) begin
-        check(lb.free_class == LB_CLS_UC, "free outside class UC");
-        give_back(int'(lb.free_id), "the unit");
+        give_back(int'(lb.free_id), lb.free_class, "the unit");
       end
       if (lb.cancel_valid) begin
-        check(lb.cancel_class == LB_CLS_UC, "cancel outside class UC");
-        usage--;
-        if (usage < 0) fail("cancel takes class UC below zero");
+        check(lb.cancel_class == LB_CLS_UC_RD, "cancel outside class UC_RD");
+        read_usage--;
+        if (read_usage < 0) fail("cancel takes class UC_RD below zero");
       end
     end
   end
@@ -343,7 +352,7 @@ module tb_ucm;
 
     // Hand a write its data buffer from the link agent's UC stock
     if (kind == KIND_WRITE) begin
-      buffer = take_buffer();
+      buffer = take_buffer(LB_CLS_UC);
       buffer_data[buffer] = data;
       usage++;
     end
@@ -405,7 +414,7 @@ module tb_ucm;
           check(cmp.error && !cmp.has_data, $sformatf(
                 "failed read tag %0d completes without error", tag));
         end else begin
-          check(cmp.has_data && !cmp.error && cmp.buffer_class == LB_CLS_UC, $sformatf(
+          check(cmp.has_data && !cmp.error && cmp.buffer_class == LB_CLS_UC_RD, $sformatf(
                 "read tag %0d completes without data", tag));
           if (cmp.has_data) begin
             check(buffer_data[cmp.buffer] == op.expect_value, $sformatf(
@@ -417,7 +426,7 @@ module tb_ucm;
                   ));
           end
         end
-        if (cmp.has_data) give_back(int'(cmp.buffer), "the link agent");
+        if (cmp.has_data) give_back(int'(cmp.buffer), cmp.buffer_class, "the link agent");
         source_ops.delete(tag);
         tag_owed[tag] = 1'b0;
         source_completed++;
@@ -515,7 +524,8 @@ module tb_ucm;
           answers.push_back(answer);
         end
         // The packet layer frees a sent write buffer
-        if (kind == KIND_WRITE) give_back(int'(fab_req.pkt.buffer), "the packet layer");
+        if (kind == KIND_WRITE)
+          give_back(int'(fab_req.pkt.buffer), fab_req.pkt.buffer_class, "the packet layer");
       end
     end
   end
@@ -527,7 +537,7 @@ module tb_ucm;
   task automatic send_answer(input fab_hdr_t hdr, input logic [63:0] value);
     int buffer = 0;
     if (hdr.opcode == F_UC_DATA) begin
-      buffer = take_buffer();
+      buffer = take_buffer(LB_CLS_UC_RD);
       buffer_data[buffer] = value;
     end
     fab_rsp_in.valid = 1'b1;
@@ -609,7 +619,7 @@ module tb_ucm;
     op.ok = 1'b0;
     op.expect_value = '0;
     if (kind == KIND_WRITE) begin
-      buffer = take_buffer();
+      buffer = take_buffer(LB_CLS_UC);
       buffer_data[buffer] = data;
       usage++;
     end
@@ -785,8 +795,8 @@ module tb_ucm;
             ));
         check(fab_rsp.pkt.has_data == (expect_opcode == F_UC_DATA), "answer data flag");
         if (fab_rsp.pkt.has_data) begin
-          check(fab_rsp.pkt.release_buffer && fab_rsp.pkt.buffer_class == LB_CLS_UC,
-                "read buffer not released in class UC");
+          check(fab_rsp.pkt.release_buffer && fab_rsp.pkt.buffer_class == LB_CLS_UC_RD,
+                "read buffer not released in class UC_RD");
           check(buffer_data[fab_rsp.pkt.buffer] == op.expect_value, $sformatf(
                 "node %0d reads %h as %h, expected %h",
                 src,
@@ -794,7 +804,7 @@ module tb_ucm;
                 buffer_data[fab_rsp.pkt.buffer],
                 op.expect_value
                 ));
-          give_back(int'(fab_rsp.pkt.buffer), "the packet layer");
+          give_back(int'(fab_rsp.pkt.buffer), fab_rsp.pkt.buffer_class, "the packet layer");
         end
         source_busy[src] = 1'b0;
         target_answered++;
@@ -852,6 +862,7 @@ module tb_ucm;
     next_alloc_id = -1;
     alloc_taken = 1'b0;
     usage = 0;
+    read_usage = 0;
   endtask
 
   task automatic start(input int unsigned case_seed);
@@ -897,6 +908,8 @@ module tb_ucm;
     check(reports_expected.size() == 0, $sformatf(
           "%s: %0d expected reports missing", what, reports_expected.size()));
     check(usage == 0, $sformatf("%s: class UC holds %0d after the drain", what, usage));
+    check(read_usage == 0, $sformatf("%s: class UC_RD holds %0d after the drain", what,
+          read_usage));
     check(source_credits == int'(RequestCredits), $sformatf(
           "%s: %0d of %0d REQ credits given back", what, source_credits, RequestCredits));
     $display("  %s: %0d socket operations, %0d fabric requests, %0d reports, %0d waits for REQ credit",

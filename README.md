@@ -77,8 +77,9 @@ nodes hold. The design is SystemVerilog for one 600 MHz clock on ASAP7.
   credited data packet is sunk.
 - One line buffer pool for all in-flight data, with per-class minimums and a
   shared remainder, and a poison bit per beat. The pool caps the reads the
-  RRT holds open at LB_ENTRIES/8 plus the shared part (12 at 64 buffers, 144
-  at 256), as "Architecture", Line buffer pool gives.
+  RRT holds open at LB_ENTRIES/8 plus the shared part (9 at 64 buffers, 141
+  at 256), as "Architecture", Line buffer pool gives. Uncached reads have
+  a class and a minimum of their own, apart from the uncached write data.
 - Uncached and message path: remote MMIO reads, posted writes and
   interrupt messages, one at a time and in socket order per destination,
   with different destinations in parallel. The target checks its address
@@ -133,7 +134,7 @@ verification plan, design review and results.
 
 ## Known issues
 
-- The uncached unit was reviewed by its designer alone ("Design review", cases U1 to U6), not independently. An uncached operation keeps its socket REQ credit until its source entry is freed, so operations that wait for a slow or silent node leave the socket fewer REQ credits for coherent requests, and with `UC_TIMEOUT` at 0, eight operations to a node that never answers leave it none until reset. A node that never answers holds one pool reservation of class UC until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states. The reference model cannot tell a timed-out operation from one that failed at once without a packet, so it accepts a late performance of either; a packet to a silent node is caught by `bnc_ucm_chk` and by the packet count of `top_uc_timeout` instead. `top_uc_random` still fails (`dv/known_fail.txt`): it kept the first-response bound, but from cycle 4270 of seed 1 no fabric packet moves on any node until an uncached read times out. Node 2's uncached source and target stop first, with its source reads unsent and the next request at its target never issued. A suspected cause, not shown: the UC class minimum of `bnc_lbp_alloc` covers only the write stocks, so a UcWr that waits in the source queue holds a buffer above that minimum, which its stock replaced from the shared part of the pool. At 64 buffers a few such writes can use up the shared part, and then a UcRd ahead of them never gets its reservation, and the writes behind it to the same node never leave. Keeping the reservations of uncached reads out of the shared part would close it. Whether the REQ credit or uncached tail changes play a part is not ruled out.
+- The uncached unit was reviewed by its designer alone ("Design review", cases U1 to U6), not independently. An uncached operation keeps its socket REQ credit until its source entry is freed, so operations that wait for a slow or silent node leave the socket fewer REQ credits for coherent requests, and with `UC_TIMEOUT` at 0, eight operations to a node that never answers leave it none until reset. A node that never answers holds one pool reservation of class UC until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states. The reference model cannot tell a timed-out operation from one that failed at once without a packet, so it accepts a late performance of either; a packet to a silent node is caught by `bnc_ucm_chk` and by the packet count of `top_uc_timeout` instead. `top_uc_random` stalled on seeds 1, 2 and 3 at 8d22c81: from cycle 4270 of seed 1 no fabric packet moved on any node until an uncached read timed out. The cause found in the RTL is the pool. UC reservations of reads came from the shared part (4 buffers at 64), and a UcWr waiting in a source or target queue holds a buffer that its write stock replaced from the same shared part. A write can wait behind a read to the same node at the source, and behind the read at the head of the target's queue, so once the queued writes had used up the shared part the read never got its reservation and the writes behind it never left. Uncached reads now have a class of their own (`LB_CLS_UC_RD`) with a minimum of 3, the two reads the source may have open and the target's one. The fix passes `lbp_traffic` and the `ucm_*` unit tests; `top_uc_random` has not been run on it yet, so it stays in `dv/known_fail.txt`. The UC read minimum takes 3 of the 4 shared buffers at 64, and a read timed out at a silent node keeps its reservation, so while it is held the source's and the target's reads can exceed the minimum and the read beyond it waits for the shared part.
 - One controller sustains 0.458 remote reads per cycle (`top_one_req_throughput`, target 0.45), so its margin is small. The tracker holds 127.1 of its 128 entries on average with a mean lifetime of 277.6 cycles, so the entry count is now the limit. The same figures were measured again at `e113f92` with the report reading the tracker's occupancy from `bnc_rrt_stat_chk` (1.999 RLD operations per read).
 - The RRT reaches the remote-line directory through one port per bank, and every directory port keeps its own mark bit in each way, although only the bit of the way's own bank is ever set. An RLD entry is therefore `DIR_BANKS` - 1 bits wider than needed (47 instead of 44 bits at the default parameters, about 7 % more RLD RAM). Letting the RRT's ports share one mark bit needs a parameter in `bnc_dir`. The bank ports and the reorder buffer of `bnc_rld` have not had a design review of their own, and `bnc_rld` has not been synthesized with them. The reorder mux adds logic to the path from the RLD answer into the RRT's early-lookup decision, which is on the request path.
 - The home tracker sustains 0.445 of the 0.45 requests per cycle offered in `top_one_home_throughput`, which passes within its backlog allowance of 64 requests. Every request costs two export directory operations (1.997 measured), a read of a HOME line included. The one-pass sequencing in the architecture's "Home directory sequencing" section has its nine review cases resolved in the specification and checked in the cut-down pipeline model, but it is not in the design. A build of it passed the home tracker and directory unit tests but let an export directory set hold 21 lines in 16 ways with two and four banks (`top_one_mid_evict`, `top_one_high_evict`), so it was left out until that is found.
@@ -142,7 +143,7 @@ verification plan, design review and results.
 - `bnc_rrt` misses 1667 ps by 387.9 ps at its output ports (`make synth TOP=bnc_rrt` at `8ebf4da`): the recall pick to the recall request address, and the early lookup's address from input to output. Register to register it passes with 58.2 ps. Registering the directory request would add a cycle to the request path, which is at its 12-cycle limit.
 - `bnc_top` was synthesized once, at `9359627`, before the home tracker and RRT changes above: 155,044 µm² of standard cells, 184 RAM macros, worst slack -2012.6 ps from the home tracker's forward pick into the packet layer's transmit queue. A second run at `077d16b`, with the port delays of `syn/bnc_top.sdc`, was stopped unfinished after 73 minutes on a machine at a load of 43 to 67, with only `bnc_exd` mapped, so the current RTL has no whole-block figures and the RRT's recall and early lookup paths are not judged in the whole block. `make pnr` has not been run. The unit runs took about two hours on the loaded machine, and whether the flow finishes within an hour on two free cores is not shown.
 - `bnc_rrt.sv` holds 694 lines of logic, over the 600-line guide, and is not split yet.
-- The pool lets the RRT hold at most LB_ENTRIES/8 plus the shared part of reads open, so at small pools some of RRT_ENTRIES cannot be used (12 of 16 at LB_ENTRIES 64). A recall can wait about 100 cycles for an RRT buffer while the set's WbMtoIs hold theirs.
+- The pool lets the RRT hold at most LB_ENTRIES/8 plus the shared part of reads open, so at small pools some of RRT_ENTRIES cannot be used (9 of 16 at LB_ENTRIES 64, 12 before the UC read minimum took 3 of the 4 shared buffers). A recall can wait about 100 cycles for an RRT buffer while the set's WbMtoIs hold theirs.
 - A use-once entry now clears a way that held permission I when its allocation hit it, which closes the way that an early lookup of a merged read could leave without permission. No unit case reaches that order: it needs the merged read's lookup to be issued after the first read has resolved and before the first read's own allocation, and `rrt_directed` passes on the RTL before the change.
 - `bnc_rld_incl_chk` asserts only that the RRT never merely unmarks a way it installed. Its rule that a snoop engine operation leaves a line the socket has given up at permission I fired in nine of the four-node random tests (for example `top_random_1` at cycle 5687, line 0x2008478, node 1), also after the checker was changed to end the given-up state at a new RRT allocation. Whether the checker or the snoop engine is wrong is not analysed, so that assertion is not in the checker, and a way left with S after a forward served from a writeback may still occur (capacity only). The nine tests, and `top_random_2` and `top_random_3`, which it stopped on an earlier build, stay in `dv/known_fail.txt` until they have run to their end without it.
 - The RRT's guard against a late recall victim after a writeback poll is still in `bnc_rrt_dirq.sv`, and no test reaches it. `bnc_rrt_chk` now asserts the race that it closes (a poll issued or answered before every victim ahead of the writeback's check has met the CAM), so the guard can be taken out with that assertion in its place. The assertion has not been run on a copy without the guard.
