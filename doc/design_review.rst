@@ -376,7 +376,8 @@ The uncached unit was reviewed after it was built, from "Interface"
 working each case through the source and target sides cycle by cycle. The
 review was made by the unit's designer and not by an independent reviewer.
 U1 and U2 were faults of the built design, U3 and U4 were faults of its
-tests, and U5 and U6 are cases that the design already handled.
+tests, U5 and U6 are cases that the design already handled, and U7 was found
+from the stall of ``top_uc_random``.
 
 .. list-table::
    :header-rows: 1
@@ -438,8 +439,8 @@ tests, and U5 and U6 are cases that the design already handled.
        arrives into a pool buffer that no reservation covers.
      - pool overrun
      - A timed-out read keeps its reservation until its late answer
-       arrives. A node that never answers holds one UC reservation until
-       reset.
+       arrives. A node that never answers holds one UC read reservation
+       until reset.
      - ``ucm_directed`` (timeout case), ``top_uc_timeout``
    * - U6
      - A UcWr and the UcRd of the same register after it take different
@@ -449,3 +450,16 @@ tests, and U5 and U6 are cases that the design already handled.
        after the write's UcAck.
      - ``top_uc_write_read`` (both ports), and the order check of
        ``top_uc_random`` at the fabric ports
+   * - U7
+     - A UcRd waits for its reservation at the head of the target's queue,
+       or at the source ahead of UcWr to the same node. The writes queued
+       behind it hold buffers that their write stocks replaced from the
+       shared part of the pool, and at 64 buffers they use it up, so the
+       read never gets its reservation and nothing behind it moves.
+     - deadlock
+     - Uncached reads are counted in a class of their own with a minimum of
+       3, the two reads the source may have open and the target's one, so
+       no read within it waits for the shared part. The rule is in
+       "Architecture", Uncached and message path.
+     - ``lbp_traffic`` (UC read minimum case). ``top_uc_random``, which
+       stalled on seeds 1 to 3 before the change, has not been run on it.

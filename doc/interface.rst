@@ -1188,7 +1188,10 @@ of the write at once, and the Defer and data of the read later. The same
 holds for an IntMsg and the operations before and after it.
 
 The source sends a UcRd only once it holds a pool buffer reservation for the
-UcData, and it holds at most two such reservations at once. Further reads
+UcData, and it holds at most two such reservations at once. Read
+reservations are kept apart from the buffers of queued writes (see
+"Architecture", Line buffer pool), so a read never waits for the writes
+queued behind it. Further reads
 wait in the queue, and operations to other destinations can pass them. The
 queue holds eight operations, queued or sent, as many as the controller has
 request buffers. Each keeps its REQ credit while it is in the queue (see
