@@ -134,7 +134,7 @@ verification plan, design review and results.
 
 ## Known issues
 
-- The uncached unit was reviewed by its designer alone ("Design review", cases U1 to U6), not independently. An uncached operation keeps its socket REQ credit until its source entry is freed, so operations that wait for a slow or silent node leave the socket fewer REQ credits for coherent requests, and with `UC_TIMEOUT` at 0, eight operations to a node that never answers leave it none until reset. A node that never answers holds one pool reservation of class UC until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states. The reference model cannot tell a timed-out operation from one that failed at once without a packet, so it accepts a late performance of either; a packet to a silent node is caught by `bnc_ucm_chk` and by the packet count of `top_uc_timeout` instead. `top_uc_random` stalled on seeds 1, 2 and 3 at 8d22c81: from cycle 4270 of seed 1 no fabric packet moved on any node until an uncached read timed out. The cause found in the RTL is the pool. UC reservations of reads came from the shared part (4 buffers at 64), and a UcWr waiting in a source or target queue holds a buffer that its write stock replaced from the same shared part. A write can wait behind a read to the same node at the source, and behind the read at the head of the target's queue, so once the queued writes had used up the shared part the read never got its reservation and the writes behind it never left. Uncached reads now have a class of their own (`LB_CLS_UC_RD`) with a minimum of 3, the two reads the source may have open and the target's one. The fix passes `lbp_traffic` and the `ucm_*` unit tests; `top_uc_random` has not been run on it yet, so it stays in `dv/known_fail.txt`. The UC read minimum takes 3 of the 4 shared buffers at 64, and a read timed out at a silent node keeps its reservation, so while it is held the source's and the target's reads can exceed the minimum and the read beyond it waits for the shared part. A limit found by reasoning and not seen in a run: at 64 buffers the UC write class has room for 11 buffers (its minimum of 10 and the one shared buffer), while the link agent's UC stock (4) and the UcWr that the source may hold (8) come to 12. If the link agent's refills win every freed UC buffer while the source is full of writes to nodes that give no REQ credit, the packet layer's UC stock can reach zero, which closes the node's REQ credit window for coherent requests too. Before the change the UC class had 14 buffers but also held the read reservations, so the same state was open with reads in flight.
+- The uncached unit was reviewed by its designer alone ("Design review", cases U1 to U6), not independently. An uncached operation keeps its socket REQ credit until its source entry is freed, so operations that wait for a slow or silent node leave the socket fewer REQ credits for coherent requests, and with `UC_TIMEOUT` at 0, eight operations to a node that never answers leave it none until reset. A node that never answers holds one pool reservation of class UC until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states. The reference model cannot tell a timed-out operation from one that failed at once without a packet, so it accepts a late performance of either; a packet to a silent node is caught by `bnc_ucm_chk` and by the packet count of `top_uc_timeout` instead. `top_uc_random` stalled on seeds 1, 2 and 3 at 8d22c81: from cycle 4270 of seed 1 no fabric packet moved on any node until an uncached read timed out. The cause found in the RTL is the pool. UC reservations of reads came from the shared part (4 buffers at 64), and a UcWr waiting in a source or target queue holds a buffer that its write stock replaced from the same shared part. A write can wait behind a read to the same node at the source, and behind the read at the head of the target's queue, so once the queued writes had used up the shared part the read never got its reservation and the writes behind it never left. Uncached reads now have a class of their own (`LB_CLS_UC_RD`) with a minimum of 3, the two reads the source may have open and the target's one. The fix passes `lbp_traffic` and the `ucm_*` unit tests; `top_uc_random` has not been run on it yet, so it stays in `dv/known_fail.txt`. On a copy with the REQ credit change (c7f03b6) reverted, seed 1 fails at log time 1223 (about cycle 611) because an IntMsg of socket 3 gets no first response within 64 cycles, the failure that change fixed, so that run stops before the stall and does not show whether the stall needs the credit change. The pool hazard does not depend on it, but a socket whose REQ credits are held by stalled uncached operations cannot send coherent requests either, which is why the stall spread to coherent traffic. The UC read minimum takes 3 of the 4 shared buffers at 64, and a read timed out at a silent node keeps its reservation, so while it is held the source's and the target's reads can exceed the minimum and the read beyond it waits for the shared part. A limit found by reasoning and not seen in a run: at 64 buffers the UC write class has room for 11 buffers (its minimum of 10 and the one shared buffer), while the link agent's UC stock (4) and the UcWr that the source may hold (8) come to 12. If the link agent's refills win every freed UC buffer while the source is full of writes to nodes that give no REQ credit, the packet layer's UC stock can reach zero, which closes the node's REQ credit window for coherent requests too. Before the change the UC class had 14 buffers but also held the read reservations, so the same state was open with reads in flight.
 - One controller sustains 0.458 remote reads per cycle (`top_one_req_throughput`, target 0.45), so its margin is small. The tracker holds 127.1 of its 128 entries on average with a mean lifetime of 277.6 cycles, so the entry count is now the limit. The same figures were measured again at `e113f92` with the report reading the tracker's occupancy from `bnc_rrt_stat_chk` (1.999 RLD operations per read).
 - The RRT reaches the remote-line directory through one port per bank, and every directory port keeps its own mark bit in each way, although only the bit of the way's own bank is ever set. An RLD entry is therefore `DIR_BANKS` - 1 bits wider than needed (47 instead of 44 bits at the default parameters, about 7 % more RLD RAM). Letting the RRT's ports share one mark bit needs a parameter in `bnc_dir`. The bank ports and the reorder buffer of `bnc_rld` have not had a design review of their own, and `bnc_rld` has not been synthesized with them. The reorder mux adds logic to the path from the RLD answer into the RRT's early-lookup decision, which is on the request path.
 - The home tracker sustains 0.445 of the 0.45 requests per cycle offered in `top_one_home_throughput`, which passes within its backlog allowance of 64 requests. Every request costs two export directory operations (1.997 measured), a read of a HOME line included. The one-pass sequencing in the architecture's "Home directory sequencing" section has its nine review cases resolved in the specification and checked in the cut-down pipeline model, but it is not in the design. A build of it passed the home tracker and directory unit tests but let an export directory set hold 21 lines in 16 ways with two and four banks (`top_one_mid_evict`, `top_one_high_evict`), so it was left out until that is found.
