@@ -39,10 +39,10 @@ module bnc_lbp_alloc
   localparam int unsigned MIN_ISE = BASE_MIN;
   localparam int unsigned MIN_UC = LB_FPL_STOCK + LB_SLA_STOCK;
 
-  // Every read the uncached source may have open, and the target's one open
-  // read, is reserved below the minimum. A queued UcWr holds a buffer that
-  // its stock replaced from the shared part, so a UcRd drawn from the shared
-  // part could wait forever on the writes queued behind it.
+  // The UC read minimum covers every read the uncached source may have open
+  // and the target's one open read. A queued UcWr holds a buffer that its
+  // stock replaced from the shared part, so a UcRd drawn from the shared part
+  // could wait forever on the writes queued behind it.
   localparam int unsigned MIN_UC_RD = UCM_SOURCE_READS + 1;
 
   // Buffers parked in client stashes or held by the packet layer's ports are
