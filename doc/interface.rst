@@ -357,6 +357,12 @@ holds four buffers of each kind, so the socket never holds more than four
 unused REQ credits, and the REQ offer rises to four only as the buffers are
 gathered after ``STATUS.ENABLED``.
 
+A request frees its receive buffer, and its REQ credit becomes due, when it
+leaves the link agent's dispatch. A UcRd, UcWr or IntMsg that enters the
+uncached queue of "Uncached access and interrupt messages" keeps its credit
+until it leaves that queue, answered, timed out or failed at a silent
+destination.
+
 The socket must return RSP and DAT credits without waiting for any request
 or snoop that it has sent, because the controller sinks its completions into
 those buffers. The controller does the same for the socket.
@@ -827,9 +833,14 @@ Packets and virtual networks
 
 A control packet is one ``CTRL`` flit. A data packet is a ``DHEAD`` flit with
 beat 0 followed by a ``DTAIL`` flit with beat 1, with consecutive sequence
-numbers on the same port. Uncached data is carried in bits 63:0 of the
-``DHEAD`` payload. The rest of that payload and the whole ``DTAIL`` payload
-of an uncached packet are ignored.
+numbers on the same port.
+
+An uncached data packet (UcWr, UcData) carries one beat. Its eight bytes are
+in bits 63:0 of the ``DHEAD`` payload and its poison in the ``DHEAD`` flit's
+``poison`` bit, and the rest of that payload is ignored. Its ``DTAIL`` flit
+carries no data. The sender sends it with ``payload`` and ``poison`` at zero,
+and the receiver ignores both, so a poison bit on the ``DTAIL`` of an
+uncached packet is neither delivered nor logged.
 
 .. list-table:: Fabric packets
    :header-rows: 1
@@ -1177,11 +1188,19 @@ of the write at once, and the Defer and data of the read later. The same
 holds for an IntMsg and the operations before and after it.
 
 The source sends a UcRd only once it holds a pool buffer reservation for the
-UcData, and it holds at most two such reservations at once. Further reads
+UcData, and it holds at most two such reservations at once. Read
+reservations are kept apart from the buffers of queued writes (see
+"Architecture", Line buffer pool), so a read never waits for the writes
+queued behind it. Further reads
 wait in the queue, and operations to other destinations can pass them. The
-queue holds eight operations, queued or sent. When it is full, the link
-agent's dispatch waits, and the coherent requests behind the operation wait
-with it.
+queue holds eight operations, queued or sent, as many as the controller has
+request buffers. Each keeps its REQ credit while it is in the queue (see
+"Link credits"), so the socket never has more operations in the queue and in
+the link agent together than there are request buffers. The queue therefore
+always has room for the operation at the head of the link agent's dispatch,
+dispatch never waits for it, and a UcWr or IntMsg gets its Cmp within
+``SL_FIRST_RSP_BOUND``. Note that operations waiting for a slow or silent
+destination leave the socket fewer REQ credits for its other requests.
 
 There is no order between uncached operations and coherent requests, even
 to the same address.
@@ -1250,8 +1269,8 @@ Every uncached packet has ``home_txn``, ``to_home``, ``ack_cnt`` and
      - Byte enables or vector.
      - Zero.
 
-The data of UcWr and UcData is in bits 63:0 of the ``DHEAD`` payload, and its
-poison in the ``DHEAD`` flit's ``poison`` bit. A switch routes these packets
+UcWr and UcData carry their beat as given in "Packets and virtual
+networks". A switch routes these packets
 like any other, so the address hash of "Routing" can send the operations of
 one source to one target over both ports. The order rule at the source does
 not depend on the path.
@@ -1278,7 +1297,8 @@ answers costs one timeout, and a node that answers late is used again once
 its answer has arrived.
 
 A value of 0 turns the timeout off. Operations to a node that does not
-answer then never complete, and the queue can fill.
+answer then never complete and keep their REQ credits, so eight of them
+leave the socket with no REQ credit until reset.
 
 Errors
 ~~~~~~

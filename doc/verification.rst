@@ -106,8 +106,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        a reference copy of the map.
      - written
    * - ``lbp_traffic``
-     - Line buffer pool: reservations per class until refused, writers and
-       readers on every port, data checked against a model.
+     - Line buffer pool: reservations per class until refused, the UC read
+       minimum while class UC holds the shared part, writers and readers on
+       every port, data checked against a model.
      - written
    * - ``dir_rld_512x1``, ``dir_rld_512x4``, ``dir_rld_8192x4``
      - Remote-line directory bank pipeline at 512 sets with one and four
@@ -354,8 +355,15 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        without backpressure and pool grants withheld, the second with slow
        answers to two destinations. Expected read values come from socket
        order at the source and from arrival order at the target, so any
-       reordering shows as a wrong value. Class UC reservations and buffers
-       are counted and must return to zero.
+       reordering shows as a wrong value. Reservations and buffers are
+       counted in classes UC (write data) and UC_RD (reads), every buffer
+       must be freed in the class it was taken in, and both counts must
+       return to zero. The testbench hands on an
+       operation only against a socket REQ credit, which the unit gives back
+       as it frees the entry, and every credit must be back after the
+       drain. The first test ends with random traffic while one node stops
+       answering: its first operation, a read, times out, every later one
+       fails at once, and its late answer makes it usable again.
      - written
    * - ``ucm_reset``
      - Reset in mid-traffic. Nothing leaves or is taken while reset is
@@ -1124,6 +1132,9 @@ a target, so the target's socket model tells the source from the address.
 The reference model queues each operation per source and destination when
 it leaves the source socket, and the target must perform the oldest one
 that has not failed, with the same opcode, address, byte enables and data.
+A failed operation ahead of that one may also be performed, because an
+operation that timed out was sent and can still arrive late. The failed
+operations ahead of the one performed are then dropped.
 A read must return the enabled bytes and poison that the source's earlier
 writes left. The top-level tests of the uncached path also check at the
 fabric ports that a source sends an operation to a destination only after
@@ -1390,7 +1401,11 @@ fixed list of operators. The table (old text, new text, the test that must
 catch it) is committed before any run. A survivor gets a new test or is
 proved equivalent with eqy or mcy, and at most two are waived, each with a
 reason. A unit's rows join CI when its own tests first pass. The table is
-``dv/mutants.tsv``.
+``dv/mutants.tsv``. The six rows of the uncached unit (M035 to M040) were
+added later, drawn from the lines of ``rtl/ucm`` alone with ``python3
+scripts/mutants.py draw --add --unit ucm --count 6``. M006 left the table
+when the packet layer change that sends the tail of an uncached packet empty
+replaced its line.
 
 Each row is built and run in its own copy under ``build/mutants/``, one row
 per core with one build job each. A row counts as killed only when its test
