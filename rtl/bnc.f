@@ -65,7 +65,6 @@ rtl/sla/bnc_sla_tx.sv
 rtl/sla/bnc_sla.sv
 
 // Directory bank pipeline
-rtl/dir/bnc_dir_marks.sv
 rtl/dir/bnc_dir_slots.sv
 rtl/dir/bnc_dir_row_if.sv
 rtl/dir/bnc_dir_update.sv

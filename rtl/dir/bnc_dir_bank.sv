@@ -251,22 +251,8 @@ module bnc_dir_bank
         .write_way  (row.wr_insert_way),
         .clear_mask (clear_mask)
     );
-  end else begin : g_table_marks
-    bnc_dir_marks #(
-        .ROWS   (ROWS),
-        .ENTRIES(MARK_ENTRIES)
-    ) u_marks (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .lookup_row  (rd_q.row),
-        .lookup_mask (table_marks),
-        .update_valid(row.wr_valid),
-        .update_row  (row.wr_row),
-        .insert_valid(row.wr_insert),
-        .insert_way  (row.wr_insert_way),
-        .remove_mask (row.wr_remove),
-        .count       (mark_count)
-    );
+  end else begin : g_marks_check
+    $error("bnc_dir_bank: marks are kept in the RAM or in the slot table");
   end
 
   // ---------------------------------------------------------------------

@@ -139,7 +139,6 @@ verification plan, design review and results.
 - The RRT reaches the remote-line directory through one port per bank, and every directory port keeps its own mark bit in each way, although only the bit of the way's own bank is ever set. An RLD entry is therefore `DIR_BANKS` - 1 bits wider than needed (47 instead of 44 bits at the default parameters, about 7 % more RLD RAM). Letting the RRT's ports share one mark bit needs a parameter in `bnc_dir`. The bank ports and the reorder buffer of `bnc_rld` have not had a design review of their own, and `bnc_rld` has not been synthesized with them. The reorder mux adds logic to the path from the RLD answer into the RRT's early-lookup decision, which is on the request path.
 - The home tracker builds the one-pass directory sequencing of the architecture's "Home directory sequencing" section. The 21 lines that an earlier build of it left held in one 16-way set (`top_one_mid_evict`) were lines whose back-invalidations were still in flight when the test counted, and the set itself never held more than 16 lines, which `bnc_exd_chk` now asserts. The eviction entries had been starved while allocating lookups answered every six cycles, because the decision pick was dropped in each cycle in which a victim entered the eviction buffer, so their Invs left only once the lookups stopped. Only the decision is held back now, and `top_one_mid_evict` counts the set once the fabric is quiet. The tests of the `one_mid` build (`top_one_mid_*`, `top_one_refused_victim`, `top_one_decode_fabric`, `top_one_vector_*`, `top_one_overflow_inv`) passed on the RTL before that change (`0b7713b`) and were not run after it. `top_latency` passes at `41d842e` with the home path at 14 of 16 cycles, and the other four-node tests were not run on the one-pass sequencing. At `41d842e` the tests of the `one_low` and `one_high` builds pass, among them `top_one_low_evict`, `top_one_high_evict` and `top_one_home_throughput`, and so do the `ht_*` and `dir_*` unit tests.
 - The sharer addition of a lookup is worked out in the bank's `CMP` stage beside the tag compare instead of in an `ENC` stage of its own (review case H8). `make synth TOP=bnc_exd` at `fa301b8` passes at the default parameters with 453.2 ps of slack (cell area 25,497 µm², from 24,530), so the stage was not needed there. The 512-set build was not synthesized with the change.
-- The directory's busy table (`rtl/dir/bnc_dir_marks.sv`) is no longer used by either directory, since the remote-line directory keeps its marks in the RAM and the export directory in slots, so it is dead logic behind a parameter, and mutant M031, whose line is in it, cannot be killed by its test `dir_exd_512x4`. The table and its row should be taken out together.
 - `bnc_ht` misses 1667 ps by 1040.2 ps (`make synth TOP=bnc_ht` at `9a9ad37`, after its picks were moved a cycle ahead, from -1661.3 ps). Every worst path ends in an output pick's round-robin pointer, which is computed from the entries' request vectors in the same cycle. The resolve stage and the path from a new fabric request to the directory port are not restructured. The last change to the side-snoop pick was not synthesized.
 - `bnc_rrt` misses 1667 ps by 410.6 ps at its output ports (`make synth TOP=bnc_rrt` at `0a5e9c7`), and register to register it passes with 54.7 ps. The two paths that failed at `8ebf4da` (-387.9 ps) are gone: the recall snoop request now leaves from a register, and every early lookup is issued without waiting for the slot compare, with the request path still at 12 cycles (`top_latency`). The worst paths left run from the entries into the pool's free port (`lb.free_id`, -410.6 ps) and reservation request (`lb.reserve_valid`, -282.5 ps), whose picks covered all 144 entries, and from `tokens_q`, the input `rld.req_ready` and the background pick through the directory operation choice in `bnc_rrt_dirq` into `rld.req_line`, `rld.req_id` and `rld.req_state` (-117 to -133 ps). From `aa73bcb` the pool picks cover only the 16 writeback slots, which alone use them, but that commit has not been synthesized at full size. The operation choice qualifies every candidate with the port's ready before it picks the line, and `bnc_rrt_dirq` was not changed. With `RRT_ENTRIES=16` the unit misses by 10.0 ps at `0a5e9c7`, by 30.9 ps with the free pick alone restricted, and passes with 0.9 ps at `aa73bcb`, the worst path each time on that choice. The top-level tests of these changes ran at `b29d0a8`, before the pool picks were restricted, and `aa73bcb` itself passed only `rrt_directed`, `rrt_random` and `rrt_random_128`.
 - `bnc_top` was synthesized once, at `9359627`, before the home tracker and RRT changes above: 155,044 µm² of standard cells, 184 RAM macros, worst slack -2012.6 ps from the home tracker's forward pick into the packet layer's transmit queue. A second run at `077d16b`, with the port delays of `syn/bnc_top.sdc`, was stopped unfinished after 73 minutes on a machine at a load of 43 to 67, with only `bnc_exd` mapped, so the current RTL has no whole-block figures and the RRT's recall and early lookup paths are not judged in the whole block. `make pnr` has not been run. The unit runs took about two hours on the loaded machine, and whether the flow finishes within an hour on two free cores is not shown.
