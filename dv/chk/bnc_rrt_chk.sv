@@ -198,6 +198,33 @@ module bnc_rrt_chk
         |-> victims_matched_q >= victims_before_check_q[w]);
   end
 
+  // A read ready to send is passed over by at most RRT_ENTRIES - 1 other read
+  // sends of the send pick. The count runs while stock is empty too, so a
+  // waiting read cannot be starved by lower entries that are refilled.
+  localparam int unsigned PassW = $clog2(RRT_ENTRIES + 1);
+  logic read_sent;
+
+  assign read_sent = bnc_rrt.send_fire && (bnc_rrt.send_onehot[RRT_ENTRIES-1:0] != '0);
+
+  for (genvar e = 0; e < RRT_ENTRIES; e++) begin : g_read
+    logic             ready_to_send;
+    logic [PassW-1:0] passed_q;
+
+    assign ready_to_send = bnc_rrt.valid_q[e] && (bnc_rrt.state_q[e] == ST_SEND) &&
+        !bnc_rrt.has_prev_q[e] && bnc_rrt.way_ok_q[e] && !bnc_rrt.rld_pending_q[e];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !ready_to_send) begin
+        passed_q <= '0;
+      end else if (read_sent && !bnc_rrt.send_onehot[e] && (passed_q != PassW'(RRT_ENTRIES))) begin
+        passed_q <= passed_q + 1'b1;
+      end
+    end
+
+    a_read_send_fair :
+    assert property (@(posedge clk) disable iff (!rst_n) passed_q < PassW'(RRT_ENTRIES));
+  end
+
   // A probe is answered two cycles after it is taken
   a_probe_answered :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -122,14 +122,53 @@ module bnc_rrt_send
     end
   end
 
+  // Search above the last read sent first
+  // The pointer moves only on read sends, so a waiting read is passed over by
+  // at most RRT_ENTRIES - 1 others and a refilled lower entry cannot starve it.
+  idx_t               last_read_q;
+  logic [Entries-1:0] above_last;
+  logic               above_found;
+  logic [Entries-1:0] above_onehot;
+  idx_t               above_idx;
+  logic               any_found;
+  logic [Entries-1:0] any_onehot;
+  idx_t               any_idx;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      above_last[e] = (idx_t'(e) > last_read_q);
+    end
+  end
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_send_above_pick (
+      .request(want_send & above_last),
+      .found  (above_found),
+      .onehot (above_onehot),
+      .index  (above_idx)
+  );
+
   bnc_ffs #(
       .N(Entries)
   ) u_send_pick (
       .request(want_send),
-      .found  (send_found),
-      .onehot (send_onehot),
-      .index  (send_idx)
+      .found  (any_found),
+      .onehot (any_onehot),
+      .index  (any_idx)
   );
+
+  assign send_found  = any_found;
+  assign send_onehot = above_found ? above_onehot : any_onehot;
+  assign send_idx    = above_found ? above_idx : any_idx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_read_q <= idx_t'(Entries - 1);
+    end else if (send_fire && (send_idx < idx_t'(RRT_ENTRIES))) begin
+      last_read_q <= send_idx;
+    end
+  end
 
   // Send a request whose early lookup answers now, straight from the answer
   logic                  look_rsp;

@@ -11,6 +11,7 @@ module tb_rrt;
   localparam int unsigned RLD_LATENCY = 4;
   localparam int unsigned LINES = 40;
   localparam int unsigned RANDOM_LINES = 24;
+  localparam int unsigned FAIR_POOL = 6;
   localparam int unsigned WATCHDOG = 20000;
   localparam node_t HOME = 5'd3;
   localparam node_t SELF = 5'd1;
@@ -131,7 +132,11 @@ module tb_rrt;
   bit recall_alloc_pending = 0;
   lb_id_t recall_alloc_id;
 
-  assign lb.reserve_grant = lb.reserve_valid && ($urandom_range(9) != 0);
+  // Limit the buffers in use when a case sets a pool size
+  int pool_cap = 0;
+
+  assign lb.reserve_grant = lb.reserve_valid && ($urandom_range(9) != 0) &&
+      ((pool_cap == 0) || (reservations[LB_CLS_RRT] + buffers_out < pool_cap));
   assign lb.alloc_grant = lb.alloc_valid;
   assign lb.alloc_id = recall_alloc_id;
 

@@ -855,6 +855,16 @@ task automatic run_random(input int requests, input bit with_inv);
       completed_tags, cycle - start, reads_sent, recalls_seen, forwards_done, kept_serves);
 endtask
 
+// Random reads from a pool too small for every entry to be open, so reads
+// queue for reservations. bnc_rrt_chk bounds how often the send pick may
+// pass over a waiting read.
+task automatic case_fair_send();
+  $display("case fair-send: random traffic with %0d pool buffers", FAIR_POOL);
+  pool_cap = FAIR_POOL;
+  run_random(3000, 1'b0);
+  pool_cap = 0;
+endtask
+
 // Drain checks that hold after any traffic
 // Three refused reads of one line are looked up on consecutive cycles. The
 // second and third lookups are duplicates, so only the first slot may give
@@ -957,6 +967,9 @@ initial begin
     case_crossing_answered();
     case_evict();
     case_timeout();
+    check_drained();
+    reset_all();
+    case_fair_send();
     check_drained();
     $display("case reset: reset in mid-traffic, then a request in the first cycle after reset");
     reset_all();
