@@ -1218,6 +1218,13 @@ writeback, recall or other class holds an RRT or shared buffer. While no
 recall holds an RRT buffer, ``LB_ENTRIES`` / 8 reads are always open to it.
 The sum reaches 16 from 68 buffers and 128 from 230 buffers.
 
+Reads that wait for a reservation are sent in turn. The send pick searches
+first above the entry of the last read it sent, and only a read moves that
+pointer, so a waiting read is passed over by at most ``RRT_ENTRIES`` - 1
+other reads. A request sent straight from the resolve stage or from the
+answer of its early lookup does not go through this pick, and it can still
+take a reservation ahead of a waiting read.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30

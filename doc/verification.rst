@@ -162,6 +162,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        timeout, Evict with and without an entry ahead of it, a forward
        served from one writeback while another waits for its WbAck, a
        forward that meets its line's victim on the way to a recall entry,
+       3,000 random requests with at most 6 RRT buffers in use, so that
+       reads wait for reservations while lower entries are refilled
+       (``bnc_rrt_chk`` bounds how often a waiting read is passed over),
        and reset in mid-traffic with a request in the first cycle after it.
        Every request goes through an early lookup two cycles ahead of it.
        The burst case also passes on a copy without the writeback's wait for
@@ -173,6 +176,8 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        order that leaves a way behind (the merged read's lookup issued after
        the first read has resolved and before its own allocation). It also
        passes on the RTL before the use-once release clears an empty way.
+       The small-pool case fails on a copy with the earlier lowest-entry send
+       pick, where entry 10 was passed over 16 times.
      - written
    * - ``rrt_random``, ``rrt_random_128``
      - Random socket requests over lines in a few sets, with random home
@@ -1126,8 +1131,10 @@ Checker modules
    * - ``bnc_rrt_chk``
      - One owner entry per line, no merge after an Inv, no request sent
        before its RLD way is secured, at most one parked forward per entry,
-       and no writeback poll issued or answered before every RLD victim that
-       left the directory ahead of the writeback's check has met the CAM.
+       no writeback poll issued or answered before every RLD victim that
+       left the directory ahead of the writeback's check has met the CAM,
+       and no read ready to send passed over by ``RRT_ENTRIES`` or more other
+       reads of the send pick.
    * - ``bnc_rld_chk``
      - No busy or snoop-marked way chosen as victim, no two accesses to one
        row between read and write.

@@ -149,7 +149,8 @@ verification plan, design review and results.
 - The home tracker's random snoop test once saw a snoop served beside a read send its first message before the read's socket request, which the unit model rejects although both orders give the same result.
 - The four-node tests at the default parameters are in `make test-long`. `top_random_full` ran once to a result, at `9359627` before the random stimulus withheld SNP credit (4,393 s to build and about 1,950 s to run): every load checked correct, and it failed its stimulus check because node 1 was never out of SNP credit. `top_throughput` has never run to a result.
 - `top_evict_upgrade_before_ptr` and `top_evict_upgrade_after_ptr` fail in their set-up on the small build. Each needs 15 reads of node 2's lines to wait at home 0 for their held forwards, so that the read of a seventeenth line must evict the requester's line, but only 12 forwards reached the switch and the watchdog stopped the run. Where the other three waited is not seen from the ports. REQ packets may wait on anything, and at `LB_ENTRIES` 64 the pool buffers of the home or of the requesters may run short, so this is taken as a limit of the stimulus, which should run on the wide build or with fewer waiting reads. The crossing itself has not been reached at the top level.
-- `top_random_full_dir` fails in its directory fill, before the random traffic: node 0's RdShared of line 0x102000f, its 16th streamed read, was not completed within the 32,768-cycle bound, and the run stopped at cycle 66,625 after 1,912 s. Not analysed.
+- `top_random_full_dir` failed in its directory fill, before the random traffic: node 0's RdShared of line 0x102000f, its 16th streamed read, was not completed within the 32,768-cycle bound, and the run stopped at cycle 66,625 after 1,912 s. On every node RRT entry 15 waited for a pool reservation and was never sent, because the send pick took the lowest-numbered waiting read and at `LB_ENTRIES` 64 four reads always wait. The send pick is now round-robin from the last read sent, and `bnc_rrt_chk` asserts that a read ready to send is passed over by fewer than `RRT_ENTRIES` other reads. `rrt_directed` (`case fair-send`, 6 pool buffers) fails that assertion on a copy with the old pick and passes on the new one. `top_random_full_dir` has not been run since, so it stays in `dv/known_fail.txt`.
+- A read sent straight from the resolve stage or from its early lookup's answer does not go through the send pick and can still take a pool reservation ahead of a waiting read, and a resolve-stage request holds the send pick off in its cycle. Neither is bounded by construction. The other first-set picks of the RRT (directory work and retries in `bnc_rrt_dirq.sv`, completions, recall reservation and allocation, releases, buffer frees and timeouts) are unchanged. The directory pick serves retries of a full set only in a two-cycle window, so its fairness is not improved by a round-robin pointer alone, and no test has shown a starved entry there.
 - `top_throughput`, `top_throughput_evict`, `top_evict_upgrade_before_vec` and `top_evict_upgrade_after_vec` run on the wide build (four controllers with `NUM_NODES` 8, 128 RRT entries, 256 pool buffers, 32 eviction entries and 512 sets), which is in `make test-long`. Its one build was stopped unfinished after about 45 minutes on the loaded machine, with a twentieth of its C++ compiled, so none of the four has run and the four-node read rate is not measured.
 - The one-controller tests use three builds (`one_low`, `one_mid`, `one_high`), which took 12 to 28 minutes each on the loaded machine.
 - The link agent's registered snoop hold was taken out again, because on one build with it `top_random_1` and `top_random_7` failed their SNP-credit stimulus check (the link between the two was inferred, not shown). The compare in the flit packer that is back passed synthesis with 102.8 ps at `5a92fae`, and after the revert `make synth TOP=bnc_sla` passed with 51.3 ps at `077d16b`.
