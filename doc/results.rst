@@ -20,10 +20,12 @@ its units apart until they are mapped (``SYN_KEEP_UNITS=1``, the default for
 flattens each unit into one module and writes the ten units to one RTLIL
 file. Each unit is then optimized and mapped by a Yosys run of its own,
 ``SYN_JOBS`` runs at a time (default 2), largest unit first. A last run maps
-the logic of ``bnc_top`` itself around black boxes of its units, puts the
-mapped unit netlists in their place and flattens the result, so OpenSTA
-times every path across units as in a flat netlist. Nothing is optimized
-across a unit boundary, which can only cost area and slack. The hierarchy
+the logic of ``bnc_top`` itself around black boxes of its units and puts the
+mapped unit netlists in their place. The netlist keeps each unit as a module
+of its own, because flattening the whole block in Yosys needed more than
+8 GB and was stopped by the kernel twice on a 23 GB machine, and OpenSTA
+times the hierarchy as it is, every path across units included. Nothing is
+optimized across a unit boundary, which can only cost area and slack. The hierarchy
 mode of the front end drives every modport output that a submodule leaves
 undriven with an all-x buffer, which would override the real driver of the
 net after flattening. The script drops these buffers and stops if any net
@@ -364,17 +366,37 @@ tracker's unregistered forward output costs about 350 ps more across the
 unit boundary than in ``bnc_ht`` alone (-1661.3 ps). The home tracker and
 the RRT have been restructured since this commit.
 
-A second run of ``make synth TOP=bnc_top SYN_JOBS=3`` at ``077d16b``, with
-the port delays above, did not finish. Other jobs kept the machine at a
-load of 43 to 67 on its 8 cores and its memory nearly full, so each Yosys
-run got a tenth to a fifth of a core. The first Yosys run, which writes the
-units apart, took 186 s. After 73 minutes only ``bnc_exd`` was mapped
-(24,468 µm² of cells), and the RRT and HT runs were still in abc after 12
-and 15 minutes of CPU time, of the about 32 minutes each took at
-``9359627``. The run was stopped there, because at
-that rate it needed about two more hours. No whole-block slack, area or
-macro count exists for the current RTL, and the RRT's recall and early
-lookup paths have not been timed in the whole block.
+A run at ``8f3b9b0`` mapped its eleven units in 4,767 s on a machine kept at
+a load of 25 to 43 by other jobs. Its join was stopped by the kernel for
+want of memory during the flattening, so the join and OpenSTA were started
+again by hand with the same settings after the join was changed to keep
+the hierarchy (above). They took 6 minutes each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``bnc_top`` at ``8f3b9b0``, default parameters
+     - Value
+   * - Standard-cell area without macros
+     - 169,709 µm² (59,300 µm² of it flip-flops), 1,279,359 cells
+   * - RAM macros
+     - 188 (172 ``fakeram7_2048x39`` and 16 ``fakeram7_64x256``)
+   * - Worst setup slack at 1667 ps
+     - -773.2 ps
+   * - Failing end points
+     - 11,082, all register to register
+   * - Slew or load violations
+     - none
+
+Two path families are worst. The link agent's receive register
+(``u_sla/u_rx.rx_valid_q``) reaches the round-robin mask of the home
+tracker's socket request pick (``u_ht/u_work.u_send.u_sock_pick``) through
+the socket snoop intake in the same cycle (-773.2 ps). An RRT entry's state
+reaches the pool's reservation and free logic and comes back into other
+entries' state in the same cycle (``u_rrt`` to ``u_lbp`` to ``u_rrt``,
+-757.1 ps). The home tracker's picks and the RRT's pool picks have been
+restructured since this commit, and the restructured RTL has not been
+synthesized as a whole block.
 
 .. list-table::
    :header-rows: 1

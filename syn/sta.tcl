@@ -51,7 +51,7 @@ if {[file exists $sdc_file]} {
 set_false_path -from [get_ports rst_n]
 
 # Group paths into RAM macro inputs, port to port and the rest
-set macros [get_cells -quiet -filter "ref_name =~ fakeram*" *]
+set macros [get_cells -quiet -hierarchical -filter "ref_name =~ fakeram*" *]
 if {[llength $macros] > 0} {
   group_path -name macro_inputs -to $macros
 }

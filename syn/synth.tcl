@@ -250,7 +250,9 @@ switch -- $stage {
     load_cells
     map_module $top $out/abc.constr
 
-    # Put the mapped units in place of their black boxes and flatten
+    # Put the mapped units in place of their black boxes. The netlist keeps
+    # the units as modules, because flattening the whole block in Yosys took
+    # over 8 GB, and timing reads the hierarchy as it is.
     foreach module $units {
       yosys delete $module
     }
@@ -258,8 +260,6 @@ switch -- $stage {
       yosys read_verilog $out/unit_$index.v
     }
     yosys hierarchy -check -top $top
-    step "flattening the mapped units"
-    yosys flatten
     yosys opt_clean -purge
     write_netlist
   }
