@@ -309,7 +309,7 @@ endtask
 function automatic int reads_open_limit();
   int shared;
   int pool_reads;
-  shared = int'(LB_ENTRIES) - 3 * (int'(LB_ENTRIES) / 8) - 2 * (int'(LB_ENTRIES) / 32) - 32;
+  shared = int'(LB_ENTRIES) - 3 * (int'(LB_ENTRIES) / 8) - 2 * (int'(LB_ENTRIES) / 32) - 35;
   pool_reads = int'(LB_ENTRIES) / 8 + shared;
   return pool_reads < int'(RRT_ENTRIES) ? pool_reads : int'(RRT_ENTRIES);
 endfunction

@@ -79,7 +79,7 @@ task automatic test_evict_upgrade(bit upgrade_first, bit vector_mode);
   // tracker holds at most LB_ENTRIES/8 plus the pool's shared part of reads
   // ("Architecture", Line buffer pool), and the read of the seventeenth line
   // needs one of them.
-  ht_reads = int'(LB_ENTRIES) / 8 + int'(LB_ENTRIES) - (3 * (int'(LB_ENTRIES) / 8) + 32 +
+  ht_reads = int'(LB_ENTRIES) / 8 + int'(LB_ENTRIES) - (3 * (int'(LB_ENTRIES) / 8) + 35 +
              2 * (int'(LB_ENTRIES) / 32));
   forward_ways = ht_reads - 1 < DIR_WAYS - 1 ? ht_reads - 1 : DIR_WAYS - 1;
   if (DIR_WAYS - 1 - forward_ways > SNP_CREDITS)
