@@ -479,17 +479,13 @@ goes to the recall entry, which sends it home as PutM.
 
 A WbMtoI whose directory check misses may have lost its way to an
 allocation whose victim has not reached the RRT line CAM yet. The writeback
-entry is completed at once, keeps its data and polls the directory. If a
-victim of its line meets the CAM first, the entry sends PutM, and otherwise
-the poll's answer ends it and the data is dropped. The victim always comes
-first, with no wait of its own. A poll is issued only in a cycle in which
-the resolve stage holds no item, and the victim queue takes that stage ahead
-of every other item. Every victim that left the directory before the check
-has therefore met the CAM when the poll is issued. The one exception is a
-cycle in which the stage was held empty for starved bubble work, and then
-the victim meets the CAM in the next cycle, long before the poll is
-answered. ``bnc_rrt_chk`` asserts that no poll is issued or answered before
-those victims have met the CAM.
+entry therefore waits until every victim that left the directory before its
+check has been matched against the CAM. It is completed at once and keeps
+its data while it waits. If its line was one of them, it sends PutM, and
+otherwise it drops the data. Without the wait, the unit case
+``fair-send`` of ``rrt_directed`` (random traffic through a pool of six
+buffers) stops with requests that never complete. ``bnc_rrt_chk`` asserts
+that no poll is issued or answered before those victims have met the CAM.
 
 An RLD victim has no request, writeback or recall entry, no ISE operation
 and no mark.

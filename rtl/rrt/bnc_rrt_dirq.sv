@@ -10,7 +10,9 @@ module bnc_rrt_dirq
     localparam int unsigned IdxW = $clog2(Entries),
     localparam int unsigned TokenW = $clog2(WB_ENTRIES + 1),
     localparam int unsigned CtxW = $bits(rld_ctx_e) + IdxW,
-    localparam int unsigned VictimW = LINE_ADDR_W + NODE_W
+    localparam int unsigned VictimW = LINE_ADDR_W + NODE_W,
+    localparam int unsigned WbBase = RRT_ENTRIES,
+    localparam int unsigned VictimSeqW = $clog2(WB_ENTRIES) + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -234,6 +236,49 @@ module bnc_rrt_dirq
   );
 
   // ---------------------------------------------------------------------
+  // Victims ahead of each writeback's directory check
+  // ---------------------------------------------------------------------
+
+  // A victim of a writeback's line leaves the directory before the line's
+  // check does, but may still sit in the victim queue when the check or a
+  // poll answers. Count victims in and out, and poll a held writeback only
+  // once every victim queued before its check has been resolved, so that the
+  // victim has flagged the entry first.
+  logic [VictimSeqW-1:0] victim_in_q;
+  logic [VictimSeqW-1:0] victim_out_q;
+  logic                  victim_resolved;
+  logic [VictimSeqW-1:0] hold_seq_q       [WB_ENTRIES];
+  logic [WB_ENTRIES-1:0] victims_clear_q;
+
+  assign victim_resolved = res_valid_q && (res_item_q.kind == ITEM_VICTIM);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      victim_in_q     <= '0;
+      victim_out_q    <= '0;
+      victims_clear_q <= '0;
+      for (int w = 0; w < WB_ENTRIES; w++) begin
+        hold_seq_q[w] <= '0;
+      end
+    end else begin
+      victim_in_q  <= victim_in_q + VictimSeqW'(victim_push);
+      victim_out_q <= victim_out_q + VictimSeqW'(victim_resolved);
+      for (int w = 0; w < WB_ENTRIES; w++) begin
+        if (rr_vec[WbBase+w] && (rr_kind_q == CTX_WB_CHECK)) begin
+          hold_seq_q[w]      <= victim_in_q;
+          victims_clear_q[w] <= 1'b0;
+        end else if (victim_out_q == hold_seq_q[w]) begin
+          victims_clear_q[w] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Request entries never hold on victims
+  logic [Entries-1:0] poll_clear;
+  assign poll_clear = {victims_clear_q, {RRT_ENTRIES{1'b1}}};
+
+  // ---------------------------------------------------------------------
   // Bubble work: releases, late directory operations and polls
   // ---------------------------------------------------------------------
 
@@ -283,7 +328,7 @@ module bnc_rrt_dirq
           (!view.full_retry_q[e] || retry_tick) &&
           ((view.kind_q[e] != KIND_REQ) || view.token_q[e] || tokens_left);
       want_bubble_poll[e] = view.valid_q[e] && (view.state_q[e] == ST_WB_HOLD) && !view.rld_pending_q[e] &&
-          retry_tick;
+          retry_tick && poll_clear[e];
     end
     bubble_any = want_bubble_update | want_bubble_free | want_bubble_rld | want_bubble_poll;
   end
