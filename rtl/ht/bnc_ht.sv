@@ -97,6 +97,15 @@ module bnc_ht
       .ev   (ev)
   );
 
+  // Pick requests
+  bnc_ht_want #(
+      .ENTRIES(Entries)
+  ) u_want (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ent  (ent)
+  );
+
   // Entry fields
   bnc_ht_fields #(
       .ENTRIES(Entries)

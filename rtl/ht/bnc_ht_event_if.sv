@@ -69,6 +69,8 @@ interface bnc_ht_event_if
   logic                       decide_valid;
   logic       [   IndexW-1:0] decide_index;
   exd_state_t                 decide_state;
+  logic                       decide_unknown;
+  logic                       decide_own_alloc;
   ht_plan_t                   plan;
   logic       [  ENTRIES-1:0] work_done;
   logic       [  ENTRIES-1:0] drop_write;
@@ -176,6 +178,8 @@ interface bnc_ht_event_if
       output decide_valid,
       output decide_index,
       output decide_state,
+      output decide_unknown,
+      output decide_own_alloc,
       output plan,
       output work_done,
       output drop_write,
@@ -284,6 +288,8 @@ interface bnc_ht_event_if
       input decide_valid,
       input decide_index,
       input decide_state,
+      input decide_unknown,
+      input decide_own_alloc,
       input plan,
       input work_done,
       input drop_write,

@@ -16,11 +16,19 @@ module bnc_ht_pick #(
 
   logic              pick_valid_q;
   logic [IndexW-1:0] pick_q;
+  logic [     N-1:0] mask_q;
   logic              refill;
   logic [     N-1:0] other_request;
-  logic [     N-1:0] arb_request;
-  logic [     N-1:0] arb_grant;
-  logic [IndexW-1:0] arb_index;
+  logic              upper_found;
+  logic [IndexW-1:0] upper_index;
+  logic              any_found;
+  logic [IndexW-1:0] any_index;
+
+  // The one-hot results duplicate the indices
+  // verilator lint_off UNUSEDSIGNAL
+  logic [     N-1:0] upper_onehot;
+  logic [     N-1:0] any_onehot;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Offer the held pick only while its entry still asks. The index comes
   // from a flop, so the entry's fields are read without a search in front.
@@ -35,35 +43,55 @@ module bnc_ht_pick #(
     if (pick_valid_q) begin
       other_request[pick_q] = 1'b0;
     end
-    arb_request = |other_request ? other_request : request;
   end
 
-  bnc_rr_arb #(
+  // Search above the last entry taken first
+  bnc_ffs #(
       .N(N)
-  ) u_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (arb_request),
-      .accept     (refill && !load_valid && |arb_request),
-      .grant      (arb_grant),
-      .grant_index(arb_index)
+  ) u_upper (
+      .request(other_request & mask_q),
+      .found  (upper_found),
+      .onehot (upper_onehot),
+      .index  (upper_index)
   );
 
-  // Pick the next entry, or the one the caller knows will ask
+  bnc_ffs #(
+      .N(N)
+  ) u_any (
+      .request(other_request),
+      .found  (any_found),
+      .onehot (any_onehot),
+      .index  (any_index)
+  );
+
+  // Pick the next entry, the held one when no other asks, or the one the
+  // caller knows will ask
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pick_valid_q <= 1'b0;
       pick_q       <= '0;
     end else if (refill) begin
-      pick_valid_q <= load_valid || |arb_request;
-      pick_q       <= load_valid ? load_index : arb_index;
+      pick_valid_q <= load_valid || any_found || valid;
+      if (load_valid) begin
+        pick_q <= load_index;
+      end else if (upper_found) begin
+        pick_q <= upper_index;
+      end else if (any_found) begin
+        pick_q <= any_index;
+      end
     end
   end
 
-  // The one-hot grant duplicates the index
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_grant;
-  assign unused_grant = ^arb_grant;
-  // verilator lint_on UNUSEDSIGNAL
+  // Move priority past the entry taken. The pointer follows the held pick
+  // rather than the search, to keep the search off the pointer's path.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mask_q <= '1;
+    end else if (valid && accept) begin
+      for (int position = 0; position < N; position++) begin
+        mask_q[position] <= (IndexW'(position) > pick_q);
+      end
+    end
+  end
 
 endmodule

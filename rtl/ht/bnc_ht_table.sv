@@ -26,6 +26,14 @@ module bnc_ht_table
   index_t                  next_q       [ENTRIES];
   index_t                  host_q       [ENTRIES];
 
+  // Next chain and phase
+  logic      [ENTRIES-1:0] valid_d;
+  ht_phase_e               phase_d      [ENTRIES];
+  logic      [ENTRIES-1:0] dir_wait_d;
+  logic      [ENTRIES-1:0] linked_d;
+  logic      [ENTRIES-1:0] tail_d;
+  logic      [ENTRIES-1:0] next_valid_d;
+
   // A socket snoop at a victim line's head, or waiting behind that head,
   // goes directly behind the eviction entry, which then drops its own
   // socket write and hands the snoop its data
@@ -37,10 +45,124 @@ module bnc_ht_table
   assign relink_move  = relink_valid && ent.snoop_behind[ev.relink_index];
   assign relink_next  = next_q[ev.relink_index];
 
-  // ---------------------------------------------------------------------
-  // Entry updates
-  // ---------------------------------------------------------------------
+  // Next chain and phase of every entry
+  always_comb begin
+    valid_d = valid_q;
+    phase_d = phase_q;
+    linked_d = linked_q;
+    tail_d = tail_q;
+    next_valid_d = next_valid_q;
+    dir_wait_d = dir_wait_q;
 
+    // Claim a new line's entry
+    if (ev.cam_take) begin
+      valid_d[ev.cam_index]      = 1'b1;
+      phase_d[ev.cam_index]      = HP_RES;
+      linked_d[ev.cam_index]     = 1'b0;
+      tail_d[ev.cam_index]       = 1'b0;
+      next_valid_d[ev.cam_index] = 1'b0;
+      dir_wait_d[ev.cam_index]   = 1'b1;
+    end
+
+    // Claim an eviction entry for a victim
+    if (ev.evict_claim) begin
+      valid_d[ev.evict_index]      = 1'b1;
+      phase_d[ev.evict_index]      = HP_RES;
+      linked_d[ev.evict_index]     = 1'b0;
+      tail_d[ev.evict_index]       = 1'b0;
+      next_valid_d[ev.evict_index] = 1'b0;
+      dir_wait_d[ev.evict_index]   = 1'b0;
+    end
+
+    // Directory answer
+    if (ev.rsp_mine) begin
+      dir_wait_d[ev.rsp_index] = 1'b0;
+      if (ev.rsp_head) begin
+        phase_d[ev.rsp_index] = HP_DECIDE;
+      end
+    end
+
+    // Resolve a new line
+    if (ev.res_insert) begin
+      linked_d[ev.res_index]            = 1'b1;
+      phase_d[ev.res_index]             = HP_LINK;
+      next_valid_d[ev.res_index]        = next_valid_q[ev.res_active_index];
+      tail_d[ev.res_index]              = tail_q[ev.res_active_index];
+      next_valid_d[ev.res_active_index] = 1'b1;
+      tail_d[ev.res_active_index]       = 1'b0;
+    end else if (ev.res_valid && !ev.res_victim) begin
+      tail_d[ev.res_index] = 1'b1;
+      if (ev.res_tail_found) begin
+        linked_d[ev.res_index]          = 1'b1;
+        phase_d[ev.res_index]           = HP_LINK;
+        next_valid_d[ev.res_tail_index] = 1'b1;
+        tail_d[ev.res_tail_index]       = 1'b0;
+      end else begin
+        phase_d[ev.res_index] = HP_DIR;
+      end
+    end
+
+    // Resolve a victim ahead of any entry of its line
+    if (ev.res_valid && ev.res_victim) begin
+      phase_d[ev.res_index] = HP_DECIDE;
+      tail_d[ev.res_index]  = !ev.res_chain;
+      if (ev.res_head_found) begin
+        next_valid_d[ev.res_index] = 1'b1;
+        linked_d[ev.relink_index]  = 1'b1;
+        phase_d[ev.relink_index]   = HP_LINK;
+      end
+      if (relink_move) begin
+        next_valid_d[ev.relink_index] = next_valid_q[relink_next];
+        tail_d[ev.relink_index]       = tail_q[relink_next];
+        next_valid_d[relink_next]     = 1'b1;
+        tail_d[relink_next]           = 1'b0;
+      end
+    end
+
+    // Take a waiting snoop out of the chain to serve it beside its host
+    if (ev.side_start) begin
+      next_valid_d[ev.side_host]  = next_valid_q[ev.side_snoop];
+      tail_d[ev.side_host]        = tail_q[ev.side_snoop];
+      next_valid_d[ev.side_snoop] = 1'b0;
+      tail_d[ev.side_snoop]       = 1'b0;
+      phase_d[ev.side_snoop]      = HP_DECIDE;
+    end
+
+    // Apply a decision
+    if (ev.decide_valid) begin
+      phase_d[ev.decide_index] = ev.plan.need_way ? HP_ALLOC : HP_RUN;
+    end
+
+    // Issue a directory operation
+    if (ev.op_take) begin
+      if (ev.op_alloc) begin
+        phase_d[ev.op_index]    = HP_DIR;
+        dir_wait_d[ev.op_index] = 1'b1;
+      end else begin
+        valid_d[ev.op_index] = 1'b0;
+        phase_d[ev.op_index] = HP_IDLE;
+      end
+    end
+
+    // Finish the work
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (ev.work_done[entry]) begin
+        phase_d[entry] = HP_RETIRE;
+      end
+    end
+
+    // Release an entry and pass the line to the next one
+    if (ev.release_valid) begin
+      valid_d[ev.release_index] = 1'b0;
+      phase_d[ev.release_index] = HP_IDLE;
+      if (ev.handover) begin
+        linked_d[ev.handover_index] = 1'b0;
+        phase_d[ev.handover_index]  = HP_DECIDE;
+      end
+    end
+  end
+
+  // Entry registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_q      <= '0;
@@ -52,112 +174,12 @@ module bnc_ht_table
         phase_q[entry] <= HP_IDLE;
       end
     end else begin
-      // Claim a new line's entry
-      if (ev.cam_take) begin
-        valid_q[ev.cam_index]      <= 1'b1;
-        phase_q[ev.cam_index]      <= HP_RES;
-        linked_q[ev.cam_index]     <= 1'b0;
-        tail_q[ev.cam_index]       <= 1'b0;
-        next_valid_q[ev.cam_index] <= 1'b0;
-        dir_wait_q[ev.cam_index]   <= 1'b1;
-      end
-
-      // Claim an eviction entry for a victim
-      if (ev.evict_claim) begin
-        valid_q[ev.evict_index]      <= 1'b1;
-        phase_q[ev.evict_index]      <= HP_RES;
-        linked_q[ev.evict_index]     <= 1'b0;
-        tail_q[ev.evict_index]       <= 1'b0;
-        next_valid_q[ev.evict_index] <= 1'b0;
-        dir_wait_q[ev.evict_index]   <= 1'b0;
-      end
-
-      // Directory answer
-      if (ev.rsp_mine) begin
-        dir_wait_q[ev.rsp_index] <= 1'b0;
-        if (ev.rsp_head) begin
-          phase_q[ev.rsp_index] <= HP_DECIDE;
-        end
-      end
-
-      // Resolve a new line
-      if (ev.res_insert) begin
-        linked_q[ev.res_index]            <= 1'b1;
-        phase_q[ev.res_index]             <= HP_LINK;
-        next_valid_q[ev.res_index]        <= next_valid_q[ev.res_active_index];
-        tail_q[ev.res_index]              <= tail_q[ev.res_active_index];
-        next_valid_q[ev.res_active_index] <= 1'b1;
-        tail_q[ev.res_active_index]       <= 1'b0;
-      end else if (ev.res_valid && !ev.res_victim) begin
-        tail_q[ev.res_index] <= 1'b1;
-        if (ev.res_tail_found) begin
-          linked_q[ev.res_index]          <= 1'b1;
-          phase_q[ev.res_index]           <= HP_LINK;
-          next_valid_q[ev.res_tail_index] <= 1'b1;
-          tail_q[ev.res_tail_index]       <= 1'b0;
-        end else begin
-          phase_q[ev.res_index] <= HP_DIR;
-        end
-      end
-
-      // Resolve a victim ahead of any entry of its line
-      if (ev.res_valid && ev.res_victim) begin
-        phase_q[ev.res_index] <= HP_DECIDE;
-        tail_q[ev.res_index]  <= !ev.res_chain;
-        if (ev.res_head_found) begin
-          next_valid_q[ev.res_index] <= 1'b1;
-          linked_q[ev.relink_index]  <= 1'b1;
-          phase_q[ev.relink_index]   <= HP_LINK;
-        end
-        if (relink_move) begin
-          next_valid_q[ev.relink_index] <= next_valid_q[relink_next];
-          tail_q[ev.relink_index]       <= tail_q[relink_next];
-          next_valid_q[relink_next]     <= 1'b1;
-          tail_q[relink_next]           <= 1'b0;
-        end
-      end
-
-      // Take a waiting snoop out of the chain to serve it beside its host
-      if (ev.side_start) begin
-        next_valid_q[ev.side_host]  <= next_valid_q[ev.side_snoop];
-        tail_q[ev.side_host]        <= tail_q[ev.side_snoop];
-        next_valid_q[ev.side_snoop] <= 1'b0;
-        tail_q[ev.side_snoop]       <= 1'b0;
-        phase_q[ev.side_snoop]      <= HP_DECIDE;
-      end
-
-      // Apply a decision
-      if (ev.decide_valid) begin
-        phase_q[ev.decide_index] <= ev.plan.need_way ? HP_ALLOC : HP_RUN;
-      end
-
-      // Issue a directory operation
-      if (ev.op_take) begin
-        if (ev.op_alloc) begin
-          phase_q[ev.op_index]    <= HP_DIR;
-          dir_wait_q[ev.op_index] <= 1'b1;
-        end else begin
-          valid_q[ev.op_index] <= 1'b0;
-          phase_q[ev.op_index] <= HP_IDLE;
-        end
-      end
-
-      // Finish the work
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (ev.work_done[entry]) begin
-          phase_q[entry] <= HP_RETIRE;
-        end
-      end
-
-      // Release an entry and pass the line to the next one
-      if (ev.release_valid) begin
-        valid_q[ev.release_index] <= 1'b0;
-        phase_q[ev.release_index] <= HP_IDLE;
-        if (ev.handover) begin
-          linked_q[ev.handover_index] <= 1'b0;
-          phase_q[ev.handover_index]  <= HP_DECIDE;
-        end
-      end
+      valid_q <= valid_d;
+      phase_q <= phase_d;
+      linked_q <= linked_d;
+      tail_q <= tail_d;
+      next_valid_q <= next_valid_d;
+      dir_wait_q <= dir_wait_d;
     end
   end
 
@@ -191,5 +213,11 @@ module bnc_ht_table
   assign ent.next = next_q;
   assign ent.dir_wait = dir_wait_q;
   assign ent.host = host_q;
+
+  // Next state for the request flops
+  assign ent.valid_next = valid_d;
+  assign ent.phase_next = phase_d;
+  assign ent.dir_wait_next = dir_wait_d;
+  assign ent.next_valid_next = next_valid_d;
 
 endmodule

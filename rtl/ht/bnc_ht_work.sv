@@ -56,15 +56,27 @@ module bnc_ht_work
   logic                     read_has_way_q;
   logic                     read_own_alloc_q;
   logic                     read_unknown_q;
+  logic                     read_side_q;
+  index_t                   read_host_q;
+  logic                     bypass;
+  logic                     now_valid;
+  index_t                   now_index;
+  exd_state_t               now_state;
+  ht_plan_t                 now_plan;
+  logic                     now_side;
+  logic       [ENTRIES-1:0] deciding;
 
+  // Leave out the entry whose decision is being written
   always_comb begin
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      want_decide[entry] = ent.valid[entry] && ent.phase[entry] == HP_DECIDE && !ent.dir_wait[entry] &&
-                           !ent.amap_wait[entry] && !ev.decide_block;
+    deciding = '0;
+    if (ev.decide_valid) begin
+      deciding[ev.decide_index] = 1'b1;
     end
   end
 
-  assign ev.bypass = ev.rsp_head && !ent.state_known[ev.rsp_index] && !ent.amap_wait[ev.rsp_index] && !ev.decide_block;
+  assign want_decide = ev.decide_block ? '0 : ent.want_decide & ~deciding;
+
+  assign bypass = ev.rsp_head && !ent.state_known[ev.rsp_index] && !ent.amap_wait[ev.rsp_index] && !ev.decide_block;
 
   bnc_ht_pick #(
       .N(ENTRIES)
@@ -103,26 +115,29 @@ module bnc_ht_work
       read_has_way_q   <= ent.has_way[decide_pick];
       read_own_alloc_q <= ent.own_alloc[decide_pick];
       read_unknown_q   <= ent.unknown[decide_pick];
+      read_side_q      <= ent.side[decide_pick];
+      read_host_q      <= ent.host[decide_pick];
     end
   end
 
   // A directory answer takes the decision stage in its cycle and holds the
   // read entry back. Its request fields come with the answer, so the bypass
   // term gates only the writes and not the inputs of the decision.
-  assign ev.decide_valid = ev.rsp_new ? ev.bypass : read_use;
-  assign ev.decide_index = ev.rsp_new ? ev.rsp_index : read_index_q;
+  assign now_valid = ev.rsp_new ? bypass : read_use;
+  assign now_index = ev.rsp_new ? ev.rsp_index : read_index_q;
+  assign now_side  = !ev.rsp_new && read_side_q;
 
   always_comb begin
     decide_kind      = read_kind_q;
     decide_requester = read_requester_q;
-    ev.decide_state  = read_state_q;
+    now_state        = read_state_q;
     decide_has_way   = read_has_way_q;
     decide_own_alloc = read_own_alloc_q;
     decide_unknown   = read_unknown_q;
     if (ev.rsp_new) begin
       decide_kind      = ev.rsp_kind;
       decide_requester = ev.rsp_req_node;
-      ev.decide_state  = ev.dir_hit ? exd_state_t'(ev.dir_state) : ht_home_state();
+      now_state        = ev.dir_hit ? exd_state_t'(ev.dir_state) : ht_home_state();
       decide_has_way   = ev.rsp_gain;
       decide_own_alloc = ev.rsp_alloc_op && !ev.dir_hit && !ev.dir_full;
       decide_unknown   = ev.dir_unknown;
@@ -131,16 +146,40 @@ module bnc_ht_work
 
   bnc_ht_decide u_decide (
       .kind      (decide_kind),
-      .state     (ev.decide_state),
+      .state     (now_state),
       .has_way   (decide_has_way),
       .own_alloc (decide_own_alloc),
       .unknown   (decide_unknown),
-      .refused   (ent.refused[ev.decide_index]),
+      .refused   (ent.refused[now_index]),
       .requester (decide_requester),
       .home_node (node_id),
       .node_count(node_count),
-      .plan      (ev.plan)
+      .plan      (now_plan)
   );
+
+  // Write the decision into the entry in the next cycle. The entry is left
+  // out of the decision pick meanwhile, and a snoop started beside a host
+  // in that cycle takes the host's new state from the decision.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ev.decide_valid <= 1'b0;
+      ev.bypass       <= 1'b0;
+      ev.side_apply   <= 1'b0;
+    end else begin
+      ev.decide_valid <= now_valid;
+      ev.bypass       <= ev.rsp_new && bypass;
+      ev.side_apply   <= now_valid && now_side;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ev.decide_index     <= now_index;
+    ev.decide_state     <= now_state;
+    ev.plan             <= now_plan;
+    ev.decide_unknown   <= decide_unknown;
+    ev.decide_own_alloc <= decide_own_alloc;
+    ev.side_target      <= read_host_q;
+  end
 
   // ---------------------------------------------------------------------
   // Work offered to the outputs
@@ -158,44 +197,49 @@ module bnc_ht_work
   logic [ENTRIES-1:0] want_free;
   logic [ENTRIES-1:0] want_release;
   logic [ENTRIES-1:0] sock_write;
-  logic [ENTRIES-1:0] sock_read;
   logic [ENTRIES-1:0] want_side;
+
+  // The request flops leave out the events of this cycle outside the entry.
+  // A host whose request a side decision changes in this cycle sends
+  // nothing, because its Invs, grant and data use may change.
+  logic [ENTRIES-1:0] answer_here;
+  logic [ENTRIES-1:0] side_hold;
+
+  always_comb begin
+    answer_here = '0;
+    side_hold   = '0;
+    if (ev.rsp_mine) begin
+      answer_here[ev.rsp_index] = 1'b1;
+    end
+    if (ev.side_apply) begin
+      side_hold[ev.side_target] = 1'b1;
+    end
+  end
+
+  assign want_reserve = ent.want_reserve & ~answer_here;
+  assign want_buffer  = ent.want_buffer & ~answer_here;
+  assign want_cancel  = ent.want_cancel;
+  assign want_sock    = ent.want_sock_read | (write_block ? '0 : ent.want_sock_write);
+  assign want_side    = ent.want_side;
+  assign want_rsp     = ent.want_rsp & ~side_hold;
+  assign want_fwd     = ent.want_fwd & ~side_hold;
+  assign want_snp     = ent.want_snp;
+  assign want_free    = ent.want_free & ~side_hold;
+  assign want_release = ent.want_release & ~ev.res_block;
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       run[entry] = ent.valid[entry] && ent.phase[entry] == HP_RUN;
       socket_done[entry] = !ent.need_reserve[entry] && !ent.need_buffer[entry] && !ent.sock_pend[entry] &&
                            !ent.sock_wait[entry];
-      want_reserve[entry] = ent.valid[entry] && ent.need_reserve[entry] &&
-                            (run[entry] || (ent.phase[entry] == HP_DIR && !(ev.rsp_mine && ev.rsp_index == index_t'(entry))));
-      want_cancel[entry] = ent.valid[entry] && ent.cancel_pend[entry];
-      want_buffer[entry] = ent.valid[entry] && !ent.need_reserve[entry] && ent.need_buffer[entry] &&
-                           (run[entry] || (ent.phase[entry] == HP_DIR && !(ev.rsp_mine && ev.rsp_index == index_t'(entry))));
       sock_write[entry] = ent.sock_op[entry] inside {SL_WB_MTOI, SL_WB_MTOS};
-      sock_read[entry] = ent.sock_op[entry] inside {SL_RD_SHARED, SL_RD_OWN};
-      want_sock[entry] = run[entry] && ent.sock_pend[entry] && !ent.need_reserve[entry] &&
-                         !ent.need_buffer[entry] &&
-                         !(sock_write[entry] && (write_block || ent.snoop_behind[entry]));
       ev.drop_write[entry] = run[entry] && ent.sock_pend[entry] && sock_write[entry] &&
                           ent.snoop_behind[entry];
-      want_side[entry] = run[entry] && ent.snoop_behind[entry] && sock_read[entry] &&
-                         (ent.sock_pend[entry] || ent.sock_wait[entry]);
-      want_rsp[entry] = run[entry] && ent.rsp_pend[entry] && (ent.rsp_early[entry] || socket_done[entry]);
-      want_fwd[entry] = run[entry] && !ent.need_reserve[entry] && !ent.spare[entry] &&
-                        (ent.fwd_pend[entry] || (|ent.inv_mask[entry] && socket_done[entry]));
-      want_snp[entry] = run[entry] && ent.snp_pend[entry] && ent.acks_wait[entry] == '0 &&
-                        !ent.data_wait[entry] && !ent.need_reserve[entry];
-      want_free[entry] = run[entry] && ((ent.spare[entry] && ent.buf_held[entry]) ||
-                         (ent.free_pend[entry] && ent.buf_held[entry] && socket_done[entry] &&
-                         !(ent.rsp_pend[entry] && ent.rsp_data[entry]) && !ent.data_wait[entry] &&
-                         !ent.snp_pend[entry]));
       ev.work_done[entry] = run[entry] && socket_done[entry] && !ent.rsp_pend[entry] && !ent.fwd_pend[entry] &&
                          ent.inv_mask[entry] == '0 && ent.acks_wait[entry] == '0 && !ent.data_wait[entry] &&
                          !ent.snp_pend[entry] && (!ent.buf_held[entry] || ent.pass_data[entry]) &&
                          !ent.dir_wait[entry] &&
                          !ent.cancel_pend[entry] && !ent.has_reserve[entry];
-      want_release[entry] = ent.valid[entry] && !ev.res_block[entry] && (
-          (ent.phase[entry] == HP_RETIRE && !ent.dir_wait[entry] && (ent.next_valid[entry] || !ent.has_way[entry])));
     end
   end
 
@@ -326,8 +370,6 @@ module bnc_ht_work
 
   // A side snoop's state change reaches its host entry
 
-  assign ev.side_target = ent.host[ev.decide_index];
-  assign ev.side_apply = ev.decide_valid && ent.side[ev.decide_index];
   assign ev.side_cleared = ev.side_apply && ev.plan.state.kind == EXD_INVALID && ev.decide_state.kind != EXD_INVALID;
   assign ev.handover_index = ent.next[ev.release_index];
   assign ev.evict_release  = (ev.release_valid && evict_range[ev.release_index]) ||
