@@ -37,7 +37,6 @@ interface bnc_ht_event_if
   logic       [   IndexW-1:0] res_index;
   logic       [  ENTRIES-1:0] res_tail_vec;
   logic                       res_tail_found;
-  logic       [   IndexW-1:0] res_tail_index;
   logic       [  ENTRIES-1:0] res_head_vec;
   logic                       res_head_found;
   logic                       res_chain;
@@ -142,7 +141,6 @@ interface bnc_ht_event_if
       output res_index,
       output res_tail_vec,
       output res_tail_found,
-      output res_tail_index,
       output res_head_vec,
       output res_head_found,
       output res_chain,
@@ -263,7 +261,7 @@ interface bnc_ht_event_if
       input res_victim,
       input res_index,
       input res_tail_found,
-      input res_tail_index,
+      input res_tail_vec,
       input res_head_found,
       input res_chain,
       input res_active_index,

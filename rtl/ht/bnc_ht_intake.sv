@@ -397,7 +397,6 @@ module bnc_ht_intake
   logic                 res_active_found;
 
   // verilator lint_off UNUSEDSIGNAL
-  logic   [ENTRIES-1:0] res_tail_onehot;
   logic   [ENTRIES-1:0] res_head_onehot;
   logic   [ENTRIES-1:0] res_active_onehot;
   // verilator lint_on UNUSEDSIGNAL
@@ -434,14 +433,7 @@ module bnc_ht_intake
       .index  (ev.res_active_index)
   );
 
-  bnc_ffs #(
-      .N(ENTRIES)
-  ) u_res_tail (
-      .request(ev.res_tail_vec),
-      .found  (ev.res_tail_found),
-      .onehot (res_tail_onehot),
-      .index  (ev.res_tail_index)
-  );
+  assign ev.res_tail_found = |ev.res_tail_vec;
 
   bnc_ffs #(
       .N(ENTRIES)
@@ -550,7 +542,7 @@ module bnc_ht_intake
   // verilator lint_off UNUSEDSIGNAL
   logic unused_ports;
   assign unused_ports = ^{exd.rsp_marked, amap.result_valid, amap.result_home, amap.result_uncached,
-                          sock_snp.req_has_data, sock_snp.req_buffer, victim_count, res_tail_onehot};
+                          sock_snp.req_has_data, sock_snp.req_buffer, victim_count};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

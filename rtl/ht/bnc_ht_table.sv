@@ -45,6 +45,10 @@ module bnc_ht_table
   assign relink_move  = relink_valid && ent.snoop_behind[ev.relink_index];
   assign relink_next  = next_q[ev.relink_index];
 
+  // A new line's resolve finds at most one tail (one_tail_found_a), so the
+  // tail is written from the match vector directly, which keeps the search
+  // and its index encoder off the path into the chain registers.
+
   // Next chain and phase of every entry
   always_comb begin
     valid_d = valid_q;
@@ -93,10 +97,14 @@ module bnc_ht_table
     end else if (ev.res_valid && !ev.res_victim) begin
       tail_d[ev.res_index] = 1'b1;
       if (ev.res_tail_found) begin
-        linked_d[ev.res_index]          = 1'b1;
-        phase_d[ev.res_index]           = HP_LINK;
-        next_valid_d[ev.res_tail_index] = 1'b1;
-        tail_d[ev.res_tail_index]       = 1'b0;
+        linked_d[ev.res_index] = 1'b1;
+        phase_d[ev.res_index]  = HP_LINK;
+        for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+          if (ev.res_tail_vec[entry]) begin
+            next_valid_d[entry] = 1'b1;
+            tail_d[entry]       = 1'b0;
+          end
+        end
       end else begin
         phase_d[ev.res_index] = HP_DIR;
       end
@@ -192,8 +200,12 @@ module bnc_ht_table
     if (ev.res_insert) begin
       next_q[ev.res_index]        <= next_q[ev.res_active_index];
       next_q[ev.res_active_index] <= ev.res_index;
-    end else if (ev.res_valid && !ev.res_victim && ev.res_tail_found) begin
-      next_q[ev.res_tail_index] <= ev.res_index;
+    end else if (ev.res_valid && !ev.res_victim) begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (ev.res_tail_vec[entry]) begin
+          next_q[entry] <= ev.res_index;
+        end
+      end
     end
     if (relink_valid) begin
       next_q[ev.res_index] <= relink_move ? relink_next : ev.relink_index;
