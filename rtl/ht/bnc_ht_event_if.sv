@@ -40,7 +40,7 @@ interface bnc_ht_event_if
   logic       [  ENTRIES-1:0] res_head_vec;
   logic                       res_head_found;
   logic                       res_chain;
-  logic       [   IndexW-1:0] res_active_index;
+  logic       [  ENTRIES-1:0] res_active_vec;
   logic                       res_insert;
   logic                       check_valid;
   logic       [   IndexW-1:0] check_index;
@@ -144,7 +144,7 @@ interface bnc_ht_event_if
       output res_head_vec,
       output res_head_found,
       output res_chain,
-      output res_active_index,
+      output res_active_vec,
       output res_insert,
       output check_valid,
       output check_index,
@@ -264,7 +264,7 @@ interface bnc_ht_event_if
       input res_tail_vec,
       input res_head_found,
       input res_chain,
-      input res_active_index,
+      input res_active_vec,
       input res_insert,
       input check_valid,
       input check_index,

@@ -290,7 +290,7 @@ module bnc_ht_fields
 
     // Mark the active entry that a snoop waits behind
     if (ev.res_insert) begin
-      snoop_behind_d[ev.res_active_index] = 1'b1;
+      snoop_behind_d = snoop_behind_d | ev.res_active_vec;
     end
     if (relink_snoop || relink_move) begin
       snoop_behind_d[ev.res_index]    = 1'b1;

@@ -393,12 +393,9 @@ module bnc_ht_intake
   // ---------------------------------------------------------------------
 
   index_t               res_head_index;
-  logic   [ENTRIES-1:0] res_active_vec;
-  logic                 res_active_found;
 
   // verilator lint_off UNUSEDSIGNAL
   logic   [ENTRIES-1:0] res_head_onehot;
-  logic   [ENTRIES-1:0] res_active_onehot;
   // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk) begin
@@ -415,23 +412,14 @@ module bnc_ht_intake
     end
   end
 
-  assign ev.res_tail_vec = match & ent.valid & ent.tail;
-  assign ev.res_head_vec = match & ent.valid & ~ent.linked & tracker_range;
-  assign ev.res_chain    = |(match & ent.valid & tracker_range);
+  assign ev.res_tail_vec   = match & ent.valid & ent.tail;
+  assign ev.res_head_vec   = match & ent.valid & ~ent.linked & tracker_range;
+  assign ev.res_chain      = |(match & ent.valid & tracker_range);
 
   // A socket snoop waits directly behind the line's active entry, ahead of
   // the requests linked there, because those may need the socket
-  assign res_active_vec  = match & ent.valid & ~ent.linked;
-  assign ev.res_insert   = ev.res_snoop && res_active_found;
-
-  bnc_ffs #(
-      .N(ENTRIES)
-  ) u_res_active (
-      .request(res_active_vec),
-      .found  (res_active_found),
-      .onehot (res_active_onehot),
-      .index  (ev.res_active_index)
-  );
+  assign ev.res_active_vec = match & ent.valid & ~ent.linked;
+  assign ev.res_insert     = ev.res_snoop && |ev.res_active_vec;
 
   assign ev.res_tail_found = |ev.res_tail_vec;
 

@@ -45,9 +45,20 @@ module bnc_ht_table
   assign relink_move  = relink_valid && ent.snoop_behind[ev.relink_index];
   assign relink_next  = next_q[ev.relink_index];
 
-  // A new line's resolve finds at most one tail (one_tail_found_a), so the
-  // tail is written from the match vector directly, which keeps the search
-  // and its index encoder off the path into the chain registers.
+  // A new line's resolve finds at most one tail and one active entry
+  // (one_tail_found_a, one_active_found_a), so both are read and written
+  // through their match vectors, which keeps a search and its index encoder
+  // off the path into the chain registers.
+  index_t active_next;
+
+  always_comb begin
+    active_next = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (ev.res_active_vec[entry]) begin
+        active_next = active_next | next_q[entry];
+      end
+    end
+  end
 
   // Next chain and phase of every entry
   always_comb begin
@@ -88,12 +99,16 @@ module bnc_ht_table
 
     // Resolve a new line
     if (ev.res_insert) begin
-      linked_d[ev.res_index]            = 1'b1;
-      phase_d[ev.res_index]             = HP_LINK;
-      next_valid_d[ev.res_index]        = next_valid_q[ev.res_active_index];
-      tail_d[ev.res_index]              = tail_q[ev.res_active_index];
-      next_valid_d[ev.res_active_index] = 1'b1;
-      tail_d[ev.res_active_index]       = 1'b0;
+      linked_d[ev.res_index]     = 1'b1;
+      phase_d[ev.res_index]      = HP_LINK;
+      next_valid_d[ev.res_index] = |(next_valid_q & ev.res_active_vec);
+      tail_d[ev.res_index]       = |(tail_q & ev.res_active_vec);
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (ev.res_active_vec[entry]) begin
+          next_valid_d[entry] = 1'b1;
+          tail_d[entry]       = 1'b0;
+        end
+      end
     end else if (ev.res_valid && !ev.res_victim) begin
       tail_d[ev.res_index] = 1'b1;
       if (ev.res_tail_found) begin
@@ -198,8 +213,12 @@ module bnc_ht_table
       host_q[ev.side_snoop] <= ev.side_host;
     end
     if (ev.res_insert) begin
-      next_q[ev.res_index]        <= next_q[ev.res_active_index];
-      next_q[ev.res_active_index] <= ev.res_index;
+      next_q[ev.res_index] <= active_next;
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (ev.res_active_vec[entry]) begin
+          next_q[entry] <= ev.res_index;
+        end
+      end
     end else if (ev.res_valid && !ev.res_victim) begin
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
         if (ev.res_tail_vec[entry]) begin
