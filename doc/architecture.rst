@@ -243,18 +243,23 @@ the state held by the line's active entry and drops the lookup result.
    * - 12
      - ``DCS``
      - ``bnc_ht``
-     - State decision from the registered answer. A read that holds its
-       buffer is loaded straight into the socket request pick.
+     - State decision from the registered answer, into the decision
+       register.
    * - 13
+     - ``DWR``
+     - ``bnc_ht``
+     - The decision is written into the entry. A read that holds its buffer
+       is loaded straight into the socket request pick.
+   * - 14
      - ``HTQ``
      - ``bnc_ht``, ``bnc_sla``
      - The HT offers the request from its registered pick, and it enters
        the link agent's HT queue.
-   * - 14
+   * - 15
      - ``PACK``
      - ``bnc_sla``
      - Credit check and slot placement.
-   * - 15
+   * - 16
      - ``OUT``
      - ``bnc_sla``
      - Output flop of the socket flit.
@@ -263,10 +268,12 @@ The packet layer's stages (the HT sees the request in cycle 5 when the flit
 was on the pins in cycle 1), the bank pipeline (a lookup presented in cycle
 *t* is arbitrated in *t* + 1 and answered in *t* + 6) and the link agent's
 stages (a request taken in cycle *t* is on the link in *t* + 2) are as
-built, and so are the HT stages. The path is therefore 15 cycles by design,
-against the specification's limit of 16. The measured figure is given in
-the README (``make test-top_latency``). The margin is one cycle, so any
-extra stage in the HT uses it up.
+built, and so are the HT stages. The stages add up to 16 cycles, against
+the specification's limit of 16. The measured figure is given in the README
+(``make test-top_latency``) and is two cycles shorter, as it was one cycle
+shorter than the 15 stages before ``DWR`` was added. Which stages of the
+table the measurement overlaps has not been analysed, so take the table as
+the bound when you add a stage to the HT.
 
 Snoop and response paths
 ------------------------
@@ -1384,7 +1391,14 @@ the pool requests, the socket request and snoop answer, the fabric
 response and forward, the release and the host beside which a waiting
 snoop is served) is made a cycle ahead and held in a register. In the next cycle the held entry is checked again and its fields
 are read to drive the port, so no stage both searches the entries and reads
-the one it found. A held entry that no longer asks is dropped, and a new
+the one it found. Each entry's request for every choice is itself a
+register, computed from the entry's next state, so every search starts
+from registers. The few terms that depend on another unit in the same cycle
+(the write block of a socket snoop, the directory answer of the entry, a
+resolve against its line, a victim on its way) are applied to the
+registered request vector. The round-robin pointer of each choice moves past
+the held entry when the port takes it, never from the search of the same
+cycle. A held entry that no longer asks is dropped, and a new
 choice is made in the same cycle. Where the HT knows which entry asks next,
 it loads that entry into the register directly: a read decided with its
 buffer in hand goes to the socket request, a read decided without one goes
@@ -1399,6 +1413,15 @@ first, a snoop served beside its host) has its fields read into the
 decision registers in one cycle and is decided in the next. Nothing changes
 those fields while the entry waits, and the entry is checked again before
 the decision is applied.
+
+The decision itself is registered and written into its entry in the next
+cycle, so the decision logic and the write into the 96 entries are separate
+stages. In the write cycle the entry is left out of the decision choice. A
+snoop served beside a host writes its new line state into the host, and a
+snoop started beside the same host in the write cycle takes that state from
+the decision register rather than from the host. The host sends no fabric
+response, forward or buffer free in the write cycle, because the decision
+can clear its Invs or turn its GrantM into DataM.
 
 A new active read takes its reservation and its pool buffer while its
 lookup is in the bank, so the socket read leaves in the cycle after the
@@ -1549,7 +1572,7 @@ Budgets
        by design (see "Request path"), not yet measured.
    * - Home path
      - At most 16 cycles from a request's first flit at a fabric input to the
-       socket request flit at the output. 15 cycles by design (see "Home
+       socket request flit at the output. 16 cycles by design (see "Home
        path"), not yet measured.
    * - Throughput
      - At least 0.45 line reads per cycle per node with all four nodes

@@ -195,6 +195,22 @@ It excludes the RAM macros, which are listed by count.
      - 8,846
      - none
      - ``9a9ad37``
+   * - ``bnc_ht``
+     - defaults
+     - -1040.2
+     - 7,110
+     - 28,470
+     - 8,890
+     - none
+     - ``8f3b9b0``
+   * - ``bnc_ht``
+     - defaults
+     - -481.2
+     - 969
+     - 29,457
+     - 9,350
+     - none
+     - ``6c47bc8``
    * - ``bnc_ise``
      - defaults
      - 166.9
@@ -500,6 +516,32 @@ request pick (the worst, with the 500 ps input delay), and from
 registered answer through the reservation pick (-695.8 ps) among the
 register-to-register paths. ``9ba998f`` (the side snoop pick) was not
 synthesized.
+
+At ``8f3b9b0``, with the side snoop pick, the figures are nearly the same:
+-1040.2 ps, 7,110 failing end points (6,467 register to register), and a
+worst register-to-register path of -653.7 ps from ``u_table.valid_q``
+through the snoop answer pick into its round-robin pointer.
+
+At ``6c47bc8`` each entry's request for every pick is a flip-flop computed
+from the entry's next state (``bnc_ht_want``), a pick's round-robin
+pointer moves past the held pick when the port takes it, and a decision is
+registered and written into its entry in the next cycle (see "Trackers" in
+the architecture). ``make synth TOP=bnc_ht`` misses by 481.2 ps with 969
+failing end points, of which 886 are register to register. The worst of
+those miss by 68.7 ps: a snoop's resolve searches the line's active entry
+(``match & valid & ~linked``), encodes its index and reads the entry's tail
+flag and next pointer through that index into ``u_table.tail_q`` and
+``next_q``. No pick and no decision path is among the 40 worst register to
+register. The worst path of all ends at the forward packet's destination
+(``fab_fwd_out.pkt``, -481.2 ps with the 500 ps output delay): the held
+forward pick reads the entry's 32-bit invalidation mask and finds its first
+node in the same cycle. The forward packet's address read through the held
+pick misses by about 300 ps at the same port. Among the port-to-port paths
+the socket snoop input reaches ``sock.req_valid`` through the write block
+(-156.5 ps), and ``fab_req.pkt`` reaches ``sock_snp.req_ready`` (-65.6 ps).
+The cell area grew by 3.5 % (29,457 against 28,470 µm²), mostly in the
+request flip-flops. The home path measured with these changes is given in
+the README (``make test-top_latency``).
 
 ``bnc_exd`` at 8192 sets and four banks missed by 123.0 ps at ``72843dd``,
 on the chip enable of all 23 macros of a bank, driven by one gate. With the

@@ -1141,7 +1141,8 @@ Checker modules
        to the home's own node, no GrantM unless an exact pointer names the
        requester.
    * - ``bnc_ht_table_chk``
-     - No free HT entry waiting for a pool reservation or buffer.
+     - No free HT entry waiting for a pool reservation or buffer, and a
+       snoop inserted behind exactly one active entry of its line.
    * - ``bnc_exd_chk``
      - Entry width within 60 bits, pointers valid below the node count, no
        two accesses to one row between read and write, no marked way chosen
