@@ -543,6 +543,14 @@ The cell area grew by 3.5 % (29,457 against 28,470 µm²), mostly in the
 request flip-flops. The home path measured with these changes is given in
 the README (``make test-top_latency``).
 
+The resolve was changed next to read and write the line's tail
+(``73f68b7``) and then its active entry (``d4348a2``) through the match
+vector rather than through a searched index, because each has at most one
+entry, which ``bnc_ht_chk`` and ``bnc_ht_table_chk`` assert. Both runs of
+``make synth TOP=bnc_ht``, at ``73f68b7`` and ``d4348a2``, were still in
+abc after an hour on a machine at a load of about 30, so neither change has
+a timing figure yet, and ``6c47bc8`` holds the best one.
+
 ``bnc_exd`` at 8192 sets and four banks missed by 123.0 ps at ``72843dd``,
 on the chip enable of all 23 macros of a bank, driven by one gate. With the
 registered RAM controls it passes, and its worst path (252.3 ps of slack at
