@@ -211,6 +211,22 @@ It excludes the RAM macros, which are listed by count.
      - 9,350
      - none
      - ``6c47bc8``
+   * - ``bnc_ht``
+     - defaults
+     - -365.9
+     - 1,318
+     - 29,160
+     - 9,350
+     - none
+     - ``73f68b7``
+   * - ``bnc_ht``
+     - defaults
+     - -311.0
+     - 145
+     - 29,048
+     - 9,350
+     - none
+     - ``d4348a2``
    * - ``bnc_ise``
      - defaults
      - 166.9
@@ -546,10 +562,14 @@ the README (``make test-top_latency``).
 The resolve was changed next to read and write the line's tail
 (``73f68b7``) and then its active entry (``d4348a2``) through the match
 vector rather than through a searched index, because each has at most one
-entry, which ``bnc_ht_chk`` and ``bnc_ht_table_chk`` assert. Both runs of
-``make synth TOP=bnc_ht``, at ``73f68b7`` and ``d4348a2``, were still in
-abc after an hour on a machine at a load of about 30, so neither change has
-a timing figure yet, and ``6c47bc8`` holds the best one.
+entry, which ``bnc_ht_chk`` and ``bnc_ht_table_chk`` assert. At
+``73f68b7`` the worst register-to-register path is worse (-156.1 ps, from
+``u_table.valid_q`` into ``want_release`` and ``next_q`` through the active
+entry search). At ``d4348a2`` ``bnc_ht`` misses by 311.0 ps with 145
+failing end points, 78 of them register to register and the worst of those
+at -9.1 ps (``u_table.valid_q`` into ``tail_q`` and ``want_release``). The
+worst path of all is still the forward packet's destination at the output
+port (-311.0 ps with the 500 ps output delay).
 
 ``bnc_exd`` at 8192 sets and four banks missed by 123.0 ps at ``72843dd``,
 on the chip enable of all 23 macros of a bank, driven by one gate. With the

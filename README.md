@@ -120,7 +120,7 @@ verification plan, design review and results.
 | Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states | `make model` |
 | Home pipeline model (planned one-pass sequencing, not built, cut down) | no error | no error, 273,891 states, 121,102 states in the snoop run and 36,797 states in the liveness run | `make model` |
 | Unit and top-level tests | all pass | 120 pass and 16 fail of the 136 that finished, and `top_random_2`, `top_random_3` and `top_random_full_dir` did not finish in time; every failure is listed in `dv/known_fail.txt`, nine of them four-node random tests stopped by an RLD inclusion assertion that is no longer in the checker | `make test` |
-| Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp`, `bnc_fpl`, `bnc_sla`, `bnc_ise`, and `bnc_rld` and `bnc_exd` at 512 and 8192 sets; missed by `bnc_ht` (-481.2 ps, at its forward packet output, -68.7 ps register to register), `bnc_rrt` (-387.9 ps, at its output ports) and `bnc_top` (-2012.6 ps, before the home tracker and RRT changes); see "Results" | `make synth TOP=<unit>` |
+| Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp`, `bnc_fpl`, `bnc_sla`, `bnc_ise`, and `bnc_rld` and `bnc_exd` at 512 and 8192 sets; missed by `bnc_ht` (-311.0 ps at `d4348a2`, at its forward packet output, -9.1 ps register to register), `bnc_rrt` (-387.9 ps, at its output ports) and `bnc_top` (-2012.6 ps, before the home tracker and RRT changes); see "Results" | `make synth TOP=<unit>` |
 | Whole block at the default parameters, without layout | | 155,044 µm² of standard cells and 184 RAM macros at `9359627` | `make synth TOP=bnc_top` |
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
 | Home path, unloaded | <= 16 cycles | 14 cycles (worst node), also at `6c47bc8` with the decision write stage | `make test-top_latency` |
@@ -137,7 +137,7 @@ verification plan, design review and results.
 - The RRT reaches the remote-line directory through one port per bank, and every directory port keeps its own mark bit in each way, although only the bit of the way's own bank is ever set. An RLD entry is therefore `DIR_BANKS` - 1 bits wider than needed (47 instead of 44 bits at the default parameters, about 7 % more RLD RAM). Letting the RRT's ports share one mark bit needs a parameter in `bnc_dir`. The bank ports and the reorder buffer of `bnc_rld` have not had a design review of their own, and `bnc_rld` has not been synthesized with them. The reorder mux adds logic to the path from the RLD answer into the RRT's early-lookup decision, which is on the request path.
 - The home tracker sustains 0.446 of the 0.45 requests per cycle offered in `top_one_home_throughput` (at `6c47bc8`), which passes within its backlog allowance of 64 requests. Every request costs two export directory operations (1.997 measured), a read of a HOME line included. The one-pass sequencing in the architecture's "Home directory sequencing" section has its nine review cases resolved in the specification and checked in the cut-down pipeline model, but it is not in the design. A build of it passed the home tracker and directory unit tests but let an export directory set hold 21 lines in 16 ways with two and four banks (`top_one_mid_evict`, `top_one_high_evict`), so it was left out until that is found.
 - A fabric read refused by the address check has already sent its allocating lookup, so in a full export directory set it takes a victim and another node loses its line (`top_one_refused_victim`, review case H4). The cancel that fixes it belongs to the planned sequencing and is not built.
-- `bnc_ht` misses 1667 ps by 481.2 ps (`make synth TOP=bnc_ht` at `6c47bc8`, from -1040.2 ps at `8f3b9b0`), with 886 register-to-register end points failing by at most 68.7 ps. Its picks now start from registered requests, their pointers follow the held pick, and a decision is written a cycle after it is made, so no pick or decision path is among the worst. The worst register-to-register paths run from a snoop's resolve, which searched the line's active entry and read its chain fields through the found index. The resolve now reads the line's tail and active entry through the match vector (`73f68b7`, `d4348a2`), but neither `make synth` run had finished, so whether that closes the register-to-register paths is not shown. The worst path of all is the forward packet's destination at the output port, where the held pick's invalidation mask is searched for its first node in the same cycle (-481.2 ps with the 500 ps output delay), and the forward packet's address misses by about 300 ps there too. The socket snoop input reaches `sock.req_valid` through the write block in one cycle (-156.5 ps, port to port), and a fabric request reaches `sock_snp.req_ready` (-65.6 ps). None of these output and port-to-port paths, the path from a new fabric request to the directory port, or the directory operation pick is restructured.
+- `bnc_ht` misses 1667 ps by 311.0 ps (`make synth TOP=bnc_ht` at `d4348a2`, from -1040.2 ps at `8f3b9b0` and -481.2 ps at `6c47bc8`), with 78 register-to-register end points failing by at most 9.1 ps, so the register-to-register target is not quite met. Its picks now start from registered requests, their pointers follow the held pick, and a decision is written a cycle after it is made, so no pick or decision path is among the worst. The remaining register-to-register misses run from a new line's resolve into the chain registers and the release requests, although the resolve now reads the line's tail and active entry through the match vector. The worst path of all is the forward packet's destination at the output port, where the held pick's invalidation mask is searched for its first node in the same cycle (-311.0 ps with the 500 ps output delay). The socket snoop input reaches `sock.req_valid` through the write block in one cycle (-156.5 ps, port to port), and a fabric request reaches `sock_snp.req_ready` (-65.6 ps). None of these output and port-to-port paths, the path from a new fabric request to the directory port, or the directory operation pick is restructured.
 - The home tracker changes for the clock passed the `ht_*` unit tests at `d4348a2`. Its top-level tests ran on `6c47bc8`, before the resolve change: `top_latency`, `top_one_home_throughput`, `top_one_high_home`, `top_one_high_evict` and `top_one_high_random` passed. The resolve change is equivalent only while the resolve finds at most one tail and one active entry, which the checkers assert. On `d4348a2` the mid set's `top_one_vector_skip_home`, `top_one_mid_evict`, `top_one_vector_upgrade`, `top_one_overflow_inv`, `top_one_decode_fabric` and `top_one_mid_random` passed. The high-set tests and `top_latency` were not run again after the resolve change, and the low set was not run.
 - `bnc_rrt` misses 1667 ps by 387.9 ps at its output ports (`make synth TOP=bnc_rrt` at `8ebf4da`): the recall pick to the recall request address, and the early lookup's address from input to output. Register to register it passes with 58.2 ps. Registering the directory request would add a cycle to the request path, which is at its 12-cycle limit.
 - `bnc_top` was synthesized once, at `9359627`, before the home tracker and RRT changes above: 155,044 µm² of standard cells, 184 RAM macros, worst slack -2012.6 ps from the home tracker's forward pick into the packet layer's transmit queue. A second run at `077d16b`, with the port delays of `syn/bnc_top.sdc`, was stopped unfinished after 73 minutes on a machine at a load of 43 to 67, with only `bnc_exd` mapped, so the current RTL has no whole-block figures and the RRT's recall and early lookup paths are not judged in the whole block. `make pnr` has not been run. The unit runs took about two hours on the loaded machine, and whether the flow finishes within an hour on two free cores is not shown.
