@@ -137,7 +137,7 @@ verification plan, design review and results.
 - The RRT reaches the remote-line directory through one port per bank, and every directory port keeps its own mark bit in each way, although only the bit of the way's own bank is ever set. An RLD entry is therefore `DIR_BANKS` - 1 bits wider than needed (47 instead of 44 bits at the default parameters, about 7 % more RLD RAM). Letting the RRT's ports share one mark bit needs a parameter in `bnc_dir`. The bank ports and the reorder buffer of `bnc_rld` have not had a design review of their own, and `bnc_rld` has not been synthesized with them. The reorder mux adds logic to the path from the RLD answer into the RRT's early-lookup decision, which is on the request path.
 - The home tracker sustains 0.446 of the 0.45 requests per cycle offered in `top_one_home_throughput` (at `6c47bc8`), which passes within its backlog allowance of 64 requests. Every request costs two export directory operations (1.997 measured), a read of a HOME line included. The one-pass sequencing in the architecture's "Home directory sequencing" section has its nine review cases resolved in the specification and checked in the cut-down pipeline model, but it is not in the design. A build of it passed the home tracker and directory unit tests but let an export directory set hold 21 lines in 16 ways with two and four banks (`top_one_mid_evict`, `top_one_high_evict`), so it was left out until that is found.
 - A fabric read refused by the address check has already sent its allocating lookup, so in a full export directory set it takes a victim and another node loses its line (`top_one_refused_victim`, review case H4). The cancel that fixes it belongs to the planned sequencing and is not built.
-- `bnc_ht` misses 1667 ps by 311.0 ps (`make synth TOP=bnc_ht` at `d4348a2`, from -1040.2 ps at `8f3b9b0` and -481.2 ps at `6c47bc8`), with 78 register-to-register end points failing by at most 9.1 ps, so the register-to-register target is not quite met. Its picks now start from registered requests, their pointers follow the held pick, and a decision is written a cycle after it is made, so no pick or decision path is among the worst. The remaining register-to-register misses run from a new line's resolve into the chain registers and the release requests, although the resolve now reads the line's tail and active entry through the match vector. The worst path of all is the forward packet's destination at the output port, where the held pick's invalidation mask is searched for its first node in the same cycle (-311.0 ps with the 500 ps output delay). The socket snoop input reaches `sock.req_valid` through the write block in one cycle (-156.5 ps, port to port), and a fabric request reaches `sock_snp.req_ready` (-65.6 ps). None of these output and port-to-port paths, the path from a new fabric request to the directory port, or the directory operation pick is restructured.
+- `bnc_ht` misses 1667 ps by 311.0 ps (`make synth TOP=bnc_ht` at `d4348a2`, from -1040.2 ps at `8f3b9b0` and -481.2 ps at `6c47bc8`), with 78 register-to-register end points failing by at most 9.1 ps, so the register-to-register target is not quite met. Its picks now start from registered requests, their pointers follow the held pick, and a decision is written a cycle after it is made, so no pick or decision path is among the worst. The remaining register-to-register misses run from a new line's resolve into the chain registers and the release requests, although the resolve now reads the line's tail and active entry through the match vector. The worst path of all is the forward packet's destination at the output port, where the held pick's invalidation mask is searched for its first node in the same cycle (-311.0 ps with the 500 ps output delay). At `d4348a2` the socket snoop input reaches `sock.req_valid` through the write block in one cycle (-98.3 ps, port to port), and a fabric request reaches `fab_req.ready` and `amap.lookup_valid` (-78.7 ps). None of these output and port-to-port paths, the path from a new fabric request to the directory port, or the directory operation pick is restructured.
 - The home tracker changes for the clock passed the `ht_*` unit tests at `d4348a2`. Its top-level tests ran on `6c47bc8`, before the resolve change: `top_latency`, `top_one_home_throughput`, `top_one_high_home`, `top_one_high_evict` and `top_one_high_random` passed. The resolve change is equivalent only while the resolve finds at most one tail and one active entry, which the checkers assert. On `d4348a2` the mid set's `top_one_vector_skip_home`, `top_one_mid_evict`, `top_one_vector_upgrade`, `top_one_overflow_inv`, `top_one_decode_fabric` and `top_one_mid_random` passed. The high-set tests and `top_latency` were not run again after the resolve change, and the low set was not run.
 - `bnc_rrt` misses 1667 ps by 387.9 ps at its output ports (`make synth TOP=bnc_rrt` at `8ebf4da`): the recall pick to the recall request address, and the early lookup's address from input to output. Register to register it passes with 58.2 ps. Registering the directory request would add a cycle to the request path, which is at its 12-cycle limit.
 - `bnc_top` was synthesized once, at `9359627`, before the home tracker and RRT changes above: 155,044 µm² of standard cells, 184 RAM macros, worst slack -2012.6 ps from the home tracker's forward pick into the packet layer's transmit queue. A second run at `077d16b`, with the port delays of `syn/bnc_top.sdc`, was stopped unfinished after 73 minutes on a machine at a load of 43 to 67, with only `bnc_exd` mapped, so the current RTL has no whole-block figures and the RRT's recall and early lookup paths are not judged in the whole block. `make pnr` has not been run. The unit runs took about two hours on the loaded machine, and whether the flow finishes within an hour on two free cores is not shown.
