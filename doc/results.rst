@@ -195,6 +195,38 @@ It excludes the RAM macros, which are listed by count.
      - 8,846
      - none
      - ``9a9ad37``
+   * - ``bnc_ht``
+     - defaults
+     - -1040.2
+     - 7,110
+     - 28,470
+     - 8,890
+     - none
+     - ``8f3b9b0``
+   * - ``bnc_ht``
+     - defaults
+     - -481.2
+     - 969
+     - 29,457
+     - 9,350
+     - none
+     - ``6c47bc8``
+   * - ``bnc_ht``
+     - defaults
+     - -365.9
+     - 1,318
+     - 29,160
+     - 9,350
+     - none
+     - ``73f68b7``
+   * - ``bnc_ht``
+     - defaults
+     - -311.0
+     - 145
+     - 29,048
+     - 9,350
+     - none
+     - ``d4348a2``
    * - ``bnc_ise``
      - defaults
      - 166.9
@@ -500,6 +532,44 @@ request pick (the worst, with the 500 ps input delay), and from
 registered answer through the reservation pick (-695.8 ps) among the
 register-to-register paths. ``9ba998f`` (the side snoop pick) was not
 synthesized.
+
+At ``8f3b9b0``, with the side snoop pick, the figures are nearly the same:
+-1040.2 ps, 7,110 failing end points (6,467 register to register), and a
+worst register-to-register path of -653.7 ps from ``u_table.valid_q``
+through the snoop answer pick into its round-robin pointer.
+
+At ``6c47bc8`` each entry's request for every pick is a flip-flop computed
+from the entry's next state (``bnc_ht_want``), a pick's round-robin
+pointer moves past the held pick when the port takes it, and a decision is
+registered and written into its entry in the next cycle (see "Trackers" in
+the architecture). ``make synth TOP=bnc_ht`` misses by 481.2 ps with 969
+failing end points, of which 886 are register to register. The worst of
+those miss by 68.7 ps: a snoop's resolve searches the line's active entry
+(``match & valid & ~linked``), encodes its index and reads the entry's tail
+flag and next pointer through that index into ``u_table.tail_q`` and
+``next_q``. No pick and no decision path is among the 40 worst register to
+register. The worst path of all ends at the forward packet's destination
+(``fab_fwd_out.pkt``, -481.2 ps with the 500 ps output delay): the held
+forward pick reads the entry's 32-bit invalidation mask and finds its first
+node in the same cycle. The forward packet's address read through the held
+pick misses by about 300 ps at the same port. Among the port-to-port paths
+the socket snoop input reaches ``sock.req_valid`` through the write block
+(-156.5 ps), and ``fab_req.pkt`` reaches ``sock_snp.req_ready`` (-65.6 ps).
+The cell area grew by 3.5 % (29,457 against 28,470 µm²), mostly in the
+request flip-flops. The home path measured with these changes is given in
+the README (``make test-top_latency``).
+
+The resolve was changed next to read and write the line's tail
+(``73f68b7``) and then its active entry (``d4348a2``) through the match
+vector rather than through a searched index, because each has at most one
+entry, which ``bnc_ht_chk`` and ``bnc_ht_table_chk`` assert. At
+``73f68b7`` the worst register-to-register path is worse (-156.1 ps, from
+``u_table.valid_q`` into ``want_release`` and ``next_q`` through the active
+entry search). At ``d4348a2`` ``bnc_ht`` misses by 311.0 ps with 145
+failing end points, 78 of them register to register and the worst of those
+at -9.1 ps (``u_table.valid_q`` into ``tail_q`` and ``want_release``). The
+worst path of all is still the forward packet's destination at the output
+port (-311.0 ps with the 500 ps output delay).
 
 ``bnc_exd`` at 8192 sets and four banks missed by 123.0 ps at ``72843dd``,
 on the chip enable of all 23 macros of a bank, driven by one gate. With the

@@ -36,11 +36,10 @@ interface bnc_ht_event_if
   logic       [   IndexW-1:0] res_index;
   logic       [  ENTRIES-1:0] res_tail_vec;
   logic                       res_tail_found;
-  logic       [   IndexW-1:0] res_tail_index;
   logic       [  ENTRIES-1:0] res_head_vec;
   logic                       res_head_found;
   logic                       res_chain;
-  logic       [   IndexW-1:0] res_active_index;
+  logic       [  ENTRIES-1:0] res_active_vec;
   logic                       res_insert;
   logic                       check_valid;
   logic       [   IndexW-1:0] check_index;
@@ -69,6 +68,7 @@ interface bnc_ht_event_if
   logic                       decide_valid;
   logic       [   IndexW-1:0] decide_index;
   exd_state_t                 decide_state;
+  logic                       decide_unknown;
   ht_plan_t                   plan;
   logic       [  ENTRIES-1:0] work_done;
   logic       [  ENTRIES-1:0] drop_write;
@@ -140,11 +140,10 @@ interface bnc_ht_event_if
       output res_index,
       output res_tail_vec,
       output res_tail_found,
-      output res_tail_index,
       output res_head_vec,
       output res_head_found,
       output res_chain,
-      output res_active_index,
+      output res_active_vec,
       output res_insert,
       output check_valid,
       output check_index,
@@ -179,6 +178,7 @@ interface bnc_ht_event_if
       output decide_valid,
       output decide_index,
       output decide_state,
+      output decide_unknown,
       output plan,
       output work_done,
       output drop_write,
@@ -261,10 +261,10 @@ interface bnc_ht_event_if
       input res_victim,
       input res_index,
       input res_tail_found,
-      input res_tail_index,
+      input res_tail_vec,
       input res_head_found,
       input res_chain,
-      input res_active_index,
+      input res_active_vec,
       input res_insert,
       input check_valid,
       input check_index,
@@ -287,6 +287,7 @@ interface bnc_ht_event_if
       input decide_valid,
       input decide_index,
       input decide_state,
+      input decide_unknown,
       input plan,
       input work_done,
       input drop_write,
