@@ -30,8 +30,6 @@ interface bnc_ht_entry_if
   logic       [  ENTRIES-1:0] applied;
   logic       [  ENTRIES-1:0] own_answer;
   logic       [  ENTRIES-1:0] update_sent;
-  logic       [  ENTRIES-1:0] update_wait;
-  logic       [  ENTRIES-1:0] next_wait;
   logic       [  ENTRIES-1:0] dir_clean;
   logic       [  ENTRIES-1:0] dir_wait;
   logic       [  ENTRIES-1:0] alloc_op;
@@ -128,7 +126,6 @@ interface bnc_ht_entry_if
       output phase_next,
       output dir_wait_next,
       output next_valid_next,
-      output next_wait,
       output next_wait_next,
       input snoop_behind
   );
@@ -151,7 +148,6 @@ interface bnc_ht_entry_if
       output applied,
       output own_answer,
       output update_sent,
-      output update_wait,
       output dir_clean,
       output alloc_op,
       output need_reserve,
@@ -296,8 +292,6 @@ interface bnc_ht_entry_if
       input applied,
       input own_answer,
       input update_sent,
-      input update_wait,
-      input next_wait,
       input dir_clean,
       input dir_wait,
       input alloc_op,

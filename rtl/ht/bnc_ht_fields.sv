@@ -612,7 +612,6 @@ module bnc_ht_fields
   assign ent.applied = applied_q;
   assign ent.own_answer = own_answer_q;
   assign ent.update_sent = update_sent_q;
-  assign ent.update_wait = update_wait_q;
   assign ent.dir_clean = dir_clean_q;
   assign ent.alloc_op = alloc_op_q;
   assign ent.need_reserve = need_reserve_q;

@@ -279,7 +279,6 @@ module bnc_ht_table
   assign ent.next = next_q;
   assign ent.dir_wait = dir_wait_q;
   assign ent.host = host_q;
-  assign ent.next_wait = next_wait_q;
 
   // Next state for the request flops
   assign ent.valid_next = valid_d;
