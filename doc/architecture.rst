@@ -1407,10 +1407,15 @@ snoop is served) is made a cycle ahead and held in a register. In the next cycle
 are read to drive the port, so no stage both searches the entries and reads
 the one it found. Each entry's request for every choice is itself a
 register, computed from the entry's next state, so every search starts
-from registers. The few terms that depend on another unit in the same cycle
-(the write block of a socket snoop, the directory answer of the entry, a
-resolve against its line, a victim on its way) are applied to the
-registered request vector. The round-robin pointer of each choice moves past
+from registers. This holds for the release and for the eviction of a line
+left without a way too, whose requests include the final update's answer
+and the lookup answer of the next entry on the line. The few terms that
+depend on another unit in the same cycle (the write block of a socket
+snoop, the directory answer of the entry, a resolve against its line) are
+applied to the registered request vector. A victim on its way into the
+eviction buffer holds back only the decision and not the decision choice,
+because a choice dropped in every blocked cycle starves the eviction
+entries. The round-robin pointer of each choice moves past
 the held entry when the port takes it, never from the search of the same
 cycle. A held entry that no longer asks is dropped, and a new
 choice is made in the same cycle. Where the HT knows which entry asks next,
