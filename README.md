@@ -139,6 +139,8 @@ verification plan, design review and results.
 - The sharer addition of a lookup is worked out in the bank's `CMP` stage beside the tag compare instead of in an `ENC` stage of its own (review case H8). `make synth TOP=bnc_exd` at `fa301b8` passes at the default parameters with 453.2 ps of slack (cell area 25,497 µm², from 24,530), so the stage was not needed there. The 512-set build was not synthesized with the change.
 - The directory's busy table (`rtl/dir/bnc_dir_marks.sv`) is no longer used by either directory, since the remote-line directory keeps its marks in the RAM and the export directory in slots, so it is dead logic behind a parameter, and mutant M031, whose line is in it, cannot be killed by its test `dir_exd_512x4`. The table and its row should be taken out together.
 - `bnc_ht` missed 1667 ps by 311.0 ps before the one-pass sequencing was merged in (`make synth TOP=bnc_ht` at `d4348a2`, from -1040.2 ps at `8f3b9b0` and -481.2 ps at `6c47bc8`), with 78 register-to-register end points failing by at most 9.1 ps. Its picks start from registered requests, their pointers follow the held pick, and a decision is written a cycle after it is made, so no pick or decision path was among the worst. The remaining register-to-register misses ran from a new line's resolve into the chain registers and the release requests. The worst path of all is the forward packet's destination at the output port, where the held pick's invalidation mask is searched for its first node in the same cycle (-311.0 ps with the 500 ps output delay). At `d4348a2` the socket snoop input reaches `sock.req_valid` through the write block in one cycle (-98.3 ps, port to port), and a fabric request reaches `fab_req.ready` and `amap.lookup_valid` (-78.7 ps). None of these output and port-to-port paths, the path from a new fabric request to the directory port, or the directory operation pick is restructured. The merged tracker, which adds the next-entry wait to the release request and the final update pick, has not been synthesized.
+- Before the merge, the clock changes passed the `ht_*` unit tests at `d4348a2`, and `top_latency`, `top_one_home_throughput` (0.446 requests per cycle with two export directory operations each), `top_one_high_home`, `top_one_high_evict` and `top_one_high_random` passed at `6c47bc8`. On `d4348a2` the mid set's `top_one_vector_skip_home`, `top_one_mid_evict`, `top_one_vector_upgrade`, `top_one_overflow_inv`, `top_one_decode_fabric` and `top_one_mid_random` passed.
+- Home tracker tests after the merge: the thirteen `ht_*` unit tests (seeds 1 to 3 as the tests set them) and `dir_exd_512x4` pass at `7d022c6`, and the tree lints clean at the default, minimum and layout parameters at `c324a62`. `top_latency`, `top_one_mid_evict`, `top_one_refused_victim`, `top_one_home_throughput` and `top_one_high_evict` were started on the merged tree but did not finish, so no top-level test, synthesis run or model run has a result on it yet.
 - The resolve writes the chain through its tail and active match vectors, which is equivalent to the searched indices only while the resolve finds at most one tail and one active entry, which the checkers assert.
 - `bnc_rrt` misses 1667 ps by 387.9 ps at its output ports (`make synth TOP=bnc_rrt` at `8ebf4da`): the recall pick to the recall request address, and the early lookup's address from input to output. Register to register it passes with 58.2 ps. Registering the directory request would add a cycle to the request path, which is at its 12-cycle limit.
 - `bnc_top` was synthesized once, at `9359627`, before the home tracker and RRT changes above: 155,044 µm² of standard cells, 184 RAM macros, worst slack -2012.6 ps from the home tracker's forward pick into the packet layer's transmit queue. A second run at `077d16b`, with the port delays of `syn/bnc_top.sdc`, was stopped unfinished after 73 minutes on a machine at a load of 43 to 67, with only `bnc_exd` mapped, so the current RTL has no whole-block figures and the RRT's recall and early lookup paths are not judged in the whole block. `make pnr` has not been run. The unit runs took about two hours on the loaded machine, and whether the flow finishes within an hour on two free cores is not shown.
