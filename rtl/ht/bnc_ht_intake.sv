@@ -377,13 +377,9 @@ module bnc_ht_intake
   // ---------------------------------------------------------------------
 
   index_t               res_head_index;
-  logic   [ENTRIES-1:0] res_active_vec;
-  logic                 res_active_found;
 
   // verilator lint_off UNUSEDSIGNAL
-  logic   [ENTRIES-1:0] res_tail_onehot;
   logic   [ENTRIES-1:0] res_head_onehot;
-  logic   [ENTRIES-1:0] res_active_onehot;
   // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk) begin
@@ -400,32 +396,16 @@ module bnc_ht_intake
     end
   end
 
-  assign ev.res_tail_vec = match & ent.valid & ent.tail;
-  assign ev.res_head_vec = match & ent.valid & ~ent.linked & tracker_range;
-  assign ev.res_chain    = |(match & ent.valid & tracker_range);
+  assign ev.res_tail_vec   = match & ent.valid & ent.tail;
+  assign ev.res_head_vec   = match & ent.valid & ~ent.linked & tracker_range;
+  assign ev.res_chain      = |(match & ent.valid & tracker_range);
 
   // A socket snoop waits directly behind the line's active entry, ahead of
   // the requests linked there, because those may need the socket
-  assign res_active_vec  = match & ent.valid & ~ent.linked;
-  assign ev.res_insert   = ev.res_snoop && res_active_found;
+  assign ev.res_active_vec = match & ent.valid & ~ent.linked;
+  assign ev.res_insert     = ev.res_snoop && |ev.res_active_vec;
 
-  bnc_ffs #(
-      .N(ENTRIES)
-  ) u_res_active (
-      .request(res_active_vec),
-      .found  (res_active_found),
-      .onehot (res_active_onehot),
-      .index  (ev.res_active_index)
-  );
-
-  bnc_ffs #(
-      .N(ENTRIES)
-  ) u_res_tail (
-      .request(ev.res_tail_vec),
-      .found  (ev.res_tail_found),
-      .onehot (res_tail_onehot),
-      .index  (ev.res_tail_index)
-  );
+  assign ev.res_tail_found = |ev.res_tail_vec;
 
   bnc_ffs #(
       .N(ENTRIES)
@@ -547,7 +527,7 @@ module bnc_ht_intake
   // verilator lint_off UNUSEDSIGNAL
   logic unused_ports;
   assign unused_ports = ^{exd.rsp_marked, exd.rsp_full, amap.result_valid, amap.result_home, amap.result_uncached,
-                          sock_snp.req_has_data, sock_snp.req_buffer, victim_count, res_tail_onehot};
+                          sock_snp.req_has_data, sock_snp.req_buffer, victim_count};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -61,8 +61,9 @@ nodes hold. The design is SystemVerilog for one 600 MHz clock on ASAP7.
   waiting snoop takes the data of a socket write that the entry has not yet
   sent (the local-versus-remote race). A socket write is held while a socket
   snoop of its line is in the link agent's input stage or waits behind an
-  eviction entry. Every pick over the entries is made a cycle ahead, and
-  the decision works on the registered directory answer.
+  eviction entry. Every pick over the entries is made a cycle ahead from
+  registered requests, the decision works on the registered directory
+  answer, and a decision is written into its entry in the next cycle.
 - Two 16-way directories on single-port RAM banks with whole-row
   read-modify-write, SECDED per way, a clearing sweep after reset and error
   injection through a register. Export entries are at most 60 bits with
@@ -123,13 +124,18 @@ verification plan, design review and results.
 | Home pipeline model (planned one-pass sequencing, not built, cut down) | no error | no error, 273,891 states, 121,102 states in the snoop run and 36,797 states in the liveness run | `make model` |
 | Unit and top-level tests | all pass | 120 pass and 16 fail of the 136 that finished, and `top_random_2`, `top_random_3` and `top_random_full_dir` did not finish in time; every failure is listed in `dv/known_fail.txt`, nine of them four-node random tests stopped by an RLD inclusion assertion that is no longer in the checker; since then `top_uc_write_read`, `top_uc_timeout` and `top_ras_apb` have passed at `b0e90dc` in runs of the uncached tests alone, and `top_uc_random` fails for another reason | `make test` |
 | Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp`, `bnc_fpl`, `bnc_sla`, `bnc_ise`, and `bnc_rld` and `bnc_exd` at 512 and 8192 sets; missed by `bnc_ht` (-1040.2 ps), `bnc_rrt` (-387.9 ps, at its output ports) and `bnc_top` (-2012.6 ps, before the home tracker and RRT changes); see "Results" | `make synth TOP=<unit>` |
+| Home pipeline model (one-pass sequencing, cut down) | no error | no error, 273,891 states, 121,102 states in the snoop run and 36,797 states in the liveness run, run again on the built sequencing | `make model` |
+| Unit and top-level tests | all pass | 120 pass and 16 fail of the 136 that finished, and `top_random_2`, `top_random_3` and `top_random_full_dir` did not finish in time; every failure is listed in `dv/known_fail.txt`, nine of them four-node random tests stopped by an RLD inclusion assertion that is no longer in the checker | `make test` |
+| Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp`, `bnc_fpl`, `bnc_sla`, `bnc_ise`, and `bnc_rld` and `bnc_exd` at 512 and 8192 sets; missed by `bnc_ht` (-311.0 ps at `d4348a2`, at its forward packet output, -9.1 ps register to register), `bnc_rrt` (-387.9 ps, at its output ports) and `bnc_top` (-2012.6 ps, before the home tracker and RRT changes); see "Results" | `make synth TOP=<unit>` |
 | Whole block at the default parameters, without layout | | 155,044 µm² of standard cells and 184 RAM macros at `9359627` | `make synth TOP=bnc_top` |
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
-| Home path, unloaded | <= 16 cycles | 14 cycles (worst node) | `make test-top_latency` |
+| Home path, unloaded | <= 16 cycles | 14 cycles (worst node), also at `6c47bc8` with the decision write stage | `make test-top_latency` |
 | Remote reads per cycle, one controller at the default parameters | >= 0.45 | 0.458, 1.999 RLD operations per read, RLD port never full, mean RRT entry lifetime 277.6 cycles (test passes) | `make test-top_one_req_throughput` |
 | Throughput per node, four nodes | >= 0.45 reads/cycle | not measured, the wide build did not complete | `make test-top_throughput` (in `make test-long`) |
 | Home requests per cycle, one controller | >= 0.45 | 0.445 sustained of 0.450 offered, backlog within its allowance (test passes) | `make test-top_one_home_throughput` |
 | Mutants killed | 30 of 30 | 30 of 30 killed, none surviving, on the merged RTL in two runs: 27 in the full run, and the three rows whose test is `ht_directed` in a run of those rows after a testbench fix that their baseline needed (`python3 scripts/mutants.py run M007 M008 M025`); M003 is now killed by `ht_reset`; M006 has since left the table because the uncached tail change replaced its line. The six rows of the uncached unit, M035 to M040, drawn later from `rtl/ucm` alone, are all killed by `ucm_random_1` (`python3 scripts/mutants.py run M035 M036 M037 M038 M039 M040` at `30bb3ce`) | `make mutants` |
+| Home requests per cycle, one controller | >= 0.45 | 0.450 sustained of 0.450 offered, backlog 27 at both ends of the window, 1.003 export directory operations per request at `41d842e`, before the clock changes were merged (test passes) | `make test-top_one_home_throughput` |
+| Mutants killed | 30 of 30 | 30 of 30 killed, none surviving, on the merged RTL in two runs: 27 in the full run, and the three rows whose test is `ht_directed` in a run of those rows after a testbench fix that their baseline needed (`python3 scripts/mutants.py run M007 M008 M025`); M003 is now killed by `ht_reset` | `make mutants` |
 | CI time, 8 cores | lint, test and elab about 10 minutes, mutants at most 20 | 2,466 s in all: lint 48 s, test 1,971 s, elab 154 s, mutants 292 s (13,832 s of processor time in test), measured on 8 cores in a clean clone with an empty HOME | `.ci/run` |
 
 ## Known issues
@@ -137,10 +143,16 @@ verification plan, design review and results.
 - The uncached unit was reviewed by its designer alone ("Design review", cases U1 to U6), not independently. An uncached operation keeps its socket REQ credit until its source entry is freed, so operations that wait for a slow or silent node leave the socket fewer REQ credits for coherent requests, and with `UC_TIMEOUT` at 0, eight operations to a node that never answers leave it none until reset. A node that never answers holds one pool reservation of class UC until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states. The reference model cannot tell a timed-out operation from one that failed at once without a packet, so it accepts a late performance of either; a packet to a silent node is caught by `bnc_ucm_chk` and by the packet count of `top_uc_timeout` instead. `top_uc_random` stalled on seeds 1, 2 and 3 at 8d22c81: from cycle 4270 of seed 1 no fabric packet moved on any node until an uncached read timed out. The cause found in the RTL is the pool. UC reservations of reads came from the shared part (4 buffers at 64), and a UcWr waiting in a source or target queue holds a buffer that its write stock replaced from the same shared part. A write can wait behind a read to the same node at the source, and behind the read at the head of the target's queue, so once the queued writes had used up the shared part the read never got its reservation and the writes behind it never left. Uncached reads now have a class of their own (`LB_CLS_UC_RD`) with a minimum of 3, the two reads the source may have open and the target's one. The fix passes `lbp_traffic` and the `ucm_*` unit tests; `top_uc_random` has not been run on it yet, so it stays in `dv/known_fail.txt`. On a copy with the REQ credit change (c7f03b6) reverted, seed 1 fails at log time 1223 (about cycle 611) because an IntMsg of socket 3 gets no first response within 64 cycles, the failure that change fixed, so that run stops before the stall and does not show whether the stall needs the credit change. The pool hazard does not depend on it, but a socket whose REQ credits are held by stalled uncached operations cannot send coherent requests either, which is why the stall spread to coherent traffic. The UC read minimum takes 3 of the 4 shared buffers at 64, and a read timed out at a silent node keeps its reservation, so while it is held the source's and the target's reads can exceed the minimum and the read beyond it waits for the shared part. A limit found by reasoning and not seen in a run: at 64 buffers the UC write class has room for 11 buffers (its minimum of 10 and the one shared buffer), while the link agent's UC stock (4) and the UcWr that the source may hold (8) come to 12. If the link agent's refills win every freed UC buffer while the source is full of writes to nodes that give no REQ credit, the packet layer's UC stock can reach zero, which closes the node's REQ credit window for coherent requests too. Before the change the UC class had 14 buffers but also held the read reservations, so the same state was open with reads in flight.
 - One controller sustains 0.458 remote reads per cycle (`top_one_req_throughput`, target 0.45), so its margin is small. The tracker holds 127.1 of its 128 entries on average with a mean lifetime of 277.6 cycles, so the entry count is now the limit. The same figures were measured again at `e113f92` with the report reading the tracker's occupancy from `bnc_rrt_stat_chk` (1.999 RLD operations per read).
 - The RRT reaches the remote-line directory through one port per bank, and every directory port keeps its own mark bit in each way, although only the bit of the way's own bank is ever set. An RLD entry is therefore `DIR_BANKS` - 1 bits wider than needed (47 instead of 44 bits at the default parameters, about 7 % more RLD RAM). Letting the RRT's ports share one mark bit needs a parameter in `bnc_dir`. The bank ports and the reorder buffer of `bnc_rld` have not had a design review of their own, and `bnc_rld` has not been synthesized with them. The reorder mux adds logic to the path from the RLD answer into the RRT's early-lookup decision, which is on the request path.
-- The home tracker builds the one-pass directory sequencing of the architecture's "Home directory sequencing" section. The 21 lines that an earlier build of it left held in one 16-way set (`top_one_mid_evict`) were lines whose back-invalidations were still in flight when the test counted, and the set itself never held more than 16 lines, which `bnc_exd_chk` now asserts. The eviction entries had been starved while allocating lookups answered every six cycles, because the decision pick was dropped in each cycle in which a victim entered the eviction buffer, so their Invs left only once the lookups stopped. Only the decision is held back now, and `top_one_mid_evict` counts the set once the fabric is quiet. The tests of the `one_mid` build (`top_one_mid_*`, `top_one_refused_victim`, `top_one_decode_fabric`, `top_one_vector_*`, `top_one_overflow_inv`) passed on the RTL before that change (`0b7713b`) and were not run after it. `top_latency` passes at `41d842e` with the home path at 14 of 16 cycles, and the other four-node tests were not run on the one-pass sequencing. At `41d842e` the tests of the `one_low` and `one_high` builds pass, among them `top_one_low_evict`, `top_one_high_evict` and `top_one_home_throughput`, and so do the `ht_*` and `dir_*` unit tests.
+- The home tracker builds the one-pass directory sequencing of the architecture's "Home directory sequencing" section, with every request flop, field and decision registered as the clock changes left them. The 21 lines that an earlier build of the sequencing left held in one 16-way set (`top_one_mid_evict`) were lines whose back-invalidations were still in flight when the test counted, and the set itself never held more than 16 lines, which `bnc_exd_chk` now asserts. The eviction entries had been starved while allocating lookups answered every six cycles, because the decision pick was dropped in each cycle in which a victim entered the eviction buffer, so their Invs left only once the lookups stopped. Only the decision is held back now, and `top_one_mid_evict` counts the set once the fabric is quiet. The release and self-eviction requests are flops computed from the entry's next state like the other picks, and the chain's next-entry wait follows the resolve's match vectors. The merged tracker's test results are given under "Home tracker tests after the merge" below.
 - The sharer addition of a lookup is worked out in the bank's `CMP` stage beside the tag compare instead of in an `ENC` stage of its own (review case H8). `make synth TOP=bnc_exd` at `fa301b8` passes at the default parameters with 453.2 ps of slack (cell area 25,497 µm², from 24,530), so the stage was not needed there. The 512-set build was not synthesized with the change.
 - `bnc_ht` misses 1667 ps by 1040.2 ps (`make synth TOP=bnc_ht` at `9a9ad37`, after its picks were moved a cycle ahead, from -1661.3 ps). Every worst path ends in an output pick's round-robin pointer, which is computed from the entries' request vectors in the same cycle. The resolve stage and the path from a new fabric request to the directory port are not restructured. The last change to the side-snoop pick was not synthesized.
 - `bnc_rrt` misses 1667 ps by 410.6 ps at its output ports (`make synth TOP=bnc_rrt` at `0a5e9c7`), and register to register it passes with 54.7 ps. The two paths that failed at `8ebf4da` (-387.9 ps) are gone: the recall snoop request now leaves from a register, and every early lookup is issued without waiting for the slot compare, with the request path still at 12 cycles (`top_latency`). The worst paths left run from the entries into the pool's free port (`lb.free_id`, -410.6 ps) and reservation request (`lb.reserve_valid`, -282.5 ps), whose picks covered all 144 entries, and from `tokens_q`, the input `rld.req_ready` and the background pick through the directory operation choice in `bnc_rrt_dirq` into `rld.req_line`, `rld.req_id` and `rld.req_state` (-117 to -133 ps). From `aa73bcb` the pool picks cover only the 16 writeback slots, which alone use them, but that commit has not been synthesized at full size. The operation choice qualifies every candidate with the port's ready before it picks the line, and `bnc_rrt_dirq` was not changed. With `RRT_ENTRIES=16` the unit misses by 10.0 ps at `0a5e9c7`, by 30.9 ps with the free pick alone restricted, and passes with 0.9 ps at `aa73bcb`, the worst path each time on that choice. The top-level tests of these changes ran at `b29d0a8`, before the pool picks were restricted, and `aa73bcb` itself passed only `rrt_directed`, `rrt_random` and `rrt_random_128`.
+- The directory's busy table (`rtl/dir/bnc_dir_marks.sv`) is no longer used by either directory, since the remote-line directory keeps its marks in the RAM and the export directory in slots, so it is dead logic behind a parameter, and mutant M031, whose line is in it, cannot be killed by its test `dir_exd_512x4`. The table and its row should be taken out together.
+- `bnc_ht` missed 1667 ps by 311.0 ps before the one-pass sequencing was merged in (`make synth TOP=bnc_ht` at `d4348a2`, from -1040.2 ps at `8f3b9b0` and -481.2 ps at `6c47bc8`), with 78 register-to-register end points failing by at most 9.1 ps. Its picks start from registered requests, their pointers follow the held pick, and a decision is written a cycle after it is made, so no pick or decision path was among the worst. The remaining register-to-register misses ran from a new line's resolve into the chain registers and the release requests. The worst path of all is the forward packet's destination at the output port, where the held pick's invalidation mask is searched for its first node in the same cycle (-311.0 ps with the 500 ps output delay). At `d4348a2` the socket snoop input reaches `sock.req_valid` through the write block in one cycle (-98.3 ps, port to port), and a fabric request reaches `fab_req.ready` and `amap.lookup_valid` (-78.7 ps). None of these output and port-to-port paths, the path from a new fabric request to the directory port, or the directory operation pick is restructured. The merged tracker, which adds the next-entry wait to the release request and the final update pick, has not been synthesized.
+- Before the merge, the clock changes passed the `ht_*` unit tests at `d4348a2`, and `top_latency`, `top_one_home_throughput` (0.446 requests per cycle with two export directory operations each), `top_one_high_home`, `top_one_high_evict` and `top_one_high_random` passed at `6c47bc8`. On `d4348a2` the mid set's `top_one_vector_skip_home`, `top_one_mid_evict`, `top_one_vector_upgrade`, `top_one_overflow_inv`, `top_one_decode_fabric` and `top_one_mid_random` passed.
+- Home tracker tests after the merge: the thirteen `ht_*` unit tests (seeds 1 to 3 as the tests set them) and `dir_exd_512x4` pass at `7d022c6`, and the tree lints clean at the default, minimum and layout parameters at `c324a62`. `top_latency`, `top_one_mid_evict`, `top_one_refused_victim`, `top_one_home_throughput` and `top_one_high_evict` were started on the merged tree but did not finish, so no top-level test, synthesis run or model run has a result on it yet.
+- The resolve writes the chain through its tail and active match vectors, which is equivalent to the searched indices only while the resolve finds at most one tail and one active entry, which the checkers assert.
+- `bnc_rrt` misses 1667 ps by 387.9 ps at its output ports (`make synth TOP=bnc_rrt` at `8ebf4da`): the recall pick to the recall request address, and the early lookup's address from input to output. Register to register it passes with 58.2 ps. Registering the directory request would add a cycle to the request path, which is at its 12-cycle limit.
 - `bnc_top` was synthesized once, at `9359627`, before the home tracker and RRT changes above: 155,044 µm² of standard cells, 184 RAM macros, worst slack -2012.6 ps from the home tracker's forward pick into the packet layer's transmit queue. A second run at `077d16b`, with the port delays of `syn/bnc_top.sdc`, was stopped unfinished after 73 minutes on a machine at a load of 43 to 67, with only `bnc_exd` mapped, so the current RTL has no whole-block figures and the RRT's recall and early lookup paths are not judged in the whole block. `make pnr` has not been run. The unit runs took about two hours on the loaded machine, and whether the flow finishes within an hour on two free cores is not shown.
 - `bnc_rrt.sv` holds 694 lines of logic, over the 600-line guide, and is not split yet.
 - The pool lets the RRT hold at most LB_ENTRIES/8 plus the shared part of reads open, so at small pools some of RRT_ENTRIES cannot be used (9 of 16 at LB_ENTRIES 64, 12 before the UC read minimum took 3 of the 4 shared buffers). A recall can wait about 100 cycles for an RRT buffer while the set's WbMtoIs hold theirs.
