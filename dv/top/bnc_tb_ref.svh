@@ -33,6 +33,7 @@ class tb_cop;
   bit uc_poison;
   longint unsigned expect_data;
   bit expect_poison;
+  bit performed;
   longint unsigned result;
 endclass
 
@@ -56,7 +57,8 @@ class tb_ref;
   longint unsigned bound;
   longint unsigned worst;
   // Uncached operations per source and target in socket order, not yet
-  // performed at the target, and each register as its source wrote it
+  // performed at the target, and each register as the targets performed
+  // its writes
   tb_cop uc_order[int][$];
   longint unsigned uc_regs[pa_t];
   bit uc_reg_poison[pa_t];
@@ -273,25 +275,10 @@ class tb_ref;
     return source * MAX_NODES + target;
   endfunction
 
-  // An uncached operation leaves its socket: queue it for its target and
-  // apply a write to the register, or note what a read must return
+  // An uncached operation leaves its socket: queue it for its target
   function void uc_sent(int source, tb_cop op);
-    longint unsigned value;
-    bit poison;
-    value  = uc_regs.exists(op.addr) ? uc_regs[op.addr] : tb_uc_init(op.addr);
-    poison = uc_reg_poison.exists(op.addr) ? uc_reg_poison[op.addr] : 1'b0;
+    op.performed = 0;
     uc_order[uc_key(source, op.target)].push_back(op);
-    case (op.uc_opcode)
-      SL_UC_WR: begin
-        uc_regs[op.addr] = tb_uc_merge(value, op.uc_data, op.info);
-        uc_reg_poison[op.addr] = op.uc_poison;
-      end
-      SL_UC_RD: begin
-        op.expect_data   = value;
-        op.expect_poison = poison;
-      end
-      default: ;
-    endcase
   endfunction
 
   function bit uc_same(tb_cop op, sl_op_e opcode, pa_t addr, logic [7:0] info,
@@ -358,6 +345,26 @@ class tb_ref;
     if (uc_order[key][found].failed)
       tb_note($sformatf("node %0d performs the failed %s at %h from node %0d late", target,
                         opcode.name(), addr, source));
+    begin
+      tb_cop op;
+      longint unsigned value;
+      bit reg_poison;
+      op = uc_order[key][found];
+      value = uc_regs.exists(addr) ? uc_regs[addr] : tb_uc_init(addr);
+      reg_poison = uc_reg_poison.exists(addr) ? uc_reg_poison[addr] : 1'b0;
+      op.performed = 1;
+      case (opcode)
+        SL_UC_WR: begin
+          uc_regs[addr] = tb_uc_merge(value, data, info);
+          uc_reg_poison[addr] = poison;
+        end
+        SL_UC_RD: begin
+          op.expect_data   = value;
+          op.expect_poison = reg_poison;
+        end
+        default: ;
+      endcase
+    end
     for (int i = 0; i <= found; i++) void'(uc_order[key].pop_front());
     uc_performed_count++;
     last_progress = tb_cycle;
@@ -373,10 +380,17 @@ class tb_ref;
       return;
     end
     if (op.uc_opcode != SL_UC_RD) return;
+
+    // Data that no target read, for example the answer of another read
+    if (!op.performed) begin
+      tb_fail($sformatf("UcRd of %h by node %0d returned %h before its target performed it",
+                        op.addr, op.agent / 4, data));
+      return;
+    end
     if (tb_uc_bytes(data, op.info) != tb_uc_bytes(op.expect_data, op.info) ||
         poison != op.expect_poison)
       tb_fail($sformatf(
-              "UcRd of %h by node %0d returned %h poison %b, the last write in socket order left %h poison %b (byte enables %h)",
+              "UcRd of %h by node %0d returned %h poison %b, the writes performed before it left %h poison %b (byte enables %h)",
               op.addr,
               op.agent / 4,
               tb_uc_bytes(

@@ -548,6 +548,101 @@ module bnc_tb_selftest;
     end
   endtask
 
+  // Uncached order and read checks of the reference model, driven directly
+  function automatic tb_cop ref_uc_op(tb_ref reference, sl_op_e opcode, pa_t addr,
+                                      logic [7:0] info, longint unsigned data);
+    tb_cop op;
+    op = new();
+    op.agent = 4 + 3;
+    op.kind = OP_UNCACHED;
+    op.line = line_of(addr);
+    op.uc_opcode = opcode;
+    op.addr = addr;
+    op.target = int'(tb_uc_target(addr));
+    op.info = info;
+    op.uc_data = data;
+    reference.issue(op);
+    reference.uc_sent(1, op);
+    tb_cycle++;
+    return op;
+  endfunction
+
+  task automatic run_ref_uc(string plant);
+    tb_ref reference;
+    tb_cop write;
+    tb_cop read;
+    pa_t addr;
+    reference = new(20000);
+    addr = tb_uc_addr(2, 1, 4);
+
+    // Write, then read of the written value
+    write = ref_uc_op(reference, SL_UC_WR, addr, 8'hFF, 64'h1111_2222_3333_4444);
+    reference.uc_complete(write, 0, 0, 0);
+    read = ref_uc_op(reference, SL_UC_RD, addr, 8'h0F, 0);
+    reference.uc_performed(2, SL_UC_WR, addr, 8'hFF, 64'h1111_2222_3333_4444, 0);
+    reference.uc_performed(2, SL_UC_RD, addr, 8'h0F, 0, 0);
+    reference.uc_complete(read, 64'h1111_2222_3333_4444, 0, 0);
+
+    // A timed-out write that is dropped leaves the old value to the read
+    write = ref_uc_op(reference, SL_UC_WR, addr, 8'hF0, 64'h5555_6666_0000_0000);
+    reference.uc_complete(write, 0, 0, 0);
+    write.failed = 1;
+    read = ref_uc_op(reference, SL_UC_RD, addr, 8'hFF, 0);
+    reference.uc_performed(2, SL_UC_RD, addr, 8'hFF, 0, 0);
+    reference.uc_complete(read, 64'h1111_2222_3333_4444, 0, 0);
+
+    // The same write performed late is in the value
+    write = ref_uc_op(reference, SL_UC_WR, addr, 8'hF0, 64'h7777_8888_0000_0000);
+    reference.uc_complete(write, 0, 0, 0);
+    write.failed = 1;
+    read = ref_uc_op(reference, SL_UC_RD, addr, 8'hFF, 0);
+    reference.uc_performed(2, SL_UC_WR, addr, 8'hF0, 64'h7777_8888_0000_0000, 0);
+    reference.uc_performed(2, SL_UC_RD, addr, 8'hFF, 0, 0);
+    reference.uc_complete(read, 64'h7777_8888_3333_4444, 0, 0);
+    reference.check_drained("uncached reference self-test");
+    if (reference.uc_reads_checked != 3 || reference.uc_performed_count != 5)
+      tb_fail($sformatf("uncached reference self-test checked %0d reads and %0d operations",
+                        reference.uc_reads_checked, reference.uc_performed_count));
+    if (plant == "") begin
+      $display("ref uncached: %0d reads checked, %0d operations performed in order",
+               reference.uc_reads_checked, reference.uc_performed_count);
+      return;
+    end
+
+    // Planted faults, each after a write that was performed
+    tb_expect_failure = 1;
+    write = ref_uc_op(reference, SL_UC_WR, addr, 8'hFF, 64'hAAAA_BBBB_CCCC_DDDD);
+    reference.uc_complete(write, 0, 0, 0);
+    read = ref_uc_op(reference, SL_UC_RD, addr, 8'hFF, 0);
+    case (plant)
+      "unperformed": begin
+        reference.uc_performed(2, SL_UC_WR, addr, 8'hFF, 64'hAAAA_BBBB_CCCC_DDDD, 0);
+        reference.uc_complete(read, 64'hAAAA_BBBB_CCCC_DDDD, 0, 0);
+      end
+      "order": begin
+        reference.uc_performed(2, SL_UC_RD, addr, 8'hFF, 0, 0);
+      end
+      default: begin
+        reference.uc_performed(2, SL_UC_WR, addr, 8'hFF, 64'hAAAA_BBBB_CCCC_DDDD, 0);
+        reference.uc_performed(2, SL_UC_RD, addr, 8'hFF, 0, 0);
+        reference.uc_complete(read, 64'h7777_8888_3333_4444, 0, 0);
+      end
+    endcase
+    tb_expect_failure = 0;
+    begin
+      string expected;
+      case (plant)
+        "unperformed": expected = "before its target performed it";
+        "order": expected = "socket order expects SL_UC_WR";
+        default: expected = "the writes performed before it left";
+      endcase
+      if (tb_caught == 0) tb_fail($sformatf("the planted fault %s went unnoticed", plant));
+      if (!contains(tb_caught_reason, expected))
+        tb_fail($sformatf("planted fault %s caught by the wrong check: %s", plant, tb_caught_reason));
+      $display("planted fault %s caught", plant);
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "top_selftest_crc";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -570,6 +665,10 @@ module bnc_tb_selftest;
       "top_selftest_fnode": run_fnode(0);
       "top_selftest_fnode_grant": run_fnode(1);
       "top_selftest_fnode_inv": run_fnode(2);
+      "top_selftest_ref_uc": run_ref_uc("");
+      "top_selftest_ref_uc_unperformed": run_ref_uc("unperformed");
+      "top_selftest_ref_uc_order": run_ref_uc("order");
+      "top_selftest_ref_uc_stale": run_ref_uc("stale");
       default: tb_fail("unknown self-test");
     endcase
     $display("PASS %s", test);
