@@ -739,6 +739,42 @@ the CRC tests a corrupted flit.
        reordering and backpressure. The reference model checks the order and
        every read, and the ``POISON`` counts are checked.
      - written
+   * - ``top_ucs_pool_fill``
+     - Every node queues bursts of four UcWr and a UcRd per register, with
+       node 0 a slow target (up to 120 cycles per operation on its socket)
+       for the other three. Every read returns the writes performed before
+       it, the reads of each source and destination complete in socket order
+       and within ``REQ_COMPLETION_BOUND`` of their request flits, and no
+       target socket ever holds more than eight operations or more than one
+       UcRd. Each source must run out of socket REQ credit behind the slow
+       target.
+     - written
+   * - ``top_ucs_silent_coherent``
+     - With ``UC_TIMEOUT`` at 800 the switch holds the first UcWr from node
+       1 to node 3, while node 1 also runs coherent traffic and sends
+       operations to node 2. The coherent requests and the operations to
+       node 2 complete, every UcRd to node 3 fails and its posted operations
+       get a clean Cmp, and ``TIMEOUT`` counts all eight with the first
+       address and the destination. With ``UC_TIMEOUT`` at 0, eight posted
+       writes to the held node leave the socket no REQ credit and a coherent
+       read waits until the hold is released. The socket's REQ credits at
+       rest are the same before and after.
+     - written
+   * - ``top_ucs_int_order``
+     - Every source sends every target a UcWr and an IntMsg in turn, with a
+       UcRd after every fourth message, under the random tests' switch
+       reordering. When a target's socket takes an interrupt, the registers
+       of its source hold exactly the writes queued ahead of it.
+     - written
+   * - ``top_ucs_error_logs``
+     - ``UC_TIMEOUT`` reset value and width. Uncached requests refused at
+       the source for the wrong kind, for no range and for a range homed on
+       the node, and at the target by its firewall (UcErr). Each ``DECODE``
+       log is read with its count, first address and detail, the first
+       address is kept until the status is cleared, and ``irq_err`` is
+       raised, masked and cleared. A poisoned UcWr and the UcRd behind it
+       are logged as ``POISON`` twice at the source and twice at the target.
+     - written
    * - ``top_reset_mid_traffic``
      - Two resets of the whole machine, each at a seed-dependent cycle of
        random traffic. Every controller and model restarts. In the first
@@ -1046,6 +1082,16 @@ stand-ins, switched on only by their own self-test.
      - The behavioral home grants without data, or leaves out an Inv. The
        node models and the reference model must catch it.
      - written
+   * - ``top_selftest_ref_uc``
+     - The reference model's uncached checks driven directly: a write and a
+       read of it, and a timed-out write that is dropped or performed late
+       before a read, which must pass.
+     - written
+   * - ``top_selftest_ref_uc_unperformed``, ``_order``, ``_stale``
+     - A read completes before its target performed it, a read is performed
+       ahead of the write before it, or a read returns a value older than
+       the write performed before it. The reference model must catch each.
+     - written
 
 Measurements
 ------------
@@ -1140,8 +1186,10 @@ that has not failed, with the same opcode, address, byte enables and data.
 A failed operation ahead of that one may also be performed, because an
 operation that timed out was sent and can still arrive late. The failed
 operations ahead of the one performed are then dropped.
-A read must return the enabled bytes and poison that the source's earlier
-writes left. The top-level tests of the uncached path also check at the
+A read must return the enabled bytes and poison that the writes performed
+at its target before it left, so a write that timed out or was refused
+counts only if it was performed. A read that completes without an error
+must have been performed at its target. The top-level tests of the uncached path also check at the
 fabric ports that a source sends an operation to a destination only after
 the previous one there has been answered. The unit test of the uncached path
 checks the same order against its own socket-order model.

@@ -785,6 +785,10 @@ task automatic run_test(string name);
     "top_random_crc", "top_random_crc_2": test_random_crc();
     "top_crc_replay_full": test_crc_replay_full();
     "top_throughput": test_throughput();
+    "top_ucs_pool_fill": test_ucs_pool_fill();
+    "top_ucs_silent_coherent": test_ucs_silent_coherent();
+    "top_ucs_int_order": test_ucs_int_order();
+    "top_ucs_error_logs": test_ucs_error_logs();
     default: begin
       bit found;
       run_race_test(name, found);

@@ -838,6 +838,7 @@ module bnc_tb_top #(
   `include "bnc_tb_tests.svh"
   `include "bnc_tb_tests_race.svh"
   `include "bnc_tb_tests_uc.svh"
+  `include "bnc_tb_tests_uc_stress.svh"
   `include "bnc_tb_tests_evict.svh"
 
   // ---------------------------------------------------------------------

@@ -37,6 +37,10 @@ TOP_WIDE_PARAMS := -GNUM_NODES=8 -GRRT_ENTRIES=128 -GEXD_SETS=512 -GRLD_SETS=512
 TOP_TESTS += top_uc_write_read top_uc_random top_int_msg top_uc_timeout top_poison_e2e \
              top_compack_hold top_ras_apb
 
+# Uncached stress: a slow target, a silent node beside coherent traffic,
+# interrupt order and the uncached error logs
+TOP_TESTS += top_ucs_pool_fill top_ucs_silent_coherent top_ucs_int_order top_ucs_error_logs
+
 # Tests at the default parameters
 TOP_FULL_TESTS := top_random_full
 
@@ -54,6 +58,10 @@ TOP_SELFTESTS := top_selftest_crc top_selftest_link top_selftest_switch top_self
 # The CompAck rule judged at the socket's port, at its earliest legal snoop
 # and against a stand-in that snoops too early
 TOP_SELFTESTS += top_selftest_socket_compack_edge top_selftest_socket_early_snoop
+
+# Uncached order and read checks of the reference model, with planted faults
+TOP_SELFTESTS += top_selftest_ref_uc top_selftest_ref_uc_unperformed top_selftest_ref_uc_order \
+                 top_selftest_ref_uc_stale
 
 TESTS += $(TOP_TESTS) $(TOP_SELFTESTS)
 
