@@ -44,8 +44,8 @@ task automatic start_ucs_machine();
   for (int n = 0; n < NODES; n++) sockets[n].uc_window = 8;
 endtask
 
-// Operations of one source to one destination complete in socket order,
-// and each within the completion bound of its request flit
+// Reads of one source to one destination complete in socket order, and
+// each within the completion bound of its request flit
 function automatic void check_issue_order(tb_cop ops[$], string what);
   for (int i = 0; i < ops.size(); i++) begin
     if (!ops[i].done) tb_fail($sformatf("%s: operation %0d never completed", what, i));
@@ -324,7 +324,13 @@ task automatic test_ucs_int_order();
   ucs_int_on = 0;
   print_uc_counts();
   print_target_use();
-  foreach (ops[s, t]) if (s != t) check_issue_order(ops[s][t], $sformatf("node %0d to node %0d", s, t));
+  // A posted operation completes once queued, so only the reads are in order
+  foreach (ops[s, t]) begin
+    tb_cop reads[$];
+    if (s == t) continue;
+    foreach (ops[s][t][i]) if (ops[s][t][i].uc_opcode == SL_UC_RD) reads.push_back(ops[s][t][i]);
+    check_issue_order(reads, $sformatf("reads of node %0d at node %0d", s, t));
+  end
   foreach (ucs_taken[s, t])
     if (s != t && ucs_taken[s][t] != MESSAGES)
       tb_fail($sformatf("node %0d took %0d interrupts from node %0d, sent %0d", t, ucs_taken[s][t], s,
