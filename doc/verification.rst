@@ -471,24 +471,49 @@ All top-level tests run under ``make test`` on four nodes.
      - An export directory eviction's back-invalidation crosses an Upgrade
        from the invalidated node 1, which is held once in an exact pointer
        and once in pair-vector mode with node models 4 to 7 as further
-       sharers. The other fifteen ways of the set are kept busy, so the
-       read of a seventeenth line must take node 1's line as its victim.
-       Node 2 owns most of those lines, and reads of them wait at the home
-       for forwards that the switch holds. The home holds at most
-       ``LB_ENTRIES``/8 plus the pool's shared part of reads, and the
-       seventeenth read needs one of them, so on the small build 11 ways
-       are held this way. The other four lines are shared by node 3, and
-       stores from node 0's own cores make the home's socket snoop them.
-       The switch holds the Invs of these snoops.
-       The switch holds the Upgrade and releases it either before the Inv
-       leaves the home (the switch returns no forward credit to the home
-       until the Upgrade has arrived) or after the Inv has left it (the
-       switch holds the Inv). In both orders no grant reaches node 1 for 300
-       cycles while the eviction waits for its InvAck. The Upgrade then
-       gets DataM with an ack count of zero after the Inv, the store leaves
-       the core in M, exactly the expected nodes get an Inv, and every node
-       reads the stored data. The ``_vec`` cases need node numbers past four
-       and run on the wide build.
+       sharers. Node 3 fills the rest of the line's set and then reads new
+       lines of the set, one at a time, until the switch catches the Inv of
+       node 1's line. The switch holds the Upgrade meanwhile. In the
+       ``_before`` cases the Upgrade reaches the home while the Inv is still
+       held. In the ``_after`` cases the Inv reaches node 1 first and the
+       switch holds every InvAck of the eviction, so the eviction is still
+       open when the Upgrade reaches the home. The log gives the cycle in
+       which each of the two reached its controller. In both orders no grant
+       reaches node 1 for 300 cycles after the Upgrade has arrived. The
+       Upgrade then gets DataM with an ack count of zero after the Inv, the
+       store leaves the core in M, exactly the expected nodes get an Inv
+       naming the home, and every node reads the stored data. The ``_vec``
+       cases need node numbers past four and run on the wide build.
+     - written
+   * - ``top_evict_buffer_full``
+     - Node 3 fills ``EVICT_ENTRIES`` sets of home 0 and reads one more line
+       in each, and the switch holds every victim's Inv, so every eviction
+       entry waits for its InvAck. A read of a new line from node 2 must not
+       complete for 2,000 cycles, while a store of node 0 to a line that node
+       2 shares, which the home's socket snoops, completes. Exactly
+       ``EVICT_ENTRIES`` back-invalidations are sent. Once the Invs are
+       released the waiting read completes, every victim is acked, and every
+       node reads every line.
+     - written
+   * - ``top_evict_putm_before_recall``, ``top_evict_putm_after_recall``
+     - Node 2 owns a line of home 0, node 3 reads new lines of its set until
+       the line is the victim, and the switch holds the recall (FwdRdOwn
+       naming the home). Node 2's socket then writes the line back. In the
+       first case the PutM reaches the home while the recall is held and no
+       WbAck may be sent for 300 cycles. In the second the switch holds the
+       PutM and the recall reaches node 2 first, which must answer it from
+       the writeback's data. In both the home gets HomeData from node 2, one
+       recall is sent, the PutM gets a WbAck with ``stale`` set, and every
+       node reads node 2's data.
+     - written
+   * - ``top_evict_sharers_ptr``, ``top_evict_sharers_vec``
+     - A line of home 0 shared by nodes 1 to 3 in exact pointers, or by
+       nodes 1 to 6 in the pair vector with node models past four, is
+       evicted by reads of new lines in its set. Exactly the expected nodes
+       (in the vector case node 7 too, which never shared) get an Inv naming
+       the home and ack it, no core keeps the line, and a write from node 1
+       afterwards gets DataM with an ack count of zero and sends no Inv. The
+       ``_vec`` case runs on the wide build.
      - written
    * - ``top_ecc_exd``
      - Correctable and uncorrectable errors injected through the register
@@ -718,15 +743,17 @@ the CRC tests a corrupted flit.
    * - ``top_random_full_dir``
      - The test uses 64 of the 512 sets of both directories, spread so that
        every set index bit changes. Every node first streams reads of new
-       remote lines in those sets, 16 at a time, for 40,960 cycles (the
-       completion bound and 8,192 more, so that a read held back by the
-       stream is seen to miss the bound) and until it has read 1,152, so
-       that each of those sets at every home and every node is full and has
-       evicted. Random traffic then runs over a working set of three times
-       the export directory of each home (24,576 lines a home, all in those
-       sets) with six hot lines a home drawn about a third of the time.
-       Every home must send back-invalidations during the fill and during
-       the random traffic.
+       remote lines in those sets, a third to each other home and 16 at a
+       time, for at least 40,960 cycles (the completion bound and 8,192
+       more, so that a read held back by the stream is seen to miss the
+       bound) and until it has read 3,072. Each home then has had about
+       3,072 new lines for the 1,024 ways of those sets, so each of them has
+       overflowed three times. Random traffic then runs over a working set of
+       three times the export directory of each home (24,576 lines a home,
+       all in those sets) with six hot lines a home drawn about a third of
+       the time. Every 5,000 cycles the test prints each home's new lines and
+       the Invs and recalls naming it, and the loads checked. Every home must
+       evict during the fill and during the random traffic.
      - written
    * - ``top_random_crc``, ``top_random_crc_2``
      - CRC errors injected on random data, control and idle flits on both
@@ -752,8 +779,9 @@ The four-node tests are built for three parameter sets. The small set is
 ``NUM_NODES`` 4, ``RRT_ENTRIES`` 16, 512 sets, one bank, ``LB_ENTRIES`` 64
 and ``EVICT_ENTRIES`` 8. The wide set has ``NUM_NODES`` 8, ``RRT_ENTRIES``
 128, 512 sets, four banks, ``LB_ENTRIES`` 256 and ``EVICT_ENTRIES`` 32, and
-runs ``top_throughput``, ``top_throughput_evict`` and the ``_vec`` cases of
-the eviction crossing, whose node models take node numbers 4 to 7. The full
+runs ``top_throughput``, ``top_throughput_evict``, the ``_vec`` cases of
+the eviction crossing and ``top_evict_sharers_vec``, whose node models take
+node numbers 4 to 7. The full
 set uses every default and runs ``top_random_full``. The wide and full
 builds take tens of minutes, so their tests run under ``make test-long``,
 outside ``make test`` and CI. The cases whose fabric-side node models raise the node count past

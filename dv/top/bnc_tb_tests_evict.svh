@@ -31,40 +31,94 @@ function automatic tb_pkt grant_since(int home, int dst, line_addr_t line, longi
   return null;
 endfunction
 
+// Progress line, flushed at once so that a long run can be followed
+function automatic void progress(string text);
+  tb_note(text);
+  $fflush();
+endfunction
+
+// Line of a home in one export directory set, one line per slot
+function automatic line_addr_t set_line(int home, int set_index, int slot);
+  return tb_line(home, set_index + slot * int'(EXD_SETS));
+endfunction
+
+// Read new lines of a full export directory set from one node until the
+// hold catches the packet that shows the wanted line leaving the directory.
+// Each allocation evicts one unmarked way, searched from a pointer that
+// rotates, so an idle line is taken within two rounds of the set.
+task automatic fill_until_held(int home, int set_index, int reader, int first_slot,
+                               tb_hold caught, inout line_addr_t lines[$], input string what);
+  int reads;
+  for (reads = 0; caught.held.size() == 0; reads++) begin
+    if (reads == 2 * DIR_WAYS) begin
+      wait_cycles(1000);
+      if (caught.held.size() == 0)
+        tb_fail($sformatf("%s: the line stayed in set %0d through %0d allocations", what,
+                          set_index, reads));
+      break;
+    end
+    lines.push_back(set_line(home, set_index, first_slot + reads));
+    run_op(reader, reads % 4, OP_LOAD, lines[$], what);
+  end
+  tb_note($sformatf("%s: line left set %0d after %0d reads of new lines, %s held", what,
+                    set_index, reads, caught.opcode.name()));
+endtask
+
+// Release a hold and return the cycle in which its packet reaches a controller
+task automatic release_watched(tb_hold hold, int node, fab_op_e opcode, line_addr_t line,
+                               string what, output longint unsigned at);
+  watch_node = node;
+  watch_opcode = opcode;
+  watch_line = line;
+  watch_at = 0;
+  watch_snoop_at = 0;
+  fabric.release_hold(hold);
+  wait_watched(what);
+  at = watch_at;
+  watch_node = -1;
+endtask
+
+// The store must still be open while the eviction waits for its InvAck
+task automatic check_upgrade_waits(string what, int requester, line_addr_t line,
+                                   longint unsigned since, tb_cop upgrade, int settle);
+  tb_pkt grant;
+  wait_cycles(settle);
+  grant = grant_since(0, requester, line, since);
+  if (grant != null)
+    tb_fail($sformatf(
+            "%s: %s to node %0d while the eviction waits for its InvAck",
+            what,
+            grant.hdr.opcode.name(),
+            requester
+            ));
+  if (upgrade.done) tb_fail($sformatf("%s: the store completed while the eviction was open", what));
+endtask
+
 // A back-invalidation of home 0's export directory crossing an Upgrade from
-// node 1. The other fifteen ways of the set are kept busy, so the read of a
-// seventeenth line can only evict the requester's line. Node 2 owns most of
-// them, and reads of those lines wait at the home for forwards that the
-// switch holds. The home tracker's pool class admits only so many such reads,
-// so the ways left over are held by socket snoops at the home whose Invs the
-// switch holds. With the Upgrade first, the switch stops node 0's forward
-// credits, so the Inv cannot leave until the Upgrade has reached the home.
+// node 1. The line's set is filled with lines that node 3 reads, and node 3
+// reads further lines of the set until the line is the victim, while the
+// switch holds the Upgrade and the Inv to node 1. With the Upgrade first, it
+// reaches the home while the Inv is still held. With the Inv first, the Inv
+// reaches node 1 and the switch holds the InvAcks, so the eviction is still
+// open when the Upgrade reaches the home.
 task automatic test_evict_upgrade(bit upgrade_first, bit vector_mode);
   localparam int REQUESTER = 1;
-  localparam int OWNER = 2;
   localparam int READER = 3;
+  localparam int SET_INDEX = 600;
   localparam int SETTLE = 300;
-  localparam int SNP_CREDITS = 4;
   string what;
   line_addr_t line;
-  line_addr_t fresh;
-  line_addr_t busy[$];
-  line_addr_t snooped[$];
+  line_addr_t filled[$];
   int sharers[$];
-  int ht_reads;
-  int forward_ways;
-  tb_cop writes[$];
-  tb_cop snoops[$];
   tb_cop upgrade;
-  tb_cop fresh_read;
   tb_hold upgrade_hold;
-  tb_hold forward_hold;
-  tb_hold snoop_hold;
   tb_hold inv_hold;
+  tb_hold ack_hold;
   tb_pkt inv;
   tb_pkt grant;
   longint unsigned since;
   longint unsigned upgrade_in;
+  longint unsigned inv_in;
   bit expected[MAX_NODES];
   bit seen[MAX_NODES];
   int expected_count;
@@ -75,126 +129,66 @@ task automatic test_evict_upgrade(bit upgrade_first, bit vector_mode);
       vector_mode ? "pair vector" : "exact pointer"
   );
 
-  // Split the busy ways between held forwards and held snoops. The home
-  // tracker holds at most LB_ENTRIES/8 plus the pool's shared part of reads
-  // ("Architecture", Line buffer pool), and the read of the seventeenth line
-  // needs one of them.
-  ht_reads = int'(LB_ENTRIES) / 8 + int'(LB_ENTRIES) - (3 * (int'(LB_ENTRIES) / 8) + 35 +
-             2 * (int'(LB_ENTRIES) / 32));
-  forward_ways = ht_reads - 1 < DIR_WAYS - 1 ? ht_reads - 1 : DIR_WAYS - 1;
-  if (DIR_WAYS - 1 - forward_ways > SNP_CREDITS)
-    tb_fail($sformatf("%s: %0d busy ways need more snoops than the socket has SNP credit", what,
-                      DIR_WAYS - 1 - forward_ways));
-  $display("%s: %0d ways busy with held forwards and %0d with held snoops", what, forward_ways,
-           DIR_WAYS - 1 - forward_ways);
-
   // Sharers past four need node models
   if (vector_mode) setup_nodes(8);
-
-  // Give node 0 only as many forward credits as there are busy ways
-  fabric.ports[0][0].rx_capacity[int'(VN_FWD)] = DIR_WAYS - 1;
   start_machine(ROUTE_PORT0);
 
-  line  = tb_line(0, 600);
-  fresh = tb_line(0, 600 + DIR_WAYS * int'(EXD_SETS));
-  for (int k = 1; k < DIR_WAYS; k++) begin
-    if (k <= forward_ways) busy.push_back(tb_line(0, 600 + k * int'(EXD_SETS)));
-    else snooped.push_back(tb_line(0, 600 + k * int'(EXD_SETS)));
-  end
-
-  // Fill the set
-  foreach (busy[k]) writes.push_back(issue(OWNER, k % 4, OP_STORE, busy[k]));
-  foreach (writes[k]) wait_op(writes[k], "owner write");
-  foreach (snooped[k]) run_op(READER, k % 4, OP_LOAD, snooped[k], "reader of a snooped line");
+  // Share the line and fill the rest of its set
+  line = set_line(0, SET_INDEX, 0);
   if (vector_mode) sharers = '{REQUESTER, 3, 4, 5, 6, 7};
   else sharers = '{REQUESTER};
   share_line(line, sharers, "sharer");
+  for (int k = 1; k < DIR_WAYS; k++) begin
+    filled.push_back(set_line(0, SET_INDEX, k));
+    run_op(READER, k % 4, OP_LOAD, filled[$], "reader filling the set");
+  end
   tb_note($sformatf("%s: set of line %h full", what, line));
 
-  // Hold the Upgrade in the switch
+  // Nodes that the line's eviction must invalidate
+  if (vector_mode) vector_targets(0, -1, sharers, expected, expected_count);
+  else begin
+    foreach (expected[n]) expected[n] = 0;
+    expected[REQUESTER] = 1;
+    expected_count = 1;
+  end
+
+  // Hold the Upgrade, the Inv to node 1 and, with the Inv first, every InvAck
   upgrade_hold = fabric.hold(F_UPGRADE, 0, 0, line, 1);
   upgrade = issue(REQUESTER, 0, OP_STORE, line);
   wait_held(upgrade_hold, what);
+  inv_hold = fabric.hold(F_INV, REQUESTER, 0, line, 1);
+  if (!upgrade_first) ack_hold = fabric.hold(F_INV_ACK, 0, 0, line, expected_count);
 
-  // Mark the other fifteen ways busy
-  forward_hold = fabric.hold(F_FWD_RD_SHARED, OWNER, 1, line, forward_ways);
-  if (upgrade_first) fabric.freeze_credits(0, int'(VN_FWD), 1);
-  else inv_hold = fabric.hold(F_INV, REQUESTER, 0, line, 1);
-  foreach (busy[k]) sockets[k%2?REQUESTER : READER].stream_lines.push_back(busy[k]);
-  sockets[REQUESTER].stream_window = DIR_WAYS;
-  sockets[READER].stream_window = DIR_WAYS;
-  wait_held_count(forward_hold, forward_ways, "forwards of the busy lines");
-  if (snooped.size() != 0) begin
-    snoop_hold = fabric.hold(F_INV, READER, 1, line, snooped.size());
-    foreach (snooped[k]) snoops.push_back(issue(0, k % 4, OP_STORE, snooped[k]));
-    wait_held_count(snoop_hold, snooped.size(), "Invs of the home's snoops");
-  end
-  if (upgrade_first && fabric.ports[0][0].held[int'(VN_FWD)] != DIR_WAYS - 1)
-    tb_fail($sformatf(
-            "%s: node 0 still has forward credit, %0d of %0d switch buffers taken",
-            what,
-            fabric.ports[0][0].held[int'(VN_FWD)],
-            DIR_WAYS - 1
-            ));
-  foreach (snoops[k])
-    if (snoops[k].done)
-      tb_fail($sformatf("%s: node 0's store to line %h completed before its Inv", what,
-                        snooped[k]));
-  tb_note($sformatf("%s: fifteen ways busy", what));
-
-  // Evict the requester's line
+  // Allocate in the set until the line is the victim
   since = tb_cycle;
-  fresh_read = issue(READER, 0, OP_LOAD, fresh);
-  wait_op(fresh_read, "read that takes the victim");
+  fill_until_held(0, SET_INDEX, READER, DIR_WAYS, inv_hold, filled, what);
+  inv = inv_hold.held[0];
+  if (!inv.hdr.to_home)
+    tb_fail($sformatf("%s: the back-invalidation does not name the home as ack target", what));
+  if (upgrade.done) tb_fail($sformatf("%s: the store completed before the eviction", what));
+
+  // Cross the Inv and the Upgrade in the order named
   if (upgrade_first) begin
-    wait_cycles(SETTLE);
-    if (count_packets(F_INV, 0, -1, line) != 0)
-      tb_fail($sformatf("%s: an Inv left node 0 without forward credit", what));
+    release_watched(upgrade_hold, 0, F_UPGRADE, line, "the Upgrade", upgrade_in);
+    tb_note($sformatf("%s: Upgrade at node 0, Inv held in the switch", what));
+    check_upgrade_waits(what, REQUESTER, line, since, upgrade, SETTLE);
+    release_watched(inv_hold, REQUESTER, F_INV, line, "the Inv", inv_in);
   end else begin
-    wait_held(inv_hold, what);
+    release_watched(inv_hold, REQUESTER, F_INV, line, "the Inv", inv_in);
+    wait_held_count(ack_hold, expected_count, "InvAcks of the eviction");
+    tb_note($sformatf("%s: Inv at node %0d, %0d InvAcks held in the switch", what, REQUESTER,
+                      expected_count));
+    release_watched(upgrade_hold, 0, F_UPGRADE, line, "the Upgrade", upgrade_in);
+    check_upgrade_waits(what, REQUESTER, line, since, upgrade, SETTLE);
+    fabric.release_hold(ack_hold);
   end
-
-  // Release the Upgrade and let it reach the home
-  watch_node = 0;
-  watch_opcode = F_UPGRADE;
-  watch_line = line;
-  watch_at = 0;
-  watch_snoop_at = 0;
-  fabric.release_hold(upgrade_hold);
-  wait_watched("the Upgrade");
-  upgrade_in = watch_at;
-  watch_node = -1;
-  tb_note($sformatf("%s: Upgrade at the home", what));
-
-  // The Upgrade waits behind the eviction
-  wait_cycles(SETTLE);
-  grant = grant_since(0, REQUESTER, line, since);
-  if (grant != null)
-    tb_fail($sformatf(
-            "%s: %s to node %0d while the eviction waits for its InvAck",
-            what,
-            grant.hdr.opcode.name(),
-            REQUESTER
-            ));
-  if (upgrade.done) tb_fail($sformatf("%s: the store completed while the eviction was open", what));
-  if (upgrade_first) fabric.freeze_credits(0, int'(VN_FWD), 0);
-  else fabric.release_hold(inv_hold);
+  tb_note($sformatf("%s: Upgrade at node 0 in cycle %0d, Inv at node %0d in cycle %0d", what,
+                    upgrade_in, REQUESTER, inv_in));
+  if (upgrade_first ? upgrade_in >= inv_in : inv_in >= upgrade_in)
+    tb_fail($sformatf("%s: the crossing went the other way", what));
 
   // DataM after the back-invalidation
   wait_op(upgrade, what);
-  inv = find_packet(F_INV, 0, REQUESTER, line);
-  if (inv == null) tb_fail($sformatf("%s: no Inv from node 0 to node %0d", what, REQUESTER));
-  if (upgrade_first ? inv.arrived <= upgrade_in : inv.arrived >= upgrade_in)
-    tb_fail($sformatf(
-            "%s: the Inv left node 0 at %0d and the Upgrade arrived at %0d",
-            what,
-            inv.arrived,
-            upgrade_in
-            ));
-  if (!inv.hdr.to_home)
-    tb_fail($sformatf("%s: the back-invalidation does not name the home as ack target", what));
-  tb_note($sformatf("%s: Inv of line %h at the switch in cycle %0d, Upgrade at node 0 in cycle %0d",
-                    what, line, inv.arrived, upgrade_in));
   expect_packet(F_INV_ACK, REQUESTER, 0, line, what);
   grant = grant_since(0, REQUESTER, line, since);
   if (grant == null || grant.hdr.opcode != F_DATA_M)
@@ -203,8 +197,7 @@ task automatic test_evict_upgrade(bit upgrade_first, bit vector_mode);
             what,
             grant == null ? "no grant" : grant.hdr.opcode.name()
             ));
-  if (grant.arrived < inv.arrived)
-    tb_fail($sformatf("%s: DataM left the home before the Inv", what));
+  if (grant.arrived < inv.arrived) tb_fail($sformatf("%s: DataM left the home before the Inv", what));
   if (grant.hdr.ack_cnt != 0)
     tb_fail($sformatf(
             "%s: DataM ack count %0d after the eviction, expected 0", what, grant.hdr.ack_cnt));
@@ -214,23 +207,262 @@ task automatic test_evict_upgrade(bit upgrade_first, bit vector_mode);
             ));
 
   // Every marked node, and only those, was invalidated
-  if (vector_mode) vector_targets(0, -1, sharers, expected, expected_count);
-  else begin
-    foreach (expected[n]) expected[n] = 0;
-    expected[REQUESTER] = 1;
-  end
   inv_targets_seen(0, -1, 1, line, since, seen, seen_count);
   check_targets(what, expected, seen);
   tb_note($sformatf("%s: DataM after %0d Invs of the eviction", what, seen_count));
 
-  // Free the busy lines and read everything back
-  fabric.release_hold(forward_hold);
-  if (snooped.size() != 0) fabric.release_hold(snoop_hold);
+  // Read everything back
   drain(what);
   sweep_all(line);
-  sweep_all(fresh);
-  foreach (snooped[k]) busy.push_back(snooped[k]);
-  final_sweep(busy);
+  final_sweep(filled);
+endtask
+
+// Export directory eviction with the eviction buffer full. Node 3 fills
+// EVICT_ENTRIES sets of home 0 and reads one more line in each, and the
+// switch holds the Inv of every victim, so each eviction entry waits for its
+// InvAck. A read of another new line must then wait for an entry, while a
+// store of node 0 to a line that node 2 shares is still served. Once the
+// Invs are released, the waiting read completes.
+task automatic test_evict_buffer_full();
+  localparam int READER = 3;
+  localparam int OTHER = 2;
+  localparam int SET_INDEX = 700;
+  localparam int SETTLE = 2000;
+  line_addr_t lines[$];
+  line_addr_t shared_line;
+  line_addr_t waiting_line;
+  line_addr_t victim_lines[$];
+  tb_cop ops[$];
+  tb_cop waiting;
+  tb_cop local_store;
+  tb_hold inv_hold;
+  longint unsigned since;
+  longint unsigned released;
+  int victims;
+  start_machine(ROUTE_BOTH);
+
+  // Fill one set per eviction entry
+  for (int s = 0; s < EVICT_ENTRIES; s++)
+  for (int k = 0; k < DIR_WAYS; k++) begin
+    lines.push_back(set_line(0, SET_INDEX + s, k));
+    ops.push_back(issue(READER, k % 4, OP_LOAD, lines[$]));
+  end
+  foreach (ops[i]) wait_op(ops[i], "reader filling the sets");
+  shared_line = set_line(0, SET_INDEX + EVICT_ENTRIES + 1, 0);
+  run_op(OTHER, 0, OP_LOAD, shared_line, "sharer of the line node 0 stores");
+  progress($sformatf("eviction buffer full: %0d sets of %0d ways full", EVICT_ENTRIES, DIR_WAYS));
+
+  // One more allocation in each set takes a victim whose Inv the switch holds
+  inv_hold = fabric.hold(F_INV, READER, 1, line_addr_t'(0), EVICT_ENTRIES);
+  since = tb_cycle;
+  ops.delete();
+  for (int s = 0; s < EVICT_ENTRIES; s++) begin
+    lines.push_back(set_line(0, SET_INDEX + s, DIR_WAYS));
+    ops.push_back(issue(READER, s % 4, OP_LOAD, lines[$]));
+  end
+  foreach (ops[i]) wait_op(ops[i], "reads that evict");
+  wait_held_count(inv_hold, EVICT_ENTRIES, "Invs of the victims");
+  progress($sformatf("eviction buffer full: %0d victims wait for their InvAcks", EVICT_ENTRIES));
+
+  // A read of a new line waits, a socket snoop at the home does not
+  waiting_line = set_line(0, SET_INDEX + EVICT_ENTRIES, 0);
+  waiting = issue(OTHER, 1, OP_LOAD, waiting_line);
+  local_store = issue(0, 0, OP_STORE, shared_line);
+  wait_op(local_store, "node 0's store while the eviction buffer is full");
+  wait_cycles(SETTLE);
+  if (waiting.done)
+    tb_fail($sformatf("read of line %h completed while all %0d eviction entries were held",
+                      waiting_line, EVICT_ENTRIES));
+  victims = 0;
+  foreach (fabric.log[i])
+  if (fabric.log[i].hdr.opcode == F_INV && fabric.log[i].hdr.to_home &&
+      int'(fabric.log[i].hdr.src) == 0 && int'(fabric.log[i].hdr.dst) == READER &&
+      fabric.log[i].arrived >= since)
+    victims++;
+  if (victims != EVICT_ENTRIES)
+    tb_fail($sformatf("%0d back-invalidations to node %0d with %0d eviction entries", victims,
+                      READER, EVICT_ENTRIES));
+  progress($sformatf("eviction buffer full: read of line %h still waiting after %0d cycles",
+                     waiting_line, SETTLE));
+
+  // Release the victims
+  foreach (inv_hold.held[i]) victim_lines.push_back(line_of(inv_hold.held[i].hdr.addr));
+  released = tb_cycle;
+  fabric.release_hold(inv_hold);
+  wait_op(waiting, "read that waited for an eviction entry");
+  if (waiting.done_at <= released) tb_fail("the waiting read completed before the release");
+  drain("eviction buffer full");
+  foreach (victim_lines[i])
+    if (count_packets(F_INV_ACK, READER, 0, victim_lines[i]) == 0)
+      tb_fail($sformatf("victim %h: no InvAck from node %0d", victim_lines[i], READER));
+  progress($sformatf("eviction buffer full: waiting read done %0d cycles after the release",
+                     waiting.done_at - released));
+  lines.push_back(waiting_line);
+  lines.push_back(shared_line);
+  final_sweep(lines);
+endtask
+
+// A victim in GONE whose recall crosses the owner's PutM. Node 2 owns the
+// line, node 3 fills the rest of its set and reads further lines of it until
+// the line is the victim, and the switch holds the recall (FwdRdOwn naming
+// the home). Node 2's socket then writes the line back. With the PutM first,
+// it reaches the home while the recall is held and must wait behind the
+// eviction. Otherwise the switch holds the PutM and the recall is served at
+// node 2 from the writeback's data. In both orders the eviction takes node
+// 2's data as HomeData and the PutM gets a stale WbAck.
+task automatic test_evict_recall_putm(bit putm_first);
+  localparam int OWNER = 2;
+  localparam int READER = 3;
+  localparam int SET_INDEX = 800;
+  localparam int SETTLE = 300;
+  string what;
+  line_addr_t line;
+  line_addr_t filled[$];
+  tb_cop writeback;
+  tb_hold recall_hold;
+  tb_hold putm_hold;
+  tb_pkt recall;
+  tb_pkt ack;
+  longint unsigned since;
+  longint unsigned putm_in;
+  longint unsigned recall_in;
+  what = putm_first ? "PutM before the recall" : "PutM after the recall";
+  start_machine(ROUTE_PORT0);
+
+  // Own the line and fill the rest of its set
+  line = set_line(0, SET_INDEX, 0);
+  run_op(OWNER, 0, OP_STORE, line, "owner write");
+  for (int k = 1; k < DIR_WAYS; k++) begin
+    filled.push_back(set_line(0, SET_INDEX, k));
+    run_op(READER, k % 4, OP_LOAD, filled[$], "reader filling the set");
+  end
+
+  // Allocate in the set until the line is recalled
+  recall_hold = fabric.hold(F_FWD_RD_OWN, OWNER, 0, line, 1);
+  since = tb_cycle;
+  fill_until_held(0, SET_INDEX, READER, DIR_WAYS, recall_hold, filled, what);
+  recall = recall_hold.held[0];
+  if (!recall.hdr.to_home) tb_fail($sformatf("%s: the recall does not name the home", what));
+
+  // Write the line back from the owner's socket
+  if (putm_first) begin
+    watch_node = 0;
+    watch_opcode = F_PUTM;
+    watch_line = line;
+    watch_at = 0;
+    watch_snoop_at = 0;
+    writeback = issue(OWNER, 0, OP_EVICT, line);
+    wait_watched("the PutM");
+    putm_in = watch_at;
+    watch_node = -1;
+    wait_cycles(SETTLE);
+    if (find_packet(F_WB_ACK, 0, OWNER, line) != null)
+      tb_fail($sformatf("%s: WbAck while the eviction of the line was open", what));
+    release_watched(recall_hold, OWNER, F_FWD_RD_OWN, line, "the recall", recall_in);
+  end else begin
+    putm_hold = fabric.hold(F_PUTM, 0, 0, line, 1);
+    writeback = issue(OWNER, 0, OP_EVICT, line);
+    wait_held(putm_hold, what);
+    release_watched(recall_hold, OWNER, F_FWD_RD_OWN, line, "the recall", recall_in);
+    wait_packet(F_HOME_DATA, OWNER, 0, line, what);
+    release_watched(putm_hold, 0, F_PUTM, line, "the PutM", putm_in);
+  end
+  tb_note($sformatf("%s: PutM at node 0 in cycle %0d, recall at node %0d in cycle %0d", what,
+                    putm_in, OWNER, recall_in));
+  if (putm_first ? putm_in >= recall_in : recall_in >= putm_in)
+    tb_fail($sformatf("%s: the crossing went the other way", what));
+
+  // HomeData for the recall and a stale WbAck for the PutM
+  wait_op(writeback, what);
+  drain(what);
+  expect_packet(F_HOME_DATA, OWNER, 0, line, what);
+  ack = find_packet(F_WB_ACK, 0, OWNER, line);
+  if (ack == null) tb_fail($sformatf("%s: no WbAck to node %0d", what, OWNER));
+  if (!ack.hdr.stale) tb_fail($sformatf("%s: WbAck without stale after the eviction", what));
+  if (count_packets(F_FWD_RD_OWN, 0, OWNER, line) != 1)
+    tb_fail($sformatf("%s: %0d recalls of the line", what, count_packets(
+                      F_FWD_RD_OWN, 0, OWNER, line)));
+  tb_note($sformatf("%s: recall answered with HomeData, WbAck stale", what));
+
+  // Every node reads the owner's data
+  sweep_all(line);
+  final_sweep(filled);
+endtask
+
+// Eviction of a line with sharers, in exact pointers (nodes 1 to 3) or in
+// the pair vector (nodes 1 to 6, node models past four). Node 3 reads new
+// lines of the line's set until the line is the victim. Exactly the expected
+// nodes get an Inv naming the home and ack it, every socket loses its copy,
+// and a write afterwards finds the line HOME and gets DataM with no acks.
+task automatic test_evict_sharers(bit vector_mode);
+  localparam int READER = 3;
+  localparam int WRITER = 1;
+  localparam int SET_INDEX = 900;
+  string what;
+  line_addr_t line;
+  line_addr_t filled[$];
+  int sharers[$];
+  tb_hold inv_hold;
+  tb_pkt grant;
+  longint unsigned since;
+  bit expected[MAX_NODES];
+  bit seen[MAX_NODES];
+  int expected_count;
+  int seen_count;
+  what = vector_mode ? "eviction in the pair vector" : "eviction in exact pointers";
+  if (vector_mode) setup_nodes(8);
+  start_machine(ROUTE_BOTH);
+
+  // Share the line and fill the rest of its set
+  line = set_line(0, SET_INDEX, 0);
+  if (vector_mode) sharers = '{1, 2, 3, 4, 5, 6};
+  else sharers = '{1, 2, 3};
+  share_line(line, sharers, "sharer");
+  for (int k = 1; k < DIR_WAYS; k++) begin
+    filled.push_back(set_line(0, SET_INDEX, k));
+    run_op(READER, k % 4, OP_LOAD, filled[$], "reader filling the set");
+  end
+
+  // Allocate in the set until the line is the victim
+  inv_hold = fabric.hold(F_INV, WRITER, 0, line, 1);
+  since = tb_cycle;
+  fill_until_held(0, SET_INDEX, READER, DIR_WAYS, inv_hold, filled, what);
+  fabric.release_hold(inv_hold);
+  drain(what);
+
+  // Exactly the expected nodes were invalidated and acked
+  if (vector_mode) vector_targets(0, -1, sharers, expected, expected_count);
+  else begin
+    foreach (expected[n]) expected[n] = 0;
+    foreach (sharers[i]) expected[sharers[i]] = 1;
+    expected_count = sharers.size();
+  end
+  inv_targets_seen(0, -1, 1, line, since, seen, seen_count);
+  check_targets(what, expected, seen);
+  for (int n = 0; n < MAX_NODES; n++)
+    if (expected[n] && count_packets(F_INV_ACK, n, 0, line) == 0)
+      tb_fail($sformatf("%s: no InvAck from node %0d", what, n));
+  for (int n = 1; n < NODES; n++)
+    for (int core = 0; core < 4; core++)
+      if (sockets[n].core_state(core, line) != MESI_I)
+        tb_fail($sformatf("%s: node %0d core %0d kept the line in %s", what, n, core,
+                          sockets[n].core_state(core, line).name()));
+  tb_note($sformatf("%s: %0d Invs naming the home, all acked", what, seen_count));
+
+  // A write finds the line HOME
+  since = tb_cycle;
+  run_op(WRITER, 0, OP_STORE, line, "write after the eviction");
+  grant = grant_since(0, WRITER, line, since);
+  if (grant == null || grant.hdr.opcode != F_DATA_M || grant.hdr.ack_cnt != 0)
+    tb_fail($sformatf("%s: the write after the eviction got %s", what,
+                      grant == null ? "no grant" : grant.describe()));
+  inv_targets_seen(0, WRITER, 0, line, since, seen, seen_count);
+  if (seen_count != 0)
+    tb_fail($sformatf("%s: %0d Invs for the write after the eviction", what, seen_count));
+
+  // Read everything back
+  sweep_all(line);
+  final_sweep(filled);
 endtask
 
 // Back-invalidations a home sent at or after a cycle
@@ -405,17 +637,56 @@ task automatic test_throughput_evict();
   measure_read_rate(1, worst);
 endtask
 
-// Random traffic once the directory sets it uses are full, in 64 of the 512
-// sets of both directories. Streams of new remote lines in those sets run
-// for longer than the completion bound, so that a read the stream holds back
-// is caught. The random working set is three times the export directory of
-// each home, all in those sets, with a few hot lines drawn often.
+// Stream reads of node n that went to home h, of the first done in the
+// stream. The stream sends its k-th line to home (n + 1 + k % 3) % NODES.
+function automatic int streamed_to(int n, int h, longint unsigned done);
+  int offset;
+  offset = (h - n - 1 + NODES) % NODES;
+  if (offset >= 3 || done <= longint'(offset)) return 0;
+  return (int'(done) - offset + 2) / 3;
+endfunction
+
+// Report each home's new lines and evictions and the loads checked so far.
+// Evictions are the Invs and recalls that name the home as ack target, which
+// socket snoops at the home send too once local cores take part.
+function automatic void report_full_dir(string phase, inout int cursor,
+                                        inout longint unsigned evictions[NODES]);
+  for (; cursor < fabric.log.size(); cursor++) begin
+    tb_pkt packet;
+    packet = fabric.log[cursor];
+    if (packet.hdr.to_home && packet.hdr.opcode inside {F_INV, F_FWD_RD_OWN})
+      evictions[int'(packet.hdr.src)]++;
+  end
+  for (int h = 0; h < NODES; h++) begin
+    int lines;
+    lines = 0;
+    for (int n = 0; n < NODES; n++) lines += streamed_to(n, h, sockets[n].stream_done);
+    progress($sformatf("%s: home %0d has had about %0d new lines and sent %0d Invs and recalls",
+                       phase, h, lines, evictions[h]));
+  end
+  progress($sformatf("%s: %0d loads checked, %0d operations open", phase, model.loads_checked,
+                     model.outstanding()));
+endfunction
+
+// Random traffic once the export directories are full, in SETS_USED of the
+// 512 sets of both directories, spread so that every set index bit changes.
+// Each node first streams reads of new remote lines in those sets, a third to
+// each other home, for longer than the completion bound (so that a read the
+// stream holds back is caught) and until every home has had FILL_ROUNDS
+// times as many new lines as those sets hold. At 64 sets and three rounds
+// that is 3,072 lines a home into 1,024 ways. The random working set is three
+// times the export directory of each home (24,576 lines, all in those sets),
+// with six hot lines a home drawn about a third of the time.
 task automatic test_random_full_dir();
   localparam int SETS_USED = 64;
+  localparam int FILL_ROUNDS = 3;
   localparam int HOT = 6;
   localparam int HOT_WEIGHT = 2000;
   localparam int WINDOW = 16;
-  localparam int FILL_LIMIT = 400000;
+  localparam int RANDOM_OPS = 1500;
+  localparam int PROGRESS_CYCLES = 5000;
+  localparam longint unsigned FILL_LIMIT = 400000;
+  localparam longint unsigned RANDOM_LIMIT = 400000;
   localparam longint unsigned STREAM_CYCLES = longint'(REQ_COMPLETION_BOUND) + 8192;
   line_addr_t lines[$];
   line_addr_t hot[$];
@@ -424,12 +695,17 @@ task automatic test_random_full_dir();
   int capacity;
   int fill;
   int stream_max;
+  int cursor;
+  longint unsigned evictions[NODES];
   longint unsigned since;
+  longint unsigned next_report;
   tb_rng pick;
   capacity = DIR_WAYS * int'(EXD_SETS);
   stride = int'(EXD_SETS > RLD_SETS ? EXD_SETS : RLD_SETS);
-  fill = DIR_WAYS * SETS_USED + DIR_WAYS * SETS_USED / 8;
+  fill = FILL_ROUNDS * DIR_WAYS * SETS_USED;
   pick = new(seed + 77);
+  cursor = 0;
+  foreach (evictions[h]) evictions[h] = 0;
 
   // Spread the sets so that every set index bit changes
   foreach (sets_used[j])
@@ -438,8 +714,12 @@ task automatic test_random_full_dir();
   // Give each node more lines than it can read at half a line per cycle,
   // so that its stream never runs dry before it is stopped
   stream_max = int'(STREAM_CYCLES) / 2;
+  if (stream_max < 2 * fill) stream_max = 2 * fill;
   tight_credits();
   start_machine(ROUTE_BOTH);
+  progress($sformatf(
+           "directory fill: %0d reads a node over %0d sets, %0d ways a home in those sets",
+           fill, SETS_USED, DIR_WAYS * SETS_USED));
 
   // Fill the sets
   for (int n = 0; n < NODES; n++) begin
@@ -451,25 +731,36 @@ task automatic test_random_full_dir();
     sockets[n].stream_window = WINDOW;
   end
   since = tb_cycle;
-  for (int waited = 0;; waited++) begin
+  next_report = tb_cycle + PROGRESS_CYCLES;
+  forever begin
     bit filled;
     filled = 1;
     for (int n = 0; n < NODES; n++) if (sockets[n].stream_done < longint'(fill)) filled = 0;
     if (filled && tb_cycle - since >= STREAM_CYCLES) break;
-    if (waited > FILL_LIMIT)
+    if (tb_cycle - since > FILL_LIMIT)
       tb_fail($sformatf("directory fill: not every node completed %0d reads in %0d cycles", fill,
                         FILL_LIMIT));
+    if (tb_cycle >= next_report) begin
+      report_full_dir("directory fill", cursor, evictions);
+      next_report += PROGRESS_CYCLES;
+    end
     @(posedge clk);
   end
   for (int n = 0; n < NODES; n++) begin
-    tb_note($sformatf("directory fill: node %0d completed %0d reads", n, sockets[n].stream_done));
+    progress($sformatf("directory fill: node %0d completed %0d reads", n, sockets[n].stream_done));
     sockets[n].stream_lines.delete();
   end
   drain("directory fill");
+  report_full_dir("directory fill", cursor, evictions);
   for (int n = 0; n < NODES; n++) begin
-    if (back_invalidations(n, 0) == 0)
+    int lines_home;
+    lines_home = 0;
+    for (int m = 0; m < NODES; m++) lines_home += streamed_to(m, n, sockets[m].stream_done);
+    if (evictions[n] == 0)
       tb_fail($sformatf("node %0d evicted no export directory entry while filling", n));
-    $display("node %0d: %0d back-invalidations while filling", n, back_invalidations(n, 0));
+    if (lines_home < fill)
+      tb_fail($sformatf("directory fill: home %0d had %0d new lines, fewer than %0d", n,
+                        lines_home, fill));
   end
 
   // Working set of three directories per home in the filled sets
@@ -483,14 +774,27 @@ task automatic test_random_full_dir();
         h, sets_used[pick.below(SETS_USED)] + stride * (256 + int'(pick.below(4096)))
     ));
   end
-  $display("random working set of %0d lines per home in %0d sets, %0d of them hot",
-           3 * capacity + HOT, SETS_USED, HOT);
+  progress($sformatf("random working set of %0d lines per home in %0d sets, %0d of them hot",
+                     3 * capacity + HOT, SETS_USED, HOT));
 
   // Random traffic with backpressure
   since = tb_cycle;
+  next_report = tb_cycle + PROGRESS_CYCLES;
+  foreach (evictions[h]) evictions[h] = 0;
+  cursor = fabric.log.size();
   stress_models();
-  random_traffic(1500, lines);
+  random_traffic(RANDOM_OPS, lines);
+  while (!all_idle()) begin
+    if (tb_cycle - since > RANDOM_LIMIT)
+      tb_fail($sformatf("random traffic: not done in %0d cycles", RANDOM_LIMIT));
+    if (tb_cycle >= next_report) begin
+      report_full_dir("random traffic", cursor, evictions);
+      next_report += PROGRESS_CYCLES;
+    end
+    @(posedge clk);
+  end
   drain("random traffic");
+  report_full_dir("random traffic", cursor, evictions);
   final_sweep(hot);
   for (int n = 0; n < NODES; n++) begin
     $display("node %0d: %0d back-invalidations under random traffic", n, back_invalidations(
@@ -510,6 +814,11 @@ task automatic run_evict_test(string name, output bit found);
     "top_evict_upgrade_after_vec": test_evict_upgrade(0, 1);
     "top_throughput_evict": test_throughput_evict();
     "top_random_full_dir": test_random_full_dir();
+    "top_evict_buffer_full": test_evict_buffer_full();
+    "top_evict_putm_before_recall": test_evict_recall_putm(1);
+    "top_evict_putm_after_recall": test_evict_recall_putm(0);
+    "top_evict_sharers_ptr": test_evict_sharers(0);
+    "top_evict_sharers_vec": test_evict_sharers(1);
     default: found = 0;
   endcase
 endtask

@@ -37,12 +37,20 @@ TOP_WIDE_PARAMS := -GNUM_NODES=8 -GRRT_ENTRIES=128 -GEXD_SETS=512 -GRLD_SETS=512
 TOP_TESTS += top_uc_write_read top_uc_random top_int_msg top_uc_timeout top_poison_e2e \
              top_compack_hold top_ras_apb
 
+# Export directory evictions with a full eviction buffer, a recall crossing a
+# PutM and sharers in exact pointers
+TOP_TESTS += top_evict_buffer_full top_evict_putm_before_recall top_evict_putm_after_recall \
+             top_evict_sharers_ptr
+
 # Tests at the default parameters
 TOP_FULL_TESTS := top_random_full
 
 # Tests of the wide build
 TOP_WIDE_TESTS := top_throughput top_throughput_evict top_evict_upgrade_before_vec \
                   top_evict_upgrade_after_vec
+
+# Eviction of a line with sharers in the pair vector, which needs node models
+TOP_WIDE_TESTS += top_evict_sharers_vec
 
 # Self-tests of the testbench models, which exercise no RTL
 TOP_SELFTESTS := top_selftest_crc top_selftest_link top_selftest_switch top_selftest_socket \
