@@ -291,10 +291,8 @@ task automatic test_evict_buffer_full();
   fabric.release_hold(inv_hold);
   wait_op(waiting, "read that waited for an eviction entry");
   if (waiting.done_at <= released) tb_fail("the waiting read completed before the release");
+  foreach (victim_lines[i]) wait_packet(F_INV_ACK, READER, 0, victim_lines[i], "victim's InvAck");
   drain("eviction buffer full");
-  foreach (victim_lines[i])
-    if (count_packets(F_INV_ACK, READER, 0, victim_lines[i]) == 0)
-      tb_fail($sformatf("victim %h: no InvAck from node %0d", victim_lines[i], READER));
   progress($sformatf("eviction buffer full: waiting read done %0d cycles after the release",
                      waiting.done_at - released));
   lines.push_back(waiting_line);
@@ -374,10 +372,10 @@ task automatic test_evict_recall_putm(bit putm_first);
 
   // HomeData for the recall and a stale WbAck for the PutM
   wait_op(writeback, what);
+  wait_packet(F_HOME_DATA, OWNER, 0, line, what);
+  wait_packet(F_WB_ACK, 0, OWNER, line, what);
   drain(what);
-  expect_packet(F_HOME_DATA, OWNER, 0, line, what);
   ack = find_packet(F_WB_ACK, 0, OWNER, line);
-  if (ack == null) tb_fail($sformatf("%s: no WbAck to node %0d", what, OWNER));
   if (!ack.hdr.stale) tb_fail($sformatf("%s: WbAck without stale after the eviction", what));
   if (count_packets(F_FWD_RD_OWN, 0, OWNER, line) != 1)
     tb_fail($sformatf("%s: %0d recalls of the line", what, count_packets(
@@ -428,7 +426,6 @@ task automatic test_evict_sharers(bit vector_mode);
   since = tb_cycle;
   fill_until_held(0, SET_INDEX, READER, DIR_WAYS, inv_hold, filled, what);
   fabric.release_hold(inv_hold);
-  drain(what);
 
   // Exactly the expected nodes were invalidated and acked
   if (vector_mode) vector_targets(0, -1, sharers, expected, expected_count);
@@ -437,11 +434,11 @@ task automatic test_evict_sharers(bit vector_mode);
     foreach (sharers[i]) expected[sharers[i]] = 1;
     expected_count = sharers.size();
   end
+  for (int n = 0; n < MAX_NODES; n++)
+    if (expected[n]) wait_packet(F_INV_ACK, n, 0, line, what);
+  drain(what);
   inv_targets_seen(0, -1, 1, line, since, seen, seen_count);
   check_targets(what, expected, seen);
-  for (int n = 0; n < MAX_NODES; n++)
-    if (expected[n] && count_packets(F_INV_ACK, n, 0, line) == 0)
-      tb_fail($sformatf("%s: no InvAck from node %0d", what, n));
   for (int n = 1; n < NODES; n++)
     for (int core = 0; core < 4; core++)
       if (sockets[n].core_state(core, line) != MESI_I)
@@ -664,8 +661,8 @@ function automatic void report_full_dir(string phase, inout int cursor,
     progress($sformatf("%s: home %0d has had about %0d new lines and sent %0d Invs and recalls",
                        phase, h, lines, evictions[h]));
   end
-  progress($sformatf("%s: %0d loads checked, %0d operations open", phase, model.loads_checked,
-                     model.outstanding()));
+  progress($sformatf("%s: %0d loads checked, %0d operations completed and %0d open", phase,
+                     model.loads_checked, model.completed, model.outstanding()));
 endfunction
 
 // Random traffic once the export directories are full, in SETS_USED of the
