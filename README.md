@@ -158,8 +158,8 @@ verification plan, design review and results.
 - An RRT allocation that hits a way left at I by a snoop counts as a directory hit, so an Upgrade whose allocation reached the directory only after the snoop engine had finished an Inv of its line would be sent as Upgrade rather than RdOwn. Whether an Upgrade can be that late is not analysed, and no test reaches it.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
 - `top_evict_upgrade_before_ptr` and `top_evict_upgrade_after_ptr` reach their crossing by reading new lines of the set until the switch catches the line's Inv, and on seed 1 the line was the first victim. In both orders the Inv has left the home before the Upgrade arrives there (the `_before` case holds the Inv in the switch, the `_after` case delivers it to node 1 and holds its InvAck), so an Upgrade that reaches the home while the victim's Inv is still inside the home is not reached at the top level. The `_vec` cases use the same set-up on the wide build and have not been run with it.
-- `top_random_full_dir` prints each home's new lines and evictions and the loads checked every 5,000 cycles. Its fill must stream for more than the socket's 32,768-cycle completion bound, so that a read held back by the stream is caught, and at the 35 simulated cycles per processor second measured once the homes evict, the fill alone takes about 1,200 s of processor time, more than the few hundred seconds aimed at. On seed 1 at `0bd94a1`, on a machine at a load of about 55, it ran past the 2,400 s simulation limit during the fill. Its last progress line, at cycle 15,516, showed about 1,378 new lines a home for the 1,024 ways of the sets used and every home evicting, and no check had failed. Whether the random traffic after the fill passes is not seen.
-- `top_evict_putm_before_recall`, `top_evict_putm_after_recall` and `top_evict_sharers_ptr` stopped on their first run (seed 1, `0bd94a1`) on test errors, because each looked for a fabric packet (HomeData, WbAck, InvAck) before it could have arrived. They now wait for the packet and have not been run since. `top_evict_buffer_full` passed on the same build.
+- `top_random_full_dir` prints each home's new lines and evictions and the loads checked every 5,000 cycles. Its fill must stream for more than the socket's 32,768-cycle completion bound, so that a read held back by the stream is caught, and at the 35 simulated cycles per processor second measured once the homes evict, the fill alone takes about 1,200 s of processor time, more than the few hundred seconds aimed at. On seed 1 at `0bd94a1`, on a machine at a load of about 55, it ran past the 2,400 s simulation limit during the fill. Its last progress line, at cycle 20,516, showed about 1,786 new lines a home for the 1,024 ways of the sets used, about 765 Invs from each home and 7,144 loads checked, and no check had failed. Whether the random traffic after the fill passes is not seen.
+- `top_evict_putm_before_recall`, `top_evict_putm_after_recall`, `top_evict_sharers_ptr` and `top_evict_buffer_full` pass on seed 1 only. The vector-mode eviction case, `top_evict_sharers_vec`, needs node models past four and runs on the wide build, where it has not been run.
 - `top_throughput`, `top_throughput_evict`, `top_evict_upgrade_before_vec`, `top_evict_upgrade_after_vec` and `top_evict_sharers_vec` run on the wide build (four controllers with `NUM_NODES` 8, 128 RRT entries, 256 pool buffers, 32 eviction entries and 512 sets), which is in `make test-long`. Its build at `-O1` compiled 1,073 of its 1,074 C++ files in about an hour, and the last one, the testbench module with every test task, was still compiling when the 7,200 s test limit stopped it. None of the five has run, so the four-node read rate is not measured.
 - The four-node tests at the default parameters are in `make test-long`. `top_random_full` ran once to a result, at `9359627`, and failed its stimulus check because node 1 was never out of SNP credit.
 - The link agent's registered snoop hold was taken out, because on one build with it `top_random_1` and `top_random_7` failed their SNP-credit stimulus check (the link between the two was inferred, not shown).
