@@ -473,30 +473,31 @@ was stopped after about 300 s in its liveness pass.
    * - ``bnc_msg_live``
      - safety, deadlock, liveness
      - 23,077
-     - 5
+     - 12
      - pass
    * - ``bnc_home_pipe``
      - safety, covers, deadlock
      - 273,891
-     - 156
+     - 84
      - pass
    * - ``bnc_home_pipe_snoop``
      - safety, covers, deadlock
      - 121,102
-     - 39
+     - 32
      - pass
    * - ``bnc_home_pipe_live``
      - safety, deadlock, liveness
      - 36,797
-     - 33
+     - 32
      - pass
 
 Times are wall-clock on two threads and include neither generation nor
-compilation. Every time was taken on a loaded machine. The three pipeline
-runs were repeated on the built one-pass sequencing, with the model
-unchanged. The ``bnc_msg`` run of that ``make model`` reached its 300 s
-limit on a machine at a load of about 35, so its figures are from an
-earlier run.
+compilation. Every time was taken on a loaded machine. The last four runs
+were repeated at ``83dce31``, with the home tracker's one-pass sequencing
+and registered picks merged and the model unchanged, and gave the same
+state counts. At that commit ``bnc_msg`` reached its 300 s limit twice on a
+machine at a load of about 50, which is no pass, so its figures are from
+an earlier run.
 
 What the models leave out
 -------------------------

@@ -245,6 +245,14 @@ It excludes the RAM macros, which are listed by count.
      - 9,350
      - none
      - ``d4348a2``
+   * - ``bnc_ht``
+     - defaults
+     - -405.9
+     - 1,159
+     - 29,118
+     - 9,529
+     - none
+     - ``83dce31``
    * - ``bnc_ise``
      - defaults
      - 166.9
@@ -731,6 +739,24 @@ failing end points, 78 of them register to register and the worst of those
 at -9.1 ps (``u_table.valid_q`` into ``tail_q`` and ``want_release``). The
 worst path of all is still the forward packet's destination at the output
 port (-311.0 ps with the 500 ps output delay).
+
+``83dce31`` is the first synthesis of the merged tracker, with the one-pass
+sequencing and the registered picks together (``make synth TOP=bnc_ht``,
+3,626 s to the netlist on a machine at a load of about 50). It misses by
+405.9 ps with 1,159 failing end points, of which 1,064 are register to
+register, against 78 at ``d4348a2``. The worst path of all is the same
+forward packet destination at the output port (-405.9 ps). The worst
+register-to-register path misses by 89.3 ps and runs 35 cells deep from
+``u_table.valid_q`` through the resolve's chain search into
+``want_release``. The same search reaches ``u_table.tail_q`` (-80.4 ps).
+A separate OpenSTA listing of the same netlist counted 1,025 failing
+register end points. They are mostly the chain pointers
+``u_table.next_q`` (577), then ``want_release`` (96), ``tail_q`` (82),
+``next_wait_q`` (81), ``want_sock_write`` (72) and ``want_evict`` (64), so
+the release request and the next-entry wait that the merge widened sit on
+the chain search that already limited ``d4348a2``. Among the port-to-port
+paths the socket snoop input reaches ``sock.req_valid`` (-136.6 ps). No
+fix was tried on this run, so these misses stand.
 
 ``bnc_exd`` at 8192 sets and four banks missed by 123.0 ps at ``72843dd``,
 on the chip enable of all 23 macros of a bank, driven by one gate. With the

@@ -1372,31 +1372,37 @@ Each counterexample that a model found becomes a directed test under
      - safety, covers, deadlock
      - 2,257,461
      - 108
-     - run, pass
+     - run, pass earlier, time limit at ``83dce31``
    * - ``bnc_msg_live``
      - safety, deadlock, liveness
-     - 23,113
-     - 3
+     - 23,077
+     - 12
      - run, pass
    * - ``bnc_home_pipe``
      - safety, covers, deadlock
      - 273,891
-     - 170
+     - 84
      - run, pass
    * - ``bnc_home_pipe_snoop``
      - safety, covers, deadlock
      - 121,102
-     - 55
+     - 32
      - run, pass
    * - ``bnc_home_pipe_live``
      - safety, deadlock, liveness
      - 36,797
-     - 49
+     - 32
      - run, pass
 
-Times are wall-clock on two threads. The three ``bnc_home_pipe`` runs were
-taken on a loaded machine after the pipeline model gained snoop entries, and
-the ``bnc_msg`` runs were not repeated then.
+Times are wall-clock on two threads. Every run but the first was last
+made at ``83dce31`` on a machine at a load of about 50, with the cuts that
+``model/Makefile`` applies. ``bnc_msg_live`` has a budget of two requests
+and no covers. ``bnc_home_pipe`` has three entries, one exported value and
+no snoop entries. ``bnc_home_pipe_snoop`` has one snoop entry, two lines
+and a set of one way. ``bnc_home_pipe_live`` has two entries, at most one
+of them a snoop entry, and no covers. At that commit ``bnc_msg`` reached
+its 300 s limit twice, so it did not pass there, and its figures are from
+an earlier run on a quieter machine.
 
 Mutants
 -------

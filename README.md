@@ -128,7 +128,7 @@ verification plan, design review and results.
 | Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states | `make model` |
 | Home pipeline model (one-pass sequencing, cut down) | no error | no error, 273,891 states, 121,102 states in the snoop run and 36,797 states in the liveness run, run on the sequencing as built | `make model` |
 | Unit and top-level tests | all pass | 134 pass and 4 fail of the 138 that finished at `2bbd6b3` (on 8 cores that other runs also used), every failure listed in `dv/known_fail.txt`; `top_random_full_dir` was still running and is listed too | `make test` |
-| Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp`, `bnc_fpl`, `bnc_ise`, `bnc_rld` (328.8 ps at `d3ae3ab`, with its bank ports) and `bnc_exd` (453.2 ps at `fa301b8`, one-pass sequencing); missed by `bnc_sla` (-54.1 ps at `8f3b9b0`), `bnc_ht` (-311.0 ps at `d4348a2`, before the one-pass sequencing was merged in), `bnc_rrt` (-410.6 ps at its output ports at `0a5e9c7`) and `bnc_top` (-773.2 ps at `8f3b9b0`); see "Results" | `make synth TOP=<unit>` |
+| Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp`, `bnc_fpl`, `bnc_ise`, `bnc_rld` (328.8 ps at `d3ae3ab`, with its bank ports) and `bnc_exd` (453.2 ps at `fa301b8`, one-pass sequencing); missed by `bnc_sla` (-54.1 ps at `8f3b9b0`), `bnc_ht` (-405.9 ps at `83dce31`, the merged tracker), `bnc_rrt` (-410.6 ps at its output ports at `0a5e9c7`) and `bnc_top` (-773.2 ps at `8f3b9b0`); see "Results" | `make synth TOP=<unit>` |
 | Whole block at the default parameters, without layout | | 169,709 µm² of standard cells and 188 RAM macros at `8f3b9b0` | `make synth TOP=bnc_top` |
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
 | Home path, unloaded | <= 16 cycles | 14 cycles (worst node) | `make test-top_latency` |
@@ -147,7 +147,7 @@ verification plan, design review and results.
 - One controller sustains 0.458 remote reads per cycle (`top_one_req_throughput`, target 0.45), so its margin is small. The tracker holds 127.1 of its 128 entries on average with a mean lifetime of 277.6 cycles, so the entry count is the limit.
 - The RRT reaches the remote-line directory through one port per bank, and every directory port keeps its own mark bit in each way, although only the bit of the way's own bank is ever set. An RLD entry is therefore `DIR_BANKS` - 1 bits wider than needed (47 instead of 44 bits at the default parameters, about 7 % more RLD RAM). The bank ports and the reorder buffer of `bnc_rld` have not had a design review of their own.
 - The home tracker's one-pass sequencing and its registered picks were built apart and joined afterwards. The joined tracker passes the thirteen `ht_*` unit tests, `top_latency`, `top_one_home_throughput`, `top_one_refused_victim` (review case H4) and the one-controller eviction tests in `make test`, and fails `top_one_mid_random` on its stimulus check (no PutM reached the home on seed 1), which passed on the same seed before the join. The sharer addition of a lookup is worked out in the bank's `CMP` stage beside the tag compare instead of in an `ENC` stage of its own (review case H8); `bnc_exd` passes synthesis at the default parameters with it, and the 512-set build was not synthesized with the change. The resolve writes the chain through its tail and active match vectors, which equals the earlier searched indices only while a resolve finds at most one tail and one active entry, as the checkers assert. The one-controller bench's drain does not wait for the home's own evictions, so `test_evict` waits for a quiet fabric before it counts a set.
-- `bnc_ht` missed 1667 ps by 311.0 ps before the one-pass sequencing was merged in (`make synth TOP=bnc_ht` at `d4348a2`, from -1040.2 ps at `8f3b9b0` and -481.2 ps at `6c47bc8`), with 78 register-to-register end points failing by at most 9.1 ps. Its picks start from registered requests, their pointers follow the held pick, and a decision is written a cycle after it is made. The worst path is the forward packet's destination at the output port, where the held pick's invalidation mask is searched for its first node in the same cycle, followed by two port-to-port paths. These are the best figures after two attempts, so the miss is listed here. The merged tracker has not been synthesized, and its wider release request and next-entry wait may add misses.
+- `bnc_ht` misses 1667 ps by 405.9 ps with 1,159 failing end points, 1,064 of them register to register (`make synth TOP=bnc_ht` at `83dce31`, the first run of the merged tracker). Before the merge it missed by 311.0 ps with 78 failing register-to-register end points (`d4348a2`). The worst path is still the forward packet's destination at the output port, where the held pick's invalidation mask is searched for its first node in the same cycle. The worst register-to-register path misses by 89.3 ps, from `u_table.valid_q` through the resolve's chain search into `want_release`, and the same search reaches `tail_q` (-80.4 ps). Most failing register end points are the chain pointers `next_q`, then `want_release`, `tail_q`, `next_wait_q`, `want_sock_write` and `want_evict`, so the release request and next-entry wait that the merge widened add misses on the chain search. The socket snoop input reaches `sock.req_valid` at -136.6 ps. No fix was tried after this run, so these are the figures at this clock.
 - `bnc_rrt` misses 1667 ps by 410.6 ps at its output ports (`make synth TOP=bnc_rrt` at `0a5e9c7`) and passes register to register with 54.7 ps. The recall snoop request now leaves from a register, and every early lookup is issued without waiting for the slot compare, with the request path still at 12 cycles. The worst paths left run from the entries into the pool's free and reservation ports, whose picks cover only the 16 writeback slots from `aa73bcb`, which has not been synthesized at full size, and through the directory operation choice in `bnc_rrt_dirq` into the RLD request (-117 to -133 ps). The round-robin send pick has not been synthesized.
 - The whole block at `8f3b9b0` misses 1667 ps by 773.2 ps with 11,082 failing end points, all register to register (`make synth TOP=bnc_top`). The worst paths run from the link agent's receive register through the home tracker's socket snoop intake into its socket request pick, and from an RRT entry through the pool's reservation and free logic back into other RRT entries. The home tracker and the RRT's pool picks have changed since, and the current RTL has not been synthesized as a whole block. `make pnr` has not been run.
 - `bnc_sla` misses 1667 ps by 54.1 ps with six failing end points (`make synth TOP=bnc_sla` at `8f3b9b0`). Every failing path runs from the flit packer's owed CompAck flags through a chain of about twenty OR gates into the index register of the next owed CompAck. No fix has been tried.
@@ -162,6 +162,6 @@ verification plan, design review and results.
 - `top_throughput`, `top_throughput_evict`, `top_evict_upgrade_before_vec` and `top_evict_upgrade_after_vec` run on the wide build (four controllers with `NUM_NODES` 8, 128 RRT entries, 256 pool buffers, 32 eviction entries and 512 sets), which is in `make test-long`. Its build at `-O1` compiled 1,073 of its 1,074 C++ files in about an hour, and the last one, the testbench module with every test task, was still compiling when the 7,200 s test limit stopped it. None of the four has run, so the four-node read rate is not measured.
 - The four-node tests at the default parameters are in `make test-long`. `top_random_full` ran once to a result, at `9359627`, and failed its stimulus check because node 1 was never out of SNP credit.
 - The link agent's registered snoop hold was taken out, because on one build with it `top_random_1` and `top_random_7` failed their SNP-credit stimulus check (the link between the two was inferred, not shown).
-- `make model` runs the home pipeline model cut down (one exported value, at most one snoop entry over two lines in a one-way set, liveness at two entries). The `bnc_msg` state counts differ between the protocol tables and the verification plan, and it exceeded its 300 s limit on a loaded machine.
+- `make model` runs the home pipeline model cut down (one exported value, at most one snoop entry over two lines in a one-way set, liveness at two entries). The `bnc_msg` state counts differ between the protocol tables and the verification plan, and it exceeded its 300 s limit on a loaded machine, twice more at `83dce31` (load about 50), so it has no pass at that commit.
 - The test step uses about 13,700 s of processor time. Its builds now run outside make's job server with their own compile jobs, but the four-node random tests take 390 to 480 s each, so on two cores the step would take well over the ten-minute aim. Every change to a four-node test recompiles the whole testbench module.
 - Coverage and formal runs are not set up yet.
