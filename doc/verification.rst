@@ -775,6 +775,11 @@ and of every node model. The testbench builds much faster than the four-node
 one, so it carries the cases that need node numbers past four and the
 parameter ranges.
 
+The stimulus seed of a one-controller test is made from its name unless
+you give ``+seed=<n>``. ``make test-<name> SEED=<n>`` changes only
+Verilator's seed and so the random initial state of the RTL, not the
+traffic.
+
 Each parameter is taken to both ends of its range over three builds, and
 ``DIR_BANKS`` to 1, 2 and 4. The ``one_high`` build uses the shipped default
 of every parameter. Every build runs the ``remote``, ``evict`` and ``random``
@@ -847,9 +852,14 @@ plusarg.
      - Random loads, stores and evictions from the socket and a node model
        for every other node of the build (3 or 31) over lines of four homes,
        with backpressure, reordering and random latency, then a read sweep.
-       The test fails unless the controller sent RdShared, RdOwn or Upgrade,
-       and PutM, received each of them as home (from the last node too),
-       sent Invs and forwards as home, and received both as a sharer.
+       While the traffic runs, node models write and then evict hot lines of
+       the controller's home, one pair at a time, until two PutM have
+       reached it. A node model seldom still owns a line when it draws an
+       eviction for it, so the random draws alone left some runs without a
+       PutM at the home. The test fails unless the controller sent RdShared,
+       RdOwn or Upgrade, and PutM, received each of them as home (from the
+       last node too), sent Invs and forwards as home, and received both as
+       a sharer.
      - written
    * - ``vector_skip_home``
      - Pair-vector invalidation where the home's own pair, the requester's

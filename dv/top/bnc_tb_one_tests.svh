@@ -536,6 +536,28 @@ function automatic int count_kind(fab_op_e opcode, int src, int dst);
   return count;
 endfunction
 
+// Write and evict hot lines of the controller's home from node models
+// until the least count of PutM has reached the home. Under random traffic a
+// forward can take the line between a pair's store and its eviction, so each
+// pair waits for its eviction and another follows. Once the random traffic
+// has drained the next pair always ends in a PutM.
+task automatic putm_pairs(line_addr_t hot[$], int least);
+  line_addr_t home_lines[$];
+  foreach (hot[i]) if (int'(tb_home_of(hot[i])) == DUT) home_lines.push_back(hot[i]);
+  if (home_lines.size() == 0) tb_fail("no hot line of the controller's home for the PutM pairs");
+  while (count_kind(F_PUTM, -1, DUT) < least) begin
+    tb_fnode writer;
+    line_addr_t line;
+    tb_cop evict;
+    writer = fnodes[stimulus.below(fnodes.size())];
+    line = home_lines[stimulus.below(home_lines.size())];
+    void'(writer.push_op(OP_STORE, line));
+    evict = writer.push_op(OP_EVICT, line);
+    wait_op(evict, "PutM pair");
+    wait_cycles(int'(stimulus.below(400)));
+  end
+endtask
+
 // Random traffic with every node of the build
 task automatic test_random();
   line_addr_t all[$];
@@ -547,6 +569,9 @@ task automatic test_random();
   stress_models();
   random_lines(6, 30, all, hot);
   start_random(1500, all);
+
+  // Cross the random traffic with writebacks to the home
+  putm_pairs(hot, 2);
   drain("random traffic");
   $display("socket: %0d operations, %0d requests, %0d snoops answered, %0d use-once",
            socket.ops_done, socket.requests_sent, socket.snoops_answered, socket.use_once);
@@ -567,10 +592,9 @@ task automatic test_random();
       count_kind(F_FWD_RD_OWN, -1, DUT);
   last_node_requests = count_kind(F_RD_SHARED, node_count - 1, DUT) +
       count_kind(F_RD_OWN, node_count - 1, DUT) + count_kind(F_UPGRADE, node_count - 1, DUT);
-  foreach (reached[what]) begin
-    $display("stimulus: %0d %s", reached[what], what);
+  foreach (reached[what]) $display("stimulus: %0d %s", reached[what], what);
+  foreach (reached[what])
     if (reached[what] == 0) tb_fail($sformatf("random traffic reached no %s", what));
-  end
   $display("stimulus: %0d requests at the home from node %0d", last_node_requests,
            node_count - 1);
   if (last_node_requests == 0)
