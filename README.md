@@ -146,7 +146,7 @@ verification plan, design review and results.
 - The pool lets the RRT hold at most `LB_ENTRIES`/8 plus the shared part of reads open, so at small pools some of `RRT_ENTRIES` cannot be used (9 of 16 at `LB_ENTRIES` 64, since the uncached read minimum took 3 of the 4 shared buffers). A recall can wait about 100 cycles for an RRT buffer while the set's WbMtoIs hold theirs.
 - One controller sustains 0.458 remote reads per cycle (`top_one_req_throughput`, target 0.45), so its margin is small. The tracker holds 127.1 of its 128 entries on average with a mean lifetime of 277.6 cycles, so the entry count is the limit.
 - The RRT reaches the remote-line directory through one port per bank, and every directory port keeps its own mark bit in each way, although only the bit of the way's own bank is ever set. An RLD entry is therefore `DIR_BANKS` - 1 bits wider than needed (47 instead of 44 bits at the default parameters, about 7 % more RLD RAM). The bank ports and the reorder buffer of `bnc_rld` have not had a design review of their own.
-- The home tracker's one-pass sequencing and its registered picks were built apart and joined afterwards. The joined tracker passes the thirteen `ht_*` unit tests, `top_latency`, `top_one_home_throughput`, `top_one_refused_victim` (review case H4) and the one-controller eviction tests in `make test`. `top_one_mid_random` failed its stimulus check after the join (no PutM reached the home on seed 1) with no data or protocol check failing. Its node models had sent 7 PutM in that run, none to the controller's home, and a node model seldom still owns a line when it draws an eviction for it, so the count depended on timing. The test now writes and evicts hot lines of the home from node models until two PutM have reached it, and passes with `SEED` 1 to 3 and with the stimulus seeds `+seed=1` to `+seed=3` (2 to 8 PutM at the home). `SEED` alone changes only Verilator's random initial state, and the three `SEED` runs gave the same traffic. The same change applies to `top_one_low_random`, which passes with it (seed 1, 10 PutM at the home), and to `top_one_high_random`. No RTL changed with it. The sharer addition of a lookup is worked out in the bank's `CMP` stage beside the tag compare instead of in an `ENC` stage of its own (review case H8); `bnc_exd` passes synthesis at the default parameters with it, and the 512-set build was not synthesized with the change. The resolve writes the chain through its tail and active match vectors, which equals the earlier searched indices only while a resolve finds at most one tail and one active entry, as the checkers assert. The one-controller bench's drain does not wait for the home's own evictions, so `test_evict` waits for a quiet fabric before it counts a set.
+- The home tracker's one-pass sequencing and its registered picks were built apart and joined afterwards. The joined tracker passes the thirteen `ht_*` unit tests, `top_latency`, `top_one_home_throughput`, `top_one_refused_victim` (review case H4) and the one-controller eviction tests in `make test`. `top_one_mid_random` failed its stimulus check after the join (no PutM reached the home on seed 1) with no data or protocol check failing. Its node models had sent 7 PutM in that run, none to the controller's home, and a node model seldom still owns a line when it draws an eviction for it, so the count depended on timing. The test now writes and evicts hot lines of the home from node models until two PutM have reached it, and passes with `SEED` 1 to 3 and with the stimulus seeds `+seed=1` to `+seed=3` (2 to 8 PutM at the home). `SEED` alone changes only Verilator's random initial state, and the three `SEED` runs gave the same traffic. The same change applies to `top_one_low_random`, and `top_one_high_random`, which pass with it (seed 1, 10 and 7 PutM at the home). No RTL changed with it. The sharer addition of a lookup is worked out in the bank's `CMP` stage beside the tag compare instead of in an `ENC` stage of its own (review case H8); `bnc_exd` passes synthesis at the default parameters with it, and the 512-set build was not synthesized with the change. The resolve writes the chain through its tail and active match vectors, which equals the earlier searched indices only while a resolve finds at most one tail and one active entry, as the checkers assert. The one-controller bench's drain does not wait for the home's own evictions, so `test_evict` waits for a quiet fabric before it counts a set.
 - `bnc_ht` misses 1667 ps by 405.9 ps with 1,159 failing end points, 1,064 of them register to register (`make synth TOP=bnc_ht` at `83dce31`, the first run of the merged tracker). Before the merge it missed by 311.0 ps with 78 failing register-to-register end points (`d4348a2`). The worst path is still the forward packet's destination at the output port, where the held pick's invalidation mask is searched for its first node in the same cycle. The worst register-to-register path misses by 89.3 ps, from `u_table.valid_q` through the resolve's chain search into `want_release`, and the same search reaches `tail_q` (-80.4 ps). Most failing register end points are the chain pointers `next_q`, then `want_release`, `tail_q`, `next_wait_q`, `want_sock_write` and `want_evict`, so the release request and next-entry wait that the merge widened add misses on the chain search. The socket snoop input reaches `sock.req_valid` at -136.6 ps. No fix was tried after this run, so these are the figures at this clock.
 - `bnc_rrt` misses 1667 ps by 410.6 ps at its output ports (`make synth TOP=bnc_rrt` at `0a5e9c7`) and passes register to register with 54.7 ps. The recall snoop request now leaves from a register, and every early lookup is issued without waiting for the slot compare, with the request path still at 12 cycles. The worst paths left run from the entries into the pool's free and reservation ports, whose picks cover only the 16 writeback slots from `aa73bcb`, which has not been synthesized at full size, and through the directory operation choice in `bnc_rrt_dirq` into the RLD request (-117 to -133 ps). The round-robin send pick has not been synthesized.
 - The whole block at `8f3b9b0` misses 1667 ps by 773.2 ps with 11,082 failing end points, all register to register (`make synth TOP=bnc_top`). The worst paths run from the link agent's receive register through the home tracker's socket snoop intake into its socket request pick, and from an RRT entry through the pool's reservation and free logic back into other RRT entries. The home tracker and the RRT's pool picks have changed since, and the current RTL has not been synthesized as a whole block. `make pnr` has not been run.
