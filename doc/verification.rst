@@ -839,6 +839,11 @@ and of every node model. The testbench builds much faster than the four-node
 one, so it carries the cases that need node numbers past four and the
 parameter ranges.
 
+The stimulus seed of a one-controller test is made from its name unless
+you give ``+seed=<n>``. ``make test-<name> SEED=<n>`` changes only
+Verilator's seed and so the random initial state of the RTL, not the
+traffic.
+
 Each parameter is taken to both ends of its range over three builds, and
 ``DIR_BANKS`` to 1, 2 and 4. The ``one_high`` build uses the shipped default
 of every parameter. Every build runs the ``remote``, ``evict`` and ``random``
@@ -911,9 +916,14 @@ plusarg.
      - Random loads, stores and evictions from the socket and a node model
        for every other node of the build (3 or 31) over lines of four homes,
        with backpressure, reordering and random latency, then a read sweep.
-       The test fails unless the controller sent RdShared, RdOwn or Upgrade,
-       and PutM, received each of them as home (from the last node too),
-       sent Invs and forwards as home, and received both as a sharer.
+       While the traffic runs, node models write and then evict hot lines of
+       the controller's home, one pair at a time, until two PutM have
+       reached it. A node model seldom still owns a line when it draws an
+       eviction for it, so the random draws alone left some runs without a
+       PutM at the home. The test fails unless the controller sent RdShared,
+       RdOwn or Upgrade, and PutM, received each of them as home (from the
+       last node too), sent Invs and forwards as home, and received both as
+       a sharer.
      - written
    * - ``vector_skip_home``
      - Pair-vector invalidation where the home's own pair, the requester's
@@ -1448,31 +1458,37 @@ Each counterexample that a model found becomes a directed test under
      - safety, covers, deadlock
      - 2,257,461
      - 108
-     - run, pass
+     - run, pass earlier, time limit at ``83dce31``
    * - ``bnc_msg_live``
      - safety, deadlock, liveness
-     - 23,113
-     - 3
+     - 23,077
+     - 12
      - run, pass
    * - ``bnc_home_pipe``
      - safety, covers, deadlock
      - 273,891
-     - 170
+     - 84
      - run, pass
    * - ``bnc_home_pipe_snoop``
      - safety, covers, deadlock
      - 121,102
-     - 55
+     - 32
      - run, pass
    * - ``bnc_home_pipe_live``
      - safety, deadlock, liveness
      - 36,797
-     - 49
+     - 32
      - run, pass
 
-Times are wall-clock on two threads. The three ``bnc_home_pipe`` runs were
-taken on a loaded machine after the pipeline model gained snoop entries, and
-the ``bnc_msg`` runs were not repeated then.
+Times are wall-clock on two threads. Every run but the first was last
+made at ``83dce31`` on a machine at a load of about 50, with the cuts that
+``model/Makefile`` applies. ``bnc_msg_live`` has a budget of two requests
+and no covers. ``bnc_home_pipe`` has three entries, one exported value and
+no snoop entries. ``bnc_home_pipe_snoop`` has one snoop entry, two lines
+and a set of one way. ``bnc_home_pipe_live`` has two entries, at most one
+of them a snoop entry, and no covers. At that commit ``bnc_msg`` reached
+its 300 s limit twice, so it did not pass there, and its figures are from
+an earlier run on a quieter machine.
 
 Mutants
 -------
