@@ -749,8 +749,11 @@ task automatic test_home_wb_cross_snoop();
   $display("socket 0 received %0d controller writebacks while its own snoop was open", crossed);
 endtask
 
+// Each build compiles only the tests it runs, named by its define in
+// dv/top/test.mk, because a task that no case calls is left out of the C++
 task automatic run_test(string name);
   case (name)
+`ifdef BNC_TB_SMALL
     "top_remote_read": test_remote_read();
     "top_remote_write": test_remote_write();
     "top_upgrade": test_upgrade();
@@ -761,7 +764,7 @@ task automatic run_test(string name);
     "top_reset_first_access": test_reset_first_access();
     "top_latency": test_latency();
     "top_random_1", "top_random_2", "top_random_3", "top_random_4", "top_random_5", "top_random_6",
-        "top_random_7", "top_random_full":
+        "top_random_7":
     test_random(1500);
     "top_reset_mid_traffic": test_reset_mid_traffic();
     "top_poison": test_poison();
@@ -784,13 +787,16 @@ task automatic run_test(string name);
     "top_ecc_rld": test_ecc_rld();
     "top_random_crc", "top_random_crc_2": test_random_crc();
     "top_crc_replay_full": test_crc_replay_full();
-    "top_throughput": test_throughput();
+`endif
+`ifdef BNC_TB_FULL
+    "top_random_full": test_random(1500);
+`endif
     default: begin
       bit found;
       run_race_test(name, found);
       if (!found) run_uc_test(name, found);
       if (!found) run_evict_test(name, found);
-      if (!found) tb_fail($sformatf("unknown test %s", name));
+      if (!found) tb_fail($sformatf("unknown test %s, or not one of this build", name));
     end
   endcase
 

@@ -504,12 +504,17 @@ endtask
 task automatic run_evict_test(string name, output bit found);
   found = 1;
   case (name)
+`ifdef BNC_TB_SMALL
     "top_evict_upgrade_before_ptr": test_evict_upgrade(1, 0);
     "top_evict_upgrade_after_ptr": test_evict_upgrade(0, 0);
+    "top_random_full_dir": test_random_full_dir();
+`endif
+`ifdef BNC_TB_WIDE
     "top_evict_upgrade_before_vec": test_evict_upgrade(1, 1);
     "top_evict_upgrade_after_vec": test_evict_upgrade(0, 1);
+    "top_throughput": test_throughput();
     "top_throughput_evict": test_throughput_evict();
-    "top_random_full_dir": test_random_full_dir();
+`endif
     default: found = 0;
   endcase
 endtask

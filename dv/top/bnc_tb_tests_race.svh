@@ -502,6 +502,7 @@ endtask
 task automatic run_race_test(string name, output bit found);
   found = 1;
   case (name)
+`ifdef BNC_TB_SMALL
     "top_cex_recall_wb": test_cex_recall_wb();
     "top_cex_read_before_answer": test_cex_read_before_answer();
     "top_cex_evict_before_answer": test_cex_evict_before_answer();
@@ -512,6 +513,7 @@ task automatic run_race_test(string name, output bit found);
     "top_local_remote_race_home": test_local_remote_race("HOME");
     "top_local_remote_race_fresh": test_local_remote_race("FRESH");
     "top_local_remote_race_gone": test_local_remote_race("GONE");
+`endif
     default: found = 0;
   endcase
 endtask

@@ -846,6 +846,7 @@ endtask
 task automatic run_uc_test(string name, output bit found);
   found = 1;
   case (name)
+`ifdef BNC_TB_SMALL
     "top_uc_write_read": test_uc_write_read();
     "top_uc_random": test_uc_random();
     "top_int_msg": test_int_msg();
@@ -853,6 +854,7 @@ task automatic run_uc_test(string name, output bit found);
     "top_poison_e2e": test_poison_e2e();
     "top_compack_hold": test_compack_hold();
     "top_ras_apb": test_ras_apb();
+`endif
     default: found = 0;
   endcase
 endtask
