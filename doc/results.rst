@@ -966,15 +966,57 @@ Four-node read rate
 ``make test-top_throughput`` measures the read rate of four controllers
 that are each requester and home, on the wide build ("Verification",
 Measurements), and ``make test-top_throughput_evict`` measures it again with
-every export directory full. Both are in ``make test-long``. The wide build
-was started once and stopped unfinished after about 45 minutes on a machine
-loaded by other builds. It was started again at ``5483837``, compiled at
-``-O1`` because its tests run far longer than the unit tests, on a machine
-at a load of 30 to 38. Of its 1,074 C++ files, all but one compiled in about
-60 minutes. The last, the testbench module with every test task (a
-135,000-line C++ file, ``Vbnc_tb_top_bnc_tb_top__0.cpp``), was still
-compiling at ``-O1`` after about 94 minutes and 55 minutes of processor
-time, when the test's wall-clock limit of 7,200 s (``TEST_LIMIT``) stopped
-the build. Neither test has run and no figure is recorded. The wide build
-is therefore compiled at ``-O0`` again, as the small four-node build is.
-Neither its build time nor its run time at ``-O0`` has been measured.
+every export directory full. Both are in ``make test-long``.
+
+Each four-node build now compiles only the tests that it runs. Before, the
+testbench module held every test task of every build in one C++ file of
+135,000 lines, and the wide build at ``-O1`` was stopped by the 7,200 s test
+limit while that file was still compiling (at ``5483837``). At ``ff6043b``
+the wide build's testbench module is 12,747 lines. The wide build, compiled
+at ``-O0`` with 1,057 C++ files and none of them in the compiler cache, took
+3,550 s and 2,141 s of processor time on 8 cores at a load of 45 to 58.
+Verilator took about 33 minutes of that before the C++ compile began, most
+of them with under 200 MB of the machine's memory free, so the figure is an
+upper bound. The four tests were then started
+together with ``make -j4``, each on under half of one core.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result at ``ff6043b`` (``make`` seed 1)
+     - Run time
+   * - ``top_evict_upgrade_before_vec``
+     - pass. The Upgrade reached the home in cycle 1537 and the Inv of the
+       eviction reached the switch in cycle 1845, and node 0 got DataM after
+       the 7 Invs of the eviction.
+     - 269 s (75 s of processor time)
+   * - ``top_evict_upgrade_after_vec``
+     - pass. The Inv reached the switch in cycle 1178, before the Upgrade
+       reached the home in cycle 1236, and node 0 got DataM after the 7 Invs.
+     - 252 s (69 s of processor time)
+   * - ``top_throughput``
+     - fail, worst node 0.422 line reads per cycle (nodes 0 to 3: 0.423,
+       0.422, 0.430, 0.427) against 0.45. Per node, 132.6 reads open at the
+       socket port on average with a mean RRT lifetime of 308 to 315 cycles,
+       socket data beats 0.85 per cycle in each direction, message slots
+       0.32 of 4 toward the socket and 0.21 from it, fabric flits 0.57 to
+       0.73 per cycle per port, unloaded round trip 239 cycles. 18,755
+       loads checked, worst operation 551 cycles.
+     - 1,563 s (858 s of processor time)
+   * - ``top_throughput_evict``
+     - no result. It was stopped unfinished after about 32 minutes (20
+       minutes of processor time) at the end of the session.
+     - over 1,900 s
+
+The wide build at ``-O0`` simulates about 27 cycles per second of processor
+time, so its build and its four runs take far longer than ten minutes, and
+it stays in ``make test-long``.
+
+The read rate is limited by the tracker. Every node holds all 128 RRT
+entries, and the mean lifetime of 308 to 315 cycles against the budget's
+284 gives 128 / 315 = 0.41 to 0.42, as measured. The lifetime grows by
+about 70 cycles over the unloaded round trip, because each node is also a
+home, so its socket data channel carries 0.85 beats per cycle in both
+directions and each fabric port 0.57 to 0.73 flits per cycle, above the
+68 % that the budget assumes.

@@ -756,7 +756,12 @@ runs ``top_throughput``, ``top_throughput_evict`` and the ``_vec`` cases of
 the eviction crossing, whose node models take node numbers 4 to 7. The full
 set uses every default and runs ``top_random_full``. The wide and full
 builds take tens of minutes, so their tests run under ``make test-long``,
-outside ``make test`` and CI. The cases whose fabric-side node models raise the node count past
+outside ``make test`` and CI. Each build compiles only its own tests. The
+test dispatch lists every test inside the block of its build's define
+(``BNC_TB_SMALL``, ``BNC_TB_WIDE`` or ``BNC_TB_FULL``, set in
+``dv/top/test.mk``), so you add a four-node test with one line in that block
+and its name in the build's list in ``dv/top/test.mk``. A test that a build
+does not list stops at once as an unknown test of that build. The cases whose fabric-side node models raise the node count past
 four run on the one-controller builds below. The unit tests
 of the directory bank and the RRT also run at the top of each range
 (``EXD_SETS`` 8192, ``RRT_ENTRIES`` 128). Lint covers every shipped

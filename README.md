@@ -133,7 +133,8 @@ verification plan, design review and results.
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
 | Home path, unloaded | <= 16 cycles | 14 cycles (worst node) | `make test-top_latency` |
 | Remote reads per cycle, one controller at the default parameters | >= 0.45 | 0.458, 1.999 RLD operations per read, RLD port never full, mean RRT entry lifetime 277.6 cycles (test passes) | `make test-top_one_req_throughput` |
-| Throughput per node, four nodes | >= 0.45 reads/cycle | not measured: the wide build did not finish within the 7,200 s test limit at `5483837` | `make test-top_throughput` (in `make test-long`) |
+| Throughput per node, four nodes | >= 0.45 reads/cycle | 0.422 on the worst node at `ff6043b` (test fails), mean RRT lifetime 308 to 315 cycles | `make test-top_throughput` (in `make test-long`) |
+| Back-invalidation crossing an Upgrade, pair vector, both orders | no error | pass at `ff6043b` (seed 1): DataM after 7 Invs of the eviction in both orders | `make test-top_evict_upgrade_before_vec`, `make test-top_evict_upgrade_after_vec` (in `make test-long`) |
 | Home requests per cycle, one controller | >= 0.45 | 0.450 sustained of 0.450 offered, backlog 27 at the start of the window and 26 at its end, 1.003 export directory operations per request (test passes) | `make test-top_one_home_throughput` |
 | Mutants killed | every row | 34 of 34 killed, none surviving, at `2bbd6b3`; M031 left the table with the unused busy table and M006 with the line it mutated | `make mutants` |
 | CI time, 8 cores | lint, test and elab about 10 minutes, mutants at most 20 | 3,466 s in all for the previous landing, measured by CI on 8 cores in a clean clone with an empty HOME | `.ci/run` |
@@ -157,11 +158,11 @@ verification plan, design review and results.
 - A use-once entry clears a way that held permission I when its allocation hit it. No unit case reaches the order that needs it (a merged read's lookup issued after the first read has resolved and before the first read's own allocation).
 - An RRT allocation that hits a way left at I by a snoop counts as a directory hit, so an Upgrade whose allocation reached the directory only after the snoop engine had finished an Inv of its line would be sent as Upgrade rather than RdOwn. Whether an Upgrade can be that late is not analysed, and no test reaches it.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
-- `top_evict_upgrade_before_ptr` and `top_evict_upgrade_after_ptr` cannot set up their crossing on the small build. With the uncached read minimum the home admits 9 reads at 64 buffers, so the test would have to hold 7 busy ways with socket snoops, and the socket has 4 SNP credits, so the test stops at its own check. The crossing of a back-invalidation and an Upgrade has not been reached at the top level.
+- `top_evict_upgrade_before_ptr` and `top_evict_upgrade_after_ptr` cannot set up their crossing on the small build. With the uncached read minimum the home admits 9 reads at 64 buffers, so the test would have to hold 7 busy ways with socket snoops, and the socket has 4 SNP credits, so the test stops at its own check. The crossing is reached in pair-vector mode on the wide build, where `top_evict_upgrade_before_vec` and `top_evict_upgrade_after_vec` pass.
 - `top_random_full_dir` ran past the 2,400 s simulation limit on a machine loaded by other runs. Before, its fill stopped because RRT entry 15 was never sent at `LB_ENTRIES` 64 while lower entries took every free reservation, and the send pick is now round-robin from the last read sent (`rrt_directed`, case `fair-send`, with the `bnc_rrt_chk` bound `a_read_send_fair`, which fails on a copy with the old pick). The test prints its progress only at the end of the fill, so whether the fill now completes is not seen.
-- `top_throughput`, `top_throughput_evict`, `top_evict_upgrade_before_vec` and `top_evict_upgrade_after_vec` run on the wide build (four controllers with `NUM_NODES` 8, 128 RRT entries, 256 pool buffers, 32 eviction entries and 512 sets), which is in `make test-long`. Its build at `-O1` compiled 1,073 of its 1,074 C++ files in about an hour, and the last one, the testbench module with every test task, was still compiling when the 7,200 s test limit stopped it. None of the four has run, so the four-node read rate is not measured.
+- `top_throughput` and `top_throughput_evict` run on the wide build (four controllers with `NUM_NODES` 8, 128 RRT entries, 256 pool buffers, 32 eviction entries and 512 sets), which is in `make test-long`. Each four-node build now compiles only its own tests, and at `ff6043b` the wide build took 3,550 s (2,141 s of processor time) at `-O0` on a machine at a load of 45 to 58, far over the ten minutes that would let it join `make test`. The testbench runs about 27 cycles per second of processor time on this build. At `ff6043b` `top_throughput` fails with 0.422 line reads per cycle on its worst node (target 0.45), with all 128 RRT entries busy and a mean RRT lifetime of 308 to 315 cycles against the 284 of the budget. `top_throughput_evict` was stopped unfinished.
 - The four-node tests at the default parameters are in `make test-long`. `top_random_full` ran once to a result, at `9359627`, and failed its stimulus check because node 1 was never out of SNP credit.
 - The link agent's registered snoop hold was taken out, because on one build with it `top_random_1` and `top_random_7` failed their SNP-credit stimulus check (the link between the two was inferred, not shown).
 - `make model` runs the home pipeline model cut down (one exported value, at most one snoop entry over two lines in a one-way set, liveness at two entries). The `bnc_msg` state counts differ between the protocol tables and the verification plan, and it exceeded its 300 s limit on a loaded machine.
-- The test step uses about 13,700 s of processor time. Its builds now run outside make's job server with their own compile jobs, but the four-node random tests take 390 to 480 s each, so on two cores the step would take well over the ten-minute aim. Every change to a four-node test recompiles the whole testbench module.
+- The test step uses about 13,700 s of processor time. Its builds now run outside make's job server with their own compile jobs, but the four-node random tests take 390 to 480 s each, so on two cores the step would take well over the ten-minute aim. Every change to a four-node test recompiles the testbench module of each build, which in the small build still holds nearly every test.
 - Coverage and formal runs are not set up yet.
