@@ -1005,13 +1005,15 @@ together with ``make -j4``, each on under half of one core.
        loads checked, worst operation 551 cycles.
      - 1,563 s (858 s of processor time)
    * - ``top_throughput_evict``
-     - no result. It was stopped unfinished after about 32 minutes (20
+     - no result. It was stopped unfinished after about 31 minutes (20
        minutes of processor time) at the end of the session.
      - over 1,900 s
 
 The wide build at ``-O0`` simulates about 27 cycles per second of processor
 time, so its build and its four runs take far longer than ten minutes, and
-it stays in ``make test-long``.
+it stays in ``make test-long``. The small build with the same change was
+not built again, so ``top_remote_read``, ``top_random_1`` and ``top_latency``
+have not been run on it.
 
 The read rate is limited by the tracker. Every node holds all 128 RRT
 entries, and the mean lifetime of 308 to 315 cycles against the budget's
