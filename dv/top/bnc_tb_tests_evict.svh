@@ -805,17 +805,22 @@ endtask
 task automatic run_evict_test(string name, output bit found);
   found = 1;
   case (name)
+`ifdef BNC_TB_SMALL
     "top_evict_upgrade_before_ptr": test_evict_upgrade(1, 0);
     "top_evict_upgrade_after_ptr": test_evict_upgrade(0, 0);
-    "top_evict_upgrade_before_vec": test_evict_upgrade(1, 1);
-    "top_evict_upgrade_after_vec": test_evict_upgrade(0, 1);
-    "top_throughput_evict": test_throughput_evict();
     "top_random_full_dir": test_random_full_dir();
     "top_evict_buffer_full": test_evict_buffer_full();
     "top_evict_putm_before_recall": test_evict_recall_putm(1);
     "top_evict_putm_after_recall": test_evict_recall_putm(0);
     "top_evict_sharers_ptr": test_evict_sharers(0);
+`endif
+`ifdef BNC_TB_WIDE
+    "top_evict_upgrade_before_vec": test_evict_upgrade(1, 1);
+    "top_evict_upgrade_after_vec": test_evict_upgrade(0, 1);
+    "top_throughput": test_throughput();
+    "top_throughput_evict": test_throughput_evict();
     "top_evict_sharers_vec": test_evict_sharers(1);
+`endif
     default: found = 0;
   endcase
 endtask
