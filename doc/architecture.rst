@@ -1187,11 +1187,12 @@ only when its 4-entry response queue has room. Read data passes through
 grant, RAM, output register and response queue.
 
 A unit reserves a buffer before it sends anything that will bring data back.
-Reservations are counted in five classes (RRT with its writebacks and
-recalls, HT, ISE, uncached writes and uncached reads). A reservation is taken from the class
+Reservations are counted in six classes (RRT with its writebacks and
+recalls, HT, ISE, uncached writes sent (UC), uncached reads (UC read) and
+uncached writes received (UC target)). A reservation is taken from the class
 minimum first and then from the shared remainder, so no class can take the
-buffers another class needs to make progress. The minimums of the RRT, HT and
-UC classes also carry the write stocks described below. Buffers parked in the
+buffers another class needs to make progress. The minimums of the RRT, HT, UC
+and UC target classes also carry the write stocks described below. Buffers parked in the
 client stashes or held at the packet layer's ports are allocated but not
 reserved, so they are kept out of every class and out of the shared part.
 Otherwise a reservation holder could find no free buffer. The split is given
@@ -1218,13 +1219,17 @@ below (divisions round down).
      - 8
      - 32
    * - UC minimum
-     - 10
-     - 10
-     - 10
+     - 4
+     - 4
+     - 4
    * - UC read minimum
      - 3
      - 3
      - 3
+   * - UC target minimum
+     - 6
+     - 6
+     - 6
    * - Client stashes
      - 12
      - 12
@@ -1290,7 +1295,7 @@ and no search lies on a request path.
 
 The units that receive data unasked hold their own stock: the link agent 4
 buffers each of class RRT (WbMtoI) and UC (UcWr), and the packet layer up to
-6 each of class HT (PutM) and UC (UcWr). The link agent returns a REQ credit only
+6 each of class HT (PutM) and UC target (UcWr). The link agent returns a REQ credit only
 while each of its two stocks covers every REQ credit the socket holds and
 every write whose first beat has not arrived, so write data never waits for a
 buffer, and it returns DAT credits as soon as a beat leaves its queue. A
@@ -1542,15 +1547,32 @@ a buffer before it is issued, and its UcData releases the buffer once the
 packet layer has read it. A refused request is answered UcErr from the
 head of the queue, with its write buffer freed and a ``DECODE`` report.
 
-Uncached reads are counted in a class of their own, the UC read class, and
-uncached writes in the UC class. The unit reserves only for reads, and the
-buffer of a read carries the UC read class to the unit that frees it (the
-link agent after the completion at the source, the packet layer after the
-UcData at the target). The write data that a UcWr holds while it waits in a
-source or target queue is in the UC class, whose write stocks refill from the
-shared part. A write can wait behind a read to the same node at the source,
-and behind the read at the head of the target's queue, so a read that drew
-on the shared part could wait for ever on the writes behind it. The UC read
+Uncached reads are counted in a class of their own, the UC read class. The
+unit reserves only for reads, and the buffer of a read carries the UC read
+class to the unit that frees it (the link agent after the completion at the
+source, the packet layer after the UcData at the target).
+
+Uncached writes are counted in two classes. A UcWr that the socket sends
+holds a buffer of the UC class, taken from the link agent's stock, until the
+packet layer has read its packet. A UcWr received from the fabric holds a
+buffer of the UC target class, taken from the packet layer's stock, until
+the target loads its UcAck. The packet layer opens fabric REQ credit only
+against its UC target stock, and the source's writes wait for another
+node's REQ credit. Were the two kinds in one class, the writes that every
+node's source holds (up to eight) and the link agent's stock (4) could take
+the class, leave every packet layer without its UcWr stock, and close the
+REQ credit of every node, so that no write could be sent. A received write
+waits only for the socket, so the UC target class always refills. A sent
+write that finds the UC class full leaves the link agent's stock short, and
+the link agent then holds back REQ credit from the socket until the packet
+layer has read the write. No other client reserves in either class, which
+``bnc_lbp_alloc_chk`` asserts.
+
+The write data that a UcWr holds while it waits in a source or target queue
+refills its class's stock from the shared part. A write can wait behind a
+read to the same node at the source, and behind the read at the head of the
+target's queue, so a read that drew on the shared part could wait for ever
+on the writes behind it. The UC read
 minimum (3) therefore covers the two reads that the source may have open
 and the target's one open read, and no read within it waits for the shared
 part. The target's next read waits only for the packet layer to read the

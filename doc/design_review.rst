@@ -390,8 +390,8 @@ The uncached unit was reviewed after it was built, from "Interface"
 working each case through the source and target sides cycle by cycle. The
 review was made by the unit's designer and not by an independent reviewer.
 U1 and U2 were faults of the built design, U3 and U4 were faults of its
-tests, U5 and U6 are cases that the design already handled, and U7 was found
-from the stall of ``top_uc_random``.
+tests, U5 and U6 are cases that the design already handled, and U7 and U8
+were found from the stall of ``top_uc_random``.
 
 .. list-table::
    :header-rows: 1
@@ -475,5 +475,20 @@ from the stall of ``top_uc_random``.
        3, the two reads the source may have open and the target's one, so
        no read within it waits for the shared part. The rule is in
        "Architecture", Uncached and message path.
-     - ``lbp_traffic`` (UC read minimum case). ``top_uc_random``, which
-       stalled on seeds 1 to 3 before the change, has not been run on it.
+     - ``lbp_traffic`` (UC read minimum case). ``top_uc_random`` still
+       stalled with the change (U8).
+   * - U8
+     - Every node's source holds UcWr to other nodes, each in a buffer of
+       the UC class, which also held the packet layer's UcWr stock. With
+       the link agent's stock refilled, the class is full, the packet
+       layer's stock drains as writes arrive and is never refilled, and the
+       packet layer opens no more fabric REQ credit. No node can then send
+       its writes, so no class buffer is freed.
+     - deadlock
+     - Received writes are counted in a class of their own (UC target,
+       minimum 6), which only the packet layer reserves in and only the
+       target frees, and sent writes keep the UC class (minimum 4). The
+       rule is in "Architecture", Uncached and message path.
+     - ``lbp_traffic`` (UC target minimum case), the ``bnc_lbp_alloc_chk``
+       assertions that each UcWr class has one reserving client,
+       ``top_uc_random``

@@ -107,8 +107,8 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
      - written
    * - ``lbp_traffic``
      - Line buffer pool: reservations per class until refused, the UC read
-       minimum while class UC holds the shared part, writers and readers on
-       every port, data checked against a model.
+       and UC target minimums while class UC holds the shared part, writers
+       and readers on every port, data checked against a model.
      - written
    * - ``dir_rld_512x1``, ``dir_rld_512x4``, ``dir_rld_8192x4``
      - Remote-line directory bank pipeline at 512 sets with one and four

@@ -11,6 +11,9 @@ module bnc_lbp_alloc_chk
     input logic [LB_CLASSES-1:0][$clog2(ENTRIES+1)-1:0] usage,
     input logic [LB_CLASSES-1:0] class_grant,
     input logic [LB_CLASSES-1:0][$clog2(2*CLIENTS+1)-1:0] released,
+    input logic [CLIENTS-1:0] reserve_valid,
+    input lb_class_e [CLIENTS-1:0] reserve_class,
+    input logic [CLIENTS-1:0] reserve_grant,
     input logic [ENTRIES-1:0] free_map,
     input logic [CLIENTS-1:0][1:0] stash_valid,
     input lb_id_t [CLIENTS-1:0][1:0] stash_id,
@@ -27,6 +30,46 @@ module bnc_lbp_alloc_chk
     within_pool_a :
     assert property (@(posedge clk) disable iff (!rst_n) int'(usage[c]) <= int'(ENTRIES));
   end
+
+  // Check that each UcWr stock has a class of its own. The stock of the
+  // writes a node sends (UC) and the stock that backs the node's fabric REQ
+  // credits (UC_TGT) must each be reserved by one client alone, and never by
+  // the same one, because sent writes hold their buffers while they wait for
+  // another node's REQ credit.
+  logic [CLIENTS-1:0] uc_clients_q;
+  logic [CLIENTS-1:0] uc_target_clients_q;
+  logic [CLIENTS-1:0] uc_clients;
+  logic [CLIENTS-1:0] uc_target_clients;
+
+  always_comb begin
+    uc_clients = uc_clients_q;
+    uc_target_clients = uc_target_clients_q;
+    for (int i = 0; i < CLIENTS; i++) begin
+      if (reserve_valid[i] && reserve_grant[i] && reserve_class[i] == LB_CLS_UC) begin
+        uc_clients[i] = 1'b1;
+      end
+      if (reserve_valid[i] && reserve_grant[i] && reserve_class[i] == LB_CLS_UC_TGT) begin
+        uc_target_clients[i] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      uc_clients_q <= '0;
+      uc_target_clients_q <= '0;
+    end else begin
+      uc_clients_q <= uc_clients;
+      uc_target_clients_q <= uc_target_clients;
+    end
+  end
+
+  uc_stock_one_client_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(uc_clients) <= 1);
+  uc_target_stock_one_client_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(uc_target_clients) <= 1);
+  uc_stocks_apart_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (uc_clients & uc_target_clients) == '0);
 
   // Check a freed buffer was not free already and no stash holds a free one
   for (genvar i = 0; i < CLIENTS; i++) begin : g_client
@@ -63,6 +106,9 @@ bind bnc_lbp_alloc bnc_lbp_alloc_chk #(
     .usage(usage),
     .class_grant(class_grant),
     .released(released),
+    .reserve_valid(reserve_valid),
+    .reserve_class(reserve_class),
+    .reserve_grant(reserve_grant),
     .free_map(free_map),
     .stash_valid(stash_valid),
     .stash_id(stash_id),

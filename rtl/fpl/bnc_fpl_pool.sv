@@ -91,7 +91,7 @@ module bnc_fpl_pool
   assign reserve_ht = stock_ht_q <= stock_uc_q;
   assign lb.reserve_valid = running && ((stock_ht_q < StockW'(LB_FPL_STOCK)) ||
                                            (stock_uc_q < StockW'(LB_FPL_STOCK)));
-  assign lb.reserve_class = reserve_ht ? LB_CLS_HT : LB_CLS_UC;
+  assign lb.reserve_class = reserve_ht ? LB_CLS_HT : LB_CLS_UC_TGT;
 
   assign window_total = (StockW + 2)'(pool_bus.req_window[0]) + (StockW + 2)'(pool_bus.req_window[1]);
   assign window_limit = (StockW + 2)'({stock_min, 1'b0});
@@ -119,8 +119,8 @@ module bnc_fpl_pool
                     StockW'(pool_bus.req_data_head[1] && (pool_bus.req_data_class[1] == LB_CLS_HT));
       stock_uc_q <= stock_uc_q +
                     StockW'(lb.reserve_valid && lb.reserve_grant && !reserve_ht) -
-                    StockW'(pool_bus.req_data_head[0] && (pool_bus.req_data_class[0] == LB_CLS_UC)) -
-                    StockW'(pool_bus.req_data_head[1] && (pool_bus.req_data_class[1] == LB_CLS_UC));
+                    StockW'(pool_bus.req_data_head[0] && (pool_bus.req_data_class[0] == LB_CLS_UC_TGT)) -
+                    StockW'(pool_bus.req_data_head[1] && (pool_bus.req_data_class[1] == LB_CLS_UC_TGT));
     end
   end
 

@@ -105,7 +105,8 @@ module bnc_fpl_rx
 
   function automatic lb_class_e receive_class(input fab_op_e opcode, input logic to_home);
     if (opcode == F_PUTM) return LB_CLS_HT;
-    if (opcode inside {F_UC_WR, F_UC_DATA}) return LB_CLS_UC;
+    if (opcode == F_UC_WR) return LB_CLS_UC_TGT;
+    if (opcode == F_UC_DATA) return LB_CLS_UC_RD;
     if (to_home) return LB_CLS_HT;
     return LB_CLS_RRT;
   endfunction

@@ -31,13 +31,19 @@ module bnc_lbp_alloc
   localparam int unsigned STASH_DEPTH = 2;
   localparam int unsigned RELEASE_W = $clog2(2 * CLIENTS + 1);
 
-  // Class minimums. The HT and UC classes also carry the buffers that the
-  // packet layer and the link agent hold ready for unasked write data.
+  // Class minimums. The RRT, HT and both UcWr classes also carry the buffers
+  // that the link agent and the packet layer hold ready for unasked write data.
   localparam int unsigned BASE_MIN = ENTRIES / 8;
   localparam int unsigned MIN_RRT = BASE_MIN + LB_SLA_STOCK;
   localparam int unsigned MIN_HT = BASE_MIN + LB_FPL_STOCK;
   localparam int unsigned MIN_ISE = BASE_MIN;
-  localparam int unsigned MIN_UC = LB_FPL_STOCK + LB_SLA_STOCK;
+  localparam int unsigned MIN_UC = LB_SLA_STOCK;
+
+  // The packet layer's UcWr stock backs the node's fabric REQ credits. Sent
+  // UcWr hold their buffers while they wait for another node's REQ credit,
+  // so that stock shares its class only with the target's received writes,
+  // which drain to the socket alone.
+  localparam int unsigned MIN_UC_TGT = LB_FPL_STOCK;
 
   // The UC read minimum covers every read the uncached source may have open
   // and the target's one open read. A queued UcWr holds a buffer that its
@@ -49,15 +55,21 @@ module bnc_lbp_alloc
   // never counted as reservable, so a reservation holder always finds a
   // buffer in the free map or its stash.
   localparam int unsigned HELD = CLIENTS * STASH_DEPTH + FAB_PORTS * lb_fpl_spares(ENTRIES);
-  localparam int unsigned SHARED = ENTRIES - MIN_RRT - MIN_HT - MIN_ISE - MIN_UC - MIN_UC_RD - HELD;
+  localparam int unsigned MINIMUMS = MIN_RRT + MIN_HT + MIN_ISE + MIN_UC + MIN_UC_RD + MIN_UC_TGT;
+  localparam int unsigned SHARED = ENTRIES - MINIMUMS - HELD;
 
   typedef logic [COUNT_W-1:0] count_t;
 
   localparam count_t [LB_CLASSES-1:0] CLASS_MIN = {
-    count_t'(MIN_UC_RD), count_t'(MIN_UC), count_t'(MIN_ISE), count_t'(MIN_HT), count_t'(MIN_RRT)
+    count_t'(MIN_UC_TGT),
+    count_t'(MIN_UC_RD),
+    count_t'(MIN_UC),
+    count_t'(MIN_ISE),
+    count_t'(MIN_HT),
+    count_t'(MIN_RRT)
   };
 
-  if (MIN_RRT + MIN_HT + MIN_ISE + MIN_UC + MIN_UC_RD + HELD >= ENTRIES) begin : g_size_check
+  if (MINIMUMS + HELD >= ENTRIES) begin : g_size_check
     $error("bnc_lbp_alloc: pool too small for its class minimums");
   end
 

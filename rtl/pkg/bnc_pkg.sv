@@ -283,13 +283,16 @@ package bnc_pkg;
 
   // Line buffer pool classes. Uncached writes and uncached reads are counted
   // apart, because a UcRd must get its buffer while the UcWr behind it hold
-  // theirs.
+  // theirs. The UcWr that a node sends (UC) and those it receives (UC_TGT)
+  // are counted apart too, because sent writes wait for the fabric REQ
+  // credit that the receiving node's write stock backs.
   typedef enum logic [2:0] {
-    LB_CLS_RRT   = 3'd0,
-    LB_CLS_HT    = 3'd1,
-    LB_CLS_ISE   = 3'd2,
-    LB_CLS_UC    = 3'd3,
-    LB_CLS_UC_RD = 3'd4
+    LB_CLS_RRT    = 3'd0,
+    LB_CLS_HT     = 3'd1,
+    LB_CLS_ISE    = 3'd2,
+    LB_CLS_UC     = 3'd3,
+    LB_CLS_UC_RD  = 3'd4,
+    LB_CLS_UC_TGT = 3'd5
   } lb_class_e;
 
   // Packet between a unit and the packet layer. Data rides in a pool buffer.
@@ -309,7 +312,7 @@ package bnc_pkg;
   // Line buffer pool
   // ---------------------------------------------------------------------
 
-  localparam int unsigned LB_CLASSES = 5;
+  localparam int unsigned LB_CLASSES = 6;
 
   // Buffers the packet layer and the link agent each hold ready for write
   // data that arrives without a reservation (PutM, UcWr, WbMtoI)

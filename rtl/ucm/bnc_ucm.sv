@@ -93,7 +93,8 @@ module bnc_ucm
 
   // Share the pool port, the target first for reservations and the source
   // first for frees, which it cannot hold back. Both sides reserve only for
-  // reads, and the target frees only write buffers.
+  // reads, and the target frees only the write buffers that the packet layer
+  // received in the UC target class.
   assign lb.reserve_valid = tgt_reserve_valid || src_reserve_valid;
   assign lb.reserve_class = LB_CLS_UC_RD;
   assign tgt_reserve_grant = lb.reserve_grant && tgt_reserve_valid;
@@ -103,7 +104,7 @@ module bnc_ucm
   assign lb.alloc_class = LB_CLS_UC_RD;
 
   assign lb.free_valid = src_free_valid || tgt_free_valid;
-  assign lb.free_class = src_free_valid ? src_free_class : LB_CLS_UC;
+  assign lb.free_class = src_free_valid ? src_free_class : LB_CLS_UC_TGT;
   assign lb.free_id = src_free_valid ? src_free_id : tgt_free_id;
   assign tgt_free_ready = !src_free_valid;
 

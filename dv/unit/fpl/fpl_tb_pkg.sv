@@ -113,7 +113,8 @@ package fpl_tb_pkg;
   // Pool class that the receiver must allocate a data packet in
   function automatic lb_class_e class_model(input fab_op_e opcode, input bit to_home);
     if (opcode == F_PUTM) return LB_CLS_HT;
-    if (opcode inside {F_UC_WR, F_UC_DATA}) return LB_CLS_UC;
+    if (opcode == F_UC_WR) return LB_CLS_UC_TGT;
+    if (opcode == F_UC_DATA) return LB_CLS_UC_RD;
     if (to_home) return LB_CLS_HT;
     return LB_CLS_RRT;
   endfunction

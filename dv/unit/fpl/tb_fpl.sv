@@ -1144,7 +1144,9 @@ module tb_fpl
     limit[LB_CLS_RRT] = POOL_ENTRIES / 8 + LB_SLA_STOCK;
     limit[LB_CLS_HT]  = POOL_ENTRIES / 8 + LB_FPL_STOCK;
     limit[LB_CLS_ISE] = POOL_ENTRIES / 8;
-    limit[LB_CLS_UC]  = LB_FPL_STOCK + LB_SLA_STOCK;
+    limit[LB_CLS_UC] = LB_SLA_STOCK;
+    limit[LB_CLS_UC_RD] = UCM_SOURCE_READS + 1;
+    limit[LB_CLS_UC_TGT] = LB_FPL_STOCK;
     class_limit       = limit;
     set_links(3, 0, 0);
     randomize_routes();

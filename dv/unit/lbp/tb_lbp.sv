@@ -6,18 +6,20 @@ module tb_lbp;
   localparam int unsigned ENTRIES = 64;
   localparam int unsigned CLIENTS = 6;
   // Class minimums as the specification gives them: an eighth of the pool
-  // each for RRT, HT and ISE, plus the write stocks of the packet layer (6,
-  // in HT and UC) and of the link agent (4, in RRT and UC), and 3 uncached
+  // each for RRT, HT and ISE, plus the write stocks of the link agent (4, in
+  // RRT and UC) and of the packet layer (6, in HT and UC_TGT), and 3 uncached
   // reads. Two buffers per client stash and the buffers held at the two
   // fabric ports (a thirty-second of the pool each) are kept out of the
   // shared remainder.
   localparam int unsigned MIN_RRT = ENTRIES / 8 + 4;
   localparam int unsigned MIN_HT = ENTRIES / 8 + 6;
   localparam int unsigned MIN_ISE = ENTRIES / 8;
-  localparam int unsigned MIN_UC = 10;
+  localparam int unsigned MIN_UC = 4;
   localparam int unsigned MIN_UC_RD = 3;
+  localparam int unsigned MIN_UC_TGT = 6;
   localparam int unsigned HELD = 2 * CLIENTS + 2 * (ENTRIES / 32);
-  localparam int unsigned SHARED = ENTRIES - MIN_RRT - MIN_HT - MIN_ISE - MIN_UC - MIN_UC_RD - HELD;
+  localparam int unsigned SHARED = ENTRIES - MIN_RRT - MIN_HT - MIN_ISE - MIN_UC - MIN_UC_RD
+      - MIN_UC_TGT - HELD;
   localparam int unsigned RANDOM_CYCLES = 20000;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
 
@@ -352,6 +354,11 @@ module tb_lbp;
     reserve_until_refused(4, granted0);
     check(granted0 == MIN_UC_RD, $sformatf("uncached reads got %0d", granted0));
     cancel_many(4, granted0);
+
+    $display("tb_lbp: received uncached writes keep their minimum while sent writes hold the rest");
+    reserve_until_refused(5, granted0);
+    check(granted0 == MIN_UC_TGT, $sformatf("received uncached writes got %0d", granted0));
+    cancel_many(5, granted0);
     cancel_many(3, granted1);
 
     $display("tb_lbp: every class full, then every reservation allocated");

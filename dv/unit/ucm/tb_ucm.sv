@@ -618,8 +618,9 @@ module tb_ucm;
     op.txn = txn_t'($urandom_range(7, 0));
     op.ok = 1'b0;
     op.expect_value = '0;
+    // Hand a write the buffer the packet layer received it in
     if (kind == KIND_WRITE) begin
-      buffer = take_buffer(LB_CLS_UC);
+      buffer = take_buffer(LB_CLS_UC_TGT);
       buffer_data[buffer] = data;
       usage++;
     end
@@ -652,7 +653,7 @@ module tb_ucm;
           has_data: request_queue[0].opcode == F_UC_WR,
           buffer: request_buffer[0],
           release_buffer: 1'b0,
-          buffer_class: LB_CLS_UC
+          buffer_class: LB_CLS_UC_TGT
       };
     end
   end
