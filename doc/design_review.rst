@@ -490,5 +490,6 @@ were found from the stall of ``top_uc_random``.
        target frees, and sent writes keep the UC class (minimum 4). The
        rule is in "Architecture", Uncached and message path.
      - ``lbp_traffic`` (UC target minimum case), the ``bnc_lbp_alloc_chk``
-       assertions that each UcWr class has one reserving client,
-       ``top_uc_random``
+       assertions that each UcWr class has one reserving client, and M041
+       (``fpl_alloc_refill``). Found by reading the RTL. ``top_uc_random``
+       has not yet been run to a result with the change.

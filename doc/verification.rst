@@ -1411,7 +1411,11 @@ proved equivalent with eqy or mcy, and at most two are waived, each with a
 reason. A unit's rows join CI when its own tests first pass. The table is
 ``dv/mutants.tsv``. The six rows of the uncached unit (M035 to M040) were
 added later, drawn from the lines of ``rtl/ucm`` alone with ``python3
-scripts/mutants.py draw --add --unit ucm --count 6``. M006 left the table
+scripts/mutants.py draw --add --unit ucm --count 6``. M041 was written by
+hand for the UC target class of received uncached writes. It inverts the
+packet layer's class choice for a UcWr, so received writes are no longer
+counted against its UC target stock, and ``fpl_alloc_refill`` catches it
+when a write is sunk in that class without a reservation. M006 left the table
 when the packet layer change that sends the tail of an uncached packet empty
 replaced its line.
 

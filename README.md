@@ -84,8 +84,9 @@ nodes hold. The design is SystemVerilog for one 600 MHz clock on ASAP7.
 - One line buffer pool for all in-flight data, with per-class minimums and a
   shared remainder, and a poison bit per beat. The pool caps the reads the
   RRT holds open at LB_ENTRIES/8 plus the shared part (9 at 64 buffers, 141
-  at 256), as "Architecture", Line buffer pool gives. Uncached reads have
-  a class and a minimum of their own, apart from the uncached write data.
+  at 256), as "Architecture", Line buffer pool gives. Uncached reads,
+  uncached writes sent and uncached writes received each have a class and a
+  minimum of their own.
 - Uncached and message path: remote MMIO reads, posted writes and
   interrupt messages, one at a time and in socket order per destination,
   with different destinations in parallel. The target checks its address
@@ -140,9 +141,9 @@ verification plan, design review and results.
 
 ## Known issues
 
-- `top_uc_random` stops every node: on seed 1 no operation completes for 20,000 cycles with three open, after the last interrupt was taken at time 7144. The stall first showed when uncached operations began to keep their socket REQ credit until their source entry is freed, which keeps the first-response bound of a posted operation. The uncached read class below did not remove it, and its cause is not found.
-- The uncached unit was reviewed by its designer alone ("Design review", cases U1 to U7), not independently. An uncached operation keeps its socket REQ credit until its source entry is freed, so operations that wait for a slow or silent node leave the socket fewer REQ credits for coherent requests, and with `UC_TIMEOUT` at 0 eight operations to a node that never answers leave it none until reset. A node that never answers holds one pool reservation until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states. The reference model cannot tell a timed-out operation from one that failed at once, so it accepts a late performance of either.
-- Uncached reads take their pool reservations from a class of their own (minimum 3), because UcWr data waiting in the source and target queues could take the whole shared part of a 64-buffer pool and hold off the UcRd ahead of them. This was found by reading the RTL after `top_uc_random` stopped every node on seeds 1 to 3. At 64 buffers the uncached write class has room for 11 buffers while the link agent's UC stock (4) and the UcWr that the source can hold (8) come to 12, so by reasoning the packet layer's UC stock could still drain to zero and close the node's REQ credit window. No run has shown it.
+- `top_uc_random` stopped every node before uncached writes received from the fabric got a pool class of their own: on seed 1 no operation completed for 20,000 cycles with three open, after the last interrupt was taken at time 7144. The cause was found by reading the RTL, not from a trace of the stall. The UcWr that each source held for other nodes, with the link agent's stock, could fill the UC class that also backed the packet layer's UcWr stock, and a packet layer without that stock opens no fabric REQ credit, so no node could send its writes ("Design review", case U8). The class is now split. With the split, `top_uc_write_read`, `top_uc_timeout`, `top_ras_apb`, `top_int_msg`, `top_poison_e2e` and `top_compack_hold` pass, and `top_uc_random` had not finished on any seed when this was written, so it stays listed. The stall first showed when uncached operations began to keep their socket REQ credit until their source entry is freed. By reasoning that change did not cause it, because without it the link agent's dispatch holds still more UcWr buffers, but the copy without the change was not run to a result.
+- The uncached unit was reviewed by its designer alone ("Design review", cases U1 to U8), not independently. An uncached operation keeps its socket REQ credit until its source entry is freed, so operations that wait for a slow or silent node leave the socket fewer REQ credits for coherent requests, and with `UC_TIMEOUT` at 0 eight operations to a node that never answers leave it none until reset. A node that never answers holds one pool reservation until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states. The reference model cannot tell a timed-out operation from one that failed at once, so it accepts a late performance of either.
+- A UcWr that the socket sends holds a buffer of the UC class (minimum 4) until the packet layer has read it, and the link agent returns no REQ credit to the socket while its UC stock cannot cover the credits the socket holds. At 64 buffers, four sent writes waiting for slow destinations with the shared part taken by other classes therefore hold back every socket request, coherent ones included, until one of them leaves. No test measures how long.
 - The pool lets the RRT hold at most `LB_ENTRIES`/8 plus the shared part of reads open, so at small pools some of `RRT_ENTRIES` cannot be used (9 of 16 at `LB_ENTRIES` 64, since the uncached read minimum took 3 of the 4 shared buffers). A recall can wait about 100 cycles for an RRT buffer while the set's WbMtoIs hold theirs.
 - One controller sustains 0.458 remote reads per cycle (`top_one_req_throughput`, target 0.45), so its margin is small. The tracker holds 127.1 of its 128 entries on average with a mean lifetime of 277.6 cycles, so the entry count is the limit.
 - The RRT reaches the remote-line directory through one port per bank, and every directory port keeps its own mark bit in each way, although only the bit of the way's own bank is ever set. An RLD entry is therefore `DIR_BANKS` - 1 bits wider than needed (47 instead of 44 bits at the default parameters, about 7 % more RLD RAM). The bank ports and the reorder buffer of `bnc_rld` have not had a design review of their own.
