@@ -492,4 +492,5 @@ were found from the stall of ``top_uc_random``.
      - ``lbp_traffic`` (UC target minimum case), the ``bnc_lbp_alloc_chk``
        assertions that each UcWr class has one reserving client, and M041
        (``fpl_alloc_refill``). Found by reading the RTL. ``top_uc_random``
-       has not yet been run to a result with the change.
+       now runs past the earlier stall and fails later (see the known
+       issues).

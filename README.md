@@ -141,7 +141,7 @@ verification plan, design review and results.
 
 ## Known issues
 
-- `top_uc_random` stopped every node before uncached writes received from the fabric got a pool class of their own: on seed 1 no operation completed for 20,000 cycles with three open, after the last interrupt was taken at time 7144. The cause was found by reading the RTL, not from a trace of the stall. The UcWr that each source held for other nodes, with the link agent's stock, could fill the UC class that also backed the packet layer's UcWr stock, and a packet layer without that stock opens no fabric REQ credit, so no node could send its writes ("Design review", case U8). The class is now split. With the split, `top_uc_write_read`, `top_uc_timeout`, `top_ras_apb`, `top_int_msg`, `top_poison_e2e` and `top_compack_hold` pass, and `top_uc_random` had not finished on any seed when this was written, so it stays listed. The stall first showed when uncached operations began to keep their socket REQ credit until their source entry is freed. By reasoning that change did not cause it, because without it the link agent's dispatch holds still more UcWr buffers, but the copy without the change was not run to a result.
+- `top_uc_random` stopped every node before uncached writes received from the fabric got a pool class of their own: on seed 1 no operation completed for 20,000 cycles with three open, after the last interrupt was taken at time 7144. The cause was found by reading the RTL, not from a trace of the stall. The UcWr that each source held for other nodes, with the link agent's stock, could fill the UC class that also backed the packet layer's UcWr stock, and a packet layer without that stock opens no fabric REQ credit, so no node could send its writes ("Design review", case U8). The class is now split. With the split, `top_uc_write_read`, `top_uc_timeout`, `top_ras_apb`, `top_int_msg`, `top_poison_e2e`, `top_compack_hold` and `top_random_1` pass, but `top_uc_random` still fails much later in the run: on seed 1 the watchdog fires at time 74163 with 7 operations open, with `+seed=3` with 10 open, and with `+seed=2` a socket RdShared is not completed within 32768 cycles at time 68787. That second stall is not analysed. Note that `SEED=n` of make changes only Verilator's seed, and the test's stimulus follows `+seed=`. The stall first showed when uncached operations began to keep their socket REQ credit until their source entry is freed. By reasoning that change did not cause it, because without it the link agent's dispatch holds still more UcWr buffers, but the copy without the change was not run to a result.
 - The uncached unit was reviewed by its designer alone ("Design review", cases U1 to U8), not independently. An uncached operation keeps its socket REQ credit until its source entry is freed, so operations that wait for a slow or silent node leave the socket fewer REQ credits for coherent requests, and with `UC_TIMEOUT` at 0 eight operations to a node that never answers leave it none until reset. A node that never answers holds one pool reservation until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states. The reference model cannot tell a timed-out operation from one that failed at once, so it accepts a late performance of either.
 - A UcWr that the socket sends holds a buffer of the UC class (minimum 4) until the packet layer has read it, and the link agent returns no REQ credit to the socket while its UC stock cannot cover the credits the socket holds. At 64 buffers, four sent writes waiting for slow destinations with the shared part taken by other classes therefore hold back every socket request, coherent ones included, until one of them leaves. No test measures how long.
 - The pool lets the RRT hold at most `LB_ENTRIES`/8 plus the shared part of reads open, so at small pools some of `RRT_ENTRIES` cannot be used (9 of 16 at `LB_ENTRIES` 64, since the uncached read minimum took 3 of the 4 shared buffers). A recall can wait about 100 cycles for an RRT buffer while the set's WbMtoIs hold theirs.
