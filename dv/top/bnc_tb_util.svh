@@ -73,6 +73,9 @@ function automatic void tb_fail(string reason);
     return;
   end
   $display("FAIL %s: %s", tb_test_name, reason);
+
+  // Flush before the stop, which does not flush the simulator's output
+  $fflush();
   $fatal(1, "test failed");
 endfunction
 
