@@ -148,6 +148,7 @@ module bnc_sla_chk
     input sl_chan_e [SLA_CANDIDATES-1:0] pack_channel,
     input sl_msg_t [SL_MSG_SLOTS-1:0] pack_slot,
     input logic [SLA_HT_TAGS-1:0] owed,
+    input logic [SLA_HT_TAGS-1:0] held_groups,
     input logic held_ack_valid,
     input logic [SLA_HT_TAG_W-1:0] held_ack_index,
 
@@ -520,12 +521,17 @@ module bnc_sla_chk
   compack_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) ack_age_max <= SL_FIRST_RSP_BOUND);
 
-  // The held CompAck has left the owed tags, so no tag is sent twice, and a
-  // CompAck is held whenever one is owed
+  // The held CompAcks have left the owed tags, so no tag is sent twice, and
+  // each stage holds a CompAck a cycle after the stage before it has one
   ack_held_once_a :
-  assert property (@(posedge clk) disable iff (!rst_n) held_ack_valid |-> !owed[held_ack_index]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_ack_valid |-> !owed[held_ack_index] && !held_groups[held_ack_index]);
+  group_held_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (held_groups & owed) == '0);
+  group_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) owed != '0 |=> held_groups != '0);
   ack_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n) owed != '0 |=> held_ack_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) held_groups != '0 |=> held_ack_valid);
 
   // Slots fill from the first with no gap, one per placed candidate
   logic [SL_MSG_SLOTS-1:0] slot_used;
@@ -705,6 +711,7 @@ bind bnc_sla bnc_sla_chk u_bnc_sla_chk (
     .pack_channel     (u_tx.u_pack.channel),
     .pack_slot        (u_tx.u_pack.slot),
     .owed             (u_tx.u_pack.owed_q),
+    .held_groups      (u_tx.u_pack.group_held[SLA_HT_TAGS-1:0]),
     .held_ack_valid   (u_tx.u_pack.ack_valid_q),
     .held_ack_index   (u_tx.u_pack.ack_index_q),
     .err_arrive       (u_req.err_arrive),

@@ -72,31 +72,75 @@ module bnc_sla_pack
     end
   end
 
-  // Hold the next CompAck in a register, picked a cycle ahead as the lowest
-  // owed tag, so the slot fill never waits on the search of the owed tags.
-  // A held tag leaves the owed vector, so the search needs no mask.
+  // Hold the next CompAck in a register, fed by one held tag per group of
+  // eight owed tags. Each stage searches only a short vector of registers,
+  // because one search over every owed tag took more than the cycle. A
+  // held tag leaves the owed vector, so neither search needs a mask.
+  localparam int unsigned AckGroupW = 8;
+  localparam int unsigned AckGroups = (SLA_HT_TAGS + AckGroupW - 1) / AckGroupW;
+  localparam int unsigned AckGroupIndexW = $clog2(AckGroups);
+  localparam int unsigned AckSlotW = $clog2(AckGroupW);
+  localparam int unsigned AckPadW = AckGroups * AckGroupW;
+
   logic [SLA_HT_TAGS-1:0] owed_q;
+  logic [AckGroups-1:0] group_valid_q;
+  logic [AckGroups-1:0][AckSlotW-1:0] group_slot_q;
+  logic [AckGroups-1:0] group_load;
+  logic [AckGroups-1:0][AckGroupW-1:0] group_found_onehot;
+  logic [AckGroups-1:0][AckSlotW-1:0] group_found_slot;
+  logic [AckGroups-1:0] group_found;
+  logic [AckPadW-1:0] owed_padded;
+  logic [AckPadW-1:0] group_taken;
+  logic [AckPadW-1:0] group_held;
   logic ack_valid_q;
   logic [SLA_HT_TAG_W-1:0] ack_index_q;
   logic [SLA_HT_TAGS-1:0] ack_onehot;
   logic ack_take;
   logic ack_load;
-  logic owed_found;
-  logic [SLA_HT_TAGS-1:0] owed_onehot;
-  logic [SLA_HT_TAG_W-1:0] owed_index;
+  logic ack_found;
+  logic [AckGroups-1:0] ack_group_onehot;
+  logic [AckGroupIndexW-1:0] ack_group;
+  logic [AckSlotW-1:0] ack_slot;
 
+  assign owed_padded = AckPadW'(owed_q);
+
+  // Search each group of owed tags
+  for (genvar group = 0; group < AckGroups; group++) begin : g_ack_group
+    bnc_ffs #(
+        .N(AckGroupW)
+    ) u_owed (
+        .request(owed_padded[group*AckGroupW+:AckGroupW]),
+        .found  (group_found[group]),
+        .onehot (group_found_onehot[group]),
+        .index  (group_found_slot[group])
+    );
+
+    assign group_taken[group*AckGroupW+:AckGroupW] =
+        group_load[group] ? group_found_onehot[group] : '0;
+    assign group_held[group*AckGroupW+:AckGroupW] =
+        group_valid_q[group] ? (AckGroupW'(1) << group_slot_q[group]) : '0;
+  end
+
+  // Search the held tags of the groups
   bnc_ffs #(
-      .N(SLA_HT_TAGS)
-  ) u_owed (
-      .request(owed_q),
-      .found  (owed_found),
-      .onehot (owed_onehot),
-      .index  (owed_index)
+      .N(AckGroups)
+  ) u_group (
+      .request(group_valid_q),
+      .found  (ack_found),
+      .onehot (ack_group_onehot),
+      .index  (ack_group)
   );
 
-  // Report the held tag as owed too
+  always_comb begin
+    ack_slot = '0;
+    for (int group = 0; group < AckGroups; group++) begin
+      ack_slot = ack_slot | (ack_group_onehot[group] ? group_slot_q[group] : '0);
+    end
+  end
+
+  // Report the held tags as owed too
   assign ack_onehot = ack_valid_q ? (SLA_HT_TAGS'(1) << ack_index_q) : '0;
-  assign owed = owed_q | ack_onehot;
+  assign owed = owed_q | SLA_HT_TAGS'(group_held) | ack_onehot;
 
   // Send one beat when the socket has data credit
   sl_dat_t data_slot;
@@ -247,24 +291,31 @@ module bnc_sla_pack
     end
   end
 
-  // Track CompAcks owed to the socket, and refill the held one once it is sent
+  // Track CompAcks owed to the socket, and refill each held one once it moves on
   assign ack_take = placed[SLA_CAND_ACK];
   assign ack_load = !ack_valid_q || ack_take;
+  assign group_load = ~group_valid_q | ({AckGroups{ack_load}} & ack_group_onehot);
   assign rotate   = take[2] || !ranked_want[2];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      owed_q      <= '0;
-      rotate_q    <= '0;
-      ack_valid_q <= 1'b0;
-      ack_index_q <= '0;
+      owed_q        <= '0;
+      group_valid_q <= '0;
+      rotate_q      <= '0;
+      ack_valid_q   <= 1'b0;
+      ack_index_q   <= '0;
     end else begin
       logic [SLA_HT_TAGS-1:0] next;
       if (ack_load) begin
-        ack_valid_q <= owed_found;
-        ack_index_q <= owed_index;
+        ack_valid_q <= ack_found;
+        ack_index_q <= SLA_HT_TAG_W'({ack_group, ack_slot});
       end
-      next = owed_q & ~({SLA_HT_TAGS{ack_load}} & owed_onehot);
+      for (int group = 0; group < AckGroups; group++) begin
+        if (group_load[group]) begin
+          group_valid_q[group] <= group_found[group];
+        end
+      end
+      next = owed_q & ~SLA_HT_TAGS'(group_taken);
       for (int port = 0; port <= SL_MSG_SLOTS; port++) begin
         if (owe_valid[port]) begin
           next[owe_tag[port][SLA_HT_TAG_W-1:0]] = 1'b1;
@@ -273,6 +324,14 @@ module bnc_sla_pack
       owed_q <= next;
       if (rotate) begin
         rotate_q <= (rotate_q == 2'd2) ? 2'd0 : rotate_q + 2'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int group = 0; group < AckGroups; group++) begin
+      if (group_load[group]) begin
+        group_slot_q[group] <= group_found_slot[group];
       end
     end
   end
