@@ -81,6 +81,7 @@ module bnc_sla_chk
     input logic [SL_MSG_SLOTS-1:0] req_push,
     input logic [$clog2(SLA_SNP_DEPTH+1)-1:0] snp_count,
     input logic [SL_MSG_SLOTS-1:0] snp_push,
+    input logic snp_arriving,
     input logic [$clog2(SLA_RSP_DEPTH+1)-1:0] ht_msg_count,
     input logic [SL_MSG_SLOTS-1:0] ht_msg_push,
     input logic [$clog2(SLA_RSP_DEPTH+1)-1:0] ise_msg_count,
@@ -321,6 +322,10 @@ module bnc_sla_chk
   assert property (@(posedge clk) disable iff (!rst_n) int'(snp_count) + $countones(
       snp_push
   ) <= int'(SLA_SNP_DEPTH));
+  // The home tracker hears of a snoop in the cycle it sits in the input flop
+  snp_arriving_a :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_arriving == (snp_push != '0));
+
   ht_msg_queue_a :
   assert property (@(posedge clk) disable iff (!rst_n) int'(ht_msg_count) + $countones(
       ht_msg_push
@@ -652,6 +657,7 @@ bind bnc_sla bnc_sla_chk u_bnc_sla_chk (
     .req_push         (u_rx.slot_req),
     .snp_count        (u_rx.snp_count),
     .snp_push         (u_rx.slot_snp),
+    .snp_arriving     (u_rx.snp_arriving),
     .ht_msg_count     (u_rx.ht_msg_count),
     .ht_msg_push      (u_rx.slot_cmp),
     .ise_msg_count    (u_rx.ise_msg_count),

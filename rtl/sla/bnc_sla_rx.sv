@@ -172,8 +172,26 @@ module bnc_sla_rx
   assign ack_valid = slot_ack;
 
   // Tell the home tracker of a socket snoop a cycle before it is queued,
-  // because a write that the tracker offers in that cycle would pass it
-  assign snp_arriving = |slot_snp;
+  // because a write that the tracker offers in that cycle would pass it.
+  // The flag is decoded from the port into a flop of its own, so the
+  // tracker's write block starts from a register.
+  logic snp_arriving_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snp_arriving_q <= 1'b0;
+    end else begin
+      logic any_snoop;
+      any_snoop = 1'b0;
+      for (int slot = 0; slot < SL_MSG_SLOTS; slot++) begin
+        any_snoop = any_snoop || (sl_rx_flit.msg[slot].valid
+            && sl_chan_of(sl_rx_flit.msg[slot].opcode) == SL_CH_SNP);
+      end
+      snp_arriving_q <= sl_rx_valid && any_snoop;
+    end
+  end
+
+  assign snp_arriving = snp_arriving_q;
 
   always_comb begin
     for (int slot = 0; slot < SL_MSG_SLOTS; slot++) begin
