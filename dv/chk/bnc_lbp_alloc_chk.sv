@@ -8,6 +8,11 @@ module bnc_lbp_alloc_chk
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [CLIENTS-1:0] reserve_valid,
+    input lb_class_e [CLIENTS-1:0] reserve_class,
+    input logic [CLIENTS-1:0] reserve_grant,
+    input logic [LB_CLASSES-1:0][$clog2(ENTRIES+1)-1:0] class_min,
+    input int unsigned shared_size,
     input logic [LB_CLASSES-1:0][$clog2(ENTRIES+1)-1:0] usage,
     input logic [LB_CLASSES-1:0] class_grant,
     input logic [LB_CLASSES-1:0][$clog2(2*CLIENTS+1)-1:0] released,
@@ -26,6 +31,60 @@ module bnc_lbp_alloc_chk
 
     within_pool_a :
     assert property (@(posedge clk) disable iff (!rst_n) int'(usage[c]) <= int'(ENTRIES));
+  end
+
+  // Check grants go to requests, one per class a cycle, and the classes
+  // above their minimums fit in the shared remainder together
+  int class_grants[LB_CLASSES];
+  int unsigned shared_held;
+
+  always_comb begin
+    for (int c = 0; c < LB_CLASSES; c++) class_grants[c] = 0;
+    for (int i = 0; i < CLIENTS; i++) begin
+      if (reserve_grant[i] && int'(reserve_class[i]) < LB_CLASSES) begin
+        class_grants[int'(reserve_class[i])]++;
+      end
+    end
+    shared_held = 0;
+    for (int c = 0; c < LB_CLASSES; c++) begin
+      if (usage[c] > class_min[c]) shared_held += int'(usage[c] - class_min[c]);
+    end
+  end
+
+  grant_requested_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (reserve_grant & ~reserve_valid) == '0);
+
+  shared_fits_a :
+  assert property (@(posedge clk) disable iff (!rst_n) shared_held <= shared_size);
+
+  for (genvar c = 0; c < LB_CLASSES; c++) begin : g_class_grant
+    one_grant_a :
+    assert property (@(posedge clk) disable iff (!rst_n) class_grants[c] <= 1);
+  end
+
+  // Check a client that keeps asking while its class is under its minimum
+  // waits for at most one grant of every other client
+  for (genvar i = 0; i < CLIENTS; i++) begin : g_wait
+    int unsigned waited_q;
+    logic class_open;
+
+    always_comb begin
+      class_open = 1'b0;
+      for (int c = 0; c < LB_CLASSES; c++) begin
+        if (int'(reserve_class[i]) == c && usage[c] < class_min[c]) class_open = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !reserve_valid[i] || reserve_grant[i] || !class_open) begin
+        waited_q <= 0;
+      end else begin
+        waited_q <= waited_q + 1;
+      end
+    end
+
+    wait_bound_a :
+    assert property (@(posedge clk) disable iff (!rst_n) waited_q < CLIENTS);
   end
 
   // Check a freed buffer was not free already and no stash holds a free one
@@ -60,6 +119,11 @@ bind bnc_lbp_alloc bnc_lbp_alloc_chk #(
 ) u_bnc_lbp_alloc_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .reserve_valid(reserve_valid),
+    .reserve_class(reserve_class),
+    .reserve_grant(reserve_grant),
+    .class_min(CLASS_MIN),
+    .shared_size(SHARED),
     .usage(usage),
     .class_grant(class_grant),
     .released(released),

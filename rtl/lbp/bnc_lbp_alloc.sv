@@ -91,64 +91,80 @@ module bnc_lbp_alloc
 
   assign shared_room = (shared_used + count_t'(shared_granted)) < count_t'(SHARED);
 
-  // Pick one client per class in turn
-  logic [LB_CLASSES-1:0][CLIENTS-1:0] class_request;
-  logic [LB_CLASSES-1:0][CLIENTS-1:0] class_pick;
-  // The one-hot picks are used, their indices are not
-  // verilator lint_off UNUSEDSIGNAL
-  logic [LB_CLASSES-1:0][CLIENT_W-1:0] class_pick_index;
-  logic [$clog2(LB_CLASSES)-1:0] shared_pick_index;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [LB_CLASSES-1:0] class_wanted;
+  // Order the clients by their last grant. The client granted longest ago
+  // leads, so a waiting client is passed at most once by every other client.
+  // The class state and the order come from flops, so a grant is only a few
+  // gates behind its request.
+  logic [CLIENTS-1:0][CLIENTS-1:0] ahead_q;
+  logic [CLIENTS-1:0] client_under_min;
+  logic [CLIENTS-1:0] want_min;
+  logic [CLIENTS-1:0] want_shared;
+  logic [CLIENTS-1:0][CLIENTS-1:0] same_class;
+  logic [CLIENTS-1:0] min_grant;
+  logic [CLIENTS-1:0] shared_win;
   logic [LB_CLASSES-1:0] class_grant;
+  logic shared_grant;
 
   always_comb begin
-    for (int c = 0; c < LB_CLASSES; c++) begin
-      for (int i = 0; i < CLIENTS; i++) begin
-        class_request[c][i] = reserve_valid[i] && (int'(reserve_class[i]) == c);
+    for (int i = 0; i < CLIENTS; i++) begin
+      client_under_min[i] = 1'b0;
+      for (int c = 0; c < LB_CLASSES; c++) begin
+        client_under_min[i] |= under_min[c] && (int'(reserve_class[i]) == c);
       end
-      class_wanted[c] = |class_request[c];
+      want_min[i] = rst_n && reserve_valid[i] && client_under_min[i];
+      want_shared[i] = rst_n && reserve_valid[i] && !client_under_min[i] && shared_room
+          && int'(reserve_class[i]) < LB_CLASSES;
+      for (int j = 0; j < CLIENTS; j++) begin
+        same_class[i][j] = reserve_class[i] == reserve_class[j];
+      end
     end
   end
 
-  for (genvar c = 0; c < LB_CLASSES; c++) begin : g_class_arb
-    bnc_rr_arb #(
-        .N(CLIENTS)
-    ) u_client_arb (
-        .clk(clk),
-        .rst_n(rst_n),
-        .request(class_request[c]),
-        .accept(class_grant[c]),
-        .grant(class_pick[c]),
-        .grant_index(class_pick_index[c])
-    );
+  // Grant the leading client of each class under its minimum, and the one
+  // leading client of all that ask for the shared remainder
+  always_comb begin
+    for (int i = 0; i < CLIENTS; i++) begin
+      logic min_passed;
+      logic shared_passed;
+      min_passed = 1'b0;
+      shared_passed = 1'b0;
+      for (int j = 0; j < CLIENTS; j++) begin
+        if (j != i) begin
+          min_passed |= want_min[j] && same_class[i][j] && ahead_q[j][i];
+          shared_passed |= want_shared[j] && ahead_q[j][i];
+        end
+      end
+      min_grant[i]  = want_min[i] && !min_passed;
+      shared_win[i] = want_shared[i] && !shared_passed;
+    end
+    reserve_grant = min_grant | shared_win;
+    shared_grant  = |shared_win;
   end
 
-  // Classes at their minimum take turns at the shared remainder
-  logic [LB_CLASSES-1:0] shared_request;
-  logic [LB_CLASSES-1:0] shared_pick;
-  logic shared_grant;
-
-  assign shared_request = class_wanted & ~under_min & {LB_CLASSES{shared_room && rst_n}};
-  assign shared_grant   = |shared_request;
-
-  bnc_rr_arb #(
-      .N(LB_CLASSES)
-  ) u_shared_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(shared_request),
-      .accept(shared_grant),
-      .grant(shared_pick),
-      .grant_index(shared_pick_index)
-  );
-
   always_comb begin
-    class_grant   = (class_wanted & under_min & {LB_CLASSES{rst_n}}) | shared_pick;
-    reserve_grant = '0;
     for (int c = 0; c < LB_CLASSES; c++) begin
-      if (class_grant[c]) begin
-        reserve_grant |= class_pick[c];
+      class_grant[c] = 1'b0;
+      for (int i = 0; i < CLIENTS; i++) begin
+        class_grant[c] |= reserve_grant[i] && (int'(reserve_class[i]) == c);
+      end
+    end
+  end
+
+  // Move every granted client behind every client not granted
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < CLIENTS; i++) begin
+        for (int j = 0; j < CLIENTS; j++) begin
+          ahead_q[i][j] <= i < j;
+        end
+      end
+    end else begin
+      for (int i = 0; i < CLIENTS; i++) begin
+        for (int j = 0; j < CLIENTS; j++) begin
+          if (i != j && reserve_grant[i] != reserve_grant[j]) begin
+            ahead_q[i][j] <= reserve_grant[j];
+          end
+        end
       end
     end
   end

@@ -319,6 +319,34 @@ module tb_lbp;
     reserve_valid[i] = 0;
   endtask
 
+  // Hold the requests of the clients in who for a number of cycles and count
+  // the grants of each, checking that a class gets at most one per cycle
+  int hold_got[CLIENTS];
+
+  task automatic hold_requests(input logic [CLIENTS-1:0] who, input int count);
+    for (int i = 0; i < CLIENTS; i++) hold_got[i] = 0;
+    @(negedge clk);
+    reserve_valid = who;
+    repeat (count) begin
+      int per_class[LB_CLASSES];
+      @(posedge clk);
+      #0;
+      for (int c = 0; c < LB_CLASSES; c++) per_class[c] = 0;
+      for (int i = 0; i < CLIENTS; i++) begin
+        if (reserve_grant[i]) begin
+          check(who[i], $sformatf("client %0d granted without a request", i));
+          hold_got[i]++;
+          per_class[int'(reserve_class[i])]++;
+        end
+      end
+      for (int c = 0; c < LB_CLASSES; c++) begin
+        check(per_class[c] <= 1, $sformatf("class %0d granted %0d in one cycle", c, per_class[c]));
+      end
+    end
+    @(negedge clk);
+    reserve_valid = '0;
+  endtask
+
   task automatic cancel_many(input int i, input int count);
     for (int n = 0; n < count; n++) begin
       @(negedge clk);
@@ -353,6 +381,34 @@ module tb_lbp;
     check(granted0 == MIN_UC_RD, $sformatf("uncached reads got %0d", granted0));
     cancel_many(4, granted0);
     cancel_many(3, granted1);
+
+    $display("tb_lbp: two clients of one class take its grants in turn beside another class");
+    hold_requests(CLIENTS'(6'b100011), 8);
+    check(hold_got[0] == 4 && hold_got[5] == 4,
+          $sformatf("RRT class clients got %0d and %0d of 8", hold_got[0], hold_got[5]));
+    check(hold_got[1] == 8, $sformatf("HT class beside them got %0d of 8", hold_got[1]));
+    granted0 = hold_got[0];
+    granted1 = hold_got[5];
+    cancel_many(0, granted0);
+    cancel_many(5, granted1);
+    cancel_many(1, 8);
+
+    $display("tb_lbp: two classes ask for the last shared buffer in one cycle");
+    begin
+      int greedy;
+      int second;
+      reserve_until_refused(1, greedy);
+      check(greedy == MIN_HT + SHARED, $sformatf("greedy class got %0d", greedy));
+      reserve_until_refused(2, second);
+      check(second == MIN_ISE, $sformatf("second class got %0d", second));
+      cancel_many(1, 1);
+      repeat (2) @(negedge clk);
+      hold_requests(CLIENTS'(6'b000110), 4);
+      check(hold_got[1] + hold_got[2] == 1,
+            $sformatf("last shared buffer granted %0d times", hold_got[1] + hold_got[2]));
+      cancel_many(1, greedy - 1 + hold_got[1]);
+      cancel_many(2, second + hold_got[2]);
+    end
 
     $display("tb_lbp: every class full, then every reservation allocated");
     begin
