@@ -386,7 +386,10 @@ when the line leaves the receive data queue. All data beats share that queue
 in arrival order, and a beat at its head can wait without bound for the
 pool's write port, the write buffer queue, the home tracker or the snoop
 engine. The CompAck is then placed within a few flits, sharing the RSP
-credit in rotation as above. The home tracker cannot reuse the tag early,
+credit in rotation as above. For each group of eight tags the packer
+holds one owed tag in a register, the lowest of the group when it is taken,
+and the CompAck to send next is taken from the lowest group with a held tag. The second holding stage adds one cycle to every
+CompAck, and neither search spans all 136 tags. The home tracker cannot reuse the tag early,
 because its entry stays open until the line's data has been handed over, and
 a socket snoop of the line waits behind that entry.
 

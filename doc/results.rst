@@ -149,6 +149,22 @@ It excludes the RAM macros, which are listed by count.
      - 9,050
      - none
      - ``8f3b9b0``
+   * - ``bnc_sla``
+     - defaults
+     - 11.1
+     - 0
+     - 20,649
+     - 9,062
+     - none
+     - ``83dce31``
+   * - ``bnc_sla``
+     - defaults
+     - 59.8
+     - 0
+     - 20,669
+     - 9,087
+     - none
+     - ``6bf2f51``
    * - ``bnc_rld``
      - ``RLD_SETS=512 DIR_BANKS=1``
      - 470.2
@@ -327,6 +343,17 @@ through a chain of about twenty OR gates, which picks the next owed
 CompAck, into its index register ``u_tx.u_pack.ack_index_q``. No fix has
 been tried. ``u_req.err_class_q[1]`` again drives a net over the slew limit
 (354.5 ps).
+
+At ``83dce31`` the same run passes with 11.1 ps, and its worst path still
+runs from the owed CompAck flags into ``u_tx.u_pack.ack_index_q``, 27 cells
+deep. At ``6bf2f51`` the packer holds one owed tag per group of eight tags
+ahead of the held CompAck, so each search covers eight flags or the 17
+group registers, and ``make synth TOP=bnc_sla`` passes with 59.8 ps. Its
+worst paths now run from the head of the request line queue through the
+slot fill into the packer's group registers and owed flags, followed by the
+CompAck table's valid bits into its use-once flags (62.5 ps). The snoop
+arrival flag to the home tracker leaves from a flop at the same commit.
+``u_req.err_class_q[1]`` still drives a net over the slew limit (354.5 ps).
 
 At ``LB_ENTRIES=64`` each data bank of the line buffer pool holds exactly
 4,096 bits, so the RAM wrapper builds it from flip-flops. That is why the

@@ -1168,7 +1168,11 @@ Checker modules
        waits for its CompAck, and no snoop taken while a queued completion of
        its line still grants a copy. Every CompAck the controller owes its
        socket leaves within ``SL_FIRST_RSP_BOUND`` cycles with RSP credit
-       of the flit that brought the completion, timed at the link ports.
+       of the flit that brought the completion, timed at the link ports. No
+       owed CompAck is held in two places of the packer, and each holding
+       stage is filled a cycle after the stage before it has a tag. The snoop
+       arrival flag to the home tracker is raised exactly while a snoop sits
+       in the input flop.
    * - ``bnc_amap_chk``
      - At most one range hits, the result is stable for two stages.
    * - ``bnc_rrt_chk``
