@@ -47,7 +47,7 @@ module bnc_lbp_alloc_chk
     end
     shared_held = 0;
     for (int c = 0; c < LB_CLASSES; c++) begin
-      if (usage[c] > class_min[c]) shared_held += int'(usage[c] - class_min[c]);
+      if (usage[c] > class_min[c]) shared_held += int'(usage[c]) - int'(class_min[c]);
     end
   end
 
