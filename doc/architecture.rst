@@ -1285,7 +1285,11 @@ drain by themselves: a sent request frees its buffer after its deferred
 response, and a writeback entry after its WbAck. The request stock (4) and
 the link agent's WbMtoI stock (4) are the only RRT buffers held for later
 use, which leaves at least 4 of the class minimum to recalls. At most one
-reservation per class is granted per cycle. Free
+reservation per class is granted per cycle. The pool orders its clients by
+their last reservation grant, and the client granted longest ago wins both
+within its class and at the shared part, of which at most one reservation is
+granted per cycle. A waiting client is therefore passed at most once by every
+other client. Free
 buffers are kept as a bitmap. Every cycle the lowest and the highest free
 buffer refill up to two client stashes of two buffer numbers each, in round
 robin, so an allocation is granted from a stash in the cycle it is asked for

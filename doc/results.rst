@@ -109,6 +109,22 @@ It excludes the RAM macros, which are listed by count.
      - 2,393
      - 8 fakeram7_64x256
      - ``e1a5a06``
+   * - ``bnc_lbp``
+     - ``LB_ENTRIES=256``
+     - -22.0
+     - 2
+     - 6,702
+     - 2,399
+     - 8 fakeram7_64x256
+     - ``6bf2f51``
+   * - ``bnc_lbp``
+     - ``LB_ENTRIES=256``
+     - 151.9
+     - 0
+     - 6,717
+     - 2,397
+     - 8 fakeram7_64x256
+     - ``55aa1b7``
    * - ``bnc_fpl``
      - defaults
      - 112.3
@@ -354,6 +370,20 @@ slot fill into the packer's group registers and owed flags, followed by the
 CompAck table's valid bits into its use-once flags (62.5 ps). The snoop
 arrival flag to the home tracker leaves from a flop at the same commit.
 ``u_req.err_class_q[1]`` still drives a net over the slew limit (354.5 ps).
+
+``make synth TOP=bnc_lbp`` at ``6bf2f51``, whose pool is the one that the
+whole block at ``8f3b9b0`` holds, misses by 22.0 ps at two output ports.
+Both failing paths run from a client's reservation request to another
+client's reservation grant through the class compare, the per-class
+round-robin pick, the round-robin pick of the shared part and the merge of
+the class grants, 16 cells deep. At ``55aa1b7`` the pool orders its clients
+by their last grant and works out each client's class state from flops, so a
+grant is one priority compare and an AND behind its request, and the run
+passes with 151.9 ps. Its worst paths run from a client's reservation class
+to another client's grant, 10 cells deep. In the whole block the RRT's class
+is a constant, so only its request and its grant remain on that path. The
+free inputs end in the pool's usage counters and free map, so the pool sends
+nothing back to a freeing client in the same cycle.
 
 At ``LB_ENTRIES=64`` each data bank of the line buffer pool holds exactly
 4,096 bits, so the RAM wrapper builds it from flip-flops. That is why the

@@ -107,8 +107,10 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
      - written
    * - ``lbp_traffic``
      - Line buffer pool: reservations per class until refused, the UC read
-       minimum while class UC holds the shared part, writers and readers on
-       every port, data checked against a model.
+       minimum while class UC holds the shared part, two clients of one class
+       taking its grants in turn beside a third class, the last shared buffer
+       asked for by two classes in one cycle and granted once, writers and
+       readers on every port, data checked against a model.
      - written
    * - ``dir_rld_512x1``, ``dir_rld_512x4``, ``dir_rld_8192x4``
      - Remote-line directory bank pipeline at 512 sets with one and four
@@ -1219,7 +1221,11 @@ Checker modules
        a held pool buffer behind every data packet the open REQ and RSP
        credits allow, and no reservation ever cancelled.
    * - ``bnc_lbp_chk``
-     - No buffer allocated twice or freed twice, per-class minimums kept.
+     - No buffer allocated twice or freed twice, per-class minimums kept,
+       reservations granted only to requests and at most one per class a
+       cycle, the classes above their minimums within the shared part
+       together, and a client that keeps asking while its class is under its
+       minimum granted before six cycles have passed.
    * - ``bnc_ucm_chk``
      - Handshakes held until taken and never unknown, operations sent or
        failed in socket order per destination, at most one outstanding per

@@ -128,7 +128,7 @@ verification plan, design review and results.
 | Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states | `make model` |
 | Home pipeline model (one-pass sequencing, cut down) | no error | no error, 273,891 states, 121,102 states in the snoop run and 36,797 states in the liveness run, run on the sequencing as built | `make model` |
 | Unit and top-level tests | all pass | 134 pass and 4 fail of the 138 that finished at `2bbd6b3` (on 8 cores that other runs also used), every failure listed in `dv/known_fail.txt`; `top_random_full_dir` was still running and is listed too | `make test` |
-| Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp`, `bnc_fpl`, `bnc_ise`, `bnc_sla` (59.8 ps at `6bf2f51`), `bnc_rld` (328.8 ps at `d3ae3ab`, with its bank ports) and `bnc_exd` (453.2 ps at `fa301b8`, one-pass sequencing); missed by `bnc_ht` (-311.0 ps at `d4348a2`, before the one-pass sequencing was merged in), `bnc_rrt` (-410.6 ps at its output ports at `0a5e9c7`) and `bnc_top` (-773.2 ps at `8f3b9b0`); see "Results" | `make synth TOP=<unit>` |
+| Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp` (151.9 ps at `55aa1b7`), `bnc_fpl`, `bnc_ise`, `bnc_sla` (59.8 ps at `6bf2f51`), `bnc_rld` (328.8 ps at `d3ae3ab`, with its bank ports) and `bnc_exd` (453.2 ps at `fa301b8`, one-pass sequencing); missed by `bnc_ht` (-311.0 ps at `d4348a2`, before the one-pass sequencing was merged in), `bnc_rrt` (-410.6 ps at its output ports at `0a5e9c7`) and `bnc_top` (-773.2 ps at `8f3b9b0`); see "Results" | `make synth TOP=<unit>` |
 | Whole block at the default parameters, without layout | | 169,709 µm² of standard cells and 188 RAM macros at `8f3b9b0` | `make synth TOP=bnc_top` |
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
 | Home path, unloaded | <= 16 cycles | 14 cycles (worst node) | `make test-top_latency` |
