@@ -377,8 +377,8 @@ Both failing paths run from a client's reservation request to another
 client's reservation grant through the class compare, the per-class
 round-robin pick, the round-robin pick of the shared part and the merge of
 the class grants, 16 cells deep. At ``55aa1b7`` the pool orders its clients
-by their last grant and works out each client's class state from flops, so a
-grant is one priority compare and an AND behind its request, and the run
+by their last grant and reads each class's state from flops, so a grant
+is a few gates behind its request, and the run
 passes with 151.9 ps. Its worst paths run from a client's reservation class
 to another client's grant, 10 cells deep. In the whole block the RRT's class
 is a constant, so only its request and its grant remain on that path. The
