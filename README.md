@@ -149,6 +149,7 @@ verification plan, design review and results.
 - The home tracker's one-pass sequencing and its registered picks were built apart and joined afterwards. The joined tracker passes the thirteen `ht_*` unit tests, `top_latency`, `top_one_home_throughput`, `top_one_refused_victim` (review case H4) and the one-controller eviction tests in `make test`, and fails `top_one_mid_random` on its stimulus check (no PutM reached the home on seed 1), which passed on the same seed before the join. The sharer addition of a lookup is worked out in the bank's `CMP` stage beside the tag compare instead of in an `ENC` stage of its own (review case H8); `bnc_exd` passes synthesis at the default parameters with it, and the 512-set build was not synthesized with the change. The resolve writes the chain through its tail and active match vectors, which equals the earlier searched indices only while a resolve finds at most one tail and one active entry, as the checkers assert. The one-controller bench's drain does not wait for the home's own evictions, so `test_evict` waits for a quiet fabric before it counts a set.
 - `bnc_ht` missed 1667 ps by 311.0 ps before the one-pass sequencing was merged in (`make synth TOP=bnc_ht` at `d4348a2`, from -1040.2 ps at `8f3b9b0` and -481.2 ps at `6c47bc8`), with 78 register-to-register end points failing by at most 9.1 ps. Its picks start from registered requests, their pointers follow the held pick, and a decision is written a cycle after it is made. The worst path is the forward packet's destination at the output port, where the held pick's invalidation mask is searched for its first node in the same cycle, followed by two port-to-port paths. These are the best figures after two attempts, so the miss is listed here. The merged tracker has not been synthesized, and its wider release request and next-entry wait may add misses.
 - `bnc_rrt` misses 1667 ps by 410.6 ps at its output ports (`make synth TOP=bnc_rrt` at `0a5e9c7`) and passes register to register with 54.7 ps. The recall snoop request now leaves from a register, and every early lookup is issued without waiting for the slot compare, with the request path still at 12 cycles. The worst paths left run from the entries into the pool's free and reservation ports, whose picks cover only the 16 writeback slots from `aa73bcb`, which has not been synthesized at full size, and through the directory operation choice in `bnc_rrt_dirq` into the RLD request (-117 to -133 ps). The round-robin send pick has not been synthesized.
+- The flit packer holds one owed CompAck per group of eight tags ahead of the CompAck it sends next, which adds a cycle to every CompAck, and it serves the lowest group first, so a newly owed tag of a lower group can pass an older one. The CompAck bound is checked in simulation by `bnc_sla_chk` (longest CompAck 9 cycles with credit in `sla_random_1` at `6bf2f51`), and no worst case has been worked out for many owed CompAcks at once, as before the change.
 - The whole block at `8f3b9b0` misses 1667 ps by 773.2 ps with 11,082 failing end points, all register to register (`make synth TOP=bnc_top`). The worst paths run from the link agent's receive register through the home tracker's socket snoop intake into its socket request pick, and from an RRT entry through the pool's reservation and free logic back into other RRT entries. The home tracker, the RRT's pool picks, the pool's reservation grant and the link agent's snoop arrival flag to the home tracker have changed since, and the current RTL has not been synthesized as a whole block. `make pnr` has not been run.
 - The RRT's writeback poll waits until every victim that left the directory before the writeback's check has met the line CAM. Without that wait, `rrt_directed` stops in its `fair-send` case (random traffic through six pool buffers) with requests that never complete, and `bnc_rrt_chk`'s assertion of the order does not fire first, so how the run stalls without the wait is not analysed.
 - A read sent straight from the resolve stage or from its early lookup's answer does not go through the round-robin send pick and can still take a pool reservation ahead of a waiting read. The other first-set picks of the RRT (directory work and retries, completions, recall reservation and allocation, releases, buffer frees and timeouts) are not fair by construction, and no test has shown a starved entry there.
