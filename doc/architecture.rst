@@ -386,7 +386,10 @@ when the line leaves the receive data queue. All data beats share that queue
 in arrival order, and a beat at its head can wait without bound for the
 pool's write port, the write buffer queue, the home tracker or the snoop
 engine. The CompAck is then placed within a few flits, sharing the RSP
-credit in rotation as above. The home tracker cannot reuse the tag early,
+credit in rotation as above. For each group of eight tags the packer
+holds one owed tag in a register, the lowest of the group when it is taken,
+and the CompAck to send next is taken from the lowest group with a held tag. The second holding stage adds one cycle to every
+CompAck, and neither search spans all 136 tags. The home tracker cannot reuse the tag early,
 because its entry stays open until the line's data has been handed over, and
 a socket snoop of the line waits behind that entry.
 
@@ -1287,7 +1290,11 @@ drain by themselves: a sent request frees its buffer after its deferred
 response, and a writeback entry after its WbAck. The request stock (4) and
 the link agent's WbMtoI stock (4) are the only RRT buffers held for later
 use, which leaves at least 4 of the class minimum to recalls. At most one
-reservation per class is granted per cycle. Free
+reservation per class is granted per cycle. The pool orders its clients by
+their last reservation grant, and the client granted longest ago wins both
+within its class and at the shared part, of which at most one reservation is
+granted per cycle. A waiting client is therefore passed at most once by every
+other client. Free
 buffers are kept as a bitmap. Every cycle the lowest and the highest free
 buffer refill up to two client stashes of two buffer numbers each, in round
 robin, so an allocation is granted from a stash in the cycle it is asked for

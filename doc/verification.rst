@@ -107,8 +107,11 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
      - written
    * - ``lbp_traffic``
      - Line buffer pool: reservations per class until refused, the UC read
-       and UC target minimums while class UC holds the shared part, writers
-       and readers on every port, data checked against a model.
+       and UC target minimums while class UC holds the shared part, two
+       clients of one class taking its grants in turn beside a third class,
+       the last shared buffer asked for by two classes in one cycle and
+       granted once, writers and readers on every port, data checked against
+       a model.
      - written
    * - ``dir_rld_512x1``, ``dir_rld_512x4``, ``dir_rld_8192x4``
      - Remote-line directory bank pipeline at 512 sets with one and four
@@ -1259,7 +1262,11 @@ Checker modules
        waits for its CompAck, and no snoop taken while a queued completion of
        its line still grants a copy. Every CompAck the controller owes its
        socket leaves within ``SL_FIRST_RSP_BOUND`` cycles with RSP credit
-       of the flit that brought the completion, timed at the link ports.
+       of the flit that brought the completion, timed at the link ports. No
+       owed CompAck is held in two places of the packer, and each holding
+       stage is filled a cycle after the stage before it has a tag. The snoop
+       arrival flag to the home tracker is raised exactly while a snoop sits
+       in the input flop.
    * - ``bnc_amap_chk``
      - At most one range hits, the result is stable for two stages.
    * - ``bnc_rrt_chk``
@@ -1306,7 +1313,11 @@ Checker modules
        a held pool buffer behind every data packet the open REQ and RSP
        credits allow, and no reservation ever cancelled.
    * - ``bnc_lbp_chk``
-     - No buffer allocated twice or freed twice, per-class minimums kept.
+     - No buffer allocated twice or freed twice, per-class minimums kept,
+       reservations granted only to requests and at most one per class a
+       cycle, the classes above their minimums within the shared part
+       together, and a client that keeps asking while its class is under its
+       minimum granted before six cycles have passed.
    * - ``bnc_ucm_chk``
      - Handshakes held until taken and never unknown, operations sent or
        failed in socket order per destination, at most one outstanding per
