@@ -36,9 +36,52 @@ module tb_rrt;
     cycle <= cycle + 1;
     if (cycle - last_progress > WATCHDOG) begin
       $display("FAIL %s: watchdog, no progress for %0d cycles", test_name, WATCHDOG);
+      dump_entries();
       $fatal(1);
     end
   end
+
+  // Writeback polls, for the stop report
+  int polls_issued = 0;
+  int last_poll_cycle = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_dirq.bubble_poll) begin
+      polls_issued++;
+      last_poll_cycle = cycle;
+    end
+  end
+
+  // Print the open entries when the run stops
+  function automatic void dump_entries();
+    $display("  %0d polls issued, the last at cycle %0d", polls_issued, last_poll_cycle);
+    $display("  recall tokens %0d, socket requests queued %0d", u_dut.tokens_q, req_queue.size());
+    $display("  resolve valid %0b kind %s line %0d op %s, bubble pick %0b entry %0d, polls wanted %b",
+             u_dut.res_valid_q, u_dut.res_item_q.kind.name(), line_index(u_dut.res_item_q.line),
+             u_dut.res_item_q.opcode.name(), u_dut.u_dirq.pick_valid_q, u_dut.u_dirq.pick_idx_q,
+             u_dut.u_dirq.want_bubble_poll);
+    $display("  victims in %0d out %0d queued %0b, writeback victims clear %b",
+             u_dut.u_dirq.victim_in_q, u_dut.u_dirq.victim_out_q, u_dut.victim_valid,
+             u_dut.u_dirq.victims_clear_q);
+    for (int e = 0; e < RRT_ENTRIES + WB_ENTRIES; e++) begin
+      if (u_dut.u_table.valid_q[e]) begin
+        $display("  entry %0d kind %s state %s op %s line %0d tag %0d prev %0b next %0b/%0d",
+                 e, u_dut.u_table.kind_q[e].name(), u_dut.u_table.state_q[e].name(),
+                 u_dut.u_table.op_q[e].name(), line_index(u_dut.u_table.line_q[e]),
+                 u_dut.u_table.tag_q[e], u_dut.u_table.has_prev_q[e],
+                 u_dut.u_table.has_next_q[e], u_dut.u_table.next_q[e]);
+        $display("    todo %0b pending %0b retry %0b way_ok %0b token %0b inv %0b buf_held %0b",
+                 u_dut.u_table.rld_todo_q[e], u_dut.u_table.rld_pending_q[e],
+                 u_dut.u_table.full_retry_q[e], u_dut.u_table.way_ok_q[e],
+                 u_dut.u_table.token_q[e], u_dut.u_table.inv_q[e], u_dut.u_table.buf_held_q[e]);
+        if (e >= RRT_ENTRIES) begin
+          automatic int w = rld_find(u_dut.u_table.line_q[e]);
+          $display("    hold sequence %0d, directory way %0d%s", u_dut.u_dirq.hold_seq_q[e-RRT_ENTRIES],
+                   w, (w >= 0 && rld_row[set_of(u_dut.u_table.line_q[e])][w].marked) ? " marked" : "");
+        end
+      end
+    end
+  endfunction
 
   function automatic void fail(input string reason);
     errors++;
