@@ -560,6 +560,7 @@ module tb_rrt;
 
   rld_rsp_t rld_rsp_q[$];
   bit rld_stall = 0;
+  bit rld_steady = 0;
   bit rld_rsp_hold = 0;
   logic rld_ready_q = 1'b0;
 
@@ -583,6 +584,13 @@ module tb_rrt;
   // Lines whose way an early lookup installed
   bit look_installed [LINES];
 
+  // Lines whose way at I an allocation other than a lookup hit
+  bit alloc_hit_empty[LINES];
+
+  // Cycle of each line's last opening resolve and last early lookup
+  int open_cycle[LINES];
+  int look_cycle[LINES];
+
   function automatic rld_rsp_t rld_apply(input dir_op_e op, input line_addr_t line,
                                          input logic [6:0] state);
     rld_rsp_t r;
@@ -595,6 +603,9 @@ module tb_rrt;
     unique case (op)
       DIR_ALLOCATE: begin
         if (w >= 0) begin
+          if (!u_dut.u_dirq.look_issue && (rld_row[s][w].state[1:0] == RLD_INVALID) &&
+              (line_index(line) < LINES))
+            alloc_hit_empty[line_index(line)] = 1'b1;
           rld_row[s][w].busy = 1'b1;
         end else begin
           int free_way = -1;
@@ -627,6 +638,9 @@ module tb_rrt;
             if (u_dut.u_dirq.look_issue) look_installed[line_index(line)] = 1'b1;
           end
         end
+        if (u_dut.u_dirq.look_issue && (line_index(line) >= 0) && (line_index(line) < LINES)) begin
+          look_cycle[line_index(line)] = cycle;
+        end
       end
       DIR_UPDATE: begin
         if (w >= 0) begin
@@ -647,7 +661,11 @@ module tb_rrt;
       rld_ready_q <= 1'b0;
       rld_rsp_q.delete();
     end else begin
-      rld_ready_q <= !rld_stall && ($urandom_range(7) != 0);
+      rld_ready_q <= !rld_stall && (rld_steady || ($urandom_range(7) != 0));
+      if (u_dut.res_new && !u_dut.res_link && (line_index(u_dut.res_item_q.line) >= 0) &&
+          (line_index(u_dut.res_item_q.line) < LINES)) begin
+        open_cycle[line_index(u_dut.res_item_q.line)] = cycle;
+      end
       if (rld.req_valid && rld.req_ready) begin
         rld_rsp_t r;
         r = rld_apply(rld.req_op, rld.req_line, rld.req_state);
@@ -1156,6 +1174,9 @@ module tb_rrt;
     skip_next_look = 0;
     for (int l = 0; l < LINES; l++) begin
       look_installed[l] = 1'b0;
+      alloc_hit_empty[l] = 1'b0;
+      open_cycle[l] = -1;
+      look_cycle[l] = -1;
       sock_state[l] = SK_I;
       sock_reads[l] = 0;
       sock_own[l] = 0;
@@ -1199,6 +1220,7 @@ module tb_rrt;
     inject_errors = 0;
     cmp_hold = 0;
     rld_stall = 0;
+    rld_steady = 0;
     rld_rsp_hold = 0;
     recall_hold = 0;
   endfunction

@@ -142,6 +142,62 @@ task automatic case_merge_look_use_once();
   if (rld_holds(2)) fail("directory keeps the way of a line granted only use-once");
 endtask
 
+// The first read resolves while the directory port is held, so its own
+// allocation waits for the bubble. The second read's lookup is issued after
+// that resolve, so the first read cannot take it over, and installs the way
+// at I before the first read's allocation hits it. The second read merges,
+// and an Inv makes both grants use-once.
+task automatic case_late_look_use_once();
+  sl_tag_t first = new_tag();
+  sl_tag_t second = new_tag();
+  cmp_rec_t c;
+  pkt_t p;
+  logic [2:0] result;
+  lb_id_t buffer;
+  int version;
+  int limit = 200;
+  $display("case late-look-use-once: merged read's lookup after the first read resolved");
+  auto_home = 0;
+  skip_next_look = 1;
+  rld_stall = 1;
+  rld_steady = 1;
+  sock_issue(SL_RD_SHARED, 6, first);
+  while (open_cycle[6] < 0 && limit > 0) begin
+    @(posedge clk);
+    limit--;
+  end
+  if (open_cycle[6] < 0) fail("late-look-use-once: the first read never resolved");
+
+  // Open the port in the cycle the second read's lookup is presented
+  rld_stall = 0;
+  sock_issue(SL_RD_SHARED, 6, second);
+  wait_pkt(F_RD_SHARED, 6, p);
+  rld_steady = 0;
+  if (!look_installed[6])
+    fail("late-look-use-once: the second read's lookup did not install the way");
+  if (look_cycle[6] <= open_cycle[6])
+    fail($sformatf("late-look-use-once: lookup at cycle %0d, not after the resolve at %0d",
+                   look_cycle[6], open_cycle[6]));
+  if (!alloc_hit_empty[6])
+    fail("late-look-use-once: the first read's allocation did not hit the way at I");
+  $display("  resolve at %0d, lookup at %0d, allocation hit the way at I", open_cycle[6],
+           look_cycle[6]);
+
+  // Make both grants use-once
+  version = mem_version[6];
+  send_probe(F_INV, 6, result, buffer);
+  expect_result(result, PROBE_INV_MARKED, "Inv of the merged reads");
+  inv_applied(6);
+  respond(F_DATA_S, p, 0, 0, version);
+  wait_cmp(first, c);
+  if (c.state != MESI_I) fail("first read after Inv not granted use-once I");
+  wait_cmp(second, c);
+  if (c.state != MESI_I) fail("merged read after Inv not granted use-once I");
+  if (reads_sent != 1) fail("late-look-use-once: the second read was not merged");
+  wait_cycles(40);
+  if (rld_holds(6)) fail("directory keeps the way of a line granted only use-once");
+endtask
+
 task automatic case_inv_after_data();
   sl_tag_t tag = new_tag();
   cmp_rec_t c;
@@ -923,6 +979,9 @@ initial begin
     check_drained();
     reset_all();
     case_merge_look_use_once();
+    check_drained();
+    reset_all();
+    case_late_look_use_once();
     check_drained();
     reset_all();
     case_inv_after_data();
