@@ -225,6 +225,41 @@ module bnc_rrt_chk
     assert property (@(posedge clk) disable iff (!rst_n) passed_q < PassW'(RRT_ENTRIES));
   end
 
+  // Directory retries and writeback polls wait for the retry window. One
+  // that waits is passed over by at most Entries - 1 others served there,
+  // since a retry that keeps finding its set full must not hold off the
+  // polls whose writebacks give back the pool.
+  localparam int unsigned TimedW = $clog2(Entries + 1);
+  logic timed_served;
+
+  assign timed_served = (bnc_rrt.u_dirq.bubble_rld &&
+                         bnc_rrt.u_table.full_retry_q[bnc_rrt.u_dirq.bubble_idx]) ||
+      bnc_rrt.u_dirq.bubble_poll;
+
+  for (genvar e = 0; e < Entries; e++) begin : g_timed
+    logic              waiting;
+    logic [TimedW-1:0] passed_q;
+
+    assign waiting = bnc_rrt.u_table.valid_q[e] && !bnc_rrt.u_table.rld_pending_q[e] &&
+        ((bnc_rrt.u_table.rld_todo_q[e] && bnc_rrt.u_table.full_retry_q[e] &&
+          (bnc_rrt.u_table.state_q[e] != ST_WB_HOLD) &&
+          ((bnc_rrt.u_table.kind_q[e] != KIND_REQ) || bnc_rrt.u_table.token_q[e] ||
+           (bnc_rrt.tokens_q != '0))) ||
+         ((bnc_rrt.u_table.state_q[e] == ST_WB_HOLD) && bnc_rrt.u_dirq.poll_clear[e]));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !waiting || (timed_served && bnc_rrt.u_dirq.bubble_onehot[e])) begin
+        passed_q <= '0;
+      end else if (timed_served && (passed_q != TimedW'(Entries))) begin
+        passed_q <= passed_q + 1'b1;
+      end
+    end
+
+    a_timed_bubble_fair :
+    assert property (@(posedge clk) disable iff (!rst_n) passed_q < TimedW'(Entries))
+    else $error("RRT entry %0d passed over by %0d retries and polls", e, passed_q);
+  end
+
   // A probe is answered two cycles after it is taken
   a_probe_answered :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -289,9 +289,23 @@ module bnc_rrt_dirq
   logic                       release_slot;
   logic                       port_slot;
   logic    [     Entries-1:0] bubble_any;
+  logic    [     Entries-1:0] bubble_now;
+  logic    [     Entries-1:0] bubble_timed;
+  logic                       retry_pick;
   logic                       cand_found;
   logic    [     Entries-1:0] cand_onehot;
   idx_t                       cand_idx;
+  logic                       now_found;
+  logic    [     Entries-1:0] now_onehot;
+  idx_t                       now_idx;
+  logic    [     Entries-1:0] timed_mask_q;
+  logic                       timed_high_found;
+  logic    [     Entries-1:0] timed_high_onehot;
+  idx_t                       timed_high_idx;
+  logic                       timed_any_found;
+  logic    [     Entries-1:0] timed_any_onehot;
+  idx_t                       timed_any_idx;
+  logic                       pick_timed_q;
   logic                       pick_valid_q;
   logic    [     Entries-1:0] pick_onehot_q;
   idx_t                       pick_idx_q;
@@ -315,6 +329,7 @@ module bnc_rrt_dirq
   // Keep the retry window open for two cycles, because an entry is picked a
   // cycle before it is served
   assign retry_tick  = &retry_count_q[RETRY_TICK_W-1:1];
+  assign retry_pick  = retry_tick && !retry_count_q[0];
   assign tokens_left = tokens_q != '0;
 
   always_comb begin
@@ -331,6 +346,11 @@ module bnc_rrt_dirq
           retry_tick && poll_clear[e];
     end
     bubble_any = want_bubble_update | want_bubble_free | want_bubble_rld | want_bubble_poll;
+    bubble_timed = '0;
+    for (int e = 0; e < Entries; e++) begin
+      bubble_timed[e] = (want_bubble_rld[e] && view.full_retry_q[e]) || want_bubble_poll[e];
+    end
+    bubble_now = bubble_any & ~bubble_timed;
   end
 
   assign bubble_work = |(want_bubble_update | want_bubble_free | want_bubble_rld);
@@ -339,21 +359,69 @@ module bnc_rrt_dirq
   bnc_ffs #(
       .N(Entries)
   ) u_bubble_pick (
-      .request(bubble_any & ~pick_onehot_q),
-      .found  (cand_found),
-      .onehot (cand_onehot),
-      .index  (cand_idx)
+      .request(bubble_now & ~pick_onehot_q),
+      .found  (now_found),
+      .onehot (now_onehot),
+      .index  (now_idx)
   );
+
+  // Retries and polls wait for the retry window, which serves one of them.
+  // Take them in turn from the one last served, since the lowest waiting
+  // entry would otherwise take every window, and a retry that keeps finding
+  // its set full then holds off the polls whose writebacks free the pool.
+  bnc_ffs #(
+      .N(Entries)
+  ) u_timed_high (
+      .request(bubble_timed & timed_mask_q),
+      .found  (timed_high_found),
+      .onehot (timed_high_onehot),
+      .index  (timed_high_idx)
+  );
+
+  bnc_ffs #(
+      .N(Entries)
+  ) u_timed_any (
+      .request(bubble_timed),
+      .found  (timed_any_found),
+      .onehot (timed_any_onehot),
+      .index  (timed_any_idx)
+  );
+
+  // Offer a timed entry only in the first cycle of the window, so that it
+  // is served in the second
+  always_comb begin
+    cand_found  = now_found;
+    cand_onehot = now_onehot;
+    cand_idx    = now_idx;
+    if (!now_found && retry_pick) begin
+      cand_found  = timed_any_found;
+      cand_onehot = timed_high_found ? timed_high_onehot : timed_any_onehot;
+      cand_idx    = timed_high_found ? timed_high_idx : timed_any_idx;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pick_valid_q  <= 1'b0;
       pick_onehot_q <= '0;
       pick_idx_q    <= '0;
+      pick_timed_q  <= 1'b0;
     end else if (!pick_valid_q || !pick_wanted || bubble_taken) begin
       pick_valid_q  <= cand_found;
       pick_onehot_q <= cand_onehot;
       pick_idx_q    <= cand_idx;
+      pick_timed_q  <= !now_found;
+    end
+  end
+
+  // Move the turn past a timed entry once it is served
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timed_mask_q <= '1;
+    end else if (pick_timed_q && (bubble_rld || bubble_poll)) begin
+      for (int e = 0; e < Entries; e++) begin
+        timed_mask_q[e] <= (idx_t'(e) > pick_idx_q);
+      end
     end
   end
 
