@@ -289,6 +289,7 @@ module bnc_rrt
       .rr_hit_q(ev.rr_hit),
       .rr_kind_q(rr_kind_q),
       .rr_marked_q(ev.rr_marked),
+      .rr_empty_q(ev.rr_empty),
       .rr_unknown_q(ev.rr_unknown),
       .rr_vec(rr_vec),
       .token_return_free(token_return_free),

@@ -267,7 +267,8 @@ module bnc_rrt_entry
             end else begin
               way_ok_q <= 1'b1;
               token_q <= 1'b0;
-              rld_hit_q <= rr_hit && !rr_unknown && !rr_marked;
+              // A way left at I by a snoop holds no copy to upgrade
+              rld_hit_q <= rr_hit && !rr_unknown && !rr_marked && !rr_empty;
               // A way without permission is taken over as if installed,
               // since the early lookup of a read merged into this entry may
               // have put it there first

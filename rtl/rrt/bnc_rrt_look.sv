@@ -21,6 +21,7 @@ module bnc_rrt_look
     input  logic                                    rr_hit,
     input  logic                                    rr_unknown,
     input  logic                                    rr_marked,
+    input  logic                                    rr_empty,
     input  logic                                    rr_full,
     // Line changed by a later directory operation of the tracker
     input  logic                                    stale_valid,
@@ -70,7 +71,7 @@ module bnc_rrt_look
       rr_here[s] = rr_valid && (rr_slot == LOOK_W'(s));
       done_now[s] = !pending_q[s] || rr_here[s];
       ok_now[s] = rr_here[s] ? !rr_full : ok_q[s];
-      hit_now[s] = rr_here[s] ? (rr_hit && !rr_unknown && !rr_marked) : hit_q[s];
+      hit_now[s] = rr_here[s] ? (rr_hit && !rr_unknown && !rr_marked && !rr_empty) : hit_q[s];
       installed_now[s] = rr_here[s] ? (!rr_hit && !rr_full) : installed_q[s];
     end
   end

@@ -847,7 +847,10 @@ module tb_rrt;
       if (reservations[LB_CLS_RRT] <= 0) fail("request sent without a pool reservation");
     end
     if (p.hdr.opcode == F_UPGRADE) begin
-      if (!rld_holds(line)) fail("Upgrade sent after a directory miss");
+      automatic int w = rld_find(line_of(p.hdr.addr));
+      if (w < 0) fail("Upgrade sent after a directory miss");
+      else if (rld_row[set_of(line_of(p.hdr.addr))][w].state[1:0] == RLD_INVALID)
+        fail($sformatf("Upgrade of line %0d sent while its directory way holds no permission", line));
     end
     if (p.hdr.opcode inside {F_RD_OWN, F_UPGRADE}) fab_own_out[line] = 1'b1;
     if (p.hdr.opcode == F_PUTM) begin

@@ -307,6 +307,46 @@ task automatic case_upgrade_miss();
   if (c.state != MESI_M) fail("Upgrade sent as RdOwn not granted M");
 endtask
 
+// The snoop engine finishes an Inv of a shared line, leaving its way at I,
+// before the socket's Upgrade of the line reaches the tracker. That is the
+// order of an Upgrade that the socket sent ahead of the snoop and that the
+// link agent held. The Upgrade must go as RdOwn, with an early lookup and
+// without one.
+task automatic case_late_upgrade();
+  sl_tag_t tag;
+  cmp_rec_t c;
+  pkt_t p;
+  logic [2:0] result;
+  lb_id_t buffer;
+  int w;
+  for (int variant = 0; variant < 2; variant++) begin
+    int line = 11 + variant;
+    if (variant == 0) $display("case late-upgrade: Upgrade after the snoop engine's Inv, with a lookup");
+    else $display("case late-upgrade: Upgrade after the snoop engine's Inv, without a lookup");
+    establish(line, SL_RD_SHARED);
+    wait_cycles(20);
+    w = rld_find(line_n(line));
+    if (w < 0) fail("late-upgrade: established line missing from the directory");
+    auto_home = 0;
+
+    // Take the Inv in the snoop engine and apply its directory update
+    send_probe(F_INV, line, result, buffer);
+    expect_result(result, PROBE_MISS, "Inv of a line with no entry");
+    inv_applied(line);
+    wait_cycles(4);
+    rld_row[set_of(line_n(line))][w].state[1:0] = RLD_INVALID;
+    if (sock_state[line] != SK_I) fail("late-upgrade: Inv did not reach the socket");
+
+    tag = new_tag();
+    if (variant == 1) skip_next_look = 1;
+    sock_issue(SL_UPGRADE, line, tag);
+    wait_pkt(F_RD_OWN, line, p);
+    respond(F_DATA_M, p);
+    wait_cmp(tag, c);
+    if (c.state != MESI_M || !c.has_data) fail("late Upgrade not completed M with data");
+  end
+endtask
+
 task automatic case_stale_wback();
   sl_tag_t wb_tag;
   sl_tag_t rd_tag;
@@ -990,6 +1030,9 @@ initial begin
     reset_all();
     case_upgrade_inv();
     case_upgrade_miss();
+    check_drained();
+    reset_all();
+    case_late_upgrade();
     check_drained();
     reset_all();
     case_stale_wback();
