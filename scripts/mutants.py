@@ -4,9 +4,10 @@
 Each mutant is a deliberate test bug. It is applied only to a copy of the
 tree under build/mutants/<id>/ and never to the sources.
 
-  mutants.py draw [--count 30] [--add] [--unit U]
+  mutants.py draw [--count 30] [--add] [--unit U] [--file F [--lines A-B]]
                                          add rows to dv/mutants.tsv, drawn
-                                         from the lines of rtl/U alone if given
+                                         from the lines of rtl/U, of file F
+                                         or of its lines A to B alone if given
   mutants.py relocate                    follow rows whose line has moved
   mutants.py run [--jobs N] [id ...]     run the rows marked due
 """
@@ -184,8 +185,11 @@ def draw(arguments):
     if rows and not arguments.add:
         sys.exit("mutants: the table already has rows; later draws only add, with --add")
     taken = {(row["file"], row["line"]) for row in rows}
+    first, last = (int(bound) for bound in arguments.lines.split("-")) if arguments.lines else (0, 0)
     pool = [entry for entry in candidates() if (entry[0], str(entry[1])) not in taken
-            and (not arguments.unit or Path(entry[0]).parent.name == arguments.unit)]
+            and (not arguments.unit or Path(entry[0]).parent.name == arguments.unit)
+            and (not arguments.file or entry[0] == arguments.file)
+            and (not arguments.lines or first <= entry[1] <= last)]
     build = Path("build/mutants")
     build.mkdir(parents=True, exist_ok=True)
     random_source(build / "random_source")
@@ -498,6 +502,8 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--add", action="store_true")
     draw_parser.add_argument("--unit")
+    draw_parser.add_argument("--file", help="draw from the lines of this file alone")
+    draw_parser.add_argument("--lines", metavar="FIRST-LAST", help="draw from this line range of --file alone")
     commands.add_parser("relocate")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=max(1, os.cpu_count() or 2))
