@@ -489,10 +489,19 @@ allocation whose victim has not reached the RRT line CAM yet. The writeback
 entry therefore waits until every victim that left the directory before its
 check has been matched against the CAM. It is completed at once and keeps
 its data while it waits. If its line was one of them, it sends PutM, and
-otherwise it drops the data. Without the wait, the unit case
-``fair-send`` of ``rrt_directed`` (random traffic through a pool of six
-buffers) stops with requests that never complete. ``bnc_rrt_chk`` asserts
-that no poll is issued or answered before those victims have met the CAM.
+otherwise it drops the data. ``bnc_rrt_chk`` asserts that no poll is issued
+or answered before those victims have met the CAM. The unit tests do not
+depend on this wait. The small-pool case ``fair-send`` of ``rrt_directed``
+passes without it, and its earlier stop without it was caused by the retry
+window (see "Remote-line directory port").
+
+An Upgrade is sent as Upgrade only when its allocation or early lookup hits
+a way in S or M without the snoop-pending mark. A way at I counts as a miss.
+The snoop engine leaves such a way behind when a snoop removes the socket's
+copy, and an Upgrade that the socket sent ahead of that snoop can reach the
+RRT after the snoop engine has finished, for example while the tracker is
+full and the link agent holds the request. The socket has lost its copy, so
+the Upgrade goes as RdOwn and the home answers with data.
 
 An RLD victim has no request, writeback or recall entry, no ISE operation
 and no mark.
@@ -630,6 +639,16 @@ otherwise waits in its slot.
    * - 7
      - ``RR``
      - The RRT registers the answer with its context.
+
+An allocation that was answered full, and the poll of a held writeback,
+are issued only in a retry window of two cycles in every 16, and each window
+serves at most one of them. They take the windows in turn, searching first
+above the entry served last, so a waiting one is passed over by at most the
+number of request and writeback entries less one (``bnc_rrt_chk`` asserts
+this bound). With a lowest-entry pick, a read whose set stayed full took
+every window. Its set stayed full because the reads that held its ways
+waited for pool buffers, and the held writebacks whose polls never came
+kept those buffers.
 
 An unloaded early lookup is therefore answered six cycles after it is
 issued, as before. Operations on one line always use the same bank and

@@ -152,8 +152,11 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        must come back), a forward parked until the deferred response, use-once grants
        after an Inv before and after the data, two reads of one line made
        use-once by an Inv, the first without an early lookup (the way must
-       be cleared), no merge after an Inv,
-       Upgrade sent as RdOwn after an Inv or a directory miss, a stale WbAck
+       be cleared), the same with the second read's lookup issued after the
+       first read has resolved and before its own allocation, no merge after
+       an Inv, Upgrade sent as RdOwn after an Inv or a directory miss, or
+       when it reaches the tracker only after the snoop engine has left its
+       way at I (with an early lookup and without one), a stale WbAck
        holding the data until the forward, a read waiting for its line's
        WbAck, a recall into a full set with its PutM, a read into a set
        whose ways are all busy (held unsent until a way frees), a read
@@ -176,13 +179,21 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        In each of the burst case's five rounds the victim is matched within
        one cycle of the check's answer and the first poll is issued 4 to 11
        cycles later. ``bnc_rrt_chk`` asserts that order.
-       In the two-read use-once case the first read takes over the second
-       read's lookup, which it finds by line, so the case does not reach the
-       order that leaves a way behind (the merged read's lookup issued after
-       the first read has resolved and before its own allocation). It also
-       passes on the RTL before the use-once release clears an empty way.
+       In the first two-read use-once case the first read takes over the
+       second read's lookup, which it finds by line. The second case holds
+       the directory port while the first read resolves, so that its
+       allocation waits for a bubble, and opens the port in the cycle the
+       second read's lookup is presented. It checks that the lookup was
+       issued after the resolve and installed the way, that the first read's
+       allocation then hit the way at I, and that no way of the line is left
+       after both use-once grants.
        The small-pool case fails on a copy with the earlier lowest-entry send
-       pick, where entry 10 was passed over 16 times.
+       pick, where entry 10 was passed over 16 times. Once the late-lookup
+       case ahead of it had changed its random stream, it also stopped on the
+       RTL with the writeback poll's wait for victims, because a read whose
+       set stayed full took every retry window ("Architecture", Remote-line
+       directory port). With the windows taken in turn it passes, on the RTL
+       and on a copy without that wait.
      - written
    * - ``rrt_random``, ``rrt_random_128``
      - Random socket requests over lines in a few sets, with random home
@@ -1176,8 +1187,10 @@ Checker modules
        before its RLD way is secured, at most one parked forward per entry,
        no writeback poll issued or answered before every RLD victim that
        left the directory ahead of the writeback's check has met the CAM,
-       and no read ready to send passed over by ``RRT_ENTRIES`` or more other
-       reads of the send pick.
+       no read ready to send passed over by ``RRT_ENTRIES`` or more other
+       reads of the send pick, and no waiting allocation retry or writeback
+       poll passed over by as many others served in the retry window as
+       there are request and writeback entries.
    * - ``bnc_rld_chk``
      - No busy or snoop-marked way chosen as victim, no two accesses to one
        row between read and write.
@@ -1251,6 +1264,25 @@ named below on that copy (seed 1). These are deliberate test bugs.
    * - Fault planted in the copy
      - Test run
      - Result
+   * - A use-once release only unmarks a way at I that its allocation hit
+       (``bnc_rrt_entry``, the clear taken out).
+     - ``rrt_directed``
+     - Fails in the case ``late-look-use-once`` on the model's check that
+       the directory keeps no way of a line granted only use-once. The
+       earlier two-read use-once case passes on the copy.
+   * - The retry window takes the lowest waiting entry, as before the
+       windows were taken in turn (``bnc_rrt_dirq``).
+     - ``rrt_directed``
+     - Fails in ``fair-send`` at simulation time 94157 on
+       ``a_timed_bubble_fair`` of ``bnc_rrt_chk`` (entry 19, a held
+       writeback, passed over by 32 retries and polls), ahead of the
+       testbench's watchdog.
+   * - An allocation or early lookup that hits a way at I counts as a hit
+       (``bnc_rrt_entry`` and ``bnc_rrt_look``).
+     - ``rrt_directed``
+     - Fails in the case ``late-upgrade``, in its variant with an early
+       lookup, on the stand-in home's check that no Upgrade is sent while the
+       line's way holds no permission.
    * - A writeback whose check is in flight sends one poll right behind it,
        without waiting for the check's answer (``bnc_rrt_dirq``).
      - ``rrt_directed``

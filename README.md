@@ -151,11 +151,9 @@ verification plan, design review and results.
 - `bnc_rrt` misses 1667 ps by 410.6 ps at its output ports (`make synth TOP=bnc_rrt` at `0a5e9c7`) and passes register to register with 54.7 ps. The recall snoop request now leaves from a register, and every early lookup is issued without waiting for the slot compare, with the request path still at 12 cycles. The worst paths left run from the entries into the pool's free and reservation ports, whose picks cover only the 16 writeback slots from `aa73bcb`, which has not been synthesized at full size, and through the directory operation choice in `bnc_rrt_dirq` into the RLD request (-117 to -133 ps). The round-robin send pick has not been synthesized.
 - The whole block at `8f3b9b0` misses 1667 ps by 773.2 ps with 11,082 failing end points, all register to register (`make synth TOP=bnc_top`). The worst paths run from the link agent's receive register through the home tracker's socket snoop intake into its socket request pick, and from an RRT entry through the pool's reservation and free logic back into other RRT entries. The home tracker and the RRT's pool picks have changed since, and the current RTL has not been synthesized as a whole block. `make pnr` has not been run.
 - `bnc_sla` misses 1667 ps by 54.1 ps with six failing end points (`make synth TOP=bnc_sla` at `8f3b9b0`). Every failing path runs from the flit packer's owed CompAck flags through a chain of about twenty OR gates into the index register of the next owed CompAck. No fix has been tried.
-- The RRT's writeback poll waits until every victim that left the directory before the writeback's check has met the line CAM. Without that wait, `rrt_directed` stops in its `fair-send` case (random traffic through six pool buffers) with requests that never complete, and `bnc_rrt_chk`'s assertion of the order does not fire first, so how the run stalls without the wait is not analysed.
-- A read sent straight from the resolve stage or from its early lookup's answer does not go through the round-robin send pick and can still take a pool reservation ahead of a waiting read. The other first-set picks of the RRT (directory work and retries, completions, recall reservation and allocation, releases, buffer frees and timeouts) are not fair by construction, and no test has shown a starved entry there.
+- A read sent straight from the resolve stage or from its early lookup's answer does not go through the round-robin send pick and can still take a pool reservation ahead of a waiting read. Allocation retries and writeback polls take the retry window in turn, but the other first-set picks of the RRT (first directory operations, releases and frees ahead of the retry window, completions, recall reservation and allocation, buffer frees and timeouts) are not fair by construction, and no test has shown a starved entry there.
 - The RRT issues every early lookup without comparing its line with the lookup slots first, so a second lookup of a line already in a slot costs one more RLD operation, a recall token and a slot until it is answered. The order in which the first lookup is answered full and its duplicate then installs the way is reasoned through but reached by no test.
-- A use-once entry clears a way that held permission I when its allocation hit it. No unit case reaches the order that needs it (a merged read's lookup issued after the first read has resolved and before the first read's own allocation).
-- An RRT allocation that hits a way left at I by a snoop counts as a directory hit, so an Upgrade whose allocation reached the directory only after the snoop engine had finished an Inv of its line would be sent as Upgrade rather than RdOwn. Whether an Upgrade can be that late is not analysed, and no test reaches it.
+- An early lookup's answer is not made stale by a later update of its line from the snoop engine's directory port. An Upgrade whose lookup hit S before the snoop engine marked and invalidated the line, and whose request reaches the tracker only afterwards, is therefore still sent as Upgrade. By reasoning this is harmless, because the home removed the node when it sent the Inv and answers such an Upgrade with data, but no test reaches the order.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
 - `top_evict_upgrade_before_ptr` and `top_evict_upgrade_after_ptr` cannot set up their crossing on the small build. With the uncached read minimum the home admits 9 reads at 64 buffers, so the test would have to hold 7 busy ways with socket snoops, and the socket has 4 SNP credits, so the test stops at its own check. The crossing of a back-invalidation and an Upgrade has not been reached at the top level.
 - `top_random_full_dir` ran past the 2,400 s simulation limit on a machine loaded by other runs. Before, its fill stopped because RRT entry 15 was never sent at `LB_ENTRIES` 64 while lower entries took every free reservation, and the send pick is now round-robin from the last read sent (`rrt_directed`, case `fair-send`, with the `bnc_rrt_chk` bound `a_read_send_fair`, which fails on a copy with the old pick). The test prints its progress only at the end of the fill, so whether the fill now completes is not seen.
