@@ -496,7 +496,9 @@ passes without it, and its earlier stop without it was caused by the retry
 window (see "Remote-line directory port").
 
 An Upgrade is sent as Upgrade only when its allocation or early lookup hits
-a way in S or M without the snoop-pending mark. A way at I counts as a miss.
+a way in S or M without the snoop-pending mark. A way at I counts as a miss,
+unless an entry ahead of it on the line granted the line and passed the way
+on without an update ("Directory banks").
 The snoop engine leaves such a way behind when a snoop removes the socket's
 copy, and an Upgrade that the socket sent ahead of that snoop can reach the
 RRT after the snoop engine has finished, for example while the tracker is
@@ -585,7 +587,12 @@ as the update is sent. A use-once entry, which sends no update, removes the
 mark with an unmark or a clear instead. It clears a way that it installed
 or that held permission I when its allocation hit it, since such a way
 may have been installed by the early lookup of a read that merged into the
-entry, and the socket holds no copy of it. It only unmarks a way that held
+entry, and the socket holds no copy of it. The exception is an entry that
+took the line over from an entry ahead of it. A request entry whose line has
+a request entry behind it sends no update, so that the busy mark passes on,
+and the way keeps the permission it had before. The next entry is told on
+its promotion whether the socket holds a grant from an entry ahead, and if
+so it treats a way at I as held by the socket and only unmarks it. It only unmarks a way that held
 S or M, which the socket may still hold from an earlier grant. An update
 from the ISE port leaves the snoop-pending mark alone. In the export
 directory the marks are kept one slot per HT tracker entry beside the RAM.

@@ -275,6 +275,7 @@ module bnc_rrt
       .look_ok(look_ok),
       .look_open(ev.look_open),
       .promote_vec(ev.promote_vec),
+      .promote_held(ev.promote_held),
       .res_is_wb(res_is_wb),
       .res_item_q(res_item_q),
       .res_link(res_link),

@@ -37,6 +37,7 @@ module bnc_rrt_dirq
     output logic look_ok,
     output logic look_open,
     output logic [Entries-1:0] promote_vec,
+    output logic promote_held,
     input logic res_is_wb,
     // Only some fields of the resolving item are read here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -497,7 +498,11 @@ module bnc_rrt_dirq
 
   assign token_return_free = bubble_free && (view.kind_q[bubble_idx] inside {KIND_WB, KIND_RECALL});
 
-  // Promote the next entry of a freed entry's line
+  // Promote the next entry of a freed entry's line. A request entry that
+  // leaves the way to the next one sends no update, so the next one learns
+  // whether the socket holds a grant from this entry or one ahead of it.
+  assign promote_held = view.is_req[bubble_idx] &&
+      (!view.final_invalid[bubble_idx] || view.held_q[bubble_idx]);
 
   always_comb begin
     promote_vec = '0;

@@ -17,6 +17,7 @@ module bnc_rrt_entry
     input  logic                         merge,
     input  logic         [ WAITER_W-1:0] waiter_pick,
     input  logic                         promote,
+    input  logic                         promote_held,
     // Probe effects
     input  logic                         mark_inv,
     input  logic                         park,
@@ -78,6 +79,7 @@ module bnc_rrt_entry
     output logic                         way_ok_q,
     output logic                         rld_hit_q,
     output logic                         installed_q,
+    output logic                         held_q,
     output logic                         inv_q,
     output logic                         grant_m_q,
     output logic                         error_q,
@@ -122,6 +124,7 @@ module bnc_rrt_entry
       way_ok_q      <= 1'b0;
       rld_hit_q     <= 1'b0;
       installed_q   <= 1'b0;
+      held_q        <= 1'b0;
       inv_q         <= 1'b0;
       got_grant_q   <= 1'b0;
       grant_m_q     <= 1'b0;
@@ -162,6 +165,7 @@ module bnc_rrt_entry
       way_ok_q      <= open_data.way_ok;
       rld_hit_q     <= open_data.rld_hit;
       installed_q   <= open_data.installed;
+      held_q        <= 1'b0;
       inv_q         <= 1'b0;
       got_grant_q   <= 1'b0;
       grant_m_q     <= 1'b0;
@@ -240,6 +244,7 @@ module bnc_rrt_entry
       // Start once the predecessor has left
       if (promote) begin
         has_prev_q <= 1'b0;
+        held_q     <= promote_held;
         if ((state_q == ST_WAIT) && follow_q) begin
           // Send the data home only if the recall ahead got none from its snoop
           state_q <= follow_data_q ? ST_WB_END : ST_WB_PUTM;
@@ -267,12 +272,14 @@ module bnc_rrt_entry
             end else begin
               way_ok_q <= 1'b1;
               token_q <= 1'b0;
-              // A way left at I by a snoop holds no copy to upgrade
-              rld_hit_q <= rr_hit && !rr_unknown && !rr_marked && !rr_empty;
+              // A way left at I by a snoop holds no copy to upgrade, unless
+              // an entry ahead granted the line and left without updating it
+              rld_hit_q <= rr_hit && !rr_unknown && !rr_marked && (!rr_empty || held_q);
               // A way without permission is taken over as if installed,
               // since the early lookup of a read merged into this entry may
-              // have put it there first
-              installed_q <= !rr_hit || rr_empty;
+              // have put it there first. The socket still holds the grant of
+              // an entry ahead, so such a way is not this entry's own.
+              installed_q <= !rr_hit || (rr_empty && !held_q);
             end
           end
           // A miss is held like a mark until a victim in flight has had the

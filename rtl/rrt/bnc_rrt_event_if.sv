@@ -47,6 +47,7 @@ interface bnc_rrt_event_if #(
 
   // Directory port work and answers
   logic [ENTRIES-1:0] promote_vec;
+  logic promote_held;
   logic [ENTRIES-1:0] bubble_onehot;
   logic bubble_update;
   logic bubble_rld;
@@ -122,6 +123,7 @@ interface bnc_rrt_event_if #(
       input probe_idx,
       input probe_parked,
       input promote_vec,
+      input promote_held,
       input bubble_onehot,
       input bubble_update,
       input bubble_rld,

@@ -35,6 +35,7 @@ module bnc_rrt_table
   logic         [  Entries-1:0] way_ok_q;
   logic         [  Entries-1:0] rld_hit_q;
   logic         [  Entries-1:0] installed_q;
+  logic         [  Entries-1:0] held_q;
   logic         [  Entries-1:0] inv_q;
   logic         [  Entries-1:0] grant_m_q;
   logic         [  Entries-1:0] error_q;
@@ -90,6 +91,7 @@ module bnc_rrt_table
   assign view.way_ok_q      = way_ok_q;
   assign view.rld_hit_q     = rld_hit_q;
   assign view.installed_q   = installed_q;
+  assign view.held_q        = held_q;
   assign view.inv_q         = inv_q;
   assign view.grant_m_q     = grant_m_q;
   assign view.error_q       = error_q;
@@ -221,6 +223,7 @@ module bnc_rrt_table
         .merge(ev.res_merge && ev.tail_vec[e]),
         .waiter_pick(ev.waiter_pick),
         .promote(ev.promote_vec[e]),
+        .promote_held(ev.promote_held),
         .mark_inv(ev.res_probe && ev.probe_inv && ev.req_chain[e]),
         .park(ev.probe_park && (ev.probe_idx == idx_t'(e))),
         .parked(ev.probe_parked),
@@ -276,6 +279,7 @@ module bnc_rrt_table
         .way_ok_q(way_ok_q[e]),
         .rld_hit_q(rld_hit_q[e]),
         .installed_q(installed_q[e]),
+        .held_q(held_q[e]),
         .inv_q(inv_q[e]),
         .grant_m_q(grant_m_q[e]),
         .error_q(error_q[e]),

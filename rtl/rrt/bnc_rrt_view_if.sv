@@ -33,6 +33,7 @@ interface bnc_rrt_view_if #(
   logic [ENTRIES-1:0] mergeable;
   logic [ENTRIES-1:0] final_invalid;
   logic [ENTRIES-1:0] installed_q;
+  logic [ENTRIES-1:0] held_q;
   logic [ENTRIES-1:0] release_line;
   sl_tag_t tag_q[ENTRIES];
   logic [ENTRIES-1:0] error_q;
@@ -76,6 +77,7 @@ interface bnc_rrt_view_if #(
       output mergeable,
       output final_invalid,
       output installed_q,
+      output held_q,
       output release_line,
       output tag_q,
       output error_q,
@@ -120,6 +122,7 @@ interface bnc_rrt_view_if #(
       input mergeable,
       input final_invalid,
       input installed_q,
+      input held_q,
       input release_line,
       input tag_q,
       input error_q,

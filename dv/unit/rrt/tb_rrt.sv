@@ -584,6 +584,9 @@ module tb_rrt;
   // Lines whose way an early lookup installed
   bit look_installed [LINES];
 
+  // Lines whose way the snoop engine stand-in left at I
+  bit snooped_out[LINES];
+
   // Lines whose way at I an allocation other than a lookup hit
   bit alloc_hit_empty[LINES];
 
@@ -849,8 +852,8 @@ module tb_rrt;
     if (p.hdr.opcode == F_UPGRADE) begin
       automatic int w = rld_find(line_of(p.hdr.addr));
       if (w < 0) fail("Upgrade sent after a directory miss");
-      else if (rld_row[set_of(line_of(p.hdr.addr))][w].state[1:0] == RLD_INVALID)
-        fail($sformatf("Upgrade of line %0d sent while its directory way holds no permission", line));
+      else if (snooped_out[line] && (rld_row[set_of(line_of(p.hdr.addr))][w].state[1:0] == RLD_INVALID))
+        fail($sformatf("Upgrade of line %0d sent after the snoop engine left its way at I", line));
     end
     if (p.hdr.opcode inside {F_RD_OWN, F_UPGRADE}) fab_own_out[line] = 1'b1;
     if (p.hdr.opcode == F_PUTM) begin
@@ -1178,6 +1181,7 @@ module tb_rrt;
     for (int l = 0; l < LINES; l++) begin
       look_installed[l] = 1'b0;
       alloc_hit_empty[l] = 1'b0;
+      snooped_out[l] = 1'b0;
       open_cycle[l] = -1;
       look_cycle[l] = -1;
       sock_state[l] = SK_I;

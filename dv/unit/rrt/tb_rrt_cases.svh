@@ -335,6 +335,7 @@ task automatic case_late_upgrade();
     inv_applied(line);
     wait_cycles(4);
     rld_row[set_of(line_n(line))][w].state[1:0] = RLD_INVALID;
+    snooped_out[line] = 1'b1;
     if (sock_state[line] != SK_I) fail("late-upgrade: Inv did not reach the socket");
 
     tag = new_tag();
@@ -344,6 +345,7 @@ task automatic case_late_upgrade();
     respond(F_DATA_M, p);
     wait_cmp(tag, c);
     if (c.state != MESI_M || !c.has_data) fail("late Upgrade not completed M with data");
+    snooped_out[line] = 1'b0;
   end
 endtask
 
