@@ -1483,6 +1483,16 @@ the place of the flag that held an offered recall. The three rows were run
 again with ``python3 scripts/mutants.py run M024 M027 M028`` at ``d560128``,
 and ``rrt_directed`` kills all three.
 
+Rows M041 to M048 were added later for the RRT's retry window pick, its
+Upgrade hit and use-once clear, and the grant passed on at a promotion. They
+were drawn with ``python3 scripts/mutants.py draw --add --file <file> --lines
+<first>-<last>``, which draws from a line range of one file alone. M043 and
+M044 left the table when the entry's directory answer changed their lines,
+after ``rrt_directed`` had killed both. ``python3 scripts/mutants.py run``
+on the rows shows ``rrt_directed`` killing M045, M046 and M047. M041, M042
+and M048 survive and are listed in ``dv/known_survivors.txt`` with the test
+each one needs (M041 is equivalent by reasoning, not proved with eqy).
+
 Make targets
 ------------
 
