@@ -492,10 +492,21 @@ allocation whose victim has not reached the RRT line CAM yet. The writeback
 entry therefore waits until every victim that left the directory before its
 check has been matched against the CAM. It is completed at once and keeps
 its data while it waits. If its line was one of them, it sends PutM, and
-otherwise it drops the data. Without the wait, the unit case
-``fair-send`` of ``rrt_directed`` (random traffic through a pool of six
-buffers) stops with requests that never complete. ``bnc_rrt_chk`` asserts
-that no poll is issued or answered before those victims have met the CAM.
+otherwise it drops the data. ``bnc_rrt_chk`` asserts that no poll is issued
+or answered before those victims have met the CAM. The unit tests do not
+depend on this wait. The small-pool case ``fair-send`` of ``rrt_directed``
+passes without it, and its earlier stop without it was caused by the retry
+window (see "Remote-line directory port").
+
+An Upgrade is sent as Upgrade only when its allocation or early lookup hits
+a way in S or M without the snoop-pending mark. A way at I counts as a miss,
+unless an entry ahead of it on the line granted the line and passed the way
+on without an update ("Directory banks").
+The snoop engine leaves such a way behind when a snoop removes the socket's
+copy, and an Upgrade that the socket sent ahead of that snoop can reach the
+RRT after the snoop engine has finished, for example while the tracker is
+full and the link agent holds the request. The socket has lost its copy, so
+the Upgrade goes as RdOwn and the home answers with data.
 
 An RLD victim has no request, writeback or recall entry, no ISE operation
 and no mark.
@@ -579,7 +590,12 @@ as the update is sent. A use-once entry, which sends no update, removes the
 mark with an unmark or a clear instead. It clears a way that it installed
 or that held permission I when its allocation hit it, since such a way
 may have been installed by the early lookup of a read that merged into the
-entry, and the socket holds no copy of it. It only unmarks a way that held
+entry, and the socket holds no copy of it. The exception is an entry that
+took the line over from an entry ahead of it. A request entry whose line has
+a request entry behind it sends no update, so that the busy mark passes on,
+and the way keeps the permission it had before. The next entry is told on
+its promotion whether the socket holds a grant from an entry ahead, and if
+so it treats a way at I as held by the socket and only unmarks it. It only unmarks a way that held
 S or M, which the socket may still hold from an earlier grant. An update
 from the ISE port leaves the snoop-pending mark alone. In the export
 directory the marks are kept one slot per HT tracker entry beside the RAM.
@@ -633,6 +649,16 @@ otherwise waits in its slot.
    * - 7
      - ``RR``
      - The RRT registers the answer with its context.
+
+An allocation that was answered full, and the poll of a held writeback,
+are issued only in a retry window of two cycles in every 16, and each window
+serves at most one of them. They take the windows in turn, searching first
+above the entry served last, so a waiting one is passed over by at most the
+number of request and writeback entries less one (``bnc_rrt_chk`` asserts
+this bound). With a lowest-entry pick, a read whose set stayed full took
+every window. Its set stayed full because the reads that held its ways
+waited for pool buffers, and the held writebacks whose polls never came
+kept those buffers.
 
 An unloaded early lookup is therefore answered six cycles after it is
 issued, as before. Operations on one line always use the same bank and

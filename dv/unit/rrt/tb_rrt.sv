@@ -36,9 +36,52 @@ module tb_rrt;
     cycle <= cycle + 1;
     if (cycle - last_progress > WATCHDOG) begin
       $display("FAIL %s: watchdog, no progress for %0d cycles", test_name, WATCHDOG);
+      dump_entries();
       $fatal(1);
     end
   end
+
+  // Writeback polls, for the stop report
+  int polls_issued = 0;
+  int last_poll_cycle = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_dirq.bubble_poll) begin
+      polls_issued++;
+      last_poll_cycle = cycle;
+    end
+  end
+
+  // Print the open entries when the run stops
+  function automatic void dump_entries();
+    $display("  %0d polls issued, the last at cycle %0d", polls_issued, last_poll_cycle);
+    $display("  recall tokens %0d, socket requests queued %0d", u_dut.tokens_q, req_queue.size());
+    $display("  resolve valid %0b kind %s line %0d op %s, bubble pick %0b entry %0d, polls wanted %b",
+             u_dut.res_valid_q, u_dut.res_item_q.kind.name(), line_index(u_dut.res_item_q.line),
+             u_dut.res_item_q.opcode.name(), u_dut.u_dirq.pick_valid_q, u_dut.u_dirq.pick_idx_q,
+             u_dut.u_dirq.want_bubble_poll);
+    $display("  victims in %0d out %0d queued %0b, writeback victims clear %b",
+             u_dut.u_dirq.victim_in_q, u_dut.u_dirq.victim_out_q, u_dut.victim_valid,
+             u_dut.u_dirq.victims_clear_q);
+    for (int e = 0; e < RRT_ENTRIES + WB_ENTRIES; e++) begin
+      if (u_dut.u_table.valid_q[e]) begin
+        $display("  entry %0d kind %s state %s op %s line %0d tag %0d prev %0b next %0b/%0d",
+                 e, u_dut.u_table.kind_q[e].name(), u_dut.u_table.state_q[e].name(),
+                 u_dut.u_table.op_q[e].name(), line_index(u_dut.u_table.line_q[e]),
+                 u_dut.u_table.tag_q[e], u_dut.u_table.has_prev_q[e],
+                 u_dut.u_table.has_next_q[e], u_dut.u_table.next_q[e]);
+        $display("    todo %0b pending %0b retry %0b way_ok %0b token %0b inv %0b buf_held %0b",
+                 u_dut.u_table.rld_todo_q[e], u_dut.u_table.rld_pending_q[e],
+                 u_dut.u_table.full_retry_q[e], u_dut.u_table.way_ok_q[e],
+                 u_dut.u_table.token_q[e], u_dut.u_table.inv_q[e], u_dut.u_table.buf_held_q[e]);
+        if (e >= RRT_ENTRIES) begin
+          automatic int w = rld_find(u_dut.u_table.line_q[e]);
+          $display("    hold sequence %0d, directory way %0d%s", u_dut.u_dirq.hold_seq_q[e-RRT_ENTRIES],
+                   w, (w >= 0 && rld_row[set_of(u_dut.u_table.line_q[e])][w].marked) ? " marked" : "");
+        end
+      end
+    end
+  endfunction
 
   function automatic void fail(input string reason);
     errors++;
@@ -517,6 +560,7 @@ module tb_rrt;
 
   rld_rsp_t rld_rsp_q[$];
   bit rld_stall = 0;
+  bit rld_steady = 0;
   bit rld_rsp_hold = 0;
   logic rld_ready_q = 1'b0;
 
@@ -540,6 +584,16 @@ module tb_rrt;
   // Lines whose way an early lookup installed
   bit look_installed [LINES];
 
+  // Lines whose way the snoop engine stand-in left at I
+  bit snooped_out[LINES];
+
+  // Lines whose way at I an allocation other than a lookup hit
+  bit alloc_hit_empty[LINES];
+
+  // Cycle of each line's last opening resolve and last early lookup
+  int open_cycle[LINES];
+  int look_cycle[LINES];
+
   function automatic rld_rsp_t rld_apply(input dir_op_e op, input line_addr_t line,
                                          input logic [6:0] state);
     rld_rsp_t r;
@@ -552,6 +606,9 @@ module tb_rrt;
     unique case (op)
       DIR_ALLOCATE: begin
         if (w >= 0) begin
+          if (!u_dut.u_dirq.look_issue && (rld_row[s][w].state[1:0] == RLD_INVALID) &&
+              (line_index(line) < LINES))
+            alloc_hit_empty[line_index(line)] = 1'b1;
           rld_row[s][w].busy = 1'b1;
         end else begin
           int free_way = -1;
@@ -584,6 +641,9 @@ module tb_rrt;
             if (u_dut.u_dirq.look_issue) look_installed[line_index(line)] = 1'b1;
           end
         end
+        if (u_dut.u_dirq.look_issue && (line_index(line) >= 0) && (line_index(line) < LINES)) begin
+          look_cycle[line_index(line)] = cycle;
+        end
       end
       DIR_UPDATE: begin
         if (w >= 0) begin
@@ -604,7 +664,11 @@ module tb_rrt;
       rld_ready_q <= 1'b0;
       rld_rsp_q.delete();
     end else begin
-      rld_ready_q <= !rld_stall && ($urandom_range(7) != 0);
+      rld_ready_q <= !rld_stall && (rld_steady || ($urandom_range(7) != 0));
+      if (u_dut.res_new && !u_dut.res_link && (line_index(u_dut.res_item_q.line) >= 0) &&
+          (line_index(u_dut.res_item_q.line) < LINES)) begin
+        open_cycle[line_index(u_dut.res_item_q.line)] = cycle;
+      end
       if (rld.req_valid && rld.req_ready) begin
         rld_rsp_t r;
         r = rld_apply(rld.req_op, rld.req_line, rld.req_state);
@@ -786,7 +850,10 @@ module tb_rrt;
       if (reservations[LB_CLS_RRT] <= 0) fail("request sent without a pool reservation");
     end
     if (p.hdr.opcode == F_UPGRADE) begin
-      if (!rld_holds(line)) fail("Upgrade sent after a directory miss");
+      automatic int w = rld_find(line_of(p.hdr.addr));
+      if (w < 0) fail("Upgrade sent after a directory miss");
+      else if (snooped_out[line] && (rld_row[set_of(line_of(p.hdr.addr))][w].state[1:0] == RLD_INVALID))
+        fail($sformatf("Upgrade of line %0d sent after the snoop engine left its way at I", line));
     end
     if (p.hdr.opcode inside {F_RD_OWN, F_UPGRADE}) fab_own_out[line] = 1'b1;
     if (p.hdr.opcode == F_PUTM) begin
@@ -1113,6 +1180,10 @@ module tb_rrt;
     skip_next_look = 0;
     for (int l = 0; l < LINES; l++) begin
       look_installed[l] = 1'b0;
+      alloc_hit_empty[l] = 1'b0;
+      snooped_out[l] = 1'b0;
+      open_cycle[l] = -1;
+      look_cycle[l] = -1;
       sock_state[l] = SK_I;
       sock_reads[l] = 0;
       sock_own[l] = 0;
@@ -1156,6 +1227,7 @@ module tb_rrt;
     inject_errors = 0;
     cmp_hold = 0;
     rld_stall = 0;
+    rld_steady = 0;
     rld_rsp_hold = 0;
     recall_hold = 0;
   endfunction

@@ -142,6 +142,62 @@ task automatic case_merge_look_use_once();
   if (rld_holds(2)) fail("directory keeps the way of a line granted only use-once");
 endtask
 
+// The first read resolves while the directory port is held, so its own
+// allocation waits for the bubble. The second read's lookup is issued after
+// that resolve, so the first read cannot take it over, and installs the way
+// at I before the first read's allocation hits it. The second read merges,
+// and an Inv makes both grants use-once.
+task automatic case_late_look_use_once();
+  sl_tag_t first = new_tag();
+  sl_tag_t second = new_tag();
+  cmp_rec_t c;
+  pkt_t p;
+  logic [2:0] result;
+  lb_id_t buffer;
+  int version;
+  int limit = 200;
+  $display("case late-look-use-once: merged read's lookup after the first read resolved");
+  auto_home = 0;
+  skip_next_look = 1;
+  rld_stall = 1;
+  rld_steady = 1;
+  sock_issue(SL_RD_SHARED, 6, first);
+  while (open_cycle[6] < 0 && limit > 0) begin
+    @(posedge clk);
+    limit--;
+  end
+  if (open_cycle[6] < 0) fail("late-look-use-once: the first read never resolved");
+
+  // Open the port in the cycle the second read's lookup is presented
+  rld_stall = 0;
+  sock_issue(SL_RD_SHARED, 6, second);
+  wait_pkt(F_RD_SHARED, 6, p);
+  rld_steady = 0;
+  if (!look_installed[6])
+    fail("late-look-use-once: the second read's lookup did not install the way");
+  if (look_cycle[6] <= open_cycle[6])
+    fail($sformatf("late-look-use-once: lookup at cycle %0d, not after the resolve at %0d",
+                   look_cycle[6], open_cycle[6]));
+  if (!alloc_hit_empty[6])
+    fail("late-look-use-once: the first read's allocation did not hit the way at I");
+  $display("  resolve at %0d, lookup at %0d, allocation hit the way at I", open_cycle[6],
+           look_cycle[6]);
+
+  // Make both grants use-once
+  version = mem_version[6];
+  send_probe(F_INV, 6, result, buffer);
+  expect_result(result, PROBE_INV_MARKED, "Inv of the merged reads");
+  inv_applied(6);
+  respond(F_DATA_S, p, 0, 0, version);
+  wait_cmp(first, c);
+  if (c.state != MESI_I) fail("first read after Inv not granted use-once I");
+  wait_cmp(second, c);
+  if (c.state != MESI_I) fail("merged read after Inv not granted use-once I");
+  if (reads_sent != 1) fail("late-look-use-once: the second read was not merged");
+  wait_cycles(40);
+  if (rld_holds(6)) fail("directory keeps the way of a line granted only use-once");
+endtask
+
 task automatic case_inv_after_data();
   sl_tag_t tag = new_tag();
   cmp_rec_t c;
@@ -249,6 +305,48 @@ task automatic case_upgrade_miss();
   respond(F_DATA_M, p);
   wait_cmp(tag, c);
   if (c.state != MESI_M) fail("Upgrade sent as RdOwn not granted M");
+endtask
+
+// The snoop engine finishes an Inv of a shared line, leaving its way at I,
+// before the socket's Upgrade of the line reaches the tracker. That is the
+// order of an Upgrade that the socket sent ahead of the snoop and that the
+// link agent held. The Upgrade must go as RdOwn, with an early lookup and
+// without one.
+task automatic case_late_upgrade();
+  sl_tag_t tag;
+  cmp_rec_t c;
+  pkt_t p;
+  logic [2:0] result;
+  lb_id_t buffer;
+  int w;
+  for (int variant = 0; variant < 2; variant++) begin
+    int line = 11 + variant;
+    if (variant == 0) $display("case late-upgrade: Upgrade after the snoop engine's Inv, with a lookup");
+    else $display("case late-upgrade: Upgrade after the snoop engine's Inv, without a lookup");
+    establish(line, SL_RD_SHARED);
+    wait_cycles(20);
+    w = rld_find(line_n(line));
+    if (w < 0) fail("late-upgrade: established line missing from the directory");
+    auto_home = 0;
+
+    // Take the Inv in the snoop engine and apply its directory update
+    send_probe(F_INV, line, result, buffer);
+    expect_result(result, PROBE_MISS, "Inv of a line with no entry");
+    inv_applied(line);
+    wait_cycles(4);
+    rld_row[set_of(line_n(line))][w].state[1:0] = RLD_INVALID;
+    snooped_out[line] = 1'b1;
+    if (sock_state[line] != SK_I) fail("late-upgrade: Inv did not reach the socket");
+
+    tag = new_tag();
+    if (variant == 1) skip_next_look = 1;
+    sock_issue(SL_UPGRADE, line, tag);
+    wait_pkt(F_RD_OWN, line, p);
+    respond(F_DATA_M, p);
+    wait_cmp(tag, c);
+    if (c.state != MESI_M || !c.has_data) fail("late Upgrade not completed M with data");
+    snooped_out[line] = 1'b0;
+  end
 endtask
 
 task automatic case_stale_wback();
@@ -925,12 +1023,18 @@ initial begin
     case_merge_look_use_once();
     check_drained();
     reset_all();
+    case_late_look_use_once();
+    check_drained();
+    reset_all();
     case_inv_after_data();
     case_no_merge_after_inv();
     check_drained();
     reset_all();
     case_upgrade_inv();
     case_upgrade_miss();
+    check_drained();
+    reset_all();
+    case_late_upgrade();
     check_drained();
     reset_all();
     case_stale_wback();

@@ -155,11 +155,12 @@ verification plan, design review and results.
 - `bnc_rrt` misses 1667 ps by 410.6 ps at its output ports (`make synth TOP=bnc_rrt` at `0a5e9c7`) and passes register to register with 54.7 ps. The recall snoop request now leaves from a register, and every early lookup is issued without waiting for the slot compare, with the request path still at 12 cycles. The worst paths left run from the entries into the pool's free and reservation ports, whose picks cover only the 16 writeback slots from `aa73bcb`, which has not been synthesized at full size, and through the directory operation choice in `bnc_rrt_dirq` into the RLD request (-117 to -133 ps). The round-robin send pick has not been synthesized.
 - The flit packer holds one owed CompAck per group of eight tags ahead of the CompAck it sends next, which adds a cycle to every CompAck, and it serves the lowest group first, so a newly owed tag of a lower group can pass an older one. The CompAck bound is checked in simulation by `bnc_sla_chk` (longest CompAck 9 cycles with credit in `sla_random_1` at `6bf2f51`), and no worst case has been worked out for many owed CompAcks at once, as before the change.
 - The whole block at `8f3b9b0` misses 1667 ps by 773.2 ps with 11,082 failing end points, all register to register (`make synth TOP=bnc_top`). The worst paths run from the link agent's receive register through the home tracker's socket snoop intake into its socket request pick, and from an RRT entry through the pool's reservation and free logic back into other RRT entries. The home tracker, the RRT's pool picks, the pool's reservation grant and the link agent's snoop arrival flag to the home tracker have changed since, and the current RTL has not been synthesized as a whole block. `make pnr` has not been run.
-- The RRT's writeback poll waits until every victim that left the directory before the writeback's check has met the line CAM. Without that wait, `rrt_directed` stops in its `fair-send` case (random traffic through six pool buffers) with requests that never complete, and `bnc_rrt_chk`'s assertion of the order does not fire first, so how the run stalls without the wait is not analysed.
-- A read sent straight from the resolve stage or from its early lookup's answer does not go through the round-robin send pick and can still take a pool reservation ahead of a waiting read. The other first-set picks of the RRT (directory work and retries, completions, recall reservation and allocation, releases, buffer frees and timeouts) are not fair by construction, and no test has shown a starved entry there.
+- A read sent straight from the resolve stage or from its early lookup's answer does not go through the round-robin send pick and can still take a pool reservation ahead of a waiting read. Allocation retries and writeback polls take the retry window in turn, but the other first-set picks of the RRT (first directory operations, releases and frees ahead of the retry window, completions, recall reservation and allocation, buffer frees and timeouts) are not fair by construction, and no test has shown a starved entry there.
 - The RRT issues every early lookup without comparing its line with the lookup slots first, so a second lookup of a line already in a slot costs one more RLD operation, a recall token and a slot until it is answered. The order in which the first lookup is answered full and its duplicate then installs the way is reasoned through but reached by no test.
-- A use-once entry clears a way that held permission I when its allocation hit it. No unit case reaches the order that needs it (a merged read's lookup issued after the first read has resolved and before the first read's own allocation).
-- An RRT allocation that hits a way left at I by a snoop counts as a directory hit, so an Upgrade whose allocation reached the directory only after the snoop engine had finished an Inv of its line would be sent as Upgrade rather than RdOwn. Whether an Upgrade can be that late is not analysed, and no test reaches it.
+- A request entry that passes its line's way to the request entry behind it sends no update, so the way keeps its earlier permission (I when a lookup installed it) while the socket holds the grant. The next entry is told of the grant and only unmarks such a way when it ends use-once, so the way can stay at I while the socket holds S until a later update of the line. A later use-once entry with no entry ahead that hits such a way would clear it. No test reaches that order. `rrt_random` and `rrt_random_128` showed the first step on seed 1 (a use-once entry cleared a way whose line the socket held from the grant of the entry ahead) once the retry window was taken in turn, and pass with the fix.
+- `rrt_random_128` stops on the watchdog in its first random run (seed 1, at `4191b3e`). A writeback entry waits in `ST_WB_SERVE` for the forward that its stale WbAck promised, with a read of the same line waiting behind it, and no forward comes. The test passed before the RRT's retry window was taken in turn and the grant of an entry ahead was passed on at a promotion. A copy with the earlier lowest-entry retry pick and both other changes also stops, in its third random run on `a_entry_freed` of `bnc_rrt_chk` (entry 14), so the pick is not its only cause. Whether the RTL or the testbench's home stand-in is at fault is not analysed.
+- Three of the RRT mutant rows added with the retry window, the Upgrade rule and the held grant survive `rrt_directed` (M048, M049 and M053). Each is listed in `dv/known_survivors.txt` with the case it needs. M041 is equivalent by reasoning but has not been proved with eqy.
+- An early lookup's answer is not made stale by a later update of its line from the snoop engine's directory port. An Upgrade whose lookup hit S before the snoop engine marked and invalidated the line, and whose request reaches the tracker only afterwards, is therefore still sent as Upgrade. By reasoning this is harmless, because the home removed the node when it sent the Inv and answers such an Upgrade with data, but no test reaches the order.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
 - `top_evict_upgrade_before_ptr` and `top_evict_upgrade_after_ptr` reach their crossing by reading new lines of the set until the switch catches the line's Inv, and on seed 1 the line was the first victim. In both orders the Inv has left the home before the Upgrade arrives there (the `_before` case holds the Inv in the switch, the `_after` case delivers it to node 1 and holds its InvAck), so an Upgrade that reaches the home while the victim's Inv is still inside the home is not reached at the top level. The `_vec` cases passed on the wide build at `ff6043b` with the earlier set-up, which held busy ways instead of refilling the set, and have not been run with the new one.
 - `top_random_full_dir` prints each home's new lines and evictions and the loads checked every 5,000 cycles. Its fill must stream for more than the socket's 32,768-cycle completion bound, so that a read held back by the stream is caught, and at the 35 simulated cycles per processor second measured once the homes evict, the fill alone takes about 1,200 s of processor time, more than the few hundred seconds aimed at. On seed 1 at `0bd94a1`, on a machine at a load of about 55, it ran past the 2,400 s simulation limit during the fill. Its last progress line, at cycle 20,516, showed about 1,786 new lines a home for the 1,024 ways of the sets used, about 765 Invs from each home and 7,144 loads checked, and no check had failed. Whether the random traffic after the fill passes is not seen.
