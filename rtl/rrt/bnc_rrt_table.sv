@@ -122,22 +122,29 @@ module bnc_rrt_table
 
   // A writeback that finds a recall of its line is completed at once and
   // follows the recall, because the recall's snoop may already be past the
-  // socket's writeback
+  // socket's writeback. A recall whose snoop has already come back without
+  // data cannot have crossed it, so the socket's copy came from a later grant
+  // and is checked like any writeback, to find the mark of a forward that may
+  // have taken it from the socket.
   logic                      follow_recall;
   logic                      recall_answered;
   logic        [Entries-1:0] follow_vec;
   logic        [Entries-1:0] recall_vec;
   logic        [Entries-1:0] answered_vec;
+  logic        [Entries-1:0] crossed_vec;
 
   // Read the tail's flags by its one-hot vector
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       recall_vec[e]   = kind_q[e] == KIND_RECALL;
       answered_vec[e] = ev.rc_rsp_vec[e] && (state_q[e] == ST_RC_RSP);
+      crossed_vec[e]  = rc_data_q[e] ||
+          (state_q[e] inside {ST_RC_RESERVE, ST_RC_ALLOC, ST_RC_SNOOP, ST_RC_RSP});
     end
   end
 
-  assign follow_recall   = ev.res_new && ev.res_is_wb && ev.res_link && |(ev.tail_vec & recall_vec);
+  assign follow_recall = ev.res_new && ev.res_is_wb && ev.res_link &&
+      |(ev.tail_vec & recall_vec & crossed_vec);
   assign recall_answered = |(ev.tail_vec & answered_vec);
 
   // Pass a recall's answer to the writeback that follows it
