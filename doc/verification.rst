@@ -165,7 +165,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        WbMtoI whose line is the last victim of a burst of 4 to 12 held
        directory answers (its data must reach the home), a WbMtoI
        that finds a recall of its line (completed within 64 cycles, one
-       PutM), a WbMtoI that meets the snoop-pending mark (completed within
+       PutM), a WbMtoI that finds a recall already answered without data
+       behind an Upgrade granted M, with the line marked for a forward (no
+       PutM, its data serving the forward), a WbMtoI that meets the snoop-pending mark (completed within
        64 cycles with no PutM, its data serving the forward when the snoop
        answer has none, and dropped when the answer has the data), the request
        timeout, Evict with and without an entry ahead of it, a forward

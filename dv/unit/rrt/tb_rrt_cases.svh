@@ -698,6 +698,85 @@ task automatic case_wb_behind_recall();
   if (pkt_seen(0)) fail("a second packet sent for the written-back line");
 endtask
 
+// A recall whose snoop found the socket in S stays behind the Upgrade that
+// was opened before its victim reached the tracker. The Upgrade then gets M,
+// and a forward marks the line before the socket writes it back. The WbMtoI
+// that finds the answered recall cannot have crossed its snoop, so it must
+// see the mark, keep its data for the forward and send no PutM.
+task automatic case_wb_behind_answered_recall();
+  sl_tag_t up_tag;
+  sl_tag_t rd_tag;
+  sl_tag_t wb_tag;
+  cmp_rec_t c;
+  pkt_t p;
+  pkt_t rd;
+  logic [2:0] result;
+  lb_id_t buffer;
+  int version;
+  $display("case wb-behind-answered-recall: a WbMtoI behind a recall answered without data sees the mark");
+  establish(0, SL_RD_SHARED);
+  establish(4, SL_RD_SHARED);
+  establish(8, SL_RD_SHARED);
+  establish(12, SL_RD_SHARED);
+  wait_cycles(40);
+  auto_home = 0;
+
+  // Hold the directory's answers so that the Upgrade opens before line 0's
+  // victim reaches the tracker
+  rld_rsp_hold <= 1'b1;
+  rd_tag = new_tag();
+  sock_issue(SL_RD_SHARED, 16, rd_tag);
+  wait_cycles(20);
+  if (!recall_expected[0]) fail("wb-behind-answered-recall: the read did not take line 0 as victim");
+  up_tag = new_tag();
+  sock_issue(SL_UPGRADE, 0, up_tag);
+  wait_cycles(20);
+  last_progress <= cycle;
+  rld_rsp_hold <= 1'b0;
+
+  // The recall finds the socket in S and gets no data
+  wait_pkt(F_RD_SHARED, 16, rd);
+  respond(F_DATA_S, rd);
+  wait_cmp(rd_tag, c);
+  wait_pkt(F_RD_OWN, 0, p, 800);
+  for (int i = 0; i < 400 && recall_expected[0]; i++) @(posedge clk);
+  if (recall_expected[0]) fail("wb-behind-answered-recall: recall of line 0 not answered before the grant");
+  respond(F_DATA_M, p);
+  wait_cmp(up_tag, c);
+  if (c.state != MESI_M || !c.has_data) fail("wb-behind-answered-recall: Upgrade not completed M with data");
+
+  // Mark the line for a forward, and keep the Upgrade entry from leaving
+  // until the WbMtoI has found the recall behind it
+  rld_mark(0, 1'b1);
+  rld_stall = 1;
+  version = sock_version[0];
+  wb_tag = new_tag();
+  sock_issue(SL_WB_MTOI, 0, wb_tag);
+  wait_cycles(20);
+  rld_stall = 0;
+  wait_cmp(wb_tag, c, SL_FIRST_RSP_BOUND + 100);
+  if (c.state != MESI_I) fail("wb-behind-answered-recall: writeback not completed with state I");
+  wait_cycles(60);
+  if (pkt_seen(0)) fail("wb-behind-answered-recall: PutM sent while the line is marked");
+
+  // The forward is served from the kept data
+  send_probe(F_FWD_RD_OWN, 0, result, buffer);
+  expect_result(result, PROBE_WRITEBACK, "forward after a writeback behind an answered recall");
+  if (!buffer_used[buffer] || buffer_version[buffer] != version)
+    fail("wb-behind-answered-recall: kept buffer does not hold the written-back data");
+  mem_version[0] = next_version++;
+  min_version[0] = mem_version[0];
+  pulse_served(0);
+  rld_mark(0, 1'b0);
+  begin
+    int w = rld_find(line_n(0));
+    if (w >= 0) rld_row[set_of(line_n(0))][w].valid = 1'b0;
+  end
+  wait_cycles(60);
+  if (pkt_seen(0)) fail("wb-behind-answered-recall: PutM sent after the forward was served");
+  if (buffer_used[buffer]) fail("wb-behind-answered-recall: kept buffer not freed after the forward");
+endtask
+
 task automatic case_evict_alone();
   sl_tag_t  tag;
   cmp_rec_t c;
@@ -1056,6 +1135,9 @@ initial begin
       reset_all();
     end
     case_wb_behind_recall();
+    check_drained();
+    reset_all();
+    case_wb_behind_answered_recall();
     check_drained();
     reset_all();
     case_evict_alone();
