@@ -484,6 +484,13 @@ A WbMtoI that finds a recall entry of its line is completed without a PutM
 of its own. If the recall has not snooped the socket yet, the WbMtoI's data
 goes to the recall entry, which sends it home as PutM.
 
+A recall whose snoop has been answered without data can stay on its line
+behind a request entry that opened before the victim reached the RRT. The
+socket can be granted the line by that entry after the snoop, so a WbMtoI
+that finds such a recall cannot have crossed its snoop. It is handled as an
+ordinary writeback waiting behind the recall, with its own directory check,
+so a forward's mark makes it keep the data for the forward.
+
 A WbMtoI whose directory check misses may have lost its way to an
 allocation whose victim has not reached the RRT line CAM yet. The writeback
 entry therefore waits until every victim that left the directory before its

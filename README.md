@@ -154,7 +154,7 @@ verification plan, design review and results.
 - A read sent straight from the resolve stage or from its early lookup's answer does not go through the round-robin send pick and can still take a pool reservation ahead of a waiting read. Allocation retries and writeback polls take the retry window in turn, but the other first-set picks of the RRT (first directory operations, releases and frees ahead of the retry window, completions, recall reservation and allocation, buffer frees and timeouts) are not fair by construction, and no test has shown a starved entry there.
 - The RRT issues every early lookup without comparing its line with the lookup slots first, so a second lookup of a line already in a slot costs one more RLD operation, a recall token and a slot until it is answered. The order in which the first lookup is answered full and its duplicate then installs the way is reasoned through but reached by no test.
 - A request entry that passes its line's way to the request entry behind it sends no update, so the way keeps its earlier permission (I when a lookup installed it) while the socket holds the grant. The next entry is told of the grant and only unmarks such a way when it ends use-once, so the way can stay at I while the socket holds S until a later update of the line. A later use-once entry with no entry ahead that hits such a way would clear it. No test reaches that order. `rrt_random` and `rrt_random_128` showed the first step on seed 1 (a use-once entry cleared a way whose line the socket held from the grant of the entry ahead) once the retry window was taken in turn, and pass with the fix.
-- `rrt_random_128` stops on the watchdog in its first random run (seed 1, at `4191b3e`). A writeback entry waits in `ST_WB_SERVE` for the forward that its stale WbAck promised, with a read of the same line waiting behind it, and no forward comes. The test passed before the RRT's retry window was taken in turn and the grant of an entry ahead was passed on at a promotion. A copy with the earlier lowest-entry retry pick and both other changes also stops, in its third random run on `a_entry_freed` of `bnc_rrt_chk` (entry 14), so the pick is not its only cause. Whether the RTL or the testbench's home stand-in is at fault is not analysed.
+- A WbMtoI that finds a recall of its line whose snoop is still open follows the recall and, when the recall's answer has no data, sends PutM without a directory check. That is right when the WbMtoI's completion overtook the snoop. If instead a request entry ahead of the recall granted the line to the socket after the recall's snoop had passed it, and a forward marked the line, the PutM would be stale and the writeback entry would wait in `ST_WB_SERVE` for a forward that the socket has already answered. The same order with the recall answered before the WbMtoI arrives stopped `rrt_random_128` on seed 1 and is fixed (case `wb-behind-answered-recall`). The order with the snoop still open is reasoned through and reached by no test.
 - Three of the RRT mutant rows added with the retry window, the Upgrade rule and the held grant survive `rrt_directed` (M041, M042 and M048). Each is listed in `dv/known_survivors.txt` with the case it needs. M041 is equivalent by reasoning but has not been proved with eqy.
 - An early lookup's answer is not made stale by a later update of its line from the snoop engine's directory port. An Upgrade whose lookup hit S before the snoop engine marked and invalidated the line, and whose request reaches the tracker only afterwards, is therefore still sent as Upgrade. By reasoning this is harmless, because the home removed the node when it sent the Inv and answers such an Upgrade with data, but no test reaches the order.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
