@@ -1285,6 +1285,12 @@ named below on that copy (seed 1). These are deliberate test bugs.
      - Fails in the case ``late-upgrade``, in its variant with an early
        lookup, on the stand-in home's check that no Upgrade is sent while the
        line's way holds no permission.
+   * - A WbMtoI follows every recall entry of its line, including one whose
+       snoop was answered without data before the WbMtoI arrived, as before
+       that case was handled (``bnc_rrt_table``).
+     - ``rrt_directed``
+     - Fails in the case ``wb-behind-answered-recall`` on its check that no
+       PutM is sent while the line is marked for a forward.
    * - A writeback whose check is in flight sends one poll right behind it,
        without waiting for the check's answer (``bnc_rrt_dirq``).
      - ``rrt_directed``
