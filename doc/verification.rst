@@ -168,7 +168,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        WbMtoI whose line is the last victim of a burst of 4 to 12 held
        directory answers (its data must reach the home), a WbMtoI
        that finds a recall of its line (completed within 64 cycles, one
-       PutM), a WbMtoI that meets the snoop-pending mark (completed within
+       PutM), a WbMtoI that finds a recall already answered without data
+       behind an Upgrade granted M, with the line marked for a forward (no
+       PutM, its data serving the forward), a WbMtoI that meets the snoop-pending mark (completed within
        64 cycles with no PutM, its data serving the forward when the snoop
        answer has none, and dropped when the answer has the data), the request
        timeout, Evict with and without an entry ahead of it, a forward
@@ -1385,6 +1387,12 @@ named below on that copy (seed 1). These are deliberate test bugs.
      - Fails in the case ``late-upgrade``, in its variant with an early
        lookup, on the stand-in home's check that no Upgrade is sent while the
        line's way holds no permission.
+   * - A WbMtoI follows every recall entry of its line, including one whose
+       snoop was answered without data before the WbMtoI arrived, as before
+       that case was handled (``bnc_rrt_table``).
+     - ``rrt_directed``
+     - Fails in the case ``wb-behind-answered-recall`` on its check that no
+       PutM is sent while the line is marked for a forward.
    * - A writeback whose check is in flight sends one poll right behind it,
        without waiting for the check's answer (``bnc_rrt_dirq``).
      - ``rrt_directed``
