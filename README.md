@@ -126,7 +126,7 @@ verification plan, design review and results.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states | `make model` |
+| Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states in an earlier run; at `83dce31` it ran past its 300 s limit twice on a loaded machine, so it has no result there | `make model` |
 | Home pipeline model (one-pass sequencing, cut down) | no error | no error, 273,891 states, 121,102 states in the snoop run and 36,797 states in the liveness run, run on the sequencing as built | `make model` |
 | Unit and top-level tests | all pass | 134 pass and 4 fail of the 138 that finished at `2bbd6b3` (on 8 cores that other runs also used), every failure listed in `dv/known_fail.txt`; `top_random_full_dir` was still running and is listed too | `make test` |
 | Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp` (151.9 ps at `55aa1b7`), `bnc_fpl`, `bnc_ise`, `bnc_sla` (59.8 ps at `6bf2f51`), `bnc_rld` (328.8 ps at `d3ae3ab`, with its bank ports) and `bnc_exd` (453.2 ps at `fa301b8`, one-pass sequencing); missed by `bnc_ht` (-405.9 ps at `83dce31`, the merged tracker), `bnc_rrt` (-410.6 ps at its output ports at `0a5e9c7`) and `bnc_top` (-773.2 ps at `8f3b9b0`); see "Results" | `make synth TOP=<unit>` |
@@ -138,7 +138,7 @@ verification plan, design review and results.
 | Back-invalidation crossing an Upgrade, pair vector, both orders | no error | pass at `ff6043b` (seed 1): DataM after 7 Invs of the eviction in both orders | `make test-top_evict_upgrade_before_vec`, `make test-top_evict_upgrade_after_vec` (in `make test-long`) |
 | Home requests per cycle, one controller | >= 0.45 | 0.450 sustained of 0.450 offered, backlog 27 at the start of the window and 26 at its end, 1.003 export directory operations per request (test passes) | `make test-top_one_home_throughput` |
 | Mutants killed | every row | 34 of 34 killed, none surviving, at `2bbd6b3`; M031 left the table with the unused busy table and M006 with the line it mutated | `make mutants` |
-| CI time, 8 cores | lint, test and elab about 10 minutes, mutants at most 20 | 3,466 s in all for the previous landing, measured by CI on 8 cores in a clean clone with an empty HOME | `.ci/run` |
+| CI time, 8 cores | lint, test and elab about 10 minutes, mutants at most 20 | 3,389 s in all at `83dce31`, measured by CI on 8 cores in a clean clone with an empty HOME | `.ci/run` |
 
 ## Known issues
 
