@@ -390,6 +390,8 @@ module tb_lbp;
     cancel_many(3, granted1);
 
     $display("tb_lbp: two clients of one class take its grants in turn beside another class");
+    reserve_class[5] = LB_CLS_RRT;
+    cancel_class[5] = LB_CLS_RRT;
     hold_requests(CLIENTS'(6'b100011), 8);
     check(hold_got[0] == 4 && hold_got[5] == 4,
           $sformatf("RRT class clients got %0d and %0d of 8", hold_got[0], hold_got[5]));
@@ -399,6 +401,8 @@ module tb_lbp;
     cancel_many(0, granted0);
     cancel_many(5, granted1);
     cancel_many(1, 8);
+    reserve_class[5] = LB_CLS_UC_TGT;
+    cancel_class[5] = LB_CLS_UC_TGT;
 
     $display("tb_lbp: two classes ask for the last shared buffer in one cycle");
     begin
