@@ -1244,13 +1244,13 @@ below (divisions round down).
      - 14
      - 38
    * - ISE minimum
-     - ``LB_ENTRIES`` / 8
-     - 8
-     - 32
+     - ``LB_ENTRIES`` / 8 - 4
+     - 4
+     - 28
    * - UC minimum
-     - 4
-     - 4
-     - 4
+     - 8
+     - 8
+     - 8
    * - UC read minimum
      - 3
      - 3
@@ -1309,7 +1309,7 @@ take a reservation ahead of a waiting read.
      - 32
 
 The ISE keeps a reservation for at most four idle entries
-(``ISE_IDLE_RESERVE``), under its class minimum at 64 buffers, and puts an Inv
+(``ISE_IDLE_RESERVE``), within its class minimum at 64 buffers, and puts an Inv
 or a recall, which needs no buffer of its own, into an entry without one where
 it can. Recall buffers are in the RRT class. A recall reservation waits only for RRT buffers that
 drain by themselves: a sent request frees its buffer after its deferred
@@ -1595,11 +1595,21 @@ node's REQ credit. Were the two kinds in one class, the writes that every
 node's source holds (up to eight) and the link agent's stock (4) could take
 the class, leave every packet layer without its UcWr stock, and close the
 REQ credit of every node, so that no write could be sent. A received write
-waits only for the socket, so the UC target class always refills. A sent
-write that finds the UC class full leaves the link agent's stock short, and
-the link agent then holds back REQ credit from the socket until the packet
-layer has read the write. No other client reserves in either class, which
-``bnc_lbp_alloc_chk`` asserts.
+waits only for the socket, so the UC target class always refills. No other
+client reserves in either class, which ``bnc_lbp_alloc_chk`` asserts.
+
+The UC minimum is one buffer per socket REQ credit (8). Every UcWr keeps its
+REQ credit from the socket until it leaves the uncached queue, and its buffer
+is freed no later than that, unless it timed out before the packet layer read
+it. The writes that hold buffers, the writes whose data has not yet taken a
+buffer and the unused credits that the link agent's stock must cover can
+therefore never add up to more than the minimum, and the stock always refills
+without the shared part. The link agent holds back REQ credit from the socket
+only while its stock refills. A timed-out write whose packet is still held in
+the packet layer keeps its buffer after its credit has returned, so each such
+write can make the stock wait for the shared part or for that packet. The ISE
+minimum gives up the 4 buffers that the UC class gains, so the shared part is
+the same at every pool size.
 
 The write data that a UcWr holds while it waits in a source or target queue
 refills its class's stock from the shared part. A write can wait behind a

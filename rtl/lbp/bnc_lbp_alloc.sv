@@ -36,8 +36,14 @@ module bnc_lbp_alloc
   localparam int unsigned BASE_MIN = ENTRIES / 8;
   localparam int unsigned MIN_RRT = BASE_MIN + LB_SLA_STOCK;
   localparam int unsigned MIN_HT = BASE_MIN + LB_FPL_STOCK;
-  localparam int unsigned MIN_ISE = BASE_MIN;
-  localparam int unsigned MIN_UC = LB_SLA_STOCK;
+
+  // Every UcWr in the uncached queue keeps its socket REQ credit and holds
+  // its buffer, so the queued writes and the stock that covers the socket's
+  // unused credits never need more than one buffer per REQ credit. The ISE
+  // gives up the buffers the UC class gains over its stock, which leaves the
+  // shared part as it was.
+  localparam int unsigned MIN_UC = SL_RX_REQ_CREDITS;
+  localparam int unsigned MIN_ISE = BASE_MIN - (MIN_UC - LB_SLA_STOCK);
 
   // The packet layer's UcWr stock backs the node's fabric REQ credits. Sent
   // UcWr hold their buffers while they wait for another node's REQ credit,

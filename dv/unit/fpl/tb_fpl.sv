@@ -1143,8 +1143,8 @@ module tb_fpl
     int limit[LB_CLASSES];
     limit[LB_CLS_RRT] = POOL_ENTRIES / 8 + LB_SLA_STOCK;
     limit[LB_CLS_HT]  = POOL_ENTRIES / 8 + LB_FPL_STOCK;
-    limit[LB_CLS_ISE] = POOL_ENTRIES / 8;
-    limit[LB_CLS_UC] = LB_SLA_STOCK;
+    limit[LB_CLS_ISE] = POOL_ENTRIES / 8 - (SL_RX_REQ_CREDITS - LB_SLA_STOCK);
+    limit[LB_CLS_UC] = SL_RX_REQ_CREDITS;
     limit[LB_CLS_UC_RD] = UCM_SOURCE_READS + 1;
     limit[LB_CLS_UC_TGT] = LB_FPL_STOCK;
     class_limit       = limit;

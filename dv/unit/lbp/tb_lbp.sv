@@ -6,15 +6,15 @@ module tb_lbp;
   localparam int unsigned ENTRIES = 64;
   localparam int unsigned CLIENTS = 6;
   // Class minimums as the specification gives them: an eighth of the pool
-  // each for RRT, HT and ISE, plus the write stocks of the link agent (4, in
-  // RRT and UC) and of the packet layer (6, in HT and UC_TGT), and 3 uncached
-  // reads. Two buffers per client stash and the buffers held at the two
+  // each for RRT and HT, plus the write stocks of the link agent (4, in RRT)
+  // and of the packet layer (6, in HT and UC_TGT), one buffer per socket REQ
+  // credit (8) for UC, an eighth less 4 for ISE, and 3 uncached reads. Two buffers per client stash and the buffers held at the two
   // fabric ports (a thirty-second of the pool each) are kept out of the
   // shared remainder.
   localparam int unsigned MIN_RRT = ENTRIES / 8 + 4;
   localparam int unsigned MIN_HT = ENTRIES / 8 + 6;
-  localparam int unsigned MIN_ISE = ENTRIES / 8;
-  localparam int unsigned MIN_UC = 4;
+  localparam int unsigned MIN_ISE = ENTRIES / 8 - 4;
+  localparam int unsigned MIN_UC = 8;
   localparam int unsigned MIN_UC_RD = 3;
   localparam int unsigned MIN_UC_TGT = 6;
   localparam int unsigned HELD = 2 * CLIENTS + 2 * (ENTRIES / 32);
