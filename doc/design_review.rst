@@ -390,8 +390,9 @@ The uncached unit was reviewed after it was built, from "Interface"
 working each case through the source and target sides cycle by cycle. The
 review was made by the unit's designer and not by an independent reviewer.
 U1 and U2 were faults of the built design, U3 and U4 were faults of its
-tests, U5 and U6 are cases that the design already handled, and U7 and U8
-were found from the stall of ``top_uc_random``.
+tests, U5 and U6 are cases that the design already handled, U7 and U8
+were found from the stall of ``top_uc_random``, and U9 from the stall of
+``top_ucs_silent_coherent``.
 
 .. list-table::
    :header-rows: 1
@@ -494,3 +495,16 @@ were found from the stall of ``top_uc_random``.
        (``fpl_alloc_refill``). Found by reading the RTL. ``top_uc_random``
        now runs past the earlier stall and fails later (see the known
        issues).
+   * - U9
+     - A source queues UcWr behind an older operation to a destination that
+       does not answer. Each queued write holds a buffer of the UC class,
+       whose minimum of 4 only covered the link agent's stock, and at 64
+       buffers the shared part is 1. After the sixth write the stock cannot
+       refill, so the link agent keeps the two REQ credits that the queue
+       still has room for, and the socket's other requests wait with them.
+     - deadlock
+     - The UC minimum is one buffer per socket REQ credit (8), and the ISE
+       minimum gives up the 4 buffers. The rule is in "Architecture",
+       Uncached and message path.
+     - ``lbp_traffic`` (greedy UC class case), ``top_ucs_silent_coherent``.
+       Found by counting the buffers from the stall report.
