@@ -6,7 +6,7 @@
 #
 # The first test to arrive builds under a lock and the others wait for it.
 # A build is reused only while no source under rtl/, dv/ or syn/lint/ is
-# newer than it. With --keyed the build directory is named after the top
+# newer than the start of that build. With --keyed the build directory is named after the top
 # module and a hash of the whole command, so tests whose build commands are
 # the same share one build, and the test's own obj directory links to it.
 # BNC_BUILD_SLOTS, where set, limits how many builds run at once.
@@ -97,9 +97,14 @@ fi
 echo "building $dir after $((SECONDS - wait_start)) s in the queue"
 start=$SECONDS
 rm -rf "$dir/obj"
+touch "$dir/started"
 
 # Build outside make's job server. Verilator passes its -j or --build-jobs to
 # make only where MAKEFLAGS names no job server, and under make test every
 # waiting test holds one of the server's slots, so the build got one job.
 env -u MAKEFLAGS -u MFLAGS "$@" --Mdir "$dir/obj" -o Vtb
+
+# Date the binary from the start of the build, so that a source edited while
+# it ran is newer than the binary and the next test builds again
+touch -r "$dir/started" "$dir/obj/Vtb"
 echo "built $dir in $((SECONDS - start)) s"
