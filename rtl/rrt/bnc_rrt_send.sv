@@ -184,7 +184,10 @@ module bnc_rrt_send
   assign look_rsp = rld.rsp_valid && ctx_out_valid && (ctx_out_kind == CTX_LOOK);
   assign look_rsp_slot = LOOK_W'(ctx_out_idx);
   assign fast_idx = look_entry[look_rsp_slot];
-  assign fast_hit = rld.rsp_hit && !rld.rsp_unknown && !rld.rsp_marked;
+  // A way left at I by a snoop holds no copy to upgrade, as in the entry's
+  // own directory result
+  assign fast_hit = rld.rsp_hit && !rld.rsp_unknown && !rld.rsp_marked &&
+      ((rld.rsp_state[$bits(rld_perm_e)-1:0] != RLD_INVALID) || view.held_q[fast_idx]);
   assign rsp_fast = look_rsp && look_bound[look_rsp_slot] && !rld.rsp_full &&
       view.valid_q[fast_idx] && (view.state_q[fast_idx] == ST_SEND) && !view.has_prev_q[fast_idx] &&
       view.rld_pending_q[fast_idx] && (stock_q != '0) && pkt_load_ok && !res_fast;
