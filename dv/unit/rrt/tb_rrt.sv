@@ -562,6 +562,11 @@ module tb_rrt;
   bit rld_stall = 0;
   bit rld_steady = 0;
   bit rld_rsp_hold = 0;
+  int fast_sends = 0;
+
+  // Count requests sent straight from a lookup's answer
+  always @(posedge clk) if (rst_n && u_dut.u_send.rsp_fast) fast_sends++;
+
   logic rld_ready_q = 1'b0;
 
   assign rld.req_ready = rld_ready_q;

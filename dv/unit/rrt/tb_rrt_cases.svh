@@ -310,8 +310,9 @@ endtask
 // The snoop engine finishes an Inv of a shared line, leaving its way at I,
 // before the socket's Upgrade of the line reaches the tracker. That is the
 // order of an Upgrade that the socket sent ahead of the snoop and that the
-// link agent held. The Upgrade must go as RdOwn, with an early lookup and
-// without one.
+// link agent held. The Upgrade must go as RdOwn, with an early lookup, without
+// one, and with a lookup whose answer arrives once the entry is open and sends
+// the request straight from the answer.
 task automatic case_late_upgrade();
   sl_tag_t tag;
   cmp_rec_t c;
@@ -319,10 +320,12 @@ task automatic case_late_upgrade();
   logic [2:0] result;
   lb_id_t buffer;
   int w;
-  for (int variant = 0; variant < 2; variant++) begin
-    int line = 11 + variant;
+  for (int variant = 0; variant < 3; variant++) begin
+    int line = (variant == 2) ? 33 : 11 + variant;
+    int fast_before;
     if (variant == 0) $display("case late-upgrade: Upgrade after the snoop engine's Inv, with a lookup");
-    else $display("case late-upgrade: Upgrade after the snoop engine's Inv, without a lookup");
+    else if (variant == 1) $display("case late-upgrade: Upgrade after the snoop engine's Inv, without a lookup");
+    else $display("case late-upgrade: Upgrade after the snoop engine's Inv, sent from the lookup's answer");
     establish(line, SL_RD_SHARED);
     wait_cycles(20);
     w = rld_find(line_n(line));
@@ -340,8 +343,25 @@ task automatic case_late_upgrade();
 
     tag = new_tag();
     if (variant == 1) skip_next_look = 1;
+
+    // Hold the lookup's answer until the Upgrade has its entry. The directory
+    // port is kept ready so that the lookup is not dropped for a busy port.
+    if (variant == 2) begin
+      rld_steady = 1;
+      rld_rsp_hold <= 1'b1;
+    end
+    fast_before = fast_sends;
     sock_issue(SL_UPGRADE, line, tag);
+    if (variant == 2) begin
+      wait_cycles(20);
+      if (req_queue.size() != 0) fail("late-upgrade: Upgrade not taken while the lookup is held");
+      if (pkt_seen(line)) fail("late-upgrade: request sent before the lookup answered");
+      rld_rsp_hold <= 1'b0;
+      rld_steady = 0;
+    end
     wait_pkt(F_RD_OWN, line, p);
+    if ((variant == 2) && (fast_sends == fast_before))
+      fail("late-upgrade: request not sent straight from the lookup's answer");
     respond(F_DATA_M, p);
     wait_cmp(tag, c);
     if (c.state != MESI_M || !c.has_data) fail("late Upgrade not completed M with data");
