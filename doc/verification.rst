@@ -159,7 +159,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        first read has resolved and before its own allocation, no merge after
        an Inv, Upgrade sent as RdOwn after an Inv or a directory miss, or
        when it reaches the tracker only after the snoop engine has left its
-       way at I (with an early lookup and without one), a stale WbAck
+       way at I (with an early lookup, without one, and with a lookup
+       whose answer is held until the entry is open, so that the request
+       is sent straight from the answer), a stale WbAck
        holding the data until the forward, a read waiting for its line's
        WbAck, a recall into a full set with its PutM, a read into a set
        whose ways are all busy (held unsent until a way frees), a read
