@@ -1389,6 +1389,12 @@ named below on that copy (seed 1). These are deliberate test bugs.
      - Fails in the case ``late-upgrade``, in its variant with an early
        lookup, on the stand-in home's check that no Upgrade is sent while the
        line's way holds no permission.
+   * - A request sent straight from its early lookup's answer takes a way at
+       I as a hit (``bnc_rrt_send``, the way's permission left out).
+     - ``rrt_directed``
+     - Fails in the case ``late-upgrade``, in its variant whose lookup answer
+       is held, on the stand-in home's check that no Upgrade is sent while
+       the line's way holds no permission. Seed 2 fails the same way.
    * - A WbMtoI follows every recall entry of its line, including one whose
        snoop was answered without data before the WbMtoI arrived, as before
        that case was handled (``bnc_rrt_table``).
