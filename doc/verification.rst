@@ -159,7 +159,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        first read has resolved and before its own allocation, no merge after
        an Inv, Upgrade sent as RdOwn after an Inv or a directory miss, or
        when it reaches the tracker only after the snoop engine has left its
-       way at I (with an early lookup and without one), a stale WbAck
+       way at I (with an early lookup, without one, and with a lookup
+       whose answer is held until the entry is open, so that the request
+       is sent straight from the answer), a stale WbAck
        holding the data until the forward, a read waiting for its line's
        WbAck, a recall into a full set with its PutM, a read into a set
        whose ways are all busy (held unsent until a way frees), a read
@@ -1387,6 +1389,12 @@ named below on that copy (seed 1). These are deliberate test bugs.
      - Fails in the case ``late-upgrade``, in its variant with an early
        lookup, on the stand-in home's check that no Upgrade is sent while the
        line's way holds no permission.
+   * - A request sent straight from its early lookup's answer takes a way at
+       I as a hit (``bnc_rrt_send``, the way's permission left out).
+     - ``rrt_directed``
+     - Fails in the case ``late-upgrade``, in its variant whose lookup answer
+       is held, on the stand-in home's check that no Upgrade is sent while
+       the line's way holds no permission. Seed 2 fails the same way.
    * - A WbMtoI follows every recall entry of its line, including one whose
        snoop was answered without data before the WbMtoI arrived, as before
        that case was handled (``bnc_rrt_table``).
