@@ -158,7 +158,6 @@ verification plan, design review and results.
 - The RRT issues every early lookup without comparing its line with the lookup slots first, so a second lookup of a line already in a slot costs one more RLD operation, a recall token and a slot until it is answered. The order in which the first lookup is answered full and its duplicate then installs the way is reasoned through but reached by no test.
 - A request entry that passes its line's way to the request entry behind it sends no update, so the way keeps its earlier permission (I when a lookup installed it) while the socket holds the grant. The next entry is told of the grant and only unmarks such a way when it ends use-once, so the way can stay at I while the socket holds S until a later update of the line. A later use-once entry with no entry ahead that hits such a way would clear it. No test reaches that order. `rrt_random` and `rrt_random_128` showed the first step on seed 1 (a use-once entry cleared a way whose line the socket held from the grant of the entry ahead) once the retry window was taken in turn, and pass with the fix.
 - A WbMtoI that finds a recall of its line whose snoop is still open follows the recall and, when the recall's answer has no data, sends PutM without a directory check. That is right when the WbMtoI's completion overtook the snoop. If instead a request entry ahead of the recall granted the line to the socket after the recall's snoop had passed it, and a forward marked the line, the PutM would be stale and the writeback entry would wait in `ST_WB_SERVE` for a forward that the socket has already answered. The same order with the recall answered before the WbMtoI arrives stopped `rrt_random_128` on seed 1 and is fixed (case `wb-behind-answered-recall`). The order with the snoop still open is reasoned through and reached by no test.
-- `scripts/shared_build.sh` reuses a build while no source under `rtl/`, `dv/` or `syn/lint/` is newer than its binary. A source that changes while Verilator is running, for example in a merge, is older than the binary that was built from its earlier text, so later tests reuse a stale build. A watchdog stop of `rrt_random_128` on seed 1 at cycle 98165 came from such a build, whose `bnc_rrt_table.sv` predated the WbMtoI rule behind an answered recall. The same tree rebuilt passes. Remove the shared build directory (`build/tests/shared`) after changing sources during a build.
 - Three of the RRT mutant rows added with the retry window, the Upgrade rule and the held grant survive `rrt_directed` (M048, M049 and M053). Each is listed in `dv/known_survivors.txt` with the case it needs. M041 is equivalent by reasoning but has not been proved with eqy.
 - An early lookup's answer is not made stale by a later update of its line from the snoop engine's directory port. An Upgrade whose lookup hit S before the snoop engine marked and invalidated the line, and whose request reaches the tracker only afterwards, is therefore still sent as Upgrade. By reasoning this is harmless, because the home removed the node when it sent the Inv and answers such an Upgrade with data, but no test reaches the order.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
