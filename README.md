@@ -158,8 +158,9 @@ verification plan, design review and results.
 - The RRT issues every early lookup without comparing its line with the lookup slots first, so a second lookup of a line already in a slot costs one more RLD operation, a recall token and a slot until it is answered. The order in which the first lookup is answered full and its duplicate then installs the way is reasoned through but reached by no test.
 - A request entry that passes its line's way to the request entry behind it sends no update, so the way keeps its earlier permission (I when a lookup installed it) while the socket holds the grant. The next entry is told of the grant and only unmarks such a way when it ends use-once, so the way can stay at I while the socket holds S until a later update of the line. A later use-once entry with no entry ahead that hits such a way would clear it. No test reaches that order. `rrt_random` and `rrt_random_128` showed the first step on seed 1 (a use-once entry cleared a way whose line the socket held from the grant of the entry ahead) once the retry window was taken in turn, and pass with the fix.
 - A WbMtoI that finds a recall of its line whose snoop is still open follows the recall and, when the recall's answer has no data, sends PutM without a directory check. That is right when the WbMtoI's completion overtook the snoop. If instead a request entry ahead of the recall granted the line to the socket after the recall's snoop had passed it, and a forward marked the line, the PutM would be stale and the writeback entry would wait in `ST_WB_SERVE` for a forward that the socket has already answered. The same order with the recall answered before the WbMtoI arrives stopped `rrt_random_128` on seed 1 and is fixed (case `wb-behind-answered-recall`). The order with the snoop still open is reasoned through and reached by no test.
-- Three of the RRT mutant rows added with the retry window, the Upgrade rule and the held grant survive `rrt_directed` (M048, M049 and M053). Each is listed in `dv/known_survivors.txt` with the case it needs. M041 is equivalent by reasoning but has not been proved with eqy.
+- Three of the RRT mutant rows added with the retry window, the Upgrade rule and the held grant survive `rrt_directed` (M048, M049 and M053). Each is listed in `dv/known_survivors.txt` with the case it needs. M048 is equivalent by reasoning but has not been proved with eqy.
 - An early lookup's answer is not made stale by a later update of its line from the snoop engine's directory port. An Upgrade whose lookup hit S before the snoop engine marked and invalidated the line, and whose request reaches the tracker only afterwards, is therefore still sent as Upgrade. By reasoning this is harmless, because the home removed the node when it sent the Inv and answers such an Upgrade with data, but no test reaches the order.
+- The RRT's writeback poll still waits until every victim that left the directory before the writeback's check has met the line CAM, and `bnc_rrt_chk` asserts that order, but no test reaches a case that needs the wait. `rrt_directed`'s `fair-send` case stopped without it only because of the retry window's lowest-entry pick, and passes without it since the window is taken in turn. Whether the wait guards a real order, or can go with an assertion of the hazard in its place, is open.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
 - `top_evict_upgrade_before_ptr` and `top_evict_upgrade_after_ptr` reach their crossing by reading new lines of the set until the switch catches the line's Inv, and on seed 1 the line was the first victim. In both orders the Inv has left the home before the Upgrade arrives there (the `_before` case holds the Inv in the switch, the `_after` case delivers it to node 1 and holds its InvAck), so an Upgrade that reaches the home while the victim's Inv is still inside the home is not reached at the top level. The `_vec` cases passed on the wide build at `ff6043b` with the earlier set-up, which held busy ways instead of refilling the set, and have not been run with the new one.
 - `top_random_full_dir` prints each home's new lines and evictions and the loads checked every 5,000 cycles. Its fill must stream for more than the socket's 32,768-cycle completion bound, so that a read held back by the stream is caught, and at the 35 simulated cycles per processor second measured once the homes evict, the fill alone takes about 1,200 s of processor time, more than the few hundred seconds aimed at. On seed 1 at `0bd94a1`, on a machine at a load of about 55, it ran past the 2,400 s simulation limit during the fill. Its last progress line, at cycle 20,516, showed about 1,786 new lines a home for the 1,024 ways of the sets used, about 765 Invs from each home and 7,144 loads checked, and no check had failed. Whether the random traffic after the fill passes is not seen.
