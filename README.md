@@ -128,7 +128,7 @@ verification plan, design review and results.
 |---|---|---|---|
 | Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states in an earlier run; at `83dce31` it ran past its 300 s limit twice on a loaded machine, so it has no result there | `make model` |
 | Home pipeline model (one-pass sequencing, cut down) | no error | no error, 273,891 states, 121,102 states in the snoop run and 36,797 states in the liveness run, run on the sequencing as built | `make model` |
-| Unit and top-level tests | all pass | 134 pass and 4 fail of the 138 that finished at `2bbd6b3` (on 8 cores that other runs also used), every failure listed in `dv/known_fail.txt`; `top_random_full_dir` was still running and is listed too | `make test` |
+| Unit and top-level tests | all pass | 149 pass and 2 fail of 151 at `92ad5a3` (on 8 cores that a synthesis run also used), both listed in `dv/known_fail.txt`: `top_uc_random` (watchdog) and `top_random_full_dir` (simulation limit in its random phase, after its directory fill passed) | `make test` |
 | Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp` (151.9 ps at `55aa1b7`), `bnc_fpl`, `bnc_ise`, `bnc_sla` (59.8 ps at `6bf2f51`), `bnc_rld` (328.8 ps at `d3ae3ab`, with its bank ports) and `bnc_exd` (453.2 ps at `fa301b8`, one-pass sequencing); missed by `bnc_ht` (-405.9 ps at `83dce31`, the merged tracker), `bnc_rrt` (-410.6 ps at its output ports at `0a5e9c7`) and `bnc_top` (-773.2 ps at `8f3b9b0`); see "Results" | `make synth TOP=<unit>` |
 | Whole block at the default parameters, without layout | | 169,709 µm² of standard cells and 188 RAM macros at `8f3b9b0` | `make synth TOP=bnc_top` |
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
@@ -137,7 +137,7 @@ verification plan, design review and results.
 | Throughput per node, four nodes | >= 0.45 reads/cycle | 0.422 on the worst node at `ff6043b` (test fails), mean RRT lifetime 308 to 315 cycles | `make test-top_throughput` (in `make test-long`) |
 | Back-invalidation crossing an Upgrade, pair vector, both orders | no error | pass at `ff6043b` (seed 1): DataM after 7 Invs of the eviction in both orders | `make test-top_evict_upgrade_before_vec`, `make test-top_evict_upgrade_after_vec` (in `make test-long`) |
 | Home requests per cycle, one controller | >= 0.45 | 0.450 sustained of 0.450 offered, backlog 27 at the start of the window and 26 at its end, 1.003 export directory operations per request (test passes) | `make test-top_one_home_throughput` |
-| Mutants killed | every row | 34 of 34 killed, none surviving, at `2bbd6b3`; M031 left the table with the unused busy table and M006 with the line it mutated | `make mutants` |
+| Mutants killed | every row | 44 of 47 killed at `92ad5a3`, 3 surviving and listed in `dv/known_survivors.txt` (M048, M049, M053), none waived | `make mutants` |
 | CI time, 8 cores | lint, test and elab about 10 minutes, mutants at most 20 | 3,389 s in all at `83dce31`, measured by CI on 8 cores in a clean clone with an empty HOME | `.ci/run` |
 
 ## Known issues
@@ -163,7 +163,7 @@ verification plan, design review and results.
 - The RRT's writeback poll still waits until every victim that left the directory before the writeback's check has met the line CAM, and `bnc_rrt_chk` asserts that order, but no test reaches a case that needs the wait. `rrt_directed`'s `fair-send` case stopped without it only because of the retry window's lowest-entry pick, and passes without it since the window is taken in turn. Whether the wait guards a real order, or can go with an assertion of the hazard in its place, is open.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
 - `top_evict_upgrade_before_ptr` and `top_evict_upgrade_after_ptr` reach their crossing by reading new lines of the set until the switch catches the line's Inv, and on seed 1 the line was the first victim. In both orders the Inv has left the home before the Upgrade arrives there (the `_before` case holds the Inv in the switch, the `_after` case delivers it to node 1 and holds its InvAck), so an Upgrade that reaches the home while the victim's Inv is still inside the home is not reached at the top level. The `_vec` cases passed on the wide build at `ff6043b` with the earlier set-up, which held busy ways instead of refilling the set, and have not been run with the new one.
-- `top_random_full_dir` prints each home's new lines and evictions and the loads checked every 5,000 cycles. Its fill must stream for more than the socket's 32,768-cycle completion bound, so that a read held back by the stream is caught, and at the 35 simulated cycles per processor second measured once the homes evict, the fill alone takes about 1,200 s of processor time, more than the few hundred seconds aimed at. On seed 1 at `0bd94a1`, on a machine at a load of about 55, it ran past the 2,400 s simulation limit during the fill. Its last progress line, at cycle 20,516, showed about 1,786 new lines a home for the 1,024 ways of the sets used, about 765 Invs from each home and 7,144 loads checked, and no check had failed. Whether the random traffic after the fill passes is not seen.
+- `top_random_full_dir` prints each home's new lines and evictions and the loads checked every 5,000 cycles. Its fill must stream for more than the socket's 32,768-cycle completion bound, so that a read held back by the stream is caught, and at about 25 to 35 simulated cycles per processor second once the homes evict, the test needs more than the 2,400 s simulation limit. At `92ad5a3` (seed 1) the fill completed at cycle 41,673 with 13,600 loads checked and none open, each home having had about 3,400 new lines for the 1,024 ways of the sets used and sent about 2,400 Invs and recalls, and no check failed. The run then reached the limit in its random phase after 1,632 s of processor time, so that phase has not been seen to its end.
 - `top_evict_putm_before_recall`, `top_evict_putm_after_recall`, `top_evict_sharers_ptr` and `top_evict_buffer_full` pass on seed 1 only. The vector-mode eviction case, `top_evict_sharers_vec`, needs node models past four and runs on the wide build, where it has not been run.
 - `top_throughput`, `top_throughput_evict`, `top_evict_sharers_vec` and the two `_vec` crossings run on the wide build (four controllers with `NUM_NODES` 8, 128 RRT entries, 256 pool buffers, 32 eviction entries and 512 sets), which is in `make test-long`. Each four-node build now compiles only its own tests, and at `ff6043b` the wide build took 3,550 s (2,141 s of processor time) at `-O0` on a machine at a load of 45 to 58, far over the ten minutes that would let it join `make test`. The testbench runs about 27 cycles per second of processor time on this build. At `ff6043b` `top_throughput` fails with 0.422 line reads per cycle on its worst node (target 0.45), with all 128 RRT entries busy and a mean RRT lifetime of 308 to 315 cycles against the 284 of the budget. `top_throughput_evict` was stopped unfinished, and `top_evict_sharers_vec` has not been run.
 - The four-node tests at the default parameters are in `make test-long`. `top_random_full` ran once to a result, at `9359627`, and failed its stimulus check because node 1 was never out of SNP credit.
