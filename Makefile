@@ -38,11 +38,11 @@ CELL_SETS := bnc_ffs:N=1 bnc_ffs:N=37 bnc_rr_arb:N=1 bnc_rr_arb:N=5 \
              bnc_crc32c:DATA_W=256 bnc_sp_ram:DEPTH=64,WIDTH=64 bnc_sp_ram:DEPTH=8192,WIDTH=960 \
              bnc_sp_ram:DEPTH=512,WIDTH=960 bnc_sp_ram:DEPTH=300,WIDTH=40 bnc_sp_ram:DEPTH=64,WIDTH=512
 
-.PHONY: help lint test test-long elab model mutants list-tests FORCE
+.PHONY: help lint test test-long elab formal model mutants list-tests FORCE
 .PRECIOUS: $(TEST_OUT)/%.result
 
 help:
-	@echo "targets: lint test elab model mutants list-tests test-<name>"
+	@echo "targets: lint test elab formal model mutants list-tests test-<name>"
 
 # ---------------------------------------------------------------------------
 # Tests
@@ -219,6 +219,39 @@ elab:
 	done
 	$(if $(TOP_SV),,@echo "elab: rtl/top/bnc_top.sv is not present, so only the common cells were elaborated")
 	@echo "elab passed"
+
+# ---------------------------------------------------------------------------
+# Formal proofs
+#
+# Each run is <sby file>:<task> of formal/. A run passes only when SymbiYosys
+# ends with PASS. A failed, undecided or timed-out run fails the target.
+# ---------------------------------------------------------------------------
+
+FORMAL_RUNS := bnc_fifo:depth1 bnc_fifo:depth2 bnc_fifo:depth3 bnc_fifo:depth4 bnc_fifo:depth5 \
+               bnc_fifo:depth8 bnc_fifo:cover bnc_lbp_alloc:prove bnc_lbp_alloc:cover \
+               bnc_fpl_link:bmc bnc_fpl_link:progress bnc_fpl_link:cover
+FORMAL_TIMEOUT ?= 600
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@start=$$SECONDS; failed=""; \
+	for run in $(FORMAL_RUNS); do \
+	  file=$${run%%:*}; task=$${run#*:}; dir=$(abspath $(BUILD))/formal/$${file}_$$task; \
+	  echo "formal $$file $$task: running (limit $(FORMAL_TIMEOUT) s)"; \
+	  run_start=$$SECONDS; \
+	  (cd formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $$dir $$file.sby $$task) > $$dir.log 2>&1; \
+	  status=$$?; took=$$((SECONDS - run_start)); \
+	  if [ $$status -eq 0 ] && grep -q 'DONE (PASS' $$dir.log; then \
+	    echo "PASS formal $$file $$task ($$took s)"; \
+	  else \
+	    [ $$status -eq 124 ] && echo "  time limit of $(FORMAL_TIMEOUT) s reached"; \
+	    grep -E 'summary: +(failed|counterexample|engine)|Assert failed|unreached' $$dir.log | head -8; \
+	    echo "FAIL formal $$file $$task ($$took s), see $$dir.log"; failed="$$failed $$run"; \
+	  fi; \
+	done; \
+	echo "formal: $$((SECONDS - start)) s in all"; \
+	if [ -n "$$failed" ]; then echo "formal failed:$$failed"; exit 1; fi; \
+	echo "formal passed"
 
 # ---------------------------------------------------------------------------
 # Protocol models and mutants

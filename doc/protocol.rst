@@ -456,7 +456,7 @@ an error before it reached the 300 s limit on a loaded machine. With two
 entries and all three values, the liveness run explored 310,000 states and
 was stopped after about 300 s in its liveness pass.
 
-.. list-table:: Results of ``make model``
+.. list-table:: Results of ``make model`` at ``29282ed``
    :header-rows: 1
    :widths: 26 30 16 14 14
 
@@ -468,36 +468,36 @@ was stopped after about 300 s in its liveness pass.
    * - ``bnc_msg``
      - safety, covers, deadlock
      - 2,239,844
-     - 255
+     - 209
      - pass
    * - ``bnc_msg_live``
      - safety, deadlock, liveness
      - 23,077
-     - 12
+     - 7
      - pass
    * - ``bnc_home_pipe``
      - safety, covers, deadlock
      - 273,891
-     - 84
+     - 57
      - pass
    * - ``bnc_home_pipe_snoop``
      - safety, covers, deadlock
      - 121,102
-     - 32
+     - 35
      - pass
    * - ``bnc_home_pipe_live``
      - safety, deadlock, liveness
      - 36,797
-     - 32
+     - 35
      - pass
 
 Times are wall-clock on two threads and include neither generation nor
-compilation. Every time was taken on a loaded machine. The last four runs
-were repeated at ``83dce31``, with the home tracker's one-pass sequencing
-and registered picks merged and the model unchanged, and gave the same
-state counts. At that commit ``bnc_msg`` reached its 300 s limit twice on a
-machine at a load of about 50, which is no pass, so its figures are from
-an earlier run.
+compilation. The runs were made with one ``make model`` on 8 cores at a load
+of 12 to 23, with the home tracker's one-pass sequencing and registered
+picks merged and both models unchanged, and every state count equals that of
+the earlier runs. ``bnc_msg`` is not cut down, and it needs about 70 % of
+the 300 s limit on such a machine. At ``83dce31`` it reached the limit twice
+on a machine at a load of about 50, which is no pass.
 
 What the models leave out
 -------------------------

@@ -1329,6 +1329,10 @@ Checker modules
        replayed flit equal to the stored one, REQ never blocking FWD or RSP,
        a held pool buffer behind every data packet the open REQ and RSP
        credits allow, and no reservation ever cancelled.
+   * - ``bnc_lbp_grant_chk``
+     - Bound to the pool allocator. A buffer granted only while no client
+       holds it and to one client a cycle, freed only while held, and
+       every buffer in exactly one place (free, one stash slot or held).
    * - ``bnc_lbp_chk``
      - No buffer allocated twice or freed twice, per-class minimums kept,
        reservations granted only to requests and at most one per class a
@@ -1345,7 +1349,9 @@ Checker modules
    * - ``bnc_csr_chk``
      - APB protocol, read-only fields unchanged by writes.
    * - common cell checkers
-     - FIFO never pushed when full or popped when empty, arbiter one-hot
+     - FIFO never pushed when full or popped when empty, its count and
+       output checked against a queue model (order, no loss, no
+       duplication, output valid while an item is held), arbiter one-hot
        grant, RAM never read and written in one cycle.
 
 The checkers of the address map lookup, the CSR block, the socket link
@@ -1493,23 +1499,159 @@ below. Each is a ``cover property`` in a checker module.
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys at small sizes on the properties that
-simulation reaches least easily: FIFO order, one owner entry per line in the
-RRT and one active entry per line in the HT, no request lost or duplicated
-through the packet layer's replay, and completion within a bound. Each proof
-states its depth if it is bounded, and each property is also written as
-concurrent SVA in a checker module and runs in Verilator. The proofs are not
-yet written.
+``make formal`` runs SymbiYosys on small instances of the units whose
+properties simulation reaches least easily. Each proof has a wrapper in
+``formal/`` that instantiates the unit, drives its inputs freely within the
+interface rules, which are stated as assumptions, and checks immediate
+assertions under ``ifdef FORMAL``, because the proof tools take no longer
+sequences. A second copy of each property is written as concurrent SVA in a
+checker module and runs in every simulation. Each run is a task of an
+``.sby`` file, and the target fails on any result other than a pass,
+including a time-out after ``FORMAL_TIMEOUT`` seconds (600 by default).
+
+Where a property is about every item, a buffer or an entry, the wrapper
+follows one of them, chosen freely by the solver. Since any one can be
+chosen, a pass covers them all and keeps the proof small.
+
+.. list-table:: Runs of ``make formal``
+   :header-rows: 1
+   :widths: 18 20 38 14 10
+
+   * - Run
+     - Instance
+     - Properties
+     - Method
+     - Result
+   * - ``bnc_fifo:depth1`` to ``depth5``, ``depth8``
+     - ``bnc_fifo``, 4 bits wide, ``DEPTH`` 1, 2, 3, 4, 5 and 8
+     - A watched item leaves once, in order and unchanged, and stays
+       counted until then. The count moves by the handshakes, stays within
+       ``DEPTH``, and sets ``in_ready`` (from the second cycle after
+       reset) and ``out_valid``.
+     - unbounded, IC3 (``abc pdr``)
+     - pass
+   * - ``bnc_fifo:cover``
+     - ``DEPTH`` 3
+     - The FIFO full with the watched item last, and the watched item
+       taken.
+     - cover, 12 cycles
+     - both reached
+   * - ``bnc_lbp_alloc:prove``
+     - ``bnc_lbp_alloc`` with 64 buffers and 6 clients
+     - A watched buffer is in exactly one place (the free map, one stash
+       slot or held by a client). It is granted only while no client holds
+       it and to one client at a time. Every granted number is below the
+       buffer count, and a reservation is granted only to a request.
+     - unbounded, k-induction of depth 1
+     - pass
+   * - ``bnc_lbp_alloc:cover``
+     - as above
+     - The watched buffer granted again after it was freed.
+     - cover, 12 cycles
+     - reached
+   * - ``bnc_fpl_link:bmc``
+     - One ``bnc_fpl_tx`` sending to one ``bnc_fpl_rx``, a replay buffer of
+       4 flits, 2 FWD credits, replay timeout of 4 cycles
+     - Forwards from one source leave the receiver once, in the order sent
+       and unchanged, nothing else leaves, and the link never fails. The
+       channel can drop any flit or flip one bit of it, and the return path
+       can lose any flit with its ack, nak and credits.
+     - bounded, 16 cycles (``abc bmc3``)
+     - pass
+   * - ``bnc_fpl_link:progress``
+     - as above, at most two faults in a run
+     - The properties above, and no forward waits 10 cycles in which the
+       channel is clean and the sink is ready without one being taken.
+     - bounded, 16 cycles
+     - pass
+   * - ``bnc_fpl_link:cover``
+     - as above
+     - A forward taken after a replay, and two forwards taken.
+     - cover, 16 cycles
+     - both reached
+
+Every run above passed in one ``make formal`` at ``29282ed`` with the
+files of this section. The runs take 3, 5, 6, 9, 9 and 52 s for the six
+FIFO depths, 24 s for the FIFO cover, 28 and 55 s for the pool proof and
+its cover, and 201, 280 and 272 s for the three packet layer runs, 965 s
+in all, on 8 cores at a load of 30 to 38. The target used 226 s of
+processor time, and it runs one proof at a time, so on two otherwise idle
+cores it takes about four minutes. The covers show that the bounded runs
+reach what they check: the pool cover reaches its buffer granted a second
+time at step 6, and the packet layer cover reaches a forward taken after a
+replay at step 9 and two forwards taken at step 11.
+
+The pool proof reads the allocator's free map and stashes by name, as
+``bnc_lbp_chk`` does, because no port shows where a free buffer is. The
+pool clients must free only buffers they hold and return only reservations
+that are held. The ID of a freed buffer is not tied to the client that was
+granted it, because the packet layer frees buffers that others allocated.
+
+In the packet layer wrapper the return path is a register that either
+passes the receiver's ack, nak and credits to the transmitter or loses them.
+A nak is taken from the receiver in the cycle it is raised, as the far
+transmitter puts it into its next flit, so a lost return flit is also a lost
+nak and only the timer brings the replay. Flipped bits are placed in the
+payload, the CRC, the sequence number and the flit type. CRC-32C finds
+every single-bit error wherever the bit lies, and four places keep the
+proof small. Only control packets on the FWD network are sent, so the pool
+reads and writes of data packets are not part of the proof.
+
+Each proof fails on a fault planted in a copy of the unit. These are
+deliberate test bugs and never part of the product.
+
+.. list-table:: Planted faults
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Fault planted in the copy
+     - Result
+   * - ``bnc_fifo``, each of its first three ``&&`` turned into ``||``
+       in turn
+     - ``depth3`` fails on the count or ready check at step 2 or 3.
+   * - ``bnc_fifo``, each of its two ``+ 1'b1`` turned into ``+ 1'b0`` in
+       turn
+     - ``depth3`` fails on the watched item's order check at step 6 or 7.
+   * - ``bnc_lbp_alloc``, a buffer taken into a stash stays in the free map
+     - A 6-cycle bounded run of the pool proof fails at step 2 on the
+       one-place check, and the induction fails.
+   * - ``bnc_lbp_alloc``, a freed buffer never returns to the free map
+     - The same run fails at step 4 on the one-place check.
+
+Not proved
+~~~~~~~~~~
+
+The following are not proved, and simulation alone checks them.
+
+- A FIFO of 16 entries. Its IC3 run did not finish within 300 s.
+- No forward lost through the replay without a bound. The IC3 run of the
+  packet layer wrapper was undecided after 900 s. A bounded run with a
+  progress bound of 20 cycles was stopped at step 14 of 24, each step
+  taking about twice as long as the one before, so the progress check runs
+  with a bound of 10 cycles at a depth of 16.
+- Data packets through the packet layer, and more than one source or
+  network.
+- One owner entry per line in the RRT and one active entry per line in
+  the HT. No wrapper has been written. A trial of the equivalence flow on
+  ``bnc_rrt`` at 16 entries (see "Mutants") gave a netlist split into
+  28,693 parts, which puts a proof over the whole tracker beyond a few
+  minutes.
+- Completion within the bounds of "Interface", Response bounds. These
+  bounds are thousands of cycles and out of reach of a bounded proof.
+
+The packet layer properties have no concurrent copy in a checker, because
+they span a transmitter and the receiver at the far end of the link. The
+packet layer tests check delivery with their own scoreboards.
 
 Protocol models
 ---------------
 
 ``make model`` runs the two Murphi models described in "Protocol state
-tables" under rumur, outside CI. Every run below has been made and passed.
-Each counterexample that a model found becomes a directed test under
-"Counterexample tests".
+tables" under rumur, outside CI. Every run below was made at ``29282ed``
+and passed. Each counterexample that a model found becomes a directed test
+under "Counterexample tests".
 
-.. list-table:: Runs of ``make model``
+.. list-table:: Runs of ``make model`` at ``29282ed``
    :header-rows: 1
    :widths: 24 36 16 12 12
 
@@ -1520,39 +1662,39 @@ Each counterexample that a model found becomes a directed test under
      - Status
    * - ``bnc_msg``
      - safety, covers, deadlock
-     - 2,257,461
-     - 108
-     - run, pass earlier, time limit at ``83dce31``
+     - 2,239,844
+     - 209
+     - pass
    * - ``bnc_msg_live``
      - safety, deadlock, liveness
      - 23,077
-     - 12
-     - run, pass
+     - 7
+     - pass
    * - ``bnc_home_pipe``
      - safety, covers, deadlock
      - 273,891
-     - 84
-     - run, pass
+     - 57
+     - pass
    * - ``bnc_home_pipe_snoop``
      - safety, covers, deadlock
      - 121,102
-     - 32
-     - run, pass
+     - 35
+     - pass
    * - ``bnc_home_pipe_live``
      - safety, deadlock, liveness
      - 36,797
-     - 32
-     - run, pass
+     - 35
+     - pass
 
-Times are wall-clock on two threads. Every run but the first was last
-made at ``83dce31`` on a machine at a load of about 50, with the cuts that
-``model/Makefile`` applies. ``bnc_msg_live`` has a budget of two requests
+Times are the wall-clock time of the checker on two threads, without
+generation and compilation. The whole ``make model`` took 711 s on 8 cores
+at a load of 12 to 23. ``bnc_msg`` runs the message model uncut and took 70
+% of its 300 s limit, so on a machine at a load of about 50 it reached the
+limit twice at ``83dce31``. ``bnc_msg_live`` has a budget of two requests
 and no covers. ``bnc_home_pipe`` has three entries, one exported value and
 no snoop entries. ``bnc_home_pipe_snoop`` has one snoop entry, two lines
 and a set of one way. ``bnc_home_pipe_live`` has two entries, at most one
-of them a snoop entry, and no covers. At that commit ``bnc_msg`` reached
-its 300 s limit twice, so it did not pass there, and its figures are from
-an earlier run on a quieter machine.
+of them a snoop entry, and no covers. ``model/Makefile`` applies these cuts.
 
 Mutants
 -------
@@ -1653,7 +1795,7 @@ Make targets
      - once every unit runs at the top level
    * - ``formal``
      - The SymbiYosys proofs.
-     - once every unit runs at the top level
+     - yes
    * - ``mutants``
      - The mutant table.
      - each unit's rows once its own tests pass

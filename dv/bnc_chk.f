@@ -7,6 +7,7 @@ dv/chk/bnc_secded_dec_chk.sv
 dv/chk/bnc_amap_lookup_chk.sv
 dv/chk/bnc_csr_chk.sv
 dv/chk/bnc_lbp_alloc_chk.sv
+dv/chk/bnc_lbp_grant_chk.sv
 dv/chk/bnc_lbp_data_chk.sv
 dv/chk/bnc_fpl_chk.sv
 dv/chk/bnc_sla_chk.sv

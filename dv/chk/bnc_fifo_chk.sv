@@ -9,6 +9,7 @@ module bnc_fifo_chk #(
     input logic              rst_n,
     input logic              in_valid,
     input logic              in_ready,
+    input logic [ WIDTH-1:0] in_data,
     input logic              out_valid,
     input logic              out_ready,
     input logic [ WIDTH-1:0] out_data,
@@ -63,6 +64,34 @@ module bnc_fifo_chk #(
       out_valid && !out_ready |=> out_valid && $stable(
       out_data
   ));
+
+  // Queue model for order, loss and duplication
+  logic [WIDTH-1:0] model_q[DEPTH+1];
+  int unsigned model_count_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_count_q <= 0;
+    end else begin
+      automatic int unsigned level = model_count_q;
+
+      // Take the head, then add the pushed item behind the rest
+      if (pop && level != 0) begin
+        for (int i = 0; i < DEPTH; i++) model_q[i] <= model_q[i+1];
+        level--;
+      end
+      if (push && level <= DEPTH) model_q[level] <= in_data;
+      if (push) level++;
+      model_count_q <= level;
+    end
+  end
+
+  model_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(count) == int'(model_count_q));
+  held_shown_a :
+  assert property (@(posedge clk) disable iff (!rst_n) model_count_q != 0 |-> out_valid);
+  pop_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> out_data == model_q[0]);
 
 endmodule
 
