@@ -1553,9 +1553,10 @@ chosen, a pass covers them all and keeps the proof small.
      - One ``bnc_fpl_tx`` sending to one ``bnc_fpl_rx``, a replay buffer of
        4 flits, 2 FWD credits, replay timeout of 4 cycles
      - Forwards from one source leave the receiver once, in the order sent
-       and unchanged, nothing else leaves, and the link never fails. The
-       channel can drop any flit or flip one bit of it, and the return path
-       can lose any flit with its ack, nak and credits.
+       and with the opcode and number they were sent with, nothing else
+       leaves, and the link never fails. The channel can drop any flit or
+       flip one bit of it, and the return path can lose any flit with its
+       ack, nak and credits.
      - bounded, 16 cycles (``abc bmc3``)
      - pass
    * - ``bnc_fpl_link:progress``
@@ -1570,16 +1571,17 @@ chosen, a pass covers them all and keeps the proof small.
      - cover, 16 cycles
      - both reached
 
-Every run above passed in one ``make formal`` at ``29282ed`` with the
-files of this section. The runs take 3, 5, 6, 9, 9 and 52 s for the six
-FIFO depths, 24 s for the FIFO cover, 28 and 55 s for the pool proof and
-its cover, and 201, 280 and 272 s for the three packet layer runs, 965 s
-in all, on 8 cores at a load of 30 to 38. The target used 226 s of
-processor time, and it runs one proof at a time, so on two otherwise idle
-cores it takes about four minutes. The covers show that the bounded runs
-reach what they check: the pool cover reaches its buffer granted a second
-time at step 6, and the packet layer cover reaches a forward taken after a
-replay at step 9 and two forwards taken at step 11.
+Every run above passed in one ``make formal`` on the RTL of ``29282ed``.
+The runs took 3, 4, 4, 5, 7 and 45 s for the six FIFO depths, 3 s for the
+FIFO cover, 53 and 65 s for the pool proof and its cover, and 89, 76 and
+294 s for the three packet layer runs, 648 s in all, on 8 cores at a load
+of 25 to 28. An earlier run of the same proofs at a load of 30 to 38 took
+965 s. The target used 220 s of processor time and runs one proof at a
+time, so on two otherwise idle cores it takes about four minutes. The
+covers show that the bounded runs reach what they check: the pool cover
+reaches its buffer granted a second time at step 6, and the packet layer
+cover reaches a forward taken after a replay at step 9 and two forwards
+taken at step 11.
 
 The pool proof reads the allocator's free map and stashes by name, as
 ``bnc_lbp_chk`` does, because no port shows where a free buffer is. The
