@@ -1597,7 +1597,8 @@ nak and only the timer brings the replay. Flipped bits are placed in the
 payload, the CRC, the sequence number and the flit type. CRC-32C finds
 every single-bit error wherever the bit lies, and four places keep the
 proof small. Only control packets on the FWD network are sent, so the pool
-reads and writes of data packets are not part of the proof.
+reads and writes of data packets are not part of the proof. The run starts
+with one cycle of reset and has no later reset.
 
 Each proof fails on a fault planted in a copy of the unit. These are
 deliberate test bugs and never part of the product.
