@@ -1635,10 +1635,9 @@ The following are not proved, and simulation alone checks them.
 - Data packets through the packet layer, and more than one source or
   network.
 - One owner entry per line in the RRT and one active entry per line in
-  the HT. No wrapper has been written. A trial of the equivalence flow on
-  ``bnc_rrt`` at 16 entries (see "Mutants") gave a netlist split into
-  28,693 parts, which puts a proof over the whole tracker beyond a few
-  minutes.
+  the HT. No wrapper has been written. The eqy run on ``bnc_rrt`` at 16
+  entries under "Mutants" split the tracker into 28,693 partitions, which
+  puts a proof over the whole tracker beyond a few minutes.
 - Completion within the bounds of "Interface", Response bounds. These
   bounds are thousands of cycles and out of reach of a bounded proof.
 
@@ -1766,6 +1765,15 @@ scripts/mutants.py run`` on the rows shows ``rrt_directed`` killing M050,
 M051 and M052. M048, M049 and M053 survive and are listed in
 ``dv/known_survivors.txt`` with the test each one needs (M048 is equivalent
 by reasoning, not proved with eqy).
+
+Two eqy runs on M048 at ``RRT_ENTRIES`` 16 gave no verdict. On
+``bnc_rrt_dirq`` alone, eqy finds the partitions of the changed pick
+(``cand_found``, ``cand_idx`` and ``cand_onehot``) not equivalent, as
+expected, because the mutant loads a timed pick that the original leaves
+empty and the module's ``bubble_onehot`` output shows it. The mutant can
+therefore be equivalent only at the ports of ``bnc_rrt``. On ``bnc_rrt``,
+with the pick registers left unmatched, eqy split the design into 28,693
+partitions and was stopped after 30 minutes, before its strategies ran.
 
 Rows M042 to M047 cover the flit packer's CompAck groups, the registered
 snoop arrival flag and the pool's grant order. ``sla_random_1`` kills M042 to
