@@ -95,6 +95,251 @@ link and the fabric ports offer their first credits only when every sweep is
 done and software has set the enable bit. The exact sequence is given in
 "Interface".
 
+Unit boundaries
+---------------
+
+Every signal that leaves a unit for another unit is driven straight from a
+flop, or it is captured in a flop by the receiving unit behind no more than
+a few gates. A path between two flops then does its work in one unit only,
+so a unit that meets the clock alone also meets it in the block. Where a
+ready or grant must answer its request in the same cycle, or where the work
+is shared between two units for another reason, the connection is named in
+the table below with the share of the cycle that each side may use.
+
+``make synth TOP=<unit>`` checks the rule. The timing script gives every
+port of a unit an external delay from ``syn/port_budgets.tsv``, as a
+percent of the 1667 ps period, and stops if a port has no row there. The
+two ends of one connection add up to at most the whole period.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 18 42
+
+   * - Kind
+     - Sender output delay
+     - Receiver input delay
+     - Meaning
+   * - Launched
+     - 80%
+     - 20%
+     - The sender drives the port from a flop, so the receiver has most of
+       the cycle. This is the default for every port.
+   * - Captured
+     - 30%
+     - 70%
+     - The receiver puts the signal into a flop behind a few gates, so the
+       sender may compute it late in the cycle.
+   * - Configuration
+     - 90%
+     - 10%
+     - ``bnc_cfg_if`` fields leave the CSR flops unchanged, and some units
+       pass a field (the node ID) on into a packet or a lookup.
+   * - Chip ports
+     - as ``syn/bnc_top.sdc``
+     - as ``syn/bnc_top.sdc``
+     - Socket link, fabric and APB pins of ``bnc_sla``, ``bnc_fpl`` and
+       ``bnc_csr``.
+
+The connections below are not launched from a flop at ``29282ed``. A split
+gives the percent of the period that the sender and the receiver may use,
+and a ready that answers its valid in the same cycle is given by the point
+in the cycle where it must reach the port. The depth is the number of cells on the worst path inside the unit, from the
+unit runs below the table (``ports.rpt``). A receiver depth is that of the
+receiving unit up to its first flop, and "not run" marks a unit that was
+not synthesized alone with these budgets. The line buffer pool's
+reservation, allocation and free ports are left out: their requests are
+being moved onto flops with the grant a cycle later, and until then they
+fail the launched budget in every client and in ``bnc_lbp``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 10 12 42
+
+   * - Connection
+     - Kind (sender/receiver)
+     - Depth (sender/receiver)
+     - Group in the table
+     - Reason
+   * - ``bnc_sla`` to ``bnc_amap``, socket lookup
+     - Split 45/55
+     - 9 / 21
+     - ``address_lookup``
+     - The map compares the address with all 32 ranges in the cycle of the
+       lookup, and the link agent reads the lookup from the head of its
+       request queue. A register on either side would add a cycle to the
+       request path, which is at its 12 cycles.
+   * - ``bnc_ht`` to ``bnc_amap``, fabric lookup
+     - Split 45/55
+     - not run / 21
+     - ``address_lookup``
+     - As the socket lookup. A register would add a cycle to the home path.
+   * - ``bnc_sla`` to ``bnc_rrt`` and ``bnc_ucm``, socket requests and early lookups
+     - Captured
+     - 4 to 10 / 2 to 9 (``bnc_ucm``)
+     - none
+     - Read from the head of the request queue and the map result.
+   * - ``bnc_ht`` to ``bnc_sla``, socket request (``req_ready``)
+     - Ready by 55%
+     - 9 / not run
+     - ``socket_request``
+     - The link agent picks between the home tracker and the uncached path
+       for the socket request channel in the cycle it packs the flit, so the
+       ready follows the valid. A register on either side would add a cycle
+       to the home path.
+   * - ``bnc_ucm`` to ``bnc_sla``, uncached socket request
+     - Split 30/70, ready by 55%
+     - 6 to 7 / 2 to 12, ready 9 / 12
+     - ``socket_request``
+     - The same pick as the home tracker's socket request. The request is
+       read out of the source entries through seven cells, so its valid
+       reaches the pick later than the home tracker's.
+   * - ``bnc_sla`` to ``bnc_ht`` and ``bnc_ucm``, socket responses
+     - Captured
+     - 8 to 12 / 4 to 5 (``bnc_ucm``)
+     - none
+     - Read from the link agent's response stream pick.
+   * - ``bnc_sla`` to ``bnc_ise``, snoop answers
+     - Split 50/50
+     - 7 to 8 / 5 to 14
+     - ``snoop_response``
+     - The snoop engine matches the answer's tag with its entries, 14 cells
+       deep. A register on either side would add a cycle to every snoop of a
+       forward. It has not been tried.
+   * - ``bnc_sla`` to ``bnc_ht``, socket snoop
+     - Captured
+     - 6 / not run
+     - none
+     - The home tracker takes the snoop into a register at its intake.
+   * - ``bnc_ht`` to ``bnc_sla``, snoop answer (``rsp_ready``)
+     - Ready by 50%
+     - 4 / not run
+     - ``snoop_answer``
+     - The link agent's ready follows the answer's valid through its response
+       pick. It has not been restructured.
+   * - ``bnc_ise`` to ``bnc_sla``, snoop requests
+     - Captured
+     - 14 to 18 / 2 to 9
+     - none
+     - Read out of the snoop engine's entry pick.
+   * - ``bnc_sla`` to ``bnc_lbp``, write and read requests
+     - Captured
+     - 10 to 14 / 2 to 7
+     - none
+     - The pool registers each request at its data banks.
+   * - ``bnc_ise`` to ``bnc_rld``, directory requests
+     - Captured
+     - 20 to 21 / 3 to 8
+     - none
+     - The directory puts each request into its two-entry input queue.
+   * - ``bnc_rld`` to ``bnc_ise``, directory answers
+     - Split 30/70
+     - 6 / 5 to 14
+     - ``directory_response``
+     - The answer leaves the bank's reorder step through six cells, and the
+       engine matches its ID with its entries. It has not been restructured.
+   * - ``bnc_rld`` to ``bnc_rrt``, directory answers
+     - Split 50/50
+     - 8 to 14 / not run
+     - ``directory_response``
+     - The answer passes the reorder buffer of the RRT port. A register would
+       add a cycle to the early lookup on the request path.
+   * - ``bnc_rld`` to ``bnc_rrt``, ``req_ready``
+     - Split 25/75
+     - 5 / not run
+     - ``directory_ready``
+     - The ready is taken from the input queue count through five cells.
+   * - ``bnc_ise`` to ``bnc_rrt``, probes, served lines and recall answers
+     - Captured
+     - 8 to 20 / not run
+     - none
+     - Read out of the snoop engine's entry pick.
+   * - ``bnc_rrt`` to ``bnc_ise``, recall and release readies
+     - Ready by 60% and 40%
+     - 3 and 9 / not run
+     - ``snoop_intake``
+     - The engine takes at most one job a cycle, a released forward first,
+       then a fabric forward, then a recall, so the recall's ready follows
+       the other two valids. The release's ready comes from the free-entry
+       pick.
+   * - ``bnc_fpl`` to ``bnc_ht``, ``bnc_ise``, ``bnc_rrt`` and ``bnc_ucm``, received packets
+     - Split 45/55, ready by 60%
+     - 12 to 16 / 5 (``bnc_ise`` ready)
+     - ``fabric_receive``
+     - The receive queue's head is picked among the virtual networks in the
+       cycle the packet leaves, and an output register would add a cycle to
+       the home path. The snoop engine's ready depends on the packet's
+       opcode, because an Inv may take an entry that holds no pool
+       reservation.
+   * - ``bnc_ucm`` to ``bnc_fpl``, uncached request packets
+     - Split 45/55
+     - 10 to 13 / 14 to 20
+     - ``uncached_send``
+     - The source reads the packet out of the entry it picked to send, and
+       decides in the same cycle whether to offer it. It has not been
+       restructured.
+   * - ``bnc_exd`` to ``bnc_ht``, directory answers
+     - Split 25/75
+     - 5 to 6 / not run
+     - ``directory_response``
+     - As the remote-line directory's answers. A register would add a cycle
+       to the home path.
+   * - ``bnc_exd`` to ``bnc_csr``, event pulses
+     - Split 25/75
+     - 5 / 1
+     - ``event_count``
+     - The pulses are decoded from the bank state, and the CSR block counts
+       them behind one gate.
+   * - ``bnc_fpl`` to ``bnc_csr``, link status
+     - Captured
+     - 2 / 6
+     - none
+     - The status register reads it in the APB read mux.
+   * - ``bnc_amap`` to ``bnc_csr``, register read data
+     - Captured
+     - 10 / few
+     - none
+     - The CSR block puts the read data into ``prdata`` and the byte merge of
+       a write into a register.
+
+The home tracker and the RRT were not run alone. Their unit netlists from
+the whole-block run at ``29282ed`` were timed with the same budgets, and
+both break the rule at several connections that the table does not name.
+In the home tracker, the socket request valid is worked out from the socket
+snoop input through 15 cells (-1586.2 ps), the export directory request
+from the fabric request input through 8 to 9 cells (-1290.9 ps), and the
+forward valid, the socket request fields and the snoop answer leave through
+13 to 16 cells. In the RRT, the early lookup from the link agent reaches
+the directory request through 17 to 20 cells (-1675.5 ps), the request's
+ready answers its opcode and the probe's ready answers its valid through 4
+to 5 cells, and the recall answer and socket request are taken through 12
+to 16 cells. Both also fail at every pool port. These connections must be
+restructured, or named here with their reason, before either unit passes.
+
+The following connections break the rule, and the unit runs fail on them.
+Each can be registered on one side without touching the request path or
+the home path:
+
+- The snoop engine's CompAck table query is read out of its entry pick
+  (21 cells) and compared with the whole table in the link agent (13
+  cells), 1,691 ps in all. The query must leave from flops a cycle after
+  the pick, with the answer two cycles after the pick.
+- The uncached target starts its address map lookup straight from the
+  received packet, so the packet layer's receive pick and the map's range
+  compare (20 cells) share a cycle. The target path has no cycle budget of
+  its own, so the request can be registered before the lookup.
+- The uncached source's ready for fabric answers waits for the answer's
+  entry match (9 cells). It can hold every answer while its completion
+  queue is full instead.
+- The count of freed uncached source entries runs from a fabric answer
+  through 13 cells to the link agent's REQ credit count, about 1,820 ps
+  over three units. It can be registered, so that the credits return a
+  cycle later.
+- The CSR block drives the address map's register port from the APB pins
+  through up to 11 cells, and merges the byte strobes of a write with the
+  map's read data in the same cycle. The offset can be taken in the APB
+  setup phase, the register read in the first access cycle, and the write
+  applied in the cycle that ``pready`` is asserted.
+
 Request path
 ------------
 

@@ -9,10 +9,19 @@ PARAMS="<name>=<value> ..."``. Yosys reads the RTL with its slang front end,
 maps it to the ASAP7 RVT standard cells with the slow-corner (SS) NLDM
 libraries, and OpenSTA checks setup at the 600 MHz clock (1667 ps). The RAM
 macros are black boxes that keep their Liberty timing. The interface ports
-of the unit become flat ports, and every input and output carries an
-external delay of 500 ps (30% of the period), so a path from an input
-straight to an output has 667 ps inside the unit. The reset input is not
-timed, because its buffer tree is built only in layout.
+of the unit become flat ports. Each port of a unit carries the external
+delay that ``syn/port_budgets.tsv`` gives it ("Architecture", Unit
+boundaries), so that the two ends of a connection never use more than one
+period between them. The timing script lists the worst path through each
+port bus with its depth and the part of the period that the unit uses in
+``ports.rpt``. A module that the table does not name, such as one part of
+a unit, gets ``SYN_IO_PERCENT`` of the period (30%) on every port. The
+reset input is not timed, because its buffer tree is built only in layout.
+
+The unit rows of the first table below were taken with 30% on every port
+of the unit, before the table of budgets existed. With 30% on both sides
+a path through two units could use 140% of the period and still pass both
+runs, which is why the whole block failed where its units passed.
 
 The whole block is synthesized with ``make synth TOP=bnc_top``, which keeps
 its units apart until they are mapped (``SYN_KEEP_UNITS=1``, the default for
@@ -540,6 +549,73 @@ The structural choices of ``&dch -f`` take three quarters of the mapping
 time, and the gate sizing takes under a tenth. A script
 without ``&dch`` would be the next step to try, and its effect on slack
 and area would have to be measured on the units first.
+
+The table below gives the unit runs with the port budgets of
+``syn/port_budgets.tsv`` at the default parameters (``make synth
+TOP=<unit>``, then ``make sta TOP=<unit>`` after the last change to the
+table), all at ``29282ed``. The pool ports are the reservation, allocation
+and free ports of ``bnc_lb_ctl_if``, whose requests and grants are still
+answered in one cycle. ``bnc_ise``, ``bnc_ucm`` and ``bnc_csr`` were not
+run with the final table at this commit. Their first runs with the budgets
+failed at the connections that "Architecture", Unit boundaries, lists as
+breaking the rule, by up to 698 ps (the CompAck table query of
+``bnc_ise``) and 748.6 ps (the register port of ``bnc_csr``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack (ps)
+     - Failing end points
+     - Failing end points outside the pool ports
+     - Worst register to register (ps)
+   * - ``bnc_sla``
+     - -619.2
+     - 18
+     - none
+     - 59.8
+   * - ``bnc_amap``
+     - 15.1
+     - 0
+     - none
+     - 260.6
+   * - ``bnc_rld``
+     - 58.7
+     - 0
+     - none
+     - 422.1
+   * - ``bnc_exd``
+     - 31.1
+     - 0
+     - none
+     - 453.2
+   * - ``bnc_fpl``
+     - -25.6
+     - 1
+     - none
+     - 73.1
+   * - ``bnc_lbp``
+     - -524.4
+     - 18
+     - none
+     - 226.5
+
+In ``bnc_sla`` the failing paths end at the pool's free and reservation
+ports, and some of them start at the address map result and at
+``cfg.running``. ``bnc_lbp`` fails from each client's
+reservation request to the grants, 10 to 13 cells. The first runs with
+the budgets failed at further connections of every unit, which were then
+either named in the table of "Architecture", Unit boundaries, with a split
+that the two units' own figures fit, or listed there as breaking the rule. The
+CompAck table query, for example, took 1,031 ps in ``bnc_ise`` and needed
+660 ps in ``bnc_sla``, 1,691 ps in all, so it could not be split.
+
+The home tracker and the RRT were not synthesized alone, because each run
+takes over an hour on this machine. Their unit netlists from the
+whole-block run below, timed with the same budgets, miss by 1586.2 ps
+(``bnc_ht``, 18,141 failing end points, 1,436 of them register to
+register) and 1675.5 ps (``bnc_rrt``, 3,306 and 208). Their failing
+connections are listed in "Architecture", Unit boundaries.
 
 Test step time
 --------------

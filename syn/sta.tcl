@@ -17,7 +17,75 @@ foreach lib [concat $::env(SYN_STD_LIBS) $::env(SYN_MACRO_LIBS)] {
 read_verilog $out/netlist.v
 link_design $top
 
-# Constrain the clock and ports, from the module's own SDC where it has one
+# Read the port budgets of one unit from the table, as a list of direction,
+# port pattern, percent of the period and group
+set budget_file syn/port_budgets.tsv
+proc unit_budgets {file top} {
+  set rows {}
+  set table [open $file]
+  set number 0
+  while {[gets $table line] >= 0} {
+    incr number
+    if {[regexp {^\s*(#|$)} $line]} {
+      continue
+    }
+    set fields [split $line "\t"]
+    if {[llength $fields] != 5} {
+      puts "sta: FAIL $top: $file line $number has [llength $fields] fields, not 5"
+      exit 1
+    }
+    lassign $fields unit direction pattern percent group
+    if {$direction ni {in out} || ![string is double -strict $percent] || $percent < 0 || $percent > 100} {
+      puts "sta: FAIL $top: $file line $number is not a unit, in or out, pattern, percent and group"
+      exit 1
+    }
+    if {$unit eq $top} {
+      lappend rows [list $direction $pattern $percent $group]
+    }
+  }
+  close $table
+  return $rows
+}
+
+# Give each port the delay of the last row that matches it, and stop on a
+# port that no row matches
+proc apply_budgets {rows clock_ps data_inputs} {
+  global top port_groups
+  set port_groups [dict create]
+  set unmatched {}
+  foreach {direction ports} [list in $data_inputs out [all_outputs]] {
+    foreach port $ports {
+      set name [get_full_name $port]
+      set budget {}
+      foreach row $rows {
+        lassign $row row_direction pattern percent group
+        if {$row_direction eq $direction && [string match $pattern $name]} {
+          set budget [list $percent $group]
+        }
+      }
+      if {$budget eq {}} {
+        lappend unmatched $name
+        continue
+      }
+      lassign $budget percent group
+      set delay [expr {$clock_ps * $percent / 100.0}]
+      if {$direction eq "in"} {
+        set_input_delay $delay -clock clk $port
+      } else {
+        set_output_delay $delay -clock clk $port
+      }
+      dict lappend port_groups [list $direction $group $percent] $port
+    }
+  }
+  if {[llength $unmatched] > 0} {
+    puts "sta: FAIL $top: ports without a row in the budget table: [lrange $unmatched 0 9]"
+    exit 1
+  }
+}
+
+# Constrain the clock and ports, from the module's own SDC where it has one,
+# else from its rows in the budget table
+set port_groups {}
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk}]]
 set sdc_file syn/$top.sdc
 if {[file exists $sdc_file]} {
@@ -36,6 +104,13 @@ if {[file exists $sdc_file]} {
     puts "sta: FAIL $top: ports without a delay in $sdc_file: [lrange [get_full_name $ungrouped] 0 9]"
     exit 1
   }
+} elseif {[llength [set budgets [unit_budgets $budget_file $top]]] > 0} {
+  set port_note "port delays from $budget_file"
+  set port_summary "port_delays $budget_file"
+  create_clock -name clk -period $clock_ps [get_ports clk]
+  apply_budgets $budgets $clock_ps $data_inputs
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+  set_load 3.898 [all_outputs]
 } else {
   set io_delay [expr {$clock_ps * $io_percent / 100.0}]
   set port_note "port delays $io_delay ps"
@@ -107,6 +182,56 @@ write_paths $out/paths_internal.rpt [find_timing_paths -path_delay max -from $in
   -to $internal_to -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack]
 set internal_failing [llength [find_timing_paths -path_delay max -from $internal_from -to $internal_to \
   -slack_max 0 -group_path_count 1000000 -endpoint_path_count 1]]
+
+# List the worst path through each bus of a unit, with its depth in cells
+# and the far end, which shows whether a port is launched or captured by a
+# flop
+if {[dict size $port_groups] > 0} {
+  set buses [dict create]
+  dict for {key ports} $port_groups {
+    foreach port $ports {
+      regsub {\[[0-9]+\]$} [get_full_name $port] {} bus
+      dict lappend buses [concat $key [list $bus]] $port
+    }
+  }
+  set table [open $out/ports.rpt w]
+  puts $table [format "%-4s %-7s %-9s %-7s %-6s %-5s %-12s %s" dir percent slack used depth far group bus]
+  foreach key [lsort -index 3 [dict keys $buses]] {
+    lassign $key direction group percent bus
+    set ports [dict get $buses $key]
+    if {$direction eq "in"} {
+      set path_ends [find_timing_paths -path_delay max -from $ports -group_path_count 1 -endpoint_path_count 1]
+    } else {
+      set path_ends [find_timing_paths -path_delay max -to $ports -group_path_count 1 -endpoint_path_count 1]
+    }
+    if {[llength $path_ends] == 0} {
+      puts $table [format "%-4s %-7s %-9s %-7s %-6s %-5s %-12s %s" $direction $percent none - - - $group $bus]
+      continue
+    }
+    # Take the worst of the path groups that the search returns
+    set path_end [lindex $path_ends 0]
+    foreach candidate $path_ends {
+      if {[get_property $candidate slack] < [get_property $path_end slack]} {
+        set path_end $candidate
+      }
+    }
+    lassign [path_depth $path_end] depth slowest
+    if {$direction eq "in"} {
+      set far [get_property $path_end endpoint]
+    } else {
+      set far [get_property $path_end startpoint]
+    }
+    set far_kind [expr {[$far is_top_level_port] ? "port" : "reg"}]
+
+    # Give the part of the period that the unit itself uses on this path
+    set slack [get_property $path_end slack]
+    set used [expr {$clock_ps * (100 - $percent) / 100.0 - $slack}]
+    puts $table [format "%-4s %-7s %-9.1f %-7.1f %-6d %-5s %-12s %s" $direction $percent \
+      $slack $used $depth $far_kind $group $bus]
+  }
+  close $table
+  puts "sta: port groups in $out/ports.rpt"
+}
 
 # List the cell that drives each RAM macro control pin, with the macro
 # pins and all the pins it drives. The summary gives the most macro pins on
