@@ -240,8 +240,9 @@ mutants:
 # make synth TOP=<module> PARAMS="<name>=<value> ..." synthesizes one module
 # to the ASAP7 RVT cells and times it at the slow corner, with the RAM
 # macros as black boxes that keep their Liberty timing. Interface ports of
-# the module become flat ports. Port delays are SYN_IO_PERCENT of the
-# period, unless syn/<module>.sdc gives them, as it does for bnc_top. abc
+# the module become flat ports. Port delays come from syn/<module>.sdc, as
+# for bnc_top, or else from the module's rows in syn/port_budgets.tsv, as
+# for every unit. A module in neither gets SYN_IO_PERCENT of the period. abc
 # maps to SYN_ABC_PS, the period less the flip-flop clock to output and
 # setup times. Without TOP, bnc_top is taken at its default
 # parameters. With SYN_KEEP_UNITS=1, the default for bnc_top, each instance
