@@ -143,13 +143,15 @@ two ends of one connection add up to at most the whole period.
 The connections below are not launched from a flop at ``29282ed``. A split
 gives the percent of the period that the sender and the receiver may use,
 and a ready that answers its valid in the same cycle is given by the point
-in the cycle where it must reach the port. The depth is the number of cells on the worst path inside the unit, from the
-unit runs below the table (``ports.rpt``). A receiver depth is that of the
+in the cycle where it must reach the port. The depth is the number of cells
+on the worst path inside the unit, from the unit runs in "Results",
+Synthesis and timing (``ports.rpt``). A receiver depth is that of the
 receiving unit up to its first flop, and "not run" marks a unit that was
 not synthesized alone with these budgets. The line buffer pool's
-reservation, allocation and free ports are left out: their requests are
-being moved onto flops with the grant a cycle later, and until then they
-fail the launched budget in every client and in ``bnc_lbp``.
+reservation, allocation and free ports are left out. They answer a request
+with its grant in the same cycle and fail the launched budget in every
+client and in ``bnc_lbp``, so their requests must leave from flops and
+their grants come a cycle later.
 
 .. list-table::
    :header-rows: 1

@@ -550,6 +550,89 @@ time, and the gate sizing takes under a tenth. A script
 without ``&dch`` would be the next step to try, and its effect on slack
 and area would have to be measured on the units first.
 
+The whole block at ``29282ed`` was synthesized with ``make synth
+TOP=bnc_top`` at the default parameters (split flow, two unit runs at a
+time). Its netlist was written after 6,767 s on a machine that other jobs
+kept at a load of 20 to 30 on its 8 cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``bnc_top`` at ``29282ed``, default parameters
+     - Value
+   * - Standard-cell area without macros
+     - 170,016 µm² (60,196 µm² of it flip-flops), 1,273,435 cells
+   * - RAM macros
+     - 188 (172 ``fakeram7_2048x39`` and 16 ``fakeram7_64x256``)
+   * - Worst setup slack at 1667 ps
+     - -748.0 ps
+   * - Failing end points
+     - 4,738, all register to register
+   * - Slew or load violations
+     - none
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit at ``29282ed``
+     - Cells
+     - Cell area (µm²)
+     - RAM macros
+   * - ``bnc_rrt``
+     - 283,314
+     - 34,209
+     - none
+   * - ``bnc_ht``
+     - 221,965
+     - 29,177
+     - none
+   * - ``bnc_exd``
+     - 188,507
+     - 25,371
+     - 92 ``fakeram7_2048x39``
+   * - ``bnc_sla``
+     - 148,049
+     - 20,700
+     - none
+   * - ``bnc_fpl``
+     - 142,453
+     - 22,204
+     - 8 ``fakeram7_64x256``
+   * - ``bnc_rld``
+     - 134,742
+     - 18,366
+     - 80 ``fakeram7_2048x39``
+   * - ``bnc_lbp``
+     - 54,491
+     - 6,982
+     - 8 ``fakeram7_64x256``
+   * - ``bnc_amap``
+     - 49,570
+     - 6,048
+     - none
+   * - ``bnc_ise``
+     - 22,596
+     - 2,812
+     - none
+   * - ``bnc_ucm``
+     - 14,757
+     - 2,127
+     - none
+   * - ``bnc_csr``
+     - 12,991
+     - 2,020
+     - none
+
+Every one of the 40 worst failing end points lies on one path family, the
+one that the table of "Architecture", Unit boundaries, leaves out: an RRT
+flop of the RRT's pool stock (``u_rrt/stock_q``) passes the pool's
+reservation and free logic in the same cycle and ends in the pool's usage
+counters (``u_lbp/u_alloc.usage``, -748.0 ps through 53 cells), in the
+RRT's entry state and in the home tracker's free wants (``u_ht/u_want``). The report lists no other
+path, so the paths through the other units at this commit are not known
+from this run. The unit budgets above show which of their connections
+would fail in the block.
+
 The table below gives the unit runs with the port budgets of
 ``syn/port_budgets.tsv`` at the default parameters (``make synth
 TOP=<unit>``, then ``make sta TOP=<unit>`` after the last change to the
