@@ -243,15 +243,17 @@ the state held by the line's active entry and drops the lookup result.
    * - 6
      - ``RES`` / ``ARB``
      - ``bnc_ht``, ``bnc_exd``
-     - HT resolve and allocate, address map second stage. The bank accepts
-       the lookup. A new active read asks for a pool buffer.
+     - HT resolve, first stage: the line's tail or active entry is pointed
+       at the new entry through the match vector. Address map second stage.
+       The bank accepts the lookup.
    * - 7 to 11
      - ``RD`` to ``MOD``
      - ``bnc_exd``
      - Bank pipeline. The response is driven from the ``MOD`` registers in
        cycle 11, and the HT registers it with the request's kind and
-       requester. Meanwhile the HT takes the read's reservation (cycle 8)
-       and its buffer (cycle 10).
+       requester. Meanwhile the HT writes the new entry in ``LNK`` (cycle
+       7), where a new active read asks for a pool buffer, and takes the
+       read's reservation (cycle 9) and its buffer (cycle 11).
    * - 12
      - ``DCS``
      - ``bnc_ht``
@@ -1520,6 +1522,36 @@ snoop started beside the same host in the write cycle takes that state from
 the decision register rather than from the host. The host sends no fabric
 response, forward or buffer free in the write cycle, because the decision
 can clear its Invs or turn its GrantM into DataM.
+
+A socket snoop is taken from the link agent into an intake register before
+the CAM or any choice sees it, and the link agent's ready comes from that
+register, so the HT takes at most one snoop every other cycle. A fabric
+request may enter the CAM while a snoop waits in the register behind a
+socket write already offered, so the HT orders a snoop and a request for
+one line by their lookups at the export directory port, not by their
+arrival at its two inputs.
+
+The resolve takes two stages. In ``RES`` the match vector is combined with
+the entries' tail and linked flags. The line's tail, or for a socket snoop
+the line's active entry, is pointed at the new entry in the same cycle,
+because the vector names it directly. What the new entry takes over from
+the active entry (its next pointer, next flag, tail flag and next-entry
+wait) is reduced from the vector into registers, and the new entry is
+written from them in ``LNK``. No stage therefore both searches the entries
+and writes a chain field with what it found. The entry in ``LNK`` counts
+in ``RES`` with the tail and linked flags that ``LNK`` gives it, so two
+entries of one line resolved in consecutive cycles are chained as in a
+single stage. A victim's line head is found in ``RES`` and relinked behind
+the eviction entry in ``LNK``. No new line is offered in the cycle after a
+victim is taken, so no new line resolves beside a victim's ``LNK``.
+Releases, hand-overs, final updates and snoops served beside their host
+wait while an entry of their line is in either stage.
+
+The forward port is driven from an output register, and an entry counts a
+forward or an Inv as sent when the register takes it. The entry keeps the
+destination of its next Inv in its forward destination field. The decision
+writes the lowest node of the Inv mask there, and each Inv taken writes
+the next node of the mask, so the packet is built without a search.
 
 A new active read takes its reservation and its pool buffer while its
 lookup is in the bank, so the socket read leaves in the cycle after the

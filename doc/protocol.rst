@@ -94,8 +94,10 @@ completion. The socket completes the write while its own snoop is open (link
 rule 3), so this wait always ends, and the snoop is then answered from the
 state the write left, without data. The tracker issues no socket write while
 a socket snoop is in the link agent's input flop, waits at the tracker's
-input or is being matched against its entries, so a write is never issued
-after the snoop of its line has reached the controller.
+input, is held in its intake register or is being matched against its
+entries, so a write is never issued after the snoop of its line has reached
+the controller. A write offered before the snoop arrived stays offered, and
+the snoop stays in the intake register until the link agent has taken it.
 
 .. list-table:: Serving a socket snoop
    :header-rows: 1

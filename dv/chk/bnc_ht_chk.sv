@@ -22,6 +22,18 @@ module bnc_ht_chk
     input exd_state_t                  state           [ENTRIES],
     input logic                        res_valid,
     input logic                        res_victim,
+    input logic       [    IndexW-1:0] res_index,
+    input logic                        lnk_valid,
+    input logic                        lnk_victim,
+    input logic       [    IndexW-1:0] lnk_index,
+    input logic                        snp_held,
+    input logic                        snp_take,
+    input line_addr_t                  snp_held_line,
+    input logic                        snp_arriving,
+    input logic                        sock_req_has_data,
+    input logic       [   ENTRIES-1:0] fwd_pend,
+    input node_mask_t                  inv_mask        [ENTRIES],
+    input node_t                       fwd_dst         [ENTRIES],
     input logic       [   ENTRIES-1:0] res_tail_vec,
     input logic       [   ENTRIES-1:0] res_head_vec,
     input logic                        victim_take,
@@ -74,17 +86,20 @@ module bnc_ht_chk
   logic               two_tails;
   logic [ENTRIES-1:0] pointed;
   logic [ENTRIES-1:0] active;
+  logic [ENTRIES-1:0] resolving;
 
   always_comb begin
     two_active = 1'b0;
     bad_next   = 1'b0;
     two_tails  = 1'b0;
     pointed    = '0;
+    resolving  = '0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       active[entry] = valid[entry] && !linked[entry] && phase[entry] != HP_RES;
       if (valid[entry] && next_valid[entry]) begin
         pointed[next[entry]] = 1'b1;
-        if (!valid[next[entry]] || !linked[next[entry]] || lines[next[entry]] != lines[entry]) begin
+        if (!valid[next[entry]] || (!linked[next[entry]] && phase[next[entry]] != HP_RES) ||
+            lines[next[entry]] != lines[entry]) begin
           bad_next = 1'b1;
         end
       end
@@ -98,10 +113,17 @@ module bnc_ht_chk
             lines[first] == lines[second]) begin
           two_tails = 1'b1;
         end
+        if (valid[first] && valid[second] && lines[first] == lines[second]) begin
+          if (phase[first] == HP_RES) resolving[second] = 1'b1;
+          if (phase[second] == HP_RES) resolving[first] = 1'b1;
+        end
       end
     end
-    // A snoop served beside its line's active entry has left the chain
-    bad_linked = |(valid & linked & ~side & ~pointed);
+    // A snoop served beside its line's active entry has left the chain. A
+    // snoop placed behind the active entry takes over the active entry's
+    // pointer only in LNK, so an entry of a line with an entry between RES
+    // and LNK may have no pointer for that cycle.
+    bad_linked = |(valid & linked & ~side & ~pointed & ~resolving);
   end
 
   one_active_per_line_a :
@@ -112,6 +134,84 @@ module bnc_ht_chk
   assert property (@(posedge clk) disable iff (!rst_n) !bad_linked);
   one_tail_per_line_a :
   assert property (@(posedge clk) disable iff (!rst_n) !two_tails);
+
+  // An entry is in HP_RES exactly while it is in RES or LNK, and LNK holds
+  // what RES held a cycle before
+  logic [ENTRIES-1:0] in_res;
+  logic [ENTRIES-1:0] in_stages;
+
+  always_comb begin
+    in_stages = '0;
+    if (res_valid) begin
+      in_stages[res_index] = 1'b1;
+    end
+    if (lnk_valid) begin
+      in_stages[lnk_index] = 1'b1;
+    end
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      in_res[entry] = valid[entry] && phase[entry] == HP_RES;
+    end
+  end
+
+  res_stages_a :
+  assert property (@(posedge clk) disable iff (!rst_n) in_res == in_stages);
+  lnk_follows_res_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lnk_valid == $past(res_valid) && (!lnk_valid || lnk_index == $past(res_index)));
+
+  // No new line resolves while a victim's LNK relinks its line
+  victim_lnk_alone_a :
+  assert property (@(posedge clk) disable iff (!rst_n) lnk_valid && lnk_victim |-> !res_valid || res_victim);
+
+  // A held socket snoop stays unchanged until the CAM takes it, and the
+  // link agent gets no ready while one is held
+  snoop_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_held && !snp_take |=> snp_held && $stable(snp_held_line));
+  snoop_held_not_ready_a :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_held |-> !snp_req_ready);
+  snoop_take_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_take |-> snp_held);
+
+  // No socket write is first offered while a snoop is held or was flagged
+  // in the link agent's input flop
+  logic offer_held_q;
+  logic write_first;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_held_q <= 1'b0;
+    end else begin
+      offer_held_q <= sock_req_valid && !sock_req_ready;
+    end
+  end
+
+  assign write_first = sock_req_valid && sock_req_has_data && !offer_held_q;
+
+  write_not_after_snoop_a :
+  assert property (@(posedge clk) disable iff (!rst_n) write_first |-> !snp_held && !snp_arriving);
+
+  // The destination of an entry's next Inv is the lowest node of its mask
+  logic bad_inv_dst;
+
+  always_comb begin
+    bad_inv_dst = 1'b0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (valid[entry] && !fwd_pend[entry] && inv_mask[entry] != '0) begin
+        for (int unsigned node = 0; node < MAX_NODES; node++) begin
+          if (inv_mask[entry][node] && node < fwd_dst[entry]) begin
+            bad_inv_dst = 1'b1;
+          end
+        end
+        if (!inv_mask[entry][fwd_dst[entry]]) begin
+          bad_inv_dst = 1'b1;
+        end
+      end
+    end
+  end
+
+  inv_dst_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_inv_dst);
 
   // The tail is the last of its chain
   tail_has_no_next_a :
@@ -127,12 +227,13 @@ module bnc_ht_chk
       res_head_vec
   ));
 
-  // A victim line's own entries had not yet learned its state
+  // A victim line's own entries had not yet learned its state. The head
+  // may still be in LNK.
   logic victim_head_fresh;
   always_comb begin
     victim_head_fresh = 1'b1;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      if (res_head_vec[entry] && !(phase[entry] inside {HP_DIR, HP_DECIDE})) begin
+      if (res_head_vec[entry] && !(phase[entry] inside {HP_RES, HP_DIR, HP_DECIDE})) begin
         victim_head_fresh = 1'b0;
       end
     end
@@ -329,6 +430,18 @@ bind bnc_ht bnc_ht_chk #(
     .state           (ent.state),
     .res_valid       (ev.res_valid),
     .res_victim      (ev.res_victim),
+    .res_index       (ev.res_index),
+    .lnk_valid       (ev.lnk_valid),
+    .lnk_victim      (ev.lnk_victim),
+    .lnk_index       (ev.lnk_index),
+    .snp_held        (ev.snp_held),
+    .snp_take        (ev.cam_take && ev.cam_snoop),
+    .snp_held_line   (u_intake.snp_line_q),
+    .snp_arriving    (sock_snp_arriving),
+    .sock_req_has_data(sock.req_has_data),
+    .fwd_pend        (ent.fwd_pend),
+    .inv_mask        (ent.inv_mask),
+    .fwd_dst         (ent.fwd_dst),
     .res_tail_vec    (ev.res_tail_vec),
     .res_head_vec    (ev.res_head_vec),
     .victim_take     (ev.victim_take),

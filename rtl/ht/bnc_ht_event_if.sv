@@ -20,6 +20,7 @@ interface bnc_ht_event_if
   logic       [   IndexW-1:0] op_index;
   logic                       op_take;
   logic                       res_snoop;
+  logic                       snp_held;
   logic                       cam_snoop;
   logic                       cam_take;
   logic       [   IndexW-1:0] cam_index;
@@ -38,9 +39,20 @@ interface bnc_ht_event_if
   logic                       res_tail_found;
   logic       [  ENTRIES-1:0] res_head_vec;
   logic                       res_head_found;
+  logic       [   IndexW-1:0] res_head;
   logic                       res_chain;
   logic       [  ENTRIES-1:0] res_active_vec;
   logic                       res_insert;
+  logic       [  ENTRIES-1:0] res_link_vec;
+  logic                       lnk_valid;
+  logic                       lnk_victim;
+  logic       [   IndexW-1:0] lnk_index;
+  logic       [  ENTRIES-1:0] lnk_match;
+  logic                       lnk_insert;
+  logic                       lnk_tail_found;
+  logic                       lnk_chain;
+  logic                       lnk_head_found;
+  logic       [   IndexW-1:0] lnk_head;
   logic                       check_valid;
   logic       [   IndexW-1:0] check_index;
   logic                       check_bad;
@@ -55,7 +67,6 @@ interface bnc_ht_event_if
   ht_kind_e                   rsp_kind;
   node_t                      rsp_req_node;
   logic                       decide_block;
-  logic       [   IndexW-1:0] relink_index;
   logic                       dir_hit;
   exd_state_t                 dir_state;
   logic                       dir_unknown;
@@ -92,6 +103,7 @@ interface bnc_ht_event_if
   logic                       fwd_inv;
   node_mask_t                 fwd_mask;
   node_mask_t                 inv_onehot;
+  node_t                      inv_next;
   logic                       release_valid;
   logic       [   IndexW-1:0] release_index;
   logic       [   IndexW-1:0] handover_index;
@@ -127,6 +139,7 @@ interface bnc_ht_event_if
       output op_index,
       output op_take,
       output res_snoop,
+      output snp_held,
       output cam_snoop,
       output cam_take,
       output cam_index,
@@ -142,9 +155,20 @@ interface bnc_ht_event_if
       output res_tail_found,
       output res_head_vec,
       output res_head_found,
+      output res_head,
       output res_chain,
       output res_active_vec,
       output res_insert,
+      output res_link_vec,
+      output lnk_valid,
+      output lnk_victim,
+      output lnk_index,
+      output lnk_match,
+      output lnk_insert,
+      output lnk_tail_found,
+      output lnk_chain,
+      output lnk_head_found,
+      output lnk_head,
       output check_valid,
       output check_index,
       output check_bad,
@@ -159,7 +183,6 @@ interface bnc_ht_event_if
       output rsp_kind,
       output rsp_req_node,
       output decide_block,
-      output relink_index,
       output dir_hit,
       output dir_state,
       output dir_unknown,
@@ -202,6 +225,7 @@ interface bnc_ht_event_if
       output fwd_inv,
       output fwd_mask,
       output inv_onehot,
+      output inv_next,
       output release_valid,
       output release_index,
       output handover_index,
@@ -230,7 +254,9 @@ interface bnc_ht_event_if
       input op_index,
       input op_take,
       input res_snoop,
+      input snp_held,
       input res_valid,
+      input lnk_valid,
       input rsp_mine,
       input rsp_index,
       input rsp_gain,
@@ -259,13 +285,24 @@ interface bnc_ht_event_if
       input evict_index,
       input res_valid,
       input res_victim,
+      input res_snoop,
       input res_index,
       input res_tail_found,
       input res_tail_vec,
       input res_head_found,
+      input res_head,
       input res_chain,
       input res_active_vec,
       input res_insert,
+      input res_link_vec,
+      input lnk_valid,
+      input lnk_victim,
+      input lnk_index,
+      input lnk_insert,
+      input lnk_tail_found,
+      input lnk_chain,
+      input lnk_head_found,
+      input lnk_head,
       input check_valid,
       input check_index,
       input check_bad,
@@ -276,7 +313,6 @@ interface bnc_ht_event_if
       input rsp_alloc_op,
       input rsp_applied,
       input update_done,
-      input relink_index,
       input dir_hit,
       input dir_state,
       input dir_unknown,
@@ -311,6 +347,7 @@ interface bnc_ht_event_if
       input fwd_inv,
       input fwd_mask,
       input inv_onehot,
+      input inv_next,
       input release_valid,
       input release_index,
       input handover_index,

@@ -123,9 +123,9 @@ module bnc_ht_fields
   logic                         relink_snoop;
   logic                         relink_move;
 
-  assign relink_valid = ev.res_valid && ev.res_victim && ev.res_head_found;
-  assign relink_snoop = relink_valid && kind_q[ev.relink_index] inside {HK_SNP_INV, HK_SNP_DATA};
-  assign relink_move  = relink_valid && snoop_behind_q[ev.relink_index];
+  assign relink_valid = ev.lnk_valid && ev.lnk_victim && ev.lnk_head_found;
+  assign relink_snoop = relink_valid && kind_q[ev.lnk_head] inside {HK_SNP_INV, HK_SNP_DATA};
+  assign relink_move  = relink_valid && snoop_behind_q[ev.lnk_head];
 
   // A buffer taken early and then not needed (a GONE line, a refused read)
   // is a spare, freed before anything else uses the entry's buffer field
@@ -135,13 +135,30 @@ module bnc_ht_fields
   logic decide_spare;
   exd_state_t side_base_state;
 
-  assign early_read = !ev.res_tail_found && !ev.res_insert &&
-      kind_q[ev.res_index] inside {HK_RD_SHARED, HK_RD_OWN, HK_UPGRADE};
+  assign early_read = !ev.lnk_tail_found && !ev.lnk_insert &&
+      kind_q[ev.lnk_index] inside {HK_RD_SHARED, HK_RD_OWN, HK_UPGRADE};
   assign decide_buffer_held = buf_held_q[ev.decide_index];
   assign decide_need_reserve = ev.plan.need_reserve && !has_reserve_q[ev.decide_index] &&
       !(ev.plan.need_buffer && decide_buffer_held);
   assign decide_spare = !ev.plan.need_buffer && decide_buffer_held &&
       kind_q[ev.decide_index] inside {HK_RD_SHARED, HK_RD_OWN, HK_UPGRADE};
+
+  // First Inv target of a decision, kept in fwd_dst
+  logic       decide_inv_found;
+  node_t      decide_inv_first;
+
+  // verilator lint_off UNUSEDSIGNAL
+  node_mask_t decide_inv_onehot;
+  // verilator lint_on UNUSEDSIGNAL
+
+  bnc_ffs #(
+      .N(MAX_NODES)
+  ) u_decide_inv (
+      .request(ev.plan.inv_mask),
+      .found  (decide_inv_found),
+      .onehot (decide_inv_onehot),
+      .index  (decide_inv_first)
+  );
 
   // A snoop started beside a host whose state a side decision writes in
   // the same cycle takes the new state
@@ -276,9 +293,9 @@ module bnc_ht_fields
 
     // Take a buffer for a new active read while its directory answer is
     // on the way, so the socket read can leave as soon as it is decided
-    if (ev.res_valid && !ev.res_victim) begin
-      need_reserve_d[ev.res_index] = early_read;
-      need_buffer_d[ev.res_index]  = early_read;
+    if (ev.lnk_valid && !ev.lnk_victim) begin
+      need_reserve_d[ev.lnk_index] = early_read;
+      need_buffer_d[ev.lnk_index]  = early_read;
     end
 
     // Address check result
@@ -321,12 +338,12 @@ module bnc_ht_fields
     end
 
     // Mark the active entry that a snoop waits behind
-    if (ev.res_insert) begin
-      snoop_behind_d = snoop_behind_d | ev.res_active_vec;
+    if (ev.res_snoop) begin
+      snoop_behind_d = snoop_behind_d | ev.res_link_vec;
     end
     if (relink_snoop || relink_move) begin
-      snoop_behind_d[ev.res_index]    = 1'b1;
-      snoop_behind_d[ev.relink_index] = 1'b0;
+      snoop_behind_d[ev.lnk_index] = 1'b1;
+      snoop_behind_d[ev.lnk_head]  = 1'b0;
     end
 
     // Start a snoop beside its host from the state the host was decided on
@@ -362,7 +379,8 @@ module bnc_ht_fields
       ack_cnt_d[ev.decide_index]      = ev.plan.ack_cnt;
       fwd_pend_d[ev.decide_index]     = ev.plan.fwd_pend;
       fwd_op_d[ev.decide_index]       = ev.plan.fwd_op;
-      fwd_dst_d[ev.decide_index]      = ev.plan.fwd_dst;
+      fwd_dst_d[ev.decide_index]      = decide_inv_found && !ev.plan.fwd_pend ? decide_inv_first :
+                                                                                ev.plan.fwd_dst;
       to_home_d[ev.decide_index]      = ev.plan.to_home;
       inv_mask_d[ev.decide_index]     = ev.plan.inv_mask;
       acks_wait_d[ev.decide_index]    = ev.plan.acks_wait;
@@ -462,6 +480,7 @@ module bnc_ht_fields
     if (ev.fwd_valid && ev.fwd_ready) begin
       if (ev.fwd_inv) begin
         inv_mask_d[ev.fwd_pick] = ev.fwd_mask & ~ev.inv_onehot;
+        fwd_dst_d[ev.fwd_pick]  = ev.inv_next;
       end else begin
         fwd_pend_d[ev.fwd_pick] = 1'b0;
       end

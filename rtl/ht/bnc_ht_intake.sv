@@ -247,6 +247,36 @@ module bnc_ht_intake
       .index     (ev.op_index)
   );
 
+  // Socket snoop intake. The snoop is held in a register before the CAM or
+  // any pick sees it, and the link agent gets its ready from that register.
+  logic       snp_valid_q;
+  sl_op_e     snp_opcode_q;
+  sl_tag_t    snp_tag_q;
+  line_addr_t snp_line_q;
+  logic       snp_take;
+
+  assign sock_snp.req_ready = live && !snp_valid_q;
+  assign snp_take = ev.cam_take && ev.cam_snoop;
+  assign ev.snp_held = snp_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snp_valid_q <= 1'b0;
+    end else if (sock_snp.req_valid && sock_snp.req_ready) begin
+      snp_valid_q <= 1'b1;
+    end else if (snp_take) begin
+      snp_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sock_snp.req_valid && sock_snp.req_ready) begin
+      snp_opcode_q <= sock_snp.req_opcode;
+      snp_tag_q    <= sock_snp.req_tag;
+      snp_line_q   <= line_of(sock_snp.req_addr);
+    end
+  end
+
   // New line from the fabric or from a socket snoop
   logic       cam_lock_q;
   logic       cam_lock_snoop_q;
@@ -260,25 +290,30 @@ module bnc_ht_intake
 
   assign ev.req_pkt = fab_req.pkt;
   assign req_needs_alloc = ev.req_pkt.hdr.opcode != F_PUTM;
-  assign snp_candidate = live && sock_snp.req_valid && snp_free_valid_q && !victim_valid &&
-                         !ev.write_offer;
+  assign snp_candidate = live && snp_valid_q && snp_free_valid_q && !victim_valid && !ev.write_offer;
   assign req_candidate = live && fab_req.valid && req_free_valid_q && !victim_valid &&
                          (!req_needs_alloc || credit_ok);
 
   // A new line is offered only when no entry operation waits, and an offer
   // that was not taken is offered again unchanged.
+  // A new line is not offered in the cycle after a victim is taken, so
+  // that no line resolves while a victim's LNK relinks the entries of its
+  // line.
+  logic victim_take_q;
+
   assign sel_cam = cam_lock_q || !op_valid;
   assign ev.cam_snoop = cam_lock_q ? cam_lock_snoop_q : snp_candidate;
-  assign cam_offer = live && sel_cam && (cam_lock_q || snp_candidate || req_candidate);
+  assign cam_offer = live && sel_cam &&
+                     (cam_lock_q || ((snp_candidate || req_candidate) && !victim_take_q));
   assign ev.cam_take = cam_offer && exd.req_ready;
   assign ev.op_take = !sel_cam && op_valid && exd.req_ready;
   assign ev.cam_index = ev.cam_snoop ? snp_free_q : req_free_q;
-  assign cam_line = ev.cam_snoop ? line_of(sock_snp.req_addr) : line_of(ev.req_pkt.hdr.addr);
+  assign cam_line = ev.cam_snoop ? snp_line_q : line_of(ev.req_pkt.hdr.addr);
 
   always_comb begin
     ev.cam_kind = HK_RD_SHARED;
     if (ev.cam_snoop) begin
-      ev.cam_kind = sock_snp.req_opcode == SL_SNP_DATA ? HK_SNP_DATA : HK_SNP_INV;
+      ev.cam_kind = snp_opcode_q == SL_SNP_DATA ? HK_SNP_DATA : HK_SNP_INV;
     end else begin
       case (ev.req_pkt.hdr.opcode)
         F_RD_OWN: ev.cam_kind = HK_RD_OWN;
@@ -317,9 +352,11 @@ module bnc_ht_intake
     if (!rst_n) begin
       cam_lock_q       <= 1'b0;
       cam_lock_snoop_q <= 1'b0;
+      victim_take_q    <= 1'b0;
     end else begin
       cam_lock_q       <= cam_offer && !exd.req_ready;
       cam_lock_snoop_q <= ev.cam_snoop;
+      victim_take_q    <= ev.victim_take;
     end
   end
 
@@ -335,11 +372,10 @@ module bnc_ht_intake
   assign exd_ctl.apply = sel_cam ? cam_apply : EXD_APPLY_NONE;
 
   assign fab_req.ready = ev.cam_take && !ev.cam_snoop;
-  assign sock_snp.req_ready = ev.cam_take && ev.cam_snoop;
 
-  // Victims use the CAM port in cycles without a new line
+  // Victims use the CAM port in cycles without a new line offer
 
-  assign ev.victim_take = victim_valid && !ev.cam_take;
+  assign ev.victim_take = victim_valid && !cam_offer;
   assign ev.evict_claim = ev.victim_take;
   assign ev.evict_index = evict_free_q;
 
@@ -376,7 +412,17 @@ module bnc_ht_intake
   // Resolve: link behind the line's tail, or become its active entry
   // ---------------------------------------------------------------------
 
+  // The resolve takes two stages. RES reads the match vector against the
+  // chain flags, writes the entries that the vectors name and registers
+  // what the new entry needs. LNK writes the new entry from those registers,
+  // so no stage both searches the entries and writes a chain field with
+  // the result.
   index_t               res_head_index;
+  logic   [ENTRIES-1:0] lnk_sel;
+  logic   [ENTRIES-1:0] tail_now;
+  logic   [ENTRIES-1:0] linked_now;
+  logic                 lnk_tail_new_q;
+  logic                 lnk_linked_new_q;
 
   // verilator lint_off UNUSEDSIGNAL
   logic   [ENTRIES-1:0] res_head_onehot;
@@ -396,16 +442,34 @@ module bnc_ht_intake
     end
   end
 
-  assign ev.res_tail_vec   = match & ent.valid & ent.tail;
-  assign ev.res_head_vec   = match & ent.valid & ~ent.linked & tracker_range;
+  // The entry in LNK is written at the end of this cycle, so RES counts it
+  // with the tail and linked flags that LNK gives it. Entries of one line
+  // resolved in consecutive cycles then chain up as in one stage.
+  always_comb begin
+    lnk_sel = '0;
+    if (ev.lnk_valid) begin
+      lnk_sel[ev.lnk_index] = 1'b1;
+    end
+  end
+
+  assign tail_now   = ent.tail | (lnk_tail_new_q ? lnk_sel : '0);
+  assign linked_now = ent.linked | (lnk_linked_new_q ? lnk_sel : '0);
+
+  assign ev.res_tail_vec   = match & ent.valid & tail_now;
+  assign ev.res_head_vec   = match & ent.valid & ~linked_now & tracker_range;
   assign ev.res_chain      = |(match & ent.valid & tracker_range);
 
   // A socket snoop waits directly behind the line's active entry, ahead of
   // the requests linked there, because those may need the socket
-  assign ev.res_active_vec = match & ent.valid & ~ent.linked;
+  assign ev.res_active_vec = match & ent.valid & ~linked_now;
   assign ev.res_insert     = ev.res_snoop && |ev.res_active_vec;
 
   assign ev.res_tail_found = |ev.res_tail_vec;
+
+  // Entries written in RES: the tail that a request links behind, or the
+  // active entry that a snoop is placed behind
+  assign ev.res_link_vec = (ev.res_valid && !ev.res_victim) ?
+      (ev.res_snoop ? ev.res_active_vec : ev.res_tail_vec) : '0;
 
   bnc_ffs #(
       .N(ENTRIES)
@@ -416,8 +480,38 @@ module bnc_ht_intake
       .index  (res_head_index)
   );
 
-  // Hold back the final steps of an entry that a new line is resolving against
-  assign ev.res_block = (ev.res_valid && !ev.res_victim) ? match : '0;
+  assign ev.res_head = res_head_index;
+
+  // Second stage registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ev.lnk_valid     <= 1'b0;
+      ev.lnk_victim    <= 1'b0;
+      lnk_tail_new_q   <= 1'b0;
+      lnk_linked_new_q <= 1'b0;
+    end else begin
+      ev.lnk_valid     <= ev.res_valid;
+      ev.lnk_victim    <= ev.res_victim;
+      lnk_tail_new_q   <= ev.res_valid && (ev.res_victim ? !ev.res_chain :
+                          (!ev.res_insert || |(ev.res_tail_vec & ev.res_active_vec)));
+      lnk_linked_new_q <= ev.res_valid && !ev.res_victim && (ev.res_insert || ev.res_tail_found);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ev.lnk_index      <= ev.res_index;
+    ev.lnk_match      <= match;
+    ev.lnk_insert     <= ev.res_insert;
+    ev.lnk_tail_found <= ev.res_tail_found;
+    ev.lnk_chain      <= ev.res_chain;
+    ev.lnk_head_found <= ev.res_head_found;
+    ev.lnk_head       <= res_head_index;
+  end
+
+  // Hold back the final steps of an entry that a new line is resolving
+  // against, in both stages
+  assign ev.res_block = ((ev.res_valid && !ev.res_victim) ? match : '0) |
+                        ((ev.lnk_valid && !ev.lnk_victim) ? ev.lnk_match : '0);
 
   // ---------------------------------------------------------------------
   // Address check
@@ -508,8 +602,8 @@ module bnc_ht_intake
 
   // Decisions wait while a victim is on its way into the eviction buffer,
   // so that an entry of the victim's line is linked behind it first.
-  assign ev.decide_block = victim_valid || (ev.res_valid && ev.res_victim);
-  assign ev.relink_index = res_head_index;
+  assign ev.decide_block = victim_valid || (ev.res_valid && ev.res_victim) ||
+                           (ev.lnk_valid && ev.lnk_victim);
 
   // Directory answer fields for the decision and the table. The request's
   // own fields are read with the answer, a cycle ahead of the decision.
@@ -520,7 +614,7 @@ module bnc_ht_intake
   assign ev.dir_state = rsp_state_q;
   assign ev.dir_unknown = rsp_unknown_q;
   assign ev.dir_way = rsp_way_q;
-  assign ev.snp_tag = sock_snp.req_tag;
+  assign ev.snp_tag = snp_tag_q;
   assign ev.victim_state = victim_head.state;
 
   // Ports read only in part

@@ -28,6 +28,9 @@ module bnc_ht_send
     input logic              sock_load_valid,
     input logic [IndexW-1:0] sock_load_index,
 
+    // Socket writes held back for a snoop in the link agent's input flop
+    input logic write_hold,
+
     // Entry fields
     input line_addr_t [ENTRIES-1:0] lines,
     input lb_id_t                   buffer   [ENTRIES],
@@ -68,6 +71,7 @@ module bnc_ht_send
     output logic                    fwd_inv,
     output node_mask_t              fwd_mask,
     output node_mask_t              inv_onehot,
+    output node_t                   inv_next,
 
     // Ports
     bnc_lb_ctl_if.client    lb,
@@ -154,24 +158,33 @@ module bnc_ht_send
   assign sock_next_valid = buffer_to_sock || sock_load_valid;
   assign sock_next_index = buffer_to_sock ? buffer_index : sock_load_index;
 
+  logic sock_pick_valid;
+  logic sock_write;
+  logic sock_held;
+
   bnc_ht_pick #(
       .N(ENTRIES)
   ) u_sock_pick (
       .clk       (clk),
       .rst_n     (rst_n),
       .request   (want_sock),
-      .accept    (sock.req_ready),
+      .accept    (sock.req_ready && !sock_held),
       .load_valid(sock_next_valid),
       .load_index(sock_next_index),
-      .valid     (sock_valid),
+      .valid     (sock_pick_valid),
       .index     (sock_index)
   );
+
+  // Hold a picked write back for a snoop that has just arrived
+  assign sock_write = sock_op[sock_index] inside {SL_WB_MTOI, SL_WB_MTOS};
+  assign sock_held  = write_hold && sock_write;
+  assign sock_valid = sock_pick_valid && !sock_held;
 
   assign sock.req_valid    = sock_valid;
   assign sock.req_opcode   = sock_op[sock_index];
   assign sock.req_tag      = sl_tag_t'(sock_index);
   assign sock.req_addr     = pa_of(lines[sock_index]);
-  assign sock.req_has_data = sock_op[sock_index] inside {SL_WB_MTOI, SL_WB_MTOS};
+  assign sock.req_has_data = sock_write;
   assign sock.req_buffer   = buffer[sock_index];
   assign sock.rsp_ready    = live;
 
@@ -237,8 +250,7 @@ module bnc_ht_send
   assign fab_rsp_out.valid = rsp_valid;
 
   // Forwards and invalidations
-  logic  inv_found;
-  node_t inv_node;
+  logic inv_found;
 
   bnc_ht_pick #(
       .N(ENTRIES)
@@ -253,22 +265,34 @@ module bnc_ht_send
       .index     (fwd_pick)
   );
 
+  // The entry keeps the first node of its Inv mask in fwd_dst, so the
+  // packet leaves without a search. The node after it is found here, for
+  // the next Inv.
   assign fwd_mask = inv_mask[fwd_pick];
   assign fwd_inv  = !fwd_pend[fwd_pick];
 
+  always_comb begin
+    inv_onehot = '0;
+    inv_onehot[fwd_dst[fwd_pick]] = 1'b1;
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  node_mask_t inv_next_onehot;
+  // verilator lint_on UNUSEDSIGNAL
+
   bnc_ffs #(
       .N(MAX_NODES)
-  ) u_inv_target (
-      .request(fwd_mask),
+  ) u_inv_next (
+      .request(fwd_mask & ~inv_onehot),
       .found  (inv_found),
-      .onehot (inv_onehot),
-      .index  (inv_node)
+      .onehot (inv_next_onehot),
+      .index  (inv_next)
   );
 
   always_comb begin
     fab_fwd_out.pkt              = '0;
     fab_fwd_out.pkt.hdr.opcode   = fwd_inv ? F_INV : fwd_op[fwd_pick];
-    fab_fwd_out.pkt.hdr.dst      = fwd_inv ? inv_node : fwd_dst[fwd_pick];
+    fab_fwd_out.pkt.hdr.dst      = fwd_dst[fwd_pick];
     fab_fwd_out.pkt.hdr.src      = node_id;
     fab_fwd_out.pkt.hdr.req_node = to_home[fwd_pick] ? node_id : req_node[fwd_pick];
     fab_fwd_out.pkt.hdr.req_txn  = to_home[fwd_pick] ? txn_t'(fwd_pick) : req_txn[fwd_pick];

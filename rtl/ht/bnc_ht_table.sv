@@ -34,31 +34,58 @@ module bnc_ht_table
   logic      [ENTRIES-1:0] tail_d;
   logic      [ENTRIES-1:0] next_valid_d;
 
-  // A socket snoop at a victim line's head, or waiting behind that head,
-  // goes directly behind the eviction entry, which then drops its own
-  // socket write and hands the snoop its data
-  logic                    relink_valid;
-  logic                    relink_move;
-  index_t                  relink_next;
-
-  assign relink_valid = ev.res_valid && ev.res_victim && ev.res_head_found;
-  assign relink_move  = relink_valid && ent.snoop_behind[ev.relink_index];
-  assign relink_next  = next_q[ev.relink_index];
-
-  // A new line's resolve finds at most one tail and one active entry
-  // (one_tail_found_a, one_active_found_a), so both are read and written
-  // through their match vectors, which keeps a search and its index encoder
-  // off the path into the chain registers.
-  index_t active_next;
+  // Resolve in RES: the entries named by the link vector point to the new
+  // entry. The fields that a snoop placed behind the active entry takes
+  // over from it are registered for LNK. A new line's resolve finds at most
+  // one tail and one active entry (one_tail_found_a, one_active_found_a),
+  // so they are read through their match vectors.
+  index_t                  copy_next;
+  logic                    copy_next_valid;
+  logic                    copy_tail;
+  logic                    copy_next_wait;
+  index_t                  copy_next_q;
+  logic                    copy_next_valid_q;
+  logic                    copy_tail_q;
+  logic                    copy_next_wait_q;
+  index_t                  relink_next_q;
+  logic   [ENTRIES-1:0]    next_wait_now;
 
   always_comb begin
-    active_next = '0;
+    copy_next = '0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       if (ev.res_active_vec[entry]) begin
-        active_next = active_next | next_q[entry];
+        copy_next = copy_next | next_q[entry];
       end
     end
   end
+
+  assign copy_next_valid = |(next_valid_q & ev.res_active_vec);
+  assign copy_tail       = |(ev.res_tail_vec & ev.res_active_vec);
+  assign copy_next_wait  = |(next_wait_now & ev.res_active_vec);
+
+  always_ff @(posedge clk) begin
+    copy_next_q       <= copy_next;
+    copy_next_valid_q <= copy_next_valid;
+    copy_tail_q       <= copy_tail;
+    copy_next_wait_q  <= copy_next_wait;
+    relink_next_q     <= next_q[ev.res_head];
+  end
+
+  // A socket snoop at a victim line's head, or waiting behind that head,
+  // goes directly behind the eviction entry, which then drops its own
+  // socket write and hands the snoop its data. The head is found in RES and
+  // relinked in LNK.
+  logic                    lnk_new;
+  logic                    relink_valid;
+  logic                    relink_move;
+  index_t                  relink_index;
+  index_t                  relink_next;
+
+  assign lnk_new      = ev.lnk_valid && !ev.lnk_victim;
+  assign relink_valid = ev.lnk_valid && ev.lnk_victim && ev.lnk_head_found;
+  assign relink_index = ev.lnk_head;
+  assign relink_move  = relink_valid && ent.snoop_behind[relink_index];
+  assign relink_next  = relink_next_q;
 
   // Next chain and phase of every entry
   always_comb begin
@@ -97,48 +124,48 @@ module bnc_ht_table
       end
     end
 
-    // Resolve a new line
-    if (ev.res_insert) begin
-      linked_d[ev.res_index]     = 1'b1;
-      phase_d[ev.res_index]      = HP_LINK;
-      next_valid_d[ev.res_index] = |(next_valid_q & ev.res_active_vec);
-      tail_d[ev.res_index]       = |(tail_q & ev.res_active_vec);
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (ev.res_active_vec[entry]) begin
-          next_valid_d[entry] = 1'b1;
-          tail_d[entry]       = 1'b0;
-        end
-      end
-    end else if (ev.res_valid && !ev.res_victim) begin
-      tail_d[ev.res_index] = 1'b1;
-      if (ev.res_tail_found) begin
-        linked_d[ev.res_index] = 1'b1;
-        phase_d[ev.res_index]  = HP_LINK;
-        for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-          if (ev.res_tail_vec[entry]) begin
-            next_valid_d[entry] = 1'b1;
-            tail_d[entry]       = 1'b0;
-          end
-        end
+    // Write the new entry in LNK, behind the tail, behind the active entry
+    // for a snoop, or as the line's active entry
+    if (lnk_new) begin
+      if (ev.lnk_insert) begin
+        linked_d[ev.lnk_index]     = 1'b1;
+        phase_d[ev.lnk_index]      = HP_LINK;
+        next_valid_d[ev.lnk_index] = copy_next_valid_q;
+        tail_d[ev.lnk_index]       = copy_tail_q;
       end else begin
-        phase_d[ev.res_index] = HP_DIR;
+        tail_d[ev.lnk_index] = 1'b1;
+        if (ev.lnk_tail_found) begin
+          linked_d[ev.lnk_index] = 1'b1;
+          phase_d[ev.lnk_index]  = HP_LINK;
+        end else begin
+          phase_d[ev.lnk_index] = HP_DIR;
+        end
       end
     end
 
-    // Resolve a victim ahead of any entry of its line
-    if (ev.res_valid && ev.res_victim) begin
-      phase_d[ev.res_index] = HP_DECIDE;
-      tail_d[ev.res_index]  = !ev.res_chain;
-      if (ev.res_head_found) begin
-        next_valid_d[ev.res_index] = 1'b1;
-        linked_d[ev.relink_index]  = 1'b1;
-        phase_d[ev.relink_index]   = HP_LINK;
+    // Place a victim in LNK ahead of any entry of its line
+    if (ev.lnk_valid && ev.lnk_victim) begin
+      phase_d[ev.lnk_index] = HP_DECIDE;
+      tail_d[ev.lnk_index]  = !ev.lnk_chain;
+      if (ev.lnk_head_found) begin
+        next_valid_d[ev.lnk_index] = 1'b1;
+        linked_d[relink_index]     = 1'b1;
+        phase_d[relink_index]      = HP_LINK;
       end
       if (relink_move) begin
-        next_valid_d[ev.relink_index] = next_valid_q[relink_next];
-        tail_d[ev.relink_index]       = tail_q[relink_next];
-        next_valid_d[relink_next]     = 1'b1;
-        tail_d[relink_next]           = 1'b0;
+        next_valid_d[relink_index] = next_valid_q[relink_next];
+        tail_d[relink_index]       = tail_q[relink_next];
+        next_valid_d[relink_next]  = 1'b1;
+        tail_d[relink_next]        = 1'b0;
+      end
+    end
+
+    // Link the new entry in RES behind the entries of its link vector. This
+    // comes after LNK, because the entry in LNK can be one of them.
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (ev.res_link_vec[entry]) begin
+        next_valid_d[entry] = 1'b1;
+        tail_d[entry]       = 1'b0;
       end
     end
 
@@ -204,33 +231,26 @@ module bnc_ht_table
       next_q[ev.side_host]  <= next_q[ev.side_snoop];
       host_q[ev.side_snoop] <= ev.side_host;
     end
-    if (ev.res_insert) begin
-      next_q[ev.res_index] <= active_next;
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (ev.res_active_vec[entry]) begin
-          next_q[entry] <= ev.res_index;
-        end
-      end
-    end else if (ev.res_valid && !ev.res_victim) begin
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (ev.res_tail_vec[entry]) begin
-          next_q[entry] <= ev.res_index;
-        end
-      end
+    if (lnk_new && ev.lnk_insert) begin
+      next_q[ev.lnk_index] <= copy_next_q;
     end
     if (relink_valid) begin
-      next_q[ev.res_index] <= relink_move ? relink_next : ev.relink_index;
+      next_q[ev.lnk_index] <= relink_move ? relink_next : relink_index;
     end
     if (relink_move) begin
-      next_q[relink_next]     <= ev.relink_index;
-      next_q[ev.relink_index] <= next_q[relink_next];
+      next_q[relink_next]  <= relink_index;
+      next_q[relink_index] <= next_q[relink_next];
+    end
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (ev.res_link_vec[entry]) begin
+        next_q[entry] <= ev.res_index;
+      end
     end
   end
 
   // An entry is freed only after the entry linked next behind it has had its
   // lookup answered, so that the line's way keeps a mark while it is busy
   logic [ENTRIES-1:0] dir_wait_now;
-  logic [ENTRIES-1:0] next_wait_now;
   logic [ENTRIES-1:0] next_wait_q;
   logic [ENTRIES-1:0] next_wait_d;
 
@@ -247,19 +267,17 @@ module bnc_ht_table
     if (ev.side_start) begin
       next_wait_d[ev.side_host] = next_wait_now[ev.side_snoop];
     end
-    if (ev.res_insert) begin
-      next_wait_d[ev.res_index] = |(next_wait_now & ev.res_active_vec);
-      next_wait_d = next_wait_d | ev.res_active_vec;
-    end else if (ev.res_valid && !ev.res_victim && ev.res_tail_found) begin
-      next_wait_d = next_wait_d | ev.res_tail_vec;
+    if (lnk_new && ev.lnk_insert) begin
+      next_wait_d[ev.lnk_index] = copy_next_wait_q && !(ev.rsp_mine && ev.rsp_index == copy_next_q);
     end
     if (relink_valid) begin
-      next_wait_d[ev.res_index] = relink_move ? dir_wait_now[relink_next] : dir_wait_now[ev.relink_index];
+      next_wait_d[ev.lnk_index] = relink_move ? dir_wait_now[relink_next] : dir_wait_now[relink_index];
     end
     if (relink_move) begin
-      next_wait_d[relink_next]     = dir_wait_now[ev.relink_index];
-      next_wait_d[ev.relink_index] = next_wait_now[relink_next];
+      next_wait_d[relink_next]  = dir_wait_now[relink_index];
+      next_wait_d[relink_index] = next_wait_now[relink_next];
     end
+    next_wait_d = next_wait_d | ev.res_link_vec;
   end
 
   always_ff @(posedge clk) begin

@@ -34,6 +34,7 @@ module bnc_ht_work
   end
 
   logic                     write_block;
+  logic                     write_hold;
 
   // Decision, from a directory answer or a waiting entry
 
@@ -277,6 +278,7 @@ module bnc_ht_work
       .buffer_run       (run[ev.buffer_index]),
       .sock_load_valid  (decide_sock),
       .sock_load_index  (ev.decide_index),
+      .write_hold       (write_hold),
       .lines            (ent.lines),
       .buffer           (ent.buffer),
       .buf_held         (ent.buf_held),
@@ -314,6 +316,7 @@ module bnc_ht_work
       .fwd_inv          (ev.fwd_inv),
       .fwd_mask         (ev.fwd_mask),
       .inv_onehot       (ev.inv_onehot),
+      .inv_next         (ev.inv_next),
       .lb               (lb),
       .sock             (sock),
       .sock_snp         (sock_snp),
@@ -340,21 +343,33 @@ module bnc_ht_work
 
   // Keep socket writes away from a socket snoop. A write that is already
   // offered holds the snoop back, and no new write is offered while a snoop
-  // is in the link agent's input flop, waits at the input or resolves, so no
-  // write is issued after a snoop of its line has reached the controller.
+  // is in the link agent's input flop, waits at the input, is held in the
+  // intake register or resolves, so no write is issued after a snoop of its
+  // line has reached the controller.
+  logic block_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ev.write_offer <= 1'b0;
+      block_q        <= 1'b0;
     end else begin
       ev.write_offer <= ev.sock_valid && sock.req_has_data && !sock.req_ready;
+      block_q        <= snp_arriving || sock_snp.req_valid || ev.snp_held;
     end
   end
 
-  assign write_block = !ev.write_offer && (snp_arriving || sock_snp.req_valid || ev.res_snoop);
+  // The pick searches with the registered block. A snoop in the link agent's
+  // input flop is known only in its own cycle, so it holds back the write
+  // already picked, which is a few gates from the port.
+  assign write_block = !ev.write_offer && block_q;
+  assign write_hold  = !ev.write_offer && snp_arriving;
 
   // Serve a waiting snoop beside an active entry that waits on the socket.
-  // The chain is left alone while a new line resolves against it.
+  // The chain is left alone while a new line resolves in either stage.
   logic side_valid;
+  logic resolving;
+
+  assign resolving = ev.res_valid || ev.lnk_valid;
 
   bnc_ht_pick #(
       .N(ENTRIES)
@@ -362,14 +377,14 @@ module bnc_ht_work
       .clk       (clk),
       .rst_n     (rst_n),
       .request   (want_side),
-      .accept    (!ev.res_valid),
+      .accept    (!resolving),
       .load_valid(1'b0),
       .load_index('0),
       .valid     (side_valid),
       .index     (ev.side_host)
   );
 
-  assign ev.side_start = side_valid && !ev.res_valid;
+  assign ev.side_start = side_valid && !resolving;
   assign ev.side_snoop = ent.next[ev.side_host];
 
   // A side snoop's state change reaches its host entry

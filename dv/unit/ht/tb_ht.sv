@@ -10,6 +10,9 @@ module tb_ht;
   localparam int unsigned NODE_COUNT = 7;
   localparam int unsigned WATCHDOG = 5000;
   localparam int unsigned SNOOP_TXN_BASE = 56;
+  // Cycles from presenting a snoop to presenting a request that meets the
+  // snoop's cycle in the CAM
+  localparam int unsigned MEET_LEAD = 2;
 
   // Message kinds on the testbench's own network
   localparam int TO_REQUESTER = 0;
@@ -226,6 +229,10 @@ module tb_ht;
     pa_t     addr;
   } snoop_t;
   snoop_t snoop_q[$];
+  // Snoops on the link before the link agent's input flop, and snoops the
+  // home has accepted whose directory lookup has not left yet
+  snoop_t snoop_pins_q[$];
+  snoop_t snoop_taken_q[$];
   line_addr_t snoop_line[int];
   int snoop_op[int];
   int snoop_tag_next;
@@ -255,6 +262,12 @@ module tb_ht;
   int stat_beside;
   int stat_evict_upgrade;
   int stat_relink_snoop[2];
+  int stat_snoop_meet;
+  line_addr_t meet_line;
+  bit meet_seen;
+  // Which of a snoop and a request took the CAM first for one line
+  line_addr_t order_line;
+  int order_first;
 
   // One snoop timed to a HomeData, which reaches the link agent's input
   // stage a cycle before the tracker sees it
@@ -1082,16 +1095,43 @@ module tb_ht;
       last_progress = cycle;
     end
     if (|dut.ent.linked) stat_linked++;
-    if (dut.ev.res_valid && dut.ev.res_victim && dut.ev.res_head_found) begin
+    if (dut.ev.lnk_valid && dut.ev.lnk_victim && dut.ev.lnk_head_found) begin
       stat_relink++;
-      if (dut.ent.kind[dut.ev.relink_index] inside {bnc_ht_pkg::HK_SNP_INV, bnc_ht_pkg::HK_SNP_DATA})
+      if (dut.ent.kind[dut.ev.lnk_head] inside {bnc_ht_pkg::HK_SNP_INV, bnc_ht_pkg::HK_SNP_DATA})
         stat_relink_snoop[0]++;
-      if (dut.ent.snoop_behind[dut.ev.relink_index]) stat_relink_snoop[1]++;
+      if (dut.ent.snoop_behind[dut.ev.lnk_head]) stat_relink_snoop[1]++;
     end
     if (dut.ev.res_insert) stat_snoop_insert++;
     if (exd.req_valid && exd.req_ready) begin
       if (exd.req_op == DIR_APPLY) stat_lookups++;
       else stat_updates++;
+      if (exd.req_op == DIR_APPLY && exd.req_line == order_line && order_first < 0)
+        order_first = exd_ctl.apply inside {EXD_APPLY_SNP_INV, EXD_APPLY_SNP_DATA} ? 1 : 0;
+    end
+
+    // A snoop takes its place in the home's order of its line when its
+    // directory lookup leaves, which the home's intake register can put
+    // after a fabric request that its port accepted later. A write offered
+    // before the snoop arrived may still leave until then.
+    if (exd.req_valid && exd.req_ready && exd.req_op == DIR_APPLY &&
+        exd_ctl.apply inside {EXD_APPLY_SNP_INV, EXD_APPLY_SNP_DATA}) begin
+      job_c j;
+      if (snoop_taken_q.size() == 0) fail_now("snoop lookup without an accepted snoop");
+      if (line_of(snoop_taken_q[0].addr) != exd.req_line)
+        fail_now($sformatf("snoop lookup for line %0h, expected %0h", exd.req_line,
+                           line_of(snoop_taken_q[0].addr)));
+      j = new();
+      j.kind = 1;
+      j.op = int'(snoop_taken_q[0].op);
+      j.tag = int'(snoop_taken_q[0].tag);
+      jobs[exd.req_line].push_back(j);
+      snoop_line[j.tag] = exd.req_line;
+      snoop_op[j.tag]   = j.op;
+      void'(snoop_taken_q.pop_front());
+      if (fab_req.valid && line_of(fab_req.pkt.hdr.addr) == exd.req_line) begin
+        stat_snoop_meet++;
+        if (exd.req_line == meet_line) meet_seen = 1'b1;
+      end
     end
     if (dut.ev.handover) stat_handover++;
 
@@ -1119,14 +1159,7 @@ module tb_ht;
 
     // Socket snoops accepted by the home
     if (sock_snp.req_valid && sock_snp.req_ready) begin
-      job_c j;
-      j = new();
-      j.kind = 1;
-      j.op = int'(snoop_q[0].op);
-      j.tag = int'(snoop_q[0].tag);
-      jobs[line_of(snoop_q[0].addr)].push_back(j);
-      snoop_line[j.tag] = line_of(snoop_q[0].addr);
-      snoop_op[j.tag]   = j.op;
+      snoop_taken_q.push_back(snoop_q[0]);
       void'(snoop_q.pop_front());
     end
 
@@ -1373,9 +1406,16 @@ module tb_ht;
     if (arrive_pending && arrive_at >= 0 && cycle >= arrive_at) begin
       snoop(SL_SNP_INV, arrive_line);
       arrived[arrive_line] = 1'b1;
-      snp_arriving <= 1'b1;
       arrive_pending = 1'b0;
       arrive_at = -1;
+    end
+
+    // Move snoops from the link into the link agent's input flop, which
+    // flags them to the home a cycle before they can be accepted
+    if (snoop_pins_q.size() > 0) begin
+      snp_arriving <= 1'b1;
+      foreach (snoop_pins_q[i]) snoop_q.push_back(snoop_pins_q[i]);
+      snoop_pins_q.delete();
     end
     if (snoop_q.size() > 0) begin
       sock_snp.req_opcode <= snoop_q[0].op;
@@ -1429,7 +1469,8 @@ module tb_ht;
   endtask
 
   function automatic bit quiet();
-    if (req_q.size() > 0 || home_q.size() > 0 || flight.size() > 0 || snoop_q.size() > 0)
+    if (req_q.size() > 0 || home_q.size() > 0 || flight.size() > 0 || snoop_q.size() > 0 ||
+        snoop_pins_q.size() > 0 || snoop_taken_q.size() > 0)
       return 1'b0;
     if (sock_q.size() > 0 || snoop_line.num() > 0) return 1'b0;
     if (dut.ent.valid != '0) return 1'b0;
@@ -1494,7 +1535,7 @@ module tb_ht;
     s.tag = sl_tag_t'(snoop_tag_next);
     s.addr = pa_of(line);
     snoop_tag_next = (snoop_tag_next + 1) % 8;
-    snoop_q.push_back(s);
+    snoop_pins_q.push_back(s);
   endtask
 
   task automatic clear_models();
@@ -1514,6 +1555,8 @@ module tb_ht;
     foreach (fpl_owned[i]) fpl_owned[i] = 1'b0;
     sock_busy.delete();
     snoop_q.delete();
+    snoop_pins_q.delete();
+    snoop_taken_q.delete();
     snoop_line.delete();
     snoop_op.delete();
     foreach (buf_used[i]) buf_used[i] = 1'b0;
@@ -1561,7 +1604,9 @@ module tb_ht;
       // At most one snoop of a line is outstanding
       foreach (snoop_line[t]) if (snoop_line[t] == line) return;
       foreach (snoop_q[i]) if (line_of(snoop_q[i].addr) == line) return;
-      if (snoop_line.num() + snoop_q.size() < 4)
+      foreach (snoop_pins_q[i]) if (line_of(snoop_pins_q[i].addr) == line) return;
+      foreach (snoop_taken_q[i]) if (line_of(snoop_taken_q[i].addr) == line) return;
+      if (snoop_line.num() + snoop_q.size() + snoop_pins_q.size() + snoop_taken_q.size() < 4)
         snoop(rng.chance(50) ? SL_SNP_INV : SL_SNP_DATA, line);
       return;
     end
@@ -1804,6 +1849,7 @@ module tb_ht;
       line  = line_at(60 + order, 0);
       race_pair(order, line);
       wait_quiet($sformatf("race on a HOME line, %s", first));
+      if (order == 0) expect_equal("request in the snoop's CAM cycle", int'(meet_seen), 1);
       expect_equal("node 4 owns the line", node_of(4, line).copy, CM);
       expect_equal("ack count", last_ack, 0);
 
@@ -2077,12 +2123,77 @@ module tb_ht;
     ready_percent = 80;
   endtask
 
-  // Present a remote RdOwn from node 4 and a SnpInv for one line, the snoop
-  // in the same cycle (taken first) or one cycle later
+  // Present a remote RdOwn from node 4 and a SnpInv for one line. In order 0
+  // the request reaches the home in the cycle in which the snoop leaves the
+  // intake register for the CAM, so the snoop is taken first. In order 1
+  // the snoop comes a cycle after the request.
   task automatic race_pair(input int order, input line_addr_t line);
-    issue(4, F_RD_OWN, line);
-    if (order != 0) @(posedge clk);
-    snoop(SL_SNP_INV, line);
+    if (order == 0) begin
+      meet_line = line;
+      meet_seen = 1'b0;
+      snoop(SL_SNP_INV, line);
+      repeat (MEET_LEAD) @(posedge clk);
+      issue(4, F_RD_OWN, line);
+    end else begin
+      issue(4, F_RD_OWN, line);
+      @(posedge clk);
+      snoop(SL_SNP_INV, line);
+    end
+  endtask
+
+  // A remote RdOwn reaches the home in each cycle around the one in which
+  // a SnpInv of its line leaves the intake register, for a line in HOME,
+  // FRESH and GONE. One delay must meet the snoop's cycle exactly, and the
+  // request that meets it is taken after the snoop.
+  task automatic snoop_meets_request();
+    line_addr_t line;
+    string state_name[3];
+    state_name[0] = "HOME";
+    state_name[1] = "FRESH";
+    state_name[2] = "GONE";
+    strict_link   = 1'b1;
+    ready_percent = 100;
+    for (int state = 0; state < 3; state++) begin
+      int met;
+      met = 0;
+      for (int delay = 0; delay < 6; delay++) begin
+        int first_snoop;
+        line = line_at(150 + 8 * state + delay, 0);
+        if (state == 1) begin
+          issue(1, F_RD_SHARED, line);
+          issue(3, F_RD_SHARED, line);
+          wait_quiet("two sharers");
+        end else if (state == 2) begin
+          issue(3, F_RD_OWN, line);
+          wait_quiet("owner");
+        end
+        meet_line = line;
+        meet_seen = 1'b0;
+        order_line = line;
+        order_first = -1;
+        snoop(SL_SNP_INV, line);
+        repeat (delay) @(posedge clk);
+        issue(4, F_RD_OWN, line);
+        wait_quiet($sformatf("SnpInv and RdOwn %0d cycles apart, %s line", delay,
+                             state_name[state]));
+        first_snoop = order_first;
+        $display("[%0d]   %s first, request in the snoop's CAM cycle %0d", cycle,
+                 first_snoop == 1 ? "snoop" : "request", meet_seen);
+        if (meet_seen) begin
+          met++;
+          if (first_snoop != 1) fail_now("request taken ahead of the snoop it met");
+        end
+        // A request first on a GONE line leaves node 4 the owner that the
+        // snoop recalls. Otherwise the snoop is served first or beside the
+        // request's socket read.
+        expect_equal("node 4 owns the line", node_of(4, line).copy,
+                     (first_snoop == 1 || state != 2) ? CM : CI);
+      end
+      expect_equal($sformatf("delays that met the snoop's CAM cycle, %s line", state_name[state]),
+                   int'(met > 0), 1);
+    end
+    strict_link   = 1'b0;
+    ready_percent = 80;
   endtask
 
   // ---------------------------------------------------------------------
@@ -2128,6 +2239,8 @@ module tb_ht;
       snoop_relink();
     end else if (test == "ht_snoop_before_read") begin
       snoop_before_read();
+    end else if (test == "ht_snoop_meets_request") begin
+      snoop_meets_request();
     end else if (test == "ht_one_pass") begin
       one_pass();
     end else if (test == "ht_reset") begin
