@@ -72,6 +72,7 @@ module bnc_ht_send
     output node_mask_t              fwd_mask,
     output node_mask_t              inv_onehot,
     output node_t                   inv_next,
+    output logic                    fwd_room,
 
     // Ports
     bnc_lb_ctl_if.client    lb,
@@ -258,7 +259,7 @@ module bnc_ht_send
       .clk       (clk),
       .rst_n     (rst_n),
       .request   (want_fwd),
-      .accept    (fab_fwd_out.ready),
+      .accept    (fwd_room),
       .load_valid(1'b0),
       .load_index('0),
       .valid     (fwd_valid),
@@ -289,19 +290,43 @@ module bnc_ht_send
       .index  (inv_next)
   );
 
+  // Build the packet from the held pick into an output register, so the
+  // port is driven from flops. The entry counts its forward or Inv as sent
+  // when the register takes it.
+  pkt_t fwd_pkt;
+  logic fwd_out_valid_q;
+  pkt_t fwd_out_q;
+
   always_comb begin
-    fab_fwd_out.pkt              = '0;
-    fab_fwd_out.pkt.hdr.opcode   = fwd_inv ? F_INV : fwd_op[fwd_pick];
-    fab_fwd_out.pkt.hdr.dst      = fwd_dst[fwd_pick];
-    fab_fwd_out.pkt.hdr.src      = node_id;
-    fab_fwd_out.pkt.hdr.req_node = to_home[fwd_pick] ? node_id : req_node[fwd_pick];
-    fab_fwd_out.pkt.hdr.req_txn  = to_home[fwd_pick] ? txn_t'(fwd_pick) : req_txn[fwd_pick];
-    fab_fwd_out.pkt.hdr.home_txn = txn_t'(fwd_pick);
-    fab_fwd_out.pkt.hdr.to_home  = to_home[fwd_pick];
-    fab_fwd_out.pkt.hdr.addr     = pa_of(lines[fwd_pick]);
+    fwd_pkt              = '0;
+    fwd_pkt.hdr.opcode   = fwd_inv ? F_INV : fwd_op[fwd_pick];
+    fwd_pkt.hdr.dst      = fwd_dst[fwd_pick];
+    fwd_pkt.hdr.src      = node_id;
+    fwd_pkt.hdr.req_node = to_home[fwd_pick] ? node_id : req_node[fwd_pick];
+    fwd_pkt.hdr.req_txn  = to_home[fwd_pick] ? txn_t'(fwd_pick) : req_txn[fwd_pick];
+    fwd_pkt.hdr.home_txn = txn_t'(fwd_pick);
+    fwd_pkt.hdr.to_home  = to_home[fwd_pick];
+    fwd_pkt.hdr.addr     = pa_of(lines[fwd_pick]);
   end
 
-  assign fab_fwd_out.valid = fwd_valid;
+  assign fwd_room = !fwd_out_valid_q || fab_fwd_out.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fwd_out_valid_q <= 1'b0;
+    end else if (fwd_room) begin
+      fwd_out_valid_q <= fwd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fwd_valid && fwd_room) begin
+      fwd_out_q <= fwd_pkt;
+    end
+  end
+
+  assign fab_fwd_out.valid = fwd_out_valid_q;
+  assign fab_fwd_out.pkt   = fwd_out_q;
 
 
   // The socket completion is read by the tracker itself

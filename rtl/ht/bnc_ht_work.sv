@@ -317,6 +317,7 @@ module bnc_ht_work
       .fwd_mask         (ev.fwd_mask),
       .inv_onehot       (ev.inv_onehot),
       .inv_next         (ev.inv_next),
+      .fwd_room         (ev.fwd_ready),
       .lb               (lb),
       .sock             (sock),
       .sock_snp         (sock_snp),
@@ -412,7 +413,6 @@ module bnc_ht_work
   assign ev.sock_ready = sock.req_ready;
   assign ev.snp_ready = sock_snp.rsp_ready;
   assign ev.rsp_ready = fab_rsp_out.ready;
-  assign ev.fwd_ready = fab_fwd_out.ready;
   assign ev.home_buffer = fab_rsp.pkt.buffer;
 
   // Ports read only in part
