@@ -1529,7 +1529,13 @@ register, so the HT takes at most one snoop every other cycle. A fabric
 request may enter the CAM while a snoop waits in the register behind a
 socket write already offered, so the HT orders a snoop and a request for
 one line by their lookups at the export directory port, not by their
-arrival at its two inputs.
+arrival at its two inputs. The socket request choice searches with a
+registered write block, set by a snoop in the link agent's input flop, at
+the tracker's input or in the intake register. A snoop in the input flop is
+flagged only in its own cycle (``sock_snp_arriving``), so the flag holds
+back a socket write already held in the choice, a few gates before
+``sock.req_valid``. That flag is the one signal from another unit that
+reaches an output of the HT in the same cycle.
 
 The resolve takes two stages. In ``RES`` the match vector is combined with
 the entries' tail and linked flags. The line's tail, or for a socket snoop
@@ -1544,8 +1550,9 @@ entries of one line resolved in consecutive cycles are chained as in a
 single stage. A victim's line head is found in ``RES`` and relinked behind
 the eviction entry in ``LNK``. No new line is offered in the cycle after a
 victim is taken, so no new line resolves beside a victim's ``LNK``.
-Releases, hand-overs, final updates and snoops served beside their host
-wait while an entry of their line is in either stage.
+Releases, hand-overs and final updates wait while an entry of their line
+is in either stage, and no snoop is started beside its host while any
+entry is.
 
 The forward port is driven from an output register, and an entry counts a
 forward or an Inv as sent when the register takes it. The entry keeps the

@@ -285,6 +285,14 @@ It excludes the RAM macros, which are listed by count.
      - 9,529
      - none
      - ``83dce31``
+   * - ``bnc_ht``
+     - defaults
+     - -39.8
+     - 54
+     - 29,009
+     - 9,599
+     - none
+     - ``909532f``
    * - ``bnc_ise``
      - defaults
      - 166.9
@@ -813,7 +821,25 @@ register end points. They are mostly the chain pointers
 the release request and the next-entry wait that the merge widened sit on
 the chain search that already limited ``d4348a2``. Among the port-to-port
 paths the socket snoop input reaches ``sock.req_valid`` (-136.6 ps). No
-fix was tried on this run, so these misses stand.
+fix was tried on this run, so these misses stand. A run at ``29282ed``,
+whose tracker sources are those of ``83dce31``, gave the same figures.
+
+At ``909532f`` the socket snoop is held in the tracker's intake register
+before the CAM or a choice uses it, the resolve takes two stages (``RES``
+and ``LNK``, see "Trackers" in the architecture), and the entry keeps the
+destination of its next Inv (``make synth TOP=bnc_ht``, 3,111 s to the
+netlist on a machine at a load of about 25). No register-to-register path
+fails. The worst of them has 165.3 ps of slack, from ``ev.lnk_valid``
+through the release choice, and the worst port-to-port path has 188.9 ps
+(``fab_req.pkt`` to ``amap.lookup_valid``). The snoop input no longer
+reaches ``sock.req_valid`` through the write block. The block still misses
+by 39.8 ps with 54 failing end points, all of them bits of the forward
+packet at ``fab_fwd_out.pkt``, where the address and requester fields are
+read through the held forward pick's 96-entry multiplexer against the
+500 ps output delay. ``489f70a`` drives the forward port from an output
+register to remove that path. Its synthesis was started twice: the kernel
+stopped the first run for want of memory, and the second had not reached
+the netlist when it was stopped, so ``489f70a`` has no figure.
 
 ``bnc_exd`` at 8192 sets and four banks missed by 123.0 ps at ``72843dd``,
 on the chip enable of all 23 macros of a bank, driven by one gate. With the
