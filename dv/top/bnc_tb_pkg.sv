@@ -10,4 +10,5 @@ package bnc_tb_pkg;
   `include "bnc_tb_switch.svh"
   `include "bnc_tb_standin.svh"
   `include "bnc_tb_fnode.svh"
+  `include "bnc_tb_legs.svh"
 endpackage

@@ -515,6 +515,8 @@ task automatic measure_read_rate(bit spill, output real worst);
   longint unsigned latency_start[NODES];
   longint unsigned flits_start[NODES][FAB_PORTS][2];
   real rate[NODES];
+  tb_legs unloaded;
+  tb_legs loaded;
   worst = 1.0;
   capacity = DIR_WAYS * int'(EXD_SETS);
   for (int n = 0; n < NODES; n++) begin
@@ -532,10 +534,18 @@ task automatic measure_read_rate(bit spill, output real worst);
     rt_count = 0;
     rt_max = 0;
     measure_rt = 1;
+
+    // Take the unloaded legs from the probes at the final latency
+    if (round == 1) begin
+      unloaded = new("unloaded");
+      unloaded.counting = 1;
+      legs = unloaded;
+    end
     for (int n = 0; n < NODES; n++)
     for (int h = 0; h < NODES; h++)
     if (h != n) run_op(n, 0, OP_LOAD, tb_line(h, 500 + 8 * round + n), "round trip probe");
     measure_rt = 0;
+    legs = null;
     if (rt_count == 0) tb_fail("no round trip measured");
     $display("switch latency %0d: fabric round trip %0d cycles on average, %0d at most", latency,
              rt_sum / rt_count, rt_max);
@@ -546,6 +556,11 @@ task automatic measure_read_rate(bit spill, output real worst);
   // Stream reads of distinct remote lines from every node
   fabric.keep_log = spill;
   track_reads = 1;
+
+  // A read waits for an entry once its Defer comes later than unloaded
+  loaded = new("loaded");
+  loaded.held_after = int'(unloaded.mean(LEG_ACCEPT)) + 2;
+  legs = loaded;
   for (int n = 0; n < NODES; n++) stream_remote(n, 'h10000, spill ? 2 * capacity : 7000, 256);
   if (spill) wait_streamed(capacity + capacity / 4, 400000, "directory fill");
   else wait_cycles(WARM_UP);
@@ -568,9 +583,11 @@ task automatic measure_read_rate(bit spill, output real worst);
   slot_cycles   = 0;
   measure_slots = 1;
   rrt_count_on  = 1;
+  loaded.counting = 1;
   wait_cycles(WINDOW);
   measure_slots = 0;
   rrt_count_on  = 0;
+  loaded.counting = 0;
 
   // Report each node
   for (int n = 0; n < NODES; n++) begin
@@ -616,6 +633,10 @@ task automatic measure_read_rate(bit spill, output real worst);
   for (int n = 0; n < NODES; n++) sockets[n].stream_lines.delete();
   drain("read rate");
   track_reads = 0;
+  legs = null;
+  $display("read legs of the reads requested in the window, at the controller ports");
+  unloaded.report();
+  loaded.report();
   $display("%0d loads checked, worst operation %0d cycles", model.loads_checked, model.worst);
   if (spill)
     for (int n = 0; n < NODES; n++)
@@ -817,9 +838,11 @@ task automatic run_evict_test(string name, output bit found);
 `ifdef BNC_TB_WIDE
     "top_evict_upgrade_before_vec": test_evict_upgrade(1, 1);
     "top_evict_upgrade_after_vec": test_evict_upgrade(0, 1);
+    "top_evict_sharers_vec": test_evict_sharers(1);
+`endif
+`ifdef BNC_TB_TPUT
     "top_throughput": test_throughput();
     "top_throughput_evict": test_throughput_evict();
-    "top_evict_sharers_vec": test_evict_sharers(1);
 `endif
     default: found = 0;
   endcase

@@ -126,6 +126,9 @@ module bnc_tb_top #(
   longint unsigned rrt_life_sum[NODES];
   longint unsigned rrt_life_count[NODES];
 
+  // Read legs at the ports, while a test sets a recorder
+  tb_legs legs;
+
   // Wire delay between a controller and its socket model
   bit up_valid_q[NODES][$];
   sl_flit_t up_flit_q[NODES][$];
@@ -227,6 +230,14 @@ module bnc_tb_top #(
         close_read(n, int'(flit.dat.tag));
     end
     if (rrt_count_on) rrt_open_sum[n] += longint'(read_open_at[n].num());
+    if (legs != null) begin
+      if (sl_rx_valid[n]) legs.sock_in(n, sl_rx_flit[n]);
+      if (sl_tx_valid[n]) legs.sock_out(n, sl_tx_flit[n]);
+      for (int p = 0; p < FAB_PORTS; p++) begin
+        if (fab_tx_valid[n][p]) legs.fab_out(n, fab_tx_flit[n][p]);
+        if (fab_rx_valid[n][p]) legs.fab_in(n, fab_rx_flit[n][p]);
+      end
+    end
     if (measure_slots) begin
       if (sl_tx_valid[n]) begin
         flit = sl_tx_flit[n];

@@ -50,11 +50,18 @@ TOP_TESTS += top_evict_buffer_full top_evict_putm_before_recall top_evict_putm_a
 TOP_FULL_TESTS := top_random_full
 
 # Tests of the wide build
-TOP_WIDE_TESTS := top_throughput top_throughput_evict top_evict_upgrade_before_vec \
-                  top_evict_upgrade_after_vec
+TOP_WIDE_TESTS := top_evict_upgrade_before_vec top_evict_upgrade_after_vec
 
 # Eviction of a line with sharers in the pair vector, which needs node models
 TOP_WIDE_TESTS += top_evict_sharers_vec
+
+# Four controllers at the sizes of the throughput target, with directories
+# of 512 sets, which hold the streams' working sets, and four node numbers
+TOP_TPUT_PARAMS := -GNUM_NODES=4 -GRRT_ENTRIES=128 -GEXD_SETS=512 -GRLD_SETS=512 -GDIR_BANKS=4 \
+                   -GLB_ENTRIES=256 -GEVICT_ENTRIES=32
+
+# Read rate tests of the throughput build
+TOP_TPUT_TESTS := top_throughput top_throughput_evict
 
 # Self-tests of the testbench models, which exercise no RTL
 TOP_SELFTESTS := top_selftest_crc top_selftest_link top_selftest_switch top_selftest_socket \
@@ -75,10 +82,14 @@ TESTS += $(TOP_TESTS) $(TOP_SELFTESTS)
 
 # The wide and full builds take tens of minutes, so their tests run under
 # make test-long and not in make test
-LONG_TESTS += $(TOP_FULL_TESTS) $(TOP_WIDE_TESTS)
+LONG_TESTS += $(TOP_FULL_TESTS) $(TOP_TPUT_TESTS) $(TOP_WIDE_TESTS)
+
+# The read rate tests run far longer than their build, so the throughput
+# build is compiled at -O1
+VL_HARNESS_KEYS += top_tput
 
 # Every test of one parameter set runs the same build. Each build defines
-# BNC_TB_SMALL, BNC_TB_WIDE or BNC_TB_FULL, and the test dispatch calls only
+# BNC_TB_SMALL, BNC_TB_TPUT, BNC_TB_WIDE or BNC_TB_FULL, and the test dispatch calls only
 # the tests of that build, so Verilator leaves every other test task out of
 # the testbench module. That module held every test task of every build in
 # one 135,000-line C++ file, which alone kept the wide build at -O1 compiling
@@ -97,7 +108,11 @@ TOP_FULL_CMD = $(call BNC_SHARED_VBUILD,top_full) $(TOP_TB) $(TOP_FULL_PARAMS) +
 TOP_WIDE_CMD = $(call BNC_SHARED_VBUILD,top_wide) $(TOP_TB) $(TOP_WIDE_PARAMS) +define+BNC_TB_WIDE \
                --top-module bnc_tb_top $(TOP_DIR)/bnc_tb_top.sv && $(call BNC_SHARED_VRUN,top_wide)
 
+TOP_TPUT_CMD = $(call BNC_SHARED_VBUILD,top_tput) $(TOP_TB) $(TOP_TPUT_PARAMS) +define+BNC_TB_TPUT \
+               --top-module bnc_tb_top $(TOP_DIR)/bnc_tb_top.sv && $(call BNC_SHARED_VRUN,top_tput)
+
 $(foreach test,$(TOP_TESTS),$(eval $(test)_CMD = $$(TOP_CMD)))
+$(foreach test,$(TOP_TPUT_TESTS),$(eval $(test)_CMD = $$(TOP_TPUT_CMD)))
 $(foreach test,$(TOP_WIDE_TESTS),$(eval $(test)_CMD = $$(TOP_WIDE_CMD)))
 $(foreach test,$(TOP_FULL_TESTS),$(eval $(test)_CMD = $$(TOP_FULL_CMD)))
 $(foreach test,$(TOP_SELFTESTS),$(eval $(test)_CMD = $$(TOP_SELFTEST_CMD)))
