@@ -1047,9 +1047,181 @@ Four-node read rate
 -------------------
 
 ``make test-top_throughput`` measures the read rate of four controllers
-that are each requester and home, on the wide build ("Verification",
-Measurements), and ``make test-top_throughput_evict`` measures it again with
-every export directory full. Both are in ``make test-long``.
+that are each requester and home ("Verification", Measurements), and ``make
+test-top_throughput_evict`` measures it again with every export directory
+full. Both run on the throughput build and are in ``make test-long``.
+
+Throughput build
+~~~~~~~~~~~~~~~~
+
+The throughput build (``top_tput``) has four controllers with
+``NUM_NODES`` 4, 128 RRT entries, 256 pool buffers, 32 eviction entries,
+four banks and 512 sets in both directories. Its testbench module holds
+only ``top_throughput`` and ``top_throughput_evict``, and it is compiled at
+-O1 because its tests run far longer than the build. The RTL reads
+``NUM_NODES`` only in its range checks, so the controllers are the same as
+on the wide build. The build leaves out every other test, node models past
+node 3 and the default directory size of 8,192 sets. At 512 sets each
+export directory holds 8,192 lines, more than the about 5,000 new lines
+that each home sees in ``top_throughput`` before its window ends.
+
+The build's size comes from the RTL. For the throughput build Verilator
+wrote 1,067 C++ files of 242 MB. Although ``-fno-inline`` keeps every
+module a class of its own, Verilator specializes the evaluation code of
+each instance, so about 96 % of the lines belong to one of the four controllers
+(650,000 to 694,000 lines each) and only about 117,000 are shared. Per
+module, the largest are the SECDED decoders (``bnc_secded_dec``, 47 MB),
+the first-set finders (``bnc_ffs``, 37 MB), ``bnc_rrt_entry`` (22 MB),
+``bnc_dir_update`` (21 MB) and the testbench module (17 MB).
+
+A build that verilates ``bnc_top`` once as a hierarchical block
+(``--hierarchical`` with a ``hier_block`` rule) stops in Verilator 5.052
+with "Modport item not found" in the block's own run when ``-fno-inline``
+is given, which is a known fault of that combination. Without
+``-fno-inline`` the one flattened controller came to 186 files of 108 MB.
+With two compile jobs at -O1 on the loaded machine its first 11 MB took
+about five minutes, about half the rate of the separate classes, so the
+attempt was stopped and has no result. The throughput build was not made
+at -O0, so -O0 and -O1 have not been compared on it.
+
+The build took 2,553 s with two compile jobs on 8 cores at a load of 24
+to 40, 166 s of it in Verilator and 2,350 s in the C++ compile
+(``make test-top_throughput NPROC=2``). About 240 of its 1,067 files came
+from the compiler cache of an earlier start of the same build that was
+stopped, so a build from an empty cache takes longer. That is still about
+twice the 20 minutes aimed at, and the build stays in ``make test-long``.
+
+Read rate and legs
+~~~~~~~~~~~~~~~~~~
+
+``make test-top_throughput`` ran once on the throughput build, with the RTL
+of ``29282ed`` and the testbench of ``110d4c2`` (``make`` seed 1). It failed
+its target like the wide build before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Node
+     - Line reads per cycle
+     - Mean RRT lifetime (cycles)
+     - Socket data beats per cycle, to and from the socket
+   * - 0
+     - 0.423
+     - 313.7
+     - 0.847 and 0.855
+   * - 1
+     - 0.425
+     - 311.9
+     - 0.851 and 0.853
+   * - 2
+     - 0.429
+     - 308.9
+     - 0.858 and 0.850
+   * - 3
+     - 0.428
+     - 309.9
+     - 0.856 and 0.851
+
+Every node had 132.6 reads open at its socket port on average, message
+slots were 0.32 of 4 used toward the socket and 0.21 from it, and the fabric
+ports carried 0.54 to 0.73 flits per cycle in each direction. The reference
+model checked 18,784 loads, the longest operation took 551 cycles, and the
+run took 3,539 s and 2,244 s of processor time for 32,863 cycles. That is
+about 15 cycles per second of processor time, against 27 at -O0 on the
+wide build. The machine was far more loaded than for the wide build's run,
+and the run also kept the legs, so the two rates do not show that -O1 is
+slower.
+
+The legs below are of the 13,641 reads that the four nodes requested in
+the window. The unloaded legs are of the 12 probe reads at the final switch
+latency (93 cycles), whose fabric round trip was 239 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Leg
+     - Unloaded, mean
+     - Loaded, mean
+     - Loaded, 99th percentile
+     - Added by the load
+   * - Socket request to fabric request at the requester
+     - 15.3
+     - 35.6
+     - 85
+     - 20.3
+   * - Fabric request, requester port to home port
+     - 94.0
+     - 95.8
+     - 107
+     - 1.8
+   * - Home port to the home's socket request
+     - 15.0
+     - 15.4
+     - 18
+     - 0.4
+   * - Home's socket request to its first data beat
+     - 21.0
+     - 24.1
+     - 34
+     - 3.1
+   * - Home's first data beat to fabric response out
+     - 14.0
+     - 16.8
+     - 25
+     - 2.8
+   * - Fabric response, home port to requester port
+     - 95.0
+     - 96.4
+     - 104
+     - 1.4
+   * - Requester port to the last socket data beat
+     - 23.0
+     - 26.9
+     - 42
+     - 3.9
+   * - Fabric request out to response in (total)
+     - 239.0
+     - 248.5
+     - 265
+     - 9.5
+   * - Socket request to last data beat (total)
+     - 277.3
+     - 311.0
+     - 363
+     - 33.7
+   * - Socket request to Defer
+     - 6.0
+     - 6.0
+     - 6
+     - 0
+
+The per-requester means differ by at most 3 cycles in any leg. The last leg,
+from the last data beat to the point after which the tracker accepts a new
+read, has no samples: the link agent sends every Defer 6 cycles after the
+request, loaded or not, so a Defer does not show that the tracker took the
+read ("Verification", Read legs).
+
+Of the 33.7 cycles that the load adds, 20.3 are in the first leg at the
+requester. The tracker is full, so part of that leg is the wait in the link
+agent's dispatch for a free entry, which is a result of the long lifetime
+rather than a cause. With 128 entries at 0.425 reads per cycle an entry
+lives about 301 cycles (Little's law), 10 less than the 311 measured at the
+port, so about 10 of the 20.3 cycles are spent before the tracker takes the
+read and about 10 between its allocation and its fabric request. The ports
+alone do not split the two. The fabric legs add 3.2 cycles, the home 6.3
+(3.1 of them in the socket model's read) and the requester's delivery 3.9.
+
+The unloaded read already takes 277.3 cycles against the 284 that 128
+entries allow at 0.45 reads per cycle, so the load may add only about 7.
+Of the unloaded time, 38 cycles are at the requester (15.3 to the fabric
+and 23.0 from the data's arrival to the last socket beat) and 50 at the
+home inside the 239-cycle round trip. The leg that holds the read rate is
+therefore the requester's first leg under load, together with the
+requester's unloaded delivery of 23 cycles. No RTL change was tried in this
+measurement.
+
+Earlier builds
+~~~~~~~~~~~~~~
 
 Each four-node build now compiles only the tests that it runs. Before, the
 testbench module held every test task of every build in one C++ file of

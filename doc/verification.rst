@@ -829,19 +829,20 @@ the CRC tests a corrupted flit.
        must complete after enable. Traffic then starts again.
      - written
 
-The four-node tests are built for three parameter sets. The small set is
+The four-node tests are built for four parameter sets. The small set is
 ``NUM_NODES`` 4, ``RRT_ENTRIES`` 16, 512 sets, one bank, ``LB_ENTRIES`` 64
-and ``EVICT_ENTRIES`` 8. The wide set has ``NUM_NODES`` 8, ``RRT_ENTRIES``
-128, 512 sets, four banks, ``LB_ENTRIES`` 256 and ``EVICT_ENTRIES`` 32, and
-runs ``top_throughput``, ``top_throughput_evict``, the ``_vec`` cases of
-the eviction crossing and ``top_evict_sharers_vec``, whose node models take
-node numbers 4 to 7. The full
-set uses every default and runs ``top_random_full``. The wide and full
-builds take tens of minutes, so their tests run under ``make test-long``,
-outside ``make test`` and CI. Each build compiles only its own tests. The
-test dispatch lists every test inside the block of its build's define
-(``BNC_TB_SMALL``, ``BNC_TB_WIDE`` or ``BNC_TB_FULL``, set in
-``dv/top/test.mk``), so you add a four-node test with one line in that block
+and ``EVICT_ENTRIES`` 8. The throughput set (``top_tput``) has ``NUM_NODES``
+4, ``RRT_ENTRIES`` 128, 512 sets, four banks, ``LB_ENTRIES`` 256 and
+``EVICT_ENTRIES`` 32, is compiled at -O1, and runs only ``top_throughput``
+and ``top_throughput_evict``. The wide set is the same with ``NUM_NODES``
+8, and runs the ``_vec`` cases of the eviction crossing and
+``top_evict_sharers_vec``, whose node models take node numbers 4 to 7. The
+full set uses every default and runs ``top_random_full``. The throughput,
+wide and full builds take tens of minutes, so their tests run under ``make
+test-long``, outside ``make test`` and CI. Each build compiles only its own
+tests. The test dispatch lists every test inside the block of its build's
+define (``BNC_TB_SMALL``, ``BNC_TB_TPUT``, ``BNC_TB_WIDE`` or
+``BNC_TB_FULL``, set in ``dv/top/test.mk``), so you add a four-node test with one line in that block
 and its name in the build's list in ``dv/top/test.mk``. A test that a build
 does not list stops at once as an unknown test of that build. The cases whose fabric-side node models raise the node count past
 four run on the one-controller builds below. The unit tests
@@ -1071,6 +1072,35 @@ was not ready. The RRT's occupancy, its mean entry lifetime and the entries
 by state come from the counters of ``bnc_rrt_stat_chk``, which is bound to
 ``bnc_rrt`` and read at the start and end of the window.
 
+Read legs
+~~~~~~~~~
+
+``top_throughput`` and ``top_throughput_evict`` split every remote read
+requested in the measurement window into legs, timed at the controllers'
+ports by the edge that samples each flit. A read is told apart by its line,
+because a stream never reads a line twice, and its home is the one that the
+reference model's address map gives. The events are the socket's RdShared
+at the requester, the Defer for it, the RdShared leaving the requester's
+fabric port and arriving at the home's, the home's socket read of the line,
+the first beat of its data from the home's socket, the data head leaving
+the home toward the requester and arriving at the requester's port, and the
+last beat of the completion at the requester's socket port. The legs are
+the spans between consecutive events, with the fabric round trip and the
+whole read as totals. Each leg is printed as its mean and 99th percentile
+over the window's reads and as its mean per requester. The unloaded figures
+come from one probe read per pair of nodes at the final switch latency.
+
+An entry's free is not seen at the ports, so the test tries to take it from
+the next read that the tracker accepts. While reads wait in the link agent,
+each last data beat at the requester's socket port is matched in order with
+the next Defer of a read that waited more than two cycles longer than an
+unloaded read waits for its Defer, and the frees and Defers left unmatched
+are printed. The link agent sends the Defer whether or not the tracker has
+an entry free, so no Defer qualifies and this leg has no samples. The
+request credit that the link agent returns when a request leaves dispatch
+would mark the acceptance at the port, but the test does not use it yet.
+The one-controller throughput tests do not print legs.
+
 Testbench self-tests
 --------------------
 
@@ -1176,7 +1206,7 @@ one is missed.
        output. Both are measured on every node and both ports.
      - 12 and 16 cycles
    * - ``top_throughput``
-     - On the wide build, all four nodes stream reads of 7,000 new remote
+     - On the throughput build, all four nodes stream reads of 7,000 new remote
        lines each, spread over the other three homes, with a switch latency
        that makes the unloaded fabric round trip 240 cycles and the working
        set inside the directories. Over 8,000 cycles after 3,000 cycles of
@@ -1186,8 +1216,9 @@ one is missed.
        the remote reads open and their mean lifetime. A read is open at the
        socket port from its request flit to the last flit of its
        completion, when the RRT frees its entry, so these two figures stand
-       for the RRT's occupancy and entry lifetime. Every load is checked by
-       the reference model.
+       for the RRT's occupancy and entry lifetime, with the reads that wait
+       in the link agent for an entry. It also prints the read legs (see
+       "Read legs"). Every load is checked by the reference model.
      - at least 0.45 on every node
    * - ``top_throughput_evict``
      - The same traffic, but every node first completes 10,240 reads, so

@@ -113,7 +113,7 @@ nodes hold. The design is SystemVerilog for one 600 MHz clock on ASAP7.
 | `make model` | Murphi protocol models (needs `apt-get install rumur`, not run in CI) |
 | `make synth TOP=<unit> PARAMS="..."` | Synthesis to ASAP7 and setup timing at 600 MHz (not run in CI) |
 | `make sta TOP=<unit>` | Setup timing of the last `make synth` netlist again, for example after an SDC change |
-| `make test-long` | Four-node tests whose builds take tens of minutes (not in CI): `top_random_full` at the default parameters, and `top_throughput`, `top_throughput_evict` and the pair-vector eviction crossings on the wide build |
+| `make test-long` | Four-node tests whose builds take tens of minutes (not in CI): `top_random_full` at the default parameters, `top_throughput` and `top_throughput_evict` on the throughput build, and the pair-vector eviction cases on the wide build |
 | `make test-<name>` | One test, log in `build/tests/<name>.log` |
 
 `.ci/run` runs lint, test, elab and mutants and prints the wall-clock and CPU
@@ -134,7 +134,7 @@ verification plan, design review and results.
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
 | Home path, unloaded | <= 16 cycles | 14 cycles (worst node) | `make test-top_latency` |
 | Remote reads per cycle, one controller at the default parameters | >= 0.45 | 0.458, 1.999 RLD operations per read, RLD port never full, mean RRT entry lifetime 277.6 cycles (test passes) | `make test-top_one_req_throughput` |
-| Throughput per node, four nodes | >= 0.45 reads/cycle | 0.422 on the worst node at `ff6043b` (test fails), mean RRT lifetime 308 to 315 cycles | `make test-top_throughput` (in `make test-long`) |
+| Throughput per node, four nodes | >= 0.45 reads/cycle | 0.423 on the worst node with the RTL of `29282ed` on the throughput build (test fails), mean read at the socket port 311.0 cycles loaded and 277.3 unloaded, of which the requester's socket-request-to-fabric-request leg adds 20.3; see "Results", Four-node read rate | `make test-top_throughput` (in `make test-long`) |
 | Back-invalidation crossing an Upgrade, pair vector, both orders | no error | pass at `ff6043b` (seed 1): DataM after 7 Invs of the eviction in both orders | `make test-top_evict_upgrade_before_vec`, `make test-top_evict_upgrade_after_vec` (in `make test-long`) |
 | Home requests per cycle, one controller | >= 0.45 | 0.450 sustained of 0.450 offered, backlog 27 at the start of the window and 26 at its end, 1.003 export directory operations per request (test passes) | `make test-top_one_home_throughput` |
 | Mutants killed | every row | 44 of 47 killed at `92ad5a3`, 3 surviving and listed in `dv/known_survivors.txt` (M048, M049, M053), none waived | `make mutants` |
@@ -165,7 +165,7 @@ verification plan, design review and results.
 - `top_evict_upgrade_before_ptr` and `top_evict_upgrade_after_ptr` reach their crossing by reading new lines of the set until the switch catches the line's Inv, and on seed 1 the line was the first victim. In both orders the Inv has left the home before the Upgrade arrives there (the `_before` case holds the Inv in the switch, the `_after` case delivers it to node 1 and holds its InvAck), so an Upgrade that reaches the home while the victim's Inv is still inside the home is not reached at the top level. The `_vec` cases passed on the wide build at `ff6043b` with the earlier set-up, which held busy ways instead of refilling the set, and have not been run with the new one.
 - `top_random_full_dir` prints each home's new lines and evictions and the loads checked every 5,000 cycles. Its fill must stream for more than the socket's 32,768-cycle completion bound, so that a read held back by the stream is caught, and at about 25 to 35 simulated cycles per processor second once the homes evict, the test needs more than the 2,400 s simulation limit. At `92ad5a3` (seed 1) the fill completed at cycle 41,673 with 13,600 loads checked and none open, each home having had about 3,400 new lines for the 1,024 ways of the sets used and sent about 2,400 Invs and recalls, and no check failed. The run then reached the limit in its random phase after 1,632 s of processor time, so that phase has not been seen to its end.
 - `top_evict_putm_before_recall`, `top_evict_putm_after_recall`, `top_evict_sharers_ptr` and `top_evict_buffer_full` pass on seed 1 only. The vector-mode eviction case, `top_evict_sharers_vec`, needs node models past four and runs on the wide build, where it has not been run.
-- `top_throughput`, `top_throughput_evict`, `top_evict_sharers_vec` and the two `_vec` crossings run on the wide build (four controllers with `NUM_NODES` 8, 128 RRT entries, 256 pool buffers, 32 eviction entries and 512 sets), which is in `make test-long`. Each four-node build now compiles only its own tests, and at `ff6043b` the wide build took 3,550 s (2,141 s of processor time) at `-O0` on a machine at a load of 45 to 58, far over the ten minutes that would let it join `make test`. The testbench runs about 27 cycles per second of processor time on this build. At `ff6043b` `top_throughput` fails with 0.422 line reads per cycle on its worst node (target 0.45), with all 128 RRT entries busy and a mean RRT lifetime of 308 to 315 cycles against the 284 of the budget. `top_throughput_evict` was stopped unfinished, and `top_evict_sharers_vec` has not been run.
+- `top_throughput` and `top_throughput_evict` run on the throughput build (`top_tput`: four controllers with `NUM_NODES` 4, 128 RRT entries, 256 pool buffers, 32 eviction entries, four banks and 512 sets, compiled at `-O1`), which leaves out every other test, node models past node 3 and the default 8,192 sets. It is in `make test-long`, because it took 2,553 s with two compile jobs at a load of 24 to 40, about 240 of its 1,067 C++ files coming from the compiler cache, which is twice the 20 minutes aimed at. About 96 % of its 242 MB of C++ is code that Verilator specializes to one of the four controllers, although `-fno-inline` keeps the modules as classes. A hierarchical build of `bnc_top` stops with `-fno-inline` in Verilator 5.052, and without it compiled at about half the rate, so it was stopped unfinished. The build was not made at `-O0`, so the two have not been compared, and the run of `top_throughput` took 2,244 s of processor time for 32,863 cycles on a heavily loaded machine. `top_throughput` fails with 0.423 line reads per cycle on its worst node (target 0.45). Its read legs, loaded against unloaded, put 20.3 of the 33.7 added cycles in the requester's leg from socket request to fabric request, about half of it the wait for a free RRT entry in the link agent's dispatch, and the unloaded read already takes 277.3 of the 284 cycles that 128 entries allow. The leg from the last data beat to the tracker's next acceptance has no samples, because the link agent sends every Defer 6 cycles after the request whether or not an entry is free. No RTL change was tried against these figures. `top_throughput_evict` was started on the throughput build and stopped unfinished after about 35 minutes (under 10 minutes of processor time) at the end of the session, so it has no result. The one-controller throughput tests do not print legs. The `_vec` eviction cases and `top_evict_sharers_vec` stay on the wide build (`NUM_NODES` 8), which took 3,550 s at `ff6043b`, and `top_evict_sharers_vec` has not been run there.
 - The four-node tests at the default parameters are in `make test-long`. `top_random_full` ran once to a result, at `9359627`, and failed its stimulus check because node 1 was never out of SNP credit.
 - The link agent's registered snoop hold was taken out, because on one build with it `top_random_1` and `top_random_7` failed their SNP-credit stimulus check (the link between the two was inferred, not shown).
 - `make model` runs the home pipeline model cut down (one exported value, at most one snoop entry over two lines in a one-way set, liveness at two entries). The `bnc_msg` state counts differ between the protocol tables and the verification plan, and it exceeded its 300 s limit on a loaded machine, twice more at `83dce31` (load about 50), so it has no pass at that commit.
