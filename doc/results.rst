@@ -1096,7 +1096,10 @@ Read rate and legs
 
 ``make test-top_throughput`` ran once on the throughput build, with the RTL
 of ``29282ed`` and the testbench of ``110d4c2`` (``make`` seed 1). It failed
-its target like the wide build before it.
+its target like the wide build before it. ``make
+test-top_throughput_evict`` was started on the same build and stopped
+unfinished after 33 minutes (8 minutes of processor time), so it has no
+result on this build.
 
 .. list-table::
    :header-rows: 1

@@ -165,7 +165,7 @@ verification plan, design review and results.
 - `top_evict_upgrade_before_ptr` and `top_evict_upgrade_after_ptr` reach their crossing by reading new lines of the set until the switch catches the line's Inv, and on seed 1 the line was the first victim. In both orders the Inv has left the home before the Upgrade arrives there (the `_before` case holds the Inv in the switch, the `_after` case delivers it to node 1 and holds its InvAck), so an Upgrade that reaches the home while the victim's Inv is still inside the home is not reached at the top level. The `_vec` cases passed on the wide build at `ff6043b` with the earlier set-up, which held busy ways instead of refilling the set, and have not been run with the new one.
 - `top_random_full_dir` prints each home's new lines and evictions and the loads checked every 5,000 cycles. Its fill must stream for more than the socket's 32,768-cycle completion bound, so that a read held back by the stream is caught, and at about 25 to 35 simulated cycles per processor second once the homes evict, the test needs more than the 2,400 s simulation limit. At `92ad5a3` (seed 1) the fill completed at cycle 41,673 with 13,600 loads checked and none open, each home having had about 3,400 new lines for the 1,024 ways of the sets used and sent about 2,400 Invs and recalls, and no check failed. The run then reached the limit in its random phase after 1,632 s of processor time, so that phase has not been seen to its end.
 - `top_evict_putm_before_recall`, `top_evict_putm_after_recall`, `top_evict_sharers_ptr` and `top_evict_buffer_full` pass on seed 1 only. The vector-mode eviction case, `top_evict_sharers_vec`, needs node models past four and runs on the wide build, where it has not been run.
-- `top_throughput` and `top_throughput_evict` run on the throughput build (`top_tput`: four controllers with `NUM_NODES` 4, 128 RRT entries, 256 pool buffers, 32 eviction entries, four banks and 512 sets, compiled at `-O1`), which leaves out every other test, node models past node 3 and the default 8,192 sets. It is in `make test-long`, because it took 2,553 s with two compile jobs at a load of 24 to 40, about 240 of its 1,067 C++ files coming from the compiler cache, which is twice the 20 minutes aimed at. About 96 % of its 242 MB of C++ is code that Verilator specializes to one of the four controllers, although `-fno-inline` keeps the modules as classes. A hierarchical build of `bnc_top` stops with `-fno-inline` in Verilator 5.052, and without it compiled at about half the rate, so it was stopped unfinished. The build was not made at `-O0`, so the two have not been compared, and the run of `top_throughput` took 2,244 s of processor time for 32,863 cycles on a heavily loaded machine. `top_throughput` fails with 0.423 line reads per cycle on its worst node (target 0.45). Its read legs, loaded against unloaded, put 20.3 of the 33.7 added cycles in the requester's leg from socket request to fabric request, about half of it the wait for a free RRT entry in the link agent's dispatch, and the unloaded read already takes 277.3 of the 284 cycles that 128 entries allow. The leg from the last data beat to the tracker's next acceptance has no samples, because the link agent sends every Defer 6 cycles after the request whether or not an entry is free. No RTL change was tried against these figures. `top_throughput_evict` was started on the throughput build and stopped unfinished after about 35 minutes (under 10 minutes of processor time) at the end of the session, so it has no result. The one-controller throughput tests do not print legs. The `_vec` eviction cases and `top_evict_sharers_vec` stay on the wide build (`NUM_NODES` 8), which took 3,550 s at `ff6043b`, and `top_evict_sharers_vec` has not been run there.
+- `top_throughput` and `top_throughput_evict` run on the throughput build (`top_tput`: four controllers with `NUM_NODES` 4, 128 RRT entries, 256 pool buffers, 32 eviction entries, four banks and 512 sets, compiled at `-O1`), which leaves out every other test, node models past node 3 and the default 8,192 sets. It is in `make test-long`, because it took 2,553 s with two compile jobs at a load of 24 to 40, about 240 of its 1,067 C++ files coming from the compiler cache, which is twice the 20 minutes aimed at. About 96 % of its 242 MB of C++ is code that Verilator specializes to one of the four controllers, although `-fno-inline` keeps the modules as classes. A hierarchical build of `bnc_top` stops with `-fno-inline` in Verilator 5.052, and without it compiled at about half the rate, so it was stopped unfinished. The build was not made at `-O0`, so the two have not been compared, and the run of `top_throughput` took 2,244 s of processor time for 32,863 cycles on a heavily loaded machine. `top_throughput` fails with 0.423 line reads per cycle on its worst node (target 0.45). Its read legs, loaded against unloaded, put 20.3 of the 33.7 added cycles in the requester's leg from socket request to fabric request, about half of it the wait for a free RRT entry in the link agent's dispatch, and the unloaded read already takes 277.3 of the 284 cycles that 128 entries allow. The leg from the last data beat to the tracker's next acceptance has no samples, because the link agent sends every Defer 6 cycles after the request whether or not an entry is free. No RTL change was tried against these figures. `top_throughput_evict` was started on the throughput build and was stopped unfinished after 33 minutes (8 minutes of processor time), because it shared a process group with a build that was ended, so it has no result. The one-controller throughput tests do not print legs. The `_vec` eviction cases and `top_evict_sharers_vec` stay on the wide build (`NUM_NODES` 8), which took 3,550 s at `ff6043b`, and `top_evict_sharers_vec` has not been run there.
 - The four-node tests at the default parameters are in `make test-long`. `top_random_full` ran once to a result, at `9359627`, and failed its stimulus check because node 1 was never out of SNP credit.
 - The link agent's registered snoop hold was taken out, because on one build with it `top_random_1` and `top_random_7` failed their SNP-credit stimulus check (the link between the two was inferred, not shown).
 - `make model` runs the home pipeline model cut down (one exported value, at most one snoop entry over two lines in a one-way set, liveness at two entries). The `bnc_msg` state counts differ between the protocol tables and the verification plan, and it exceeded its 300 s limit on a loaded machine, twice more at `83dce31` (load about 50), so it has no pass at that commit.
