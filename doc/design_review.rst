@@ -392,7 +392,9 @@ review was made by the unit's designer and not by an independent reviewer.
 U1 and U2 were faults of the built design, U3 and U4 were faults of its
 tests, U5 and U6 are cases that the design already handled, U7 and U8
 were found from the stall of ``top_uc_random``, and U9 from the stall of
-``top_ucs_silent_coherent``.
+``top_ucs_silent_coherent``. U10 is a fault of the RRT that uncached
+traffic exposed, found by following the stalled line of ``top_uc_random``
+through the socket and switch logs.
 
 .. list-table::
    :header-rows: 1
@@ -428,7 +430,7 @@ were found from the stall of ``top_uc_random``, and U9 from the stall of
      - ``ucm_random_1`` and ``ucm_random_2``, which wait for REQ credit
        hundreds of times, and the ``bnc_ucm_chk`` assertions on the free
        entry and the freed count. ``top_uc_random`` keeps the bound but
-       fails for another reason (see the known issues).
+       stalled for another reason (U10).
    * - U3
      - A UcRd times out while the switch holds it, and the switch then
        delivers it. The target performs it and answers late. The reference
@@ -493,8 +495,7 @@ were found from the stall of ``top_uc_random``, and U9 from the stall of
      - ``lbp_traffic`` (UC target minimum case), the ``bnc_lbp_alloc_chk``
        assertions that each UcWr class has one reserving client, and M041
        (``fpl_alloc_refill``). Found by reading the RTL. ``top_uc_random``
-       now runs past the earlier stall and fails later (see the known
-       issues).
+       then ran past the earlier stall and stalled later (U10).
    * - U9
      - A source queues UcWr behind an older operation to a destination that
        does not answer. Each queued write holds a buffer of the UC class,
@@ -508,3 +509,18 @@ were found from the stall of ``top_uc_random``, and U9 from the stall of
        Uncached and message path.
      - ``lbp_traffic`` (greedy UC class case), ``top_ucs_silent_coherent``.
        Found by counting the buffers from the stall report.
+   * - U10
+     - Uncached operations hold most of the socket's REQ credits, so a
+       WbMtoI of a remote line waits in the socket while a forward of that
+       line reaches the snoop engine. The socket answers the snoop with the
+       WbMtoI's data, and the snoop engine leaves the RLD way at I. The
+       RRT's check of the WbMtoI then took the way at I for a hit and sent
+       PutM, the home answered with a stale WbAck, and the writeback entry
+       waited for a forward that had already been served. Every later
+       request for the line waited behind that entry.
+     - deadlock
+     - The writeback check counts a way without permission as a miss unless
+       a request entry ahead granted the line, so the WbMtoI is completed
+       and its data dropped. The rule is in "Protocol state tables",
+       Requester side.
+     - ``rrt_directed`` (case ``wb-after-answer``), ``top_uc_random``

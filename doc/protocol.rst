@@ -180,7 +180,9 @@ RRT line CAM beside the request entries.
        a recall entry that has not snooped yet: the recall takes the data
        and sends PutM. With a recall snoop open: completion, and the recall
        keeps the data. After the recall's answer, or on an RLD miss:
-       completion and drop.
+       completion and drop. A way that a snoop answer left without
+       permission counts as a miss unless a request entry ahead granted the
+       line, because the socket answered that snoop with the WbMtoI's data.
    * - Evict
      - Completion, RLD miss. A recall entry that has not snooped yet is
        freed.

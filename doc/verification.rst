@@ -174,8 +174,10 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        behind an Upgrade granted M, with the line marked for a forward (no
        PutM, its data serving the forward), a WbMtoI that meets the snoop-pending mark (completed within
        64 cycles with no PutM, its data serving the forward when the snoop
-       answer has none, and dropped when the answer has the data), the request
-       timeout, Evict with and without an entry ahead of it, a forward
+       answer has none, and dropped when the answer has the data), a WbMtoI
+       that reaches the tracker only after a snoop answer has left its way
+       at I (completed with no PutM, and a read of the line sent after it),
+       the request timeout, Evict with and without an entry ahead of it, a forward
        served from one writeback while another waits for its WbAck, a
        forward that meets its line's victim on the way to a recall entry,
        3,000 random requests with at most 6 RRT buffers in use, so that

@@ -285,10 +285,12 @@ module bnc_rrt_entry
           // A miss is held like a mark until a victim in flight has had the
           // chance to flag the entry. A held writeback is completed at once
           // and keeps its data, which serves the forward if the completion
-          // overtakes the snoop.
+          // overtakes the snoop. A way left at I by a snoop counts as a miss
+          // unless an entry ahead granted the line, because the socket's
+          // data answer to that snoop already took this writeback's data.
           CTX_WB_CHECK: begin
             wb_cmp_q <= 1'b1;
-            if (victimized_q || (!rr_marked && (rr_hit || rr_unknown))) begin
+            if (victimized_q || (!rr_marked && (rr_unknown || (rr_hit && (!rr_empty || held_q))))) begin
               state_q    <= ST_WB_PUTM;
               rld_todo_q <= !victimized_q;
             end else begin

@@ -522,6 +522,40 @@ task automatic case_crossing_answered();
   if (pkt_seen(20)) fail("PutM sent for a crossing writeback");
 endtask
 
+task automatic case_wb_after_answer();
+  sl_tag_t tag;
+  sl_tag_t rd_tag;
+  cmp_rec_t c;
+  pkt_t p;
+  $display("case wb-after-answer: a WbMtoI checked after a snoop answer left its way at I is dropped");
+  establish(21, SL_RD_OWN);
+  wait_cycles(20);
+
+  // Leave the way at I, as the snoop engine does after a data answer that
+  // the socket gave from this WbMtoI before the tracker took it
+  begin
+    int w = rld_find(line_n(21));
+    if (w < 0) fail("owned line not in the directory");
+    else rld_row[set_of(line_n(21))][w].state[1:0] = RLD_INVALID;
+  end
+  mem_version[21] = sock_version[21];
+  auto_home = 0;
+  tag = new_tag();
+  sock_issue(SL_WB_MTOI, 21, tag);
+  wait_cmp(tag, c, SL_FIRST_RSP_BOUND);
+  if (c.state != MESI_I) fail("writeback after the answer not completed with state I");
+  wait_cycles(80);
+  if (pkt_seen(21)) fail("PutM sent for a writeback whose data the snoop answer took");
+
+  // Check the line is free for the next request
+  rd_tag = new_tag();
+  sock_issue(SL_RD_SHARED, 21, rd_tag);
+  wait_pkt(F_RD_SHARED, 21, p);
+  respond(F_DATA_S, p);
+  wait_cmp(rd_tag, c);
+  if (c.state != MESI_S) fail("read after the dropped writeback not granted S");
+endtask
+
 task automatic case_timeout();
   sl_tag_t tag = new_tag();
   cmp_rec_t c;
@@ -1171,6 +1205,7 @@ initial begin
     check_drained();
     reset_all();
     case_crossing_answered();
+    case_wb_after_answer();
     case_evict();
     case_timeout();
     check_drained();
