@@ -500,10 +500,21 @@ entry therefore waits until every victim that left the directory before its
 check has been matched against the CAM. It is completed at once and keeps
 its data while it waits. If its line was one of them, it sends PutM, and
 otherwise it drops the data. ``bnc_rrt_chk`` asserts that no poll is issued
-or answered before those victims have met the CAM. The unit tests do not
-depend on this wait. The small-pool case ``fair-send`` of ``rrt_directed``
-passes without it, and its earlier stop without it was caused by the retry
-window (see "Remote-line directory port").
+or answered before those victims have met the CAM.
+
+The wait matters once victims queue. A victim leaves the queue for the CAM
+in every cycle except the two cycles of a bubble forced for starved bubble
+work, so a burst of victims answered back to back falls two behind for every
+seven cycles. The retry window can then open in the second cycle of a forced
+bubble while the writeback's own victim is still queued. A poll issued there
+is answered after the RLD's latency, and with a short enough latency (one
+cycle in the unit test) that answer arrives before the victim has flagged the
+entry, which would then drop the data. At the RLD's own latency of six cycles
+the queue must be six victims deep for the same order, which takes about 22
+victims answered in a row. That is more than the 15 recall tokens left beside
+the writeback, unless tokens come back during the burst, so the order is
+unlikely at the top level but not excluded (reasoned through, not run). The
+wait keeps the RRT correct at any RLD latency.
 
 An Upgrade is sent as Upgrade only when its allocation or early lookup hits
 a way in S or M without the snoop-pending mark. A way at I counts as a miss,
@@ -602,7 +613,10 @@ took the line over from an entry ahead of it. A request entry whose line has
 a request entry behind it sends no update, so that the busy mark passes on,
 and the way keeps the permission it had before. The next entry is told on
 its promotion whether the socket holds a grant from an entry ahead, and if
-so it treats a way at I as held by the socket and only unmarks it. It only unmarks a way that held
+so it treats a way at I as held by the socket and only unmarks it. A read
+refused by its home in that position writes S with its release instead,
+because the socket keeps the grant of the entry ahead and the way would
+otherwise stay at I. An entry only unmarks a way that held
 S or M, which the socket may still hold from an earlier grant. An update
 from the ISE port leaves the snoop-pending mark alone. In the export
 directory the marks are kept one slot per HT tracker entry beside the RAM.

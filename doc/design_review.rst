@@ -508,3 +508,66 @@ were found from the stall of ``top_uc_random``, and U9 from the stall of
        Uncached and message path.
      - ``lbp_traffic`` (greedy UC class case), ``top_ucs_silent_coherent``.
        Found by counting the buffers from the stall report.
+
+Review of the RRT's held grants
+-------------------------------
+
+The remote request tracker's rules for a way that one request entry passes
+to the next without an update were reviewed by working the orders that the
+known weaknesses name through the RTL and the unit testbench. The review was
+made by the unit's designer and not by an independent reviewer. T1 is a
+fault of the built design. T2 and T3 are orders that the design already
+handles, each now reached by a case of ``rrt_directed``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 11 31 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A read whose early lookup installed its line's way is granted S. A
+       second read of the line arrives while the first is completing, waits
+       behind it and takes the way over without an update. The home refuses
+       the second read with ErrRsp. Its release only unmarked the way, so
+       the way stayed at I with no entry while the socket held S. A later
+       read with no entry ahead that hits such a way takes it as its own,
+       and a second refusal would then remove the way, after which an Inv
+       would be acked from the miss without a snoop (reasoned, not run).
+     - inclusion broken
+     - A read refused behind an entry that granted the line writes S with
+       its release, and its completion still grants I with the error. The
+       rule is in "Protocol state tables", Requester side.
+     - ``rrt_directed`` case ``error-behind-grant``, which fails on the RTL
+       before the fix on its check that the way of a line the socket holds
+       in S is at S
+   * - T2
+     - An Upgrade's early lookup hits S. The snoop engine then takes an Inv,
+       snoops the socket's copy and leaves the way at I before the Upgrade
+       reaches the tracker. The lookup's answer is not made stale by the
+       snoop engine's update, so the request goes as Upgrade.
+     - none
+     - No change. The home removed the node when it sent the Inv and
+       answers the Upgrade with data.
+     - ``rrt_directed`` case ``upgrade-after-look-inv``
+   * - T3
+     - A recall opens behind an Upgrade of its line, because the victim
+       reached the tracker after the Upgrade. Its snoop finds S ahead of the
+       Upgrade's grant, and its clean answer is still on its way when the
+       grant has made the socket's copy M, a forward for the next owner has
+       arrived and the socket has sent WbMtoI.
+     - none
+     - No change. The forward waits in the recall, the WbMtoI follows the
+       recall and sends PutM, which is stale, and the forward handed back by
+       the recall is served from the WbMtoI's data. The socket cannot
+       answer such a forward itself, which would leave the stale writeback
+       waiting for a forward that never comes. A probe meets a recall of its
+       line before any request entry and waits in it, and the writeback
+       entry that follows the recall answers probes with a retry until it
+       holds its data. A forward for the Upgrade's grant cannot probe before
+       the recall exists either, because the Upgrade is sent only after its
+       own RLD answer, which the RLD returns after the victim's.
+     - ``rrt_directed`` case ``wb-behind-open-recall``

@@ -194,6 +194,11 @@ RRT line CAM beside the request entries.
    * - DataS, DataM, GrantM
      - Recorded with the ack count. GrantM to an entry that has seen an Inv
        is an error, because the home sends data to an unlisted requester.
+   * - ErrRsp
+     - Every read of the entry completes with an error and no grant. An
+       entry removes a way that it installed itself. A read that took its
+       way over from an entry ahead that granted the line writes S, because
+       the socket still holds that grant.
    * - InvAck
      - Counted. It may arrive before the grant.
    * - Inv

@@ -157,11 +157,19 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        use-once by an Inv, the first without an early lookup (the way must
        be cleared), the same with the second read's lookup issued after the
        first read has resolved and before its own allocation, no merge after
-       an Inv, Upgrade sent as RdOwn after an Inv or a directory miss, or
+       an Inv, a use-once entry that must be freed within 8 cycles of its
+       last step while 30 reads of its line reach the resolve stage one a
+       cycle, a read behind its line's writeback whose own lookup installed
+       the way and that ends use-once (no way of the line may be left),
+       Upgrade sent as RdOwn after an Inv or a directory miss, or
        when it reaches the tracker only after the snoop engine has left its
        way at I (with an early lookup, without one, and with a lookup
        whose answer is held until the entry is open, so that the request
-       is sent straight from the answer), a stale WbAck
+       is sent straight from the answer), an Upgrade whose early lookup hit
+       S before the snoop engine's Inv left the way at I (it may go as
+       Upgrade and must complete M with the home's data), a read refused
+       with ErrRsp behind a read granted S that passed it the way (the way
+       must hold S afterwards), a stale WbAck
        holding the data until the forward, a read waiting for its line's
        WbAck, a recall into a full set with its PutM, a read into a set
        whose ways are all busy (held unsent until a way frees), a read
@@ -169,10 +177,17 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        until a recall ends, while the reads ahead of it complete), a
        WbMtoI whose line is the last victim of a burst of 4 to 12 held
        directory answers (its data must reach the home), a WbMtoI
+       whose line is the last of twelve victims answered back to back with
+       a one-cycle directory, while three Evicts starve for bubbles, so that
+       its retry window opens while its victim is still queued (it must
+       send PutM with its data), a WbMtoI
        that finds a recall of its line (completed within 64 cycles, one
        PutM), a WbMtoI that finds a recall already answered without data
        behind an Upgrade granted M, with the line marked for a forward (no
-       PutM, its data serving the forward), a WbMtoI that meets the snoop-pending mark (completed within
+       PutM, its data serving the forward), a WbMtoI that finds a recall
+       behind an Upgrade whose clean snoop answer is still on its way back
+       while a forward for the next owner waits in the recall (one stale
+       PutM, the forward served from the WbMtoI's data), a WbMtoI that meets the snoop-pending mark (completed within
        64 cycles with no PutM, its data serving the forward when the snoop
        answer has none, and dropped when the answer has the data), the request
        timeout, Evict with and without an entry ahead of it, a forward
@@ -200,7 +215,10 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        RTL with the writeback poll's wait for victims, because a read whose
        set stayed full took every retry window ("Architecture", Remote-line
        directory port). With the windows taken in turn it passes, on the RTL
-       and on a copy without that wait.
+       and on a copy without that wait. The case ``poll-behind-victims``
+       checks that the writeback was held in a retry window while its
+       victim was queued, which is the order that needs the wait, and fails
+       on a copy without the wait (see Planted faults).
      - written
    * - ``rrt_random``, ``rrt_random_128``
      - Random socket requests over lines in a few sets, with random home
@@ -1401,6 +1419,19 @@ named below on that copy (seed 1). These are deliberate test bugs.
      - ``rrt_directed``
      - Fails in the case ``wb-behind-answered-recall`` on its check that no
        PutM is sent while the line is marked for a forward.
+   * - A held writeback polls without waiting for the victims that left the
+       directory before its check (``bnc_rrt_dirq``), with the two poll
+       assertions of ``bnc_rrt_chk`` also taken out of the copy.
+     - ``rrt_directed``
+     - Fails in the case ``poll-behind-victims``: no PutM is sent for the
+       written-back line, whose data is dropped. With the assertions left
+       in, ``a_poll_after_victims`` fires first.
+   * - A read refused behind a granted read that passed it the way only
+       unmarks the way, as before that case was handled (``bnc_rrt_table``
+       and ``bnc_rrt_cmp``).
+     - ``rrt_directed``
+     - Fails in the case ``error-behind-grant`` on its check that the way
+       of a line the socket holds in S is at S.
    * - A writeback whose check is in flight sends one poll right behind it,
        without waiting for the check's answer (``bnc_rrt_dirq``).
      - ``rrt_directed``
@@ -1618,9 +1649,12 @@ were drawn with ``python3 scripts/mutants.py draw --add --file <file> --lines
 rows drawn with them left the table when the entry's directory answer changed
 their lines, after ``rrt_directed`` had killed both. ``python3
 scripts/mutants.py run`` on the rows shows ``rrt_directed`` killing M050,
-M051 and M052. M048, M049 and M053 survive and are listed in
-``dv/known_survivors.txt`` with the test each one needs (M048 is equivalent
-by reasoning, not proved with eqy).
+M051 and M052. M048 survives and is listed in ``dv/known_survivors.txt``
+(equivalent by reasoning, not proved with eqy). M049 and M053 survived until
+the cases ``release-in-stream`` and ``use-once-behind-wb`` were added, and
+``python3 scripts/mutants.py run M049 M053`` then showed ``rrt_directed``
+killing both, M049 on the free that waits past the stream and M053 on the
+way left at I.
 
 Rows M042 to M047 cover the flit packer's CompAck groups, the registered
 snoop arrival flag and the pool's grant order. ``sla_random_1`` kills M042 to

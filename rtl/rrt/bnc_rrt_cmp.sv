@@ -131,7 +131,8 @@ module bnc_rrt_cmp
       cmp.buffer_class <= LB_CLS_RRT;
       cmp.keep_buffer <= cmp_data && !view.cmp_last[cmp_idx];
       cmp_idx_q <= cmp_idx;
-      if ((view.state_q[cmp_idx] != ST_CMP) || view.final_invalid[cmp_idx]) begin
+      if ((view.state_q[cmp_idx] != ST_CMP) || view.final_invalid[cmp_idx] ||
+          view.error_q[cmp_idx]) begin
         cmp_state_q <= MESI_I;
       end else begin
         cmp_state_q <= view.grant_m_q[cmp_idx] ? MESI_M : MESI_S;

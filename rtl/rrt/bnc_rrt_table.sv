@@ -67,7 +67,10 @@ module bnc_rrt_table
       is_req[e] = valid_q[e] && (kind_q[e] == KIND_REQ);
       // The busy mark stays only for a request entry that follows on the line
       view.release_line[e] = !has_next_q[e] || !next_req_q[e];
-      final_invalid[e] = (inv_q[e] && (op_q[e] == REQ_RD_SHARED)) || error_q[e];
+      // A refused read leaves the socket the S of an entry ahead that passed
+      // it the way, so that grant is written with the read's release
+      final_invalid[e] = (inv_q[e] && (op_q[e] == REQ_RD_SHARED)) ||
+          (error_q[e] && !(held_q[e] && (op_q[e] == REQ_RD_SHARED)));
       view.mergeable[e] = is_req[e] && (op_q[e] == REQ_RD_SHARED) && !inv_q[e] &&
           (state_q[e] inside {ST_WAIT, ST_SEND, ST_GRANT});
     end

@@ -286,6 +286,11 @@ module tb_rrt;
 
   bit drive_at_reset_exit = 0;
 
+  // Offer every request as soon as its lookup has left, for directed streams,
+  // or hold requests back after their lookups
+  bit req_steady = 0;
+  bit req_hold = 0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       req_valid_q <= drive_at_reset_exit && (req_queue.size() != 0);
@@ -297,8 +302,8 @@ module tb_rrt;
         last_progress <= cycle;
       end
       if (!(req_valid_q && !req.ready)) begin
-        if ((req_queue.size() != 0) && (req_queue[0].look_cycle >= 0) &&
-            (cycle - req_queue[0].look_cycle >= 2) && ($urandom_range(3) != 0)) begin
+        if (!req_hold && (req_queue.size() != 0) && (req_queue[0].look_cycle >= 0) &&
+            (cycle - req_queue[0].look_cycle >= 2) && (req_steady || ($urandom_range(3) != 0))) begin
           req_valid_q <= 1'b1;
           req_head <= req_queue[0];
         end else begin
@@ -564,6 +569,9 @@ module tb_rrt;
   bit rld_rsp_hold = 0;
   int fast_sends = 0;
 
+  // The directory port promises answers in request order, not a latency
+  int rld_latency = RLD_LATENCY;
+
   // Count requests sent straight from a lookup's answer
   always @(posedge clk) if (rst_n && u_dut.u_send.rsp_fast) fast_sends++;
 
@@ -677,7 +685,7 @@ module tb_rrt;
       if (rld.req_valid && rld.req_ready) begin
         rld_rsp_t r;
         r = rld_apply(rld.req_op, rld.req_line, rld.req_state);
-        r.due = cycle + RLD_LATENCY;
+        r.due = cycle + rld_latency;
         r.id = rld.req_id;
         rld_rsp_q.push_back(r);
       end
@@ -1002,6 +1010,9 @@ module tb_rrt;
     sl_tag_t tag;
     int line;
     lb_id_t buffer;
+    bit early;
+    bit data;
+    int version;
   } recall_item_t;
 
   recall_item_t recall_queue[$];
@@ -1013,6 +1024,11 @@ module tb_rrt;
 
   // Draw the recall ready once a cycle, so that it holds still within the cycle
   bit recall_hold = 0;
+
+  // A directed case can have the socket answer a recall snoop as it takes it,
+  // and hold the answer on its way back
+  bit recall_answer_early = 0;
+  bit recall_rsp_hold = 0;
   logic recall_ready_q = 1'b0;
 
   always @(posedge clk) recall_ready_q <= !recall_hold && ($urandom_range(3) != 0);
@@ -1029,6 +1045,10 @@ module tb_rrt;
       item.tag = recall.req_tag;
       item.line = line_index(line_of(recall.req_addr));
       item.buffer = recall.req_buffer;
+      item.early = recall_answer_early;
+      item.data = (sock_state[item.line] == SK_M) || sock_wb[item.line];
+      item.version = sock_version[item.line];
+      if (recall_answer_early) sock_state[item.line] = SK_I;
       if (!recall_expected[item.line]) fail("recall of a line the directory did not give up");
       if (!buffer_used[item.buffer]) fail("recall without a buffer");
       recall_queue.push_back(item);
@@ -1038,7 +1058,8 @@ module tb_rrt;
   end
 
   always_comb begin
-    recall_rsp_valid = rst_n && (recall_queue.size() != 0) && (recall_queue[0].due <= cycle);
+    recall_rsp_valid = rst_n && !recall_rsp_hold && (recall_queue.size() != 0) &&
+        (recall_queue[0].due <= cycle);
     recall_head = (recall_queue.size() != 0) ? recall_queue[0] : '{default: 0};
   end
 
@@ -1046,7 +1067,8 @@ module tb_rrt;
   always @(negedge clk) begin
     if (recall_rsp_valid) begin
       automatic int line = recall_head.line;
-      recall_has_data_q = (sock_state[line] == SK_M) || sock_wb[line];
+      recall_has_data_q = recall_head.early ? recall_head.data :
+          ((sock_state[line] == SK_M) || sock_wb[line]);
     end
   end
 
@@ -1075,10 +1097,10 @@ module tb_rrt;
         );
       if (recall_has_data_q) begin
         buffer_line[item.buffer] = line_n(line);
-        buffer_version[item.buffer] = sock_version[line];
+        buffer_version[item.buffer] = item.early ? item.version : sock_version[line];
         recall_data++;
       end
-      sock_state[line] = SK_I;
+      if (!item.early) sock_state[line] = SK_I;
     end
   end
 
@@ -1234,7 +1256,12 @@ module tb_rrt;
     rld_stall = 0;
     rld_steady = 0;
     rld_rsp_hold = 0;
+    rld_latency = RLD_LATENCY;
+    req_steady = 0;
+    req_hold = 0;
     recall_hold = 0;
+    recall_answer_early = 0;
+    recall_rsp_hold = 0;
   endfunction
 
   // The pool hands out a fresh recall buffer ID after every allocation

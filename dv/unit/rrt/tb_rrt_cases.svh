@@ -122,6 +122,8 @@ task automatic case_merge_look_use_once();
   int version;
   $display("case merge-look-use-once: two reads, the first without a lookup, then an Inv");
   auto_home = 0;
+  // Keep the port ready, so that the second read's lookup is issued
+  rld_steady = 1;
   skip_next_look = 1;
   sock_issue(SL_RD_SHARED, 2, first);
   sock_issue(SL_RD_SHARED, 2, second);
@@ -251,6 +253,117 @@ task automatic case_no_merge_after_inv();
   end
 endtask
 
+// A use-once read ends while reads of its line stream through the resolve
+// stage one a cycle. Its free needs a resolve cycle on another line, so the
+// starved bubble work must hold the stream back within a few cycles.
+task automatic case_release_in_stream();
+  int line = 15;
+  int stream = 30;
+  sl_tag_t first = new_tag();
+  sl_tag_t tags[$];
+  cmp_rec_t c;
+  pkt_t p;
+  logic [2:0] result;
+  lb_id_t buffer;
+  int version;
+  int head;
+  int done_cycle = -1;
+  int free_cycle = -1;
+  int queued_at_free = 0;
+  $display("case release-in-stream: a use-once entry is freed while reads of its line arrive every cycle");
+  auto_home = 0;
+  sock_issue(SL_RD_SHARED, line, first);
+  wait_pkt(F_RD_SHARED, line, p);
+  head = int'(p.hdr.req_txn);
+  version = mem_version[line];
+  send_probe(F_INV, line, result, buffer);
+  expect_result(result, PROBE_INV_MARKED, "Inv before the grant");
+  inv_applied(line);
+
+  // Hold the use-once completion until the stream runs
+  cmp_hold = 1;
+  respond(F_DATA_S, p, 0, 0, version);
+  wait_cycles(20);
+  req_steady = 1;
+  for (int i = 0; i < stream; i++) begin
+    tags.push_back(new_tag());
+    sock_issue(SL_RD_SHARED, line, tags[i]);
+  end
+  while (req_queue.size() > stream - 2) @(posedge clk);
+  cmp_hold = 0;
+
+  // Time the head entry from its last step to its free
+  for (int i = 0; i < 200 && free_cycle < 0; i++) begin
+    @(negedge clk);
+    if (done_cycle < 0 && u_dut.state_q[head] == bnc_rrt_pkg::ST_DONE) done_cycle = cycle;
+    if (done_cycle >= 0 && !u_dut.valid_q[head]) begin
+      free_cycle = cycle;
+      queued_at_free = req_queue.size();
+    end
+  end
+  req_steady = 0;
+  if (done_cycle < 0 || free_cycle < 0) fail("release-in-stream: the head entry was not freed");
+  if (queued_at_free == 0) fail("release-in-stream: the stream ended before the head entry was freed");
+  $display("  freed %0d cycles after its last step, with %0d reads still queued",
+           free_cycle - done_cycle, queued_at_free);
+  if (free_cycle - done_cycle > 8)
+    fail($sformatf("release-in-stream: the head entry waited %0d cycles behind reads of its line",
+                   free_cycle - done_cycle));
+
+  // Let the stand-in home answer the reads that follow
+  auto_home = 1;
+  wait_cmp(first, c);
+  if (c.state != MESI_I) fail("release-in-stream: read after the Inv not granted use-once I");
+  foreach (tags[i]) begin
+    wait_cmp(tags[i], c);
+    if (c.state != MESI_S) fail("release-in-stream: read of the stream not granted S");
+  end
+endtask
+
+// A read waits behind its line's writeback entry, so its own early lookup
+// installs the way at I and nobody takes the lookup over. Once promoted, the
+// read's allocation finds that way, which no entry ahead of it granted, and
+// an Inv then makes the read use-once. The read must take the way as its
+// own and remove it.
+task automatic case_use_once_behind_wb();
+  int line = 16;
+  sl_tag_t wb_tag;
+  sl_tag_t rd_tag;
+  cmp_rec_t c;
+  pkt_t put;
+  pkt_t p;
+  logic [2:0] result;
+  lb_id_t buffer;
+  int version;
+  $display("case use-once-behind-wb: a read behind a writeback, with its lookup's way, ends use-once");
+  establish(line, SL_RD_OWN);
+  auto_home = 0;
+  rld_steady = 1;
+  wb_tag = new_tag();
+  sock_issue(SL_WB_MTOI, line, wb_tag);
+  wait_pkt(F_PUTM, line, put);
+  wait_cmp(wb_tag, c);
+  wait_cycles(20);
+  if (rld_holds(line)) fail("use-once-behind-wb: the writeback left its way in the directory");
+
+  look_installed[line] = 1'b0;
+  rd_tag = new_tag();
+  sock_issue(SL_RD_SHARED, line, rd_tag);
+  expect_quiet(line, 40, "read behind a writeback");
+  if (!look_installed[line]) fail("use-once-behind-wb: the read's lookup did not install the way");
+  respond(F_WB_ACK, put);
+  wait_pkt(F_RD_SHARED, line, p);
+  version = mem_version[line];
+  send_probe(F_INV, line, result, buffer);
+  expect_result(result, PROBE_INV_MARKED, "Inv before the grant");
+  inv_applied(line);
+  respond(F_DATA_S, p, 0, 0, version);
+  wait_cmp(rd_tag, c);
+  if (c.state != MESI_I) fail("use-once-behind-wb: read after the Inv not granted use-once I");
+  wait_cycles(40);
+  if (rld_holds(line)) fail("use-once-behind-wb: directory keeps a way of a line granted only use-once");
+endtask
+
 task automatic case_upgrade_inv();
   sl_tag_t tag;
   cmp_rec_t c;
@@ -367,6 +480,100 @@ task automatic case_late_upgrade();
     if (c.state != MESI_M || !c.has_data) fail("late Upgrade not completed M with data");
     snooped_out[line] = 1'b0;
   end
+endtask
+
+// The Upgrade's early lookup hits the line in S. The snoop engine then
+// takes an Inv, snoops the socket and leaves the way at I before the
+// Upgrade reaches the tracker, as when the link agent holds the request.
+// The lookup's answer is not made stale by that update, so the request may
+// go as Upgrade. The home no longer lists the node and answers with data.
+task automatic case_upgrade_after_look_inv();
+  int line = 14;
+  sl_tag_t tag;
+  cmp_rec_t c;
+  pkt_t p;
+  logic [2:0] result;
+  lb_id_t buffer;
+  int w;
+  $display("case upgrade-after-look-inv: Upgrade whose lookup hit S before the snoop engine's Inv");
+  establish(line, SL_RD_SHARED);
+  wait_cycles(20);
+  w = rld_find(line_n(line));
+  if (w < 0) fail("upgrade-after-look-inv: established line missing from the directory");
+  auto_home = 0;
+  rld_steady = 1;
+
+  // Let the lookup go and keep the request back
+  req_hold = 1;
+  tag = new_tag();
+  sock_issue(SL_UPGRADE, line, tag);
+  wait_cycles(20);
+  if (look_cycle[line] < 0) fail("upgrade-after-look-inv: no lookup issued");
+
+  // The snoop engine's Inv finds no entry and snoops the socket's copy
+  send_probe(F_INV, line, result, buffer);
+  expect_result(result, PROBE_MISS, "Inv ahead of the Upgrade's request");
+  inv_applied(line);
+  wait_cycles(4);
+  rld_row[set_of(line_n(line))][w].state[1:0] = RLD_INVALID;
+  wait_cycles(10);
+  if (sock_state[line] != SK_I) fail("upgrade-after-look-inv: Inv did not reach the socket");
+
+  req_hold = 0;
+  wait_cycles(30);
+  if (fab_log.size() != 1) fail("upgrade-after-look-inv: no single request sent");
+  p = fab_log.pop_front();
+  if (!(p.hdr.opcode inside {F_UPGRADE, F_RD_OWN}))
+    fail($sformatf("upgrade-after-look-inv: sent as %s", p.hdr.opcode.name()));
+  $display("  sent as %s", p.hdr.opcode.name());
+
+  // The home removed the node with the Inv, so it answers with data
+  respond(F_DATA_M, p);
+  wait_cmp(tag, c);
+  if (c.state != MESI_M || !c.has_data) fail("upgrade-after-look-inv: Upgrade not completed M with data");
+endtask
+
+// The first read installs its line's way through its lookup and is granted
+// S. A second read arrives once the first has its data, waits behind it and
+// takes the way over without an update. The home refuses the second read,
+// so the socket keeps the first read's S, and the way must say so.
+task automatic case_error_behind_grant();
+  int line = 18;
+  sl_tag_t first = new_tag();
+  sl_tag_t second = new_tag();
+  cmp_rec_t c;
+  pkt_t p;
+  pkt_t p2;
+  int w;
+  $display("case error-behind-grant: a refused read behind a granted one leaves the way at S");
+  auto_home = 0;
+  rld_steady = 1;
+  sock_issue(SL_RD_SHARED, line, first);
+  wait_pkt(F_RD_SHARED, line, p);
+  if (!look_installed[line]) fail("error-behind-grant: the first read's lookup did not install the way");
+
+  // Hold the first completion, so that the second read links behind it
+  cmp_hold = 1;
+  respond(F_DATA_S, p);
+  wait_cycles(20);
+  sock_issue(SL_RD_SHARED, line, second);
+  expect_quiet(line, 30, "read behind a granted read");
+  cmp_hold = 0;
+  wait_cmp(first, c);
+  if (c.state != MESI_S) fail("error-behind-grant: first read not granted S");
+
+  wait_pkt(F_RD_SHARED, line, p2);
+  respond(F_ERR_RSP, p2);
+  err_sent[line]++;
+  wait_cmp(second, c);
+  if (!c.error) fail("error-behind-grant: refused read not completed with an error");
+  wait_cycles(40);
+  if (sock_state[line] != SK_S) fail("error-behind-grant: the socket lost the first grant");
+  w = rld_find(line_n(line));
+  if (w < 0) fail("error-behind-grant: no way for a line the socket holds");
+  if (rld_row[set_of(line_n(line))][w].state[1:0] != RLD_SHARED)
+    fail($sformatf("error-behind-grant: the way of a line the socket holds in S is at %0d",
+                   rld_row[set_of(line_n(line))][w].state[1:0]));
 endtask
 
 task automatic case_stale_wback();
@@ -681,6 +888,114 @@ task automatic case_victim_behind_check(input int extra, input int release_delay
   end
 endtask
 
+// A writeback whose line is the last of twelve victims answered back to
+// back, while three Evicts keep asking for bubbles. Every fifth victim is
+// then held for two cycles, so line 11's victim is still queued when the
+// writeback's retry window opens in the second bubble. The directory answers
+// in one cycle here, so a poll issued in that bubble would be answered
+// before the victim flags the writeback.
+task automatic case_poll_behind_victims();
+  int reads[12] = '{16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 27};
+  int evicts[3] = '{12, 13, 14};
+  int wb_line = 11;
+  int wb_entry = RRT_ENTRIES;
+  sl_tag_t read_tags[12];
+  sl_tag_t wb_tag;
+  cmp_rec_t c;
+  pkt_t p;
+  pkt_t put;
+  int version;
+  int start;
+  bit entered_hold = 0;
+  bit held_back = 0;
+  $display("case poll-behind-victims: a writeback poll in a retry window with its victim still queued");
+
+  // Fill every way. Line 11 is the third way of set 3, and each set's
+  // fourth way holds a line that is evicted later.
+  for (int l = 0; l < 16; l++) establish(l, (l == wb_line) ? SL_RD_OWN : SL_RD_SHARED);
+  wait_cycles(40);
+  auto_home = 0;
+  rld_latency = 1;
+  rld_steady = 1;
+
+  // Queue twelve allocations with their answers held. Three in each set take
+  // the first three ways in turn, so line 11 is the last victim.
+  rld_rsp_hold <= 1'b1;
+  foreach (reads[i]) begin
+    read_tags[i] = new_tag();
+    sock_issue(SL_RD_SHARED, reads[i], read_tags[i]);
+  end
+  start = cycle;
+  while ((req_queue.size() != 0) || !recall_expected[wb_line]) begin
+    @(posedge clk);
+    if (cycle - start > 400) fail("poll-behind-victims: the reads did not all allocate");
+  end
+  wait_cycles(10);
+
+  // The writeback's check queues behind the allocations and will miss
+  version = sock_version[wb_line];
+  wb_tag = new_tag();
+  sock_issue(SL_WB_MTOI, wb_line, wb_tag);
+  while (!(u_dut.valid_q[wb_entry] && u_dut.rld_pending_q[wb_entry])) begin
+    @(posedge clk);
+    if (cycle - start > 800) fail("poll-behind-victims: the writeback's check was not issued");
+  end
+
+  // Hold the port, so that the Evicts' directory clears wait for bubbles.
+  // Their completions and the recall snoops are held too, so that no Evict
+  // or recall entry asks to be freed in the windows below.
+  rld_stall = 1;
+  cmp_hold = 1;
+  recall_hold = 1;
+  foreach (evicts[i]) sock_issue(SL_EVICT, evicts[i], new_tag());
+  while (req_queue.size() != 0) @(posedge clk);
+  wait_cycles(10);
+  last_progress <= cycle;
+
+  // Release the answers in the cycle that puts the writeback's retry
+  // window on the second bubble of the third forced pair, and open the port
+  // at the first forced bubble
+  do @(negedge clk); while (u_dut.u_dirq.retry_count_q != 4'd15);
+  rld_rsp_hold = 1'b0;
+  fork
+    begin
+      do @(negedge clk); while (!u_dut.u_res.bubble_forced);
+      rld_stall = 0;
+    end
+    begin
+      for (int i = 0; i < 60; i++) begin
+        @(negedge clk);
+        if (u_dut.state_q[wb_entry] == bnc_rrt_pkg::ST_WB_HOLD) entered_hold = 1;
+        // A poll that the wait alone keeps from the retry window's pick
+        if ((u_dut.state_q[wb_entry] == bnc_rrt_pkg::ST_WB_HOLD) && u_dut.u_dirq.retry_pick &&
+            !u_dut.u_dirq.now_found && !u_dut.rld_pending_q[wb_entry] &&
+            !u_dut.u_dirq.victims_clear_q[0] && u_dut.victim_valid)
+          held_back = 1;
+      end
+    end
+  join
+  if (!entered_hold) fail("poll-behind-victims: the writeback's check did not leave it held");
+  if (!held_back)
+    fail("poll-behind-victims: no retry window opened while the writeback's victim was queued");
+  $display("  the writeback was held in a retry window while its victim was queued");
+  cmp_hold = 0;
+  recall_hold = 0;
+
+  // The victim flags the writeback, which sends its data home
+  wait_pkt(F_PUTM, wb_line, put, 400);
+  if (buffer_version[put.buffer] != version) fail("poll-behind-victims: PutM carries other data");
+  respond(F_WB_ACK, put);
+  wait_cmp(wb_tag, c);
+  foreach (reads[i]) begin
+    wait_pkt(F_RD_SHARED, reads[i], p, 800);
+    respond(F_DATA_S, p);
+    wait_cmp(read_tags[i], c);
+  end
+  rld_steady = 0;
+  wait_idle(4000);
+  if (mem_version[wb_line] != version) fail("poll-behind-victims: written-back line lost");
+endtask
+
 task automatic case_wb_behind_recall();
   sl_tag_t rd_tag;
   sl_tag_t wb_tag;
@@ -795,6 +1110,127 @@ task automatic case_wb_behind_answered_recall();
   wait_cycles(60);
   if (pkt_seen(0)) fail("wb-behind-answered-recall: PutM sent after the forward was served");
   if (buffer_used[buffer]) fail("wb-behind-answered-recall: kept buffer not freed after the forward");
+endtask
+
+// A recall of line 0 opens behind an Upgrade of the line, because the read
+// that took line 0's way as victim was answered only after the Upgrade
+// reached the tracker. The recall's snoop reaches the socket ahead of the
+// Upgrade's grant and finds S, but its answer is still on its way back
+// when the grant has made the socket's copy M, a forward for the new owner
+// has arrived and the socket has written the line back. The forward must
+// wait in the recall, the WbMtoI follows the recall and sends PutM, which
+// is stale, and the forward is then served from the WbMtoI's data.
+task automatic case_wb_behind_open_recall();
+  sl_tag_t rd_tag;
+  sl_tag_t up_tag;
+  sl_tag_t wb_tag;
+  cmp_rec_t c;
+  pkt_t rd;
+  pkt_t up;
+  pkt_t put;
+  logic [2:0] result;
+  lb_id_t buffer;
+  int recall_entry = -1;
+  int start;
+  $display("case wb-behind-open-recall: a WbMtoI behind a recall whose clean answer is still open");
+  establish(0, SL_RD_SHARED);
+  establish(4, SL_RD_SHARED);
+  establish(8, SL_RD_SHARED);
+  establish(12, SL_RD_SHARED);
+  wait_cycles(40);
+  auto_home = 0;
+  rld_steady = 1;
+
+  // The read's lookup takes line 0's way as victim, and the Upgrade's lookup
+  // then installs a new way, with both answers held
+  rld_rsp_hold <= 1'b1;
+  rd_tag = new_tag();
+  sock_issue(SL_RD_SHARED, 16, rd_tag);
+  start = cycle;
+  while (!recall_expected[0]) begin
+    @(posedge clk);
+    if (cycle - start > 200) fail("wb-behind-open-recall: the read did not take line 0 as victim");
+  end
+  up_tag = new_tag();
+  sock_issue(SL_UPGRADE, 0, up_tag);
+  while (req_queue.size() != 0) @(posedge clk);
+  wait_cycles(10);
+
+  // The socket answers the recall snoop as it takes it, and the answer is
+  // held on its way back
+  recall_answer_early = 1;
+  recall_rsp_hold = 1;
+  rld_rsp_hold <= 1'b0;
+  wait_pkt(F_RD_OWN, 0, up, 400);
+  wait_pkt(F_RD_SHARED, 16, rd, 400);
+  start = cycle;
+  while (recall_queue.size() == 0) begin
+    @(posedge clk);
+    if (cycle - start > 400) fail("wb-behind-open-recall: the recall did not snoop the socket");
+  end
+  for (int e = RRT_ENTRIES; e < RRT_ENTRIES + WB_ENTRIES; e++) begin
+    if (u_dut.valid_q[e] && (u_dut.line_q[e] == line_n(0))) recall_entry = e;
+  end
+  if (recall_entry < 0) fail("wb-behind-open-recall: no recall entry for line 0");
+  if (sock_state[0] != SK_I) fail("wb-behind-open-recall: the snoop did not take the socket's copy");
+
+  // The Upgrade is granted with data and the socket writes the line
+  respond(F_DATA_M, up);
+  wait_cmp(up_tag, c);
+  if (c.state != MESI_M || !c.has_data) fail("wb-behind-open-recall: Upgrade not completed M with data");
+  wait_cycles(10);
+
+  // A forward for the next owner waits in the recall
+  rld_mark(0, 1'b1);
+  wait_cycles(RLD_LATENCY + 2);
+  send_probe(F_FWD_RD_OWN, 0, result, buffer);
+  expect_result(result, PROBE_PARKED, "forward behind an open recall");
+  if (!u_dut.park_q[recall_entry]) fail("wb-behind-open-recall: the forward was not parked in the recall");
+  rld_mark(0, 1'b0);
+  fwd_pending[0] = 1'b1;
+
+  // The socket writes the line back and is completed at once
+  wb_tag = new_tag();
+  sock_issue(SL_WB_MTOI, 0, wb_tag);
+  wait_cmp(wb_tag, c, 64);
+  wait_cycles(20);
+  if (pkt_seen(0)) fail("wb-behind-open-recall: PutM sent before the recall's answer");
+
+  // The clean answer arrives, the recall hands the forward back, and the
+  // WbMtoI sends its data home
+  recall_rsp_hold = 0;
+  start = cycle;
+  while (releases.size() == 0) begin
+    @(posedge clk);
+    if (cycle - start > 400) fail("wb-behind-open-recall: the parked forward was not handed back");
+  end
+  void'(releases.pop_front());
+  wait_pkt(F_PUTM, 0, put, 400);
+  respond(F_WB_ACK, put, 0, 1);
+
+  // The forward is served from the WbMtoI's data
+  rld_mark(0, 1'b1);
+  forever begin
+    send_probe(F_FWD_RD_OWN, 0, result, buffer);
+    if (result != PROBE_RETRY) break;
+    wait_cycles(8);
+  end
+  expect_result(result, PROBE_WRITEBACK, "handed-back forward");
+  if (!buffer_used[buffer] || buffer_line[buffer] != line_n(0))
+    fail("wb-behind-open-recall: forward served from a buffer that does not hold the line");
+  forward_served(0, buffer_version[buffer]);
+  begin
+    int w = rld_find(line_n(0));
+    if (w >= 0) rld_row[set_of(line_n(0))][w].valid = 1'b0;
+  end
+  rld_mark(0, 1'b0);
+  pulse_served(0);
+
+  respond(F_DATA_S, rd);
+  wait_cmp(rd_tag, c);
+  wait_cycles(80);
+  if (pkt_seen(0)) fail("wb-behind-open-recall: a second PutM sent");
+  if (buffer_used[put.buffer]) fail("wb-behind-open-recall: writeback buffer not freed after the forward");
 endtask
 
 task automatic case_evict_alone();
@@ -1129,11 +1565,23 @@ initial begin
     case_no_merge_after_inv();
     check_drained();
     reset_all();
+    case_release_in_stream();
+    check_drained();
+    reset_all();
+    case_use_once_behind_wb();
+    check_drained();
+    reset_all();
     case_upgrade_inv();
     case_upgrade_miss();
     check_drained();
     reset_all();
     case_late_upgrade();
+    check_drained();
+    reset_all();
+    case_upgrade_after_look_inv();
+    check_drained();
+    reset_all();
+    case_error_behind_grant();
     check_drained();
     reset_all();
     case_stale_wback();
@@ -1154,10 +1602,16 @@ initial begin
       check_drained();
       reset_all();
     end
+    case_poll_behind_victims();
+    check_drained();
+    reset_all();
     case_wb_behind_recall();
     check_drained();
     reset_all();
     case_wb_behind_answered_recall();
+    check_drained();
+    reset_all();
+    case_wb_behind_open_recall();
     check_drained();
     reset_all();
     case_evict_alone();
