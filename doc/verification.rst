@@ -1425,7 +1425,7 @@ named below on that copy (seed 1). These are deliberate test bugs.
      - ``rrt_directed``
      - Fails in the case ``poll-behind-victims``: no PutM is sent for the
        written-back line, whose data is dropped. With the assertions left
-       in, ``a_poll_after_victims`` fires first.
+       in, an earlier form of the case stopped on ``a_poll_after_victims``.
    * - A read refused behind a granted read that passed it the way only
        unmarks the way, as before that case was handled (``bnc_rrt_table``
        and ``bnc_rrt_cmp``).

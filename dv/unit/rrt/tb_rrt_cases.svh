@@ -906,78 +906,92 @@ task automatic case_poll_behind_victims();
   pkt_t put;
   int version;
   int start;
-  bit entered_hold = 0;
+  int phase;
   bit held_back = 0;
   $display("case poll-behind-victims: a writeback poll in a retry window with its victim still queued");
 
-  // Fill every way. Line 11 is the third way of set 3, and each set's
-  // fourth way holds a line that is evicted later.
-  for (int l = 0; l < 16; l++) establish(l, (l == wb_line) ? SL_RD_OWN : SL_RD_SHARED);
-  wait_cycles(40);
-  auto_home = 0;
-  rld_latency = 1;
-  rld_steady = 1;
-
-  // Queue twelve allocations with their answers held. Three in each set take
-  // the first three ways in turn, so line 11 is the last victim.
-  rld_rsp_hold <= 1'b1;
-  foreach (reads[i]) begin
-    read_tags[i] = new_tag();
-    sock_issue(SL_RD_SHARED, reads[i], read_tags[i]);
-  end
-  start = cycle;
-  while ((req_queue.size() != 0) || !recall_expected[wb_line]) begin
-    @(posedge clk);
-    if (cycle - start > 400) fail("poll-behind-victims: the reads did not all allocate");
-  end
-  wait_cycles(10);
-
-  // The writeback's check queues behind the allocations and will miss
-  version = sock_version[wb_line];
-  wb_tag = new_tag();
-  sock_issue(SL_WB_MTOI, wb_line, wb_tag);
-  while (!(u_dut.valid_q[wb_entry] && u_dut.rld_pending_q[wb_entry])) begin
-    @(posedge clk);
-    if (cycle - start > 800) fail("poll-behind-victims: the writeback's check was not issued");
-  end
-
-  // Hold the port, so that the Evicts' directory clears wait for bubbles.
-  // Their completions and the recall snoops are held too, so that no Evict
-  // or recall entry asks to be freed in the windows below.
-  rld_stall = 1;
-  cmp_hold = 1;
-  recall_hold = 1;
-  foreach (evicts[i]) sock_issue(SL_EVICT, evicts[i], new_tag());
-  while (req_queue.size() != 0) @(posedge clk);
-  wait_cycles(10);
-  last_progress <= cycle;
-
-  // Release the answers in the cycle that puts the writeback's retry
-  // window on the second bubble of the third forced pair, and open the port
-  // at the first forced bubble
-  do @(negedge clk); while (u_dut.u_dirq.retry_count_q != 4'd15);
-  rld_rsp_hold = 1'b0;
-  fork
-    begin
-      do @(negedge clk); while (!u_dut.u_res.bubble_forced);
-      rld_stall = 0;
+  // Try each phase of the retry counter at the release, the one that
+  // reaches the order first, until a retry window finds the victim queued
+  for (int attempt = 0; attempt < 16 && !held_back; attempt++) begin
+    bit entered_hold = 0;
+    phase = (15 + attempt) % 16;
+    if (attempt != 0) begin
+      $display("  no window with the victim queued at release phase %0d, starting again",
+               (phase + 15) % 16);
+      reset_all();
+      wait_cycles(5);
     end
-    begin
-      for (int i = 0; i < 60; i++) begin
-        @(negedge clk);
-        if (u_dut.state_q[wb_entry] == bnc_rrt_pkg::ST_WB_HOLD) entered_hold = 1;
-        // A poll that the wait alone keeps from the retry window's pick
-        if ((u_dut.state_q[wb_entry] == bnc_rrt_pkg::ST_WB_HOLD) && u_dut.u_dirq.retry_pick &&
-            !u_dut.u_dirq.now_found && !u_dut.rld_pending_q[wb_entry] &&
-            !u_dut.u_dirq.victims_clear_q[0] && u_dut.victim_valid)
-          held_back = 1;
+
+    // Fill every way. Line 11 is the third way of set 3, and each set's
+    // fourth way holds a line that is evicted later.
+    for (int l = 0; l < 16; l++) establish(l, (l == wb_line) ? SL_RD_OWN : SL_RD_SHARED);
+    wait_cycles(40);
+    auto_home = 0;
+    rld_latency = 1;
+    rld_steady = 1;
+
+    // Queue twelve allocations with their answers held. Three in each set
+    // take the first three ways in turn, so line 11 is the last victim.
+    rld_rsp_hold <= 1'b1;
+    foreach (reads[i]) begin
+      read_tags[i] = new_tag();
+      sock_issue(SL_RD_SHARED, reads[i], read_tags[i]);
+    end
+    start = cycle;
+    while ((req_queue.size() != 0) || !recall_expected[wb_line]) begin
+      @(posedge clk);
+      if (cycle - start > 400) fail("poll-behind-victims: the reads did not all allocate");
+    end
+    wait_cycles(10);
+
+    // The writeback's check queues behind the allocations and will miss
+    version = sock_version[wb_line];
+    wb_tag = new_tag();
+    sock_issue(SL_WB_MTOI, wb_line, wb_tag);
+    while (!(u_dut.valid_q[wb_entry] && u_dut.rld_pending_q[wb_entry])) begin
+      @(posedge clk);
+      if (cycle - start > 800) fail("poll-behind-victims: the writeback's check was not issued");
+    end
+
+    // Hold the port, so that the Evicts' directory clears wait for bubbles.
+    // Their completions and the recall snoops are held too, so that no
+    // Evict or recall entry asks to be freed in the windows below.
+    rld_stall = 1;
+    cmp_hold = 1;
+    recall_hold = 1;
+    foreach (evicts[i]) sock_issue(SL_EVICT, evicts[i], new_tag());
+    while (req_queue.size() != 0) @(posedge clk);
+    wait_cycles(10);
+    last_progress <= cycle;
+
+    // Release the answers, and open the port at the first forced bubble.
+    // At phase 15 the writeback's retry window falls on the second bubble
+    // of the third forced pair.
+    do @(negedge clk); while (int'(u_dut.u_dirq.retry_count_q) != phase);
+    rld_rsp_hold = 1'b0;
+    fork
+      begin
+        do @(negedge clk); while (!u_dut.u_res.bubble_forced);
+        rld_stall = 0;
       end
-    end
-  join
-  if (!entered_hold) fail("poll-behind-victims: the writeback's check did not leave it held");
+      begin
+        for (int i = 0; i < 60; i++) begin
+          @(negedge clk);
+          if (u_dut.state_q[wb_entry] == bnc_rrt_pkg::ST_WB_HOLD) entered_hold = 1;
+          // Note a poll that the wait alone keeps from a forced bubble
+          if ((u_dut.state_q[wb_entry] == bnc_rrt_pkg::ST_WB_HOLD) && u_dut.u_dirq.retry_pick &&
+              u_dut.u_res.bubble_forced && !u_dut.u_dirq.now_found &&
+              !u_dut.rld_pending_q[wb_entry] && !u_dut.u_dirq.victims_clear_q[0] &&
+              u_dut.victim_valid)
+            held_back = 1;
+        end
+      end
+    join
+    if (!entered_hold) fail("poll-behind-victims: the writeback's check did not leave it held");
+  end
   if (!held_back)
     fail("poll-behind-victims: no retry window opened while the writeback's victim was queued");
-  $display("  the writeback was held in a retry window while its victim was queued");
+  $display("  the writeback was held in a retry window while its victim was queued (phase %0d)", phase);
   cmp_hold = 0;
   recall_hold = 0;
 
