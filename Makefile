@@ -38,11 +38,11 @@ CELL_SETS := bnc_ffs:N=1 bnc_ffs:N=37 bnc_rr_arb:N=1 bnc_rr_arb:N=5 \
              bnc_crc32c:DATA_W=256 bnc_sp_ram:DEPTH=64,WIDTH=64 bnc_sp_ram:DEPTH=8192,WIDTH=960 \
              bnc_sp_ram:DEPTH=512,WIDTH=960 bnc_sp_ram:DEPTH=300,WIDTH=40 bnc_sp_ram:DEPTH=64,WIDTH=512
 
-.PHONY: help lint test test-long elab model mutants list-tests FORCE
+.PHONY: help lint test test-long coverage elab model mutants list-tests FORCE
 .PRECIOUS: $(TEST_OUT)/%.result
 
 help:
-	@echo "targets: lint test elab model mutants list-tests test-<name>"
+	@echo "targets: lint test coverage elab model mutants list-tests test-<name>"
 
 # ---------------------------------------------------------------------------
 # Tests
@@ -79,7 +79,7 @@ VL_CFLAGS ?= -O0
 # their build, so they are compiled at VL_HARNESS_CFLAGS. On the testbench
 # self-tests' build, -O1 took the build from 171 to 213 s CPU and the run of
 # top_selftest_fnode from 280 to 37 s.
-VL_HARNESS_KEYS   ?= top_selftest
+VL_HARNESS_KEYS   ?= top_selftest top_small
 VL_HARNESS_CFLAGS ?= -O1
 
 # Keep every generated C++ file apart. Verilator otherwise joins them into as
@@ -95,23 +95,32 @@ OBJCACHE := $(shell command -v ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
+# Every test build counts RTL lines, branches and the checkers' cover
+# properties, and every run writes its counts beside its log, so make coverage
+# merges the data of make test and runs nothing again. dv/coverage.vlt keeps
+# the testbench and checker code out of the line counts.
+COVERAGE ?= 1
+BNC_COVERAGE_FLAGS = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/coverage.vlt)
+BNC_COVERAGE_RUN   = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(TEST_OUT)/$*/coverage.dat)
+
 TESTS :=
 LONG_TESTS :=
 BNC_TEST_DIR = $(TEST_OUT)/$*
 BNC_VFLAGS   = --binary --timing --assert -Wall -Wno-fatal -j $(VL_JOBS) --x-assign unique --x-initial unique \
-               -fno-dfg --output-groups 0 $(BNC_CFLAGS) \
+               -fno-dfg --output-groups 0 $(BNC_CFLAGS) $(BNC_COVERAGE_FLAGS) \
                $(WAIVERS) -f $(RTL_F) -f $(CHK_F)
 BNC_CFLAGS   = -CFLAGS $(if $(filter $(VL_HARNESS_KEYS),$(1)),$(VL_HARNESS_CFLAGS),$(VL_CFLAGS)) \
                $(if $(OBJCACHE),-MAKEFLAGS OBJCACHE=$(OBJCACHE))
 BNC_VBUILD   = scripts/shared_build.sh --keyed $(TEST_OUT)/shared $(BNC_TEST_DIR)/obj verilator $(BNC_VFLAGS)
-BNC_VRUN     = timeout $(TEST_TIMEOUT) $(BNC_TEST_DIR)/obj/Vtb +test=$* +verilator+seed+$(SEED) +verilator+rand+reset+2
+BNC_VRUN     = timeout $(TEST_TIMEOUT) $(BNC_TEST_DIR)/obj/Vtb +test=$* +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+               $(BNC_COVERAGE_RUN)
 
 # Tests that run one testbench with different plusargs share its build:
 #   <name>_CMD = $(call BNC_SHARED_VBUILD,<key>) <files> && $(call BNC_SHARED_VRUN,<key>) <plusargs>
 BNC_SHARED_DIR    = $(TEST_OUT)/shared/$(1)
 BNC_SHARED_VBUILD = scripts/shared_build.sh $(BNC_SHARED_DIR) verilator $(BNC_VFLAGS)
 BNC_SHARED_VRUN   = timeout $(TEST_TIMEOUT) $(BNC_SHARED_DIR)/obj/Vtb +test=$* +verilator+seed+$(SEED) \
-                    +verilator+rand+reset+2
+                    +verilator+rand+reset+2 $(BNC_COVERAGE_RUN)
 
 include $(sort $(wildcard dv/unit/*/test.mk)) $(sort $(wildcard dv/top/*.mk))
 
@@ -146,6 +155,20 @@ test:
 # Tests whose builds are too long for every run
 test-long:
 	@$(MAKE) --no-print-directory test TESTS="$(LONG_TESTS)"
+
+# make coverage merges the coverage data that make test left and runs only
+# the tests that have no result yet
+COVERAGE_TESTS ?= $(TESTS)
+COVERAGE_OUT   := $(BUILD)/coverage
+
+coverage:
+	@missing=$$(for name in $(COVERAGE_TESTS); do [ -f $(TEST_OUT)/$$name.result ] || echo $$name; done); \
+	if [ -n "$$missing" ]; then \
+	  echo "coverage: running $$(wc -w <<< "$$missing") tests that have no result"; \
+	  $(MAKE) --no-print-directory test TESTS="$$missing" COVERAGE=1 > /dev/null || true; \
+	fi
+	@python3 scripts/coverage.py --tests $(TEST_OUT) --out $(COVERAGE_OUT) --exclude dv/coverage_exclusions.txt \
+	  --plan doc/verification.rst $(COVERAGE_TESTS)
 
 list-tests:
 	@printf '%s\n' $(TESTS)

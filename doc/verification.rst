@@ -1424,9 +1424,34 @@ named below on that copy (seed 1). These are deliberate test bugs.
 Cover points
 ------------
 
-``make coverage`` measures line and branch coverage of the RTL, with a goal
-of 90 % and a written reason for each exclusion, and counts the cover points
-below. Each is a ``cover property`` in a checker module.
+Every test build counts the RTL's lines and branches and the cover points
+below, and every test run writes its counts to ``coverage.dat`` beside its
+log, so ``make test`` collects the data as it runs. ``make coverage`` then
+merges the data of every test in ``make test`` with ``verilator_coverage``
+and runs only the tests that have no result yet. It prints the line and
+branch figures of each unit folder under ``rtl/`` and of the whole RTL, and
+the count of every cover point named in the table below. It fails when the
+line or the branch figure of the whole RTL is under 90 %, when a cover point
+was never hit or is in no build, when a test that passed wrote no data, or
+when the data is older than the sources.
+
+The line figure counts Verilator's line points, one for each block of
+statements, and the branch figure counts its branch points, one for each arm
+of an ``if`` without ``else`` and of a conditional operator. A point is
+counted once per source position, so it is hit when any instance in any
+build reaches it. Testbench and checker code is left out of
+the line and branch counts (``dv/coverage.vlt``), and code that no build
+elaborates, such as a generate branch that no tested parameter set selects,
+is not counted at all. ``make coverage`` writes the points that were never
+reached to ``build/coverage/uncovered.txt`` and an annotated copy of each
+source to ``build/coverage/annotated``.
+
+Exclusions are listed in ``dv/coverage_exclusions.txt``, one line range of
+one file per line with its reason. An entry without a reason, or one that
+matches no point, fails the step. A line is never excluded only because no
+test reaches it.
+
+Each cover point is a named ``cover property`` in a bound checker module.
 
 .. list-table::
    :header-rows: 1
@@ -1463,28 +1488,41 @@ below. Each is a ``cover property`` in a checker module.
    * - ``cp_vector_skip``
      - A vector-mode invalidation that skips the home, the requester or a node
        above the node count.
-   * - ``cp_exd_evict``
-     - An export directory eviction with back-invalidation and with recall.
+   * - ``cp_exd_evict_inv``
+     - An export directory eviction with back-invalidation.
+   * - ``cp_exd_evict_recall``
+     - An export directory eviction with recall.
    * - ``cp_evict_buffer_full``
      - A request that waits because the eviction buffer is full.
    * - ``cp_bank_same_row``
      - Two accesses to one row held or forwarded in a bank.
-   * - ``cp_ecc_correct``
-     - A correctable error corrected and scrubbed, in each directory.
+   * - ``cp_ecc_correct_exd``
+     - A correctable error corrected and scrubbed in the export directory.
+   * - ``cp_ecc_correct_rld``
+     - A correctable error corrected and scrubbed in the remote-line
+       directory.
    * - ``cp_ecc_unknown``
      - A lookup reported unknown because of an uncorrectable way.
    * - ``cp_crc_nak``
-     - A nak sent and the replay that follows it.
+     - A nak sent.
+   * - ``cp_crc_nak_replay``
+     - A replay started by a received nak.
    * - ``cp_replay_timer``
      - A replay started by the timer.
    * - ``cp_replay_buffer_full``
-     - A replay buffer full while an error episode starts.
+     - A replay started by a nak while the replay buffer is full.
    * - ``cp_replay_limit``
      - The replay limit reached and the link logged as failed.
-   * - ``cp_credit_zero``
-     - Each socket channel and each virtual network out of credits.
+   * - ``cp_credit_zero_req``, ``cp_credit_zero_snp``, ``cp_credit_zero_rsp``,
+       ``cp_credit_zero_dat``
+     - The controller's credit toward the socket on that channel falls to
+       zero.
+   * - ``cp_credit_zero_vn_req``, ``cp_credit_zero_vn_fwd``,
+       ``cp_credit_zero_vn_rsp``
+     - The credit of that virtual network falls to zero on a fabric port.
    * - ``cp_pool_class_min``
-     - A class held to its minimum reservation.
+     - A reservation refused because its class holds its minimum and the
+       shared part is taken.
    * - ``cp_uc_two_destinations``
      - Uncached operations outstanding to two destinations at once.
    * - ``cp_port_hash``
@@ -1648,8 +1686,8 @@ Make targets
        loops, undriven and multiply driven nets.
      - yes
    * - ``coverage``
-     - The tests with coverage collection, line and branch figures and the
-       cover points.
+     - Merges the coverage data of ``make test`` and prints the line and
+       branch figures and the cover points.
      - once every unit runs at the top level
    * - ``formal``
      - The SymbiYosys proofs.

@@ -22,3 +22,9 @@ dv/chk/bnc_rrt_chk.sv
 dv/chk/bnc_rrt_stat_chk.sv
 dv/chk/bnc_ise_chk.sv
 dv/chk/bnc_ucm_chk.sv
+
+// Cover points of units whose checkers hold none
+dv/chk/bnc_dir_cover_chk.sv
+dv/chk/bnc_fpl_cover_chk.sv
+dv/chk/bnc_sla_cover_chk.sv
+dv/chk/bnc_ucm_cover_chk.sv

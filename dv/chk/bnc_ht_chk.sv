@@ -310,7 +310,41 @@ module bnc_ht_chk
   cover property (@(posedge clk) disable iff (!rst_n)
       rsp_valid && rsp_ready && rsp_pkt.release_buffer);
 
+  // ---------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------
+
+  cp_home_wb_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) |bnc_ht.ev.drop_write);
+
+  cp_snoop_before_own :
+  cover property (@(posedge clk) disable iff (!rst_n) bnc_ht.ev.side_start);
+
+  // A GONE victim is recalled, a FRESH one back-invalidated
+  cp_exd_evict_recall :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      bnc_ht.ev.victim_take && (bnc_ht.ev.victim_state.kind == EXD_GONE));
+
+  cp_exd_evict_inv :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      bnc_ht.ev.victim_take &&
+      (bnc_ht.ev.victim_state.kind inside {EXD_FRESH_PTR, EXD_FRESH_VEC}));
+
+  // An invalidation from the pair vector leaves out a node that the vector names
+  cp_vector_skip :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      bnc_ht.u_work.now_valid && (bnc_ht.u_work.u_decide.state.kind == EXD_FRESH_VEC) &&
+      (bnc_ht.u_work.u_decide.kind inside {HK_RD_OWN, HK_UPGRADE}) &&
+      (|(bnc_ht.u_work.u_decide.u_sharers.holders & ~bnc_ht.u_work.u_decide.u_sharers.inv_targets)));
+
+  cp_evict_buffer_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      bnc_ht.fab_req.valid && bnc_ht.u_intake.req_free_valid_q && !bnc_ht.u_intake.victim_valid &&
+      bnc_ht.u_intake.req_needs_alloc && !bnc_ht.u_intake.credit_ok &&
+      (bnc_ht.u_intake.evict_used_q != '0));
+
 endmodule
+
 
 bind bnc_ht bnc_ht_chk #(
     .ENTRIES(Entries)

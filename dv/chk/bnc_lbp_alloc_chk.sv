@@ -151,7 +151,29 @@ module bnc_lbp_alloc_chk
     end
   end
 
+  // ---------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------
+
+  // A client refused because its class has used its minimum and the shared
+  // part is taken
+  logic held_to_min;
+
+  always_comb begin
+    held_to_min = 1'b0;
+    for (int i = 0; i < int'(CLIENTS); i++) begin
+      if (reserve_valid[i] && !reserve_grant[i] && int'(reserve_class[i]) < LB_CLASSES &&
+          (usage[reserve_class[i]] >= class_min[reserve_class[i]]) && !bnc_lbp_alloc.shared_room) begin
+        held_to_min = 1'b1;
+      end
+    end
+  end
+
+  cp_pool_class_min :
+  cover property (@(posedge clk) disable iff (!rst_n) held_to_min);
+
 endmodule
+
 
 bind bnc_lbp_alloc bnc_lbp_alloc_chk #(
     .ENTRIES(ENTRIES),

@@ -265,7 +265,77 @@ module bnc_rrt_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       bnc_rrt.probe.probe_valid && bnc_rrt.probe.probe_ready |-> ##2 bnc_rrt.probe.result_valid);
 
+  // ---------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------
+
+  // Record last cycle's park marks and writeback states
+  logic         [Entries-1:0] park_before;
+  entry_state_e               state_before[Entries];
+
+  always_ff @(posedge clk) begin
+    park_before  <= bnc_rrt.park_q;
+    state_before <= bnc_rrt.state_q;
+  end
+
+  // Find a writeback finished without a PutM, and an Upgrade sent as RdOwn
+  logic wb_done_without_putm;
+  logic upgrade_as_rdown;
+
+  always_comb begin
+    wb_done_without_putm = 1'b0;
+    for (int e = RRT_ENTRIES; e < Entries; e++) begin
+      if (bnc_rrt.valid_q[e] && (bnc_rrt.state_q[e] == ST_WB_END) &&
+          (state_before[e] inside {ST_WAIT, ST_WB_HOLD})) begin
+        wb_done_without_putm = 1'b1;
+      end
+    end
+  end
+
+  assign upgrade_as_rdown = (bnc_rrt.u_send.send_pkt.hdr.opcode == F_RD_OWN) &&
+      ((bnc_rrt.u_send.res_fast && (bnc_rrt.u_send.res_item_q.opcode == SL_UPGRADE)) ||
+       (bnc_rrt.u_send.rsp_fast && (bnc_rrt.op_q[bnc_rrt.u_send.fast_idx] == REQ_UPGRADE)) ||
+       (bnc_rrt.send_fire && !bnc_rrt.u_send.res_fast && !bnc_rrt.u_send.rsp_fast &&
+        (bnc_rrt.state_q[bnc_rrt.u_send.send_idx] == ST_SEND) &&
+        (bnc_rrt.op_q[bnc_rrt.u_send.send_idx] == REQ_UPGRADE)));
+
+  cp_read_merged :
+  cover property (@(posedge clk) disable iff (!rst_n) bnc_rrt.res_merge);
+
+  cp_forward_parked :
+  cover property (@(posedge clk) disable iff (!rst_n) |(park_before & ~bnc_rrt.park_q));
+
+  cp_use_once_grant :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      bnc_rrt.cmp.valid && bnc_rrt.cmp.ready && (bnc_rrt.cmp.state == MESI_I) &&
+      bnc_rrt.inv_q[bnc_rrt.u_cmp.cmp_idx_q] &&
+      (bnc_rrt.op_q[bnc_rrt.u_cmp.cmp_idx_q] == REQ_RD_SHARED) &&
+      (bnc_rrt.u_cmp.cmp_state_q != MESI_I));
+
+  cp_stale_wback :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (|bnc_rrt.ev.rsp_vec) && (bnc_rrt.ev.rsp_data.opcode == F_WB_ACK) && bnc_rrt.ev.rsp_data.stale);
+
+  cp_upgrade_as_rdown :
+  cover property (@(posedge clk) disable iff (!rst_n) upgrade_as_rdown);
+
+  cp_rld_recall :
+  cover property (@(posedge clk) disable iff (!rst_n) bnc_rrt.ev.res_victim_new);
+
+  cp_recall_entry_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      bnc_rrt.res_new && !bnc_rrt.res_link && !bnc_rrt.res_is_wb && !bnc_rrt.ev.res_is_evict &&
+      !bnc_rrt.look_find && (bnc_rrt.tokens_q == '0));
+
+  cp_wait_behind_wb :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      bnc_rrt.res_new && !bnc_rrt.res_is_wb && (|bnc_rrt.ev.wb_match));
+
+  cp_snoop_meets_wb :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_done_without_putm);
+
 endmodule
+
 
 bind bnc_rrt bnc_rrt_chk #(
     .RRT_ENTRIES(RRT_ENTRIES)
