@@ -79,7 +79,11 @@ VL_CFLAGS ?= -O0
 # their build, so they are compiled at VL_HARNESS_CFLAGS. On the testbench
 # self-tests' build, -O1 took the build from 171 to 213 s CPU and the run of
 # top_selftest_fnode from 280 to 37 s.
-VL_HARNESS_KEYS   ?= top_selftest top_small
+# The small four-node build stays at VL_CFLAGS. At -O1 with coverage on, its
+# testbench module alone, one C++ file of 11 MB, took more than 1,100 s of CPU
+# time to compile on 8 cores at a load of about 27, against about 1,500 s for
+# the whole build at -O0 without coverage.
+VL_HARNESS_KEYS   ?= top_selftest
 VL_HARNESS_CFLAGS ?= -O1
 
 # Keep every generated C++ file apart. Verilator otherwise joins them into as
