@@ -80,9 +80,9 @@ VL_CFLAGS ?= -O0
 # self-tests' build, -O1 took the build from 171 to 213 s CPU and the run of
 # top_selftest_fnode from 280 to 37 s.
 # The small four-node build stays at VL_CFLAGS. At -O1 with coverage on, its
-# testbench module alone, one C++ file of 11 MB, took more than 1,100 s of CPU
-# time to compile on 8 cores at a load of about 27, against about 1,500 s for
-# the whole build at -O0 without coverage.
+# testbench module alone, one C++ file of 11 MB, had taken 2,099 s of CPU
+# time without finishing when its compile was stopped, on 8 cores at a load of
+# about 27, against about 1,500 s for the whole build at -O0 without coverage.
 VL_HARNESS_KEYS   ?= top_selftest
 VL_HARNESS_CFLAGS ?= -O1
 
