@@ -1494,11 +1494,12 @@ named below on that copy (seed 1). These are deliberate test bugs.
 Cover points
 ------------
 
-Every test build counts the RTL's lines and branches and the cover points
-below, and every test run writes its counts to ``coverage.dat`` beside its
-log, so ``make test`` collects the data as it runs. ``make coverage`` then
-merges the data of every test in ``make test`` with ``verilator_coverage``
-and runs only the tests that have no result yet. It prints the line and
+``make coverage`` runs every test of ``make test`` again with Verilator's
+line and branch coverage and its cover properties on, in a build folder of
+its own (``build/coverage-run``), because the shared builds are not keyed by
+these flags. Every run writes its counts to ``coverage.dat`` beside its log,
+and the target then merges them with ``verilator_coverage``. It runs the test
+step a second time, so it is not part of CI. It prints the line and
 branch figures of each unit folder under ``rtl/`` and of the whole RTL, and
 the count of every cover point named in the table below. It fails when the
 line or the branch figure of the whole RTL is under 90 %, when a cover point
@@ -1906,9 +1907,9 @@ Make targets
        loops, undriven and multiply driven nets.
      - yes
    * - ``coverage``
-     - Merges the coverage data of ``make test`` and prints the line and
+     - Runs the tests again with coverage on, then prints the line and
        branch figures and the cover points.
-     - once every unit runs at the top level
+     - no, because it runs the test step a second time
    * - ``formal``
      - The SymbiYosys proofs.
      - yes

@@ -64,6 +64,9 @@ nodes hold. The design is SystemVerilog for one 600 MHz clock on ASAP7.
   eviction entry. Every pick over the entries is made a cycle ahead from
   registered requests, the decision works on the registered directory
   answer, and a decision is written into its entry in the next cycle.
+  A socket snoop is held in an intake register before the line CAM sees
+  it, the resolve links a new entry in two stages, and the forward port
+  is driven from a register.
   A request costs one export-directory pass in the common case: its lookup
   applies the request's change in the same read-modify-write, and the busy
   marks sit in a slot table beside each bank, cleared when the entry is
@@ -110,13 +113,15 @@ nodes hold. The design is SystemVerilog for one 600 MHz clock on ASAP7.
 | `make lint` | Verilator `-Wall` and slang on the default, minimum and layout parameter sets |
 | `make elab` | Yosys reads the design and fails on a latch, loop, undriven or multiply driven net |
 | `make mutants` | Runs the due rows of the mutant table `dv/mutants.tsv` |
+| `make formal` | SymbiYosys proofs of the FIFO, the pool allocator and the packet layer's replay |
+| `make coverage` | Runs the tests again with line, branch and cover point counts and merges them (not run in CI) |
 | `make model` | Murphi protocol models (needs `apt-get install rumur`, not run in CI) |
 | `make synth TOP=<unit> PARAMS="..."` | Synthesis to ASAP7 and setup timing at 600 MHz (not run in CI) |
 | `make sta TOP=<unit>` | Setup timing of the last `make synth` netlist again, for example after an SDC change |
 | `make test-long` | Four-node tests whose builds take tens of minutes (not in CI): `top_random_full` at the default parameters, `top_throughput` and `top_throughput_evict` on the throughput build, and the pair-vector eviction cases on the wide build |
 | `make test-<name>` | One test, log in `build/tests/<name>.log` |
 
-`.ci/run` runs lint, test, elab and mutants and prints the wall-clock and CPU
+`.ci/run` runs lint, test, elab, formal and mutants and prints the wall-clock and CPU
 time of each step and of the whole run. `make test` ends with its ten slowest
 tests. The documents are in `doc/`:
 the interface specification, architecture, protocol state tables,
@@ -150,17 +155,18 @@ verification plan, design review and results.
 - One controller sustains 0.458 remote reads per cycle (`top_one_req_throughput`, target 0.45), so its margin is small. The tracker holds 127.1 of its 128 entries on average with a mean lifetime of 277.6 cycles, so the entry count is the limit.
 - The RRT reaches the remote-line directory through one port per bank, and every directory port keeps its own mark bit in each way, although only the bit of the way's own bank is ever set. An RLD entry is therefore `DIR_BANKS` - 1 bits wider than needed (47 instead of 44 bits at the default parameters, about 7 % more RLD RAM). The bank ports and the reorder buffer of `bnc_rld` have not had a design review of their own.
 - The home tracker's one-pass sequencing and its registered picks were built apart and joined afterwards. The joined tracker passes the thirteen `ht_*` unit tests, `top_latency`, `top_one_home_throughput`, `top_one_refused_victim` (review case H4) and the one-controller eviction tests in `make test`. `top_one_mid_random` failed its stimulus check after the join (no PutM reached the home on seed 1) with no data or protocol check failing. Its node models had sent 7 PutM in that run, none to the controller's home, and a node model seldom still owns a line when it draws an eviction for it, so the count depended on timing. The test now writes and evicts hot lines of the home from node models until two PutM have reached it, and passes with `SEED` 1 to 3 and with the stimulus seeds `+seed=1` to `+seed=3` (2 to 8 PutM at the home). `SEED` alone changes only Verilator's random initial state, and the three `SEED` runs gave the same traffic. The same change applies to `top_one_low_random`, and `top_one_high_random`, which pass with it (seed 1, 10 and 7 PutM at the home). No RTL changed with it. The sharer addition of a lookup is worked out in the bank's `CMP` stage beside the tag compare instead of in an `ENC` stage of its own (review case H8); `bnc_exd` passes synthesis at the default parameters with it, and the 512-set build was not synthesized with the change. The resolve writes the chain through its tail and active match vectors, which equals the earlier searched indices only while a resolve finds at most one tail and one active entry, as the checkers assert. The one-controller bench's drain does not wait for the home's own evictions, so `test_evict` waits for a quiet fabric before it counts a set.
-- `bnc_ht` misses 1667 ps by 405.9 ps with 1,159 failing end points, 1,064 of them register to register (`make synth TOP=bnc_ht` at `83dce31`, the first run of the merged tracker). Before the merge it missed by 311.0 ps with 78 failing register-to-register end points (`d4348a2`). The worst path is still the forward packet's destination at the output port, where the held pick's invalidation mask is searched for its first node in the same cycle. The worst register-to-register path misses by 89.3 ps, from `u_table.valid_q` through the resolve's chain search into `want_release`, and the same search reaches `tail_q` (-80.4 ps). Most failing register end points are the chain pointers `next_q`, then `want_release`, `tail_q`, `next_wait_q`, `want_sock_write` and `want_evict`, so the release request and next-entry wait that the merge widened add misses on the chain search. The socket snoop input reaches `sock.req_valid` at -136.6 ps. No fix was tried after this run, so these are the figures at this clock.
+- `bnc_ht` misses 1667 ps by 39.8 ps with 54 failing end points, none of them register to register (worst register-to-register slack 165.3 ps), at `909532f` (`make synth TOP=bnc_ht`), where it missed by 405.9 ps with 1,064 failing register-to-register end points before. The socket snoop is held in an intake register before the line CAM or a pick sees it, the resolve takes two stages so that no stage both searches the entries and writes a chain field, and each entry keeps the lowest node of its Inv mask for the forward packet. All 54 failures are bits of the forward output port read through the held forward pick. The forward port is now driven from an output register, and that version has not been synthesized, so whether `bnc_ht` meets 1667 ps is not known. The tracker takes at most one socket snoop every other cycle, and a directory victim costs one idle line CAM cycle. A snoop in the link agent's input flop still holds back a socket write already picked, a few gates before `sock.req_valid`, which is the one same-cycle signal from another unit into a home tracker output.
 - `bnc_rrt` misses 1667 ps by 410.6 ps at its output ports (`make synth TOP=bnc_rrt` at `0a5e9c7`) and passes register to register with 54.7 ps. The recall snoop request now leaves from a register, and every early lookup is issued without waiting for the slot compare, with the request path still at 12 cycles. The worst paths left run from the entries into the pool's free and reservation ports, whose picks cover only the 16 writeback slots from `aa73bcb`, which has not been synthesized at full size, and through the directory operation choice in `bnc_rrt_dirq` into the RLD request (-117 to -133 ps). The round-robin send pick has not been synthesized.
 - The flit packer holds one owed CompAck per group of eight tags ahead of the CompAck it sends next, which adds a cycle to every CompAck, and it serves the lowest group first, so a newly owed tag of a lower group can pass an older one. The CompAck bound is checked in simulation by `bnc_sla_chk` (longest CompAck 9 cycles with credit in `sla_random_1` at `6bf2f51`), and no worst case has been worked out for many owed CompAcks at once, as before the change.
-- The whole block at `8f3b9b0` misses 1667 ps by 773.2 ps with 11,082 failing end points, all register to register (`make synth TOP=bnc_top`). The worst paths run from the link agent's receive register through the home tracker's socket snoop intake into its socket request pick, and from an RRT entry through the pool's reservation and free logic back into other RRT entries. The home tracker, the RRT's pool picks, the pool's reservation grant and the link agent's snoop arrival flag to the home tracker have changed since, and the current RTL has not been synthesized as a whole block. `make pnr` has not been run.
+- The whole block at `29282ed` misses 1667 ps by 748.0 ps with 4,738 failing end points, all register to register (`make synth TOP=bnc_top`), against -773.2 ps and 11,082 at `8f3b9b0`. Each of its 40 worst paths runs from the RRT's pool stock (`u_rrt/stock_q`) through the pool's reservation logic into the pool's usage counters, the RRT entries or the home tracker's release flags. The home tracker and RRT changes made since have not been synthesized as a whole block. `make pnr` has not been run.
+- The unit runs take their port budgets from `syn/port_budgets.tsv`, which follows the boundary rule of "Architecture", Unit boundaries: a flop-launched output leaves 80 % of the cycle to the receiver, and each same-cycle handshake that the section's table names gets the split given there. With these budgets at `29282ed`, `bnc_amap` (15.1 ps), `bnc_rld` (58.7 ps) and `bnc_exd` (31.1 ps) pass, `bnc_sla` (-619.2 ps), `bnc_fpl` (-25.6 ps) and `bnc_lbp` (-524.4 ps) fail only at the pool's reservation, allocation and free ports, and `bnc_ise`, `bnc_ucm` and `bnc_csr` break the rule at the five connections that the section lists (up to -748.6 ps). Timed from the whole-block netlist with the same budgets, `bnc_ht` misses by 1,586.2 ps and `bnc_rrt` by 1,675.5 ps at their connections to other units. abc maps each unit without knowing these budgets.
 - A read sent straight from the resolve stage or from its early lookup's answer does not go through the round-robin send pick and can still take a pool reservation ahead of a waiting read. Allocation retries and writeback polls take the retry window in turn, but the other first-set picks of the RRT (first directory operations, releases and frees ahead of the retry window, completions, recall reservation and allocation, buffer frees and timeouts) are not fair by construction, and no test has shown a starved entry there.
 - The RRT issues every early lookup without comparing its line with the lookup slots first, so a second lookup of a line already in a slot costs one more RLD operation, a recall token and a slot until it is answered. The order in which the first lookup is answered full and its duplicate then installs the way is reasoned through but reached by no test.
-- A request entry that passes its line's way to the request entry behind it sends no update, so the way keeps its earlier permission (I when a lookup installed it) while the socket holds the grant. The next entry is told of the grant and only unmarks such a way when it ends use-once, so the way can stay at I while the socket holds S until a later update of the line. A later use-once entry with no entry ahead that hits such a way would clear it. No test reaches that order. `rrt_random` and `rrt_random_128` showed the first step on seed 1 (a use-once entry cleared a way whose line the socket held from the grant of the entry ahead) once the retry window was taken in turn, and pass with the fix.
-- A WbMtoI that finds a recall of its line whose snoop is still open follows the recall and, when the recall's answer has no data, sends PutM without a directory check. That is right when the WbMtoI's completion overtook the snoop. If instead a request entry ahead of the recall granted the line to the socket after the recall's snoop had passed it, and a forward marked the line, the PutM would be stale and the writeback entry would wait in `ST_WB_SERVE` for a forward that the socket has already answered. The same order with the recall answered before the WbMtoI arrives stopped `rrt_random_128` on seed 1 and is fixed (case `wb-behind-answered-recall`). The order with the snoop still open is reasoned through and reached by no test.
-- Three of the RRT mutant rows added with the retry window, the Upgrade rule and the held grant survive `rrt_directed` (M048, M049 and M053). Each is listed in `dv/known_survivors.txt` with the case it needs. M048 is equivalent by reasoning but has not been proved with eqy.
-- An early lookup's answer is not made stale by a later update of its line from the snoop engine's directory port. An Upgrade whose lookup hit S before the snoop engine marked and invalidated the line, and whose request reaches the tracker only afterwards, is therefore still sent as Upgrade. By reasoning this is harmless, because the home removed the node when it sent the Inv and answers such an Upgrade with data, but no test reaches the order.
-- The RRT's writeback poll still waits until every victim that left the directory before the writeback's check has met the line CAM, and `bnc_rrt_chk` asserts that order, but no test reaches a case that needs the wait. `rrt_directed`'s `fair-send` case stopped without it only because of the retry window's lowest-entry pick, and passes without it since the window is taken in turn. Whether the wait guards a real order, or can go with an assertion of the hazard in its place, is open.
+- A request entry that passes its line's way to the request entry behind it sends no update. A read behind it that the home refuses now writes S with its release ("Design review", case T1, `rrt_directed` case `error-behind-grant`). A read behind it that ends use-once after an Inv, or a refused Upgrade, still only unmarks the way, which then stays at I for a line the socket no longer holds until the line is next updated or the way is taken as a victim. By reasoning that is harmless, because an Inv still snoops on such a way, but an RLD inclusion assertion would flag it.
+- A WbMtoI that finds a recall of its line whose snoop is still open follows the recall and sends PutM when the recall's answer has no data. `rrt_directed`'s case `wb-behind-open-recall` reaches the order in which a request entry ahead of the recall granted the line and a forward then arrived: the forward waits in the recall, the PutM is stale, and the forward is served from the writeback's data. The variant in which the socket answers that forward itself cannot occur by reasoning ("Design review", case T3), and no test can show that.
+- The RRT mutant row M048 survives `rrt_directed` and is listed in `dv/known_survivors.txt`. It is equivalent by reasoning but not proved: eqy on `bnc_rrt_dirq` finds the changed pick not equivalent at that module's own ports, as expected, because the pick register drives an output, and eqy on `bnc_rrt` at 16 entries split the design into 28,693 partitions and was stopped after about 30 minutes. M049 and M053 are killed by the `rrt_directed` cases `release-in-stream` and `use-once-behind-wb`.
+- An early lookup's answer is not made stale by a later update of its line from the snoop engine's directory port, so an Upgrade whose lookup hit S before the snoop engine's Inv is still sent as Upgrade. `rrt_directed`'s case `upgrade-after-look-inv` reaches this order, and the home answers with data because it removed the node when it sent the Inv ("Design review", case T2).
+- The RRT's writeback poll waits until every victim that left the directory before the writeback's check has met the line CAM. The order that needs the wait is reached only in the unit testbench, whose directory stand-in answers in one cycle for that case (`rrt_directed` case `poll-behind-victims`, which loses the line on a copy without the wait). At the directory's six cycles it needs about 22 victims answered in a row against 15 free recall tokens, which no top-level test reaches. The case reads the tracker's retry counter and bubble flags to confirm the order, so a change of the tracker's timing can make it fail loudly without a fault.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
 - `top_evict_upgrade_before_ptr` and `top_evict_upgrade_after_ptr` reach their crossing by reading new lines of the set until the switch catches the line's Inv, and on seed 1 the line was the first victim. In both orders the Inv has left the home before the Upgrade arrives there (the `_before` case holds the Inv in the switch, the `_after` case delivers it to node 1 and holds its InvAck), so an Upgrade that reaches the home while the victim's Inv is still inside the home is not reached at the top level. The `_vec` cases passed on the wide build at `ff6043b` with the earlier set-up, which held busy ways instead of refilling the set, and have not been run with the new one.
 - `top_random_full_dir` prints each home's new lines and evictions and the loads checked every 5,000 cycles. Its fill must stream for more than the socket's 32,768-cycle completion bound, so that a read held back by the stream is caught, and at about 25 to 35 simulated cycles per processor second once the homes evict, the test needs more than the 2,400 s simulation limit. At `92ad5a3` (seed 1) the fill completed at cycle 41,673 with 13,600 loads checked and none open, each home having had about 3,400 new lines for the 1,024 ways of the sets used and sent about 2,400 Invs and recalls, and no check failed. The run then reached the limit in its random phase after 1,632 s of processor time, so that phase has not been seen to its end.
@@ -168,6 +174,7 @@ verification plan, design review and results.
 - `top_throughput` and `top_throughput_evict` run on the throughput build (`top_tput`: four controllers with `NUM_NODES` 4, 128 RRT entries, 256 pool buffers, 32 eviction entries, four banks and 512 sets, compiled at `-O1`), which leaves out every other test, node models past node 3 and the default 8,192 sets. It is in `make test-long`, because it took 2,553 s with two compile jobs at a load of 24 to 40, about 240 of its 1,067 C++ files coming from the compiler cache, which is twice the 20 minutes aimed at. About 96 % of its 242 MB of C++ is code that Verilator specializes to one of the four controllers, although `-fno-inline` keeps the modules as classes. A hierarchical build of `bnc_top` stops with `-fno-inline` in Verilator 5.052, and without it compiled at about half the rate, so it was stopped unfinished. The build was not made at `-O0`, so the two have not been compared, and the run of `top_throughput` took 2,244 s of processor time for 32,863 cycles on a heavily loaded machine. `top_throughput` fails with 0.423 line reads per cycle on its worst node (target 0.45). Its read legs, loaded against unloaded, put 20.3 of the 33.7 added cycles in the requester's leg from socket request to fabric request, about half of it the wait for a free RRT entry in the link agent's dispatch, and the unloaded read already takes 277.3 of the 284 cycles that 128 entries allow. The leg from the last data beat to the tracker's next acceptance has no samples, because the link agent sends every Defer 6 cycles after the request whether or not an entry is free. No RTL change was tried against these figures. `top_throughput_evict` was started on the throughput build and was stopped unfinished after 33 minutes (8 minutes of processor time), because it shared a process group with a build that was ended, so it has no result. The one-controller throughput tests do not print legs. The `_vec` eviction cases and `top_evict_sharers_vec` stay on the wide build (`NUM_NODES` 8), which took 3,550 s at `ff6043b`, and `top_evict_sharers_vec` has not been run there.
 - The four-node tests at the default parameters are in `make test-long`. `top_random_full` ran once to a result, at `9359627`, and failed its stimulus check because node 1 was never out of SNP credit.
 - The link agent's registered snoop hold was taken out, because on one build with it `top_random_1` and `top_random_7` failed their SNP-credit stimulus check (the link between the two was inferred, not shown).
-- `make model` runs the home pipeline model cut down (one exported value, at most one snoop entry over two lines in a one-way set, liveness at two entries). The `bnc_msg` state counts differ between the protocol tables and the verification plan, and it exceeded its 300 s limit on a loaded machine, twice more at `83dce31` (load about 50), so it has no pass at that commit.
-- The test step uses about 13,700 s of processor time. Its builds now run outside make's job server with their own compile jobs, but the four-node random tests take 390 to 480 s each, so on two cores the step would take well over the ten-minute aim. Every change to a four-node test recompiles the testbench module of each build, which in the small build still holds nearly every test.
-- Coverage and formal runs are not set up yet.
+- `make model` runs the home pipeline model cut down (one exported value, at most one snoop entry over two lines in a one-way set, liveness at two entries). `bnc_msg` is not cut down and took 209 s of its 300 s limit at `29282ed` on 8 cores at a load of 12 to 23, so it can reach the limit on a busier machine, as it did twice at `83dce31`.
+- The test step uses about 13,700 s of processor time. Its builds now run outside make's job server with their own compile jobs, but the four-node random tests take 390 to 480 s each, so on two cores the step would take well over the ten-minute aim. Every change to a four-node test recompiles the testbench module of each build, which in the small build still holds nearly every test. At `-O1` the small build's testbench module alone took more than 2,099 s of processor time to compile, more than the whole build at `-O0`, so that build stays at `-O0`.
+- `make formal` proves FIFO order and the pool allocator's buffer bookkeeping without a bound, and the packet layer's replay (one transmitter to one receiver over a channel that drops or corrupts flits, control packets on FWD only) to 16 cycles. One owner entry per line in the RRT and one active entry per line in the HT are not proved, and completion within the socket bounds is out of reach of a bounded proof. The pool proof reads the allocator's internal free map and stash by name.
+- `make coverage` runs every test again with Verilator's line and branch coverage in a build folder of its own and merges the counts with the plan's cover points. It has been run only on `common_secded`, `dir_exd_512x4` and `csr_amap` (205 of 226 line points and 191 of 204 branch points of the five units they reach), so the 90 % goal is unmeasured for the block. No top-level test has run with coverage on, 31 of the 35 cover points were in no build that ran, and no exclusion has been written. It is not in CI, because it runs the whole test step a second time. The cover points name internal RTL signals, so a renamed signal breaks every build that binds their checker.
