@@ -587,3 +587,146 @@ handles, each now reached by a case of ``rrt_directed``.
        the recall exists either, because the Upgrade is sent only after its
        own RLD answer, which the RLD returns after the victim's.
      - ``rrt_directed`` case ``wb-behind-open-recall``
+
+Review of the unit boundaries and the home tracker's new stages
+---------------------------------------------------------------
+
+The unit boundary rule, its table of named connections and the port budgets
+of ``syn/port_budgets.tsv`` were reviewed against the home tracker's intake
+register, two-stage resolve and forward register, the socket snoop rules of
+"Protocol state tables" and the request and home path limits. The review
+was made independently of the change, by reading the documents and the RTL
+at ``d70888d``. No synthesis, timing or test run was made for it, so the
+slack figures below are estimates worked out from ``make synth TOP=bnc_ht``
+at ``909532f``, which had 500 ps of external delay at every port, and from
+the budgets of the table. None of the cases is fixed yet, and none has been
+reached by a test.
+
+Every pair of rows in the budget table adds up to the whole period. B1 to
+B3 lie in tracker ports that have no row of their own and in paths that
+enter the tracker on one row and leave it on another in the same cycle. B4
+is a conflict between the pool rule of the table and the home path, and B5
+a fault of the socket snoop flow control that the intake register keeps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 11 31 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - The link agent's snoop arrival flag (``sock_snp_arriving``) leaves a
+       flop in ``bnc_sla`` and holds back a picked socket write through
+       three gates of ``bnc_ht`` on its way to ``sock.req_valid``, which the
+       link agent's request pick and ready use in the same cycle. The table
+       does not name the connection and neither port has a row, so the flag
+       gets the launched input delay (20%) and ``sock.req_valid`` the
+       launched output delay (80%). The unit run then has no time at all for
+       the path and fails by the delay of those gates. The cancel of a
+       refused request (``exd_ctl.cancel_valid``), decoded from the address
+       map result through two gates, has the same zero budget.
+     - unit run fails
+     - Name both connections in the table with rows whose split the gates
+       fit. The export directory registers the cancel at once, so the
+       cancel is captured.
+     - None yet. Needs ``make synth TOP=bnc_ht`` with the table.
+   * - B2
+     - ``bnc_ht`` drives the socket request fields, the snoop answer and
+       the fabric response packet from the held pick's index through a read
+       of all 96 entries (``pa_of(lines[sock_index])``, for example). These
+       ports have no row, so each gets the launched output delay, which
+       leaves 333 ps inside the tracker. At ``909532f`` the forward packet,
+       read the same way, took about 1,207 ps, and these three ports met
+       1,167 ps. The unit run therefore fails at them by several hundred
+       picoseconds. In the block the link agent writes the request and the
+       answer into its HT queue behind a few gates, and the packet layer
+       routes the response by its destination and address before it writes
+       it into a port's source queue.
+     - unit run fails
+     - Name the socket request fields and the snoop answer as captured,
+       which the figures at ``909532f`` meet. An output register like the
+       forward port's would add a cycle to the socket request, and the home
+       path's stage table is at 16 of 16 cycles. Give the response packet
+       a split that the packet layer's route lookup also fits, or an output
+       register, which adds a cycle to every grant and so to the read round
+       trip of the throughput target.
+     - None yet. Needs ``make synth TOP=bnc_ht`` with the table.
+   * - B3
+     - A fabric request's valid and opcode reach ``amap.lookup_valid`` and
+       ``fab_req.ready`` through the tracker's take (free entry, eviction
+       credit for all but PutM, snoop first, directory port ready). At
+       ``909532f`` this took 478 ps (188.9 ps of slack). The table has the
+       packet arrive at 45%, the lookup leave by 45% and the ready by 60%,
+       so the tracker has 0 ps for the lookup valid and 250 ps for the
+       ready and misses by about 478 and 228 ps. The ready closes a loop
+       through the packet layer's receive pick, whose two shares (750 and
+       667 ps) and the tracker's 478 ps add up to about 1,895 ps, so the
+       block fails there too unless the pick is well inside its share. The
+       table gives a ready depth for ``bnc_ise`` only.
+     - unit run fails, block by this count
+     - Drive ``amap.lookup_valid`` from ``fab_req.valid``. The map keeps
+       the taken request's result in its second stage, because the tracker
+       matches the result with its own registered take. Work out the ready
+       from flops and the directory port's ready alone, or name the
+       tracker's depth in the table with a split that both units fit.
+     - None yet. Needs ``make synth TOP=bnc_ht`` with the table and then
+       ``make synth TOP=bnc_top``.
+   * - B4
+     - The two-stage resolve writes a new active read in ``LNK`` (cycle 7),
+       so its reservation moved from cycle 8 to 9 and its buffer from 10 to
+       11, the cycle of the directory answer. The pool steps have no cycle
+       to spare. "Architecture", Unit boundaries, requires the pool's
+       requests to leave from flops and its grants to come a cycle later.
+       An unloaded RdShared of a HOME line is then granted its reservation
+       in cycle 10 and its buffer in cycle 13, in ``DWR``, where the entry
+       is not yet running and is not loaded into the socket request pick.
+       Its request flop is set in cycle 14, the pick holds it in 15 and the
+       request is on the link in 17, one cycle over the table's 16.
+     - home path target missed by the stage table
+     - Reserve for a new request beside its lookup in ``CAM`` and cancel
+       the reservation when the request links behind a busy line or its
+       decision needs no buffer, so that the buffer is granted before
+       ``DCS``.
+     - None yet. The pool's delayed grant is not built, and ``make
+       test-top_latency`` must measure the home path with it.
+   * - B5
+     - The link agent returns a SNP credit when the tracker takes the snoop
+       into its intake register, not when the snoop is answered, so the
+       four credits do not bound the open snoops and the eight reserved
+       entries can all be busy. A socket that keeps at least ten snoops
+       open, each for a line whose remote copies must first be invalidated
+       or recalled over the fabric, keeps a snoop in the intake register or
+       at the tracker's input in every cycle. The write block then holds back
+       every socket write of the tracker, for any line, for as long as the
+       socket keeps this up. A PutM's WbMtoI is never offered, its line
+       stays busy, and remote requests for that line wait without a bound.
+       No entry waits on a held write, so this is starvation, not deadlock.
+       The block at the tracker's input dates from before the intake
+       register.
+     - request bound broken under legal socket traffic
+     - Return the SNP credit when the snoop's entry is freed, so that the
+       four credits bound the open snoops and a free reserved entry is
+       always found.
+     - None yet. Needs an ``ht`` unit case that keeps ten snoops open
+       behind held forwards while a PutM waits for its WbMtoI.
+
+The socket write block was worked through a snoop in the link agent's
+input flop, at the tracker's input, in the intake register and in ``RES``
+and ``LNK``, with a write first offered before, during and after each of
+them, and no write is offered after the snoop has arrived. In ``LNK`` the
+line's active entry no longer asks, because ``RES`` set its snoop flag, and
+a write offered earlier keeps the snoop in the intake register until the
+link agent takes the write. A remote request that enters the CAM while the
+snoop waits is ordered ahead of it by its lookup, and the snoop is still
+placed directly behind the active entry (``ht_snoop_meets_request``). The
+intake takes at most one snoop every other cycle, and a snoop that finds no
+free entry waits in the intake register and is not lost. The forward
+register sends forwards in the order that their entries chose them, and an
+entry freed while its FwdRdOwn waits there gets no answer from any node, so
+a reused entry meets no stale answer. The intake register is not
+on the home path and ``LNK`` lies inside the bank's cycles 7 to 11, so the
+stage table stays at 16 cycles with the pool as built. No ``make
+test-top_latency`` figure after ``909532f`` is given in "Results".
