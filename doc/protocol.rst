@@ -213,7 +213,10 @@ RRT line CAM beside the request entries.
    * - Data and every ack present
      - One deferred response per merged read, one per step. A read entry
        that has seen an Inv grants I (use-once) for every response still to
-       send and leaves the RLD without a copy. Otherwise S or M, written to
+       send and leaves the RLD without a copy. It removes the way even when
+       it took the way over from an entry ahead that granted the line,
+       because the Inv's snoop waited for that grant's CompAck and took the
+       socket's copy. Otherwise S or M, written to
        the RLD as the response is sent. The last response frees the entry
        and hands a parked forward to the ISE.
 

@@ -1471,6 +1471,12 @@ named below on that copy (seed 1). These are deliberate test bugs.
      - ``rrt_directed``
      - Fails in the case ``error-behind-grant`` on its check that the way
        of a line the socket holds in S is at S.
+   * - A read that ends use-once after an Inv, behind a granted read that
+       passed it the way, only unmarks the way, as before that case was
+       handled (``bnc_rrt_dirq``).
+     - ``rrt_directed``
+     - Fails in the case ``inv-behind-grant`` on its check that the
+       directory keeps no way for the line after the use-once grant.
    * - A writeback whose check is in flight sends one poll right behind it,
        without waiting for the check's answer (``bnc_rrt_dirq``).
      - ``rrt_directed``

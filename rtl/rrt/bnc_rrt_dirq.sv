@@ -464,8 +464,11 @@ module bnc_rrt_dirq
     end else if (pick_free && release_slot) begin
       if (view.is_req[bubble_idx] && view.release_line[bubble_idx]) begin
         // A use-once entry removes only a line it installed itself, since an
-        // earlier grant of the same line may still be held by the socket
-        bubble_rld_kind = (view.final_invalid[bubble_idx] && view.installed_q[bubble_idx]) ?
+        // earlier grant of the same line may still be held by the socket.
+        // After an Inv it also removes a way taken over from an entry ahead,
+        // because the Inv's snoop waited for that grant's CompAck and took it.
+        bubble_rld_kind = (view.final_invalid[bubble_idx] &&
+                           (view.installed_q[bubble_idx] || view.inv_q[bubble_idx])) ?
             DIR_CLEAR : DIR_UNMARK;
         bubble_free = port_slot;
         bubble_rld_op = port_slot;

@@ -576,6 +576,48 @@ task automatic case_error_behind_grant();
                    rld_row[set_of(line_n(line))][w].state[1:0]));
 endtask
 
+// As error-behind-grant, but an Inv reaches the second read before its data.
+// The Inv's snoop takes the first read's S, the second read is granted
+// use-once, and the way it took over must leave the directory.
+task automatic case_inv_behind_grant();
+  int line = 19;
+  sl_tag_t first = new_tag();
+  sl_tag_t second = new_tag();
+  cmp_rec_t c;
+  pkt_t p;
+  pkt_t p2;
+  logic [2:0] result;
+  lb_id_t buffer;
+  $display("case inv-behind-grant: a use-once read behind a granted one removes the way");
+  auto_home = 0;
+  rld_steady = 1;
+  sock_issue(SL_RD_SHARED, line, first);
+  wait_pkt(F_RD_SHARED, line, p);
+  if (!look_installed[line]) fail("inv-behind-grant: the first read's lookup did not install the way");
+
+  // Hold the first completion, so that the second read links behind it
+  cmp_hold = 1;
+  respond(F_DATA_S, p);
+  wait_cycles(20);
+  sock_issue(SL_RD_SHARED, line, second);
+  expect_quiet(line, 30, "read behind a granted read");
+  cmp_hold = 0;
+  wait_cmp(first, c);
+  if (c.state != MESI_S) fail("inv-behind-grant: first read not granted S");
+
+  // Invalidate before the second read's data
+  wait_pkt(F_RD_SHARED, line, p2);
+  send_probe(F_INV, line, result, buffer);
+  expect_result(result, PROBE_INV_MARKED, "Inv behind a granted read");
+  inv_applied(line);
+  respond(F_DATA_S, p2);
+  wait_cmp(second, c);
+  if (c.state != MESI_I || !c.has_data) fail("inv-behind-grant: read after the Inv not granted use-once I");
+  wait_cycles(40);
+  if (sock_state[line] != SK_I) fail("inv-behind-grant: the socket kept a copy after the Inv");
+  if (rld_holds(line)) fail("inv-behind-grant: the directory keeps the way of a line the socket gave up");
+endtask
+
 task automatic case_stale_wback();
   sl_tag_t wb_tag;
   sl_tag_t rd_tag;
@@ -1630,6 +1672,9 @@ initial begin
     check_drained();
     reset_all();
     case_error_behind_grant();
+    check_drained();
+    reset_all();
+    case_inv_behind_grant();
     check_drained();
     reset_all();
     case_stale_wback();
