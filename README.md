@@ -163,7 +163,7 @@ verification plan, design review and results.
 - An independent reading review of the boundary rule and the home tracker's new stages ("Design review", cases B1 to B5) found faults that are not fixed. `bnc_ht` has ports with no row of their own in the port budget table, and tracker paths that no split fits: the link agent's snoop arrival flag to `sock.req_valid`, the refused request's cancel, the socket request, snoop answer and response packet read through the held picks, and the fabric request to the map lookup valid and its ready (B1 to B3), so its unit run with the table cannot pass yet. Once the pool grants a cycle later, the home read's buffer arrives in `DWR` and the home path is 17 cycles by the stage table (B4). SNP credits return when the tracker takes a snoop into its intake, not when the snoop is answered, so a socket that keeps ten or more snoops open can hold back every socket write of the home tracker without a bound (B5, reasoned, no test). `write_not_after_snoop_a` covers a held snoop and the arrival flag but not a snoop waiting at the tracker's input or in its resolve stages.
 - A read sent straight from the resolve stage or from its early lookup's answer does not go through the round-robin send pick and can still take a pool reservation ahead of a waiting read. Allocation retries and writeback polls take the retry window in turn, but the other first-set picks of the RRT (first directory operations, releases and frees ahead of the retry window, completions, recall reservation and allocation, buffer frees and timeouts) are not fair by construction, and no test has shown a starved entry there.
 - The RRT issues every early lookup without comparing its line with the lookup slots first, so a second lookup of a line already in a slot costs one more RLD operation, a recall token and a slot until it is answered. The order in which the first lookup is answered full and its duplicate then installs the way is reasoned through but reached by no test.
-- A request entry that passes its line's way to the request entry behind it sends no update. A read behind it that the home refuses now writes S with its release ("Design review", case T1, `rrt_directed` case `error-behind-grant`). A read behind it that ends use-once after an Inv, or a refused Upgrade, still only unmarks the way, which then stays at I for a line the socket no longer holds until the line is next updated or the way is taken as a victim. By reasoning that is harmless, because an Inv still snoops on such a way, but an RLD inclusion assertion would flag it.
+- A request entry that passes its line's way to the request entry behind it sends no update. A read behind it that the home refuses writes S with its release ("Design review", case T1, `rrt_directed` case `error-behind-grant`), and one that ends use-once after an Inv removes the way (`rrt_directed` case `inv-behind-grant`). The second fault stopped `top_one_mid_random` and `top_compack_hold` on the RLD inclusion checker once the home tracker's new stages changed the home's timing. A refused Upgrade behind such an entry still only unmarks the way, which then stays at I until the line is next updated or the way is taken as a victim. By reasoning that is harmless, because an Inv still snoops on such a way, but the RLD inclusion checker would flag it.
 - A WbMtoI that finds a recall of its line whose snoop is still open follows the recall and sends PutM when the recall's answer has no data. `rrt_directed`'s case `wb-behind-open-recall` reaches the order in which a request entry ahead of the recall granted the line and a forward then arrived: the forward waits in the recall, the PutM is stale, and the forward is served from the writeback's data. The variant in which the socket answers that forward itself cannot occur by reasoning ("Design review", case T3), and no test can show that.
 - The RRT mutant row M048 survives `rrt_directed` and is listed in `dv/known_survivors.txt`. It is equivalent by reasoning but not proved: eqy on `bnc_rrt_dirq` finds the changed pick not equivalent at that module's own ports, as expected, because the pick register drives an output, and eqy on `bnc_rrt` at 16 entries split the design into 28,693 partitions and was stopped after about 30 minutes. M049 and M053 are killed by the `rrt_directed` cases `release-in-stream` and `use-once-behind-wb`.
 - An early lookup's answer is not made stale by a later update of its line from the snoop engine's directory port, so an Upgrade whose lookup hit S before the snoop engine's Inv is still sent as Upgrade. `rrt_directed`'s case `upgrade-after-look-inv` reaches this order, and the home answers with data because it removed the node when it sent the Inv ("Design review", case T2).
