@@ -1733,6 +1733,13 @@ A recall entry that is ready to snoop the socket is picked a cycle ahead into
 a request register, and the recall snoop leaves for the snoop engine from
 that register.
 
+A writeback or recall entry lends its buffer to a forward only while the
+buffer holds the line. A recall whose snoop was answered without data keeps
+its empty buffer until the free, and a forward that finds it is handled as if
+the entry had already left. The entry whose buffer is freed in a cycle lends
+nothing in that cycle, so a lent buffer is freed only after its forward has
+been served.
+
 The HT has 64 entries, eight of which are reserved for socket snoops. The
 controller offers its socket four SNP credits, so the reserved entries are
 never short. The HT line CAM covers the 64 entries and the eviction buffer,

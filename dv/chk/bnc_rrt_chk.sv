@@ -260,6 +260,17 @@ module bnc_rrt_chk
     else $error("RRT entry %0d passed over by %0d retries and polls", e, passed_q);
   end
 
+  // Lend a forward only a buffer that holds data and is not being freed
+  a_lend_has_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_rrt.ev.probe_lend |->
+      (bnc_rrt.u_table.kind_q[bnc_rrt.probe_idx] != KIND_RECALL) ||
+      bnc_rrt.u_table.rc_data_q[bnc_rrt.probe_idx]);
+
+  a_lend_not_freed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_rrt.ev.probe_lend |-> !bnc_rrt.ev.free_vec[bnc_rrt.probe_idx]);
+
   // A probe is answered two cycles after it is taken
   a_probe_answered :
   assert property (@(posedge clk) disable iff (!rst_n)

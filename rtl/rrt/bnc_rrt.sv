@@ -330,6 +330,7 @@ module bnc_rrt
       .probe_idx(probe_idx),
       .probe_inv(ev.probe_inv),
       .probe_lend(ev.probe_lend),
+      .free_vec(ev.free_vec),
       .probe_park(probe_park),
       .probe_parked(ev.probe_parked),
       .req_cand_found(req_cand_found),

@@ -29,6 +29,7 @@ module bnc_rrt_res
     output logic [IDX_W-1:0] probe_idx,
     output logic probe_inv,
     output logic probe_lend,
+    input logic [Entries-1:0] free_vec,
     output logic probe_park,
     output parked_t probe_parked,
     input logic req_cand_found,
@@ -296,6 +297,11 @@ module bnc_rrt_res
   // parks it until the recall brings the data, or asks for a retry while it
   // checks the directory. A finished one leaves the forward to the request
   // entries and the socket.
+  //
+  // A recall answered without data still holds its empty pool buffer until
+  // the free, so only a recall that got data serves. An entry whose buffer
+  // is freed in this cycle is left out as if already gone, because a lend in
+  // the same cycle would hand the forward a buffer the pool takes back.
   logic wb_serves;
   logic wb_recalling;
   logic wb_checking;
@@ -310,7 +316,8 @@ module bnc_rrt_res
     recall_idx   = '0;
     for (int w = 0; w < WB_ENTRIES; w++) begin
       if (wb_match[WbBase+w]) begin
-        if (view.buf_held_q[WbBase+w] &&
+        if (view.buf_held_q[WbBase+w] && !free_vec[WbBase+w] &&
+            ((view.kind_q[WbBase+w] != KIND_RECALL) || view.rc_data_q[WbBase+w]) &&
             (view.state_q[WbBase+w] inside {ST_WB_PUTM, ST_WB_ACK, ST_WB_SERVE, ST_WB_HOLD, ST_WB_END})) begin
           wb_serves = 1'b1;
           serve_idx = serve_idx | idx_t'(WbBase + w);

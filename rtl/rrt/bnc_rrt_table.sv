@@ -109,6 +109,7 @@ module bnc_rrt_table
   assign view.park_q        = park_q;
   assign view.parked_q      = parked_q;
   assign view.served_q      = served_q;
+  assign view.rc_data_q     = rc_data_q;
   assign view.wb_cmp_q      = wb_cmp_q;
   assign view.lent_q        = lent_q;
   assign view.updated_q     = updated_q;

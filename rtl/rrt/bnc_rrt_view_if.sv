@@ -47,6 +47,7 @@ interface bnc_rrt_view_if #(
   parked_t parked_q[ENTRIES];
   logic [ENTRIES-1:0] lent_q;
   logic [ENTRIES-1:0] served_q;
+  logic [ENTRIES-1:0] rc_data_q;
   logic [AGE_W-1:0] age_q[ENTRIES];
   logic [ENTRIES-1:0] timed_out_q;
 
@@ -91,6 +92,7 @@ interface bnc_rrt_view_if #(
       output parked_q,
       output lent_q,
       output served_q,
+      output rc_data_q,
       output age_q,
       output timed_out_q
   );
@@ -136,6 +138,7 @@ interface bnc_rrt_view_if #(
       input parked_q,
       input lent_q,
       input served_q,
+      input rc_data_q,
       input age_q,
       input timed_out_q
   );
