@@ -531,9 +531,9 @@ Review of the RRT's held grants
 The remote request tracker's rules for a way that one request entry passes
 to the next without an update were reviewed by working the orders that the
 known weaknesses name through the RTL and the unit testbench. The review was
-made by the unit's designer and not by an independent reviewer. T1 is a
-fault of the built design. T2 and T3 are orders that the design already
-handles, each now reached by a case of ``rrt_directed``.
+made by the unit's designer and not by an independent reviewer. T1, T4 and
+T5 are faults of the built design. T2 and T3 are orders that the design
+already handles, each now reached by a case of ``rrt_directed``.
 
 .. list-table::
    :header-rows: 1
@@ -587,6 +587,38 @@ handles, each now reached by a case of ``rrt_directed``.
        the recall exists either, because the Upgrade is sent only after its
        own RLD answer, which the RLD returns after the victim's.
      - ``rrt_directed`` case ``wb-behind-open-recall``
+   * - T4
+     - A read entry installs its line's way, is granted S and passes the way
+       to the read entry behind it without an update. An Inv then reaches
+       the second entry, the snoop engine snoops the socket's S away, and
+       the second entry ends use-once. It had not installed the way, so it
+       only unmarked it, and a way at I stayed for a line that no entry and
+       no socket held. Found by the RLD inclusion checker in
+       ``top_one_mid_random`` and ``top_compack_hold`` once the home
+       tracker's intake register and two-stage resolve changed the home's
+       timing.
+     - inclusion broken
+     - A read that ends use-once after an Inv removes the way even when it
+       took the way over from an entry ahead, because the Inv's snoop waited
+       for that entry's CompAck and took the socket's copy.
+     - ``rrt_directed`` case ``inv-behind-grant``, which fails on a copy
+       without the fix; ``top_one_mid_random``, ``top_compack_hold``
+   * - T5
+     - A recall entry whose snoop came back without data keeps its empty
+       pool buffer until it is freed, and a forward probe that met it was
+       served from that buffer. A probe could also be served by an entry in
+       the cycle the free pick returned its buffer to the pool. Either way
+       the forward's data came from a buffer that did not hold the line.
+       Found by ``rrt_random_128`` on seed 1 with the pool requests sent
+       from flops, which moved its traffic onto the order; by reading the
+       same window exists without that change.
+     - data corruption
+     - A writeback entry, or a recall entry that got data, serves a forward
+       only while its buffer is not being freed in that cycle. Otherwise the
+       forward is handled as if the entry had gone.
+     - ``bnc_rrt_chk`` assertions ``a_lend_has_data`` and
+       ``a_lend_not_freed``, each failing on a copy without the fix with
+       ``rrt_random_128`` on seed 1; no directed case
 
 Review of the unit boundaries and the home tracker's new stages
 ---------------------------------------------------------------
