@@ -161,6 +161,8 @@ verification plan, design review and results.
 - The whole block at `29282ed` misses 1667 ps by 748.0 ps with 4,738 failing end points, all register to register (`make synth TOP=bnc_top`), against -773.2 ps and 11,082 at `8f3b9b0`. Each of its 40 worst paths runs from the RRT's pool stock (`u_rrt/stock_q`) through the pool's reservation logic into the pool's usage counters, the RRT entries or the home tracker's release flags. The home tracker and RRT changes made since have not been synthesized as a whole block. `make pnr` has not been run.
 - The unit runs take their port budgets from `syn/port_budgets.tsv`, which follows the boundary rule of "Architecture", Unit boundaries: a flop-launched output leaves 80 % of the cycle to the receiver, and each same-cycle handshake that the section's table names gets the split given there. With these budgets at `29282ed`, `bnc_amap` (15.1 ps), `bnc_rld` (58.7 ps) and `bnc_exd` (31.1 ps) pass, `bnc_sla` (-619.2 ps), `bnc_fpl` (-25.6 ps) and `bnc_lbp` (-524.4 ps) fail only at the pool's reservation, allocation and free ports, and `bnc_ise`, `bnc_ucm` and `bnc_csr` break the rule at the five connections that the section lists (up to -748.6 ps). Timed from the whole-block netlist with the same budgets, `bnc_ht` misses by 1,586.2 ps and `bnc_rrt` by 1,675.5 ps at their connections to other units. abc maps each unit without knowing these budgets.
 - An independent reading review of the boundary rule and the home tracker's new stages ("Design review", cases B1 to B5) found faults that are not fixed. `bnc_ht` has ports with no row of their own in the port budget table, and tracker paths that no split fits: the link agent's snoop arrival flag to `sock.req_valid`, the refused request's cancel, the socket request, snoop answer and response packet read through the held picks, and the fabric request to the map lookup valid and its ready (B1 to B3), so its unit run with the table cannot pass yet. Once the pool grants a cycle later, the home read's buffer arrives in `DWR` and the home path is 17 cycles by the stage table (B4). SNP credits return when the tracker takes a snoop into its intake, not when the snoop is answered, so a socket that keeps ten or more snoops open can hold back every socket write of the home tracker without a bound (B5, reasoned, no test). `write_not_after_snoop_a` covers a held snoop and the arrival flag but not a snoop waiting at the tracker's input or in its resolve stages.
+- Pool reservations and frees still leave the RRT and the other pool clients through logic, and the pool answers in the same cycle, which is the worst path of the whole block. A version with every pool request sent from a flop and each reservation granted a cycle later was built and passes the unit tests of every pool client, `top_latency` (request path 12, home path 15 with the earlier home tracker), `top_random_1` and `top_ucs_pool_fill`, with `make synth TOP=bnc_lbp` at +178.5 ps and `make synth TOP=bnc_rrt` at -169.1 ps (worst register to register -130.1 ps into the line CAM's match register, and at ports the recall tokens into the RLD request). It was not run against the whole test suite, and with the home tracker's two-stage resolve it would move the home read's buffer to `DWR` and the home path to 17 cycles by the stage table ("Design review", case B4), so it is not part of the design. The RRT's choice of its next RLD operation in `bnc_rrt_dirq` still drives the directory request port through logic, because a register there adds a cycle to the early lookup, which the 12-cycle request path cannot spend.
+- A forward that meets a writeback or recall entry in the cycle that entry frees its buffer, or a recall entry answered without data, is no longer served from the tracker ("Design review", case T5). Only `rrt_random_128` at one seed, and only with the pool timing above, reached that window, and `bnc_rrt_chk` asserts it. No directed case covers it.
 - A read sent straight from the resolve stage or from its early lookup's answer does not go through the round-robin send pick and can still take a pool reservation ahead of a waiting read. Allocation retries and writeback polls take the retry window in turn, but the other first-set picks of the RRT (first directory operations, releases and frees ahead of the retry window, completions, recall reservation and allocation, buffer frees and timeouts) are not fair by construction, and no test has shown a starved entry there.
 - The RRT issues every early lookup without comparing its line with the lookup slots first, so a second lookup of a line already in a slot costs one more RLD operation, a recall token and a slot until it is answered. The order in which the first lookup is answered full and its duplicate then installs the way is reasoned through but reached by no test.
 - A request entry that passes its line's way to the request entry behind it sends no update. A read behind it that the home refuses writes S with its release ("Design review", case T1, `rrt_directed` case `error-behind-grant`), and one that ends use-once after an Inv removes the way (`rrt_directed` case `inv-behind-grant`). The second fault stopped `top_one_mid_random` and `top_compack_hold` on the RLD inclusion checker once the home tracker's new stages changed the home's timing. A refused Upgrade behind such an entry still only unmarks the way, which then stays at I until the line is next updated or the way is taken as a victim. By reasoning that is harmless, because an Inv still snoops on such a way, but the RLD inclusion checker would flag it.
