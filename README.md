@@ -131,18 +131,19 @@ verification plan, design review and results.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states in an earlier run; at `83dce31` it ran past its 300 s limit twice on a loaded machine, so it has no result there | `make model` |
+| Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states in 209 s at `29282ed` (8 cores at a load of 12 to 23) | `make model` |
 | Home pipeline model (one-pass sequencing, cut down) | no error | no error, 273,891 states, 121,102 states in the snoop run and 36,797 states in the liveness run, run on the sequencing as built | `make model` |
-| Unit and top-level tests | all pass | 149 pass and 2 fail of 151 at `92ad5a3` (on 8 cores that a synthesis run also used), both listed in `dv/known_fail.txt`: `top_uc_random` (watchdog) and `top_random_full_dir` (simulation limit in its random phase, after its directory fill passed) | `make test` |
-| Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp` (151.9 ps at `55aa1b7`), `bnc_fpl`, `bnc_ise`, `bnc_sla` (59.8 ps at `6bf2f51`), `bnc_rld` (328.8 ps at `d3ae3ab`, with its bank ports) and `bnc_exd` (453.2 ps at `fa301b8`, one-pass sequencing); missed by `bnc_ht` (-405.9 ps at `83dce31`, the merged tracker), `bnc_rrt` (-410.6 ps at its output ports at `0a5e9c7`) and `bnc_top` (-773.2 ps at `8f3b9b0`); see "Results" | `make synth TOP=<unit>` |
-| Whole block at the default parameters, without layout | | 169,709 µm² of standard cells and 188 RAM macros at `8f3b9b0` | `make synth TOP=bnc_top` |
+| Unit and top-level tests | all pass | 149 pass and 3 fail of 152 at `d70888d` in `.ci/run` on a clean clone with an empty HOME: `top_random_full_dir` (listed, simulation limit) and `top_one_mid_random` and `top_compack_hold` (RLD inclusion checker, "Design review", case T4). Both pass with the fix on the final RTL, where they, `rrt_directed`, `rrt_random`, `rrt_random_128` and nine other top-level tests were run again; the whole suite was not run again there | `make test` |
+| Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp` (151.9 ps at `55aa1b7`), `bnc_fpl`, `bnc_ise`, `bnc_sla` (59.8 ps at `6bf2f51`), `bnc_rld` (328.8 ps at `d3ae3ab`, with its bank ports) and `bnc_exd` (453.2 ps at `fa301b8`, one-pass sequencing), each with 30 % port budgets; missed by `bnc_ht` (-39.8 ps at `909532f`, none register to register), `bnc_rrt` (-410.6 ps at its output ports at `0a5e9c7`) and `bnc_top` (-748.0 ps at `29282ed`); see "Results" and the known issues for the runs with the port budget table | `make synth TOP=<unit>` |
+| Whole block at the default parameters, without layout | | 170,016 µm² of standard cells (60,196 µm² of them flip-flops) and 188 RAM macros at `29282ed` | `make synth TOP=bnc_top` |
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
-| Home path, unloaded | <= 16 cycles | 14 cycles (worst node) | `make test-top_latency` |
+| Home path, unloaded | <= 16 cycles | 14 cycles (worst node), with the home tracker's intake register and two-stage resolve | `make test-top_latency` |
 | Remote reads per cycle, one controller at the default parameters | >= 0.45 | 0.458, 1.999 RLD operations per read, RLD port never full, mean RRT entry lifetime 277.6 cycles (test passes) | `make test-top_one_req_throughput` |
 | Throughput per node, four nodes | >= 0.45 reads/cycle | 0.423 on the worst node with the RTL of `29282ed` on the throughput build (test fails), mean read at the socket port 311.0 cycles loaded and 277.3 unloaded, of which the requester's socket-request-to-fabric-request leg adds 20.3; see "Results", Four-node read rate | `make test-top_throughput` (in `make test-long`) |
 | Back-invalidation crossing an Upgrade, pair vector, both orders | no error | pass at `ff6043b` (seed 1): DataM after 7 Invs of the eviction in both orders | `make test-top_evict_upgrade_before_vec`, `make test-top_evict_upgrade_after_vec` (in `make test-long`) |
 | Home requests per cycle, one controller | >= 0.45 | 0.450 sustained of 0.450 offered, backlog 27 at the start of the window and 26 at its end, 1.003 export directory operations per request (test passes) | `make test-top_one_home_throughput` |
-| Mutants killed | every row | 44 of 47 killed at `92ad5a3`, 3 surviving and listed in `dv/known_survivors.txt` (M048, M049, M053), none waived | `make mutants` |
+| Formal proofs | every run passes | 12 of 12 at `d70888d` in `.ci/run` (FIFO order and the pool allocator unbounded, the packet layer's replay bounded at 16 cycles), 171 s | `make formal` |
+| Mutants killed | every row | 45 of 46 rows at `d70888d` in `.ci/run`, M048 surviving and listed in `dv/known_survivors.txt`, none waived; the rows whose lines moved after that commit were run again on the final RTL | `make mutants` |
 | CI time, 8 cores | lint, test and elab about 10 minutes, mutants at most 20 | 3,389 s in all at `83dce31`, measured by CI on 8 cores in a clean clone with an empty HOME | `.ci/run` |
 
 ## Known issues
@@ -167,7 +168,7 @@ verification plan, design review and results.
 - The RRT issues every early lookup without comparing its line with the lookup slots first, so a second lookup of a line already in a slot costs one more RLD operation, a recall token and a slot until it is answered. The order in which the first lookup is answered full and its duplicate then installs the way is reasoned through but reached by no test.
 - A request entry that passes its line's way to the request entry behind it sends no update. A read behind it that the home refuses writes S with its release ("Design review", case T1, `rrt_directed` case `error-behind-grant`), and one that ends use-once after an Inv removes the way (`rrt_directed` case `inv-behind-grant`). The second fault stopped `top_one_mid_random` and `top_compack_hold` on the RLD inclusion checker once the home tracker's new stages changed the home's timing. A refused Upgrade behind such an entry still only unmarks the way, which then stays at I until the line is next updated or the way is taken as a victim. By reasoning that is harmless, because an Inv still snoops on such a way, but the RLD inclusion checker would flag it.
 - A WbMtoI that finds a recall of its line whose snoop is still open follows the recall and sends PutM when the recall's answer has no data. `rrt_directed`'s case `wb-behind-open-recall` reaches the order in which a request entry ahead of the recall granted the line and a forward then arrived: the forward waits in the recall, the PutM is stale, and the forward is served from the writeback's data. The variant in which the socket answers that forward itself cannot occur by reasoning ("Design review", case T3), and no test can show that.
-- The RRT mutant row M048 survives `rrt_directed` and is listed in `dv/known_survivors.txt`. It is equivalent by reasoning but not proved: eqy on `bnc_rrt_dirq` finds the changed pick not equivalent at that module's own ports, as expected, because the pick register drives an output, and eqy on `bnc_rrt` at 16 entries split the design into 28,693 partitions and was stopped after about 30 minutes. M049 and M053 are killed by the `rrt_directed` cases `release-in-stream` and `use-once-behind-wb`.
+- The RRT mutant rows M048, M050 and M053 survive `rrt_directed` and are listed in `dv/known_survivors.txt`, none waived. M048 is equivalent by reasoning but not proved: eqy on `bnc_rrt_dirq` finds the changed pick not equivalent at that module's own ports, as expected, because the pick register drives an output, and eqy on `bnc_rrt` at 16 entries split the design into 28,693 partitions and was stopped after about 30 minutes. M050 was killed only through the random directory stalls of the `merge-look-use-once` case, which now holds the directory port ready so that the case no longer depends on the random stream. M053 was killed by `use-once-behind-wb` until a read that ends use-once after an Inv began to remove the way whether or not it was held (case T4), and needs a refused read behind a writeback instead. M049 is killed by `release-in-stream`.
 - An early lookup's answer is not made stale by a later update of its line from the snoop engine's directory port, so an Upgrade whose lookup hit S before the snoop engine's Inv is still sent as Upgrade. `rrt_directed`'s case `upgrade-after-look-inv` reaches this order, and the home answers with data because it removed the node when it sent the Inv ("Design review", case T2).
 - The RRT's writeback poll waits until every victim that left the directory before the writeback's check has met the line CAM. The order that needs the wait is reached only in the unit testbench, whose directory stand-in answers in one cycle for that case (`rrt_directed` case `poll-behind-victims`, which loses the line on a copy without the wait). At the directory's six cycles it needs about 22 victims answered in a row against 15 free recall tokens, which no top-level test reaches. The case reads the tracker's retry counter and bubble flags to confirm the order, so a change of the tracker's timing can make it fail loudly without a fault.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
