@@ -143,8 +143,8 @@ verification plan, design review and results.
 | Back-invalidation crossing an Upgrade, pair vector, both orders | no error | pass at `ff6043b` (seed 1): DataM after 7 Invs of the eviction in both orders | `make test-top_evict_upgrade_before_vec`, `make test-top_evict_upgrade_after_vec` (in `make test-long`) |
 | Home requests per cycle, one controller | >= 0.45 | 0.450 sustained of 0.450 offered, backlog 27 at the start of the window and 26 at its end, 1.003 export directory operations per request (test passes) | `make test-top_one_home_throughput` |
 | Formal proofs | every run passes | 12 of 12 at `d70888d` in `.ci/run` (FIFO order and the pool allocator unbounded, the packet layer's replay bounded at 16 cycles), 171 s | `make formal` |
-| Mutants killed | every row | 45 of 46 rows at `d70888d` in `.ci/run`, M048 surviving and listed in `dv/known_survivors.txt`, none waived; the rows whose lines moved after that commit were run again on the final RTL | `make mutants` |
-| CI time, 8 cores | lint, test and elab about 10 minutes, mutants at most 20 | 3,389 s in all at `83dce31`, measured by CI on 8 cores in a clean clone with an empty HOME | `.ci/run` |
+| Mutants killed | every row | 44 of 46 rows at `d70888d` in `.ci/run`; M048 survived as listed and M050 survived unlisted. On the final RTL the rows whose lines moved were run again (M009, M017, M018, M022, M027 killed), and M050 and M053 survive; all three survivors are listed in `dv/known_survivors.txt`, none waived | `make mutants` |
+| CI time, 8 cores | lint, test and elab about 10 minutes, mutants at most 20 | 4,255 s in all at `d70888d` (test 3,412 s, mutants 449 s, formal 171 s), on 8 cores that other test builds also used, in a clean clone with an empty HOME; that run failed its test and mutants steps on the faults described above | `.ci/run` |
 
 ## Known issues
 
