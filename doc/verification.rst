@@ -1876,7 +1876,13 @@ M051 and M052. M048 survives and is listed in ``dv/known_survivors.txt``
 the cases ``release-in-stream`` and ``use-once-behind-wb`` were added, and
 ``python3 scripts/mutants.py run M049 M053`` then showed ``rrt_directed``
 killing both, M049 on the free that waits past the stream and M053 on the
-way left at I.
+way left at I. Two later changes undid two of these kills. Once the case
+``merge-look-use-once`` held the directory port ready, ``rrt_directed`` no
+longer killed M050, which it had reached only through that case's random
+directory stalls. Once a read that ends use-once after an Inv removes the way
+whether or not it was held ("Design review", case T4), ``use-once-behind-wb``
+no longer told a held way from an installed one, and M053 survives. Both are
+listed in ``dv/known_survivors.txt`` with the case each needs.
 
 Two eqy runs on M048 at ``RRT_ENTRIES`` 16 gave no verdict. On
 ``bnc_rrt_dirq`` alone, eqy finds the partitions of the changed pick
