@@ -133,7 +133,7 @@ verification plan, design review and results.
 |---|---|---|---|
 | Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states in 209 s at `29282ed` (8 cores at a load of 12 to 23) | `make model` |
 | Home pipeline model (one-pass sequencing, cut down) | no error | no error, 273,891 states, 121,102 states in the snoop run and 36,797 states in the liveness run, run on the sequencing as built | `make model` |
-| Unit and top-level tests | all pass | 149 pass and 3 fail of 152 at `d70888d` in `.ci/run` on a clean clone with an empty HOME: `top_random_full_dir` (listed, simulation limit) and `top_one_mid_random` and `top_compack_hold` (RLD inclusion checker, "Design review", case T4). Both pass with the fix on the final RTL, where they, `rrt_directed`, `rrt_random`, `rrt_random_128` and nine other top-level tests were run again; the whole suite was not run again there | `make test` |
+| Unit and top-level tests | all pass | 149 pass and 3 fail of 152 at `d70888d` in `.ci/run` on a clean clone with an empty HOME: `top_random_full_dir` (listed, simulation limit) and `top_one_mid_random` and `top_compack_hold` (RLD inclusion checker, "Design review", case T4). Both pass with the fix on the final RTL, where they, `rrt_directed`, `rrt_random`, `rrt_random_128` and nine other top-level tests were run again. A `make test` on the final RTL had 135 of 152 tests finished, all passing, when it was stopped; the four-node random tests, the race tests, `top_random_full_dir` and most one-controller tests on the low and high builds had not finished | `make test` |
 | Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr`, `bnc_lbp` (151.9 ps at `55aa1b7`), `bnc_fpl`, `bnc_ise`, `bnc_sla` (59.8 ps at `6bf2f51`), `bnc_rld` (328.8 ps at `d3ae3ab`, with its bank ports) and `bnc_exd` (453.2 ps at `fa301b8`, one-pass sequencing), each with 30 % port budgets; missed by `bnc_ht` (-39.8 ps at `909532f`, none register to register), `bnc_rrt` (-410.6 ps at its output ports at `0a5e9c7`) and `bnc_top` (-748.0 ps at `29282ed`); see "Results" and the known issues for the runs with the port budget table | `make synth TOP=<unit>` |
 | Whole block at the default parameters, without layout | | 170,016 µm² of standard cells (60,196 µm² of them flip-flops) and 188 RAM macros at `29282ed` | `make synth TOP=bnc_top` |
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
