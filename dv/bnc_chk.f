@@ -9,6 +9,7 @@ dv/chk/bnc_csr_chk.sv
 dv/chk/bnc_lbp_alloc_chk.sv
 dv/chk/bnc_lbp_grant_chk.sv
 dv/chk/bnc_lbp_data_chk.sv
+dv/chk/bnc_lbp_reserve_chk.sv
 dv/chk/bnc_fpl_chk.sv
 dv/chk/bnc_sla_chk.sv
 dv/chk/bnc_dir_chk.sv

@@ -39,6 +39,7 @@ rtl/amap/bnc_amap_lookup.sv
 rtl/amap/bnc_amap.sv
 rtl/csr/bnc_csr_errlog.sv
 rtl/csr/bnc_csr.sv
+rtl/lbp/bnc_lbp_reserve.sv
 rtl/lbp/bnc_lbp_alloc.sv
 rtl/lbp/bnc_lbp_data.sv
 rtl/lbp/bnc_lbp.sv

@@ -398,6 +398,11 @@ module bnc_fpl_chk
     cover property (@(posedge clk) disable iff (!rst_n) tx_replay_valid[p]);
   end
 
+  // Count each stock with its reservations in flight
+  stock_ahead_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(bnc_fpl.u_pool.ahead_ht) <= LB_FPL_STOCK && int'(bnc_fpl.u_pool.ahead_uc) <= LB_FPL_STOCK);
+
 endmodule
 
 bind bnc_fpl bnc_fpl_chk #(

@@ -11,6 +11,7 @@ module bnc_lbp_alloc_chk
     input logic [CLIENTS-1:0] reserve_valid,
     input lb_class_e [CLIENTS-1:0] reserve_class,
     input logic [CLIENTS-1:0] reserve_grant,
+    input logic [CLIENTS-1:0] reserve_grant_q,
     input logic [LB_CLASSES-1:0][$clog2(ENTRIES+1)-1:0] class_min,
     input int unsigned shared_size,
     input logic [LB_CLASSES-1:0][$clog2(ENTRIES+1)-1:0] usage,
@@ -93,6 +94,12 @@ module bnc_lbp_alloc_chk
 
   grant_requested_a :
   assert property (@(posedge clk) disable iff (!rst_n) (reserve_grant & ~reserve_valid) == '0);
+
+  // Check each grant at the port answers the request of the cycle before
+  // and no request goes unanswered
+  grant_next_cycle_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   reserve_grant_q == $past(reserve_valid & reserve_grant));
 
   shared_fits_a :
   assert property (@(posedge clk) disable iff (!rst_n) shared_held <= shared_size);
@@ -183,7 +190,8 @@ bind bnc_lbp_alloc bnc_lbp_alloc_chk #(
     .rst_n(rst_n),
     .reserve_valid(reserve_valid),
     .reserve_class(reserve_class),
-    .reserve_grant(reserve_grant),
+    .reserve_grant(reserve_win),
+    .reserve_grant_q(reserve_grant),
     .class_min(CLASS_MIN),
     .shared_size(SHARED),
     .usage(usage),

@@ -83,15 +83,44 @@ module bnc_fpl_pool
   logic [StockW-1:0] stock_ht_q;
   logic [StockW-1:0] stock_uc_q;
   logic [StockW-1:0] stock_min;
+  logic [StockW-1:0] ahead_ht;
+  logic [StockW-1:0] ahead_uc;
   logic              reserve_ht;
+  logic              reserve_sent_valid;
+  logic              reserve_sent_ht;
+  logic              reserve_answer_valid;
+  logic              reserve_answer_ht;
+  logic              reserve_answer_grant;
   logic [StockW+1:0] window_total;
   logic [StockW+1:0] window_limit;
 
+  // Count each stock with its reservations at the pool or answered now
+  assign ahead_ht = stock_ht_q + StockW'(reserve_sent_valid && reserve_sent_ht) +
+      StockW'(reserve_answer_valid && reserve_answer_ht);
+  assign ahead_uc = stock_uc_q + StockW'(reserve_sent_valid && !reserve_sent_ht) +
+      StockW'(reserve_answer_valid && !reserve_answer_ht);
+
   assign stock_min = (stock_ht_q < stock_uc_q) ? stock_ht_q : stock_uc_q;
-  assign reserve_ht = stock_ht_q <= stock_uc_q;
-  assign lb.reserve_valid = running && ((stock_ht_q < StockW'(LB_FPL_STOCK)) ||
-                                           (stock_uc_q < StockW'(LB_FPL_STOCK)));
-  assign lb.reserve_class = reserve_ht ? LB_CLS_HT : LB_CLS_UC_TGT;
+  assign reserve_ht = ahead_ht <= ahead_uc;
+
+  bnc_lbp_reserve #(
+      .TAG_W(1)
+  ) u_reserve (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ask_valid    (running && ((ahead_ht < StockW'(LB_FPL_STOCK)) ||
+                                 (ahead_uc < StockW'(LB_FPL_STOCK)))),
+      .ask_class(reserve_ht ? LB_CLS_HT : LB_CLS_UC_TGT),
+      .ask_tag(reserve_ht),
+      .sent_valid(reserve_sent_valid),
+      .sent_tag(reserve_sent_ht),
+      .answer_valid(reserve_answer_valid),
+      .answer_tag(reserve_answer_ht),
+      .answer_grant(reserve_answer_grant),
+      .reserve_valid(lb.reserve_valid),
+      .reserve_class(lb.reserve_class),
+      .reserve_grant(lb.reserve_grant)
+  );
 
   assign window_total = (StockW + 2)'(pool_bus.req_window[0]) + (StockW + 2)'(pool_bus.req_window[1]);
   assign window_limit = (StockW + 2)'({stock_min, 1'b0});
@@ -114,11 +143,11 @@ module bnc_fpl_pool
       stock_uc_q <= '0;
     end else begin
       stock_ht_q <= stock_ht_q +
-                    StockW'(lb.reserve_valid && lb.reserve_grant && reserve_ht) -
+                    StockW'(reserve_answer_grant && reserve_answer_ht) -
                     StockW'(pool_bus.req_data_head[0] && (pool_bus.req_data_class[0] == LB_CLS_HT)) -
                     StockW'(pool_bus.req_data_head[1] && (pool_bus.req_data_class[1] == LB_CLS_HT));
       stock_uc_q <= stock_uc_q +
-                    StockW'(lb.reserve_valid && lb.reserve_grant && !reserve_ht) -
+                    StockW'(reserve_answer_grant && !reserve_answer_ht) -
                     StockW'(pool_bus.req_data_head[0] && (pool_bus.req_data_class[0] == LB_CLS_UC_TGT)) -
                     StockW'(pool_bus.req_data_head[1] && (pool_bus.req_data_class[1] == LB_CLS_UC_TGT));
     end
@@ -270,8 +299,18 @@ module bnc_fpl_pool
     end
   end
 
-  assign lb.free_valid = |free_valid;
-  assign lb.free_class = free_class[free_port];
-  assign lb.free_id    = free_id[free_port];
+  // Send the free from flops
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lb.free_valid <= 1'b0;
+    end else begin
+      lb.free_valid <= |free_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lb.free_class <= free_class[free_port];
+    lb.free_id    <= free_id[free_port];
+  end
 
 endmodule

@@ -4,6 +4,11 @@
 // of the class into a buffer ID and never fails while a reservation is held.
 // Free returns the buffer and its reservation. Cancel returns a reservation
 // that was never allocated.
+//
+// Every client drives reserve, free and cancel from flops. A reserve request
+// asks for one reservation in the cycle it is asserted, and reserve_grant,
+// also from a flop, answers it in the next cycle. A refused request is
+// dropped, and the client asks again.
 interface bnc_lb_ctl_if;
   import bnc_pkg::*;
 
@@ -23,13 +28,33 @@ interface bnc_lb_ctl_if;
   logic cancel_valid;
   lb_class_e cancel_class;
 
-  modport client(output reserve_valid, output reserve_class, input reserve_grant,
-                 output alloc_valid, output alloc_class, input alloc_grant, input alloc_id,
-                 output free_valid, output free_class, output free_id, output cancel_valid,
-                 output cancel_class);
+  modport client(
+      output reserve_valid,
+      output reserve_class,
+      input reserve_grant,
+      output alloc_valid,
+      output alloc_class,
+      input alloc_grant,
+      input alloc_id,
+      output free_valid,
+      output free_class,
+      output free_id,
+      output cancel_valid,
+      output cancel_class
+  );
 
-  modport pool(input reserve_valid, input reserve_class, output reserve_grant,
-               input alloc_valid, input alloc_class, output alloc_grant, output alloc_id,
-               input free_valid, input free_class, input free_id, input cancel_valid,
-               input cancel_class);
+  modport pool(
+      input reserve_valid,
+      input reserve_class,
+      output reserve_grant,
+      input alloc_valid,
+      input alloc_class,
+      output alloc_grant,
+      output alloc_id,
+      input free_valid,
+      input free_class,
+      input free_id,
+      input cancel_valid,
+      input cancel_class
+  );
 endinterface

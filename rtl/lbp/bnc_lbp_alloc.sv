@@ -111,13 +111,14 @@ module bnc_lbp_alloc
 
   // Order the clients by their last grant. The client granted longest ago
   // leads, so a waiting client is passed at most once by every other client.
-  // The class state and the order come from flops, so a grant is only a few
-  // gates behind its request.
+  // The class state, the order and the requests all come from flops, so
+  // the decision is only a few gates deep.
   logic [CLIENTS-1:0][CLIENTS-1:0] ahead_q;
   logic [CLIENTS-1:0] client_under_min;
   logic [CLIENTS-1:0] want_min;
   logic [CLIENTS-1:0] want_shared;
   logic [CLIENTS-1:0][CLIENTS-1:0] same_class;
+  logic [CLIENTS-1:0] reserve_win;
   logic [CLIENTS-1:0] min_grant;
   logic [CLIENTS-1:0] shared_win;
   logic [LB_CLASSES-1:0] class_grant;
@@ -155,16 +156,26 @@ module bnc_lbp_alloc
       min_grant[i]  = want_min[i] && !min_passed;
       shared_win[i] = want_shared[i] && !shared_passed;
     end
-    reserve_grant = min_grant | shared_win;
-    shared_grant  = |shared_win;
+    reserve_win  = min_grant | shared_win;
+    shared_grant = |shared_win;
   end
 
   always_comb begin
     for (int c = 0; c < LB_CLASSES; c++) begin
       class_grant[c] = 1'b0;
       for (int i = 0; i < CLIENTS; i++) begin
-        class_grant[c] |= reserve_grant[i] && (int'(reserve_class[i]) == c);
+        class_grant[c] |= reserve_win[i] && (int'(reserve_class[i]) == c);
       end
+    end
+  end
+
+  // Answer each request in the next cycle from a flop. A request is one
+  // cycle's ask, and one that is refused is asked again by its client.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserve_grant <= '0;
+    end else begin
+      reserve_grant <= reserve_win;
     end
   end
 
@@ -179,8 +190,8 @@ module bnc_lbp_alloc
     end else begin
       for (int i = 0; i < CLIENTS; i++) begin
         for (int j = 0; j < CLIENTS; j++) begin
-          if (i != j && reserve_grant[i] != reserve_grant[j]) begin
-            ahead_q[i][j] <= reserve_grant[j];
+          if (i != j && reserve_win[i] != reserve_win[j]) begin
+            ahead_q[i][j] <= reserve_win[j];
           end
         end
       end

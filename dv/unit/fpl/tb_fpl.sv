@@ -66,6 +66,8 @@ module tb_fpl
   lb_id_t                          alloc_id_q     [DUTS];
   logic                            alloc_ok_q     [DUTS];
   logic       [    LB_CLASSES-1:0] reserve_ok_q   [DUTS];
+  logic                            grant_q        [DUTS];
+  lb_class_e                       grant_class_q  [DUTS];
   logic                            free_valid     [DUTS];
   lb_id_t                          free_id        [DUTS];
   lb_class_e                       free_class     [DUTS];
@@ -119,7 +121,7 @@ module tb_fpl
 
     assign reserve_valid[d] = lb_if[d].reserve_valid;
     assign reserve_class[d] = lb_if[d].reserve_class;
-    assign lb_if[d].reserve_grant = lb_if[d].reserve_valid && reserve_ok_q[d][lb_if[d].reserve_class];
+    assign lb_if[d].reserve_grant = grant_q[d];
     assign alloc_valid[d] = lb_if[d].alloc_valid;
     assign alloc_class[d] = lb_if[d].alloc_class;
     assign alloc_grant[d] = lb_if[d].alloc_valid && alloc_ok_q[d] && !refuse_q[d];
@@ -409,6 +411,7 @@ module tb_fpl
         refuse_q[d]     <= 1'b0;
         alloc_id_q[d]   <= '0;
         reserve_ok_q[d] <= '0;
+        grant_q[d]      <= 1'b0;
         for (int p = 0; p < PORTS; p++) begin
           wr_ready[d][p]      <= 1'b0;
           rd_req_ready[d][p]  <= 1'b0;
@@ -422,7 +425,10 @@ module tb_fpl
         int next_id;
 
         // Reservations and allocations
-        if (reserve_valid[d] && lb_if_reserve_grant(d)) pool_res[d][reserve_class[d]]++;
+        // Answer a reservation request in the next cycle, as the pool does
+        if (grant_q[d]) pool_res[d][grant_class_q[d]]++;
+        grant_q[d] <= reserve_valid[d] && lb_if_reserve_grant(d);
+        grant_class_q[d] <= reserve_class[d];
         if (alloc_valid[d] && !alloc_grant[d]) dry_asks[d]++;
         if (alloc_valid[d] && alloc_grant[d]) begin
           int id;
@@ -573,6 +579,7 @@ module tb_fpl
   int      poison_pending            [   DUTS] [   pa_t];
   int      replay_events             [   DUTS];
   int      replay_starts             [   DUTS];
+  int      full_nak_replays;
   bit      first_cycle_push = 1'b0;
   bit      data_only = 1'b0;
   int      class_limit               [LB_CLASSES] = '{default: 1 << 20};
@@ -801,6 +808,15 @@ module tb_fpl
     delivered_to[d][o]++;
     last_progress = cycle;
   endtask
+
+  // Count replays that a nak starts on node 0 port 0 while its replay buffer is full
+  always @(posedge clk) begin
+    if (rst_n && g_dut[0].u_fpl.g_port[0].u_tx.ack_ok && g_dut[0].u_fpl.g_port[0].u_tx.far_nak &&
+        (int'(g_dut[0].u_fpl.g_port[0].u_tx.unacked) + int'(g_dut[0].u_fpl.g_port[0].u_tx.pending_q) ==
+         g_dut[0].u_fpl.REPLAY_DEPTH)) begin
+      full_nak_replays++;
+    end
+  end
 
   task automatic scoreboard_reset();
     expected.delete();
@@ -1233,6 +1249,39 @@ module tb_fpl
     if (replay_events[0] == 0) fail("no replay after the lost nak");
   endtask
 
+  // Corrupt a DHEAD flit while the replay buffer is full and let the nak
+  // through, so that the nak starts the replay of a full buffer
+  task automatic test_replay_full_nak();
+    int waited;
+    set_links(40, 0, 0);
+    randomize_routes();
+    for (int n = 0; n < MAX_NODES; n++) route[0][n] = ROUTE_PORT0;
+    source_rate = '{0, 0, 300, 300, 600, 0};
+    sink_ready_permille = 1000;
+    pool_ready_permille = 1000;
+    outstanding_limit = 100;
+    start(20);
+    generate_on = 1'b1;
+
+    // Wait for a full replay buffer on port 0 of node 0
+    waited = 0;
+    while (g_dut[0].u_fpl.g_port[0].u_tx.unacked < 8'(g_dut[0].u_fpl.REPLAY_DEPTH) && waited < 20000) begin
+      run_cycles(1);
+      waited++;
+    end
+    if (waited >= 20000) fail("replay buffer never filled");
+    $display("%s: replay buffer full at cycle %0d", name, cycle);
+
+    // Corrupt one data head and keep the nak
+    corrupt_once(0, int'(FT_DHEAD), 1'b0);
+    $display("%s: data head corrupted at cycle %0d", name, cycle);
+    run_cycles(3000);
+    drain("replay_full_nak");
+    $display("%s: %0d replays started by a nak with the replay buffer full", name, full_nak_replays);
+    if (full_nak_replays == 0) fail("no nak reached the sender while its replay buffer was full");
+    if (replay_events[0] == 0) fail("no replay counted");
+  endtask
+
   task automatic test_reset();
     set_links(3, 0, 0);
     randomize_routes();
@@ -1318,11 +1367,13 @@ module tb_fpl
         delivered_to[d][s] = 0;
       end
     end
+    full_nak_replays = 0;
     scoreboard_reset();
     case (name)
       "fpl_link": test_link();
       "fpl_replay": test_replay();
       "fpl_replay_full": test_replay_full();
+      "fpl_replay_full_nak": test_replay_full_nak();
       "fpl_reset": test_reset();
       "fpl_pool_stall": test_pool_stall();
       "fpl_error_count": test_error_count();

@@ -179,7 +179,7 @@ module tb_lbp;
   always @(posedge clk) begin
     if (rst_n && traffic_on) begin
       for (int i = 0; i < CLIENTS; i++) begin
-        if (reserve_valid[i] && reserve_grant[i]) reservations[i]++;
+        if (reserve_grant[i]) reservations[i]++;
         if (alloc_valid[i] && alloc_grant[i]) begin
           int id;
           id = int'(alloc_id[i]);
@@ -306,18 +306,17 @@ module tb_lbp;
     wr_poison = '0;
   endtask
 
-  // Reserve one at a time on client i until refused
+  // Ask every cycle on client i until refused. The grant seen at a falling
+  // edge answers the request taken at the rising edge before it.
   task automatic reserve_until_refused(input int i, output int granted);
     granted = 0;
+    @(negedge clk);
+    reserve_valid[i] = 1;
     forever begin
       @(negedge clk);
-      reserve_valid[i] = 1;
-      @(posedge clk);
-      #0;
       if (!reserve_grant[i]) break;
       granted++;
     end
-    @(negedge clk);
     reserve_valid[i] = 0;
   endtask
 
@@ -331,8 +330,7 @@ module tb_lbp;
     reserve_valid = who;
     repeat (count) begin
       int per_class[LB_CLASSES];
-      @(posedge clk);
-      #0;
+      @(negedge clk);
       for (int c = 0; c < LB_CLASSES; c++) per_class[c] = 0;
       for (int i = 0; i < CLIENTS; i++) begin
         if (reserve_grant[i]) begin
@@ -345,7 +343,6 @@ module tb_lbp;
         check(per_class[c] <= 1, $sformatf("class %0d granted %0d in one cycle", c, per_class[c]));
       end
     end
-    @(negedge clk);
     reserve_valid = '0;
   endtask
 
@@ -496,10 +493,9 @@ module tb_lbp;
     @(posedge clk);
     rst_n = 1;
     reserve_valid[0] = 1;
-    @(posedge clk);
-    #0;
-    check(reserve_grant[0], "reserve in the first cycle after reset");
     @(negedge clk);
+    @(negedge clk);
+    check(reserve_grant[0], "reserve in the first cycle after reset, granted in the next");
     reserve_valid[0] = 0;
 
     if (errors == 0) begin
