@@ -76,7 +76,19 @@ module bnc_ht_chk
     input lb_id_t                      lb_alloc_id,
     input logic                        fab_req_take,
     input lb_id_t                      fab_req_buffer,
-    input lb_id_t                      home_buffer
+    input lb_id_t                      home_buffer,
+    input logic                        res_snoop,
+    input logic                        snp_req_valid,
+    input logic                        pick_rsp_take,
+    input logic                        fab_rsp_take,
+    input fab_op_e                     fab_rsp_opcode,
+    input logic       [    IndexW-1:0] fab_rsp_index,
+    input logic                        write_waiting,
+    input logic                        write_taken,
+    input logic                        answer_hold,
+    input logic                        fab_req_valid,
+    input fab_op_e                     fab_req_opcode,
+    input logic                        fab_req_has_data
 );
 
   // One active entry per line, and a well-formed chain behind it
@@ -88,15 +100,19 @@ module bnc_ht_chk
   logic [ENTRIES-1:0] active;
   logic [ENTRIES-1:0] resolving;
 
+  logic               pointed_twice;
+
   always_comb begin
     two_active = 1'b0;
     bad_next   = 1'b0;
     two_tails  = 1'b0;
+    pointed_twice = 1'b0;
     pointed    = '0;
     resolving  = '0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       active[entry] = valid[entry] && !linked[entry] && phase[entry] != HP_RES;
       if (valid[entry] && next_valid[entry]) begin
+        if (pointed[next[entry]]) pointed_twice = 1'b1;
         pointed[next[entry]] = 1'b1;
         if (!valid[next[entry]] || (!linked[next[entry]] && phase[next[entry]] != HP_RES) ||
             lines[next[entry]] != lines[entry]) begin
@@ -134,6 +150,8 @@ module bnc_ht_chk
   assert property (@(posedge clk) disable iff (!rst_n) !bad_linked);
   one_tail_per_line_a :
   assert property (@(posedge clk) disable iff (!rst_n) !two_tails);
+  entry_named_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !pointed_twice);
 
   // An entry is in HP_RES exactly while it is in RES or LNK, and LNK holds
   // what RES held a cycle before
@@ -190,6 +208,40 @@ module bnc_ht_chk
 
   write_not_after_snoop_a :
   assert property (@(posedge clk) disable iff (!rst_n) write_first |-> !snp_held && !snp_arriving);
+
+  // Nor while a snoop waits at the tracker's input or resolves in RES. In
+  // LNK the line's active entry no longer asks, so only a write of another
+  // line may be first offered then.
+  logic lnk_snoop_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lnk_snoop_q <= 1'b0;
+    end else begin
+      lnk_snoop_q <= res_valid && res_snoop;
+    end
+  end
+
+  write_not_after_snoop_input_a :
+  assert property (@(posedge clk) disable iff (!rst_n) write_first |-> !snp_req_valid);
+  write_not_after_snoop_res_a :
+  assert property (@(posedge clk) disable iff (!rst_n) write_first |-> !(res_valid && res_snoop));
+  write_not_after_snoop_lnk_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_first && lnk_valid && lnk_snoop_q |-> line_of(sock_req_addr) != lines[lnk_index]);
+
+  // No new snoop answer is offered while they are held back for a waiting
+  // write, and the hold ends once a write is taken
+  answer_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n) answer_hold |-> !snp_rsp_valid);
+  answer_hold_ends_a :
+  assert property (@(posedge clk) disable iff (!rst_n) write_taken |=> !answer_hold);
+  // The request intake tells a PutM by its data flag
+  putm_has_data_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fab_req_valid |-> fab_req_has_data == (fab_req_opcode == F_PUTM));
+  answer_hold_c :
+  cover property (@(posedge clk) disable iff (!rst_n) write_waiting && answer_hold);
 
   // The destination of an entry's next Inv is the lowest node of its mask
   logic bad_inv_dst;
@@ -328,6 +380,29 @@ module bnc_ht_chk
       rsp_valid && !rsp_ready |=> rsp_valid && $stable(
       rsp_pkt
   ));
+
+  // The response register holds exactly the responses taken from the
+  // entries and not yet sent
+  logic [1:0] rsp_stage_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_stage_q <= '0;
+    end else begin
+      rsp_stage_q <= rsp_stage_q + 2'(pick_rsp_take) - 2'(rsp_valid && rsp_ready);
+    end
+  end
+
+  rsp_stage_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_stage_q == 2'(rsp_valid));
+
+  // Each response the port takes reaches its entry in the next cycle
+  home_stage_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fab_rsp_take |=> (home_ack == ($past(fab_rsp_opcode) == F_INV_ACK)) &&
+      (home_data == ($past(fab_rsp_opcode) == F_HOME_DATA)) && home_index == $past(fab_rsp_index));
+  home_stage_idle_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !fab_rsp_take |=> !home_ack && !home_data);
   sock_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       sock_req_valid && !sock_req_ready |=> sock_req_valid &&
@@ -438,11 +513,34 @@ module bnc_ht_chk
       (bnc_ht.u_work.u_decide.kind inside {HK_RD_OWN, HK_UPGRADE}) &&
       (|(bnc_ht.u_work.u_decide.u_sharers.holders & ~bnc_ht.u_work.u_decide.u_sharers.inv_targets)));
 
+  // Keep an entry whose reservation is at the pool or answered now
+  reserve_in_flight_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (bnc_ht.u_work.reserve_busy & ~valid) == '0);
+
+  // Apply every reservation grant to its entry
+  reserve_grant_applied_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_ht.ev.reserve_valid && bnc_ht.ev.reserve_grant |=>
+      bnc_ht.ent.has_reserve[$past(bnc_ht.ev.reserve_index)]);
+
+  // Give back the reservation of a read that LNK places behind its line
+  reserve_linked_cancel_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lnk_valid && !lnk_victim && (bnc_ht.ev.lnk_tail_found || bnc_ht.ev.lnk_insert) |=>
+      !bnc_ht.ent.need_reserve[$past(lnk_index)] &&
+      (!bnc_ht.ent.has_reserve[$past(lnk_index)] || bnc_ht.ent.cancel_pend[$past(lnk_index)]));
+
   cp_evict_buffer_full :
   cover property (@(posedge clk) disable iff (!rst_n)
       bnc_ht.fab_req.valid && bnc_ht.u_intake.req_free_valid_q && !bnc_ht.u_intake.victim_valid &&
       bnc_ht.u_intake.req_needs_alloc && !bnc_ht.u_intake.credit_ok &&
       (bnc_ht.u_intake.evict_used_q != '0));
+
+  // Hold one reservation request per entry at a time
+  reserve_one_per_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_ht.u_work.u_send.reserve_sent_valid && bnc_ht.u_work.u_send.reserve_valid |->
+      bnc_ht.u_work.u_send.reserve_sent_index != bnc_ht.u_work.u_send.reserve_index);
 
 endmodule
 
@@ -518,5 +616,17 @@ bind bnc_ht bnc_ht_chk #(
     .lb_alloc_id     (lb.alloc_id),
     .fab_req_take    (fab_req.valid && fab_req.ready && fab_req.pkt.has_data),
     .fab_req_buffer  (fab_req.pkt.buffer),
-    .home_buffer     (fab_rsp.pkt.buffer)
+    .home_buffer     (ev.home_buffer),
+    .res_snoop       (ev.res_snoop),
+    .snp_req_valid   (sock_snp.req_valid),
+    .pick_rsp_take   (ev.rsp_valid && ev.rsp_ready),
+    .fab_rsp_take    (fab_rsp.valid && fab_rsp.ready),
+    .fab_rsp_opcode  (fab_rsp.pkt.hdr.opcode),
+    .fab_rsp_index   (fab_rsp.pkt.hdr.home_txn[$clog2(Entries)-1:0]),
+    .write_waiting   (u_work.write_waiting),
+    .write_taken     (u_work.write_taken),
+    .answer_hold     (u_work.answer_hold),
+    .fab_req_valid   (fab_req.valid),
+    .fab_req_opcode  (fab_req.pkt.hdr.opcode),
+    .fab_req_has_data(fab_req.pkt.has_data)
 );

@@ -137,6 +137,13 @@ module bnc_ht_fields
 
   assign early_read = !ev.lnk_tail_found && !ev.lnk_insert &&
       kind_q[ev.lnk_index] inside {HK_RD_SHARED, HK_RD_OWN, HK_UPGRADE};
+
+  // Every fabric read asks for its reservation as it enters the line CAM,
+  // because a grant asked for in LNK would reach the socket request a cycle
+  // too late for the home path. LNK gives it back if the read waits.
+  logic cam_read;
+
+  assign cam_read = !ev.cam_snoop && ev.cam_kind inside {HK_RD_SHARED, HK_RD_OWN, HK_UPGRADE};
   assign decide_buffer_held = buf_held_q[ev.decide_index];
   assign decide_need_reserve = ev.plan.need_reserve && !has_reserve_q[ev.decide_index] &&
       !(ev.plan.need_buffer && decide_buffer_held);
@@ -235,7 +242,7 @@ module bnc_ht_fields
       update_wait_d[ev.cam_index] = 1'b0;
       dir_clean_d[ev.cam_index] = 1'b0;
       alloc_op_d[ev.cam_index] = ev.cam_alloc;
-      need_reserve_d[ev.cam_index] = 1'b0;
+      need_reserve_d[ev.cam_index] = cam_read;
       has_reserve_d[ev.cam_index] = 1'b0;
       cancel_pend_d[ev.cam_index] = 1'b0;
       need_buffer_d[ev.cam_index] = 1'b0;
@@ -292,10 +299,14 @@ module bnc_ht_fields
     end
 
     // Take a buffer for a new active read while its directory answer is
-    // on the way, so the socket read can leave as soon as it is decided
+    // on the way, so the socket read can leave as soon as it is decided.
+    // A read linked behind its line gives its reservation back.
     if (ev.lnk_valid && !ev.lnk_victim) begin
-      need_reserve_d[ev.lnk_index] = early_read;
+      need_reserve_d[ev.lnk_index] = early_read && need_reserve_q[ev.lnk_index];
       need_buffer_d[ev.lnk_index]  = early_read;
+      if (!early_read && has_reserve_q[ev.lnk_index]) begin
+        cancel_pend_d[ev.lnk_index] = 1'b1;
+      end
     end
 
     // Address check result
@@ -430,7 +441,12 @@ module bnc_ht_fields
     end
 
     // Pool
+    // A grant answers a request of two cycles ago. Give it back if the
+    // entry's decision has dropped the need for it since.
     if (ev.reserve_valid && ev.reserve_grant) begin
+      if (!need_reserve_d[ev.reserve_index]) begin
+        cancel_pend_d[ev.reserve_index] = 1'b1;
+      end
       need_reserve_d[ev.reserve_index] = 1'b0;
       has_reserve_d[ev.reserve_index]  = 1'b1;
     end

@@ -54,7 +54,9 @@ module bnc_ht_intake
   // Free entries, picked a cycle ahead
   // ---------------------------------------------------------------------
 
-  // A pick stays until it is claimed, so an offer that waits keeps its id
+  // A pick stays until it is claimed, so an offer that waits keeps its id.
+  // The next pick leaves out the held one and not the claims of this
+  // cycle, so that the search does not wait for the take.
 
   logic                 req_free_valid_q;
   index_t               req_free_q;
@@ -62,6 +64,9 @@ module bnc_ht_intake
   index_t               snp_free_q;
   index_t               evict_free_q;
   logic   [ENTRIES-1:0] claim_vec;
+  logic   [ENTRIES-1:0] req_pick_mask;
+  logic   [ENTRIES-1:0] snp_pick_mask;
+  logic   [ENTRIES-1:0] evict_pick_mask;
   logic                 req_free_found;
   index_t               req_free_index;
   logic                 snp_free_found;
@@ -75,10 +80,25 @@ module bnc_ht_intake
   logic   [ENTRIES-1:0] evict_free_onehot;
   // verilator lint_on UNUSEDSIGNAL
 
+  always_comb begin
+    req_pick_mask   = '0;
+    snp_pick_mask   = '0;
+    evict_pick_mask = '0;
+    if (req_free_valid_q) begin
+      req_pick_mask[req_free_q] = 1'b1;
+    end
+    if (snp_free_valid_q) begin
+      snp_pick_mask[snp_free_q] = 1'b1;
+    end
+    if (ev.evict_free_valid) begin
+      evict_pick_mask[evict_free_q] = 1'b1;
+    end
+  end
+
   bnc_ffs #(
       .N(ENTRIES)
   ) u_req_free (
-      .request(~ent.valid & ~claim_vec & request_range),
+      .request(~ent.valid & ~req_pick_mask & request_range),
       .found  (req_free_found),
       .onehot (req_free_onehot),
       .index  (req_free_index)
@@ -87,7 +107,7 @@ module bnc_ht_intake
   bnc_ffs #(
       .N(ENTRIES)
   ) u_snp_free (
-      .request(~ent.valid & ~claim_vec & snoop_range),
+      .request(~ent.valid & ~snp_pick_mask & snoop_range),
       .found  (snp_free_found),
       .onehot (snp_free_onehot),
       .index  (snp_free_index)
@@ -96,7 +116,7 @@ module bnc_ht_intake
   bnc_ffs #(
       .N(ENTRIES)
   ) u_evict_free (
-      .request(~ent.valid & ~claim_vec & evict_range),
+      .request(~ent.valid & ~evict_pick_mask & evict_range),
       .found  (evict_free_found),
       .onehot (evict_free_onehot),
       .index  (evict_free_index)
@@ -289,7 +309,9 @@ module bnc_ht_intake
   exd_state_t cam_state;
 
   assign ev.req_pkt = fab_req.pkt;
-  assign req_needs_alloc = ev.req_pkt.hdr.opcode != F_PUTM;
+  // A PutM is the one fabric request with data, and the flag is quicker to
+  // use than the opcode, because it reaches the port ready
+  assign req_needs_alloc = !ev.req_pkt.has_data;
   assign snp_candidate = live && snp_valid_q && snp_free_valid_q && !victim_valid && !ev.write_offer;
   assign req_candidate = live && fab_req.valid && req_free_valid_q && !victim_valid &&
                          (!req_needs_alloc || credit_ok);
@@ -371,7 +393,16 @@ module bnc_ht_intake
                                  : (TXN_W'(ev.op_index) | (TXN_W'(1) << DIR_UPDATE_BIT));
   assign exd_ctl.apply = sel_cam ? cam_apply : EXD_APPLY_NONE;
 
-  assign fab_req.ready = ev.cam_take && !ev.cam_snoop;
+  // The ready is worked out without the request's valid, from flops, the
+  // directory port's ready and the opcode, because it closes a loop through
+  // the packet layer's receive pick. It matches the take whenever a request
+  // is offered.
+  logic req_room;
+
+  assign req_room = cam_lock_q ? !cam_lock_snoop_q :
+                    (!snp_candidate && !victim_take_q && req_free_valid_q && !victim_valid &&
+                     (!req_needs_alloc || credit_ok));
+  assign fab_req.ready = live && sel_cam && req_room && exd.req_ready;
 
   // Victims use the CAM port in cycles without a new line offer
 
@@ -522,7 +553,9 @@ module bnc_ht_intake
   node_t  amap_p1_node_q;
   node_t  amap_p2_node_q;
 
-  assign amap.lookup_valid = ev.cam_take && !ev.cam_snoop;
+  // Look up every request offered, taken or not. The map is a plain
+  // pipeline, so the result two cycles after the take is the take's own.
+  assign amap.lookup_valid = fab_req.valid;
   assign amap.lookup_addr  = ev.req_pkt.hdr.addr;
   assign amap.lookup_src   = ev.req_pkt.hdr.src;
 

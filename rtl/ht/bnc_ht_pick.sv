@@ -16,6 +16,8 @@ module bnc_ht_pick #(
 
   logic              pick_valid_q;
   logic [IndexW-1:0] pick_q;
+  logic [     N-1:0] pick_onehot_q;
+  logic [     N-1:0] load_onehot;
   logic [     N-1:0] mask_q;
   logic              refill;
   logic [     N-1:0] other_request;
@@ -24,15 +26,14 @@ module bnc_ht_pick #(
   logic              any_found;
   logic [IndexW-1:0] any_index;
 
-  // The one-hot results duplicate the indices
-  // verilator lint_off UNUSEDSIGNAL
   logic [     N-1:0] upper_onehot;
   logic [     N-1:0] any_onehot;
-  // verilator lint_on UNUSEDSIGNAL
 
   // Offer the held pick only while its entry still asks. The index comes
   // from a flop, so the entry's fields are read without a search in front.
-  assign valid  = pick_valid_q && request[pick_q];
+  // The valid is an AND-OR with a one-hot copy of the pick, which is
+  // shallower than a mux on the index, because it often leaves the unit.
+  assign valid  = pick_valid_q && |(pick_onehot_q & request);
   assign index  = pick_q;
   assign refill = !valid || accept;
 
@@ -66,18 +67,27 @@ module bnc_ht_pick #(
 
   // Pick the next entry, the held one when no other asks, or the one the
   // caller knows will ask
+  always_comb begin
+    load_onehot = '0;
+    load_onehot[load_index] = 1'b1;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pick_valid_q <= 1'b0;
-      pick_q       <= '0;
+      pick_valid_q  <= 1'b0;
+      pick_q        <= '0;
+      pick_onehot_q <= '0;
     end else if (refill) begin
       pick_valid_q <= load_valid || any_found || valid;
       if (load_valid) begin
-        pick_q <= load_index;
+        pick_q        <= load_index;
+        pick_onehot_q <= load_onehot;
       end else if (upper_found) begin
-        pick_q <= upper_index;
+        pick_q        <= upper_index;
+        pick_onehot_q <= upper_onehot;
       end else if (any_found) begin
-        pick_q <= any_index;
+        pick_q        <= any_index;
+        pick_onehot_q <= any_onehot;
       end
     end
   end

@@ -8,6 +8,10 @@ package bnc_ht_pkg;
   localparam int unsigned SNOOP_BASE = REQ_ENTRIES;
   localparam int unsigned EVICT_BASE = HT_ENTRIES;
 
+  // Cycles a socket write waits behind socket snoops before the snoop
+  // answers are held back
+  localparam int unsigned WRITE_WAIT_LIMIT = 64;
+
   // The answer to a final update only frees its entry. Its id carries this bit.
   localparam int unsigned DIR_UPDATE_BIT = TXN_W - 1;
 

@@ -17,6 +17,7 @@ module bnc_ht_send
     input logic [ENTRIES-1:0] want_free,
     input logic [ENTRIES-1:0] want_cancel,
     input logic [ENTRIES-1:0] want_sock,
+    input logic [ENTRIES-1:0] want_sock_write,
     input logic [ENTRIES-1:0] want_snp,
     input logic [ENTRIES-1:0] want_rsp,
     input logic [ENTRIES-1:0] want_fwd,
@@ -28,8 +29,11 @@ module bnc_ht_send
     input logic              sock_load_valid,
     input logic [IndexW-1:0] sock_load_index,
 
-    // Socket writes held back for a snoop in the link agent's input flop
+    // Socket writes held back for a socket snoop, and snoop answers held
+    // back for a waiting socket write
+    input logic write_block,
     input logic write_hold,
+    input logic answer_hold,
 
     // Entry fields
     input line_addr_t [ENTRIES-1:0] lines,
@@ -52,27 +56,29 @@ module bnc_ht_send
     input node_mask_t               inv_mask [ENTRIES],
 
     // Picks
-    output logic                    reserve_valid,
-    output logic       [IndexW-1:0] reserve_index,
-    output logic                    buffer_valid,
-    output logic       [IndexW-1:0] buffer_index,
-    output logic                    free_valid,
-    output logic       [IndexW-1:0] free_index,
-    output logic                    cancel_valid,
-    output logic       [IndexW-1:0] cancel_index,
-    output logic                    sock_valid,
-    output logic       [IndexW-1:0] sock_index,
-    output logic                    snp_valid,
-    output logic       [IndexW-1:0] snp_index,
-    output logic                    rsp_valid,
-    output logic       [IndexW-1:0] rsp_pick,
-    output logic                    fwd_valid,
-    output logic       [IndexW-1:0] fwd_pick,
-    output logic                    fwd_inv,
-    output node_mask_t              fwd_mask,
-    output node_mask_t              inv_onehot,
-    output node_t                   inv_next,
-    output logic                    fwd_room,
+    output logic                     reserve_valid,
+    output logic       [ IndexW-1:0] reserve_index,
+    output logic       [ENTRIES-1:0] reserve_busy,
+    output logic                     buffer_valid,
+    output logic       [ IndexW-1:0] buffer_index,
+    output logic                     free_valid,
+    output logic       [ IndexW-1:0] free_index,
+    output logic                     cancel_valid,
+    output logic       [ IndexW-1:0] cancel_index,
+    output logic                     sock_valid,
+    output logic       [ IndexW-1:0] sock_index,
+    output logic                     snp_valid,
+    output logic       [ IndexW-1:0] snp_index,
+    output logic                     rsp_valid,
+    output logic       [ IndexW-1:0] rsp_pick,
+    output logic                     fwd_valid,
+    output logic       [ IndexW-1:0] fwd_pick,
+    output logic                     fwd_inv,
+    output node_mask_t               fwd_mask,
+    output node_mask_t               inv_onehot,
+    output node_t                    inv_next,
+    output logic                     fwd_room,
+    output logic                     rsp_room,
 
     // Ports
     bnc_lb_ctl_if.client    lb,
@@ -84,7 +90,17 @@ module bnc_ht_send
 
   typedef logic [IndexW-1:0] index_t;
 
-  // Pool reservation and allocation
+  // Pool reservation and allocation. The reserve pick moves on every
+  // cycle, because the pool answers a cycle after the request leaves. The
+  // entry answered now is reported as the reserve event.
+  logic   reserve_ask_valid;
+  index_t reserve_ask_index;
+  logic   reserve_sent_valid;
+  index_t reserve_sent_index;
+  // The entry table reads the grant straight from the port
+  // verilator lint_off UNUSEDSIGNAL
+  logic   reserve_answer_grant;
+  // verilator lint_on UNUSEDSIGNAL
 
   bnc_ht_pick #(
       .N(ENTRIES)
@@ -92,12 +108,40 @@ module bnc_ht_send
       .clk       (clk),
       .rst_n     (rst_n),
       .request   (want_reserve),
-      .accept    (lb.reserve_grant),
+      .accept    (1'b1),
       .load_valid(1'b0),
       .load_index('0),
-      .valid     (reserve_valid),
-      .index     (reserve_index)
+      .valid     (reserve_ask_valid),
+      .index     (reserve_ask_index)
   );
+
+  bnc_lbp_reserve #(
+      .TAG_W(IndexW)
+  ) u_reserve (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ask_valid    (reserve_ask_valid),
+      .ask_class    (LB_CLS_HT),
+      .ask_tag      (reserve_ask_index),
+      .sent_valid   (reserve_sent_valid),
+      .sent_tag     (reserve_sent_index),
+      .answer_valid (reserve_valid),
+      .answer_tag   (reserve_index),
+      .answer_grant (reserve_answer_grant),
+      .reserve_valid(lb.reserve_valid),
+      .reserve_class(lb.reserve_class),
+      .reserve_grant(lb.reserve_grant)
+  );
+
+  always_comb begin
+    reserve_busy = '0;
+    if (reserve_sent_valid) begin
+      reserve_busy[reserve_sent_index] = 1'b1;
+    end
+    if (reserve_valid) begin
+      reserve_busy[reserve_index] = 1'b1;
+    end
+  end
 
   bnc_ht_pick #(
       .N(ENTRIES)
@@ -138,15 +182,25 @@ module bnc_ht_send
       .index     (cancel_index)
   );
 
-  assign lb.reserve_valid = reserve_valid;
-  assign lb.reserve_class = LB_CLS_HT;
-  assign lb.alloc_valid   = buffer_valid;
-  assign lb.alloc_class   = LB_CLS_HT;
-  assign lb.free_valid    = free_valid;
-  assign lb.free_class    = LB_CLS_HT;
-  assign lb.free_id       = buffer[free_index];
-  assign lb.cancel_valid  = cancel_valid;
-  assign lb.cancel_class  = LB_CLS_HT;
+  assign lb.alloc_valid  = buffer_valid;
+  assign lb.alloc_class  = LB_CLS_HT;
+  assign lb.free_class   = LB_CLS_HT;
+  assign lb.cancel_class = LB_CLS_HT;
+
+  // Send frees and cancels from flops
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lb.free_valid   <= 1'b0;
+      lb.cancel_valid <= 1'b0;
+    end else begin
+      lb.free_valid   <= free_valid;
+      lb.cancel_valid <= cancel_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lb.free_id <= buffer[free_index];
+  end
 
   // Socket requests. A decided entry whose buffer is granted now asks next.
   // A buffer taken during the lookup loads nothing, because its entry has
@@ -159,9 +213,11 @@ module bnc_ht_send
   assign sock_next_valid = buffer_to_sock || sock_load_valid;
   assign sock_next_index = buffer_to_sock ? buffer_index : sock_load_index;
 
-  logic sock_pick_valid;
-  logic sock_write;
-  logic sock_held;
+  logic               sock_pick_valid;
+  logic               sock_write;
+  logic               sock_pick_write;
+  logic               sock_held;
+  logic [ENTRIES-1:0] sock_select;
 
   bnc_ht_pick #(
       .N(ENTRIES)
@@ -169,16 +225,26 @@ module bnc_ht_send
       .clk       (clk),
       .rst_n     (rst_n),
       .request   (want_sock),
-      .accept    (sock.req_ready && !sock_held),
+      .accept    (sock.req_ready || sock_held),
       .load_valid(sock_next_valid),
       .load_index(sock_next_index),
       .valid     (sock_pick_valid),
       .index     (sock_index)
   );
 
-  // Hold a picked write back for a snoop that has just arrived
-  assign sock_write = sock_op[sock_index] inside {SL_WB_MTOI, SL_WB_MTOS};
-  assign sock_held  = write_hold && sock_write;
+  // Hold a picked write back for a socket snoop, and pass it over so that
+  // the pick moves on. The block is applied to the held pick and not to
+  // the request vector, to keep its fanout off the port. The arrival flag
+  // comes straight from the link agent's input flop and meets the pick's
+  // write flag in the last gates before the port.
+  always_comb begin
+    sock_select = '0;
+    sock_select[sock_index] = 1'b1;
+  end
+
+  assign sock_pick_write = |(sock_select & want_sock_write);
+  assign sock_write      = sock_op[sock_index] inside {SL_WB_MTOI, SL_WB_MTOS};
+  assign sock_held       = sock_pick_valid && sock_pick_write && (write_block || write_hold);
   assign sock_valid = sock_pick_valid && !sock_held;
 
   assign sock.req_valid    = sock_valid;
@@ -189,7 +255,9 @@ module bnc_ht_send
   assign sock.req_buffer   = buffer[sock_index];
   assign sock.rsp_ready    = live;
 
-  // Socket snoop answers
+  // Socket snoop answers. A held-back answer is passed over like a held
+  // write.
+  logic snp_pick_valid;
 
   bnc_ht_pick #(
       .N(ENTRIES)
@@ -197,13 +265,14 @@ module bnc_ht_send
       .clk       (clk),
       .rst_n     (rst_n),
       .request   (want_snp),
-      .accept    (sock_snp.rsp_ready),
+      .accept    (sock_snp.rsp_ready || answer_hold),
       .load_valid(1'b0),
       .load_index('0),
-      .valid     (snp_valid),
+      .valid     (snp_pick_valid),
       .index     (snp_index)
   );
 
+  assign snp_valid             = snp_pick_valid && !answer_hold;
   assign sock_snp.rsp_valid    = snp_valid;
   assign sock_snp.rsp_opcode   = snp_state[snp_index] == MESI_S ? SL_RSP_S : SL_RSP_I;
   assign sock_snp.rsp_tag      = snp_tag[snp_index];
@@ -222,33 +291,57 @@ module bnc_ht_send
       .clk       (clk),
       .rst_n     (rst_n),
       .request   (want_rsp),
-      .accept    (fab_rsp_out.ready),
+      .accept    (rsp_room),
       .load_valid(1'b0),
       .load_index('0),
       .valid     (rsp_valid),
       .index     (rsp_pick)
   );
 
+  pkt_t rsp_pkt;
+  logic rsp_out_valid_q;
+  pkt_t rsp_out_q;
+
   always_comb begin
-    fab_rsp_out.pkt                = '0;
-    fab_rsp_out.pkt.hdr.opcode     = rsp_op[rsp_pick];
-    fab_rsp_out.pkt.hdr.dst        = req_node[rsp_pick];
-    fab_rsp_out.pkt.hdr.src        = node_id;
-    fab_rsp_out.pkt.hdr.req_node   = req_node[rsp_pick];
-    fab_rsp_out.pkt.hdr.req_txn    = req_txn[rsp_pick];
-    fab_rsp_out.pkt.hdr.home_txn   = txn_t'(rsp_pick);
-    fab_rsp_out.pkt.hdr.addr       = pa_of(lines[rsp_pick]);
-    fab_rsp_out.pkt.hdr.ack_cnt    = ack_cnt[rsp_pick];
-    fab_rsp_out.pkt.hdr.stale      = rsp_stale[rsp_pick];
-    fab_rsp_out.pkt.has_data       = rsp_data[rsp_pick];
-    fab_rsp_out.pkt.buffer         = buffer[rsp_pick];
+    rsp_pkt                = '0;
+    rsp_pkt.hdr.opcode     = rsp_op[rsp_pick];
+    rsp_pkt.hdr.dst        = req_node[rsp_pick];
+    rsp_pkt.hdr.src        = node_id;
+    rsp_pkt.hdr.req_node   = req_node[rsp_pick];
+    rsp_pkt.hdr.req_txn    = req_txn[rsp_pick];
+    rsp_pkt.hdr.home_txn   = txn_t'(rsp_pick);
+    rsp_pkt.hdr.addr       = pa_of(lines[rsp_pick]);
+    rsp_pkt.hdr.ack_cnt    = ack_cnt[rsp_pick];
+    rsp_pkt.hdr.stale      = rsp_stale[rsp_pick];
+    rsp_pkt.has_data       = rsp_data[rsp_pick];
+    rsp_pkt.buffer         = buffer[rsp_pick];
 
     // Hand the line to the packet layer, which frees it once read
-    fab_rsp_out.pkt.release_buffer = rsp_data[rsp_pick];
-    fab_rsp_out.pkt.buffer_class   = LB_CLS_HT;
+    rsp_pkt.release_buffer = rsp_data[rsp_pick];
+    rsp_pkt.buffer_class   = LB_CLS_HT;
   end
 
-  assign fab_rsp_out.valid = rsp_valid;
+  // Drive the port from an output register like the forward port. The
+  // entry counts its response as sent when the register takes it, and the
+  // packet carries its buffer, so the entry may be freed meanwhile.
+  assign rsp_room = !rsp_out_valid_q || fab_rsp_out.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_out_valid_q <= 1'b0;
+    end else if (rsp_room) begin
+      rsp_out_valid_q <= rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_valid && rsp_room) begin
+      rsp_out_q <= rsp_pkt;
+    end
+  end
+
+  assign fab_rsp_out.valid = rsp_out_valid_q;
+  assign fab_rsp_out.pkt   = rsp_out_q;
 
   // Forwards and invalidations
   logic inv_found;

@@ -39,7 +39,8 @@ module bnc_ht_want
                            !ent.sock_pend_next[entry] && !ent.sock_wait_next[entry];
 
       // Pool
-      reserve_d[entry] = ent.need_reserve_next[entry] && pool_phase[entry];
+      reserve_d[entry] = ent.need_reserve_next[entry] &&
+                         (pool_phase[entry] || ent.phase_next[entry] == HP_RES);
       buffer_d[entry] = !ent.need_reserve_next[entry] && ent.need_buffer_next[entry] && pool_phase[entry];
       cancel_d[entry] = ent.valid_next[entry] && ent.cancel_pend_next[entry];
       free_d[entry] = run[entry] && ent.buf_held_next[entry] && (ent.spare_next[entry] ||

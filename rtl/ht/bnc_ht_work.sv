@@ -35,6 +35,7 @@ module bnc_ht_work
 
   logic                     write_block;
   logic                     write_hold;
+  logic                     answer_hold;
 
   // Decision, from a directory answer or a waiting entry
 
@@ -177,11 +178,11 @@ module bnc_ht_work
   end
 
   always_ff @(posedge clk) begin
-    ev.decide_index     <= now_index;
-    ev.decide_state     <= now_state;
-    ev.plan             <= now_plan;
-    ev.decide_unknown   <= decide_unknown;
-    ev.side_target      <= read_host_q;
+    ev.decide_index   <= now_index;
+    ev.decide_state   <= now_state;
+    ev.plan           <= now_plan;
+    ev.decide_unknown <= decide_unknown;
+    ev.side_target    <= read_host_q;
   end
 
   // ---------------------------------------------------------------------
@@ -207,6 +208,7 @@ module bnc_ht_work
   // nothing, because its Invs, grant and data use may change.
   logic [ENTRIES-1:0] answer_here;
   logic [ENTRIES-1:0] side_hold;
+  logic [ENTRIES-1:0] reserve_busy;
 
   always_comb begin
     answer_here = '0;
@@ -219,10 +221,10 @@ module bnc_ht_work
     end
   end
 
-  assign want_reserve = ent.want_reserve & ~answer_here;
+  assign want_reserve = ent.want_reserve & ~answer_here & ~reserve_busy;
   assign want_buffer  = ent.want_buffer & ~answer_here;
   assign want_cancel  = ent.want_cancel;
-  assign want_sock    = ent.want_sock_read | (write_block ? '0 : ent.want_sock_write);
+  assign want_sock    = ent.want_sock_read | ent.want_sock_write;
   assign want_side    = ent.want_side;
   assign want_rsp     = ent.want_rsp & ~side_hold;
   assign want_fwd     = ent.want_fwd & ~side_hold;
@@ -245,7 +247,7 @@ module bnc_ht_work
                          ent.inv_mask[entry] == '0 && ent.acks_wait[entry] == '0 && !ent.data_wait[entry] &&
                          !ent.snp_pend[entry] && (!ent.buf_held[entry] || ent.pass_data[entry]) &&
                          !ent.dir_wait[entry] &&
-                         !ent.cancel_pend[entry] && !ent.has_reserve[entry];
+                         !ent.cancel_pend[entry] && !ent.has_reserve[entry] && !reserve_busy[entry];
     end
   end
 
@@ -270,6 +272,7 @@ module bnc_ht_work
       .want_free        (want_free),
       .want_cancel      (want_cancel),
       .want_sock        (want_sock),
+      .want_sock_write  (ent.want_sock_write),
       .want_snp         (want_snp),
       .want_rsp         (want_rsp),
       .want_fwd         (want_fwd),
@@ -278,7 +281,9 @@ module bnc_ht_work
       .buffer_run       (run[ev.buffer_index]),
       .sock_load_valid  (decide_sock),
       .sock_load_index  (ev.decide_index),
+      .write_block      (write_block),
       .write_hold       (write_hold),
+      .answer_hold      (answer_hold),
       .lines            (ent.lines),
       .buffer           (ent.buffer),
       .buf_held         (ent.buf_held),
@@ -299,6 +304,7 @@ module bnc_ht_work
       .inv_mask         (ent.inv_mask),
       .reserve_valid    (ev.reserve_valid),
       .reserve_index    (ev.reserve_index),
+      .reserve_busy     (reserve_busy),
       .buffer_valid     (ev.buffer_valid),
       .buffer_index     (ev.buffer_index),
       .free_valid       (ev.free_valid),
@@ -318,6 +324,7 @@ module bnc_ht_work
       .inv_onehot       (ev.inv_onehot),
       .inv_next         (ev.inv_next),
       .fwd_room         (ev.fwd_ready),
+      .rsp_room         (ev.rsp_ready),
       .lb               (lb),
       .sock             (sock),
       .sock_snp         (sock_snp),
@@ -359,11 +366,49 @@ module bnc_ht_work
     end
   end
 
-  // The pick searches with the registered block. A snoop in the link agent's
-  // input flop is known only in its own cycle, so it holds back the write
-  // already picked, which is a few gates from the port.
+  // Both holds act on the write already picked. A snoop in the link agent's
+  // input flop is known only in its own cycle.
   assign write_block = !ev.write_offer && block_q;
   assign write_hold  = !ev.write_offer && snp_arriving;
+
+  // Bound the wait of a socket write behind a stream of socket snoops.
+  // Once a write has waited WRITE_WAIT_LIMIT cycles, new snoop answers are
+  // held back until a write is taken. SNP credit returns only with an
+  // answer, so the socket can then send at most its few remaining snoops,
+  // and the block ends once they have entered their entries.
+  localparam int unsigned WaitW = $clog2(WRITE_WAIT_LIMIT + 1);
+
+  logic             write_waiting;
+  logic             write_taken;
+  logic [WaitW-1:0] write_wait_q;
+  logic             answer_hold_q;
+  logic             answer_offer_q;
+
+  assign write_waiting = |ent.want_sock_write && write_block;
+  assign write_taken   = ev.sock_valid && sock.req_ready && sock.req_has_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_wait_q   <= '0;
+      answer_hold_q  <= 1'b0;
+      answer_offer_q <= 1'b0;
+    end else begin
+      answer_offer_q <= sock_snp.rsp_valid && !sock_snp.rsp_ready;
+      if (write_taken || !(|ent.want_sock_write)) begin
+        write_wait_q  <= '0;
+        answer_hold_q <= 1'b0;
+      end else if (write_waiting) begin
+        if (write_wait_q == WaitW'(WRITE_WAIT_LIMIT)) begin
+          answer_hold_q <= 1'b1;
+        end else begin
+          write_wait_q <= write_wait_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // An answer already offered stays offered
+  assign answer_hold = answer_hold_q && !answer_offer_q;
 
   // Serve a waiting snoop beside an active entry that waits on the socket.
   // The chain is left alone while a new line resolves in either stage.
@@ -398,10 +443,32 @@ module bnc_ht_work
   // Responses to the home
   // ---------------------------------------------------------------------
 
+  // Register every response before any use. The port is always ready,
+  // so the register never holds one back.
+  logic    home_valid_q;
+  fab_op_e home_opcode_q;
+  index_t  home_index_q;
+  lb_id_t  home_buffer_q;
+
   assign fab_rsp.ready = live;
-  assign ev.home_index = fab_rsp.pkt.hdr.home_txn[IndexW-1:0];
-  assign ev.home_ack = fab_rsp.valid && fab_rsp.ready && fab_rsp.pkt.hdr.opcode == F_INV_ACK;
-  assign ev.home_data = fab_rsp.valid && fab_rsp.ready && fab_rsp.pkt.hdr.opcode == F_HOME_DATA;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      home_valid_q <= 1'b0;
+    end else begin
+      home_valid_q <= fab_rsp.valid && fab_rsp.ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    home_opcode_q <= fab_rsp.pkt.hdr.opcode;
+    home_index_q  <= fab_rsp.pkt.hdr.home_txn[IndexW-1:0];
+    home_buffer_q <= fab_rsp.pkt.buffer;
+  end
+
+  assign ev.home_index = home_index_q;
+  assign ev.home_ack = home_valid_q && home_opcode_q == F_INV_ACK;
+  assign ev.home_data = home_valid_q && home_opcode_q == F_HOME_DATA;
 
   assign ev.sock_rsp_index = sock.rsp_tag[IndexW-1:0];
   assign ev.sock_rsp = sock.rsp_valid && sock.rsp_ready;
@@ -412,8 +479,7 @@ module bnc_ht_work
   assign ev.alloc_id = lb.alloc_id;
   assign ev.sock_ready = sock.req_ready;
   assign ev.snp_ready = sock_snp.rsp_ready;
-  assign ev.rsp_ready = fab_rsp_out.ready;
-  assign ev.home_buffer = fab_rsp.pkt.buffer;
+  assign ev.home_buffer = home_buffer_q;
 
   // Ports read only in part
   // verilator lint_off UNUSEDSIGNAL

@@ -200,6 +200,7 @@ module tb_ht;
   int ht_reserved;
   lb_id_t next_free_q;
   bit reserve_ok_q;
+  lb_class_e grant_class_q;
   bit alloc_ok_q;
 
   // Packet layer model: a released line is read some cycles after the
@@ -229,6 +230,7 @@ module tb_ht;
     pa_t     addr;
   } snoop_t;
   snoop_t snoop_q[$];
+  int fwd_kind_q[$];
   // Snoops on the link before the link agent's input flop, and snoops the
   // home has accepted whose directory lookup has not left yet
   snoop_t snoop_pins_q[$];
@@ -263,6 +265,12 @@ module tb_ht;
   int stat_evict_upgrade;
   int stat_relink_snoop[2];
   int stat_snoop_meet;
+  // Orders that the one-pass cases must reach: a PutM, SnpData and RdShared
+  // chain on one line, and a snoop's link against the free of its line's entry
+  bit chain_seen;
+  line_addr_t watch_line;
+  int watch_free_at;
+  int watch_link_at;
   line_addr_t meet_line;
   bit meet_seen;
   // Which of a snoop and a request took the CAM first for one line
@@ -782,8 +790,11 @@ module tb_ht;
   // Node models
   // ---------------------------------------------------------------------
 
+  // Fix every node model's answer time while a sweep needs one read length
+  bit fixed_answers = 0;
+
   function automatic void send(input msg_t m, input int min_delay, input int spread);
-    m.due = cycle + longint'(min_delay) + longint'(rng.below(spread + 1));
+    m.due = cycle + longint'(min_delay) + (fixed_answers ? 0 : longint'(rng.below(spread + 1)));
     flight.push_back(m);
   endfunction
 
@@ -1021,7 +1032,8 @@ module tb_ht;
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
-      map_valid_q <= 1'b0;
+      map_valid_q      <= 1'b0;
+      lb.reserve_grant <= 1'b0;
     end else begin
       tick();
     end
@@ -1061,8 +1073,8 @@ module tb_ht;
     end
 
     // Pool reservations and allocations
-    if (lb.reserve_valid && lb.reserve_grant) begin
-      if (lb.reserve_class != LB_CLS_HT) fail_now("reservation in a foreign class");
+    if (lb.reserve_grant) begin
+      if (grant_class_q != LB_CLS_HT) fail_now("reservation in a foreign class");
       ht_reserved++;
     end
     if (lb.alloc_valid && lb.alloc_grant) begin
@@ -1102,6 +1114,19 @@ module tb_ht;
       if (dut.ent.snoop_behind[dut.ev.lnk_head]) stat_relink_snoop[1]++;
     end
     if (dut.ev.res_insert) stat_snoop_insert++;
+    for (int e = 0; e < 64 + int'(EVICT_ENTRIES); e++) begin
+      if (dut.ent.valid[e] && dut.ent.kind[e] == bnc_ht_pkg::HK_PUTM && dut.ent.next_valid[e] &&
+          dut.ent.lines[e] == watch_line &&
+          dut.ent.kind[dut.ent.next[e]] == bnc_ht_pkg::HK_SNP_DATA &&
+          dut.ent.next_valid[dut.ent.next[e]] &&
+          dut.ent.kind[dut.ent.next[dut.ent.next[e]]] == bnc_ht_pkg::HK_RD_SHARED)
+        chain_seen = 1'b1;
+    end
+    if (dut.ev.release_valid && dut.ent.lines[dut.ev.release_index] == watch_line &&
+        !(dut.ent.kind[dut.ev.release_index] inside {bnc_ht_pkg::HK_SNP_INV, bnc_ht_pkg::HK_SNP_DATA}) &&
+        watch_free_at < 0)
+      watch_free_at = cycle;
+    if (dut.ev.res_valid && dut.ev.res_snoop) watch_link_at = cycle;
     if (exd.req_valid && exd.req_ready) begin
       if (exd.req_op == DIR_APPLY) stat_lookups++;
       else stat_updates++;
@@ -1181,7 +1206,8 @@ module tb_ht;
           if (nodes[key(node, line)].copy == CM)
             fail_now("socket snoop answered while a node owns the line");
           if (snoop_op[tag] == int'(SL_SNP_INV) && nodes[key(node, line)].copy != CI) begin
-            fail_now("SnpInv answered while a node shares the line");
+            fail_now($sformatf("SnpInv (tag %0d) of line %0h answered while node %0d shares it",
+                               tag, line, node));
           end
         end
       end
@@ -1285,24 +1311,33 @@ module tb_ht;
       sock.rsp_valid <= 1'b0;
     end
 
-    // Packets from the home to the fabric
+    // Packets from the home to the fabric. A response takes its place in
+    // the home's order of its line when the tracker hands it to its output
+    // register, because the entry may then be freed and the next entry of
+    // the line may start before the port takes the response.
+    if (dut.u_work.u_send.rsp_valid && dut.u_work.u_send.rsp_room) begin
+      pkt_t p;
+      line_addr_t line;
+      p = dut.u_work.u_send.rsp_pkt;
+      line = line_of(p.hdr.addr);
+      if (p.hdr.src != node_t'(HOME)) fail_now("response with a wrong source");
+      observe(line, 0, int'(p.hdr.req_node), int'(p.hdr.req_txn), -1, 0, $sformatf(
+              "RSP %s %0d %0d %0d", p.hdr.opcode.name(), p.hdr.dst, p.hdr.ack_cnt, p.hdr.stale));
+      if (p.has_data && buf_value[p.buffer] != golden[line])
+        fail_now($sformatf("home sends a stale line %0h", line));
+    end
     if (fab_rsp_out.valid && fab_rsp_out.ready) begin
       pkt_t p;
       msg_t r;
       line_addr_t line;
       p = fab_rsp_out.pkt;
       line = line_of(p.hdr.addr);
-      if (p.hdr.src != node_t'(HOME)) fail_now("response with a wrong source");
-      observe(line, 0, int'(p.hdr.req_node), int'(p.hdr.req_txn), -1, 0, $sformatf(
-              "RSP %s %0d %0d %0d", p.hdr.opcode.name(), p.hdr.dst, p.hdr.ack_cnt, p.hdr.stale));
       r = make(TO_REQUESTER, p.hdr.opcode, int'(p.hdr.req_node), line);
       r.req_txn = int'(p.hdr.req_txn);
       r.ack = int'(p.hdr.ack_cnt);
       r.stale = p.hdr.stale;
       if (p.has_data) begin
         fpl_read_t read;
-        if (buf_value[p.buffer] != golden[line])
-          fail_now($sformatf("home sends a stale line %0h", line));
         if (!p.release_buffer || p.buffer_class != LB_CLS_HT)
           fail_now("home keeps the buffer of a line it has sent");
         if (fpl_owned[p.buffer])
@@ -1318,31 +1353,45 @@ module tb_ht;
       end
       send(r, 1, 10);
     end
-    if (fab_fwd_out.valid && fab_fwd_out.ready) begin
+    // A forward or Inv takes its place in the home's order when the
+    // tracker hands it to its output register, as a response does
+    if (dut.u_work.u_send.fwd_valid && dut.u_work.u_send.fwd_room) begin
       pkt_t p;
-      msg_t r;
       line_addr_t line;
       int kind;
       string text;
       string prefix;
-      p = fab_fwd_out.pkt;
+      p = dut.u_work.u_send.fwd_pkt;
       line = line_of(p.hdr.addr);
-      if (int'(p.hdr.dst) == int'(HOME) || int'(p.hdr.dst) >= int'(NODE_COUNT)) begin
-        fail_now($sformatf("forward to node %0d", p.hdr.dst));
-      end
       prefix = "";
       if (p.hdr.to_home) prefix = "H";
       if (p.hdr.opcode == F_INV) begin
         text = $sformatf("INV%s %0d", prefix, p.hdr.dst);
-        if (p.hdr.to_home) stat_inv_home++;
-        else stat_inv++;
-        inv_targets_seen[p.hdr.dst] = 1'b1;
       end else begin
         text = $sformatf("FWD%s %s %0d", prefix, p.hdr.opcode.name(), p.hdr.dst);
       end
       kind = !p.hdr.to_home ? 0 : (own_eviction(line, int'(p.hdr.home_txn), text) ? 2 : 1);
       observe(line, kind, int'(p.hdr.req_node), int'(p.hdr.req_txn), -1, int'(p.hdr.home_txn),
               text);
+      fwd_kind_q.push_back(kind);
+    end
+    if (fab_fwd_out.valid && fab_fwd_out.ready) begin
+      pkt_t p;
+      msg_t r;
+      line_addr_t line;
+      int kind;
+      p = fab_fwd_out.pkt;
+      line = line_of(p.hdr.addr);
+      if (int'(p.hdr.dst) == int'(HOME) || int'(p.hdr.dst) >= int'(NODE_COUNT)) begin
+        fail_now($sformatf("forward to node %0d", p.hdr.dst));
+      end
+      if (fwd_kind_q.size() == 0) fail_now("forward at the port that the tracker never issued");
+      kind = fwd_kind_q.pop_front();
+      if (p.hdr.opcode == F_INV) begin
+        if (p.hdr.to_home) stat_inv_home++;
+        else stat_inv++;
+        inv_targets_seen[p.hdr.dst] = 1'b1;
+      end
       r = make(TO_NODE, p.hdr.opcode, int'(p.hdr.dst), line);
       r.req_node = int'(p.hdr.req_node);
       r.req_txn = int'(p.hdr.req_txn);
@@ -1429,6 +1478,10 @@ module tb_ht;
     rsp_ready_q  <= rng.chance(ready_percent);
     snp_ready_q  <= rng.chance(ready_percent);
     reserve_ok_q <= rng.chance(ready_percent);
+
+    // Answer a reservation request in the next cycle, as the pool does
+    lb.reserve_grant <= rst_n && lb.reserve_valid && reserve_ok_q;
+    grant_class_q    <= lb.reserve_class;
     alloc_ok_q   <= rng.chance(ready_percent);
     for (int id = 0; id < int'(LB_MAX_ENTRIES); id++) begin
       if (!buf_used[id]) begin
@@ -1444,7 +1497,6 @@ module tb_ht;
   assign fab_fwd_out.ready     = fwd_ready_q;
   assign fab_rsp_out.ready     = rsp_ready_q;
   assign sock_snp.rsp_ready    = snp_ready_q;
-  assign lb.reserve_grant      = lb.reserve_valid && reserve_ok_q;
   assign lb.alloc_grant        = lb.alloc_valid && alloc_ok_q;
   assign lb.alloc_id           = next_free_q;
   assign sock_snp.req_has_data = 1'b0;
@@ -1556,6 +1608,7 @@ module tb_ht;
     sock_busy.delete();
     snoop_q.delete();
     snoop_pins_q.delete();
+    fwd_kind_q.delete();
     snoop_taken_q.delete();
     snoop_line.delete();
     snoop_op.delete();
@@ -1994,6 +2047,9 @@ module tb_ht;
   task automatic one_pass();
     line_addr_t line;
     int base;
+    int chains;
+    int offsets[80];
+    int crossing;
     int lookups;
     int updates;
     strict_link   = 1'b1;
@@ -2016,20 +2072,27 @@ module tb_ht;
     // linked behind it allocates the way, and a SnpData placed between them
     // hands the line on without writing HOME. Each snoop delay gives its own
     // order, and a RdOwn afterwards must find the reader in the directory.
+    chains = 0;
     for (int delay = 0; delay < 8; delay++) begin
       line = line_at(120 + delay, 0);
       issue(1, F_RD_OWN, line);
       wait_quiet("owner");
+      watch_line = line;
+      chain_seen = 1'b0;
       issue(1, F_PUTM, line);
       issue(3, F_RD_SHARED, line);
       repeat (delay) @(posedge clk);
       snoop(SL_SNP_DATA, line);
       wait_quiet($sformatf("PutM, SnpData and RdShared, snoop after %0d cycles", delay));
+      if (chain_seen) chains++;
+      $display("[%0d]   snoop after %0d cycles %s between the PutM and the RdShared", cycle, delay,
+               chain_seen ? "linked" : "not linked");
       expect_equal("node 3 holds the line in S", node_of(3, line).copy, CS);
       issue(4, F_RD_OWN, line);
       wait_quiet("RdOwn after the PutM chain");
       expect_equal("node 3 invalidated by the RdOwn", node_of(3, line).copy, CI);
     end
+    if (chains == 0) fail_now("no snoop delay linked the SnpData between the PutM and the RdShared");
 
     // H2: a SnpInv served beside a RdOwn sends no operation, so the RdOwn's
     // applied GONE stays, and a later read forwards to the new owner
@@ -2050,14 +2113,33 @@ module tb_ht;
 
     // H7: a snoop timed to every cycle around the free of the line's
     // entry is either linked behind it and woken, or finds the line idle
-    for (int delay = 0; delay < 40; delay++) begin
+    fixed_answers = 1;
+    for (int delay = 0; delay < 80; delay++) begin
       line = line_at(140 + delay, 0);
+      watch_line = line;
+      watch_free_at = -1;
+      watch_link_at = -1;
       issue(1, F_RD_SHARED, line);
       while (req_q.size() > 0) @(posedge clk);
       repeat (delay) @(posedge clk);
       snoop(delay % 2 == 0 ? SL_SNP_INV : SL_SNP_DATA, line);
       wait_quiet($sformatf("snoop %0d cycles after a read", delay));
+      offsets[delay] = (watch_free_at >= 0 && watch_link_at >= 0) ? watch_link_at - watch_free_at : 999;
     end
+    fixed_answers = 0;
+
+    // Two neighbouring delays must straddle the free: the earlier snoop is
+    // placed behind the read's entry, which is then freed later, and the
+    // later one resolves at most a cycle after the free
+    crossing = -1;
+    for (int delay = 0; delay < 79; delay++) begin
+      if (offsets[delay] < 0 && offsets[delay + 1] >= 0 && offsets[delay + 1] <= 1 && crossing < 0)
+        crossing = delay;
+    end
+    if (crossing < 0) fail_now("no two neighbouring snoop delays straddled the free of the read's entry");
+    $display("[%0d]   snoop after %0d cycles resolved %0d cycles before the free, after %0d cycles %0d after it",
+             cycle, crossing, -offsets[crossing], crossing + 1, offsets[crossing + 1]);
+    watch_line = '1;
     strict_link   = 1'b0;
     ready_percent = 80;
   endtask
@@ -2196,6 +2278,129 @@ module tb_ht;
     ready_percent = 80;
   endtask
 
+  // The socket keeps its four SNP credits busy with snoops of other lines
+  // while a remote owner writes its line back, so that a snoop is at the
+  // tracker's input or in its intake register in nearly every cycle. In the
+  // even rounds every snoop is a SnpData of a HOME line, answered at once.
+  // In the odd rounds half of them are SnpInv of lines that two nodes
+  // share, which stay open until both InvAcks are back. The WbMtoI must
+  // still reach the socket within STREAM_WRITE_BOUND cycles of the PutM's
+  // acceptance, every time.
+  localparam int STREAM_WRITE_BOUND = 400;
+
+  function automatic bit tag_open(input int tag);
+    if (snoop_line.exists(tag)) return 1'b1;
+    foreach (snoop_q[i]) if (int'(snoop_q[i].tag) == tag) return 1'b1;
+    foreach (snoop_pins_q[i]) if (int'(snoop_pins_q[i].tag) == tag) return 1'b1;
+    foreach (snoop_taken_q[i]) if (int'(snoop_taken_q[i].tag) == tag) return 1'b1;
+    return 1'b0;
+  endfunction
+  localparam int STREAM_ROUNDS = 6;
+
+  task automatic snoop_stream();
+    line_addr_t home_lines[$];
+    line_addr_t shared_lines[$];
+    int next_home;
+    int next_shared;
+    int worst;
+    int held_cycles;
+    strict_link   = 1'b1;
+    ready_percent = 100;
+    for (int n = 0; n < 12; n++) home_lines.push_back(line_at(120 + n, 0));
+    for (int n = 0; n < 8; n++) shared_lines.push_back(line_at(140 + n, 0));
+    next_home   = 0;
+    next_shared = 0;
+    worst       = 0;
+    held_cycles = 0;
+
+    for (int round = 0; round < STREAM_ROUNDS; round++) begin
+      line_addr_t line;
+      longint accepted;
+      longint written;
+      bit stop;
+      line = line_at(160 + round, 0);
+
+      // Give node 1 the line and share the snooped lines again
+      issue(1, F_RD_OWN, line);
+      foreach (shared_lines[i]) begin
+        if (node_of(3, shared_lines[i]).copy == CI) issue(3, F_RD_SHARED, shared_lines[i]);
+        if (node_of(4, shared_lines[i]).copy == CI) issue(4, F_RD_SHARED, shared_lines[i]);
+      end
+      wait_quiet($sformatf("round %0d set-up", round));
+
+      // Keep four snoops open from here on
+      stop = 1'b0;
+      accepted = -1;
+      written = -1;
+      fork
+        begin
+          while (!stop) begin
+            int open;
+            open = snoop_line.num() + snoop_q.size() + snoop_pins_q.size() + snoop_taken_q.size();
+            // Skip the tags of snoops still open, because a SnpInv can stay
+            // open while eight faster snoops pass it
+            for (int step = 0; step < 8 && tag_open(snoop_tag_next); step++)
+              snoop_tag_next = (snoop_tag_next + 1) % 8;
+            if (open < 4) begin
+              if (round % 2 == 1 && rng.chance(50)) begin
+                line_addr_t target;
+                bit busy;
+                target = shared_lines[next_shared];
+                next_shared = (next_shared + 1) % shared_lines.size();
+                busy = 1'b0;
+                foreach (snoop_line[t]) if (snoop_line[t] == target) busy = 1'b1;
+                foreach (snoop_q[i]) if (line_of(snoop_q[i].addr) == target) busy = 1'b1;
+                foreach (snoop_taken_q[i]) if (line_of(snoop_taken_q[i].addr) == target) busy = 1'b1;
+                if (!busy) snoop(SL_SNP_INV, target);
+              end else begin
+                line_addr_t target;
+                bit busy;
+                target = home_lines[next_home];
+                next_home = (next_home + 1) % home_lines.size();
+                busy = 1'b0;
+                foreach (snoop_line[t]) if (snoop_line[t] == target) busy = 1'b1;
+                foreach (snoop_q[i]) if (line_of(snoop_q[i].addr) == target) busy = 1'b1;
+                foreach (snoop_taken_q[i]) if (line_of(snoop_taken_q[i].addr) == target) busy = 1'b1;
+                if (!busy) snoop(SL_SNP_DATA, target);
+              end
+            end
+            @(posedge clk);
+          end
+        end
+        begin
+          repeat (200) @(posedge clk);
+          issue(1, F_PUTM, line);
+          while (written < 0) begin
+            @(posedge clk);
+            if (dut.u_work.answer_hold_q) held_cycles++;
+            if (fab_req.valid && fab_req.ready && fab_req.pkt.hdr.opcode == F_PUTM &&
+                line_of(fab_req.pkt.hdr.addr) == line)
+              accepted = cycle;
+            if (sock.req_valid && sock.req_ready && sock.req_opcode == SL_WB_MTOI &&
+                line_of(sock.req_addr) == line)
+              written = cycle;
+            if (accepted >= 0 && written < 0 && cycle - accepted > 4 * STREAM_WRITE_BOUND)
+              fail_now($sformatf("WbMtoI of line %0h not sent %0d cycles after its PutM",
+                                 line, cycle - accepted));
+          end
+          repeat (100) @(posedge clk);
+          stop = 1'b1;
+        end
+      join
+      $display("[%0d]   round %0d: WbMtoI %0d cycles after the PutM was accepted", cycle, round,
+               written - accepted);
+      if (written - accepted > STREAM_WRITE_BOUND)
+        fail_now($sformatf("WbMtoI took %0d cycles behind the snoop stream, bound %0d",
+                           written - accepted, STREAM_WRITE_BOUND));
+      if (written - accepted > worst) worst = int'(written - accepted);
+      wait_quiet($sformatf("round %0d", round));
+    end
+    $display("[%0d]   worst WbMtoI wait %0d cycles, snoop answers held in %0d cycles", cycle, worst,
+             held_cycles);
+    strict_link   = 1'b0;
+    ready_percent = 80;
+  endtask
+
   // ---------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------
@@ -2243,6 +2448,8 @@ module tb_ht;
       snoop_meets_request();
     end else if (test == "ht_one_pass") begin
       one_pass();
+    end else if (test == "ht_snoop_stream") begin
+      snoop_stream();
     end else if (test == "ht_reset") begin
       line_addr_t lines[$];
       for (int way = 0; way < 20; way++) lines.push_back(line_at(7, way));
