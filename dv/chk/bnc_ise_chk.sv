@@ -87,10 +87,40 @@ module bnc_ise_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       bnc_ise.probe_busy_q |-> !bnc_ise.probe.probe_valid);
 
+  // A CompAck query in its register, and its answer, belong to an entry
+  // that waits for that answer
+  localparam int CatWait = 7;
+
+  a_cat_query_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_ise.u_arb.cat_query_q
+      |-> bnc_ise.valid_q[bnc_ise.u_arb.cat_sent_q]
+          && int'(bnc_ise.state_q[bnc_ise.u_arb.cat_sent_q]) == CatWait
+          && bnc_ise.u_arb.cat_line_q == line_of(
+      bnc_ise.hdr_q[bnc_ise.u_arb.cat_sent_q].addr
+  ));
+
+  a_cat_answer_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_ise.cat.result_valid
+      |-> bnc_ise.valid_q[bnc_ise.u_arb.cat_owner_q]
+          && int'(bnc_ise.state_q[bnc_ise.u_arb.cat_owner_q]) == CatWait);
+
+  // One query open at a time
+  a_cat_one_query :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_ise.u_arb.cat_query_q |=> !bnc_ise.u_arb.cat_query_q);
+
   // Nothing is accepted in reset
   a_no_accept_in_reset :
   assert property (@(posedge clk)
       !rst_n |-> !bnc_ise.fab_fwd.ready && !bnc_ise.recall.req_ready && !bnc_ise.probe.release_ready);
+
+  // Hold one reservation request per entry at a time
+  a_reserve_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_ise.u_arb.reserve_sent_valid && bnc_ise.u_arb.reserve_answer_valid |->
+      bnc_ise.u_arb.reserve_sent_idx != bnc_ise.u_arb.reserve_answer_idx);
 
 endmodule
 

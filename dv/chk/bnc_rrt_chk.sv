@@ -87,12 +87,14 @@ module bnc_rrt_chk
         bnc_rrt.valid_q[e] && (bnc_rrt.state_q[e] == ST_GRANT) ##1 (bnc_rrt.state_q[e] == ST_CMP)
         |-> bnc_rrt.way_ok_q[e]);
 
-    // A freed entry holds no token and no buffer
+    // A freed entry holds no token and no buffer, and the link agent has
+    // taken its last completion. Only a request entry leaves before its
+    // completions are sent.
     a_free_clean :
     assert property (@(posedge clk) disable iff (!rst_n)
         bnc_rrt.bubble_free && bnc_rrt.bubble_onehot[e]
         |-> !bnc_rrt.token_q[e] && !bnc_rrt.buf_held_q[e] && !bnc_rrt.park_q[e] &&
-            (bnc_rrt.cmp_out_q[e] == '0));
+            !bnc_rrt.ev.held_vec[e] && (bnc_rrt.is_req[e] || (bnc_rrt.cmp_out_q[e] == '0)));
   end
 
   // No read merges into an entry that took an Inv
@@ -110,6 +112,13 @@ module bnc_rrt_chk
   // Tokens never exceed the writeback slots
   a_tokens :
   assert property (@(posedge clk) disable iff (!rst_n) int'(bnc_rrt.tokens_q) <= WB_ENTRIES);
+
+  // Token flags agree with the count
+  a_token_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bnc_rrt.tokens_any_q == (bnc_rrt.tokens_q != '0)) &&
+      (bnc_rrt.tokens_two_q == (int'(bnc_rrt.tokens_q) >= 2)) &&
+      (bnc_rrt.tokens_three_q == (int'(bnc_rrt.tokens_q) >= 3)));
 
   // Victims never overflow their queue
   a_victim_room :
@@ -260,6 +269,66 @@ module bnc_rrt_chk
     else $error("RRT entry %0d passed over by %0d retries and polls", e, passed_q);
   end
 
+  // Every merged read waits in exactly one list. A waiting slot is the head
+  // of one entry's list or follows exactly one waiting slot that is not a
+  // tail, and the head and tail of every list are waiting slots.
+  logic [WAITERS-1:0] waiter_tail;
+  logic [WAITERS-1:0] waiter_once;
+  logic               waiter_list_broken;
+
+  always_comb begin
+    waiter_tail        = '0;
+    waiter_list_broken = 1'b0;
+    for (int e = 0; e < Entries; e++) begin
+      if (bnc_rrt.valid_q[e] && bnc_rrt.view.wl_any_q[e]) begin
+        waiter_tail[bnc_rrt.view.wl_tail_q[e]] = 1'b1;
+        if (!bnc_rrt.waiter_valid_q[bnc_rrt.view.wl_head_q[e]] ||
+            !bnc_rrt.waiter_valid_q[bnc_rrt.view.wl_tail_q[e]]) begin
+          waiter_list_broken = 1'b1;
+        end
+      end
+    end
+    for (int w = 0; w < WAITERS; w++) begin
+      int preceding;
+      preceding = 0;
+      for (int e = 0; e < Entries; e++) begin
+        if (bnc_rrt.valid_q[e] && bnc_rrt.view.wl_any_q[e] &&
+            (bnc_rrt.view.wl_head_q[e] == WAITER_W'(w))) begin
+          preceding++;
+        end
+      end
+      for (int v = 0; v < WAITERS; v++) begin
+        if (bnc_rrt.waiter_valid_q[v] && !waiter_tail[v] && (bnc_rrt.ev.waiter_next[v] == WAITER_W'(w))) begin
+          preceding++;
+        end
+      end
+      waiter_once[w] = preceding == 1;
+    end
+  end
+
+  a_waiter_lists_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) !waiter_list_broken);
+
+  a_waiter_reached_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (bnc_rrt.waiter_valid_q & ~waiter_once) == '0);
+
+  // Every completion answers an open socket request, so no read, merged or
+  // not, is answered twice
+  logic [(1 << SL_TAG_W)-1:0] tag_open_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_open_q <= '0;
+    end else begin
+      if (bnc_rrt.cmp.valid && bnc_rrt.cmp.ready) tag_open_q[bnc_rrt.cmp.tag] <= 1'b0;
+      if (bnc_rrt.req.valid && bnc_rrt.req.ready) tag_open_q[bnc_rrt.req.tag] <= 1'b1;
+    end
+  end
+
+  a_cmp_answers_open_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_rrt.cmp.valid && bnc_rrt.cmp.ready |-> tag_open_q[bnc_rrt.cmp.tag]);
+
   // Lend a forward only a buffer that holds data and is not being freed
   a_lend_has_data :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -344,6 +413,19 @@ module bnc_rrt_chk
 
   cp_snoop_meets_wb :
   cover property (@(posedge clk) disable iff (!rst_n) wb_done_without_putm);
+
+  // Count the request stock with its requests in flight
+  a_stock_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(bnc_rrt.u_side.stock_ahead) <= STOCK);
+
+  // Hold one reservation request per recall entry at a time
+  a_recall_reserve_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_rrt.u_side.reserve_sent_valid && bnc_rrt.u_side.reserve_answer_valid &&
+      bnc_rrt.u_side.reserve_sent_tag[$bits(bnc_rrt.u_side.reserve_sent_tag)-1] &&
+      bnc_rrt.u_side.reserve_answer_tag[$bits(bnc_rrt.u_side.reserve_answer_tag)-1] |->
+      bnc_rrt.u_side.reserve_sent_tag != bnc_rrt.u_side.reserve_answer_tag);
 
 endmodule
 

@@ -105,12 +105,16 @@ module bnc_ise_arb
   // CompAck table query
   // ---------------------------------------------------------------------
 
-  logic [Entries-1:0] want_cat;
-  logic               cat_found;
-  logic [Entries-1:0] cat_onehot;
-  idx_t               cat_idx;
-  logic               cat_wait_q;
-  idx_t               cat_owner_q;
+  logic       [Entries-1:0] want_cat;
+  logic                     cat_found;
+  logic       [Entries-1:0] cat_onehot;
+  idx_t                     cat_idx;
+  logic                     cat_pick;
+  logic                     cat_query_q;
+  line_addr_t               cat_line_q;
+  logic                     cat_inv_q;
+  idx_t                     cat_sent_q;
+  idx_t                     cat_owner_q;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
@@ -127,23 +131,34 @@ module bnc_ise_arb
       .index  (cat_idx)
   );
 
-  assign cat.query_valid = cat_found && !cat_wait_q;
-  assign cat.query_line  = line_of(entry_bus.hdr[cat_idx].addr);
-  assign cat.query_inv   = entry_bus.job[cat_idx] == JOB_INV;
+  // The query leaves from flops a cycle after the pick, because the table
+  // search in the link agent leaves no time for the pick in the same cycle.
+  // No pick is made while a query is in the register, so at most one query
+  // is sent every other cycle.
+  assign cat_pick = cat_found && !cat_query_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cat_wait_q <= 1'b0;
+      cat_query_q <= 1'b0;
     end else begin
-      cat_wait_q <= cat.query_valid;
+      cat_query_q <= cat_pick;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (cat.query_valid) begin
-      cat_owner_q <= cat_idx;
+    if (cat_pick) begin
+      cat_line_q <= line_of(entry_bus.hdr[cat_idx].addr);
+      cat_inv_q  <= entry_bus.job[cat_idx] == JOB_INV;
+      cat_sent_q <= cat_idx;
+    end
+    if (cat_query_q) begin
+      cat_owner_q <= cat_sent_q;
     end
   end
+
+  assign cat.query_valid = cat_query_q;
+  assign cat.query_line  = cat_line_q;
+  assign cat.query_inv   = cat_inv_q;
 
   // ---------------------------------------------------------------------
   // Pool: one reservation per entry, allocation for snoop data
@@ -151,9 +166,9 @@ module bnc_ise_arb
 
   logic [Entries-1:0] want_reserve;
   logic               reserve_found;
-  logic [Entries-1:0] reserve_onehot;
-  /* verilator lint_off UNUSEDSIGNAL */
   idx_t               reserve_idx;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Entries-1:0] reserve_onehot;
   logic [Entries-1:0] want_alloc;
   logic               alloc_found;
   logic [Entries-1:0] alloc_onehot;
@@ -164,19 +179,33 @@ module bnc_ise_arb
   logic [Entries-1:0] buffer_free_onehot;
   idx_t               buffer_free_idx;
 
-  // Count the idle entries that already hold a reservation
+  // Count the idle entries that already hold a reservation, and those whose
+  // request is at the pool or answered now
   logic [ISE_IDX_W:0] idle_reserved;
+  logic               reserve_sent_valid;
+  idx_t               reserve_sent_idx;
+  logic               reserve_answer_valid;
+  idx_t               reserve_answer_idx;
+  logic               reserve_answer_grant;
+  logic [Entries-1:0] reserve_busy;
 
   always_comb begin
-    idle_reserved = '0;
+    idle_reserved = (ISE_IDX_W + 1)'(reserve_sent_valid) + (ISE_IDX_W + 1)'(reserve_answer_valid);
     for (int e = 0; e < Entries; e++) begin
       idle_reserved = idle_reserved + (ISE_IDX_W + 1)'(!entry_bus.valid[e] && entry_bus.reserved[e]);
+    end
+    reserve_busy = '0;
+    if (reserve_sent_valid) begin
+      reserve_busy[reserve_sent_idx] = 1'b1;
+    end
+    if (reserve_answer_valid) begin
+      reserve_busy[reserve_answer_idx] = 1'b1;
     end
   end
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      want_reserve[e] = !entry_bus.valid[e] && !entry_bus.reserved[e]
+      want_reserve[e] = !entry_bus.valid[e] && !entry_bus.reserved[e] && !reserve_busy[e]
           && idle_reserved < (ISE_IDX_W + 1)'(ISE_IDLE_RESERVE);
       want_alloc[e] = entry_bus.valid[e] && (entry_bus.state[e] == JS_ALLOC);
       want_free[e] = entry_bus.valid[e] && (entry_bus.state[e] == JS_FREE_BUF);
@@ -210,14 +239,41 @@ module bnc_ise_arb
       .index  (buffer_free_idx)
   );
 
-  assign lb.reserve_valid = rst_n && reserve_found;
-  assign lb.reserve_class = LB_CLS_ISE;
-  assign lb.alloc_valid = alloc_found;
-  assign lb.alloc_class = LB_CLS_ISE;
-  assign lb.free_valid = buffer_free_found;
-  assign lb.free_class = LB_CLS_ISE;
-  assign lb.free_id = entry_bus.buffer[buffer_free_idx];
+  bnc_lbp_reserve #(
+      .TAG_W(ISE_IDX_W)
+  ) u_reserve (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ask_valid    (reserve_found),
+      .ask_class    (LB_CLS_ISE),
+      .ask_tag      (reserve_idx),
+      .sent_valid   (reserve_sent_valid),
+      .sent_tag     (reserve_sent_idx),
+      .answer_valid (reserve_answer_valid),
+      .answer_tag   (reserve_answer_idx),
+      .answer_grant (reserve_answer_grant),
+      .reserve_valid(lb.reserve_valid),
+      .reserve_class(lb.reserve_class),
+      .reserve_grant(lb.reserve_grant)
+  );
+
+  assign lb.alloc_valid  = alloc_found;
+  assign lb.alloc_class  = LB_CLS_ISE;
+  assign lb.free_class   = LB_CLS_ISE;
   assign lb.cancel_valid = 1'b0;
+
+  // Send the free from flops
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lb.free_valid <= 1'b0;
+    end else begin
+      lb.free_valid <= buffer_free_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lb.free_id <= entry_bus.buffer[buffer_free_idx];
+  end
   assign lb.cancel_class = LB_CLS_ISE;
 
   // ---------------------------------------------------------------------
@@ -317,9 +373,9 @@ module bnc_ise_arb
   assign entry_bus.rld_fire = rld_fire ? (Entries'(1) << rld_sel) : '0;
   assign entry_bus.mark_answer = rr_mark;
   assign entry_bus.mark_index = rr_idx;
-  assign entry_bus.cat_query = cat.query_valid ? cat_onehot : '0;
+  assign entry_bus.cat_query = cat_pick ? cat_onehot : '0;
   assign entry_bus.cat_owner = cat_owner_q;
-  assign entry_bus.reserve_grant = (lb.reserve_valid && lb.reserve_grant) ? reserve_onehot : '0;
+  assign entry_bus.reserve_grant = reserve_answer_grant ? (Entries'(1) << reserve_answer_idx) : '0;
   assign entry_bus.alloc_grant = lb.alloc_grant ? alloc_onehot : '0;
   assign entry_bus.buffer_free = buffer_free_found ? buffer_free_onehot : '0;
   assign entry_bus.snoop_fire = snoop_fire ? (Entries'(1) << snoop_sel) : '0;

@@ -78,6 +78,7 @@ module bnc_rrt
   // Signals between the stages
   logic                       bubble_free;
   logic     [    Entries-1:0] bubble_onehot;
+  logic     [    Entries-1:0] entry_freed;
   logic                       bubble_poll;
   logic                       bubble_work;
   logic     [       CtxW-1:0] ctx_out_data;
@@ -221,13 +222,28 @@ module bnc_rrt
   logic              token_return_free;
   logic              token_return_victim;
 
+  logic [TokenW-1:0] tokens_d;
+  logic              tokens_any_q;
+  logic              tokens_two_q;
+  logic              tokens_three_q;
+
+  assign tokens_d = tokens_q + TokenW'(token_return_rld) + TokenW'(token_return_free) +
+      TokenW'(token_return_victim) - TokenW'(token_take_res) - TokenW'(token_take_bubble) -
+      TokenW'(token_take_wb) - TokenW'(token_take_look);
+
+  // Compare the count before the flop, because the flags gate the RLD
+  // request late in the cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tokens_q <= TokenW'(WB_ENTRIES);
+      tokens_q       <= TokenW'(WB_ENTRIES);
+      tokens_any_q   <= 1'b1;
+      tokens_two_q   <= WB_ENTRIES >= 2;
+      tokens_three_q <= WB_ENTRIES >= 3;
     end else begin
-      tokens_q <= tokens_q + TokenW'(token_return_rld) + TokenW'(token_return_free) +
-          TokenW'(token_return_victim) - TokenW'(token_take_res) - TokenW'(token_take_bubble) -
-          TokenW'(token_take_wb) - TokenW'(token_take_look);
+      tokens_q       <= tokens_d;
+      tokens_any_q   <= tokens_d != '0;
+      tokens_two_q   <= tokens_d >= TokenW'(2);
+      tokens_three_q <= tokens_d >= TokenW'(3);
     end
   end
 
@@ -297,7 +313,8 @@ module bnc_rrt
       .token_return_rld(token_return_rld),
       .token_take_bubble(token_take_bubble),
       .token_take_look(token_take_look),
-      .tokens_q(tokens_q),
+      .tokens_any_q(tokens_any_q),
+      .tokens_three_q(tokens_three_q),
       .victim_data(victim_data),
       .victim_pop(victim_pop),
       .victim_push(victim_push),
@@ -361,7 +378,8 @@ module bnc_rrt
       .token_return_victim(token_return_victim),
       .token_take_res(token_take_res),
       .token_take_wb(token_take_wb),
-      .tokens_q(tokens_q),
+      .tokens_any_q(tokens_any_q),
+      .tokens_two_q(tokens_two_q),
       .victim_data(victim_data),
       .victim_pop(victim_pop),
       .victim_push(victim_push),
@@ -407,6 +425,8 @@ module bnc_rrt
   );
 
   // Socket completions and merged reads
+  assign entry_freed = bubble_free ? bubble_onehot : '0;
+
   bnc_rrt_cmp #(
       .ENTRIES(Entries),
       .IDX_W  (IdxW)
@@ -418,10 +438,12 @@ module bnc_rrt
       .waiter_pick_q (waiter_pick_q),
       .merge_tag     (res_item_q.tag),
       .tail_idx      (tail_idx),
+      .entry_freed   (entry_freed),
       .cmp           (cmp),
       .cmp_fire      (cmp_fire),
       .cmp_onehot    (ev.cmp_onehot),
       .sent_vec      (ev.sent_vec),
+      .held_vec      (ev.held_vec),
       .waiter_valid_q(waiter_valid_q),
       .waiter_next_q (ev.waiter_next)
   );
@@ -436,7 +458,7 @@ module bnc_rrt
       .rst_n         (rst_n),
       .node_id       (cfg.node_id),
       .view          (view),
-      .stock_low     (rst_n && (stock_q < STOCK_W'(STOCK)) && !stock_use),
+      .stock_q       (stock_q),
       .release_valid (probe.release_valid),
       .release_ready (probe.release_ready),
       .release_hdr   (probe.release_hdr),

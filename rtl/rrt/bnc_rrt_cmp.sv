@@ -15,12 +15,15 @@ module bnc_rrt_cmp
     input  logic                  [WAITER_W-1:0] waiter_pick_q,
     input  sl_tag_t                              merge_tag,
     input  logic                  [   IDX_W-1:0] tail_idx,
+    // Entries freed this cycle
+    input  logic                  [ ENTRIES-1:0] entry_freed,
     // Link agent
            bnc_scmp_if.src                       cmp,
     // Events for the entries
     output logic                                 cmp_fire,
     output logic                  [ ENTRIES-1:0] cmp_onehot,
     output logic                  [ ENTRIES-1:0] sent_vec,
+    output logic                  [ ENTRIES-1:0] held_vec,
     output logic                  [ WAITERS-1:0] waiter_valid_q,
     output logic                  [WAITER_W-1:0] waiter_next_q [WAITERS]
 );
@@ -45,6 +48,7 @@ module bnc_rrt_cmp
   logic                    slot_free_found;
   logic    [ CmpSlotW-1:0] slot_free_index;
   logic    [CMP_SLOTS-1:0] slot_sent;
+  logic    [CMP_SLOTS-1:0] slot_dropped;
   logic                    cmp_found;
   logic                    cmp_valid_q;
   logic                    cmp_is_owner;
@@ -142,13 +146,18 @@ module bnc_rrt_cmp
 
   // An Inv that reaches a waiting completion turns it into a use-once grant
   assign cmp.valid = cmp_valid_q;
+  assign held_vec = cmp_valid_q ? (Entries'(1) << cmp_idx_q) : '0;
   assign cmp.state = (view.inv_q[cmp_idx_q] && (view.op_q[cmp_idx_q] == REQ_RD_SHARED)) ? MESI_I : cmp_state_q;
 
-  // Track completions until the link agent reports them sent
+  // Track completions until the link agent reports them sent. A request
+  // entry can be freed while its last response still waits in the link
+  // agent, so its slots are dropped with it and a later sent pulse reaches
+  // no entry that reuses the index.
   always_comb begin
     sent_vec = '0;
     for (int s = 0; s < CMP_SLOTS; s++) begin
       slot_sent[s] = cmp.sent && slot_valid_q[s] && (slot_tag_q[s] == cmp.sent_tag);
+      slot_dropped[s] = slot_valid_q[s] && entry_freed[slot_idx_q[s]];
       if (slot_sent[s]) begin
         sent_vec[slot_idx_q[s]] = 1'b1;
       end
@@ -159,7 +168,7 @@ module bnc_rrt_cmp
     if (!rst_n) begin
       slot_valid_q <= '0;
     end else begin
-      slot_valid_q <= (slot_valid_q & ~slot_sent) | (cmp_fire ? slot_free_onehot : '0);
+      slot_valid_q <= (slot_valid_q & ~slot_sent & ~slot_dropped) | (cmp_fire ? slot_free_onehot : '0);
     end
   end
 

@@ -8,7 +8,6 @@ module bnc_rrt_dirq
     parameter int unsigned IDX_W = 8,
     localparam int unsigned Entries = RRT_ENTRIES + WB_ENTRIES,
     localparam int unsigned IdxW = $clog2(Entries),
-    localparam int unsigned TokenW = $clog2(WB_ENTRIES + 1),
     localparam int unsigned CtxW = $bits(rld_ctx_e) + IdxW,
     localparam int unsigned VictimW = LINE_ADDR_W + NODE_W,
     localparam int unsigned WbBase = RRT_ENTRIES,
@@ -62,7 +61,8 @@ module bnc_rrt_dirq
     output logic token_return_rld,
     output logic token_take_bubble,
     output logic token_take_look,
-    input logic [TokenW-1:0] tokens_q,
+    input logic tokens_any_q,
+    input logic tokens_three_q,
     output logic [VictimW-1:0] victim_data,
     input logic victim_pop,
     output logic victim_push,
@@ -150,7 +150,7 @@ module bnc_rrt_dirq
       .rst_n         (rst_n),
       .look          (look),
       .port_free     (rld_room),
-      .token_free    (tokens_q > TokenW'(2)),
+      .token_free    (tokens_three_q),
       .issue         (look_issue),
       .issue_line    (look_issue_line),
       .issue_slot    (look_issue_slot),
@@ -333,7 +333,7 @@ module bnc_rrt_dirq
   // cycle before it is served
   assign retry_tick  = &retry_count_q[RETRY_TICK_W-1:1];
   assign retry_pick  = retry_tick && !retry_count_q[0];
-  assign tokens_left = tokens_q != '0;
+  assign tokens_left = tokens_any_q;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin

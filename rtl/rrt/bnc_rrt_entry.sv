@@ -46,6 +46,7 @@ module bnc_rrt_entry
     // Ports
     input  logic                         send,
     input  logic                         cmp_issue,
+    input  logic                         cmp_held,
     input  logic         [ WAITER_W-1:0] waiter_next,
     input  logic                         sent,
     input  logic                         rc_reserved,
@@ -413,7 +414,10 @@ module bnc_rrt_entry
           !rld_pending_q && !rsp && !rr) begin
         state_q <= ST_CMP;
       end
-      if ((state_q == ST_CMP) && own_done_q && !wl_any_q && (cmp_out_q == '0) && !cmp_issue) begin
+      // Leave completion once the link agent holds the last response. Its
+      // CompAck table keeps the line busy for the snoop engine from then on,
+      // so the entry need not wait for the response to be sent.
+      if ((state_q == ST_CMP) && own_done_q && !wl_any_q && !cmp_held && !cmp_issue) begin
         state_q <= (park_q || park) ? ST_RELEASE : ST_DONE;
       end
       if ((state_q == ST_EVICT) && !rld_todo_q && !wb_cmp_q && (cmp_out_q == '0) && !cmp_issue) begin

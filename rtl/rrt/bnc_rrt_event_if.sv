@@ -74,6 +74,7 @@ interface bnc_rrt_event_if #(
   logic cmp_fire;
   logic [ENTRIES-1:0] cmp_onehot;
   logic [ENTRIES-1:0] sent_vec;
+  logic [ENTRIES-1:0] held_vec;
   logic [WAITER_W-1:0] waiter_next[WAITERS];
 
   // Side ports
@@ -146,6 +147,7 @@ interface bnc_rrt_event_if #(
       input cmp_fire,
       input cmp_onehot,
       input sent_vec,
+      input held_vec,
       input waiter_next,
       input served_vec,
       input rc_reserve_vec,

@@ -10,7 +10,6 @@ module bnc_rrt_res
     localparam int unsigned ReqIdxW = $clog2(RRT_ENTRIES),
     localparam int unsigned WbIdxW = $clog2(WB_ENTRIES),
     localparam int unsigned WbBase = RRT_ENTRIES,
-    localparam int unsigned TokenW = $clog2(WB_ENTRIES + 1),
     localparam int unsigned VictimW = LINE_ADDR_W + NODE_W
 ) (
     input logic clk,
@@ -60,7 +59,8 @@ module bnc_rrt_res
     output logic token_return_victim,
     output logic token_take_res,
     output logic token_take_wb,
-    input logic [TokenW-1:0] tokens_q,
+    input logic tokens_any_q,
+    input logic tokens_two_q,
     input logic [VictimW-1:0] victim_data,
     output logic victim_pop,
     input logic victim_push,
@@ -103,7 +103,7 @@ module bnc_rrt_res
   // A writeback needs a slot, every other request a free entry
   always_comb begin
     if (req.opcode == SL_WB_MTOI) begin
-      req_fits = (tokens_q >= TokenW'(2));
+      req_fits = tokens_two_q;
     end else begin
       req_fits = req_cand_found;
     end
@@ -141,13 +141,27 @@ module bnc_rrt_res
     end
   end
 
+  // Choose the searched line by the valids alone. The accepts wait on the
+  // bubble and free-entry checks, which would otherwise delay every compare.
+  line_addr_t search_line;
+
+  always_comb begin
+    if (victim_valid) begin
+      search_line = victim_data[VictimW-1:NODE_W];
+    end else if (probe.probe_valid) begin
+      search_line = line_of(probe.probe_hdr.addr);
+    end else begin
+      search_line = line_of(req.addr);
+    end
+  end
+
   bnc_rrt_cam #(
       .ENTRIES(Entries)
   ) u_cam (
       .clk         (clk),
       .rst_n       (rst_n),
       .search_valid(cam_valid),
-      .search_line (cam_item.line),
+      .search_line (search_line),
       .entry_valid (view.valid_q),
       .entry_line  (view.line_q),
       .match_q     (match_q)
@@ -161,7 +175,7 @@ module bnc_rrt_res
       starve_q       <= '0;
     end else begin
       res_valid_q    <= cam_valid;
-      same_line_q    <= cam_valid && res_valid_q && (cam_item.line == res_item_q.line);
+      same_line_q    <= cam_valid && res_valid_q && (search_line == res_item_q.line);
       prev_created_q <= res_created;
       if (!bubble_work || !res_valid_q) begin
         starve_q <= '0;
@@ -260,7 +274,7 @@ module bnc_rrt_res
           end else if (look_find) begin
             // The early lookup has secured the way or is about to tell
             res_fast = look_done && look_ok && pkt_load_ok && (stock_q != '0);
-          end else if (tokens_q != '0) begin
+          end else if (tokens_any_q) begin
             token_take_res = 1'b1;
             res_rld_op     = rld_free;
           end

@@ -100,9 +100,16 @@ module bnc_rrt_send
     end
   end
 
-  // Cancel the reservation of a grant that brought no data
-  assign lb.cancel_valid = rsp_valid_q && rsp_in_range && view.is_req[rsp_idx] &&
-      (rsp_pkt_q.hdr.opcode inside {F_GRANT_M, F_ERR_RSP}) && !rsp_pkt_q.has_data;
+  // Cancel the reservation of a grant that brought no data, from a flop
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lb.cancel_valid <= 1'b0;
+    end else begin
+      lb.cancel_valid <= rsp_valid_q && rsp_in_range && view.is_req[rsp_idx] &&
+          (rsp_pkt_q.hdr.opcode inside {F_GRANT_M, F_ERR_RSP}) && !rsp_pkt_q.has_data;
+    end
+  end
+
   assign lb.cancel_class = LB_CLS_RRT;
 
   // ---------------------------------------------------------------------
@@ -186,8 +193,9 @@ module bnc_rrt_send
   assign fast_idx = look_entry[look_rsp_slot];
   // A way left at I by a snoop holds no copy to upgrade, as in the entry's
   // own directory result
-  assign fast_hit = rld.rsp_hit && !rld.rsp_unknown && !rld.rsp_marked &&
-      ((rld.rsp_state[$bits(rld_perm_e)-1:0] != RLD_INVALID) || view.held_q[fast_idx]);
+  assign fast_hit = rld.rsp_hit && !rld.rsp_unknown && !rld.rsp_marked && ((rld.rsp_state[$bits(
+      rld_perm_e
+  )-1:0] != RLD_INVALID) || view.held_q[fast_idx]);
   assign rsp_fast = look_rsp && look_bound[look_rsp_slot] && !rld.rsp_full &&
       view.valid_q[fast_idx] && (view.state_q[fast_idx] == ST_SEND) && !view.has_prev_q[fast_idx] &&
       view.rld_pending_q[fast_idx] && (stock_q != '0) && pkt_load_ok && !res_fast;

@@ -12,7 +12,7 @@ module bnc_rrt_side
     input  logic                                 rst_n,
     input  node_t                                node_id,
            bnc_rrt_view_if.reader                view,
-    input  logic                                 stock_low,
+    input  logic                   [STOCK_W-1:0] stock_q,
     // Parked forwards and served forwards
     output logic                                 release_valid,
     input  logic                                 release_ready,
@@ -137,11 +137,11 @@ module bnc_rrt_side
   // Recalls and pool traffic of writeback and recall entries
   // ---------------------------------------------------------------------
 
-  logic [WB_ENTRIES-1:0] rc_reserve_onehot;
   logic                  rc_reserve_found;
-  // Reserve and alloc steps act on the one-hot pick
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [    WbIdxW-1:0] rc_reserve_slot;
+  // The reserve step acts on the index, the alloc step on the one-hot pick
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [WB_ENTRIES-1:0] rc_reserve_onehot;
   logic [WB_ENTRIES-1:0] rc_alloc_onehot;
   logic                  rc_alloc_found;
   logic [    WbIdxW-1:0] rc_alloc_slot;
@@ -162,10 +162,28 @@ module bnc_rrt_side
     end
   end
 
+  // Leave out the recall whose reservation is at the pool or answered now
+  logic [WB_ENTRIES-1:0] rc_reserve_busy;
+  logic                  reserve_sent_valid;
+  logic [      WbIdxW:0] reserve_sent_tag;
+  logic                  reserve_answer_valid;
+  logic [      WbIdxW:0] reserve_answer_tag;
+  logic                  reserve_answer_grant;
+
+  always_comb begin
+    rc_reserve_busy = '0;
+    if (reserve_sent_valid && reserve_sent_tag[WbIdxW]) begin
+      rc_reserve_busy[reserve_sent_tag[WbIdxW-1:0]] = 1'b1;
+    end
+    if (reserve_answer_valid && reserve_answer_tag[WbIdxW]) begin
+      rc_reserve_busy[reserve_answer_tag[WbIdxW-1:0]] = 1'b1;
+    end
+  end
+
   bnc_ffs #(
       .N(WB_ENTRIES)
   ) u_rc_reserve_pick (
-      .request(want_rc_reserve),
+      .request(want_rc_reserve & ~rc_reserve_busy),
       .found  (rc_reserve_found),
       .onehot (rc_reserve_onehot),
       .index  (rc_reserve_slot)
@@ -240,25 +258,63 @@ module bnc_rrt_side
 
   // Reserve for a recall first, then refill the request stock. Recall
   // buffers come from the RRT class, because the snoop engine's idle entries
-  // may hold every buffer of its own class.
+  // may hold every buffer of its own class. The stock counts its
+  // reservations in flight, so it never overfills. It also waits while a
+  // recall's request is in flight, because a stock refill asked in that
+  // window could take the buffer that the recall needs.
+  logic [STOCK_W:0] stock_ahead;
+  logic             stock_low;
+
+  assign stock_ahead = (STOCK_W + 1)'(stock_q) +
+      (STOCK_W + 1)'(reserve_sent_valid && !reserve_sent_tag[WbIdxW]) +
+      (STOCK_W + 1)'(reserve_answer_valid && !reserve_answer_tag[WbIdxW]);
+  assign stock_low = (stock_ahead < (STOCK_W + 1)'(STOCK)) && !(|want_rc_reserve);
+
+  bnc_lbp_reserve #(
+      .TAG_W(WbIdxW + 1)
+  ) u_reserve (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ask_valid    (rc_reserve_found || stock_low),
+      .ask_class    (LB_CLS_RRT),
+      .ask_tag      ({rc_reserve_found, rc_reserve_slot}),
+      .sent_valid   (reserve_sent_valid),
+      .sent_tag     (reserve_sent_tag),
+      .answer_valid (reserve_answer_valid),
+      .answer_tag   (reserve_answer_tag),
+      .answer_grant (reserve_answer_grant),
+      .reserve_valid(lb.reserve_valid),
+      .reserve_class(lb.reserve_class),
+      .reserve_grant(lb.reserve_grant)
+  );
+
+  assign stock_refill = reserve_answer_grant && !reserve_answer_tag[WbIdxW];
+
   always_comb begin
-    lb.reserve_valid = 1'b0;
-    lb.reserve_class = LB_CLS_RRT;
-    if (rc_reserve_found || stock_low) begin
-      lb.reserve_valid = 1'b1;
+    rc_reserve_vec = '0;
+    if (reserve_answer_grant && reserve_answer_tag[WbIdxW]) begin
+      rc_reserve_vec[WbBase+int'(reserve_answer_tag[WbIdxW-1:0])] = 1'b1;
     end
   end
-
-  assign stock_refill = lb.reserve_valid && lb.reserve_grant && !rc_reserve_found;
-  assign rc_reserve_vec = (rc_reserve_found && lb.reserve_grant) ? (Entries'(rc_reserve_onehot) << WbBase) : '0;
 
   assign lb.alloc_valid = rc_alloc_found;
   assign lb.alloc_class = LB_CLS_RRT;
   assign rc_alloc_vec = (rc_alloc_found && lb.alloc_grant) ? (Entries'(rc_alloc_onehot) << WbBase) : '0;
 
-  assign lb.free_valid = free_found;
+  // Send the free from flops
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lb.free_valid <= 1'b0;
+    end else begin
+      lb.free_valid <= free_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lb.free_id <= view.buffer_q[WbBase+int'(free_slot)];
+  end
+
   assign lb.free_class = LB_CLS_RRT;
-  assign lb.free_id = view.buffer_q[WbBase+int'(free_slot)];
   assign free_vec = free_found ? (Entries'(free_onehot) << WbBase) : '0;
 
   assign recall.req_valid = rc_hold_q;

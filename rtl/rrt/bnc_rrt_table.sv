@@ -67,10 +67,11 @@ module bnc_rrt_table
       is_req[e] = valid_q[e] && (kind_q[e] == KIND_REQ);
       // The busy mark stays only for a request entry that follows on the line
       view.release_line[e] = !has_next_q[e] || !next_req_q[e];
-      // A refused read leaves the socket the S of an entry ahead that passed
-      // it the way, so that grant is written with the read's release
+      // A refused read or Upgrade leaves the socket the S of an entry ahead
+      // that passed it the way, so that grant is written with its release.
+      // An Inv ahead of the refusal has taken that copy.
       final_invalid[e] = (inv_q[e] && (op_q[e] == REQ_RD_SHARED)) ||
-          (error_q[e] && !(held_q[e] && (op_q[e] == REQ_RD_SHARED)));
+          (error_q[e] && !(held_q[e] && !inv_q[e] && (op_q[e] inside {REQ_RD_SHARED, REQ_UPGRADE})));
       view.mergeable[e] = is_req[e] && (op_q[e] == REQ_RD_SHARED) && !inv_q[e] &&
           (state_q[e] inside {ST_WAIT, ST_SEND, ST_GRANT});
     end
@@ -258,6 +259,7 @@ module bnc_rrt_table
         .served(ev.served_vec[e]),
         .send((ev.send_fire && ev.send_onehot[e]) || (ev.rsp_fast && (ev.fast_idx == idx_t'(e)))),
         .cmp_issue(ev.cmp_fire && ev.cmp_onehot[e]),
+        .cmp_held(ev.held_vec[e]),
         .waiter_next(ev.waiter_next[wl_head_q[e]]),
         .sent(ev.sent_vec[e]),
         .rc_reserved(ev.rc_reserve_vec[e]),

@@ -81,7 +81,7 @@ module tb_ise;
   bit used[256];
   lb_id_t next_id;
 
-  assign lb.reserve_grant = lb.reserve_valid;
+  always @(posedge clk) lb.reserve_grant <= rst_n && lb.reserve_valid;
   assign lb.alloc_grant = lb.alloc_valid;
   assign lb.alloc_id = next_id;
 
@@ -91,7 +91,7 @@ module tb_ise;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (lb.reserve_valid && lb.reserve_grant) reserved++;
+      if (lb.reserve_grant) reserved++;
       if (lb.alloc_valid) begin
         if (reserved <= 0) fail("allocation without reservation");
         reserved--;

@@ -178,14 +178,21 @@ module tb_rrt;
   // Limit the buffers in use when a case sets a pool size
   int pool_cap = 0;
 
-  assign lb.reserve_grant = lb.reserve_valid && ($urandom_range(9) != 0) &&
-      ((pool_cap == 0) || (reservations[LB_CLS_RRT] + buffers_out < pool_cap));
+  // Answer each reservation request in the next cycle, as the pool does
+  lb_class_e grant_class_q;
+
   assign lb.alloc_grant = lb.alloc_valid;
   assign lb.alloc_id = recall_alloc_id;
 
   always @(posedge clk) begin
+    if (rst_n && lb.reserve_grant) reservations[grant_class_q]++;
+    lb.reserve_grant <= rst_n && lb.reserve_valid && ($urandom_range(9) != 0) &&
+        ((pool_cap == 0) || (reservations[LB_CLS_RRT] + buffers_out < pool_cap));
+    grant_class_q <= lb.reserve_class;
+  end
+
+  always @(posedge clk) begin
     if (rst_n) begin
-      if (lb.reserve_valid && lb.reserve_grant) reservations[lb.reserve_class]++;
       if (lb.cancel_valid) begin
         if (reservations[lb.cancel_class] <= 0) fail("cancel without reservation");
         reservations[lb.cancel_class]--;
@@ -395,12 +402,17 @@ module tb_rrt;
   cmp_rec_t cmp_pending[$];
   cmp_rec_t cmp_done[$];
   bit cmp_hold = 0;
+  // Hold back the completion of one tag alone
+  bit cmp_hold_one = 0;
+  sl_tag_t cmp_hold_tag;
+  // Hold back the sent pulses, as a link agent whose data channel has no credit
+  bit sent_hold = 0;
   int cmp_accepted = 0;
   logic cmp_ready_q = 1'b0;
   logic sent_q = 1'b0;
   sl_tag_t sent_tag_q;
 
-  assign cmp.ready = cmp_ready_q;
+  assign cmp.ready = cmp_ready_q && !(cmp_hold_one && (cmp.tag == cmp_hold_tag));
   assign cmp.sent = sent_q;
   assign cmp.sent_tag = sent_tag_q;
 
@@ -479,9 +491,11 @@ module tb_rrt;
           // The core writes the line at once
           sock_version[line] = next_version++;
           last_write[line]   = sock_version[line];
-        end else begin
+        end else if (r.op == SL_RD_OWN) begin
           sock_state[line] = SK_I;
         end
+        // A refused Upgrade leaves the socket the S copy it upgraded from,
+        // as the socket model of the top-level testbench keeps it
       end
       SL_WB_MTOI: begin
         sock_wb[line] = 1'b0;
@@ -519,7 +533,7 @@ module tb_rrt;
         last_progress <= cycle;
       end
       sent_q <= 1'b0;
-      if ((cmp_pending.size() != 0) && (cmp_pending[0].due <= cycle)) begin
+      if (!sent_hold && (cmp_pending.size() != 0) && (cmp_pending[0].due <= cycle)) begin
         cmp_rec_t c;
         c = cmp_pending.pop_front();
         cmp_apply(c);
@@ -979,6 +993,24 @@ module tb_rrt;
     end
   end
 
+  // Probes resolved while a recall of their line, answered without data,
+  // still held its empty buffer, and those of them in the cycle of its free
+  int empty_recall_met = 0;
+  int empty_recall_freed = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_res.res_probe) begin
+      for (int e = RRT_ENTRIES; e < RRT_ENTRIES + WB_ENTRIES; e++) begin
+        if (u_dut.view.valid_q[e] && u_dut.view.kind_q[e] == bnc_rrt_pkg::KIND_RECALL &&
+            u_dut.view.line_q[e] == u_dut.u_res.res_item_q.line && u_dut.view.buf_held_q[e] &&
+            !u_dut.view.rc_data_q[e] && u_dut.view.state_q[e] == bnc_rrt_pkg::ST_WB_END) begin
+          empty_recall_met++;
+          if (u_dut.ev.free_vec[e]) empty_recall_freed++;
+        end
+      end
+    end
+  end
+
   task automatic send_probe(input fab_op_e op, input int line, output logic [2:0] result,
                             output lb_id_t buffer);
     fab_hdr_t h;
@@ -1253,6 +1285,7 @@ module tb_rrt;
     wback_stale = 0;
     inject_errors = 0;
     cmp_hold = 0;
+    cmp_hold_one = 0;
     rld_stall = 0;
     rld_steady = 0;
     rld_rsp_hold = 0;

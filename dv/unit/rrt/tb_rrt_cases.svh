@@ -61,7 +61,8 @@ task automatic case_park();
   pkt_t p;
   logic [2:0] result;
   lb_id_t buffer;
-  $display("case park: forward before the grant is released after the deferred response");
+  int accepted;
+  $display("case park: forward before the grant is released once the link agent takes the deferred response");
   auto_home = 0;
   sock_issue(SL_RD_OWN, 2, tag);
   wait_pkt(F_RD_OWN, 2, p);
@@ -69,10 +70,14 @@ task automatic case_park();
   expect_result(result, PROBE_PARKED, "forward before grant");
   wait_cycles(20);
   if (releases.size() != 0) fail("parked forward released before the grant");
+  accepted = cmp_accepted;
   respond(F_DATA_M, p);
+  while (cmp_accepted == accepted) begin
+    if (releases.size() != 0) fail("parked forward released before the link agent took the deferred response");
+    @(posedge clk);
+  end
   wait_cmp(tag, c);
   if (c.state != MESI_M) fail("RdOwn not granted M");
-  if (releases.size() != 0) fail("parked forward released before the deferred response was sent");
   wait_cycles(20);
   if (releases.size() != 1) fail("parked forward not released");
   if (releases[0].opcode != F_FWD_RD_OWN || releases[0].req_node != OTHER ||
@@ -125,9 +130,14 @@ task automatic case_merge_look_use_once();
   // Keep the port ready, so that the second read's lookup is issued
   rld_steady = 1;
   skip_next_look = 1;
+
+  // Keep the directory port ready, because a lookup that finds it busy is
+  // dropped and the case needs the second read's lookup
+  rld_steady = 1;
   sock_issue(SL_RD_SHARED, 2, first);
   sock_issue(SL_RD_SHARED, 2, second);
   wait_pkt(F_RD_SHARED, 2, p);
+  rld_steady = 0;
   if (!look_installed[2])
     fail("merge-look-use-once: the second read's lookup did not install the way");
   version = mem_version[2];
@@ -482,6 +492,57 @@ task automatic case_late_upgrade();
   end
 endtask
 
+// As late-upgrade, but the link agent holds the Upgrade until its early
+// lookup has been answered, so the request is sent from the resolve stage
+// with the answer the lookup kept. The lookup hits the way at I, which is no
+// copy to upgrade, and the Upgrade must go as RdOwn.
+task automatic case_upgrade_look_empty();
+  int line = 13;
+  int look_before;
+  sl_tag_t tag;
+  cmp_rec_t c;
+  pkt_t p;
+  logic [2:0] result;
+  lb_id_t buffer;
+  int w;
+  $display("case upgrade-look-empty: Upgrade whose lookup, answered before the resolve, hits a way at I");
+  establish(line, SL_RD_SHARED);
+  wait_cycles(20);
+  w = rld_find(line_n(line));
+  if (w < 0) fail("upgrade-look-empty: established line missing from the directory");
+  auto_home = 0;
+
+  // Take the Inv in the snoop engine and apply its directory update
+  send_probe(F_INV, line, result, buffer);
+  expect_result(result, PROBE_MISS, "Inv of a line with no entry");
+  inv_applied(line);
+  wait_cycles(4);
+  rld_row[set_of(line_n(line))][w].state[1:0] = RLD_INVALID;
+  snooped_out[line] = 1'b1;
+  if (sock_state[line] != SK_I) fail("upgrade-look-empty: Inv did not reach the socket");
+
+  // Let the lookup go and be answered while the request is held back
+  rld_steady = 1;
+  req_hold = 1;
+  look_before = look_cycle[line];
+  tag = new_tag();
+  sock_issue(SL_UPGRADE, line, tag);
+  wait_cycles(20);
+  if (look_cycle[line] == look_before) fail("upgrade-look-empty: no lookup issued");
+  if (rld_rsp_q.size() != 0) fail("upgrade-look-empty: lookup not answered while the request was held");
+  if (pkt_seen(line)) fail("upgrade-look-empty: request sent while the link agent held it");
+  req_hold = 0;
+  wait_cycles(30);
+  if (fab_log.size() != 1) fail("upgrade-look-empty: no single request sent");
+  p = fab_log.pop_front();
+  if (p.hdr.opcode != F_RD_OWN)
+    fail($sformatf("upgrade-look-empty: Upgrade of a way at I sent as %s, not RdOwn", p.hdr.opcode.name()));
+  respond(F_DATA_M, p);
+  wait_cmp(tag, c);
+  if (c.state != MESI_M || !c.has_data) fail("upgrade-look-empty: Upgrade not completed M with data");
+  snooped_out[line] = 1'b0;
+endtask
+
 // The Upgrade's early lookup hits the line in S. The snoop engine then
 // takes an Inv, snoops the socket and leaves the way at I before the
 // Upgrade reaches the tracker, as when the link agent holds the request.
@@ -616,6 +677,99 @@ task automatic case_inv_behind_grant();
   wait_cycles(40);
   if (sock_state[line] != SK_I) fail("inv-behind-grant: the socket kept a copy after the Inv");
   if (rld_holds(line)) fail("inv-behind-grant: the directory keeps the way of a line the socket gave up");
+endtask
+
+// A read waits behind its line's writeback entry, installs the way with its
+// own early lookup and is refused by the home. The socket holds nothing, so
+// the read must remove the way it installed.
+task automatic case_error_behind_wb();
+  int line = 17;
+  sl_tag_t wb_tag;
+  sl_tag_t rd_tag;
+  cmp_rec_t c;
+  pkt_t put;
+  pkt_t p;
+  $display("case error-behind-wb: a refused read behind a writeback removes the way it installed");
+  establish(line, SL_RD_OWN);
+  auto_home = 0;
+  rld_steady = 1;
+  wb_tag = new_tag();
+  sock_issue(SL_WB_MTOI, line, wb_tag);
+  wait_pkt(F_PUTM, line, put);
+  wait_cmp(wb_tag, c);
+  wait_cycles(20);
+  if (rld_holds(line)) fail("error-behind-wb: the writeback left its way in the directory");
+
+  look_installed[line] = 1'b0;
+  rd_tag = new_tag();
+  sock_issue(SL_RD_SHARED, line, rd_tag);
+  expect_quiet(line, 40, "read behind a writeback");
+  if (!look_installed[line]) fail("error-behind-wb: the read's lookup did not install the way");
+  respond(F_WB_ACK, put);
+  wait_pkt(F_RD_SHARED, line, p);
+  respond(F_ERR_RSP, p);
+  err_sent[line]++;
+  wait_cmp(rd_tag, c);
+  if (!c.error) fail("error-behind-wb: refused read not completed with an error");
+  wait_cycles(40);
+  if (sock_state[line] != SK_I) fail("error-behind-wb: the socket holds a line it wrote back");
+  if (rld_holds(line)) fail("error-behind-wb: the directory keeps the way of a refused read");
+endtask
+
+// Two reads of one line merge into one entry, whose lookup installs the way.
+// The first read's grant reaches the socket while the second's completion is
+// held, and the socket's Upgrade of its new S copy waits behind the entry
+// and takes the way over without an update. The home refuses the Upgrade.
+// The socket keeps its S copy, so the way must end at S.
+task automatic case_error_upgrade_behind_grant();
+  int line = 20;
+  sl_tag_t first = new_tag();
+  sl_tag_t second = new_tag();
+  sl_tag_t upgrade = new_tag();
+  cmp_rec_t c;
+  pkt_t p;
+  pkt_t p2;
+  int w;
+  $display("case error-upgrade-behind-grant: a refused Upgrade behind a granting read leaves the way at S");
+  auto_home = 0;
+  rld_steady = 1;
+  sock_issue(SL_RD_SHARED, line, first);
+  sock_issue(SL_RD_SHARED, line, second);
+  wait_pkt(F_RD_SHARED, line, p);
+  if (!look_installed[line]) fail("error-upgrade-behind-grant: the first read's lookup did not install the way");
+
+  // Hold the second completion, so that the Upgrade links behind the entry
+  cmp_hold_tag <= second;
+  cmp_hold_one <= 1'b1;
+  respond(F_DATA_S, p);
+  wait_cmp(first, c);
+  if (c.state != MESI_S) fail("error-upgrade-behind-grant: first read not granted S");
+  if (sock_state[line] != SK_S) fail("error-upgrade-behind-grant: the socket did not take the S grant");
+  sock_issue(SL_UPGRADE, line, upgrade);
+  expect_quiet(line, 30, "Upgrade behind a granting read");
+  cmp_hold_one <= 1'b0;
+  wait_cmp(second, c);
+
+  // Refuse the Upgrade, which may go as Upgrade or RdOwn
+  for (int waited = 0; !pkt_seen(line); waited++) begin
+    if (waited > 400) fail("error-upgrade-behind-grant: Upgrade never sent");
+    @(posedge clk);
+  end
+  p2 = fab_log.pop_front();
+  if (!(p2.hdr.opcode inside {F_UPGRADE, F_RD_OWN}))
+    fail($sformatf("error-upgrade-behind-grant: Upgrade sent as %s", p2.hdr.opcode.name()));
+  respond(F_ERR_RSP, p2);
+  err_sent[line]++;
+  wait_cmp(upgrade, c);
+  if (!c.error) fail("error-upgrade-behind-grant: refused Upgrade not completed with an error");
+  wait_cycles(40);
+  if (sock_state[line] != SK_S) fail("error-upgrade-behind-grant: the socket lost its S copy");
+  w = rld_find(line_n(line));
+  if (w < 0) fail("error-upgrade-behind-grant: no way for a line the socket holds");
+  if (rld_row[set_of(line_n(line))][w].busy) fail("error-upgrade-behind-grant: the way is left busy");
+  if (rld_row[set_of(line_n(line))][w].state[1:0] != RLD_SHARED)
+    fail($sformatf("error-upgrade-behind-grant: the way of a line the socket holds in S is at %0d",
+                   rld_row[set_of(line_n(line))][w].state[1:0]));
 endtask
 
 task automatic case_stale_wback();
@@ -1323,6 +1477,77 @@ task automatic case_wb_behind_open_recall();
   if (buffer_used[put.buffer]) fail("wb-behind-open-recall: writeback buffer not freed after the forward");
 endtask
 
+// A read into a full set recalls line 0, which the socket holds in S, so
+// the recall's snoop comes back without data and the recall entry keeps an
+// empty pool buffer until it frees it. A forward for line 0 is sent at each
+// of several delays after the answer is let through, so that it meets the
+// recall holding that buffer and in the cycle of the buffer's free, or is
+// sent ahead of the answer and parked. It must never be served from the
+// recall.
+task automatic case_probe_empty_recall();
+  sl_tag_t tag;
+  cmp_rec_t c;
+  pkt_t p;
+  logic [2:0] result;
+  lb_id_t buffer;
+  int met_before;
+  $display("case probe-empty-recall: a forward that meets a recall answered without data is not served from it");
+  met_before = empty_recall_met;
+  for (int delay = -6; delay < 6; delay++) begin
+    establish(0, SL_RD_SHARED);
+    establish(4, SL_RD_SHARED);
+    establish(8, SL_RD_SHARED);
+    establish(12, SL_RD_SHARED);
+    wait_cycles(40);
+    auto_home = 0;
+
+    // Hold the recall's answer, then let it through and send the forward
+    recall_rsp_hold <= 1'b1;
+    tag = new_tag();
+    sock_issue(SL_RD_SHARED, 16, tag);
+    for (int waited = 0; recall_queue.size() == 0 || recall_queue[0].due > cycle; waited++) begin
+      if (waited > 400) fail("probe-empty-recall: line 0 was not recalled");
+      @(posedge clk);
+    end
+    if (recall_queue[0].line != 0) fail("probe-empty-recall: the recall is not of line 0");
+    if (recall_queue[0].data || sock_state[0] != SK_S)
+      fail("probe-empty-recall: the socket does not hold line 0 clean");
+    if (delay >= 0) begin
+      recall_rsp_hold <= 1'b0;
+      wait_cycles(delay);
+      send_probe(F_FWD_RD_OWN, 0, result, buffer);
+    end else begin
+      fork
+        send_probe(F_FWD_RD_OWN, 0, result, buffer);
+        begin
+          wait_cycles(-delay);
+          recall_rsp_hold <= 1'b0;
+        end
+      join
+    end
+    $display("  forward %0d cycles after the answer: probe result %0d", delay, result);
+    if (result == PROBE_WRITEBACK)
+      fail($sformatf("probe-empty-recall: forward %0d cycles after a clean recall answer served from buffer %0d",
+                     delay, buffer));
+
+    // Finish the read; a parked forward is handed back once the recall ends
+    wait_pkt(F_RD_SHARED, 16, p);
+    respond(F_DATA_S, p);
+    wait_cmp(tag, c);
+    wait_cycles(40);
+    if (result == PROBE_PARKED) begin
+      if (releases.size() != 1) fail("probe-empty-recall: parked forward not handed back");
+      releases.delete();
+    end
+    check_drained();
+    reset_all();
+  end
+  $display("  forwards that met the recall holding its empty buffer: %0d, in the cycle of its free: %0d",
+           empty_recall_met - met_before, empty_recall_freed);
+  if (empty_recall_met == met_before)
+    fail("probe-empty-recall: no forward met the recall while it held its empty buffer");
+endtask
+
 task automatic case_evict_alone();
   sl_tag_t  tag;
   cmp_rec_t c;
@@ -1588,6 +1813,44 @@ task automatic case_fair_send();
   pool_cap = 0;
 endtask
 
+// Every entry holds a read whose deferred response the link agent has taken
+// but not sent. A request entry is freed once the link agent holds its last
+// response, so a new read still gets an entry and leaves.
+task automatic case_free_before_sent();
+  sl_tag_t tags[RRT_ENTRIES];
+  sl_tag_t extra;
+  cmp_rec_t c;
+  pkt_t p;
+  int accepted;
+  int sent_before;
+  int start;
+  $display("case free-before-sent: a full tracker frees its entries before their responses are sent");
+  auto_home = 1;
+  sent_hold = 1;
+  accepted = cmp_accepted;
+  sent_before = cmp_done.size();
+  for (int i = 0; i < int'(RRT_ENTRIES); i++) begin
+    tags[i] = new_tag();
+    sock_issue(SL_RD_SHARED, i, tags[i]);
+  end
+  start = cycle;
+  while (cmp_accepted - accepted < int'(RRT_ENTRIES)) begin
+    @(posedge clk);
+    if (cycle - start > 2000) fail("link agent did not take every deferred response");
+  end
+  $display("  %0d deferred responses taken and none sent by cycle %0d", RRT_ENTRIES, cycle);
+  start = cycle;
+  extra = new_tag();
+  sock_issue(SL_RD_SHARED, RRT_ENTRIES, extra);
+  wait_pkt(F_RD_SHARED, RRT_ENTRIES, p, 200);
+  $display("  a new read left %0d cycles after the responses were taken", cycle - start);
+  if (cmp_done.size() != sent_before) fail("a completion was sent while sent pulses were held");
+  sent_hold = 0;
+  for (int i = 0; i < int'(RRT_ENTRIES); i++) wait_cmp(tags[i], c);
+  wait_cmp(extra, c);
+  fab_log.delete();
+endtask
+
 // Drain checks that hold after any traffic
 // Three refused reads of one line are looked up on consecutive cycles. The
 // second and third lookups are duplicates, so only the first slot may give
@@ -1671,10 +1934,19 @@ initial begin
     case_upgrade_after_look_inv();
     check_drained();
     reset_all();
+    case_upgrade_look_empty();
+    check_drained();
+    reset_all();
     case_error_behind_grant();
     check_drained();
     reset_all();
     case_inv_behind_grant();
+    check_drained();
+    reset_all();
+    case_error_behind_wb();
+    check_drained();
+    reset_all();
+    case_error_upgrade_behind_grant();
     check_drained();
     reset_all();
     case_stale_wback();
@@ -1714,6 +1986,7 @@ initial begin
     case_probe_victim();
     check_drained();
     reset_all();
+    case_probe_empty_recall();
     case_crossing();
     check_drained();
     reset_all();
@@ -1724,6 +1997,9 @@ initial begin
     check_drained();
     reset_all();
     case_fair_send();
+    check_drained();
+    reset_all();
+    case_free_before_sent();
     check_drained();
     $display("case reset: reset in mid-traffic, then a request in the first cycle after reset");
     reset_all();
