@@ -11,7 +11,9 @@ module bnc_csr_chk
     input logic [APB_ADDR_W-1:0] paddr,
     input logic [APB_DATA_W-1:0] prdata,
     input logic pready,
-    input logic irq_err
+    input logic irq_err,
+    input logic amap_read_q,
+    input logic amap_write_q
 );
 
   // Check the APB handshake
@@ -32,6 +34,15 @@ module bnc_csr_chk
   stable_address_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    psel && penable && !pready |=> $stable(paddr) || !psel);
+
+  // Map register reads in the first access cycle, writes in the last
+  amap_read_cycle_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   amap_read_q |-> psel && penable && !pwrite && !pready);
+
+  amap_write_cycle_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   amap_write_q |-> psel && penable && pwrite && pready);
 
   irq_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq_err));

@@ -159,7 +159,7 @@ module bnc_sla_chk
     input logic [2:0][15:0] err_count
 );
 
-  localparam int unsigned CreditMax = (1 << SLA_CREDIT_W) - 1;
+  localparam int unsigned CreditMax = SLA_SOCKET_CREDIT_MAX;
 
   // Handshakes hold valid and payload until taken, and are never unknown
   property hold_p(logic valid, logic ready, logic [511:0] payload);
@@ -591,6 +591,18 @@ module bnc_sla_chk
   ise_tag_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       ise_req_valid |-> ise_req_payload.tag[SL_TAG_W-1:SLA_ISE_TAG_W] == 4'b1000);
+
+  // Count each stock with its reservations in flight
+  for (genvar cls = 0; cls < 2; cls++) begin : g_stock_ahead
+    stock_ahead_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(bnc_sla.u_rx.u_data.u_stock.stock_count[cls]) +
+        int'(bnc_sla.u_rx.u_data.u_stock.reserved_q[cls]) +
+        int'(bnc_sla.u_rx.u_data.u_stock.reserve_sent_valid &&
+             bnc_sla.u_rx.u_data.u_stock.reserve_sent_uc == cls[0]) +
+        int'(bnc_sla.u_rx.u_data.u_stock.reserve_answer_valid &&
+             bnc_sla.u_rx.u_data.u_stock.reserve_answer_uc == cls[0]) <= SLA_STOCK);
+  end
 
 endmodule
 

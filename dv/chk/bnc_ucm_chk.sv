@@ -40,7 +40,7 @@ module bnc_ucm_chk
 
     // Source state
     input logic free_found,
-    input logic [1:0] source_freed,
+    input logic [1:0] source_ended,
     input logic intake,
     input logic [UCM_SOURCE_IDX_W-1:0] intake_index,
     input logic send_fire,
@@ -55,6 +55,11 @@ module bnc_ucm_chk
     input logic rsp_late,
 
     // Target state
+    input logic tgt_in_valid,
+    input logic tgt_s1_valid,
+    input logic tgt_s2_valid,
+    input logic tgt_queue_ready,
+    input logic [2:0] tgt_queue_count,
     input logic [UCM_TARGET_ENTRIES-1:0] tgt_valid,
     input logic [UCM_TARGET_ENTRIES-1:0] tgt_done,
     input ucm_target_req_t [UCM_TARGET_ENTRIES-1:0] tgt_entry
@@ -146,7 +151,7 @@ module bnc_ucm_chk
   ) + int'($past(
       intake
   )) - int'($past(
-      source_freed
+      source_ended
   )));
 
   // At most one operation is sent to each destination, and none to a silent one
@@ -217,6 +222,23 @@ module bnc_ucm_chk
   target_reads_a :
   assert property (@(posedge clk) disable iff (!rst_n) tgt_reads <= 1);
 
+  // A request in the intake register or a map stage always has its place in
+  // the target queue, so none is dropped at the queue
+  localparam int unsigned TargetQueueDepth = 4;
+
+  target_stage_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(tgt_queue_count) + int'(tgt_in_valid) + int'(tgt_s1_valid) + int'(tgt_s2_valid)
+          <= TargetQueueDepth);
+  target_queue_push_a :
+  assert property (@(posedge clk) disable iff (!rst_n) tgt_s2_valid |-> tgt_queue_ready);
+
+  // Hold one reservation request per side at a time
+  reserve_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_ucm.u_reserve.sent_valid && bnc_ucm.u_reserve.answer_valid |->
+      bnc_ucm.u_reserve.sent_tag != bnc_ucm.u_reserve.answer_tag);
+
 endmodule
 
 bind bnc_ucm bnc_ucm_chk u_bnc_ucm_chk (
@@ -257,7 +279,7 @@ bind bnc_ucm bnc_ucm_chk u_bnc_ucm_chk (
     .sock_rsp_valid(sock.rsp_valid),
     .sock_rsp_tag(sock.rsp_tag),
     .free_found(u_src.free_found),
-    .source_freed(u_src.freed),
+    .source_ended(u_src.ended),
     .intake(u_src.intake),
     .intake_index(u_src.free_index),
     .send_fire(u_src.send_fire),
@@ -270,6 +292,11 @@ bind bnc_ucm bnc_ucm_chk u_bnc_ucm_chk (
     .silent(u_src.silent_q),
     .rsp_match(u_src.rsp_match),
     .rsp_late(u_src.rsp_late),
+    .tgt_in_valid(u_tgt.in_valid_q),
+    .tgt_s1_valid(u_tgt.s1_valid_q),
+    .tgt_s2_valid(u_tgt.s2_valid_q),
+    .tgt_queue_ready(u_tgt.queue_in_ready),
+    .tgt_queue_count(u_tgt.queue_count),
     .tgt_valid(u_tgt.table_valid_q),
     .tgt_done(u_tgt.table_done_q),
     .tgt_entry(u_tgt.table_q)

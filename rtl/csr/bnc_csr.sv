@@ -54,11 +54,9 @@ module bnc_csr
   logic access;
   logic answered;
   logic do_write;
-  logic do_read;
 
   assign access = psel && penable && !answered;
   assign do_write = access && pwrite && sel_valid;
-  assign do_read = access && !pwrite && sel_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -295,10 +293,39 @@ module bnc_csr
   end
 
   // Address map window
-  assign amap_regs.write = do_write && sel_amap;
-  assign amap_regs.read = do_read && sel_amap;
-  assign amap_regs.addr = paddr - REG_AMAP_BASE;
-  assign amap_regs.wdata = (pwdata & write_mask) | (amap_regs.rdata & ~write_mask);
+  //
+  // The map's register port is driven from flops so that no path runs from
+  // the APB pins through both units. The offset is taken in the setup
+  // phase, the register is read in the first access cycle, and a write is
+  // applied with the merged bytes in the cycle that pready is asserted.
+  logic [APB_ADDR_W-1:0] amap_offset_q;
+  logic amap_read_q;
+  logic amap_write_q;
+  word_t amap_wdata_q;
+
+  always_ff @(posedge clk) begin
+    if (psel && !penable) begin
+      amap_offset_q <= paddr - REG_AMAP_BASE;
+    end
+    if (do_write && sel_amap) begin
+      amap_wdata_q <= (pwdata & write_mask) | (amap_regs.rdata & ~write_mask);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      amap_read_q  <= 1'b0;
+      amap_write_q <= 1'b0;
+    end else begin
+      amap_read_q  <= psel && !penable && !pwrite && sel_amap && sel_valid;
+      amap_write_q <= do_write && sel_amap;
+    end
+  end
+
+  assign amap_regs.write = amap_write_q;
+  assign amap_regs.read = amap_read_q;
+  assign amap_regs.addr = amap_offset_q;
+  assign amap_regs.wdata = amap_wdata_q;
 
   // Read mux
   word_t read_data;

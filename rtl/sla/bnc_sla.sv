@@ -118,6 +118,19 @@ module bnc_sla
   sla_ht_t ht_answer;
   sla_snp_t ise_req;
   sla_snp_t snp_data;
+
+  // A socket snoop's SNP credit is due when the home tracker answers it, so
+  // that the credits bound the snoops open at the tracker. The answer is
+  // registered first to keep the count off the answer's handshake path.
+  logic snp_answered_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snp_answered_q <= 1'b0;
+    end else begin
+      snp_answered_q <= sock_snp.rsp_valid && sock_snp.rsp_ready;
+    end
+  end
   sla_rsp_t ht_rsp;
   sla_rsp_t ise_rsp;
   sla_cmp_t rrt_data;
@@ -181,6 +194,7 @@ module bnc_sla
       .snp_ready       (sock_snp.req_ready),
       .snp_data        (snp_data),
       .snp_arriving    (sock_snp_arriving),
+      .snp_answered    (snp_answered_q),
       .ht_rsp_valid    (stream_rsp_valid),
       .ht_rsp_ready    (stream_rsp_ready),
       .ht_rsp          (stream_rsp),

@@ -48,8 +48,10 @@ package bnc_sla_pkg;
   // Width of the counts of credits owed to the socket
   localparam int unsigned SLA_OWE_W = 5;
 
-  // Width of the socket's credit counters
-  localparam int unsigned SLA_CREDIT_W = 6;
+  // Most credits the socket may offer on one channel, and the width of the
+  // counters that hold them
+  localparam int unsigned SLA_SOCKET_CREDIT_MAX = 64;
+  localparam int unsigned SLA_CREDIT_W = $clog2(SLA_SOCKET_CREDIT_MAX + 1);
 
   typedef logic [SLA_CREDIT_W-1:0] sla_credit_count_t;
 

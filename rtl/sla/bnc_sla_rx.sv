@@ -63,6 +63,7 @@ module bnc_sla_rx
     input logic snp_ready,
     output sla_snp_t snp_data,
     output logic snp_arriving,
+    input logic snp_answered,
 
     // Socket responses toward the home tracker and the snoop engine
     output logic ht_rsp_valid,
@@ -226,9 +227,6 @@ module bnc_sla_rx
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SnpCountW-1:0] snp_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic snp_pop;
-
-  assign snp_pop = snp_valid && snp_ready;
 
   bnc_sla_mq #(
       .WIDTH ($bits(sla_snp_t)),
@@ -489,7 +487,7 @@ module bnc_sla_rx
       owe_dat_q <= OweW'(SLA_DAT_DEPTH);
     end else begin
       owe_req_q <= owe_req_q + OweW'(req_done) - return_req;
-      owe_snp_q <= owe_snp_q + OweW'(snp_pop) - return_snp;
+      owe_snp_q <= owe_snp_q + OweW'(snp_answered) - return_snp;
       owe_rsp_q <= owe_rsp_q + rsp_freed - return_rsp;
       owe_dat_q <= owe_dat_q + OweW'(dat_pop) - return_dat;
     end

@@ -47,6 +47,11 @@ module bnc_sla_stock
   logic [1:0] want_reserve;
   logic [1:0] want_alloc;
   logic reserve_pick;
+  logic reserve_sent_valid;
+  logic reserve_sent_uc;
+  logic reserve_answer_valid;
+  logic reserve_answer_uc;
+  logic reserve_answer_grant;
   logic alloc_pick;
   logic turn_q;
 
@@ -68,15 +73,33 @@ module bnc_sla_stock
         .count    (stock_count[cls])
     );
 
-    assign want_reserve[cls] = running && (stock_count[cls] + reserved_q[cls] < StockCountW'(SLA_STOCK));
+    assign want_reserve[cls] = running && (StockCountW'(stock_count[cls] + reserved_q[cls]) +
+        StockCountW'(reserve_sent_valid && reserve_sent_uc == cls[0]) +
+        StockCountW'(reserve_answer_valid && reserve_answer_uc == cls[0]) < StockCountW'(SLA_STOCK));
     assign want_alloc[cls] = reserved_q[cls] != '0;
   end
 
   // Refill the stock, taking turns between the classes
   assign reserve_pick = want_reserve[1] && (!want_reserve[0] || turn_q);
-  assign alloc_pick = want_alloc[1] && (!want_alloc[0] || turn_q);
-  assign reserve_valid = |want_reserve;
-  assign reserve_class = reserve_pick ? LB_CLS_UC : LB_CLS_RRT;
+  assign alloc_pick   = want_alloc[1] && (!want_alloc[0] || turn_q);
+  bnc_lbp_reserve #(
+      .TAG_W(1)
+  ) u_reserve (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ask_valid    (|want_reserve),
+      .ask_class    (reserve_pick ? LB_CLS_UC : LB_CLS_RRT),
+      .ask_tag      (reserve_pick),
+      .sent_valid   (reserve_sent_valid),
+      .sent_tag     (reserve_sent_uc),
+      .answer_valid (reserve_answer_valid),
+      .answer_tag   (reserve_answer_uc),
+      .answer_grant (reserve_answer_grant),
+      .reserve_valid(reserve_valid),
+      .reserve_class(reserve_class),
+      .reserve_grant(reserve_grant)
+  );
+
   assign alloc_valid = |want_alloc;
   assign alloc_class = alloc_pick ? LB_CLS_UC : LB_CLS_RRT;
 
@@ -88,7 +111,7 @@ module bnc_sla_stock
       turn_q <= !turn_q;
       for (int cls = 0; cls < 2; cls++) begin
         reserved_q[cls] <= reserved_q[cls]
-            + StockCountW'(reserve_valid && reserve_grant && reserve_pick == cls[0])
+            + StockCountW'(reserve_answer_grant && reserve_answer_uc == cls[0])
             - StockCountW'(alloc_valid && alloc_grant && alloc_pick == cls[0]);
       end
     end

@@ -555,10 +555,20 @@ module bnc_sla_tx
   assign line_pop = first_send && first_line_last;
   assign cmp_pop = placed[SLA_CAND_CMP];
 
-  // Release buffers
+  // Release buffers from flops
   assign wdrop_ready = !data_free;
-  assign free_valid = data_free || wdrop_valid;
-  assign free_class = data_free ? beat_head.hdr.job.buffer_class : wdrop_class;
-  assign free_id = data_free ? beat_head.hdr.job.buffer : wdrop_id;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_valid <= 1'b0;
+    end else begin
+      free_valid <= data_free || wdrop_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    free_class <= data_free ? beat_head.hdr.job.buffer_class : wdrop_class;
+    free_id    <= data_free ? beat_head.hdr.job.buffer : wdrop_id;
+  end
 
 endmodule

@@ -25,6 +25,8 @@ module bnc_ucm
 );
 
   logic src_reserve_valid;
+  logic src_reserve_busy;
+  logic src_reserve_answer;
   logic src_reserve_grant;
   logic src_cancel_valid;
   logic src_free_valid;
@@ -36,6 +38,7 @@ module bnc_ucm
   logic [APB_DATA_W-1:0] src_err_detail;
 
   logic tgt_reserve_valid;
+  logic tgt_reserve_busy;
   logic tgt_reserve_grant;
   logic tgt_alloc_valid;
   logic tgt_free_valid;
@@ -47,24 +50,26 @@ module bnc_ucm
   logic [APB_DATA_W-1:0] tgt_err_detail;
 
   bnc_ucm_src u_src (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .node_id      (cfg.node_id),
-      .timeout      (cfg.uc_timeout),
-      .req          (req),
-      .cmp          (cmp),
-      .fab_req      (fab_req),
-      .fab_rsp      (fab_rsp_in),
-      .reserve_valid(src_reserve_valid),
-      .reserve_grant(src_reserve_grant),
-      .cancel_valid (src_cancel_valid),
-      .free_valid   (src_free_valid),
-      .free_class   (src_free_class),
-      .free_id      (src_free_id),
-      .freed        (src_freed),
-      .err_valid    (src_err_valid),
-      .err_addr     (src_err_addr),
-      .err_detail   (src_err_detail)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .node_id       (cfg.node_id),
+      .timeout       (cfg.uc_timeout),
+      .req           (req),
+      .cmp           (cmp),
+      .fab_req       (fab_req),
+      .fab_rsp       (fab_rsp_in),
+      .reserve_valid (src_reserve_valid),
+      .reserve_busy  (src_reserve_busy),
+      .reserve_answer(src_reserve_answer),
+      .reserve_grant (src_reserve_grant),
+      .cancel_valid  (src_cancel_valid),
+      .free_valid    (src_free_valid),
+      .free_class    (src_free_class),
+      .free_id       (src_free_id),
+      .freed         (src_freed),
+      .err_valid     (src_err_valid),
+      .err_addr      (src_err_addr),
+      .err_detail    (src_err_detail)
   );
 
   bnc_ucm_tgt u_tgt (
@@ -76,6 +81,7 @@ module bnc_ucm
       .amap         (amap),
       .sock         (sock),
       .reserve_valid(tgt_reserve_valid),
+      .reserve_busy (tgt_reserve_busy),
       .reserve_grant(tgt_reserve_grant),
       .alloc_valid  (tgt_alloc_valid),
       .alloc_grant  (lb.alloc_grant),
@@ -94,22 +100,60 @@ module bnc_ucm
   // Share the pool port, the target first for reservations and the source
   // first for frees, which it cannot hold back. Both sides reserve only for
   // reads, and the target frees only the write buffers that the packet layer
-  // received in the UC target class.
-  assign lb.reserve_valid = tgt_reserve_valid || src_reserve_valid;
-  assign lb.reserve_class = LB_CLS_UC_RD;
-  assign tgt_reserve_grant = lb.reserve_grant && tgt_reserve_valid;
-  assign src_reserve_grant = lb.reserve_grant && !tgt_reserve_valid;
+  // received in the UC target class. The tag of a reservation request names
+  // the target, and each side asks again only once its request is answered.
+  logic reserve_sent_valid;
+  logic reserve_sent_target;
+  logic reserve_answer_valid;
+  logic reserve_answer_target;
+  logic reserve_answer_grant;
+
+  bnc_lbp_reserve #(
+      .TAG_W(1)
+  ) u_reserve (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ask_valid    (tgt_reserve_valid || src_reserve_valid),
+      .ask_class    (LB_CLS_UC_RD),
+      .ask_tag      (tgt_reserve_valid),
+      .sent_valid   (reserve_sent_valid),
+      .sent_tag     (reserve_sent_target),
+      .answer_valid (reserve_answer_valid),
+      .answer_tag   (reserve_answer_target),
+      .answer_grant (reserve_answer_grant),
+      .reserve_valid(lb.reserve_valid),
+      .reserve_class(lb.reserve_class),
+      .reserve_grant(lb.reserve_grant)
+  );
+
+  assign tgt_reserve_busy = (reserve_sent_valid && reserve_sent_target) ||
+      (reserve_answer_valid && reserve_answer_target);
+  assign src_reserve_busy = (reserve_sent_valid && !reserve_sent_target) ||
+      (reserve_answer_valid && !reserve_answer_target);
+  assign tgt_reserve_grant = reserve_answer_grant && reserve_answer_target;
+  assign src_reserve_grant = reserve_answer_grant && !reserve_answer_target;
+  assign src_reserve_answer = reserve_answer_valid && !reserve_answer_target;
 
   assign lb.alloc_valid = tgt_alloc_valid;
   assign lb.alloc_class = LB_CLS_UC_RD;
-
-  assign lb.free_valid = src_free_valid || tgt_free_valid;
-  assign lb.free_class = src_free_valid ? src_free_class : LB_CLS_UC_TGT;
-  assign lb.free_id = src_free_valid ? src_free_id : tgt_free_id;
+  assign lb.cancel_class = LB_CLS_UC_RD;
   assign tgt_free_ready = !src_free_valid;
 
-  assign lb.cancel_valid = src_cancel_valid;
-  assign lb.cancel_class = LB_CLS_UC_RD;
+  // Send frees and cancels from flops
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lb.free_valid   <= 1'b0;
+      lb.cancel_valid <= 1'b0;
+    end else begin
+      lb.free_valid   <= src_free_valid || tgt_free_valid;
+      lb.cancel_valid <= src_cancel_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lb.free_class <= src_free_valid ? src_free_class : LB_CLS_UC_TGT;
+    lb.free_id    <= src_free_valid ? src_free_id : tgt_free_id;
+  end
 
   // Register one report a cycle, timeouts first
   logic err_valid_q;

@@ -15,14 +15,16 @@ module bnc_ucm_src
     bnc_pkt_if.dst  fab_rsp,
 
     // Read reservations, and buffers given back to the pool
-    output logic   reserve_valid,
-    input  logic   reserve_grant,
-    output logic   cancel_valid,
+    output logic      reserve_valid,
+    input  logic      reserve_busy,
+    input  logic      reserve_answer,
+    input  logic      reserve_grant,
+    output logic      cancel_valid,
     output logic      free_valid,
     output lb_class_e free_class,
     output lb_id_t    free_id,
 
-    // Entries freed in the cycle, each returning a socket REQ credit
+    // Entries freed in the previous cycle, each returning a socket REQ credit
     output logic [1:0] freed,
 
     // Timeout reports
@@ -143,7 +145,9 @@ module bnc_ucm_src
   assign rsp_cmp = rsp_match && rsp_read;
   assign rsp_free = rsp_late && rsp_data && orphan_read_q[rsp_hdr.src];
 
-  assign fab_rsp.ready = rst_n && (!rsp_cmp || cmp_in_ready);
+  // Hold every answer while the completion queue is full, so that the ready
+  // does not wait for the entry match
+  assign fab_rsp.ready = rst_n && cmp_in_ready;
   assign rsp_take = fab_rsp.valid && fab_rsp.ready;
 
   // -----------------------------------------------------------------
@@ -243,10 +247,11 @@ module bnc_ucm_src
   // Finish an operation to a silent destination as if it had timed out,
   // after any answer or timeout of this cycle
   assign act_fail = act_valid_q && act_silent && !fab_rsp.valid && !tmo_found;
-  assign fail_go = act_fail && (!act_read || cmp_in_ready);
+  // Keep the operation in hand until its reservation request is answered
+  assign fail_go = act_fail && (!act_read || cmp_in_ready) && !reserve_busy;
 
-  assign reserve_valid = act_valid_q && !act_silent && act_read && !act_reserved_q;
-  assign reserve_fire = reserve_valid && reserve_grant;
+  assign reserve_valid = act_valid_q && !act_silent && act_read && !act_reserved_q && !reserve_busy;
+  assign reserve_fire = reserve_grant;
 
   assign fab_req.valid = act_valid_q && !act_silent && (!act_read || act_reserved_q);
   assign send_fire = fab_req.valid && fab_req.ready;
@@ -282,7 +287,7 @@ module bnc_ucm_src
         act_index_q <= pick_index;
       end else if (send_fire || fail_go) begin
         act_valid_q <= 1'b0;
-      end else if (reserve_valid && !reserve_grant) begin
+      end else if (reserve_answer && !reserve_grant) begin
         // Give the other destinations a turn while the pool is short
         act_valid_q <= 1'b0;
       end
@@ -299,6 +304,7 @@ module bnc_ucm_src
   // -----------------------------------------------------------------
 
   logic [ReadCountW-1:0] reads_next;
+  logic [1:0] ended;
 
   always_comb begin
     reads_next = reads_q + ReadCountW'(reserve_fire);
@@ -486,11 +492,21 @@ module bnc_ucm_src
 
   // Count the entries that end: an answer and a timeout of another entry can
   // share a cycle, and an operation to a silent destination fails alone
-  assign freed = 2'(rsp_take && rsp_match) + 2'(tmo_go) + 2'(fail_go);
+  assign ended = 2'(rsp_take && rsp_match) + 2'(tmo_go) + 2'(fail_go);
+
+  // Return the credits a cycle later from a register, because the count
+  // depends on the answer's entry match
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      freed <= '0;
+    end else begin
+      freed <= ended;
+    end
+  end
 
   // Report a timeout with the address of its operation
-  assign err_valid = tmo_go || fail_go;
-  assign err_addr = tmo_go ? tmo_entry.addr : act_entry.addr;
+  assign err_valid  = tmo_go || fail_go;
+  assign err_addr   = tmo_go ? tmo_entry.addr : act_entry.addr;
   assign err_detail = APB_DATA_W'(1 << 8) | APB_DATA_W'(tmo_go ? tmo_entry.dest : act_entry.dest);
 
 endmodule

@@ -15,6 +15,7 @@ module bnc_ucm_tgt
 
     // Read buffers, and write data given back to the pool
     output logic   reserve_valid,
+    input  logic   reserve_busy,
     input  logic   reserve_grant,
     output logic   alloc_valid,
     input  logic   alloc_grant,
@@ -39,8 +40,10 @@ module bnc_ucm_tgt
   // Map check
   // -----------------------------------------------------------------
 
+  logic in_valid_q;
   logic s1_valid_q;
   logic s2_valid_q;
+  ucm_target_req_t in_q;
   ucm_target_req_t s1_q;
   ucm_target_req_t s2_q;
   logic [QueueCountW-1:0] queue_count;
@@ -51,9 +54,9 @@ module bnc_ucm_tgt
   /* verilator lint_on UNUSEDSIGNAL */
   ucm_target_req_t arrive;
 
-  // Enter the map only with room in the queue for every request in it
-  assign fab_req.ready = rst_n && ((queue_count + QueueCountW'(s1_valid_q) + QueueCountW'(s2_valid_q))
-      < QueueCountW'(QueueDepth));
+  // Enter only with room in the queue for every request in the stages
+  assign fab_req.ready = rst_n && ((queue_count + QueueCountW'(in_valid_q) + QueueCountW'(s1_valid_q)
+      + QueueCountW'(s2_valid_q)) < QueueCountW'(QueueDepth));
   assign take = fab_req.valid && fab_req.ready;
 
   assign in_hdr = fab_req.pkt.hdr;
@@ -67,22 +70,27 @@ module bnc_ucm_tgt
           buffer: fab_req.pkt.buffer
       };
 
-  assign amap.lookup_valid = take;
-  assign amap.lookup_addr = in_hdr.addr;
-  assign amap.lookup_src = in_hdr.src;
+  // Register the request before the map lookup, so that the packet layer's
+  // receive pick and the range compare fall in different cycles
+  assign amap.lookup_valid = in_valid_q;
+  assign amap.lookup_addr = in_q.addr;
+  assign amap.lookup_src = in_q.src;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      in_valid_q <= 1'b0;
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= take;
+      in_valid_q <= take;
+      s1_valid_q <= in_valid_q;
       s2_valid_q <= s1_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    s1_q <= arrive;
+    in_q <= arrive;
+    s1_q <= in_q;
     s2_q <= s1_q;
   end
 
@@ -148,7 +156,8 @@ module bnc_ucm_tgt
   logic   read_answered;
 
   assign head_read = head_valid && head.ok && head.req.kind == UCM_READ;
-  assign reserve_valid = head_read && !read_busy_q && !rbuf_reserved_q && !rbuf_ready_q;
+  assign reserve_valid = head_read && !read_busy_q && !rbuf_reserved_q && !rbuf_ready_q &&
+      !reserve_busy;
   assign alloc_valid = rbuf_reserved_q;
 
   always_ff @(posedge clk) begin
@@ -157,7 +166,7 @@ module bnc_ucm_tgt
       rbuf_ready_q <= 1'b0;
       read_busy_q <= 1'b0;
     end else begin
-      if (reserve_valid && reserve_grant) begin
+      if (reserve_grant) begin
         rbuf_reserved_q <= 1'b1;
       end else if (alloc_valid && alloc_grant) begin
         rbuf_reserved_q <= 1'b0;

@@ -175,6 +175,14 @@ module tb_sla;
   bit pool_poison[PoolEntries][2];
   int pool_owner[PoolEntries];  // -1 free, else class
   int reserved_by_dut[LB_CLASSES];
+  lb_class_e grant_class_q;
+  logic reserve_asked_q = 1'b0;
+  lb_class_e reserve_asked_class_q;
+
+  always @(posedge clk) begin
+    reserve_asked_q <= lb.reserve_valid;
+    reserve_asked_class_q <= lb.reserve_class;
+  end
   int stock_taken = 0;
   int read_queue_id[$];
   int read_queue_beat[$];
@@ -891,10 +899,11 @@ module tb_sla;
       sl_rx_valid <= 1'b0;
     end
 
-    // Pool
-    lb.reserve_grant <= lb.reserve_valid && chance(
+    // Pool, which answers a reservation request in the next cycle
+    lb.reserve_grant <= reserve_asked_q && chance(
         grant_percent
-    ) && !(refuse_rrt_class && lb.reserve_class == LB_CLS_RRT);
+    ) && !(refuse_rrt_class && reserve_asked_class_q == LB_CLS_RRT);
+    grant_class_q <= reserve_asked_class_q;
     lb.alloc_grant <= 1'b0;
     lb.alloc_id <= '0;
     if (lb.alloc_valid && reserved_by_dut[int'(lb.alloc_class)] > 0) begin
@@ -1057,7 +1066,7 @@ module tb_sla;
       end
 
       // Pool
-      if (lb.reserve_valid && lb.reserve_grant) reserved_by_dut[int'(lb.reserve_class)]++;
+      if (lb.reserve_grant) reserved_by_dut[int'(grant_class_q)]++;
       if (lb.alloc_valid && lb.alloc_grant) begin
         reserved_by_dut[int'(lb.alloc_class)]--;
         stock_taken++;

@@ -211,7 +211,14 @@ module tb_ucm;
   bit alloc_taken = 1'b0;
   bit grant_roll = 1'b1;
 
-  assign lb.reserve_grant = rst_n && grant_roll;
+  lb_class_e grant_class_q;
+
+  // Answer a reservation request in the next cycle, as the pool does
+  always @(posedge clk) begin
+    lb.reserve_grant <= rst_n && lb.reserve_valid && grant_roll;
+    grant_class_q    <= lb.reserve_class;
+  end
+
   assign lb.alloc_grant = rst_n && grant_roll && lb.alloc_valid && next_alloc_id >= 0;
   assign lb.alloc_id = lb_id_t'(next_alloc_id);
 
@@ -225,8 +232,8 @@ module tb_ucm;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (lb.reserve_valid && lb.reserve_grant) begin
-        check(lb.reserve_class == LB_CLS_UC_RD, "reservation outside class UC_RD");
+      if (lb.reserve_grant) begin
+        check(grant_class_q == LB_CLS_UC_RD, "reservation outside class UC_RD");
         read_usage++;
       end
       if (lb.alloc_valid && lb.alloc_grant) begin
