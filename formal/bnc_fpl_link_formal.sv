@@ -249,6 +249,19 @@ module bnc_fpl_link_formal
     end
   end
 
+  // Check the transmitter's credits never go below zero or above the
+  // receiver's buffers. The count is taken modulo 256, so a negative count
+  // shows as a large one.
+  localparam int RxDepth[FAB_VNETS] = '{2, FWD_DEPTH, 2};
+
+  always_comb begin
+    if (started && rst_n) begin
+      for (int v = 0; v < FAB_VNETS; v++) begin
+        assert (int'(u_tx.available[v]) <= RxDepth[v]);
+      end
+    end
+  end
+
 `ifdef FORMAL_PROGRESS
   logic [1:0] faults_q;
 
@@ -275,8 +288,21 @@ module bnc_fpl_link_formal
   end
 `endif
 
-  // Reach a packet taken after a replay, and two packets taken
+  // Reach a packet taken after a replay, two packets taken, and every FWD
+  // credit spent after all were offered
   logic replayed_q;
+  logic credit_full_q;
+  logic credit_spent_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit_full_q  <= 1'b0;
+      credit_spent_q <= 1'b0;
+    end else begin
+      if (int'(u_tx.available[VN_FWD]) == FWD_DEPTH) credit_full_q <= 1'b1;
+      if (credit_full_q && u_tx.available[VN_FWD] == '0) credit_spent_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) replayed_q <= 1'b0;
@@ -287,6 +313,7 @@ module bnc_fpl_link_formal
     if (started && rst_n) begin
       cover (replayed_q && head_pop[VN_FWD]);
       cover (taken_q == TAG_W'(2));
+      cover (credit_spent_q);
     end
   end
 `endif

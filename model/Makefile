@@ -15,9 +15,10 @@ RUNS = bnc_msg bnc_msg_live bnc_home_pipe bnc_home_pipe_snoop bnc_home_pipe_live
 all: $(RUNS)
 	@echo "model: every run passed"
 
-# Message model at the full request budget: safety, covers and stuck states
+# Message model at the full request budget, with each socket writeback and
+# evict spending one request of it: safety, covers and stuck states
 $(BUILD)/bnc_msg.m: bnc_msg.m | $(BUILD)
-	sed '/^liveness/d' $< > $@
+	sed -e '/^liveness/d' -e 's/^  WB_COST: [0-9]*;/  WB_COST: 1;/' $< > $@
 
 # Message model at a smaller budget with the liveness property and no covers
 $(BUILD)/bnc_msg_live.m: bnc_msg.m | $(BUILD)

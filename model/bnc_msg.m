@@ -6,6 +6,8 @@ const
   READS: 2;
   -- requests that all sockets together may issue in one run
   OPS: 3;
+  -- share of that budget taken by each socket writeback or evict
+  WB_COST: 0;
 
 type
   -- remote nodes, with the home of both lines modelled apart
@@ -409,8 +411,10 @@ ruleset n: Node; l: Line do
 
   rule "socket writeback"
     sock[n][l].st = CM & sock[n][l].req = QNone & link[n][l].up = QNone
+    & ops + WB_COST <= OPS
   ==>
   begin
+    ops := ops + WB_COST;
     sock[n][l].req := QWb;
     sock[n][l].wbfresh := sock[n][l].fresh;
     sock[n][l].st := CI;
@@ -421,8 +425,10 @@ ruleset n: Node; l: Line do
 
   rule "socket evict"
     sock[n][l].st = CS & sock[n][l].req = QNone & link[n][l].up = QNone
+    & ops + WB_COST <= OPS
   ==>
   begin
+    ops := ops + WB_COST;
     sock[n][l].req := QEv;
     sock[n][l].st := CI;
     sock[n][l].fresh := false;

@@ -23,6 +23,7 @@ typedef enum int {
   LEG_RSP_FABRIC,
   LEG_DELIVER,
   LEG_FREE,
+  LEG_DISPATCH,
   LEG_ACCEPT,
   LEG_ROUND_TRIP,
   LEG_LIFETIME,
@@ -31,6 +32,7 @@ typedef enum int {
 
 class tb_legs;
   string title;
+  bit home_only;
 
   // Reads are told apart by line, which a stream never reads twice
   bit counting;
@@ -41,8 +43,12 @@ class tb_legs;
   line_addr_t home_line[int][int];
   longint unsigned asked[int][int];
 
-  // Frees and acceptances of the requesters, matched in order
-  int waiting[int];
+  // Frees and acceptances of the requesters, matched in order. A request
+  // is accepted when its REQ credit comes back, because the link agent
+  // returns it as the request leaves dispatch. A recorder starts on an idle
+  // link after the first credit offer, so every credit it sees returns one
+  // of the requests it saw.
+  longint unsigned arrived[int][$];
   longint unsigned free_at[int][$];
   longint unsigned accept_at[int][$];
   int held_after;
@@ -55,6 +61,7 @@ class tb_legs;
   function new(string name);
     title = name;
     this.counting = 0;
+    this.home_only = 0;
     this.held_after = 8;
   endfunction
 
@@ -68,6 +75,7 @@ class tb_legs;
       LEG_RSP_FABRIC: return "fabric response, home port to requester port";
       LEG_DELIVER: return "requester port to last socket data beat";
       LEG_FREE: return "last data beat to next read accepted";
+      LEG_DISPATCH: return "socket request to its REQ credit (requester)";
       LEG_ACCEPT: return "socket request to Defer (requester)";
       LEG_ROUND_TRIP: return "fabric request out to response in";
       LEG_LIFETIME: return "socket request to last data beat";
@@ -122,7 +130,9 @@ class tb_legs;
     counted.delete(line);
   endfunction
 
-  // Match frees and acceptances of one requester in order
+  // Match each late acceptance with the oldest free before it. An
+  // acceptance with no free waiting was held by something else and is
+  // dropped.
   function void match(int n);
     while (free_at[n].size() != 0 && accept_at[n].size() != 0) begin
       longint unsigned freed;
@@ -131,6 +141,7 @@ class tb_legs;
       accepted = accept_at[n].pop_front();
       if (counting) add(LEG_FREE, n, longint'(accepted) - longint'(freed));
     end
+    accept_at[n].delete();
   endfunction
 
   // Socket port of node n, toward the controller and toward the socket
@@ -139,9 +150,8 @@ class tb_legs;
       line_addr_t line;
       if (!flit.msg[s].valid) continue;
       line = line_of(flit.msg[s].addr);
+      if (sl_chan_of(flit.msg[s].opcode) == SL_CH_REQ) arrived[n].push_back(tb_cycle);
       if (flit.msg[s].opcode == SL_RD_SHARED && tb_home_of(line) != n) begin
-        if (!waiting.exists(n)) waiting[n] = 0;
-        waiting[n]++;
         asked[n][int'(flit.msg[s].tag)] = tb_cycle;
         request_line[n][int'(flit.msg[s].tag)] = line;
         if (!at.exists(line)) begin
@@ -172,19 +182,25 @@ class tb_legs;
         mark(line, LEG_HOME_SOCK_REQ);
       end
 
-      // A Defer marks the read as taken by the tracker
+      // Time the Defer of each read
       if (flit.msg[s].opcode == SL_DEFER && asked.exists(n) && asked[n].exists(tag)) begin
-        longint unsigned held;
-        held = tb_cycle - asked[n][tag];
         if (request_line[n].exists(tag) && at.exists(request_line[n][tag]) &&
             counted[request_line[n][tag]])
-          add(LEG_ACCEPT, n, longint'(held));
+          add(LEG_ACCEPT, n, longint'(tb_cycle - asked[n][tag]));
         asked[n].delete(tag);
-        waiting[n]--;
-        if (held > longint'(held_after)) begin
-          accept_at[n].push_back(tb_cycle);
-          match(n);
-        end
+      end
+    end
+
+    // Take each returned REQ credit as the dispatch of the oldest request.
+    // One that waited longer than unloaded was accepted into a freed entry.
+    for (int k = 0; k < int'(flit.credit.req); k++) begin
+      longint unsigned held;
+      if (!arrived.exists(n) || arrived[n].size() == 0) continue;
+      held = tb_cycle - arrived[n].pop_front();
+      if (counting) add(LEG_DISPATCH, n, longint'(held));
+      if (held > longint'(held_after)) begin
+        accept_at[n].push_back(tb_cycle);
+        match(n);
       end
     end
     if (flit.dat.valid && flit.dat.opcode == SL_DAT_CMP &&
@@ -193,7 +209,9 @@ class tb_legs;
       line_addr_t line;
       line = request_line[n][int'(flit.dat.tag)];
       request_line[n].delete(int'(flit.dat.tag));
-      if (waiting.exists(n) && waiting[n] > 0) begin
+      // Count a free only while the oldest request waits longer than unloaded
+      if (arrived.exists(n) && arrived[n].size() != 0 &&
+          tb_cycle - arrived[n][0] > longint'(held_after)) begin
         free_at[n].push_back(tb_cycle);
         match(n);
       end
@@ -212,14 +230,25 @@ class tb_legs;
     if (!at.exists(line)) return;
     if (flit.sb.hdr.opcode == F_RD_SHARED && requester[line] == n) mark(line, LEG_FAB_REQ_OUT);
     if (flit.sb.hdr.opcode inside {F_DATA_S, F_DATA_M} && !flit.sb.hdr.to_home &&
-        int'(flit.sb.hdr.dst) == requester[line])
+        int'(flit.sb.hdr.dst) == requester[line]) begin
       mark(line, LEG_FAB_RSP_OUT);
+      if (home_only) finish(line);
+    end
   endfunction
 
   function void fab_in(int n, fab_flit_t flit);
     line_addr_t line;
     if (!(flit.sb.ftype inside {FT_CTRL, FT_DHEAD})) return;
     line = line_of(flit.sb.hdr.addr);
+
+    // Open a read at its home when the requester's ports are not watched. A
+    // read served by a forward never leaves the home with data, so a later
+    // read of its line starts the record again.
+    if (home_only && flit.sb.hdr.opcode == F_RD_SHARED && tb_home_of(line) == n) begin
+      for (int p = 0; p < LEG_POINTS; p++) at[line][p] = 0;
+      requester[line] = int'(flit.sb.hdr.src);
+      counted[line] = counting;
+    end
     if (!at.exists(line)) return;
     if (flit.sb.hdr.opcode == F_RD_SHARED && tb_home_of(line) == n) mark(line, LEG_FAB_REQ_IN);
     if (flit.sb.hdr.opcode inside {F_DATA_S, F_DATA_M} && !flit.sb.hdr.to_home &&

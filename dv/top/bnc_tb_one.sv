@@ -83,6 +83,8 @@ module bnc_tb_one #(
   tb_switch fabric;
   tb_fnode fnodes[$];
   tb_rng stimulus;
+  // Read legs at the ports, while a test sets a recorder
+  tb_legs legs;
   string test;
   longint unsigned seed;
   bit models_on = 0;
@@ -186,6 +188,16 @@ module bnc_tb_one #(
                 fab_tx_valid[0],
                 fab_tx_valid[1]
                 ));
+
+      // Time the read legs
+      if (legs != null) begin
+        if (sl_rx_valid) legs.sock_in(DUT, sl_rx_flit);
+        if (sl_tx_valid) legs.sock_out(DUT, sl_tx_flit);
+        for (int p = 0; p < FAB_PORTS; p++) begin
+          if (fab_tx_valid[p]) legs.fab_out(DUT, fab_tx_flit[p]);
+          if (fab_rx_valid[p]) legs.fab_in(DUT, fab_rx_flit[p]);
+        end
+      end
 
       // Step the socket model
       socket.cycle(sl_tx_valid, sl_tx_flit, valid, flit);

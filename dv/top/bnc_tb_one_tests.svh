@@ -841,10 +841,14 @@ task automatic test_home_throughput();
   longint unsigned done_window;
   real ops_per_request;
   real rate;
+  tb_legs loaded;
   setup_nodes(int'(NUM_NODES));
   start_machine();
   fabric.keep_log = 0;
   watchdog_limit = 50000;
+  loaded = new("loaded home");
+  loaded.home_only = 1;
+  legs = loaded;
   due = 0.0;
   offered = 0;
   backlog_start = 0;
@@ -855,6 +859,7 @@ task automatic test_home_throughput();
       start = '{fnode_total(0), fnode_total(1), fnode_total(2), offered};
       backlog_start = offered - start[0];
       ops_start = exd_ops;
+      loaded.counting = 1;
     end
 
     // Offer the next requests at the set rate
@@ -865,6 +870,7 @@ task automatic test_home_throughput();
       due -= 1.0;
     end
   end
+  loaded.counting = 0;
   backlog_end = offered - fnode_total(0);
   rate = real'(fnode_total(0) - start[0]) / real'(WINDOW);
   $display("home throughput: offered %0.3f, sustained %0.3f requests per cycle",
@@ -907,6 +913,9 @@ task automatic test_home_throughput();
             OFFERED
             ));
   drain("home throughput");
+  legs = null;
+  $display("home legs of the RdShared requests that arrived in the window, at the controller ports");
+  loaded.report();
 endtask
 
 // Unloaded round trip of one remote read, from its request flit leaving the
@@ -950,6 +959,7 @@ task automatic test_req_throughput();
   localparam int WINDOW = 8000;
   localparam int LINES = 6000;
   int measured;
+  int probed;
   int req_latency;
   int rsp_latency;
   longint unsigned reads_start;
@@ -980,6 +990,8 @@ task automatic test_req_throughput();
   int rsp_open_most[FAB_PORTS];
   real rate;
   real lifetime;
+  tb_legs unloaded;
+  tb_legs loaded;
   setup_nodes(TB_NODES);
   socket.rx_capacity = '{16, 16, 16, 16};
   start_machine();
@@ -997,9 +1009,14 @@ task automatic test_req_throughput();
                       measured, PROBE_LATENCY, ROUND_TRIP));
   fabric.latency_min = '{req_latency, req_latency, rsp_latency};
   fabric.latency_max = fabric.latency_min;
+  unloaded = new("unloaded");
+  unloaded.counting = 1;
+  legs = unloaded;
+  measure_round_trip(tb_line(3, 'h102), probed);
   measure_round_trip(tb_line(2, 'h101), measured);
-  tb_note($sformatf("switch latency %0d on REQ and FWD, %0d on RSP: round trip %0d cycles",
-                    req_latency, rsp_latency, measured));
+  legs = null;
+  tb_note($sformatf("switch latency %0d on REQ and FWD, %0d on RSP: round trip %0d cycles (%0d to node 3)",
+                    req_latency, rsp_latency, measured, probed));
   if (measured != ROUND_TRIP)
     tb_fail($sformatf("round trip is %0d cycles, not %0d", measured, ROUND_TRIP));
 
@@ -1007,6 +1024,12 @@ task automatic test_req_throughput();
   for (int k = 0; k < LINES; k++) socket.stream_lines.push_back(tb_line(1 + k % 3, 'h1000 + k));
   socket.stream_window = RRT_ENTRIES * 4;
   watchdog_limit = 50000;
+
+  // A request waits for an entry once its REQ credit comes back later than
+  // unloaded
+  loaded = new("loaded");
+  loaded.held_after = int'(unloaded.mean(LEG_DISPATCH)) + 2;
+  legs = loaded;
 
   // Count over the window
   wait_cycles(WARM_UP);
@@ -1028,6 +1051,7 @@ task automatic test_req_throughput();
   send_rld_pending = u_node.u_rrt.u_bnc_rrt_stat_chk.send_pending_sum;
   stock_empty = u_node.u_rrt.u_bnc_rrt_stat_chk.stock_empty_sum;
   resolve_busy = u_node.u_rrt.u_bnc_rrt_stat_chk.resolve_busy_sum;
+  loaded.counting = 1;
   request_path = 0;
   round_trips = 0;
   requests_seen = 0;
@@ -1089,6 +1113,8 @@ task automatic test_req_throughput();
                         cycle + 1));
   end
 
+  loaded.counting = 0;
+
   // Take the checker's counts over the window
   occupancy = u_node.u_rrt.u_bnc_rrt_stat_chk.busy_sum - occupancy;
   allocations = u_node.u_rrt.u_bnc_rrt_stat_chk.allocations - allocations;
@@ -1139,6 +1165,10 @@ task automatic test_req_throughput();
     tb_fail($sformatf("%0.3f reads per cycle, below the target of %0.2f", rate, TARGET));
   socket.stream_lines.delete();
   drain("requester throughput");
+  legs = null;
+  $display("read legs of the reads requested in the window, at the controller ports");
+  unloaded.report();
+  loaded.report();
 endtask
 
 // The switch holds a ready RSP packet for the controller's port for want of

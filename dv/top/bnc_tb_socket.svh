@@ -195,6 +195,8 @@ class tb_socket;
   int poison_pct = 0;
   // Chance that a core evicts the remote line it has just stored to
   int writeback_pct = 0;
+  // Chance that a core evicts the remote line it has just loaded
+  int clean_evict_pct = 0;
   tb_cop last_drawn[4];
 
   // Line and request state
@@ -1489,6 +1491,15 @@ class tb_socket;
     // Evict a remote line just stored to, which sends WbMtoI if it is still held in M
     if (writeback_pct != 0 && last_drawn[core] != null && last_drawn[core].kind == OP_STORE &&
         !get_line(last_drawn[core].line).local_line && rng.chance(writeback_pct)) begin
+      op = push_op(core, OP_EVICT, last_drawn[core].line);
+      last_drawn[core] = op;
+      random_ops_left--;
+      return;
+    end
+
+    // Evict a remote line just loaded, which sends Evict if no other core holds it
+    if (clean_evict_pct != 0 && last_drawn[core] != null && last_drawn[core].kind == OP_LOAD &&
+        !get_line(last_drawn[core].line).local_line && rng.chance(clean_evict_pct)) begin
       op = push_op(core, OP_EVICT, last_drawn[core].line);
       last_drawn[core] = op;
       random_ops_left--;

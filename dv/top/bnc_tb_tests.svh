@@ -15,6 +15,14 @@ function automatic line_addr_t same_rld_set(line_addr_t line, int index);
   );
 endfunction
 
+// Pick a test's length: its CI form, or its full length under make test-long.
+// +length=N replaces either, to try another length on the same build.
+function automatic int test_length(int ci, int full);
+  int length;
+  if ($value$plusargs("length=%d", length)) return length;
+  return long_form ? full : ci;
+endfunction
+
 function automatic void random_traffic(int ops, line_addr_t lines[$]);
   for (int n = 0; n < NODES; n++) begin
     sockets[n].random_lines = lines;
@@ -479,7 +487,7 @@ task automatic test_reset_mid_traffic();
   stress_models();
   bring_up(ROUTE_BOTH);
   foreach (first_ops[n]) wait_op(first_ops[n], "first request after the reset");
-  random_traffic(600, all);
+  random_traffic(test_length(200, 600), all);
   drain("traffic after reset");
   final_sweep(hot);
 
@@ -491,7 +499,7 @@ task automatic test_reset_mid_traffic();
   stress_models();
   bring_up(ROUTE_BOTH);
   foreach (first_ops[n]) wait_op(first_ops[n], "first request after the second reset");
-  random_traffic(400, all);
+  random_traffic(test_length(150, 400), all);
   drain("traffic after the second reset");
   final_sweep(hot);
 endtask
@@ -763,9 +771,8 @@ task automatic run_test(string name);
     "top_merged_reads": test_merged_reads();
     "top_reset_first_access": test_reset_first_access();
     "top_latency": test_latency();
-    "top_random_1", "top_random_2", "top_random_3", "top_random_4", "top_random_5", "top_random_6",
-        "top_random_7":
-    test_random(1500);
+    "top_random_1", "top_random_2", "top_random_3": test_random(test_length(500, 1500));
+    "top_random_4", "top_random_5", "top_random_6", "top_random_7": test_random(1500);
     "top_reset_mid_traffic": test_reset_mid_traffic();
     "top_poison": test_poison();
     "top_random_poison": test_random_poison();

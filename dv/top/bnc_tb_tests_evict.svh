@@ -217,6 +217,169 @@ task automatic test_evict_upgrade(bit upgrade_first, bit vector_mode);
   final_sweep(filled);
 endtask
 
+// A back-invalidation of home 0's export directory that is still inside the
+// home when node 1's Upgrade of the line arrives there. Node 2 shares the
+// other fifteen lines of the set. The switch stops returning node 0's FWD
+// credits, and stores of node 3 to lines of other sets that node 2 shares
+// use them up, so every later Inv of the home waits inside it. Stores to
+// nine of the fifteen lines then keep their ways busy on their Invs. The
+// victim search takes the unmarked ways in turn from a rotating pointer, so
+// seven reads of new lines of the set evict the line, each into an eviction
+// entry of its own. Only then does the switch let the Upgrade through. Once
+// the credits flow again, the Upgrade must get DataM after the Inv.
+task automatic test_evict_upgrade_inv_in_home();
+  localparam int REQUESTER = 1;
+  localparam int SHARER = 2;
+  localparam int WRITER = 3;
+  localparam int SET_INDEX = 640;
+  localparam int BURN_INDEX = 2000;
+  localparam int BURN_LIMIT = 40;
+  localparam int BURN_WAIT = 1500;
+  localparam int SETTLE = 300;
+  localparam int BUSY_EACH = 3;
+  localparam int UNMARKED = DIR_WAYS - 3 * BUSY_EACH;
+  string what;
+  line_addr_t line;
+  line_addr_t filled[$];
+  line_addr_t burned[$];
+  int sharers[$];
+  tb_cop upgrade;
+  tb_cop blocked;
+  tb_cop stores[$];
+  tb_hold upgrade_hold;
+  tb_pkt inv;
+  tb_pkt grant;
+  longint unsigned since;
+  longint unsigned upgrade_in;
+  bit expected[MAX_NODES];
+  bit seen[MAX_NODES];
+  int seen_count;
+  int fwd_before;
+  int core;
+  what = "Upgrade at the home while the eviction's Inv is inside it";
+  if (UNMARKED > EVICT_ENTRIES)
+    tb_fail($sformatf("%s: %0d evicting reads need more than %0d eviction entries", what, UNMARKED,
+                      EVICT_ENTRIES));
+  start_machine(ROUTE_PORT0);
+
+  // Share the line with node 1 and the rest of its set with node 2
+  line = set_line(0, SET_INDEX, 0);
+  sharers = '{REQUESTER};
+  share_line(line, sharers, "sharer");
+  for (int k = 1; k < DIR_WAYS; k++) begin
+    filled.push_back(set_line(0, SET_INDEX, k));
+    run_op(SHARER, k % 4, OP_LOAD, filled[$], "sharer filling the set");
+  end
+  for (int k = 2 * BUSY_EACH; k < 3 * BUSY_EACH; k++)
+    run_op(WRITER, k % 4, OP_LOAD, filled[k], "second sharer of a line that node 2 upgrades");
+  progress($sformatf("%s: set of line %h full", what, line));
+
+  // Hold the Upgrade in the switch
+  upgrade_hold = fabric.hold(F_UPGRADE, 0, 0, line, 1);
+  upgrade = issue(REQUESTER, 0, OP_STORE, line);
+  wait_held(upgrade_hold, what);
+
+  // Use up node 0's FWD credits with the Invs of node 3's stores
+  fabric.freeze_credits(0, int'(VN_FWD), 1);
+  blocked = null;
+  for (int k = 0; k < BURN_LIMIT && blocked == null; k++) begin
+    tb_cop store;
+    burned.push_back(tb_line(0, BURN_INDEX + k));
+    run_op(SHARER, k % 4, OP_LOAD, burned[$], "sharer of a store's line");
+    store = issue(WRITER, k % 4, OP_STORE, burned[$]);
+    for (int waited = 0; !store.done && waited < BURN_WAIT; waited++) @(posedge clk);
+    if (!store.done) blocked = store;
+  end
+  if (blocked == null)
+    tb_fail($sformatf("%s: %0d stores did not use up node 0's FWD credits", what, BURN_LIMIT));
+  if (find_packet(F_INV, 0, SHARER, blocked.line) != null)
+    tb_fail($sformatf("%s: the blocked store's Inv left node 0", what));
+  progress($sformatf("%s: FWD credits of node 0 used up after %0d stores", what, burned.size()));
+
+  // Keep nine ways busy with stores that wait on their Invs: node 3 and
+  // node 1 on cores that are free, and node 2 upgrading lines node 3 shares
+  since = tb_cycle;
+  fwd_before = 0;
+  foreach (fabric.log[i]) if (fabric.log[i].vnet == VN_FWD && fabric.log[i].from_node == 0) fwd_before++;
+  core = 0;
+  for (int k = 0; k < BUSY_EACH; k++) begin
+    if (core == blocked.core) core++;
+    stores.push_back(issue(WRITER, core, OP_STORE, filled[k]));
+    core++;
+  end
+  for (int k = 0; k < BUSY_EACH; k++)
+    stores.push_back(issue(REQUESTER, k + 1, OP_STORE, filled[BUSY_EACH + k]));
+  for (int k = 0; k < BUSY_EACH; k++)
+    stores.push_back(issue(SHARER, k, OP_STORE, filled[2 * BUSY_EACH + k]));
+  for (int k = 0; k < BUSY_EACH; k++) begin
+    wait_packet(F_RD_OWN, WRITER, 0, filled[k], what);
+    wait_packet(F_RD_OWN, REQUESTER, 0, filled[BUSY_EACH + k], what);
+    wait_packet(F_UPGRADE, SHARER, 0, filled[2 * BUSY_EACH + k], what);
+  end
+  wait_cycles(SETTLE);
+
+  // Reads of new lines of the set, one for each unmarked way
+  for (int k = 0; k < UNMARKED; k++) begin
+    filled.push_back(set_line(0, SET_INDEX, DIR_WAYS + k));
+    run_op(SHARER, 3, OP_LOAD, filled[$], "reader evicting from the set");
+  end
+  foreach (fabric.log[i]) if (fabric.log[i].vnet == VN_FWD && fabric.log[i].from_node == 0) fwd_before--;
+  if (fwd_before != 0) tb_fail($sformatf("%s: a forward left node 0 while its credits were used up", what));
+  foreach (stores[k])
+    if (stores[k].done) tb_fail($sformatf("%s: a store finished without its Inv", what));
+  if (upgrade.done) tb_fail($sformatf("%s: the store completed before the eviction", what));
+
+  // Let the Upgrade reach the home and check that it waits
+  release_watched(upgrade_hold, 0, F_UPGRADE, line, "the Upgrade", upgrade_in);
+  progress($sformatf("%s: Upgrade at node 0 in cycle %0d, FWD credits still held", what, upgrade_in));
+  check_upgrade_waits(what, REQUESTER, line, since, upgrade, SETTLE);
+  if (find_packet(F_INV, 0, REQUESTER, line) != null)
+    tb_fail($sformatf("%s: the Inv left the home before its credits returned", what));
+  fabric.freeze_credits(0, int'(VN_FWD), 0);
+
+  // DataM after the back-invalidation, whose Inv left the home after the Upgrade arrived
+  wait_op(upgrade, what);
+  wait_op(blocked, what);
+  foreach (stores[k]) wait_op(stores[k], what);
+  inv = find_packet(F_INV, 0, REQUESTER, line);
+  if (inv == null)
+    tb_fail($sformatf("%s: no Inv of line %h to node %0d, so the reads did not evict it", what, line,
+                      REQUESTER));
+  if (!inv.hdr.to_home)
+    tb_fail($sformatf("%s: the back-invalidation does not name the home as ack target", what));
+  if (inv.arrived <= upgrade_in)
+    tb_fail($sformatf("%s: the Inv left the home in cycle %0d, before the Upgrade arrived in %0d",
+                      what, inv.arrived, upgrade_in));
+  expect_packet(F_INV_ACK, REQUESTER, 0, line, what);
+  grant = grant_since(0, REQUESTER, line, since);
+  if (grant == null || grant.hdr.opcode != F_DATA_M)
+    tb_fail($sformatf(
+            "%s: the Upgrade got %s, expected DataM",
+            what,
+            grant == null ? "no grant" : grant.hdr.opcode.name()
+            ));
+  if (grant.arrived < inv.arrived) tb_fail($sformatf("%s: DataM left the home before the Inv", what));
+  if (grant.hdr.ack_cnt != 0)
+    tb_fail($sformatf(
+            "%s: DataM ack count %0d after the eviction, expected 0", what, grant.hdr.ack_cnt));
+  if (sockets[REQUESTER].core_state(0, line) != MESI_M)
+    tb_fail($sformatf(
+            "%s: the store left core 0 in %s", what, sockets[REQUESTER].core_state(0, line).name()
+            ));
+  foreach (expected[n]) expected[n] = 0;
+  expected[REQUESTER] = 1;
+  inv_targets_seen(0, -1, 1, line, since, seen, seen_count);
+  check_targets(what, expected, seen);
+  progress($sformatf("%s: Inv left node 0 in cycle %0d, DataM reached the switch in cycle %0d", what,
+                     inv.arrived, grant.arrived));
+
+  // Read everything back
+  drain(what);
+  sweep_all(line);
+  foreach (burned[i]) filled.push_back(burned[i]);
+  final_sweep(filled);
+endtask
+
 // Export directory eviction with the eviction buffer full. Node 3 fills
 // EVICT_ENTRIES sets of home 0 and reads one more line in each, and the
 // switch holds the Inv of every victim, so each eviction entry waits for its
@@ -557,9 +720,10 @@ task automatic measure_read_rate(bit spill, output real worst);
   fabric.keep_log = spill;
   track_reads = 1;
 
-  // A read waits for an entry once its Defer comes later than unloaded
+  // A request waits for an entry once its REQ credit comes back later than
+  // unloaded
   loaded = new("loaded");
-  loaded.held_after = int'(unloaded.mean(LEG_ACCEPT)) + 2;
+  loaded.held_after = int'(unloaded.mean(LEG_DISPATCH)) + 2;
   legs = loaded;
   for (int n = 0; n < NODES; n++) stream_remote(n, 'h10000, spill ? 2 * capacity : 7000, 256);
   if (spill) wait_streamed(capacity + capacity / 4, 400000, "directory fill");
@@ -686,29 +850,32 @@ function automatic void report_full_dir(string phase, inout int cursor,
                      model.loads_checked, model.completed, model.outstanding()));
 endfunction
 
-// Random traffic once the export directories are full, in SETS_USED of the
+// Random traffic once the export directories are full, in sets_count of the
 // 512 sets of both directories, spread so that every set index bit changes.
 // Each node first streams reads of new remote lines in those sets, a third to
-// each other home, for longer than the completion bound (so that a read the
-// stream holds back is caught) and until every home has had FILL_ROUNDS
-// times as many new lines as those sets hold. At 64 sets and three rounds
-// that is 3,072 lines a home into 1,024 ways. The random working set is three
-// times the export directory of each home (24,576 lines, all in those sets),
-// with six hot lines a home drawn about a third of the time.
+// each other home, until every home has had fill_rounds times as many new
+// lines as those sets hold. At full length the stream also lasts longer than
+// the completion bound, so that a read the stream holds back is caught; at
+// 64 sets and three rounds that is 3,072 lines a home into 1,024 ways. The
+// CI form fills 16 sets twice and does not wait out the bound. The random
+// working set is three times the export directory of each home (24,576
+// lines, all in those sets), with six hot lines a home drawn about a third
+// of the time.
 task automatic test_random_full_dir();
-  localparam int SETS_USED = 64;
-  localparam int FILL_ROUNDS = 3;
+  localparam int MAX_SETS = 64;
   localparam int HOT = 6;
   localparam int HOT_WEIGHT = 2000;
   localparam int WINDOW = 16;
-  localparam int RANDOM_OPS = 1500;
   localparam int PROGRESS_CYCLES = 5000;
   localparam longint unsigned FILL_LIMIT = 400000;
   localparam longint unsigned RANDOM_LIMIT = 400000;
-  localparam longint unsigned STREAM_CYCLES = longint'(REQ_COMPLETION_BOUND) + 8192;
+  int sets_count;
+  int fill_rounds;
+  int random_ops;
+  longint unsigned stream_cycles;
   line_addr_t lines[$];
   line_addr_t hot[$];
-  int sets_used[SETS_USED];
+  int sets_used[MAX_SETS];
   int stride;
   int capacity;
   int fill;
@@ -718,33 +885,37 @@ task automatic test_random_full_dir();
   longint unsigned since;
   longint unsigned next_report;
   tb_rng pick;
+  sets_count = long_form ? MAX_SETS : 16;
+  fill_rounds = long_form ? 3 : 2;
+  random_ops = test_length(300, 1500);
+  stream_cycles = long_form ? longint'(REQ_COMPLETION_BOUND) + 8192 : 0;
   capacity = DIR_WAYS * int'(EXD_SETS);
   stride = int'(EXD_SETS > RLD_SETS ? EXD_SETS : RLD_SETS);
-  fill = FILL_ROUNDS * DIR_WAYS * SETS_USED;
+  fill = fill_rounds * DIR_WAYS * sets_count;
   pick = new(seed + 77);
   cursor = 0;
   foreach (evictions[h]) evictions[h] = 0;
 
   // Spread the sets so that every set index bit changes
-  foreach (sets_used[j])
-    sets_used[j] = j * int'(EXD_SETS) / SETS_USED + j % (int'(EXD_SETS) / SETS_USED);
+  for (int j = 0; j < sets_count; j++)
+    sets_used[j] = j * int'(EXD_SETS) / sets_count + j % (int'(EXD_SETS) / sets_count);
 
   // Give each node more lines than it can read at half a line per cycle,
   // so that its stream never runs dry before it is stopped
-  stream_max = int'(STREAM_CYCLES) / 2;
+  stream_max = int'(stream_cycles) / 2;
   if (stream_max < 2 * fill) stream_max = 2 * fill;
   tight_credits();
   start_machine(ROUTE_BOTH);
   progress($sformatf(
            "directory fill: %0d reads a node over %0d sets, %0d ways a home in those sets",
-           fill, SETS_USED, DIR_WAYS * SETS_USED));
+           fill, sets_count, DIR_WAYS * sets_count));
 
   // Fill the sets
   for (int n = 0; n < NODES; n++) begin
     for (int k = 0; k < stream_max; k++)
     sockets[n].stream_lines.push_back(tb_line(
         (n + 1 + k % 3) % NODES,
-        sets_used[k%SETS_USED] + stride * (256 + 512 * n + k / SETS_USED)
+        sets_used[k%sets_count] + stride * (256 + 512 * n + k / sets_count)
     ));
     sockets[n].stream_window = WINDOW;
   end
@@ -754,7 +925,7 @@ task automatic test_random_full_dir();
     bit filled;
     filled = 1;
     for (int n = 0; n < NODES; n++) if (sockets[n].stream_done < longint'(fill)) filled = 0;
-    if (filled && tb_cycle - since >= STREAM_CYCLES) break;
+    if (filled && tb_cycle - since >= stream_cycles) break;
     if (tb_cycle - since > FILL_LIMIT)
       tb_fail($sformatf("directory fill: not every node completed %0d reads in %0d cycles", fill,
                         FILL_LIMIT));
@@ -789,11 +960,11 @@ task automatic test_random_full_dir();
     end
     for (int i = 0; i < 3 * capacity; i++)
     lines.push_back(tb_line(
-        h, sets_used[pick.below(SETS_USED)] + stride * (256 + int'(pick.below(4096)))
+        h, sets_used[pick.below(sets_count)] + stride * (256 + int'(pick.below(4096)))
     ));
   end
   progress($sformatf("random working set of %0d lines per home in %0d sets, %0d of them hot",
-                     3 * capacity + HOT, SETS_USED, HOT));
+                     3 * capacity + HOT, sets_count, HOT));
 
   // Random traffic with backpressure
   since = tb_cycle;
@@ -801,7 +972,12 @@ task automatic test_random_full_dir();
   foreach (evictions[h]) evictions[h] = 0;
   cursor = fabric.log.size();
   stress_models();
-  random_traffic(RANDOM_OPS, lines);
+
+  // Evict some remote lines just loaded in the CI form. A working set this
+  // wide is almost never drawn twice, so without them a socket can finish
+  // its operations having sent no Evict.
+  if (!long_form) for (int n = 0; n < NODES; n++) sockets[n].clean_evict_pct = 20;
+  random_traffic(random_ops, lines);
   while (!all_idle()) begin
     if (tb_cycle - since > RANDOM_LIMIT)
       tb_fail($sformatf("random traffic: not done in %0d cycles", RANDOM_LIMIT));
@@ -829,6 +1005,7 @@ task automatic run_evict_test(string name, output bit found);
 `ifdef BNC_TB_SMALL
     "top_evict_upgrade_before_ptr": test_evict_upgrade(1, 0);
     "top_evict_upgrade_after_ptr": test_evict_upgrade(0, 0);
+    "top_evict_upgrade_inv_in_home": test_evict_upgrade_inv_in_home();
     "top_random_full_dir": test_random_full_dir();
     "top_evict_buffer_full": test_evict_buffer_full();
     "top_evict_putm_before_recall": test_evict_recall_putm(1);

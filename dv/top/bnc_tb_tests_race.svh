@@ -377,6 +377,7 @@ endtask
 // the core's store and the controller's RdOwn at the socket, where the
 // controller holds no copy to snoop.
 int race_deltas[int];
+int race_last_delta;
 int race_local_first;
 int race_remote_first;
 
@@ -442,6 +443,7 @@ task automatic race_round(string state, int index, int offset, inout int arrival
   end
   if (!race_deltas.exists(delta)) race_deltas[delta] = 0;
   race_deltas[delta]++;
+  race_last_delta = delta;
 
   // The store served second completes with the data of the one served first
   local_first = local_store.done_at < remote.done_at;
@@ -465,9 +467,20 @@ task automatic race_round(string state, int index, int offset, inout int arrival
   for (int n = 0; n < NODES; n++) run_op(n, 3, OP_LOAD, line, "read after the race");
 endtask
 
+// The full length places the local store at every offset from 30 cycles
+// before the RdOwn's arrival to 30 after. The CI form places it within
+// RACE_CI_SPAN cycles of the offset at which the two meet in the same cycle,
+// found from the first round, because the meeting cycle moves one for one
+// with the offset. The FRESH race always sweeps every offset, because its
+// RdOwn is first served only where the meeting cycle jumps, 16 offsets past
+// the same-cycle meeting, so the CI form would never reach that order.
 task automatic test_local_remote_race(string state);
+  localparam int RACE_CI_SPAN = 6;
   int arrival;
   int index;
+  int first;
+  int last;
+  bit sweep_all;
   string seen;
   start_machine(ROUTE_BOTH);
   arrival = 0;
@@ -479,7 +492,12 @@ task automatic test_local_remote_race(string state);
   // Measure the arrival time first, then place the local store around it
   race_round(state, index, 0, arrival);
   index++;
-  for (int offset = -30; offset <= 30; offset++) begin
+  sweep_all = long_form || state == "FRESH";
+  first = sweep_all ? -30 : -race_last_delta - RACE_CI_SPAN;
+  last  = sweep_all ? 30 : -race_last_delta + RACE_CI_SPAN;
+  progress($sformatf("%s race: local store offsets %0d to %0d from the RdOwn's arrival", state,
+                     first, last));
+  for (int offset = first; offset <= last; offset++) begin
     if (offset < 0 && arrival + offset < 0) continue;
     race_round(state, index, offset, arrival);
     index++;

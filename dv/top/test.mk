@@ -26,7 +26,8 @@ TOP_TESTS := top_remote_read top_remote_write top_upgrade top_three_hop top_inv_
              top_local_remote_race_fresh top_local_remote_race_gone \
              top_cex_recall_wb top_cex_read_before_answer top_cex_evict_before_answer \
              top_cex_wb_cmp_overtakes top_cex_sharer_data top_cex_wb_before_snoop top_cex_victim_update \
-             top_random_full_dir top_evict_upgrade_before_ptr top_evict_upgrade_after_ptr
+             top_random_full_dir top_evict_upgrade_before_ptr top_evict_upgrade_after_ptr \
+             top_evict_upgrade_inv_in_home
 
 # Four controllers with the largest trackers and pool, small directories,
 # and node numbers past four for the node models
@@ -45,6 +46,12 @@ TOP_TESTS += top_ucs_pool_fill top_ucs_silent_coherent top_ucs_int_order top_ucs
 # PutM and sharers in exact pointers
 TOP_TESTS += top_evict_buffer_full top_evict_putm_before_recall top_evict_putm_after_recall \
              top_evict_sharers_ptr
+
+# Full lengths of the tests whose CI form is shorter, on the small build.
+# Each runs at the seed of its CI form.
+TOP_LONG_TESTS := top_random_1_long top_random_2_long top_random_3_long top_reset_mid_traffic_long \
+                  top_local_remote_race_home_long top_local_remote_race_gone_long \
+                  top_random_full_dir_long
 
 # Tests at the default parameters
 TOP_FULL_TESTS := top_random_full
@@ -82,7 +89,7 @@ TESTS += $(TOP_TESTS) $(TOP_SELFTESTS)
 
 # The wide and full builds take tens of minutes, so their tests run under
 # make test-long and not in make test
-LONG_TESTS += $(TOP_FULL_TESTS) $(TOP_TPUT_TESTS) $(TOP_WIDE_TESTS)
+LONG_TESTS += $(TOP_LONG_TESTS) $(TOP_FULL_TESTS) $(TOP_TPUT_TESTS) $(TOP_WIDE_TESTS)
 
 # The read rate tests run far longer than their build, so the throughput
 # build is compiled at -O1
@@ -111,7 +118,7 @@ TOP_WIDE_CMD = $(call BNC_SHARED_VBUILD,top_wide) $(TOP_TB) $(TOP_WIDE_PARAMS) +
 TOP_TPUT_CMD = $(call BNC_SHARED_VBUILD,top_tput) $(TOP_TB) $(TOP_TPUT_PARAMS) +define+BNC_TB_TPUT \
                --top-module bnc_tb_top $(TOP_DIR)/bnc_tb_top.sv && $(call BNC_SHARED_VRUN,top_tput)
 
-$(foreach test,$(TOP_TESTS),$(eval $(test)_CMD = $$(TOP_CMD)))
+$(foreach test,$(TOP_TESTS) $(TOP_LONG_TESTS),$(eval $(test)_CMD = $$(TOP_CMD)))
 $(foreach test,$(TOP_TPUT_TESTS),$(eval $(test)_CMD = $$(TOP_TPUT_CMD)))
 $(foreach test,$(TOP_WIDE_TESTS),$(eval $(test)_CMD = $$(TOP_WIDE_CMD)))
 $(foreach test,$(TOP_FULL_TESTS),$(eval $(test)_CMD = $$(TOP_FULL_CMD)))
