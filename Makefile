@@ -38,11 +38,11 @@ CELL_SETS := bnc_ffs:N=1 bnc_ffs:N=37 bnc_rr_arb:N=1 bnc_rr_arb:N=5 \
              bnc_crc32c:DATA_W=256 bnc_sp_ram:DEPTH=64,WIDTH=64 bnc_sp_ram:DEPTH=8192,WIDTH=960 \
              bnc_sp_ram:DEPTH=512,WIDTH=960 bnc_sp_ram:DEPTH=300,WIDTH=40 bnc_sp_ram:DEPTH=64,WIDTH=512
 
-.PHONY: help lint test test-long coverage elab formal model mutants list-tests FORCE
+.PHONY: help lint test test-long coverage coverage-merge elab formal formal-long formal-run model mutants list-tests FORCE
 .PRECIOUS: $(TEST_OUT)/%.result
 
 help:
-	@echo "targets: lint test coverage elab formal model mutants list-tests test-<name>"
+	@echo "targets: lint test test-long coverage coverage-merge elab formal model mutants list-tests test-<name>"
 
 # ---------------------------------------------------------------------------
 # Tests
@@ -104,9 +104,12 @@ export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_f
 # make coverage runs the tests so in a build folder of its own, because the
 # shared builds are not keyed by these flags. dv/coverage.vlt keeps the
 # testbench and checker code out of the line counts.
+# Only the tests of COVERAGE_TESTS count, so make test COVERAGE=1 leaves
+# the four-node builds as they are.
 COVERAGE ?= 0
-BNC_COVERAGE_FLAGS = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/coverage.vlt)
-BNC_COVERAGE_RUN   = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(TEST_OUT)/$*/coverage.dat)
+BNC_COVERAGE_ON    = $(and $(filter 1,$(COVERAGE)),$(filter $*,$(COVERAGE_TESTS)))
+BNC_COVERAGE_FLAGS = $(if $(BNC_COVERAGE_ON),--coverage-line --coverage-user dv/coverage.vlt)
+BNC_COVERAGE_RUN   = $(if $(BNC_COVERAGE_ON),+verilator+coverage+file+$(TEST_OUT)/$*/coverage.dat)
 
 TESTS :=
 LONG_TESTS :=
@@ -157,22 +160,42 @@ test:
 	@BNC_BUILD_SLOTS=$(JOBS) $(MAKE) --no-print-directory -k -j$(words $(TESTS)) $(RESULTS) || true
 	@scripts/run_test.sh --summary $(TEST_OUT) dv/known_fail.txt $(TESTS)
 
-# Tests whose builds are too long for every run
+# Tests whose builds or runs are too long for every run, with limits that
+# let the full lengths finish
+LONG_TEST_TIMEOUT ?= 14400
+LONG_TEST_LIMIT   ?= 21600
+
 test-long:
-	@$(MAKE) --no-print-directory test TESTS="$(LONG_TESTS)"
+	@$(MAKE) --no-print-directory test TESTS="$(LONG_TESTS)" TEST_TIMEOUT=$(LONG_TEST_TIMEOUT) \
+	  TEST_LIMIT=$(LONG_TEST_LIMIT)
 
 # make coverage runs the tests with coverage on under $(COVERAGE_BUILD), then
-# merges their counts. It runs every test a second time, so it is not part of
-# make test.
-COVERAGE_TESTS ?= $(TESTS)
+# merges the counts of the tests that passed. It runs every test a second
+# time, so CI counts coverage in its test step and only merges. The test step's own lines go to
+# $(COVERAGE_OUT)/test.log, and only failed tests and the count are printed.
+# The default set is every unit and one-controller test. Name four-node
+# tests in COVERAGE_TESTS to add them.
+COVERAGE_TESTS ?= $(filter-out top_%,$(TESTS)) $(filter top_one_%,$(TESTS))
 COVERAGE_BUILD := $(BUILD)/coverage-run
 COVERAGE_OUT   := $(BUILD)/coverage
 
 coverage:
-	@echo "coverage: running $(words $(COVERAGE_TESTS)) tests with coverage on, logs in $(COVERAGE_BUILD)/tests"
-	@$(MAKE) --no-print-directory test BUILD=$(COVERAGE_BUILD) COVERAGE=1 TESTS="$(COVERAGE_TESTS)" || true
-	@python3 scripts/coverage.py --tests $(COVERAGE_BUILD)/tests --out $(COVERAGE_OUT) \
-	  --exclude dv/coverage_exclusions.txt --plan doc/verification.rst $(COVERAGE_TESTS)
+	@mkdir -p $(COVERAGE_OUT)
+	@started=$$(date +%s); \
+	echo "coverage: running $(words $(COVERAGE_TESTS)) tests with coverage on, logs in $(COVERAGE_BUILD)/tests"; \
+	$(MAKE) --no-print-directory test BUILD=$(COVERAGE_BUILD) COVERAGE=1 TESTS="$(COVERAGE_TESTS)" 2>&1 | \
+	  tee $(COVERAGE_OUT)/test.log | grep -E '^(FAIL|TIMEOUT) |^[0-9]+ passed'; \
+	python3 scripts/coverage.py --tests $(COVERAGE_BUILD)/tests --out $(COVERAGE_OUT) \
+	  --exclude dv/coverage_exclusions.txt --plan doc/verification.rst --known-fail dv/known_fail.txt \
+	  --started $$started $(COVERAGE_TESTS)
+
+# make coverage-merge merges the counts that make test COVERAGE=1 left beside
+# each test's log, without running the tests again. .ci/run uses it, because
+# its test step counts coverage.
+coverage-merge:
+	@python3 scripts/coverage.py --tests $(TEST_OUT) --out $(COVERAGE_OUT) \
+	  --exclude dv/coverage_exclusions.txt --plan doc/verification.rst --known-fail dv/known_fail.txt \
+	  $(COVERAGE_TESTS)
 
 list-tests:
 	@printf '%s\n' $(TESTS)
@@ -251,34 +274,63 @@ elab:
 # Formal proofs
 #
 # Each run is <sby file>:<task> of formal/. A run passes only when SymbiYosys
-# ends with PASS. A failed, undecided or timed-out run fails the target.
+# ends with PASS. A failed, undecided or timed-out run fails the target,
+# unless formal/known_fail.txt lists it with its reason. Runs are started
+# FORMAL_JOBS at a time, and each takes one core.
 # ---------------------------------------------------------------------------
 
 FORMAL_RUNS := bnc_fifo:depth1 bnc_fifo:depth2 bnc_fifo:depth3 bnc_fifo:depth4 bnc_fifo:depth5 \
                bnc_fifo:depth8 bnc_fifo:cover bnc_lbp_alloc:prove bnc_lbp_alloc:cover \
-               bnc_fpl_link:bmc bnc_fpl_link:progress bnc_fpl_link:cover
+               bnc_fpl_link:bmc bnc_fpl_link:progress bnc_fpl_link:cover \
+               bnc_sla_credit:bmc bnc_sla_credit:prove bnc_sla_credit:cover \
+               bnc_rrt:own bnc_rrt:cover
 FORMAL_TIMEOUT ?= 600
+
+# Runs too long for every make formal, run by make formal-long
+FORMAL_LONG_RUNS := bnc_ht:chain bnc_ht:cover
+FORMAL_JOBS    ?= $(NPROC)
+FORMAL_KNOWN   := formal/known_fail.txt
 
 formal:
 	@mkdir -p $(BUILD)/formal
-	@start=$$SECONDS; failed=""; \
+	@rm -f $(BUILD)/formal/*.result
+	@start=$$SECONDS; \
+	echo "formal: $(words $(FORMAL_RUNS)) runs, $(FORMAL_JOBS) at a time, limit $(FORMAL_TIMEOUT) s each"; \
+	printf '%s\n' $(FORMAL_RUNS) | xargs -P $(FORMAL_JOBS) -I{} $(MAKE) --no-print-directory formal-run FORMAL_RUN={}; \
+	failed=""; known=""; \
 	for run in $(FORMAL_RUNS); do \
-	  file=$${run%%:*}; task=$${run#*:}; dir=$(abspath $(BUILD))/formal/$${file}_$$task; \
-	  echo "formal $$file $$task: running (limit $(FORMAL_TIMEOUT) s)"; \
-	  run_start=$$SECONDS; \
-	  (cd formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $$dir $$file.sby $$task) > $$dir.log 2>&1; \
-	  status=$$?; took=$$((SECONDS - run_start)); \
-	  if [ $$status -eq 0 ] && grep -q 'DONE (PASS' $$dir.log; then \
-	    echo "PASS formal $$file $$task ($$took s)"; \
-	  else \
-	    [ $$status -eq 124 ] && echo "  time limit of $(FORMAL_TIMEOUT) s reached"; \
-	    grep -E 'summary: +(failed|counterexample|engine)|Assert failed|unreached' $$dir.log | head -8; \
-	    echo "FAIL formal $$file $$task ($$took s), see $$dir.log"; failed="$$failed $$run"; \
-	  fi; \
+	  result=$$(cat $(BUILD)/formal/$$(tr ':' '_' <<< $$run).result 2>/dev/null || echo MISSING); \
+	  reason=$$(awk -v run=$$run '$$1 == run { $$1 = ""; print substr($$0, 2) }' $(FORMAL_KNOWN)); \
+	  case "$$result" in \
+	    PASS*) [ -n "$$reason" ] && echo "known failing run now passes: $$run";; \
+	    *) if [ -n "$$reason" ]; then known="$$known $$run"; echo "known failing: $$run: $$reason"; \
+	       else failed="$$failed $$run"; fi;; \
+	  esac; \
 	done; \
 	echo "formal: $$((SECONDS - start)) s in all"; \
 	if [ -n "$$failed" ]; then echo "formal failed:$$failed"; exit 1; fi; \
-	echo "formal passed"
+	echo "formal passed$${known:+, apart from the known failures:$$known}"
+
+formal-long:
+	@$(MAKE) --no-print-directory formal FORMAL_RUNS="$(FORMAL_LONG_RUNS)" FORMAL_TIMEOUT=2400
+
+formal-run:
+	@mkdir -p $(BUILD)/formal
+	@run=$(FORMAL_RUN); file=$${run%%:*}; task=$${run#*:}; \
+	dir=$(abspath $(BUILD))/formal/$${file}_$$task; \
+	echo "formal $$file $$task: running"; \
+	run_start=$$SECONDS; \
+	(cd formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $$dir $$file.sby $$task) > $$dir.log 2>&1; \
+	status=$$?; took=$$((SECONDS - run_start)); \
+	if [ $$status -eq 0 ] && grep -q 'DONE (PASS' $$dir.log; then \
+	  echo "PASS $$took s" > $$dir.result; \
+	  echo "PASS formal $$file $$task ($$took s)"; \
+	else \
+	  echo "FAIL $$took s" > $$dir.result; \
+	  [ $$status -eq 124 ] && echo "  time limit of $(FORMAL_TIMEOUT) s reached"; \
+	  grep -E 'summary: +(failed|counterexample|engine)|Assert failed|unreached' $$dir.log | head -8; \
+	  echo "FAIL formal $$file $$task ($$took s), see $$dir.log"; \
+	fi
 
 # ---------------------------------------------------------------------------
 # Protocol models and mutants

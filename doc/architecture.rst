@@ -147,11 +147,11 @@ in the cycle where it must reach the port. The depth is the number of cells
 on the worst path inside the unit, from the unit runs in "Results",
 Synthesis and timing (``ports.rpt``). A receiver depth is that of the
 receiving unit up to its first flop, and "not run" marks a unit that was
-not synthesized alone with these budgets. The line buffer pool's
-reservation, allocation and free ports are left out. They answer a request
-with its grant in the same cycle and fail the launched budget in every
-client and in ``bnc_lbp``, so their requests must leave from flops and
-their grants come a cycle later.
+not synthesized alone with these budgets. Every client of the line buffer
+pool sends its reservation, free and cancel requests from flops, and the
+pool answers a reservation from a flop in the next cycle (see Line buffer
+pool), so those ports are launched. Only the allocation still answers its
+request in the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -170,16 +170,34 @@ their grants come a cycle later.
        lookup, and the link agent reads the lookup from the head of its
        request queue. A register on either side would add a cycle to the
        request path, which is at its 12 cycles.
-   * - ``bnc_ht`` to ``bnc_amap``, fabric lookup
-     - Split 45/55
-     - not run / 21
+   * - ``bnc_fpl`` through ``bnc_ht`` to ``bnc_amap``, fabric lookup
+     - Split 45/47, and 2% in ``bnc_ht``
+     - 12 to 16 / 0 / 21
      - ``address_lookup``
-     - As the socket lookup. A register would add a cycle to the home path.
+     - The home tracker passes the received request's valid, address and
+       source straight to the map, with no gate, so the lookup starts in
+       the cycle the request is offered. A register would add a cycle to
+       the home path. The 2% covers the wiring through ``bnc_ht``.
    * - ``bnc_sla`` to ``bnc_rrt`` and ``bnc_ucm``, socket requests and early lookups
      - Captured
      - 4 to 10 / 2 to 9 (``bnc_ucm``)
      - none
      - Read from the head of the request queue and the map result.
+   * - ``bnc_sla`` to ``bnc_rrt`` to ``bnc_rld``, early lookups and every
+       other directory request of the RRT
+     - Split 55/20/25 for the lookup, 75/25 from the RRT's flops
+     - 4 to 10 / 20 / 3 to 8 (``bnc_rld``, from its ISE port)
+     - ``directory_request``
+     - The RRT starts an early lookup on its directory port in the cycle
+       the link agent shows the request (``MAP1``), and the lookup's
+       answer comes back six cycles later, just in time for the 12-cycle
+       request path. A register on any of the three sides would add a
+       cycle to that path. The RRT's other directory operations are
+       chosen in ``bnc_rrt_dirq`` and share the port with the lookup in
+       the same cycle, so the choice also drives the request through
+       logic. The lookup's valid passes the whole choice (20 cells) and
+       misses the RRT's share by 522.5 ps at ``db1f388``, so the lookup
+       must be moved to a last multiplexer behind the choice.
    * - ``bnc_ht`` to ``bnc_sla``, socket request (``req_ready``)
      - Ready by 55%
      - 9 / not run
@@ -187,7 +205,35 @@ their grants come a cycle later.
      - The link agent picks between the home tracker and the uncached path
        for the socket request channel in the cycle it packs the flit, so the
        ready follows the valid. A register on either side would add a cycle
-       to the home path.
+       to the home path. The valid leaves the tracker's held choice as an
+       AND-OR of registers.
+   * - ``bnc_ht`` to ``bnc_sla``, socket request fields and snoop answer
+       fields
+     - Captured
+     - see "Results" / 2
+     - none
+     - The link agent writes both into its HT queue behind two 2:1
+       multiplexers. The tracker reads them out of the held entry through a
+       96-way multiplexer, and an output register would add a cycle to the
+       home path. The valids are launched.
+   * - ``bnc_sla`` to ``bnc_ht``, snoop arrival flag (``sock_snp_arriving``)
+     - Split 10/90, meets ``sock.req_valid``
+     - 0 / 2
+     - ``arrival_flag``
+     - A snoop in the link agent's input flop must hold back a socket write
+       first offered in that cycle, and the flag exists only in that cycle
+       ("Protocol state tables", Socket snoops at the home). The flag is
+       the input flop's own output, so it arrives early, and it meets the
+       held choice's write flag in the last gate before the valid.
+   * - ``bnc_ht`` to ``bnc_exd``, directory requests, apply code, cancel and
+       clear mask
+     - Captured
+     - see "Results" / 1
+     - none
+     - The directory puts each request into its two-entry port queue and
+       registers the cancel strobe and the clear mask at once. The request
+       leaves in the tracker's ``CAM`` cycle, and a register would add a
+       cycle to the home path.
    * - ``bnc_ucm`` to ``bnc_sla``, uncached socket request
      - Split 30/70, ready by 55%
      - 6 to 7 / 2 to 12, ready 9 / 12
@@ -209,12 +255,12 @@ their grants come a cycle later.
        forward. It has not been tried.
    * - ``bnc_sla`` to ``bnc_ht``, socket snoop
      - Captured
-     - 6 / not run
+     - 6 / 5
      - none
      - The home tracker takes the snoop into a register at its intake.
    * - ``bnc_ht`` to ``bnc_sla``, snoop answer (``rsp_ready``)
      - Ready by 50%
-     - 4 / not run
+     - 4 / 9
      - ``snoop_answer``
      - The link agent's ready follows the answer's valid through its response
        pick. It has not been restructured.
@@ -223,6 +269,18 @@ their grants come a cycle later.
      - 14 to 18 / 2 to 9
      - none
      - Read out of the snoop engine's entry pick.
+   * - Every pool client to ``bnc_lbp``, allocation (``alloc_valid`` and
+       ``alloc_grant``)
+     - Valid by 50%, grant by 65%
+     - 16 and 12 (``bnc_rrt`` valid and grant) / 4 to the grant, 18 to 19
+       into the stash refill
+     - ``pool_allocate``
+     - A client asks for the buffer of a reservation it already holds, and
+       the pool grants it from a stash of free buffer numbers, so the
+       grant is the stash's valid flop gated by the request. The client
+       writes the buffer number into the item that asked in the same
+       cycle. A registered grant would add a cycle to every allocation. It
+       has not been tried.
    * - ``bnc_sla`` to ``bnc_lbp``, write and read requests
      - Captured
      - 10 to 14 / 2 to 7
@@ -271,7 +329,10 @@ their grants come a cycle later.
        cycle the packet leaves, and an output register would add a cycle to
        the home path. The snoop engine's ready depends on the packet's
        opcode, because an Inv may take an entry that holds no pool
-       reservation.
+       reservation. The home tracker's request ready depends on the
+       opcode too, because a PutM needs no eviction credit, and otherwise
+       on registers and the export directory's ready alone. Its response
+       input is registered before use.
    * - ``bnc_ucm`` to ``bnc_fpl``, uncached request packets
      - Split 45/55
      - 10 to 13 / 14 to 20
@@ -298,7 +359,7 @@ their grants come a cycle later.
      - The status register reads it in the APB read mux.
    * - ``bnc_amap`` to ``bnc_csr``, register read data
      - Captured
-     - 10 / few
+     - 10 / 5
      - none
      - The CSR block puts the read data into ``prdata`` and the byte merge of
        a write into a register.
@@ -316,31 +377,34 @@ ready answers its opcode and the probe's ready answers its valid through 4
 to 5 cells, and the recall answer and socket request are taken through 12
 to 16 cells. Both also fail at every pool port. These connections must be
 restructured, or named here with their reason, before either unit passes.
+The home tracker has since been run alone with a row of its own for each
+port ("Results", Home tracker ports). At ``9fee868`` its socket request
+valid and snoop answer valid still take 13 and 8 cells from the held
+choices, more than a launched output allows, and the fabric request
+reaches its registers 59 ps late.
 
-The following connections break the rule, and the unit runs fail on them.
-Each can be registered on one side without touching the request path or
-the home path:
+Five connections that broke the rule are launched from flops, each with a
+register on one side that costs neither the request path nor the home path:
 
-- The snoop engine's CompAck table query is read out of its entry pick
-  (21 cells) and compared with the whole table in the link agent (13
-  cells), 1,691 ps in all. The query must leave from flops a cycle after
-  the pick, with the answer two cycles after the pick.
-- The uncached target starts its address map lookup straight from the
-  received packet, so the packet layer's receive pick and the map's range
-  compare (20 cells) share a cycle. The target path has no cycle budget of
-  its own, so the request can be registered before the lookup.
-- The uncached source's ready for fabric answers waits for the answer's
-  entry match (9 cells). It can hold every answer while its completion
-  queue is full instead.
-- The count of freed uncached source entries runs from a fabric answer
-  through 13 cells to the link agent's REQ credit count, about 1,820 ps
-  over three units. It can be registered, so that the credits return a
-  cycle later.
-- The CSR block drives the address map's register port from the APB pins
-  through up to 11 cells, and merges the byte strobes of a write with the
-  map's read data in the same cycle. The offset can be taken in the APB
-  setup phase, the register read in the first access cycle, and the write
-  applied in the cycle that ``pready`` is asserted.
+- The snoop engine sends its CompAck table query from a register a cycle
+  after its entry pick, and the link agent answers from its own register a
+  cycle later ("Snoop and response paths"). The pick (21 cells) and the
+  table search (13 cells) had shared one cycle.
+- The uncached target registers each request from the packet layer before
+  its address map lookup, so the receive pick and the range compare (20
+  cells) are in different cycles. The target path has no cycle budget of
+  its own.
+- The uncached source's ready for fabric answers is the room in its
+  completion queue, whatever the answer, and no longer waits for the
+  answer's entry match (9 cells).
+- The count of ended uncached source entries leaves from a register, so
+  the link agent returns their socket REQ credits a cycle later. The count
+  had run from a fabric answer through 13 cells into the link agent's
+  credit count, about 1,820 ps over three units.
+- The CSR block drives the address map's register port from flops
+  ("Address map and registers"). The offset, the read data of a write's
+  byte merge and the write itself had run from the APB pins through up to
+  11 cells in the CSR block and back through the map's read mux.
 
 Request path
 ------------
@@ -499,8 +563,9 @@ the state held by the line's active entry and drops the lookup result.
      - Bank pipeline. The response is driven from the ``MOD`` registers in
        cycle 11, and the HT registers it with the request's kind and
        requester. Meanwhile the HT writes the new entry in ``LNK`` (cycle
-       7), where a new active read asks for a pool buffer, and takes the
-       read's reservation (cycle 9) and its buffer (cycle 11).
+       7). A read's reservation, asked for since ``CAM``, is at the pool
+       in cycle 8 and is granted in cycle 9, and the new active read takes
+       its buffer in cycle 11.
    * - 12
      - ``DCS``
      - ``bnc_ht``
@@ -570,6 +635,12 @@ table, is marked use-once and is sent with state I. This is the use-once
 grant that the RRT gives every response it hands over after the Inv, so the
 Inv never waits for a queued response, which may itself wait for DAT credit
 that the socket returns only after a write that needs the InvAck.
+
+The ISE picks one entry that waits for the table, registers the line and
+the kind of job, and sends the query from that register in the next cycle.
+The table answers a cycle later from its own register. No entry is picked
+while a query is in the register, so at most one query leaves every other
+cycle, and the entry has its answer two cycles after the pick.
 
 The link agent keeps the link rule on its own output as well. A snoop at the
 head of its queue is not placed while a completion of its line has started
@@ -863,9 +934,10 @@ a request entry behind it sends no update, so that the busy mark passes on,
 and the way keeps the permission it had before. The next entry is told on
 its promotion whether the socket holds a grant from an entry ahead, and if
 so it treats a way at I as held by the socket and only unmarks it. A read
-refused by its home in that position writes S with its release instead,
-because the socket keeps the grant of the entry ahead and the way would
-otherwise stay at I. An entry only unmarks a way that held
+or Upgrade refused by its home in that position writes S with its release
+instead, because the socket keeps the grant of the entry ahead and the way
+would otherwise stay at I. An Upgrade refused after an Inv has no such copy
+left. An entry only unmarks a way that held
 S or M, which the socket may still hold from an earlier grant. An update
 from the ISE port leaves the snoop-pending mark alone. In the export
 directory the marks are kept one slot per HT tracker entry beside the RAM.
@@ -1436,8 +1508,8 @@ configured node count, in any mode, and the ack count equals the number of
 Invs sent. The same rule applies to a back-invalidation of an evicted entry.
 
 An RLD way is allocated, with the RRT's busy mark, when the RRT takes a
-request. Its permission is final when the entry's last deferred response is
-sent. A deferred response that grants I leaves no valid way. The way is
+request. Its permission is final when the link agent takes the entry's last
+deferred response. A deferred response that grants I leaves no valid way. The way is
 cleared when the socket evicts the line or writes it back. A snoop that
 takes the line out of the socket, and a forward served from a writeback's
 data, leave the way at permission I, because a request entry that arrived
@@ -1596,6 +1668,60 @@ buffer refill up to two client stashes of two buffer numbers each, in round
 robin, so an allocation is granted from a stash in the cycle it is asked for
 and no search lies on a request path.
 
+Every client drives its reservation, free and cancel requests from flops, and
+the pool returns each reservation grant from a flop in the cycle after the
+request. A reservation request asks for one reservation in the one cycle in
+which it is asserted. A refused request is dropped, and the client asks again
+in a later cycle, so the ordering of clients above still bounds the wait. A
+client may ask in every cycle, and the grant it sees in a cycle answers the
+request it sent in the cycle before. It keeps the item that asked (an entry,
+a stock or a side) out of its next asks until that answer has been applied,
+so one item never holds two requests at the pool. A free or cancel reaches
+the pool one cycle after the client has updated its own state, which only
+returns a buffer a cycle later. Allocation is unchanged: the grant is the
+stash's valid flop gated by the request, and the buffer number comes from the
+stash.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Client
+     - Reservation requests and the use of their grants
+   * - RRT
+     - A recall entry, or else the request stock when it is below four with
+       the requests in flight counted. A granted recall moves to its
+       allocation, and a granted stock request adds to the stock.
+   * - HT
+     - The entry held by the reserve pick, which moves on every cycle. A
+       fabric read (RdShared, RdOwn, Upgrade) asks from the cycle it enters
+       the line CAM, and any other entry asks once its decision needs a
+       buffer. The entries whose requests are in flight are left out of the
+       pick and are not freed. A grant that finds its entry no longer
+       needing a buffer is kept and marked for cancel, so it goes back
+       through the cancel pick. That is how a read gives its reservation
+       back when ``LNK`` places it behind its line, when the address check
+       refuses it and when its decision sends a forward or a grant without
+       data.
+   * - ISE
+     - An idle entry without a reservation, while fewer than four idle
+       entries hold one or have one in flight.
+   * - Uncached path
+     - The target's read first, then the source's read in hand. Each side
+       asks again only after its answer. The source keeps the operation in
+       hand until its answer, and a refusal gives the other destinations a
+       turn.
+   * - Packet layer and link agent
+     - Their stocks, each counted with its requests in flight, so a stock
+       never exceeds its size.
+
+The request stock of the RRT covers the request path, so a read finds its
+reservation in the stock and the two cycles of a refill are hidden. On the
+home path a read's reservation request is at the pool in cycle 8 and is
+granted in cycle 9, and its buffer is allocated in cycle 11, while the
+directory lookup is on its way (see Home path). A read that waits behind a
+busy line costs one reservation held for a few cycles.
+
 The units that receive data unasked hold their own stock: the link agent 4
 buffers each of class RRT (WbMtoI) and UC (UcWr), and the packet layer up to
 6 each of class HT (PutM) and UC target (UcWr). The link agent returns a REQ credit only
@@ -1619,6 +1745,12 @@ the interleave node and decides the status (no match, firewall, local,
 usable). The result is registered two cycles after the lookup.
 
 The CSR block answers APB with one wait state and registered read data.
+The address map's register window is driven from flops. The offset is
+registered in the setup phase, the map's read data is taken in the first
+access cycle (for a read into ``prdata``, for a write merged with the written
+byte lanes into a register), and a write is applied in the cycle that
+``pready`` is asserted. The map holds its new value before the next transfer
+can reach its access phase.
 Error reports from the units are registered, then counted per class with
 the lowest-numbered source captured, then applied to the status, first
 address and count registers. Event counters follow the same steps. The
@@ -1726,8 +1858,9 @@ into it when both are reads and the entry has not seen an Inv. Any other new
 request waits behind the entry and is issued in socket order. A new request
 for a line that has a writeback or recall entry waits until that entry's
 WbAck has arrived and, after a stale WbAck, until the forward it implies has
-been served. A request entry is freed when its last deferred response is
-sent.
+been served. A request entry is freed when the link agent takes its last
+deferred response, which may be before the response is sent. The link
+agent's CompAck table then holds the line for the snoop engine.
 
 A recall entry that is ready to snoop the socket is picked a cycle ahead into
 a request register, and the recall snoop leaves for the snoop engine from
@@ -1741,8 +1874,9 @@ nothing in that cycle, so a lent buffer is freed only after its forward has
 been served.
 
 The HT has 64 entries, eight of which are reserved for socket snoops. The
-controller offers its socket four SNP credits, so the reserved entries are
-never short. The HT line CAM covers the 64 entries and the eviction buffer,
+controller offers its socket four SNP credits and the link agent returns
+one only when the HT answers a snoop, so at most four snoops are open at
+the controller and the reserved entries are never short. The HT line CAM covers the 64 entries and the eviction buffer,
 so a request for a line that is being evicted waits. A request whose
 directory lookup finds its line in the eviction buffer (moved there by an
 allocation that passed the bank after the CAM match) is linked behind the
@@ -1797,13 +1931,27 @@ register, so the HT takes at most one snoop every other cycle. A fabric
 request may enter the CAM while a snoop waits in the register behind a
 socket write already offered, so the HT orders a snoop and a request for
 one line by their lookups at the export directory port, not by their
-arrival at its two inputs. The socket request choice searches with a
-registered write block, set by a snoop in the link agent's input flop, at
-the tracker's input or in the intake register. A snoop in the input flop is
-flagged only in its own cycle (``sock_snp_arriving``), so the flag holds
-back a socket write already held in the choice, a few gates before
-``sock.req_valid``. That flag is the one signal from another unit that
-reaches an output of the HT in the same cycle.
+arrival at its two inputs. A registered write block is set by a snoop in
+the link agent's input flop, at the tracker's input or in the intake
+register. A snoop in the input flop is flagged only in its own cycle
+(``sock_snp_arriving``), so the flag holds back a socket write in that
+cycle as well. Both act on the write held in the socket request choice,
+not on the request vector, so that neither fans out to the 96 entries on
+its way to the port. The choice's write flag, an AND-OR of the held entry
+with the registered write requests, meets them in the last gates before
+``sock.req_valid``, and a write held back is passed over so that the choice
+moves on. That flag is the one signal
+from another unit that reaches an output of the HT in the same cycle, and
+"Unit boundaries" names it.
+
+A stream of snoops of other lines could keep the write block set for as
+long as the socket sends them. The HT counts the cycles in which a socket
+write asks while the block holds it back. At ``WRITE_WAIT_LIMIT`` (64) it
+offers no new snoop answer until a socket write is taken, and an answer
+already offered stays offered. The hold acts on the answer choice in the
+same way as the write block on the socket request choice. SNP credits come back only with answers, so
+the socket can send at most four more snoops, which enter their reserved
+entries, and the block then ends.
 
 The resolve takes two stages. In ``RES`` the match vector is combined with
 the entries' tail and linked flags. The line's tail, or for a socket snoop
@@ -1822,8 +1970,20 @@ Releases, hand-overs and final updates wait while an entry of their line
 is in either stage, and no snoop is started beside its host while any
 entry is.
 
-The forward port is driven from an output register, and an entry counts a
-forward or an Inv as sent when the register takes it. The entry keeps the
+The forward port and the fabric response port are each driven from an
+output register, and an entry counts a forward, an Inv or a response as
+sent when the register takes it. A response carries its buffer, so the
+entry may be freed while the response waits there. Responses to the home
+(InvAck and HomeData) are registered at the HT's input before any entry
+sees them. A fabric request's ready is worked out from registers, the
+export directory's ready and the request's opcode, and not from its valid,
+because it closes a loop through the packet layer's receive pick. It
+tells a PutM, which needs no eviction credit, by the packet's data flag.
+Each free-entry choice searches past the entry it holds rather than past
+the entries taken in the same cycle, so the search does not wait for the
+take. The
+address map is asked about every request the packet layer offers, taken or
+not, and the HT reads the result of its own take two cycles later. The entry keeps the
 destination of its next Inv in its forward destination field. The decision
 writes the lowest node of the Inv mask there, and each Inv taken writes
 the next node of the mask, so the packet is built without a search.
@@ -1860,12 +2020,15 @@ destinations get their turn. An entry is picked every other cycle at most,
 which is ample for uncached traffic. UcWr and IntMsg are completed from a
 two-entry queue as soon as they are taken. Read completions, errors and
 timeouts share a four-entry queue, and an output register holds the
-completion until the link agent takes it.
+completion until the link agent takes it. The source takes any answer from
+the packet layer only while that queue has room, whatever the answer's
+kind, so that its ready does not wait for the answer's entry match.
 
 The source reports the entries that end in each cycle (at most two, an
 answer and the timeout of another entry) to the link agent on its uncached
-port. The link agent returns the socket REQ credit of an uncached operation
-only then, not when the operation leaves dispatch. With eight entries and
+port, from a register in the next cycle. The link agent returns the socket
+REQ credit of an uncached operation only then, not when the operation leaves
+dispatch. With eight entries and
 eight request buffers, an entry is free for every operation that dispatch
 can offer, so a full queue never holds up dispatch and the coherent
 requests behind it. ``bnc_ucm_chk`` asserts both the free entry and the
@@ -1880,10 +2043,11 @@ answers therefore holds one UC read reservation until reset. An answer matches i
 entry by ``req_txn`` and its source node. An answer that matches no entry
 comes from a silent destination, whose mark it clears.
 
-The target checks each request on its own lookup port of the address map,
-two cycles, and then queues it in arrival order (four entries). It enters
-the map only with room in the queue for every request in the map pipeline,
-and otherwise holds the packet layer's REQ output. A request that passes is
+The target registers each request as it takes it from the packet layer,
+checks it on its own lookup port of the address map in the next two cycles,
+and then queues it in arrival order (four entries). It takes a request only
+with room in the queue for every request in the intake register and the map
+pipeline, and otherwise holds the packet layer's REQ output. A request that passes is
 given one of eight entries, whose number plus 128 is its socket tag, and is
 issued to the link agent in order. The link agent merges these requests
 into the home tracker's request stream with a round-robin choice, and sends
@@ -2033,7 +2197,7 @@ Budgets
        that fits the full-size directories. By Little's law the 128 request
        entries reach 0.45 only if an entry lives at most 284 cycles under
        load. The unloaded lifetime is about 262 cycles, so the entry is freed
-       when its deferred response is sent, and queueing at the data channels
+       when the link agent takes its deferred response, and queueing at the data channels
        (about 9 cycles at each end at 90 % load) must stay small. The socket
        data channel then runs at 90 % and each fabric port at about 68 %.
    * - Eviction-bound rate

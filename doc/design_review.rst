@@ -117,10 +117,14 @@ First review
        the 128 RRT entries, Little's law leaves no margin for 0.45 reads per
        cycle.
      - target missed
-     - The entry is freed when its deferred response is sent, with a CompAck
-       table in the socket link agent. Writeback and recall entries lie
-       outside the 128.
-     - ``top_throughput`` with the mean RRT lifetime reported (written)
+     - The entry is freed when the link agent takes its last deferred
+       response, before the response is sent, and the link agent's CompAck
+       table keeps the line busy from then on. Writeback and recall entries
+       lie outside the 128. The earlier free point has had no review apart
+       from its designer's.
+     - ``rrt_directed`` case ``free-before-sent``,
+       ``top_one_req_throughput`` (0.476), ``top_throughput`` with the mean
+       RRT lifetime reported (not run on this free point)
 
 Two readings of the requirements were checked in the same review. The fabric
 round trip of the throughput target includes home processing, because with
@@ -288,7 +292,9 @@ builds the sequencing with the fixes, and the tests named below run on it.
      - ``bnc_home_pipe_snoop`` model run (pass), which fails on a copy
        without the rule. ``ht_one_pass`` (pass): the PutM, SnpData and
        RdShared chain at eight snoop delays, each followed by a RdOwn that
-       must send an Inv to the reader. The top level cannot time the chain,
+       must send an Inv to the reader. The test fails unless some delay
+       links the SnpData behind the PutM with the RdShared behind the
+       snoop, and all eight delays do. The top level cannot time the chain,
        so no top-level case is written.
    * - H2
      - A socket SnpInv served beside an active RdOwn sends its own final
@@ -299,9 +305,10 @@ builds the sequencing with the fixes, and the tests named below run on it.
      - A snoop served beside an active entry sends no directory operation.
      - ``bnc_home_pipe_snoop`` model run (pass), which fails on a copy in
        which the snoop writes HOME. ``ht_one_pass`` (pass): a SnpInv served
-       beside a RdOwn, then a RdShared that must be forwarded to the new
-       owner. ``bnc_ht_chk`` asserts that a snoop served beside sends no
-       update.
+       beside a RdOwn, counted as served beside, then a RdShared that must
+       be forwarded to the new owner. ``bnc_ht_chk`` asserts that a snoop
+       served beside sends no update (``update_last_entry_a``) in every HT
+       unit test.
    * - H3
      - Several entries can be freed in one cycle, but marks are cleared by
        one strobe. A queued clear can land after its entry was reused and
@@ -341,7 +348,9 @@ builds the sequencing with the fixes, and the tests named below run on it.
        entry reserved, as the built HT already does. A full answer then
        means every valid way is marked.
      - model runs (pass), which assert that a victim always finds the
-       eviction entry free
+       eviction entry free. ``bnc_ht_chk`` asserts the same of the RTL
+       (``victim_has_entry_a``, ``victim_queue_room_a``) in every HT unit
+       test, and ``ht_evict_upgrade`` (pass) takes victims.
    * - H6
      - A lookup carries an entry number but is sent a cycle before the
        request is given an entry.
@@ -360,7 +369,13 @@ builds the sequencing with the fixes, and the tests named below run on it.
        which a snoop is placed directly behind it.
      - The pipeline model places a snoop and frees an entry in one step, so
        it cannot reach the case. ``ht_one_pass`` (pass) sends a snoop at each
-       of 40 delays after a read of its line, and every snoop is answered.
+       of 80 delays after a read of its line, and every snoop is answered.
+       The test fails unless two neighbouring delays straddle the free of
+       the read's entry. On seed 1 the snoop sent after 17 cycles resolves
+       in the cycle in which the entry is freed when the snoop comes a cycle
+       later. It is placed behind the entry, which is then kept and freed
+       18 cycles later, and the snoop sent after 18 cycles resolves a cycle
+       after the free.
    * - H8
      - ``MOD`` gains the sharer addition before the SECDED encode with no
        timing count.
@@ -618,7 +633,27 @@ already handles, each now reached by a case of ``rrt_directed``.
        forward is handled as if the entry had gone.
      - ``bnc_rrt_chk`` assertions ``a_lend_has_data`` and
        ``a_lend_not_freed``, each failing on a copy without the fix with
-       ``rrt_random_128`` on seed 1; no directed case
+       ``rrt_random_128`` on seed 1. ``rrt_directed`` case
+       ``probe-empty-recall`` (pass) sends a forward at twelve delays around
+       the clean answer of a recall. One of them meets the recall in the
+       cycle it frees its empty buffer, which the case requires, and on a
+       copy without the fix that forward is lent the buffer and stops on
+       ``a_lend_not_freed``. No delay meets the recall holding its empty
+       buffer outside that cycle, because the free follows the answer at
+       once.
+   * - T6
+     - As T1, but the request behind the granting entry is the socket's
+       Upgrade of the S copy that the entry granted. The Upgrade is refused,
+       and its release only unmarked the way, which stayed at I while the
+       socket kept its S copy. The RLD inclusion checker flags such an
+       unmark.
+     - inclusion broken
+     - A refused Upgrade behind an entry that granted the line writes S
+       with its release, as a refused read does. After an Inv the socket
+       has lost the copy, so the Upgrade then still ends without a way.
+     - ``rrt_directed`` case ``error-upgrade-behind-grant``, which failed
+       on the RTL before the fix on its check that the way of a line the
+       socket holds in S is at S
 
 Review of the unit boundaries and the home tracker's new stages
 ---------------------------------------------------------------
@@ -631,8 +666,8 @@ was made independently of the change, by reading the documents and the RTL
 at ``d70888d``. No synthesis, timing or test run was made for it, so the
 slack figures below are estimates worked out from ``make synth TOP=bnc_ht``
 at ``909532f``, which had 500 ps of external delay at every port, and from
-the budgets of the table. None of the cases is fixed yet, and none has been
-reached by a test.
+the budgets of the table. The fixes of B1 to B5 were made later, and each
+row gives its fix and the test or run that covers it.
 
 Every pair of rows in the budget table adds up to the whole period. B1 to
 B3 lie in tracker ports that have no row of their own and in paths that
@@ -663,8 +698,13 @@ a fault of the socket snoop flow control that the intake register keeps.
      - unit run fails
      - Name both connections in the table with rows whose split the gates
        fit. The export directory registers the cancel at once, so the
-       cancel is captured.
-     - None yet. Needs ``make synth TOP=bnc_ht`` with the table.
+       cancel is captured. Fixed: every ``bnc_ht`` port has a row of its
+       own. The flag meets the held choice's write flag in the last gate
+       and is named in the table with a 10/90 split, because it leaves the
+       link agent's input flop directly. The cancel, the clear mask and the
+       directory request are captured.
+     - ``make synth TOP=bnc_ht`` with the table ("Results", Home tracker
+       ports)
    * - B2
      - ``bnc_ht`` drives the socket request fields, the snoop answer and
        the fabric response packet from the held pick's index through a read
@@ -684,8 +724,14 @@ a fault of the socket snoop flow control that the intake register keeps.
        path's stage table is at 16 of 16 cycles. Give the response packet
        a split that the packet layer's route lookup also fits, or an output
        register, which adds a cycle to every grant and so to the read round
-       trip of the throughput target.
-     - None yet. Needs ``make synth TOP=bnc_ht`` with the table.
+       trip of the throughput target. Fixed: the fields of both are
+       captured, their valids leave the held choice as an AND-OR of
+       registers, and the response port has an output register. The
+       responses to the home are registered at the tracker's input. The two
+       valids still miss the launched budget by 428.5 and 147.3 ps at
+       ``9fee868``.
+     - ``make synth TOP=bnc_ht`` with the table, ``rsp_stage_a`` and
+       ``home_stage_a`` in ``bnc_ht_chk``
    * - B3
      - A fabric request's valid and opcode reach ``amap.lookup_valid`` and
        ``fab_req.ready`` through the tracker's take (free entry, eviction
@@ -704,8 +750,11 @@ a fault of the socket snoop flow control that the intake register keeps.
        matches the result with its own registered take. Work out the ready
        from flops and the directory port's ready alone, or name the
        tracker's depth in the table with a split that both units fit.
-     - None yet. Needs ``make synth TOP=bnc_ht`` with the table and then
-       ``make synth TOP=bnc_top``.
+       Fixed as proposed, except that the ready also decodes the opcode,
+       because a PutM needs no eviction credit. The lookup passes through
+       the tracker with no gate and gets 2% of the period for the wiring.
+     - ``make synth TOP=bnc_ht`` with the table. ``make synth
+       TOP=bnc_top`` has not been run.
    * - B4
      - The two-stage resolve writes a new active read in ``LNK`` (cycle 7),
        so its reservation moved from cycle 8 to 9 and its buffer from 10 to
@@ -718,12 +767,18 @@ a fault of the socket snoop flow control that the intake register keeps.
        Its request flop is set in cycle 14, the pick holds it in 15 and the
        request is on the link in 17, one cycle over the table's 16.
      - home path target missed by the stage table
-     - Reserve for a new request beside its lookup in ``CAM`` and cancel
-       the reservation when the request links behind a busy line or its
-       decision needs no buffer, so that the buffer is granted before
-       ``DCS``.
-     - None yet. The pool's delayed grant is not built, and ``make
-       test-top_latency`` must measure the home path with it.
+     - Fixed. Every fabric read asks for its reservation from the cycle it
+       enters ``CAM``, so the grant comes in cycle 9 and the buffer in
+       cycle 11, as before the pool's delayed grant. ``LNK`` drops the ask
+       of a read placed behind its line and marks a reservation it already
+       holds for cancel, and a grant that arrives after the read no longer
+       needs it is cancelled as well. A refused read and a read decided to a
+       forward or a grant without data give theirs back through the
+       decision, as before.
+     - ``make test-top_latency`` (home path 14 cycles and request path 12
+       on every node and port at ``db1f388``); ``bnc_ht_chk`` assertions
+       ``reserve_in_flight_valid_a``, ``reserve_grant_applied_a`` and
+       ``reserve_linked_cancel_a`` in the ``ht`` unit tests
    * - B5
      - The link agent returns a SNP credit when the tracker takes the snoop
        into its intake register, not when the snoop is answered, so the
@@ -741,9 +796,13 @@ a fault of the socket snoop flow control that the intake register keeps.
      - request bound broken under legal socket traffic
      - Return the SNP credit when the snoop's entry is freed, so that the
        four credits bound the open snoops and a free reserved entry is
-       always found.
-     - None yet. Needs an ``ht`` unit case that keeps ten snoops open
-       behind held forwards while a PutM waits for its WbMtoI.
+       always found. Fixed: the link agent returns the credit when the
+       tracker answers the snoop. Four open snoops answered quickly can
+       still keep the block set, so once a write has waited 64 cycles the
+       tracker holds back new snoop answers until a write is taken.
+     - ``ht_snoop_stream`` (its writes left within 19 cycles, so the
+       answer hold itself was not reached), ``answer_hold_a`` and
+       ``answer_hold_ends_a``
 
 The socket write block was worked through a snoop in the link agent's
 input flop, at the tracker's input, in the intake register and in ``RES``

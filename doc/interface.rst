@@ -357,6 +357,10 @@ holds four buffers of each kind, so the socket never holds more than four
 unused REQ credits, and the REQ offer rises to four only as the buffers are
 gathered after ``STATUS.ENABLED``.
 
+A snoop's SNP credit becomes due when the controller answers the snoop,
+not when it leaves the receive buffer, so the four SNP credits also bound
+the socket snoops open at the controller.
+
 A request frees its receive buffer, and its REQ credit becomes due, when it
 leaves the link agent's dispatch. A UcRd, UcWr or IntMsg that enters the
 uncached queue of "Uncached access and interrupt messages" keeps its credit
@@ -1848,7 +1852,8 @@ Constants
        controller has 8 request buffers.
    * - Controller credits, socket SNP
      - 4
-     - Initial offer to the socket.
+     - Initial offer to the socket, and the most snoops open at the
+       controller (see "Link credits").
    * - Controller credits, socket RSP
      - 8
      - Initial offer to the socket.

@@ -99,6 +99,14 @@ entries, so a write is never issued after the snoop of its line has reached
 the controller. A write offered before the snoop arrived stays offered, and
 the snoop stays in the intake register until the link agent has taken it.
 
+The write block must not last without a bound while the socket keeps
+sending snoops of other lines. Once a socket write has waited 64 cycles
+(``WRITE_WAIT_LIMIT``) behind the block, the tracker offers no new snoop
+answer until a socket write is taken. Because a snoop's SNP credit comes
+back only with its answer, the socket can then send at most four more
+snoops, and the block ends once they have entered their entries. A snoop
+answer that is already offered stays offered.
+
 .. list-table:: Serving a socket snoop
    :header-rows: 1
    :widths: 22 39 39
@@ -200,9 +208,10 @@ RRT line CAM beside the request entries.
        is an error, because the home sends data to an unlisted requester.
    * - ErrRsp
      - Every read of the entry completes with an error and no grant. An
-       entry removes a way that it installed itself. A read that took its
-       way over from an entry ahead that granted the line writes S, because
-       the socket still holds that grant.
+       entry removes a way that it installed itself. A read or Upgrade that
+       took its way over from an entry ahead that granted the line writes
+       S, because the socket still holds that grant, unless an Inv has
+       reached the entry first.
    * - InvAck
      - Counted. It may arrive before the grant.
    * - Inv
@@ -217,8 +226,12 @@ RRT line CAM beside the request entries.
        it took the way over from an entry ahead that granted the line,
        because the Inv's snoop waited for that grant's CompAck and took the
        socket's copy. Otherwise S or M, written to
-       the RLD as the response is sent. The last response frees the entry
-       and hands a parked forward to the ISE.
+       the RLD when the link agent takes the last response. The entry is
+       freed at that point, before the response is sent, and hands a parked
+       forward to the ISE. From then on the link agent's CompAck table keeps
+       the line busy, so a forward or recall of the line waits for the
+       socket's CompAck, and an Inv turns a shared grant that has not been
+       sent into a use-once grant.
 
 .. list-table:: Writeback and recall entries
    :header-rows: 1
@@ -455,9 +468,12 @@ You run both with ``make model``, which calls ``$(MAKE) -C model``. Each run
 generates the checker with ``rumur --threads 2``, compiles it with
 ``cc -O2 -mcx16`` and stops it after 300 s. A run fails if rumur or the
 compiler fails, if the checker reports an error or a missed cover, or if it
-reaches the time limit. The message model's liveness run is derived from
-``bnc_msg.m`` with a budget of two requests and without cover statements,
-because rumur's liveness pass takes longer than the limit at three. The
+reaches the time limit. The message model's main run counts every socket
+writeback and evict against its budget of three requests, because uncut it
+came close to the limit on a loaded machine ("Verification", Protocol
+models). Its liveness run is derived from ``bnc_msg.m`` with a budget of
+two requests and without cover statements, because rumur's liveness pass
+takes longer than the limit at three. The
 pipeline model is cut down in three runs, each with one exported value
 (HOME and V1). Its main run has no snoop entries and no liveness property.
 Its snoop run has one snoop entry, two lines and a set of one way, and no

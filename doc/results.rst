@@ -134,6 +134,14 @@ It excludes the RAM macros, which are listed by count.
      - 2,397
      - 8 fakeram7_64x256
      - ``55aa1b7``
+   * - ``bnc_lbp``
+     - ``LB_ENTRIES=256``
+     - 178.5
+     - 0
+     - 6,728
+     - 2.4E+03 (as rounded in the report)
+     - 8 fakeram7_64x256
+     - ``3b89272``
    * - ``bnc_fpl``
      - defaults
      - 112.3
@@ -410,6 +418,19 @@ is a constant, so only its request and its grant remain on that path. The
 free inputs end in the pool's usage counters and free map, so the pool sends
 nothing back to a freeing client in the same cycle.
 
+From ``3b89272`` every client sends its reservation, free and cancel
+requests from flops, and the pool answers a reservation from a flop in the
+next cycle (see "Architecture", Line buffer pool). ``make synth
+TOP=bnc_lbp`` there passes with 178.5 ps and no failing end point. The
+worst path starts at an input port, the home tracker's ``free_valid``, and
+ends in a class usage counter (178.5 ps, 24 cells, with the 500 ps input
+delay). The worst register-to-register path runs from a usage counter into
+the shared-part sum (211.0 ps, 28 cells), and the refill of the stashes from
+the free map follows at 237.1 ps. No reservation grant is among the output
+paths, because every grant leaves from a flop. The only paths from an input
+port to an output port are the allocation handshakes, ``alloc_valid`` to
+``alloc_grant`` of each client through 4 cells (495.2 ps at the worst).
+
 At ``LB_ENTRIES=64`` each data bank of the line buffer pool holds exactly
 4,096 bits, so the RAM wrapper builds it from flip-flops. That is why the
 small pool is larger than the full-size one.
@@ -558,6 +579,62 @@ time, and the gate sizing takes under a tenth. A script
 without ``&dch`` would be the next step to try, and its effect on slack
 and area would have to be measured on the units first.
 
+The whole block at ``a42efc1``, with the home tracker's intake register,
+two-stage resolve and forward output register, was synthesized with ``make
+synth TOP=bnc_top SYN_JOBS=3`` at the default parameters in 2,640 s on 8
+cores at a load of 20 to 27. It misses 1667 ps by 789.5 ps with 4,783
+failing end points, all register to register, at 170,090 µm² of standard
+cells (about 60,300 µm² of them flip-flops, 1,273,905 cells) and 188 RAM macros.
+The timing script now groups every failing register path by the units it
+passes through, in order (``unit_routes.rpt`` beside the other reports).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Units passed, in order
+     - Failing end points
+     - Worst slack (ps)
+   * - ``u_rrt`` > ``u_lbp``
+     - 85
+     - -789.5
+   * - ``u_rrt`` > ``u_lbp`` > ``u_rrt``
+     - 67
+     - -762.0
+   * - ``u_rrt`` > ``u_lbp`` > ``u_ht``
+     - 1,063
+     - -684.4
+   * - ``u_rrt`` > ``u_lbp`` > ``u_fpl``, ``u_ucm``, ``u_ise`` or ``u_sla``
+     - 35
+     - -617.9
+   * - ``u_ht`` > ``u_lbp``
+     - 370
+     - -377.9
+   * - ``u_fpl`` > ``u_ht`` > ``u_fpl``
+     - 1,740
+     - -186.3
+   * - ``u_ht`` > ``u_lbp`` > ``u_ht``
+     - 933
+     - -146.3
+   * - ``u_rrt`` alone
+     - 60
+     - -118.3
+   * - ``u_fpl`` > ``u_ht``
+     - 13
+     - -118.2
+   * - ``u_rrt`` > ``u_rld``
+     - 416
+     - -80.1
+   * - ``u_fpl`` > ``u_ucm`` > ``u_sla``
+     - 1
+     - -20.7
+
+Every failing path but 60 inside the RRT crosses a unit boundary. The pool's
+same-cycle reservation and free answer carries 2,559 of them, the fabric
+request's valid and ready between the packet layer's receive queue and the
+home tracker's intake 1,753, and the RRT's directory choice into the RLD's
+port queue 416. The last row runs from the packet layer's receive stage
+through the uncached path into the link agent's owed-request flags.
+
 The whole block at ``29282ed`` was synthesized with ``make synth
 TOP=bnc_top`` at the default parameters (split flow, two unit runs at a
 time). Its netlist was written after 6,767 s on a machine that other jobs
@@ -701,12 +778,261 @@ that the two units' own figures fit, or listed there as breaking the rule. The
 CompAck table query, for example, took 1,031 ps in ``bnc_ise`` and needed
 660 ps in ``bnc_sla``, 1,691 ps in all, so it could not be split.
 
+From ``db1f388`` every client sends its pool reservation, free and cancel
+requests from flops, and the pool answers a reservation a cycle later
+("Architecture", Line buffer pool). ``make synth TOP=bnc_lbp`` with the
+budget table there passes with 26.9 ps and no failing end point, at
+6,728 µm². The worst path runs from ``rrt.alloc_valid``, which arrives at
+50% of the period, through the stash refill into a stash register (19
+cells). ``alloc_valid`` reaches ``alloc_grant`` through 4 cells with 78.5
+to 86.8 ps of slack, and every reservation grant leaves from a flop. The
+reservation, free and cancel inputs keep at least 345 ps of slack with the
+launched budget. The new rows of the budget table for the RRT's directory
+request, its early lookup and the allocation ports of the clients have been
+checked by no unit run of ``bnc_rrt``, ``bnc_rld``, ``bnc_sla`` or the
+other clients.
+
+``make synth TOP=bnc_rrt`` with the budget table at ``db1f388`` (netlist
+after 4,507 s on a loaded machine) misses by 1144.6 ps with 2,004
+failing end points and 34,309 µm². Seven end points fail register to
+register, by at most 2.8 ps, from an entry's kind into the pick of
+``bnc_rrt_dirq`` and in the request stock count, and the line CAM's match
+register is no longer among them. Every pool reservation, free and cancel
+leaves from a flop, ``lb.alloc_valid`` leaves through 16 cells with
+158.3 ps of slack and ``lb.alloc_grant`` enters through 12 cells with
+145.9 ps. The worst path into the RLD request no longer starts at the
+recall tokens, whose flags now reach only ``probe.probe_ready`` among the
+worst paths of the ports. The failing ports are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path at ``db1f388``, default parameters
+     - Cells
+     - Worst slack (ps)
+   * - ``req.opcode`` into ``req.ready``
+     - 7
+     - -1144.6
+   * - ``probe.probe_valid`` into ``probe.probe_ready``
+     - 4
+     - -1056.9
+   * - ``tokens_any_q`` into ``probe.probe_ready``
+     - 18
+     - -670.2
+   * - ``look.look_valid`` through the directory operation choice into
+       ``rld.req_line``
+     - 20
+     - -522.5
+   * - ``rld.req_ready`` into the directory request
+     - 20
+     - -15.3
+
+The early lookup's valid takes 20 cells to the directory request, because
+it gates every other candidate of the choice in ``bnc_rrt_dirq`` before the
+request is driven. That is about 1,273 ps inside the RRT, so no split of
+the period between the link agent, the RRT and the RLD fits it. The
+lookup must reach the port through a last multiplexer after a choice made
+without it before the connection can meet its row.
+
 The home tracker and the RRT were not synthesized alone, because each run
 takes over an hour on this machine. Their unit netlists from the
 whole-block run below, timed with the same budgets, miss by 1586.2 ps
 (``bnc_ht``, 18,141 failing end points, 1,436 of them register to
 register) and 1675.5 ps (``bnc_rrt``, 3,306 and 208). Their failing
 connections are listed in "Architecture", Unit boundaries.
+
+Registered unit connections
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The five connections that "Architecture", Unit boundaries, listed as
+breaking the rule are now launched from flops. The table gives ``make synth
+TOP=<unit>`` at the default parameters with the budgets of
+``syn/port_budgets.tsv``, before the change at ``a42efc1`` and after it at
+``766b178``. ``bnc_amap`` did not change and was run again beside the CSR
+block, whose register port it receives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack before (ps)
+     - Failing end points before
+     - Worst slack after (ps)
+     - Failing end points after
+     - Worst register to register after (ps)
+     - Cell area after (µm²)
+   * - ``bnc_ise``
+     - -748.0
+     - 53
+     - -756.1
+     - 11, all at pool ports
+     - 482.4
+     - 2,845
+   * - ``bnc_ucm``
+     - -1,151.2
+     - 451
+     - -1,095.0
+     - 28, all but ``req.ready`` at pool ports
+     - 501.1
+     - 2,164
+   * - ``bnc_csr``
+     - -888.6
+     - 47
+     - 55.3
+     - 0
+     - 693.0
+     - 2,046
+   * - ``bnc_amap``
+     - 15.1
+     - 0
+     - 15.1
+     - 0
+     - 260.6
+     - 6,072
+
+Before the change, ``bnc_ise`` failed at the CompAck query ports by up to
+697.6 ps (21 cells from its entry state) besides the pool's free port.
+``bnc_ucm`` failed at the map lookup (-459.8 ps from the received packet),
+at the answer ready (-216.1 ps), at the freed-entry count (-1,066.6 ps)
+and at its pool ports. ``bnc_csr`` failed at every signal of the map's
+register port, worst at the write data that merges the map's read data
+(-888.6 ps). After the change the CompAck query leaves with 220.2 ps of
+slack, the map lookup and the freed-entry count with 221.2 and 226.0 ps,
+the answer ready with 853.0 ps, and every signal of the register port with
+at least 224.9 ps. The CSR block takes the map's read data with 272.4 ps to
+spare, and the map drives it with 360.9 ps.
+
+The failures left in ``bnc_ise`` and ``bnc_ucm`` end at the pool's
+reservation, allocation, free and cancel ports, whose requests leave
+through logic and whose grants come back in the same cycle (the largest,
+-1,095.0 ps, from a fabric answer into the uncached source's pool cancel
+and free). ``bnc_ucm`` also misses by 3.7 ps at ``req.ready``, the
+source's ready for the link agent's uncached requests, which is read
+through five cells from the entry valid flags. It passed with 10.4 ps
+before the change, which did not touch that logic.
+
+The RTL of ``766b178`` passes ``ise_directed``, ``csr_amap``,
+``ucm_directed``, ``ucm_random_1``, ``ucm_random_2`` and ``ucm_reset``,
+and on the four-node build ``top_latency`` (request path 12 cycles, home
+path 14), ``top_compack_hold``, ``top_uc_write_read``, ``top_uc_random``,
+``top_int_msg``, ``top_uc_timeout``, ``top_poison_e2e``, ``top_ras_apb``,
+the four ``top_ucs_*`` tests, ``top_three_hop``, ``top_wb_cross_wb_first``,
+``top_wb_cross_snoop_first``, ``top_inv_before_deferred``,
+``top_recall_forward_cycle``, ``top_inv_sharers``, ``top_upgrade_recall``
+and ``top_random_1``, each with ``make test-<name>`` at its default seed.
+The mutant rows whose lines moved (M035 to M040) are killed by
+``ucm_random_1``. The rest of ``make test`` was not run on this change.
+
+The whole block at ``a42efc1``, before these changes, missed 1667 ps by
+789.5 ps with 4,783 failing end points, all register to register (``make
+synth TOP=bnc_top`` at the default parameters). Its netlist was timed again
+with OpenSTA and the same constraints, taking the worst path to each
+failing end point and the units that the path passes. That listing was made
+with a short script outside the project. The paths fall into these groups:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Units passed
+     - Failing end points
+     - Worst slack (ps)
+     - Connection
+   * - ``bnc_rrt``, ``bnc_lbp`` and a pool client
+     - 1,250
+     - -789.5
+     - Pool reservation and free ports
+   * - ``bnc_ht``, ``bnc_lbp``
+     - 1,303
+     - -377.9
+     - Pool reservation and free ports
+   * - ``bnc_fpl``, ``bnc_ht``, ``bnc_fpl``
+     - 1,740
+     - -186.3
+     - Home tracker's ready for fabric requests
+   * - ``bnc_fpl``, ``bnc_ht``
+     - 13
+     - -118.2
+     - Fabric requests into the home tracker's intake
+   * - ``bnc_rrt``, ``bnc_rld``
+     - 416
+     - -80.1
+     - RRT's directory request
+   * - ``bnc_rrt`` alone
+     - 60
+     - -118.3
+     - Inside the RRT (entry state to the send register)
+   * - ``bnc_fpl``, ``bnc_ucm``, ``bnc_sla``
+     - 1
+     - -20.7
+     - Ended uncached source entries into the link agent's REQ credit count
+
+Every failing path between units runs through the pool's ports or the home
+tracker's ports, or is the RRT's directory request, except one. That path
+runs from the packet layer's receive stage through the uncached source's
+answer match into the link agent's owed REQ credits, and the count of ended
+entries now leaves from a register (``766b178``). In the unit run of
+``bnc_ucm`` with its budgets, the fabric answer reaches that register with
+261.7 ps to spare. The whole block has not been synthesized with the
+change.
+
+Home tracker ports
+~~~~~~~~~~~~~~~~~~
+
+``bnc_ht`` was then run alone with a row of the budget table for each of
+its ports (``make synth TOP=bnc_ht`` at the default parameters). Every
+failure is at a port, and no register-to-register path fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - Worst slack (ps)
+     - Failing end points
+     - Worst register to register (ps)
+     - Cell area (µm²)
+     - Cells
+   * - ``a42efc1``
+     - -820.0
+     - 7,640
+     - 119.0
+     - 29,342
+     - 224,148
+   * - ``9fee868``
+     - -428.5
+     - 179
+     - 51.1
+     - 30,761
+     - 236,355
+
+At ``a42efc1`` the run took 607 s to the netlist. Its worst ports were the
+export directory's clear mask (-820.0 ps through 20 cells), the pool's
+reservation and allocation ports, the fabric request's ready and map
+lookup valid (up to -651.1 ps from the packet layer's 45 %), the directory
+request (up to -706.8 ps from the same input), the response packet
+(-631.9 ps), the socket request and snoop answer fields (-318 to -541 ps)
+and the snoop arrival flag (-90.3 ps).
+
+A first version of the changes, which was not committed, missed by
+790.2 ps with 4,116 failing end points, none register to register, and
+30,604 µm² in 234,682 cells. Apart from the pool's reservation,
+allocation and free ports (up to -790.2 ps), which were then still answered
+in the same cycle, it failed at ``sock.req_valid`` (-508.4 ps) and
+``sock_snp.rsp_valid`` (-404.1 ps), because the write block and the answer
+hold were applied to the request vectors and fanned out to the 96 entries
+through a buffer chain before the choice's AND-OR, and from the fabric
+request into the free-entry searches and the line CAM's write enables
+(-211.4 ps) and to ``fab_req.ready`` through the opcode decode (-11.7 ps).
+The committed version applies the block and the hold to the held choice,
+tells a PutM by its data flag and keeps the take out of the free-entry
+searches.
+At ``9fee868``, which adds the registered pool handshake, the run took
+785 s to the netlist. Four ports still fail. ``sock.req_valid`` (-428.5 ps)
+is read out of the held socket request choice through 13 cells (761.9 ps),
+against the 333 ps that a launched output leaves. ``sock_snp.rsp_valid``
+(-147.3 ps, 8 cells) fails the same way. The pool's allocation valid
+misses its 50 % split by 113.1 ps, and the fabric request reaches the
+tracker's registers 59.0 ps late through 22 cells. The snoop arrival flag
+and every captured port meet their rows.
 
 Test step time
 --------------
@@ -790,6 +1116,379 @@ the old way on this machine it would have needed at least that compile time.
 It was not built the old way here, and in the CI run above it took 683 s. Because the test step already uses about
 7 of the 8 cores on average, the change shortens it by at most the time
 those cores stood idle, and the four-node random tests set its length.
+
+CI time
+-------
+
+``.ci/run`` runs six steps on a clean clone. The test step runs ``make
+test COVERAGE=1``, so that every unit and one-controller build also counts
+lines, branches and cover points, and lint and elab run beside it in the
+background. Formal runs after the test step, alone, because its proofs have
+a time limit that a loaded machine can reach. The coverage step (``make
+coverage-merge``) then merges the counts that the tests left, and the
+mutants run last. Every step prints its own wall and
+CPU time, and the run ends with a table of them. The aim is about
+30 minutes on 8 cores.
+
+The whole ``.ci/run`` has not been run with these changes. The figures
+below come from the CI run at ``d70888d``, from the CI forms run here on
+the small four-node build of the testbench at ``e939516``, and from builds
+made here. The estimate at the end of this
+section is reckoned from them.
+
+Test times of the CI run
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives every test of the test step of ``.ci/run`` at ``d70888d``,
+on a clean clone with an empty HOME and 8 cores at a load of 8 to 11, from
+the test logs of that run. Tests that share a build run one binary, and the
+build's CPU and wall time stand on the row of the test that made it. Build
+CPU time is the user and system time of that test less the CPU time that
+its simulation reports. Run times are the simulation's own report, and its
+wall time includes the wait for a core, because every test of a build
+starts when the build is done. The run of ``top_random_full_dir`` stopped
+at the 2,400 s limit of one simulation, and ``top_one_mid_random`` and
+``top_compack_hold`` failed at that commit and report no time of their own,
+so their rows give the CPU time of the whole test. Builds named with a hash
+are keyed by their command.
+
+.. csv-table::
+   :header: "Build", "Test", "Build CPU (s)", "Build wall (s)", "Run CPU (s)", "Run wall (s)"
+   :widths: 24, 30, 11, 11, 11, 13
+
+   ht, ht_directed, , , 3, 18
+   ht, ht_evict_upgrade, , , 3, 20
+   ht, ht_one_pass, , , 4, 24
+   ht, ht_random_1, , , 17, 113
+   ht, ht_random_2, 128, 501, 16, 113
+   ht, ht_random_3, , , 16, 107
+   ht, ht_random_snoop_1, , , 15, 106
+   ht, ht_random_snoop_2, , , 16, 108
+   ht, ht_random_snoop_3, , , 15, 106
+   ht, ht_reset, , , 3, 19
+   ht, ht_snoop_arriving, , , 1, 9
+   ht, ht_snoop_before_read, , , 1, 5
+   ht, ht_snoop_meets_request, , , 2, 13
+   ht, ht_snoop_relink, , , 1, 8
+   one_high, top_one_high_evict, , , 27, 53
+   one_high, top_one_high_home, , , 10, 21
+   one_high, top_one_high_random, , , 87, 468
+   one_high, top_one_high_remote, 568, 828, 55, 167
+   one_high, top_one_home_throughput, , , 113, 594
+   one_high, top_one_req_throughput, , , 105, 560
+   one_low, top_one_low_evict, , , 22, 84
+   one_low, top_one_low_home, 379, 459, 17, 62
+   one_low, top_one_low_random, , , 40, 140
+   one_low, top_one_low_remote, , , 24, 75
+   one_low, top_one_reset_alone, , , 48, 168
+   one_low, top_one_reset_alone_stream, , , 41, 139
+   one_mid, top_one_decode_fabric, , , 2, 8
+   one_mid, top_one_mid_evict, , , 20, 63
+   one_mid, top_one_mid_random, , , 8, failed
+   one_mid, top_one_mid_remote, , , 57, 177
+   one_mid, top_one_overflow_inv, , , 7, 22
+   one_mid, top_one_refused_victim, , , 10, 35
+   one_mid, top_one_vector_skip_home, 518, 720, 24, 77
+   one_mid, top_one_vector_upgrade, , , 15, 52
+   tb_bnc_crc32c-df8d371611, common_crc32c, 20, 33, 0, 1
+   tb_bnc_ffs-12c6a394ff, common_ffs, 13, 19, 1, 4
+   tb_bnc_fifo-0e33052888, common_fifo, 18, 53, 1, 5
+   tb_bnc_rr_arb-28c94e2537, common_rr_arb, 15, 13, 1, 2
+   tb_bnc_secded-ff419a5da8, common_secded, 41, 149, 2, 21
+   tb_bnc_sp_ram-327d9220e6, common_sp_ram_macros, 28, 39, 1, 4
+   tb_bnc_sp_ram-b6a1bc3425, common_sp_ram, 18, 52, 1, 15
+   tb_csr-149e66d9f6, csr_amap, 42, 110, 0, 2
+   tb_dir-0224626f06, dir_rld_512x1, 45, 65, 7, 17
+   tb_dir-0b99792955, dir_rld_8192x4, 69, 118, 19, 61
+   tb_dir-64900d0cbf, dir_exd_512x4, 89, 276, 58, 361
+   tb_dir-a87278cb60, dir_exd_8192x4, 83, 127, 54, 135
+   tb_dir-c224a158c1, dir_rld_512x4, 68, 64, 19, 123
+   tb_dir-de0dce48bb, dir_exd_512x1, 51, 47, 16, 34
+   tb_exd_sharers-53c31d6e6f, dir_exd_sharers, 14, 15, 3, 7
+   tb_fpl-2149202e9e, fpl_alloc_refill, 90, 319, 5, 29
+   tb_fpl-3ac758e0eb, fpl_replay_full, 90, 142, 3, 6
+   tb_fpl-701795d534, fpl_error_count, , , 4, 31
+   tb_fpl-701795d534, fpl_link, , , 12, 88
+   tb_fpl-701795d534, fpl_pool_stall, , , 4, 31
+   tb_fpl-701795d534, fpl_replay, , , 10, 72
+   tb_fpl-701795d534, fpl_reset, 90, 278, 6, 45
+   tb_ise-7947e1211c, ise_directed, 49, 53, 0, 0
+   tb_lbp-859778e490, lbp_traffic, 48, 138, 3, 23
+   tb_rrt-05144463c7, rrt_random_128, 168, 751, 70, 370
+   tb_rrt-0681d5e806, rrt_directed, 118, 288, 9, 89
+   tb_rrt-0681d5e806, rrt_random, , , 6, 52
+   tb_sla-6dc6a5bbe6, sla_backpressure, 88, 83, 1, 1
+   tb_sla-6dc6a5bbe6, sla_credit_hold, , , 1, 2
+   tb_sla-6dc6a5bbe6, sla_directed, , , 1, 3
+   tb_sla-6dc6a5bbe6, sla_random_1, , , 1, 2
+   tb_sla-6dc6a5bbe6, sla_random_2, , , 1, 3
+   tb_sla-6dc6a5bbe6, sla_reset, , , 0, 1
+   top_selftest, top_selftest_crc, 171, 82, 0, 0
+   top_selftest, top_selftest_fnode, , , 24, 57
+   top_selftest, top_selftest_fnode_grant, , , 0, 0
+   top_selftest, top_selftest_fnode_inv, , , 0, 0
+   top_selftest, top_selftest_link, , , 0, 0
+   top_selftest, top_selftest_ref_uc, , , 0, 0
+   top_selftest, top_selftest_ref_uc_order, , , 0, 0
+   top_selftest, top_selftest_ref_uc_stale, , , 0, 0
+   top_selftest, top_selftest_ref_uc_unperformed, , , 0, 0
+   top_selftest, top_selftest_socket, , , 0, 0
+   top_selftest, top_selftest_socket_compack_edge, , , 0, 1
+   top_selftest, top_selftest_socket_early_snoop, , , 0, 0
+   top_selftest, top_selftest_socket_late, , , 0, 0
+   top_selftest, top_selftest_socket_poison_added, , , 0, 0
+   top_selftest, top_selftest_socket_poison_dropped, , , 0, 0
+   top_selftest, top_selftest_socket_slow, , , 0, 0
+   top_selftest, top_selftest_socket_stale, , , 0, 0
+   top_selftest, top_selftest_socket_stale_grant, , , 0, 0
+   top_selftest, top_selftest_switch, , , 2, 5
+   top_small, top_cex_evict_before_answer, , , 11, 100
+   top_small, top_cex_read_before_answer, , , 9, 102
+   top_small, top_cex_recall_wb, , , 106, 826
+   top_small, top_cex_sharer_data, , , 14, 154
+   top_small, top_cex_victim_update, , , 27, 278
+   top_small, top_cex_wb_before_snoop, , , 10, 106
+   top_small, top_cex_wb_cmp_overtakes, , , 10, 99
+   top_small, top_compack_hold, , , 11, failed
+   top_small, top_crc_replay_full, , , 13, 140
+   top_small, top_decode_error, , , 9, 97
+   top_small, top_ecc_exd, , , 16, 183
+   top_small, top_ecc_rld, , , 19, 202
+   top_small, top_evict_buffer_full, , , 107, 829
+   top_small, top_evict_putm_after_recall, , , 31, 322
+   top_small, top_evict_putm_before_recall, , , 35, 340
+   top_small, top_evict_sharers_ptr, , , 34, 331
+   top_small, top_evict_upgrade_after_ptr, , , 35, 353
+   top_small, top_evict_upgrade_before_ptr, , , 36, 365
+   top_small, top_home_wb_cross_snoop, , , 120, 894
+   top_small, top_int_msg, , , 6, 63
+   top_small, top_inv_before_deferred, , , 12, 124
+   top_small, top_inv_merge, , , 10, 114
+   top_small, top_inv_sharers, , , 15, 162
+   top_small, top_latency, , , 45, 417
+   top_small, top_local_remote_race_fresh, , , 367, "1,931"
+   top_small, top_local_remote_race_gone, , , 359, "1,924"
+   top_small, top_local_remote_race_home, , , 294, "1,701"
+   top_small, top_merged_reads, , , 8, 94
+   top_small, top_poison, , , 18, 188
+   top_small, top_poison_e2e, , , 14, 157
+   top_small, top_race_gone_read, , , 11, 130
+   top_small, top_random_1, , , 457, "2,036"
+   top_small, top_random_2, , , 472, "2,046"
+   top_small, top_random_3, , , 472, "2,052"
+   top_small, top_random_4, , , 458, "2,034"
+   top_small, top_random_5, , , 456, "2,031"
+   top_small, top_random_6, , , 472, "2,045"
+   top_small, top_random_7, , , 482, "2,055"
+   top_small, top_random_crc, , , 271, "1,616"
+   top_small, top_random_crc_2, , , 281, "1,650"
+   top_small, top_random_full_dir, , , 764, "2,400 (limit)"
+   top_small, top_random_poison, , , 335, "1,862"
+   top_small, top_ras_apb, , , 56, 468
+   top_small, top_recall_forward_cycle, , , 38, 377
+   top_small, top_remote_read, , , 7, 68
+   top_small, top_remote_write, , , 12, 131
+   top_small, top_request_behind_putm, , , 25, 256
+   top_small, top_reset_first_access, , , 6, 67
+   top_small, top_reset_mid_traffic, , , 373, "1,936"
+   top_small, top_three_hop, "1,736", "1,006", 14, 149
+   top_small, top_uc_random, , , 137, 957
+   top_small, top_uc_timeout, , , 17, 184
+   top_small, top_uc_write_read, , , 13, 143
+   top_small, top_ucs_error_logs, , , 13, 141
+   top_small, top_ucs_int_order, , , 69, 550
+   top_small, top_ucs_pool_fill, , , 217, "1,320"
+   top_small, top_ucs_silent_coherent, , , 76, 621
+   top_small, top_upgrade, , , 16, 163
+   top_small, top_upgrade_recall, , , 37, 357
+   top_small, top_wb_cross_snoop_first, , , 10, 106
+   top_small, top_wb_cross_wb_first, , , 11, 120
+   top_small, top_writeback, , , 8, 95
+   ucm, ucm_directed, 49, 166, 0, 1
+   ucm, ucm_random_1, , , 1, 8
+   ucm, ucm_random_2, , , 1, 9
+   ucm, ucm_reset, , , 0, 0
+
+By build, the same run gives the table below. The four-node harness
+(``top_small``) carries 62 of the 152 tests and about 9,600 of the 14,000 s
+of CPU time, and its build alone took 1,006 s of the step's 3,412 s. Fifteen
+of its tests (the seven ``top_random_<n>``, the three local-versus-remote
+races, ``top_reset_mid_traffic``, the two ``top_random_crc``,
+``top_random_poison`` and ``top_random_full_dir``) used 6,312 s of CPU time
+between them, and each of them ran for 1,600 to 2,060 s of wall time once the
+build was done, because all 62 tests of the build started together. Many
+unit builds waited for one of the step's four build slots while the
+harness compiled. By the logs, about 4,650 s of CPU time were used in the
+first 1,006 s, an average of 4.6 of the 8 cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Tests
+     - Build CPU (s)
+     - Build wall (s)
+     - Run CPU, all tests (s)
+   * - ``top_small``
+     - 62
+     - 1,736
+     - 1,006
+     - 7,887
+   * - ``one_high``
+     - 6
+     - 568
+     - 828
+     - 397
+   * - ``one_mid``
+     - 8
+     - 518
+     - 720
+     - 143
+   * - ``one_low``
+     - 6
+     - 379
+     - 459
+     - 192
+   * - ``top_selftest``
+     - 19
+     - 171
+     - 82
+     - 27
+   * - ``ht``
+     - 14
+     - 128
+     - 501
+     - 114
+   * - 24 unit builds
+     - 37
+     - 1,404
+     -
+     - 322
+   * - All
+     - 152
+     - 4,902
+     -
+     - 9,081
+
+CI forms
+~~~~~~~~
+
+The table gives the CPU time of each test at its full length in the CI run
+at ``d70888d`` and of its CI form, run here with the seed of its name. The CI forms were run
+with the binary directly, at a load of 21 to 35 on 8 cores, and their wall
+times say nothing about CI. A CI form that failed its stimulus check was
+given up, and its test runs at full length in CI again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 30 24
+
+   * - Test
+     - Full length, CPU (s)
+     - CI form
+     - CI form, CPU (s) and result
+   * - ``top_random_1``
+     - 457
+     - 500 operations a socket
+     - 177, pass
+   * - ``top_random_2``
+     - 472
+     - 500 operations a socket
+     - 189, pass
+   * - ``top_random_3``
+     - 472
+     - 500 operations a socket
+     - 195, pass
+   * - ``top_reset_mid_traffic``
+     - 373
+     - 200 and 150 operations a socket after the resets
+     - 206, pass
+   * - ``top_local_remote_race_home``
+     - 294
+     - 13 offsets around the same-cycle meeting
+     - 88, pass
+   * - ``top_local_remote_race_gone``
+     - 359
+     - 13 offsets around the same-cycle meeting
+     - 116, pass
+   * - ``top_local_remote_race_fresh``
+     - 367
+     - 13 offsets around the same-cycle meeting
+     - 118, failed (only one order reached), so the test sweeps every
+       offset in CI, which passed here in 398 s
+   * - ``top_random_crc``
+     - 271
+     - 300 operations a socket
+     - failed (node 1 sent no Evict), so the test runs at full length in CI
+   * - ``top_random_poison``
+     - 335
+     - 350 operations a socket
+     - failed (node 1 sent no Evict), so the test runs at full length in CI
+   * - ``top_random_full_dir``
+     - 764 at the limit
+     - Fill of 16 sets to twice their ways, then 300 random operations a socket
+     - 298, failed (node 0 sent no Evict) after checking 2,669 loads; with ``+length=600``, 498 and the same failure after 3,199 loads
+
+``top_random_4`` to ``top_random_7`` and ``top_random_crc_2`` keep their
+full length in CI. Their CI forms were started, but they could not finish
+on the loaded machine before this work had to be committed, and the
+failures of the shorter CRC and poison forms on the Evict check showed that
+a shorter form cannot be taken to pass without a run.
+
+Coverage in the test step
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``COVERAGE=1``, ``make test`` builds and runs the tests of
+``COVERAGE_TESTS`` (every unit and one-controller test by default) with
+coverage on, and leaves the four-node builds as they are. The coverage step
+then only merges. A shared build is reused only if its command is the same,
+so a build with coverage is never taken for one without, or the other way
+round. The mutants are built with coverage too, because the compiler cache
+then holds their unchanged files from the test step.
+
+The cost of counting was measured on ``dir_exd_512x4``, whose testbench
+was built twice with the compiler cache off (``CCACHE_DISABLE=1 make
+BUILD=<folder> test-dir_exd_512x4``, once with ``COVERAGE=1``) on 8 cores
+at a load of 25 to 35. The build's CPU time is the test's CPU time less the
+CPU time that its simulation reports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Without coverage
+     - With coverage
+   * - Build, CPU time (s)
+     - 91
+     - 108
+   * - Run, CPU time (s)
+     - 62
+     - 59
+
+The build took 19 % more CPU time and the run none that this measurement
+can tell. The one-controller builds and the merge were not measured with
+and without coverage here.
+
+Estimate
+~~~~~~~~
+
+The estimate starts from the test step of the CI run at ``d70888d``,
+14,012 s of CPU time, and changes it by the figures above. The CI forms of
+``top_random_1`` to ``top_random_3``, ``top_reset_mid_traffic`` and two of
+the races save about 1,460 s, and ``top_random_full_dir`` takes 298 s in
+place of the 764 s after which it reached the limit. The full sweep of
+``top_local_remote_race_fresh`` took 31 s more than at ``d70888d``.
+Counting coverage in the unit and one-controller builds, whose builds took
+2,995 s, adds about 570 s at 19 %. The test step then needs about 12,700 s
+of CPU time. Lint,
+elab and formal add 466 s beside it, and the mutants took 2,251 s at
+``d70888d``. That is about 15,400 s, or 32 minutes of 8 fully used cores,
+so ``.ci/run`` will take about 35 to 40 minutes on 8 cores that nothing
+else uses, above the 30 minutes aimed at. The rest of the gap lies in the
+random tests that still run at full length in CI (``top_random_4`` to
+``top_random_7``, the two CRC tests and the poison test, about 2,750 s
+between them), whose CI forms need lengths that still reach an Evict at
+every socket.
 
 Failing paths
 -------------
@@ -1082,6 +1781,31 @@ number of requests completed over the 8000-cycle window.
      - 0.450
      - 27 to 27 (limit +64)
      - pass
+   * - ``79408c0``
+     - 1
+     - 0.450
+     - 29 to 26 (limit +64)
+     - pass
+
+At ``79408c0`` (``make`` seed 1) the test also printed the home legs of the
+1,730 RdShared requests that arrived in the window, taken at the
+controller's ports ("Verification", Read legs).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Leg at the home
+     - Mean (cycles)
+     - 99th percentile
+   * - Fabric port to the home's socket request
+     - 15.4
+     - 17
+   * - Socket request to its first data beat
+     - 21.6
+     - 24
+   * - First data beat to the fabric response out
+     - 14.5
+     - 17
 
 The test also counts the operations that the HT sends to the export
 directory. On the RTL of main ``9359627`` it reported 1.996 operations per
@@ -1112,6 +1836,50 @@ state tables", Running the models). The ``bnc_msg`` run of the same
 ``make model`` reached its 300 s limit on that machine, and the runs of the
 pipeline model were then made alone with ``make -C model bnc_home_pipe
 bnc_home_pipe_snoop bnc_home_pipe_live``.
+
+Message model
+~~~~~~~~~~~~~
+
+``make model`` ran the message model cut down as "Verification", Protocol
+models describes, at ``e42acd9``, the commit that made the cut. The model is
+written from the protocol as the RTL builds it and was not changed
+otherwise. The checker times below are wall-clock times on two threads,
+without generating and compiling the checker, on 8 cores shared with other
+work.
+
+.. list-table:: Message model runs at ``e42acd9``
+   :header-rows: 1
+   :widths: 24 20 16 40
+
+   * - Run
+     - States
+     - Time (s)
+     - Result
+   * - ``bnc_msg``
+     - 180,725
+     - 32
+     - no error, every cover hit, in ``make model`` at a load of 25 to 29
+   * - ``bnc_msg``
+     - 180,725
+     - 69
+     - no error, in ``make -C model bnc_msg`` at a load of 21 to 26
+   * - ``bnc_msg_live``
+     - 23,077
+     - 7
+     - no error, in ``make model`` at a load of 25 to 29
+   * - ``bnc_home_pipe``, ``bnc_home_pipe_snoop``, ``bnc_home_pipe_live``
+     - 273,891, 121,102, 36,797
+     - 88, 20, 12
+     - no error, and every cover of the first two hit, in ``make model`` at a
+       load of 25 to 29
+
+Uncut, ``bnc_msg`` explored 2,239,844 states in 137 s at a load of 4 to 7
+on the same machine, with generation and compilation taking 63 s more, so
+the cut explores about a twelfth of the states. The whole ``make -C model bnc_msg`` of the cut
+model took 316 s at a load of 21 to 26, of which 247 s went to generating
+and compiling the checker, against 200 s in all for the uncut run at a load
+of 4 to 7. The whole ``make model``, with all five runs passing, took 435 s
+at a load of 25 to 29. No run was made on an otherwise idle machine.
 
 Requester throughput
 --------------------
@@ -1185,10 +1953,86 @@ entries on average, so its entry count and the 277.6-cycle lifetime set the
 rate (128 / 277.6 = 0.461), and the margin over the target is small. Of the
 lifetime, 240 cycles are the fabric round trip.
 
+Entry freed at the link agent
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A request entry is now freed once the link agent has taken its last
+deferred response, instead of once the response has been sent ("Protocol
+state tables", Remote request tracker). At ``79408c0`` (``make`` seed 1)
+the test measured the figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``f6c752b``
+     - ``79408c0``
+   * - Remote reads per cycle (target at least 0.45)
+     - 0.458
+     - 0.476
+   * - Mean RRT entry lifetime (cycles)
+     - 277.6
+     - 266.7
+   * - RRT entries busy on average
+     - 127.1
+     - 127.0
+   * - RRT entries waiting to send, waiting for a grant, in completion and
+       done
+     - 2.4, 115.6, 7.6 and 1.5
+     - 2.6, 120.3, 2.1 and 2.0
+   * - Socket data channel toward the socket, beats per cycle
+     - 0.916
+     - 0.953
+   * - RLD operations per read
+     - 2
+     - 2
+
+The test now prints the requester's legs from the ports. The unloaded
+figures are of two probe reads at the final switch latency, and the loaded
+ones of the 3,811 reads completed in the window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Leg at the requester
+     - Unloaded, mean
+     - Loaded, mean
+     - Loaded, 99th percentile
+   * - Socket request to its REQ credit
+     - 3.0
+     - 7.4
+     - 11
+   * - Socket request to fabric request
+     - 12.0
+     - 24.4
+     - 42
+   * - Fabric request out to response in
+     - 240.0
+     - 240.4
+     - 243
+   * - Fabric response in to the last socket data beat
+     - 23.0
+     - 24.6
+     - 31
+   * - Socket request to the last data beat
+     - 275.0
+     - 289.3
+     - 307
+   * - Last data beat to the next read accepted
+     -
+     - 1.9
+     - 6
+
+The free leg has 2,184 samples, and one free was left unmatched. A loaded
+read takes 22.6 cycles longer at the socket port than an entry lives,
+because the entry opens only after the read's dispatch and is freed before
+its data reach the socket. Of the 12.4 cycles that the load adds before the
+fabric request, 4.4 are in the link agent's dispatch.
+
 Earlier figures
 ~~~~~~~~~~~~~~~
 
-At ``57a9564``, before the link agent's window was widened, the test
+The first table of this section was taken at ``f6c752b``. At ``57a9564``, before the link agent's window was widened, the test
 measured 0.286 reads per cycle. A read then cost the remote request tracker
 two operations on its port of the remote-line directory, and a released
 entry left the tracker with its update. The tracker was full because its
@@ -1408,6 +2252,21 @@ therefore the requester's first leg under load, together with the
 requester's unloaded delivery of 23 cycles. No RTL change was tried in this
 measurement.
 
+Entry freed at the link agent
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures above are of the RTL before a request entry was freed when the
+link agent takes its last deferred response (``79408c0``). That RTL has
+not been run on the throughput build. ``make test-top_throughput`` and
+``make test-top_throughput_evict`` were started together on it and were
+still waiting for a four-node build slot about an hour later, so neither
+has a result on this RTL, and the rate of four nodes with the change is
+unmeasured. On one controller the change took the rate from 0.458 to 0.476
+and the mean entry lifetime from 277.6 to 266.7 cycles ("Requester
+throughput"). The four-node test now takes a read's acceptance from its
+REQ credit, so its leg from the last data beat to the next accepted read
+will have samples on its next run.
+
 Earlier builds
 ~~~~~~~~~~~~~~
 
@@ -1465,3 +2324,92 @@ about 70 cycles over the unloaded round trip, because each node is also a
 home, so its socket data channel carries 0.85 beats per cycle in both
 directions and each fabric port 0.57 to 0.73 flits per cycle, above the
 68 % that the budget assumes.
+
+Coverage
+--------
+
+``make coverage`` was run on the RTL of ``a42efc1``, with the checkers of
+that commit and the testbench that adds ``fpl_replay_full_nak``. All 72
+tests of its default set ran with coverage on and passed. The six tests of
+the one-controller build at the default parameters (``top_one_high_*``,
+``top_one_home_throughput`` and ``top_one_req_throughput``) were run last
+and reached no point that the other 66 had not reached, so they changed no
+figure. No four-node test has run with coverage on. The block
+reaches 96.9 % of its line points and 98.3 % of its branch points, and all
+35 cover points were hit. No line is excluded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28
+
+   * - Unit folder
+     - Line points hit
+     - Branch points hit
+   * - ``amap``
+     - 35 of 36 (97.2 %)
+     - 12 of 12 (100 %)
+   * - ``common``
+     - 31 of 43 (72.1 %)
+     - 56 of 58 (96.6 %)
+   * - ``csr``
+     - 68 of 73 (93.2 %)
+     - 38 of 42 (90.5 %)
+   * - ``dir``
+     - 58 of 58 (100 %)
+     - 107 of 108 (99.1 %)
+   * - ``exd``
+     - 34 of 34 (100 %)
+     - 8 of 8 (100 %)
+   * - ``fpl``
+     - 76 of 83 (91.6 %)
+     - 150 of 158 (94.9 %)
+   * - ``ht``
+     - 101 of 102 (99.0 %)
+     - 291 of 292 (99.7 %)
+   * - ``ise``
+     - 75 of 75 (100 %)
+     - 106 of 110 (96.4 %)
+   * - ``lbp``
+     - 70 of 70 (100 %)
+     - 54 of 54 (100 %)
+   * - ``rld``
+     - 6 of 6 (100 %)
+     - 24 of 24 (100 %)
+   * - ``rrt``
+     - 171 of 174 (98.3 %)
+     - 341 of 346 (98.6 %)
+   * - ``sla``
+     - 128 of 128 (100 %)
+     - 193 of 194 (99.5 %)
+   * - ``ucm``
+     - 39 of 39 (100 %)
+     - 90 of 90 (100 %)
+   * - Block
+     - 892 of 921 (96.9 %)
+     - 1470 of 1496 (98.3 %)
+
+Every point missed in ``common`` lies in a function that only sets a
+parameter (the CRC-32C matrix and the SECDED masks and positions), which
+runs while Verilator elaborates the design. Every point missed in ``fpl``
+is of the same kind or is an arm whose only statement is a ``return``
+("Verification", Coverage). These 29 points never read as hit in Verilator.
+The other 26 misses are register paths that no unit or one-controller test
+drives (error injection, counter saturation, a write to an unused address
+map offset), empty defaults of case statements in the RRT entry and the
+home tracker's intake, and single arms in the RRT, the directory update,
+the home tracker's decision, the snoop engine and the link agent. No checker
+asserts that those defaults are unreachable, so they are not excluded.
+
+Each cover point was hit by at least one test. ``cp_recall_entry_wait`` is
+hit only by ``rrt_directed`` and ``cp_replay_buffer_full`` only by
+``fpl_replay_full_nak``. The ECC cover points are hit only by the directory
+unit tests, because the ECC tests are four-node tests.
+
+The run built one testbench at a time (``make coverage NPROC=2 VL_JOBS=2
+JOBS=1``) on 8 cores that other builds kept at a load of 20 to 30. Its
+builds were reordered by hand and run in four batches, and the last merge
+came 7,314 s after the start, which includes time between the batches, so
+that figure is not the time of one clean run. The slowest builds were the
+one-controller testbench at the middle parameters (1,978 s), the one at the
+low parameters (568 s) and the packet layer testbenches (263 to 567 s). The
+merge and the report take about 4 s.

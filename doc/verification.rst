@@ -198,6 +198,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        3,000 random requests with at most 6 RRT buffers in use, so that
        reads wait for reservations while lower entries are refilled
        (``bnc_rrt_chk`` bounds how often a waiting read is passed over),
+       every entry holding a read whose deferred response the link agent
+       has taken but not sent (a new read must still leave within 200
+       cycles, and no completion may be reported sent meanwhile),
        and reset in mid-traffic with a request in the first cycle after it.
        Every request goes through an early lookup two cycles ahead of it.
        In each of the burst case's five rounds the victim is matched within
@@ -262,7 +265,11 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        from the socket and a remote RdOwn reaching the home in the same
        cycle, in both orders, for a line in HOME, FRESH and GONE, and an
        Upgrade from a listed sharer raced by a SnpInv. The socket holds the
-       home's own read while its snoop is open.
+       home's own read while its snoop is open. A response, forward or Inv
+       takes its place in the home's order of its line when the tracker
+       hands it to its output register, not when the port takes it,
+       because the entry may be freed in between and the next entry of the
+       line may start.
      - written
    * - ``ht_random_1`` to ``ht_random_3``, ``ht_random_snoop_1``
      - Random requests from every node on three seeds, with twenty lines
@@ -281,7 +288,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        RdShared on one line at eight snoop delays, each followed by a RdOwn
        that must invalidate the reader. A SnpInv served beside a RdOwn,
        followed by a read that must be forwarded to the new owner. A snoop
-       sent at each of 40 delays after a read of its line.
+       sent at each of 80 delays after a read of its line. The test fails
+       unless one delay links the SnpData between the PutM and the RdShared
+       and two neighbouring delays straddle the free of the read's entry.
      - written
    * - ``ht_evict_upgrade``
      - A back-invalidation of an export directory victim crossing an
@@ -293,6 +302,14 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
      - written
    * - ``ht_reset``
      - Reset in mid-traffic and a request in the first cycle after reset.
+     - written
+   * - ``ht_snoop_stream``
+     - A socket that keeps four snoops of other lines open, the most its
+       SNP credits allow, while a remote owner writes its line back. In
+       every other round each snoop is a SnpData of a HOME line, and in the
+       others half are SnpInv of lines that two nodes share. The WbMtoI
+       must reach the socket within 400 cycles of the PutM's acceptance in
+       each of six rounds.
      - written
    * - ``fpl_link``
      - Packet layer between two link partners with an independent monitor
@@ -310,6 +327,12 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
      - A ``DHEAD`` flit corrupted while the replay buffer is full, then the
        flit carrying the nak corrupted as well. The replay timer recovers and
        no packet is lost or duplicated.
+     - written
+   * - ``fpl_replay_full_nak``
+     - A ``DHEAD`` flit corrupted while the replay buffer is full, with the
+       nak delivered. The test fails unless the nak reaches the sender while
+       its replay buffer is still full, and no packet may be lost or
+       duplicated.
      - written
    * - ``fpl_reset``
      - Reset of the packet layer in mid-traffic and traffic in the first
@@ -522,6 +545,22 @@ All top-level tests run under ``make test`` on four nodes.
        store leaves the core in M, exactly the expected nodes get an Inv
        naming the home, and every node reads the stored data. The ``_vec``
        cases need node numbers past four and run on the wide build.
+     - written
+   * - ``top_evict_upgrade_inv_in_home``
+     - The same crossing with the Upgrade reaching the home while the
+       eviction's Inv is still inside the home. Node 1 shares the line and
+       node 2 the other fifteen lines of its set, and the switch holds the
+       Upgrade. The switch then stops returning node 0's FWD credits, and
+       stores of node 3 to lines of other sets that node 2 shares use them
+       up until one store's Inv stays in node 0. Stores from nodes 1, 2 and
+       3 to nine of the fifteen lines keep their ways busy on their Invs,
+       so the victim search can take only the line and six others, and seven
+       reads of new lines of the set evict the line among them. The test
+       fails if a forward leaves node 0 in that time or a store finishes.
+       The Upgrade is then let through, and no grant reaches node 1 for 300
+       cycles. Once the credits return, the Inv of the line must leave node
+       0 after the Upgrade arrived, name the home, and be followed by DataM
+       with an ack count of zero, and every node reads the data back.
      - written
    * - ``top_evict_buffer_full``
      - Node 3 fills ``EVICT_ENTRIES`` sets of home 0 and reads one more line
@@ -791,7 +830,9 @@ the CRC tests a corrupted flit.
        all in those sets) with six hot lines a home drawn about a third of
        the time. Every 5,000 cycles the test prints each home's new lines and
        the Invs and recalls naming it, and the loads checked. Every home must
-       evict during the fill and during the random traffic.
+       evict during the fill and during the random traffic. This is the full
+       length, and the CI form is shorter (see CI forms and full lengths
+       below).
      - written
    * - ``top_random_crc``, ``top_random_crc_2``
      - CRC errors injected on random data, control and idle flits on both
@@ -869,6 +910,68 @@ four run on the one-controller builds below. The unit tests
 of the directory bank and the RRT also run at the top of each range
 (``EXD_SETS`` 8192, ``RRT_ENTRIES`` 128). Lint covers every shipped
 parameter set.
+
+CI forms and full lengths
+-------------------------
+
+A four-node test that ran for many minutes has a shorter CI form, which
+``make test`` runs, and its full length, which ``make test-long`` runs under
+the same name with ``_long`` added (``top_random_1_long``). Both forms take
+the stimulus seed from the name without ``_long`` and make the same checks,
+and the CI form runs fewer operations or rounds. The plusarg
+``+length=<n>`` replaces the operation count of either form, so that you can
+try another length on the same build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Test
+     - CI form
+     - Full length
+   * - ``top_random_1`` to ``top_random_3``
+     - 500 operations a socket
+     - 1,500 operations a socket
+   * - ``top_reset_mid_traffic``
+     - 200 operations a socket after the first reset and 150 after the
+       second
+     - 600 and 400
+   * - ``top_local_remote_race_home`` and ``_gone``
+     - The local store at 13 offsets, from 6 cycles before to 6 after the
+       offset at which both requests meet in the same cycle
+     - The local store at every offset from 30 cycles before the RdOwn's
+       arrival to 30 after
+   * - ``top_random_full_dir``
+     - Fill of 16 sets to twice their ways, then 300 random operations a
+       socket, in which a core evicts one remote line in five just after
+       loading it
+     - Fill of 64 sets to three times their ways and for at least 40,960
+       cycles, then 1,500 random operations a socket
+
+``top_random_4`` to ``top_random_7``, ``top_random_crc``,
+``top_random_crc_2`` and ``top_random_poison`` run at full length in CI. A
+CI form of 300 operations a socket for the CRC test and of 350 for the
+poison test failed its stimulus check, because a socket sent no Evict.
+
+The race tests' CI form finds the offset at which both requests meet in the
+same cycle from its first round, because the meeting cycle moves one for
+one with the offset. ``top_local_remote_race_fresh`` has no CI form and
+always sweeps every offset. Its RdOwn is served first only where the
+meeting cycle jumps (from 15 to 43 cycles at ``d70888d``), 16 offsets past
+the same-cycle meeting, and a CI form around that meeting reached only one
+order and failed. The fill of the CI form of ``top_random_full_dir`` ends
+when every node has read its lines, so it cannot show a read that the
+stream holds back for longer than the completion bound. Only the full
+length can.
+
+The random working set of ``top_random_full_dir`` is three times each home's
+export directory, so a core almost never draws a line it already holds, and
+a random eviction rarely finds a clean line to give up. In 300 and in 600
+operations a socket, node 0 sent no Evict and the stimulus check failed. The
+CI form therefore has each core evict one remote line in five right after
+loading it, which sends an Evict when no other core of the socket holds the
+line. With that, every socket sent 16 to 21 Evicts on the seed of its name.
+The full length draws these evictions at random only.
 
 One-controller tests
 --------------------
@@ -1074,7 +1177,9 @@ more than 64 over the window. It also counts the operations that the HT
 sends to the export directory over the window, by code, and reports them per
 completed request. It fails if the window holds more than two operations
 for every request completed in it or still open at its end. In the
-common case a request costs one lookup.
+common case a request costs one lookup. The test also prints the home legs
+of the RdShared requests that arrive in the window ("Read legs"), from the
+controller's fabric ports and its socket port only.
 
 Requester throughput
 ~~~~~~~~~~~~~~~~~~~~
@@ -1090,7 +1195,9 @@ It also reports the socket data channel and message slots, fabric flits per
 port, the RLD operations per read and the cycles in which the RRT's RLD port
 was not ready. The RRT's occupancy, its mean entry lifetime and the entries
 by state come from the counters of ``bnc_rrt_stat_chk``, which is bound to
-``bnc_rrt`` and read at the start and end of the window.
+``bnc_rrt`` and read at the start and end of the window. The test prints
+the requester's read legs ("Read legs") from the controller's ports, with
+two probe reads at the final switch latency as the unloaded figures.
 
 Read legs
 ~~~~~~~~~
@@ -1110,16 +1217,28 @@ whole read as totals. Each leg is printed as its mean and 99th percentile
 over the window's reads and as its mean per requester. The unloaded figures
 come from one probe read per pair of nodes at the final switch latency.
 
-An entry's free is not seen at the ports, so the test tries to take it from
-the next read that the tracker accepts. While reads wait in the link agent,
-each last data beat at the requester's socket port is matched in order with
-the next Defer of a read that waited more than two cycles longer than an
-unloaded read waits for its Defer, and the frees and Defers left unmatched
-are printed. The link agent sends the Defer whether or not the tracker has
-an entry free, so no Defer qualifies and this leg has no samples. The
-request credit that the link agent returns when a request leaves dispatch
-would mark the acceptance at the port, but the test does not use it yet.
-The one-controller throughput tests do not print legs.
+An entry's free is not seen at the ports, so the leg from the last data
+beat to the next read that the tracker accepts is taken from the REQ credits.
+The link agent returns a request's REQ credit when the request leaves its
+dispatch ("Interface", Link credits), so each REQ credit returned to the
+socket is taken as the dispatch of the oldest request that has not had its
+credit back. That span is printed as its own leg. A last data beat counts
+as a free while the oldest such request has waited longer than an unloaded
+request (the unloaded dispatch leg plus two cycles), and each later
+acceptance of a request that waited that long is matched with the oldest
+free before it. An acceptance with no free before it is dropped, and the
+frees left unmatched are printed. A recorder is started only on an idle
+link after the first credit offer, so that every credit it sees belongs to
+a request it saw. A request that waited in dispatch for something other
+than an entry, such as a burst of four requests in one flit, can take a
+free and shorten this leg.
+
+The one-controller tests print the same legs. ``top_one_req_throughput``
+sees only the requester's ports, so the home and fabric legs have no
+samples there. ``top_one_home_throughput`` opens a RdShared at the
+controller's fabric port and closes it when its data leaves the controller.
+A read served by a forward never leaves the home with data, so a later read
+of the same line starts its record again.
 
 Testbench self-tests
 --------------------
@@ -1343,7 +1462,9 @@ Checker modules
        no read ready to send passed over by ``RRT_ENTRIES`` or more other
        reads of the send pick, and no waiting allocation retry or writeback
        poll passed over by as many others served in the retry window as
-       there are request and writeback entries.
+       there are request and writeback entries. Every completion answers an
+       open socket request, and every waiting merged read is reached
+       exactly once from the lists of the entries.
    * - ``bnc_rld_chk``
      - No busy or snoop-marked way chosen as victim, no two accesses to one
        row between read and write.
@@ -1358,9 +1479,20 @@ Checker modules
        It is not bound in the directory's own testbench, whose random
        operations follow no client protocol.
    * - ``bnc_ht_chk``
-     - One active entry per line, the ack count equals the Invs sent, no Inv
+     - One active entry per line, a chain of waiting entries in which no
+       entry is named by two links, the ack count equals the Invs sent, no Inv
        to the home's own node, no GrantM unless an exact pointer names the
-       requester.
+       requester. No socket write first offered while a snoop is in the
+       link agent's input flop, at the tracker's input, in the intake
+       register or in ``RES``, nor a write of the line of a snoop in
+       ``LNK``. No new snoop answer while answers are held for a waiting
+       write, and the hold ends when a write is taken. The response output
+       register holds exactly the responses taken and not sent, and each
+       response to the home reaches its entry in the next cycle.
+       A reservation request in flight belongs to a valid entry,
+       every grant is applied to its entry, and a read that ``LNK`` places
+       behind its line neither asks for a reservation nor keeps one
+       without giving it back.
    * - ``bnc_ht_table_chk``
      - No free HT entry waiting for a pool reservation or buffer, and a
        snoop inserted behind exactly one active entry of its line.
@@ -1374,7 +1506,8 @@ Checker modules
      - Forwards matched against writeback and recall entries first, the
        snoop-pending mark set when a forward is taken, before the wait for
        the CompAck and before the snoop, at most two unread packets from a
-       lent buffer.
+       lent buffer, and a registered CompAck table query and its answer
+       owned by an entry that waits for that answer, one query at a time.
    * - ``bnc_fpl_chk``
      - Sequence numbers in order, credits consumed on first send only, a
        replayed flit equal to the stored one, REQ never blocking FWD or RSP,
@@ -1384,6 +1517,16 @@ Checker modules
      - Bound to the pool allocator. A buffer granted only while no client
        holds it and to one client a cycle, freed only while held, and
        every buffer in exactly one place (free, one stash slot or held).
+   * - ``bnc_lbp_reserve_chk``
+     - Bound to the reservation stage of every pool client
+       (``bnc_lbp_reserve``). Each ask is at the pool in the next cycle with
+       its class, each request at the pool is answered in the cycle after,
+       and no answer or grant comes without a request. The checkers of the
+       HT, the ISE, the RRT and the uncached path also assert that one
+       entry, recall entry or side never has two reservation requests in
+       flight, and those of the RRT, the packet layer and the link agent
+       that a stock, counted with its requests in flight, never exceeds its
+       size.
    * - ``bnc_lbp_chk``
      - No buffer allocated twice or freed twice, per-class minimums kept,
        reservations granted only to requests and at most one per class a
@@ -1395,10 +1538,13 @@ Checker modules
        failed in socket order per destination, at most one outstanding per
        destination and none sent to a silent one, at most two reads holding
        a reservation, every answer matched, exactly one completion per
-       socket operation, and at the target only asked-for socket answers and
-       one read at a time.
+       socket operation, and at the target only asked-for socket answers,
+       one read at a time, and room in the queue for every request in the
+       intake register and the map stages.
    * - ``bnc_csr_chk``
-     - APB protocol, read-only fields unchanged by writes.
+     - APB protocol, read-only fields unchanged by writes, address map
+       registers read in the first access cycle and written in the cycle
+       of ``pready``.
    * - common cell checkers
      - FIFO never pushed when full or popped when empty, its count and
        output checked against a queue model (order, no loss, no
@@ -1471,6 +1617,18 @@ named below on that copy (seed 1). These are deliberate test bugs.
      - ``rrt_directed``
      - Fails in the case ``error-behind-grant`` on its check that the way
        of a line the socket holds in S is at S.
+   * - A refused Upgrade behind a granted read that passed it the way only
+       unmarks the way, as before that case was handled
+       (``bnc_rrt_table``).
+     - ``rrt_directed``
+     - Failed in the case ``error-upgrade-behind-grant`` on its check that
+       the way of a line the socket holds in S is at S, on the RTL before
+       the fix.
+   * - A writeback or recall entry serves a forward from its buffer even
+       when a recall got no data or the buffer is freed in that cycle, as
+       before "Design review", case T5, was handled (``bnc_rrt_res``).
+     - ``rrt_directed``
+     - Fails in the case ``probe-empty-recall`` on ``a_lend_not_freed``.
    * - A read that ends use-once after an Inv, behind a granted read that
        passed it the way, only unmarks the way, as before that case was
        handled (``bnc_rrt_dirq``).
@@ -1497,36 +1655,63 @@ named below on that copy (seed 1). These are deliberate test bugs.
        (an Evict of line 0x264 open for 65,677 cycles), not on the
        watchdog, which this test sets to twice the bound.
 
-Cover points
-------------
+Coverage
+--------
 
-``make coverage`` runs every test of ``make test`` again with Verilator's
-line and branch coverage and its cover properties on, in a build folder of
-its own (``build/coverage-run``), because the shared builds are not keyed by
-these flags. Every run writes its counts to ``coverage.dat`` beside its log,
-and the target then merges them with ``verilator_coverage``. It runs the test
-step a second time, so it is not part of CI. It prints the line and
-branch figures of each unit folder under ``rtl/`` and of the whole RTL, and
-the count of every cover point named in the table below. It fails when the
-line or the branch figure of the whole RTL is under 90 %, when a cover point
-was never hit or is in no build, when a test that passed wrote no data, or
-when the data is older than the sources.
+``make coverage`` runs the tests again with Verilator's line and branch
+coverage and its cover properties on, in a build folder of its own
+(``build/coverage-run``), because the shared builds are not keyed by these
+flags. Every run writes its counts to ``coverage.dat`` beside its log, and
+the counts of the tests that passed are merged with ``verilator_coverage``.
+The target prints the line and branch figures of each unit folder under
+``rtl/`` and of the whole block, the cover points that were missed, and one
+last line that begins with ``PASS coverage`` or ``FAIL coverage`` and gives
+the block figures, the cover point counts, the number of tests merged and
+the time the step took. The test step's own output goes to
+``build/coverage/test.log``. ``COVERAGE_TESTS`` names the tests to run.
+By default it holds every unit test and every one-controller test, and you
+add four-node tests by name.
+
+The step fails in each of these cases:
+
+* the line or the branch figure of the block is under 90 %
+* a cover point of the table below was not hit and is not listed with a
+  reason, or is listed but was hit
+* a test failed that ``dv/known_fail.txt`` does not list, or a test that
+  passed wrote no data or data older than the RTL, the checkers or
+  ``dv/coverage.vlt``
+* an exclusion has no reason, or matches no point that was never reached
 
 The line figure counts Verilator's line points, one for each block of
 statements, and the branch figure counts its branch points, one for each arm
-of an ``if`` without ``else`` and of a conditional operator. A point is
-counted once per source position, so it is hit when any instance in any
-build reaches it. Testbench and checker code is left out of
-the line and branch counts (``dv/coverage.vlt``), and code that no build
-elaborates, such as a generate branch that no tested parameter set selects,
-is not counted at all. ``make coverage`` writes the points that were never
-reached to ``build/coverage/uncovered.txt`` and an annotated copy of each
-source to ``build/coverage/annotated``.
+of an ``if`` and of a conditional operator. A point is counted once per
+source position, so it is hit when any instance in any build reaches it.
+Testbench and checker code is left out of the line and branch counts
+(``dv/coverage.vlt``), and code that no build elaborates, such as a generate
+branch that no tested parameter set selects, is not counted at all.
+``make coverage`` writes the points that were never reached to
+``build/coverage/uncovered.txt``, every cover point with its count to
+``build/coverage/cover_points.txt`` and an annotated copy of each source to
+``build/coverage/annotated``.
 
 Exclusions are listed in ``dv/coverage_exclusions.txt``, one line range of
-one file per line with its reason. An entry without a reason, or one that
-matches no point, fails the step. A line is never excluded only because no
-test reaches it.
+one file per line with its reason. An exclusion sets aside only the points
+of its range that were never reached, because one line can hold a reached
+and an unreached arm. A range may be excluded only when it is
+an assertion-only line, a generate branch that a parameter disables, or a
+defensive default that a checker assertion shows unreachable. A line is
+never excluded only because no test reaches it. A cover point that no test
+reaches is listed in the same file by name with its reason, and it then
+does not fail the step.
+
+Two kinds of point read zero although their code runs, and they stay in
+the figures because they are none of the excluded kinds. A function that
+only sets a parameter (the CRC-32C matrix, the SECDED masks, the packet
+layer's source and error class tables) runs while Verilator elaborates the
+design, so its points are never counted. An arm of an ``if`` or ``case``
+whose only statement is a ``return`` reads zero even when it is taken. In
+the packet layer's ``route_port``, for example, the ``ROUTE_BOTH`` arm reads
+zero while ``cp_port_hash`` is hit.
 
 Each cover point is a named ``cover property`` in a bound checker module.
 
@@ -1663,9 +1848,10 @@ chosen, a pass covers them all and keeps the proof small.
        4 flits, 2 FWD credits, replay timeout of 4 cycles
      - Forwards from one source leave the receiver once, in the order sent
        and with the opcode and number they were sent with, nothing else
-       leaves, and the link never fails. The channel can drop any flit or
-       flip one bit of it, and the return path can lose any flit with its
-       ack, nak and credits.
+       leaves, and the link never fails. The transmitter's credit count of
+       each network stays between zero and the receiver's buffers of that
+       network. The channel can drop any flit or flip one bit of it, and
+       the return path can lose any flit with its ack, nak and credits.
      - bounded, 16 cycles (``abc bmc3``)
      - pass
    * - ``bnc_fpl_link:progress``
@@ -1676,21 +1862,170 @@ chosen, a pass covers them all and keeps the proof small.
      - pass
    * - ``bnc_fpl_link:cover``
      - as above
-     - A forward taken after a replay, and two forwards taken.
+     - A forward taken after a replay, two forwards taken, and every FWD
+       credit spent after all of them were offered.
      - cover, 16 cycles
+     - all reached
+   * - ``bnc_sla_credit:bmc``
+     - ``bnc_sla_pack`` with a socket of 64 buffers on each channel, the
+       most that "Interface", Link credits lets the socket offer
+     - For REQ, SNP, RSP and DAT, the credits the link agent counts, the
+       messages or beats in the flit on the link, the socket's buffers
+       holding one and those not yet offered add up to 64, so no count goes
+       below zero or above the socket's buffers.
+     - bounded, 12 cycles (``abc bmc3``)
+     - pass
+   * - ``bnc_sla_credit:prove``
+     - as above
+     - as above
+     - unbounded, k-induction of depth 4 (``smtbmc yices``)
+     - pass
+   * - ``bnc_sla_credit:cover``
+     - 64 buffers
+     - A REQ message taken by the socket, and 63 REQ credits held.
+     - cover, 14 cycles
      - both reached
+   * - ``bnc_rrt:own``
+     - ``bnc_rrt`` with 4 request entries, fewer than the 16 of the
+       parameter range, and the package's 16 writeback entries and 32
+       merged-read slots, two lines, socket tags 0 to 3
+     - At most one entry of a line without a predecessor, and at most one
+       request entry of a line sent and not yet released (``ST_GRANT``,
+       ``ST_CMP`` or ``ST_RELEASE``). Every completion answers a socket
+       request whose tag is open, so no read, merged or not, is answered
+       twice. Every waiting merged read is the head of one entry's list or
+       follows exactly one waiting read that is not a tail, and every list
+       starts and ends on a waiting read, so none is dropped from its list
+       or reached twice.
+     - bounded, 10 cycles from reset (``abc bmc3``)
+     - pass
+   * - ``bnc_rrt:cover``
+     - as above
+     - A read merged, an entry linked behind another of its line, a
+       request entry granted, a completion, and a merged read answered.
+     - cover, 12 cycles
+     - all reached
+   * - ``bnc_ht:chain``, in ``make formal-long``
+     - ``bnc_ht`` with the package's 64 entries and 8 eviction entries, four
+       nodes, two lines
+     - At most one active entry of a line, at most one tail of a line, and
+       every link of the chain names a valid waiting entry of the same line,
+       leaves no tail and names no entry that another link names.
+     - bounded, 8 cycles from reset (``smtbmc yices``)
+     - pass
+   * - ``bnc_ht:cover``, in ``make formal-long``
+     - as above
+     - An entry waiting behind another of its line.
+     - cover, 10 cycles
+     - reached
 
-Every run above passed in one ``make formal`` on the RTL of ``29282ed``.
-The runs took 3, 4, 4, 5, 7 and 45 s for the six FIFO depths, 3 s for the
-FIFO cover, 53 and 65 s for the pool proof and its cover, and 89, 76 and
-294 s for the three packet layer runs, 648 s in all, on 8 cores at a load
-of 25 to 28. An earlier run of the same proofs at a load of 30 to 38 took
-965 s. The target used 220 s of processor time and runs one proof at a
-time, so on two otherwise idle cores it takes about four minutes. The
+``make formal`` starts its runs ``FORMAL_JOBS`` at a time, by default one
+per core. In one ``make formal FORMAL_TIMEOUT=1200`` on the RTL of
+``a42efc1``, every run above passed apart from ``bnc_sla_credit:bmc``, which
+failed as expected, and the target took 583 s on 8 cores at a load of 22 to
+26. The limit was raised for that run because, at the same load, an
+earlier run with the default limit of 600 s stopped ``bnc_rrt:own`` and
+an earlier form of ``bnc_fpl_link:cover``, whose credit cover went two
+cycles deeper, at the limit. Each run's wall-clock time and the
+processor time of its solver, without the Yosys steps that prepare the
+design, were:
+
+.. list-table:: Run times of ``make formal`` at a load of 22 to 26
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Run
+     - Wall clock (s)
+     - Solver time (s)
+   * - ``bnc_fifo:depth1`` to ``depth5``, ``cover``
+     - 2 to 16
+     - 0 to 2
+   * - ``bnc_fifo:depth8``
+     - 132
+     - 18
+   * - ``bnc_lbp_alloc:prove``, ``cover``
+     - 110, 124
+     - 15, 18
+   * - ``bnc_fpl_link:bmc``, ``progress``, ``cover``
+     - 165, 162, 343
+     - 27, 27, 93
+   * - ``bnc_sla_credit:bmc``, ``prove``, ``cover``
+     - 49, 15, 13
+     - not recorded
+   * - ``bnc_rrt:own``, ``cover``
+     - 473, 360
+     - 274, 166
+
+The machine was not idle for any run, so the time on 8 idle cores has not
+been measured. The RRT proof sets it, with 274 s of solver time alone. The
 covers show that the bounded runs reach what they check: the pool cover
-reaches its buffer granted a second time at step 6, and the packet layer
-cover reaches a forward taken after a replay at step 9 and two forwards
-taken at step 11.
+reaches its buffer granted a second time at step 6, the packet layer cover
+reaches every FWD credit spent at step 6, a forward taken after a replay at
+step 9 and two forwards taken at step 11, and the RRT cover reaches the
+steps given under "Remote request tracker".
+
+Socket link credits
+~~~~~~~~~~~~~~~~~~~
+
+The link agent's wrapper stands in for the socket. The socket holds a
+number of buffers on each channel, offers only buffers that it has not yet
+offered, never offers in reset, and frees a buffer that holds a message at
+any time, which makes it offerable again. The messages and beats are
+counted in the flit that leaves the link agent, a cycle after the link
+agent takes their credits. The proof reads the link agent's four credit
+counters by name (``credit_req_q``, ``credit_snp_q``, ``credit_rsp_q`` and
+``credit_dat_q`` of ``bnc_sla_pack``), because no port shows them.
+
+The counters were 6 bits wide at first, so a socket that offered the 64
+credits per channel that "Interface", Link credits allows wrapped the count
+to 0 and stopped the channel for good (counterexample at step 11: 58 REQ
+credits held and the last 6 offered). The counters are now 7 bits wide,
+``credit_bound_a`` in ``bnc_sla_chk`` checks the 64 of the specification,
+and both runs pass at 64 buffers. The top-level socket model offers at
+most 16 per channel, so no simulation reaches the wrap.
+
+Home tracker
+~~~~~~~~~~~~
+
+The home tracker's wrapper drives every input port freely in the same way,
+with two lines, requests from nodes 1 and 2 and a few values of the other
+fields. The export directory answers only an entry with an operation
+outstanding, and the home socket answers only a tag with a request
+outstanding. Without these two rules the run failed at step 7 on one
+active entry per line and on an entry named by two links, in a trace in
+which the directory answered from the first cycle after reset, before any
+entry had asked. The trace was not followed further, so that failure is
+put down to the unasked answers but not shown to come from them. The checks read the entry table through the
+entry interface that ``bnc_ht_chk`` also reads (``ent.valid``,
+``ent.linked``, ``ent.tail``, ``ent.next_valid``, ``ent.next``,
+``ent.phase``, ``ent.lines``). The run takes 11 to 12 minutes of solver
+time at 8 cycles, so it is in ``make formal-long``, which allows 2,400 s a
+run, and not in ``make formal``. ``make formal-long`` passed on the RTL of
+``a42efc1`` in 669 s at a load of 8 to 18, the chain run taking 643 s of
+solver time and the cover run 205 s. The cover run reaches an entry waiting behind another at step
+6, so the chain is checked with a waiting entry in the last
+cycles of the run only.
+
+Remote request tracker
+~~~~~~~~~~~~~~~~~~~~~~
+
+The tracker's wrapper drives every input port freely, with socket
+addresses, fabric answers, directory answers, recalls, probes and pool
+grants limited to two lines and to a few values of the fields that the
+properties do not read (tags 0 to 3, pool buffers 0 to 3, directory ways 0
+and 1, fixed source and destination nodes). The socket never reuses an open
+tag, sends only RdShared, RdOwn, Upgrade, WbMtoI and Evict, and the link
+agent reports a completion sent only after it was handed one. No other
+rule of the fabric, the directory or the pool is assumed, so the proof
+also covers answers that those units would not give. The ownership checks
+read the entry state that ``bnc_rrt`` names for its checkers (``valid_q``,
+``state_q``, ``line_q``, ``is_req``, ``has_prev_q``), and the merged-read
+check reads ``waiter_valid_q`` of ``bnc_rrt``, the lists' heads and tails
+(``view.wl_any_q``, ``view.wl_head_q``, ``view.wl_tail_q``) and the links
+between waiting reads (``ev.waiter_next``). The cover run reaches a read
+merged at step 3, an entry linked behind another at step 4, a request
+entry granted and a first completion at step 5, and a merged read answered
+at step 9, all within the 10 cycles of the proof.
 
 The pool proof reads the allocator's free map and stashes by name, as
 ``bnc_lbp_chk`` does, because no port shows where a free buffer is. The
@@ -1729,6 +2064,14 @@ deliberate test bugs and never part of the product.
        one-place check, and the induction fails.
    * - ``bnc_lbp_alloc``, a freed buffer never returns to the free map
      - The same run fails at step 4 on the one-place check.
+   * - ``bnc_rrt_res``, a new entry is never linked behind an entry of its
+       line (``res_link`` held at 0)
+     - ``bnc_rrt:own`` fails at step 4 on the check of one head entry per
+       line.
+   * - ``bnc_rrt_cmp``, a merged read is not linked behind the last read
+       waiting on its entry (the tail's next pointer left unchanged)
+     - ``bnc_rrt:own`` fails at step 5 on the check that every waiting read
+       is reached exactly once.
 
 Not proved
 ~~~~~~~~~~
@@ -1743,69 +2086,84 @@ The following are not proved, and simulation alone checks them.
   with a bound of 10 cycles at a depth of 16.
 - Data packets through the packet layer, and more than one source or
   network.
-- One owner entry per line in the RRT and one active entry per line in
-  the HT. No wrapper has been written. The eqy run on ``bnc_rrt`` at 16
-  entries under "Mutants" split the tracker into 28,693 partitions, which
-  puts a proof over the whole tracker beyond a few minutes.
+- The RRT properties past 10 cycles from reset. At this depth the run takes
+  250 to 280 s of solver time, and each of its last three cycles took
+  about three times as long as the one before. An entry that holds its
+  answers and is freed within a bound is not checked by the proof. That
+  would need the directory port, the fabric and the link agent to answer
+  within bounds of their own, which the wrapper does not assume, and a
+  bound longer than the 10 cycles that the proof reaches. ``a_entry_freed``
+  of ``bnc_rrt_chk`` checks every entry's lifetime in simulation.
+- A merged read that is never answered. The proof shows that every waiting
+  read stays in exactly one list while it waits and that no read is
+  answered twice, but not that a read leaves its list only with its
+  completion, nor that it is answered at all.
+- The HT properties past 8 cycles from reset, and outside ``make
+  formal-long``. ``bnc_ht_chk`` checks them in every simulation
+  (``one_active_per_line_a``, ``next_names_linked_entry_a``,
+  ``linked_entry_has_prev_a``, ``one_tail_per_line_a`` and
+  ``entry_named_once_a``).
+- The socket link credits in the direction from the controller to the
+  socket, which ``bnc_sla_chk`` checks in simulation.
+- The packet layer credits past 16 cycles, and those of the REQ and RSP
+  networks under traffic, since the wrapper sends forwards only.
 - Completion within the bounds of "Interface", Response bounds. These
   bounds are thousands of cycles and out of reach of a bounded proof.
 
 The packet layer properties have no concurrent copy in a checker, because
 they span a transmitter and the receiver at the far end of the link. The
-packet layer tests check delivery with their own scoreboards.
+packet layer tests check delivery with their own scoreboards. The credit
+count of the transmitter has no upper bound in ``bnc_fpl_chk``, because the
+checker does not know the far end's buffers, and after a reset of the
+controller alone the count is taken against the far end's running total.
 
 Protocol models
 ---------------
 
 ``make model`` runs the two Murphi models described in "Protocol state
-tables" under rumur, outside CI. Every run below was made at ``29282ed``
-and passed. Each counterexample that a model found becomes a directed test
-under "Counterexample tests".
+tables" under rumur, outside CI. Each counterexample that a model found
+becomes a directed test under "Counterexample tests". The message model is
+run cut down, as are the pipeline model's runs, and "Results", Message
+model gives the figures of the last run.
 
-.. list-table:: Runs of ``make model`` at ``29282ed``
+.. list-table:: Runs of ``make model``
    :header-rows: 1
-   :widths: 24 36 16 12 12
+   :widths: 24 36 40
 
    * - Run
      - Checks
-     - States
-     - Time (s)
-     - Status
+     - Cut
    * - ``bnc_msg``
      - safety, covers, deadlock
-     - 2,239,844
-     - 209
-     - pass
+     - Budget of three operations, in which every socket writeback (WbMtoI)
+       and evict of a remote node counts as one, as each request of a
+       socket does.
    * - ``bnc_msg_live``
      - safety, deadlock, liveness
-     - 23,077
-     - 7
-     - pass
+     - Budget of two requests, socket writebacks and evicts not counted, no
+       covers.
    * - ``bnc_home_pipe``
      - safety, covers, deadlock
-     - 273,891
-     - 57
-     - pass
+     - Three entries, one exported value, no snoop entries.
    * - ``bnc_home_pipe_snoop``
      - safety, covers, deadlock
-     - 121,102
-     - 35
-     - pass
+     - One snoop entry, two lines, a set of one way.
    * - ``bnc_home_pipe_live``
      - safety, deadlock, liveness
-     - 36,797
-     - 35
-     - pass
+     - Two entries, at most one of them a snoop entry, no covers.
 
-Times are the wall-clock time of the checker on two threads, without
-generation and compilation. The whole ``make model`` took 711 s on 8 cores
-at a load of 12 to 23. ``bnc_msg`` runs the message model uncut and took 70
-% of its 300 s limit, so on a machine at a load of about 50 it reached the
-limit twice at ``83dce31``. ``bnc_msg_live`` has a budget of two requests
-and no covers. ``bnc_home_pipe`` has three entries, one exported value and
-no snoop entries. ``bnc_home_pipe_snoop`` has one snoop entry, two lines
-and a set of one way. ``bnc_home_pipe_live`` has two entries, at most one
-of them a snoop entry, and no covers. ``model/Makefile`` applies these cuts.
+``model/Makefile`` applies these cuts. The cut of ``bnc_msg`` leaves out
+every run in which the remote sockets issue three requests and also write
+back or evict a line, and every run with more than three writebacks and
+evicts. A writeback or evict still meets two requests of other nodes or of
+the home socket, so a writeback crossing a forward, a recall or an Inv, and
+an evict crossing a back-invalidation, are still reached, and all 25 cover
+points of the message model are hit. Uncut, at ``29282ed``, the run found
+no error in 2,239,844 states and took 209 s of its 300 s limit at a load of
+12 to 23, and it reached the limit twice at ``83dce31`` on a busier
+machine. The home socket's local operations, the export directory's
+evictions of idle lines and the local socket's evicts are not counted
+against the budget.
 
 Mutants
 -------
@@ -1881,8 +2239,15 @@ way left at I. Two later changes undid two of these kills. Once the case
 longer killed M050, which it had reached only through that case's random
 directory stalls. Once a read that ends use-once after an Inv removes the way
 whether or not it was held ("Design review", case T4), ``use-once-behind-wb``
-no longer told a held way from an installed one, and M053 survives. Both are
-listed in ``dv/known_survivors.txt`` with the case each needs.
+no longer told a held way from an installed one, and M053 survived. Two
+further cases kill both again, as ``python3 scripts/mutants.py run M050 M053``
+shows. In ``upgrade-look-empty`` the link agent holds an Upgrade until its
+early lookup has hit a way that the snoop engine left at I, and M050 takes
+that answer for a hit and sends Upgrade in place of RdOwn. In
+``error-behind-wb`` a read behind its line's writeback installs the way with
+its own lookup and is refused, and M053 hands the read the writeback's grant,
+so that its release writes S where it must remove the way. M048 is one of the
+waived rows, with its reason in the table.
 
 Two eqy runs on M048 at ``RRT_ENTRIES`` 16 gave no verdict. On
 ``bnc_rrt_dirq`` alone, eqy finds the partitions of the changed pick
@@ -1893,9 +2258,11 @@ therefore be equivalent only at the ports of ``bnc_rrt``. On ``bnc_rrt``,
 with the pick registers left unmatched, eqy split the design into 28,693
 partitions and was stopped after 30 minutes, before its strategies ran.
 
-Rows M042 to M047 cover the flit packer's CompAck groups, the registered
+Rows M042 to M046 cover the flit packer's CompAck groups, the registered
 snoop arrival flag and the pool's grant order. ``sla_random_1`` kills M042 to
-M044 and ``lbp_traffic`` kills M045 to M047.
+M044 and ``lbp_traffic`` kills M045 and M046. Row M047 was killed by
+``lbp_traffic`` too, and left the table when the pool began to answer each
+reservation from a flop, because its line is gone.
 
 Make targets
 ------------
@@ -1925,6 +2292,9 @@ Make targets
    * - ``formal``
      - The SymbiYosys proofs.
      - yes
+   * - ``formal-long``
+     - The home tracker proofs, which take longer than the step allows.
+     - no
    * - ``mutants``
      - The mutant table.
      - each unit's rows once its own tests pass

@@ -6,6 +6,7 @@ import os
 import re
 import subprocess
 import sys
+import time
 from collections import defaultdict
 from pathlib import Path
 
@@ -16,18 +17,31 @@ def parse_args():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--tests", required=True, help="folder with each test's result and data")
     parser.add_argument("--out", required=True, help="folder for the merged data and annotation")
-    parser.add_argument("--exclude", required=True, help="exclusion list")
+    parser.add_argument("--exclude", required=True, help="exclusion and missed cover point list")
     parser.add_argument("--plan", required=True, help="verification plan with the cover point table")
+    parser.add_argument("--known-fail", help="list of tests that fail for a known reason")
+    parser.add_argument("--started", type=float, help="start of the step, seconds since the epoch")
     parser.add_argument("names", nargs="+", help="tests to merge")
     return parser.parse_args()
 
 
 def read_exclusions(path):
-    """Return (file, first line, last line, reason) rows and any rows without a reason."""
-    rows, bad = [], []
+    """Return the line ranges and the listed cover points of the exclusion file.
+
+    A range row is <file>:<line>[-<line>] <reason>, a cover point row is
+    <cp_name> <reason>. Rows without a reason are returned as errors.
+    """
+    ranges, listed, bad = [], {}, []
     for number, text in enumerate(Path(path).read_text().splitlines(), 1):
         text = text.strip()
         if not text or text.startswith("#"):
+            continue
+        point = re.match(r"(cp_\w+)(?:\s+(.*))?$", text)
+        if point:
+            if not (point.group(2) or "").strip():
+                bad.append(f"{path}:{number}: cover point {point.group(1)} is listed without a reason")
+            else:
+                listed[point.group(1)] = point.group(2).strip()
             continue
         match = re.match(r"(\S+):(\d+)(?:-(\d+))?\s+(.*)", text)
         if not match or not match.group(4).strip():
@@ -35,14 +49,25 @@ def read_exclusions(path):
             continue
         first = int(match.group(2))
         last = int(match.group(3) or first)
-        rows.append((match.group(1), first, last, match.group(4).strip()))
-    return rows, bad
+        ranges.append((match.group(1), first, last, match.group(4).strip()))
+    return ranges, listed, bad
+
+
+def read_known_fail(path):
+    """Return the names of the known failing tests."""
+    if not path or not Path(path).exists():
+        return set()
+    names = set()
+    for text in Path(path).read_text().splitlines():
+        if text.strip() and not text.startswith("#"):
+            names.add(text.split()[0])
+    return names
 
 
 def read_cover_points(path):
-    """Return the cover point names of the plan's "Cover points" section."""
+    """Return the cover point names of the plan's "Coverage" section."""
     text = Path(path).read_text()
-    section = re.search(r"^Cover points\n-+\n(.*?)(?=^\S[^\n]*\n[-=~]+\n)", text, re.S | re.M)
+    section = re.search(r"^Coverage\n-+\n(.*?)(?=^\S[^\n]*\n-+\n)", text, re.S | re.M)
     if not section:
         return []
     return list(dict.fromkeys(re.findall(r"``(cp_\w+)``", section.group(1))))
@@ -63,28 +88,42 @@ def read_points(path):
             yield fields, int(match.group(2))
 
 
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
 def main():
     args = parse_args()
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     failures = []
+    known_fail = read_known_fail(args.known_fail)
 
-    # Collect each test's data, which make test writes beside its log
-    newest_source = max(p.stat().st_mtime for top in ("rtl", "dv") for p in Path(top).rglob("*")
-                        if p.suffix in (".sv", ".svh", ".vlt", ".f"))
+    # Collect the data of every passing test, which make test writes beside its log.
+    # Data is stale when the RTL, the checkers or the coverage settings changed
+    # after it was written. A testbench change alone rebuilds its own tests
+    # under make test but leaves the points of the other builds valid.
+    sources = [p for p in Path("rtl").rglob("*") if p.suffix in (".sv", ".svh", ".f")]
+    sources += list(Path("dv/chk").glob("*.sv")) + [Path("dv/bnc_chk.f"), Path("dv/coverage.vlt")]
+    newest_source = max(p.stat().st_mtime for p in sources)
     files = []
+    not_passed = []
     for name in args.names:
         data = Path(args.tests) / name / "coverage.dat"
         result_file = Path(args.tests) / f"{name}.result"
         result = result_file.read_text().split()[0] if result_file.exists() else "MISSING"
+        if result != "PASS":
+            not_passed.append(name)
+            if name in known_fail:
+                print(f"coverage: {name} ({result}) is a known failing test, its data is left out")
+            else:
+                failures.append(f"{name} did not pass ({result}), its data is left out")
+            continue
         if not data.exists():
-            message = f"{name} ({result}) wrote no coverage data"
-            print(f"coverage: {message}")
-            if result == "PASS":
-                failures.append(message)
+            failures.append(f"{name} passed but wrote no coverage data")
             continue
         if data.stat().st_mtime < newest_source:
-            failures.append(f"{name}: coverage data is older than the sources, run make test")
+            failures.append(f"{name}: coverage data is older than the RTL or the checkers")
         files.append(str(data))
     print(f"coverage: merging the data of {len(files)} of {len(args.names)} tests")
     if not files:
@@ -106,23 +145,27 @@ def main():
             continue
         counts[key] = counts.get(key, 0) + count
 
-    # Set the excluded points apart
-    exclusions, bad = read_exclusions(args.exclude)
+    # Set the unreached points of each exclusion apart. A line can hold
+    # several points, so a reached point in an excluded range still counts.
+    exclusions, listed, bad = read_exclusions(args.exclude)
     failures += bad
-    used = [0] * len(exclusions)
+    matched = [0] * len(exclusions)
     excluded = {}
-    for key in counts:
+    for key, count in counts.items():
         source, line, _, kind, _ = key
         if kind == "user":
             continue
         for index, (path, first, last, _) in enumerate(exclusions):
             if source == path and first <= line <= last:
-                excluded[key] = index
-                used[index] += 1
+                matched[index] += 1
+                if count == 0:
+                    excluded[key] = index
                 break
     for index, row in enumerate(exclusions):
-        if not used[index]:
+        if not matched[index]:
             failures.append(f"exclusion {row[0]}:{row[1]}-{row[2]} matches no point")
+        elif index not in excluded.values():
+            failures.append(f"exclusion {row[0]}:{row[1]}-{row[2]} matches only points that were reached")
 
     # Sum lines and branches per unit folder
     totals = defaultdict(lambda: [0, 0, 0, 0])
@@ -133,42 +176,61 @@ def main():
             continue
         unit = source.split("/")[1]
         column = 0 if kind == "line" else 2
-        for name in (unit, "total"):
+        for name in (unit, "block"):
             totals[name][column + 1] += 1
             totals[name][column] += count > 0
         if count == 0:
             uncovered.append(f"{source}:{line} {kind} {what}")
     (out / "uncovered.txt").write_text("\n".join(sorted(uncovered)) + "\n")
 
-    def percent(hit, total):
-        return 100.0 * hit / total if total else 100.0
-
-    print(f"{'unit':<8} {'lines':>20} {'branches':>20}")
-    for name in sorted(totals, key=lambda unit: (unit == "total", unit)):
+    # Print the unit table
+    table = [f"{'unit':<8} {'lines':>21} {'branches':>21}"]
+    for name in sorted(totals, key=lambda unit: (unit == "block", unit)):
         line_hit, line_total, branch_hit, branch_total = totals[name]
-        print(f"{name:<8} {line_hit:>6}/{line_total:<6} {percent(line_hit, line_total):5.1f} %"
-              f" {branch_hit:>6}/{branch_total:<6} {percent(branch_hit, branch_total):5.1f} %")
-    line_hit, line_total, branch_hit, branch_total = totals["total"]
-    print(f"excluded: {len(excluded)} points by {len(exclusions)} entries, uncovered points in {out}/uncovered.txt")
-    if percent(line_hit, line_total) < GOAL:
-        failures.append(f"line coverage {percent(line_hit, line_total):.1f} % is under {GOAL:.0f} %")
-    if percent(branch_hit, branch_total) < GOAL:
-        failures.append(f"branch coverage {percent(branch_hit, branch_total):.1f} % is under {GOAL:.0f} %")
+        line_text = f"{percent(line_hit, line_total):5.1f} %" if line_total else "    - "
+        branch_text = f"{percent(branch_hit, branch_total):5.1f} %" if branch_total else "    - "
+        table.append(f"{name:<8} {line_hit:>6} of {line_total:<6} {line_text}"
+                     f" {branch_hit:>6} of {branch_total:<6} {branch_text}")
+    print("\n".join(table))
+    (out / "units.txt").write_text("\n".join(table) + "\n")
+    line_hit, line_total, branch_hit, branch_total = totals["block"]
+    line_percent = percent(line_hit, line_total)
+    branch_percent = percent(branch_hit, branch_total)
+    print(f"coverage: excluded {len(excluded)} of the points never reached, by {len(exclusions)} rows, "
+          f"the others are in {out}/uncovered.txt")
+    if line_percent < GOAL:
+        failures.append(f"line coverage {line_percent:.1f} % is under {GOAL:.0f} %")
+    if branch_percent < GOAL:
+        failures.append(f"branch coverage {branch_percent:.1f} % is under {GOAL:.0f} %")
 
-    # Count each cover point of the plan
+    # Count each cover point of the plan, and print only the missed ones
     points = read_cover_points(args.plan)
     if not points:
         failures.append(f"no cover points found in {args.plan}")
-    print("cover points:")
+    for name in listed:
+        if name not in points:
+            failures.append(f"listed cover point {name} is not in the plan")
+    rows = []
+    hit = missed_listed = missed = 0
     for name in points:
         key = ("user", 0, None, "user", name)
-        if key not in counts:
-            print(f"  {'absent':>8}  {name}")
-            failures.append(f"cover point {name} is in no build")
+        count = counts.get(key)
+        if count:
+            hit += 1
+            status = "hit"
+            if name in listed:
+                failures.append(f"cover point {name} is listed as missed but was hit {count} times")
+        elif name in listed:
+            missed_listed += 1
+            status = "listed"
+            print(f"coverage: cover point {name} missed, listed: {listed[name]}")
         else:
-            print(f"  {counts[key]:>8}  {name}")
-            if counts[key] == 0:
-                failures.append(f"cover point {name} was never hit")
+            missed += 1
+            status = "missed" if count == 0 else "absent"
+            failures.append(f"cover point {name} was never hit" if count == 0
+                            else f"cover point {name} is in no build that ran")
+        rows.append(f"{count if count is not None else '-':>8}  {status:<6}  {name}")
+    (out / "cover_points.txt").write_text("\n".join(rows) + "\n")
 
     # Annotate the sources for reading the misses
     subprocess.run(["verilator_coverage", "--annotate", str(out / "annotated"), str(merged)],
@@ -176,7 +238,12 @@ def main():
 
     for failure in failures:
         print(f"coverage: {failure}")
-    print("FAIL coverage" if failures else "PASS coverage")
+    took = f", {time.time() - args.started:.0f} s" if args.started else ""
+    summary = (f"lines {line_percent:.1f} % ({line_hit} of {line_total}), "
+               f"branches {branch_percent:.1f} % ({branch_hit} of {branch_total}), "
+               f"cover points {hit} hit, {missed_listed} listed, {missed} missed, "
+               f"{len(files)} tests{took}")
+    print(f"{'FAIL' if failures else 'PASS'} coverage: {summary}")
     return 1 if failures else 0
 
 

@@ -5,10 +5,11 @@
 #   shared_build.sh --keyed <shared root> <test obj link> <verilator command...>
 #
 # The first test to arrive builds under a lock and the others wait for it.
-# A build is reused only while no source under rtl/, dv/ or syn/lint/ is
-# newer than the start of that build. With --keyed the build directory is named after the top
-# module and a hash of the whole command, so tests whose build commands are
-# the same share one build, and the test's own obj directory links to it.
+# A build is reused only while its command, job counts aside, is the same
+# and no source under rtl/, dv/ or syn/lint/ is newer than the start of that
+# build. With --keyed the build directory is named after the top module and
+# a hash of the whole command, so tests whose build commands are the same
+# share one build, and the test's own obj directory links to it.
 # BNC_BUILD_SLOTS, where set, limits how many builds run at once.
 set -euo pipefail
 
@@ -40,7 +41,12 @@ fi
 exec 9>"$dir/lock"
 flock 9
 
-if [ -x "$dir/obj/Vtb" ] && [ -z "$(find rtl dv syn/lint -type f -newer "$dir/obj/Vtb" -print -quit)" ]; then
+# Reuse the build only if it was made by the same command, because a named
+# build is shared whatever its flags, for example with COVERAGE=1 and without.
+# Job counts do not change the model, so they are left out.
+command_now=$(printf '%s\n' "$@" | awk 'skip { skip = 0; next } /^(-j|--build-jobs)$/ { skip = 1; next } { print }')
+if [ -x "$dir/obj/Vtb" ] && [ "$(cat "$dir/command" 2>/dev/null)" = "$command_now" ] &&
+  [ -z "$(find rtl dv syn/lint -type f -newer "$dir/obj/Vtb" -print -quit)" ]; then
   echo "reusing the build in $dir"
   exit 0
 fi
@@ -96,7 +102,7 @@ fi
 
 echo "building $dir after $((SECONDS - wait_start)) s in the queue"
 start=$SECONDS
-rm -rf "$dir/obj"
+rm -rf "$dir/obj" "$dir/command"
 touch "$dir/started"
 
 # Build outside make's job server. Verilator passes its -j or --build-jobs to
@@ -107,4 +113,5 @@ env -u MAKEFLAGS -u MFLAGS "$@" --Mdir "$dir/obj" -o Vtb
 # Date the binary from the start of the build, so that a source edited while
 # it ran is newer than the binary and the next test builds again
 touch -r "$dir/started" "$dir/obj/Vtb"
+printf '%s\n' "$command_now" >"$dir/command"
 echo "built $dir in $((SECONDS - start)) s"

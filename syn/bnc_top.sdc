@@ -21,8 +21,8 @@ set_input_delay -max [expr {0.60 * $clock_period}] -clock clk $socket_inputs
 set_input_delay -max [expr {0.60 * $clock_period}] -clock clk $fabric_inputs
 
 # APB inputs
-# The register decode and the write of the address map table start at these
-# pins, so the bridge keeps to 30% of the cycle, as in the unit runs.
+# The register decode starts at these pins, so the bridge keeps to 30% of
+# the cycle, as in the unit runs.
 set_input_delay -max [expr {0.30 * $clock_period}] -clock clk $apb_inputs
 
 # Reset input

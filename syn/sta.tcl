@@ -180,8 +180,49 @@ set internal_to [concat [all_registers -data_pins] [get_pins -quiet -of_objects 
                    -filter "direction == input && lib_pin_name != clk"]]
 write_paths $out/paths_internal.rpt [find_timing_paths -path_delay max -from $internal_from \
   -to $internal_to -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack]
-set internal_failing [llength [find_timing_paths -path_delay max -from $internal_from -to $internal_to \
-  -slack_max 0 -group_path_count 1000000 -endpoint_path_count 1]]
+set internal_failing_paths [find_timing_paths -path_delay max -from $internal_from -to $internal_to \
+  -slack_max 0 -group_path_count 1000000 -endpoint_path_count 1]
+set internal_failing [llength $internal_failing_paths]
+
+# Group the failing register paths of a block by the units they pass
+# through, in order, so that a path that crosses a unit boundary shows
+proc unit_route {path_end} {
+  set route {}
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if {[$pin is_top_level_port]} {
+      continue
+    }
+    set unit [lindex [split [get_full_name $pin] /] 0]
+    if {[lindex $route end] ne $unit} {
+      lappend route $unit
+    }
+  }
+  return [join $route " > "]
+}
+if {$::env(SYN_KEEP_UNITS) == 1} {
+  set routes [dict create]
+  foreach path_end $internal_failing_paths {
+    set route [unit_route $path_end]
+    set slack [get_property $path_end slack]
+    if {![dict exists $routes $route]} {
+      dict set routes $route [list 0 $slack]
+    }
+    lassign [dict get $routes $route] count worst
+    dict set routes $route [list [incr count] [expr {min($worst, $slack)}]]
+  }
+  set table [open $out/unit_routes.rpt w]
+  puts $table [format "%-9s %-6s %s" slack count route]
+  set rows {}
+  dict for {route value} $routes {
+    lappend rows [list [lindex $value 1] [lindex $value 0] $route]
+  }
+  foreach row [lsort -real -index 0 $rows] {
+    lassign $row worst count route
+    puts $table [format "%-9.1f %-6d %s" $worst $count $route]
+  }
+  close $table
+}
 
 # List the worst path through each bus of a unit, with its depth in cells
 # and the far end, which shows whether a port is launched or captured by a
@@ -304,6 +345,9 @@ puts $summary "slew_or_cap_violations [llength [regexp -all -inline -line {\(VIO
 close $summary
 puts [read [open $out/summary.rpt]]
 puts "sta: paths in $out/paths.rpt and $out/paths_internal.rpt, full reports in $out/worst.rpt"
+if {[file exists $out/unit_routes.rpt]} {
+  puts "sta: failing register paths by the units they pass in $out/unit_routes.rpt"
+}
 
 # Fail on any negative setup slack
 set worst [worst_slack -max]
