@@ -49,6 +49,8 @@ module bnc_lbp_alloc_formal
   logic [ENTRIES-1:0] held_q;
   logic [ENTRIES-1:0] held_next;
   logic [LB_CLASSES-1:0][COUNT_W-1:0] reserved_q;
+  logic [CLIENTS-1:0] asked_q;
+  lb_class_e [CLIENTS-1:0] asked_class_q;
 
   // Start in reset
   initial started = 1'b0;
@@ -82,6 +84,13 @@ module bnc_lbp_alloc_formal
     end
   end
 
+  // Remember the requests that the next cycle's grants answer
+  always_ff @(posedge clk) begin
+    if (!rst_n) asked_q <= '0;
+    else asked_q <= reserve_valid;
+    asked_class_q <= reserve_class;
+  end
+
   // Follow held buffers and reservations at the ports
   always_comb begin
     held_next = held_q;
@@ -104,7 +113,7 @@ module bnc_lbp_alloc_formal
       for (int c = 0; c < LB_CLASSES; c++) begin
         automatic int level = int'(reserved_q[c]);
         for (int i = 0; i < CLIENTS; i++) begin
-          if (reserve_valid[i] && reserve_grant[i] && int'(reserve_class[i]) == c) level++;
+          if (reserve_grant[i] && int'(asked_class_q[i]) == c) level++;
           if (free_valid[i] && int'(free_class[i]) == c) level--;
           if (cancel_valid[i] && int'(cancel_class[i]) == c) level--;
         end
@@ -140,8 +149,9 @@ module bnc_lbp_alloc_formal
     end
   end
 
-  // Check a granted buffer is in the pool, and the watched one is granted
-  // only while no client holds it and to one client at a time
+  // Check a granted buffer is in the pool, the watched one is granted only
+  // while no client holds it and to one client at a time, and a reservation
+  // is granted only to the request of the cycle before
   always_comb begin
     if (started && rst_n) begin
       for (int i = 0; i < CLIENTS; i++) begin
@@ -154,7 +164,7 @@ module bnc_lbp_alloc_formal
             end
           end
         end
-        assert (!reserve_grant[i] || reserve_valid[i]);
+        assert (!reserve_grant[i] || asked_q[i]);
       end
     end
   end
