@@ -1130,7 +1130,36 @@ mutants run last. Every step prints its own wall and
 CPU time, and the run ends with a table of them. The aim is about
 30 minutes on 8 cores.
 
-The whole ``.ci/run`` has not been run with these changes. The figures
+The whole ``.ci/run`` ran at ``970a321`` on a clean clone with an empty
+HOME, on 8 cores with a whole-block synthesis at the lowest priority beside
+it, in 2,480 s with every step passing. Its steps took the wall times below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Result
+   * - lint (beside the test step)
+     - 50 s
+     - pass
+   * - elab (beside the test step)
+     - 437 s
+     - pass
+   * - test, ``COVERAGE=1``
+     - 2,008 s
+     - 154 of 155 pass, ``top_random_3`` fails as listed
+   * - formal
+     - 88 s
+     - pass apart from the three listed runs
+   * - coverage merge
+     - 2 s
+     - 97.0 % of lines, 98.2 % of branches, 35 of 35 cover points, 73 tests
+   * - mutants, ``COVERAGE=1``
+     - 382 s
+     - 44 of 45 due rows killed, M048 waived
+
+The run is about 11 minutes over its aim. The older figures
 below come from the CI run at ``d70888d``, from the CI forms run here on
 the small four-node build of the testbench at ``e939516``, and from builds
 made here. The estimate at the end of this
