@@ -275,8 +275,10 @@ elab:
 #
 # Each run is <sby file>:<task> of formal/. A run passes only when SymbiYosys
 # ends with PASS. A failed, undecided or timed-out run fails the target,
-# unless formal/known_fail.txt lists it with its reason. Runs are started
-# FORMAL_JOBS at a time, and each takes one core.
+# unless formal/known_fail.txt lists it, it failed without timing out, and
+# every failing line of its log and its model's design.log (an error, a
+# failed assertion or an unreached cover) matches the listed pattern. Runs
+# are started FORMAL_JOBS at a time, and each takes one core.
 # ---------------------------------------------------------------------------
 
 FORMAL_RUNS := bnc_fifo:depth1 bnc_fifo:depth2 bnc_fifo:depth3 bnc_fifo:depth4 bnc_fifo:depth5 \
@@ -300,11 +302,21 @@ formal:
 	failed=""; known=""; \
 	for run in $(FORMAL_RUNS); do \
 	  result=$$(cat $(BUILD)/formal/$$(tr ':' '_' <<< $$run).result 2>/dev/null || echo MISSING); \
-	  reason=$$(awk -v run=$$run '$$1 == run { $$1 = ""; print substr($$0, 2) }' $(FORMAL_KNOWN)); \
+	  pattern=$$(awk -F' [|] ' -v run=$$run '$$1 == run { print $$2 }' $(FORMAL_KNOWN)); \
+	  reason=$$(awk -F' [|] ' -v run=$$run '$$1 == run { print $$3 }' $(FORMAL_KNOWN)); \
+	  log=$(BUILD)/formal/$$(tr ':' '_' <<< $$run); \
 	  case "$$result" in \
 	    PASS*) [ -n "$$reason" ] && echo "known failing run now passes: $$run";; \
-	    *) if [ -n "$$reason" ]; then known="$$known $$run"; echo "known failing: $$run: $$reason"; \
-	       else failed="$$failed $$run"; fi;; \
+	    FAIL*) failing=$$(grep -hsE 'error:|Assert failed|[Uu]nreached' $$log.log $$log/model/design.log); \
+	           other=2; \
+	           if [ -n "$$pattern" ] && [ -n "$$reason" ] && [ -n "$$failing" ]; then \
+	             grep -Evq -- "$$pattern" <<< "$$failing"; other=$$?; \
+	           fi; \
+	           if [ $$other -eq 1 ]; then \
+	             known="$$known $$run"; echo "known failing: $$run: $$reason"; \
+	           else failed="$$failed $$run"; \
+	             [ -n "$$reason" ] && echo "$$run fails, but not with the listed failure $$pattern"; fi;; \
+	    *) failed="$$failed $$run"; [ -n "$$reason" ] && echo "$$run: $$result, not the listed failure";; \
 	  esac; \
 	done; \
 	echo "formal: $$((SECONDS - start)) s in all"; \
@@ -325,9 +337,11 @@ formal-run:
 	if [ $$status -eq 0 ] && grep -q 'DONE (PASS' $$dir.log; then \
 	  echo "PASS $$took s" > $$dir.result; \
 	  echo "PASS formal $$file $$task ($$took s)"; \
+	elif [ $$status -eq 124 ]; then \
+	  echo "TIMEOUT $$took s" > $$dir.result; \
+	  echo "TIMEOUT formal $$file $$task, time limit of $(FORMAL_TIMEOUT) s reached, see $$dir.log"; \
 	else \
 	  echo "FAIL $$took s" > $$dir.result; \
-	  [ $$status -eq 124 ] && echo "  time limit of $(FORMAL_TIMEOUT) s reached"; \
 	  grep -E 'summary: +(failed|counterexample|engine)|Assert failed|unreached' $$dir.log | head -8; \
 	  echo "FAIL formal $$file $$task ($$took s), see $$dir.log"; \
 	fi

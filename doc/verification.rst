@@ -19,7 +19,9 @@ test.
 
 In the tables below, a test marked "not yet written" is planned and does not
 exist in the repository. A failing test stays in the suite and is listed as
-a known issue in the README.
+a known issue in the README. ``dv/known_fail.txt`` also gives the ``FAIL``
+line that such a test is known to print, and ``make test`` fails when the
+test times out or fails in any other way.
 
 Environment
 -----------

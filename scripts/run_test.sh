@@ -11,15 +11,24 @@ if [ "${1:-}" = "--summary" ]; then
   known_list=$3
   shift 3
   declare -A known=()
+  declare -A pattern=()
   status=0
   if [ -f "$known_list" ]; then
-    while read -r name reason; do
-      case "$name" in '' | '#'*) continue ;; esac
-      if [ -z "$reason" ]; then
-        echo "$known_list: $name has no reason"
+    while IFS= read -r line; do
+      case "$line" in '' | '#'*) continue ;; esac
+      name=${line%% | *}
+      rest=${line#"$name | "}
+      match=${rest%% | *}
+      reason=${rest#"$match | "}
+      grep -Eq -- "$match" </dev/null 2>/dev/null
+      valid=$?
+      if [ "$name" = "$line" ] || [ "$match" = "$rest" ] || [ -z "$reason" ] || [ $valid -eq 2 ]; then
+        echo "$known_list: $name needs a test name, a failing line pattern and a reason"
         status=1
+        continue
       fi
       known[$name]=$reason
+      pattern[$name]=$match
     done <"$known_list"
   fi
   passed=0
@@ -36,8 +45,19 @@ if [ "${1:-}" = "--summary" ]; then
       [ -n "${known[$name]+x}" ] && known_passing+=("$name")
     else
       failed=$((failed + 1))
-      if [ -n "${known[$name]+x}" ]; then
+
+      # Count a listed test as known only if it failed, not timed out, and
+      # every FAIL line of its log matches its pattern
+      failing=$(grep '^FAIL ' "$out/$name.log" 2>/dev/null)
+      other=2
+      if [ -n "${known[$name]+x}" ] && [ "$result" = FAIL ] && [ -n "$failing" ]; then
+        grep -Evq -- "${pattern[$name]}" <<<"$failing"
+        other=$?
+      fi
+      if [ $other -eq 1 ]; then
         known_failing+=("$name ($result): ${known[$name]}")
+      elif [ -n "${known[$name]+x}" ]; then
+        unexpected+=("$name ($result, not the listed failure ${pattern[$name]}), log $out/$name.log")
       else
         unexpected+=("$name ($result), log $out/$name.log")
       fi
