@@ -361,19 +361,20 @@ mutants:
 	@python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --set VL_JOBS=1
 
 # ---------------------------------------------------------------------------
-# Synthesis and setup timing
+# Synthesis and timing
 #
 # make synth TOP=<module> PARAMS="<name>=<value> ..." synthesizes one module
-# to the ASAP7 RVT cells and times it at the slow corner, with the RAM
-# macros as black boxes that keep their Liberty timing. Interface ports of
-# the module become flat ports. Port delays come from syn/<module>.sdc, as
-# for bnc_top, or else from the module's rows in syn/port_budgets.tsv, as
-# for every unit. A module in neither gets SYN_IO_PERCENT of the period. abc
-# maps to SYN_ABC_PS, the period less the flip-flop clock to output and
-# setup times. Without TOP, bnc_top is taken at its default
-# parameters. With SYN_KEEP_UNITS=1, the default for bnc_top, each instance
-# in the top is optimized and mapped on its own and the netlist is
-# flattened after mapping. The units are then mapped in separate Yosys runs,
+# to the ASAP7 RVT cells of the slow corner and checks setup and hold at the
+# slow (SS) and fast (FF) corners, with the RAM macros as black boxes that
+# keep their Liberty timing. Interface ports of the module become flat ports.
+# Maximum port delays come from syn/<module>.sdc, as for bnc_top, or else
+# from the module's rows in syn/port_budgets.tsv, as for every unit. A module
+# in neither gets SYN_IO_PERCENT of the period. Minimum port delays are 0 ps,
+# as in syn/bnc_top.sdc. abc maps to SYN_ABC_PS, the period less the
+# flip-flop clock to output and setup times. Without TOP, bnc_top is taken at
+# its default parameters. With SYN_KEEP_UNITS=1, the default for bnc_top,
+# each instance in the top is optimized and mapped on its own and the
+# netlist is flattened after mapping. The units are then mapped in separate Yosys runs,
 # SYN_JOBS at a time, and joined into one netlist for timing.
 # SYN_ABC_SIZE_ITERATIONS bounds the gate sizing steps of abc, whose default
 # is 1000.
@@ -391,22 +392,26 @@ SYN_ABC_SIZE_ITERATIONS ?= 1000
 SYN_DIR        := $(BUILD)/syn/$(TOP)$(subst $(space),,$(subst =,_,$(addprefix _,$(PARAMS))))
 ASAP7_NLDM     := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_GZ_LIBS    := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120
+SYN_FAST_GZ_LIBS := AO_RVT_FF_nldm_211120 INVBUF_RVT_FF_nldm_220122 OA_RVT_FF_nldm_211120 SIMPLE_RVT_FF_nldm_211120
+SYN_LIB_FILES  := $(patsubst %,$(BUILD)/syn/lib/asap7sc7p5t_%.lib,$(SYN_GZ_LIBS) $(SYN_FAST_GZ_LIBS))
 SYN_ENV         = SYN_TOP=$(TOP) SYN_PARAMS="$(PARAMS)" SYN_OUT=$(SYN_DIR) SYN_CLOCK_PS=$(SYN_CLOCK_PS) SYN_ABC_PS=$(SYN_ABC_PS) \
                   SYN_IO_PERCENT=$(SYN_IO_PERCENT) SYN_PATHS=$(SYN_PATHS) SYN_MACROS="$(MACROS)" SYN_KEEP_UNITS=$(SYN_KEEP_UNITS) \
                   SYN_ABC_SIZE_ITERATIONS=$(SYN_ABC_SIZE_ITERATIONS) \
                   SYN_STD_LIBS="$(patsubst %,$(BUILD)/syn/lib/asap7sc7p5t_%.lib,$(SYN_GZ_LIBS)) \
                                 $(ASAP7_NLDM)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" \
+                  SYN_FAST_LIBS="$(patsubst %,$(BUILD)/syn/lib/asap7sc7p5t_%.lib,$(SYN_FAST_GZ_LIBS)) \
+                                 $(ASAP7_NLDM)/asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib" \
                   SYN_MACRO_LIBS="$(patsubst %,$(ASAP7_NLDM)/%.lib,$(MACROS))"
+
+$(BUILD)/syn/lib/asap7sc7p5t_%.lib:
+	@test -d "$(ASAP7_NLDM)" || { echo "synth: FLOW_HOME does not hold the ASAP7 platform"; exit 1; }
+	@mkdir -p $(@D)
+	@gunzip -c $(ASAP7_NLDM)/asap7sc7p5t_$*.lib.gz > $@.tmp$$$$ && mv $@.tmp$$$$ $@
 
 .PHONY: synth
 
-synth:
-	@test -d "$(ASAP7_NLDM)" || { echo "synth: FLOW_HOME does not hold the ASAP7 platform"; exit 1; }
-	@mkdir -p $(BUILD)/syn/lib $(SYN_DIR)
-	@for lib in $(SYN_GZ_LIBS); do \
-	  file=$(BUILD)/syn/lib/asap7sc7p5t_$$lib.lib; \
-	  [ -s $$file ] || { gunzip -c $(ASAP7_NLDM)/asap7sc7p5t_$$lib.lib.gz > $$file.tmp$$$$ && mv $$file.tmp$$$$ $$file; }; \
-	done
+synth: $(SYN_LIB_FILES)
+	@mkdir -p $(SYN_DIR)
 	@set -e; export $(SYN_ENV) TERM=xterm TMPDIR=/tmp SYN_START=$$(date +%s); \
 	if [ "$(SYN_KEEP_UNITS)" = 1 ]; then \
 	  SYN_STAGE=split yosys -q -l $(SYN_DIR)/synth.log -c syn/synth.tcl; \
@@ -425,6 +430,6 @@ synth:
 # for example after a change to the module's SDC
 .PHONY: sta
 
-sta:
+sta: $(SYN_LIB_FILES)
 	@test -s $(SYN_DIR)/netlist.v || { echo "sta: no netlist in $(SYN_DIR), run make synth first"; exit 1; }
 	set -o pipefail; $(SYN_ENV) sta -no_init -exit syn/sta.tcl | tee $(SYN_DIR)/sta.log

@@ -7,16 +7,20 @@ Synthesis and timing
 Each unit is synthesized on its own with ``make synth TOP=<unit>
 PARAMS="<name>=<value> ..."``. Yosys reads the RTL with its slang front end,
 maps it to the ASAP7 RVT standard cells with the slow-corner (SS) NLDM
-libraries, and OpenSTA checks setup at the 600 MHz clock (1667 ps). The RAM
-macros are black boxes that keep their Liberty timing. The interface ports
+libraries, and OpenSTA checks setup and hold at the 600 MHz clock (1667 ps)
+at the slow and the fast (FF) corner, with ideal clocks. The RAM macros are
+black boxes that keep their Liberty timing, which has one corner and serves
+both. The interface ports
 of the unit become flat ports. Each port of a unit carries the external
 delay that ``syn/port_budgets.tsv`` gives it ("Architecture", Unit
 boundaries), so that the two ends of a connection never use more than one
 period between them. The timing script lists the worst path through each
 port bus with its depth and the part of the period that the unit uses in
 ``ports.rpt``. A module that the table does not name, such as one part of
-a unit, gets ``SYN_IO_PERCENT`` of the period (30%) on every port. The
-reset input is not timed, because its buffer tree is built only in layout.
+a unit, gets ``SYN_IO_PERCENT`` of the period (30%) on every port. These are
+maximum delays. The minimum delay of every port is 0 ps, as for ``bnc_top``.
+The reset input is timed like any other input, through the buffers that abc
+inserts, because no layout builds its tree.
 
 The unit rows of the first table below were taken with 30% on every port
 of the unit, before the table of budgets existed. With 30% on both sides
@@ -441,8 +445,8 @@ left out of its groups. The socket link and the fabric ports are captured
 in a flop at the port and leave from a flop, so their partners get most of
 the cycle. The APB inputs feed the register decode and the address map
 write in the same cycle and keep the unit budget. The minimum delays are 0
-ps on every port, so hold is checked as if each partner flop sat at the
-port. Before layout the reset input is not timed.
+ps on every port, so an input can change at the clock edge itself, and the
+hold check gives the partner no clock to output delay or route.
 
 .. list-table::
    :header-rows: 1
@@ -459,7 +463,8 @@ port. Before layout the reset input is not timed.
      - Decoded in the cycle they arrive
    * - ``rst_n`` in
      - 500.1 (30%)
-     - From a synchronizer flop, buffered in layout
+     - From a synchronizer flop, through gates to the control flops and
+       ``pready``
    * - ``sl_tx_*``, ``fab0_tx_*``, ``fab1_tx_*`` out
      - 1000.2 (60%)
      - Driven straight from a flop
@@ -840,6 +845,52 @@ whole-block run below, timed with the same budgets, miss by 1586.2 ps
 (``bnc_ht``, 18,141 failing end points, 1,436 of them register to
 register) and 1675.5 ps (``bnc_rrt``, 3,306 and 208). Their failing
 connections are listed in "Architecture", Unit boundaries.
+
+Hold and the fast corner
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The timing script checks hold at both corners against the 0 ps minimum port
+delays, with ideal clocks and without the delay cells that layout would add
+to repair hold. Three units were run with ``make synth TOP=<unit>`` on the
+RTL of ``9e08879``, with the reset timed.
+
+.. list-table:: Worst slack in ps, before layout
+   :header-rows: 1
+
+   * - Unit
+     - Setup, slow
+     - Setup, fast
+     - Hold, slow
+     - Hold, fast
+     - Failing hold end points
+   * - ``bnc_csr``
+     - 55.3
+     - 116.2
+     - -14.1
+     - -6.3
+     - 648
+   * - ``bnc_amap``
+     - -2.5
+     - 283.9
+     - 38.0
+     - 17.6
+     - 0
+   * - ``bnc_lbp``
+     - -358.1
+     - -171.5
+     - 17.0
+     - 8.2
+     - 0
+
+No register-to-register path fails hold in any of the three. Every failing
+hold end point of ``bnc_csr`` is a flop that captures an input port with no
+cell between, so the 0 ps minimum delay leaves nothing to cover the flop's
+hold time. ``bnc_lbp`` fails setup only from ``rst_n`` to its six ready
+outputs (7 cells), which the pool gates with the reset, while the budget
+table gives them the 80% of a flop-launched output. Without these paths its
+worst slack is 26.9 ps, as before. ``bnc_amap`` misses setup from
+``fab.lookup_addr`` into the hit register of its fabric lookup, a path that
+the reset does not touch.
 
 Registered unit connections
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -2304,8 +2304,10 @@ Make targets
      - The Murphi models.
      - no
    * - ``synth``
-     - Synthesis and timing of the full-size design.
+     - Synthesis of the full-size design, and setup and hold timing at the
+       slow and fast corners without layout.
      - no
    * - ``pnr``
-     - Layout at reduced sizes, and one top-level test on the netlist.
+     - Layout at reduced sizes, and one top-level test on the netlist. The
+       target is not built yet (see the README's known issues).
      - no

@@ -26,8 +26,9 @@ set_input_delay -max [expr {0.60 * $clock_period}] -clock clk $fabric_inputs
 set_input_delay -max [expr {0.30 * $clock_period}] -clock clk $apb_inputs
 
 # Reset input
-# The reset comes from a synchronizer flop in the same clock domain. Its
-# buffer tree is built in layout, so it gets the APB budget.
+# The reset comes from a synchronizer flop in the same clock domain and is
+# timed like a data input. It gets the APB budget, since it passes gates to
+# the control flops and to pready in the cycle it arrives.
 set_input_delay -max [expr {0.30 * $clock_period}] -clock clk [get_ports rst_n]
 
 # Socket link and fabric outputs
@@ -43,8 +44,10 @@ set_output_delay -max [expr {0.50 * $clock_period}] -clock clk $apb_outputs
 set_output_delay -max [expr {0.50 * $clock_period}] -clock clk $irq_outputs
 
 # Minimum delays
-# Hold is checked as if every partner flop sat at the port with no route,
-# which is the worst case for it.
+# An input can change at the clock edge itself, and an output must keep its
+# value until the edge, as if the partner flop had no clock to output delay,
+# hold time or route. The timing script checks hold against these at both
+# corners.
 set all_data_inputs [concat $socket_inputs $fabric_inputs $apb_inputs [get_ports rst_n]]
 set_input_delay -min 0 -clock clk $all_data_inputs
 set_output_delay -min 0 -clock clk [all_outputs]

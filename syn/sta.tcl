@@ -1,4 +1,4 @@
-# Setup timing of a synthesized netlist at the slow corner
+# Setup and hold timing of a synthesized netlist
 
 # Read the settings from make
 set top        $::env(SYN_TOP)
@@ -7,12 +7,20 @@ set clock_ps   $::env(SYN_CLOCK_PS)
 set io_percent $::env(SYN_IO_PERCENT)
 set path_count $::env(SYN_PATHS)
 
-# Skip the warnings on the library's own timing groups
-suppress_msg 1212
+# Skip the warnings on the library's own timing groups. The fast-corner XOR
+# and XNOR cells have one non-unate arc more than the slow-corner ones (1111),
+# and their unate arcs are still timed. The RAM macros' libraries are read
+# once for each corner (1140).
+suppress_msg 1212 1111 1140
 
-# Read the cells first, so that times are in picoseconds
+# Read the cells of both corners first, so that times are in picoseconds.
+# The RAM macros have one timing model, which serves both corners.
+define_corners slow fast
 foreach lib [concat $::env(SYN_STD_LIBS) $::env(SYN_MACRO_LIBS)] {
-  read_liberty $lib
+  read_liberty -corner slow $lib
+}
+foreach lib [concat $::env(SYN_FAST_LIBS) $::env(SYN_MACRO_LIBS)] {
+  read_liberty -corner fast $lib
 }
 read_verilog $out/netlist.v
 link_design $top
@@ -109,6 +117,8 @@ if {[file exists $sdc_file]} {
   set port_summary "port_delays $budget_file"
   create_clock -name clk -period $clock_ps [get_ports clk]
   apply_budgets $budgets $clock_ps $data_inputs
+  set_input_delay -min 0 -clock clk $data_inputs
+  set_output_delay -min 0 -clock clk [all_outputs]
   set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
   set_load 3.898 [all_outputs]
 } else {
@@ -118,12 +128,11 @@ if {[file exists $sdc_file]} {
   create_clock -name clk -period $clock_ps [get_ports clk]
   set_input_delay $io_delay -clock clk $data_inputs
   set_output_delay $io_delay -clock clk [all_outputs]
+  set_input_delay -min 0 -clock clk $data_inputs
+  set_output_delay -min 0 -clock clk [all_outputs]
   set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
   set_load 3.898 [all_outputs]
 }
-
-# Leave the reset untimed, because its tree is only built in layout
-set_false_path -from [get_ports rst_n]
 
 # Group paths into RAM macro inputs, port to port and the rest
 set macros [get_cells -quiet -hierarchical -filter "ref_name =~ fakeram*" *]
@@ -327,6 +336,10 @@ close $fanout_table
 report_check_types -max_slew -max_capacitance -violators -digits 1 > $out/slew.rpt
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 > $out/worst.rpt
+report_checks -path_delay min -group_path_count 5 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 1 > $out/hold_worst.rpt
+write_paths $out/hold_paths.rpt [find_timing_paths -path_delay min -group_path_count $path_count \
+                                   -endpoint_path_count 1 -sort_by_slack]
 set summary [open $out/summary.rpt w]
 puts $summary "top $top"
 puts $summary "clock_ps $clock_ps"
@@ -340,19 +353,38 @@ puts $summary "tns_ps [format %.1f [total_negative_slack -max]]"
 puts $summary "failing_endpoints [llength [find_timing_paths -path_delay max -slack_max 0 \
   -group_path_count 1000000 -endpoint_path_count 1]]"
 puts $summary "failing_internal_endpoints $internal_failing"
+foreach corner {slow fast} {
+  puts $summary "setup_wns_ps_$corner [format %.1f [worst_slack -corner $corner -max]]"
+}
+foreach corner {slow fast} {
+  puts $summary "hold_wns_ps_$corner [format %.1f [worst_slack -corner $corner -min]]"
+  puts $summary "hold_failing_endpoints_$corner [llength [find_timing_paths -corner $corner -path_delay min \
+    -slack_max 0 -group_path_count 1000000 -endpoint_path_count 1]]"
+}
+puts $summary "hold_failing_internal_endpoints [llength [find_timing_paths -path_delay min -from $internal_from \
+  -to $internal_to -slack_max 0 -group_path_count 1000000 -endpoint_path_count 1]]"
 puts $summary "slew_or_cap_violations [llength [regexp -all -inline -line {\(VIOLATED\)$} \
   [read [open $out/slew.rpt]]]]"
 close $summary
 puts [read [open $out/summary.rpt]]
 puts "sta: paths in $out/paths.rpt and $out/paths_internal.rpt, full reports in $out/worst.rpt"
+puts "sta: hold paths in $out/hold_paths.rpt, full report in $out/hold_worst.rpt"
 if {[file exists $out/unit_routes.rpt]} {
   puts "sta: failing register paths by the units they pass in $out/unit_routes.rpt"
 }
 
-# Fail on any negative setup slack
-set worst [worst_slack -max]
-if {$worst < 0} {
-  puts "sta: FAIL $top: worst slack [format %.1f $worst] ps"
+# Fail on any negative setup or hold slack at either corner
+set failed 0
+foreach {check delay} {setup max hold min} {
+  set worst [worst_slack -$delay]
+  set verdict [expr {$worst < 0 ? "FAIL" : "PASS"}]
+  puts "sta: $check $verdict, worst slack [format %.1f $worst] ps"
+  if {$worst < 0} {
+    set failed 1
+  }
+}
+if {$failed} {
+  puts "sta: FAIL $top"
   exit 1
 }
-puts "sta: PASS $top: worst slack [format %.1f $worst] ps"
+puts "sta: PASS $top"

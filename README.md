@@ -117,8 +117,8 @@ nodes hold. The design is SystemVerilog for one 600 MHz clock on ASAP7.
 | `make coverage` | Runs the unit and one-controller tests again with line, branch and cover point counts, merges them and ends with one `PASS coverage` or `FAIL coverage` line |
 | `make coverage-merge` | Merges the counts that `make test COVERAGE=1` left, without running the tests again (the coverage step of CI) |
 | `make model` | Murphi protocol models (needs `apt-get install rumur`, not run in CI) |
-| `make synth TOP=<unit> PARAMS="..."` | Synthesis to ASAP7 and setup timing at 600 MHz (not run in CI) |
-| `make sta TOP=<unit>` | Setup timing of the last `make synth` netlist again, for example after an SDC change |
+| `make synth TOP=<unit> PARAMS="..."` | Synthesis to ASAP7, and setup and hold timing at 600 MHz at the slow and fast corners, without layout (not run in CI) |
+| `make sta TOP=<unit>` | Setup and hold timing of the last `make synth` netlist again, for example after an SDC change |
 | `make test-long` | Four-node tests too long for CI, each with a simulation limit of 14,400 s: the full length of every test with a CI form (`top_random_1_long` and the like, see "Verification", CI forms and full lengths), `top_random_full` at the default parameters, `top_throughput` and `top_throughput_evict` on the throughput build, and the pair-vector eviction cases on the wide build |
 | `make test-<name>` | One test, log in `build/tests/<name>.log` |
 
@@ -138,6 +138,7 @@ verification plan, design review and results.
 | Home pipeline model (one-pass sequencing, cut down) | no error | no error, 273,891 states, 121,102 states in the snoop run and 36,797 states in the liveness run, run on the sequencing as built | `make model` |
 | Unit and top-level tests | all pass | 154 of 155 pass at `970a321` in `.ci/run` on a clean clone with an empty HOME; `top_random_3` fails its stimulus check in its CI form, as listed | `make test` |
 | Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr` (55.3 ps at `766b178` with the port budget table), `bnc_lbp` (151.9 ps at `55aa1b7`, and 26.9 ps at `db1f388` with the registered pool handshake and the port budget table), `bnc_fpl`, `bnc_ise`, `bnc_sla` (59.8 ps at `6bf2f51`), `bnc_rld` (328.8 ps at `d3ae3ab`, with its bank ports) and `bnc_exd` (453.2 ps at `fa301b8`, one-pass sequencing), each with 30 % port budgets; missed by `bnc_ht` (-39.8 ps at `909532f` with 30 % port budgets, and -820.0 ps at `a42efc1` and -428.5 ps at `9fee868` with a row of the port budget table for every port, none register to register in any), `bnc_rrt` (-410.6 ps at its output ports at `0a5e9c7`, and -1,144.6 ps at its ports at `db1f388` with the port budget table, -2.8 ps register to register) and `bnc_top` (-191.2 ps at `970a321`, 721 failing end points); see "Results" and the known issues for the runs with the port budget table | `make synth TOP=<unit>` |
+| Worst hold slack at 1667 ps, ASAP7 slow and fast corners, without layout | >= 0 | met by `bnc_amap` (17.6 ps) and `bnc_lbp` (8.2 ps), missed by `bnc_csr` (-14.1 ps, 648 end points, every one an input port captured in a flop with no cell between), on the RTL of `9e08879`; see "Results", Hold and the fast corner | `make synth TOP=<unit>` |
 | Whole block at the default parameters, without layout | | 171,465 µm² of standard cells and 188 RAM macros at `970a321` | `make synth TOP=bnc_top` |
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
 | Home path, unloaded | <= 16 cycles | 14 cycles (worst node), with the home tracker's intake register and two-stage resolve, and again at `9fee868` with the registered pool handshake and the home tracker's registered response ports (request path 12) | `make test-top_latency` |
@@ -166,7 +167,7 @@ verification plan, design review and results.
 - `bnc_ht` misses 1667 ps by 39.8 ps with 54 failing end points, none of them register to register (worst register-to-register slack 165.3 ps), at `909532f` (`make synth TOP=bnc_ht`), where it missed by 405.9 ps with 1,064 failing register-to-register end points before. The socket snoop is held in an intake register before the line CAM or a pick sees it, the resolve takes two stages so that no stage both searches the entries and writes a chain field, and each entry keeps the lowest node of its Inv mask for the forward packet. All 54 failures are bits of the forward output port read through the held forward pick. The forward port is now driven from an output register, and that version has not been synthesized, so whether `bnc_ht` meets 1667 ps is not known. The tracker takes at most one socket snoop every other cycle, and a directory victim costs one idle line CAM cycle. A snoop in the link agent's input flop still holds back a socket write already picked, a few gates before `sock.req_valid`, which is the one same-cycle signal from another unit into a home tracker output. With a row of the port budget table for each of its ports, `bnc_ht` misses by 820.0 ps at `a42efc1` (7,640 failing end points, all at ports). A first version of the port changes missed by 790.2 ps, still failing at the pool ports, `sock.req_valid`, `sock_snp.rsp_valid` and the fabric request's paths into the CAM and free-entry searches ("Results", Home tracker ports). At `9fee868` it misses by 428.5 ps with 179 failing end points, all at four ports: `sock.req_valid` (-428.5 ps) and `sock_snp.rsp_valid` (-147.3 ps), read out of the held choices through 13 and 8 cells against a launched output's 333 ps, the pool's allocation valid (-113.1 ps) and the fabric request into the tracker's registers (-59.0 ps). The worst register-to-register slack is 51.1 ps, and the area 30,761 µm².
 - `bnc_rrt` misses 1667 ps by 410.6 ps at its output ports (`make synth TOP=bnc_rrt` at `0a5e9c7`) and passes register to register with 54.7 ps. The recall snoop request now leaves from a register, and every early lookup is issued without waiting for the slot compare, with the request path still at 12 cycles. The worst paths left run from the entries into the pool's free and reservation ports, whose picks cover only the 16 writeback slots from `aa73bcb`, which has not been synthesized at full size, and through the directory operation choice in `bnc_rrt_dirq` into the RLD request (-117 to -133 ps). The round-robin send pick has not been synthesized.
 - The flit packer holds one owed CompAck per group of eight tags ahead of the CompAck it sends next, which adds a cycle to every CompAck, and it serves the lowest group first, so a newly owed tag of a lower group can pass an older one. The CompAck bound is checked in simulation by `bnc_sla_chk` (longest CompAck 9 cycles with credit in `sla_random_1` at `6bf2f51`), and no worst case has been worked out for many owed CompAcks at once, as before the change.
-- The whole block at `a42efc1` misses 1667 ps by 789.5 ps with 4,783 failing end points, all register to register (`make synth TOP=bnc_top`), against -748.0 ps and 4,738 at `29282ed`. Every failing path but 60 inside the RRT crosses a unit boundary: 2,559 pass the pool's same-cycle reservation and free answer, 1,753 the fabric request's valid and ready between the packet layer and the home tracker's intake, and 416 the RRT's directory choice into the RLD's port queue ("Results", whole block). `make pnr` has not been run.
+- The whole block at `a42efc1` misses 1667 ps by 789.5 ps with 4,783 failing end points, all register to register (`make synth TOP=bnc_top`), against -748.0 ps and 4,738 at `29282ed`. Every failing path but 60 inside the RRT crosses a unit boundary: 2,559 pass the pool's same-cycle reservation and free answer, 1,753 the fabric request's valid and ready between the packet layer and the home tracker's intake, and 416 the RRT's directory choice into the RLD's port queue ("Results", whole block).
 - The unit runs take their port budgets from `syn/port_budgets.tsv`, which follows the boundary rule of "Architecture", Unit boundaries: a flop-launched output leaves 80 % of the cycle to the receiver, and each same-cycle handshake that the section's table names gets the split given there. With these budgets at `29282ed`, `bnc_amap` (15.1 ps), `bnc_rld` (58.7 ps) and `bnc_exd` (31.1 ps) pass, `bnc_sla` (-619.2 ps), `bnc_fpl` (-25.6 ps) and `bnc_lbp` (-524.4 ps) fail only at the pool's reservation, allocation and free ports, and `bnc_ise`, `bnc_ucm` and `bnc_csr` broke the rule at five connections, which are now launched from flops. With the budgets at `766b178`, `bnc_csr` passes (55.3 ps) and `bnc_amap` passes (15.1 ps), and `bnc_ise` (-756.1 ps, 11 end points) and `bnc_ucm` (-1,095.0 ps, 28 end points) fail only at the pool's ports (before the registered pool handshake was merged), except `bnc_ucm`'s `req.ready` (-3.7 ps, five cells from the entry valid flags). The snoop engine's forwards and recalls now wait one more cycle for their CompAck answer, the uncached source holds UcAck and late answers while its completion queue is full, and uncached REQ credits return a cycle later; none of these is on a latency target. Timed from the whole-block netlist with the same budgets, `bnc_ht` misses by 1,586.2 ps and `bnc_rrt` by 1,675.5 ps at their connections to other units. abc maps each unit without knowing these budgets.
 - An independent reading review of the boundary rule and the home tracker's new stages ("Design review", cases B1 to B5) found faults in the tracker's ports and its socket snoop flow control. B1 to B3 and B5 are fixed: every `bnc_ht` port has a row of its own in the port budget table, the fabric response port is driven from an output register (a grant leaves one cycle later), the responses to the home are registered at the input, the request ready is worked out from registers, the directory's ready and the packet's data flag, and the map lookup is driven straight from the offered request. The socket request and snoop answer fields and the directory request are captured by their receivers, and the snoop arrival flag meets `sock.req_valid` in its last gates, as "Architecture", Unit boundaries, names. The link agent returns a SNP credit when the tracker answers the snoop, and the tracker holds back new snoop answers once a socket write has waited 64 cycles behind the write block. `ht_snoop_stream` keeps four snoops open while a PutM waits and checks that its WbMtoI reaches the socket within 400 cycles. On the final RTL the write left within 19 cycles in each of six rounds and the answer hold was never needed, so the hold is covered by its assertions only (`answer_hold_c` not reached). The `bnc_sla` and `bnc_exd` runs with the new rows, the address map with its fabric lookup at 47 %, and `make synth TOP=bnc_top` have not been run. B4 belongs to the pool's delayed grant and stays open.
 - `bnc_ht_fields.sv` (711 lines) and `bnc_ht_intake.sv` (660 lines) are past the 600 lines of logic at which a module is split. The split was left until after the registered pool handshake was merged, and was not made.
@@ -193,3 +194,9 @@ verification plan, design review and results.
 - The test step uses about 13,700 s of processor time. Its builds now run outside make's job server with their own compile jobs, but the four-node random tests take 390 to 480 s each, so on two cores the step would take well over the ten-minute aim. Every change to a four-node test recompiles the testbench module of each build, which in the small build still holds nearly every test. At `-O1` the small build's testbench module alone took more than 2,099 s of processor time to compile, more than the whole build at `-O0`, so that build stays at `-O0`.
 - `make formal` proves FIFO order and the pool allocator without a bound, the packet layer's replay and credit bounds to 16 cycles, the link agent's socket credit counts without a bound at the 64 credits per channel that "Interface", Link credits allows (the counters were 6 bits wide and wrapped at 64 until this proof found it), and RRT line ownership, single answers and whole merged-read lists to 10 cycles at 4 request entries. `make formal-long` proves the home tracker's one active entry per line and its chain to 8 cycles (669 s), which is too slow for CI; its harness assumes directory and socket answers only when asked, and a depth-8 run without that assumption failed in a trace that was not followed further. An RRT entry freed within a bound is not proved. The pool proof reads the allocator's internals by name, and the RRT, HT, link agent and packet layer proofs read named internal signals too.
 - `make coverage` has run the 72 unit and one-controller tests of its default set with coverage on, all passing. No four-node test has run with coverage on, so the ECC cover points are hit only in the directory unit tests. Verilator counts the points of a function that only sets a parameter (the CRC-32C matrix, the SECDED masks, two tables of the packet layer) and of an arm whose only statement is a `return` as never reached, although the second kind runs, so `common` has 72.1 % of its lines and 29 points of the block never read as hit; they are not excluded, because they are none of the excluded kinds. Empty case defaults in the RRT entry (`bnc_rrt_entry`, the directory context and the fabric response opcode) and in the home tracker's intake are not excluded, because no checker asserts that they are unreachable. `cp_recall_entry_wait` and `cp_replay_buffer_full` are each hit by one test only (`rrt_directed`, `fpl_replay_full_nak`). In CI the test step counts coverage in the unit and one-controller builds, and the coverage step merges those counts with `make coverage-merge`, which has not yet run in a whole `.ci/run`. The run of `make coverage` took 7,314 s from its start to the last merge with one build at a time on a loaded machine, in four batches reordered by hand, so the time of one clean run, and so its cost in CI, is not known. The cover points name internal RTL signals, so a renamed signal breaks every build that binds their checker.
+- `make pnr` is not built, so no layout has been made. Routing, router DRC, and setup and hold after clock tree synthesis and hold repair at the slow and fast corners are all unchecked, and a release needs them.
+- No test runs the synthesized netlist. The top-level test on the netlist and the start from X in Icarus, which must leave reset with every control output known, are not built.
+- Hold is checked only before layout (`make synth`), with ideal clocks, 0 ps minimum port delays and no hold repair. On the RTL of `9e08879`, `bnc_csr` misses it by 14.1 ps at 648 end points, each a flop that captures an input port with no cell between, and `bnc_amap` and `bnc_lbp` meet it. No other unit and not `bnc_top` has been checked for hold.
+- The reset is timed only before layout, through the buffers that abc inserts, because no layout builds its tree. `bnc_lbp` misses setup by 358.1 ps from `rst_n` to its six ready outputs, which the pool gates with the reset while the port budget table gives them the 80 % of a flop-launched output. The unit runs give `rst_n` the 20 % of the table's default row, against 30 % in `syn/bnc_top.sdc`, so a unit's reset paths are timed against less input delay than the top gives them. `make synth TOP=bnc_top` has not been run with the reset timed.
+- `bnc_amap` misses setup by 2.5 ps on the RTL of `9e08879` (`make synth TOP=bnc_amap`), from `fab.lookup_addr` into the hit register of its fabric lookup.
+- At the fast corner OpenSTA leaves out the one non-unate arc that the ASAP7 fast-corner XOR and XNOR cells have beyond the slow-corner ones, so those cells are timed there on their unate arcs only. The RAM macros' Liberty files have one corner, which the timing script uses for both.
