@@ -494,9 +494,12 @@ ahead of it, which gives that way back.
      - ``bnc_fpl``
      - Output flop of the fabric flit.
 
-The link agent's stages and the packet layer's stages are as built. A packet
-that is valid at the packet layer's input in cycle *t* is on the fabric in
-cycle *t* + 3. The RLD answers a lookup six cycles after it starts in
+Cycle 1 starts with the edge that samples the incoming flit into the input
+flop, and the last cycle ends with the edge that samples the outgoing flit at
+the partner, so the number of the last cycle is the path length as the
+measured results count it. The link agent's stages and the packet layer's
+stages are as built. A packet that is valid at the packet layer's input in
+cycle *t* is on the fabric in cycle *t* + 3. The RLD answers a lookup six cycles after it starts in
 ``MAP1`` when the bank is idle, so by design an unloaded read leaves the RRT
 in cycle 9 instead of ``RES`` and reaches the fabric in cycle 12, which is
 the specification's limit. ``make test-top_latency`` measures 12 cycles on
@@ -591,7 +594,7 @@ the state held by the line's active entry and drops the lookup result.
      - Output flop of the socket flit.
 
 The packet layer's stages (the HT sees the request in cycle 5 when the flit
-was on the pins in cycle 1), the bank pipeline (a lookup presented in cycle
+entered the input flop in cycle 1), the bank pipeline (a lookup presented in cycle
 *t* is arbitrated in *t* + 1 and answered in *t* + 6) and the link agent's
 stages (a request taken in cycle *t* is on the link in *t* + 2) are as
 built, and so are the HT stages. The stages add up to 16 cycles, against

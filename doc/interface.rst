@@ -359,7 +359,12 @@ gathered after ``STATUS.ENABLED``.
 
 A snoop's SNP credit becomes due when the controller answers the snoop,
 not when it leaves the receive buffer, so the four SNP credits also bound
-the socket snoops open at the controller.
+the socket snoops open at the controller. The credit is returned three
+cycles after the home tracker's answer is taken into the link agent, where
+the answer may still wait behind the tracker's earlier messages to the
+socket, for RSP or DAT credit and, with data, for its pool read. The credit
+can therefore reach the socket before the flit that carries the answer, by
+a number of cycles that has no bound.
 
 A request frees its receive buffer, and its REQ credit becomes due, when it
 leaves the link agent's dispatch. A UcRd, UcWr or IntMsg that enters the
@@ -483,6 +488,7 @@ requests, so the data of a later write never comes before the data of an
 earlier one. A completion with data is two ``CMP`` beats, and a snoop response
 with data is two ``SNP`` beats. The beats of one transfer go in consecutive
 data slots, beat 0 first, with no beat of another transfer between them.
+Flits without a beat may come between them.
 Uncached data takes one beat (beat 0) with the eight bytes in bits 63:0.
 Bits 255:64 are ignored.
 
@@ -592,8 +598,10 @@ within ``SL_FIRST_RSP_BOUND`` cycles of the completion it acknowledges.
 These bounds are counted in rising clock edges at the responder's ports. The
 count starts after the edge that samples the flit carrying the request or
 snoop, or for a CompAck the flit carrying the completion (its last beat if it
-has data). It ends with the edge that samples the flit carrying the
-response, and that edge is counted, so a response in the next flit counts 1.
+has data). For a request with data, the count starts after the edge that
+samples the flit with its last beat. It ends with the edge that samples the
+flit carrying the response, and that edge is counted, so a response in the
+next flit counts 1.
 The channel of the count is the channel of the response that is actually
 sent: RSP for Defer, Cmp, CompAck, RspI and RspS, and DAT for a completion
 or snoop answer with data (an error completion with data included), whose
@@ -1041,7 +1049,8 @@ whenever the ack advances. When the count reaches ``LINK_CTRL.LIMIT`` the
 link has failed. The port logs a fatal link error and sets
 ``LINK_STATUS.FAILED``, which stays set until reset. The port goes on
 sending and replaying, because the block has no second path for the traffic.
-A nak or an ack outside the window of stored flits is ignored.
+A nak or an ack outside the window of stored flits is ignored. A nak while
+no flit is stored is ignored and is no replay.
 
 Fabric credits
 ~~~~~~~~~~~~~~
@@ -1128,7 +1137,9 @@ and received the CompAck, and is then served.
 
 A PutM from the owner is written to the home's socket and answered with
 WbAck. A PutM from a node that is not the owner is answered with WbAck with
-``stale`` set and the data is dropped. A stale WbAck means that a forward was
+``stale`` set and the data is dropped. A PutM whose lookup is unknown is
+answered with ErrRsp, and the writer drops the data and frees its entry as
+on a WbAck. A stale WbAck means that a forward was
 or will be sent to that node, so the node keeps the data until it has served
 that forward. A new request of the node for the same line is not sent until
 the WbAck has arrived and, after a stale WbAck, the forward has been served.
@@ -1217,8 +1228,9 @@ request when the address is homed on the target, the range's firewall admits
 the sending node, and a UcRd or UcWr falls in an uncached range. Otherwise it
 answers UcErr and logs a ``DECODE`` error (see "Errors").
 
-The target issues the operations to its socket in the order in which they
-arrived, with the address and ``info`` of the fabric request. A UcWr carries
+The target issues the operations of each source to its socket in the order
+in which they arrived, with the address and ``info`` of the fabric request.
+The order between sources is free. A UcWr carries
 its beat, poisoned if the fabric packet was poisoned. The target has at most
 eight operations outstanding on its socket, and at most one UcRd. A request
 that finds no free entry waits in the packet layer, which can hold back REQ
@@ -1285,7 +1297,9 @@ Timeout
 Each sent operation has a timer, which starts when its packet is handed to
 the packet layer and counts every cycle. When it reaches
 ``UC_TIMEOUT.CYCLES`` before the answer arrives, the operation times out and
-a ``TIMEOUT`` error is logged with the operation's address. A UcRd that times
+a ``TIMEOUT`` error is logged with the operation's address. An operation
+times out against the ``UC_TIMEOUT`` value of the cycle in which it was
+sent. A UcRd that times
 out is completed with one ``CMP`` beat with ``error`` and ``poison`` set and
 state I. A UcWr or IntMsg has already been completed, so nothing more is sent
 to the socket. With no other uncached operation to that destination ahead of
@@ -1416,8 +1430,8 @@ the second cycle of the access phase, together with ``prdata``. A transfer to
 an offset outside the map below, or not aligned to a word, completes with
 ``pslverr`` high, reads 0 and changes nothing. Unused words inside a
 register array read 0 and ignore writes without an error. Reserved bits read
-0 and ignore writes. A write changes only the bytes whose ``pstrb`` bit is
-set.
+0 and ignore writes. A write to a register other than RC changes only the
+bytes whose ``pstrb`` bit is set.
 
 You program ``NODE``, ``ROUTE`` and ``AMAP`` before you set ``CTRL.ENABLE``
 and leave them unchanged afterwards, because changing a node number, a route
@@ -1439,8 +1453,8 @@ of a register write sees either the old or the new value.
    * - W1S
      - Writing 1 sets the bit, writing 0 has no effect.
    * - RC
-     - Read only. Any write clears the register to 0, and events of the same
-       cycle are counted after the clear.
+     - Read only. Any write, whatever its ``pstrb``, clears the register to
+       0, and events of the same cycle are counted after the clear.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1602,8 +1616,10 @@ of a register write sees either the old or the new value.
      - ``COUNT``
      - 31:0
      - RC, 0
-     - Event count, saturating at 0xFFFFFFFF. n = 0 remote reads sent,
-       1 home requests received, 2 directory evictions, 3 replays.
+     - Event count, saturating at 0xFFFFFFFF. n = 0 counts RdShared, RdOwn
+       and Upgrade packets sent, 1 coherent requests (PutM included) taken
+       by the home, 2 export directory evictions, and 3 replays started, by
+       nak or by timer.
    * - ``ERR_LOG[c]`` + 0x0
      - ``ADDR_LO``
      - 31:0
@@ -1708,8 +1724,11 @@ and log 0.
        ``LINK_FATAL``.
    * - ``DECODE``
      - Address map status in bits 1:0 (1 no range, 2 firewall, 3 homed on
-       this node), wrong access kind in bit 2, requesting node in bits 12:8,
-       bit 16 set for a fabric request.
+       this node), wrong access kind in bit 2, requesting node in bits 12:8
+       (this node for a socket request), bit 16 set for a fabric request.
+       For a request that fails several checks, bits 1:0 give the first
+       failing check in the order no range, firewall, homed on this node,
+       and bit 2 is set only for a request that the map admits.
    * - ``POISON``
      - Bit 0 set when the line came from a fabric port. Bit 1 set when a
        forward found no data at this node, neither in the socket nor in a
@@ -1809,8 +1828,8 @@ Where requests meet
      - The read returns the written value, unless the write timed out or
        was refused.
    * - Uncached operations of several nodes at one target
-     - Performed on the target's socket in the order of their arrival. The
-       order between source nodes is free.
+     - The target issues the operations of each source in the order in
+       which they arrived. The order between sources is free.
    * - An answer that arrives as its operation times out
      - Either outcome. The socket gets exactly one completion.
    * - Uncached operations and coherent requests
@@ -1818,7 +1837,7 @@ Where requests meet
    * - Packets to one node on the two ports
      - Order free.
    * - An error of a class in the cycle its ``ERR_STATUS`` bit is cleared
-     - The bit stays set.
+     - The bit stays set, and the error's address and detail are captured.
    * - Several errors of one class in one cycle
      - ``COUNT`` adds all of them. Which one's address is captured is free.
    * - A write to ``EVENT[n]`` or ``COUNT`` in the cycle of an increment

@@ -132,6 +132,11 @@ verification plan, design review and results.
 
 ## Measured results
 
+The request-path and home-path figures count the cycles from the edge that
+samples the incoming flit to the edge that samples the first outgoing flit.
+The read-rate figures are measured with `ROUTE` at 2 (both ports) for every
+node.
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states in 209 s at `29282ed` (8 cores at a load of 12 to 23) | `make model` |
