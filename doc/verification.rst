@@ -103,7 +103,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
    * - ``csr_amap``
      - Register access over APB, including an access in the first cycle
        after reset, and address map lookups with overlapping ranges against
-       a reference copy of the map.
+       a reference copy of the map. Reads at each unaligned offset of
+       registers in every window (control, error logs, events, routes and
+       address map) answer with ``pslverr`` and 0.
      - written
    * - ``lbp_traffic``
      - Line buffer pool: reservations per class until refused, the UC read

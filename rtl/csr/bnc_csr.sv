@@ -387,7 +387,7 @@ module bnc_csr
       prdata <= '0;
       pslverr <= 1'b0;
     end else if (access) begin
-      prdata <= pwrite ? '0 : read_data;
+      prdata <= (pwrite || !sel_valid) ? '0 : read_data;
       pslverr <= !sel_valid;
     end
   end

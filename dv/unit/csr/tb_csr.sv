@@ -143,6 +143,23 @@ module tb_csr;
     penable <= 1'b0;
   endtask
 
+  // Read a register aligned, expecting its value, then at each unaligned
+  // offset inside its word, expecting an error and 0
+  task automatic check_unaligned_reads(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] value,
+                                       input string what);
+    logic [31:0] data;
+    logic err;
+    for (int offset = 1; offset < 4; offset++) begin
+      apb_read(addr, data, err);
+      check(!err && data == value, $sformatf("%s at %03h read %h", what, addr, data));
+      apb_read(addr + APB_ADDR_W'(offset), data, err);
+      check(err, $sformatf("%s: unaligned read of %03h without an error", what,
+                           addr + APB_ADDR_W'(offset)));
+      check(data == '0, $sformatf("%s: unaligned read of %03h returned %h", what,
+                                  addr + APB_ADDR_W'(offset), data));
+    end
+  endtask
+
   // Reference copy of the address map
   typedef struct {
     bit valid;
@@ -378,6 +395,18 @@ module tb_csr;
       check(data[NODE_ID_LSB+:NODE_W] == 5'(my_node), "refused write left the node ID alone");
     end
 
+    $display("tb_csr: unaligned reads of every window");
+    apb_write(REG_AMAP_BASE + APB_ADDR_W'(5 * AMAP_STRIDE + AMAP_REG_FIREWALL), 32'hA5A5_A5A5);
+    ref_map[5].firewall = 32'hA5A5_A5A5;
+    check_unaligned_reads(REG_AMAP_BASE + APB_ADDR_W'(5 * AMAP_STRIDE + AMAP_REG_FIREWALL),
+                          32'hA5A5_A5A5, "firewall of range 5");
+    check_unaligned_reads(REG_AMAP_BASE + APB_ADDR_W'(7 * AMAP_STRIDE + AMAP_REG_LIMIT),
+                          ref_map[7].limit, "limit of range 7");
+    check_unaligned_reads(REG_ID, BNC_ID_VALUE, "ID");
+    check_unaligned_reads(REG_NODE, (32'd16 << NODE_COUNT_LSB) | my_node, "NODE");
+    check_unaligned_reads(REG_UC_TIMEOUT, 32'd8192, "UC_TIMEOUT");
+    check_unaligned_reads(REG_ROUTE_BASE + APB_ADDR_W'(4 * 2), 32'd2, "route 2");
+
     $display("tb_csr: %0d lookups on both ports", LOOKUPS);
     for (int a = 0; a < 64; a++) begin
       int r;
@@ -445,6 +474,12 @@ module tb_csr;
     check(data == 2, $sformatf("event 0 count %0d", data));
     apb_read(REG_EVENT_BASE + 8, data, err);
     check(data == 1, "event 2 count");
+    check_unaligned_reads(REG_ERR_LOG_BASE + ERR_LOG_STRIDE * 1 + ERR_LOG_COUNT, 32'd3,
+                          "error count of class 1");
+    check_unaligned_reads(REG_ERR_LOG_BASE + ERR_LOG_STRIDE * 1 + ERR_LOG_ADDR_LO, 32'h3456_7890,
+                          "first error address of class 1");
+    check_unaligned_reads(REG_EVENT_BASE, 32'd2, "event 0");
+    check_unaligned_reads(REG_ERR_STATUS, 32'h2, "ERR_STATUS");
     apb_write(REG_ERR_STATUS, 32'h2);
     repeat (3) @(posedge clk);
     check(!irq_err, "interrupt cleared");
