@@ -1032,13 +1032,16 @@ On a nak the transmitter rewinds to ``ack`` + 1 and sends every stored flit
 again in order before any new one. If the ack has not advanced for
 ``LINK_CTRL.TIMEOUT`` cycles while flits are stored, the transmitter replays
 from its oldest stored flit. This covers a nak that was lost to a CRC error.
+A ``TIMEOUT`` written below the cycles already waited starts a replay at
+once.
 A replayed flit carries the current ``ack``, ``nak`` and credit counts and a
 CRC computed afresh. A flit that is acked while the replay runs can still be
 sent again, and the receiver drops it as a duplicate. While the ack stays
 stalled the timer starts a new replay every ``LINK_CTRL.TIMEOUT`` cycles.
 Each replay, by nak or by timer, increments a replay count, which is cleared
 whenever the ack advances. When the count reaches ``LINK_CTRL.LIMIT`` the
-link has failed. The port logs a fatal link error and sets
+link has failed, and a ``LIMIT`` written at or below the count fails the link
+at the next replay. The port logs a fatal link error and sets
 ``LINK_STATUS.FAILED``, which stays set until reset. The port goes on
 sending and replaying, because the block has no second path for the traffic.
 A nak or an ack outside the window of stored flits is ignored.

@@ -356,6 +356,27 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        class reserved, nothing is logged or cancelled, and the stash must
        run dry while the packet layer asks.
      - written
+   * - ``fpl_replay_period``
+     - The ack of one port held back with one flit stored, at ``TIMEOUT``
+       80, 203 and 214. The first replay leaves the port ``TIMEOUT`` + 2
+       cycles after the flit's first send and every later one ``TIMEOUT``
+       cycles after the one before. With a stream of flits stored, the first
+       replay starts ``TIMEOUT`` cycles after the ack last advanced.
+     - written
+   * - ``fpl_timeout_lowered``
+     - ``TIMEOUT`` written from 2000 to 44 when the ack has stood still for
+       123 cycles. A replay starts in the cycle of the write and then every
+       44 cycles.
+     - written
+   * - ``fpl_nak_empty``
+     - An idle flit corrupted while nothing is stored, so that the partner
+       naks once. No replay starts or is counted, and with ``LIMIT`` 2 a
+       later stall fails the link at its second timer replay, not its first.
+     - written
+   * - ``fpl_limit_lowered``
+     - ``LIMIT`` written from 0 to 1, 2, 3 and 5 after 9 to 12 replays of a
+       stall. The link fails at the next replay with one ``LINK_FATAL`` log.
+     - written
    * - ``sla_directed``
      - Socket link agent, directed cases in one run: credit offer after
        enable, four requests in one flit, Defer within its bound while the

@@ -17,10 +17,7 @@ module bnc_fpl_cover_chk
   logic [FAB_PORTS-1:0] window_full;
 
   assign nak_sent = bnc_fpl.local_nak & bnc_fpl.local_nak_taken;
-  assign nak_replay = {
-    bnc_fpl.g_port[1].u_tx.ack_ok && bnc_fpl.g_port[1].u_tx.far_nak,
-    bnc_fpl.g_port[0].u_tx.ack_ok && bnc_fpl.g_port[0].u_tx.far_nak
-  };
+  assign nak_replay = {bnc_fpl.g_port[1].u_tx.nak_replay, bnc_fpl.g_port[0].u_tx.nak_replay};
   assign timer_replay = {
     bnc_fpl.g_port[1].u_tx.timer_expired, bnc_fpl.g_port[0].u_tx.timer_expired
   };

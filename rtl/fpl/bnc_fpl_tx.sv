@@ -390,6 +390,7 @@ module bnc_fpl_tx
   logic                         ack_ok;
   logic                         ack_advance;
   seq_t                         acked_next;
+  logic                         nak_replay;
   logic                         replay_active_q;
   seq_t                         replay_pointer_q;
   logic                         replay_read;
@@ -399,6 +400,7 @@ module bnc_fpl_tx
   logic                         timer_expired;
   logic    [LINK_TIMEOUT_W-1:0] timer_q;
   logic    [  LINK_LIMIT_W-1:0] replay_count_q;
+  logic                         limit_reached;
   logic                         link_failed_q;
   logic                         ram_enable;
   logic                         ram_write;
@@ -412,8 +414,12 @@ module bnc_fpl_tx
   assign ack_advance    = ack_ok && (ack_step != '0);
   assign acked_next     = ack_ok ? far_ack : acked_q;
 
-  assign timer_expired  = (replay_timeout != '0) && (timer_q == replay_timeout);
-  assign replay_trigger = (ack_ok && far_nak) || timer_expired;
+  // Replay on a nak that leaves flits stored, or when the timer reaches the
+  // timeout. The compare is at or past, so a timeout lowered under a stall
+  // fires at once.
+  assign nak_replay     = ack_ok && far_nak && (ack_step != unacked);
+  assign timer_expired  = (replay_timeout != '0) && (unacked != '0) && (timer_q >= replay_timeout);
+  assign replay_trigger = nak_replay || timer_expired;
   assign replay_read    = replay_active_q && (replay_pointer_q != next_seq_q);
 
   always_ff @(posedge clk) begin
@@ -433,10 +439,11 @@ module bnc_fpl_tx
         far_adv_q <= far_credit;
       end
 
-      // Restart the timer on progress or replay
+      // Restart the timer on progress or replay. It counts the cycle that
+      // follows as the first, and holds at its top value.
       if (ack_advance || replay_trigger || (unacked == '0)) begin
-        timer_q <= '0;
-      end else begin
+        timer_q <= LINK_TIMEOUT_W'(1);
+      end else if (timer_q != '1) begin
         timer_q <= timer_q + 1'b1;
       end
 
@@ -461,16 +468,19 @@ module bnc_fpl_tx
       end else if (replay_trigger && (replay_count_q != '1)) begin
         replay_count_q <= replay_count_q + 1'b1;
       end
-      if (replay_trigger && (replay_limit != '0) && (replay_count_q + 1'b1 == replay_limit)) begin
+      if (replay_trigger && limit_reached) begin
         link_failed_q <= 1'b1;
       end
     end
   end
 
+  // Fail on the replay that takes the count to the limit, or past a limit
+  // lowered under a stall
+  assign limit_reached = (replay_limit != '0) && (replay_count_q >= replay_limit - 1'b1);
+
   assign replay_start = replay_trigger;
   assign link_failed = link_failed_q;
-  assign link_fail_pulse = replay_trigger && !link_failed_q && (replay_limit != '0) &&
-                           (replay_count_q + 1'b1 == replay_limit);
+  assign link_fail_pulse = replay_trigger && !link_failed_q && limit_reached;
 
   // -------------------------------------------------------------------------
   // Sequence, CRC fold and output flop

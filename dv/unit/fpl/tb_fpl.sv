@@ -574,6 +574,7 @@ module tb_fpl
   int      crc_logs                  [   DUTS];
   int      crc_port_logs             [   DUTS] [  PORTS];
   int      other_logs                [   DUTS];
+  int      fatal_logs                [   DUTS];
   int      poison_logs               [   DUTS];
   int      poison_delivered          [   DUTS];
   int      poison_pending            [   DUTS] [   pa_t];
@@ -582,6 +583,7 @@ module tb_fpl
   int      full_nak_replays;
   bit      first_cycle_push = 1'b0;
   bit      data_only = 1'b0;
+  bit      mixed_traffic = 1'b1;
   int      class_limit               [LB_CLASSES] = '{default: 1 << 20};
   int      both_ports_data           [   DUTS];
   int      back_to_back              [   DUTS] [  PORTS];
@@ -884,6 +886,7 @@ module tb_fpl
             else if (--poison_pending[d][err_addr[d]] == 0) poison_pending[d].delete(err_addr[d]);
           end else begin
             other_logs[d]++;
+            if (err_class[d] == ERR_LINK_FATAL) fatal_logs[d]++;
           end
         end
         if (event_pulse[d][int'(EV_REPLAY)]) replay_events[d]++;
@@ -1195,6 +1198,223 @@ module tb_fpl
     end
   endtask
 
+  // Sequenced flits at the output of node 0 port 0, and the replay starts,
+  // ack steps and link failure inside its transmitter
+  bit     watch_on = 1'b0;
+  longint watch_sends[$];
+  longint watch_starts[$];
+  longint last_advance;
+  longint failed_at;
+
+  always @(posedge clk) begin
+    if (rst_n && watch_on) begin
+      if (tx_valid[0][0] && tx_flit[0][0].sb.ftype != FT_IDLE) watch_sends.push_back(cycle);
+      if (g_dut_replay_start(0, 0)) watch_starts.push_back(cycle);
+      if (g_dut[0].u_fpl.g_port[0].u_tx.ack_advance) last_advance = cycle;
+      if (cfg[0].link_failed[0] && failed_at < 0) failed_at = cycle;
+    end
+  end
+
+  // Print a list of cycles
+  function automatic string cycle_list(input longint cycles[$]);
+    string text;
+    text = "";
+    foreach (cycles[i]) text = {text, (i == 0) ? "" : " ", $sformatf("%0d", cycles[i])};
+    return text;
+  endfunction
+
+  // Bring the link up with node 0 sending on port 0 and node 1 on port 1
+  // only, then stop every flit from node 1 to node 0 on port 0, so that the
+  // ack of node 0 port 0 stands still
+  task automatic stall_ack_setup();
+    mixed_traffic = 1'b0;
+    set_links(3, 0, 0);
+    for (int n = 0; n < MAX_NODES; n++) begin
+      route[0][n] = ROUTE_PORT0;
+      route[1][n] = ROUTE_PORT1;
+    end
+    source_rate = '{0, 0, 0, 0, 0, 0};
+    start(20);
+    run_cycles(200);
+    link_drop[2] = 1000;
+    run_cycles(20);
+    watch_sends.delete();
+    watch_starts.delete();
+    last_advance = -1;
+    failed_at = -1;
+    watch_on = 1'b1;
+  endtask
+
+  // Send one forward from node 0 and wait until it has left port 0
+  task automatic send_one_stored();
+    int waited;
+    make_packet(0, 2);
+    waited = 0;
+    while (watch_sends.size() == 0 && waited < 200) begin
+      run_cycles(1);
+      waited++;
+    end
+    if (watch_sends.size() == 0) fail("the forward never left port 0");
+  endtask
+
+  // Let the ack through again and deliver what is left
+  task automatic stall_ack_end(input string label);
+    link_drop[2] = 0;
+    run_cycles(100);
+    watch_on = 1'b0;
+    drain(label);
+  endtask
+
+  // The replay timer starts a replay every TIMEOUT cycles while the ack is
+  // stalled, the first one TIMEOUT cycles after the flit was stored or after
+  // the ack last advanced. A replay leaves the port two cycles later than a
+  // new flit would, for the replay buffer read.
+  task automatic test_replay_period();
+    localparam int Timeout[3] = '{80, 203, 214};
+    foreach (Timeout[t]) begin
+      replay_timeout = LINK_TIMEOUT_W'(Timeout[t]);
+      replay_limit = '0;
+      stall_ack_setup();
+      send_one_stored();
+      run_cycles(6 * Timeout[t] + 20);
+      $display("%s: TIMEOUT %0d, the stored flit sent at %s", name, Timeout[t],
+               cycle_list(watch_sends));
+      if (watch_sends.size() < 6) fail($sformatf("only %0d sends of the stored flit", watch_sends.size()));
+      if (watch_sends[1] - watch_sends[0] != longint'(Timeout[t] + 2))
+        fail($sformatf(
+             "first replay %0d cycles after the first send, expected %0d",
+             watch_sends[1] - watch_sends[0],
+             Timeout[t] + 2
+             ));
+      for (int i = 2; i < watch_sends.size(); i++) begin
+        if (watch_sends[i] - watch_sends[i-1] != longint'(Timeout[t]))
+          fail($sformatf(
+               "replays %0d cycles apart, expected %0d", watch_sends[i] - watch_sends[i-1], Timeout[t]
+               ));
+      end
+      if (watch_starts.size() != watch_sends.size() - 1)
+        fail($sformatf("%0d replay starts for %0d replays", watch_starts.size(), watch_sends.size() - 1));
+      stall_ack_end("replay_period");
+    end
+
+    // Stop the ack while a stream of forwards keeps flits stored
+    replay_timeout = LINK_TIMEOUT_W'(80);
+    stall_ack_setup();
+    link_drop[2] = 0;
+    run_cycles(50);
+    source_rate = '{0, 0, 700, 0, 0, 0};
+    generate_on = 1'b1;
+    run_cycles(300);
+    watch_starts.delete();
+    link_drop[2] = 1000;
+    generate_on = 1'b0;
+    run_cycles(200);
+    $display("%s: ack last advanced at %0d, replays started at %s", name, last_advance,
+             cycle_list(watch_starts));
+    if (watch_starts.size() < 2) fail("no replays after the ack stopped");
+    if (g_dut[0].u_fpl.g_port[0].u_tx.unacked == '0) fail("nothing stored after the ack stopped");
+    if (watch_starts[0] - last_advance != 80)
+      fail($sformatf("first replay %0d cycles after the ack last advanced, expected 80",
+                     watch_starts[0] - last_advance));
+    if (watch_starts[1] - watch_starts[0] != 80)
+      fail($sformatf("second replay %0d cycles after the first, expected 80",
+                     watch_starts[1] - watch_starts[0]));
+    stall_ack_end("replay_period");
+  endtask
+
+  // A TIMEOUT lowered under a stall below the time already waited replays at
+  // once, and then every new TIMEOUT cycles
+  task automatic test_timeout_lowered();
+    longint written;
+    replay_timeout = LINK_TIMEOUT_W'(2000);
+    replay_limit = '0;
+    stall_ack_setup();
+    send_one_stored();
+    run_cycles(123);
+    @(negedge clk);
+    replay_timeout = LINK_TIMEOUT_W'(44);
+    written = cycle;
+    run_cycles(200);
+    $display("%s: TIMEOUT lowered to 44 at %0d, replays started at %s", name, written,
+             cycle_list(watch_starts));
+    if (watch_starts.size() < 3) fail("too few replays after TIMEOUT was lowered");
+    if (watch_starts[0] != written)
+      fail($sformatf("first replay %0d cycles after TIMEOUT was lowered", watch_starts[0] - written));
+    if (watch_starts[1] - watch_starts[0] != 44 || watch_starts[2] - watch_starts[1] != 44)
+      fail("replays not 44 cycles apart after TIMEOUT was lowered");
+    stall_ack_end("timeout_lowered");
+  endtask
+
+  // A nak that reaches node 0 while it stores no flit starts no replay and
+  // counts nothing, so with LIMIT 2 the link fails at the second timer
+  // replay of a later stall, not the first
+  task automatic test_nak_empty();
+    replay_timeout = LINK_TIMEOUT_W'(100);
+    replay_limit = LINK_LIMIT_W'(2);
+    mixed_traffic = 1'b0;
+    set_links(3, 0, 0);
+    for (int n = 0; n < MAX_NODES; n++) begin
+      route[0][n] = ROUTE_PORT0;
+      route[1][n] = ROUTE_PORT1;
+    end
+    source_rate = '{0, 0, 0, 0, 0, 0};
+    start(20);
+    run_cycles(200);
+    failed_at = -1;
+    watch_starts.delete();
+    watch_on = 1'b1;
+    corrupt_once(0, int'(FT_IDLE), 1'b0);
+    run_cycles(50);
+    $display("%s: idle flit corrupted, %0d CRC logs at node 1, %0d naks back", name, crc_logs[1],
+             mon_naks[2]);
+    if (crc_logs[1] != 1 || mon_naks[2] != 1) fail("node 1 did not nak the corrupted idle flit once");
+    if (watch_starts.size() != 0 || replay_events[0] != 0)
+      fail("a nak with no flit stored started a replay");
+    if (cfg[0].link_failed[0] || fatal_logs[0] != 0) fail("a nak with no flit stored failed the link");
+
+    // Stall the ack with one flit stored
+    link_drop[2] = 1000;
+    run_cycles(20);
+    watch_sends.delete();
+    send_one_stored();
+    while (watch_starts.size() < 1) run_cycles(1);
+    run_cycles(5);
+    if (cfg[0].link_failed[0] || fatal_logs[0] != 0) fail("LIMIT 2 failed the link at the first replay");
+    while (watch_starts.size() < 2) run_cycles(1);
+    run_cycles(5);
+    if (!cfg[0].link_failed[0] || fatal_logs[0] != 1)
+      fail($sformatf("LIMIT 2 at the second replay: failed %0b, %0d LINK_FATAL logs",
+                     cfg[0].link_failed[0], fatal_logs[0]));
+    stall_ack_end("nak_empty");
+  endtask
+
+  // A LIMIT lowered under a stall to or below the replays already counted
+  // fails the link at the next replay, with one LINK_FATAL log
+  task automatic test_limit_lowered();
+    localparam int Limit[4] = '{1, 2, 3, 5};
+    foreach (Limit[l]) begin
+      int counted;
+      replay_timeout = LINK_TIMEOUT_W'(40);
+      replay_limit = '0;
+      stall_ack_setup();
+      send_one_stored();
+      while (watch_starts.size() < 9 + l) run_cycles(1);
+      run_cycles(10);
+      @(negedge clk);
+      replay_limit = LINK_LIMIT_W'(Limit[l]);
+      counted = watch_starts.size();
+      run_cycles(300);
+      $display("%s: LIMIT %0d written after %0d replays, failed at %0d, replays started at %s",
+               name, Limit[l], counted, failed_at, cycle_list(watch_starts));
+      if (failed_at < 0) fail($sformatf("LIMIT lowered to %0d never failed the link", Limit[l]));
+      else if (watch_starts.size() <= counted || failed_at != watch_starts[counted] + 1)
+        fail($sformatf("LIMIT %0d failed the link at %0d, not at the next replay", Limit[l], failed_at));
+      if (fatal_logs[0] != 1) fail($sformatf("%0d LINK_FATAL logs, expected 1", fatal_logs[0]));
+      stall_ack_end("limit_lowered");
+      fatal_logs[0] = 0;
+    end
+  endtask
+
   task automatic test_replay();
     set_links(4, 8, 4);
     randomize_routes();
@@ -1330,7 +1550,8 @@ module tb_fpl
         fail($sformatf("dut %0d counted %0d of %0d replays", d, replay_events[d], replay_starts[d]
              ));
     end
-    if (poison_delivered[0] + poison_delivered[1] == 0) fail("no poisoned line was sent");
+    if (mixed_traffic && poison_delivered[0] + poison_delivered[1] == 0)
+      fail("no poisoned line was sent");
     $display("%s: poisoned lines logged %0d/%0d, replays counted %0d/%0d", name, poison_logs[0],
              poison_logs[1], replay_events[0], replay_events[1]);
   endtask
@@ -1351,6 +1572,7 @@ module tb_fpl
     for (int d = 0; d < DUTS; d++) begin
       crc_logs[d] = 0;
       other_logs[d] = 0;
+      fatal_logs[d] = 0;
       replay_events[d] = 0;
       replay_starts[d] = 0;
       frees[d] = 0;
@@ -1378,6 +1600,10 @@ module tb_fpl
       "fpl_pool_stall": test_pool_stall();
       "fpl_error_count": test_error_count();
       "fpl_alloc_refill": test_alloc_refill();
+      "fpl_replay_period": test_replay_period();
+      "fpl_timeout_lowered": test_timeout_lowered();
+      "fpl_nak_empty": test_nak_empty();
+      "fpl_limit_lowered": test_limit_lowered();
       default: fail($sformatf("unknown test %s", name));
     endcase
     check_errors("end of test");
@@ -1390,10 +1616,13 @@ module tb_fpl
     $display(
         "%s: released buffers freed %0d, %0d of them sent twice, %0d shared sends on two ports",
         name, frees[0] + frees[1], shared_frees[0] + shared_frees[1], cross_port_shares);
-    if (frees[0] + frees[1] == 0) fail("no released buffer was freed");
-    if (shared_frees[0] + shared_frees[1] == 0) fail("no buffer sent twice was freed");
-    if (cross_port_shares == 0) fail("no buffer was sent twice on two ports");
-    if (ise_reports == 0) fail("no snoop engine packet was reported read");
+    // Check the random mix reached every kind of buffer use
+    if (mixed_traffic) begin
+      if (frees[0] + frees[1] == 0) fail("no released buffer was freed");
+      if (shared_frees[0] + shared_frees[1] == 0) fail("no buffer sent twice was freed");
+      if (cross_port_shares == 0) fail("no buffer was sent twice on two ports");
+      if (ise_reports == 0) fail("no snoop engine packet was reported read");
+    end
     $display("%s: link model corrupted %0d and dropped %0d flits", name,
              corrupted[0] + corrupted[1] + corrupted[2] + corrupted[3],
              dropped[0] + dropped[1] + dropped[2] + dropped[3]);
