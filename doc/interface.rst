@@ -607,6 +607,11 @@ Every socket request to the controller is completed within
 within ``FAB_DELIVERY_BOUND`` cycles, no link has failed, and the socket
 meets its own bounds. A request entry that is still active after
 ``REQ_COMPLETION_BOUND`` cycles logs a request timeout and stays active.
+The controller ages its entries in steps of 1,093 cycles, so
+``ERR_STATUS.TIMEOUT`` is set between ``REQ_COMPLETION_BOUND`` + 29 and
+``REQ_COMPLETION_BOUND`` + 1,121 cycles after the entry was opened, and never
+sooner than ``REQ_COMPLETION_BOUND`` + 29 cycles after the flit that carried
+the request.
 
 CompAck
 ~~~~~~~

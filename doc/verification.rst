@@ -194,7 +194,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        answer has none, and dropped when the answer has the data), a WbMtoI
        that reaches the tracker only after a snoop answer has left its way
        at I (completed with no PutM, and a read of the line sent after it),
-       the request timeout, Evict with and without an entry ahead of it, a forward
+       the request timeout of a read the home never answers (logged once,
+       26 to 1,118 cycles after the entry has been open for
+       ``REQ_COMPLETION_BOUND`` cycles), Evict with and without an entry ahead of it, a forward
        served from one writeback while another waits for its WbAck, a
        forward that meets its line's victim on the way to a recall entry,
        3,000 random requests with at most 6 RRT buffers in use, so that

@@ -22,10 +22,15 @@ package bnc_rrt_pkg;
   localparam int unsigned STOCK = 4;
   localparam int unsigned STOCK_W = 3;
 
-  // Retry pacing of full sets and crossing polls, and the timeout tick
+  // Retry pacing of full sets and crossing polls
   localparam int unsigned RETRY_TICK_W = 4;
-  localparam int unsigned AGE_TICK_W = 10;
+
+  // Request timeout. An entry times out at the top of its age count, and the
+  // tick period is chosen so that the fewest cycles in which an entry can
+  // collect those ticks still pass the completion bound.
   localparam int unsigned AGE_W = 5;
+  localparam int unsigned AGE_TICK_CYCLES = REQ_COMPLETION_BOUND / ((1 << AGE_W) - 2) + 1;
+  localparam int unsigned AGE_TICK_W = $clog2(AGE_TICK_CYCLES);
 
   typedef enum logic [1:0] {
     KIND_REQ    = 2'd0,

@@ -340,15 +340,15 @@ module bnc_rrt_side
   logic [AGE_TICK_W-1:0] age_count_q;
   idx_t                  timeout_idx;
 
+  assign age_tick = age_count_q == AGE_TICK_W'(AGE_TICK_CYCLES - 1);
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || age_tick) begin
       age_count_q <= '0;
     end else begin
       age_count_q <= age_count_q + 1'b1;
     end
   end
-
-  assign age_tick = &age_count_q;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin

@@ -959,29 +959,70 @@ task automatic case_wb_after_answer();
   if (c.state != MESI_S) fail("read after the dropped writeback not granted S");
 endtask
 
+// Request timeout window from "Interface", Response bounds. ERR_STATUS is set
+// three cycles after the tracker reports, so the tracker's own report comes
+// 26 to 1,118 cycles past the bound, counted from the entry's opening.
+localparam int unsigned TIMEOUT_FIRST = REQ_COMPLETION_BOUND + 26;
+localparam int unsigned TIMEOUT_LAST = REQ_COMPLETION_BOUND + 1118;
+
+int timeout_tag = -1;
+int timeout_taken = -1;
+int timeout_logged = 0;
+int timeout_at = -1;
+pa_t timeout_addr;
+logic [APB_DATA_W-1:0] timeout_detail;
+err_class_e timeout_class;
+
+// Record the request's acceptance and every report in the cycle they happen
+always @(posedge clk) begin
+  if (rst_n && (timeout_tag >= 0)) begin
+    if (req.valid && req.ready && (int'(req.tag) == timeout_tag)) timeout_taken = cycle;
+    if (err.err_valid) begin
+      timeout_logged++;
+      if (timeout_at < 0) begin
+        timeout_at = cycle;
+        timeout_class = err.err_class;
+        timeout_addr = err.err_addr;
+        timeout_detail = err.err_detail;
+      end
+    end
+  end
+end
+
 task automatic case_timeout();
   sl_tag_t tag = new_tag();
   cmp_rec_t c;
   pkt_t p;
-  int logged = 0;
-  int start;
-  $display("case timeout: a request entry active past the completion bound logs one timeout");
+  int opened;
+  $display("case timeout: a read the home never answers logs one timeout past the bound");
   auto_home = 0;
+  timeout_logged = 0;
+  timeout_at = -1;
+  timeout_taken = -1;
+  timeout_tag = int'(tag);
+  open_cycle[14] = -1;
   sock_issue(SL_RD_SHARED, 14, tag);
   wait_pkt(F_RD_SHARED, 14, p);
-  start = cycle;
-  while (cycle - start < 34000) begin
+  opened = open_cycle[14];
+  if (opened < 0 || timeout_taken < 0) fail("the request entry was not seen opening");
+
+  // Wait past the window and keep the watchdog quiet
+  while (cycle - opened <= TIMEOUT_LAST + 200) begin
     @(posedge clk);
     last_progress <= cycle;
-    if (err.err_valid) begin
-      logged++;
-      if (err.err_class != ERR_TIMEOUT) fail("timeout logged in the wrong class");
-      if (err.err_detail != APB_DATA_W'(p.hdr.req_txn)) fail("timeout names another entry");
-      if (line_of(err.err_addr) != line_n(14)) fail("timeout logs another address");
-      if (cycle - start < 31000) fail("timeout logged before the completion bound");
-    end
+    if (timeout_at >= 0 && cycle - opened < TIMEOUT_FIRST)
+      fail($sformatf("timeout logged %0d cycles after the entry opened", timeout_at - opened));
   end
-  if (logged != 1) fail($sformatf("%0d timeouts logged, expected 1", logged));
+  timeout_tag = -1;
+  $display("  request taken at %0d, entry opened at %0d, timeout logged at %0d (%0d after opening)",
+           timeout_taken, opened, timeout_at, timeout_at - opened);
+  if (timeout_logged != 1) fail($sformatf("%0d timeouts logged, expected 1", timeout_logged));
+  if (timeout_at - opened < TIMEOUT_FIRST || timeout_at - opened > TIMEOUT_LAST)
+    fail($sformatf("timeout logged %0d cycles after the entry opened, outside %0d to %0d",
+                   timeout_at - opened, TIMEOUT_FIRST, TIMEOUT_LAST));
+  if (timeout_class != ERR_TIMEOUT) fail("timeout logged in the wrong class");
+  if (timeout_detail != APB_DATA_W'(p.hdr.req_txn)) fail("timeout names another entry");
+  if (line_of(timeout_addr) != line_n(14)) fail("timeout logs another address");
   respond(F_DATA_S, p);
   wait_cmp(tag, c);
 endtask
