@@ -615,6 +615,11 @@ Every socket request to the controller is completed within
 within ``FAB_DELIVERY_BOUND`` cycles, no link has failed, and the socket
 meets its own bounds. A request entry that is still active after
 ``REQ_COMPLETION_BOUND`` cycles logs a request timeout and stays active.
+The controller ages its entries in steps of 1,093 cycles, so
+``ERR_STATUS.TIMEOUT`` is set between ``REQ_COMPLETION_BOUND`` + 29 and
+``REQ_COMPLETION_BOUND`` + 1,121 cycles after the entry was opened, and never
+sooner than ``REQ_COMPLETION_BOUND`` + 29 cycles after the flit that carried
+the request.
 
 CompAck
 ~~~~~~~
@@ -1040,13 +1045,16 @@ On a nak the transmitter rewinds to ``ack`` + 1 and sends every stored flit
 again in order before any new one. If the ack has not advanced for
 ``LINK_CTRL.TIMEOUT`` cycles while flits are stored, the transmitter replays
 from its oldest stored flit. This covers a nak that was lost to a CRC error.
+A ``TIMEOUT`` written below the cycles already waited starts a replay at
+once.
 A replayed flit carries the current ``ack``, ``nak`` and credit counts and a
 CRC computed afresh. A flit that is acked while the replay runs can still be
 sent again, and the receiver drops it as a duplicate. While the ack stays
 stalled the timer starts a new replay every ``LINK_CTRL.TIMEOUT`` cycles.
 Each replay, by nak or by timer, increments a replay count, which is cleared
 whenever the ack advances. When the count reaches ``LINK_CTRL.LIMIT`` the
-link has failed. The port logs a fatal link error and sets
+link has failed, and a ``LIMIT`` written at or below the count fails the link
+at the next replay. The port logs a fatal link error and sets
 ``LINK_STATUS.FAILED``, which stays set until reset. The port goes on
 sending and replaying, because the block has no second path for the traffic.
 A nak or an ack outside the window of stored flits is ignored. A nak while

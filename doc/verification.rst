@@ -105,7 +105,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
    * - ``csr_amap``
      - Register access over APB, including an access in the first cycle
        after reset, and address map lookups with overlapping ranges against
-       a reference copy of the map.
+       a reference copy of the map. Reads at each unaligned offset of
+       registers in every window (control, error logs, events, routes and
+       address map) answer with ``pslverr`` and 0.
      - written
    * - ``lbp_traffic``
      - Line buffer pool: reservations per class until refused, the UC read
@@ -194,7 +196,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        answer has none, and dropped when the answer has the data), a WbMtoI
        that reaches the tracker only after a snoop answer has left its way
        at I (completed with no PutM, and a read of the line sent after it),
-       the request timeout, Evict with and without an entry ahead of it, a forward
+       the request timeout of a read the home never answers (logged once,
+       26 to 1,118 cycles after the entry has been open for
+       ``REQ_COMPLETION_BOUND`` cycles), Evict with and without an entry ahead of it, a forward
        served from one writeback while another waits for its WbAck, a
        forward that meets its line's victim on the way to a recall entry,
        3,000 random requests with at most 6 RRT buffers in use, so that
@@ -355,6 +359,27 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        held to the class minimums. Every packet is sunk in order with its
        class reserved, nothing is logged or cancelled, and the stash must
        run dry while the packet layer asks.
+     - written
+   * - ``fpl_replay_period``
+     - The ack of one port held back with one flit stored, at ``TIMEOUT``
+       80, 203 and 214. The first replay leaves the port ``TIMEOUT`` + 2
+       cycles after the flit's first send and every later one ``TIMEOUT``
+       cycles after the one before. With a stream of flits stored, the first
+       replay starts ``TIMEOUT`` cycles after the ack last advanced.
+     - written
+   * - ``fpl_timeout_lowered``
+     - ``TIMEOUT`` written from 2000 to 44 when the ack has stood still for
+       123 cycles. A replay starts in the cycle of the write and then every
+       44 cycles.
+     - written
+   * - ``fpl_nak_empty``
+     - An idle flit corrupted while nothing is stored, so that the partner
+       naks once. No replay starts or is counted, and with ``LIMIT`` 2 a
+       later stall fails the link at its second timer replay, not its first.
+     - written
+   * - ``fpl_limit_lowered``
+     - ``LIMIT`` written from 0 to 1, 2, 3 and 5 after 9 to 12 replays of a
+       stall. The link fails at the next replay with one ``LINK_FATAL`` log.
      - written
    * - ``sla_directed``
      - Socket link agent, directed cases in one run: credit offer after
