@@ -1009,7 +1009,7 @@ plusarg.
        8192, ``DIR_BANKS`` 1, ``LB_ENTRIES`` 64, ``EVICT_ENTRIES`` 8
      - ``top_one_low_home``, ``top_one_low_remote``, ``top_one_low_evict``,
        ``top_one_low_random``, ``top_one_reset_alone``,
-       ``top_one_reset_alone_stream``
+       ``top_one_reset_alone_stream`` and the ``top_one_cross_*`` tests
    * - ``one_mid``
      - ``NUM_NODES`` 32, ``RRT_ENTRIES`` 128, 512 sets in both directories,
        ``DIR_BANKS`` 2, ``LB_ENTRIES`` 256, ``EVICT_ENTRIES`` 64
@@ -1104,6 +1104,54 @@ plusarg.
      - written
    * - ``home_throughput``
      - See below.
+     - written
+   * - ``cross_inv_data``
+     - The socket's WbMtoI of a line crosses the snoop of a FwdRdShared, and
+       the socket takes in no RSP message, so the WbMtoI stays outstanding
+       for want of RSP credit. Read completions of other lines wait in the
+       controller while an Upgrade from the reader sends the controller an
+       Inv, whose snoop the socket answers with the WbMtoI's data. The
+       reference model checks every read, no PutM may follow the WbMtoI, and
+       at least one of the eight rounds must snoop the socket for the Inv.
+     - written
+   * - ``cross_regrant_wb``
+     - The socket answers the snoop of a FwdRdOwn and sends RdOwn for the
+       line in the same cycle. Once granted M again, it writes the line back
+       after 0 to 260 cycles. The WbMtoI must send PutM within 4,000 cycles,
+       and a read from another node must see the socket's write. The 36
+       rounds run with fixed and spread fabric latency, under a stream of
+       reads, and with the random backpressure of the ``random`` case.
+     - written
+   * - ``cross_wb_stale``, ``cross_wb_stale_light``
+     - The socket holds sixteen lines of one RLD set and writes one back
+       just before or after a FwdRdOwn for node 2, or a recall by the home,
+       reaches the controller, while new lines of the set are streamed (10
+       a round with 10 at once, or 4 with 3 at once in the light form).
+       Every operation must complete, and the next read of the line must
+       send RdShared. At least one of the 48 rounds must answer the snoop
+       with the WbMtoI's data.
+     - written
+   * - ``cross_putm_error``
+     - Node 1 answers every request and PutM of 20 lost lines with ErrRsp.
+       After each PutM gets ErrRsp, the socket's read of the line must send
+       RdShared within ``REQ_COMPLETION_BOUND`` cycles and end in an error
+       completion after its Defer. A writeback of another line must then
+       still send PutM.
+     - written
+   * - ``cross_compack_forward``
+     - The socket's RdOwn completion waits in the controller for DAT credit,
+       and the socket holds its CompAck for half of ``SL_FIRST_RSP_BOUND``,
+       while a FwdRdOwn for the line arrives. The socket model fails the run
+       if the snoop reaches it before the CompAck has reached the
+       controller.
+     - written
+   * - ``cross_compack_recall``, ``cross_set_stress``
+     - Random traffic from the socket and the node models over 24 lines of
+       one RLD set, with slow snoop answers and input bursts, so that
+       recalls and forwards meet completions waiting for their CompAck. The
+       socket model judges the CompAck rule at its port. ``cross_set_stress``
+       runs the same traffic four times, after a machine reset each, on the
+       model seeds 12, 17, 21 and 23.
      - written
 
 The builds were last timed with ``VL_JOBS=2`` on a shared machine of eight

@@ -695,6 +695,11 @@ class tb_fhome extends tb_fnode;
   int node_count;
   tb_hline home_lines[line_addr_t];
 
+  // Lines whose lookup the home treats as unknown: every request and PutM
+  // of such a line is answered with ErrRsp and its data dropped
+  bit lost_lines[line_addr_t];
+  longint unsigned errors_sent;
+
   // Planted faults for the self-tests
   bit plant_vector_grant = 0;
   bit plant_skip_inv = 0;
@@ -714,6 +719,7 @@ class tb_fhome extends tb_fnode;
   virtual function void reset();
     super.reset();
     home_lines.delete();
+    lost_lines.delete();
   endfunction
 
   virtual function bit idle();
@@ -768,6 +774,22 @@ class tb_fhome extends tb_fnode;
     if (plant_skip_inv && targets.size() > 1) void'(targets.pop_back());
   endfunction
 
+  // Recall a GONE line from its owner, as an export directory eviction does
+  function bit recall(line_addr_t line);
+    tb_hline entry;
+    fab_hdr_t hdr;
+    entry = home_line(line);
+    if (entry.kind != EXD_GONE || entry.busy) return 0;
+    hdr = make_hdr(F_FWD_RD_OWN, entry.owner, line);
+    hdr.to_home = 1;
+    hdr.req_node = node_t'(node);
+    send(hdr, 0, '0, 0);
+    forwards_sent++;
+    entry.kind = EXD_INVALID;
+    entry.busy = 1;
+    return 1;
+  endfunction
+
   function fab_hdr_t reply(tb_pkt request, fab_op_e opcode, int dst);
     fab_hdr_t hdr;
     hdr = make_hdr(opcode, dst, line_of(request.hdr.addr));
@@ -780,6 +802,11 @@ class tb_fhome extends tb_fnode;
     int requester;
     fab_hdr_t hdr;
     requester = int'(packet.hdr.req_node);
+    if (lost_lines.exists(entry.line)) begin
+      send(reply(packet, F_ERR_RSP, int'(packet.hdr.src)), 0, '0, 0);
+      errors_sent++;
+      return;
+    end
     case (packet.hdr.opcode)
       F_RD_SHARED: begin
         if (entry.kind == EXD_GONE) begin

@@ -445,6 +445,7 @@ module bnc_tb_one #(
 
   `include "bnc_tb_log.svh"
   `include "bnc_tb_one_tests.svh"
+  `include "bnc_tb_one_tests_cross.svh"
 
   // ---------------------------------------------------------------------
   // Test selection

@@ -1233,6 +1233,14 @@ task automatic run_test(string name);
     "refused_victim": test_refused_victim();
     "home_throughput": test_home_throughput();
     "req_throughput": test_req_throughput();
+    "cross_inv_data": test_cross_inv_data();
+    "cross_regrant_wb": test_cross_regrant_wb();
+    "cross_wb_stale": test_cross_wb_stale(10, 10);
+    "cross_wb_stale_light": test_cross_wb_stale(4, 3);
+    "cross_putm_error": test_cross_putm_error();
+    "cross_compack_forward": test_cross_compack_forward();
+    "cross_compack_recall": test_cross_compack_recall();
+    "cross_set_stress": test_cross_set_stress();
     default: tb_fail($sformatf("unknown case %s", name_case));
   endcase
 

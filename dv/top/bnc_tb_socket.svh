@@ -229,6 +229,8 @@ class tb_socket;
   // Lines whose snoop answer carried data, seen at the flit that brought it
   bit snoop_data_in[line_addr_t];
   bit data_answer_seen[line_addr_t];
+  // Controller snoops answered with the data of an outstanding WbMtoI
+  int wb_answers[line_addr_t];
   longint unsigned snoop_answer_token[line_addr_t];
 
   // Link state
@@ -353,6 +355,7 @@ class tb_socket;
     held_cmps.delete();
     snoop_data_in.delete();
     data_answer_seen.delete();
+    wb_answers.delete();
     snoop_answer_token.delete();
     compack_hold.delete();
     wb_cmp_hold.delete();
@@ -1055,6 +1058,7 @@ class tb_socket;
 
     if (entry.wb_out) begin
       send_data(SL_DAT_SNP, int'(msg.tag), MESI_I, entry.wb_data, entry.wb_poison);
+      wb_answers[line] = wb_answers.exists(line) ? wb_answers[line] + 1 : 1;
       return;
     end
     if (msg.opcode == SL_SNP_INV) begin
