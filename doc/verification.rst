@@ -1108,11 +1108,13 @@ plusarg.
    * - ``cross_inv_data``
      - The socket's WbMtoI of a line crosses the snoop of a FwdRdShared, and
        the socket takes in no RSP message, so the WbMtoI stays outstanding
-       for want of RSP credit. Read completions of other lines wait in the
-       controller while an Upgrade from the reader sends the controller an
-       Inv, whose snoop the socket answers with the WbMtoI's data. The
-       reference model checks every read, no PutM may follow the WbMtoI, and
-       at least one of the eight rounds must snoop the socket for the Inv.
+       for want of RSP credit. Node 1 then reads up to nine lines that the
+       socket owns, so the snoop engine serves other forwards. Read
+       completions of other lines wait in the controller while an Upgrade
+       from the reader sends the controller an Inv, whose snoop the socket
+       answers with the WbMtoI's data. The reference model checks every
+       read, no PutM may follow the WbMtoI, and at least one of the twelve
+       rounds must snoop the socket for the Inv.
      - written
    * - ``cross_regrant_wb``
      - The socket answers the snoop of a FwdRdOwn and sends RdOwn for the

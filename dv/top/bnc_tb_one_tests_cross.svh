@@ -55,7 +55,7 @@ endtask
 // of other lines wait in the controller meanwhile, and the reference model
 // checks every one of them.
 task automatic test_cross_inv_data();
-  localparam int ROUNDS = 8;
+  localparam int ROUNDS = 12;
   int reached;
   line_addr_t all[$];
   setup_nodes(TB_NODES);
@@ -67,6 +67,7 @@ task automatic test_cross_inv_data();
   for (int round = 0; round < ROUNDS; round++) begin
     line_addr_t line;
     line_addr_t reads[$];
+    line_addr_t owned[$];
     tb_cop writer;
     int answers;
     longint unsigned inv_snoops;
@@ -79,8 +80,13 @@ task automatic test_cross_inv_data();
     tb_note($sformatf("round %0d: line %h, %0d reads queued behind the Inv", round, line,
                       reads.size()));
 
-    // Take the line in M at the socket
+    // Take the line, and lines that other nodes will read, in M at the socket
     run_op(DUT, OP_STORE, line, "socket write");
+    for (int k = 0; k < 3 * (round % 4); k++) begin
+      owned.push_back(tb_line(2 + k % 2, 'h540 + 16 * round + k));
+      all.push_back(owned[k]);
+      run_op(DUT, OP_STORE, owned[k], "socket write");
+    end
 
     // Use up the controller's RSP credit with the Defers of other reads
     socket.rx_hold[SL_CH_RSP] = 1;
@@ -100,6 +106,9 @@ task automatic test_cross_inv_data();
     run_op(2, OP_LOAD, line, "read forwarded to the socket");
     if (socket.wb_on_snoop) tb_fail("the forward never snooped the socket");
     if (!wb_outstanding(line)) tb_fail("the WbMtoI completed with no RSP credit");
+
+    // Turn over snoop engine jobs and their buffers with forwards of other lines
+    foreach (owned[k]) run_op(1, OP_LOAD, owned[k], "read of a line the socket owns");
 
     // Queue read completions in the controller
     foreach (reads[k]) socket.stream_lines.push_back(reads[k]);
