@@ -1199,6 +1199,73 @@ by state come from the counters of ``bnc_rrt_stat_chk``, which is bound to
 the requester's read legs ("Read legs") from the controller's ports, with
 two probe reads at the final switch latency as the unloaded figures.
 
+Link, bound and register cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests run on the ``one_low`` build unless their name holds ``high``.
+The socket model's own checks judge the response bounds: every first
+response and CompAck within ``SL_FIRST_RSP_BOUND`` edges at which the
+controller held credit of the response's channel, and every request and
+socket snoop completed within ``REQ_COMPLETION_BOUND``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Stimulus and check
+   * - ``top_one_low_snoop_req_buffer_1``, ``_2`` and the ``high`` pair
+     - The socket offers one or two REQ credits and keeps a controller
+       RdShared or RdOwn in its buffer while its own snoop of that line is
+       open, with the requests behind it. Three node models and the socket's cores read and write 24
+       local lines. Every socket snoop must be answered within the
+       completion bound, and at least one read must have been held.
+   * - ``top_one_low_home_many_lines``
+     - Three node models read, take and write back 28 local lines at a fixed
+       fabric latency, three quarters of all operations, while the socket's
+       cores use the same lines. The home must go on serving.
+   * - ``top_one_high_wb_behind_writebacks``
+     - The socket writes back 32 remote lines held in M while each PutM
+       takes 300 to 800 cycles to reach its home. Every WbMtoI must get its
+       Cmp within the bound, and more WbMtoIs than the RRT has writeback
+       entries must be open at once. On the ``one_low`` build the pool lets
+       no more than 9 be open, so the case is run only on ``one_high``.
+   * - ``top_one_low_cmp_behind_reads``
+     - An Evict and a WbMtoI follow 40 reads of remote lines whose homes
+       answer after 600 cycles. Their Cmps must meet the first-response
+       bound.
+   * - ``top_one_low_rsp_credit_2``, ``top_one_high_rsp_credit_1``, ``_2``
+     - The socket offers one or two RSP credits and returns each 0 to 20
+       cycles after use, under random traffic over lines of every home.
+   * - ``top_one_low_merged_read_inv``
+     - The socket reads one remote line 4 to 16 times at once, and node 3
+       writes the line 0 to 18 cycles after the first merged completion has
+       arrived. The socket takes data and responses in bursts and offers one
+       RSP credit. The reference model checks every load, and at least one
+       completion must have become a use-once grant.
+   * - ``top_one_apb_unaligned``
+     - Reads and writes at byte offsets 1 to 3 of a word complete with
+       ``pslverr``, reads return 0 and writes change nothing.
+   * - ``top_one_req_timeout_log``
+     - A socket read whose RdShared the switch holds. ``ERR_STATUS.TIMEOUT``
+       must not be set before ``REQ_COMPLETION_BOUND`` cycles after the
+       request left the socket, and must be set within 2,048 cycles after
+       that, a margin that the test chooses.
+   * - ``top_one_replay_period``
+     - With the ack of port 0 held by the switch and one read stored,
+       replays must start exactly ``LINK_CTRL.TIMEOUT`` cycles apart, for
+       80, 203 and 214.
+   * - ``top_one_nak_nothing_stored``
+     - With ``LIMIT`` 1 and nothing stored, one corrupted idle flit makes the
+       switch nak once. No replay, no ``FAILED``, no ``LINK_FATAL`` and
+       ``EVENT[3]`` 0 are expected.
+   * - ``top_one_timeout_lowered``
+     - ``TIMEOUT`` 2000 is lowered to 44 after 123 stalled cycles. A replay
+       must start within 8 cycles of the write, a margin that the test chooses.
+   * - ``top_one_limit_lowered``
+     - ``LIMIT`` 0 is raised to 3 after 9 or more replays of a stall. The
+       port must fail within two more timeouts.
+
 Read legs
 ~~~~~~~~~
 

@@ -94,6 +94,8 @@ module bnc_tb_one #(
   logic [ERR_CLASSES-1:0] allowed_errors = '0;
   longint firewall_of[TB_NODES] = '{default: -1};
   bit enable_written;
+  // Idle flits of each port to corrupt on their way to the switch
+  int corrupt_idle_out[FAB_PORTS] = '{0, 0};
 
   // Export directory operations taken from the home tracker, by code
   longint unsigned exd_ops[8];
@@ -208,7 +210,15 @@ module bnc_tb_one #(
       for (int p = 0; p < FAB_PORTS; p++) begin
         bit fab_valid;
         fab_flit_t fab_flit;
-        fabric.port_cycle(DUT, p, fab_tx_valid[p], fab_tx_flit[p], fab_valid, fab_flit);
+        fab_flit_t out_flit;
+
+        // Break the CRC of an idle flit when a test asks for it
+        out_flit = fab_tx_flit[p];
+        if (corrupt_idle_out[p] != 0 && fab_tx_valid[p] && out_flit.sb.ftype == FT_IDLE) begin
+          out_flit.sb.crc = ~out_flit.sb.crc;
+          corrupt_idle_out[p]--;
+        end
+        fabric.port_cycle(DUT, p, fab_tx_valid[p], out_flit, fab_valid, fab_flit);
         fab_rx_valid[p] <= fab_valid;
         fab_rx_flit[p]  <= fab_flit;
       end
@@ -444,6 +454,7 @@ module bnc_tb_one #(
   endtask
 
   `include "bnc_tb_log.svh"
+  `include "bnc_tb_one_tests_link.svh"
   `include "bnc_tb_one_tests.svh"
 
   // ---------------------------------------------------------------------

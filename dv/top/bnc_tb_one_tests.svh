@@ -1233,7 +1233,11 @@ task automatic run_test(string name);
     "refused_victim": test_refused_victim();
     "home_throughput": test_home_throughput();
     "req_throughput": test_req_throughput();
-    default: tb_fail($sformatf("unknown case %s", name_case));
+    default: begin
+      bit found;
+      run_link_case(name_case, found);
+      if (!found) tb_fail($sformatf("unknown case %s", name_case));
+    end
   endcase
 
   // Check no error was logged by coherent traffic

@@ -126,6 +126,15 @@ class tb_socket;
   bit tx_hold[3] = '{0, 0, 0};
   int defer_pct = 100;
   int rx_capacity[4] = '{6, 6, 6, 4};
+  // Keep a controller read of a line in its REQ buffer, credit and all, while
+  // the socket's own snoop of that line is unanswered
+  bit hold_read_behind_snoop = 0;
+  // Keep the requests behind such a read in their buffers too
+  bit hold_behind_read = 0;
+  bit held_deferred[int];
+  // Return each RSP credit up to this many cycles after its buffer is freed
+  int rsp_return_max = 0;
+  longint unsigned rsp_due[$];
   int first_rsp_bound = SL_FIRST_RSP_BOUND;
   int completion_bound = REQ_COMPLETION_BOUND;
   // Cycles of wire between this model and the controller's ports, each way
@@ -277,6 +286,8 @@ class tb_socket;
   longint unsigned uc_performed;
   longint unsigned uc_posted_defers;
   longint unsigned cmp_passed_wr;
+  longint unsigned read_hold_cycles;
+  longint unsigned rsp_late;
   // Stimulus reached: core operations by locality and kind, messages by
   // opcode in each direction, and edges at which the controller held no
   // credit of a channel while the socket had something of it waiting
@@ -308,6 +319,8 @@ class tb_socket;
     open_beat_tag = -1;
     in_beats.delete();
     ctrl_txns.delete();
+    rsp_due.delete();
+    held_deferred.delete();
     foreach (current[c]) begin
       current[c] = null;
       script[c].delete();
@@ -1141,7 +1154,10 @@ class tb_socket;
         txn = new();
         txn.kind = LT_CTRL_READ;
         txn.request = msg;
-        if (rng.chance(defer_pct) || mem_latency > first_rsp_bound / 2) begin
+        if (held_deferred.exists(int'(msg.tag))) begin
+          held_deferred.delete(int'(msg.tag));
+          txn.defer_sent = 1;
+        end else if (rng.chance(defer_pct) || mem_latency > first_rsp_bound / 2) begin
           send_msg(make_msg(SL_DEFER, int'(msg.tag), line, MESI_I));
           txn.defer_sent = 1;
         end
@@ -1207,13 +1223,15 @@ class tb_socket;
 
     // A held Cmp gets a Defer now, so the first-response bound is met
     if (wb_cmp_hold.exists(line)) begin
-      send_msg(make_msg(SL_DEFER, tag, line, MESI_I));
+      if (!held_deferred.exists(tag)) send_msg(make_msg(SL_DEFER, tag, line, MESI_I));
+      held_deferred.delete(tag);
       held_cmps.push_back(make_msg(SL_CMP, tag, line, msg.opcode == SL_WB_MTOS ? MESI_S : MESI_I));
       tb_note($sformatf("socket %0d holds the Cmp of controller %s line %h", node, msg.opcode.name(),
                         line));
       return;
     end
     ctrl_request_open.delete(line);
+    held_deferred.delete(tag);
     send_msg(make_msg(SL_CMP, tag, line, msg.opcode == SL_WB_MTOS ? MESI_S : MESI_I));
   endfunction
 
@@ -1702,7 +1720,9 @@ class tb_socket;
     if (msg.opcode != SL_INT_MSG && msg.addr[2:0] != 0)
       tb_fail($sformatf("socket %0d: controller %s at unaligned %h", node, msg.opcode.name(),
                         msg.addr));
-    if (rng.chance(msg.opcode == SL_UC_RD ? defer_pct : defer_pct / 2)) begin
+    if (held_deferred.exists(int'(msg.tag))) begin
+      held_deferred.delete(int'(msg.tag));
+    end else if (rng.chance(msg.opcode == SL_UC_RD ? defer_pct : defer_pct / 2)) begin
       send_msg(make_msg(SL_DEFER, int'(msg.tag), line_of(msg.addr), MESI_I));
       uc_defer_unsent[int'(msg.tag)] = 1;
     end
@@ -1889,7 +1909,12 @@ class tb_socket;
       int channel;
       channel = rx_rsp_q[0].is_data ? 3 : int'(SL_CH_RSP);
       if (rx_hold[channel] || rx_burst_left[channel] != 0 || rng.chance(rx_stall_pct[channel])) break;
-      to_return[channel]++;
+      if (channel == int'(SL_CH_RSP) && rsp_return_max != 0) begin
+        rsp_due.push_back(tb_cycle + longint'(rng.range(0, rsp_return_max)));
+        rsp_late++;
+      end else begin
+        to_return[channel]++;
+      end
       budget--;
       if (rx_rsp_q[0].is_data) receive_beat(rx_rsp_q[0].dat);
       else receive_rsp(rx_rsp_q[0].msg);
@@ -1897,13 +1922,20 @@ class tb_socket;
     end
 
     // Snoops, then requests of the controller
+    if (hold_read_behind_snoop) defer_held();
     for (int channel = int'(SL_CH_SNP); channel >= 0; channel--) begin
       if (rx_hold[channel] || rx_burst_left[channel] != 0 || rng.chance(rx_stall_pct[channel]))
         continue;
       budget = 4;
-      while (budget > 0 && rx_msg_q[channel].size() != 0) begin
+      for (int i = 0; budget > 0 && i < rx_msg_q[channel].size();) begin
         sl_msg_t msg;
-        msg = rx_msg_q[channel].pop_front();
+        msg = rx_msg_q[channel][i];
+        if (channel == int'(SL_CH_REQ) && read_held(msg)) begin
+          if (hold_behind_read) break;
+          i++;
+          continue;
+        end
+        rx_msg_q[channel].delete(i);
         to_return[channel]++;
         budget--;
         if (channel == int'(SL_CH_SNP)) begin
@@ -1913,6 +1945,33 @@ class tb_socket;
           receive_ctrl_request(msg);
         end
       end
+    end
+  endfunction
+
+  // A controller read that stays in its buffer behind the socket's own snoop
+  function bit read_held(sl_msg_t msg);
+    if (!hold_read_behind_snoop || !(msg.opcode inside {SL_RD_SHARED, SL_RD_OWN})) return 0;
+    if (!get_line(line_of(msg.addr)).snoop_out) return 0;
+    read_hold_cycles++;
+    return 1;
+  endfunction
+
+  // Defer every request that a held read keeps in the buffer, so that the
+  // socket still meets its first-response bound
+  function void defer_held();
+    bit blocked;
+    blocked = 0;
+    foreach (rx_msg_q[SL_CH_REQ][i]) begin
+      sl_msg_t msg;
+      bit held;
+      msg  = rx_msg_q[SL_CH_REQ][i];
+      held = hold_read_behind_snoop && msg.opcode inside {SL_RD_SHARED, SL_RD_OWN} &&
+          get_line(line_of(msg.addr)).snoop_out;
+      if (!held && !(blocked && hold_behind_read)) continue;
+      blocked = 1;
+      if (held_deferred.exists(int'(msg.tag))) continue;
+      send_msg(make_msg(SL_DEFER, int'(msg.tag), line_of(msg.addr), MESI_I));
+      held_deferred[int'(msg.tag)] = 1;
     end
   endfunction
 
@@ -1998,6 +2057,14 @@ class tb_socket;
     if (snp_phase_left != 0) snp_phase_left--;
     else if (link_up && snp_phase_permille != 0 && rng.below(1000) < snp_phase_permille)
       snp_phase_left = rng.range(snp_phase_min, snp_phase_max);
+
+    // Free the RSP credits that have come due
+    for (int i = 0; i < rsp_due.size(); i++) begin
+      if (rsp_due[i] > tb_cycle) continue;
+      to_return[SL_CH_RSP]++;
+      rsp_due.delete(i);
+      i--;
+    end
 
     if (credits_offered) begin
       int give[4];

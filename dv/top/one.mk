@@ -27,6 +27,21 @@ ONE_TESTS_high := top_one_high_home:home top_one_high_remote:remote top_one_high
                   top_one_high_random:random top_one_home_throughput:home_throughput \
                   top_one_req_throughput:req_throughput
 
+# Snoop answers behind held socket reads, the home under many shared lines,
+# first-response bounds, merged reads meeting an Inv, APB and replay registers
+ONE_TESTS_low  += top_one_low_snoop_req_buffer_1:snoop_req_buffer_1 \
+                  top_one_low_snoop_req_buffer_2:snoop_req_buffer_2 \
+                  top_one_low_home_many_lines:home_many_lines \
+                  top_one_low_cmp_behind_reads:cmp_behind_reads \
+                  top_one_low_rsp_credit_2:rsp_credit_2 top_one_low_merged_read_inv:merged_read_inv \
+                  top_one_apb_unaligned:apb_unaligned top_one_req_timeout_log:req_timeout_log \
+                  top_one_replay_period:replay_period top_one_nak_nothing_stored:nak_nothing_stored \
+                  top_one_timeout_lowered:timeout_lowered top_one_limit_lowered:limit_lowered
+ONE_TESTS_high += top_one_high_snoop_req_buffer_1:snoop_req_buffer_1 \
+                  top_one_high_snoop_req_buffer_2:snoop_req_buffer_2 \
+                  top_one_high_wb_behind_writebacks:wb_behind_writebacks \
+                  top_one_high_rsp_credit_1:rsp_credit_1 top_one_high_rsp_credit_2:rsp_credit_2
+
 # Every test of one set runs the same build
 define ONE_SET
 $(foreach entry,$(ONE_TESTS_$(1)),$(eval $(firstword $(subst :, ,$(entry)))_CMD = \
