@@ -1241,7 +1241,11 @@ task automatic run_test(string name);
     "cross_compack_forward": test_cross_compack_forward();
     "cross_compack_recall": test_cross_compack_recall();
     "cross_set_stress": test_cross_set_stress();
-    default: tb_fail($sformatf("unknown case %s", name_case));
+    default: begin
+      bit found;
+      run_link_case(name_case, found);
+      if (!found) tb_fail($sformatf("unknown case %s", name_case));
+    end
   endcase
 
   // Check no error was logged by coherent traffic
