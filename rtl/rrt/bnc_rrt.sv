@@ -28,7 +28,7 @@ module bnc_rrt
   localparam int unsigned WbBase = RRT_ENTRIES;
   localparam int unsigned TokenW = $clog2(WB_ENTRIES + 1);
   localparam int unsigned CtxW = $bits(rld_ctx_e) + IdxW;
-  localparam int unsigned VictimW = LINE_ADDR_W + NODE_W;
+  localparam int unsigned VictimW = LINE_ADDR_W + NODE_W + 1;
 
   typedef logic [IdxW-1:0] idx_t;
 
@@ -370,6 +370,7 @@ module bnc_rrt
       .res_take_wb(res_take_wb),
       .res_valid_q(res_valid_q),
       .res_victim_flag(ev.res_victim_flag),
+      .res_victim_live(ev.res_victim_live),
       .res_victim_new(ev.res_victim_new),
       .rld_free(rld_free),
       .stock_q(stock_q),

@@ -9,7 +9,7 @@ module bnc_rrt_dirq
     localparam int unsigned Entries = RRT_ENTRIES + WB_ENTRIES,
     localparam int unsigned IdxW = $clog2(Entries),
     localparam int unsigned CtxW = $bits(rld_ctx_e) + IdxW,
-    localparam int unsigned VictimW = LINE_ADDR_W + NODE_W,
+    localparam int unsigned VictimW = LINE_ADDR_W + NODE_W + 1,
     localparam int unsigned WbBase = RRT_ENTRIES,
     localparam int unsigned VictimSeqW = $clog2(WB_ENTRIES) + 1
 ) (
@@ -132,6 +132,7 @@ module bnc_rrt_dirq
   logic                    rr_victim_q;
   line_addr_t              rr_victim_line_q;
   node_t                   rr_victim_home_q;
+  logic                    rr_victim_live_q;
 
   assign rld_free = rld_room && !look_issue;
   assign look_rr = rr_valid_q && (rr_kind_q == CTX_LOOK);
@@ -199,6 +200,7 @@ module bnc_rrt_dirq
     rr_victim_q           <= rld.rsp_victim_valid;
     rr_victim_line_q      <= rld.rsp_victim_line;
     rr_victim_home_q      <= node_t'(rld.rsp_victim_state >> 2);
+    rr_victim_live_q      <= rld.rsp_victim_state[$bits(rld_perm_e)-1:0] != RLD_INVALID;
     rr_full_q             <= rld.rsp_full;
   end
 
@@ -231,7 +233,7 @@ module bnc_rrt_dirq
       .rst_n    (rst_n),
       .in_valid (victim_push),
       .in_ready (victim_in_ready),
-      .in_data  ({rr_victim_line_q, rr_victim_home_q}),
+      .in_data  ({rr_victim_line_q, rr_victim_home_q, rr_victim_live_q}),
       .out_valid(victim_valid),
       .out_ready(victim_pop),
       .out_data (victim_data),

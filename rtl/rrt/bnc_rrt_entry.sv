@@ -330,6 +330,10 @@ module bnc_rrt_entry
           F_ERR_RSP: begin
             got_grant_q <= 1'b1;
             error_q     <= 1'b1;
+            // A home that refuses the PutM has lost the line, so the data is dropped
+            if (state_q == ST_WB_ACK) begin
+              state_q <= ST_WB_END;
+            end
           end
           F_WB_ACK: begin
             if (state_q == ST_WB_ACK) begin

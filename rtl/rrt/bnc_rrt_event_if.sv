@@ -23,6 +23,7 @@ interface bnc_rrt_event_if #(
   dir_op_e res_rld_kind;
   logic res_victim_new;
   logic res_victim_flag;
+  logic res_victim_live;
   logic token_take_res;
   logic [ENTRIES-1:0] tail_vec;
   logic [ENTRIES-1:0] wb_match;
@@ -106,6 +107,7 @@ interface bnc_rrt_event_if #(
       input res_rld_kind,
       input res_victim_new,
       input res_victim_flag,
+      input res_victim_live,
       input token_take_res,
       input tail_vec,
       input wb_match,

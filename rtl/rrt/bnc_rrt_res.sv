@@ -10,7 +10,7 @@ module bnc_rrt_res
     localparam int unsigned ReqIdxW = $clog2(RRT_ENTRIES),
     localparam int unsigned WbIdxW = $clog2(WB_ENTRIES),
     localparam int unsigned WbBase = RRT_ENTRIES,
-    localparam int unsigned VictimW = LINE_ADDR_W + NODE_W
+    localparam int unsigned VictimW = LINE_ADDR_W + NODE_W + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -51,6 +51,7 @@ module bnc_rrt_res
     output logic res_take_wb,
     output logic res_valid_q,
     output logic res_victim_flag,
+    output logic res_victim_live,
     output logic res_victim_new,
     input logic rld_free,
     input logic [STOCK_W-1:0] stock_q,
@@ -123,8 +124,8 @@ module bnc_rrt_res
     if (victim_pop) begin
       cam_valid     = 1'b1;
       cam_item.kind = ITEM_VICTIM;
-      cam_item.line = victim_data[VictimW-1:NODE_W];
-      cam_item.home = victim_data[NODE_W-1:0];
+      cam_item.line = victim_data[VictimW-1:NODE_W+1];
+      cam_item.home = victim_data[NODE_W:1];
     end else if (probe_accept) begin
       cam_valid     = 1'b1;
       cam_item.kind = ITEM_PROBE;
@@ -147,7 +148,7 @@ module bnc_rrt_res
 
   always_comb begin
     if (victim_valid) begin
-      search_line = victim_data[VictimW-1:NODE_W];
+      search_line = victim_data[VictimW-1:NODE_W+1];
     end else if (probe.probe_valid) begin
       search_line = line_of(probe.probe_hdr.addr);
     end else begin
@@ -187,6 +188,7 @@ module bnc_rrt_res
 
   always_ff @(posedge clk) begin
     res_item_q         <= cam_item;
+    res_victim_live    <= victim_data[0];
     prev_created_idx_q <= res_created_idx;
   end
 
@@ -281,7 +283,10 @@ module bnc_rrt_res
         end
       end
     end else if (res_valid_q && (res_item_q.kind == ITEM_VICTIM)) begin
-      if (wb_kind_hit) begin
+      // A victim at I names a line that the socket has given up, so it needs
+      // no recall. Its snoop would find a WbMtoI whose data a snoop answer
+      // already took, and send that data home a second time.
+      if (wb_kind_hit || !res_victim_live) begin
         res_victim_flag = 1'b1;
       end else begin
         res_victim_new = 1'b1;

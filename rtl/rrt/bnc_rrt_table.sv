@@ -240,7 +240,8 @@ module bnc_rrt_table
         .park(ev.probe_park && (ev.probe_idx == idx_t'(e))),
         .parked(ev.probe_parked),
         .lend(ev.probe_lend && (ev.probe_idx == idx_t'(e))),
-        .victimize(ev.res_victim_flag && ev.wb_match[e] && (kind_q[e] == KIND_WB)),
+        .victimize(ev.res_victim_flag && ev.wb_match[e] && (kind_q[e] == KIND_WB) &&
+                   (ev.res_victim_live || held_q[e])),
         .bubble(ev.bubble_onehot[e]),
         .bubble_update(ev.bubble_update),
         .bubble_rld(ev.bubble_rld),

@@ -926,6 +926,10 @@ module tb_rrt;
           fab_read_out[line] = 1'b0;
           fab_own_out[line]  = 1'b0;
         end
+        if ((item.pkt.hdr.opcode == F_ERR_RSP) && (item.pkt.hdr.req_txn >= txn_t'(128))) begin
+          putm_open[line] = 1'b0;
+          putm_wait_serve[line] = 1'b0;
+        end
         if (item.pkt.hdr.opcode == F_WB_ACK) begin
           putm_open[line] = item.pkt.hdr.stale && (serves[line] == wb_epoch[line]);
           if ($test$plusargs("trace")) begin

@@ -1816,6 +1816,188 @@ endtask
 // Every entry holds a read whose deferred response the link agent has taken
 // but not sent. A request entry is freed once the link agent holds its last
 // response, so a new read still gets an entry and leaves.
+// Read a line after its writeback and check that the read is sent
+task automatic read_after_wb(input int line, input bit refuse, input string what);
+  sl_tag_t tag = new_tag();
+  cmp_rec_t c;
+  pkt_t p;
+  sock_issue(SL_RD_SHARED, line, tag);
+  wait_pkt(F_RD_SHARED, line, p);
+  if (refuse) begin
+    err_sent[line]++;
+    respond(F_ERR_RSP, p);
+  end else begin
+    respond(F_DATA_S, p);
+  end
+  wait_cmp(tag, c);
+  if (refuse && !c.error) fail($sformatf("%s: refused read of line %0d completed without error", what, line));
+  if (!refuse && (c.state != MESI_S)) fail($sformatf("%s: read of line %0d not granted S", what, line));
+endtask
+
+// One more writeback than there are writeback entries, each PutM refused by
+// the home. Every entry must end on its ErrRsp, and the next read of the
+// line is sent and refused in turn.
+task automatic case_putm_refused();
+  sl_tag_t tag;
+  cmp_rec_t c;
+  pkt_t put;
+  $display("case putm-refused: a PutM answered with ErrRsp ends its writeback entry");
+  for (int line = 0; line <= WB_ENTRIES; line++) begin
+    establish(line, SL_RD_OWN);
+    auto_home = 0;
+    tag = new_tag();
+    sock_issue(SL_WB_MTOI, line, tag);
+    wait_pkt(F_PUTM, line, put);
+    wait_cmp(tag, c);
+    respond(F_ERR_RSP, put);
+    read_after_wb(line, 1'b1, "putm-refused");
+    if (buffer_used[put.buffer]) fail("putm-refused: the refused PutM's buffer is still held");
+  end
+endtask
+
+// A recall's PutM refused by the home ends the recall entry in the same way
+task automatic case_recall_refused();
+  sl_tag_t tag;
+  cmp_rec_t c;
+  pkt_t p;
+  pkt_t put;
+  $display("case recall-refused: a recall's PutM answered with ErrRsp ends the recall entry");
+  establish(0, SL_RD_OWN);
+  establish(4, SL_RD_SHARED);
+  establish(8, SL_RD_SHARED);
+  establish(12, SL_RD_SHARED);
+  wait_cycles(40);
+  auto_home = 0;
+  tag = new_tag();
+  sock_issue(SL_RD_SHARED, 16, tag);
+  wait_pkt(F_RD_SHARED, 16, p);
+  wait_pkt(F_PUTM, 0, put);
+  if (put.hdr.req_txn < txn_t'(128)) fail("recall-refused: PutM not from a recall entry");
+  respond(F_ERR_RSP, put);
+  respond(F_DATA_S, p);
+  wait_cmp(tag, c);
+  read_after_wb(0, 1'b1, "recall-refused");
+  wait_cycles(20);
+  if (buffer_used[put.buffer]) fail("recall-refused: the recall buffer is still held");
+endtask
+
+// A snoop answer took a WbMtoI's data to the home and left the way at I
+// while the WbMtoI was still on its way to the tracker. An allocation of
+// another line of the set then takes that way as its victim, either before
+// the WbMtoI arrives or around its directory check. The line needs no
+// recall and the writeback no PutM, and the next read of the line is sent.
+task automatic case_victim_at_i(input bit victim_first);
+  int line = 1;
+  int others[3] = '{5, 9, 13};
+  int newcomer = 17;
+  int recalls_before;
+  sl_tag_t tags[3];
+  sl_tag_t rd_tag;
+  sl_tag_t wb_tag;
+  pkt_t p[3];
+  pkt_t q;
+  cmp_rec_t c;
+  int w;
+  if (victim_first) $display("case victim-at-i: a victim at I before the WbMtoI reaches the tracker");
+  else $display("case victim-at-i: a victim at I around the WbMtoI's check");
+  establish(line, SL_RD_OWN);
+  wait_cycles(20);
+  auto_home = 0;
+  rld_steady = 1;
+  req_steady = 1;
+
+  // Keep the other ways of the set busy with reads
+  for (int i = 0; i < 3; i++) begin
+    tags[i] = new_tag();
+    sock_issue(SL_RD_SHARED, others[i], tags[i]);
+    wait_pkt(F_RD_SHARED, others[i], p[i]);
+  end
+
+  // Take the data home and leave the way at I, as the snoop engine does
+  w = rld_find(line_n(line));
+  if (w < 0) fail("victim-at-i: owned line not in the directory");
+  rld_row[set_of(line_n(line))][w].state[1:0] = RLD_INVALID;
+  mem_version[line] = sock_version[line];
+  home_owner[line] = 1'b0;
+  sock_state[line] = SK_I;
+  sock_wb[line] = 1'b1;
+  recalls_before = recalls_seen;
+
+  rd_tag = new_tag();
+  wb_tag = new_tag();
+  if (victim_first) begin
+    sock_issue(SL_RD_SHARED, newcomer, rd_tag);
+    wait_pkt(F_RD_SHARED, newcomer, q);
+    if (!recall_expected[line]) fail("victim-at-i: the read did not take line 1's way");
+    wait_cycles(60);
+    sock_issue(SL_WB_MTOI, line, wb_tag);
+  end else begin
+    sock_issue(SL_WB_MTOI, line, wb_tag);
+    sock_issue(SL_RD_SHARED, newcomer, rd_tag);
+    wait_pkt(F_RD_SHARED, newcomer, q);
+    if (!recall_expected[line]) fail("victim-at-i: the read did not take line 1's way");
+  end
+  wait_cmp(wb_tag, c, SL_FIRST_RSP_BOUND);
+  if (c.state != MESI_I) fail("victim-at-i: writeback not completed with state I");
+  wait_cycles(120);
+  if (recalls_seen != recalls_before) fail("victim-at-i: a way at I was recalled from the socket");
+  if (pkt_seen(line)) fail("victim-at-i: PutM sent for a writeback whose data a snoop answer took");
+
+  for (int i = 0; i < 3; i++) begin
+    respond(F_DATA_S, p[i]);
+    wait_cmp(tags[i], c);
+  end
+  respond(F_DATA_S, q);
+  wait_cmp(rd_tag, c);
+  read_after_wb(line, 1'b0, "victim-at-i");
+  if (buffer_version[c.buffer] != mem_version[line]) fail("victim-at-i: read returned other data");
+endtask
+
+// Seventeen WbMtoIs of lines held in M, with the home holding every WbAck.
+// Each WbMtoI must be completed within SL_FIRST_RSP_BOUND cycles of being
+// queued, also once every writeback entry waits. A WbMtoI that misses the
+// bound has the WbAcks released 300 cycles after it was queued, as a slow
+// home would, and the test then fails with its completion time.
+task automatic case_wb_bound();
+  sl_tag_t tag;
+  cmp_rec_t c;
+  pkt_t puts[$];
+  pkt_t put;
+  int start;
+  bit done;
+  $display("case wb-bound: WbMtoIs completed within the first response bound with every writeback entry waiting");
+  req_steady = 1;
+  for (int line = 0; line <= WB_ENTRIES; line++) begin
+    establish(line, SL_RD_OWN);
+    auto_home = 0;
+    tag = new_tag();
+    start = cycle;
+    sock_issue(SL_WB_MTOI, line, tag);
+
+    // Look for the completion within the bound
+    done = 0;
+    while (!done && (cycle - start <= SL_FIRST_RSP_BOUND)) begin
+      foreach (cmp_done[i]) if (cmp_done[i].tag == tag) done = 1;
+      if (!done) @(posedge clk);
+    end
+    if (!done) begin
+      wait_cycles(300 - SL_FIRST_RSP_BOUND);
+      last_progress <= cycle;
+      foreach (puts[i]) respond(F_WB_ACK, puts[i]);
+      wait_cmp(tag, c, 1000);
+      fail($sformatf("WbMtoI %0d completed %0d cycles after it was queued, bound %0d", line + 1,
+                     cycle - start, SL_FIRST_RSP_BOUND));
+    end
+    wait_cmp(tag, c);
+    $display("  WbMtoI %0d of %0d completed %0d cycles after it was queued", line + 1, WB_ENTRIES + 1,
+             cycle - start);
+    wait_pkt(F_PUTM, line, put);
+    puts.push_back(put);
+  end
+  foreach (puts[i]) respond(F_WB_ACK, puts[i]);
+  wait_idle(2000);
+endtask
+
 task automatic case_free_before_sent();
   sl_tag_t tags[RRT_ENTRIES];
   sl_tag_t extra;
@@ -2001,6 +2183,18 @@ initial begin
     reset_all();
     case_free_before_sent();
     check_drained();
+    reset_all();
+    case_putm_refused();
+    check_drained();
+    reset_all();
+    case_recall_refused();
+    check_drained();
+    reset_all();
+    case_victim_at_i(1'b1);
+    check_drained();
+    reset_all();
+    case_victim_at_i(1'b0);
+    check_drained();
     $display("case reset: reset in mid-traffic, then a request in the first cycle after reset");
     reset_all();
     fork
@@ -2019,6 +2213,9 @@ initial begin
     if (!(req.valid && req.ready)) fail("request in the first cycle after reset not taken");
     drive_at_reset_exit = 0;
     wait_idle(4000);
+    check_drained();
+  end else if (test_name == "rrt_wb_bound") begin
+    case_wb_bound();
     check_drained();
   end else begin
     automatic int seeds[$] = '{1, 7, 23};
