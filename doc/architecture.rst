@@ -818,8 +818,9 @@ A WbMtoI whose directory check misses may have lost its way to an
 allocation whose victim has not reached the RRT line CAM yet. The writeback
 entry therefore waits until every victim that left the directory before its
 check has been matched against the CAM. It is completed at once and keeps
-its data while it waits. If its line was one of them, it sends PutM, and
-otherwise it drops the data. ``bnc_rrt_chk`` asserts that no poll is issued
+its data while it waits. If its line was one of them with S or M, it sends
+PutM, and otherwise it drops the data. A victim at I counts only when an
+entry ahead granted the line without an update. ``bnc_rrt_chk`` asserts that no poll is issued
 or answered before those victims have met the CAM.
 
 The wait matters once victims queue. A victim leaves the queue for the CAM
@@ -1532,7 +1533,10 @@ up since. Two rules keep this true:
 
 A request that needs a way in a full set takes a victim that carries no
 mark and whose line has no ISE operation. The victim moves into a recall
-entry at once, and the way is reused.
+entry at once, and the way is reused. A victim at I needs no recall,
+because the socket has given the line up. Its recall snoop would meet a
+WbMtoI whose data a snoop answer has already taken and send that data home
+a second time, so the victim returns its recall token instead.
 If no recall entry is free, or every way in the set is marked, the request
 waits in its RRT entry before it is sent.
 
@@ -1858,7 +1862,8 @@ into it when both are reads and the entry has not seen an Inv. Any other new
 request waits behind the entry and is issued in socket order. A new request
 for a line that has a writeback or recall entry waits until that entry's
 WbAck has arrived and, after a stale WbAck, until the forward it implies has
-been served. A request entry is freed when the link agent takes its last
+been served. An ErrRsp to the entry's PutM ends the entry as a WbAck does,
+and the data is dropped, because the home has lost the line. A request entry is freed when the link agent takes its last
 deferred response, which may be before the response is sent. The link
 agent's CompAck table then holds the line for the snoop engine.
 

@@ -548,7 +548,9 @@ to the next without an update were reviewed by working the orders that the
 known weaknesses name through the RTL and the unit testbench. The review was
 made by the unit's designer and not by an independent reviewer. T1, T4 and
 T5 are faults of the built design. T2 and T3 are orders that the design
-already handles, each now reached by a case of ``rrt_directed``.
+already handles, each now reached by a case of ``rrt_directed``. T7 and T8
+are later faults of the writeback and recall entries, each fixed with a
+case of ``rrt_directed``.
 
 .. list-table::
    :header-rows: 1
@@ -654,6 +656,30 @@ already handles, each now reached by a case of ``rrt_directed``.
      - ``rrt_directed`` case ``error-upgrade-behind-grant``, which failed
        on the RTL before the fix on its check that the way of a line the
        socket holds in S is at S
+   * - T7
+     - A snoop answer takes a WbMtoI's data and leaves the way at I while
+       the WbMtoI is still in the socket link. An allocation of another
+       line of the set takes that way as its victim. The victim flagged a
+       writeback entry of the line, which then sent PutM, or with no
+       writeback entry it opened a recall, whose snoop met the WbMtoI and
+       sent the data home again or left the WbMtoI to send PutM. The home
+       answered with a stale WbAck, and the entry waited for a forward that
+       had already been served.
+     - deadlock
+     - A victim carries whether its way held S or M. A victim at I opens no
+       recall and flags a writeback entry only when an entry ahead granted
+       the line without an update.
+     - ``rrt_directed`` case ``victim-at-i`` in both orders, each failing on
+       a copy without the fix
+   * - T8
+     - The home answers a PutM with ErrRsp after an uncorrectable error in
+       the line's export directory set. The writeback or recall entry left
+       its WbAck wait only on WbAck, so it was never freed, and every later
+       request for the line waited behind it.
+     - deadlock
+     - ErrRsp to a PutM ends the entry as a WbAck does and drops its data.
+     - ``rrt_directed`` cases ``putm-refused`` and ``recall-refused``, each
+       failing on a copy without the fix
 
 Review of the unit boundaries and the home tracker's new stages
 ---------------------------------------------------------------

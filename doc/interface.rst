@@ -1394,6 +1394,8 @@ coherent fabric request is refused at the home when its address is not homed the
 its range's firewall excludes the sending node. The home answers a refused
 fabric request with ErrRsp, and the requester completes its socket request
 with an error in the form given for refused requests, after its Defer.
+A PutM that gets ErrRsp ends as if acked and its data is dropped, so the
+socket's next request for the line is sent to the home.
 Uncached requests at the target are checked as given in "Uncached access and
 interrupt messages".
 

@@ -173,7 +173,8 @@ RRT line CAM beside the request entries.
      - Waits while the line has a writeback or recall entry. Needs an RLD
        way first. If the set is full, an idle way (no request, writeback or
        recall entry, no ISE operation, no mark) moves into a recall entry.
-       With no such way, the request waits before it is sent.
+       A way at I is taken without a recall, because the socket has given
+       the line up. With no such way, the request waits before it is sent.
    * - RdShared
      - Merged into the line's read entry, unless that entry has seen an Inv.
        Then it waits for the entry to be freed. Otherwise a new entry and
@@ -193,6 +194,9 @@ RRT line CAM beside the request entries.
        completion and drop. A way that a snoop answer left without
        permission counts as a miss unless a request entry ahead granted the
        line, because the socket answered that snoop with the WbMtoI's data.
+       For the same reason, a victim at I of a held writeback's line does
+       not make it send PutM. ErrRsp to the PutM ends the entry as WbAck
+       does, and the data is dropped.
    * - Evict
      - Completion, RLD miss. A recall entry that has not snooped yet is
        freed.

@@ -201,6 +201,11 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        every entry holding a read whose deferred response the link agent
        has taken but not sent (a new read must still leave within 200
        cycles, and no completion may be reported sent meanwhile),
+       seventeen WbMtoIs in a row whose PutM the home answers with ErrRsp,
+       and a recall whose PutM gets ErrRsp (each line's next read must be
+       sent and completed with an error), a way that a snoop answer left at
+       I taken as a victim before the WbMtoI reaches the tracker and around
+       its check (no recall, no PutM, and the line's next read sent),
        and reset in mid-traffic with a request in the first cycle after it.
        Every request goes through an early lookup two cycles ahead of it.
        In each of the burst case's five rounds the victim is matched within
@@ -224,6 +229,11 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        checks that the writeback was held in a retry window while its
        victim was queued, which is the order that needs the wait, and fails
        on a copy without the wait (see Planted faults).
+     - written
+   * - ``rrt_wb_bound``
+     - Seventeen WbMtoIs of lines held in M while the home holds every
+       WbAck. Each must be completed within ``SL_FIRST_RSP_BOUND`` cycles
+       of being queued. It fails, as listed in the known issues.
      - written
    * - ``rrt_random``, ``rrt_random_128``
      - Random socket requests over lines in a few sets, with random home
