@@ -607,7 +607,10 @@ Snoop and response paths
 A forward or an invalidation from the fabric leaves the FWD queue for the
 ISE. The ISE first matches it against the RRT writeback and recall entries,
 then against the request entries. A forward that finds a request entry still
-waiting for its grant is parked in that entry's forward slot. Otherwise the
+waiting for its grant is parked in that entry's forward slot. A forward that
+finds a request entry which has handed over its last response but is not
+yet freed probes again later, because a WbMtoI that links behind that entry
+takes its way over without an update. Otherwise the
 ISE takes it, sets the snoop-pending mark in the RLD on a hit, and then
 snoops the socket. A parked forward that the RRT hands over after the
 deferred response is taken the same way. The mark is set before the ISE

@@ -548,7 +548,7 @@ to the next without an update were reviewed by working the orders that the
 known weaknesses name through the RTL and the unit testbench. The review was
 made by the unit's designer and not by an independent reviewer. T1, T4 and
 T5 are faults of the built design. T2 and T3 are orders that the design
-already handles, each now reached by a case of ``rrt_directed``. T7 and T8
+already handles, each now reached by a case of ``rrt_directed``. T7 to T9
 are later faults of the writeback and recall entries, each fixed with a
 case of ``rrt_directed``.
 
@@ -671,6 +671,19 @@ case of ``rrt_directed``.
        the line without an update.
      - ``rrt_directed`` case ``victim-at-i`` in both orders, each failing on
        a copy without the fix
+   * - T9
+     - A forward probes while the request entry that granted its line M has
+       handed over its completion but is not yet freed. The probe missed, so
+       the snoop engine snooped the socket. The socket's WbMtoI then linked
+       behind the entry and took its way over without an update, and the
+       socket answered the snoop with that WbMtoI's data. The writeback's
+       check found the way at I behind a granting entry, took it for the
+       socket's copy and sent PutM, which was stale.
+     - deadlock
+     - A forward that finds such an entry is retried until the entry is
+       freed, so a WbMtoI linked behind it is found by the forward's probe.
+     - ``rrt_directed`` case ``forward-at-done``, failing on a copy without
+       the fix
    * - T8
      - The home answers a PutM with ErrRsp after an uncorrectable error in
        the line's export directory set. The writeback or recall entry left

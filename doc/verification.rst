@@ -206,6 +206,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        sent and completed with an error), a way that a snoop answer left at
        I taken as a victim before the WbMtoI reaches the tracker and around
        its check (no recall, no PutM, and the line's next read sent),
+       a forward that probes while the request entry that granted its line
+       M waits to be freed and a WbMtoI then links behind that entry (no
+       PutM whichever way the forward is served),
        and reset in mid-traffic with a request in the first cycle after it.
        Every request goes through an early lookup two cycles ahead of it.
        In each of the burst case's five rounds the victim is matched within

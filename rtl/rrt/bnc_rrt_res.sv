@@ -389,8 +389,10 @@ module bnc_rrt_res
         // line's, and its recall entry does not exist yet
         probe_res = ProbeRetry;
       end else if (head_req_hit && (view.state_q[head_req_idx] == ST_DONE)) begin
-        // Every deferred response is sent, so the socket is snooped for it
-        probe_res = ProbeMiss;
+        // Wait for the entry to be freed. A WbMtoI that links behind it takes
+        // the way over without an update, and its check could not then tell
+        // a way left at I by this forward's snoop from the entry's own grant.
+        probe_res = ProbeRetry;
       end else if (head_req_hit) begin
         if (!view.park_q[head_req_idx] && (view.state_q[head_req_idx] != ST_RELEASE)) begin
           probe_res  = ProbeParked;

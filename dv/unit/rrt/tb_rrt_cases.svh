@@ -1953,6 +1953,75 @@ task automatic case_victim_at_i(input bit victim_first);
   if (buffer_version[c.buffer] != mem_version[line]) fail("victim-at-i: read returned other data");
 endtask
 
+// A forward probes while the request entry that granted its line M has
+// handed over its completion and waits to be freed, its update held at the
+// directory port. The socket's WbMtoI then links behind that entry. If the
+// probe misses, the snoop engine snoops the socket, whose WbMtoI answers with
+// the data, so the writeback must send no PutM. Otherwise the forward must
+// be served from the writeback's data once the entry has gone.
+task automatic case_forward_at_done();
+  int line = 23;
+  sl_tag_t own_tag = new_tag();
+  sl_tag_t wb_tag;
+  cmp_rec_t c;
+  pkt_t p;
+  logic [2:0] result;
+  lb_id_t buffer;
+  int start;
+  int w;
+  $display("case forward-at-done: a forward meets a request entry waiting to be freed, then a WbMtoI");
+  auto_home = 0;
+  rld_steady = 1;
+  req_steady = 1;
+  sock_issue(SL_RD_OWN, line, own_tag);
+  wait_pkt(F_RD_OWN, line, p);
+  rld_stall = 1;
+  wait_cycles(10);
+  respond(F_DATA_M, p);
+  wait_cmp(own_tag, c);
+
+  // The snoop engine marks the line and probes
+  rld_mark(line, 1'b1);
+  send_probe(F_FWD_RD_OWN, line, result, buffer);
+  wb_tag = new_tag();
+  sock_issue(SL_WB_MTOI, line, wb_tag);
+  wait_cycles(20);
+  if (req_queue.size() != 0) fail("forward-at-done: the WbMtoI was not taken");
+
+  if (result == PROBE_MISS) begin
+    // The socket answers the snoop with the WbMtoI's data, and the snoop
+    // engine leaves the way at I
+    w = rld_find(line_n(line));
+    if (w >= 0) rld_row[set_of(line_n(line))][w].state[1:0] = RLD_INVALID;
+    forward_served(line, sock_version[line]);
+    home_owner[line] = 1'b0;
+    rld_mark(line, 1'b0);
+    rld_stall = 0;
+  end else begin
+    expect_result(result, PROBE_RETRY, "forward to an entry waiting to be freed");
+    rld_stall = 0;
+    start = cycle;
+    do begin
+      wait_cycles(8);
+      send_probe(F_FWD_RD_OWN, line, result, buffer);
+      if (cycle - start > 400) fail("forward-at-done: the forward was never served");
+    end while (result == PROBE_RETRY);
+    expect_result(result, PROBE_WRITEBACK, "forward after the entry was freed");
+    if (!buffer_used[buffer] || buffer_version[buffer] != sock_version[line])
+      fail("forward-at-done: the writeback's buffer does not hold its data");
+    forward_served(line, buffer_version[buffer]);
+    home_owner[line] = 1'b0;
+    w = rld_find(line_n(line));
+    if (w >= 0) rld_row[set_of(line_n(line))][w].state[1:0] = RLD_INVALID;
+    pulse_served(line);
+    rld_mark(line, 1'b0);
+  end
+  wait_cmp(wb_tag, c, 400);
+  wait_cycles(120);
+  if (pkt_seen(line)) fail("forward-at-done: PutM sent for a writeback whose data served the forward");
+  read_after_wb(line, 1'b0, "forward-at-done");
+endtask
+
 // Seventeen WbMtoIs of lines held in M, with the home holding every WbAck.
 // Each WbMtoI must be completed within SL_FIRST_RSP_BOUND cycles of being
 // queued, also once every writeback entry waits. A WbMtoI that misses the
@@ -2194,6 +2263,9 @@ initial begin
     check_drained();
     reset_all();
     case_victim_at_i(1'b0);
+    check_drained();
+    reset_all();
+    case_forward_at_done();
     check_drained();
     $display("case reset: reset in mid-traffic, then a request in the first cycle after reset");
     reset_all();
