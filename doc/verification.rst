@@ -242,7 +242,8 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
      - Random socket requests over lines in a few sets, with random home
        answers, Invs and forwards, at ``RRT_ENTRIES`` 16 and 128. Half of
        the forwards wait up to 40 cycles before their snoop, as for a
-       CompAck, so that WbMtoIs cross them. One early
+       CompAck, so that WbMtoIs cross them. A forward that the socket
+       answers leaves the way at I, as the snoop engine does. One early
        lookup in eight is skipped, and lookups of requests that the map
        refuses are mixed in and dropped two cycles later.
      - written

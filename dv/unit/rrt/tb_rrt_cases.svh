@@ -1673,9 +1673,10 @@ task automatic forward_snoop(input int line);
     kept = 1;
     kept_serves++;
   end
+  // Leave the way at I, as the snoop engine does after a data answer
   begin
     int w = rld_find(line_n(line));
-    if (w >= 0) rld_row[set_of(line_n(line))][w].valid = 1'b0;
+    if (w >= 0) rld_row[set_of(line_n(line))][w].state[1:0] = RLD_INVALID;
   end
   forward_served(line, version);
   if (kept) pulse_served(line);
