@@ -161,7 +161,7 @@ node.
 - The whole block at `970a321` misses 1667 ps by 191.2 ps with 721 failing end points (`make synth TOP=bnc_top`, against -789.5 ps and 4,783 at `a42efc1`). Its worst routes are the home tracker into the pool (366 end points, -191.2 ps), paths inside the RRT (69, -180.3 ps), the link agent through the RRT into the RLD request (200, -49.0 ps) and the home tracker through the pool back into itself (86, -19.7 ps).
 - On the throughput build at `211766a`, `top_throughput` gives 0.430 line reads per cycle on its worst node (target 0.45, was 0.423), and `top_throughput_evict` runs to a result: 0.117 on its worst node with full directories, mean read about 1,150 to 1,240 cycles.
 - `.ci/run` at `970a321` took 2,480 s against its aim of about 30 minutes. The RRT formal runs `bnc_rrt:own` and `bnc_rrt:cover` fail to elaborate, because their file list does not read `bnc_lbp_reserve`, which the RRT now instantiates, so RRT line ownership and single answers are not proved on the current RTL. With that file added to a copy of the list, the harness elaborates and `bnc_rrt:own` ran past the 600 s limit on a loaded machine. The pool allocator proof was re-targeted to the registered grant and passes. The early request-entry free ("Design review", case R11) still has no independent review: a reading of the link agent's CompAck table found no failing case for an Inv, forward or recall after the free, and the RLD write at the free, a recall victim taken while the completion is unsent, a new request or WbMtoI from the socket before its CompAck and a full CompAck table were not worked through.
-- `top_uc_random` stopped on the watchdog with every stimulus seed until the RRT's writeback check was fixed ("Design review", case U10). With the default stimulus, socket 1 queued a WbMtoI of line `000300ab96` at cycle 3852 and got its Cmp only at 4174. By reasoning the WbMtoI waited for socket REQ credit, which uncached operations keep until their source entry is freed (case U2). Meanwhile a FwdRdOwn of the line snooped the socket, which answered at cycle 3948 with the WbMtoI's data, and the snoop engine left the RLD way at I. The writeback check took that way for a hit and sent PutM (cycle 4179), the home, which no longer recorded node 1 as owner, answered with a stale WbAck, and the writeback entry waited for a forward that had already been served, so node 1's next read of the line (cycle 9072) never left the RRT. With `+seed=3`, and with `+seed=1`, which the test does not run by default, the same order stalled other lines. `+seed=2` was not traced. The trace was taken from the socket and switch logs of `+verbose` runs, not from a dump of the RRT entries. The test now passes with the default stimulus and with `+seed=2` and `+seed=3`. `rrt_random` does not reach this order, because its snoop stand-in removes the way after a data answer where the snoop engine leaves it at I. No assertion states the rule, because a writeback entry may rightly wait for a forward that is still on its way.
+- `top_uc_random` stopped on the watchdog with every stimulus seed until the RRT's writeback check was fixed ("Design review", case U10). With the default stimulus, socket 1 queued a WbMtoI of line `000300ab96` at cycle 3852 and got its Cmp only at 4174. By reasoning the WbMtoI waited for socket REQ credit, which uncached operations keep until their source entry is freed (case U2). Meanwhile a FwdRdOwn of the line snooped the socket, which answered at cycle 3948 with the WbMtoI's data, and the snoop engine left the RLD way at I. The writeback check took that way for a hit and sent PutM (cycle 4179), the home, which no longer recorded node 1 as owner, answered with a stale WbAck, and the writeback entry waited for a forward that had already been served, so node 1's next read of the line (cycle 9072) never left the RRT. With `+seed=3`, and with `+seed=1`, which the test does not run by default, the same order stalled other lines. `+seed=2` was not traced. The trace was taken from the socket and switch logs of `+verbose` runs, not from a dump of the RRT entries. The test now passes with the default stimulus and with `+seed=2` and `+seed=3`. `rrt_random` now leaves the way at I after a data answer, as the snoop engine does. With that stand-in, `rrt_random` stopped on the watchdog with a writeback entry waiting in `ST_WB_SERVE`, and `rrt_random_128` on `a_entry_freed` for a writeback entry, on a copy of the RTL without the victim and forward-retry fixes ("Design review", cases T7 and T9), and both pass with them. No assertion states the rule, because a writeback entry may rightly wait for a forward that is still on its way.
 - The uncached unit was reviewed by its designer alone ("Design review", cases U1 to U9), not independently. An uncached operation keeps its socket REQ credit until its source entry is freed, so operations that wait for a slow or silent node leave the socket fewer REQ credits for coherent requests, and with `UC_TIMEOUT` at 0 eight operations to a node that never answers leave it none until reset. A node that never answers holds one pool reservation until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states. The reference model cannot tell a timed-out operation from one that failed at once, so it accepts a late performance of either.
 - The uncached path has since been checked from the specification alone by `top_ucs_pool_fill`, `top_ucs_silent_coherent`, `top_ucs_int_order` and `top_ucs_error_logs`, with the reference model now taking a read's expected value from the writes its target performed and failing a read that completes before its target performed it (`top_selftest_ref_uc` and its three planted faults). Some rules are still unchecked. No check compares the order in which a target issues the requests of several sources to its socket with their arrival order at its fabric ports. An IntMsg outside an uncached range, which the source must accept, is not sent, because the socket model takes uncached operations only at its own register window. The `DECODE` address is compared by line and not by byte. The reference model learns that a posted operation failed (timed out, dropped at a silent node or refused by the target) only when the test marks it, because the source socket sees a clean Cmp.
 - The UC pool class holds one buffer per socket REQ credit (8), taken from the ISE minimum ("Design review", case U9). Before, its minimum of 4 covered only the link agent's stock, and with `UC_TIMEOUT` at 0 six UcWr queued behind a write to a silent node left the socket two REQ credits short of the eight operations that "Interface", Uncached access and interrupt messages, promises. `top_ucs_silent_coherent` and `lbp_traffic` pass with the change. A UcWr that timed out while its packet was still held in the packet layer keeps its buffer after its REQ credit has returned, so such writes can still make the link agent hold back REQ credit until the shared part or the packet layer frees a buffer. No test reaches that case. At 64 buffers the ISE minimum is now 4, the same as its idle reservations.
@@ -187,6 +187,7 @@ node.
 - An early lookup's answer is not made stale by a later update of its line from the snoop engine's directory port, so an Upgrade whose lookup hit S before the snoop engine's Inv is still sent as Upgrade. `rrt_directed`'s case `upgrade-after-look-inv` reaches this order, and the home answers with data because it removed the node when it sent the Inv ("Design review", case T2).
 - The RRT's writeback poll waits until every victim that left the directory before the writeback's check has met the line CAM. The order that needs the wait is reached only in the unit testbench, whose directory stand-in answers in one cycle for that case (`rrt_directed` case `poll-behind-victims`, which loses the line on a copy without the wait). At the directory's six cycles it needs about 22 victims answered in a row against 15 free recall tokens, which no top-level test reaches. The case reads the tracker's retry counter and bubble flags to confirm the order, so a change of the tracker's timing can make it fail loudly without a fault.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
+- A WbMtoI that finds every writeback entry waiting for its WbAck is not taken by the RRT until a WbAck frees one, so its Cmp can miss `SL_FIRST_RSP_BOUND` when the homes are slow. `rrt_wb_bound` shows it and fails: with 15 writebacks waiting (the last recall token is kept back) the 16th WbMtoI was completed 323 cycles after it was queued, right after the first WbAck.
 - `top_evict_upgrade_before_ptr` and `top_evict_upgrade_after_ptr` reach their crossing by reading new lines of the set until the switch catches the line's Inv, and on seed 1 the line was the first victim. In both orders the Inv has left the home before the Upgrade arrives there (the `_before` case holds the Inv in the switch, the `_after` case delivers it to node 1 and holds its InvAck), so the order in which the Upgrade reaches the home while the victim's Inv is still inside it is left to `top_evict_upgrade_inv_in_home` (seed 1), which holds node 0's FWD credit returns and keeps 9 of the set's ways busy. That test and the H7 reach check of `ht_one_pass` depend on timing, so a timing change can make them fail without a fault; the H7 sweep fixes the node models' answer time for that reason. The `_vec` cases passed on the wide build at `ff6043b` with the earlier set-up, which held busy ways instead of refilling the set, and have not been run with the new one.
 - `top_random_full_dir` prints each home's new lines and evictions and the loads checked every 5,000 cycles. Its full length, `top_random_full_dir_long` in `make test-long`, streams its fill for more than the socket's 32,768-cycle completion bound, so that a read held back by the stream is caught, and needs more than 40 minutes of processor time at about 25 to 35 simulated cycles per processor second. Run here on the testbench of `e939516` (seed of its name, the same as before), the fill completed at cycle 41,657 with 13,978 loads checked and none open, and the random phase had reached cycle 76,657 with 16,477 loads checked, 5,455 of its 6,000 random operations completed and no check failed after about 74 minutes of processor time, when this work had to be committed, so its end is still not seen. The CI form (16 sets filled twice, 300 random operations a socket) checks every load and takes about 320 s of processor time. Its working set is almost never drawn twice, so without help a socket can end its operations having sent no Evict (node 0 sent none, also with 600 operations, and the stimulus check failed). In the CI form a core therefore evicts one remote line in five just after loading it. Run on seed of its name, every socket sent 16 to 21 Evicts, 2,701 loads were checked and the test passed. The full length draws no such evictions, and whether every socket sends an Evict there is not known until it is run to its end.
 - Only `top_random_1` to `top_random_3`, `top_reset_mid_traffic` and the HOME and GONE races have a CI form. The CI forms of `top_random_crc` (300 operations) and `top_random_poison` (350) failed their stimulus check on a socket that sent no Evict, and the race on a FRESH line changes order far from where the CI form looks, so those tests and `top_random_4` to `top_random_7` and `top_random_crc_2`, whose CI forms were not run to the end, stay at full length in CI. The six-step CI is therefore estimated above its 30-minute aim.
