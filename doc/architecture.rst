@@ -469,7 +469,7 @@ ahead of it, which gives that way back.
      - The request is shown to the RRT straight from the map result, and
        the RRT line CAM runs in the same cycle with a registered match
        vector. Defer or an error completion enters the first-response queue.
-       A request the RRT does not take waits in the dispatch queue.
+       A request the RRT does not take waits in its dispatch lane.
    * - 6
      - ``RES``
      - ``bnc_rrt``
@@ -624,6 +624,11 @@ the RRT entry has its data and every ack, it sends the deferred response and
 frees itself. The CompAck table then holds the line until the socket's
 CompAck.
 
+A tracker keeps a completion that it offers to the link agent unchanged
+until the link agent takes it, with one exception: when an Inv reaches the
+RRT entry, an offered shared grant changes its state from S to I and becomes
+the use-once grant below. Tag, data and every other field stay the same.
+
 The CompAck table takes each completion of a read when it leaves the link
 agent's input queue, so a line is busy from the moment the RRT hands its
 completion over. A forward or a recall waits for every completion of its line
@@ -697,8 +702,44 @@ at which it holds DAT credit, against ``SL_FIRST_RSP_BOUND`` (64). ``make
 test-sla_no_ucm_random`` reports the longest first response it saw, counting
 only edges with credit on the response's own channel.
 
+These counts hold only while each message ahead leaves at the next edge with
+credit, that is while the socket returns RSP credit before the controller
+runs short. With one RSP credit, a message costs three such edges, because a
+credit returned in the flit sampled at one edge reaches the packer's count
+at the next, and the message passes the output flop before the socket
+samples it. A Defer then meets the bound only with at most 19 RSP messages
+placed ahead of it. The rotation lets up to 15 first responses ahead, each
+with a Cmp and a CompAck beside it, and the number of owed CompAcks has no
+bound, so at one or two RSP credits neither the first-response bound nor the
+CompAck bound is met in the worst case.
+
 Error lines go ahead of deferred data, so a socket that sends a stream of
 refused reads delays its own deferred responses.
+
+Dispatch has two lanes, each in request order. RdShared, RdOwn and Upgrade
+for the RRT take one lane, and every other request (WbMtoI, Evict, the
+uncached operations, IntMsg and refused requests) takes the other, together
+with the write buffers in write order. At the RRT port a WbMtoI or Evict goes
+ahead of a read, and may replace a read that the RRT has not yet taken,
+because the RRT's ready answers the opcode it is offered. A request that is
+completed by its Cmp alone therefore never waits behind a read that waits
+for a request entry or a pool reservation. The socket never has a WbMtoI or
+Evict outstanding together with a read of the same line, so the lanes need
+no order between them.
+
+The home tracker's requests and its answers to socket snoops wait apart.
+Requests leave in order, each with REQ credit. Answers leave oldest first,
+except that an answer waits while a writeback of its line that the tracker
+gave before it is still queued, which keeps link rule 4. When an answer
+enters, it notes the queued writebacks of its line (a request taken in the
+same cycle counts as earlier), and each note is cleared when its writeback
+is placed. An answer with data enters the data engine's job queue only after
+that, so its beats follow the writeback's message. An answer without data
+takes RSP credit after the first responses, Cmps and CompAcks, because it
+has only the completion bound to meet. The controller has at
+most one request of a line outstanding to the socket, so a writeback that an
+answer waits for is never stuck behind REQ credit that the socket holds for a
+request of the same line, and an answer never waits on another answer.
 
 The CompAck that the controller owes its socket is marked in the flit packer
 when the completion's Cmp or last ``CMP`` beat reaches the input flop, not
@@ -1775,8 +1816,11 @@ Buffers and credits
      - 8
    * - ``bnc_sla``
      - First-response queue (Defer, error Cmp), error-line queue,
-       refused-write queue, dispatch queue
+       refused-write queue, each of the two dispatch lanes
      - 8 each
+   * - ``bnc_sla``
+     - Home tracker requests, home tracker snoop answers
+     - 4 each
    * - ``bnc_sla``
      - Completion input queue per tracker (RRT, UCM), whose lines count as
        busy in the CompAck table

@@ -669,13 +669,14 @@ is then answered without data. Rule 3 makes this safe, because the receiver
 has already applied the writeback and does not need the snoop answer for its
 data.
 
-The controller keeps rule 4 at its port by sending its socket requests and
-its answers to socket snoops in the order in which the home tracker gave
-them. A writeback that the controller issued before it answered a socket
-snoop of the same line therefore leaves in an earlier flit than the answer,
-or earlier in the same flit (see "Messages"), and is never sent after an
-answer that was given later. The socket must treat a writeback as arrived in
-the flit that carries it.
+The controller keeps rule 4 at its port by holding the answer to a socket
+snoop until every writeback of the same line that it issued before the
+answer has left. Such a writeback leaves in an earlier flit than the answer,
+or earlier in the same flit (see "Messages"). An answer waits for no other
+request, so the socket may keep the controller's requests in its REQ
+buffers while its own snoops of their lines are open (rule 1), even with one
+REQ credit, and its snoops are still answered within the completion bound.
+The socket must treat a writeback as arrived in the flit that carries it.
 
 In the controller, applying a WbMtoI from the socket means taking its data,
 which normally goes home as PutM. The controller completes every WbMtoI

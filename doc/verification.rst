@@ -374,8 +374,18 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        ``error`` set. With the pool's write port held, two writebacks' beats
        and then the data of two HT reads wait in the receive data queue, and
        both CompAcks must still be sent within ``SL_FIRST_RSP_BOUND`` edges
-       with RSP credit (``sla_compack_write_held``). Every CompAck the
-       controller sends is timed against that bound in every case.
+       with RSP credit (``sla_compack_write_held``). A socket with one REQ
+       buffer keeps a home read behind its own open snoop, and a home
+       writeback of another line waits for REQ credit, while the socket's
+       snoops are still answered (``sla_snoop_holds_request``). An answer
+       waits for the writeback of its line given before it, and a later
+       answer that frees the socket's REQ buffer passes it
+       (``sla_answer_passes_answer``). An IntMsg, a UcWr, a WbMtoI and an
+       Evict complete while two reads wait at the RRT port
+       (``sla_cmp_behind_reads``). The RRT changes offered shared grants to
+       use-once grants while DAT credit is held, and each arrives with state
+       I (``sla_use_once_offer``). Every CompAck the controller sends is
+       timed against that bound in every case.
      - written
    * - ``sla_backpressure``
      - Random traffic with a slow socket and slow units, then with all
@@ -401,6 +411,11 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
      - Random traffic with backpressure on every side, then with the
        socket's DAT credit held and with the RRT taking no request, under
        the first-response bound.
+     - written
+   * - ``sla_rsp_one_credit``
+     - Random traffic with a socket that has one RSP buffer and frees it 0
+       to 20 cycles after each use, under the first-response and CompAck
+       bounds.
      - written
    * - ``ucm_directed``
      - Uncached unit with a testbench model of the link agent, the pool,

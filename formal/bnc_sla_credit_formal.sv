@@ -19,6 +19,8 @@ module bnc_sla_credit_formal
     input sl_tag_t     [SL_MSG_SLOTS:0] owe_tag,
     input logic                         ht_want,
     input sl_msg_t                      ht_msg,
+    input logic                         answer_want,
+    input sl_msg_t                      answer_msg,
     input logic                         snoop_want,
     input sl_msg_t                      snoop_msg,
     input logic                         first_want,
@@ -56,6 +58,8 @@ module bnc_sla_credit_formal
       .owed         (owed),
       .ht_want      (ht_want),
       .ht_msg       (ht_msg),
+      .answer_want  (answer_want),
+      .answer_msg   (answer_msg),
       .snoop_want   (snoop_want),
       .snoop_msg    (snoop_msg),
       .first_want   (first_want),
@@ -90,6 +94,7 @@ module bnc_sla_credit_formal
   // Keep owed tags within the table, and mark every offered message valid
   always_comb begin
     assume (!ht_want || ht_msg.valid);
+    assume (!answer_want || answer_msg.valid);
     assume (!snoop_want || snoop_msg.valid);
     assume (!first_want || first_msg.valid);
     assume (!cmp_want || cmp_msg.valid);

@@ -61,6 +61,7 @@ rtl/sla/bnc_sla_rx.sv
 rtl/sla/bnc_sla_req.sv
 rtl/sla/bnc_sla_pack.sv
 rtl/sla/bnc_sla_beat_if.sv
+rtl/sla/bnc_sla_stream.sv
 rtl/sla/bnc_sla_beat.sv
 rtl/sla/bnc_sla_tx.sv
 rtl/sla/bnc_sla.sv

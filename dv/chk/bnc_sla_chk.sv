@@ -98,8 +98,8 @@ module bnc_sla_chk
     input logic line_in_ready,
     input logic werr_push,
     input logic werr_in_ready,
-    input logic disp_push,
-    input logic disp_in_ready,
+    input logic [1:0] disp_push,
+    input logic [1:0] disp_in_ready,
     input logic beat_push,
     input logic beat_in_ready,
     input logic order_pop,
@@ -174,8 +174,16 @@ module bnc_sla_chk
     );
   endproperty
 
+  // A WbMtoI or Evict may take the RRT port from a read not yet taken
+  sla_disp_t rrt_req_offer;
+
+  assign rrt_req_offer = rrt_req_payload;
+
   rrt_req_hold_a :
-  assert property (hold_p(rrt_req_valid, rrt_req_ready, 512'(rrt_req_payload)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrt_req_valid && !rrt_req_ready |=> rrt_req_valid && ($stable(rrt_req_payload)
+      || ($past(sla_is_acked(rrt_req_offer.req.opcode))
+      && rrt_req_offer.req.opcode inside {SL_WB_MTOI, SL_EVICT})));
   ucm_req_hold_a :
   assert property (hold_p(ucm_req_valid, ucm_req_ready, 512'(ucm_req_payload)));
   snp_req_hold_a :
@@ -188,8 +196,20 @@ module bnc_sla_chk
   assert property (hold_p(wr_valid, wr_ready, 512'(wr_id)));
   rd_req_hold_a :
   assert property (hold_p(rd_req_valid, rd_req_ready, 512'(rd_req_id)));
+  // An Inv that reaches the entry may turn the offered shared grant into a
+  // use-once grant, so the state alone may drop from S to I
+  function automatic sla_cmp_t cmp_with_state(input sla_cmp_t cmp, input mesi_e state);
+    sla_cmp_t changed;
+    changed = cmp;
+    changed.state = state;
+    return changed;
+  endfunction
+
   rrt_cmp_hold_a :
-  assert property (hold_p(rrt_cmp_valid, rrt_cmp_ready, 512'(rrt_cmp_payload)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrt_cmp_valid && !rrt_cmp_ready |=> rrt_cmp_valid && ($stable(rrt_cmp_payload)
+      || ($past(rrt_cmp_payload.state) == MESI_S && rrt_cmp_payload.state == MESI_I
+      && rrt_cmp_payload == cmp_with_state($past(rrt_cmp_payload), MESI_I))));
   ucm_cmp_hold_a :
   assert property (hold_p(ucm_cmp_valid, ucm_cmp_ready, 512'(ucm_cmp_payload)));
   ht_req_hold_a :
@@ -349,7 +369,7 @@ module bnc_sla_chk
   werr_queue_a :
   assert property (@(posedge clk) disable iff (!rst_n) werr_push |-> werr_in_ready);
   disp_queue_a :
-  assert property (@(posedge clk) disable iff (!rst_n) disp_push |-> disp_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) (disp_push & ~disp_in_ready) == '0);
   beat_queue_a :
   assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_in_ready);
   pending_queue_a :
@@ -616,7 +636,7 @@ bind bnc_sla bnc_sla_chk u_bnc_sla_chk (
     .sl_tx_flit       (sl_tx_flit),
     .rrt_req_valid    (rrt_req.valid),
     .rrt_req_ready    (rrt_req.ready),
-    .rrt_req_payload  (u_req.head),
+    .rrt_req_payload  (u_req.rrt_head),
     .ucm_req_valid    (ucm_req.valid),
     .ucm_req_ready    (ucm_req.ready),
     .ucm_req_payload  (u_req.head),
@@ -686,8 +706,8 @@ bind bnc_sla bnc_sla_chk u_bnc_sla_chk (
     .line_in_ready    (u_req.line_in_ready),
     .werr_push        (u_req.werr_push),
     .werr_in_ready    (u_req.werr_in_ready),
-    .disp_push        (u_req.s2_valid_q && !(u_req.bypass && u_req.take)),
-    .disp_in_ready    (u_req.disp_in_ready),
+    .disp_push        (u_req.lane_push),
+    .disp_in_ready    (u_req.lane_in_ready),
     .beat_push        (u_tx.u_beat.beat_push),
     .beat_in_ready    (u_tx.u_beat.beat_in_ready),
     .order_pop        (u_rx.u_data.order_pop),

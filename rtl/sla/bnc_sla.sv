@@ -40,8 +40,8 @@ module bnc_sla
   logic req_valid;
   sla_req_t req_data;
   logic req_pop;
-  logic req_done;
-  logic [1:0] req_freed;
+  logic [1:0] req_done;
+  logic [2:0] req_freed;
   logic wbuf_valid;
   sla_wbuf_t wbuf_data;
   logic wbuf_pop;
@@ -218,7 +218,7 @@ module bnc_sla
 
   // Return REQ credit for requests that leave dispatch and for uncached
   // operations that leave the uncached unit
-  assign req_freed = 2'(req_done) + uc_sock.source_freed;
+  assign req_freed = 3'(req_done) + 3'(uc_sock.source_freed);
 
   // Socket snoops to the home tracker
   assign sock_snp.req_opcode = snp_data.opcode;
@@ -486,7 +486,6 @@ module bnc_sla
   always_comb begin
     if (stream_pick_uc) begin
       ht_req = '{
-          answer: 1'b0,
           opcode: uc_sock.req_opcode,
           tag: uc_sock.req_tag,
           addr: uc_sock.req_addr,
@@ -500,7 +499,6 @@ module bnc_sla
       };
     end else begin
       ht_req = '{
-          answer: 1'b0,
           opcode: ht_sock.req_opcode,
           tag: ht_sock.req_tag,
           addr: ht_sock.req_addr,
@@ -515,7 +513,6 @@ module bnc_sla
     end
   end
   assign ht_answer = '{
-          answer: 1'b1,
           opcode: sock_snp.rsp_opcode,
           tag: sock_snp.rsp_tag,
           addr: sock_snp.rsp_addr,

@@ -19,6 +19,8 @@ module bnc_sla_pack
     // Message candidates
     input logic ht_want,
     input sl_msg_t ht_msg,
+    input logic answer_want,
+    input sl_msg_t answer_msg,
     input logic snoop_want,
     input sl_msg_t snoop_msg,
     input logic first_want,
@@ -163,6 +165,7 @@ module bnc_sla_pack
   always_comb begin
     candidate = '0;
     candidate[SLA_CAND_HT] = ht_msg;
+    candidate[SLA_CAND_ANSWER] = answer_msg;
     candidate[SLA_CAND_SNOOP] = snoop_msg;
     candidate[SLA_CAND_FIRST] = first_msg;
     candidate[SLA_CAND_CMP] = cmp_msg;
@@ -177,6 +180,7 @@ module bnc_sla_pack
     };
     wanted = '0;
     wanted[SLA_CAND_HT] = ht_want;
+    wanted[SLA_CAND_ANSWER] = answer_want;
     wanted[SLA_CAND_SNOOP] = snoop_want;
     wanted[SLA_CAND_FIRST] = first_want;
     wanted[SLA_CAND_CMP] = cmp_want && !cmp_blocked;
@@ -189,6 +193,10 @@ module bnc_sla_pack
   // Rotate Defer, Cmp and CompAck, which share the RSP credits, so that
   // none of them starves. The leader keeps its rank until it is placed or
   // has nothing to send, so a credit pattern that repeats cannot skip it.
+  // Place a snoop answer last on RSP. It has only the completion bound to
+  // meet, while Defer, Cmp and CompAck have SL_FIRST_RSP_BOUND.
+  localparam int unsigned LeadRank = 2;
+
   logic [1:0] rotate_q;
   logic rotate;
   sla_cand_e [SLA_CANDIDATES-1:0] order;
@@ -196,21 +204,22 @@ module bnc_sla_pack
   always_comb begin
     order[0] = SLA_CAND_HT;
     order[1] = SLA_CAND_SNOOP;
+    order[SLA_CANDIDATES-1] = SLA_CAND_ANSWER;
     case (rotate_q)
       2'd1: begin
-        order[2] = SLA_CAND_CMP;
-        order[3] = SLA_CAND_ACK;
-        order[4] = SLA_CAND_FIRST;
+        order[LeadRank]   = SLA_CAND_CMP;
+        order[LeadRank+1] = SLA_CAND_ACK;
+        order[LeadRank+2] = SLA_CAND_FIRST;
       end
       2'd2: begin
-        order[2] = SLA_CAND_ACK;
-        order[3] = SLA_CAND_FIRST;
-        order[4] = SLA_CAND_CMP;
+        order[LeadRank]   = SLA_CAND_ACK;
+        order[LeadRank+1] = SLA_CAND_FIRST;
+        order[LeadRank+2] = SLA_CAND_CMP;
       end
       default: begin
-        order[2] = SLA_CAND_FIRST;
-        order[3] = SLA_CAND_CMP;
-        order[4] = SLA_CAND_ACK;
+        order[LeadRank]   = SLA_CAND_FIRST;
+        order[LeadRank+1] = SLA_CAND_CMP;
+        order[LeadRank+2] = SLA_CAND_ACK;
       end
     endcase
   end
@@ -295,7 +304,7 @@ module bnc_sla_pack
   assign ack_take = placed[SLA_CAND_ACK];
   assign ack_load = !ack_valid_q || ack_take;
   assign group_load = ~group_valid_q | ({AckGroups{ack_load}} & ack_group_onehot);
-  assign rotate   = take[2] || !ranked_want[2];
+  assign rotate   = take[LeadRank] || !ranked_want[LeadRank];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

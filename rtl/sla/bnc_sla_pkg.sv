@@ -20,6 +20,7 @@ package bnc_sla_pkg;
   // in flight keep the data slot near 0.9 beats a cycle
   localparam int unsigned SLA_BEAT_DEPTH = 8;
   localparam int unsigned SLA_HT_DEPTH = 4;
+  localparam int unsigned SLA_ANSWER_DEPTH = 4;
   localparam int unsigned SLA_SNOOP_DEPTH = 2;
 
   // CompAck table, and the completions that look up their tag in it
@@ -70,14 +71,15 @@ package bnc_sla_pkg;
 
   // Messages that compete for the slots of one flit, in priority order
   typedef enum logic [2:0] {
-    SLA_CAND_HT    = 3'd0,
-    SLA_CAND_SNOOP = 3'd1,
-    SLA_CAND_FIRST = 3'd2,
-    SLA_CAND_CMP   = 3'd3,
-    SLA_CAND_ACK   = 3'd4
+    SLA_CAND_HT     = 3'd0,
+    SLA_CAND_SNOOP  = 3'd1,
+    SLA_CAND_FIRST  = 3'd2,
+    SLA_CAND_CMP    = 3'd3,
+    SLA_CAND_ACK    = 3'd4,
+    SLA_CAND_ANSWER = 3'd5
   } sla_cand_e;
 
-  localparam int unsigned SLA_CANDIDATES = 5;
+  localparam int unsigned SLA_CANDIDATES = 6;
 
   typedef enum logic [1:0] {
     SLA_SRC_NONE = 2'd0,
@@ -167,10 +169,9 @@ package bnc_sla_pkg;
     logic poison;
   } sla_beat_t;
 
-  // Home tracker stream: its requests and its snoop answers, kept in order,
-  // and the uncached target's requests
+  // Home tracker stream: its requests, its snoop answers and the uncached
+  // target's requests
   typedef struct packed {
-    logic answer;
     sl_op_e opcode;
     sl_tag_t tag;
     pa_t addr;

@@ -12,7 +12,7 @@ module bnc_sla_req
     input logic req_valid,
     input sla_req_t req_data,
     output logic req_pop,
-    output logic req_done,
+    output logic [1:0] req_done,
 
     // Write data buffers, and the pulse of each one filled
     input logic wbuf_valid,
@@ -230,24 +230,35 @@ module bnc_sla_req
     end
   end
 
-  // Dispatch in order, straight from the map when nothing waits
+  // Dispatch the RRT's reads apart from the other requests, so that a request
+  // whose first response is its Cmp never waits behind a read that waits for
+  // a request entry or a pool reservation. Each lane keeps request order and
+  // passes a request straight from the map when nothing waits in it.
+  localparam int Lanes = 2;
+  localparam int LaneRead = 0;
+  localparam int LaneOther = 1;
+
   sla_disp_t disp_in;
-  logic disp_valid;
-  logic disp_pop;
-  sla_disp_t disp_data;
+  logic read_lane;
+  logic [Lanes-1:0] lane_arrive;
+  logic [Lanes-1:0] lane_push;
+  logic [Lanes-1:0] lane_valid;
+  sla_disp_t [Lanes-1:0] lane_data;
+  logic [Lanes-1:0] lane_pop;
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic disp_in_ready;
+  logic [Lanes-1:0] lane_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  // REQ credits bound the queue, so its fill level is not needed
+  logic [Lanes-1:0] head_valid;
+  sla_disp_t [Lanes-1:0] lane_head;
+  logic [Lanes-1:0] take;
+  // Every request offered to the RRT is bound there
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [DispCountW-1:0] disp_count;
+  sla_disp_t rrt_head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic head_valid;
   sla_disp_t head;
-  logic bypass;
   logic buffer_ok;
-  logic take;
+  logic other_to_rrt;
   logic sink;
 
   assign disp_in = '{
@@ -257,37 +268,56 @@ module bnc_sla_req
           write: sla_is_write(s2_req_q.opcode)
       };
 
-  assign bypass = !disp_valid;
-  assign head_valid = disp_valid || s2_valid_q;
-  assign head = disp_valid ? disp_data : disp_in;
+  assign read_lane = dest == SLA_TO_RRT && s2_req_q.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE};
+  assign lane_arrive[LaneRead] = s2_valid_q && read_lane;
+  assign lane_arrive[LaneOther] = s2_valid_q && !read_lane;
 
-  bnc_fifo #(
-      .WIDTH($bits(sla_disp_t)),
-      .DEPTH(SLA_REQ_DEPTH)
-  ) u_disp_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (s2_valid_q && !(bypass && take)),
-      .in_ready (disp_in_ready),
-      .in_data  (disp_in),
-      .out_valid(disp_valid),
-      .out_ready(disp_pop),
-      .out_data (disp_data),
-      .count    (disp_count)
-  );
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    // REQ credits bound the queue, so its fill level is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [DispCountW-1:0] count;
+    /* verilator lint_on UNUSEDSIGNAL */
 
+    assign head_valid[lane] = lane_valid[lane] || lane_arrive[lane];
+    assign lane_head[lane] = lane_valid[lane] ? lane_data[lane] : disp_in;
+    assign lane_push[lane] = lane_arrive[lane] && !(!lane_valid[lane] && take[lane]);
+    assign lane_pop[lane] = lane_valid[lane] && take[lane];
+
+    bnc_fifo #(
+        .WIDTH($bits(sla_disp_t)),
+        .DEPTH(SLA_REQ_DEPTH)
+    ) u_disp_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (lane_push[lane]),
+        .in_ready (lane_in_ready[lane]),
+        .in_data  (disp_in),
+        .out_valid(lane_valid[lane]),
+        .out_ready(lane_pop[lane]),
+        .out_data (lane_data[lane]),
+        .count    (count)
+    );
+  end
+
+  // Writes, and with them the write buffers, all use the other lane
+  assign head = lane_head[LaneOther];
   assign buffer_ok = !head.write || wbuf_valid;
 
-  assign rrt_req.valid = head_valid && head.dest == SLA_TO_RRT && buffer_ok;
-  assign rrt_req.opcode = head.req.opcode;
-  assign rrt_req.tag = head.req.tag;
-  assign rrt_req.addr = head.req.addr;
-  assign rrt_req.home = head.home;
-  assign rrt_req.info = head.req.info;
-  assign rrt_req.has_data = head.write;
-  assign rrt_req.buffer = head.write ? wbuf_data.id : '0;
+  // A WbMtoI or Evict takes the RRT port ahead of a read, and may replace a
+  // read that the RRT has not yet taken
+  assign other_to_rrt = head_valid[LaneOther] && head.dest == SLA_TO_RRT && buffer_ok;
+  assign rrt_head = other_to_rrt ? head : lane_head[LaneRead];
 
-  assign ucm_req.valid = head_valid && head.dest == SLA_TO_UCM && buffer_ok;
+  assign rrt_req.valid = other_to_rrt || head_valid[LaneRead];
+  assign rrt_req.opcode = rrt_head.req.opcode;
+  assign rrt_req.tag = rrt_head.req.tag;
+  assign rrt_req.addr = rrt_head.req.addr;
+  assign rrt_req.home = rrt_head.home;
+  assign rrt_req.info = rrt_head.req.info;
+  assign rrt_req.has_data = rrt_head.write;
+  assign rrt_req.buffer = rrt_head.write ? wbuf_data.id : '0;
+
+  assign ucm_req.valid = head_valid[LaneOther] && head.dest == SLA_TO_UCM && buffer_ok;
   assign ucm_req.opcode = head.req.opcode;
   assign ucm_req.tag = head.req.tag;
   assign ucm_req.addr = head.req.addr;
@@ -297,13 +327,14 @@ module bnc_sla_req
   assign ucm_req.buffer = head.write ? wbuf_data.id : '0;
 
   // Drop the data of a refused write in dispatch order
-  assign wdrop_valid = head_valid && head.dest == SLA_TO_ERR && head.write && wbuf_valid;
+  assign wdrop_valid = head_valid[LaneOther] && head.dest == SLA_TO_ERR && head.write && wbuf_valid;
   assign wdrop_id = wbuf_data.id;
   assign wdrop_class = wbuf_data.buffer_class;
 
-  assign sink = head_valid && head.dest == SLA_TO_ERR && !head.write;
-  assign take = (rrt_req.valid && rrt_req.ready) || (ucm_req.valid && ucm_req.ready)
-      || (wdrop_valid && wdrop_ready) || sink;
+  assign sink = head_valid[LaneOther] && head.dest == SLA_TO_ERR && !head.write;
+  assign take[LaneRead] = rrt_req.valid && rrt_req.ready && !other_to_rrt;
+  assign take[LaneOther] = (rrt_req.valid && rrt_req.ready && other_to_rrt)
+      || (ucm_req.valid && ucm_req.ready) || (wdrop_valid && wdrop_ready) || sink;
 
   // Number the writes in request order and count the lines of write data
   // that have arrived, which follow the same order
@@ -378,11 +409,10 @@ module bnc_sla_req
           free: 1'b0,
           source: SLA_SRC_NONE
       };
-  assign disp_pop = disp_valid && take;
-  assign wbuf_pop = take && head.write;
+  assign wbuf_pop = take[LaneOther] && head.write;
   // An uncached operation keeps its REQ credit until the uncached unit frees
   // its entry, which bounds what that unit holds
-  assign req_done = take && !(ucm_req.valid && ucm_req.ready);
+  assign req_done = 2'(take[LaneRead]) + 2'(take[LaneOther] && !(ucm_req.valid && ucm_req.ready));
 
   // Log refused requests and poisoned lines, counting every error of each
   // source until it is reported, one a cycle. An error held behind others
@@ -418,7 +448,7 @@ module bnc_sla_req
     err_arrive_addr[ERR_SRC_DECODE] = s2_req_q.addr;
     err_arrive_detail[ERR_SRC_DECODE] = APB_DATA_W'(amap.result_status) |
         (APB_DATA_W'(amap.result_status == AMAP_OK && !kind_ok) << 2) | (APB_DATA_W'(node_id) << 8);
-    err_arrive[ERR_SRC_WRITE] = take && head.write && wbuf_data.poison;
+    err_arrive[ERR_SRC_WRITE] = take[LaneOther] && head.write && wbuf_data.poison;
     err_arrive_addr[ERR_SRC_WRITE] = head.req.addr;
     err_arrive[ERR_SRC_DATA] = data_poison;
     err_arrive_addr[ERR_SRC_DATA] = data_poison_addr;

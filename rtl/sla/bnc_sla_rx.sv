@@ -17,7 +17,7 @@ module bnc_sla_rx
     output sla_req_t req_data,
     input logic req_pop,
     // Request buffers freed in the cycle
-    input logic [1:0] req_done,
+    input logic [2:0] req_done,
 
     // Write data buffers toward dispatch
     output logic wbuf_valid,

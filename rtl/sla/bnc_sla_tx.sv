@@ -106,7 +106,6 @@ module bnc_sla_tx
 );
 
   localparam int CmpCountW = $clog2(SLA_CMP_DEPTH + 1);
-  localparam int HtCountW = $clog2(SLA_HT_DEPTH + 1);
   localparam int SnoopCountW = $clog2(SLA_SNOOP_DEPTH + 1);
   localparam int Sources = 3;
   localparam int SourceRrt = 0;
@@ -252,73 +251,69 @@ module bnc_sla_tx
   // Home tracker stream
   // -----------------------------------------------------------------
 
-  logic [1:0] ht_grant;
-  // The one-hot grant is used instead
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [0:0] ht_grant_index;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic ht_in_ready;
-  logic ht_push;
   logic ht_valid;
   logic ht_pop;
   sla_ht_t ht_head;
-  // Pushes wait for ready, so the fill level is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [HtCountW-1:0] ht_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic answer_valid;
+  logic answer_pop;
+  sla_ht_t answer_head;
 
-  bnc_rr_arb #(
-      .N(2)
-  ) u_ht_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    ({ht_answer_valid, ht_req_valid}),
-      .accept     (ht_push),
-      .grant      (ht_grant),
-      .grant_index(ht_grant_index)
+  bnc_sla_stream u_stream (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .req_valid        (ht_req_valid),
+      .req_ready        (ht_req_ready),
+      .req_data         (ht_req),
+      .answer_valid     (ht_answer_valid),
+      .answer_ready     (ht_answer_ready),
+      .answer_data      (ht_answer),
+      .req_head_valid   (ht_valid),
+      .req_head         (ht_head),
+      .req_pop          (ht_pop),
+      .answer_head_valid(answer_valid),
+      .answer_head      (answer_head),
+      .answer_pop       (answer_pop)
   );
 
-  assign ht_push = ht_in_ready && (ht_req_valid || ht_answer_valid);
-  assign ht_req_ready = ht_in_ready && ht_grant[0];
-  assign ht_answer_ready = ht_in_ready && ht_grant[1];
-
-  bnc_fifo #(
-      .WIDTH($bits(sla_ht_t)),
-      .DEPTH(SLA_HT_DEPTH)
-  ) u_ht_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (ht_push),
-      .in_ready (ht_in_ready),
-      .in_data  (ht_grant[1] ? ht_answer : ht_req),
-      .out_valid(ht_valid),
-      .out_ready(ht_pop),
-      .out_data (ht_head),
-      .count    (ht_count)
-  );
-
-  // Data of the stream keeps stream order in its own job queue
+  // Data of the stream keeps its order in its own job queue
   logic ht_job_push;
   logic ht_job_in_ready;
   logic ht_message;
-  logic ht_data_only;
+  logic answer_message;
+  logic answer_data_only;
   logic ht_head_owed;
 
   // Hold a request whose tag still owes the socket a CompAck at the head of
   // the stream, so the check sees a flop and not the tracker's port. The
-  // CompAck never waits on the stream, so the answers behind it wait only
-  // until it has been sent.
-  assign ht_head_owed = !ht_head.answer && owed[ht_head.tag[SLA_HT_TAG_W-1:0]];
-  assign ht_message = ht_valid && !(ht_head.answer && ht_head.has_data)
-      && (!ht_head.has_data || ht_job_in_ready) && !ht_head_owed;
-  assign ht_data_only = ht_valid && ht_head.answer && ht_head.has_data;
-  assign ht_pop = placed[SLA_CAND_HT] || (ht_data_only && ht_job_in_ready);
-  assign ht_job_push = ht_pop && ht_head.has_data;
+  // CompAck never waits on the stream, so the request waits only until it
+  // has been sent.
+  assign ht_head_owed = owed[ht_head.tag[SLA_HT_TAG_W-1:0]];
+
+  // A data answer takes the job queue ahead of a request with data
+  assign answer_data_only = answer_valid && answer_head.has_data && ht_job_in_ready;
+  assign answer_message = answer_valid && !answer_head.has_data;
+  assign ht_message = ht_valid && (!ht_head.has_data || (ht_job_in_ready && !answer_data_only))
+      && !ht_head_owed;
+  assign ht_pop = placed[SLA_CAND_HT];
+  assign answer_pop = placed[SLA_CAND_ANSWER] || answer_data_only;
+  assign ht_job_push = answer_data_only || (ht_pop && ht_head.has_data);
 
   assign beats.ht_job_valid = ht_job_push;
   assign ht_job_in_ready = beats.ht_job_ready;
-  assign beats.ht_job = '{
-          opcode: ht_head.answer ? SL_DAT_SNP : SL_DAT_WR,
+  assign beats.ht_job = answer_data_only ? '{
+          opcode: SL_DAT_SNP,
+          tag: answer_head.tag,
+          state: answer_head.state,
+          error: 1'b0,
+          poison: answer_head.poison,
+          word: answer_head.word,
+          read_pool: 1'b1,
+          buffer: answer_head.buffer,
+          buffer_class: LB_CLS_HT,
+          free: 1'b1,
+          source: SLA_SRC_NONE
+      } : '{
+          opcode: SL_DAT_WR,
           tag: ht_head.tag,
           state: ht_head.state,
           error: 1'b0,
@@ -327,7 +322,7 @@ module bnc_sla_tx
           read_pool: 1'b1,
           buffer: ht_head.buffer,
           buffer_class: LB_CLS_HT,
-          free: ht_head.answer,
+          free: 1'b0,
           source: SLA_SRC_NONE
       };
 
@@ -432,6 +427,7 @@ module bnc_sla_tx
   // -----------------------------------------------------------------
 
   sl_msg_t ht_msg;
+  sl_msg_t answer_msg;
   sl_msg_t snoop_msg;
   sl_msg_t first_msg;
   sl_msg_t cmp_msg;
@@ -446,6 +442,15 @@ module bnc_sla_tx
           state: ht_head.state,
           info: ht_head.info,
           error: ht_head.error
+      };
+  assign answer_msg = '{
+          valid: 1'b1,
+          opcode: answer_head.opcode,
+          tag: answer_head.tag,
+          addr: answer_head.addr,
+          state: answer_head.state,
+          info: answer_head.info,
+          error: answer_head.error
       };
   assign snoop_msg = '{
           valid: 1'b1,
@@ -527,6 +532,8 @@ module bnc_sla_tx
       .owed         (owed),
       .ht_want      (ht_message),
       .ht_msg       (ht_msg),
+      .answer_want  (answer_message),
+      .answer_msg   (answer_msg),
       .snoop_want   (snoop_valid && !cat_snoop_held),
       .snoop_msg    (snoop_msg),
       .first_want   (first_valid),

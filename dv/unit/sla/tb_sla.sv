@@ -107,6 +107,13 @@ module tb_sla;
   int     sock_answer_kind = -1;
   int     completions = 0;
   int     write_poison_percent = 0;  // random writes sent with poisoned beats
+  bit     hold_req_behind_snoop = 0;  // socket keeps a REQ buffer while its snoop of the line is open
+  int     snoop_delay = -1;  // cycles the home takes to answer a socket snoop, random if negative
+  bit     snoop_any_order = 0;  // home answers socket snoops in the order they fall due
+  bit     rrt_refuse_reads = 0;  // remote tracker takes no read, as with every entry busy
+  int     rsp_hold_max = 0;  // socket frees each RSP buffer up to this many cycles late
+  bit     flip_use_once = 0;  // tracker turns an offered shared grant into a use-once grant
+  int     use_once_flips = 0;
   pa_t    poisoned_writes[$];
 
   // Beats the socket sends poisoned, by tag, bit b for beat b
@@ -402,7 +409,12 @@ module tb_sla;
       message = flit.msg[slot];
       if (!message.valid) continue;
       tag = int'(message.tag);
-      sock_depth_use(channel_index(message.opcode));
+      if (hold_req_behind_snoop && channel_index(message.opcode) == 0
+          && sock_snoop_open(line_of(message.addr))) begin
+        held_req_line.push_back(line_of(message.addr));
+      end else begin
+        sock_depth_use(channel_index(message.opcode));
+      end
       dut_credit[channel_index(message.opcode)]--;
       if (dut_credit[channel_index(message.opcode)] < 0) fail("controller sent without credit");
       case (message.opcode)
@@ -495,6 +507,7 @@ module tb_sla;
           if (message.error != (snoop_error_expected.exists(tag) && snoop_error_expected[tag]))
             fail($sformatf("snoop answer for tag %0d has error flag %0d", tag, message.error));
           sock_snoop_active[tag-SnoopTagBase] = 1'b0;
+          sock_snoop_answered(tag - int'(SnoopTagBase));
           sock_snoops_done++;
           last_progress = cycle;
         end
@@ -566,6 +579,7 @@ module tb_sla;
           sock_snoop_beats[tag-SnoopTagBase]++;
           if (sock_snoop_beats[tag-SnoopTagBase] == 2) begin
             sock_snoop_active[tag-SnoopTagBase] = 1'b0;
+            sock_snoop_answered(tag - int'(SnoopTagBase));
             sock_snoops_done++;
             last_progress = cycle;
           end
@@ -621,8 +635,32 @@ module tb_sla;
 
   // Socket buffer taken by a controller message, released later
   task automatic sock_depth_use(input int channel);
-    release_time.push_back(cycle + longint'(credit_hold));
+    longint late;
+    late = (channel == 2 && rsp_hold_max > 0) ? longint'($urandom_range(rsp_hold_max)) : 0;
+    release_time.push_back(cycle + longint'(credit_hold) + late);
     release_chan.push_back(channel);
+  endtask
+
+  // Controller requests the socket keeps until its own snoop of the line is answered
+  line_addr_t held_req_line[$];
+
+  function automatic bit sock_snoop_open(input line_addr_t line);
+    for (int index = 0; index < 64; index++) begin
+      if (sock_snoop_active[index] && line_of(sock_snoop_addr[index]) == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic sock_snoop_answered(input int index);
+    line_addr_t line;
+    line = line_of(sock_snoop_addr[index]);
+    for (int entry = 0; entry < held_req_line.size(); entry++) begin
+      if (held_req_line[entry] == line) begin
+        sock_depth_use(0);
+        held_req_line.delete(entry);
+        entry--;
+      end
+    end
   endtask
 
   task automatic sock_snoop(input sl_op_e opcode, input pa_t addr, output int index);
@@ -887,6 +925,17 @@ module tb_sla;
   // Drive inputs on the falling edge
   // -----------------------------------------------------------------
 
+  // The remote tracker's ready answers the opcode it is offered
+  logic rrt_ready_draw = 1'b0;
+
+  assign rrt_req.ready = rrt_ready_draw
+      && !(rrt_refuse_reads && rrt_req.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE});
+
+  bit snp_started = 0;
+
+  // Cycles the current tracker completion has been offered
+  int rrt_offer_age = 0;
+
   always @(negedge clk) begin
     cycle++;
 
@@ -925,7 +974,7 @@ module tb_sla;
     end
 
     // Trackers take requests
-    rrt_req.ready <= chance(ready_percent) && chance(rrt_ready_percent);
+    rrt_ready_draw <= chance(ready_percent) && chance(rrt_ready_percent);
     ucm_req.ready <= chance(ready_percent);
 
     // Tracker completions
@@ -935,6 +984,15 @@ module tb_sla;
     end
     rrt_cmp.valid <= rrt_presenting;
     if (rrt_presenting) tracker_drive(0, rrt_current);
+
+    // An Inv reaches the entry while its shared grant is offered
+    rrt_offer_age = rrt_presenting ? rrt_offer_age + 1 : 0;
+    if (rrt_presenting && flip_use_once && rrt_offer_age > 3 && rrt_current.opcode == SL_RD_SHARED
+        && !rrt_fail.exists(int'(rrt_current.tag))) begin
+      if (!use_once.exists(int'(rrt_current.tag))) use_once_flips++;
+      use_once[int'(rrt_current.tag)] = 1'b1;
+      rrt_cmp.state <= MESI_I;
+    end
     if (!ucm_presenting && ucm_jobs.size() > 0 && ucm_jobs[0].due <= cycle) begin
       ucm_current = ucm_jobs.pop_front();
       ucm_presenting = 1;
@@ -957,9 +1015,20 @@ module tb_sla;
 
     // Home tracker snoop answers
     sock_snp.req_ready <= chance(ready_percent);
-    if (!snp_presenting && snp_pending.size() > 0 && snp_pending[0].due <= cycle) begin
-      snp_current = snp_pending.pop_front();
-      snp_presenting = 1;
+    snp_started = 0;
+    if (!snp_presenting) begin
+      for (int entry = 0; entry < snp_pending.size(); entry++) begin
+        if (snp_pending[entry].due <= cycle) begin
+          snp_current = snp_pending[entry];
+          snp_pending.delete(entry);
+          snp_presenting = 1;
+          snp_started = 1;
+          break;
+        end
+        if (!snoop_any_order) break;
+      end
+    end
+    if (snp_started) begin
       snp_answer_kind = (ht_answer_kind < 0) ? $urandom_range(2) : ht_answer_kind;
       if (snp_answer_kind == 2) begin
         snp_answer_buffer = pool_take(int'(LB_CLS_HT));
@@ -974,6 +1043,7 @@ module tb_sla;
     sock_snp.rsp_valid <= snp_presenting;
     sock_snp.rsp_opcode <= (snp_answer_kind == 1) ? SL_RSP_S : SL_RSP_I;
     sock_snp.rsp_tag <= sl_tag_t'(snp_current.tag);
+    sock_snp.rsp_addr <= snp_current.addr;
     sock_snp.rsp_state <= (snp_answer_kind == 1) ? MESI_S : MESI_I;
     sock_snp.rsp_has_data <= snp_answer_kind == 2;
     sock_snp.rsp_poison <= 1'b0;
@@ -1100,6 +1170,7 @@ module tb_sla;
       if (rrt_cmp.valid && rrt_cmp.ready) begin
         rrt_sent_wait.push_back(rrt_current);
         rrt_presenting = 0;
+        rrt_offer_age  = 0;
       end
       if (ucm_cmp.valid && ucm_cmp.ready) begin
         ucm_sent_wait.push_back(ucm_current);
@@ -1114,7 +1185,8 @@ module tb_sla;
       if (sock_snp.req_valid && sock_snp.req_ready) begin
         snp_pending.push_back('{tag: int'(sock_snp.req_tag), addr: sock_snp.req_addr,
                               opcode: sock_snp.req_opcode,
-                              due: cycle + longint'($urandom_range(0, 5))});
+                              due: cycle + ((snoop_delay < 0) ? longint'($urandom_range(0, 5))
+                                  : longint'(snoop_delay))});
         ht_snoops_seen++;
       end
       if (sock_snp.rsp_valid && sock_snp.rsp_ready) snp_presenting = 0;

@@ -261,8 +261,37 @@ string directed_cases[] = '{
     "sla_compack_write_held",
     "sla_tag_reuse",
     "sla_uc_write",
-    "sla_queue_limits"
+    "sla_queue_limits",
+    "sla_snoop_holds_request",
+    "sla_answer_passes_answer",
+    "sla_cmp_behind_reads",
+    "sla_use_once_offer"
 };
+
+// Tag of the home request open for an address
+function automatic int ht_tag_of(input pa_t addr);
+  foreach (ht_active[tag]) if (ht_active[tag].addr == addr) return tag;
+  return -1;
+endfunction
+
+// Wait until a socket snoop is answered, or fail after a limit
+task automatic wait_snoop_answer(input int index, input int limit, input string why);
+  longint begin_cycle;
+  begin_cycle = cycle;
+  while (sock_snoop_active[index]) begin
+    @(posedge clk);
+    if (cycle - begin_cycle > longint'(limit))
+      fail($sformatf("%s: socket snoop %0d unanswered after %0d cycles", why, index, limit));
+  end
+endtask
+
+// First entry of the order log that begins with a word and names a tag
+function automatic int log_index(input string word, input int tag);
+  string entry;
+  entry = $sformatf("%s %0d", word, tag);
+  foreach (link_log[index]) if (link_log[index] == entry) return index;
+  return -1;
+endfunction
 
 // Send a request with a chosen tag that the socket has finished with
 task automatic sock_send_request_tag(input sl_op_e opcode, input pa_t addr, input int want_tag);
@@ -341,6 +370,13 @@ task automatic run_case(input string name);
   write_poison_percent = 0;
   hold_dat_credit = 0;
   rrt_ready_percent = 100;
+  hold_req_behind_snoop = 0;
+  snoop_delay = -1;
+  snoop_any_order = 0;
+  rrt_refuse_reads = 0;
+  rsp_hold_max = 0;
+  flip_use_once = 0;
+  sock_depth = '{4, 4, 6, 6};
   case (name)
     "sla_credit": begin
       cfg.running <= 1'b0;
@@ -1030,6 +1066,146 @@ task automatic run_case(input string name);
       if (stock_peak != int'(bnc_sla_pkg::SLA_STOCK))
         fail($sformatf("stock peaked at %0d of %0d", stock_peak, bnc_sla_pkg::SLA_STOCK));
       $display("  beat queues and stock reached their depth");
+      check_pool();
+    end
+
+    "sla_snoop_holds_request": begin
+      pa_t snooped;
+      int  other;
+      sock_depth[0] = 1;
+      start(45);
+      hold_req_behind_snoop = 1;
+      snoop_any_order = 1;
+
+      // The socket snoops a line, and the home answers late
+      snooped = region_addr(RegionLocal, 1500);
+      snoop_delay = 150;
+      sock_snoop(SL_SNP_INV, snooped, index);
+      wait_cycles(20);
+      snoop_delay = -1;
+
+      // A home read of that line takes the socket's only REQ buffer, which
+      // the socket keeps until its snoop is answered
+      ht_request(SL_RD_SHARED, snooped);
+      wait_cycles(20);
+      if (held_req_line.size() != 1) fail("socket did not keep the home read behind its snoop");
+
+      // A home writeback of another line waits for REQ credit, and a second
+      // socket snoop must not wait behind it
+      ht_request(SL_WB_MTOS, region_addr(RegionLocal, 1501));
+      wait_cycles(10);
+      sock_snoop(SL_SNP_DATA, region_addr(RegionLocal, 1502), other);
+      wait_snoop_answer(other, 100, "answer behind a writeback without REQ credit");
+      wait_snoop_answer(index, 400, "answer to the snoop that holds the REQ buffer");
+      $display("  socket snoops answered with the only REQ buffer held");
+      drain("home requests behind a held REQ buffer");
+      check_pool();
+    end
+
+    "sla_answer_passes_answer": begin
+      pa_t written;
+      pa_t snooped;
+      int  held_index;
+      int  wb_tag;
+      sock_depth[0] = 1;
+      start(47);
+      hold_req_behind_snoop = 1;
+      snoop_any_order = 1;
+
+      // The socket keeps a home read behind its own late-answered snoop
+      snooped = region_addr(RegionLocal, 1600);
+      snoop_delay = 200;
+      sock_snoop(SL_SNP_INV, snooped, held_index);
+      wait_cycles(20);
+      snoop_delay = -1;
+      ht_request(SL_RD_SHARED, snooped);
+      wait_cycles(20);
+
+      // A home writeback waits for REQ credit when the socket snoops its line
+      written = region_addr(RegionLocal, 1601);
+      ht_request(SL_WB_MTOI, written);
+      wb_tag = ht_tag_of(written);
+      wait_cycles(10);
+      link_log.delete();
+      sock_snoop(SL_SNP_INV, written, index);
+
+      // The answer for the written line waits for the writeback, and the
+      // later answer that frees the REQ buffer passes it
+      wait_cycles(60);
+      if (!sock_snoop_active[index]) fail("snoop answer left ahead of the writeback of its line");
+      wait_snoop_answer(held_index, 300, "answer behind an answer that waits for a writeback");
+      wait_snoop_answer(index, 200, "answer behind its writeback");
+      drain("answers around a held writeback");
+      if (log_index("wb", wb_tag) < 0) fail("writeback never reached the socket");
+      if (log_index("answer", int'(SnoopTagBase) + index) >= 0
+          && log_index("answer", int'(SnoopTagBase) + index) < log_index("wb", wb_tag))
+        fail("snoop answer overtook the writeback of its line");
+      if (log_index("snoopdata", int'(SnoopTagBase) + index) >= 0
+          && log_index("snoopdata", int'(SnoopTagBase) + index) < log_index("wb", wb_tag))
+        fail("snoop data overtook the writeback of its line");
+      $display("  writeback ahead of its line's answer, later answer passed both");
+      check_pool();
+    end
+
+    "sla_cmp_behind_reads": begin
+      int reads[2];
+      int others[4];
+      sl_op_e kinds[4] = '{SL_INT_MSG, SL_UC_WR, SL_WB_MTOI, SL_EVICT};
+      start(49);
+
+      // Reads wait at the remote tracker, as with every request entry busy.
+      // The knob feeds the tracker's ready directly, so it changes between edges.
+      @(negedge clk);
+      rrt_refuse_reads = 1;
+      for (int read = 0; read < 2; read++)
+        sock_send_request(SL_RD_SHARED, region_addr(RegionRemote, 1700 + read), reads[read]);
+      wait_cycles(10);
+
+      // Requests answered by Cmp alone pass them in dispatch
+      for (int other = 0; other < 4; other++) begin
+        sock_send_request(kinds[other], region_addr(
+                          (other < 2) ? RegionUncached : RegionRemote, 1710 + other), others[other]);
+      end
+      wait_cycles(120);
+      foreach (others[other]) begin
+        if (sock_req[others[other]].active)
+          fail($sformatf("request of opcode %0d waited in dispatch behind reads", kinds[other]));
+      end
+      foreach (reads[read]) if (!sock_req[reads[read]].got_defer) fail("read got no Defer");
+      $display("  IntMsg, UcWr, WbMtoI and Evict completed behind waiting reads");
+      @(negedge clk);
+      rrt_refuse_reads = 0;
+      drain("reads after the tracker takes them");
+      check_pool();
+    end
+
+    "sla_use_once_offer": begin
+      start(51);
+
+      // Completions with data pile up while the socket holds DAT credit, and
+      // an Inv turns the offered shared grant into a use-once grant
+      hold_dat_credit = 1;
+      flip_use_once = 1;
+      use_once_flips = 0;
+      for (int read = 0; read < 24; read++)
+        sock_send_request(SL_RD_SHARED, region_addr(RegionRemote, 1800 + read), tag);
+      wait_cycles(300);
+      hold_dat_credit = 0;
+      drain("use-once grants changed while offered");
+      flip_use_once = 0;
+      if (use_once_flips == 0) fail("no offered grant was changed to use-once");
+      $display("  %0d offered grants changed to use-once", use_once_flips);
+      check_pool();
+    end
+
+    "sla_rsp_one_credit": begin
+      sock_depth[2] = 1;
+      start(53);
+
+      // The socket has one RSP buffer and frees it up to 20 cycles late
+      rsp_hold_max = 20;
+      random_traffic(4000, 50);
+      drain("random traffic with one late RSP credit");
       check_pool();
     end
 
