@@ -1456,8 +1456,12 @@ Checker modules
    * - Checker
      - Assertions
    * - ``bnc_sla_chk``
-     - Credits never exceed the initial offer, no credit offered in reset or
-       before enable, no message sent without a credit, first response within
+     - Every handshake holds its valid and payload until taken, except that
+       an offered RRT completion may change its state alone from S to I (a
+       use-once grant after an Inv) and a read offered to the RRT may give
+       way to a WbMtoI or Evict. Credits never exceed the initial offer, no
+       credit is offered in reset or before enable, no message is sent
+       without a credit, first response within
        its bound, no snoop placed behind a sent completion of its line that
        waits for its CompAck, and no snoop taken while a queued completion of
        its line still grants a copy. Every CompAck the controller owes its

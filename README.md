@@ -166,6 +166,7 @@ verification plan, design review and results.
 - `bnc_ht` misses 1667 ps by 39.8 ps with 54 failing end points, none of them register to register (worst register-to-register slack 165.3 ps), at `909532f` (`make synth TOP=bnc_ht`), where it missed by 405.9 ps with 1,064 failing register-to-register end points before. The socket snoop is held in an intake register before the line CAM or a pick sees it, the resolve takes two stages so that no stage both searches the entries and writes a chain field, and each entry keeps the lowest node of its Inv mask for the forward packet. All 54 failures are bits of the forward output port read through the held forward pick. The forward port is now driven from an output register, and that version has not been synthesized, so whether `bnc_ht` meets 1667 ps is not known. The tracker takes at most one socket snoop every other cycle, and a directory victim costs one idle line CAM cycle. A snoop in the link agent's input flop still holds back a socket write already picked, a few gates before `sock.req_valid`, which is the one same-cycle signal from another unit into a home tracker output. With a row of the port budget table for each of its ports, `bnc_ht` misses by 820.0 ps at `a42efc1` (7,640 failing end points, all at ports). A first version of the port changes missed by 790.2 ps, still failing at the pool ports, `sock.req_valid`, `sock_snp.rsp_valid` and the fabric request's paths into the CAM and free-entry searches ("Results", Home tracker ports). At `9fee868` it misses by 428.5 ps with 179 failing end points, all at four ports: `sock.req_valid` (-428.5 ps) and `sock_snp.rsp_valid` (-147.3 ps), read out of the held choices through 13 and 8 cells against a launched output's 333 ps, the pool's allocation valid (-113.1 ps) and the fabric request into the tracker's registers (-59.0 ps). The worst register-to-register slack is 51.1 ps, and the area 30,761 µm².
 - `bnc_rrt` misses 1667 ps by 410.6 ps at its output ports (`make synth TOP=bnc_rrt` at `0a5e9c7`) and passes register to register with 54.7 ps. The recall snoop request now leaves from a register, and every early lookup is issued without waiting for the slot compare, with the request path still at 12 cycles. The worst paths left run from the entries into the pool's free and reservation ports, whose picks cover only the 16 writeback slots from `aa73bcb`, which has not been synthesized at full size, and through the directory operation choice in `bnc_rrt_dirq` into the RLD request (-117 to -133 ps). The round-robin send pick has not been synthesized.
 - With one or two socket RSP credits, first responses and CompAcks can miss `SL_FIRST_RSP_BOUND` (64 credited edges). At one credit each RSP message costs three credited edges (the returned credit reaches the packer's count a cycle after its flit, then the output flop), so a Defer meets the bound only with at most 19 RSP messages placed ahead of it, while the rotation of Defer, Cmp and CompAck lets up to 15 first responses ahead, each with a Cmp and a CompAck (6 + 3 x 47 = 147 credited edges). The CompAcks owed have no bound on their number, and the packer serves the lowest group of tags first. Snoop answers take RSP credit after the rotation, so they do not add to the count. `sla_rsp_one_credit` (one RSP buffer freed 0 to 20 cycles after use) fails on it and is listed in `dv/known_fail.txt`. Holding a request's REQ credit until its first response has left, bounding the owed CompAcks and an age order on RSP, or a credit path one cycle shorter, were worked out but not built.
+- The link agent's two dispatch lanes and its split of the home tracker stream into ordered requests and answers held only behind writebacks of their own line ("Architecture", Socket link agent) were reviewed by their designer alone, not independently.
 - An Evict needs a free RRT request entry at the RRT's resolve (only a WbMtoI is taken without one), so with every request entry held by reads an Evict still waits in the link agent's dispatch for an entry, although it no longer waits behind the reads themselves.
 - `rrt_cmp_hold_a` allows an offered RRT completion to change only its state from S to I. `sla_use_once_offer` shows the allowed change passing; no run shows the assertion firing on another change of an offered completion.
 - The flit packer holds one owed CompAck per group of eight tags ahead of the CompAck it sends next, which adds a cycle to every CompAck, and it serves the lowest group first, so a newly owed tag of a lower group can pass an older one. The CompAck bound is checked in simulation by `bnc_sla_chk` (longest CompAck 9 cycles with credit in `sla_random_1` at `6bf2f51`), and no worst case has been worked out for many owed CompAcks at once, as before the change.
