@@ -137,7 +137,7 @@ verification plan, design review and results.
 | Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states in 209 s at `29282ed` (8 cores at a load of 12 to 23) | `make model` |
 | Home pipeline model (one-pass sequencing, cut down) | no error | no error, 273,891 states, 121,102 states in the snoop run and 36,797 states in the liveness run, run on the sequencing as built | `make model` |
 | Unit and top-level tests | all pass | 154 of 155 pass at `970a321` in `.ci/run` on a clean clone with an empty HOME; `top_random_3` fails its stimulus check in its CI form, as listed | `make test` |
-| Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr` (55.3 ps at `766b178` with the port budget table), `bnc_lbp` (151.9 ps at `55aa1b7`, and 26.9 ps at `db1f388` with the registered pool handshake and the port budget table), `bnc_fpl`, `bnc_ise`, `bnc_sla` (59.8 ps at `6bf2f51`), `bnc_rld` (328.8 ps at `d3ae3ab`, with its bank ports) and `bnc_exd` (453.2 ps at `fa301b8`, one-pass sequencing), each with 30 % port budgets; missed by `bnc_ht` (-39.8 ps at `909532f` with 30 % port budgets, and -820.0 ps at `a42efc1` and -428.5 ps at `9fee868` with a row of the port budget table for every port, none register to register in any), `bnc_rrt` (-410.6 ps at its output ports at `0a5e9c7`, and -1,144.6 ps at its ports at `db1f388` with the port budget table, -2.8 ps register to register) and `bnc_top` (-191.2 ps at `970a321`, 721 failing end points); see "Results" and the known issues for the runs with the port budget table | `make synth TOP=<unit>` |
+| Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr` (55.3 ps at `766b178` with the port budget table), `bnc_lbp` (151.9 ps at `55aa1b7`, and 26.9 ps at `db1f388` with the registered pool handshake and the port budget table), `bnc_fpl`, `bnc_ise`, `bnc_sla` (59.8 ps at `6bf2f51`), `bnc_rld` (328.8 ps at `d3ae3ab`, with its bank ports) and `bnc_exd` (453.2 ps at `fa301b8`, one-pass sequencing), each with 30 % port budgets; missed by `bnc_sla` (-55.0 ps at `bca8599` with the port budget table, -25.5 ps register to register), `bnc_ht` (-39.8 ps at `909532f` with 30 % port budgets, and -820.0 ps at `a42efc1` and -428.5 ps at `9fee868` with a row of the port budget table for every port, none register to register in any), `bnc_rrt` (-410.6 ps at its output ports at `0a5e9c7`, and -1,144.6 ps at its ports at `db1f388` with the port budget table, -2.8 ps register to register) and `bnc_top` (-191.2 ps at `970a321`, 721 failing end points); see "Results" and the known issues for the runs with the port budget table | `make synth TOP=<unit>` |
 | Whole block at the default parameters, without layout | | 171,465 µm² of standard cells and 188 RAM macros at `970a321` | `make synth TOP=bnc_top` |
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
 | Home path, unloaded | <= 16 cycles | 14 cycles (worst node), with the home tracker's intake register and two-stage resolve, and again at `9fee868` with the registered pool handshake and the home tracker's registered response ports (request path 12) | `make test-top_latency` |
@@ -167,7 +167,9 @@ verification plan, design review and results.
 - `bnc_rrt` misses 1667 ps by 410.6 ps at its output ports (`make synth TOP=bnc_rrt` at `0a5e9c7`) and passes register to register with 54.7 ps. The recall snoop request now leaves from a register, and every early lookup is issued without waiting for the slot compare, with the request path still at 12 cycles. The worst paths left run from the entries into the pool's free and reservation ports, whose picks cover only the 16 writeback slots from `aa73bcb`, which has not been synthesized at full size, and through the directory operation choice in `bnc_rrt_dirq` into the RLD request (-117 to -133 ps). The round-robin send pick has not been synthesized.
 - With one or two socket RSP credits, first responses and CompAcks can miss `SL_FIRST_RSP_BOUND` (64 credited edges). At one credit each RSP message costs three credited edges (the returned credit reaches the packer's count a cycle after its flit, then the output flop), so a Defer meets the bound only with at most 19 RSP messages placed ahead of it, while the rotation of Defer, Cmp and CompAck lets up to 15 first responses ahead, each with a Cmp and a CompAck (6 + 3 x 47 = 147 credited edges). The CompAcks owed have no bound on their number, and the packer serves the lowest group of tags first. Snoop answers take RSP credit after the rotation, so they do not add to the count. `sla_rsp_one_credit` (one RSP buffer freed 0 to 20 cycles after use) fails on it and is listed in `dv/known_fail.txt`. Holding a request's REQ credit until its first response has left, bounding the owed CompAcks and an age order on RSP, or a credit path one cycle shorter, were worked out but not built.
 - The link agent's two dispatch lanes and its split of the home tracker stream into ordered requests and answers held only behind writebacks of their own line ("Architecture", Socket link agent) were reviewed by their designer alone, not independently.
+- `bnc_sla` at `bca8599` misses 1667 ps by 55.0 ps with 45 failing end points, 34 of them register to register (`make synth TOP=bnc_sla`, with the port budget table, 21,877 µm²). The worst is `uc_sock.req_valid` to `uc_sock.req_ready` through the uncached and home request choice (-55.0 ps). The answer intake compares an arriving snoop answer's line with a home writeback taken in the same cycle, from `ht_sock.req_addr` and `sock_snp.rsp_addr` into the answer slots' wait bits (-24.5 ps), and the sixth packer candidate deepens the path from the error-line queue head through the CompAck table probe and the slot ranking into the credit counters (-25.5 ps). The CompAck table's use-once bits miss by 1.7 ps. The link agent had not been synthesized with the port budget table before this change, so which of these paths failed before is not known; by reading, the `uc_sock` path was longer before, because the request ready then passed the old stream choice. Registering the snoop answer before its compare would remove the intake paths.
 - An Evict needs a free RRT request entry at the RRT's resolve (only a WbMtoI is taken without one), so with every request entry held by reads an Evict still waits in the link agent's dispatch for an entry, although it no longer waits behind the reads themselves.
+- A WbMtoI or Evict that the RRT cannot take (no writeback entry or no request entry) keeps the RRT port, so every read waits behind it, also a read that reached dispatch before it. Offering the two lanes in turn while the port is refused would remove that wait and was not built.
 - `rrt_cmp_hold_a` allows an offered RRT completion to change only its state from S to I. `sla_use_once_offer` shows the allowed change passing; no run shows the assertion firing on another change of an offered completion.
 - The flit packer holds one owed CompAck per group of eight tags ahead of the CompAck it sends next, which adds a cycle to every CompAck, and it serves the lowest group first, so a newly owed tag of a lower group can pass an older one. The CompAck bound is checked in simulation by `bnc_sla_chk` (longest CompAck 9 cycles with credit in `sla_random_1` at `6bf2f51`), and no worst case has been worked out for many owed CompAcks at once, as before the change.
 - The whole block at `a42efc1` misses 1667 ps by 789.5 ps with 4,783 failing end points, all register to register (`make synth TOP=bnc_top`), against -748.0 ps and 4,738 at `29282ed`. Every failing path but 60 inside the RRT crosses a unit boundary: 2,559 pass the pool's same-cycle reservation and free answer, 1,753 the fabric request's valid and ready between the packet layer and the home tracker's intake, and 416 the RRT's directory choice into the RLD's port queue ("Results", whole block). `make pnr` has not been run.
