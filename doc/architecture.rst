@@ -636,6 +636,22 @@ grant that the RRT gives every response it hands over after the Inv, so the
 Inv never waits for a queued response, which may itself wait for DAT credit
 that the socket returns only after a write that needs the InvAck.
 
+A recall does not wait for the request entry ahead of it on its line,
+because an Inv waits for the recall and that entry's grant can need the
+InvAck. The RRT therefore holds every grant of the line from the moment the
+ISE takes the recall until the ISE reports the recall's snoop as handed to
+the link agent, and the table counts a completion that the RRT offers and
+the link agent has not yet taken. The ISE's query in between sees every
+completion of the line, and a grant handed over after the snoop follows it
+on the link. The completion pick of the RRT waits while it holds such a
+grant. A forward needs no such hold, because a request entry that could
+still hand over a completion of its line parks it.
+
+An Inv owns no pool buffer. Its snoop tag carries ``SL_SNOOP_DROP_BIT``, and
+the link agent drops the data of the answer without a pool write, since a
+socket with a WbMtoI of the line outstanding answers every snoop with the
+data.
+
 The ISE picks one entry that waits for the table, registers the line and
 the kind of job, and sends the query from that register in the next cycle.
 The table answers a cycle later from its own register. No entry is picked
@@ -802,6 +818,16 @@ handles socket requests that meet the mark as follows:
   reinstate it.
 - An Upgrade is sent as RdOwn.
 - A WbMtoI is completed without a PutM, as above.
+
+The ISE writes its update of the way and clears its mark before the job
+sends its first response (data, HomeData, InvAck or ErrRsp), and waits for
+the RLD's answer to the unmark, because the RLD may order requests of its
+two ports differently from their acceptance. Every later grant of the line
+to this socket depends on one of those responses, so a request entry that
+took the way under the mark always writes its state after the ISE, and its
+WbMtoI's check finds the way unmarked. A job whose mark found no way sends
+no update and no unmark before its responses, because a way that either
+could reach was installed later by a request entry.
 
 A WbMtoI that finds a recall entry of its line is completed without a PutM
 of its own. If the recall has not snooped the socket yet, the WbMtoI's data

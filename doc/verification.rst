@@ -187,7 +187,12 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        PutM, its data serving the forward), a WbMtoI that finds a recall
        behind an Upgrade whose clean snoop answer is still on its way back
        while a forward for the next owner waits in the recall (one stale
-       PutM, the forward served from the WbMtoI's data), a WbMtoI that meets the snoop-pending mark (completed within
+       PutM, the forward served from the WbMtoI's data), an Upgrade sent as
+       RdOwn ahead of the recall of its line whose grant arrives while the
+       snoop engine has taken the recall and not yet snooped (the grant
+       must not reach the link agent until the engine reports the snoop
+       sent, which the testbench checks for every completion of every
+       case), a WbMtoI that meets the snoop-pending mark (completed within
        64 cycles with no PutM, its data serving the forward when the snoop
        answer has none, and dropped when the answer has the data), a WbMtoI
        that reaches the tracker only after a snoop answer has left its way
@@ -250,7 +255,13 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        state S must leave the RLD way at S. A FwdRdShared served from a
        writeback entry, at once or after a snoop answer without data, or
        answered with the data in state I by a socket whose WbMtoI of the
-       line is outstanding, must leave the way at permission I.
+       line is outstanding, must leave the way at permission I. An Inv
+       whose socket answers with the data of an outstanding WbMtoI must tag
+       its snoop for the data to be dropped. In every case, the engine's
+       directory operations of a job must be answered before the job's
+       first response leaves, and none may follow it. A way that the
+       testbench grants again with M as soon as the first response of a
+       FwdRdOwn, a FwdRdShared or an Inv leaves must keep M and no mark.
      - written
    * - ``ht_directed``
      - HT with the export directory against a home directory model written

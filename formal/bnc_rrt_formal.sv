@@ -48,6 +48,8 @@ module bnc_rrt_formal
     input logic       release_ready,
     input logic       served_valid,
     input line_addr_t served_line,
+    input logic       recall_sent_valid,
+    input sl_tag_t    recall_sent_tag,
     input logic       recall_req_ready,
     input logic       recall_rsp_valid,
     input sl_op_e     recall_rsp_opcode,
@@ -123,6 +125,8 @@ module bnc_rrt_formal
   assign probe.release_ready = release_ready;
   assign probe.served_valid = served_valid;
   assign probe.served_line = served_line;
+  assign probe.recall_sent_valid = recall_sent_valid;
+  assign probe.recall_sent_tag = recall_sent_tag;
   assign recall.req_ready = recall_req_ready;
   assign recall.rsp_valid = recall_rsp_valid;
   assign recall.rsp_opcode = recall_rsp_opcode;

@@ -14,18 +14,39 @@ module bnc_ise_chk
   localparam int JobInv = 2;
   localparam int ResultMiss = 0;
 
-  // Track, per entry, the directory mark answer and a probe miss
+  // Engine states read by the checks
+  localparam int MarkWait = 2;
+  localparam int DirWait = 19;
+
+  // Track, per entry, the directory mark answer, a probe miss, the answer to
+  // the unmark that ends the job and the first response sent
   logic [Entries-1:0] marked_q;
   logic [Entries-1:0] probe_missed_q;
+  logic [Entries-1:0] dir_done_q;
+  logic [Entries-1:0] responded_q;
 
   for (genvar e = 0; e < Entries; e++) begin : g_entry
+    logic answered;
+    logic sends;
+
+    assign answered = bnc_ise.u_arb.rr_answer && (int'(bnc_ise.u_arb.rr_idx) == e);
+    assign sends = bnc_ise.send_fire && bnc_ise.send_onehot[e];
+
     always_ff @(posedge clk) begin
       if (!rst_n || !bnc_ise.valid_q[e]) begin
         marked_q[e]       <= 1'b0;
         probe_missed_q[e] <= 1'b0;
+        dir_done_q[e]     <= 1'b0;
+        responded_q[e]    <= 1'b0;
       end else begin
-        if (bnc_ise.u_arb.rr_mark && (int'(bnc_ise.u_arb.rr_idx) == e)) begin
+        if (answered && (int'(bnc_ise.state_q[e]) == MarkWait)) begin
           marked_q[e] <= 1'b1;
+        end
+        if (answered && (int'(bnc_ise.state_q[e]) == DirWait)) begin
+          dir_done_q[e] <= 1'b1;
+        end
+        if (sends) begin
+          responded_q[e] <= 1'b1;
         end
         if (bnc_ise.probe.result_valid && (int'(bnc_ise.probe_owner_q) == e) &&
             (int'(bnc_ise.probe.result) == ResultMiss)) begin
@@ -41,6 +62,31 @@ module bnc_ise_chk
         bnc_ise.u_arb.snoop_fire && (int'(bnc_ise.u_arb.snoop_sel) == e) &&
         (int'(bnc_ise.job_q[e]) <= JobFwdOwn)
         |-> marked_q[e] && probe_missed_q[e]);
+
+    // A job whose mark hit has written the directory and had its unmark
+    // answered before any response leaves, and touches the directory no
+    // more, because the responses let the line be granted again
+    a_dir_before_response :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sends && bnc_ise.rld_hit_q[e] |-> dir_done_q[e]);
+
+    a_no_dir_after_response :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bnc_ise.entry_bus.rld_fire[e] |-> !responded_q[e]);
+
+    // A snoop answered with data writes only a buffer of the entry's own,
+    // except an Inv's, whose tag asks for the data to be dropped
+    a_snoop_buffer_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bnc_ise.u_arb.snoop_fire && (int'(bnc_ise.u_arb.snoop_sel) == e) &&
+        (int'(bnc_ise.job_q[e]) <= JobFwdOwn)
+        |-> bnc_ise.buf_own_q[e] && !bnc_ise.sock.req_tag[SL_SNOOP_DROP_BIT]);
+
+    a_inv_snoop_drops :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bnc_ise.u_arb.snoop_fire && (int'(bnc_ise.u_arb.snoop_sel) == e) &&
+        (int'(bnc_ise.job_q[e]) == JobInv)
+        |-> bnc_ise.sock.req_tag[SL_SNOOP_DROP_BIT]);
 
     // A lent buffer carries at most two unread packets
     a_unread_bound :

@@ -31,13 +31,18 @@ interface bnc_rrt_probe_if;
   logic served_valid;
   line_addr_t served_line;
 
+  // Recall snoop handed to the link agent, named by its recall tag
+  logic recall_sent_valid;
+  sl_tag_t recall_sent_tag;
+
   modport engine(output probe_valid, input probe_ready, output probe_hdr, input result_valid,
                  input result, input result_buffer, input result_dirty, input release_valid,
                  output release_ready, input release_hdr, output served_valid,
-                 output served_line);
+                 output served_line, output recall_sent_valid, output recall_sent_tag);
 
   modport tracker(input probe_valid, output probe_ready, input probe_hdr, output result_valid,
                   output result, output result_buffer, output result_dirty,
                   output release_valid, input release_ready, output release_hdr,
-                  input served_valid, input served_line);
+                  input served_valid, input served_line, input recall_sent_valid,
+                  input recall_sent_tag);
 endinterface

@@ -47,7 +47,6 @@ module bnc_ise
   lb_id_t                   buffer_q         [Entries];
   logic       [Entries-1:0] rld_hit_q;
   logic       [Entries-1:0] inv_marked_q;
-  logic       [Entries-1:0] snooped_q;
   logic       [Entries-1:0] kept_q;
   logic       [Entries-1:0] has_data_q;
   logic       [Entries-1:0] shared_left_q;
@@ -348,6 +347,35 @@ module bnc_ise
   assign probe.served_valid = served_found;
   assign probe.served_line  = line_of(hdr_q[served_idx].addr);
 
+  // Report a recall's snoop once it has gone to the link agent, which ends
+  // the tracker's hold on the grants of its line
+  logic    recall_sent_q;
+  sl_tag_t recall_sent_tag_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recall_sent_q <= 1'b0;
+    end else begin
+      recall_sent_q <= 1'b0;
+      for (int e = 0; e < Entries; e++) begin
+        if (entry_bus.snoop_fire[e] && (job_q[e] == JOB_RECALL)) begin
+          recall_sent_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < Entries; e++) begin
+      if (entry_bus.snoop_fire[e]) begin
+        recall_sent_tag_q <= recall_tag_q[e];
+      end
+    end
+  end
+
+  assign probe.recall_sent_valid = recall_sent_q;
+  assign probe.recall_sent_tag   = recall_sent_tag_q;
+
   // Log a forward answered with ErrRsp, whose line is lost
   logic lost_valid_q;
   pa_t  lost_addr_q;
@@ -376,6 +404,24 @@ module bnc_ise
   // Entry update
   // ---------------------------------------------------------------------
 
+  // Write the directory and clear the mark before any response leaves. Every
+  // later grant of the line to the socket waits for one of the responses, so
+  // a request entry that took the way under the mark writes after this. A
+  // line whose mark missed has no way of the job's own to write.
+  job_state_e finish_state[Entries];
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      if (!rld_hit_q[e]) begin
+        finish_state[e] = JS_SEND_FIRST;
+      end else if ((job_q[e] == JOB_INV) && inv_marked_q[e]) begin
+        finish_state[e] = JS_UNMARK;
+      end else begin
+        finish_state[e] = JS_UPDATE;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int e = 0; e < Entries; e++) begin
       if (!rst_n) begin
@@ -385,7 +431,6 @@ module bnc_ise
         buf_own_q[e]     <= 1'b0;
         rld_hit_q[e]     <= 1'b0;
         inv_marked_q[e]  <= 1'b0;
-        snooped_q[e]     <= 1'b0;
         kept_q[e]        <= 1'b0;
         has_data_q[e]    <= 1'b0;
         shared_left_q[e] <= 1'b0;
@@ -405,7 +450,6 @@ module bnc_ise
           buf_own_q[e]     <= 1'b0;
           rld_hit_q[e]     <= 1'b0;
           inv_marked_q[e]  <= 1'b0;
-          snooped_q[e]     <= 1'b0;
           kept_q[e]        <= 1'b0;
           has_data_q[e]    <= 1'b0;
           shared_left_q[e] <= 1'b0;
@@ -433,17 +477,21 @@ module bnc_ise
             case (state_q[e])
               JS_MARK:   state_q[e] <= JS_MARK_WAIT;
               JS_UPDATE: state_q[e] <= JS_UNMARK;
-              default:   state_q[e] <= (buf_own_q[e] && !has_data_q[e]) ? JS_FREE_BUF : JS_FREE;
+              JS_UNMARK: state_q[e] <= JS_DIR_WAIT;
+              default: begin
+                valid_q[e] <= 1'b0;
+                state_q[e] <= JS_FREE;
+              end
             endcase
-            if ((state_q[e] == JS_UNMARK) && !(buf_own_q[e] && !has_data_q[e])) begin
-              valid_q[e]   <= 1'b0;
-              buf_own_q[e] <= 1'b0;
-            end
           end
-          if (entry_bus.mark_answer && (entry_bus.mark_index == idx_t'(e)) &&
-              (state_q[e] == JS_MARK_WAIT)) begin
-            rld_hit_q[e] <= rld.rsp_hit || rld.rsp_unknown;
-            state_q[e]   <= JS_PROBE;
+          if (entry_bus.rld_answer && (entry_bus.rld_answer_index == idx_t'(e))) begin
+            if (state_q[e] == JS_MARK_WAIT) begin
+              rld_hit_q[e] <= rld.rsp_hit || rld.rsp_unknown;
+              state_q[e]   <= JS_PROBE;
+            end
+            if (state_q[e] == JS_DIR_WAIT) begin
+              state_q[e] <= JS_SEND_FIRST;
+            end
           end
 
           // Probe answer
@@ -461,11 +509,11 @@ module bnc_ise
             end else if (probe.result == ProbeWriteback) begin
               buffer_q[e]   <= probe.result_buffer;
               has_data_q[e] <= 1'b1;
-              state_q[e]    <= JS_SEND_FIRST;
+              state_q[e]    <= finish_state[e];
             end else if (probe.result == ProbeParked) begin
-              state_q[e] <= JS_UNMARK;
+              state_q[e] <= JS_PARKED;
             end else if ((probe.result == ProbeMiss) && kept_q[e]) begin
-              state_q[e] <= JS_SEND_FIRST;
+              state_q[e] <= finish_state[e];
             end else if (probe.result == ProbeMiss) begin
               state_q[e] <= JS_CAT;
             end else begin
@@ -506,8 +554,7 @@ module bnc_ise
 
           // Socket snoop
           if (entry_bus.snoop_fire[e]) begin
-            state_q[e]   <= JS_SNOOP_WAIT;
-            snooped_q[e] <= 1'b1;
+            state_q[e] <= JS_SNOOP_WAIT;
           end
           if (sock.rsp_valid && (entry_bus.snoop_answer_index == idx_t'(e)) &&
               (state_q[e] == JS_SNOOP_WAIT)) begin
@@ -524,7 +571,7 @@ module bnc_ise
               state_q[e] <= JS_FREE_BUF;
               kept_q[e]  <= 1'b1;
             end else begin
-              state_q[e] <= JS_SEND_FIRST;
+              state_q[e] <= finish_state[e];
             end
           end
 
@@ -541,17 +588,15 @@ module bnc_ise
               state_q[e] <= JS_SEND_HOME;
             end else if (!buf_own_q[e] && has_data_q[e] && (job_q[e] != JOB_INV)) begin
               state_q[e] <= JS_DRAIN;
-            end else if ((job_q[e] == JOB_FWD_SHARED) ||
-                         (snooped_q[e] && ((job_q[e] == JOB_FWD_OWN) ||
-                                           ((job_q[e] == JOB_INV) && !inv_marked_q[e])))) begin
-              state_q[e] <= JS_UPDATE;
             end else begin
-              state_q[e] <= JS_UNMARK;
+              valid_q[e]   <= 1'b0;
+              buf_own_q[e] <= 1'b0;
+              state_q[e]   <= JS_FREE;
             end
           end
-          // Served from a writeback, so the socket keeps no copy
           if (served_onehot[e] && served_found) begin
-            state_q[e] <= JS_UPDATE;
+            valid_q[e] <= 1'b0;
+            state_q[e] <= JS_FREE;
           end
 
           // Report a forward served from a writeback entry's buffer only once

@@ -16,7 +16,6 @@ module bnc_ise_arb
 
   localparam int unsigned Entries = ISE_ENTRIES;
   localparam int unsigned IdxW = ISE_IDX_W;
-  localparam int unsigned SockTagBase = 512;
   // Directory state: home node above the permission
   localparam int unsigned RldStateW = NODE_W + $bits(rld_perm_e);
 
@@ -41,7 +40,8 @@ module bnc_ise_arb
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      want_rld[e] = entry_bus.valid[e] && (entry_bus.state[e] inside {JS_MARK, JS_UPDATE, JS_UNMARK});
+      want_rld[e] = entry_bus.valid[e] &&
+          (entry_bus.state[e] inside {JS_MARK, JS_UPDATE, JS_UNMARK, JS_PARKED});
     end
   end
 
@@ -91,14 +91,17 @@ module bnc_ise_arb
         RLD_SHARED : RLD_INVALID
   });
   assign rld.req_way = '0;
-  // The top bit asks for the result
-  assign rld.req_id = {entry_bus.state[rld_sel] == JS_MARK, (TXN_W - 1 - IdxW)'(0), rld_sel};
+  // The top bit asks for the answer, which a mark and the unmark that ends a
+  // job wait for
+  assign rld.req_id = {
+    entry_bus.state[rld_sel] inside {JS_MARK, JS_UNMARK}, (TXN_W - 1 - IdxW)'(0), rld_sel
+  };
   assign rld_fire = rld.req_valid && rld.req_ready;
 
-  logic rr_mark;
+  logic rr_answer;
   idx_t rr_idx;
-  assign rr_mark = rld.rsp_valid && rld.rsp_id[TXN_W-1];
-  assign rr_idx  = rld.rsp_id[IdxW-1:0];
+  assign rr_answer = rld.rsp_valid && rld.rsp_id[TXN_W-1];
+  assign rr_idx    = rld.rsp_id[IdxW-1:0];
 
 
   // ---------------------------------------------------------------------
@@ -324,13 +327,16 @@ module bnc_ise_arb
 
   assign sock.req_valid = snoop_hold_q || snoop_found;
   assign sock.req_opcode = (entry_bus.job[snoop_sel] == JOB_FWD_SHARED) ? SL_SNP_DATA : SL_SNP_INV;
-  assign sock.req_tag = sl_tag_t'(SockTagBase) + sl_tag_t'(snoop_sel);
+  // An Inv owns no buffer, so its tag asks the link agent to drop the data
+  // that a socket with a WbMtoI out answers with
+  assign sock.req_tag = sl_tag_t'(SL_SNOOP_TAG_BASE) + sl_tag_t'(snoop_sel) +
+      ((entry_bus.job[snoop_sel] == JOB_INV) ? sl_tag_t'(1 << SL_SNOOP_DROP_BIT) : '0);
   assign sock.req_addr = entry_bus.hdr[snoop_sel].addr;
   assign sock.req_has_data = 1'b0;
   assign sock.req_buffer = entry_bus.buffer[snoop_sel];
   assign snoop_fire = sock.req_valid && sock.req_ready;
   assign sock.rsp_ready = rst_n;
-  assign sock_rsp_idx = idx_t'(sock.rsp_tag - sl_tag_t'(SockTagBase));
+  assign sock_rsp_idx = idx_t'(sock.rsp_tag - sl_tag_t'(SL_SNOOP_TAG_BASE));
 
   // ---------------------------------------------------------------------
   // Recall answers
@@ -371,8 +377,8 @@ module bnc_ise_arb
   // ---------------------------------------------------------------------
 
   assign entry_bus.rld_fire = rld_fire ? (Entries'(1) << rld_sel) : '0;
-  assign entry_bus.mark_answer = rr_mark;
-  assign entry_bus.mark_index = rr_idx;
+  assign entry_bus.rld_answer = rr_answer;
+  assign entry_bus.rld_answer_index = rr_idx;
   assign entry_bus.cat_query = cat_pick ? cat_onehot : '0;
   assign entry_bus.cat_owner = cat_owner_q;
   assign entry_bus.reserve_grant = reserve_answer_grant ? (Entries'(1) << reserve_answer_idx) : '0;

@@ -18,8 +18,8 @@ interface bnc_ise_entry_if;
 
   // Entries served by an arbiter this cycle
   logic       [ISE_ENTRIES-1:0] rld_fire;
-  logic                         mark_answer;
-  ise_idx_t                     mark_index;
+  logic                         rld_answer;
+  ise_idx_t                     rld_answer_index;
   logic       [ISE_ENTRIES-1:0] cat_query;
   ise_idx_t                     cat_owner;
   logic       [ISE_ENTRIES-1:0] reserve_grant;
@@ -41,8 +41,8 @@ interface bnc_ise_entry_if;
       output poison,
       output no_copy,
       input rld_fire,
-      input mark_answer,
-      input mark_index,
+      input rld_answer,
+      input rld_answer_index,
       input cat_query,
       input cat_owner,
       input reserve_grant,
@@ -65,8 +65,8 @@ interface bnc_ise_entry_if;
       input poison,
       input no_copy,
       output rld_fire,
-      output mark_answer,
-      output mark_index,
+      output rld_answer,
+      output rld_answer_index,
       output cat_query,
       output cat_owner,
       output reserve_grant,

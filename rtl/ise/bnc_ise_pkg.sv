@@ -38,7 +38,9 @@ package bnc_ise_pkg;
     JS_UNMARK     = 5'd15,
     JS_DRAIN      = 5'd16,
     JS_FREE_BUF   = 5'd17,
-    JS_RECALL_RSP = 5'd18
+    JS_RECALL_RSP = 5'd18,
+    JS_DIR_WAIT   = 5'd19,
+    JS_PARKED     = 5'd20
   } job_state_e;
 
 endpackage

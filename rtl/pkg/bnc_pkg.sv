@@ -51,6 +51,10 @@ package bnc_pkg;
   // Socket link
   localparam int unsigned SL_MSG_SLOTS = 4;
   localparam int unsigned SL_TAG_W = 10;
+  // Snoop engine snoops are tagged from 512 on. This tag bit asks the link
+  // agent to drop the data of the answer, for a snoop that needs none.
+  localparam int unsigned SL_SNOOP_TAG_BASE = 512;
+  localparam int unsigned SL_SNOOP_DROP_BIT = 4;
   localparam int unsigned SL_INFO_W = 8;
   localparam int unsigned SL_MSG_CREDIT_W = 3;
   localparam int unsigned SL_DAT_CREDIT_W = 2;

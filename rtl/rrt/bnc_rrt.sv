@@ -439,6 +439,8 @@ module bnc_rrt
       .merge_tag     (res_item_q.tag),
       .tail_idx      (tail_idx),
       .entry_freed   (entry_freed),
+      .recall_sent   (probe.recall_sent_valid),
+      .recall_tag    (probe.recall_sent_tag),
       .cmp           (cmp),
       .cmp_fire      (cmp_fire),
       .cmp_onehot    (ev.cmp_onehot),

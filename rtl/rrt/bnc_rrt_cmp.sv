@@ -17,6 +17,9 @@ module bnc_rrt_cmp
     input  logic                  [   IDX_W-1:0] tail_idx,
     // Entries freed this cycle
     input  logic                  [ ENTRIES-1:0] entry_freed,
+    // Recall snoop handed to the link agent by the snoop engine
+    input  logic                                 recall_sent,
+    input  sl_tag_t                              recall_tag,
     // Link agent
            bnc_scmp_if.src                       cmp,
     // Events for the entries
@@ -29,6 +32,7 @@ module bnc_rrt_cmp
 );
 
   localparam int unsigned Entries = ENTRIES;
+  localparam int unsigned WbBase = ENTRIES - WB_ENTRIES;
   localparam int unsigned CmpSlotW = $clog2(CMP_SLOTS);
 
   typedef logic [IDX_W-1:0] idx_t;
@@ -87,6 +91,7 @@ module bnc_rrt_cmp
   idx_t cmp_cand_idx;
   logic cmp_pick_valid_q;
   idx_t cmp_pick_q;
+  line_addr_t cmp_pick_line_q;
 
   bnc_ffs #(
       .N(Entries)
@@ -107,11 +112,50 @@ module bnc_rrt_cmp
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!cmp_found || cmp_fire) begin
+      cmp_pick_line_q <= view.line_q[cmp_cand_idx];
+    end
+  end
+
   assign cmp_idx = cmp_pick_q;
   assign cmp_found = cmp_pick_valid_q && want_cmp[cmp_pick_q];
   assign cmp_onehot = cmp_found ? (Entries'(1) << cmp_pick_q) : '0;
 
-  assign cmp_fire = cmp_found && slot_free_found && (!cmp_valid_q || cmp.ready);
+  // Hold a grant of a line from the snoop engine's intake of a recall of
+  // that line until the recall's snoop has gone to the link agent. The
+  // engine asks the CompAck table about the line in between, so a grant
+  // handed over then would pass the snoop.
+  logic [WB_ENTRIES-1:0] recall_sent_q;
+  logic [WB_ENTRIES-1:0] recall_taken;
+  logic [WB_ENTRIES-1:0] recall_open;
+  logic                  recall_hold;
+
+  always_comb begin
+    for (int w = 0; w < WB_ENTRIES; w++) begin
+      recall_taken[w] = view.valid_q[WbBase+w] && (view.state_q[WbBase+w] == ST_RC_RSP);
+      recall_open[w] = recall_taken[w] && !recall_sent_q[w] &&
+          (view.line_q[WbBase+w] == cmp_pick_line_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recall_sent_q <= '0;
+    end else begin
+      for (int w = 0; w < WB_ENTRIES; w++) begin
+        if (!recall_taken[w]) begin
+          recall_sent_q[w] <= 1'b0;
+        end else if (recall_sent && (recall_tag == sl_tag_t'(WB_TXN_BASE + w))) begin
+          recall_sent_q[w] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign recall_hold = (view.state_q[cmp_idx] == ST_CMP) && (|recall_open);
+
+  assign cmp_fire = cmp_found && slot_free_found && (!cmp_valid_q || cmp.ready) && !recall_hold;
   assign cmp_is_owner = (view.state_q[cmp_idx] != ST_CMP) || !view.own_done_q[cmp_idx];
   assign cmp_data = (view.state_q[cmp_idx] == ST_CMP) && view.buf_held_q[cmp_idx] && !view.error_q[cmp_idx];
 

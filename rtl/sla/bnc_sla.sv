@@ -434,14 +434,15 @@ module bnc_sla
 
     assign in_head_use_once[source] = line_valid_q[read_slot_q] && use_once_q[read_slot_q];
 
-    // Report the queued lines and the one arriving
+    // Report the queued lines and the one offered, taken or not, because the
+    // tracker may hand it over after a snoop engine query
     for (genvar slot = 0; slot < SLA_CMP_IN_DEPTH; slot++) begin : g_slot
       assign cat_wait_valid[source*(SLA_CMP_IN_DEPTH+1)+slot] = line_valid_q[slot];
       assign cat_wait_line[source*(SLA_CMP_IN_DEPTH+1)+slot] = line_q[slot];
       assign cat_wait_owned[source*(SLA_CMP_IN_DEPTH+1)+slot] = owned_q[slot];
       assign cat_wait_use_once[source*(SLA_CMP_IN_DEPTH+1)+slot] = use_once_q[slot];
     end
-    assign cat_wait_valid[source*(SLA_CMP_IN_DEPTH+1)+SLA_CMP_IN_DEPTH] = push && arrive_acked;
+    assign cat_wait_valid[source*(SLA_CMP_IN_DEPTH+1)+SLA_CMP_IN_DEPTH] = in_valid[source] && arrive_acked;
     assign cat_wait_line[source*(SLA_CMP_IN_DEPTH+1)+SLA_CMP_IN_DEPTH] = arrive_line;
     assign cat_wait_owned[source*(SLA_CMP_IN_DEPTH+1)+SLA_CMP_IN_DEPTH] = arrive_owned;
     assign cat_wait_use_once[source*(SLA_CMP_IN_DEPTH+1)+SLA_CMP_IN_DEPTH] = arrive_use_once;

@@ -187,6 +187,7 @@ module bnc_sla_rx_data
   logic [0:0] dat_class;
   lb_class_e write_class;
   logic dat_ok;
+  logic dat_drop;
   logic wbuf_in_ready;
   logic ht_data_in_ready;
   logic ise_data_in_ready;
@@ -231,11 +232,13 @@ module bnc_sla_rx_data
     endcase
   end
 
-  assign wr_valid  = dat_valid && dat_ok;
+  // Drop the data of a snoop answer whose tag asks for it, without a pool write
+  assign dat_drop  = dat.opcode == SL_DAT_SNP && dat.tag[SL_SNOOP_DROP_BIT];
+  assign wr_valid  = dat_valid && dat_ok && !dat_drop;
   assign wr_beat   = dat.beat;
   assign wr_data   = dat.data;
   assign wr_poison = dat.poison || dat.error;
-  assign dat_pop   = wr_valid && wr_ready;
+  assign dat_pop   = dat_valid && dat_ok && (wr_ready || dat_drop);
   assign order_pop = dat_pop && dat_write && dat_first;
 
   always_comb begin

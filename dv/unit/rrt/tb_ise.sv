@@ -116,9 +116,20 @@ module tb_ise;
     int   due;
     txn_t id;
     logic hit;
+    int   line;
   } rld_rsp_t;
   rld_rsp_t rld_q[$];
   string rld_ops[$];
+
+  // Directory operations not yet answered, and lines whose job has sent a
+  // response. A response lets the home grant the line again, after which a
+  // request entry owns the way, so the engine must have finished with the
+  // directory by then.
+  int rld_open[int];
+  bit responded[int];
+  // Lines that a request entry taken under the mark is granted again as
+  // soon as the first response leaves, and released with M
+  bit regrant[int];
 
   // Refuse a third of the directory requests, which must then hold
   logic rld_ready_q = 1'b0;
@@ -143,10 +154,14 @@ module tb_ise;
     if (rld.req_valid && rld.req_ready) begin
       automatic int l = int'(rld.req_line - line_n(0));
       automatic rld_rsp_t r;
-      r.due = cycle + 3;
-      r.id  = rld.req_id;
-      r.hit = present.exists(l) && present[l];
+      r.due  = cycle + 3;
+      r.id   = rld.req_id;
+      r.hit  = present.exists(l) && present[l];
+      r.line = l;
       rld_ops.push_back($sformatf("%s %0d", rld.req_op.name(), l));
+      if (responded.exists(l))
+        fail($sformatf("%s of line %0d after its job's response", rld.req_op.name(), l));
+      rld_open[l] = rld_open.exists(l) ? rld_open[l] + 1 : 1;
       unique case (rld.req_op)
         DIR_MARK:   if (r.hit) mark[l] = 1'b1;
         DIR_UNMARK: mark[l] = 1'b0;
@@ -182,6 +197,7 @@ module tb_ise;
     rld_rsp_valid_q <= 1'b0;
     if (rld_q.size() != 0 && rld_q[0].due <= cycle) begin
       automatic rld_rsp_t r = rld_q.pop_front();
+      rld_open[r.line]--;
       rld_rsp_valid_q <= 1'b1;
       rld_rsp_id_q <= r.id;
       rld_rsp_hit_q <= r.hit;
@@ -275,6 +291,7 @@ module tb_ise;
   snp_t snp_q[$];
   int snoops = 0;
   int snoop_cycle[int];
+  bit snoop_drop[int];
   // Lines whose socket has a WbMtoI out, so it answers every snoop with the
   // data in state I
   bit wb_out[int];
@@ -287,6 +304,7 @@ module tb_ise;
       automatic snp_t s;
       snoops++;
       snoop_cycle[l] = cycle;
+      snoop_drop[l] = sock.req_tag[SL_SNOOP_DROP_BIT];
       if (cat_busy_until.exists(l) && cycle < cat_busy_until[l])
         fail("snoop of a line in the CompAck table");
       if (sock.req_tag < sl_tag_t'(512)) fail("snoop tag below 512");
@@ -295,7 +313,8 @@ module tb_ise;
       s.data = (sock_state.exists(l) && (sock_state[l] == MESI_M)) || wb_out.exists(l);
       // A writeback completed ahead of this snoop left its data in the tracker
       if (kept_on_snoop.exists(l)) probe_answer[l] = 3'd2;
-      if (s.data && !used[sock.req_buffer] && sock.req_buffer < 150)
+      if (s.data && !sock.req_tag[SL_SNOOP_DROP_BIT] && !used[sock.req_buffer] &&
+          sock.req_buffer < 150)
         fail("snoop data into a free buffer");
       if (sock.req_opcode == SL_SNP_INV || wb_out.exists(l)) sock_state[l] = MESI_I;
       else if (s.data) sock_state[l] = MESI_S;
@@ -407,6 +426,18 @@ module tb_ise;
         r.generation = wb_generation;
         read_q.push_back(r);
       end
+      begin
+        automatic int l = int'(line_of(fab_rsp_out.pkt.hdr.addr) - line_n(0));
+        if (rld_open.exists(l) && rld_open[l] != 0)
+          fail($sformatf("%s of line %0d before its directory update was answered",
+                         fab_rsp_out.pkt.hdr.opcode.name(), l));
+        responded[l] = 1'b1;
+        if (regrant.exists(l)) begin
+          perm[l] = {NODE_W'(0), RLD_MODIFIED};
+          sock_state[l] = MESI_M;
+          regrant.delete(l);
+        end
+      end
       out_log.push_back(fab_rsp_out.pkt);
       last_progress <= cycle;
     end
@@ -470,6 +501,7 @@ module tb_ise;
     h.to_home = to_home;
     h.addr = pa_of(line_n(line));
     @(posedge clk);
+    responded.delete(line);
     fwd_hdr_q   <= h;
     fwd_valid_q <= 1'b1;
     @(posedge clk);
@@ -606,6 +638,7 @@ module tb_ise;
         stale: 1'b0,
         info: '0
     };
+    responded.delete(4);
     release_valid_q <= 1'b1;
     expect_out(F_DATA_M, REQUESTER, 0, 1);
     if (snoop_cycle[4] < cat_busy_until[4]) fail("released forward snooped before the CompAck");
@@ -748,6 +781,55 @@ module tb_ise;
       if (probes - probes_before < 2) fail("Inv not probed again after a retry");
     end
     settle("inv-retry");
+
+    $display("case inv-wb-out: an Inv whose socket answers with the data of its WbMtoI drops the data");
+    present[22] = 1;
+    perm[22] = {NODE_W'(0), RLD_MODIFIED};
+    sock_state[22] = MESI_I;
+    wb_out[22] = 1;
+    send_fwd(F_INV, 22);
+    expect_out(F_INV_ACK, REQUESTER, 0, 0);
+    settle("inv-wb-out");
+    if (!snoop_cycle.exists(22)) fail("Inv with the writeback out did not snoop the socket");
+    if (!snoop_drop[22])
+      fail("Inv's snoop, answered with data, named a buffer the engine does not own");
+    if (present[22] && perm[22][1:0] != RLD_INVALID) fail("invalidated line left with a permission");
+    wb_out.delete(22);
+
+    $display("case fwd-own-regrant: a way granted again after the DataM keeps the tracker's M");
+    present[23] = 1;
+    perm[23] = {NODE_W'(0), RLD_MODIFIED};
+    sock_state[23] = MESI_M;
+    // The socket's RdOwn, taken under the mark, is granted and released
+    regrant[23] = 1;
+    send_fwd(F_FWD_RD_OWN, 23);
+    expect_out(F_DATA_M, REQUESTER, 0, 1);
+    settle("fwd-own-regrant");
+    if (perm[23][1:0] != RLD_MODIFIED) fail("the engine overwrote the state of a way granted again");
+    if (mark[23]) fail("the engine's mark outlived its response");
+
+    $display("case fwd-shared-regrant: the same after DataS, with the Upgrade granted M");
+    present[24] = 1;
+    perm[24] = {NODE_W'(0), RLD_MODIFIED};
+    sock_state[24] = MESI_M;
+    regrant[24] = 1;
+    send_fwd(F_FWD_RD_SHARED, 24);
+    expect_out(F_DATA_S, REQUESTER, 0, 1);
+    expect_out(F_HOME_DATA, HOME, 1, 1);
+    settle("fwd-shared-regrant");
+    if (perm[24][1:0] != RLD_MODIFIED) fail("the engine overwrote the state of a way granted again");
+    if (mark[24]) fail("the engine's mark outlived its response");
+
+    $display("case inv-regrant: the same after the InvAck");
+    present[25] = 1;
+    perm[25] = {NODE_W'(0), RLD_SHARED};
+    sock_state[25] = MESI_S;
+    regrant[25] = 1;
+    send_fwd(F_INV, 25);
+    expect_out(F_INV_ACK, REQUESTER, 0, 0);
+    settle("inv-regrant");
+    if (perm[25][1:0] != RLD_MODIFIED) fail("the engine overwrote the state of a way granted again");
+    if (mark[25]) fail("the engine's mark outlived its response");
 
     $display("case fwd-home: a recall from the home's eviction buffer sends the line home");
     present[9] = 1;

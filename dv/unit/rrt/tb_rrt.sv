@@ -401,6 +401,15 @@ module tb_rrt;
 
   cmp_rec_t cmp_pending[$];
   cmp_rec_t cmp_done[$];
+
+  // Recalls that the engine has taken and not yet snooped
+  typedef struct {
+    sl_tag_t tag;
+    line_addr_t line;
+  } recall_sent_t;
+
+  bit recall_sent_hold = 0;
+  recall_sent_t recall_unsent[$];
   bit cmp_hold = 0;
   // Hold back the completion of one tag alone
   bit cmp_hold_one = 0;
@@ -527,6 +536,10 @@ module tb_rrt;
         c.buffer = cmp.buffer;
         c.error = cmp.error;
         c.due = cycle + 2 + $urandom_range(6);
+        foreach (recall_unsent[i]) begin
+          if (recall_unsent[i].line == c.line && (c.has_data || c.state != MESI_I))
+            fail($sformatf("grant of line %h handed over while its recall waits to snoop", c.line));
+        end
         cmp_check(c);
         cmp_pending.push_back(c);
         cmp_accepted++;
@@ -1067,6 +1080,32 @@ module tb_rrt;
 
   assign recall.req_ready = rst_n && recall_ready_q;
 
+  // The engine reports each recall's snoop as sent in the cycle after it
+  // takes the recall, unless a directed case holds the snoop in the engine,
+  // as if it waited for the CompAck table. No grant of the line may reach
+  // the link agent before that report.
+  logic recall_sent_valid_q = 1'b0;
+  sl_tag_t recall_sent_tag_q;
+
+  assign probe.recall_sent_valid = recall_sent_valid_q;
+  assign probe.recall_sent_tag = recall_sent_tag_q;
+
+  always @(posedge clk) begin
+    recall_sent_valid_q <= 1'b0;
+    if (!rst_n) begin
+      recall_unsent.delete();
+    end else begin
+      if (recall.req_valid && recall.req_ready)
+        recall_unsent.push_back('{tag: recall.req_tag, line: line_of(recall.req_addr)});
+      if (!recall_sent_hold && recall_unsent.size() != 0) begin
+        recall_sent_t item;
+        item = recall_unsent.pop_front();
+        recall_sent_valid_q <= 1'b1;
+        recall_sent_tag_q <= item.tag;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       recall_queue.delete();
@@ -1295,6 +1334,8 @@ module tb_rrt;
     recall_hold = 0;
     recall_answer_early = 0;
     recall_rsp_hold = 0;
+    recall_sent_hold = 0;
+    recall_unsent.delete();
   endfunction
 
   // The pool hands out a fresh recall buffer ID after every allocation

@@ -1477,6 +1477,69 @@ task automatic case_wb_behind_open_recall();
   if (buffer_used[put.buffer]) fail("wb-behind-open-recall: writeback buffer not freed after the forward");
 endtask
 
+// A read into a full set takes line 0's way as victim, and the socket's
+// Upgrade of line 0 then goes as RdOwn ahead of the recall. The engine takes
+// the recall and waits, as for the CompAck table, before it snoops. The
+// RdOwn's grant must stay with the tracker until the snoop has gone.
+task automatic case_grant_behind_recall_snoop();
+  sl_tag_t rd_tag;
+  sl_tag_t up_tag;
+  cmp_rec_t c;
+  pkt_t rd;
+  pkt_t up;
+  int start;
+  $display("case grant-behind-recall-snoop: a grant waits while the recall of its line is unsnooped");
+  establish(0, SL_RD_SHARED);
+  establish(4, SL_RD_SHARED);
+  establish(8, SL_RD_SHARED);
+  establish(12, SL_RD_SHARED);
+  wait_cycles(40);
+  auto_home = 0;
+  rld_steady = 1;
+
+  // Take line 0's way for the read, then let the Upgrade install a new way
+  rld_rsp_hold <= 1'b1;
+  rd_tag = new_tag();
+  sock_issue(SL_RD_SHARED, 16, rd_tag);
+  start = cycle;
+  while (!recall_expected[0]) begin
+    @(posedge clk);
+    if (cycle - start > 200) fail("grant-behind-recall-snoop: the read did not take line 0 as victim");
+  end
+  up_tag = new_tag();
+  sock_issue(SL_UPGRADE, 0, up_tag);
+  while (req_queue.size() != 0) @(posedge clk);
+  wait_cycles(10);
+
+  // The engine takes the recall and holds its snoop
+  recall_sent_hold = 1;
+  recall_rsp_hold = 1;
+  rld_rsp_hold <= 1'b0;
+  wait_pkt(F_RD_OWN, 0, up, 400);
+  wait_pkt(F_RD_SHARED, 16, rd, 400);
+  start = cycle;
+  while (recall_unsent.size() == 0) begin
+    @(posedge clk);
+    if (cycle - start > 400) fail("grant-behind-recall-snoop: the engine did not take the recall");
+  end
+
+  // The grant arrives and must wait
+  respond(F_DATA_M, up);
+  wait_cycles(80);
+  foreach (cmp_done[i]) begin
+    if (cmp_done[i].tag == up_tag) fail("grant-behind-recall-snoop: grant sent ahead of the recall");
+  end
+
+  // The snoop goes, and the grant follows
+  recall_sent_hold = 0;
+  wait_cmp(up_tag, c);
+  if (c.state != MESI_M || !c.has_data) fail("grant-behind-recall-snoop: Upgrade not completed M with data");
+  recall_rsp_hold = 0;
+  respond(F_DATA_S, rd);
+  wait_cmp(rd_tag, c);
+  wait_cycles(80);
+endtask
+
 // A read into a full set recalls line 0, which the socket holds in S, so
 // the recall's snoop comes back without data and the recall entry keeps an
 // empty pool buffer until it frees it. A forward for line 0 is sent at each
@@ -1977,6 +2040,9 @@ initial begin
     check_drained();
     reset_all();
     case_wb_behind_open_recall();
+    check_drained();
+    reset_all();
+    case_grant_behind_recall_snoop();
     check_drained();
     reset_all();
     case_evict_alone();

@@ -864,12 +864,15 @@ module tb_sla;
     ht_out.push_back(txn);
   endtask
 
-  task automatic ise_request(input sl_op_e opcode, input pa_t addr);
+  // Buffers of snoops whose tag asks for the answer's data to be dropped
+  bit drop_buffer[int];
+
+  task automatic ise_request(input sl_op_e opcode, input pa_t addr, input bit drop = 0);
     ht_txn_t txn;
     int index;
     index = -1;
     for (int probe = 0; probe < 64; probe++) begin
-      if (!ise_active.exists(probe)) begin
+      if (!ise_active.exists(probe) && (probe[SL_SNOOP_DROP_BIT] == drop)) begin
         index = probe;
         break;
       end
@@ -879,6 +882,7 @@ module tb_sla;
     txn.tag = 512 + index;
     txn.addr = addr;
     txn.buffer = pool_take(int'(LB_CLS_ISE));
+    if (drop) drop_buffer[txn.buffer] = 1'b1;
     ise_active[index] = txn;
     ise_out.push_back(txn);
   endtask
@@ -1074,6 +1078,8 @@ module tb_sla;
       if (lb.free_valid) pool_release(int'(lb.free_id), int'(lb.free_class), "link agent");
       if (lb_wr.valid && lb_wr.ready) begin
         if (pool_owner[lb_wr.id] < 0) fail($sformatf("write to free buffer %0d", lb_wr.id));
+        if (drop_buffer.exists(lb_wr.id))
+          fail($sformatf("data of a snoop answer to drop written to buffer %0d", lb_wr.id));
         pool_data[lb_wr.id][lb_wr.beat]   = lb_wr.data;
         pool_poison[lb_wr.id][lb_wr.beat] = lb_wr.poison;
       end
@@ -1200,13 +1206,18 @@ module tb_sla;
     last_progress = cycle;
   endtask
 
+  int ise_dropped = 0;
+
   task automatic ise_response();
     int index;
     ht_txn_t txn;
     index = int'(ise_sock.rsp_tag) - 512;
     if (index < 0 || !ise_active.exists(index)) fail("snoop engine response for idle tag");
     txn = ise_active[index];
-    if (ise_sock.rsp_has_data) begin
+    if (drop_buffer.exists(txn.buffer)) begin
+      drop_buffer.delete(txn.buffer);
+      if (ise_sock.rsp_has_data) ise_dropped++;
+    end else if (ise_sock.rsp_has_data) begin
       if (int'(ise_sock.rsp_buffer) != txn.buffer) fail("snoop data in the wrong buffer");
       for (int beat = 0; beat < 2; beat++) begin
         if (pool_data[txn.buffer][beat] != pattern("S", txn.tag, txn.addr, beat))

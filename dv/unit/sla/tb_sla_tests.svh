@@ -166,8 +166,9 @@ task automatic random_traffic(input int cycles, input int load);
           region_addr(RegionLocal, $urandom_range(1023)));
     end
     if (chance(load / 3) && ise_active.size() < 32) begin
-      ise_request(chance(50) ? SL_SNP_INV : SL_SNP_DATA, region_addr(
-                  RegionRemote, 4096 + $urandom_range(1023)));
+      automatic bit inv = chance(50);
+      ise_request(inv ? SL_SNP_INV : SL_SNP_DATA, region_addr(
+                  RegionRemote, 4096 + $urandom_range(1023)), inv && chance(50));
     end
     if (chance(load / 4) && sock_snoop_outstanding() < 16) begin
       sock_snoop(chance(50) ? SL_SNP_INV : SL_SNP_DATA, region_addr(
@@ -234,6 +235,9 @@ initial begin
            first_wait_max, SL_FIRST_RSP_BOUND);
   $display("  longest CompAck to the socket: %0d cycles with credit, %0d allowed", ack_wait_max,
            SL_FIRST_RSP_BOUND);
+  $display("  %0d snoop answers with data dropped", ise_dropped);
+  if (test_name.substr(0, 9) == "sla_random" && ise_dropped == 0)
+    fail("no snoop answer with data was dropped");
   if (errors == 0) $display("PASS %s", test_name);
   $finish;
 end
