@@ -196,3 +196,4 @@ verification plan, design review and results.
 - The RRT holds every grant of a line from the snoop engine's intake of a recall of that line until the engine reports the recall's snoop handed to the link agent, and its completion pick waits on the held grant, so no other completion is handed over meanwhile (at most a CompAck wait and a SNP credit wait). The cost was not measured. `rrt_directed` case `grant-behind-recall-snoop` reaches the hold only with the engine's stand-in, and no top-level test is known to reach it.
 - The snoop engine writes its directory update and unmark, and waits for the unmark's answer, before a job's first response, which adds about one RLD round trip to every forward and to every Inv whose mark hit. No latency target covers these paths, and the added latency was not measured.
 - The order of the snoop engine's directory writes, the dropped data of an Inv's snoop answer and the hold of grants behind a recall's snoop have had no independent design review.
+- `make synth TOP=bnc_ise` with the port budget table misses 1667 ps by 12.5 ps at one end point, the output `probe.release_ready`, reached from an entry's valid flag through the free-entry pick in 14 cells, and meets it at every internal end point. The change to the job order did not alter that path, and the RTL before it was not synthesized with the same budgets, so whether this is new is not known.
