@@ -361,8 +361,9 @@ A snoop's SNP credit becomes due when the controller answers the snoop,
 not when it leaves the receive buffer, so the four SNP credits also bound
 the socket snoops open at the controller. The credit is returned three
 cycles after the home tracker's answer is taken into the link agent, where
-the answer may still wait behind the tracker's earlier messages to the
-socket, for RSP or DAT credit and, with data, for its pool read. The credit
+the answer may still wait behind earlier answers, behind a writeback of its
+line that the tracker issued before it (rule 4 below), for RSP or DAT credit
+and, with data, for its pool read. The credit
 can therefore reach the socket before the flit that carries the answer, by
 a number of cycles that has no bound.
 
