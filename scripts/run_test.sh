@@ -48,7 +48,7 @@ if [ "${1:-}" = "--summary" ]; then
 
       # Count a listed test as known only if it failed, not timed out, and
       # every FAIL line and failed assertion of its log matches its pattern
-      failing=$(grep -E '^FAIL |Assertion failed in ' "$out/$name.log" 2>/dev/null)
+      failing=$(grep -E '^FAIL |%Error: .*Assertion failed in ' "$out/$name.log" 2>/dev/null)
       other=2
       if [ -n "${known[$name]+x}" ] && [ "$result" = FAIL ] && [ -n "$failing" ]; then
         grep -Evq -- "${pattern[$name]}" <<<"$failing"
