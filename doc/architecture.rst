@@ -1733,6 +1733,21 @@ packet taken for that buffer has been read (``release_buffer`` in
 ``pkt_t``), and merged reads that share one buffer mark every completion but
 the last with ``keep_buffer``, so the link agent frees it after the last.
 
+A PutM keeps its HT buffer while it waits behind a busy line, and the
+line's active entry may still need an HT reservation to finish. The PutMs
+are therefore held below the HT minimum:
+
+- The packet layer refills its PutM stock only while the stock and the
+  PutMs it has received but the HT has not yet taken add up to less than 6.
+- The HT takes a PutM only while fewer than ``LB_ENTRIES`` / 8 - 1 of its
+  entries hold PutM data (7 at 64 buffers, 31 at 256).
+
+PutMs then hold at most ``LB_ENTRIES`` / 8 + 5 buffers of the class, so at
+least one is always left to the active entries, which finish without any
+further reservation. A PutM that the HT refuses holds up the fabric requests
+behind it on its port, and the packet layer opens less REQ credit while
+received PutMs wait, because its stock is smaller.
+
 Address map and registers
 -------------------------
 
@@ -2163,6 +2178,11 @@ on anything that the home can hold.
      - REQ ingress, the UC read minimum of the pool (one read), the socket's
        answers, RSP egress
      - REQ egress, UcWr buffers, HT, RRT
+
+A request that holds a pool buffer while it waits behind another entry must
+never hold the buffers that entry still needs. PutMs are the only such
+requests at the home, and "Line buffer pool" gives how they are kept below
+the HT minimum.
 
 The two rows for the RRT request entry close the cycle between a parked
 forward, the recall that frees an RLD way, the PutM of the recalled line and

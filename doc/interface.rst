@@ -1062,7 +1062,9 @@ packet takes two credits, so the open credits of a network need half their
 number, rounded up, in buffers. Each port holds ``LB_ENTRIES`` / 32 such
 buffers, shared by REQ and RSP, and neither network takes more than all but
 one of them. The REQ count also rises only as the packet
-layer gathers the reservations that requests with data (PutM, UcWr) need.
+layer gathers the reservations that requests with data (PutM, UcWr) need,
+and those for PutM are gathered only while few received PutMs wait at the
+home tracker.
 You must therefore not expect the whole REQ or RSP offer in the first flits,
 and you will see fewer open credits than the offer whenever the port's
 buffers are short. Every flit sent on a credit is accepted and every data

@@ -681,6 +681,15 @@ All top-level tests run under ``make test`` on four nodes.
        the same line. The RdOwn waits until the WbAck, and no old data
        reaches memory.
      - written
+   * - ``top_home_contention``
+     - Nodes 0, 2 and 3 read, write and evict 24 to 32 lines of node 1 at
+       random (400 operations each, a core evicting four in ten lines it
+       has just stored to), while node 1's own cores run 200 operations on
+       the same lines, with a fixed fabric latency of 20 cycles. The test
+       fails unless RdShared, RdOwn and PutM reached node 1, node 1 sent
+       forwards and its socket snooped the controller, and every node then
+       reads every line.
+     - written
    * - ``top_inv_before_deferred``
      - An Inv reaches a node after its DataS arrived but before the deferred
        response is sent (socket data channel held without credits). The
@@ -1009,7 +1018,7 @@ plusarg.
        8192, ``DIR_BANKS`` 1, ``LB_ENTRIES`` 64, ``EVICT_ENTRIES`` 8
      - ``top_one_low_home``, ``top_one_low_remote``, ``top_one_low_evict``,
        ``top_one_low_random``, ``top_one_reset_alone``,
-       ``top_one_reset_alone_stream``
+       ``top_one_reset_alone_stream``, ``top_one_low_home_contention``
    * - ``one_mid``
      - ``NUM_NODES`` 32, ``RRT_ENTRIES`` 128, 512 sets in both directories,
        ``DIR_BANKS`` 2, ``LB_ENTRIES`` 256, ``EVICT_ENTRIES`` 64
@@ -1071,6 +1080,18 @@ plusarg.
        RdOwn or Upgrade, and PutM, received each of them as home (from the
        last node too), sent Invs and forwards as home, and received both as
        a sharer.
+     - written
+   * - ``home_contention``
+     - The three node models read, write and evict 24 to 32 lines of the
+       controller's home at random, 600 operations each, while the socket's
+       cores run 300 operations on the same lines, with a fixed fabric
+       latency of 20 cycles. The test fails unless RdShared, RdOwn and PutM
+       reached the home, the home sent forwards and Invs, and the socket
+       snooped the controller. At ``LB_ENTRIES`` 64 the PutMs that wait behind
+       busy lines then compete with the home's reservations. If no operation
+       completes for nearly the watchdog limit, the test prints the busy
+       home tracker entries, the pool's class usage and the packet layer's
+       REQ credit state before the watchdog stops it.
      - written
    * - ``vector_skip_home``
      - Pair-vector invalidation where the home's own pair, the requester's

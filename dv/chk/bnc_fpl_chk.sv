@@ -403,6 +403,11 @@ module bnc_fpl_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(bnc_fpl.u_pool.ahead_ht) <= LB_FPL_STOCK && int'(bnc_fpl.u_pool.ahead_uc) <= LB_FPL_STOCK);
 
+  // Count the PutMs that wait for the HT with the PutM stock
+  putm_share_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(bnc_fpl.u_pool.ahead_ht) + int'(bnc_fpl.u_pool.putm_wait_q) <= LB_FPL_STOCK);
+
 endmodule
 
 bind bnc_fpl bnc_fpl_chk #(

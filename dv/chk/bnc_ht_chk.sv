@@ -536,6 +536,11 @@ module bnc_ht_chk
       bnc_ht.u_intake.req_needs_alloc && !bnc_ht.u_intake.credit_ok &&
       (bnc_ht.u_intake.evict_used_q != '0));
 
+  // Keep the PutMs held in entries below their limit
+  putm_held_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(bnc_ht.u_intake.putm_held) <= int'(bnc_ht.u_intake.PutmLimit));
+
   // Hold one reservation request per entry at a time
   reserve_one_per_entry_a :
   assert property (@(posedge clk) disable iff (!rst_n)

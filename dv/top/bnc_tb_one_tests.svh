@@ -605,6 +605,120 @@ task automatic test_random();
            model.writes, model.worst);
 endtask
 
+// Print the busy home tracker entries, the pool's class usage and the
+// packet layer's request credit state
+task automatic dump_home();
+  $display("[%0d] pool usage by class: RRT %0d HT %0d ISE %0d UC %0d UC read %0d UC target %0d",
+           tb_cycle, u_node.u_lbp.u_alloc.usage[0], u_node.u_lbp.u_alloc.usage[1],
+           u_node.u_lbp.u_alloc.usage[2], u_node.u_lbp.u_alloc.usage[3],
+           u_node.u_lbp.u_alloc.usage[4], u_node.u_lbp.u_alloc.usage[5]);
+  $display("  fpl stock HT %0d UC %0d, port 0 REQ open %0d pending %0d, port 1 open %0d pending %0d",
+           u_node.u_fpl.u_pool.stock_ht_q, u_node.u_fpl.u_pool.stock_uc_q,
+           u_node.u_fpl.g_port[0].u_rx.req_open, u_node.u_fpl.g_port[0].u_rx.req_pending_q,
+           u_node.u_fpl.g_port[1].u_rx.req_open, u_node.u_fpl.g_port[1].u_rx.req_pending_q);
+  for (int e = 0; e < 64 + int'(EVICT_ENTRIES); e++) begin
+    if (u_node.u_ht.ent.valid[e]) begin
+      $display(
+          "  entry %0d line %0h kind %s node %0d phase %s linked %0b tail %0b next %0b/%0d way %0b",
+          e, u_node.u_ht.ent.lines[e], u_node.u_ht.ent.kind[e].name(), u_node.u_ht.ent.req_node[e],
+          u_node.u_ht.ent.phase[e].name(), u_node.u_ht.ent.linked[e], u_node.u_ht.ent.tail[e],
+          u_node.u_ht.ent.next_valid[e], u_node.u_ht.ent.next[e], u_node.u_ht.ent.has_way[e]);
+      $display(
+          "    resv %0b/%0b/%0b buf %0b/%0b sock %0b/%0b rsp %0b fwd %0b inv %h acks %0d data %0b snp %0b free %0b side %0b",
+          u_node.u_ht.ent.need_reserve[e], u_node.u_ht.ent.has_reserve[e],
+          u_node.u_ht.ent.cancel_pend[e], u_node.u_ht.ent.need_buffer[e],
+          u_node.u_ht.ent.buf_held[e], u_node.u_ht.ent.sock_pend[e], u_node.u_ht.ent.sock_wait[e],
+          u_node.u_ht.ent.rsp_pend[e], u_node.u_ht.ent.fwd_pend[e], u_node.u_ht.ent.inv_mask[e],
+          u_node.u_ht.ent.acks_wait[e], u_node.u_ht.ent.data_wait[e], u_node.u_ht.ent.snp_pend[e],
+          u_node.u_ht.ent.free_pend[e], u_node.u_ht.ent.side[e]);
+    end
+  end
+endtask
+
+// Node models read, take and write back a few dozen lines of the
+// controller's home while the socket's cores use the same lines. The switch
+// delays forwards, as a remote owner does while it snoops its socket, so
+// PutMs that cross a forward wait behind their line's read at the home and
+// compete with the home's own reservations at the minimum pool size.
+task automatic test_home_contention();
+  line_addr_t lines[$];
+  int count;
+  int rounds;
+  int node_ops;
+  int reached[string];
+  setup_nodes(TB_NODES);
+  start_machine();
+  fabric.latency_min = '{20, 200, 20};
+  fabric.latency_max = '{20, 200, 20};
+  socket.mem_latency = 30;
+
+  // Draw the lines and the operation counts
+  count = 24 + int'(stimulus.below(9));
+  for (int i = 0; i < count; i++) lines.push_back(tb_line(DUT, i));
+  if (!$value$plusargs("rounds=%d", rounds)) rounds = 4;
+  if (!$value$plusargs("ops=%d", node_ops)) node_ops = 300;
+  $display("home contention: %0d lines, %0d write-back rounds, then %0d operations per node model",
+           count, rounds, node_ops);
+
+  // Report the home tracker's state if the traffic stalls
+  fork
+    begin
+      while (!(model.outstanding() != 0 &&
+               tb_cycle - model.last_progress > longint'(watchdog_limit - 200)))
+        @(posedge clk);
+      dump_home();
+    end
+  join_none
+
+  // Let the socket's cores run beside every round
+  socket.random_lines = lines;
+  socket.random_ops_left = (rounds * count + 3 * node_ops) / 6;
+  socket.random_on = 1;
+
+  // Take every line at one node, then read it from the next node while its
+  // owner writes it back
+  for (int round = 0; round < rounds; round++) begin
+    tb_cop ops[$];
+    foreach (lines[i]) ops.push_back(fnodes[(i + round) % fnodes.size()].push_op(OP_STORE, lines[i]));
+    foreach (ops[i]) wait_op(ops[i], "store of a round");
+    ops.delete();
+    foreach (lines[i])
+      ops.push_back(fnodes[(i + round + 1) % fnodes.size()].push_op(OP_LOAD, lines[i]));
+    wait_cycles(8);
+    foreach (lines[i]) ops.push_back(fnodes[(i + round) % fnodes.size()].push_op(OP_EVICT, lines[i]));
+    foreach (ops[i]) wait_op(ops[i], "read and write-back of a round");
+    $display("[%0d] round %0d done, %0d PutM at the home so far", tb_cycle, round,
+             count_kind(F_PUTM, -1, DUT));
+  end
+
+  // Random loads, stores and evictions of the same lines
+  foreach (fnodes[k]) begin
+    fnodes[k].random_lines = lines;
+    fnodes[k].random_ops_left = node_ops;
+    fnodes[k].store_pct = 35;
+    fnodes[k].evict_pct = 25;
+    fnodes[k].random_on = 1;
+  end
+  drain("home contention");
+
+  // Check the traffic reached the home's cases
+  reached["RdShared at the home"] = count_kind(F_RD_SHARED, -1, DUT);
+  reached["RdOwn at the home"] = count_kind(F_RD_OWN, -1, DUT);
+  reached["PutM at the home"] = count_kind(F_PUTM, -1, DUT);
+  reached["forwards from the home"] = count_kind(F_FWD_RD_SHARED, DUT, -1) +
+      count_kind(F_FWD_RD_OWN, DUT, -1);
+  reached["Invs from the home"] = count_kind(F_INV, DUT, -1);
+  // Every line is local, so every socket request is a snoop
+  reached["socket snoops"] = int'(socket.requests_sent);
+  foreach (reached[what]) $display("stimulus: %0d %s", reached[what], what);
+  foreach (reached[what])
+    if (reached[what] == 0) tb_fail($sformatf("home contention reached no %s", what));
+
+  sweep_lines(lines);
+  $display("%0d loads checked, %0d writes, worst operation %0d cycles", model.loads_checked,
+           model.writes, model.worst);
+endtask
+
 // ---------------------------------------------------------------------
 // Reset of the controller alone
 // ---------------------------------------------------------------------
@@ -1233,6 +1347,7 @@ task automatic run_test(string name);
     "refused_victim": test_refused_victim();
     "home_throughput": test_home_throughput();
     "req_throughput": test_req_throughput();
+    "home_contention": test_home_contention();
     default: tb_fail($sformatf("unknown case %s", name_case));
   endcase
 

@@ -343,6 +343,57 @@ task automatic test_random(int ops);
   check_stimulus(0);
 endtask
 
+// The other three nodes read, take and write back a few dozen lines of node 1
+// while node 1's own cores use the same lines. At the minimum pool size the
+// PutMs that wait behind busy lines compete with the home's own reservations.
+task automatic test_home_contention(int ops);
+  line_addr_t lines[$];
+  tb_rng pick;
+  int count;
+  int reached[string];
+  start_machine(ROUTE_BOTH);
+  stress_models();
+  fabric.latency_min = '{20, 20, 20};
+  fabric.latency_max = '{20, 20, 20};
+
+  // Draw the lines and start every socket on them
+  pick  = new(seed + 41);
+  count = 24 + int'(pick.below(9));
+  for (int i = 0; i < count; i++) lines.push_back(tb_line(1, i));
+  $display("home contention: %0d lines of node 1, %0d operations per other node, %0d at node 1",
+           count, ops, ops / 2);
+  for (int n = 0; n < NODES; n++) begin
+    sockets[n].random_lines = lines;
+    sockets[n].random_ops_left = n == 1 ? ops / 2 : ops;
+    sockets[n].writeback_pct = n == 1 ? 0 : 40;
+    sockets[n].random_on = 1;
+  end
+  drain("home contention");
+
+  // Check the traffic reached the home's cases
+  reached["RdShared at node 1"] = 0;
+  reached["RdOwn at node 1"] = 0;
+  reached["PutM at node 1"] = 0;
+  reached["forwards from node 1"] = 0;
+  foreach (fabric.log[i]) begin
+    if (int'(fabric.log[i].hdr.dst) == 1 && fabric.log[i].hdr.opcode == F_RD_SHARED)
+      reached["RdShared at node 1"]++;
+    if (int'(fabric.log[i].hdr.dst) == 1 && fabric.log[i].hdr.opcode == F_RD_OWN)
+      reached["RdOwn at node 1"]++;
+    if (int'(fabric.log[i].hdr.dst) == 1 && fabric.log[i].hdr.opcode == F_PUTM)
+      reached["PutM at node 1"]++;
+    if (int'(fabric.log[i].hdr.src) == 1 &&
+        fabric.log[i].hdr.opcode inside {F_FWD_RD_SHARED, F_FWD_RD_OWN})
+      reached["forwards from node 1"]++;
+  end
+  reached["socket snoops at node 1"] = int'(sockets[1].sent_count(SL_SNP_DATA) +
+                                            sockets[1].sent_count(SL_SNP_INV));
+  foreach (reached[what]) $display("stimulus: %0d %s", reached[what], what);
+  foreach (reached[what])
+    if (reached[what] == 0) tb_fail($sformatf("home contention reached no %s", what));
+  final_sweep(lines);
+endtask
+
 // Each controller logs every poisoned line its socket and the switch sent it
 task automatic check_poison_log(line_addr_t first_line[NODES], bit first_from_fabric[NODES],
                                 bit check_first);
@@ -773,6 +824,7 @@ task automatic run_test(string name);
     "top_latency": test_latency();
     "top_random_1", "top_random_2", "top_random_3": test_random(test_length(500, 1500));
     "top_random_4", "top_random_5", "top_random_6", "top_random_7": test_random(1500);
+    "top_home_contention": test_home_contention(test_length(400, 1500));
     "top_reset_mid_traffic": test_reset_mid_traffic();
     "top_poison": test_poison();
     "top_random_poison": test_random_poison();

@@ -18,7 +18,8 @@ ONE_PARAMS_high := -GNUM_NODES=32 -GRRT_ENTRIES=128 -GEXD_SETS=8192 -GRLD_SETS=8
 # Test name and the case it runs, per parameter set
 ONE_TESTS_low  := top_one_low_home:home top_one_low_remote:remote top_one_low_evict:evict \
                   top_one_low_random:random top_one_reset_alone:reset_alone \
-                  top_one_reset_alone_stream:reset_alone_stream
+                  top_one_reset_alone_stream:reset_alone_stream \
+                  top_one_low_home_contention:home_contention
 ONE_TESTS_mid  := top_one_vector_skip_home:vector_skip_home top_one_vector_upgrade:vector_upgrade \
                   top_one_overflow_inv:overflow_inv top_one_decode_fabric:decode_fabric \
                   top_one_refused_victim:refused_victim top_one_mid_remote:remote \

@@ -27,7 +27,7 @@ TOP_TESTS := top_remote_read top_remote_write top_upgrade top_three_hop top_inv_
              top_cex_recall_wb top_cex_read_before_answer top_cex_evict_before_answer \
              top_cex_wb_cmp_overtakes top_cex_sharer_data top_cex_wb_before_snoop top_cex_victim_update \
              top_random_full_dir top_evict_upgrade_before_ptr top_evict_upgrade_after_ptr \
-             top_evict_upgrade_inv_in_home
+             top_evict_upgrade_inv_in_home top_home_contention
 
 # Four controllers with the largest trackers and pool, small directories,
 # and node numbers past four for the node models

@@ -340,6 +340,7 @@ module bnc_fpl
 
   assign ht_req_in.valid = out_valid[OUT_HT_REQ];
   assign ht_req_in.pkt = out_pkt[OUT_HT_REQ];
+  assign pool_bus.putm_taken = ht_req_in.valid && ht_req_in.ready && ht_req_in.pkt.has_data;
   assign ucm_req_in.valid = out_valid[OUT_UCM_REQ];
   assign ucm_req_in.pkt = out_pkt[OUT_UCM_REQ];
   assign ise_fwd_in.valid = out_valid[OUT_ISE_FWD];

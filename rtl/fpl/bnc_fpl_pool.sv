@@ -80,7 +80,15 @@ module bnc_fpl_pool
 
   // A request with data (PutM, UcWr) may arrive in any advertised request credit
   // pair, so one reservation in each of the two classes stands behind every pair.
+  // The PutM stock is refilled only while the stock and the PutMs not yet
+  // taken by the HT stay within LB_FPL_STOCK, because a PutM keeps its HT
+  // buffer while it waits and the HT counts the PutMs it holds against the
+  // rest of its class.
   logic [StockW-1:0] stock_ht_q;
+  logic [StockW-1:0] putm_wait_q;
+  logic              putm_taken_q;
+  logic              ht_wants;
+  logic              uc_wants;
   logic [StockW-1:0] stock_uc_q;
   logic [StockW-1:0] stock_min;
   logic [StockW-1:0] ahead_ht;
@@ -101,15 +109,17 @@ module bnc_fpl_pool
       StockW'(reserve_answer_valid && !reserve_answer_ht);
 
   assign stock_min = (stock_ht_q < stock_uc_q) ? stock_ht_q : stock_uc_q;
-  assign reserve_ht = ahead_ht <= ahead_uc;
+  assign ht_wants = (StockW + 1)'(ahead_ht) + (StockW + 1)'(putm_wait_q) <
+                    (StockW + 1)'(LB_FPL_STOCK);
+  assign uc_wants = ahead_uc < StockW'(LB_FPL_STOCK);
+  assign reserve_ht = ht_wants && (!uc_wants || ahead_ht <= ahead_uc);
 
   bnc_lbp_reserve #(
       .TAG_W(1)
   ) u_reserve (
       .clk(clk),
       .rst_n(rst_n),
-      .ask_valid    (running && ((ahead_ht < StockW'(LB_FPL_STOCK)) ||
-                                 (ahead_uc < StockW'(LB_FPL_STOCK)))),
+      .ask_valid(running && (ht_wants || uc_wants)),
       .ask_class(reserve_ht ? LB_CLS_HT : LB_CLS_UC_TGT),
       .ask_tag(reserve_ht),
       .sent_valid(reserve_sent_valid),
@@ -139,9 +149,16 @@ module bnc_fpl_pool
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stock_ht_q <= '0;
-      stock_uc_q <= '0;
+      stock_ht_q   <= '0;
+      stock_uc_q   <= '0;
+      putm_wait_q  <= '0;
+      putm_taken_q <= 1'b0;
     end else begin
+      putm_taken_q <= pool_bus.putm_taken;
+      putm_wait_q <= putm_wait_q +
+                     StockW'(pool_bus.req_data_head[0] && (pool_bus.req_data_class[0] == LB_CLS_HT)) +
+                     StockW'(pool_bus.req_data_head[1] && (pool_bus.req_data_class[1] == LB_CLS_HT)) -
+                     StockW'(putm_taken_q);
       stock_ht_q <= stock_ht_q +
                     StockW'(reserve_answer_grant && reserve_answer_ht) -
                     StockW'(pool_bus.req_data_head[0] && (pool_bus.req_data_class[0] == LB_CLS_HT)) -

@@ -24,6 +24,7 @@ interface bnc_fpl_pool_if #(
   logic        [  Ports-1:0]                  req_release;
   logic        [  Ports-1:0]                  req_data_head;
   lb_class_e   [  Ports-1:0]                  req_data_class;
+  logic                                       putm_taken;
 
   // Data packets whose beats each transmitter has read
   logic        [  Ports-1:0]                  read_done;
@@ -43,6 +44,7 @@ interface bnc_fpl_pool_if #(
       input req_release,
       output req_data_head,
       output req_data_class,
+      output putm_taken,
       output read_done,
       output read_id,
       output read_release,
@@ -61,6 +63,7 @@ interface bnc_fpl_pool_if #(
       output req_release,
       input req_data_head,
       input req_data_class,
+      input putm_taken,
       input read_done,
       input read_id,
       input read_release,

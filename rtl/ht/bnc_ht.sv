@@ -5,7 +5,8 @@ module bnc_ht
   import bnc_ht_pkg::*;
 #(
     parameter int unsigned NUM_NODES = 32,
-    parameter int unsigned EVICT_ENTRIES = 32
+    parameter int unsigned EVICT_ENTRIES = 32,
+    parameter int unsigned LB_ENTRIES = 256
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -54,7 +55,8 @@ module bnc_ht
   // New lines, directory port and answers
   bnc_ht_intake #(
       .ENTRIES      (Entries),
-      .EVICT_ENTRIES(EVICT_ENTRIES)
+      .EVICT_ENTRIES(EVICT_ENTRIES),
+      .LB_ENTRIES   (LB_ENTRIES)
   ) u_intake (
       .clk     (clk),
       .rst_n   (rst_n),

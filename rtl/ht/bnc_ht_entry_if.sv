@@ -256,6 +256,7 @@ interface bnc_ht_entry_if
       input phase,
       input kind,
       input req_node,
+      input buf_held,
       input linked,
       input tail,
       input next_valid,

@@ -6,6 +6,7 @@ module bnc_ht_intake
 #(
     parameter  int unsigned ENTRIES       = 96,
     parameter  int unsigned EVICT_ENTRIES = 32,
+    parameter  int unsigned LB_ENTRIES    = 256,
     localparam int unsigned IndexW        = $clog2(ENTRIES)
 ) (
     input logic                  clk,
@@ -188,6 +189,46 @@ module bnc_ht_intake
   end
 
   // ---------------------------------------------------------------------
+  // PutM data held in entries
+  // ---------------------------------------------------------------------
+
+  // PutMs that wait behind a busy line hold HT buffers that the line's
+  // active entry may need for its own reservation. Together with the packet
+  // layer's PutM share of LB_FPL_STOCK, they are kept at least one buffer
+  // below the HT class minimum, so an active entry always gets a
+  // reservation. The count reaches the limit check two cycles after the
+  // entries, so the takes of those two cycles are added to it.
+  localparam int unsigned PutmLimit = LB_ENTRIES / 8 - 1;
+  localparam int unsigned PutmW = $clog2(REQ_ENTRIES + 2);
+
+  logic [PutmW-1:0] putm_held;
+  logic [PutmW-1:0] putm_held_q;
+  logic             putm_take;
+  logic             putm_take_q;
+  logic             putm_room_q;
+
+  always_comb begin
+    putm_held = '0;
+    for (int unsigned entry = 0; entry < REQ_ENTRIES; entry++) begin
+      putm_held = putm_held +
+          PutmW'(ent.valid[entry] && ent.kind[entry] == HK_PUTM && ent.buf_held[entry]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      putm_held_q <= '0;
+      putm_take_q <= 1'b0;
+      putm_room_q <= 1'b0;
+    end else begin
+      putm_held_q <= putm_held;
+      putm_take_q <= putm_take;
+      putm_room_q <= putm_take ? putm_held_q + PutmW'(putm_take_q) < PutmW'(PutmLimit - 1)
+                               : putm_held_q + PutmW'(putm_take_q) < PutmW'(PutmLimit);
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // Eviction buffer credits and victim queue
   // ---------------------------------------------------------------------
 
@@ -314,7 +355,7 @@ module bnc_ht_intake
   assign req_needs_alloc = !ev.req_pkt.has_data;
   assign snp_candidate = live && snp_valid_q && snp_free_valid_q && !victim_valid && !ev.write_offer;
   assign req_candidate = live && fab_req.valid && req_free_valid_q && !victim_valid &&
-                         (!req_needs_alloc || credit_ok);
+                         (req_needs_alloc ? credit_ok : putm_room_q);
 
   // A new line is offered only when no entry operation waits, and an offer
   // that was not taken is offered again unchanged.
@@ -383,6 +424,7 @@ module bnc_ht_intake
   end
 
   assign alloc_issue = ev.cam_take && ev.cam_alloc;
+  assign putm_take = ev.cam_take && !ev.cam_snoop && !req_needs_alloc;
 
   assign exd.req_valid = sel_cam ? cam_offer : op_valid;
   assign exd.req_op = sel_cam ? DIR_APPLY : DIR_UPDATE;
@@ -401,7 +443,7 @@ module bnc_ht_intake
 
   assign req_room = cam_lock_q ? !cam_lock_snoop_q :
                     (!snp_candidate && !victim_take_q && req_free_valid_q && !victim_valid &&
-                     (!req_needs_alloc || credit_ok));
+                     (req_needs_alloc ? credit_ok : putm_room_q));
   assign fab_req.ready = live && sel_cam && req_room && exd.req_ready;
 
   // Victims use the CAM port in cycles without a new line offer

@@ -229,7 +229,8 @@ module bnc_top
   // Home tracker
   bnc_ht #(
       .NUM_NODES(NUM_NODES),
-      .EVICT_ENTRIES(EVICT_ENTRIES)
+      .EVICT_ENTRIES(EVICT_ENTRIES),
+      .LB_ENTRIES(LB_ENTRIES)
   ) u_ht (
       .clk(clk),
       .rst_n(rst_n),
