@@ -1082,16 +1082,18 @@ plusarg.
        a sharer.
      - written
    * - ``home_contention``
-     - The three node models read, write and evict 24 to 32 lines of the
-       controller's home at random, 600 operations each, while the socket's
-       cores run 300 operations on the same lines, with a fixed fabric
-       latency of 20 cycles. The test fails unless RdShared, RdOwn and PutM
-       reached the home, the home sent forwards and Invs, and the socket
-       snooped the controller. At ``LB_ENTRIES`` 64 the PutMs that wait behind
-       busy lines then compete with the home's reservations. If no operation
-       completes for nearly the watchdog limit, the test prints the busy
-       home tracker entries, the pool's class usage and the packet layer's
-       REQ credit state before the watchdog stops it.
+     - The node models take 24 to 32 lines of the controller's home in
+       turn, and in each of four rounds the next node reads every line
+       while its owner writes it back. REQ and RSP take 20 cycles and FWD
+       200, as a remote owner that snoops its socket would, so each PutM
+       crosses a forward and waits at the home behind the line's read. The
+       node models then run 300 random loads, stores and evictions each on
+       the same lines, and the socket's cores run beside both phases. The
+       test fails unless RdShared, RdOwn and PutM reached the home, the
+       home sent forwards and Invs, and the socket snooped the controller.
+       If no operation completes for nearly the watchdog limit, it prints
+       the busy home tracker entries, the pool's class usage and the packet
+       layer's REQ credit state before the watchdog stops it.
      - written
    * - ``vector_skip_home``
      - Pair-vector invalidation where the home's own pair, the requester's
