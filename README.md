@@ -171,7 +171,7 @@ node.
 - The home tracker's one-pass sequencing and its registered picks were built apart and joined afterwards. The joined tracker passes the thirteen `ht_*` unit tests, `top_latency`, `top_one_home_throughput`, `top_one_refused_victim` (review case H4) and the one-controller eviction tests in `make test`. `top_one_mid_random` failed its stimulus check after the join (no PutM reached the home on seed 1) with no data or protocol check failing. Its node models had sent 7 PutM in that run, none to the controller's home, and a node model seldom still owns a line when it draws an eviction for it, so the count depended on timing. The test now writes and evicts hot lines of the home from node models until two PutM have reached it, and passes with `SEED` 1 to 3 and with the stimulus seeds `+seed=1` to `+seed=3` (2 to 8 PutM at the home). `SEED` alone changes only Verilator's random initial state, and the three `SEED` runs gave the same traffic. The same change applies to `top_one_low_random`, and `top_one_high_random`, which pass with it (seed 1, 10 and 7 PutM at the home). No RTL changed with it. The sharer addition of a lookup is worked out in the bank's `CMP` stage beside the tag compare instead of in an `ENC` stage of its own (review case H8); `bnc_exd` passes synthesis at the default parameters with it, and the 512-set build was not synthesized with the change. The resolve writes the chain through its tail and active match vectors, which equals the earlier searched indices only while a resolve finds at most one tail and one active entry, as the checkers assert. The one-controller bench's drain does not wait for the home's own evictions, so `test_evict` waits for a quiet fabric before it counts a set.
 - `bnc_ht` misses 1667 ps by 39.8 ps with 54 failing end points, none of them register to register (worst register-to-register slack 165.3 ps), at `909532f` (`make synth TOP=bnc_ht`), where it missed by 405.9 ps with 1,064 failing register-to-register end points before. The socket snoop is held in an intake register before the line CAM or a pick sees it, the resolve takes two stages so that no stage both searches the entries and writes a chain field, and each entry keeps the lowest node of its Inv mask for the forward packet. All 54 failures are bits of the forward output port read through the held forward pick. The forward port is now driven from an output register, and that version has not been synthesized, so whether `bnc_ht` meets 1667 ps is not known. The tracker takes at most one socket snoop every other cycle, and a directory victim costs one idle line CAM cycle. A snoop in the link agent's input flop still holds back a socket write already picked, a few gates before `sock.req_valid`, which is the one same-cycle signal from another unit into a home tracker output. With a row of the port budget table for each of its ports, `bnc_ht` misses by 820.0 ps at `a42efc1` (7,640 failing end points, all at ports). A first version of the port changes missed by 790.2 ps, still failing at the pool ports, `sock.req_valid`, `sock_snp.rsp_valid` and the fabric request's paths into the CAM and free-entry searches ("Results", Home tracker ports). At `9fee868` it misses by 428.5 ps with 179 failing end points, all at four ports: `sock.req_valid` (-428.5 ps) and `sock_snp.rsp_valid` (-147.3 ps), read out of the held choices through 13 and 8 cells against a launched output's 333 ps, the pool's allocation valid (-113.1 ps) and the fabric request into the tracker's registers (-59.0 ps). The worst register-to-register slack is 51.1 ps, and the area 30,761 µm².
 - `bnc_rrt` misses 1667 ps by 410.6 ps at its output ports (`make synth TOP=bnc_rrt` at `0a5e9c7`) and passes register to register with 54.7 ps. The recall snoop request now leaves from a register, and every early lookup is issued without waiting for the slot compare, with the request path still at 12 cycles. The worst paths left run from the entries into the pool's free and reservation ports, whose picks cover only the 16 writeback slots from `aa73bcb`, which has not been synthesized at full size, and through the directory operation choice in `bnc_rrt_dirq` into the RLD request (-117 to -133 ps). The round-robin send pick has not been synthesized.
-- With one or two socket RSP credits, first responses and CompAcks can miss `SL_FIRST_RSP_BOUND` (64 credited edges). At one credit each RSP message costs three credited edges (the returned credit reaches the packer's count a cycle after its flit, then the output flop), so a Defer meets the bound only with at most 19 RSP messages placed ahead of it, while the rotation of Defer, Cmp and CompAck lets up to 15 first responses ahead, each with a Cmp and a CompAck (6 + 3 x 47 = 147 credited edges). The CompAcks owed have no bound on their number, and the packer serves the lowest group of tags first. Snoop answers take RSP credit after the rotation, so they do not add to the count. `sla_rsp_one_credit` (one RSP buffer freed 0 to 20 cycles after use) fails on it and is listed in `dv/known_fail.txt`. Holding a request's REQ credit until its first response has left, bounding the owed CompAcks and an age order on RSP, or a credit path one cycle shorter, were worked out but not built.
+- With one or two socket RSP credits, first responses and CompAcks can miss `SL_FIRST_RSP_BOUND` (64 credited edges). At one credit each RSP message costs three credited edges (the returned credit reaches the packer's count a cycle after its flit, then the output flop), so a Defer meets the bound only with at most 19 RSP messages placed ahead of it, while the rotation of Defer, Cmp and CompAck lets up to 15 first responses ahead, each with a Cmp and a CompAck (6 + 3 x 47 = 147 credited edges). The CompAcks owed have no bound on their number, and the packer serves the lowest group of tags first. Snoop answers take RSP credit after the rotation, so they do not add to the count. `sla_rsp_one_credit` (one RSP buffer freed 0 to 20 cycles after use) fails on it, and at the ports `top_one_low_rsp_credit_2`, `top_one_high_rsp_credit_1` and `top_one_high_rsp_credit_2` miss the CompAck bound, all listed in `dv/known_fail.txt`. Holding a request's REQ credit until its first response has left, bounding the owed CompAcks and an age order on RSP, or a credit path one cycle shorter, were worked out but not built.
 - The link agent's two dispatch lanes and its split of the home tracker stream into ordered requests and answers held only behind writebacks of their own line ("Architecture", Socket link agent) were reviewed by their designer alone, not independently.
 - `bnc_sla` at `bca8599` misses 1667 ps by 55.0 ps with 45 failing end points, 34 of them register to register (`make synth TOP=bnc_sla`, with the port budget table, 21,877 µm²). The worst is `uc_sock.req_valid` to `uc_sock.req_ready` through the uncached and home request choice (-55.0 ps). The answer intake compares an arriving snoop answer's line with a home writeback taken in the same cycle, from `ht_sock.req_addr` and `sock_snp.rsp_addr` into the answer slots' wait bits (-24.5 ps), and the sixth packer candidate deepens the path from the error-line queue head through the CompAck table probe and the slot ranking into the credit counters (-25.5 ps). The CompAck table's use-once bits miss by 1.7 ps. The link agent had not been synthesized with the port budget table before this change, so which of these paths failed before is not known; by reading, the `uc_sock` path was longer before, because the request ready then passed the old stream choice. Registering the snoop answer before its compare would remove the intake paths.
 - An Evict needs a free RRT request entry at the RRT's resolve (only a WbMtoI is taken without one), so with every request entry held by reads an Evict still waits in the link agent's dispatch for an entry, although it no longer waits behind the reads themselves.
@@ -193,7 +193,8 @@ node.
 - An early lookup's answer is not made stale by a later update of its line from the snoop engine's directory port, so an Upgrade whose lookup hit S before the snoop engine's Inv is still sent as Upgrade. `rrt_directed`'s case `upgrade-after-look-inv` reaches this order, and the home answers with data because it removed the node when it sent the Inv ("Design review", case T2).
 - The RRT's writeback poll waits until every victim that left the directory before the writeback's check has met the line CAM. The order that needs the wait is reached only in the unit testbench, whose directory stand-in answers in one cycle for that case (`rrt_directed` case `poll-behind-victims`, which loses the line on a copy without the wait). At the directory's six cycles it needs about 22 victims answered in a row against 15 free recall tokens, which no top-level test reaches. The case reads the tracker's retry counter and bubble flags to confirm the order, so a change of the tracker's timing can make it fail loudly without a fault.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
-- A WbMtoI that finds every writeback entry waiting for its WbAck is not taken by the RRT until a WbAck frees one, so its Cmp can miss `SL_FIRST_RSP_BOUND` when the homes are slow. `rrt_wb_bound` shows it and fails: with 15 writebacks waiting (the last recall token is kept back) the 16th WbMtoI was completed 323 cycles after it was queued, right after the first WbAck.
+- A WbMtoI's Cmp waits for its writeback check in the remote-line directory, so with `DIR_BANKS` 1 and one directory set in heavy use it can miss `SL_FIRST_RSP_BOUND`, although "Interface" asks for the Cmp as soon as the data is held. The check queues behind the tracker's other accesses to the same row, which the bank serves about once every 12 cycles while it alternates with the snoop engine's marks and updates. `top_one_cross_set_stress`, `top_one_cross_wb_stale` and `top_one_cross_compack_recall` fail on it and are listed in `dv/known_fail.txt`. In each traced stop the WbMtoI had a free writeback entry, recall tokens and its data buffer. Sending the Cmp when the entry opens changes how a forward that meets a writeback under check is served, and was not built.
+- A WbMtoI that finds every writeback entry waiting for its WbAck is not taken by the RRT until a WbAck frees one, so its Cmp can miss `SL_FIRST_RSP_BOUND` when the homes are slow. `rrt_wb_bound` shows it and fails: with 15 writebacks waiting (the last recall token is kept back) the 16th WbMtoI was completed 323 cycles after it was queued, right after the first WbAck. `top_one_high_wb_behind_writebacks` shows the same wait at the ports and is listed too.
 - `top_evict_upgrade_before_ptr` and `top_evict_upgrade_after_ptr` reach their crossing by reading new lines of the set until the switch catches the line's Inv, and on seed 1 the line was the first victim. In both orders the Inv has left the home before the Upgrade arrives there (the `_before` case holds the Inv in the switch, the `_after` case delivers it to node 1 and holds its InvAck), so the order in which the Upgrade reaches the home while the victim's Inv is still inside it is left to `top_evict_upgrade_inv_in_home` (seed 1), which holds node 0's FWD credit returns and keeps 9 of the set's ways busy. That test and the H7 reach check of `ht_one_pass` depend on timing, so a timing change can make them fail without a fault; the H7 sweep fixes the node models' answer time for that reason. The `_vec` cases passed on the wide build at `ff6043b` with the earlier set-up, which held busy ways instead of refilling the set, and have not been run with the new one.
 - `top_random_full_dir` prints each home's new lines and evictions and the loads checked every 5,000 cycles. Its full length, `top_random_full_dir_long` in `make test-long`, streams its fill for more than the socket's 32,768-cycle completion bound, so that a read held back by the stream is caught, and needs more than 40 minutes of processor time at about 25 to 35 simulated cycles per processor second. Run here on the testbench of `e939516` (seed of its name, the same as before), the fill completed at cycle 41,657 with 13,978 loads checked and none open, and the random phase had reached cycle 76,657 with 16,477 loads checked, 5,455 of its 6,000 random operations completed and no check failed after about 74 minutes of processor time, when this work had to be committed, so its end is still not seen. The CI form (16 sets filled twice, 300 random operations a socket) checks every load and takes about 320 s of processor time. Its working set is almost never drawn twice, so without help a socket can end its operations having sent no Evict (node 0 sent none, also with 600 operations, and the stimulus check failed). In the CI form a core therefore evicts one remote line in five just after loading it. Run on seed of its name, every socket sent 16 to 21 Evicts, 2,701 loads were checked and the test passed. The full length draws no such evictions, and whether every socket sends an Evict there is not known until it is run to its end.
 - Only `top_random_1` to `top_random_3`, `top_reset_mid_traffic` and the HOME and GONE races have a CI form. The CI forms of `top_random_crc` (300 operations) and `top_random_poison` (350) failed their stimulus check on a socket that sent no Evict, and the race on a FRESH line changes order far from where the CI form looks, so those tests and `top_random_4` to `top_random_7` and `top_random_crc_2`, whose CI forms were not run to the end, stay at full length in CI. The six-step CI is therefore estimated above its 30-minute aim.
@@ -218,3 +219,6 @@ node.
 - `make synth TOP=bnc_ise` with the port budget table misses 1667 ps by 12.5 ps at one end point, the output `probe.release_ready`, reached from an entry's valid flag through the free-entry pick in 14 cells, and meets it at every internal end point. The change to the job order did not alter that path, and the RTL before it was not synthesized with the same budgets, so whether this is new is not known.
 - `top_one_low_home_contention` does not reach the stop of the home side that the PutM bound prevents at the minimum parameters: it also passes with the bound taken out of a copy of the RTL (seed of its name and seeds 2 and 3). Its node models answer forwards at once and keep only a few operations each, while the stop needs reads linked behind busy lines that must take a new HT reservation once PutMs and the packet layer's stock hold the whole class. The bound on PutMs at the home ("Architecture", Line buffer pool) rests on that reasoning and on the assertions of `bnc_ht_chk` and `bnc_fpl_chk`, and `top_home_contention` has not been run with the bound taken out.
 - A PutM that the home tracker refuses at its PutM limit holds up the fabric requests behind it on its port, and the packet layer opens less REQ credit while received PutMs wait. The effect on the read rate under writeback load (`top_throughput_evict`) has not been measured, and the bound has had no independent review.
+- `top_home_contention` (four nodes) passes with the PutM bound and has not been run without it, so whether it reaches the stop is not known. The stop was not reproduced on either bench, so the bound rests on the state read at the stop ("Architecture", Flow control and deadlock freedom) and not on a failing run.
+- `top_one_cross_inv_data`, `top_one_cross_regrant_wb`, `top_one_cross_wb_stale_light`, `top_one_cross_compack_forward` and `top_one_cross_compack_recall` (before the timing changed) passed on the RTL before the snoop engine's Inv drop, directory order and recall hold and the RRT's victim and forward fixes, so they reach their crossings at the ports without showing those faults. The faults are shown by the unit cases of `ise_directed`, `rrt_directed` and `tb_sla`.
+- `make synth` after the link, snoop engine, RRT and home tracker changes: `bnc_rrt` misses by 1,144.0 ps at its ports with +5.1 ps register to register, `bnc_ht` by 412.9 ps at `sock.req_valid` with +94.9 ps register to register, `bnc_sla` by 55.0 ps and `bnc_ise` by 12.5 ps (above), and `bnc_fpl` (41.8 ps) and `bnc_csr` (55.3 ps setup) pass, each with the port budget table. `make synth TOP=bnc_top` has not been run on this RTL.
