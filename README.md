@@ -221,4 +221,4 @@ node.
 - A PutM that the home tracker refuses at its PutM limit holds up the fabric requests behind it on its port, and the packet layer opens less REQ credit while received PutMs wait. The effect on the read rate under writeback load (`top_throughput_evict`) has not been measured, and the bound has had no independent review.
 - `top_home_contention` (four nodes) passes with the PutM bound and has not been run without it, so whether it reaches the stop is not known. The stop was not reproduced on either bench, so the bound rests on the state read at the stop ("Architecture", Flow control and deadlock freedom) and not on a failing run.
 - `top_one_cross_inv_data`, `top_one_cross_regrant_wb`, `top_one_cross_wb_stale_light`, `top_one_cross_compack_forward` and `top_one_cross_compack_recall` (before the timing changed) passed on the RTL before the snoop engine's Inv drop, directory order and recall hold and the RRT's victim and forward fixes, so they reach their crossings at the ports without showing those faults. The faults are shown by the unit cases of `ise_directed`, `rrt_directed` and `tb_sla`.
-- `make synth` after the link, snoop engine, RRT and home tracker changes: `bnc_rrt` misses by 1,144.0 ps at its ports with +5.1 ps register to register, `bnc_ht` by 412.9 ps at `sock.req_valid` with +94.9 ps register to register, `bnc_sla` by 55.0 ps and `bnc_ise` by 12.5 ps (above), and `bnc_fpl` (41.8 ps) and `bnc_csr` (55.3 ps setup) pass, each with the port budget table. `make synth TOP=bnc_top` has not been run on this RTL.
+- `make synth` after the link, snoop engine, RRT and home tracker changes: `bnc_rrt` misses by 1,144.0 ps at its ports with +5.1 ps register to register, `bnc_ht` by 412.9 ps at `sock.req_valid` with +94.9 ps register to register, `bnc_sla` by 55.0 ps and `bnc_ise` by 12.5 ps (above), and `bnc_fpl` (41.8 ps, before its PutM stock change, which was not synthesized) and `bnc_csr` (55.3 ps setup) pass, each with the port budget table. `make synth TOP=bnc_top` has not been run on this RTL.
