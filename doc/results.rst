@@ -1181,12 +1181,9 @@ mutants run last. Every step prints its own wall and
 CPU time, and the run ends with a table of them. The aim is about
 30 minutes on 8 cores.
 
-The whole ``.ci/run`` ran at ``44d24b6`` on a clean clone with an empty
-HOME, on 8 cores, in 2,454 s. Every step passed but the test step, whose
-one unlisted failure was the stimulus check of ``top_random_1`` in its CI
-form (node 1 sent no Evict, every data and completion check passing). That
-test has been listed since, and the summary of the same results with the
-list passes. Its steps took the wall times below.
+The whole ``.ci/run`` ran at ``eb25a1a`` on a clean clone with an empty
+HOME, on 8 cores, in 2,291 s with every step passing. The test step used
+14,183 s of processor time. Its steps took the wall times below.
 
 .. list-table::
    :header-rows: 1
@@ -1195,25 +1192,25 @@ list passes. Its steps took the wall times below.
      - Wall time
      - Result
    * - lint (beside the test step)
-     - 54 s
+     - 50 s
      - pass
    * - elab (beside the test step)
-     - 355 s
+     - 308 s
      - pass
    * - test, ``COVERAGE=1``
-     - 2,041 s
-     - 178 of 188 pass, nine fail as listed, ``top_random_1`` as above
+     - 1,904 s
+     - 178 of 188 pass, ten fail as listed
    * - formal
-     - 78 s
+     - 62 s
      - pass apart from the two listed runs
    * - coverage merge
      - 3 s
      - 97.1 % of lines, 98.3 % of branches, 35 of 35 cover points, 96 tests
    * - mutants, ``COVERAGE=1``
-     - 332 s
+     - 322 s
      - 44 of 45 due rows killed, M048 waived
 
-The run is about 11 minutes over its aim. The older figures
+The run is about 8 minutes over its aim. The older figures
 below come from the CI run at ``d70888d``, from the CI forms run here on
 the small four-node build of the testbench at ``e939516``, and from builds
 made here. The estimate at the end of this

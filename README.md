@@ -141,7 +141,7 @@ node.
 |---|---|---|---|
 | Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states in 209 s at `29282ed` (8 cores at a load of 12 to 23) | `make model` |
 | Home pipeline model (one-pass sequencing, cut down) | no error | no error, 273,891 states, 121,102 states in the snoop run and 36,797 states in the liveness run, run on the sequencing as built | `make model` |
-| Unit and top-level tests | all pass | 178 of 188 pass at `44d24b6` in `.ci/run` on a clean clone with an empty HOME; the ten failing tests are listed in `dv/known_fail.txt` and below (`top_random_1` fails its stimulus check in its CI form, the others miss the link's first-response and CompAck bounds) | `make test` |
+| Unit and top-level tests | all pass | 178 of 188 pass at `eb25a1a` in `.ci/run` on a clean clone with an empty HOME; the ten failing tests are listed in `dv/known_fail.txt` and below (`top_random_1` fails its stimulus check in its CI form, the others miss the link's first-response and CompAck bounds) | `make test` |
 | Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr` (55.3 ps at `766b178` with the port budget table), `bnc_lbp` (151.9 ps at `55aa1b7`, and 26.9 ps at `db1f388` with the registered pool handshake and the port budget table), `bnc_fpl`, `bnc_ise`, `bnc_sla` (59.8 ps at `6bf2f51`), `bnc_rld` (328.8 ps at `d3ae3ab`, with its bank ports) and `bnc_exd` (453.2 ps at `fa301b8`, one-pass sequencing), each with 30 % port budgets; missed by `bnc_sla` (-55.0 ps at `bca8599` with the port budget table, -25.5 ps register to register), `bnc_ht` (-39.8 ps at `909532f` with 30 % port budgets, and -820.0 ps at `a42efc1` and -428.5 ps at `9fee868` with a row of the port budget table for every port, none register to register in any), `bnc_rrt` (-410.6 ps at its output ports at `0a5e9c7`, and -1,144.6 ps at its ports at `db1f388` with the port budget table, -2.8 ps register to register) and `bnc_top` (-191.2 ps at `970a321`, 721 failing end points); see "Results" and the known issues for the runs with the port budget table | `make synth TOP=<unit>` |
 | Worst hold slack at 1667 ps, ASAP7 slow and fast corners, without layout | >= 0 | met by `bnc_amap` (17.6 ps) and `bnc_lbp` (8.2 ps), missed by `bnc_csr` (-14.1 ps, 648 end points, every one an input port captured in a flop with no cell between), on the RTL of `9e08879`; see "Results", Hold and the fast corner | `make synth TOP=<unit>` |
 | Whole block at the default parameters, without layout | | 171,465 µm² of standard cells and 188 RAM macros at `970a321` | `make synth TOP=bnc_top` |
@@ -154,13 +154,13 @@ node.
 | Line and branch coverage, cover points | 90 % of lines and of branches, every cover point hit or listed | 97.1 % of lines (960 of 989) and 98.3 % of branches (1,582 of 1,610), 35 of 35 cover points hit, no exclusion, at `44d24b6` in `.ci/run` over the 96 passing unit and one-controller tests of the default set, without four-node tests; see "Results", Coverage | `make coverage` |
 | Formal proofs | every run passes | 15 runs pass at `44d24b6` in `.ci/run` (78 s); `bnc_rrt:own` and `bnc_rrt:cover` fail to elaborate and are listed in `formal/known_fail.txt` | `make formal` |
 | Mutants killed | every row | 44 of 45 due rows at `44d24b6` in `.ci/run`, M048 waived as equivalent by reasoning | `make mutants` |
-| CI time, 8 cores | six steps in about 30 minutes | 2,454 s at `44d24b6` (clean clone, empty HOME, every step passing but the test step, which failed only on `top_random_1`, listed since); see "Results", CI time | `.ci/run` |
+| CI time, 8 cores | six steps in about 30 minutes | 2,291 s at `eb25a1a` (clean clone, empty HOME, every step passing, 14,183 s of processor time in the test step); see "Results", CI time | `.ci/run` |
 
 ## Known issues
 
 - The whole block at `970a321` misses 1667 ps by 191.2 ps with 721 failing end points (`make synth TOP=bnc_top`, against -789.5 ps and 4,783 at `a42efc1`). Its worst routes are the home tracker into the pool (366 end points, -191.2 ps), paths inside the RRT (69, -180.3 ps), the link agent through the RRT into the RLD request (200, -49.0 ps) and the home tracker through the pool back into itself (86, -19.7 ps).
 - On the throughput build at `211766a`, `top_throughput` gives 0.430 line reads per cycle on its worst node (target 0.45, was 0.423), and `top_throughput_evict` runs to a result: 0.117 on its worst node with full directories, mean read about 1,150 to 1,240 cycles.
-- `.ci/run` at `44d24b6` took 2,454 s against its aim of about 30 minutes. The RRT formal runs `bnc_rrt:own` and `bnc_rrt:cover` fail to elaborate, because their file list does not read `bnc_lbp_reserve`, which the RRT now instantiates, so RRT line ownership and single answers are not proved on the current RTL. With that file added to a copy of the list, the harness elaborates and `bnc_rrt:own` ran past the 600 s limit on a loaded machine. The pool allocator proof was re-targeted to the registered grant and passes. The early request-entry free ("Design review", case R11) still has no independent review: a reading of the link agent's CompAck table found no failing case for an Inv, forward or recall after the free, and the RLD write at the free, a recall victim taken while the completion is unsent, a new request or WbMtoI from the socket before its CompAck and a full CompAck table were not worked through.
+- `.ci/run` at `eb25a1a` took 2,291 s against its aim of about 30 minutes. The RRT formal runs `bnc_rrt:own` and `bnc_rrt:cover` fail to elaborate, because their file list does not read `bnc_lbp_reserve`, which the RRT now instantiates, so RRT line ownership and single answers are not proved on the current RTL. With that file added to a copy of the list, the harness elaborates and `bnc_rrt:own` ran past the 600 s limit on a loaded machine. The pool allocator proof was re-targeted to the registered grant and passes. The early request-entry free ("Design review", case R11) still has no independent review: a reading of the link agent's CompAck table found no failing case for an Inv, forward or recall after the free, and the RLD write at the free, a recall victim taken while the completion is unsent, a new request or WbMtoI from the socket before its CompAck and a full CompAck table were not worked through.
 - `top_uc_random` stopped on the watchdog with every stimulus seed until the RRT's writeback check was fixed ("Design review", case U10). With the default stimulus, socket 1 queued a WbMtoI of line `000300ab96` at cycle 3852 and got its Cmp only at 4174. By reasoning the WbMtoI waited for socket REQ credit, which uncached operations keep until their source entry is freed (case U2). Meanwhile a FwdRdOwn of the line snooped the socket, which answered at cycle 3948 with the WbMtoI's data, and the snoop engine left the RLD way at I. The writeback check took that way for a hit and sent PutM (cycle 4179), the home, which no longer recorded node 1 as owner, answered with a stale WbAck, and the writeback entry waited for a forward that had already been served, so node 1's next read of the line (cycle 9072) never left the RRT. With `+seed=3`, and with `+seed=1`, which the test does not run by default, the same order stalled other lines. `+seed=2` was not traced. The trace was taken from the socket and switch logs of `+verbose` runs, not from a dump of the RRT entries. The test now passes with the default stimulus and with `+seed=2` and `+seed=3`. `rrt_random` now leaves the way at I after a data answer, as the snoop engine does. With that stand-in, `rrt_random` stopped on the watchdog with a writeback entry waiting in `ST_WB_SERVE`, and `rrt_random_128` on `a_entry_freed` for a writeback entry, on a copy of the RTL without the victim and forward-retry fixes ("Design review", cases T7 and T9), and both pass with them. No assertion states the rule, because a writeback entry may rightly wait for a forward that is still on its way.
 - The uncached unit was reviewed by its designer alone ("Design review", cases U1 to U9), not independently. An uncached operation keeps its socket REQ credit until its source entry is freed, so operations that wait for a slow or silent node leave the socket fewer REQ credits for coherent requests, and with `UC_TIMEOUT` at 0 eight operations to a node that never answers leave it none until reset. A node that never answers holds one pool reservation until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states. The reference model cannot tell a timed-out operation from one that failed at once, so it accepts a late performance of either.
 - The uncached path has since been checked from the specification alone by `top_ucs_pool_fill`, `top_ucs_silent_coherent`, `top_ucs_int_order` and `top_ucs_error_logs`, with the reference model now taking a read's expected value from the writes its target performed and failing a read that completes before its target performed it (`top_selftest_ref_uc` and its three planted faults). Some rules are still unchecked. No check compares the order in which a target issues the requests of several sources to its socket with their arrival order at its fabric ports. An IntMsg outside an uncached range, which the source must accept, is not sent, because the socket model takes uncached operations only at its own register window. The `DECODE` address is compared by line and not by byte. The reference model learns that a posted operation failed (timed out, dropped at a silent node or refused by the target) only when the test marks it, because the source socket sees a clean Cmp.
