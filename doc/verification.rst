@@ -2100,7 +2100,8 @@ chosen, a pass covers them all and keeps the proof small.
    * - ``bnc_rrt:own``
      - ``bnc_rrt`` with 4 request entries, fewer than the 16 of the
        parameter range, and the package's 16 writeback entries and 32
-       merged-read slots, two lines, socket tags 0 to 3
+       merged-read slots, two lines, socket tags 0 to 3, and the pool
+       reservation stage of the side entries (``bnc_lbp_reserve``)
      - At most one entry of a line without a predecessor, and at most one
        request entry of a line sent and not yet released (``ST_GRANT``,
        ``ST_CMP`` or ``ST_RELEASE``). Every completion answers a socket
@@ -2167,6 +2168,14 @@ design, were:
    * - ``bnc_rrt:own``, ``cover``
      - 473, 360
      - 274, 166
+
+Since the side entries of the RRT take their pool reservations through
+``bnc_lbp_reserve``, the RRT runs read that file too. With it, on the RTL
+of the head that added it, ``bnc_rrt:own`` passed in 325 s (268 s of
+processor time) and ``bnc_rrt:cover`` in 245 s, both started together
+with ``make formal-run`` on 8 cores at a load of about 18, and the cover
+run reached its points at the same steps as before. The other runs were
+not repeated on that RTL.
 
 The machine was not idle for any run, so the time on 8 idle cores has not
 been measured. The RRT proof sets it, with 274 s of solver time alone. The

@@ -152,7 +152,7 @@ node.
 | Back-invalidation crossing an Upgrade, pair vector, both orders | no error | pass at `ff6043b` (seed 1): DataM after 7 Invs of the eviction in both orders | `make test-top_evict_upgrade_before_vec`, `make test-top_evict_upgrade_after_vec` (in `make test-long`) |
 | Home requests per cycle, one controller | >= 0.45 | 0.450 sustained of 0.450 offered, backlog 27 at the start of the window and 27 at its end, 1.003 export directory operations per request (test passes, at `9fee868` with the registered pool handshake and the home tracker's response register) | `make test-top_one_home_throughput` |
 | Line and branch coverage, cover points | 90 % of lines and of branches, every cover point hit or listed | 97.1 % of lines (960 of 989) and 98.3 % of branches (1,582 of 1,610), 35 of 35 cover points hit, no exclusion, at `44d24b6` in `.ci/run` over the 96 passing unit and one-controller tests of the default set, without four-node tests; see "Results", Coverage | `make coverage` |
-| Formal proofs | every run passes | 15 runs pass at `44d24b6` in `.ci/run` (78 s); `bnc_rrt:own` and `bnc_rrt:cover` fail to elaborate and are listed in `formal/known_fail.txt` | `make formal` |
+| Formal proofs | every run passes | 15 runs pass at `44d24b6` in `.ci/run` (78 s); `bnc_rrt:own` (325 s) and `bnc_rrt:cover` (245 s) pass alone at a load of about 18 with `bnc_lbp_reserve` read, not yet in `.ci/run` | `make formal` |
 | Mutants killed | every row | 44 of 45 due rows at `44d24b6` in `.ci/run`, M048 waived as equivalent by reasoning | `make mutants` |
 | CI time, 8 cores | six steps in about 30 minutes | 2,291 s at `eb25a1a` (clean clone, empty HOME, every step passing, 14,183 s of processor time in the test step); see "Results", CI time | `.ci/run` |
 
@@ -160,7 +160,7 @@ node.
 
 - The whole block at `970a321` misses 1667 ps by 191.2 ps with 721 failing end points (`make synth TOP=bnc_top`, against -789.5 ps and 4,783 at `a42efc1`). Its worst routes are the home tracker into the pool (366 end points, -191.2 ps), paths inside the RRT (69, -180.3 ps), the link agent through the RRT into the RLD request (200, -49.0 ps) and the home tracker through the pool back into itself (86, -19.7 ps).
 - On the throughput build at `211766a`, `top_throughput` gives 0.430 line reads per cycle on its worst node (target 0.45, was 0.423), and `top_throughput_evict` runs to a result: 0.117 on its worst node with full directories, mean read about 1,150 to 1,240 cycles.
-- `.ci/run` at `eb25a1a` took 2,291 s against its aim of about 30 minutes. The RRT formal runs `bnc_rrt:own` and `bnc_rrt:cover` fail to elaborate, because their file list does not read `bnc_lbp_reserve`, which the RRT now instantiates, so RRT line ownership and single answers are not proved on the current RTL. With that file added to a copy of the list, the harness elaborates and `bnc_rrt:own` ran past the 600 s limit on a loaded machine. The pool allocator proof was re-targeted to the registered grant and passes. The early request-entry free ("Design review", case R11) still has no independent review: a reading of the link agent's CompAck table found no failing case for an Inv, forward or recall after the free, and the RLD write at the free, a recall victim taken while the completion is unsent, a new request or WbMtoI from the socket before its CompAck and a full CompAck table were not worked through.
+- `.ci/run` at `eb25a1a` took 2,291 s against its aim of about 30 minutes. `bnc_rrt:own` needs about half of the 600 s formal limit on a loaded machine, so a heavier load can still stop it at the limit. The pool allocator proof was re-targeted to the registered grant and passes. The early request-entry free ("Design review", case R11) still has no independent review: a reading of the link agent's CompAck table found no failing case for an Inv, forward or recall after the free, and the RLD write at the free, a recall victim taken while the completion is unsent, a new request or WbMtoI from the socket before its CompAck and a full CompAck table were not worked through.
 - `top_uc_random` stopped on the watchdog with every stimulus seed until the RRT's writeback check was fixed ("Design review", case U10). With the default stimulus, socket 1 queued a WbMtoI of line `000300ab96` at cycle 3852 and got its Cmp only at 4174. By reasoning the WbMtoI waited for socket REQ credit, which uncached operations keep until their source entry is freed (case U2). Meanwhile a FwdRdOwn of the line snooped the socket, which answered at cycle 3948 with the WbMtoI's data, and the snoop engine left the RLD way at I. The writeback check took that way for a hit and sent PutM (cycle 4179), the home, which no longer recorded node 1 as owner, answered with a stale WbAck, and the writeback entry waited for a forward that had already been served, so node 1's next read of the line (cycle 9072) never left the RRT. With `+seed=3`, and with `+seed=1`, which the test does not run by default, the same order stalled other lines. `+seed=2` was not traced. The trace was taken from the socket and switch logs of `+verbose` runs, not from a dump of the RRT entries. The test now passes with the default stimulus and with `+seed=2` and `+seed=3`. `rrt_random` now leaves the way at I after a data answer, as the snoop engine does. With that stand-in, `rrt_random` stopped on the watchdog with a writeback entry waiting in `ST_WB_SERVE`, and `rrt_random_128` on `a_entry_freed` for a writeback entry, on a copy of the RTL without the victim and forward-retry fixes ("Design review", cases T7 and T9), and both pass with them. No assertion states the rule, because a writeback entry may rightly wait for a forward that is still on its way.
 - The uncached unit was reviewed by its designer alone ("Design review", cases U1 to U9), not independently. An uncached operation keeps its socket REQ credit until its source entry is freed, so operations that wait for a slow or silent node leave the socket fewer REQ credits for coherent requests, and with `UC_TIMEOUT` at 0 eight operations to a node that never answers leave it none until reset. A node that never answers holds one pool reservation until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states. The reference model cannot tell a timed-out operation from one that failed at once, so it accepts a late performance of either.
 - The uncached path has since been checked from the specification alone by `top_ucs_pool_fill`, `top_ucs_silent_coherent`, `top_ucs_int_order` and `top_ucs_error_logs`, with the reference model now taking a read's expected value from the writes its target performed and failing a read that completes before its target performed it (`top_selftest_ref_uc` and its three planted faults). Some rules are still unchecked. No check compares the order in which a target issues the requests of several sources to its socket with their arrival order at its fabric ports. An IntMsg outside an uncached range, which the source must accept, is not sent, because the socket model takes uncached operations only at its own register window. The `DECODE` address is compared by line and not by byte. The reference model learns that a posted operation failed (timed out, dropped at a silent node or refused by the target) only when the test marks it, because the source socket sees a clean Cmp.
