@@ -1005,9 +1005,16 @@ try another length on the same build.
    * - Test
      - CI form
      - Full length
-   * - ``top_random_1`` to ``top_random_3``
-     - 500 operations a socket
+   * - ``top_random_1`` to ``top_random_7``
+     - 500 operations a socket, in which a core evicts one remote line in
+       five just after loading it
      - 1,500 operations a socket
+   * - ``top_random_crc`` and ``top_random_crc_2``
+     - 450 operations a socket, with the same evictions
+     - 800 operations a socket
+   * - ``top_random_poison``
+     - 350 operations a socket, with the same evictions
+     - 1,000 operations a socket
    * - ``top_reset_mid_traffic``
      - 200 operations a socket after the first reset and 150 after the
        second
@@ -1024,10 +1031,14 @@ try another length on the same build.
      - Fill of 64 sets to three times their ways and for at least 40,960
        cycles, then 1,500 random operations a socket
 
-``top_random_4`` to ``top_random_7``, ``top_random_crc``,
-``top_random_crc_2`` and ``top_random_poison`` run at full length in CI. A
-CI form of 300 operations a socket for the CRC test and of 350 for the
-poison test failed its stimulus check, because a socket sent no Evict.
+A socket sends Evict only for a line that its core holds alone in S or E,
+and a short random run can end without one at some socket. Without the
+added evictions, ``top_random_1`` failed its stimulus check on node 1, and
+CI forms of 300 operations for the CRC test and of 350 for the poison test
+failed theirs in the same way. With the evictions, 300 operations of
+``top_random_crc`` still left node 1 never out of DAT credit, so the CRC
+tests run 450, at which node 1 ran out of DAT credit on 10 edges only. The
+full lengths draw evictions at random only.
 
 The race tests' CI form finds the offset at which both requests meet in the
 same cycle from its first round, because the meeting cycle moves one for

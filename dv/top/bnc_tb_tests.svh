@@ -330,12 +330,20 @@ function automatic void check_stimulus(bit crc);
   end
 endfunction
 
-task automatic test_random(int ops);
+// Have each core of a CI form evict one remote line in five just after
+// loading it. The shorter runs can otherwise end with a socket that never
+// held a line alone in S or E when it evicted it, so it sent no Evict.
+function automatic void ci_clean_evictions();
+  if (!long_form) for (int n = 0; n < NODES; n++) sockets[n].clean_evict_pct = 20;
+endfunction
+
+task automatic test_random(int ops, bit clean_evictions = 1);
   line_addr_t all[$];
   line_addr_t hot[$];
   tight_credits();
   start_machine(ROUTE_BOTH);
   stress_models();
+  if (clean_evictions) ci_clean_evictions();
   traffic_lines(6, 40, all, hot);
   random_traffic(ops, all);
   drain("random traffic");
@@ -493,8 +501,9 @@ task automatic test_random_poison();
     sockets[n].poison_pct = 10;
     allowed_errors[n][int'(ERR_POISON)] = 1;
   end
+  ci_clean_evictions();
   traffic_lines(6, 40, all, hot);
-  random_traffic(1000, all);
+  random_traffic(test_length(350, 1000), all);
   drain("random traffic with poison");
   final_sweep(hot);
   $display("%0d loads and grants returned poisoned data", model.poisoned_seen);
@@ -823,7 +832,8 @@ task automatic run_test(string name);
     "top_reset_first_access": test_reset_first_access();
     "top_latency": test_latency();
     "top_random_1", "top_random_2", "top_random_3": test_random(test_length(500, 1500));
-    "top_random_4", "top_random_5", "top_random_6", "top_random_7": test_random(1500);
+    "top_random_4", "top_random_5", "top_random_6", "top_random_7":
+    test_random(test_length(500, 1500));
     "top_home_contention": test_home_contention(test_length(400, 1500));
     "top_reset_mid_traffic": test_reset_mid_traffic();
     "top_poison": test_poison();
@@ -852,7 +862,7 @@ task automatic run_test(string name);
     "top_ucs_error_logs": test_ucs_error_logs();
 `endif
 `ifdef BNC_TB_FULL
-    "top_random_full": test_random(1500);
+    "top_random_full": test_random(1500, 0);
 `endif
     default: begin
       bit found;

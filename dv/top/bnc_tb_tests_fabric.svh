@@ -463,8 +463,9 @@ task automatic test_random_crc();
   start_machine(ROUTE_BOTH);
   stress_models();
   fabric.strict = 0;
+  ci_clean_evictions();
   traffic_lines(6, 30, all, hot);
-  random_traffic(800, all);
+  random_traffic(test_length(450, 800), all);
   wait_cycles(10);
   injected = 0;
   for (int n = 0; n < NODES; n++) begin

@@ -51,7 +51,8 @@ TOP_TESTS += top_evict_buffer_full top_evict_putm_before_recall top_evict_putm_a
 # Each runs at the seed of its CI form.
 TOP_LONG_TESTS := top_random_1_long top_random_2_long top_random_3_long top_reset_mid_traffic_long \
                   top_local_remote_race_home_long top_local_remote_race_gone_long \
-                  top_random_full_dir_long
+                  top_random_full_dir_long top_random_4_long top_random_5_long top_random_6_long \
+                  top_random_7_long top_random_crc_long top_random_crc_2_long top_random_poison_long
 
 # Tests at the default parameters
 TOP_FULL_TESTS := top_random_full
