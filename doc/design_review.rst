@@ -860,3 +860,78 @@ a reused entry meets no stale answer. The intake register is not
 on the home path and ``LNK`` lies inside the bank's cycles 7 to 11, so the
 stage table stays at 16 cycles with the pool as built. No ``make
 test-top_latency`` figure after ``909532f`` is given in "Results".
+
+Review of the newest control logic
+----------------------------------
+
+The snoop engine's directory order, the link agent's dispatch lanes and home
+tracker stream, the RRT's early request-entry free and the PutM bound at the
+home were given to a reviewer who had no part in them. The reviewer read the
+RTL against "Interface", "Protocol state tables" and "Architecture", in the
+order of the rows below, and ran ``ise_directed`` and
+``ise_dir_order_cost``. No defect was shown, so no row has a fix. The time
+for the review ran out before the last two items were read, and those rows
+say so. A row without a defect lists what was worked through, and none of
+them is a proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 11 31 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - Directory order of the snoop engine (``bnc_ise``, ``bnc_ise_arb``).
+       A job marks the line, probes the tracker, checks the CompAck table
+       and snoops. A job whose mark hit then writes its update, then its
+       unmark, and sends its first response only after the unmark's answer.
+       An Inv that marked a tracker entry only unmarks, and a job whose mark
+       missed sends at once, because it has no way to write. Only mark and
+       unmark answers are returned to the entries, and a held directory
+       request keeps its entry until taken. A parked forward unmarks and
+       frees without waiting for the answer, which is safe because it sends
+       nothing. An Inv's snoop tag carries ``SL_SNOOP_DROP_BIT``. The
+       engine reports a recall's snoop to the RRT the cycle after the
+       snoop port takes it, and one snoop fires per cycle. The RRT side of
+       the recall hold was not read.
+     - none shown
+     - No change. The order costs 6 cycles per forward and per Inv whose
+       mark hit, and 5 per Inv that marked a tracker entry, with the
+       bench's RLD answering 4 cycles after it takes a request. The RLD
+       answers six cycles after it starts, so the cost in the product is
+       larger and was not measured.
+     - ``ise_directed`` (order, drop bit), ``ise_dir_order_cost``
+   * - N2
+     - Dispatch lanes and home tracker stream (``bnc_sla_req``,
+       ``bnc_sla_stream``). Reads to the RRT use one lane and every other
+       request the other, each in order, with a bypass when its queue is
+       empty. A WbMtoI or Evict in the other lane takes the RRT port ahead
+       of, and may replace, a read that the RRT has not taken. Reordering
+       across the lanes is harmless for one line only if the socket never
+       sends a WbMtoI or Evict of a line whose read is outstanding. That
+       rule was not checked in "Interface". The stream keeps home tracker requests in a FIFO and
+       holds an answer only behind queued writebacks of its line, with a
+       writeback pushed in the same cycle counted as earlier. The slot
+       shift, the pick of the oldest free answer and the write slot under
+       push and pop in one cycle were worked through.
+     - none shown
+     - No change. A read replaced on the RRT port changes the request
+       offered while it is valid, so the RRT must not assume a stable
+       request. That was not checked in the RRT.
+     - not run in this review (``tb_sla`` cases exist)
+   * - N3
+     - Early request-entry free in the RRT, with an Inv, forward or recall
+       after the free, the RLD write at the free, a recall victim taken
+       while the completion is unsent, a new request or WbMtoI before the
+       CompAck, and a full CompAck table.
+     - not reviewed
+     - The RTL was not read before the review time ended.
+     - none
+   * - N4
+     - PutM bound at the home (``bnc_ht_intake``, ``bnc_fpl_pool``).
+     - not reviewed
+     - The RTL was not read before the review time ended.
+     - none

@@ -2,6 +2,7 @@
 
 module tb_ise;
   import bnc_pkg::*;
+  import bnc_ise_pkg::*;
 
   localparam int unsigned WATCHDOG = 5000;
   localparam node_t SELF = 5'd2;
@@ -134,6 +135,7 @@ module tb_ise;
   // Refuse a third of the directory requests, which must then hold
   logic rld_ready_q = 1'b0;
   bit rld_stall = 0;
+  bit ports_open = 0;
   logic rld_waiting_q = 1'b0;
   logic [$bits(rld.req_id)-1:0] rld_id_q;
   logic [$bits(rld.req_line)-1:0] rld_line_q;
@@ -141,7 +143,7 @@ module tb_ise;
   assign rld.req_ready = rst_n && rld_ready_q;
 
   always @(posedge clk) begin
-    rld_ready_q <= !rld_stall && ($urandom_range(2) != 0);
+    rld_ready_q <= !rld_stall && (ports_open || ($urandom_range(2) != 0));
     if (rst_n && rld_waiting_q &&
         (!rld.req_valid || rld.req_id != rld_id_q || rld.req_line != rld_line_q))
       fail("directory request changed before it was taken");
@@ -543,6 +545,80 @@ module tb_ise;
     end
   endtask
 
+  // Count cycles that entries spend on the directory order
+  int order_cycles = 0;
+
+  always @(posedge clk) begin
+    for (int e = 0; e < 16; e++) begin
+      if (u_dut.valid_q[e] && (u_dut.state_q[e] inside {JS_UPDATE, JS_UNMARK, JS_DIR_WAIT}))
+        order_cycles++;
+    end
+  end
+
+  // Measure the directory order of one job, sent alone with the RLD ready
+  task automatic measure_order(input string what, input fab_op_e op, input int line,
+                               input fab_op_e rsp, input bit data, output int added,
+                               output int total);
+    automatic int start;
+    order_cycles = 0;
+    start = cycle;
+    send_fwd(op, line);
+    expect_out(rsp, REQUESTER, 0, data);
+    total = cycle - start;
+    added = order_cycles;
+    if (op == F_FWD_RD_SHARED) expect_out(F_HOME_DATA, HOME, 1, 1);
+    settle(what);
+    if (mark[line]) fail($sformatf("%s: mark left after the response", what));
+    $display("%s: %0d cycles in the directory order, first response %0d cycles after the forward",
+             what, added, total);
+  endtask
+
+  // Report the cost of the directory order
+  task automatic run_order_cost();
+    localparam int Rounds = 4;
+    int added;
+    int total;
+    int sum_fwd = 0;
+    int sum_inv = 0;
+    int sum_inv_marked = 0;
+    ports_open = 1;
+    for (int round = 0; round < Rounds; round++) begin
+      automatic int base = 40 + 4 * round;
+
+      $display("case cost-fwd-own %0d: FwdRdOwn of an M line", round);
+      present[base] = 1;
+      sock_state[base] = MESI_M;
+      measure_order("cost-fwd-own", F_FWD_RD_OWN, base, F_DATA_M, 1, added, total);
+      if (added == 0) fail("FwdRdOwn with a mark hit spent no cycle on the directory");
+      sum_fwd += added;
+
+      $display("case cost-fwd-shared %0d: FwdRdShared of an M line", round);
+      present[base+1] = 1;
+      sock_state[base+1] = MESI_M;
+      measure_order("cost-fwd-shared", F_FWD_RD_SHARED, base + 1, F_DATA_S, 1, added, total);
+      if (added == 0) fail("FwdRdShared with a mark hit spent no cycle on the directory");
+      sum_fwd += added;
+
+      $display("case cost-inv %0d: Inv of an S line", round);
+      present[base+2] = 1;
+      sock_state[base+2] = MESI_S;
+      measure_order("cost-inv", F_INV, base + 2, F_INV_ACK, 0, added, total);
+      if (added == 0) fail("Inv with a mark hit spent no cycle on the directory");
+      sum_inv += added;
+
+      $display("case cost-inv-marked %0d: Inv that marks a tracker entry", round);
+      present[base+3] = 1;
+      sock_state[base+3] = MESI_S;
+      probe_answer[base+3] = 3'd3;
+      measure_order("cost-inv-marked", F_INV, base + 3, F_INV_ACK, 0, added, total);
+      if (added == 0) fail("Inv that marked a tracker entry spent no cycle on the directory");
+      sum_inv_marked += added;
+    end
+    $display("directory order cost (RLD model answers 4 cycles after it takes a request): %0.1f cycles per forward, %0.1f per Inv whose mark hit, %0.1f per Inv that marked a tracker entry",
+             real'(sum_fwd) / (2 * Rounds), real'(sum_inv) / Rounds,
+             real'(sum_inv_marked) / Rounds);
+  endtask
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     wb_buffer = 8'd77;
@@ -550,6 +626,16 @@ module tb_ise;
     wait_cycles(4);
     rst_n <= 1'b1;
     wait_cycles(30);
+
+    if (test_name == "ise_dir_order_cost") begin
+      run_order_cost();
+      if ($countones(~u_dut.valid_q & u_dut.reserved_q) > IdleReserveMax)
+        fail("idle entries hold more pool reservations than the class minimum after the cases");
+      $display("PASS %s", test_name);
+      $finish;
+      // Hold here, because $finish takes effect only at the end of the step
+      forever @(posedge clk);
+    end
 
     $display("case idle-reserve: idle entries hold at most %0d pool reservations", IdleReserveMax);
     if (reserved > IdleReserveMax)

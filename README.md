@@ -172,7 +172,7 @@ node.
 - `bnc_ht` misses 1667 ps by 39.8 ps with 54 failing end points, none of them register to register (worst register-to-register slack 165.3 ps), at `909532f` (`make synth TOP=bnc_ht`), where it missed by 405.9 ps with 1,064 failing register-to-register end points before. The socket snoop is held in an intake register before the line CAM or a pick sees it, the resolve takes two stages so that no stage both searches the entries and writes a chain field, and each entry keeps the lowest node of its Inv mask for the forward packet. All 54 failures are bits of the forward output port read through the held forward pick. The forward port is now driven from an output register, and that version has not been synthesized, so whether `bnc_ht` meets 1667 ps is not known. The tracker takes at most one socket snoop every other cycle, and a directory victim costs one idle line CAM cycle. A snoop in the link agent's input flop still holds back a socket write already picked, a few gates before `sock.req_valid`, which is the one same-cycle signal from another unit into a home tracker output. With a row of the port budget table for each of its ports, `bnc_ht` misses by 820.0 ps at `a42efc1` (7,640 failing end points, all at ports). A first version of the port changes missed by 790.2 ps, still failing at the pool ports, `sock.req_valid`, `sock_snp.rsp_valid` and the fabric request's paths into the CAM and free-entry searches ("Results", Home tracker ports). At `9fee868` it misses by 428.5 ps with 179 failing end points, all at four ports: `sock.req_valid` (-428.5 ps) and `sock_snp.rsp_valid` (-147.3 ps), read out of the held choices through 13 and 8 cells against a launched output's 333 ps, the pool's allocation valid (-113.1 ps) and the fabric request into the tracker's registers (-59.0 ps). The worst register-to-register slack is 51.1 ps, and the area 30,761 µm².
 - `bnc_rrt` misses 1667 ps by 410.6 ps at its output ports (`make synth TOP=bnc_rrt` at `0a5e9c7`) and passes register to register with 54.7 ps. The recall snoop request now leaves from a register, and every early lookup is issued without waiting for the slot compare, with the request path still at 12 cycles. The worst paths left run from the entries into the pool's free and reservation ports, whose picks cover only the 16 writeback slots from `aa73bcb`, which has not been synthesized at full size, and through the directory operation choice in `bnc_rrt_dirq` into the RLD request (-117 to -133 ps). The round-robin send pick has not been synthesized.
 - With one or two socket RSP credits, first responses and CompAcks can miss `SL_FIRST_RSP_BOUND` (64 credited edges). At one credit each RSP message costs three credited edges (the returned credit reaches the packer's count a cycle after its flit, then the output flop), so a Defer meets the bound only with at most 19 RSP messages placed ahead of it, while the rotation of Defer, Cmp and CompAck lets up to 15 first responses ahead, each with a Cmp and a CompAck (6 + 3 x 47 = 147 credited edges). The CompAcks owed have no bound on their number, and the packer serves the lowest group of tags first. Snoop answers take RSP credit after the rotation, so they do not add to the count. `sla_rsp_one_credit` (one RSP buffer freed 0 to 20 cycles after use) fails on it, and at the ports `top_one_low_rsp_credit_2`, `top_one_high_rsp_credit_1` and `top_one_high_rsp_credit_2` miss the CompAck bound, all listed in `dv/known_fail.txt`. Holding a request's REQ credit until its first response has left, bounding the owed CompAcks and an age order on RSP, or a credit path one cycle shorter, were worked out but not built.
-- The link agent's two dispatch lanes and its split of the home tracker stream into ordered requests and answers held only behind writebacks of their own line ("Architecture", Socket link agent) were reviewed by their designer alone, not independently.
+- The link agent's two dispatch lanes and its split of the home tracker stream into ordered requests and answers held only behind writebacks of their own line ("Architecture", Socket link agent) were read in an independent review that showed no defect ("Design review", N2), and no test was run for that review.
 - `bnc_sla` at `bca8599` misses 1667 ps by 55.0 ps with 45 failing end points, 34 of them register to register (`make synth TOP=bnc_sla`, with the port budget table, 21,877 µm²). The worst is `uc_sock.req_valid` to `uc_sock.req_ready` through the uncached and home request choice (-55.0 ps). The answer intake compares an arriving snoop answer's line with a home writeback taken in the same cycle, from `ht_sock.req_addr` and `sock_snp.rsp_addr` into the answer slots' wait bits (-24.5 ps), and the sixth packer candidate deepens the path from the error-line queue head through the CompAck table probe and the slot ranking into the credit counters (-25.5 ps). The CompAck table's use-once bits miss by 1.7 ps. The link agent had not been synthesized with the port budget table before this change, so which of these paths failed before is not known; by reading, the `uc_sock` path was longer before, because the request ready then passed the old stream choice. Registering the snoop answer before its compare would remove the intake paths.
 - An Evict needs a free RRT request entry at the RRT's resolve (only a WbMtoI is taken without one), so with every request entry held by reads an Evict still waits in the link agent's dispatch for an entry, although it no longer waits behind the reads themselves.
 - A WbMtoI or Evict that the RRT cannot take (no writeback entry or no request entry) keeps the RRT port, so every read waits behind it, also a read that reached dispatch before it. Offering the two lanes in turn while the port is refused would remove that wait and was not built.
@@ -214,8 +214,8 @@ node.
 - `bnc_amap` misses setup by 2.5 ps on the RTL of `9e08879` (`make synth TOP=bnc_amap`), from `fab.lookup_addr` into the hit register of its fabric lookup.
 - At the fast corner OpenSTA leaves out the one non-unate arc that the ASAP7 fast-corner XOR and XNOR cells have beyond the slow-corner ones, so those cells are timed there on their unate arcs only. The RAM macros' Liberty files have one corner, which the timing script uses for both.
 - The RRT holds every grant of a line from the snoop engine's intake of a recall of that line until the engine reports the recall's snoop handed to the link agent, and its completion pick waits on the held grant, so no other completion is handed over meanwhile (at most a CompAck wait and a SNP credit wait). The cost was not measured. `rrt_directed` case `grant-behind-recall-snoop` reaches the hold only with the engine's stand-in, and no top-level test is known to reach it.
-- The snoop engine writes its directory update and unmark, and waits for the unmark's answer, before a job's first response, which adds about one RLD round trip to every forward and to every Inv whose mark hit. No latency target covers these paths, and the added latency was not measured.
-- The order of the snoop engine's directory writes, the dropped data of an Inv's snoop answer and the hold of grants behind a recall's snoop have had no independent design review.
+- The snoop engine writes its directory update and unmark, and waits for the unmark's answer, before a job's first response, which adds about one RLD round trip to every forward and to every Inv whose mark hit. No latency target covers these paths. `make test-ise_dir_order_cost` measures 6 added cycles per forward and per Inv whose mark hit, and 5 per Inv that marked a tracker entry, with its RLD model answering 4 cycles after it takes a request, so the cost with the real RLD is larger and was not measured.
+- The order of the snoop engine's directory writes, the dropped data of an Inv's snoop answer and the engine's side of the hold of grants behind a recall's snoop were read in an independent review that showed no defect ("Design review", N1). The RRT's side of the hold was not read.
 - `make synth TOP=bnc_ise` with the port budget table misses 1667 ps by 12.5 ps at one end point, the output `probe.release_ready`, reached from an entry's valid flag through the free-entry pick in 14 cells, and meets it at every internal end point. The change to the job order did not alter that path, and the RTL before it was not synthesized with the same budgets, so whether this is new is not known.
 - `top_one_low_home_contention` does not reach the stop of the home side that the PutM bound prevents at the minimum parameters: it also passes with the bound taken out of a copy of the RTL (seed of its name and seeds 2 and 3). Its node models answer forwards at once and keep only a few operations each, while the stop needs reads linked behind busy lines that must take a new HT reservation once PutMs and the packet layer's stock hold the whole class. The bound on PutMs at the home ("Architecture", Line buffer pool) rests on that reasoning and on the assertions of `bnc_ht_chk` and `bnc_fpl_chk`, and `top_home_contention` has not been run with the bound taken out.
 - A PutM that the home tracker refuses at its PutM limit holds up the fabric requests behind it on its port, and the packet layer opens less REQ credit while received PutMs wait. The effect on the read rate under writeback load (`top_throughput_evict`) has not been measured, and the bound has had no independent review.
