@@ -870,8 +870,8 @@ home were given to a reviewer who had no part in them. The reviewer read the
 RTL against "Interface", "Protocol state tables" and "Architecture", in the
 order of the rows below, and ran ``ise_directed`` and
 ``ise_dir_order_cost``. No defect was shown, so no row has a fix. The time
-for the review ran out before the last two items were read, and those rows
-say so. A row without a defect lists what was worked through, and none of
+for the review ran out before the early free was read, and its row says
+so. A row without a defect lists what was worked through, and none of
 them is a proof.
 
 .. list-table::
@@ -931,7 +931,19 @@ them is a proof.
      - The RTL was not read before the review time ended.
      - none
    * - N4
-     - PutM bound at the home (``bnc_ht_intake``, ``bnc_fpl_pool``).
-     - not reviewed
-     - The RTL was not read before the review time ended.
-     - none
+     - PutM bound at the home (``bnc_ht_intake``, ``bnc_fpl_pool``,
+       ``bnc_lbp_alloc``). The HT takes a PutM while its held count, with
+       the takes of the two cycles that the count lags, is below
+       ``LB_ENTRIES`` / 8 - 1, so at most ``LB_ENTRIES`` / 8 - 1 entries
+       hold PutM data. A PutM entry's ``buf_held`` is set by the CAM take,
+       so the count sees it one cycle later as the lag allows. The packet
+       layer refills its HT stock while stock and received PutMs not yet
+       taken stay below ``LB_FPL_STOCK`` (6), and it drops a PutM from that
+       count one cycle after the take, so a PutM is counted twice for one
+       cycle and never by neither. With the HT minimum of ``LB_ENTRIES`` /
+       8 + ``LB_FPL_STOCK`` one buffer stays free, as "Architecture"
+       states. A PutM buffer handed over to another entry leaves the count,
+       and that case was not worked through.
+     - none shown
+     - No change.
+     - not run in this review
