@@ -940,7 +940,7 @@ them is a proof.
        layer refills its HT stock while stock and received PutMs not yet
        taken stay below ``LB_FPL_STOCK`` (6), and it drops a PutM from that
        count one cycle after the take, so a PutM is counted twice for one
-       cycle and never by neither. With the HT minimum of ``LB_ENTRIES`` /
+       cycle and is never left out of both. With the HT minimum of ``LB_ENTRIES`` /
        8 + ``LB_FPL_STOCK`` one buffer stays free, as "Architecture"
        states. A PutM buffer handed over to another entry leaves the count,
        and that case was not worked through.
