@@ -2336,16 +2336,49 @@ Entry freed at the link agent
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The figures above are of the RTL before a request entry was freed when the
-link agent takes its last deferred response (``79408c0``). That RTL has
-not been run on the throughput build. ``make test-top_throughput`` and
-``make test-top_throughput_evict`` were started together on it and were
-still waiting for a four-node build slot about an hour later, so neither
-has a result on this RTL, and the rate of four nodes with the change is
-unmeasured. On one controller the change took the rate from 0.458 to 0.476
-and the mean entry lifetime from 277.6 to 266.7 cycles ("Requester
-throughput"). The four-node test now takes a read's acceptance from its
-REQ credit, so its leg from the last data beat to the next accepted read
-will have samples on its next run.
+link agent takes its last deferred response (``79408c0``). ``make
+test-top_throughput`` was run again with the RTL and testbench of
+``61c541c`` (``make`` seed 1), which has that change, the registered pool
+handshake and the home tracker's port registers. It fails with 0.430 line
+reads per cycle on its worst node (target 0.45). The run took 1,561 s and
+3,035 s of processor time, build included, and the reference model checked
+19,240 loads with a longest operation of 579 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Node
+     - Line reads per cycle
+     - Mean RRT lifetime (cycles)
+     - Reads open at the socket port
+   * - 0
+     - 0.434
+     - 321.9
+     - 139.6
+   * - 1
+     - 0.430
+     - 324.0
+     - 139.3
+   * - 2
+     - 0.440
+     - 317.1
+     - 139.5
+   * - 3
+     - 0.440
+     - 317.2
+     - 139.9
+
+The 12 unloaded probe reads took 275.0 cycles from socket request to last
+data beat, 12.0 of them to the fabric request and 23.0 from the data's
+arrival to the last socket beat. The 13,952 loaded reads took 320.1 cycles
+on average. The load added 25.3 cycles to the requester's first leg (37.3
+against 12.0), 12.1 to the fabric round trip (252.1 against 240.0) and 7.7
+to the delivery (30.7 against 23.0). The leg from the last data beat to the
+next accepted read took 3.3 cycles, and a request waited 8.2 cycles for
+its REQ credit against 3.0 unloaded. On one controller at the same RTL,
+``make test-top_one_req_throughput`` gives 0.477 reads per cycle with a
+mean entry lifetime of 266.4 cycles. No RTL change was measured on the
+throughput build.
 
 Earlier builds
 ~~~~~~~~~~~~~~

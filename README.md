@@ -147,8 +147,8 @@ node.
 | Whole block at the default parameters, without layout | | 171,465 µm² of standard cells and 188 RAM macros at `970a321` | `make synth TOP=bnc_top` |
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
 | Home path, unloaded | <= 16 cycles | 14 cycles (worst node), with the home tracker's intake register and two-stage resolve, and again at `9fee868` with the registered pool handshake and the home tracker's registered response ports (request path 12) | `make test-top_latency` |
-| Remote reads per cycle, one controller at the default parameters | >= 0.45 | 0.458, 1.999 RLD operations per read, RLD port never full, mean RRT entry lifetime 277.6 cycles (test passes) | `make test-top_one_req_throughput` |
-| Throughput per node, four nodes | >= 0.45 reads/cycle | 0.423 on the worst node with the RTL of `29282ed` on the throughput build (test fails), mean read at the socket port 311.0 cycles loaded and 277.3 unloaded, of which the requester's socket-request-to-fabric-request leg adds 20.3; see "Results", Four-node read rate | `make test-top_throughput` (in `make test-long`) |
+| Remote reads per cycle, one controller at the default parameters | >= 0.45 | 0.477 at `61c541c`, 1.999 RLD operations per read, RLD port never full, mean RRT entry lifetime 266.4 cycles (test passes) | `make test-top_one_req_throughput` |
+| Throughput per node, four nodes | >= 0.45 reads/cycle | 0.430 on the worst node with the RTL of `61c541c` on the throughput build (test fails), mean read at the socket port 320.1 cycles loaded and 275.0 unloaded, of which the requester's socket-request-to-fabric-request leg adds 25.3; see "Results", Four-node read rate | `make test-top_throughput` (in `make test-long`) |
 | Back-invalidation crossing an Upgrade, pair vector, both orders | no error | pass at `ff6043b` (seed 1): DataM after 7 Invs of the eviction in both orders | `make test-top_evict_upgrade_before_vec`, `make test-top_evict_upgrade_after_vec` (in `make test-long`) |
 | Home requests per cycle, one controller | >= 0.45 | 0.450 sustained of 0.450 offered, backlog 27 at the start of the window and 27 at its end, 1.003 export directory operations per request (test passes, at `9fee868` with the registered pool handshake and the home tracker's response register) | `make test-top_one_home_throughput` |
 | Line and branch coverage, cover points | 90 % of lines and of branches, every cover point hit or listed | 97.1 % of lines (960 of 989) and 98.3 % of branches (1,582 of 1,610), 35 of 35 cover points hit, no exclusion, at `44d24b6` in `.ci/run` over the 96 passing unit and one-controller tests of the default set, without four-node tests; see "Results", Coverage | `make coverage` |
@@ -159,7 +159,7 @@ node.
 ## Known issues
 
 - The whole block at `970a321` misses 1667 ps by 191.2 ps with 721 failing end points (`make synth TOP=bnc_top`, against -789.5 ps and 4,783 at `a42efc1`). Its worst routes are the home tracker into the pool (366 end points, -191.2 ps), paths inside the RRT (69, -180.3 ps), the link agent through the RRT into the RLD request (200, -49.0 ps) and the home tracker through the pool back into itself (86, -19.7 ps).
-- On the throughput build at `211766a`, `top_throughput` gives 0.430 line reads per cycle on its worst node (target 0.45, was 0.423), and `top_throughput_evict` runs to a result: 0.117 on its worst node with full directories, mean read about 1,150 to 1,240 cycles.
+- On the throughput build at `61c541c`, `top_throughput` gives 0.430 line reads per cycle on its worst node (target 0.45) with a mean RRT lifetime of 317 to 324 cycles. At `211766a` it gave 0.430 as well, and `top_throughput_evict` runs to a result: 0.117 on its worst node with full directories, mean read about 1,150 to 1,240 cycles.
 - `.ci/run` at `eb25a1a` took 2,291 s against its aim of about 30 minutes. The RRT formal runs `bnc_rrt:own` and `bnc_rrt:cover` fail to elaborate, because their file list does not read `bnc_lbp_reserve`, which the RRT now instantiates, so RRT line ownership and single answers are not proved on the current RTL. With that file added to a copy of the list, the harness elaborates and `bnc_rrt:own` ran past the 600 s limit on a loaded machine. The pool allocator proof was re-targeted to the registered grant and passes. The early request-entry free ("Design review", case R11) still has no independent review: a reading of the link agent's CompAck table found no failing case for an Inv, forward or recall after the free, and the RLD write at the free, a recall victim taken while the completion is unsent, a new request or WbMtoI from the socket before its CompAck and a full CompAck table were not worked through.
 - `top_uc_random` stopped on the watchdog with every stimulus seed until the RRT's writeback check was fixed ("Design review", case U10). With the default stimulus, socket 1 queued a WbMtoI of line `000300ab96` at cycle 3852 and got its Cmp only at 4174. By reasoning the WbMtoI waited for socket REQ credit, which uncached operations keep until their source entry is freed (case U2). Meanwhile a FwdRdOwn of the line snooped the socket, which answered at cycle 3948 with the WbMtoI's data, and the snoop engine left the RLD way at I. The writeback check took that way for a hit and sent PutM (cycle 4179), the home, which no longer recorded node 1 as owner, answered with a stale WbAck, and the writeback entry waited for a forward that had already been served, so node 1's next read of the line (cycle 9072) never left the RRT. With `+seed=3`, and with `+seed=1`, which the test does not run by default, the same order stalled other lines. `+seed=2` was not traced. The trace was taken from the socket and switch logs of `+verbose` runs, not from a dump of the RRT entries. The test now passes with the default stimulus and with `+seed=2` and `+seed=3`. `rrt_random` now leaves the way at I after a data answer, as the snoop engine does. With that stand-in, `rrt_random` stopped on the watchdog with a writeback entry waiting in `ST_WB_SERVE`, and `rrt_random_128` on `a_entry_freed` for a writeback entry, on a copy of the RTL without the victim and forward-retry fixes ("Design review", cases T7 and T9), and both pass with them. No assertion states the rule, because a writeback entry may rightly wait for a forward that is still on its way.
 - The uncached unit was reviewed by its designer alone ("Design review", cases U1 to U9), not independently. An uncached operation keeps its socket REQ credit until its source entry is freed, so operations that wait for a slow or silent node leave the socket fewer REQ credits for coherent requests, and with `UC_TIMEOUT` at 0 eight operations to a node that never answers leave it none until reset. A node that never answers holds one pool reservation until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states. The reference model cannot tell a timed-out operation from one that failed at once, so it accepts a late performance of either.
@@ -200,7 +200,7 @@ node.
 - Only `top_random_1` to `top_random_3`, `top_reset_mid_traffic` and the HOME and GONE races have a CI form. The CI forms of `top_random_crc` (300 operations) and `top_random_poison` (350) failed their stimulus check on a socket that sent no Evict, and the race on a FRESH line changes order far from where the CI form looks, so those tests and `top_random_4` to `top_random_7` and `top_random_crc_2`, whose CI forms were not run to the end, stay at full length in CI. The six-step CI is therefore estimated above its 30-minute aim.
 - The first line of every four-node test's log ends its seed with 15 spaces, because Verilator pads the empty string of a conditional to the width of the other string.
 - `top_evict_putm_before_recall`, `top_evict_putm_after_recall`, `top_evict_sharers_ptr` and `top_evict_buffer_full` pass on seed 1 only. The vector-mode eviction case, `top_evict_sharers_vec`, needs node models past four and runs on the wide build, where it has not been run.
-- `top_throughput` and `top_throughput_evict` run on the throughput build (`top_tput`: four controllers with `NUM_NODES` 4, 128 RRT entries, 256 pool buffers, 32 eviction entries, four banks and 512 sets, compiled at `-O1`), which leaves out every other test, node models past node 3 and the default 8,192 sets. It is in `make test-long`, because it took 2,553 s with two compile jobs at a load of 24 to 40, about 240 of its 1,067 C++ files coming from the compiler cache, which is twice the 20 minutes aimed at. About 96 % of its 242 MB of C++ is code that Verilator specializes to one of the four controllers, although `-fno-inline` keeps the modules as classes. A hierarchical build of `bnc_top` stops with `-fno-inline` in Verilator 5.052, and without it compiled at about half the rate, so it was stopped unfinished. The build was not made at `-O0`, so the two have not been compared, and the run of `top_throughput` took 2,244 s of processor time for 32,863 cycles on a heavily loaded machine. `top_throughput` fails with 0.423 line reads per cycle on its worst node (target 0.45). Its read legs, loaded against unloaded, put 20.3 of the 33.7 added cycles in the requester's leg from socket request to fabric request, about half of it the wait for a free RRT entry in the link agent's dispatch, and the unloaded read already takes 277.3 of the 284 cycles that 128 entries allow. The RTL has changed since (request entries freed at the link agent's acceptance, registered pool handshake, home tracker port registers), and neither `top_throughput` nor `top_throughput_evict` has been run on it, because the throughput build could not be given a build slot beside the other work. The read legs now take a read's acceptance from its REQ credit, so the leg from the last data beat to the next accepted read has samples (1.9 cycles on one controller), and the one-controller throughput tests print the legs. `top_throughput_evict` was started on the throughput build and was stopped unfinished after 33 minutes (8 minutes of processor time), because it shared a process group with a build that was ended, so it has no result. The `_vec` eviction cases and `top_evict_sharers_vec` stay on the wide build (`NUM_NODES` 8), which took 3,550 s at `ff6043b`, and `top_evict_sharers_vec` has not been run there.
+- `top_throughput` and `top_throughput_evict` run on the throughput build (`top_tput`: four controllers with `NUM_NODES` 4, 128 RRT entries, 256 pool buffers, 32 eviction entries, four banks and 512 sets, compiled at `-O1`), which leaves out every other test, node models past node 3 and the default 8,192 sets. It is in `make test-long`, because it took 2,553 s with two compile jobs at a load of 24 to 40, about 240 of its 1,067 C++ files coming from the compiler cache, which is twice the 20 minutes aimed at. About 96 % of its 242 MB of C++ is code that Verilator specializes to one of the four controllers, although `-fno-inline` keeps the modules as classes. A hierarchical build of `bnc_top` stops with `-fno-inline` in Verilator 5.052, and without it compiled at about half the rate, so it was stopped unfinished. The build was not made at `-O0`, so the two have not been compared, and the run of `top_throughput` took 2,244 s of processor time for 32,863 cycles on a heavily loaded machine. `top_throughput` fails with 0.423 line reads per cycle on its worst node (target 0.45). Its read legs, loaded against unloaded, put 20.3 of the 33.7 added cycles in the requester's leg from socket request to fabric request, about half of it the wait for a free RRT entry in the link agent's dispatch, and the unloaded read already takes 277.3 of the 284 cycles that 128 entries allow. With the RTL of `61c541c` (request entries freed at the link agent's acceptance, registered pool handshake, home tracker port registers) `top_throughput` gives 0.430 on its worst node, and `top_throughput_evict` has not been run on it. The read legs now take a read's acceptance from its REQ credit, so the leg from the last data beat to the next accepted read has samples (1.9 cycles on one controller), and the one-controller throughput tests print the legs. `top_throughput_evict` was started on the throughput build and was stopped unfinished after 33 minutes (8 minutes of processor time), because it shared a process group with a build that was ended, so it has no result. The `_vec` eviction cases and `top_evict_sharers_vec` stay on the wide build (`NUM_NODES` 8), which took 3,550 s at `ff6043b`, and `top_evict_sharers_vec` has not been run there.
 - The four-node tests at the default parameters are in `make test-long`. `top_random_full` ran once to a result, at `9359627`, and failed its stimulus check because node 1 was never out of SNP credit.
 - The link agent's registered snoop hold was taken out, because on one build with it `top_random_1` and `top_random_7` failed their SNP-credit stimulus check (the link between the two was inferred, not shown).
 - `make model` runs every model cut down. The message model `bnc_msg` counts each socket writeback and evict against its three operations, which leaves out runs with three requests and a writeback or evict and runs with more than three writebacks and evicts (180,725 states, no error, 32 s at a load of 25 to 29 at `e42acd9`, against 2,239,844 states uncut). The home pipeline model is cut as before (one exported value, at most one snoop entry over two lines in a one-way set, liveness at two entries). No run was timed on an idle machine.
