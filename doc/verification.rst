@@ -1161,7 +1161,11 @@ plusarg.
        home sent forwards and Invs, and the socket snooped the controller.
        If no operation completes for nearly the watchdog limit, it prints
        the busy home tracker entries, the pool's class usage and the packet
-       layer's REQ credit state before the watchdog stops it.
+       layer's REQ credit state before the watchdog stops it. The plusargs
+       ``+depth=``, ``+fwd_latency=``, ``+store_pct=``, ``+evict_pct=``
+       and ``+socket_pct=`` change the node models' queue depth (4), the
+       FWD latency, the node models' store and eviction shares (35 and 25)
+       and the socket's share of the operations (one sixth).
      - written
    * - ``vector_skip_home``
      - Pair-vector invalidation where the home's own pair, the requester's

@@ -215,6 +215,7 @@ class tb_fnode extends tb_fagent;
   bit random_on = 0;
   int random_ops_left = 0;
   line_addr_t random_lines[$];
+  int random_depth = 4;
   int store_pct = 35;
   int evict_pct = 15;
 
@@ -421,7 +422,8 @@ class tb_fnode extends tb_fagent;
   // Start script operations, one outstanding per line, in order per line
   function void step();
     bit blocked[line_addr_t];
-    if (random_on && random_ops_left > 0 && script.size() < 4 && random_lines.size() != 0) begin
+    if (random_on && random_ops_left > 0 && script.size() < random_depth &&
+        random_lines.size() != 0) begin
       int pick;
       tb_op_kind_e kind;
       pick = rng.below(100);

@@ -645,11 +645,17 @@ task automatic test_home_contention();
   int count;
   int rounds;
   int node_ops;
+  int depth;
+  int fwd_latency;
+  int socket_pct;
+  int store_pct;
+  int evict_pct;
   int reached[string];
   setup_nodes(TB_NODES);
   start_machine();
-  fabric.latency_min = '{20, 200, 20};
-  fabric.latency_max = '{20, 200, 20};
+  if (!$value$plusargs("fwd_latency=%d", fwd_latency)) fwd_latency = 200;
+  fabric.latency_min = '{20, fwd_latency, 20};
+  fabric.latency_max = '{20, fwd_latency, 20};
   socket.mem_latency = 30;
 
   // Draw the lines and the operation counts
@@ -657,6 +663,10 @@ task automatic test_home_contention();
   for (int i = 0; i < count; i++) lines.push_back(tb_line(DUT, i));
   if (!$value$plusargs("rounds=%d", rounds)) rounds = 4;
   if (!$value$plusargs("ops=%d", node_ops)) node_ops = 300;
+  if (!$value$plusargs("depth=%d", depth)) depth = 4;
+  if (!$value$plusargs("socket_pct=%d", socket_pct)) socket_pct = 0;
+  if (!$value$plusargs("store_pct=%d", store_pct)) store_pct = 35;
+  if (!$value$plusargs("evict_pct=%d", evict_pct)) evict_pct = 25;
   $display("home contention: %0d lines, %0d write-back rounds, then %0d operations per node model",
            count, rounds, node_ops);
 
@@ -672,7 +682,8 @@ task automatic test_home_contention();
 
   // Let the socket's cores run beside every round
   socket.random_lines = lines;
-  socket.random_ops_left = (rounds * count + 3 * node_ops) / 6;
+  socket.random_ops_left = socket_pct != 0 ? (rounds * count + 3 * node_ops) * socket_pct / 100 :
+                                             (rounds * count + 3 * node_ops) / 6;
   socket.random_on = 1;
 
   // Take every line at one node, then read it from the next node while its
@@ -695,8 +706,9 @@ task automatic test_home_contention();
   foreach (fnodes[k]) begin
     fnodes[k].random_lines = lines;
     fnodes[k].random_ops_left = node_ops;
-    fnodes[k].store_pct = 35;
-    fnodes[k].evict_pct = 25;
+    fnodes[k].random_depth = depth;
+    fnodes[k].store_pct = store_pct;
+    fnodes[k].evict_pct = evict_pct;
     fnodes[k].random_on = 1;
   end
   drain("home contention");

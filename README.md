@@ -217,7 +217,7 @@ node.
 - The snoop engine writes its directory update and unmark, and waits for the unmark's answer, before a job's first response, which adds about one RLD round trip to every forward and to every Inv whose mark hit. No latency target covers these paths, and the added latency was not measured.
 - The order of the snoop engine's directory writes, the dropped data of an Inv's snoop answer and the hold of grants behind a recall's snoop have had no independent design review.
 - `make synth TOP=bnc_ise` with the port budget table misses 1667 ps by 12.5 ps at one end point, the output `probe.release_ready`, reached from an entry's valid flag through the free-entry pick in 14 cells, and meets it at every internal end point. The change to the job order did not alter that path, and the RTL before it was not synthesized with the same budgets, so whether this is new is not known.
-- `top_one_low_home_contention` does not reach the stop of the home side that the PutM bound prevents at the minimum parameters: it also passes with the bound taken out of a copy of the RTL (seed of its name and seeds 2 and 3). Its node models answer forwards at once and keep only a few operations each, while the stop needs reads linked behind busy lines that must take a new HT reservation once PutMs and the packet layer's stock hold the whole class. The bound on PutMs at the home ("Architecture", Line buffer pool) rests on that reasoning and on the assertions of `bnc_ht_chk` and `bnc_fpl_chk`, and `top_home_contention` has not been run with the bound taken out.
+- `top_one_low_home_contention` does not reach the stop of the home side that the PutM bound prevents at the minimum parameters: it also passes with the bound and its two assertions taken out of a copy of the RTL. That copy was run with the default stimulus and with the test's plusargs for more random operations queued per node model (`+depth=`, 16 and 32), a longer FWD latency (`+fwd_latency=`, 400 to 1,000 cycles), more evictions and stores (`+evict_pct=` up to 60, `+store_pct=` up to 45) and a larger socket share (`+socket_pct=` up to 33), with stimulus seeds 1 to 4, and no run stopped. Its node models answer a forward as soon as it arrives, while the stop needs reads linked behind busy lines that must take a new HT reservation once PutMs and the packet layer's stock hold the whole class. The bound on PutMs at the home ("Architecture", Line buffer pool) rests on that reasoning and on the assertions of `bnc_ht_chk` and `bnc_fpl_chk`, and `top_home_contention` has not been run with the bound taken out.
 - A PutM that the home tracker refuses at its PutM limit holds up the fabric requests behind it on its port, and the packet layer opens less REQ credit while received PutMs wait. The effect on the read rate under writeback load (`top_throughput_evict`) has not been measured, and the bound has had no independent review.
 - `top_home_contention` (four nodes) passes with the PutM bound and has not been run without it, so whether it reaches the stop is not known. The stop was not reproduced on either bench, so the bound rests on the state read at the stop ("Architecture", Flow control and deadlock freedom) and not on a failing run.
 - `top_one_cross_inv_data`, `top_one_cross_regrant_wb`, `top_one_cross_wb_stale_light`, `top_one_cross_compack_forward` and `top_one_cross_compack_recall` (before the timing changed) passed on the RTL before the snoop engine's Inv drop, directory order and recall hold and the RRT's victim and forward fixes, so they reach their crossings at the ports without showing those faults. The faults are shown by the unit cases of `ise_directed`, `rrt_directed` and `tb_sla`.
