@@ -158,7 +158,7 @@ node.
 
 ## Known issues
 
-- The whole block at `970a321` misses 1667 ps by 191.2 ps with 721 failing end points (`make synth TOP=bnc_top`, against -789.5 ps and 4,783 at `a42efc1`). Its worst routes are the home tracker into the pool (366 end points, -191.2 ps), paths inside the RRT (69, -180.3 ps), the link agent through the RRT into the RLD request (200, -49.0 ps) and the home tracker through the pool back into itself (86, -19.7 ps).
+- The whole block at `61c541c` misses 1667 ps by 263.1 ps at the slow corner with 2,951 failing end points, 1,779 of them register to register (`make synth TOP=bnc_top`, against -191.2 ps and 721 at `970a321`). The worst path runs from `rst_n` through 31 cells into the data of an RLD port queue, because ready outputs gated by the raw reset (the pool's and the home tracker's) sit on the request path. Register to register, the worst routes are paths inside the RRT (107 end points, -205.5 ps), the home tracker through the pool back into itself (104, -164.2 ps), the home tracker into the pool (364, -136.7 ps), the RRT into the link agent (619, -92.1 ps), the home tracker through the link agent into the uncached unit (347, -77.2 ps) and the RRT into the RLD (212, -69.0 ps). Hold misses by 14.1 ps at the slow corner (864 end points) and 6.3 ps at the fast corner (1,068, of them 204 inside the block, flops into RAM macro pins with no cell between, such as the packet layer's replay RAM at -1.8 ps). The fast corner meets setup with 183.4 ps.
 - On the throughput build at `61c541c`, `top_throughput` gives 0.430 line reads per cycle on its worst node (target 0.45) with a mean RRT lifetime of 317 to 324 cycles. At `211766a` it gave 0.430 as well, and `top_throughput_evict` runs to a result: 0.117 on its worst node with full directories, mean read about 1,150 to 1,240 cycles.
 - `.ci/run` at `eb25a1a` took 2,291 s against its aim of about 30 minutes. `bnc_rrt:own` needs about half of the 600 s formal limit on a loaded machine, so a heavier load can still stop it at the limit. The pool allocator proof was re-targeted to the registered grant and passes. The early request-entry free ("Design review", case R11) still has no independent review: a reading of the link agent's CompAck table found no failing case for an Inv, forward or recall after the free, and the RLD write at the free, a recall victim taken while the completion is unsent, a new request or WbMtoI from the socket before its CompAck and a full CompAck table were not worked through.
 - `top_uc_random` stopped on the watchdog with every stimulus seed until the RRT's writeback check was fixed ("Design review", case U10). With the default stimulus, socket 1 queued a WbMtoI of line `000300ab96` at cycle 3852 and got its Cmp only at 4174. By reasoning the WbMtoI waited for socket REQ credit, which uncached operations keep until their source entry is freed (case U2). Meanwhile a FwdRdOwn of the line snooped the socket, which answered at cycle 3948 with the WbMtoI's data, and the snoop engine left the RLD way at I. The writeback check took that way for a hit and sent PutM (cycle 4179), the home, which no longer recorded node 1 as owner, answered with a stale WbAck, and the writeback entry waited for a forward that had already been served, so node 1's next read of the line (cycle 9072) never left the RRT. With `+seed=3`, and with `+seed=1`, which the test does not run by default, the same order stalled other lines. `+seed=2` was not traced. The trace was taken from the socket and switch logs of `+verbose` runs, not from a dump of the RRT entries. The test now passes with the default stimulus and with `+seed=2` and `+seed=3`. `rrt_random` now leaves the way at I after a data answer, as the snoop engine does. With that stand-in, `rrt_random` stopped on the watchdog with a writeback entry waiting in `ST_WB_SERVE`, and `rrt_random_128` on `a_entry_freed` for a writeback entry, on a copy of the RTL without the victim and forward-retry fixes ("Design review", cases T7 and T9), and both pass with them. No assertion states the rule, because a writeback entry may rightly wait for a forward that is still on its way.
@@ -173,6 +173,7 @@ node.
 - `bnc_rrt` misses 1667 ps by 1,074.8 ps at `61c541c` with 1,269 failing end points, 190 of them register to register (worst -67.6 ps, from the entries' kind flags through the bubble pick of `bnc_rrt_dirq` into its pick register, and -63.5 ps from the PutM stock into the send packet register) (`make synth TOP=bnc_rrt`, with the port budget table). The two worst ports are paths from a captured input straight to a ready that the table gives as launched, which no logic can meet, because 70 % and 80 % add up to more than the period: `req.opcode` to `req.ready` (-1,074.8 ps, 7 cells), since a WbMtoI is taken on the writeback tokens and every other request on a free request entry, and `probe.probe_valid` to `probe.probe_ready` and `req.ready` (-1,055.6 ps, 4 cells), since the request yields to a probe. Either each ready is worked out from registers only, or the ready gets a split row in the port budget table on both sides, as in "Architecture", Unit boundaries. Neither has been done. The early lookup's valid reaches the directory request through 15 cells (`look.look_valid` to `rld.req_op`, -361.8 ps against the 55/20/25 split), and `rld.req_valid` misses by 218.6 ps. `cmp.state` misses its launched budget by 304.0 ps, because the offered state is read from the entries through 12 cells. `recall.rsp_valid` and `recall.rsp_tag` (-174.2 ps, 16 cells) and `probe.probe_hdr` (-81.6 ps) miss as captured inputs, and `rst_n` misses by 264.3 ps. Hold fails at 120 end points (-14.1 ps at the slow corner), none of them register to register.
 - With one or two socket RSP credits, first responses and CompAcks can miss `SL_FIRST_RSP_BOUND` (64 credited edges). At one credit each RSP message costs three credited edges (the returned credit reaches the packer's count a cycle after its flit, then the output flop), so a Defer meets the bound only with at most 19 RSP messages placed ahead of it, while the rotation of Defer, Cmp and CompAck lets up to 15 first responses ahead, each with a Cmp and a CompAck (6 + 3 x 47 = 147 credited edges). The CompAcks owed have no bound on their number, and the packer serves the lowest group of tags first. Snoop answers take RSP credit after the rotation, so they do not add to the count. `sla_rsp_one_credit` (one RSP buffer freed 0 to 20 cycles after use) fails on it, and at the ports `top_one_low_rsp_credit_2`, `top_one_high_rsp_credit_1` and `top_one_high_rsp_credit_2` miss the CompAck bound, all listed in `dv/known_fail.txt`. Holding a request's REQ credit until its first response has left, bounding the owed CompAcks and an age order on RSP, or a credit path one cycle shorter, were worked out but not built.
 - The link agent's two dispatch lanes and its split of the home tracker stream into ordered requests and answers held only behind writebacks of their own line ("Architecture", Socket link agent) were read in an independent review that showed no defect ("Design review", N2), and no test was run for that review.
+- While a read is offered to the RRT and not yet taken, the link agent's other dispatch lane can put a WbMtoI or Evict in its place, so the request on that port can change while valid. No check states whether the RRT accepts that, and nobody has worked it through. The reorder across the lanes also rests on the socket never sending a WbMtoI or Evict of a line whose read is still outstanding, which was not checked against "Interface".
 - `bnc_sla` at `bca8599` misses 1667 ps by 55.0 ps with 45 failing end points, 34 of them register to register (`make synth TOP=bnc_sla`, with the port budget table, 21,877 µm²). The worst is `uc_sock.req_valid` to `uc_sock.req_ready` through the uncached and home request choice (-55.0 ps). The answer intake compares an arriving snoop answer's line with a home writeback taken in the same cycle, from `ht_sock.req_addr` and `sock_snp.rsp_addr` into the answer slots' wait bits (-24.5 ps), and the sixth packer candidate deepens the path from the error-line queue head through the CompAck table probe and the slot ranking into the credit counters (-25.5 ps). The CompAck table's use-once bits miss by 1.7 ps. The link agent had not been synthesized with the port budget table before this change, so which of these paths failed before is not known; by reading, the `uc_sock` path was longer before, because the request ready then passed the old stream choice. Registering the snoop answer before its compare would remove the intake paths.
 - An Evict needs a free RRT request entry at the RRT's resolve (only a WbMtoI is taken without one), so with every request entry held by reads an Evict still waits in the link agent's dispatch for an entry, although it no longer waits behind the reads themselves.
 - A WbMtoI or Evict that the RRT cannot take (no writeback entry or no request entry) keeps the RRT port, so every read waits behind it, also a read that reached dispatch before it. Offering the two lanes in turn while the port is refused would remove that wait and was not built.
@@ -221,4 +222,4 @@ node.
 - A PutM that the home tracker refuses at its PutM limit holds up the fabric requests behind it on its port, and the packet layer opens less REQ credit while received PutMs wait. The effect on the read rate under writeback load (`top_throughput_evict`) has not been measured, and the bound has had no independent review.
 - `top_home_contention` (four nodes) passes with the PutM bound and has not been run without it, so whether it reaches the stop is not known. The stop was not reproduced on either bench, so the bound rests on the state read at the stop ("Architecture", Flow control and deadlock freedom) and not on a failing run.
 - `top_one_cross_inv_data`, `top_one_cross_regrant_wb`, `top_one_cross_wb_stale_light`, `top_one_cross_compack_forward` and `top_one_cross_compack_recall` (before the timing changed) passed on the RTL before the snoop engine's Inv drop, directory order and recall hold and the RRT's victim and forward fixes, so they reach their crossings at the ports without showing those faults. The faults are shown by the unit cases of `ise_directed`, `rrt_directed` and `tb_sla`.
-- `make synth` after the link, snoop engine, RRT and home tracker changes: `bnc_rrt` misses by 1,074.8 ps at `61c541c` (above), `bnc_ht` by 412.9 ps at `sock.req_valid` with +94.9 ps register to register, `bnc_sla` by 55.0 ps and `bnc_ise` by 12.5 ps (above), and `bnc_fpl` (41.8 ps, before its PutM stock change, which was not synthesized) and `bnc_csr` (55.3 ps setup) pass, each with the port budget table. `make synth TOP=bnc_top` has not been run on this RTL.
+- `make synth` after the link, snoop engine, RRT and home tracker changes: `bnc_rrt` misses by 1,074.8 ps at `61c541c` (above), `bnc_ht` by 412.9 ps at `sock.req_valid` with +94.9 ps register to register, `bnc_sla` by 55.0 ps and `bnc_ise` by 12.5 ps (above), and `bnc_fpl` (41.8 ps, before its PutM stock change, which was not synthesized) and `bnc_csr` (55.3 ps setup) pass, each with the port budget table. `make synth TOP=bnc_top` has not been run on this RTL. At `61c541c` `make synth TOP=bnc_ht` also misses at `lb.alloc_valid` (-254.7 ps, 21 cells from the intake's response buffer register), `sock_snp.rsp_valid` (-224.2 ps), from `rst_n` to `sock_snp.req_ready` (-219.0 ps) and `sock.rsp_ready` (-147.8 ps), and from the fabric request packet into the entries' cancel wish (-126.0 ps, 25 cells). `sock.req_valid` and `sock_snp.rsp_valid` re-check the held pick against every entry's request flags in the same cycle, which a launched output cannot fit, so they need a registered flag that the picked entry still asks. Gating the readies from a registered reset state instead of `rst_n` would let a port accept a transfer in the first cycle of a reset, which the requirements forbid and `bnc_ht_chk` asserts, so the reset-gated readies of `bnc_ht` and `bnc_lbp` need another cure (for example a reset held for more than one cycle by a synchronizer at the top, with ready outputs driven from flops).
