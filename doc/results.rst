@@ -1181,9 +1181,11 @@ mutants run last. Every step prints its own wall and
 CPU time, and the run ends with a table of them. The aim is about
 30 minutes on 8 cores.
 
-The whole ``.ci/run`` ran at ``eb25a1a`` on a clean clone with an empty
-HOME, on 8 cores, in 2,291 s with every step passing. The test step used
-14,183 s of processor time. Its steps took the wall times below.
+The whole ``.ci/run`` ran at ``bdcb700`` on a clean clone with an empty
+HOME, on 8 cores, in 3,088 s with every step passing. A four-node build and
+run of another tree shared the machine for about half an hour of its test
+step, so the wall times are longer than an idle machine gives. The test step
+used 14,892 s of processor time.
 
 .. list-table::
    :header-rows: 1
@@ -1192,25 +1194,27 @@ HOME, on 8 cores, in 2,291 s with every step passing. The test step used
      - Wall time
      - Result
    * - lint (beside the test step)
-     - 50 s
+     - 79 s
      - pass
    * - elab (beside the test step)
-     - 308 s
+     - 564 s
      - pass
    * - test, ``COVERAGE=1``
-     - 1,904 s
-     - 178 of 188 pass, ten fail as listed
+     - 2,385 s
+     - 180 of 189 pass, nine fail as listed
    * - formal
-     - 62 s
-     - pass apart from the two listed runs
+     - 264 s
+     - 17 of 17 runs pass
    * - coverage merge
      - 3 s
-     - 97.1 % of lines, 98.3 % of branches, 35 of 35 cover points, 96 tests
+     - 97.1 % of lines, 98.3 % of branches, 35 of 35 cover points, 97 tests
    * - mutants, ``COVERAGE=1``
-     - 322 s
+     - 436 s
      - 44 of 45 due rows killed, M048 waived
 
-The run is about 8 minutes over its aim. The older figures
+The previous run, at ``eb25a1a`` on a machine without other work, took
+2,291 s, of which 1,904 s were the test step and 62 s the formal step
+without the RTL proofs.
 below come from the CI run at ``d70888d``, from the CI forms run here on
 the small four-node build of the testbench at ``e939516``, and from builds
 made here. The estimate at the end of this
