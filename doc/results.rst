@@ -1215,7 +1215,8 @@ used 14,892 s of processor time.
 The previous run, at ``eb25a1a`` on a machine without other work, took
 2,291 s, of which 1,904 s were the test step and 62 s the formal step
 without the RTL proofs.
-below come from the CI run at ``d70888d``, from the CI forms run here on
+
+The older figures below come from the CI run at ``d70888d``, from the CI forms run here on
 the small four-node build of the testbench at ``e939516``, and from builds
 made here. The estimate at the end of this
 section is reckoned from them.
