@@ -911,8 +911,8 @@ them is a proof.
        empty. A WbMtoI or Evict in the other lane takes the RRT port ahead
        of, and may replace, a read that the RRT has not taken. Reordering
        across the lanes is harmless for one line only if the socket never
-       sends a WbMtoI or Evict of a line whose read is outstanding. That
-       rule was not checked in "Interface". The stream keeps home tracker requests in a FIFO and
+       sends a WbMtoI or Evict of a line whose read is outstanding, which
+       case F8 checks against "Interface". The stream keeps home tracker requests in a FIFO and
        holds an answer only behind queued writebacks of its line, with a
        writeback pushed in the same cycle counted as earlier. The slot
        shift, the pick of the oldest free answer and the write slot under
@@ -920,15 +920,15 @@ them is a proof.
      - none shown
      - No change. A read replaced on the RRT port changes the request
        offered while it is valid, so the RRT must not assume a stable
-       request. That was not checked in the RRT.
+       request, which case F7 checks.
      - not run in this review (``tb_sla`` cases exist)
    * - N3
      - Early request-entry free in the RRT, with an Inv, forward or recall
        after the free, the RLD write at the free, a recall victim taken
        while the completion is unsent, a new request or WbMtoI before the
        CompAck, and a full CompAck table.
-     - not reviewed
-     - The RTL was not read before the review time ended.
+     - not reviewed here
+     - Reviewed later in cases F1 to F6.
      - none
    * - N4
      - PutM bound at the home (``bnc_ht_intake``, ``bnc_fpl_pool``,
@@ -944,6 +944,168 @@ them is a proof.
        8 + ``LB_FPL_STOCK`` one buffer stays free, as "Architecture"
        states. A PutM buffer handed over to another entry leaves the count,
        and that case was not worked through.
+     - none shown
+     - No change.
+     - not run in this review
+
+Review of the early request-entry free and the dispatch lanes
+-------------------------------------------------------------
+
+The RRT's early request-entry free (case R11 as built) and the link agent's
+two dispatch lanes were then given to a reviewer who had no part in either.
+The reviewer read ``bnc_rrt_entry``, ``bnc_rrt_cmp``, ``bnc_rrt_dirq``,
+``bnc_rrt_res``, ``bnc_sla``, ``bnc_sla_cat``, ``bnc_sla_tx``,
+``bnc_sla_req``, ``bnc_ise`` and ``bnc_rld_order`` against "Interface",
+"Protocol state tables" and "Architecture", and worked each case below cycle
+by cycle. The RLD was taken to apply the RRT's and the ISE's writes of one
+line in the order it accepts them. Cases F5 and F6 fail at the controller's
+ports, each in a one-controller test written from "Interface" and run on the
+``one_high`` build. A row without a defect lists what was worked through,
+and none of them is a proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 11 31 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - RLD write at the free. The entry leaves ``ST_CMP`` in the cycle after
+       the link agent takes its last response and is freed with its final
+       update (S or M, clearing the busy mark), or with an unmark or clear
+       when it ends use-once. The RLD then holds S or M while the
+       completion may still wait in the link agent, which is what the S and
+       M rows of "Protocol state tables", Requester side, allow. A forward or
+       Inv whose probe finds the entry in ``ST_DONE`` retries, so its mark
+       comes first and its own update comes after the entry's. An Inv whose
+       probe finds the entry still in ``ST_CMP`` after the take sets the Inv
+       flag, so the entry clears the way, and the Inv's table query turns
+       the S grant into a use-once grant if it has not started, or waits
+       for its CompAck if it has.
+     - none shown
+     - No change.
+     - not run in this review
+   * - F2
+     - Recall victim taken while the completion is unsent. After the final
+       update the way is idle and can be a victim. The recall's snoop goes
+       through the ISE, whose table query counts the completion from the
+       link agent's take (the input queue, the completion offered and the
+       table), so the snoop waits for the socket's CompAck, and the link
+       agent holds a snoop behind a completion of its line that has
+       started. A WbMtoI that the socket sends once the completion has
+       arrived finds the recall entry and gives it the data, and an Evict
+       frees a recall that has not snooped.
+     - none shown
+     - No change.
+     - not run in this review
+   * - F3
+     - New request from the socket before the CompAck. A RdShared still
+       outstanding beside the one completed reaches the RRT after the free,
+       opens a new entry and sends a second RdShared, which costs a fabric
+       read and nothing else. An Upgrade or RdOwn sent on the S completion
+       links behind an entry still in ``ST_DONE``, which then frees without
+       an update and promotes it with the held flag, so the way at I counts
+       as a hit and Upgrade is sent. After the free the Upgrade's lookup
+       hits S. An Inv meeting the Upgrade waits in the table for the
+       started S grant, and the socket answers its snoop from S (link rule
+       1), so the home sends DataM.
+     - none shown
+     - No change.
+     - not run in this review
+   * - F4
+     - WbMtoI from the socket before the CompAck of its M grant ("Interface",
+       Requests outstanding together for one line, lets it follow the
+       completion at once). Behind an entry in ``ST_DONE`` it links, the
+       entry writes M because its successor is not a request entry, and
+       the writeback's check then finds M and sends PutM. A forward that
+       meets it retries on ``ST_DONE`` and ``ST_WB_CHECK`` and is then
+       served from the writeback's buffer. If the forward's mark came first,
+       the writeback keeps its data under the mark, the forward's snoop
+       waits in the table for the CompAck, and a snoop answer without data
+       is served from the writeback entry.
+     - none shown
+     - No change.
+     - not run in this review
+   * - F5
+     - Full CompAck table. A read completion that finds the table full, or
+       its tag still there, stays at the head of the link agent's RRT input
+       queue, so its entry stays in ``ST_CMP`` and is not freed, and the
+       queued line counts as busy for the ISE. The Cmps of WbMtoI and Evict
+       use the same RRT completion port and input queue, and the RRT's
+       completion pick takes the lowest entry, so every request entry comes
+       before the writeback entries. A WbMtoI whose Cmp is ready while the
+       table is full therefore waits until every read completion ahead of it
+       has found a free table entry. In ``top_one_high_wb_behind_full_cat``
+       the socket sends each CompAck 50 cycles after its completion, inside
+       ``SL_FIRST_RSP_BOUND``, while 128 reads are open. 56 cycles after
+       the WbMtoI was queued the table held 32 entries, 5 request entries
+       waited in ``ST_CMP`` and the WbMtoI's Cmp was ready, and the socket
+       model stopped the run on the missed bound. With the CompAcks sent at
+       once (``+ack_delay=0``) the table held at most 9 and the Cmp met the
+       bound.
+     - first-response bound missed
+     - Open. For example, let a completion that needs no table entry pass
+       the head of the RRT input queue, or size the table for the reads that
+       can wait for CompAck within the bound.
+     - ``top_one_high_wb_behind_full_cat`` (fails)
+   * - F6
+     - Inv whose mark misses while the RLD answer that took the line's way
+       as a victim still waits in the RLD's reorder slots. The socket holds
+       line X in S, in an idle way or after an early free with the S
+       completion still in the link agent. An RRT allocation of another line
+       in X's set takes X's way as its victim and writes the row, but its
+       answer waits in its reorder slot behind an earlier RRT operation
+       held in another bank, for example the last of three operations on
+       one row there, each held until the one ahead has written the row
+       (six cycles apart). An Inv for X marks through the ISE port, reads
+       the row after the allocation's write and misses. Its answer leaves
+       ``MOD`` five cycles after the allocation's, and its probe resolves
+       at the RRT about three cycles later. If the allocation's answer has
+       not left the reorder slot by then (held about nine cycles or more),
+       no victim is queued yet, the RRT answers a miss, and the ISE sends
+       InvAck at once, without a table query or a snoop. The unsent S
+       completion then goes out as S, and the socket keeps S until the
+       recall of X snoops it, while the Inv's requester writes the line.
+       The ISE retries for a victim only from the RRT's registered answer
+       onward (``victim_busy``). ``top_one_high_inv_victim_reorder`` reaches
+       this order with five reads of one row of the next bank ahead of the
+       allocation. In its seventh round (lead -10) the controller sent
+       InvAck for the line 24 cycles after the Inv reached it, without a
+       snoop, while the socket held S, and node 3 then took M. The internal
+       order above is inferred from the port log (the five reads left six
+       cycles apart and the allocating read right after them), not from a
+       dump of the RLD and the ISE.
+     - data corruption
+     - Open. For example, answer a probe with retry while an RRT
+       allocation or early lookup accepted before it is still unanswered.
+     - ``top_one_high_inv_victim_reorder`` (fails)
+   * - F7
+     - Request that changes on the RRT port while valid. A WbMtoI or Evict
+       of the other lane can replace a read that the RRT has not taken. The
+       RRT keeps nothing of a request it does not accept: its ready is
+       worked out from the current opcode (writeback tokens or a free
+       request entry), the CAM registers a match only with an accept, and
+       the early lookup is found by line at resolve, not by port order. The
+       link agent takes a lane only on the accept it offered, and
+       ``bnc_sla_chk`` allows only a read to be replaced, and only by a
+       WbMtoI or Evict.
+     - none shown
+     - No change.
+     - not run in this review
+   * - F8
+     - Reorder across the lanes for one line. "Interface", Requests
+       outstanding together for one line, keeps a WbMtoI or Evict from being
+       outstanding with any other request of the line, and a read is
+       outstanding until its completion arrives, which the RRT can send only
+       after it has taken the read. A socket that holds S and sends RdOwn
+       or Upgrade, or that keeps S after answering a snoop, must hold its
+       Evict until the completion. A WbMtoI sent on an M grant before its
+       CompAck reaches dispatch after the read was taken. A refused read
+       takes the other lane itself. The controller does not check the rule
+       at its port.
      - none shown
      - No change.
      - not run in this review

@@ -1390,6 +1390,21 @@ socket snoop completed within ``REQ_COMPLETION_BOUND``.
      - An Evict and a WbMtoI follow 40 reads of remote lines whose homes
        answer after 600 cycles. Their Cmps must meet the first-response
        bound.
+   * - ``top_one_high_wb_behind_full_cat``
+     - The socket streams 384 reads of new remote lines, 128 open at a time,
+       with a response latency of 150 cycles, and sends each CompAck 50
+       cycles after its completion (``+ack_delay=``, 0 sends them at once).
+       A WbMtoI of a line held in M follows the 16th completion. Its Cmp
+       must meet the first-response bound, and the CompAck table must have
+       been full.
+   * - ``top_one_high_inv_victim_reorder``
+     - Each of 64 rounds puts one remote line in S at the socket in a
+       directory set whose other 15 ways belong to reads held at the switch,
+       then reads five new lines of one set in the next bank and a new line
+       of the first set, which takes the S line as its victim. Node 3 writes
+       the S line at a lead over the reads that moves by one cycle a round
+       (``+first_lead=``, ``+rounds=``). The reference model fails the run if
+       node 3 takes M while the socket still holds S.
    * - ``top_one_low_rsp_credit_2``, ``top_one_high_rsp_credit_1``, ``_2``
      - The socket offers one or two RSP credits and returns each 0 to 20
        cycles after use, under random traffic over lines of every home.

@@ -495,6 +495,234 @@ task automatic test_limit_lowered();
 endtask
 
 // ---------------------------------------------------------------------
+// Writeback completion behind a full CompAck table
+// ---------------------------------------------------------------------
+
+// Send each held CompAck a fixed number of cycles after the socket model
+// queued it, and watch the CompAck table fill
+longint unsigned compack_queued_at[int];
+bit compack_delay_on;
+int cat_most;
+int cat_full_cycles;
+
+task automatic delay_compacks(int delay);
+  while (compack_delay_on) begin
+    int valid_count;
+    @(posedge clk);
+    valid_count = $countones(u_node.u_sla.u_cat.valid_q);
+    if (valid_count > cat_most) cat_most = valid_count;
+    if (valid_count == bnc_sla_pkg::SLA_CAT_ENTRIES) cat_full_cycles++;
+    for (int i = 0; i < socket.held_compacks.size(); i++) begin
+      int tag;
+      tag = int'(socket.held_compacks[i].tag);
+      if (!compack_queued_at.exists(tag)) begin
+        compack_queued_at[tag] = tb_cycle;
+      end else if (tb_cycle - compack_queued_at[tag] >= longint'(delay)) begin
+        socket.send_msg(socket.held_compacks[i]);
+        socket.held_compacks.delete(i);
+        compack_queued_at.delete(tag);
+        i--;
+      end
+    end
+  end
+endtask
+
+// Count the request entries that wait to hand over a completion, and the
+// writeback entries whose Cmp is ready
+function automatic int rrt_in_state(bit writebacks);
+  int count;
+  count = 0;
+  for (int e = 0; e < RRT_ENTRIES + bnc_pkg::WB_ENTRIES; e++) begin
+    if (!u_node.u_rrt.valid_q[e]) continue;
+    if (!writebacks && e < RRT_ENTRIES && u_node.u_rrt.state_q[e] == bnc_rrt_pkg::ST_CMP) count++;
+    if (writebacks && e >= RRT_ENTRIES && u_node.u_rrt.view.wb_cmp_q[e]) count++;
+  end
+  return count;
+endfunction
+
+// Report what a WbMtoI still open after 56 cycles waits behind
+task automatic note_writeback_wait(tb_cop writeback);
+  wait_cycles(56);
+  if (!writeback.done)
+    tb_note($sformatf({"WbMtoI open for 56 cycles: %0d writeback Cmps ready, %0d request ",
+                       "entries in ST_CMP, CompAck table holds %0d"}, rrt_in_state(1),
+                      rrt_in_state(0), $countones(u_node.u_sla.u_cat.valid_q)));
+endtask
+
+// The socket streams reads of new remote lines and sends each CompAck 50
+// cycles after its completion (+ack_delay=), inside SL_FIRST_RSP_BOUND, so
+// that the CompAck table fills while the reads' data come back. With
+// +ack_delay=0 no CompAck is held. A WbMtoI sent while the completions queue
+// must still get its Cmp within the bound, which the socket model checks.
+task automatic test_wb_behind_full_cat();
+  localparam int READS = 3 * RRT_ENTRIES;
+  int ack_delay;
+  line_addr_t dirty;
+  line_addr_t lines[$];
+  longint unsigned issued_at;
+  tb_cop store;
+  tb_cop writeback;
+  setup_nodes(TB_NODES);
+  socket.rx_capacity = '{16, 16, 16, 16};
+  start_machine();
+  dirty = tb_line(2, 'h900);
+  store = socket.push_op(2, OP_STORE, dirty);
+  wait_op(store, "store to the line to write back");
+
+  // Delay every CompAck of the streamed lines
+  if (!$value$plusargs("ack_delay=%d", ack_delay)) ack_delay = 50;
+  for (int k = 0; k < READS; k++) begin
+    lines.push_back(tb_line(1 + k % 3, 'h1000 + k));
+    if (ack_delay != 0) socket.compack_hold[lines[k]] = 1;
+  end
+  compack_delay_on = 1;
+  cat_most = 0;
+  cat_full_cycles = 0;
+  fork
+    delay_compacks(ack_delay);
+  join_none
+
+  // Stream the reads with a slow response network, so that the data come
+  // back in a burst
+  fabric.latency_min[VN_RSP] = 150;
+  fabric.latency_max[VN_RSP] = 150;
+  foreach (lines[k]) socket.stream_lines.push_back(lines[k]);
+  socket.stream_window = RRT_ENTRIES;
+  while (socket.stream_done < 16) @(posedge clk);
+  tb_note($sformatf("%0d reads done, CompAck table holds %0d, WbMtoI follows", socket.stream_done,
+                    $countones(u_node.u_sla.u_cat.valid_q)));
+  issued_at = tb_cycle;
+  writeback = socket.push_op(2, OP_EVICT, dirty);
+  fork
+    note_writeback_wait(writeback);
+  join_none
+  wait_op(writeback, "WbMtoI behind read completions");
+  tb_note($sformatf("WbMtoI done %0d cycles after it was queued, CompAck table full in %0d cycles",
+                    tb_cycle - issued_at, cat_full_cycles));
+  while (socket.stream_lines.size() != 0 || socket.stream_outstanding != 0) @(posedge clk);
+  compack_delay_on = 0;
+  foreach (lines[k]) socket.release_compacks(lines[k]);
+  fabric.latency_min = '{4, 4, 4};
+  fabric.latency_max = '{4, 4, 4};
+  drain("reads with late CompAcks");
+  $display("socket: %0d reads, most CompAck table entries %0d of %0d, full in %0d cycles",
+           socket.stream_done, cat_most, bnc_sla_pkg::SLA_CAT_ENTRIES, cat_full_cycles);
+  if (socket.sent_count(SL_WB_MTOI) == 0) tb_fail("stimulus: the WbMtoI was not sent");
+  if (cat_most != bnc_sla_pkg::SLA_CAT_ENTRIES) tb_fail("stimulus: the CompAck table never filled");
+  sweep_lines('{dirty});
+endtask
+
+// ---------------------------------------------------------------------
+// Inv meeting a victim whose answer waits in the RLD
+// ---------------------------------------------------------------------
+
+// Check each InvAck that the controller sends for one line as the switch
+// takes it: the socket must no longer hold the line
+line_addr_t inv_watch_line;
+bit inv_watch_on;
+int inv_watch_seen;
+int inv_acks_watched;
+
+task automatic watch_inv_acks();
+  inv_watch_seen = fabric.log.size();
+  while (inv_watch_on) begin
+    @(posedge clk);
+    for (; inv_watch_seen < fabric.log.size(); inv_watch_seen++) begin
+      tb_pkt packet;
+      tb_sline entry;
+      packet = fabric.log[inv_watch_seen];
+      if (packet.hdr.opcode != F_INV_ACK || int'(packet.hdr.src) != DUT ||
+          line_of(packet.hdr.addr) != inv_watch_line)
+        continue;
+      inv_acks_watched++;
+      entry = socket.get_line(inv_watch_line);
+      if (entry.perm != MESI_I)
+        tb_fail($sformatf("line %h: the controller sent InvAck while the socket holds %s",
+                          inv_watch_line, entry.perm.name()));
+    end
+  end
+endtask
+
+// Each round the socket holds line X in S in a remote-line directory set
+// whose other 15 ways belong to reads held at the switch. It then reads five
+// new lines of one set of the next bank and a new line of X's set, which
+// takes X's way as its victim while its answer waits behind the five. Node 3
+// writes X at a lead that moves by one cycle a round, so that the Inv for X
+// reaches the snoop engine across the victim's passage. The reference model
+// fails the run if node 3 takes M while the socket still holds S, and the
+// test if the controller's InvAck for X leaves while the socket holds X.
+task automatic test_inv_victim_reorder();
+  int rounds;
+  int first_lead;
+  int invs_before;
+  setup_nodes(TB_NODES);
+  socket.rx_capacity = '{16, 16, 16, 16};
+  start_machine();
+  if (!$value$plusargs("rounds=%d", rounds)) rounds = 64;
+  if (!$value$plusargs("first_lead=%d", first_lead)) first_lead = -16;
+  invs_before = count_kind(F_INV, -1, DUT);
+  socket.stream_window = 2 * DIR_WAYS;
+  inv_watch_on = 1;
+  inv_acks_watched = 0;
+  fork
+    watch_inv_acks();
+  join_none
+  for (int round = 0; round < rounds; round++) begin
+    int index;
+    int lead;
+    line_addr_t victim;
+    line_addr_t fresh;
+    line_addr_t lines[$];
+    tb_hold hold;
+    tb_cop load;
+    tb_cop store;
+
+    // Put X in S at the socket
+    index = 'h400 + 8 * round;
+    victim = rld_set_line(1, index, 0);
+    inv_watch_line = victim;
+    load = socket.push_op(0, OP_LOAD, victim);
+    wait_op(load, "load of the line to take as victim");
+
+    // Hold the reads that fill the other ways
+    hold = fabric.hold(F_RD_SHARED, 2, 1, '0, DIR_WAYS - 1);
+    for (int w = 1; w < DIR_WAYS; w++) socket.stream_lines.push_back(rld_set_line(2, index, w));
+    for (int waited = 0; hold.held.size() != DIR_WAYS - 1; waited++) begin
+      if (waited > watchdog_limit) tb_fail("the reads that fill the set never reached the switch");
+      @(posedge clk);
+    end
+    wait_cycles(20);
+
+    // Load one row of the next bank, then allocate in X's set, with the
+    // write of X from node 3 leading or lagging
+    for (int k = 0; k < 5; k++) lines.push_back(rld_set_line(3, index + 1, k));
+    fresh = rld_set_line(3, index, DIR_WAYS);
+    lines.push_back(fresh);
+    lead = first_lead + round;
+    if (lead > 0) begin
+      store = fnode(3).push_op(OP_STORE, victim);
+      wait_cycles(lead);
+    end
+    foreach (lines[k]) socket.stream_lines.push_back(lines[k]);
+    if (lead <= 0) begin
+      wait_cycles(-lead);
+      store = fnode(3).push_op(OP_STORE, victim);
+    end
+    wait_op(store, "write of the victim line from node 3");
+
+    // Let the held reads finish
+    fabric.release_hold(hold);
+    drain($sformatf("round %0d, lead %0d", round, lead));
+  end
+  inv_watch_on = 0;
+  $display("%0d rounds, %0d Invs to the controller, %0d InvAcks checked, %0d snoops answered by the socket",
+           rounds, count_kind(F_INV, -1, DUT) - invs_before, inv_acks_watched,
+           socket.snoops_answered);
+  if (count_kind(F_INV, -1, DUT) - invs_before < rounds)
+    tb_fail("stimulus: node 3's writes sent fewer Invs than rounds");
+endtask
+
+// ---------------------------------------------------------------------
 // Case selection
 // ---------------------------------------------------------------------
 
@@ -506,6 +734,8 @@ task automatic run_link_case(string name_case, output bit found);
     "home_many_lines": test_home_many_lines();
     "wb_behind_writebacks": test_wb_behind_writebacks();
     "cmp_behind_reads": test_cmp_behind_reads();
+    "wb_behind_full_cat": test_wb_behind_full_cat();
+    "inv_victim_reorder": test_inv_victim_reorder();
     "rsp_credit_1": test_rsp_credits_late(1);
     "rsp_credit_2": test_rsp_credits_late(2);
     "merged_read_inv": test_merged_read_inv();

@@ -47,6 +47,8 @@ ONE_TESTS_low  += top_one_low_snoop_req_buffer_1:snoop_req_buffer_1 \
 ONE_TESTS_high += top_one_high_snoop_req_buffer_1:snoop_req_buffer_1 \
                   top_one_high_snoop_req_buffer_2:snoop_req_buffer_2 \
                   top_one_high_wb_behind_writebacks:wb_behind_writebacks \
+                  top_one_high_wb_behind_full_cat:wb_behind_full_cat \
+                  top_one_high_inv_victim_reorder:inv_victim_reorder \
                   top_one_high_rsp_credit_1:rsp_credit_1 top_one_high_rsp_credit_2:rsp_credit_2
 
 # Every test of one set runs the same build

@@ -160,20 +160,22 @@ node.
 
 - The whole block at `61c541c` misses 1667 ps by 263.1 ps at the slow corner with 2,951 failing end points, 1,779 of them register to register (`make synth TOP=bnc_top`, against -191.2 ps and 721 at `970a321`). The worst path runs from `rst_n` through 31 cells into the data of an RLD port queue, because ready outputs gated by the raw reset (the pool's and the home tracker's) sit on the request path. Register to register, the worst routes are paths inside the RRT (107 end points, -205.5 ps), the home tracker through the pool back into itself (104, -164.2 ps), the home tracker into the pool (364, -136.7 ps), the RRT into the link agent (619, -92.1 ps), the home tracker through the link agent into the uncached unit (347, -77.2 ps) and the RRT into the RLD (212, -69.0 ps). Hold misses by 14.1 ps at the slow corner (864 end points) and 6.3 ps at the fast corner (1,068, of them 204 inside the block, flops into RAM macro pins with no cell between, such as the packet layer's replay RAM at -1.8 ps). The fast corner meets setup with 183.4 ps.
 - On the throughput build at `61c541c`, `top_throughput` gives 0.430 line reads per cycle on its worst node (target 0.45) with a mean RRT lifetime of 317 to 324 cycles. At `211766a` it gave 0.430 as well, and `top_throughput_evict` runs to a result: 0.117 on its worst node with full directories, mean read about 1,150 to 1,240 cycles.
-- `.ci/run` at `bdcb700` took 3,088 s against its aim of about 30 minutes, with a four-node build of another tree beside its test step; at `eb25a1a` it took 2,291 s. Its formal step now takes 264 s, because the RRT proofs run again. `bnc_rrt:own` needs about half of the 600 s formal limit on a loaded machine, so a heavier load can still stop it at the limit. The pool allocator proof was re-targeted to the registered grant and passes. The early request-entry free ("Design review", case R11) still has no independent review: a reading of the link agent's CompAck table found no failing case for an Inv, forward or recall after the free, and the RLD write at the free, a recall victim taken while the completion is unsent, a new request or WbMtoI from the socket before its CompAck and a full CompAck table were not worked through.
+- `.ci/run` at `bdcb700` took 3,088 s against its aim of about 30 minutes, with a four-node build of another tree beside its test step; at `eb25a1a` it took 2,291 s. Its formal step now takes 264 s, because the RRT proofs run again. `bnc_rrt:own` needs about half of the 600 s formal limit on a loaded machine, so a heavier load can still stop it at the limit. The pool allocator proof was re-targeted to the registered grant and passes.
 - `top_uc_random` stopped on the watchdog with every stimulus seed until the RRT's writeback check was fixed ("Design review", case U10). With the default stimulus, socket 1 queued a WbMtoI of line `000300ab96` at cycle 3852 and got its Cmp only at 4174. By reasoning the WbMtoI waited for socket REQ credit, which uncached operations keep until their source entry is freed (case U2). Meanwhile a FwdRdOwn of the line snooped the socket, which answered at cycle 3948 with the WbMtoI's data, and the snoop engine left the RLD way at I. The writeback check took that way for a hit and sent PutM (cycle 4179), the home, which no longer recorded node 1 as owner, answered with a stale WbAck, and the writeback entry waited for a forward that had already been served, so node 1's next read of the line (cycle 9072) never left the RRT. With `+seed=3`, and with `+seed=1`, which the test does not run by default, the same order stalled other lines. `+seed=2` was not traced. The trace was taken from the socket and switch logs of `+verbose` runs, not from a dump of the RRT entries. The test now passes with the default stimulus and with `+seed=2` and `+seed=3`. `rrt_random` now leaves the way at I after a data answer, as the snoop engine does. With that stand-in, `rrt_random` stopped on the watchdog with a writeback entry waiting in `ST_WB_SERVE`, and `rrt_random_128` on `a_entry_freed` for a writeback entry, on a copy of the RTL without the victim and forward-retry fixes ("Design review", cases T7 and T9), and both pass with them. No assertion states the rule, because a writeback entry may rightly wait for a forward that is still on its way.
 - The uncached unit was reviewed by its designer alone ("Design review", cases U1 to U9), not independently. An uncached operation keeps its socket REQ credit until its source entry is freed, so operations that wait for a slow or silent node leave the socket fewer REQ credits for coherent requests, and with `UC_TIMEOUT` at 0 eight operations to a node that never answers leave it none until reset. A node that never answers holds one pool reservation until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states. The reference model cannot tell a timed-out operation from one that failed at once, so it accepts a late performance of either.
 - The uncached path has since been checked from the specification alone by `top_ucs_pool_fill`, `top_ucs_silent_coherent`, `top_ucs_int_order` and `top_ucs_error_logs`, with the reference model now taking a read's expected value from the writes its target performed and failing a read that completes before its target performed it (`top_selftest_ref_uc` and its three planted faults). Some rules are still unchecked. No check compares the order in which a target issues the requests of several sources to its socket with their arrival order at its fabric ports. An IntMsg outside an uncached range, which the source must accept, is not sent, because the socket model takes uncached operations only at its own register window. The `DECODE` address is compared by line and not by byte. The reference model learns that a posted operation failed (timed out, dropped at a silent node or refused by the target) only when the test marks it, because the source socket sees a clean Cmp.
 - The UC pool class holds one buffer per socket REQ credit (8), taken from the ISE minimum ("Design review", case U9). Before, its minimum of 4 covered only the link agent's stock, and with `UC_TIMEOUT` at 0 six UcWr queued behind a write to a silent node left the socket two REQ credits short of the eight operations that "Interface", Uncached access and interrupt messages, promises. `top_ucs_silent_coherent` and `lbp_traffic` pass with the change. A UcWr that timed out while its packet was still held in the packet layer keeps its buffer after its REQ credit has returned, so such writes can still make the link agent hold back REQ credit until the shared part or the packet layer frees a buffer. No test reaches that case. At 64 buffers the ISE minimum is now 4, the same as its idle reservations.
 - The pool lets the RRT hold at most `LB_ENTRIES`/8 plus the shared part of reads open, so at small pools some of `RRT_ENTRIES` cannot be used (9 of 16 at `LB_ENTRIES` 64, since the uncached read minimum took 3 of the 4 shared buffers). A recall can wait about 100 cycles for an RRT buffer while the set's WbMtoIs hold theirs.
-- One controller sustained 0.458 remote reads per cycle (`top_one_req_throughput`, target 0.45) with a mean RRT entry lifetime of 277.6 cycles, the entry count being the limit. A request entry is now freed when the link agent takes its last deferred response, not when the response is sent, which gave 0.476 at a mean lifetime of 266.7 cycles at `79408c0`, before the registered pool handshake was merged. This changes the plan's design-review fix R11 and has not had an independent review; `doc/design_review.rst` does not yet describe it.
+- One controller sustained 0.458 remote reads per cycle (`top_one_req_throughput`, target 0.45) with a mean RRT entry lifetime of 277.6 cycles, the entry count being the limit. A request entry is now freed when the link agent takes its last deferred response, not when the response is sent, which gave 0.476 at a mean lifetime of 266.7 cycles at `79408c0`, before the registered pool handshake was merged. This changes the plan's design-review fix R11, and its independent review is in "Design review", cases F1 to F6.
 - The RRT reaches the remote-line directory through one port per bank, and every directory port keeps its own mark bit in each way, although only the bit of the way's own bank is ever set. An RLD entry is therefore `DIR_BANKS` - 1 bits wider than needed (47 instead of 44 bits at the default parameters, about 7 % more RLD RAM). The bank ports and the reorder buffer of `bnc_rld` have not had a design review of their own.
 - The home tracker's one-pass sequencing and its registered picks were built apart and joined afterwards. The joined tracker passes the thirteen `ht_*` unit tests, `top_latency`, `top_one_home_throughput`, `top_one_refused_victim` (review case H4) and the one-controller eviction tests in `make test`. `top_one_mid_random` failed its stimulus check after the join (no PutM reached the home on seed 1) with no data or protocol check failing. Its node models had sent 7 PutM in that run, none to the controller's home, and a node model seldom still owns a line when it draws an eviction for it, so the count depended on timing. The test now writes and evicts hot lines of the home from node models until two PutM have reached it, and passes with `SEED` 1 to 3 and with the stimulus seeds `+seed=1` to `+seed=3` (2 to 8 PutM at the home). `SEED` alone changes only Verilator's random initial state, and the three `SEED` runs gave the same traffic. The same change applies to `top_one_low_random`, and `top_one_high_random`, which pass with it (seed 1, 10 and 7 PutM at the home). No RTL changed with it. The sharer addition of a lookup is worked out in the bank's `CMP` stage beside the tag compare instead of in an `ENC` stage of its own (review case H8); `bnc_exd` passes synthesis at the default parameters with it, and the 512-set build was not synthesized with the change. The resolve writes the chain through its tail and active match vectors, which equals the earlier searched indices only while a resolve finds at most one tail and one active entry, as the checkers assert. The one-controller bench's drain does not wait for the home's own evictions, so `test_evict` waits for a quiet fabric before it counts a set.
 - `bnc_ht` misses 1667 ps by 39.8 ps with 54 failing end points, none of them register to register (worst register-to-register slack 165.3 ps), at `909532f` (`make synth TOP=bnc_ht`), where it missed by 405.9 ps with 1,064 failing register-to-register end points before. The socket snoop is held in an intake register before the line CAM or a pick sees it, the resolve takes two stages so that no stage both searches the entries and writes a chain field, and each entry keeps the lowest node of its Inv mask for the forward packet. All 54 failures are bits of the forward output port read through the held forward pick. The forward port is now driven from an output register, and that version has not been synthesized, so whether `bnc_ht` meets 1667 ps is not known. The tracker takes at most one socket snoop every other cycle, and a directory victim costs one idle line CAM cycle. A snoop in the link agent's input flop still holds back a socket write already picked, a few gates before `sock.req_valid`, which is the one same-cycle signal from another unit into a home tracker output. With a row of the port budget table for each of its ports, `bnc_ht` misses by 820.0 ps at `a42efc1` (7,640 failing end points, all at ports). A first version of the port changes missed by 790.2 ps, still failing at the pool ports, `sock.req_valid`, `sock_snp.rsp_valid` and the fabric request's paths into the CAM and free-entry searches ("Results", Home tracker ports). At `9fee868` it misses by 428.5 ps with 179 failing end points, all at four ports: `sock.req_valid` (-428.5 ps) and `sock_snp.rsp_valid` (-147.3 ps), read out of the held choices through 13 and 8 cells against a launched output's 333 ps, the pool's allocation valid (-113.1 ps) and the fabric request into the tracker's registers (-59.0 ps). The worst register-to-register slack is 51.1 ps, and the area 30,761 µm².
 - `bnc_rrt` misses 1667 ps by 1,074.8 ps at `61c541c` with 1,269 failing end points, 190 of them register to register (worst -67.6 ps, from the entries' kind flags through the bubble pick of `bnc_rrt_dirq` into its pick register, and -63.5 ps from the PutM stock into the send packet register) (`make synth TOP=bnc_rrt`, with the port budget table). The two worst ports are paths from a captured input straight to a ready that the table gives as launched, which no logic can meet, because 70 % and 80 % add up to more than the period: `req.opcode` to `req.ready` (-1,074.8 ps, 7 cells), since a WbMtoI is taken on the writeback tokens and every other request on a free request entry, and `probe.probe_valid` to `probe.probe_ready` and `req.ready` (-1,055.6 ps, 4 cells), since the request yields to a probe. Either each ready is worked out from registers only, or the ready gets a split row in the port budget table on both sides, as in "Architecture", Unit boundaries. Neither has been done. The early lookup's valid reaches the directory request through 15 cells (`look.look_valid` to `rld.req_op`, -361.8 ps against the 55/20/25 split), and `rld.req_valid` misses by 218.6 ps. `cmp.state` misses its launched budget by 304.0 ps, because the offered state is read from the entries through 12 cells. `recall.rsp_valid` and `recall.rsp_tag` (-174.2 ps, 16 cells) and `probe.probe_hdr` (-81.6 ps) miss as captured inputs, and `rst_n` misses by 264.3 ps. Hold fails at 120 end points (-14.1 ps at the slow corner), none of them register to register.
 - With one or two socket RSP credits, first responses and CompAcks can miss `SL_FIRST_RSP_BOUND` (64 credited edges). At one credit each RSP message costs three credited edges (the returned credit reaches the packer's count a cycle after its flit, then the output flop), so a Defer meets the bound only with at most 19 RSP messages placed ahead of it, while the rotation of Defer, Cmp and CompAck lets up to 15 first responses ahead, each with a Cmp and a CompAck (6 + 3 x 47 = 147 credited edges). The CompAcks owed have no bound on their number, and the packer serves the lowest group of tags first. Snoop answers take RSP credit after the rotation, so they do not add to the count. `sla_rsp_one_credit` (one RSP buffer freed 0 to 20 cycles after use) fails on it, and at the ports `top_one_low_rsp_credit_2`, `top_one_high_rsp_credit_1` and `top_one_high_rsp_credit_2` miss the CompAck bound, all listed in `dv/known_fail.txt`. Holding a request's REQ credit until its first response has left, bounding the owed CompAcks and an age order on RSP, or a credit path one cycle shorter, were worked out but not built.
 - The link agent's two dispatch lanes and its split of the home tracker stream into ordered requests and answers held only behind writebacks of their own line ("Architecture", Socket link agent) were read in an independent review that showed no defect ("Design review", N2), and no test was run for that review.
-- While a read is offered to the RRT and not yet taken, the link agent's other dispatch lane can put a WbMtoI or Evict in its place, so the request on that port can change while valid. No check states whether the RRT accepts that, and nobody has worked it through. The reorder across the lanes also rests on the socket never sending a WbMtoI or Evict of a line whose read is still outstanding, which was not checked against "Interface".
+- An Inv can be acknowledged while the socket still holds the line in S ("Design review", case F6). When an RRT allocation takes the line's way as its victim and its answer waits in the RLD's reorder slots behind operations held in another bank, the snoop engine's mark misses, the RRT's probe sees no victim yet, and the engine sends InvAck without a snoop. `top_one_high_inv_victim_reorder` fails on it in its seventh round (InvAck sent 24 cycles after the Inv, node 3 then takes M while the socket holds S). The order inside the controller is inferred from the port log. Not fixed.
+- A full CompAck table holds the RRT's completion port, and the Cmps of WbMtoI and Evict wait behind the read completions in it ("Design review", case F5). With the socket sending each CompAck 50 cycles after its completion and 128 reads open, `top_one_high_wb_behind_full_cat` misses `SL_FIRST_RSP_BOUND` for a WbMtoI, and it meets the bound with the CompAcks sent at once (`+ack_delay=0`). Not fixed.
+- While a read is offered to the RRT and not yet taken, the link agent's other dispatch lane can put a WbMtoI or Evict in its place. An independent review found that the RRT keeps nothing of a request it has not accepted, and that "Interface" keeps a socket from sending a WbMtoI or Evict of a line whose read is outstanding, so the reorder across the lanes is safe ("Design review", cases F7 and F8). No test was run for it, and the controller does not check the socket's rule at its port.
 - `bnc_sla` at `bca8599` misses 1667 ps by 55.0 ps with 45 failing end points, 34 of them register to register (`make synth TOP=bnc_sla`, with the port budget table, 21,877 µm²). The worst is `uc_sock.req_valid` to `uc_sock.req_ready` through the uncached and home request choice (-55.0 ps). The answer intake compares an arriving snoop answer's line with a home writeback taken in the same cycle, from `ht_sock.req_addr` and `sock_snp.rsp_addr` into the answer slots' wait bits (-24.5 ps), and the sixth packer candidate deepens the path from the error-line queue head through the CompAck table probe and the slot ranking into the credit counters (-25.5 ps). The CompAck table's use-once bits miss by 1.7 ps. The link agent had not been synthesized with the port budget table before this change, so which of these paths failed before is not known; by reading, the `uc_sock` path was longer before, because the request ready then passed the old stream choice. Registering the snoop answer before its compare would remove the intake paths.
 - An Evict needs a free RRT request entry at the RRT's resolve (only a WbMtoI is taken without one), so with every request entry held by reads an Evict still waits in the link agent's dispatch for an entry, although it no longer waits behind the reads themselves.
 - A WbMtoI or Evict that the RRT cannot take (no writeback entry or no request entry) keeps the RRT port, so every read waits behind it, also a read that reached dispatch before it. Offering the two lanes in turn while the port is refused would remove that wait and was not built.
