@@ -1403,8 +1403,11 @@ socket snoop completed within ``REQ_COMPLETION_BOUND``.
        then reads five new lines of one set in the next bank and a new line
        of the first set, which takes the S line as its victim. Node 3 writes
        the S line at a lead over the reads that moves by one cycle a round
-       (``+first_lead=``, ``+rounds=``). The reference model fails the run if
-       node 3 takes M while the socket still holds S.
+       (``+first_lead=``, ``+rounds=``, and ``+row_reads=`` for the number
+       of reads of the other bank). The test fails if the controller's
+       InvAck for the line reaches the switch while the socket holds it, and
+       the reference model fails the run if node 3 takes M while the socket
+       still holds S.
    * - ``top_one_low_rsp_credit_2``, ``top_one_high_rsp_credit_1``, ``_2``
      - The socket offers one or two RSP credits and returns each 0 to 20
        cycles after use, under random traffic over lines of every home.

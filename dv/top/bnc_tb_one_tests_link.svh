@@ -646,20 +646,23 @@ endtask
 // Each round the socket holds line X in S in a remote-line directory set
 // whose other 15 ways belong to reads held at the switch. It then reads five
 // new lines of one set of the next bank and a new line of X's set, which
-// takes X's way as its victim while its answer waits behind the five. Node 3
-// writes X at a lead that moves by one cycle a round, so that the Inv for X
-// reaches the snoop engine across the victim's passage. The reference model
+// takes X's way as its victim while its answer waits behind the five
+// (+row_reads=). Node 3 writes X at a lead that moves by one cycle a round,
+// so that the Inv for X reaches the snoop engine across the victim's
+// passage. The reference model
 // fails the run if node 3 takes M while the socket still holds S, and the
 // test if the controller's InvAck for X leaves while the socket holds X.
 task automatic test_inv_victim_reorder();
   int rounds;
   int first_lead;
+  int row_reads;
   int invs_before;
   setup_nodes(TB_NODES);
   socket.rx_capacity = '{16, 16, 16, 16};
   start_machine();
   if (!$value$plusargs("rounds=%d", rounds)) rounds = 64;
   if (!$value$plusargs("first_lead=%d", first_lead)) first_lead = -16;
+  if (!$value$plusargs("row_reads=%d", row_reads)) row_reads = 5;
   invs_before = count_kind(F_INV, -1, DUT);
   socket.stream_window = 2 * DIR_WAYS;
   inv_watch_on = 1;
@@ -695,7 +698,7 @@ task automatic test_inv_victim_reorder();
 
     // Load one row of the next bank, then allocate in X's set, with the
     // write of X from node 3 leading or lagging
-    for (int k = 0; k < 5; k++) lines.push_back(rld_set_line(3, index + 1, k));
+    for (int k = 0; k < row_reads; k++) lines.push_back(rld_set_line(3, index + 1, k));
     fresh = rld_set_line(3, index, DIR_WAYS);
     lines.push_back(fresh);
     lead = first_lead + round;
