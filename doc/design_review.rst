@@ -1074,8 +1074,10 @@ and none of them is a proof.
        this order with five reads of one row of the next bank ahead of the
        allocation. In its seventh round (lead -10) the controller sent
        InvAck for the line 24 cycles after the Inv reached it, without a
-       snoop, while the socket held S, and node 3 then took M. The internal
-       order above is inferred from the port log (the five reads left six
+       snoop, while the socket held S, and node 3 then took M. With three
+       or four reads ahead it fails in rounds 19 and 13, and with none or
+       two all 64 rounds (leads -16 to 47) pass. The internal order above is
+       inferred from those runs and the port log (the five reads left six
        cycles apart and the allocating read right after them), not from a
        dump of the RLD and the ISE.
      - data corruption
