@@ -12,6 +12,7 @@ dv/chk/bnc_lbp_data_chk.sv
 dv/chk/bnc_lbp_reserve_chk.sv
 dv/chk/bnc_fpl_chk.sv
 dv/chk/bnc_sla_chk.sv
+dv/chk/bnc_sla_token_chk.sv
 dv/chk/bnc_dir_chk.sv
 dv/chk/bnc_dir_update_chk.sv
 dv/chk/bnc_dir_port_chk.sv

@@ -17,6 +17,8 @@ module bnc_rrt_formal
     input pa_t     req_addr,
     input logic    req_has_data,
     input lb_id_t  req_buffer,
+    input logic    token_ask,
+    input logic    token_give_back,
     input logic    look_valid,
     input sl_tag_t look_tag,
     input pa_t     look_addr,
@@ -68,6 +70,7 @@ module bnc_rrt_formal
 
   bnc_cfg_if cfg ();
   bnc_sreq_if req ();
+  bnc_wb_token_if wb_token ();
   bnc_rrt_look_if look ();
   bnc_scmp_if cmp ();
   bnc_pkt_if fab_req ();
@@ -97,6 +100,8 @@ module bnc_rrt_formal
   assign req.info = '0;
   assign req.has_data = req_has_data;
   assign req.buffer = req_buffer;
+  assign wb_token.ask = token_ask;
+  assign wb_token.give_back = token_give_back;
   assign look.look_valid = look_valid;
   assign look.look_tag = look_tag;
   assign look.look_addr = look_addr;
@@ -148,6 +153,7 @@ module bnc_rrt_formal
       .rst_n(rst_n),
       .cfg(cfg),
       .req(req),
+      .wb_token(wb_token),
       .look(look),
       .cmp(cmp),
       .fab_req(fab_req),
@@ -207,6 +213,25 @@ module bnc_rrt_formal
 
   assign req_fire = req.valid && req.ready;
   assign cmp_fire = cmp.valid && cmp.ready;
+
+  // Count the writeback tokens reserved, as the link agent does, and give
+  // back only one that no offered WbMtoI may spend
+  logic [3:0] tokens_held_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tokens_held_q <= '0;
+    end else begin
+      tokens_held_q <= tokens_held_q + 4'(wb_token.ask && wb_token.grant) -
+          4'(wb_token.give_back) - 4'(req_fire && sl_takes_wb_token(req.opcode));
+    end
+  end
+
+  always_comb begin
+    if (token_give_back) begin
+      assume (tokens_held_q > 4'(req_valid && sl_takes_wb_token(req_opcode)));
+    end
+  end
 
   always_comb begin
     assume (req_opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE, SL_WB_MTOI, SL_EVICT});

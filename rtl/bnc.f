@@ -24,6 +24,7 @@ rtl/if/bnc_scmp_if.sv
 rtl/if/bnc_sl_txn_if.sv
 rtl/if/bnc_sreq_if.sv
 rtl/if/bnc_uc_sock_if.sv
+rtl/if/bnc_wb_token_if.sv
 
 // Common cells
 rtl/common/bnc_ffs.sv
@@ -56,6 +57,7 @@ rtl/sla/bnc_sla_pkg.sv
 rtl/sla/bnc_sla_mq.sv
 rtl/sla/bnc_sla_cat.sv
 rtl/sla/bnc_sla_stock.sv
+rtl/sla/bnc_sla_token.sv
 rtl/sla/bnc_sla_rx_data.sv
 rtl/sla/bnc_sla_rx.sv
 rtl/sla/bnc_sla_req.sv

@@ -109,16 +109,40 @@ module bnc_rrt_chk
       bnc_rrt.inv_q[bnc_rrt.u_cmp.cmp_idx] && (bnc_rrt.op_q[bnc_rrt.u_cmp.cmp_idx] == REQ_RD_SHARED)
       |=> bnc_rrt.cmp.state == MESI_I);
 
-  // Tokens never exceed the writeback slots
+  // Free and reserved tokens never exceed the writeback slots
   a_tokens :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(bnc_rrt.tokens_q) <= WB_ENTRIES);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(bnc_rrt.tokens_q) + int'(bnc_rrt.reserved_q) <= WB_ENTRIES);
+
+  // A token is reserved only with one left for recalls
+  a_reserve_keeps_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_rrt.token_reserve |-> int'(bnc_rrt.tokens_q) >= 2);
+
+  // Tokens are given back and spent only while reserved
+  a_reserved_spent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(bnc_rrt.wb_token.give_back) + int'(bnc_rrt.token_take_wb) <= int'(bnc_rrt.reserved_q));
+
+  // A WbMtoI offered always holds a reservation, so it is never refused for
+  // want of a writeback slot
+  a_wb_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_rrt.req.valid && sl_takes_wb_token(bnc_rrt.req.opcode) |-> bnc_rrt.reserved_any_q);
+
+  // A WbMtoI or victim that opens a writeback entry finds a slot picked
+  a_wb_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_rrt.res_take_wb |-> bnc_rrt.wb_pick_valid_q &&
+      !bnc_rrt.valid_q[int'(bnc_rrt.wb_pick_q) + int'(RRT_ENTRIES)]);
 
   // Token flags agree with the count
   a_token_flags :
   assert property (@(posedge clk) disable iff (!rst_n)
       (bnc_rrt.tokens_any_q == (bnc_rrt.tokens_q != '0)) &&
       (bnc_rrt.tokens_two_q == (int'(bnc_rrt.tokens_q) >= 2)) &&
-      (bnc_rrt.tokens_three_q == (int'(bnc_rrt.tokens_q) >= 3)));
+      (bnc_rrt.tokens_three_q == (int'(bnc_rrt.tokens_q) >= 3)) &&
+      (bnc_rrt.reserved_any_q == (bnc_rrt.reserved_q != '0)));
 
   // Victims never overflow their queue
   a_victim_room :

@@ -188,6 +188,11 @@ package bnc_pkg;
 
   localparam int unsigned SL_FLIT_W = $bits(sl_flit_t);
 
+  // Socket requests that take an RRT writeback token
+  function automatic logic sl_takes_wb_token(input sl_op_e opcode);
+    return opcode == SL_WB_MTOI;
+  endfunction
+
   function automatic sl_chan_e sl_chan_of(input sl_op_e opcode);
     if (opcode inside {SL_SNP_INV, SL_SNP_DATA}) return SL_CH_SNP;
     if (opcode inside {SL_DEFER, SL_CMP, SL_COMP_ACK, SL_RSP_I, SL_RSP_S}) return SL_CH_RSP;

@@ -10,6 +10,7 @@ module bnc_rrt
     input logic                    rst_n,
           bnc_cfg_if.unit          cfg,
           bnc_sreq_if.dst          req,
+          bnc_wb_token_if.tracker  wb_token,
           bnc_rrt_look_if.tracker  look,
           bnc_scmp_if.src          cmp,
           bnc_pkt_if.src           fab_req,
@@ -210,7 +211,8 @@ module bnc_rrt
   end
 
   // ---------------------------------------------------------------------
-  // Recall tokens: free writeback slots not yet promised
+  // Recall tokens: free writeback slots not yet promised. Tokens reserved
+  // by the link agent are promised to its WbMtoIs.
   // ---------------------------------------------------------------------
 
   logic [TokenW-1:0] tokens_q;
@@ -227,9 +229,20 @@ module bnc_rrt
   logic              tokens_two_q;
   logic              tokens_three_q;
 
+  logic [TokenW-1:0] reserved_q;
+  logic [TokenW-1:0] reserved_d;
+  logic              reserved_any_q;
+  logic              token_reserve;
+
+  // Reserve as a WbMtoI took a token before, keeping one for recalls
+  assign wb_token.grant = rst_n && tokens_two_q;
+  assign token_reserve = wb_token.ask && wb_token.grant;
+
   assign tokens_d = tokens_q + TokenW'(token_return_rld) + TokenW'(token_return_free) +
-      TokenW'(token_return_victim) - TokenW'(token_take_res) - TokenW'(token_take_bubble) -
-      TokenW'(token_take_wb) - TokenW'(token_take_look);
+      TokenW'(token_return_victim) + TokenW'(wb_token.give_back) - TokenW'(token_take_res) -
+      TokenW'(token_take_bubble) - TokenW'(token_reserve) - TokenW'(token_take_look);
+  assign reserved_d = reserved_q + TokenW'(token_reserve) - TokenW'(wb_token.give_back) -
+      TokenW'(token_take_wb);
 
   // Compare the count before the flop, because the flags gate the RLD
   // request late in the cycle
@@ -239,11 +252,15 @@ module bnc_rrt
       tokens_any_q   <= 1'b1;
       tokens_two_q   <= WB_ENTRIES >= 2;
       tokens_three_q <= WB_ENTRIES >= 3;
+      reserved_q     <= '0;
+      reserved_any_q <= 1'b0;
     end else begin
       tokens_q       <= tokens_d;
       tokens_any_q   <= tokens_d != '0;
       tokens_two_q   <= tokens_d >= TokenW'(2);
       tokens_three_q <= tokens_d >= TokenW'(3);
+      reserved_q     <= reserved_d;
+      reserved_any_q <= reserved_d != '0;
     end
   end
 
@@ -380,7 +397,7 @@ module bnc_rrt
       .token_take_res(token_take_res),
       .token_take_wb(token_take_wb),
       .tokens_any_q(tokens_any_q),
-      .tokens_two_q(tokens_two_q),
+      .wb_reserved_q(reserved_any_q),
       .victim_data(victim_data),
       .victim_pop(victim_pop),
       .victim_push(victim_push),

@@ -61,7 +61,7 @@ module bnc_rrt_res
     output logic token_take_res,
     output logic token_take_wb,
     input logic tokens_any_q,
-    input logic tokens_two_q,
+    input logic wb_reserved_q,
     input logic [VictimW-1:0] victim_data,
     output logic victim_pop,
     input logic victim_push,
@@ -101,10 +101,11 @@ module bnc_rrt_res
   // Hold new items back for one cycle when bubble work has starved
   assign bubble_forced = bubble_work && (starve_q == 3'd4);
 
-  // A writeback needs a slot, every other request a free entry
+  // A writeback spends a token that the link agent reserved for it, every
+  // other request needs a free entry
   always_comb begin
-    if (req.opcode == SL_WB_MTOI) begin
-      req_fits = tokens_two_q;
+    if (sl_takes_wb_token(req.opcode)) begin
+      req_fits = wb_reserved_q;
     end else begin
       req_fits = req_cand_found;
     end
@@ -116,7 +117,7 @@ module bnc_rrt_res
       !bubble_forced && req_fits;
   assign req_accept = req.valid && req.ready;
   assign probe.probe_ready = probe_accept;
-  assign token_take_wb = req_accept && (req.opcode == SL_WB_MTOI);
+  assign token_take_wb = req_accept && sl_takes_wb_token(req.opcode);
 
   always_comb begin
     cam_item  = '0;

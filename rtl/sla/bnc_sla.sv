@@ -20,6 +20,7 @@ module bnc_sla
     bnc_cfg_if.unit cfg,
     bnc_amap_if.client amap,
     bnc_sreq_if.src rrt_req,
+    bnc_wb_token_if.agent rrt_token,
     bnc_rrt_look_if.agent rrt_look,
     bnc_sreq_if.src ucm_req,
     bnc_scmp_if.dst rrt_cmp,
@@ -42,6 +43,8 @@ module bnc_sla
   logic req_pop;
   logic [1:0] req_done;
   logic [2:0] req_freed;
+  logic token_done;
+  logic token_handed;
   logic wbuf_valid;
   sla_wbuf_t wbuf_data;
   logic wbuf_pop;
@@ -169,6 +172,9 @@ module bnc_sla
       .req_data        (req_data),
       .req_pop         (req_pop),
       .req_done        (req_freed),
+      .token_done      (token_done),
+      .token_handed    (token_handed),
+      .token           (rrt_token),
       .wbuf_valid      (wbuf_valid),
       .wbuf_data       (wbuf_data),
       .wbuf_pop        (wbuf_pop),
@@ -220,6 +226,9 @@ module bnc_sla
   // operations that leave the uncached unit
   assign req_freed = 3'(req_done) + 3'(uc_sock.source_freed);
 
+  // A writeback handed to the RRT spends its token reservation
+  assign token_handed = rrt_req.valid && rrt_req.ready && sl_takes_wb_token(rrt_req.opcode);
+
   // Socket snoops to the home tracker
   assign sock_snp.req_opcode = snp_data.opcode;
   assign sock_snp.req_tag = snp_data.tag;
@@ -260,6 +269,7 @@ module bnc_sla
       .req_data        (req_data),
       .req_pop         (req_pop),
       .req_done        (req_done),
+      .token_done      (token_done),
       .wbuf_valid      (wbuf_valid),
       .wbuf_data       (wbuf_data),
       .wbuf_pop        (wbuf_pop),

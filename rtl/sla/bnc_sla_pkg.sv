@@ -11,6 +11,8 @@ package bnc_sla_pkg;
 
   // Buffers held ready for write data that the socket sends unasked, per class
   localparam int unsigned SLA_STOCK = LB_SLA_STOCK;
+  // RRT writeback tokens reserved beyond the REQ credits they cover
+  localparam int unsigned SLA_TOKEN_SPARE = 2;
 
   // Queues on the transmit side
   localparam int unsigned SLA_FIRST_DEPTH = 8;

@@ -13,6 +13,7 @@ module bnc_sla_req
     input sla_req_t req_data,
     output logic req_pop,
     output logic [1:0] req_done,
+    output logic token_done,
 
     // Write data buffers, and the pulse of each one filled
     input logic wbuf_valid,
@@ -413,6 +414,9 @@ module bnc_sla_req
   // An uncached operation keeps its REQ credit until the uncached unit frees
   // its entry, which bounds what that unit holds
   assign req_done = 2'(take[LaneRead]) + 2'(take[LaneOther] && !(ucm_req.valid && ucm_req.ready));
+
+  // Writeback token takers use the other lane only
+  assign token_done = take[LaneOther] && sl_takes_wb_token(head.req.opcode);
 
   // Log refused requests and poisoned lines, counting every error of each
   // source until it is reported, one a cycle. An error held behind others

@@ -81,6 +81,11 @@ module bnc_sla_rx
     output beat_t wr_data,
     output logic wr_poison,
 
+    // Writeback takers leaving dispatch, and those the RRT took
+    input logic token_done,
+    input logic token_handed,
+    bnc_wb_token_if.agent token,
+
     // Pool reservation and allocation
     output logic reserve_valid,
     output lb_class_e reserve_class,
@@ -119,6 +124,7 @@ module bnc_sla_rx
   // Decode the four slots in parallel
   logic [SL_MSG_SLOTS-1:0] slot_req;
   logic [SL_MSG_SLOTS-1:0] slot_write;
+  logic [SL_MSG_SLOTS-1:0] slot_token;
   logic [SL_MSG_SLOTS-1:0] slot_snp;
   logic [SL_MSG_SLOTS-1:0] slot_ack;
   logic [SL_MSG_SLOTS-1:0] slot_defer;
@@ -142,6 +148,7 @@ module bnc_sla_rx
       channel = sl_chan_of(message.opcode);
       slot_req[slot] = present && channel == SL_CH_REQ;
       slot_write[slot] = slot_req[slot] && sla_is_write(message.opcode);
+      slot_token[slot] = slot_req[slot] && sl_takes_wb_token(message.opcode);
       slot_snp[slot] = present && channel == SL_CH_SNP;
       slot_ack[slot] = present && message.opcode == SL_COMP_ACK;
       slot_defer[slot] = present && message.opcode == SL_DEFER;
@@ -463,8 +470,33 @@ module bnc_sla_rx
     end
   end
 
+  // Reserve writeback tokens for REQ credit
+  logic [OweW-1:0] token_limit;
+  logic [OweW-1:0] req_cap;
+  logic [OweW-1:0] owe_req_next;
+
+  assign owe_req_next = owe_req_q + OweW'(req_done) - return_req;
+
+  bnc_sla_token #(
+      .CountW(OweW)
+  ) u_token (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .running      (running),
+      .slot_req     (slot_req),
+      .slot_token   (slot_token),
+      .token_done   (token_done),
+      .token_handed (token_handed),
+      .req_owed     (owe_req_q),
+      .req_owed_next(owe_req_next),
+      .req_returned (return_req),
+      .req_limit    (token_limit),
+      .token        (token)
+  );
+
   // Offer credit only while running
-  assign return_req = !running ? '0 : (owe_req_q > req_limit) ? req_limit : owe_req_q;
+  assign req_cap = (token_limit < req_limit) ? token_limit : req_limit;
+  assign return_req = !running ? '0 : (owe_req_q > req_cap) ? req_cap : owe_req_q;
   assign return_snp = !running ? '0
       : (owe_snp_q > OweW'(SLA_MSG_CREDIT_MAX)) ? OweW'(SLA_MSG_CREDIT_MAX) : owe_snp_q;
   assign return_rsp = !running ? '0
@@ -486,7 +518,7 @@ module bnc_sla_rx
       owe_rsp_q <= OweW'(SLA_RSP_DEPTH);
       owe_dat_q <= OweW'(SLA_DAT_DEPTH);
     end else begin
-      owe_req_q <= owe_req_q + OweW'(req_done) - return_req;
+      owe_req_q <= owe_req_next;
       owe_snp_q <= owe_snp_q + OweW'(snp_answered) - return_snp;
       owe_rsp_q <= owe_rsp_q + rsp_freed - return_rsp;
       owe_dat_q <= owe_dat_q + OweW'(dat_pop) - return_dat;

@@ -58,6 +58,7 @@ module bnc_top
   bnc_amap_if amap_uc ();
 
   bnc_sreq_if sla_rrt_req ();
+  bnc_wb_token_if sla_rrt_token ();
   bnc_rrt_look_if sla_rrt_look ();
   bnc_sreq_if sla_ucm_req ();
   bnc_scmp_if rrt_cmp ();
@@ -183,6 +184,7 @@ module bnc_top
       .cfg(cfg),
       .amap(amap_sock),
       .rrt_req(sla_rrt_req),
+      .rrt_token(sla_rrt_token),
       .rrt_look(sla_rrt_look),
       .ucm_req(sla_ucm_req),
       .rrt_cmp(rrt_cmp),
@@ -257,6 +259,7 @@ module bnc_top
       .rst_n(rst_n),
       .cfg(cfg),
       .req(sla_rrt_req),
+      .wb_token(sla_rrt_token),
       .look(sla_rrt_look),
       .cmp(rrt_cmp),
       .fab_req(rrt_fab_req),

@@ -55,7 +55,8 @@ module tb_rrt;
   // Print the open entries when the run stops
   function automatic void dump_entries();
     $display("  %0d polls issued, the last at cycle %0d", polls_issued, last_poll_cycle);
-    $display("  recall tokens %0d, socket requests queued %0d", u_dut.tokens_q, req_queue.size());
+    $display("  recall tokens %0d, reserved %0d, socket requests queued %0d", u_dut.tokens_q,
+             u_dut.reserved_q, req_queue.size());
     $display("  resolve valid %0b kind %s line %0d op %s, bubble pick %0b entry %0d, polls wanted %b",
              u_dut.res_valid_q, u_dut.res_item_q.kind.name(), line_index(u_dut.res_item_q.line),
              u_dut.res_item_q.opcode.name(), u_dut.u_dirq.pick_valid_q, u_dut.u_dirq.pick_idx_q,
@@ -91,6 +92,7 @@ module tb_rrt;
 
   bnc_cfg_if cfg ();
   bnc_sreq_if req ();
+  bnc_wb_token_if wb_token ();
   bnc_rrt_look_if look ();
   bnc_scmp_if cmp ();
   bnc_pkt_if fab_req ();
@@ -108,6 +110,7 @@ module tb_rrt;
       .rst_n  (rst_n),
       .cfg    (cfg),
       .req    (req),
+      .wb_token(wb_token),
       .look   (look),
       .cmp    (cmp),
       .fab_req(fab_req),
@@ -293,6 +296,50 @@ module tb_rrt;
 
   bit drive_at_reset_exit = 0;
 
+  // ---------------------------------------------------------------------
+  // Writeback tokens, reserved as the link agent does: one for each queued
+  // WbMtoI and token_spare more for REQ credits the socket would hold
+  // ---------------------------------------------------------------------
+
+  int token_spare = 0;
+  int tokens_held = 0;
+  int tokens_given_back = 0;
+  bit token_give_random = 0;
+  logic token_ask_q = 1'b0;
+  logic token_give_back_q = 1'b0;
+
+  assign wb_token.ask = token_ask_q;
+  assign wb_token.give_back = token_give_back_q;
+
+  function automatic int queued_wb();
+    int count = 0;
+    foreach (req_queue[i]) if (req_queue[i].op == SL_WB_MTOI) count++;
+    return count;
+  endfunction
+
+  // Decide on the falling edge, when the request queue has settled
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      token_ask_q <= 1'b0;
+      token_give_back_q <= 1'b0;
+    end else begin
+      automatic int waiting = queued_wb();
+      automatic bit give = (tokens_held > waiting + token_spare) ||
+          (token_give_random && (tokens_held > waiting) && ($urandom_range(15) == 0));
+      if (give) begin
+        tokens_held--;
+        tokens_given_back++;
+      end
+      token_give_back_q <= give;
+      token_ask_q <= !give && (tokens_held < waiting + token_spare);
+    end
+  end
+
+  // The queued WbMtoI at the head holds the oldest reservation
+  function automatic bit wb_covered();
+    return tokens_held > 0;
+  endfunction
+
   // Offer every request as soon as its lookup has left, for directed streams,
   // or hold requests back after their lookups
   bit req_steady = 0;
@@ -300,9 +347,14 @@ module tb_rrt;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      req_valid_q <= drive_at_reset_exit && (req_queue.size() != 0);
+      tokens_held = 0;
+      req_valid_q <= drive_at_reset_exit && (req_queue.size() != 0) &&
+          (req_queue[0].op != SL_WB_MTOI);
       if (req_queue.size() != 0) req_head <= req_queue[0];
     end else begin
+      tokens_held += int'(wb_token.ask && wb_token.grant);
+      if (req_valid_q && req.ready && req.opcode == SL_WB_MTOI) tokens_held--;
+      if (tokens_held < 0) fail("WbMtoI taken without a reserved token");
       if (req_valid_q && req.ready) begin
         if (first_req_cycle < 0) first_req_cycle = cycle;
         void'(req_queue.pop_front());
@@ -310,6 +362,7 @@ module tb_rrt;
       end
       if (!(req_valid_q && !req.ready)) begin
         if (!req_hold && (req_queue.size() != 0) && (req_queue[0].look_cycle >= 0) &&
+            (req_queue[0].op != SL_WB_MTOI || wb_covered()) &&
             (cycle - req_queue[0].look_cycle >= 2) && (req_steady || ($urandom_range(3) != 0))) begin
           req_valid_q <= 1'b1;
           req_head <= req_queue[0];

@@ -2138,12 +2138,31 @@ task automatic case_wb_bound();
   pkt_t puts[$];
   pkt_t put;
   int start;
+  int waits = 0;
   bit done;
   $display("case wb-bound: WbMtoIs completed within the first response bound with every writeback entry waiting");
   req_steady = 1;
-  for (int line = 0; line <= WB_ENTRIES; line++) begin
+  token_spare = 1;
+  for (int line = 0; line <= WB_ENTRIES + 2; line++) begin
     establish(line, SL_RD_OWN);
     auto_home = 0;
+
+    // Send the WbMtoI on a REQ credit, which the link agent returns only
+    // with a token reserved. With none left, the home answers the oldest
+    // PutM, as it would after a while.
+    start = cycle;
+    while (tokens_held <= queued_wb()) begin
+      @(posedge clk);
+      if (cycle - start == 100) begin
+        $display("  no token for WbMtoI %0d with %0d writebacks waiting, WbAck to line %0d",
+                 line + 1, puts.size(), line_index(line_of(puts[0].hdr.addr)));
+        if (puts.size() < WB_ENTRIES - 1)
+          fail($sformatf("no token reserved with %0d writebacks waiting", puts.size()));
+        respond(F_WB_ACK, puts.pop_front());
+        waits++;
+        start = cycle;
+      end
+    end
     tag = new_tag();
     start = cycle;
     sock_issue(SL_WB_MTOI, line, tag);
@@ -2163,12 +2182,14 @@ task automatic case_wb_bound();
                      cycle - start, SL_FIRST_RSP_BOUND));
     end
     wait_cmp(tag, c);
-    $display("  WbMtoI %0d of %0d completed %0d cycles after it was queued", line + 1, WB_ENTRIES + 1,
+    $display("  WbMtoI %0d of %0d completed %0d cycles after it was queued", line + 1, WB_ENTRIES + 3,
              cycle - start);
     wait_pkt(F_PUTM, line, put);
     puts.push_back(put);
   end
+  if (waits == 0) fail("the writeback entries never ran out of tokens");
   foreach (puts[i]) respond(F_WB_ACK, puts[i]);
+  token_spare = 0;
   wait_idle(2000);
 endtask
 
@@ -2406,8 +2427,12 @@ initial begin
       reads_sent   = 0;
       remote_reads = 0;
       look_random = 1;
+      token_spare = 4;
+      token_give_random = 1;
       run_random(test_name == "rrt_random_128" ? 6000 : 3000, 1'b1);
       look_random = 0;
+      token_spare = 0;
+      token_give_random = 0;
       check_drained();
     end
   end

@@ -26,6 +26,7 @@ module tb_sla;
   bnc_cfg_if cfg ();
   bnc_amap_if amap ();
   bnc_sreq_if rrt_req ();
+  bnc_wb_token_if rrt_token ();
   bnc_rrt_look_if rrt_look ();
   bnc_sreq_if ucm_req ();
   bnc_scmp_if rrt_cmp ();
@@ -53,6 +54,7 @@ module tb_sla;
       .cfg        (cfg),
       .amap       (amap),
       .rrt_req    (rrt_req),
+      .rrt_token  (rrt_token),
       .rrt_look   (rrt_look),
       .ucm_req    (ucm_req),
       .rrt_cmp    (rrt_cmp),
@@ -111,6 +113,8 @@ module tb_sla;
   int     snoop_delay = -1;  // cycles the home takes to answer a socket snoop, random if negative
   bit     snoop_any_order = 0;  // home answers socket snoops in the order they fall due
   bit     rrt_refuse_reads = 0;  // remote tracker takes no read, as with every entry busy
+  int     token_grant_percent = 100;  // readiness of the remote tracker for token reservations
+  int     tokens_reserved = 0;  // writeback tokens the link agent holds, as seen at the port
   int     rsp_hold_max = 0;  // socket frees each RSP buffer up to this many cycles late
   bit     flip_use_once = 0;  // tracker turns an offered shared grant into a use-once grant
   int     use_once_flips = 0;
@@ -935,6 +939,11 @@ module tb_sla;
   assign rrt_req.ready = rrt_ready_draw
       && !(rrt_refuse_reads && rrt_req.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE});
 
+  // The remote tracker grants writeback tokens at random
+  logic token_grant_draw = 1'b0;
+
+  assign rrt_token.grant = token_grant_draw;
+
   bit snp_started = 0;
 
   // Cycles the current tracker completion has been offered
@@ -979,6 +988,7 @@ module tb_sla;
 
     // Trackers take requests
     rrt_ready_draw <= chance(ready_percent) && chance(rrt_ready_percent);
+    token_grant_draw <= chance(token_grant_percent);
     ucm_req.ready <= chance(ready_percent);
 
     // Tracker completions
@@ -1173,6 +1183,13 @@ module tb_sla;
         tracker_accept(1, ucm_req.opcode, ucm_req.tag, ucm_req.addr, ucm_req.has_data,
                        ucm_req.buffer);
       if (rrt_req.valid && rrt_req.home != 5'd2) fail("wrong home on a coherent request");
+
+      // Track the writeback tokens reserved at the port
+      if (rrt_req.valid && rrt_req.opcode == SL_WB_MTOI && tokens_reserved == 0)
+        fail("WbMtoI offered to the remote tracker without a reserved token");
+      tokens_reserved += int'(rrt_token.ask && rrt_token.grant) - int'(rrt_token.give_back)
+          - int'(rrt_req.valid && rrt_req.ready && rrt_req.opcode == SL_WB_MTOI);
+      if (tokens_reserved < 0) fail("writeback token given back or spent without a reservation");
       if (rrt_cmp.valid && rrt_cmp.ready) begin
         rrt_sent_wait.push_back(rrt_current);
         rrt_presenting = 0;

@@ -57,6 +57,7 @@ task automatic model_reset();
   compack_line.delete();
   err_seen.delete();
   for (int tag = 0; tag < int'(SocketTags); tag++) cmp_waiting[tag] = 1'b0;
+  tokens_reserved = 0;
 endtask
 
 task automatic apply_reset(input int cycles, input bit keep_running);

@@ -1,0 +1,11 @@
+// Writeback tokens reserved by the link agent
+
+interface bnc_wb_token_if;
+  // Reserve one token (valid and ready), and give one back unused (pulse)
+  logic ask;
+  logic grant;
+  logic give_back;
+
+  modport agent(output ask, input grant, output give_back);
+  modport tracker(input ask, output grant, input give_back);
+endinterface
