@@ -738,6 +738,18 @@ CompAck bound is met in the worst case.
 Error lines go ahead of deferred data, so a socket that sends a stream of
 refused reads delays its own deferred responses.
 
+The link agent reserves an RRT writeback token for every REQ credit that the
+socket holds unused and for every WbMtoI between the receive decode and the
+RRT, and returns a REQ credit only while the reservations cover it. Any other
+request gives its reservation back when it is decoded, and a WbMtoI spends
+its own when the RRT takes it. The link agent asks the RRT for one token at a
+time over a valid and ready pair. It aims to hold a token for each of the
+socket's unused credits, the WbMtoIs in dispatch and the credits owed, plus
+two spares (``SLA_TOKEN_SPARE``), and gives back one token a cycle above that,
+so it never holds more than 10. The spares let a credit that falls due be
+returned at once, while the RRT has tokens to spare, instead of a cycle
+after its own token is granted.
+
 Dispatch has two lanes, each in request order. RdShared, RdOwn and Upgrade
 for the RRT take one lane, and every other request (WbMtoI, Evict, the
 uncached operations, IntMsg and refused requests) takes the other, together
@@ -1958,6 +1970,14 @@ and the data is dropped, because the home has lost the line. A request entry is 
 deferred response, which may be before the response is sent. The link
 agent's CompAck table then holds the line for the snoop engine.
 
+Free writeback and recall entries are counted as tokens. A read takes one
+while its directory allocation may evict a line, because the victim's recall
+needs an entry, and gives it back once its way is secured without a victim.
+The link agent holds tokens reserved for its WbMtoIs (see "Socket link
+agent"). The RRT grants a reservation only while two tokens are free, which
+keeps one for recalls. A WbMtoI spends its reservation when it is taken, and
+the RRT never refuses one for want of a writeback entry.
+
 A recall entry that is ready to snoop the socket is picked a cycle ahead into
 a request register, and the recall snoop leaves for the snoop engine from
 that register.
@@ -2240,6 +2260,10 @@ on anything that the home can hold.
        for the WbAck, the ISE serving the forward that a stale WbAck
        implies, RRT pool buffers of sent requests and writebacks (recall)
      - RRT request entries, new socket requests
+   * - Socket REQ credits
+     - The link agent's write buffer stock, a free RRT writeback and recall
+       entry beyond the one kept for recalls
+     - RRT request entries, HT
    * - REQ ingress and HT request entries
      - EXD banks, eviction buffer, socket responses, FWD and RSP egress, the
        pool, and a remote owner's parked forward

@@ -357,6 +357,15 @@ holds four buffers of each kind, so the socket never holds more than four
 unused REQ credits, and the REQ offer rises to four only as the buffers are
 gathered after ``STATUS.ENABLED``.
 
+In the same way, the controller returns a REQ credit only while it keeps one
+of its 16 writeback and recall entries free for every REQ credit that the
+socket holds unused and for every WbMtoI that has arrived and has not yet
+taken its entry. A WbMtoI therefore never waits for an entry, and its Cmp
+meets ``SL_FIRST_RSP_BOUND`` however long the homes take to answer earlier
+writebacks. While the socket's writebacks wait for WbAck, the REQ offer falls
+with the free entries, and no REQ credit is returned while 15 of the 16
+entries are busy.
+
 A snoop's SNP credit becomes due when the controller answers the snoop,
 not when it leaves the receive buffer, so the four SNP credits also bound
 the socket snoops open at the controller. The credit is returned three
