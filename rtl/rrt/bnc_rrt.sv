@@ -234,7 +234,8 @@ module bnc_rrt
   logic              reserved_any_q;
   logic              token_reserve;
 
-  // Reserve as a WbMtoI took a token before, keeping one for recalls
+  // Grant a reservation only while two tokens are free, which keeps one for
+  // recalls
   assign wb_token.grant = rst_n && tokens_two_q;
   assign token_reserve = wb_token.ask && wb_token.grant;
 
