@@ -363,8 +363,9 @@ socket holds unused and for every WbMtoI that has arrived and has not yet
 taken its entry. A WbMtoI therefore never waits for an entry, and its Cmp
 meets ``SL_FIRST_RSP_BOUND`` however long the homes take to answer earlier
 writebacks. While the socket's writebacks wait for WbAck, the REQ offer falls
-with the free entries, and no REQ credit is returned while 15 of the 16
-entries are busy.
+with the free entries. At most 15 WbMtoIs can be waiting for WbAck at once,
+because one entry is kept for recalls, and while 15 wait no REQ credit is
+returned.
 
 A snoop's SNP credit becomes due when the controller answers the snoop,
 not when it leaves the receive buffer, so the four SNP credits also bound

@@ -195,7 +195,7 @@ node.
 - The RRT's writeback poll waits until every victim that left the directory before the writeback's check has met the line CAM. The order that needs the wait is reached only in the unit testbench, whose directory stand-in answers in one cycle for that case (`rrt_directed` case `poll-behind-victims`, which loses the line on a copy without the wait). At the directory's six cycles it needs about 22 victims answered in a row against 15 free recall tokens, which no top-level test reaches. The case reads the tracker's retry counter and bubble flags to confirm the order, so a change of the tracker's timing can make it fail loudly without a fault.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
 - A WbMtoI's Cmp waits for its writeback check in the remote-line directory, so with `DIR_BANKS` 1 and one directory set in heavy use it can miss `SL_FIRST_RSP_BOUND`, although "Interface" asks for the Cmp as soon as the data is held. The check queues behind the tracker's other accesses to the same row, which the bank serves about once every 12 cycles while it alternates with the snoop engine's marks and updates. `top_one_cross_set_stress`, `top_one_cross_wb_stale` and `top_one_cross_compack_recall` fail on it and are listed in `dv/known_fail.txt`. In each traced stop the WbMtoI had a free writeback entry, recall tokens and its data buffer. Sending the Cmp when the entry opens changes how a forward that meets a writeback under check is served, and was not built.
-- A socket REQ credit is returned only with one of the RRT's writeback tokens reserved for it ("Interface", Link credits), which keeps every WbMtoI's Cmp within `SL_FIRST_RSP_BOUND` while the writeback entries wait for slow homes (`rrt_wb_bound`, `top_one_high_wb_behind_writebacks`). The socket's other requests bear the cost: while its writebacks wait for WbAck the socket gets fewer REQ credits, and none while 15 of the 16 writeback and recall entries are busy, so its reads wait at the socket too. No test measures that cost. `top_one_req_throughput` gave 0.476 remote reads per cycle with the change and 0.477 without it. An Evict takes no token and still needs a free request entry.
+- A socket REQ credit is returned only with one of the RRT's writeback tokens reserved for it ("Interface", Link credits), which keeps every WbMtoI's Cmp within `SL_FIRST_RSP_BOUND` while the writeback entries wait for slow homes (`rrt_wb_bound`, `top_one_high_wb_behind_writebacks`). The socket's other requests bear the cost: while its writebacks wait for WbAck the socket gets fewer REQ credits, and none while 15 of its WbMtoIs wait for WbAck (the most there can be), so its reads wait at the socket too. No test measures that cost. `top_one_req_throughput` gave 0.476 remote reads per cycle with the change and 0.477 without it. An Evict takes no token and still needs a free request entry.
 - `top_evict_upgrade_before_ptr` and `top_evict_upgrade_after_ptr` reach their crossing by reading new lines of the set until the switch catches the line's Inv, and on seed 1 the line was the first victim. In both orders the Inv has left the home before the Upgrade arrives there (the `_before` case holds the Inv in the switch, the `_after` case delivers it to node 1 and holds its InvAck), so the order in which the Upgrade reaches the home while the victim's Inv is still inside it is left to `top_evict_upgrade_inv_in_home` (seed 1), which holds node 0's FWD credit returns and keeps 9 of the set's ways busy. That test and the H7 reach check of `ht_one_pass` depend on timing, so a timing change can make them fail without a fault; the H7 sweep fixes the node models' answer time for that reason. The `_vec` cases passed on the wide build at `ff6043b` with the earlier set-up, which held busy ways instead of refilling the set, and have not been run with the new one.
 - `top_random_full_dir` prints each home's new lines and evictions and the loads checked every 5,000 cycles. Its full length, `top_random_full_dir_long` in `make test-long`, streams its fill for more than the socket's 32,768-cycle completion bound, so that a read held back by the stream is caught, and needs more than 40 minutes of processor time at about 25 to 35 simulated cycles per processor second. Run here on the testbench of `e939516` (seed of its name, the same as before), the fill completed at cycle 41,657 with 13,978 loads checked and none open, and the random phase had reached cycle 76,657 with 16,477 loads checked, 5,455 of its 6,000 random operations completed and no check failed after about 74 minutes of processor time, when this work had to be committed, so its end is still not seen. The CI form (16 sets filled twice, 300 random operations a socket) checks every load and takes about 320 s of processor time. Its working set is almost never drawn twice, so without help a socket can end its operations having sent no Evict (node 0 sent none, also with 600 operations, and the stimulus check failed). In the CI form a core therefore evicts one remote line in five just after loading it. Run on seed of its name, every socket sent 16 to 21 Evicts, 2,701 loads were checked and the test passed. The full length draws no such evictions, and whether every socket sends an Evict there is not known until it is run to its end.
 - The race on a FRESH line changes order far from where a CI form would look, so `top_local_remote_race_fresh` stays at full length in CI. The CI forms of the random tests add an Evict of one remote line in five just after its load, and their full lengths, which draw evictions at random only, run in `make test-long` and were not run on this stimulus.
