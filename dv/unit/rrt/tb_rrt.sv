@@ -313,7 +313,7 @@ module tb_rrt;
 
   function automatic int queued_wb();
     int count = 0;
-    foreach (req_queue[i]) if (req_queue[i].op == SL_WB_MTOI) count++;
+    foreach (req_queue[i]) if (sl_takes_wb_token(req_queue[i].op)) count++;
     return count;
   endfunction
 
@@ -349,11 +349,11 @@ module tb_rrt;
     if (!rst_n) begin
       tokens_held = 0;
       req_valid_q <= drive_at_reset_exit && (req_queue.size() != 0) &&
-          (req_queue[0].op != SL_WB_MTOI);
+          !sl_takes_wb_token(req_queue[0].op);
       if (req_queue.size() != 0) req_head <= req_queue[0];
     end else begin
       tokens_held += int'(wb_token.ask && wb_token.grant);
-      if (req_valid_q && req.ready && req.opcode == SL_WB_MTOI) tokens_held--;
+      if (req_valid_q && req.ready && sl_takes_wb_token(req.opcode)) tokens_held--;
       if (tokens_held < 0) fail("WbMtoI taken without a reserved token");
       if (req_valid_q && req.ready) begin
         if (first_req_cycle < 0) first_req_cycle = cycle;
@@ -362,7 +362,7 @@ module tb_rrt;
       end
       if (!(req_valid_q && !req.ready)) begin
         if (!req_hold && (req_queue.size() != 0) && (req_queue[0].look_cycle >= 0) &&
-            (req_queue[0].op != SL_WB_MTOI || wb_covered()) &&
+            (!sl_takes_wb_token(req_queue[0].op) || wb_covered()) &&
             (cycle - req_queue[0].look_cycle >= 2) && (req_steady || ($urandom_range(3) != 0))) begin
           req_valid_q <= 1'b1;
           req_head <= req_queue[0];

@@ -1185,10 +1185,10 @@ module tb_sla;
       if (rrt_req.valid && rrt_req.home != 5'd2) fail("wrong home on a coherent request");
 
       // Track the writeback tokens reserved at the port
-      if (rrt_req.valid && rrt_req.opcode == SL_WB_MTOI && tokens_reserved == 0)
-        fail("WbMtoI offered to the remote tracker without a reserved token");
+      if (rrt_req.valid && sl_takes_wb_token(rrt_req.opcode) && tokens_reserved == 0)
+        fail("token taker offered to the remote tracker without a reserved token");
       tokens_reserved += int'(rrt_token.ask && rrt_token.grant) - int'(rrt_token.give_back)
-          - int'(rrt_req.valid && rrt_req.ready && rrt_req.opcode == SL_WB_MTOI);
+          - int'(rrt_req.valid && rrt_req.ready && sl_takes_wb_token(rrt_req.opcode));
       if (tokens_reserved < 0) fail("writeback token given back or spent without a reservation");
       if (rrt_cmp.valid && rrt_cmp.ready) begin
         rrt_sent_wait.push_back(rrt_current);
