@@ -2024,26 +2024,35 @@ can clear its Invs or turn its GrantM into DataM.
 A socket snoop is taken from the link agent into an intake register before
 the CAM or any choice sees it, and the link agent's ready comes from that
 register, so the HT takes at most one snoop every other cycle. A fabric
-request may enter the CAM while a snoop waits in the register behind a
-socket write already offered, so the HT orders a snoop and a request for
-one line by their lookups at the export directory port, not by their
-arrival at its two inputs. A registered write block is set by a snoop in
-the link agent's input flop, at the tracker's input or in the intake
-register. A snoop in the input flop is flagged only in its own cycle
-(``sock_snp_arriving``), so the flag holds back a socket write in that
-cycle as well. Both act on the write held in the socket request choice,
-not on the request vector, so that neither fans out to the 96 entries on
-its way to the port. The choice's write flag, an AND-OR of the held entry
-with the registered write requests, meets them in the last gates before
-``sock.req_valid``, and a write held back is passed over so that the choice
-moves on. That flag is the one signal
-from another unit that reaches an output of the HT in the same cycle, and
-"Unit boundaries" names it.
+request may enter the CAM while a snoop waits in the register, so the HT
+orders a snoop and a request for one line by their lookups at the export
+directory port, not by their arrival at its two inputs. A registered write
+block is set by a snoop in the link agent's input flop, at the tracker's
+input or in the intake register. A snoop in the input flop is flagged only
+in its own cycle (``sock_snp_arriving``), so the flag holds back a socket
+write in that cycle as well. Both act on the write held in the socket
+request choice, not on the request vector, so that neither fans out to the
+96 entries on its way to the port. The choice's write flag, an AND-OR of
+the held entry with the registered write requests, meets them in the last
+gates before ``sock.req_valid``, and a write held back is passed over so
+that the choice moves on. That flag is the one signal from another unit
+that reaches an output of the HT in the same cycle, and "Unit boundaries"
+names it.
+
+Once a socket write has been offered, the link agent's handshake does not
+let the HT withdraw it, so the write counts as sent. The registered offer
+flag and the held choice name its entry, which keeps asking for the socket
+even when a snoop of its line is placed behind it in ``RES``. The snoop
+does not take the write's data but waits for its completion, as it would
+behind a write already taken. Snoops of every line still enter the intake
+and the CAM meanwhile, because the socket may keep its only REQ buffer
+until one of its own snoops is answered, and a snoop held back behind a
+write that waits for that buffer would never be answered.
 
 A stream of snoops of other lines could keep the write block set for as
 long as the socket sends them. The HT counts the cycles in which a socket
 write asks while the block holds it back. At ``WRITE_WAIT_LIMIT`` (64) it
-offers no new snoop answer until a socket write is taken, and an answer
+offers no new snoop answer until a socket write is offered, and an answer
 already offered stays offered. The hold acts on the answer choice in the
 same way as the write block on the socket request choice. SNP credits come back only with answers, so
 the socket can send at most four more snoops, which enter their reserved

@@ -838,7 +838,7 @@ a fault of the socket snoop flow control that the intake register keeps.
        always found. Fixed: the link agent returns the credit when the
        tracker answers the snoop. Four open snoops answered quickly can
        still keep the block set, so once a write has waited 64 cycles the
-       tracker holds back new snoop answers until a write is taken.
+       tracker holds back new snoop answers until a write is offered.
      - ``ht_snoop_stream`` (its writes left within 19 cycles, so the
        answer hold itself was not reached), ``answer_hold_a`` and
        ``answer_hold_ends_a``
@@ -847,9 +847,12 @@ The socket write block was worked through a snoop in the link agent's
 input flop, at the tracker's input, in the intake register and in ``RES``
 and ``LNK``, with a write first offered before, during and after each of
 them, and no write is offered after the snoop has arrived. In ``LNK`` the
-line's active entry no longer asks, because ``RES`` set its snoop flag, and
-a write offered earlier keeps the snoop in the intake register until the
-link agent takes the write. A remote request that enters the CAM while the
+line's active entry no longer asks, because ``RES`` set its snoop flag,
+unless its write was offered earlier. Such a write stays offered until the
+link agent takes it, and the snoop waits behind it for its completion
+instead of in the intake register, so snoops of other lines are answered
+while the write waits for a REQ buffer that the socket keeps behind one of
+them (``ht_one_req_credit``). A remote request that enters the CAM while the
 snoop waits is ordered ahead of it by its lookup, and the snoop is still
 placed directly behind the active entry (``ht_snoop_meets_request``). The
 intake takes at most one snoop every other cycle, and a snoop that finds no

@@ -96,16 +96,21 @@ state the write left, without data. The tracker issues no socket write while
 a socket snoop is in the link agent's input flop, waits at the tracker's
 input, is held in its intake register or is being matched against its
 entries, so a write is never issued after the snoop of its line has reached
-the controller. A write offered before the snoop arrived stays offered, and
-the snoop stays in the intake register until the link agent has taken it.
+the controller. A write offered to the link agent before the snoop arrived
+counts as sent. It stays offered until the link agent takes it, and a snoop
+of its line waits behind it for its completion. Snoops are never held back
+for such a write, because the socket may keep its only REQ buffer until one
+of its snoops is answered.
 
 The write block must not last without a bound while the socket keeps
 sending snoops of other lines. Once a socket write has waited 64 cycles
 (``WRITE_WAIT_LIMIT``) behind the block, the tracker offers no new snoop
-answer until a socket write is taken. Because a snoop's SNP credit comes
+answer until a socket write is offered. Because a snoop's SNP credit comes
 back only with its answer, the socket can then send at most four more
 snoops, and the block ends once they have entered their entries. A snoop
-answer that is already offered stays offered.
+answer that is already offered stays offered. The hold ends when the write
+is offered, not when it is taken, because the write may wait there for REQ
+credit that the socket returns only after an answer.
 
 .. list-table:: Serving a socket snoop
    :header-rows: 1

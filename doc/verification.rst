@@ -306,8 +306,10 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
      - Random requests from every node on three seeds, with twenty lines
        in one set so that the directory evicts. The last test adds socket
        snoops, with a socket that holds the home's reads while its own
-       snoop of the line is open and checks that no write is sent while a
-       snoop of its line is unanswered.
+       snoop of the line is open. Every test checks that no write is first
+       offered after a snoop of its line has reached the link agent, and
+       that no snoop is answered while a write of its line waits at the
+       port.
      - written
    * - ``ht_snoop_before_read``
      - A SnpInv served beside a RdOwn while the socket holds the RdOwn's
@@ -341,6 +343,14 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        others half are SnpInv of lines that two nodes share. The WbMtoI
        must reach the socket within 400 cycles of the PutM's acceptance in
        each of six rounds.
+     - written
+   * - ``ht_one_req_credit``
+     - A socket with one REQ buffer keeps the tracker's RdShared of one line
+       in it until its own SnpInv of that line is answered, while the
+       tracker's WbMtoS of another line waits at the port. The SnpInv must
+       be answered within 400 cycles and before the WbMtoS is taken, once
+       alone and once behind a SnpInv of the written line, which is then
+       answered after the write.
      - written
    * - ``fpl_link``
      - Packet layer between two link partners with an independent monitor
@@ -1712,8 +1722,9 @@ Checker modules
        requester. No socket write first offered while a snoop is in the
        link agent's input flop, at the tracker's input, in the intake
        register or in ``RES``, nor a write of the line of a snoop in
-       ``LNK``. No new snoop answer while answers are held for a waiting
-       write, and the hold ends when a write is taken. The response output
+       ``LNK``. No snoop answer while a socket write of its line waits at
+       the port. No new snoop answer while answers are held for a waiting
+       write, and the hold ends when a write is offered. The response output
        register holds exactly the responses taken and not sent, and each
        response to the home reaches its entry in the next cycle.
        A reservation request in flight belongs to a valid entry,

@@ -62,6 +62,7 @@ module bnc_ht_chk
     input logic                        snp_rsp_valid,
     input logic                        snp_rsp_ready,
     input sl_tag_t                     snp_rsp_tag,
+    input pa_t                         snp_rsp_addr,
     input logic                        home_ack,
     input logic                        home_data,
     input logic       [    IndexW-1:0] home_index,
@@ -84,7 +85,7 @@ module bnc_ht_chk
     input fab_op_e                     fab_rsp_opcode,
     input logic       [    IndexW-1:0] fab_rsp_index,
     input logic                        write_waiting,
-    input logic                        write_taken,
+    input logic                        write_offered,
     input logic                        answer_hold,
     input logic                        fab_req_valid,
     input fab_op_e                     fab_req_opcode,
@@ -231,11 +232,23 @@ module bnc_ht_chk
       write_first && lnk_valid && lnk_snoop_q |-> line_of(sock_req_addr) != lines[lnk_index]);
 
   // No new snoop answer is offered while they are held back for a waiting
-  // write, and the hold ends once a write is taken
+  // write, and the hold ends once a write is offered
   answer_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n) answer_hold |-> !snp_rsp_valid);
   answer_hold_ends_a :
-  assert property (@(posedge clk) disable iff (!rst_n) write_taken |=> !answer_hold);
+  assert property (@(posedge clk) disable iff (!rst_n) write_offered |=> !answer_hold);
+
+  // A snoop of a line is never answered while a socket write of that line
+  // waits at the port, so the answer leaves behind the write
+  answer_behind_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_rsp_valid && sock_req_valid && sock_req_has_data && !sock_req_ready |->
+      line_of(snp_rsp_addr) != line_of(sock_req_addr));
+
+  // A snoop enters its entry while a socket write waits at the port
+  snoop_beside_offer_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      snp_take && sock_req_valid && sock_req_has_data && !sock_req_ready);
   // The request intake tells a PutM by its data flag
   putm_has_data_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -607,6 +620,7 @@ bind bnc_ht bnc_ht_chk #(
     .snp_rsp_valid   (sock_snp.rsp_valid),
     .snp_rsp_ready   (sock_snp.rsp_ready),
     .snp_rsp_tag     (sock_snp.rsp_tag),
+    .snp_rsp_addr    (sock_snp.rsp_addr),
     .home_ack        (ev.home_ack),
     .home_data       (ev.home_data),
     .home_index      (ev.home_index),
@@ -629,7 +643,7 @@ bind bnc_ht bnc_ht_chk #(
     .fab_rsp_opcode  (fab_rsp.pkt.hdr.opcode),
     .fab_rsp_index   (fab_rsp.pkt.hdr.home_txn[$clog2(Entries)-1:0]),
     .write_waiting   (u_work.write_waiting),
-    .write_taken     (u_work.write_taken),
+    .write_offered   (u_work.write_offered),
     .answer_hold     (u_work.answer_hold),
     .fab_req_valid   (fab_req.valid),
     .fab_req_opcode  (fab_req.pkt.hdr.opcode),

@@ -105,9 +105,10 @@ module bnc_ht
   bnc_ht_want #(
       .ENTRIES(Entries)
   ) u_want (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .ent  (ent)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write_kept(ev.write_kept),
+      .ent       (ent)
   );
 
   // Entry fields

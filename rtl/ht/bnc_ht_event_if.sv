@@ -129,6 +129,7 @@ interface bnc_ht_event_if
   lb_id_t                     home_buffer;
   logic                       evict_release;
   logic                       write_offer;
+  logic       [  ENTRIES-1:0] write_kept;
 
   modport intake(
       output evict_free_valid,
@@ -189,7 +190,6 @@ interface bnc_ht_event_if
       output dir_way,
       output snp_tag,
       output victim_state,
-      input write_offer,
       input evict_release,
       input release_valid,
       input release_index
@@ -197,6 +197,7 @@ interface bnc_ht_event_if
 
   modport work(
       output write_offer,
+      output write_kept,
       output bypass,
       output decide_valid,
       output decide_index,

@@ -353,7 +353,7 @@ module bnc_ht_intake
   // A PutM is the one fabric request with data, and the flag is quicker to
   // use than the opcode, because it reaches the port ready
   assign req_needs_alloc = !ev.req_pkt.has_data;
-  assign snp_candidate = live && snp_valid_q && snp_free_valid_q && !victim_valid && !ev.write_offer;
+  assign snp_candidate = live && snp_valid_q && snp_free_valid_q && !victim_valid;
   assign req_candidate = live && fab_req.valid && req_free_valid_q && !victim_valid &&
                          (req_needs_alloc ? credit_ok : putm_room_q);
 

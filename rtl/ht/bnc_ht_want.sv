@@ -7,6 +7,7 @@ module bnc_ht_want
 ) (
     input logic                clk,
     input logic                rst_n,
+    input logic  [ENTRIES-1:0] write_kept,
           bnc_ht_entry_if.want ent
 );
 
@@ -48,12 +49,13 @@ module bnc_ht_want
                        !(ent.rsp_pend_next[entry] && ent.rsp_data_next[entry]) &&
                        !ent.data_wait_next[entry] && !ent.snp_pend_next[entry]));
 
-      // Socket requests, writes apart because a snoop can hold them back
+      // Socket requests, writes apart because a snoop can take their data.
+      // A write already offered at the port stays asked for.
       sock_read_d[entry] = run[entry] && ent.sock_pend_next[entry] && !ent.need_reserve_next[entry] &&
                            !ent.need_buffer_next[entry] && !ent.sock_write_next[entry];
       sock_write_d[entry] = run[entry] && ent.sock_pend_next[entry] && !ent.need_reserve_next[entry] &&
                             !ent.need_buffer_next[entry] && ent.sock_write_next[entry] &&
-                            !ent.snoop_behind_next[entry];
+                            (!ent.snoop_behind_next[entry] || write_kept[entry]);
       side_d[entry] = run[entry] && ent.snoop_behind_next[entry] && ent.sock_read_next[entry] &&
                       (ent.sock_pend_next[entry] || ent.sock_wait_next[entry]);
       snp_d[entry] = run[entry] && ent.snp_pend_next[entry] && ent.acks_none_next[entry] &&

@@ -242,7 +242,7 @@ module bnc_ht_work
                            !ent.sock_wait[entry];
       sock_write[entry] = ent.sock_op[entry] inside {SL_WB_MTOI, SL_WB_MTOS};
       ev.drop_write[entry] = run[entry] && ent.sock_pend[entry] && sock_write[entry] &&
-                          ent.snoop_behind[entry];
+                             ent.snoop_behind[entry] && !ev.write_kept[entry];
       ev.work_done[entry] = run[entry] && socket_done[entry] && !ent.rsp_pend[entry] && !ent.fwd_pend[entry] &&
                          ent.inv_mask[entry] == '0 && ent.acks_wait[entry] == '0 && !ent.data_wait[entry] &&
                          !ent.snp_pend[entry] && (!ent.buf_held[entry] || ent.pass_data[entry]) &&
@@ -349,11 +349,10 @@ module bnc_ht_work
 
   assign ev.handover = ev.release_valid && ent.next_valid[ev.release_index];
 
-  // Keep socket writes away from a socket snoop. A write that is already
-  // offered holds the snoop back, and no new write is offered while a snoop
-  // is in the link agent's input flop, waits at the input, is held in the
-  // intake register or resolves, so no write is issued after a snoop of its
-  // line has reached the controller.
+  // Keep socket writes away from a socket snoop. No write is first offered
+  // while a snoop is in the link agent's input flop, waits at the input, is
+  // held in the intake register or resolves, so no write is issued after a
+  // snoop of its line has reached the controller.
   logic block_q;
 
   always_ff @(posedge clk) begin
@@ -371,21 +370,34 @@ module bnc_ht_work
   assign write_block = !ev.write_offer && block_q;
   assign write_hold  = !ev.write_offer && snp_arriving;
 
+  // Keep a write that waits at the port offered. It counts as issued, so a
+  // snoop of its line that enters meanwhile waits behind it for its
+  // completion instead of taking its data. Snoops are not held back for it,
+  // because the socket may keep its only REQ buffer until one is answered.
+  always_comb begin
+    ev.write_kept = '0;
+    if (ev.write_offer) begin
+      ev.write_kept[ev.sock_index] = 1'b1;
+    end
+  end
+
   // Bound the wait of a socket write behind a stream of socket snoops.
   // Once a write has waited WRITE_WAIT_LIMIT cycles, new snoop answers are
-  // held back until a write is taken. SNP credit returns only with an
+  // held back until a write is offered. SNP credit returns only with an
   // answer, so the socket can then send at most its few remaining snoops,
-  // and the block ends once they have entered their entries.
+  // and the block ends once they have entered their entries. The hold ends
+  // at the offer and not at the take, because the socket may keep its REQ
+  // credit until one of its snoops is answered.
   localparam int unsigned WaitW = $clog2(WRITE_WAIT_LIMIT + 1);
 
   logic             write_waiting;
-  logic             write_taken;
+  logic             write_offered;
   logic [WaitW-1:0] write_wait_q;
   logic             answer_hold_q;
   logic             answer_offer_q;
 
   assign write_waiting = |ent.want_sock_write && write_block;
-  assign write_taken   = ev.sock_valid && sock.req_ready && sock.req_has_data;
+  assign write_offered = ev.sock_valid && sock.req_has_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -394,7 +406,7 @@ module bnc_ht_work
       answer_offer_q <= 1'b0;
     end else begin
       answer_offer_q <= sock_snp.rsp_valid && !sock_snp.rsp_ready;
-      if (write_taken || !(|ent.want_sock_write)) begin
+      if (write_offered || !(|ent.want_sock_write)) begin
         write_wait_q  <= '0;
         answer_hold_q <= 1'b0;
       end else if (write_waiting) begin

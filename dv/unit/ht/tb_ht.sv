@@ -286,6 +286,11 @@ module tb_ht;
   bit arrived[line_addr_t];
   bit sock_offer_held;
   bit sock_hold;
+  // One socket REQ buffer, and a request that the socket keeps in it until
+  // its own snoop of the request's line has been answered
+  bit one_credit;
+  bit defer_armed;
+  line_addr_t defer_line;
 
   // A node that sends Upgrade for a line the directory evicts, when the
   // victim is handed back or when its back-invalidation leaves the home
@@ -302,6 +307,15 @@ module tb_ht;
   // ---------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------
+
+  // A snoop of the line is in the link agent's input stage, at the
+  // tracker's input, in its intake or open
+  function automatic bit snoop_reached(input line_addr_t line);
+    foreach (snoop_q[i]) if (line_of(snoop_q[i].addr) == line) return 1'b1;
+    foreach (snoop_taken_q[i]) if (line_of(snoop_taken_q[i].addr) == line) return 1'b1;
+    foreach (snoop_line[t]) if (snoop_line[t] == line) return 1'b1;
+    return 1'b0;
+  endfunction
 
   function automatic key_t key(input int node, input line_addr_t line);
     return {node_t'(node), line};
@@ -1211,6 +1225,10 @@ module tb_ht;
           end
         end
       end
+      if (sock.req_valid && !sock.req_ready && sock.req_opcode inside {SL_WB_MTOS, SL_WB_MTOI} &&
+          line_of(sock.req_addr) == line)
+        fail_now($sformatf("snoop of line %0h answered ahead of the socket write offered for it", line));
+      if (defer_armed && line == defer_line) defer_armed = 1'b0;
       if (sock_snp.rsp_has_data) begin
         stat_snoop_data++;
         if (buf_value[sock_snp.rsp_buffer] != golden[line])
@@ -1229,9 +1247,9 @@ module tb_ht;
     end
 
     // No socket write may be first offered after a snoop of its line has
-    // reached the link agent
+    // reached the link agent. A write offered earlier may be taken later.
     if (sock.req_valid && !sock_offer_held && sock.req_opcode inside {SL_WB_MTOS, SL_WB_MTOI} &&
-        arrived.exists(line_of(sock.req_addr)))
+        (arrived.exists(line_of(sock.req_addr)) || snoop_reached(line_of(sock.req_addr))))
       fail_now("writeback issued after a socket snoop of the line reached the link agent");
     sock_offer_held = sock.req_valid && !sock.req_ready;
 
@@ -1256,11 +1274,6 @@ module tb_ht;
       end else begin
         if (sock.req_opcode == SL_WB_MTOS) stat_wb_s++;
         else stat_wb_i++;
-        if (strict_link) begin
-          foreach (snoop_line[t])
-          if (snoop_line[t] == line)
-            fail_now("writeback sent while a socket snoop of the line is unanswered");
-        end
       end
       job = '{
           op: sock.req_opcode,
@@ -1289,6 +1302,7 @@ module tb_ht;
       if (strict_link && job.op inside {SL_RD_SHARED, SL_RD_OWN}) begin
         foreach (snoop_line[t]) if (snoop_line[t] == job.line) held = 1'b1;
       end
+      if (defer_armed && job.line == defer_line) held = 1'b1;
       if (!held) begin
         if (job.op inside {SL_RD_SHARED, SL_RD_OWN}) begin
           buf_value[job.buffer] = memory[job.line];
@@ -1473,7 +1487,7 @@ module tb_ht;
     end
 
     // Random readiness
-    sock_ready_q <= !sock_hold && rng.chance(ready_percent);
+    sock_ready_q <= !sock_hold && rng.chance(ready_percent) && !(one_credit && sock_q.size() > 0);
     fwd_ready_q  <= rng.chance(ready_percent);
     rsp_ready_q  <= rng.chance(ready_percent);
     snp_ready_q  <= rng.chance(ready_percent);
@@ -2401,6 +2415,77 @@ module tb_ht;
     ready_percent = 80;
   endtask
 
+  // The socket has one REQ buffer and keeps the tracker's RdShared of one
+  // line in it until its own SnpInv of that line is answered. Meanwhile the
+  // tracker offers a WbMtoS of another line, which waits for that buffer.
+  // In round 0 the socket then snoops the held line alone. In round 1 it
+  // first snoops the written line and then the held line. Each SnpInv of
+  // the held line must be answered while the WbMtoS still waits.
+  localparam int CREDIT_SNOOP_BOUND = 400;
+
+  task automatic one_req_credit();
+    strict_link   = 1'b1;
+    ready_percent = 100;
+    for (int round = 0; round < 2; round++) begin
+      line_addr_t held_line;
+      line_addr_t write_line;
+      longint start;
+      int wb_before;
+      held_line  = line_at(190 + 2 * round, 0);
+      write_line = line_at(191 + 2 * round, 0);
+
+      // Give node 1 the line to be written
+      issue(1, F_RD_OWN, write_line);
+      wait_quiet("owner");
+
+      // Fill the socket's only REQ buffer with a RdShared that it keeps
+      one_credit  = 1'b1;
+      defer_line  = held_line;
+      defer_armed = 1'b1;
+      issue(3, F_RD_SHARED, held_line);
+      start = cycle;
+      while (!(sock_busy.exists(held_line) && sock_busy[held_line])) begin
+        @(posedge clk);
+        if (cycle - start > CREDIT_SNOOP_BOUND) fail_now("RdShared of the held line never reached the socket");
+      end
+
+      // Make the tracker offer a WbMtoS, which the socket cannot take
+      wb_before = stat_wb_s;
+      issue(4, F_RD_SHARED, write_line);
+      start = cycle;
+      while (!(sock.req_valid && sock.req_opcode == SL_WB_MTOS && line_of(sock.req_addr) == write_line))
+      begin
+        @(posedge clk);
+        if (cycle - start > CREDIT_SNOOP_BOUND) fail_now("WbMtoS of the written line never offered");
+      end
+      repeat (20) @(posedge clk);
+      $display("[%0d]   round %0d: WbMtoS of line %0h offered, socket REQ buffer busy", cycle, round,
+               write_line);
+
+      // Snoop, and expect the held line's answer while the write waits
+      if (round == 1) snoop(SL_SNP_INV, write_line);
+      snoop(SL_SNP_INV, held_line);
+      start = cycle;
+      while (defer_armed) begin
+        @(posedge clk);
+        if (cycle - start > CREDIT_SNOOP_BOUND) begin
+          dump_entries();
+          fail_now($sformatf("SnpInv of line %0h not answered within %0d cycles while a WbMtoS waits for the socket's only REQ buffer",
+                             held_line, CREDIT_SNOOP_BOUND));
+        end
+      end
+      $display("[%0d]   round %0d: SnpInv of line %0h answered after %0d cycles", cycle, round,
+               held_line, cycle - start);
+      expect_equal("WbMtoS taken before the answer", stat_wb_s - wb_before, 0);
+      wait_quiet($sformatf("round %0d", round));
+      expect_equal("WbMtoS taken", stat_wb_s - wb_before, 1);
+      expect_equal("node 4 holds the written line", node_of(4, write_line).copy, round == 1 ? CI : CS);
+      one_credit = 1'b0;
+    end
+    strict_link   = 1'b0;
+    ready_percent = 80;
+  endtask
+
   // ---------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------
@@ -2419,6 +2504,8 @@ module tb_ht;
     measure = 1'b0;
     snoop_tag_next = 0;
     sock_hold = 1'b0;
+    one_credit = 1'b0;
+    defer_armed = 1'b0;
     clear_models();
     fab_req.valid      = 1'b0;
     fab_rsp.valid      = 1'b0;
@@ -2450,6 +2537,8 @@ module tb_ht;
       one_pass();
     end else if (test == "ht_snoop_stream") begin
       snoop_stream();
+    end else if (test == "ht_one_req_credit") begin
+      one_req_credit();
     end else if (test == "ht_reset") begin
       line_addr_t lines[$];
       for (int way = 0; way < 20; way++) lines.push_back(line_at(7, way));
