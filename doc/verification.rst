@@ -1386,6 +1386,22 @@ socket snoop completed within ``REQ_COMPLETION_BOUND``.
        open, with the requests behind it. Three node models and the socket's cores read and write 24
        local lines. Every socket snoop must be answered within the
        completion bound, and at least one read must have been held.
+   * - ``top_one_low_snoop_behind_write``
+     - The socket has one REQ buffer and keeps the home tracker's RdShared
+       of a local line in it behind its own SnpInv of that line, which it
+       holds on the link until five WbMtoS of other lines wait behind the
+       buffer, the last at the tracker's port. The SnpInv must be answered
+       within the completion bound, and every read and write must then
+       complete.
+   * - ``top_one_low_req_buffer_late``
+     - The socket has one REQ buffer, returns its credit 0 to 20 cycles
+       after the buffer is freed and holds controller reads behind its own
+       snoops, while its cores and three node models use 12 local and 12
+       remote lines. The test fails unless a read was held, a credit came
+       back late and a snoop reached the tracker's intake while a socket
+       write waited at the port. It passed with stimulus seeds 1 to 9 on
+       the tracker that held snoops back behind a waiting write, so it does
+       not reach the order of ``top_one_low_snoop_behind_write``.
    * - ``top_one_low_home_many_lines``
      - Three node models read, take and write back 28 local lines at a fixed
        fabric latency, three quarters of all operations, while the socket's

@@ -123,6 +123,113 @@ task automatic test_snoop_req_buffers(int buffers);
   if (socket.read_hold_cycles == 0) tb_fail("no controller read met an open socket snoop");
 endtask
 
+// Cycles in which a socket snoop waits in the home tracker's intake while
+// one of the tracker's socket writes waits at its port
+longint unsigned snoop_meets_write;
+
+always @(posedge clk) begin
+  if (rst_n && u_node.u_ht.ev.write_offer && u_node.u_ht.ev.snp_held) snoop_meets_write++;
+end
+
+// The socket has one REQ buffer, returns its credit 0 to 20 cycles after
+// the buffer is freed, and keeps a controller read in it until its own
+// snoop of the read's line is answered. Its cores and the node models use
+// 12 local and 12 remote lines, so the controller's socket writes wait
+// for that buffer while the socket snoops. Every snoop must still be
+// answered within the completion bound.
+task automatic test_req_buffer_late();
+  line_addr_t lines[$];
+  line_addr_t local_lines[$];
+  setup_nodes(TB_NODES);
+  socket.rx_capacity[SL_CH_REQ] = 1;
+  socket.req_return_max = 20;
+  socket.hold_read_behind_snoop = 1;
+  socket.hold_behind_read = 1;
+  watchdog_limit = 2 * REQ_COMPLETION_BOUND;
+  start_machine();
+  tb_note("socket with one REQ buffer returned late holds reads behind its snoops");
+  for (int i = 0; i < 12; i++) begin
+    local_lines.push_back(tb_line(DUT, i));
+    lines.push_back(tb_line(DUT, i));
+    lines.push_back(tb_line(1 + i % (TB_NODES - 1), i));
+  end
+  snoop_meets_write = 0;
+  start_random(1500, lines);
+  drain("mixed traffic");
+  $display("socket: %0d operations, %0d SnpInv and %0d SnpData sent, %0d WbMtoS and %0d WbMtoI received",
+           socket.ops_done, socket.sent_count(SL_SNP_INV), socket.sent_count(SL_SNP_DATA),
+           socket.received_count(SL_WB_MTOS), socket.received_count(SL_WB_MTOI));
+  $display("socket: controller reads held behind a snoop for %0d cycles, %0d REQ credits returned late",
+           socket.read_hold_cycles, socket.req_late);
+  $display("home: a snoop waited in the intake beside a waiting socket write in %0d cycles",
+           snoop_meets_write);
+  if (socket.read_hold_cycles == 0) tb_fail("no controller read met an open socket snoop");
+  if (socket.req_late == 0) tb_fail("no REQ credit was returned late");
+  if (snoop_meets_write == 0) tb_fail("no socket snoop reached the intake while a socket write waited");
+  sweep_lines(lines);
+endtask
+
+// The socket has one REQ buffer and keeps the controller's RdShared of a
+// local line in it behind its own SnpInv of that line, which it holds back
+// on the link until five WbMtoS of other lines wait behind the buffer, the
+// last of them at the home tracker's port. The SnpInv must be answered
+// within the completion bound, and then the read and the writes complete.
+task automatic test_snoop_behind_write();
+  line_addr_t held_line;
+  line_addr_t written[$];
+  tb_cop store;
+  longint unsigned start;
+  setup_nodes(TB_NODES);
+  socket.rx_capacity[SL_CH_REQ] = 1;
+  socket.hold_read_behind_snoop = 1;
+  socket.hold_behind_read = 1;
+  watchdog_limit = REQ_COMPLETION_BOUND;
+  start_machine();
+  held_line = tb_line(DUT, 40);
+  for (int i = 0; i < 5; i++) written.push_back(tb_line(DUT, 41 + i));
+  run_op(2, OP_LOAD, held_line, "node 2 shares the held line");
+  foreach (written[i]) run_op(1, OP_STORE, written[i], "node 1 owns a written line");
+
+  // Queue the socket's SnpInv without sending it
+  socket.tx_hold[SL_CH_SNP] = 1;
+  store = socket.push_op(0, OP_STORE, held_line);
+  start = tb_cycle;
+  while (!socket.get_line(held_line).snoop_out) begin
+    @(posedge clk);
+    if (tb_cycle - start > 1000) tb_fail("the socket did not start its SnpInv");
+  end
+
+  // The controller's RdShared takes the only REQ buffer and stays there
+  void'(fnode(3).push_op(OP_LOAD, held_line));
+  start = tb_cycle;
+  while (socket.read_hold_cycles == 0) begin
+    @(posedge clk);
+    if (tb_cycle - start > 2000) tb_fail("the controller's RdShared was not held behind the SnpInv");
+  end
+
+  // Reads of the owned lines make the home write them to the socket
+  foreach (written[i]) void'(fnode(2).push_op(OP_LOAD, written[i]));
+  start = tb_cycle;
+  while (!u_node.u_ht.ev.write_offer) begin
+    @(posedge clk);
+    if (tb_cycle - start > 4000) tb_fail("no socket write waited at the home tracker's port");
+  end
+  wait_cycles(50);
+  if (!u_node.u_ht.ev.write_offer) tb_fail("the socket write at the home tracker's port was taken");
+  tb_note($sformatf("socket write waiting at the home tracker's port at cycle %0d, SnpInv released",
+                    tb_cycle));
+
+  // Send the SnpInv
+  socket.tx_hold[SL_CH_SNP] = 0;
+  start = tb_cycle;
+  wait_op(store, "socket store behind its held SnpInv");
+  $display("socket store done %0d cycles after its SnpInv was released", tb_cycle - start);
+  drain("held read and waiting writes");
+  if (socket.received_count(SL_WB_MTOS) < 5) tb_fail("the socket received fewer than five WbMtoS");
+  written.push_back(held_line);
+  sweep_lines(written);
+endtask
+
 // Three node models read, take and write back many local lines while the
 // socket's cores use the same lines, at a fixed fabric latency
 task automatic test_home_many_lines();
@@ -503,6 +610,8 @@ task automatic run_link_case(string name_case, output bit found);
   case (name_case)
     "snoop_req_buffer_1": test_snoop_req_buffers(1);
     "snoop_req_buffer_2": test_snoop_req_buffers(2);
+    "req_buffer_late": test_req_buffer_late();
+    "snoop_behind_write": test_snoop_behind_write();
     "home_many_lines": test_home_many_lines();
     "wb_behind_writebacks": test_wb_behind_writebacks();
     "cmp_behind_reads": test_cmp_behind_reads();

@@ -135,6 +135,10 @@ class tb_socket;
   // Return each RSP credit up to this many cycles after its buffer is freed
   int rsp_return_max = 0;
   longint unsigned rsp_due[$];
+  // The same for REQ credits
+  int req_return_max = 0;
+  longint unsigned req_due[$];
+  longint unsigned req_late;
   int first_rsp_bound = SL_FIRST_RSP_BOUND;
   int completion_bound = REQ_COMPLETION_BOUND;
   // Cycles of wire between this model and the controller's ports, each way
@@ -322,6 +326,7 @@ class tb_socket;
     in_beats.delete();
     ctrl_txns.delete();
     rsp_due.delete();
+    req_due.delete();
     held_deferred.delete();
     foreach (current[c]) begin
       current[c] = null;
@@ -1940,7 +1945,12 @@ class tb_socket;
           continue;
         end
         rx_msg_q[channel].delete(i);
-        to_return[channel]++;
+        if (channel == int'(SL_CH_REQ) && req_return_max != 0) begin
+          req_due.push_back(tb_cycle + longint'(rng.range(0, req_return_max)));
+          req_late++;
+        end else begin
+          to_return[channel]++;
+        end
         budget--;
         if (channel == int'(SL_CH_SNP)) begin
           receive_snoop(msg);
@@ -2062,11 +2072,17 @@ class tb_socket;
     else if (link_up && snp_phase_permille != 0 && rng.below(1000) < snp_phase_permille)
       snp_phase_left = rng.range(snp_phase_min, snp_phase_max);
 
-    // Free the RSP credits that have come due
+    // Free the RSP and REQ credits that have come due
     for (int i = 0; i < rsp_due.size(); i++) begin
       if (rsp_due[i] > tb_cycle) continue;
       to_return[SL_CH_RSP]++;
       rsp_due.delete(i);
+      i--;
+    end
+    for (int i = 0; i < req_due.size(); i++) begin
+      if (req_due[i] > tb_cycle) continue;
+      to_return[SL_CH_REQ]++;
+      req_due.delete(i);
       i--;
     end
 

@@ -38,6 +38,8 @@ ONE_TESTS_high := top_one_high_home:home top_one_high_remote:remote top_one_high
 # first-response bounds, merged reads meeting an Inv, APB and replay registers
 ONE_TESTS_low  += top_one_low_snoop_req_buffer_1:snoop_req_buffer_1 \
                   top_one_low_snoop_req_buffer_2:snoop_req_buffer_2 \
+                  top_one_low_req_buffer_late:req_buffer_late \
+                  top_one_low_snoop_behind_write:snoop_behind_write \
                   top_one_low_home_many_lines:home_many_lines \
                   top_one_low_cmp_behind_reads:cmp_behind_reads \
                   top_one_low_rsp_credit_2:rsp_credit_2 top_one_low_merged_read_inv:merged_read_inv \
