@@ -86,6 +86,8 @@ rtl/ht/bnc_ht_decide.sv
 rtl/ht/bnc_ht_entry_if.sv
 rtl/ht/bnc_ht_event_if.sv
 rtl/ht/bnc_ht_send.sv
+rtl/ht/bnc_ht_check.sv
+rtl/ht/bnc_ht_free.sv
 rtl/ht/bnc_ht_intake.sv
 rtl/ht/bnc_ht_work.sv
 rtl/ht/bnc_ht_table.sv

@@ -9,11 +9,12 @@ interface bnc_ht_event_if
 );
 
   // New lines, directory port and answers
-  logic                       evict_free_valid;
   logic                       victim_push;
-  // Queue room is read only by the tracker checker
+  // Queue room and the free eviction entry flag are read only by the
+  // tracker checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                       victim_in_ready;
+  logic                       evict_free_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                       victim_take;
   logic       [  ENTRIES-1:0] res_block;

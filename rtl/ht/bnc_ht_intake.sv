@@ -34,17 +34,11 @@ module bnc_ht_intake
     exd_state_t state;
   } victim_t;
 
-  // Entry ranges
-  logic [ENTRIES-1:0] request_range;
-  logic [ENTRIES-1:0] snoop_range;
-  logic [ENTRIES-1:0] evict_range;
+  // Tracker entries, without the eviction buffer
   logic [ENTRIES-1:0] tracker_range;
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      request_range[entry] = entry < REQ_ENTRIES;
-      snoop_range[entry]   = entry >= SNOOP_BASE && entry < HT_ENTRIES;
-      evict_range[entry]   = entry >= EVICT_BASE;
       tracker_range[entry] = entry < HT_ENTRIES;
     end
   end
@@ -55,97 +49,27 @@ module bnc_ht_intake
   // Free entries, picked a cycle ahead
   // ---------------------------------------------------------------------
 
-  // A pick stays until it is claimed, so an offer that waits keeps its id.
-  // The next pick leaves out the held one and not the claims of this
-  // cycle, so that the search does not wait for the take.
-
   logic                 req_free_valid_q;
   index_t               req_free_q;
   logic                 snp_free_valid_q;
   index_t               snp_free_q;
   index_t               evict_free_q;
   logic   [ENTRIES-1:0] claim_vec;
-  logic   [ENTRIES-1:0] req_pick_mask;
-  logic   [ENTRIES-1:0] snp_pick_mask;
-  logic   [ENTRIES-1:0] evict_pick_mask;
-  logic                 req_free_found;
-  index_t               req_free_index;
-  logic                 snp_free_found;
-  index_t               snp_free_index;
-  logic                 evict_free_found;
-  index_t               evict_free_index;
 
-  // verilator lint_off UNUSEDSIGNAL
-  logic   [ENTRIES-1:0] req_free_onehot;
-  logic   [ENTRIES-1:0] snp_free_onehot;
-  logic   [ENTRIES-1:0] evict_free_onehot;
-  // verilator lint_on UNUSEDSIGNAL
-
-  always_comb begin
-    req_pick_mask   = '0;
-    snp_pick_mask   = '0;
-    evict_pick_mask = '0;
-    if (req_free_valid_q) begin
-      req_pick_mask[req_free_q] = 1'b1;
-    end
-    if (snp_free_valid_q) begin
-      snp_pick_mask[snp_free_q] = 1'b1;
-    end
-    if (ev.evict_free_valid) begin
-      evict_pick_mask[evict_free_q] = 1'b1;
-    end
-  end
-
-  bnc_ffs #(
-      .N(ENTRIES)
-  ) u_req_free (
-      .request(~ent.valid & ~req_pick_mask & request_range),
-      .found  (req_free_found),
-      .onehot (req_free_onehot),
-      .index  (req_free_index)
+  bnc_ht_free #(
+      .ENTRIES(ENTRIES)
+  ) u_free (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .entry_valid(ent.valid),
+      .claim      (claim_vec),
+      .req_valid  (req_free_valid_q),
+      .req_index  (req_free_q),
+      .snoop_valid(snp_free_valid_q),
+      .snoop_index(snp_free_q),
+      .evict_valid(ev.evict_free_valid),
+      .evict_index(evict_free_q)
   );
-
-  bnc_ffs #(
-      .N(ENTRIES)
-  ) u_snp_free (
-      .request(~ent.valid & ~snp_pick_mask & snoop_range),
-      .found  (snp_free_found),
-      .onehot (snp_free_onehot),
-      .index  (snp_free_index)
-  );
-
-  bnc_ffs #(
-      .N(ENTRIES)
-  ) u_evict_free (
-      .request(~ent.valid & ~evict_pick_mask & evict_range),
-      .found  (evict_free_found),
-      .onehot (evict_free_onehot),
-      .index  (evict_free_index)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      req_free_valid_q    <= 1'b0;
-      req_free_q          <= '0;
-      snp_free_valid_q    <= 1'b0;
-      snp_free_q          <= '0;
-      ev.evict_free_valid <= 1'b0;
-      evict_free_q        <= '0;
-    end else begin
-      if (!req_free_valid_q || claim_vec[req_free_q]) begin
-        req_free_valid_q <= req_free_found;
-        req_free_q       <= req_free_index;
-      end
-      if (!snp_free_valid_q || claim_vec[snp_free_q]) begin
-        snp_free_valid_q <= snp_free_found;
-        snp_free_q       <= snp_free_index;
-      end
-      if (!ev.evict_free_valid || claim_vec[evict_free_q]) begin
-        ev.evict_free_valid <= evict_free_found;
-        evict_free_q        <= evict_free_index;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------
   // Directory answer, registered before any use
@@ -590,35 +514,23 @@ module bnc_ht_intake
   // Address check
   // ---------------------------------------------------------------------
 
-  logic   amap_p1_valid_q;
-  index_t amap_p1_index_q;
-  node_t  amap_p1_node_q;
-  node_t  amap_p2_node_q;
-
-  // Look up every request offered, taken or not. The map is a plain
-  // pipeline, so the result two cycles after the take is the take's own.
-  assign amap.lookup_valid = fab_req.valid;
-  assign amap.lookup_addr  = ev.req_pkt.hdr.addr;
-  assign amap.lookup_src   = ev.req_pkt.hdr.src;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      amap_p1_valid_q <= 1'b0;
-      ev.check_valid  <= 1'b0;
-    end else begin
-      amap_p1_valid_q <= ev.cam_take && !ev.cam_snoop;
-      ev.check_valid  <= amap_p1_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    amap_p1_index_q <= ev.cam_index;
-    amap_p1_node_q  <= ev.req_pkt.hdr.src;
-    ev.check_index  <= amap_p1_index_q;
-    amap_p2_node_q  <= amap_p1_node_q;
-  end
-
-  assign ev.check_bad = amap.result_status != AMAP_LOCAL;
+  bnc_ht_check #(
+      .ENTRIES(ENTRIES)
+  ) u_check (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .request_valid(fab_req.valid),
+      .request_addr (ev.req_pkt.hdr.addr),
+      .request_src  (ev.req_pkt.hdr.src),
+      .take         (ev.cam_take && !ev.cam_snoop),
+      .take_index   (ev.cam_index),
+      .check_line   (ent.lines[ev.check_index]),
+      .check_valid  (ev.check_valid),
+      .check_index  (ev.check_index),
+      .check_bad    (ev.check_bad),
+      .amap         (amap),
+      .err          (err)
+  );
 
   // Cancel a refused request's lookup, which left two cycles ago
   assign exd_ctl.cancel_valid = ev.check_valid && ev.check_bad;
@@ -631,36 +543,6 @@ module bnc_ht_intake
       exd_ctl.clear_mask[TrackerW'(ev.release_index)] = 1'b1;
     end
   end
-
-  // Log a refused request
-  logic                  err_valid_q;
-  pa_t                   err_addr_q;
-  logic [APB_DATA_W-1:0] err_detail_q;
-  logic                  home_req_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid_q <= 1'b0;
-      home_req_q  <= 1'b0;
-    end else begin
-      err_valid_q <= ev.check_valid && ev.check_bad;
-      home_req_q  <= ev.cam_take && !ev.cam_snoop;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    err_addr_q <= pa_of(ent.lines[ev.check_index]);
-    err_detail_q <= (APB_DATA_W'(amap.result_status)) | (APB_DATA_W'(amap_p2_node_q) << 8) |
-                    (APB_DATA_W'(1) << 16);
-  end
-
-  assign err.err_valid = err_valid_q;
-  assign err.err_class = ERR_DECODE;
-  assign err.err_addr = err_addr_q;
-  assign err.err_detail = err_detail_q;
-
-  // The export directory counts its own evictions
-  assign err.event_pulse = EVENTS'(home_req_q) << EV_HOME_REQ;
 
   // ---------------------------------------------------------------------
   // Directory answers
@@ -695,8 +577,8 @@ module bnc_ht_intake
   // Ports read only in part
   // verilator lint_off UNUSEDSIGNAL
   logic unused_ports;
-  assign unused_ports = ^{exd.rsp_marked, exd.rsp_full, amap.result_valid, amap.result_home, amap.result_uncached,
-                          sock_snp.req_has_data, sock_snp.req_buffer, victim_count};
+  assign unused_ports = ^{exd.rsp_marked, exd.rsp_full, sock_snp.req_has_data, sock_snp.req_buffer,
+                          victim_count};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
