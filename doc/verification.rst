@@ -306,8 +306,10 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
      - Random requests from every node on three seeds, with twenty lines
        in one set so that the directory evicts. The last test adds socket
        snoops, with a socket that holds the home's reads while its own
-       snoop of the line is open and checks that no write is sent while a
-       snoop of its line is unanswered.
+       snoop of the line is open. Every test checks that no write is first
+       offered after a snoop of its line has reached the link agent, and
+       that no snoop is answered while a write of its line waits at the
+       port.
      - written
    * - ``ht_snoop_before_read``
      - A SnpInv served beside a RdOwn while the socket holds the RdOwn's
@@ -341,6 +343,14 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        others half are SnpInv of lines that two nodes share. The WbMtoI
        must reach the socket within 400 cycles of the PutM's acceptance in
        each of six rounds.
+     - written
+   * - ``ht_one_req_credit``
+     - A socket with one REQ buffer keeps the tracker's RdShared of one line
+       in it until its own SnpInv of that line is answered, while the
+       tracker's WbMtoS of another line waits at the port. The SnpInv must
+       be answered within 400 cycles and before the WbMtoS is taken, once
+       alone and once behind a SnpInv of the written line, which is then
+       answered after the write.
      - written
    * - ``fpl_link``
      - Packet layer between two link partners with an independent monitor
@@ -1376,6 +1386,22 @@ socket snoop completed within ``REQ_COMPLETION_BOUND``.
        open, with the requests behind it. Three node models and the socket's cores read and write 24
        local lines. Every socket snoop must be answered within the
        completion bound, and at least one read must have been held.
+   * - ``top_one_low_snoop_behind_write``
+     - The socket has one REQ buffer and keeps the home tracker's RdShared
+       of a local line in it behind its own SnpInv of that line, which it
+       holds on the link until five WbMtoS of other lines wait behind the
+       buffer, the last at the tracker's port. The SnpInv must be answered
+       within the completion bound, and every read and write must then
+       complete.
+   * - ``top_one_low_req_buffer_late``
+     - The socket has one REQ buffer, returns its credit 0 to 20 cycles
+       after the buffer is freed and holds controller reads behind its own
+       snoops, while its cores and three node models use 12 local and 12
+       remote lines. The test fails unless a read was held, a credit came
+       back late and a snoop reached the tracker's intake while a socket
+       write waited at the port. It passed with stimulus seeds 1 to 9 on
+       the tracker that held snoops back behind a waiting write, so it does
+       not reach the order of ``top_one_low_snoop_behind_write``.
    * - ``top_one_low_home_many_lines``
      - Three node models read, take and write back 28 local lines at a fixed
        fabric latency, three quarters of all operations, while the socket's
@@ -1730,8 +1756,9 @@ Checker modules
        requester. No socket write first offered while a snoop is in the
        link agent's input flop, at the tracker's input, in the intake
        register or in ``RES``, nor a write of the line of a snoop in
-       ``LNK``. No new snoop answer while answers are held for a waiting
-       write, and the hold ends when a write is taken. The response output
+       ``LNK``. No snoop answer while a socket write of its line waits at
+       the port. No new snoop answer while answers are held for a waiting
+       write, and the hold ends when a write is offered. The response output
        register holds exactly the responses taken and not sent, and each
        response to the home reaches its entry in the next cycle.
        A reservation request in flight belongs to a valid entry,

@@ -9,11 +9,12 @@ interface bnc_ht_event_if
 );
 
   // New lines, directory port and answers
-  logic                       evict_free_valid;
   logic                       victim_push;
-  // Queue room is read only by the tracker checker
+  // Queue room and the free eviction entry flag are read only by the
+  // tracker checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                       victim_in_ready;
+  logic                       evict_free_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                       victim_take;
   logic       [  ENTRIES-1:0] res_block;
@@ -129,6 +130,7 @@ interface bnc_ht_event_if
   lb_id_t                     home_buffer;
   logic                       evict_release;
   logic                       write_offer;
+  logic       [  ENTRIES-1:0] write_kept;
 
   modport intake(
       output evict_free_valid,
@@ -189,7 +191,6 @@ interface bnc_ht_event_if
       output dir_way,
       output snp_tag,
       output victim_state,
-      input write_offer,
       input evict_release,
       input release_valid,
       input release_index
@@ -197,6 +198,7 @@ interface bnc_ht_event_if
 
   modport work(
       output write_offer,
+      output write_kept,
       output bypass,
       output decide_valid,
       output decide_index,
