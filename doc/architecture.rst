@@ -636,7 +636,7 @@ RRT entry, an offered shared grant changes its state from S to I and becomes
 the use-once grant below. Tag, data and every other field stay the same.
 
 The CompAck table takes each completion of a read when it leaves the link
-agent's input queue, so a line is busy from the moment the RRT hands its
+agent's input queues, so a line is busy from the moment the RRT hands its
 completion over. A forward or a recall waits for every completion of its line
 to be acknowledged. An Inv waits only for those that have started on the
 link (the Cmp, or the first beat of the line, has been placed in a flit) and
@@ -737,6 +737,15 @@ CompAck bound is met in the worst case.
 
 Error lines go ahead of deferred data, so a socket that sends a stream of
 refused reads delays its own deferred responses.
+
+Each tracker hands its completions to two input queues of two entries, one
+for Cmps and one for completions with data, so a Cmp never waits behind a
+line that waits for DAT credit. The order between a tracker's Cmps and its
+completions with data is not kept, because the link keeps no order between
+channels ("Interface", Messages). The tracker's ready comes from the queue
+that the offered completion will enter. A completion that carries data or an
+error needs room in both queues, because whether an error completion is a
+line is known only from the read flag of its tag.
 
 Dispatch has two lanes, each in request order. RdShared, RdOwn and Upgrade
 for the RRT take one lane, and every other request (WbMtoI, Evict, the
@@ -1873,8 +1882,9 @@ Buffers and credits
      - Home tracker requests, home tracker snoop answers
      - 4 each
    * - ``bnc_sla``
-     - Completion input queue per tracker (RRT, UCM), whose lines count as
-       busy in the CompAck table
+     - Completion input queues per tracker (RRT, UCM), one for Cmps and one
+       for completions with data, whose lines count as busy in the CompAck
+       table
      - 2 each
    * - ``bnc_sla``
      - CompAck table, each tag at most once (a completion whose tag is

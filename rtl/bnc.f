@@ -59,6 +59,7 @@ rtl/sla/bnc_sla_stock.sv
 rtl/sla/bnc_sla_rx_data.sv
 rtl/sla/bnc_sla_rx.sv
 rtl/sla/bnc_sla_req.sv
+rtl/sla/bnc_sla_cmp_in.sv
 rtl/sla/bnc_sla_pack.sv
 rtl/sla/bnc_sla_beat_if.sv
 rtl/sla/bnc_sla_stream.sv

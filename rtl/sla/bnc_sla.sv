@@ -67,8 +67,6 @@ module bnc_sla
   logic line_valid;
   sla_first_t line_data;
   logic line_pop;
-  logic rrt_cmp_held;
-  logic ucm_cmp_held;
   logic werr_valid;
   sla_cmp_t werr_data;
   pa_t werr_addr;
@@ -139,14 +137,17 @@ module bnc_sla
   // Completion input queues
   localparam int InRrt = 0;
   localparam int InUcm = 1;
-  localparam int InSlotW = $clog2(SLA_CMP_IN_DEPTH);
   logic [SLA_CMP_INPUTS-1:0] in_valid;
   logic [SLA_CMP_INPUTS-1:0] in_ready;
   sla_cmp_in_t [SLA_CMP_INPUTS-1:0] in_entry;
-  logic [SLA_CMP_INPUTS-1:0] in_head_valid;
-  logic [SLA_CMP_INPUTS-1:0] in_head_ready;
-  sla_cmp_in_t [SLA_CMP_INPUTS-1:0] in_head;
-  logic [SLA_CMP_INPUTS-1:0] in_head_use_once;
+  logic [SLA_CMP_HEADS-1:0] in_head_valid;
+  logic [SLA_CMP_HEADS-1:0] in_head_ready;
+  sla_cmp_in_t [SLA_CMP_HEADS-1:0] in_head;
+  logic [SLA_CMP_HEADS-1:0] in_head_use_once;
+  sla_cmp_t [SLA_CMP_HEADS-1:0] head_data;
+  pa_t [SLA_CMP_HEADS-1:0] head_addr;
+  sl_tag_t [SLA_CMP_HEADS-1:0] head_tag;
+  logic [SLA_CMP_HEADS-1:0] head_held;
   logic [SLA_CAT_WAITS-1:0] cat_wait_valid;
   line_addr_t [SLA_CAT_WAITS-1:0] cat_wait_line;
   logic [SLA_CAT_WAITS-1:0] cat_wait_owned;
@@ -272,10 +273,8 @@ module bnc_sla
       .line_valid      (line_valid),
       .line_data       (line_data),
       .line_pop        (line_pop),
-      .rrt_cmp_tag     (in_head[InRrt].cmp.tag),
-      .ucm_cmp_tag     (in_head[InUcm].cmp.tag),
-      .rrt_cmp_held    (rrt_cmp_held),
-      .ucm_cmp_held    (ucm_cmp_held),
+      .cmp_tag         (head_tag),
+      .cmp_held        (head_held),
       .werr_valid      (werr_valid),
       .werr_data       (werr_data),
       .werr_addr       (werr_addr),
@@ -354,98 +353,42 @@ module bnc_sla
 
   assign cat_inv_query = cat.query_valid && cat.query_inv;
 
-  // Queue tracker completions ahead of the Defer and tag checks. The ready
-  // to the tracker is then a flop, and the checks see only the queue head.
+  // Queue tracker completions ahead of the Defer and tag checks, Cmps and
+  // completions with data apart, so that the ready to the tracker comes from
+  // flops and the checks see only the queue heads
+  logic [SLA_CMP_INPUTS-1:0] in_may_carry_data;
+
+  assign in_may_carry_data[InRrt] = rrt_cmp.has_data || rrt_cmp.error;
+  assign in_may_carry_data[InUcm] = ucm_cmp.has_data || ucm_cmp.error;
+
   for (genvar source = 0; source < SLA_CMP_INPUTS; source++) begin : g_cmp_in
-    // Pushes wait for ready, so the fill level is not needed
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [$clog2(SLA_CMP_IN_DEPTH+1)-1:0] count;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic push;
-    logic pop;
-    logic [SLA_CMP_IN_DEPTH-1:0] line_valid_q;
-    line_addr_t [SLA_CMP_IN_DEPTH-1:0] line_q;
-    logic [SLA_CMP_IN_DEPTH-1:0] owned_q;
-    logic [SLA_CMP_IN_DEPTH-1:0] use_once_q;
-    logic [InSlotW-1:0] write_slot_q;
-    logic [InSlotW-1:0] read_slot_q;
-    line_addr_t arrive_line;
-    logic arrive_acked;
-    logic arrive_owned;
-    logic arrive_use_once;
+    localparam int First = source * SLA_CMP_KINDS;
+    localparam int FirstWait = source * SLA_CMP_IN_WAITS;
 
-    bnc_fifo #(
-        .WIDTH($bits(sla_cmp_in_t)),
-        .DEPTH(SLA_CMP_IN_DEPTH)
-    ) u_queue (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (in_valid[source]),
-        .in_ready (in_ready[source]),
-        .in_data  (in_entry[source]),
-        .out_valid(in_head_valid[source]),
-        .out_ready(in_head_ready[source]),
-        .out_data (in_head[source]),
-        .count    (count)
+    bnc_sla_cmp_in u_in (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .in_valid         (in_valid[source]),
+        .in_ready         (in_ready[source]),
+        .in_entry         (in_entry[source]),
+        .in_may_carry_data(in_may_carry_data[source]),
+        .inv_query        (cat_inv_query),
+        .inv_line         (cat.query_line),
+        .head_valid       (in_head_valid[First+:SLA_CMP_KINDS]),
+        .head_ready       (in_head_ready[First+:SLA_CMP_KINDS]),
+        .head             (in_head[First+:SLA_CMP_KINDS]),
+        .head_use_once    (in_head_use_once[First+:SLA_CMP_KINDS]),
+        .wait_valid       (cat_wait_valid[FirstWait+:SLA_CMP_IN_WAITS]),
+        .wait_line        (cat_wait_line[FirstWait+:SLA_CMP_IN_WAITS]),
+        .wait_owned       (cat_wait_owned[FirstWait+:SLA_CMP_IN_WAITS]),
+        .wait_use_once    (cat_wait_use_once[FirstWait+:SLA_CMP_IN_WAITS])
     );
+  end
 
-    assign push = in_valid[source] && in_ready[source];
-    assign pop = in_head_valid[source] && in_head_ready[source];
-    assign arrive_line = line_of(in_entry[source].addr);
-    assign arrive_acked = in_entry[source].cmp.ack;
-    assign arrive_owned = in_entry[source].cmp.state == MESI_M;
-    assign arrive_use_once = in_entry[source].cmp.state == MESI_I
-        || (cat_inv_query && !arrive_owned && arrive_line == cat.query_line);
-
-    // Shadow the queued lines of reads, because a completion the tracker has
-    // handed over must keep its line busy for the snoop engine until it is in
-    // the table. An Inv for the line marks a shared grant use-once instead.
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        line_valid_q <= '0;
-        use_once_q   <= '0;
-        write_slot_q <= '0;
-        read_slot_q  <= '0;
-      end else begin
-        for (int slot = 0; slot < SLA_CMP_IN_DEPTH; slot++) begin
-          if (cat_inv_query && line_valid_q[slot] && !owned_q[slot]
-              && line_q[slot] == cat.query_line) begin
-            use_once_q[slot] <= 1'b1;
-          end
-        end
-        if (pop) begin
-          line_valid_q[read_slot_q] <= 1'b0;
-          read_slot_q <= read_slot_q + 1'b1;
-        end
-        if (push) begin
-          line_valid_q[write_slot_q] <= arrive_acked;
-          use_once_q[write_slot_q] <= arrive_use_once;
-          write_slot_q <= write_slot_q + 1'b1;
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (push) begin
-        line_q[write_slot_q]  <= arrive_line;
-        owned_q[write_slot_q] <= arrive_owned;
-      end
-    end
-
-    assign in_head_use_once[source] = line_valid_q[read_slot_q] && use_once_q[read_slot_q];
-
-    // Report the queued lines and the one offered, taken or not, because the
-    // tracker may hand it over after a snoop engine query
-    for (genvar slot = 0; slot < SLA_CMP_IN_DEPTH; slot++) begin : g_slot
-      assign cat_wait_valid[source*(SLA_CMP_IN_DEPTH+1)+slot] = line_valid_q[slot];
-      assign cat_wait_line[source*(SLA_CMP_IN_DEPTH+1)+slot] = line_q[slot];
-      assign cat_wait_owned[source*(SLA_CMP_IN_DEPTH+1)+slot] = owned_q[slot];
-      assign cat_wait_use_once[source*(SLA_CMP_IN_DEPTH+1)+slot] = use_once_q[slot];
-    end
-    assign cat_wait_valid[source*(SLA_CMP_IN_DEPTH+1)+SLA_CMP_IN_DEPTH] = in_valid[source] && arrive_acked;
-    assign cat_wait_line[source*(SLA_CMP_IN_DEPTH+1)+SLA_CMP_IN_DEPTH] = arrive_line;
-    assign cat_wait_owned[source*(SLA_CMP_IN_DEPTH+1)+SLA_CMP_IN_DEPTH] = arrive_owned;
-    assign cat_wait_use_once[source*(SLA_CMP_IN_DEPTH+1)+SLA_CMP_IN_DEPTH] = arrive_use_once;
+  for (genvar index = 0; index < SLA_CMP_HEADS; index++) begin : g_head
+    assign head_data[index] = in_head[index].cmp;
+    assign head_addr[index] = in_head[index].addr;
+    assign head_tag[index]  = in_head[index].cmp.tag;
   end
 
   // Home tracker requests and snoop answers
@@ -544,8 +487,6 @@ module bnc_sla
       .line_valid         (line_valid),
       .line_data          (line_data),
       .line_pop           (line_pop),
-      .rrt_cmp_held       (rrt_cmp_held),
-      .ucm_cmp_held       (ucm_cmp_held),
       .werr_valid         (werr_valid),
       .werr_data          (werr_data),
       .werr_addr          (werr_addr),
@@ -554,18 +495,14 @@ module bnc_sla
       .wdrop_id           (wdrop_id),
       .wdrop_class        (wdrop_class),
       .wdrop_ready        (wdrop_ready),
-      .rrt_valid          (in_head_valid[InRrt]),
-      .rrt_ready          (in_head_ready[InRrt]),
-      .rrt_data           (in_head[InRrt].cmp),
-      .rrt_addr           (in_head[InRrt].addr),
-      .rrt_use_once       (in_head_use_once[InRrt]),
+      .head_valid         (in_head_valid),
+      .head_ready         (in_head_ready),
+      .head_data          (head_data),
+      .head_addr          (head_addr),
+      .head_use_once      (in_head_use_once),
+      .head_held          (head_held),
       .rrt_sent           (rrt_cmp.sent),
       .rrt_sent_tag       (rrt_cmp.sent_tag),
-      .ucm_valid          (in_head_valid[InUcm]),
-      .ucm_ready          (in_head_ready[InUcm]),
-      .ucm_data           (in_head[InUcm].cmp),
-      .ucm_addr           (in_head[InUcm].addr),
-      .ucm_use_once       (in_head_use_once[InUcm]),
       .ucm_sent           (ucm_cmp.sent),
       .ucm_sent_tag       (ucm_cmp.sent_tag),
       .cat_insert_valid   (cat_insert_valid),

@@ -23,14 +23,21 @@ package bnc_sla_pkg;
   localparam int unsigned SLA_ANSWER_DEPTH = 4;
   localparam int unsigned SLA_SNOOP_DEPTH = 2;
 
-  // CompAck table, and the completions that look up their tag in it
-  localparam int unsigned SLA_CAT_ENTRIES = 32;
-  localparam int unsigned SLA_CAT_PROBES = 4;
-
-  // Tracker completions queued at the input, so that the ready is a flop
+  // Tracker completions queued at the input, one queue per tracker and
+  // channel, so that a Cmp never waits behind data that waits for DAT credit
   localparam int unsigned SLA_CMP_INPUTS = 2;
+  localparam int unsigned SLA_CMP_KINDS = 2;
+  localparam int unsigned SLA_CMP_KIND_MSG = 0;
+  localparam int unsigned SLA_CMP_KIND_DATA = 1;
+  localparam int unsigned SLA_CMP_HEADS = SLA_CMP_INPUTS * SLA_CMP_KINDS;
   localparam int unsigned SLA_CMP_IN_DEPTH = 2;
-  localparam int unsigned SLA_CAT_WAITS = SLA_CMP_INPUTS * (SLA_CMP_IN_DEPTH + 1);
+  localparam int unsigned SLA_CMP_IN_WAITS = SLA_CMP_KINDS * SLA_CMP_IN_DEPTH + 1;
+  localparam int unsigned SLA_CAT_WAITS = SLA_CMP_INPUTS * SLA_CMP_IN_WAITS;
+
+  // CompAck table, and the completions that look up their tag in it: every
+  // queue head, the refused write and the error line
+  localparam int unsigned SLA_CAT_ENTRIES = 32;
+  localparam int unsigned SLA_CAT_PROBES = SLA_CMP_HEADS + 2;
 
   // Tags that the socket may give its requests
   localparam int unsigned SLA_SOCKET_TAGS = 1 << SL_TAG_W;

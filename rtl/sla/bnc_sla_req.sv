@@ -31,10 +31,8 @@ module bnc_sla_req
     output logic line_valid,
     output sla_first_t line_data,
     input logic line_pop,
-    input sl_tag_t rrt_cmp_tag,
-    input sl_tag_t ucm_cmp_tag,
-    output logic rrt_cmp_held,
-    output logic ucm_cmp_held,
+    input sl_tag_t [SLA_CMP_HEADS-1:0] cmp_tag,
+    output logic [SLA_CMP_HEADS-1:0] cmp_held,
 
     // Error completion of a write whose data has arrived
     output logic werr_valid,
@@ -205,13 +203,14 @@ module bnc_sla_req
   );
 
   always_comb begin
-    rrt_cmp_held = 1'b0;
-    ucm_cmp_held = 1'b0;
+    cmp_held = '0;
     for (int entry = 0; entry < SLA_FIRST_DEPTH; entry++) begin
       defer_sent[entry] = first_pop && first_data.kind == SLA_FIRST_DEFER && defer_valid_q[entry]
           && defer_tag_q[entry] == first_data.tag;
-      rrt_cmp_held = rrt_cmp_held || (defer_valid_q[entry] && defer_tag_q[entry] == rrt_cmp_tag);
-      ucm_cmp_held = ucm_cmp_held || (defer_valid_q[entry] && defer_tag_q[entry] == ucm_cmp_tag);
+      for (int index = 0; index < SLA_CMP_HEADS; index++) begin
+        cmp_held[index] = cmp_held[index]
+            || (defer_valid_q[entry] && defer_tag_q[entry] == cmp_tag[index]);
+      end
     end
   end
 

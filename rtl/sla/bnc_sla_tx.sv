@@ -25,8 +25,6 @@ module bnc_sla_tx
     input sla_first_t line_data,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic line_pop,
-    input logic rrt_cmp_held,
-    input logic ucm_cmp_held,
 
     // Refused write
     input logic werr_valid,
@@ -40,19 +38,15 @@ module bnc_sla_tx
     input lb_class_e wdrop_class,
     output logic wdrop_ready,
 
-    // Completions from the trackers
-    input logic rrt_valid,
-    output logic rrt_ready,
-    input sla_cmp_t rrt_data,
-    input pa_t rrt_addr,
-    input logic rrt_use_once,
+    // Completions from the trackers, at the heads of their input queues
+    input logic [SLA_CMP_HEADS-1:0] head_valid,
+    output logic [SLA_CMP_HEADS-1:0] head_ready,
+    input sla_cmp_t [SLA_CMP_HEADS-1:0] head_data,
+    input pa_t [SLA_CMP_HEADS-1:0] head_addr,
+    input logic [SLA_CMP_HEADS-1:0] head_use_once,
+    input logic [SLA_CMP_HEADS-1:0] head_held,
     output logic rrt_sent,
     output sl_tag_t rrt_sent_tag,
-    input logic ucm_valid,
-    output logic ucm_ready,
-    input sla_cmp_t ucm_data,
-    input pa_t ucm_addr,
-    input logic ucm_use_once,
     output logic ucm_sent,
     output sl_tag_t ucm_sent_tag,
 
@@ -107,11 +101,9 @@ module bnc_sla_tx
 
   localparam int CmpCountW = $clog2(SLA_CMP_DEPTH + 1);
   localparam int SnoopCountW = $clog2(SLA_SNOOP_DEPTH + 1);
-  localparam int Sources = 3;
-  localparam int SourceRrt = 0;
-  localparam int SourceUcm = 1;
-  localparam int SourceWrite = 2;
-  localparam int ProbeFirst = 3;
+  localparam int Sources = SLA_CMP_HEADS + 1;
+  localparam int SourceWrite = SLA_CMP_HEADS;
+  localparam int ProbeFirst = SLA_CMP_HEADS + 1;
 
   // Packer results used ahead of their definition
   logic data_send;
@@ -139,7 +131,7 @@ module bnc_sla_tx
   logic [Sources-1:0] offer_room;
   logic [Sources-1:0] request;
   logic [Sources-1:0] grant;
-  logic [1:0] grant_index;
+  logic [$clog2(Sources)-1:0] grant_index;
   logic accept;
   sla_cmp_t chosen;
   logic data_free;
@@ -150,19 +142,16 @@ module bnc_sla_tx
   assign data_free = queue_send && queue_last && beat_head.hdr.job.free;
 
   always_comb begin
-    offer[SourceRrt] = rrt_data;
-    offer[SourceUcm] = ucm_data;
-    offer[SourceWrite] = werr_data;
-    offer_line[SourceRrt] = line_of(rrt_addr);
-    offer_line[SourceUcm] = line_of(ucm_addr);
-    offer_line[SourceWrite] = line_of(werr_addr);
-    offer_use_once[SourceRrt] = rrt_use_once;
-    offer_use_once[SourceUcm] = ucm_use_once;
-    offer_use_once[SourceWrite] = 1'b0;
-
     // Deferred responses wait until their own Defer has left
-    offer_valid[SourceRrt] = rrt_valid && !rrt_cmp_held;
-    offer_valid[SourceUcm] = ucm_valid && !ucm_cmp_held;
+    for (int head = 0; head < SLA_CMP_HEADS; head++) begin
+      offer[head] = head_data[head];
+      offer_line[head] = line_of(head_addr[head]);
+      offer_use_once[head] = head_use_once[head];
+      offer_valid[head] = head_valid[head] && !head_held[head];
+    end
+    offer[SourceWrite] = werr_data;
+    offer_line[SourceWrite] = line_of(werr_addr);
+    offer_use_once[SourceWrite] = 1'b0;
     offer_valid[SourceWrite] = werr_valid;
     for (int source = 0; source < Sources; source++) begin
       offer_room[source] = offer[source].data ? job_in_ready : cmp_in_ready;
@@ -190,8 +179,7 @@ module bnc_sla_tx
 
   assign accept = |request;
   assign chosen = offer[grant_index];
-  assign rrt_ready = accept && grant[SourceRrt];
-  assign ucm_ready = accept && grant[SourceUcm];
+  assign head_ready = accept ? grant[SLA_CMP_HEADS-1:0] : '0;
   assign werr_ready = accept && grant[SourceWrite];
 
   // Enter the completions of reads in the CompAck table

@@ -112,6 +112,7 @@ module tb_sla;
   bit     snoop_any_order = 0;  // home answers socket snoops in the order they fall due
   bit     rrt_refuse_reads = 0;  // remote tracker takes no read, as with every entry busy
   int     rsp_hold_max = 0;  // socket frees each RSP buffer up to this many cycles late
+  int     dat_hold_max = 0;  // socket frees each DAT buffer up to this many cycles late
   bit     flip_use_once = 0;  // tracker turns an offered shared grant into a use-once grant
   int     use_once_flips = 0;
   pa_t    poisoned_writes[$];
@@ -142,6 +143,7 @@ module tb_sla;
   // could be sent: the controller holds the channel's credit and the Defer
   // has reached the socket
   localparam int unsigned CmpBound = 16;
+  int cmp_bound = CmpBound;
   bit cmp_waiting[SocketTags];
   bit cmp_with_data[SocketTags];
   int cmp_wait[SocketTags];
@@ -626,7 +628,7 @@ module tb_sla;
       if (cmp_wait[tag] > data_wait_max) data_wait_max = cmp_wait[tag];
     end else begin
       if (cmp_wait[tag] > cmp_wait_max) cmp_wait_max = cmp_wait[tag];
-      if (check_cmp_bound && cmp_wait[tag] > int'(CmpBound))
+      if (check_cmp_bound && cmp_wait[tag] > cmp_bound)
         fail($sformatf(
              "Cmp for tag %0d waited %0d cycles in the link agent with credit", tag, cmp_wait[tag]
              ));
@@ -636,7 +638,8 @@ module tb_sla;
   // Socket buffer taken by a controller message, released later
   task automatic sock_depth_use(input int channel);
     longint late;
-    late = (channel == 2 && rsp_hold_max > 0) ? longint'($urandom_range(rsp_hold_max)) : 0;
+    late = (channel == 2 && rsp_hold_max > 0) ? longint'($urandom_range(rsp_hold_max))
+        : (channel == 3 && dat_hold_max > 0) ? longint'($urandom_range(dat_hold_max)) : 0;
     release_time.push_back(cycle + longint'(credit_hold) + late);
     release_chan.push_back(channel);
   endtask

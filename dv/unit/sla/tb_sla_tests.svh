@@ -379,6 +379,8 @@ task automatic run_case(input string name);
   snoop_any_order = 0;
   rrt_refuse_reads = 0;
   rsp_hold_max = 0;
+  dat_hold_max = 0;
+  cmp_bound = CmpBound;
   flip_use_once = 0;
   sock_depth = '{4, 4, 6, 6};
   case (name)
@@ -1210,6 +1212,31 @@ task automatic run_case(input string name);
       rsp_hold_max = 20;
       random_traffic(4000, 50);
       drain("random traffic with one late RSP credit");
+      check_pool();
+    end
+
+    "sla_cmp_behind_data": begin
+      sock_depth[3] = 2;
+      start(57);
+
+      // The socket has two DAT buffers and frees each up to 20 cycles late, so
+      // deferred data piles up in the link agent while remote-tracker Cmps
+      // come between the lines
+      dat_hold_max = 20;
+      check_cmp_bound = 1;
+      cmp_bound = int'(SL_FIRST_RSP_BOUND);
+      cmp_wait_max = 0;
+      for (int round = 0; round < 24; round++) begin
+        while (free_tags.size() < 12) wait_cycles(1);
+        for (int read = 0; read < 3; read++)
+          sock_send_request(SL_RD_SHARED, region_addr(RegionRemote, 1900 + 4 * round + read), tag);
+        sock_send_request((round % 2 == 0) ? SL_WB_MTOI : SL_EVICT, region_addr(
+                          RegionRemote, 1900 + 4 * round + 3), tag);
+        random_traffic(40, 30);
+      end
+      drain("tracker Cmps between lines short of DAT credit");
+      $display("  tracker Cmps left within %0d cycles with RSP credit, %0d allowed", cmp_wait_max,
+               cmp_bound);
       check_pool();
     end
 

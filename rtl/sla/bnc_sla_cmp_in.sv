@@ -1,0 +1,138 @@
+// Tracker completion input
+
+module bnc_sla_cmp_in
+  import bnc_pkg::*;
+  import bnc_sla_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Completion offered by one tracker
+    input logic in_valid,
+    output logic in_ready,
+    input sla_cmp_in_t in_entry,
+    input logic in_may_carry_data,
+
+    // Snoop engine query on behalf of an Inv
+    input logic inv_query,
+    input line_addr_t inv_line,
+
+    // Queue heads, by kind
+    output logic [SLA_CMP_KINDS-1:0] head_valid,
+    input logic [SLA_CMP_KINDS-1:0] head_ready,
+    output sla_cmp_in_t [SLA_CMP_KINDS-1:0] head,
+    output logic [SLA_CMP_KINDS-1:0] head_use_once,
+
+    // Lines of reads queued or offered, for the CompAck table
+    output logic [SLA_CMP_IN_WAITS-1:0] wait_valid,
+    output line_addr_t [SLA_CMP_IN_WAITS-1:0] wait_line,
+    output logic [SLA_CMP_IN_WAITS-1:0] wait_owned,
+    output logic [SLA_CMP_IN_WAITS-1:0] wait_use_once
+);
+
+  localparam int SlotW = $clog2(SLA_CMP_IN_DEPTH);
+
+  logic [SLA_CMP_KINDS-1:0] queue_ready;
+  line_addr_t arrive_line;
+  logic arrive_acked;
+  logic arrive_owned;
+  logic arrive_use_once;
+
+  // Take a Cmp whenever its own queue has room. A completion that may carry
+  // data also needs room in the data queue, and the check uses the offered
+  // flags rather than the data decision, which waits for a tag lookup.
+  assign in_ready = queue_ready[SLA_CMP_KIND_MSG]
+      && (queue_ready[SLA_CMP_KIND_DATA] || !in_may_carry_data);
+
+  assign arrive_line = line_of(in_entry.addr);
+  assign arrive_acked = in_entry.cmp.ack;
+  assign arrive_owned = in_entry.cmp.state == MESI_M;
+  assign arrive_use_once = in_entry.cmp.state == MESI_I
+      || (inv_query && !arrive_owned && arrive_line == inv_line);
+
+  for (genvar kind = 0; kind < SLA_CMP_KINDS; kind++) begin : g_kind
+    // Pushes wait for ready, so the fill level is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [$clog2(SLA_CMP_IN_DEPTH+1)-1:0] count;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic mine;
+    logic push;
+    logic pop;
+    logic [SLA_CMP_IN_DEPTH-1:0] line_valid_q;
+    line_addr_t [SLA_CMP_IN_DEPTH-1:0] line_q;
+    logic [SLA_CMP_IN_DEPTH-1:0] owned_q;
+    logic [SLA_CMP_IN_DEPTH-1:0] use_once_q;
+    logic [SlotW-1:0] write_slot_q;
+    logic [SlotW-1:0] read_slot_q;
+
+    assign mine = in_entry.cmp.data == (kind == SLA_CMP_KIND_DATA);
+    assign push = in_valid && in_ready && mine;
+    assign pop  = head_valid[kind] && head_ready[kind];
+
+    bnc_fifo #(
+        .WIDTH($bits(sla_cmp_in_t)),
+        .DEPTH(SLA_CMP_IN_DEPTH)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (push),
+        .in_ready (queue_ready[kind]),
+        .in_data  (in_entry),
+        .out_valid(head_valid[kind]),
+        .out_ready(head_ready[kind]),
+        .out_data (head[kind]),
+        .count    (count)
+    );
+
+    // Shadow the queued lines of reads, because a completion the tracker has
+    // handed over must keep its line busy for the snoop engine until it is in
+    // the table. An Inv for the line marks a shared grant use-once instead.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        line_valid_q <= '0;
+        use_once_q   <= '0;
+        write_slot_q <= '0;
+        read_slot_q  <= '0;
+      end else begin
+        for (int slot = 0; slot < SLA_CMP_IN_DEPTH; slot++) begin
+          if (inv_query && line_valid_q[slot] && !owned_q[slot] && line_q[slot] == inv_line) begin
+            use_once_q[slot] <= 1'b1;
+          end
+        end
+        if (pop) begin
+          line_valid_q[read_slot_q] <= 1'b0;
+          read_slot_q <= read_slot_q + 1'b1;
+        end
+        if (push) begin
+          line_valid_q[write_slot_q] <= arrive_acked;
+          use_once_q[write_slot_q] <= arrive_use_once;
+          write_slot_q <= write_slot_q + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (push) begin
+        line_q[write_slot_q]  <= arrive_line;
+        owned_q[write_slot_q] <= arrive_owned;
+      end
+    end
+
+    assign head_use_once[kind] = line_valid_q[read_slot_q] && use_once_q[read_slot_q];
+
+    for (genvar slot = 0; slot < SLA_CMP_IN_DEPTH; slot++) begin : g_slot
+      assign wait_valid[kind*SLA_CMP_IN_DEPTH+slot] = line_valid_q[slot];
+      assign wait_line[kind*SLA_CMP_IN_DEPTH+slot] = line_q[slot];
+      assign wait_owned[kind*SLA_CMP_IN_DEPTH+slot] = owned_q[slot];
+      assign wait_use_once[kind*SLA_CMP_IN_DEPTH+slot] = use_once_q[slot];
+    end
+  end
+
+  // Report the offered line too, taken or not, because the tracker may hand
+  // it over after a snoop engine query
+  assign wait_valid[SLA_CMP_IN_WAITS-1] = in_valid && arrive_acked;
+  assign wait_line[SLA_CMP_IN_WAITS-1] = arrive_line;
+  assign wait_owned[SLA_CMP_IN_WAITS-1] = arrive_owned;
+  assign wait_use_once[SLA_CMP_IN_WAITS-1] = arrive_use_once;
+
+endmodule
