@@ -686,54 +686,89 @@ order at ``RES`` and never merged into the trackers' completion queues. Defers
 and error Cmps go to the first-response queue, and error lines to an
 error-line queue of their own. A Defer or an error Cmp takes a message slot
 after the home tracker's stream and the snoop, whatever waits for DAT
-credit. The first-response queue, the Cmp queue and the held CompAck share
-the RSP credit in rotation. The one that leads keeps the lead until it is
-placed or has nothing to send, so each waits behind at most one message of
-each of the other two. An error line (two poisoned beats, or one beat for
+credit. The first-response queue, the Cmp queue and the CompAck queue share
+the RSP credit oldest first, as described below. An error line (two poisoned beats, or one beat for
 UcRd) takes the data slot ahead of the queued data lines and waits only for
 the last beat of a queued line that is already on the link. A queued line
 is started only when both of its beats are in the beat queue and the
 controller holds DAT credit for both, so its second beat never waits for the
 pool or for the socket.
 
-.. list-table:: Cost of one first response ahead of a request
+Every Defer, error Cmp, Cmp and CompAck carries an age, read from a counter
+of the edges at which the controller holds RSP credit. A Defer or an error
+Cmp takes the age at which its request entered the request queue, a Cmp the
+age at which it entered the Cmp queue, and a CompAck the age at which it
+entered the CompAck queue. The packer places the oldest of the three queue
+heads first, and equal ages in the order Defer, Cmp, CompAck, so the RSP
+messages placed ahead of a message are those owed before it. A snoop answer
+takes RSP credit only when none of the three wants it. Ages are compared
+modulo 256, which gives the true order while no message has waited 128
+credited edges.
+
+Credits that the socket returns are counted from the input port, not from
+the input flop. With one RSP credit, each message placed ahead of another
+then costs two credited edges: the edge that samples the message and the
+one before it, at which the credit is back but the output flop already holds
+the flit without it.
+
+Three limits bound the RSP messages that can be older than a given one:
+
+- A request keeps its REQ credit until it has left dispatch and its Defer,
+  error Cmp or error line has left. The socket's REQ credits then bound the
+  first responses waiting in the first-response and error-line queues to 8,
+  so the map never waits for room in them, and an error line never waits
+  behind Defers that wait for RSP credit.
+- The Cmp queue holds 4 Cmps.
+- The controller returns no DAT credit while 6 or more CompAcks are owed.
+  The socket then holds at most 8 beats of DAT credit, and the beats of a
+  line are consecutive, so at most 5 more completions arrive and at most 10
+  CompAcks are owed. The CompAck queue holds 10, so a held CompAck never
+  waits for room in it.
+
+.. list-table:: Worst case with one RSP credit, in credited edges
    :header-rows: 1
-   :widths: 60 40
+   :widths: 16 12 50 22
 
-   * - First response ahead, in the same queue
-     - Edges
-   * - Defer or error Cmp, ahead of a Defer or error Cmp
-     - 1
-   * - UcRd error beat, ahead of an error line
-     - 1
-   * - Error line of RdShared, RdOwn or Upgrade, ahead of an error line
+   * - Response
+     - Idle path
+     - Older RSP messages at most
+     - Worst case
+   * - Defer or error Cmp
+     - 6
+     - 7 first responses of earlier requests, 4 Cmps, 10 CompAcks, and 3
+       younger messages placed while the request is still in the map
+       stages, one of them a snoop answer
+     - 6 + 2 × 24 = 54
+   * - CompAck
+     - 6
+     - 8 first responses, 4 Cmps, 9 CompAcks, 1 snoop answer
+     - 6 + 2 × 22 = 50
+   * - Cmp, from its entry into the Cmp queue
      - 2
+     - 8 first responses, 3 Cmps, 10 CompAcks, 1 snoop answer
+     - 2 + 2 × 22 = 46
 
-An idle link agent answers at the sixth edge after the one that sampled the
-request: the request queue at the first, the map result at the third, the
+An idle link agent answers a request at the sixth edge after the one that
+sampled it: the request queue at the first, the map result at the third, the
 first-response queue at the fourth, the output flop at the fifth and the
-socket's input at the sixth. Each first response ahead in the same queue adds
-at most its cost from the table, and an error line also waits for at most one
-beat of an open queued line. At most 7 requests can be ahead in the request
-queue, because the socket holds at most 8 REQ credits, and at most 8 in the
-map stages and either queue, because the map takes a request only while each
-queue and the map stages together hold fewer than 8. The worst case for a
-Defer or an error Cmp is therefore 6 + 2 + 15 × 3 = 53 edges at which the
-controller holds RSP credit, and for an error line 6 + 1 + 15 × 2 = 37 edges
-at which it holds DAT credit, against ``SL_FIRST_RSP_BOUND`` (64). ``make
-test-sla_no_ucm_random`` reports the longest first response it saw, counting
-only edges with credit on the response's own channel.
+socket's input at the sixth. A CompAck takes the same six edges from the
+flit that brings the completion: the owed tags, the group register, the
+held register, the CompAck queue, the output flop and the socket's input.
+With more RSP credit each message ahead costs at most one edge. A tracker's
+Cmp also waits in the tracker and, while the Cmp queue is full, in its input
+queue, and those waits are not counted in the table. An error line meets its
+bound on DAT alone: at most 7 error lines of earlier requests and the last
+beat of one queued line are ahead of it, 6 + 1 + 7 × 2 = 21 edges at which
+the controller holds DAT credit. ``make test-sla_rsp_one_credit`` runs random
+traffic against one RSP credit freed 0 to 20 cycles after use, and every
+``sla_`` test reports the longest first response and CompAck it saw,
+counting only edges with credit on the response's own channel.
 
-These counts hold only while each message ahead leaves at the next edge with
-credit, that is while the socket returns RSP credit before the controller
-runs short. With one RSP credit, a message costs three such edges, because a
-credit returned in the flit sampled at one edge reaches the packer's count
-at the next, and the message passes the output flop before the socket
-samples it. A Defer then meets the bound only with at most 19 RSP messages
-placed ahead of it. The rotation lets up to 15 first responses ahead, each
-with a Cmp and a CompAck beside it, and the number of owed CompAcks has no
-bound, so at one or two RSP credits neither the first-response bound nor the
-CompAck bound is met in the worst case.
+A refused write waits for room in the Cmp queue and holds a place in the map
+meanwhile, so a stream of refused writes can hold later requests in the map
+while RSP credit is short. An uncached read's Defer does not hold its REQ
+credit, because the uncached unit returns that credit when it frees the
+operation.
 
 Error lines go ahead of deferred data, so a socket that sends a stream of
 refused reads delays its own deferred responses.
@@ -777,11 +812,14 @@ when the completion's Cmp or last ``CMP`` beat reaches the input flop, not
 when the line leaves the receive data queue. All data beats share that queue
 in arrival order, and a beat at its head can wait without bound for the
 pool's write port, the write buffer queue, the home tracker or the snoop
-engine. The CompAck is then placed within a few flits, sharing the RSP
-credit in rotation as above. For each group of eight tags the packer
-holds one owed tag in a register, the lowest of the group when it is taken,
-and the CompAck to send next is taken from the lowest group with a held tag. The second holding stage adds one cycle to every
-CompAck, and neither search spans all 136 tags. The home tracker cannot reuse the tag early,
+engine. For each group of eight tags the packer holds one owed tag in a
+register, the lowest of the group when it is taken, and the held register
+takes the tag of the lowest group with a held tag. The held tag then enters
+the CompAck queue, which sends CompAcks in the order they entered, sharing
+the RSP credit by age as above. Neither search spans all 136 tags, and a
+tag waits in the two holding stages only while tags of lower groups pass
+it, at most a few cycles because completions arrive at most one every two
+cycles. The home tracker cannot reuse the tag early,
 because its entry stays open until the line's data has been handed over, and
 a socket snoop of the line waits behind that entry.
 
@@ -1872,12 +1910,16 @@ Buffers and credits
      - Credits offered to the socket (REQ, SNP, RSP, DAT)
      - 8 (at most 4 unused at the socket), 4, 8, 8 beats
    * - ``bnc_sla``
-     - Request queue, REQ credit returned when a request leaves dispatch
+     - Request queue, REQ credit returned when a request has left dispatch
+       and its Defer or error completion has left
      - 8
    * - ``bnc_sla``
      - First-response queue (Defer, error Cmp), error-line queue,
        refused-write queue, each of the two dispatch lanes
      - 8 each
+   * - ``bnc_sla``
+     - Cmp queue, CompAck queue
+     - 4, 10
    * - ``bnc_sla``
      - Home tracker requests, home tracker snoop answers
      - 4 each

@@ -367,11 +367,16 @@ and, with data, for its pool read. The credit
 can therefore reach the socket before the flit that carries the answer, by
 a number of cycles that has no bound.
 
-A request frees its receive buffer, and its REQ credit becomes due, when it
-leaves the link agent's dispatch. A UcRd, UcWr or IntMsg that enters the
-uncached queue of "Uncached access and interrupt messages" keeps its credit
-until it leaves that queue, answered, timed out or failed at a silent
-destination.
+A request frees its receive buffer when it leaves the link agent's
+dispatch, and its REQ credit becomes due then. A request that the controller
+answers with Defer, or refuses with an error completion that needs no write
+data, keeps its credit until that first response has been sent as well. A
+UcRd, UcWr or IntMsg that enters the uncached queue of "Uncached access and
+interrupt messages" keeps its credit until it leaves that queue, answered,
+timed out or failed at a silent destination.
+
+The controller returns no DAT credit while six or more CompAcks are owed to
+the socket (see "CompAck"), so it never owes more than ten.
 
 The socket must return RSP and DAT credits without waiting for any request
 or snoop that it has sent, because the controller sinks its completions into

@@ -25,8 +25,10 @@ module bnc_sla_credit_formal
     input sl_msg_t                      snoop_msg,
     input logic                         first_want,
     input sl_msg_t                      first_msg,
+    input sla_age_t                     first_age,
     input logic                         cmp_want,
     input sl_msg_t                      cmp_msg,
+    input sla_age_t                     cmp_age,
     input sla_source_e                  cmp_source,
     input logic                         beat_valid,
     input sl_dat_t                      beat_slot,
@@ -39,6 +41,11 @@ module bnc_sla_credit_formal
 
   logic [SLA_HT_TAGS-1:0] owed;
   logic [SLA_CANDIDATES-1:0] placed;
+  // Ages and the CompAck limit play no part in the credit counts
+  /* verilator lint_off UNUSEDSIGNAL */
+  sla_age_t rsp_age;
+  logic ack_backlog;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic data_send;
   logic data_pair;
   logic rrt_sent;
@@ -64,10 +71,14 @@ module bnc_sla_credit_formal
       .snoop_msg    (snoop_msg),
       .first_want   (first_want),
       .first_msg    (first_msg),
+      .first_age    (first_age),
       .cmp_want     (cmp_want),
       .cmp_msg      (cmp_msg),
+      .cmp_age      (cmp_age),
       .cmp_source   (cmp_source),
       .placed       (placed),
+      .rsp_age      (rsp_age),
+      .ack_backlog  (ack_backlog),
       .beat_valid   (beat_valid),
       .beat_slot    (beat_slot),
       .beat_last    (beat_last),

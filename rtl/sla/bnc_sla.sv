@@ -39,8 +39,11 @@ module bnc_sla
   // Receive side to the request path
   logic req_valid;
   sla_req_t req_data;
+  sla_age_t req_age;
+  sla_age_t rsp_age;
+  logic ack_backlog;
   logic req_pop;
-  logic [1:0] req_done;
+  logic [2:0] req_done;
   logic [2:0] req_freed;
   logic wbuf_valid;
   sla_wbuf_t wbuf_data;
@@ -168,6 +171,7 @@ module bnc_sla
       .sl_rx_flit      (sl_rx_flit),
       .req_valid       (req_valid),
       .req_data        (req_data),
+      .req_age         (req_age),
       .req_pop         (req_pop),
       .req_done        (req_freed),
       .wbuf_valid      (wbuf_valid),
@@ -178,6 +182,8 @@ module bnc_sla
       .data_poison_addr(data_poison_addr),
       .credit_in       (credit_in),
       .credit_return   (credit_return),
+      .rsp_age         (rsp_age),
+      .ack_backlog     (ack_backlog),
       .ack_valid       (ack_valid),
       .ack_tag         (ack_tag),
       .owe_valid       (owe_valid),
@@ -219,7 +225,7 @@ module bnc_sla
 
   // Return REQ credit for requests that leave dispatch and for uncached
   // operations that leave the uncached unit
-  assign req_freed = 3'(req_done) + 3'(uc_sock.source_freed);
+  assign req_freed = req_done + 3'(uc_sock.source_freed);
 
   // Socket snoops to the home tracker
   assign sock_snp.req_opcode = snp_data.opcode;
@@ -259,6 +265,7 @@ module bnc_sla
       .node_id         (cfg.node_id),
       .req_valid       (req_valid),
       .req_data        (req_data),
+      .req_age         (req_age),
       .req_pop         (req_pop),
       .req_done        (req_done),
       .wbuf_valid      (wbuf_valid),
@@ -479,6 +486,8 @@ module bnc_sla
       .rst_n              (rst_n),
       .credit_in          (credit_in),
       .credit_return      (credit_return),
+      .rsp_age            (rsp_age),
+      .ack_backlog        (ack_backlog),
       .owe_valid          (owe_valid),
       .owe_tag            (owe_tag),
       .first_valid        (first_valid),

@@ -25,10 +25,16 @@ module bnc_sla_pack
     input sl_msg_t snoop_msg,
     input logic first_want,
     input sl_msg_t first_msg,
+    input sla_age_t first_age,
     input logic cmp_want,
     input sl_msg_t cmp_msg,
+    input sla_age_t cmp_age,
     input sla_source_e cmp_source,
     output logic [SLA_CANDIDATES-1:0] placed,
+
+    // Age of an RSP message owed now, and the CompAcks owed past their limit
+    output sla_age_t rsp_age,
+    output logic ack_backlog,
 
     // Data beat
     input logic beat_valid,
@@ -73,6 +79,20 @@ module bnc_sla_pack
       credit_dat_q <= credit_dat_q + SLA_CREDIT_W'(credit_in.dat) - SLA_CREDIT_W'(data_send);
     end
   end
+
+  // Count the edges at which the controller holds RSP credit, the clock by
+  // which RSP messages are aged
+  sla_age_t age_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      age_q <= '0;
+    end else if (credit_rsp_q != '0) begin
+      age_q <= age_q + 1'b1;
+    end
+  end
+
+  assign rsp_age = age_q;
 
   // Hold the next CompAck in a register, fed by one held tag per group of
   // eight owed tags. Each stage searches only a short vector of registers,
@@ -140,9 +160,67 @@ module bnc_sla_pack
     end
   end
 
-  // Report the held tags as owed too
+  // Queue the held CompAck with its age. A tag leaves the held register only
+  // into the queue, which sends CompAcks in the order they were queued.
+  logic ack_queue_ready;
+  logic ack_head_valid;
+  logic [SLA_HT_TAG_W-1:0] ack_head_index;
+  sla_age_t ack_head_age;
+  // Pushes wait for ready, so the fill level is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(SLA_ACK_DEPTH+1)-1:0] ack_queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SLA_HT_TAGS-1:0] queued_q;
+
+  assign ack_take = ack_valid_q && ack_queue_ready;
+
+  bnc_fifo #(
+      .WIDTH(SLA_HT_TAG_W + SLA_AGE_W),
+      .DEPTH(SLA_ACK_DEPTH)
+  ) u_ack_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ack_valid_q),
+      .in_ready (ack_queue_ready),
+      .in_data  ({ack_index_q, age_q}),
+      .out_valid(ack_head_valid),
+      .out_ready(placed[SLA_CAND_ACK]),
+      .out_data ({ack_head_index, ack_head_age}),
+      .count    (ack_queue_count)
+  );
+
+  // Report the held and queued tags as owed too
   assign ack_onehot = ack_valid_q ? (SLA_HT_TAGS'(1) << ack_index_q) : '0;
-  assign owed = owed_q | SLA_HT_TAGS'(group_held) | ack_onehot;
+  assign owed = owed_q | SLA_HT_TAGS'(group_held) | ack_onehot | queued_q;
+
+  // Count the CompAcks owed, wherever they wait
+  localparam int unsigned OwedCountW = $clog2(SLA_HT_TAGS + 1);
+  logic [OwedCountW-1:0] owed_count_q;
+  logic [OwedCountW-1:0] owe_arrivals;
+
+  always_comb begin
+    owe_arrivals = '0;
+    for (int port = 0; port <= SL_MSG_SLOTS; port++) begin
+      owe_arrivals = owe_arrivals + OwedCountW'(owe_valid[port]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed_count_q <= '0;
+      queued_q     <= '0;
+    end else begin
+      owed_count_q <= owed_count_q + owe_arrivals - OwedCountW'(placed[SLA_CAND_ACK]);
+      if (placed[SLA_CAND_ACK]) begin
+        queued_q[ack_head_index] <= 1'b0;
+      end
+      if (ack_take) begin
+        queued_q[ack_index_q] <= 1'b1;
+      end
+    end
+  end
+
+  assign ack_backlog = owed_count_q >= OwedCountW'(SLA_ACK_OWED_MAX);
 
   // Send one beat when the socket has data credit
   sl_dat_t data_slot;
@@ -172,7 +250,7 @@ module bnc_sla_pack
     candidate[SLA_CAND_ACK] = '{
         valid: 1'b1,
         opcode: SL_COMP_ACK,
-        tag: sl_tag_t'(ack_index_q),
+        tag: sl_tag_t'(ack_head_index),
         addr: '0,
         state: MESI_I,
         info: '0,
@@ -184,37 +262,70 @@ module bnc_sla_pack
     wanted[SLA_CAND_SNOOP] = snoop_want;
     wanted[SLA_CAND_FIRST] = first_want;
     wanted[SLA_CAND_CMP] = cmp_want && !cmp_blocked;
-    wanted[SLA_CAND_ACK] = ack_valid_q;
+    wanted[SLA_CAND_ACK] = ack_head_valid;
     for (int index = 0; index < SLA_CANDIDATES; index++) begin
       channel[index] = sl_chan_of(candidate[index].opcode);
     end
   end
 
-  // Rotate Defer, Cmp and CompAck, which share the RSP credits, so that
-  // none of them starves. The leader keeps its rank until it is placed or
-  // has nothing to send, so a credit pattern that repeats cannot skip it.
-  // Place a snoop answer last on RSP. It has only the completion bound to
-  // meet, while Defer, Cmp and CompAck have SL_FIRST_RSP_BOUND.
+  // Rank Defer, Cmp and CompAck, which share the RSP credits, oldest first,
+  // so that the RSP messages ahead of one are those owed before it. Equal
+  // ages go in the order Defer, Cmp, CompAck. A snoop answer is placed last
+  // on RSP, because it has only the completion bound to meet.
   localparam int unsigned LeadRank = 2;
 
-  logic [1:0] rotate_q;
-  logic rotate;
+  logic first_before_cmp;
+  logic first_before_ack;
+  logic cmp_before_ack;
   sla_cand_e [SLA_CANDIDATES-1:0] order;
 
+  // Compare ages modulo the counter, and let a wanted candidate pass one that
+  // is not wanted
+  function automatic logic goes_before(input logic want_a, input sla_age_t age_a,
+                                       input logic want_b, input sla_age_t age_b);
+    sla_age_t gap;
+    gap = age_b - age_a;
+    return want_a && (!want_b || !gap[SLA_AGE_W-1]);
+  endfunction
+
+  assign first_before_cmp = goes_before(wanted[SLA_CAND_FIRST], first_age,
+                                        wanted[SLA_CAND_CMP], cmp_age);
+  assign first_before_ack = goes_before(wanted[SLA_CAND_FIRST], first_age,
+                                        wanted[SLA_CAND_ACK], ack_head_age);
+  assign cmp_before_ack = goes_before(wanted[SLA_CAND_CMP], cmp_age,
+                                      wanted[SLA_CAND_ACK], ack_head_age);
+
+  // Order the three by their pairwise ranks. A set of ranks that contradicts
+  // itself, possible only for ages that wrapped, takes the order of equal ages.
   always_comb begin
     order[0] = SLA_CAND_HT;
     order[1] = SLA_CAND_SNOOP;
     order[SLA_CANDIDATES-1] = SLA_CAND_ANSWER;
-    case (rotate_q)
-      2'd1: begin
+    case ({first_before_cmp, first_before_ack, cmp_before_ack})
+      3'b110: begin
+        order[LeadRank]   = SLA_CAND_FIRST;
+        order[LeadRank+1] = SLA_CAND_ACK;
+        order[LeadRank+2] = SLA_CAND_CMP;
+      end
+      3'b011: begin
+        order[LeadRank]   = SLA_CAND_CMP;
+        order[LeadRank+1] = SLA_CAND_FIRST;
+        order[LeadRank+2] = SLA_CAND_ACK;
+      end
+      3'b001: begin
         order[LeadRank]   = SLA_CAND_CMP;
         order[LeadRank+1] = SLA_CAND_ACK;
         order[LeadRank+2] = SLA_CAND_FIRST;
       end
-      2'd2: begin
+      3'b100: begin
         order[LeadRank]   = SLA_CAND_ACK;
         order[LeadRank+1] = SLA_CAND_FIRST;
         order[LeadRank+2] = SLA_CAND_CMP;
+      end
+      3'b000: begin
+        order[LeadRank]   = SLA_CAND_ACK;
+        order[LeadRank+1] = SLA_CAND_CMP;
+        order[LeadRank+2] = SLA_CAND_FIRST;
       end
       default: begin
         order[LeadRank]   = SLA_CAND_FIRST;
@@ -301,16 +412,13 @@ module bnc_sla_pack
   end
 
   // Track CompAcks owed to the socket, and refill each held one once it moves on
-  assign ack_take = placed[SLA_CAND_ACK];
   assign ack_load = !ack_valid_q || ack_take;
   assign group_load = ~group_valid_q | ({AckGroups{ack_load}} & ack_group_onehot);
-  assign rotate   = take[LeadRank] || !ranked_want[LeadRank];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       owed_q        <= '0;
       group_valid_q <= '0;
-      rotate_q      <= '0;
       ack_valid_q   <= 1'b0;
       ack_index_q   <= '0;
     end else begin
@@ -331,9 +439,6 @@ module bnc_sla_pack
         end
       end
       owed_q <= next;
-      if (rotate) begin
-        rotate_q <= (rotate_q == 2'd2) ? 2'd0 : rotate_q + 2'd1;
-      end
     end
   end
 

@@ -39,6 +39,17 @@ package bnc_sla_pkg;
   localparam int unsigned SLA_CAT_ENTRIES = 32;
   localparam int unsigned SLA_CAT_PROBES = SLA_CMP_HEADS + 2;
 
+  // Age of an RSP message, counted in edges at which the controller holds
+  // RSP credit. Messages leave oldest first, and none waits 128 such edges.
+  localparam int unsigned SLA_AGE_W = 8;
+
+  typedef logic [SLA_AGE_W-1:0] sla_age_t;
+
+  // CompAcks in age order, and the owed CompAcks past which the controller
+  // returns no DAT credit, which bounds the completions still to come
+  localparam int unsigned SLA_ACK_DEPTH = 10;
+  localparam int unsigned SLA_ACK_OWED_MAX = 6;
+
   // Tags that the socket may give its requests
   localparam int unsigned SLA_SOCKET_TAGS = 1 << SL_TAG_W;
 
@@ -110,11 +121,12 @@ package bnc_sla_pkg;
     logic write;
   } sla_disp_t;
 
-  // First response made by the link agent itself
+  // First response made by the link agent itself, with the age of its request
   typedef struct packed {
     sla_first_e kind;
     sl_tag_t tag;
     pa_t addr;
+    sla_age_t age;
   } sla_first_t;
 
   // Write data buffer filled from the socket

@@ -11,8 +11,9 @@ module bnc_sla_req
     // Request buffer
     input logic req_valid,
     input sla_req_t req_data,
+    input sla_age_t req_age,
     output logic req_pop,
-    output logic [1:0] req_done,
+    output logic [2:0] req_done,
 
     // Write data buffers, and the pulse of each one filled
     input logic wbuf_valid,
@@ -60,18 +61,22 @@ module bnc_sla_req
   // Map stages
   logic s1_valid_q;
   sla_req_t s1_req_q;
+  sla_age_t s1_age_q;
   logic s2_valid_q;
   sla_req_t s2_req_q;
+  sla_age_t s2_age_q;
   logic [FirstCountW-1:0] first_count;
   logic [FirstCountW-1:0] line_count;
   logic [DispCountW-1:0] werr_count;
   logic [FirstCountW-1:0] in_map;
 
-  // Enter the map only with room for a first response of every request in it
+  // Enter the map only with room for a first response of every request in
+  // it. The two queues share one table of open first responses.
   assign in_map = FirstCountW'(s1_valid_q) + FirstCountW'(s2_valid_q);
-  assign req_pop = req_valid && (first_count + in_map < FirstCountW'(SLA_FIRST_DEPTH))
-      && (line_count + in_map < FirstCountW'(SLA_FIRST_DEPTH))
-      && (FirstCountW'(werr_count) + in_map < FirstCountW'(SLA_REQ_DEPTH));
+  assign req_pop = req_valid
+      && (DispCountW'(first_count) + DispCountW'(line_count) + DispCountW'(in_map)
+          < DispCountW'(SLA_FIRST_DEPTH))
+      && (werr_count + DispCountW'(in_map) < DispCountW'(SLA_REQ_DEPTH));
 
   assign amap.lookup_valid = req_pop;
   assign amap.lookup_addr = req_data.addr;
@@ -94,7 +99,9 @@ module bnc_sla_req
 
   always_ff @(posedge clk) begin
     s1_req_q <= req_data;
+    s1_age_q <= req_age;
     s2_req_q <= s1_req_q;
+    s2_age_q <= s1_age_q;
   end
 
   // Resolve the destination
@@ -132,7 +139,7 @@ module bnc_sla_req
   // lines wait for DAT credit in their own queue, so that a Defer or an error
   // Cmp never waits behind one.
   always_comb begin
-    first_in   = '{kind: SLA_FIRST_DEFER, tag: s2_req_q.tag, addr: s2_req_q.addr};
+    first_in   = '{kind: SLA_FIRST_DEFER, tag: s2_req_q.tag, addr: s2_req_q.addr, age: s2_age_q};
     first_push = 1'b0;
     line_push  = 1'b0;
     if (s2_valid_q) begin
@@ -181,51 +188,97 @@ module bnc_sla_req
       .count    (line_count)
   );
 
-  // Remember the tags whose Defer has not left. A deferred response for one
-  // of them waits, so that it never reaches the socket ahead of its Defer.
-  logic [SLA_FIRST_DEPTH-1:0] defer_valid_q;
-  sl_tag_t [SLA_FIRST_DEPTH-1:0] defer_tag_q;
-  logic defer_free_found;
-  logic [SLA_FIRST_DEPTH-1:0] defer_free_onehot;
-  logic [$clog2(SLA_FIRST_DEPTH)-1:0] defer_free_index;
-  logic [SLA_FIRST_DEPTH-1:0] defer_sent;
-  logic defer_push;
+  // Remember the requests whose Defer, error Cmp or error line has not
+  // left. A deferred response for a Defer still here waits, so that it never
+  // reaches the socket ahead of its Defer. A request that leaves dispatch
+  // while its first response is here keeps its REQ credit until that
+  // response leaves, so the socket's REQ credits bound the first responses
+  // waiting in both queues.
+  logic [SLA_FIRST_DEPTH-1:0] open_valid_q;
+  logic [SLA_FIRST_DEPTH-1:0] open_defer_q;
+  logic [SLA_FIRST_DEPTH-1:0] open_left_q;
+  sl_tag_t [SLA_FIRST_DEPTH-1:0] open_tag_q;
+  logic open_free_found;
+  logic [SLA_FIRST_DEPTH-1:0] open_free_onehot;
+  // The queues' room check keeps a free entry, so the index is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(SLA_FIRST_DEPTH)-1:0] open_free_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SLA_FIRST_DEPTH-1:0] open_sent;
+  logic [SLA_FIRST_DEPTH-1:0] open_leaving;
+  logic open_push;
+  logic [1:0] leave_valid;
+  sl_tag_t [1:0] leave_tag;
+  logic [1:0] leave_open;
+  logic push_left;
+  logic [2:0] credit_due;
 
-  assign defer_push = first_push && first_in.kind == SLA_FIRST_DEFER;
+  assign open_push = first_push || line_push;
 
   bnc_ffs #(
       .N(SLA_FIRST_DEPTH)
-  ) u_defer_free (
-      .request(~defer_valid_q),
-      .found  (defer_free_found),
-      .onehot (defer_free_onehot),
-      .index  (defer_free_index)
+  ) u_open_free (
+      .request(~open_valid_q),
+      .found  (open_free_found),
+      .onehot (open_free_onehot),
+      .index  (open_free_index)
   );
 
   always_comb begin
     cmp_held = '0;
+    leave_open = '0;
+    credit_due = '0;
     for (int entry = 0; entry < SLA_FIRST_DEPTH; entry++) begin
-      defer_sent[entry] = first_pop && first_data.kind == SLA_FIRST_DEFER && defer_valid_q[entry]
-          && defer_tag_q[entry] == first_data.tag;
+      open_sent[entry] = open_valid_q[entry]
+          && ((first_pop && open_tag_q[entry] == first_data.tag)
+          || (line_pop && open_tag_q[entry] == line_data.tag));
+      open_leaving[entry] = 1'b0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (open_valid_q[entry] && leave_valid[lane] && open_tag_q[entry] == leave_tag[lane]) begin
+          open_leaving[entry] = 1'b1;
+          leave_open[lane] = 1'b1;
+        end
+      end
       for (int index = 0; index < SLA_CMP_HEADS; index++) begin
         cmp_held[index] = cmp_held[index]
-            || (defer_valid_q[entry] && defer_tag_q[entry] == cmp_tag[index]);
+            || (open_valid_q[entry] && open_defer_q[entry] && open_tag_q[entry] == cmp_tag[index]);
       end
+
+      // Return the credit of a request whose first response leaves after it
+      // has left dispatch
+      credit_due = credit_due
+          + 3'(open_sent[entry] && (open_left_q[entry] || open_leaving[entry]));
+    end
+
+    // A request may leave dispatch in the cycle its first response is queued
+    push_left = 1'b0;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (open_push && leave_valid[lane] && leave_tag[lane] == s2_req_q.tag) begin
+        push_left = 1'b1;
+        leave_open[lane] = 1'b1;
+      end
+      credit_due = credit_due + 3'(leave_valid[lane] && !leave_open[lane]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      defer_valid_q <= '0;
+      open_valid_q <= '0;
     end else begin
-      defer_valid_q <= (defer_valid_q & ~defer_sent)
-          | ({SLA_FIRST_DEPTH{defer_push && defer_free_found}} & defer_free_onehot);
+      open_valid_q <= (open_valid_q & ~open_sent)
+          | ({SLA_FIRST_DEPTH{open_push && open_free_found}} & open_free_onehot);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (defer_push && defer_free_found) begin
-      defer_tag_q[defer_free_index] <= s2_req_q.tag;
+    for (int entry = 0; entry < SLA_FIRST_DEPTH; entry++) begin
+      if (open_push && open_free_onehot[entry]) begin
+        open_tag_q[entry]   <= s2_req_q.tag;
+        open_defer_q[entry] <= first_push && first_in.kind == SLA_FIRST_DEFER;
+        open_left_q[entry]  <= push_left;
+      end else if (open_leaving[entry]) begin
+        open_left_q[entry] <= 1'b1;
+      end
     end
   end
 
@@ -411,7 +464,11 @@ module bnc_sla_req
   assign wbuf_pop = take[LaneOther] && head.write;
   // An uncached operation keeps its REQ credit until the uncached unit frees
   // its entry, which bounds what that unit holds
-  assign req_done = 2'(take[LaneRead]) + 2'(take[LaneOther] && !(ucm_req.valid && ucm_req.ready));
+  assign leave_valid[LaneRead] = take[LaneRead];
+  assign leave_tag[LaneRead] = lane_head[LaneRead].req.tag;
+  assign leave_valid[LaneOther] = take[LaneOther] && !(ucm_req.valid && ucm_req.ready);
+  assign leave_tag[LaneOther] = lane_head[LaneOther].req.tag;
+  assign req_done = credit_due;
 
   // Log refused requests and poisoned lines, counting every error of each
   // source until it is reported, one a cycle. An error held behind others

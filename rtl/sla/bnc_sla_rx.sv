@@ -15,6 +15,7 @@ module bnc_sla_rx
     // Requests toward the address map
     output logic req_valid,
     output sla_req_t req_data,
+    output sla_age_t req_age,
     input logic req_pop,
     // Request buffers freed in the cycle
     input logic [2:0] req_done,
@@ -29,9 +30,12 @@ module bnc_sla_rx
     output logic data_poison,
     output pa_t  data_poison_addr,
 
-    // Credits received and credits to return
+    // Credits received and credits to return, the age of RSP messages now,
+    // and the DAT credit held back while many CompAcks are owed
     output sl_credit_t credit_in,
     output sl_credit_t credit_return,
+    input sla_age_t rsp_age,
+    input logic ack_backlog,
 
     // CompAcks from the socket
     output logic [SL_MSG_SLOTS-1:0] ack_valid,
@@ -98,7 +102,10 @@ module bnc_sla_rx
 
   // Input flop
   logic rx_valid_q;
+  // Credit returns are counted from the port, not from here
+  /* verilator lint_off UNUSEDSIGNAL */
   sl_flit_t rx_flit_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -114,7 +121,10 @@ module bnc_sla_rx
     end
   end
 
-  assign credit_in = rx_valid_q ? rx_flit_q.credit : '0;
+  // Count returned credits straight from the port, a cycle ahead of the
+  // input flop. At one RSP credit each message ahead then costs two credited
+  // edges instead of three.
+  assign credit_in = sl_rx_valid ? sl_rx_flit.credit : '0;
 
   // Decode the four slots in parallel
   logic [SL_MSG_SLOTS-1:0] slot_req;
@@ -124,7 +134,7 @@ module bnc_sla_rx
   logic [SL_MSG_SLOTS-1:0] slot_defer;
   logic [SL_MSG_SLOTS-1:0] slot_cmp;
   logic [SL_MSG_SLOTS-1:0] slot_rsp;
-  logic [SL_MSG_SLOTS-1:0][$bits(sla_req_t)-1:0] slot_req_data;
+  logic [SL_MSG_SLOTS-1:0][$bits(sla_req_t)+SLA_AGE_W-1:0] slot_req_data;
   logic [SL_MSG_SLOTS-1:0][0:0] slot_write_uc;
   logic [SL_MSG_SLOTS-1:0][$bits(sla_snp_t)-1:0] slot_snp_data;
   logic [SL_MSG_SLOTS-1:0][$bits(sla_rsp_t)-1:0] slot_rsp_data;
@@ -147,11 +157,9 @@ module bnc_sla_rx
       slot_defer[slot] = present && message.opcode == SL_DEFER;
       slot_cmp[slot] = present && message.opcode == SL_CMP;
       slot_rsp[slot] = present && message.opcode inside {SL_RSP_I, SL_RSP_S};
-      slot_req_data[slot] = sla_req_t'{
-          opcode: message.opcode,
-          tag: message.tag,
-          addr: message.addr,
-          info: message.info
+      slot_req_data[slot] = {
+        sla_req_t'{opcode: message.opcode, tag: message.tag, addr: message.addr, info: message.info},
+        rsp_age
       };
       slot_write_uc[slot] = message.opcode == SL_UC_WR;
       slot_snp_data[slot] = sla_snp_t'{
@@ -207,7 +215,7 @@ module bnc_sla_rx
   /* verilator lint_on UNUSEDSIGNAL */
 
   bnc_sla_mq #(
-      .WIDTH ($bits(sla_req_t)),
+      .WIDTH ($bits(sla_req_t) + SLA_AGE_W),
       .DEPTH (SLA_REQ_DEPTH),
       .PUSHES(SL_MSG_SLOTS)
   ) u_req_queue (
@@ -217,7 +225,7 @@ module bnc_sla_rx
       .push_data(slot_req_data),
       .out_valid(req_valid),
       .out_ready(req_pop),
-      .out_data (req_data),
+      .out_data ({req_data, req_age}),
       .count    (req_count)
   );
 
@@ -469,7 +477,7 @@ module bnc_sla_rx
       : (owe_snp_q > OweW'(SLA_MSG_CREDIT_MAX)) ? OweW'(SLA_MSG_CREDIT_MAX) : owe_snp_q;
   assign return_rsp = !running ? '0
       : (owe_rsp_q > OweW'(SLA_MSG_CREDIT_MAX)) ? OweW'(SLA_MSG_CREDIT_MAX) : owe_rsp_q;
-  assign return_dat = !running ? '0
+  assign return_dat = (!running || ack_backlog) ? '0
       : (owe_dat_q > OweW'(SLA_DAT_CREDIT_MAX)) ? OweW'(SLA_DAT_CREDIT_MAX) : owe_dat_q;
 
   assign credit_return = '{

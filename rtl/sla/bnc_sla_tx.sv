@@ -7,9 +7,12 @@ module bnc_sla_tx
     input logic clk,
     input logic rst_n,
 
-    // Credits from the receive side
+    // Credits from the receive side, the age of RSP messages now, and the
+    // CompAcks owed past their limit
     input sl_credit_t credit_in,
     input sl_credit_t credit_return,
+    output sla_age_t rsp_age,
+    output logic ack_backlog,
 
     // Socket completions to acknowledge
     input logic [SL_MSG_SLOTS:0] owe_valid,
@@ -197,24 +200,25 @@ module bnc_sla_tx
   sla_cmp_t cmp_head;
   /* verilator lint_on UNUSEDSIGNAL */
   line_addr_t cmp_head_line;
+  sla_age_t cmp_head_age;
   // Pushes wait for ready, so the fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CmpCountW-1:0] cmp_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A Cmp names the line of its request
+  // A Cmp names the line of its request, and is aged from its entry here
   bnc_fifo #(
-      .WIDTH(LINE_ADDR_W + $bits(sla_cmp_t)),
+      .WIDTH(LINE_ADDR_W + $bits(sla_cmp_t) + SLA_AGE_W),
       .DEPTH(SLA_CMP_DEPTH)
   ) u_cmp_queue (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (accept && !chosen.data),
       .in_ready (cmp_in_ready),
-      .in_data  ({offer_line[grant_index], chosen}),
+      .in_data  ({offer_line[grant_index], chosen, rsp_age}),
       .out_valid(cmp_valid),
       .out_ready(cmp_pop),
-      .out_data ({cmp_head_line, cmp_head}),
+      .out_data ({cmp_head_line, cmp_head, cmp_head_age}),
       .count    (cmp_count)
   );
 
@@ -526,10 +530,14 @@ module bnc_sla_tx
       .snoop_msg    (snoop_msg),
       .first_want   (first_valid),
       .first_msg    (first_msg),
+      .first_age    (first_data.age),
       .cmp_want     (cmp_valid),
       .cmp_msg      (cmp_msg),
+      .cmp_age      (cmp_head_age),
       .cmp_source   (cmp_head.source),
       .placed       (placed),
+      .rsp_age      (rsp_age),
+      .ack_backlog  (ack_backlog),
       .beat_valid   (pick_first || queue_ready),
       .beat_slot    (pick_first ? first_slot : queue_slot),
       .beat_last    (pick_first ? first_line_last : queue_last),

@@ -715,7 +715,8 @@ module tb_sla;
       message = out_req.pop_front();
       next_flit.msg[used++] = message;
       credit_to_dut[0]--;
-      sock_req[int'(message.tag)].sent_out = 1'b1;
+      // The first-response count of a write starts at its last beat
+      sock_req[int'(message.tag)].sent_out = !(message.opcode inside {SL_WB_MTOI, SL_UC_WR});
       if (message.opcode inside {SL_WB_MTOI, SL_UC_WR}) begin
         for (int beat = 0; beat < ((message.opcode == SL_UC_WR) ? 1 : 2); beat++) begin
           out_wdat.push_back(
@@ -732,6 +733,7 @@ module tb_sla;
       next_flit.dat = out_wdat.pop_front();
       wdat_mid_line = next_flit.dat.beat == 1'b0
           && sock_req[int'(next_flit.dat.tag)].opcode != SL_UC_WR;
+      if (!wdat_mid_line) sock_req[int'(next_flit.dat.tag)].sent_out = 1'b1;
       credit_to_dut[3]--;
     end else if (out_dat.size() > 0 && credit_to_dut[3] > 0 && !wdat_mid_line) begin
       next_flit.dat = out_dat.pop_front();
