@@ -756,16 +756,18 @@ flit that brings the completion: the owed tags, the group register, the
 held register, the CompAck queue, the output flop and the socket's input.
 With more RSP credit each message ahead costs at most one edge. A tracker's
 Cmp also waits in the tracker and, while the Cmp queue is full, in its input
-queue, and those waits are not counted in the table. An error line meets its
-bound on DAT alone: at most 7 error lines of earlier requests and the last
-beat of one queued line are ahead of it, 6 + 1 + 7 × 2 = 21 edges at which
-the controller holds DAT credit. ``make test-sla_rsp_one_credit`` runs random
+queue, and those waits are not counted in the table. An error line waits
+for DAT credit and for no RSP message: at most 7 error lines of earlier
+requests and the last beat of one queued line are ahead of it, 6 + 1 + 7 × 2
+= 21 edges at which the controller holds DAT credit, unless refused writes
+hold the map as described below. ``make test-sla_rsp_one_credit`` runs random
 traffic against one RSP credit freed 0 to 20 cycles after use, and every
 ``sla_`` test reports the longest first response and CompAck it saw,
 counting only edges with credit on the response's own channel.
 
-A refused write waits for room in the Cmp queue and holds a place in the map
-meanwhile, so a stream of refused writes can hold later requests in the map
+The counts above hold while the map does not wait. A refused write waits for
+room in the Cmp queue and holds a place in the map meanwhile, so a stream of
+refused writes can hold later requests, their Defers included, in the map
 while RSP credit is short. An uncached read's Defer does not hold its REQ
 credit, because the uncached unit returns that credit when it frees the
 operation.

@@ -152,6 +152,8 @@ module bnc_sla_chk
     input logic [SLA_HT_TAGS-1:0] held_groups,
     input logic held_ack_valid,
     input logic [SLA_HT_TAG_W-1:0] held_ack_index,
+    input logic [$clog2(SLA_HT_TAGS+1)-1:0] owed_count,
+    input logic ack_queue_ready,
 
     // Error reports waiting
     input logic [2:0] err_arrive,
@@ -558,6 +560,13 @@ module bnc_sla_chk
   ack_held_a :
   assert property (@(posedge clk) disable iff (!rst_n) held_groups != '0 |=> held_ack_valid);
 
+  // Holding back DAT credit keeps the owed CompAcks within the CompAck queue,
+  // for a socket that completes reads with data as the interface requires
+  ack_owed_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) owed_count <= SLA_ACK_DEPTH);
+  ack_queue_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) held_ack_valid |-> ack_queue_ready);
+
   // Slots fill from the first with no gap, one per placed candidate
   logic [SL_MSG_SLOTS-1:0] slot_used;
   int slot_count;
@@ -752,6 +761,8 @@ bind bnc_sla bnc_sla_chk u_bnc_sla_chk (
     .held_groups      (u_tx.u_pack.group_held[SLA_HT_TAGS-1:0]),
     .held_ack_valid   (u_tx.u_pack.ack_valid_q),
     .held_ack_index   (u_tx.u_pack.ack_index_q),
+    .owed_count       (u_tx.u_pack.owed_count_q),
+    .ack_queue_ready  (u_tx.u_pack.ack_queue_ready),
     .err_arrive       (u_req.err_arrive),
     .err_taken        (u_req.err_pick ? u_req.err_grant : '0),
     .err_count        (u_req.err_count_q)
