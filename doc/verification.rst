@@ -469,6 +469,13 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        to 20 cycles after each use, under the first-response and CompAck
        bounds.
      - written
+   * - ``sla_cmp_behind_data``
+     - A socket with two DAT buffers, each freed 0 to 20 cycles after use,
+       sends rounds of three reads and a WbMtoI or Evict among random
+       traffic. Every Cmp that the RRT hands over must reach the socket
+       within ``SL_FIRST_RSP_BOUND`` edges with RSP credit, while its
+       lines wait for DAT credit.
+     - written
    * - ``ucm_directed``
      - Uncached unit with a testbench model of the link agent, the pool,
        the address map, the remote targets and the local socket. A posted
@@ -2006,6 +2013,11 @@ Each cover point is a named ``cover property`` in a bound checker module.
        ``cp_credit_zero_dat``
      - The controller's credit toward the socket on that channel falls to
        zero.
+   * - ``cp_ack_credit_held``
+     - The controller holds back DAT credit because six or more CompAcks are
+       owed.
+   * - ``cp_rsp_older_first``
+     - An older Cmp or CompAck takes the RSP credit while a Defer waits.
    * - ``cp_credit_zero_vn_req``, ``cp_credit_zero_vn_fwd``,
        ``cp_credit_zero_vn_rsp``
      - The credit of that virtual network falls to zero on a fabric port.

@@ -1,4 +1,4 @@
-// Socket link credit cover points
+// Socket link credit and order cover points
 
 module bnc_sla_cover_chk
   import bnc_sla_pkg::*;
@@ -40,6 +40,16 @@ module bnc_sla_cover_chk
 
   cp_credit_zero_dat :
   cover property (@(posedge clk) disable iff (!rst_n) credit_gone[3]);
+
+  // DAT credit held back while CompAcks are owed
+  cp_ack_credit_held :
+  cover property (@(posedge clk) disable iff (!rst_n) bnc_sla_pack.ack_backlog);
+
+  // An older Cmp or CompAck placed while a Defer waits for RSP credit
+  cp_rsp_older_first :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      bnc_sla_pack.wanted[SLA_CAND_FIRST] && !bnc_sla_pack.placed[SLA_CAND_FIRST]
+      && (bnc_sla_pack.placed[SLA_CAND_CMP] || bnc_sla_pack.placed[SLA_CAND_ACK]));
 
 endmodule
 

@@ -171,14 +171,14 @@ node.
 - The home tracker's one-pass sequencing and its registered picks were built apart and joined afterwards. The joined tracker passes the thirteen `ht_*` unit tests, `top_latency`, `top_one_home_throughput`, `top_one_refused_victim` (review case H4) and the one-controller eviction tests in `make test`. `top_one_mid_random` failed its stimulus check after the join (no PutM reached the home on seed 1) with no data or protocol check failing. Its node models had sent 7 PutM in that run, none to the controller's home, and a node model seldom still owns a line when it draws an eviction for it, so the count depended on timing. The test now writes and evicts hot lines of the home from node models until two PutM have reached it, and passes with `SEED` 1 to 3 and with the stimulus seeds `+seed=1` to `+seed=3` (2 to 8 PutM at the home). `SEED` alone changes only Verilator's random initial state, and the three `SEED` runs gave the same traffic. The same change applies to `top_one_low_random`, and `top_one_high_random`, which pass with it (seed 1, 10 and 7 PutM at the home). No RTL changed with it. The sharer addition of a lookup is worked out in the bank's `CMP` stage beside the tag compare instead of in an `ENC` stage of its own (review case H8); `bnc_exd` passes synthesis at the default parameters with it, and the 512-set build was not synthesized with the change. The resolve writes the chain through its tail and active match vectors, which equals the earlier searched indices only while a resolve finds at most one tail and one active entry, as the checkers assert. The one-controller bench's drain does not wait for the home's own evictions, so `test_evict` waits for a quiet fabric before it counts a set.
 - `bnc_ht` misses 1667 ps by 39.8 ps with 54 failing end points, none of them register to register (worst register-to-register slack 165.3 ps), at `909532f` (`make synth TOP=bnc_ht`), where it missed by 405.9 ps with 1,064 failing register-to-register end points before. The socket snoop is held in an intake register before the line CAM or a pick sees it, the resolve takes two stages so that no stage both searches the entries and writes a chain field, and each entry keeps the lowest node of its Inv mask for the forward packet. All 54 failures are bits of the forward output port read through the held forward pick. The forward port is now driven from an output register, and that version has not been synthesized, so whether `bnc_ht` meets 1667 ps is not known. The tracker takes at most one socket snoop every other cycle, and a directory victim costs one idle line CAM cycle. A snoop in the link agent's input flop still holds back a socket write already picked, a few gates before `sock.req_valid`, which is the one same-cycle signal from another unit into a home tracker output. With a row of the port budget table for each of its ports, `bnc_ht` misses by 820.0 ps at `a42efc1` (7,640 failing end points, all at ports). A first version of the port changes missed by 790.2 ps, still failing at the pool ports, `sock.req_valid`, `sock_snp.rsp_valid` and the fabric request's paths into the CAM and free-entry searches ("Results", Home tracker ports). At `9fee868` it misses by 428.5 ps with 179 failing end points, all at four ports: `sock.req_valid` (-428.5 ps) and `sock_snp.rsp_valid` (-147.3 ps), read out of the held choices through 13 and 8 cells against a launched output's 333 ps, the pool's allocation valid (-113.1 ps) and the fabric request into the tracker's registers (-59.0 ps). The worst register-to-register slack is 51.1 ps, and the area 30,761 µm².
 - `bnc_rrt` misses 1667 ps by 1,074.8 ps at `61c541c` with 1,269 failing end points, 190 of them register to register (worst -67.6 ps, from the entries' kind flags through the bubble pick of `bnc_rrt_dirq` into its pick register, and -63.5 ps from the PutM stock into the send packet register) (`make synth TOP=bnc_rrt`, with the port budget table). The two worst ports are paths from a captured input straight to a ready that the table gives as launched, which no logic can meet, because 70 % and 80 % add up to more than the period: `req.opcode` to `req.ready` (-1,074.8 ps, 7 cells), since a WbMtoI is taken on the writeback tokens and every other request on a free request entry, and `probe.probe_valid` to `probe.probe_ready` and `req.ready` (-1,055.6 ps, 4 cells), since the request yields to a probe. Either each ready is worked out from registers only, or the ready gets a split row in the port budget table on both sides, as in "Architecture", Unit boundaries. Neither has been done. The early lookup's valid reaches the directory request through 15 cells (`look.look_valid` to `rld.req_op`, -361.8 ps against the 55/20/25 split), and `rld.req_valid` misses by 218.6 ps. `cmp.state` misses its launched budget by 304.0 ps, because the offered state is read from the entries through 12 cells. `recall.rsp_valid` and `recall.rsp_tag` (-174.2 ps, 16 cells) and `probe.probe_hdr` (-81.6 ps) miss as captured inputs, and `rst_n` misses by 264.3 ps. Hold fails at 120 end points (-14.1 ps at the slow corner), none of them register to register.
-- With one or two socket RSP credits, first responses and CompAcks can miss `SL_FIRST_RSP_BOUND` (64 credited edges). At one credit each RSP message costs three credited edges (the returned credit reaches the packer's count a cycle after its flit, then the output flop), so a Defer meets the bound only with at most 19 RSP messages placed ahead of it, while the rotation of Defer, Cmp and CompAck lets up to 15 first responses ahead, each with a Cmp and a CompAck (6 + 3 x 47 = 147 credited edges). The CompAcks owed have no bound on their number, and the packer serves the lowest group of tags first. Snoop answers take RSP credit after the rotation, so they do not add to the count. `sla_rsp_one_credit` (one RSP buffer freed 0 to 20 cycles after use) fails on it, and at the ports `top_one_low_rsp_credit_2`, `top_one_high_rsp_credit_1` and `top_one_high_rsp_credit_2` miss the CompAck bound, all listed in `dv/known_fail.txt`. Holding a request's REQ credit until its first response has left, bounding the owed CompAcks and an age order on RSP, or a credit path one cycle shorter, were worked out but not built.
+- The link agent's RSP order by age, the REQ credit it keeps until a Defer or error completion has left, and the DAT credit it holds back while six CompAcks are owed ("Architecture", Socket link agent) have had no independent review. At one RSP credit they bound a Defer or error Cmp to 54 and a CompAck to 50 credited edges, but a tracker's Cmp (WbMtoI, Evict, UcWr, IntMsg) and a refused write's Cmp are bounded only from their entry into the Cmp queue. In `sla_rsp_one_credit` a tracker's Cmp waited 104 credited edges in the link agent, which that test does not check, and a refused write's Cmp came 58 edges after its last beat. A stream of refused writes can hold later requests, Defers included, in the map while RSP credit is short, and an uncached read's Defer does not hold its REQ credit. `make synth TOP=bnc_sla` has not been run with these changes, and the age compare now comes before the packer's slot ranking, on the path into the credit counters that missed by 25.5 ps before.
 - The link agent's two dispatch lanes and its split of the home tracker stream into ordered requests and answers held only behind writebacks of their own line ("Architecture", Socket link agent) were read in an independent review that showed no defect ("Design review", N2), and no test was run for that review.
 - While a read is offered to the RRT and not yet taken, the link agent's other dispatch lane can put a WbMtoI or Evict in its place, so the request on that port can change while valid. No check states whether the RRT accepts that, and nobody has worked it through. The reorder across the lanes also rests on the socket never sending a WbMtoI or Evict of a line whose read is still outstanding, which was not checked against "Interface".
 - `bnc_sla` at `bca8599` misses 1667 ps by 55.0 ps with 45 failing end points, 34 of them register to register (`make synth TOP=bnc_sla`, with the port budget table, 21,877 µm²). The worst is `uc_sock.req_valid` to `uc_sock.req_ready` through the uncached and home request choice (-55.0 ps). The answer intake compares an arriving snoop answer's line with a home writeback taken in the same cycle, from `ht_sock.req_addr` and `sock_snp.rsp_addr` into the answer slots' wait bits (-24.5 ps), and the sixth packer candidate deepens the path from the error-line queue head through the CompAck table probe and the slot ranking into the credit counters (-25.5 ps). The CompAck table's use-once bits miss by 1.7 ps. The link agent had not been synthesized with the port budget table before this change, so which of these paths failed before is not known; by reading, the `uc_sock` path was longer before, because the request ready then passed the old stream choice. Registering the snoop answer before its compare would remove the intake paths.
 - An Evict needs a free RRT request entry at the RRT's resolve (only a WbMtoI is taken without one), so with every request entry held by reads an Evict still waits in the link agent's dispatch for an entry, although it no longer waits behind the reads themselves.
 - A WbMtoI or Evict that the RRT cannot take (no writeback entry or no request entry) keeps the RRT port, so every read waits behind it, also a read that reached dispatch before it. Offering the two lanes in turn while the port is refused would remove that wait and was not built.
 - `rrt_cmp_hold_a` allows an offered RRT completion to change only its state from S to I. `sla_use_once_offer` shows the allowed change passing; no run shows the assertion firing on another change of an offered completion.
-- The flit packer holds one owed CompAck per group of eight tags ahead of the CompAck it sends next, which adds a cycle to every CompAck, and it serves the lowest group first, so a newly owed tag of a lower group can pass an older one. The CompAck bound is checked in simulation by `bnc_sla_chk` (longest CompAck 9 cycles with credit in `sla_random_1` at `6bf2f51`), and no worst case has been worked out for many owed CompAcks at once, as before the change.
+- The flit packer holds one owed CompAck per group of eight tags and one more in a register before its CompAck queue, and these two stages serve the lowest group first, so a newly owed tag of a lower group can pass an older one before the queue. The worst case for a CompAck in "Architecture", Socket link agent, counts no such pass, which the rate of completions (at most one every two cycles from a socket that completes reads with data) keeps to a few cycles.
 - The whole block at `a42efc1` misses 1667 ps by 789.5 ps with 4,783 failing end points, all register to register (`make synth TOP=bnc_top`), against -748.0 ps and 4,738 at `29282ed`. Every failing path but 60 inside the RRT crosses a unit boundary: 2,559 pass the pool's same-cycle reservation and free answer, 1,753 the fabric request's valid and ready between the packet layer and the home tracker's intake, and 416 the RRT's directory choice into the RLD's port queue ("Results", whole block).
 - The unit runs take their port budgets from `syn/port_budgets.tsv`, which follows the boundary rule of "Architecture", Unit boundaries: a flop-launched output leaves 80 % of the cycle to the receiver, and each same-cycle handshake that the section's table names gets the split given there. With these budgets at `29282ed`, `bnc_amap` (15.1 ps), `bnc_rld` (58.7 ps) and `bnc_exd` (31.1 ps) pass, `bnc_sla` (-619.2 ps), `bnc_fpl` (-25.6 ps) and `bnc_lbp` (-524.4 ps) fail only at the pool's reservation, allocation and free ports, and `bnc_ise`, `bnc_ucm` and `bnc_csr` broke the rule at five connections, which are now launched from flops. With the budgets at `766b178`, `bnc_csr` passes (55.3 ps) and `bnc_amap` passes (15.1 ps), and `bnc_ise` (-756.1 ps, 11 end points) and `bnc_ucm` (-1,095.0 ps, 28 end points) fail only at the pool's ports (before the registered pool handshake was merged), except `bnc_ucm`'s `req.ready` (-3.7 ps, five cells from the entry valid flags). The snoop engine's forwards and recalls now wait one more cycle for their CompAck answer, the uncached source holds UcAck and late answers while its completion queue is full, and uncached REQ credits return a cycle later; none of these is on a latency target. Timed from the whole-block netlist with the same budgets, `bnc_ht` misses by 1,586.2 ps and `bnc_rrt` by 1,675.5 ps at their connections to other units. abc maps each unit without knowing these budgets.
 - An independent reading review of the boundary rule and the home tracker's new stages ("Design review", cases B1 to B5) found faults in the tracker's ports and its socket snoop flow control. B1 to B3 and B5 are fixed: every `bnc_ht` port has a row of its own in the port budget table, the fabric response port is driven from an output register (a grant leaves one cycle later), the responses to the home are registered at the input, the request ready is worked out from registers, the directory's ready and the packet's data flag, and the map lookup is driven straight from the offered request. The socket request and snoop answer fields and the directory request are captured by their receivers, and the snoop arrival flag meets `sock.req_valid` in its last gates, as "Architecture", Unit boundaries, names. The link agent returns a SNP credit when the tracker answers the snoop, and the tracker holds back new snoop answers once a socket write has waited 64 cycles behind the write block. `ht_snoop_stream` keeps four snoops open while a PutM waits and checks that its WbMtoI reaches the socket within 400 cycles. On the final RTL the write left within 19 cycles in each of six rounds and the answer hold was never needed, so the hold is covered by its assertions only (`answer_hold_c` not reached). The `bnc_sla` and `bnc_exd` runs with the new rows, the address map with its fabric lookup at 47 %, and `make synth TOP=bnc_top` have not been run. B4 belongs to the pool's delayed grant and stays open.
