@@ -25,14 +25,32 @@ package bnc_sla_pkg;
   localparam int unsigned SLA_ANSWER_DEPTH = 4;
   localparam int unsigned SLA_SNOOP_DEPTH = 2;
 
-  // CompAck table, and the completions that look up their tag in it
-  localparam int unsigned SLA_CAT_ENTRIES = 32;
-  localparam int unsigned SLA_CAT_PROBES = 4;
-
-  // Tracker completions queued at the input, so that the ready is a flop
+  // Tracker completions queued at the input, one queue per tracker and
+  // channel, so that a Cmp never waits behind data that waits for DAT credit
   localparam int unsigned SLA_CMP_INPUTS = 2;
+  localparam int unsigned SLA_CMP_KINDS = 2;
+  localparam int unsigned SLA_CMP_KIND_MSG = 0;
+  localparam int unsigned SLA_CMP_KIND_DATA = 1;
+  localparam int unsigned SLA_CMP_HEADS = SLA_CMP_INPUTS * SLA_CMP_KINDS;
   localparam int unsigned SLA_CMP_IN_DEPTH = 2;
-  localparam int unsigned SLA_CAT_WAITS = SLA_CMP_INPUTS * (SLA_CMP_IN_DEPTH + 1);
+  localparam int unsigned SLA_CMP_IN_WAITS = SLA_CMP_KINDS * SLA_CMP_IN_DEPTH + 1;
+  localparam int unsigned SLA_CAT_WAITS = SLA_CMP_INPUTS * SLA_CMP_IN_WAITS;
+
+  // CompAck table, and the completions that look up their tag in it: every
+  // queue head, the refused write and the error line
+  localparam int unsigned SLA_CAT_ENTRIES = 32;
+  localparam int unsigned SLA_CAT_PROBES = SLA_CMP_HEADS + 2;
+
+  // Age of an RSP message, counted in edges at which the controller holds
+  // RSP credit. Messages leave oldest first, and none waits 128 such edges.
+  localparam int unsigned SLA_AGE_W = 8;
+
+  typedef logic [SLA_AGE_W-1:0] sla_age_t;
+
+  // CompAcks in age order, and the owed CompAcks past which the controller
+  // returns no DAT credit, which bounds the completions still to come
+  localparam int unsigned SLA_ACK_DEPTH = 10;
+  localparam int unsigned SLA_ACK_OWED_MAX = 6;
 
   // Tags that the socket may give its requests
   localparam int unsigned SLA_SOCKET_TAGS = 1 << SL_TAG_W;
@@ -105,11 +123,12 @@ package bnc_sla_pkg;
     logic write;
   } sla_disp_t;
 
-  // First response made by the link agent itself
+  // First response made by the link agent itself, with the age of its request
   typedef struct packed {
     sla_first_e kind;
     sl_tag_t tag;
     pa_t addr;
+    sla_age_t age;
   } sla_first_t;
 
   // Write data buffer filled from the socket

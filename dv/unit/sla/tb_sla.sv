@@ -116,6 +116,7 @@ module tb_sla;
   int     token_grant_percent = 100;  // readiness of the remote tracker for token reservations
   int     tokens_reserved = 0;  // writeback tokens the link agent holds, as seen at the port
   int     rsp_hold_max = 0;  // socket frees each RSP buffer up to this many cycles late
+  int     dat_hold_max = 0;  // socket frees each DAT buffer up to this many cycles late
   bit     flip_use_once = 0;  // tracker turns an offered shared grant into a use-once grant
   int     use_once_flips = 0;
   pa_t    poisoned_writes[$];
@@ -146,6 +147,7 @@ module tb_sla;
   // could be sent: the controller holds the channel's credit and the Defer
   // has reached the socket
   localparam int unsigned CmpBound = 16;
+  int cmp_bound = CmpBound;
   bit cmp_waiting[SocketTags];
   bit cmp_with_data[SocketTags];
   int cmp_wait[SocketTags];
@@ -630,7 +632,7 @@ module tb_sla;
       if (cmp_wait[tag] > data_wait_max) data_wait_max = cmp_wait[tag];
     end else begin
       if (cmp_wait[tag] > cmp_wait_max) cmp_wait_max = cmp_wait[tag];
-      if (check_cmp_bound && cmp_wait[tag] > int'(CmpBound))
+      if (check_cmp_bound && cmp_wait[tag] > cmp_bound)
         fail($sformatf(
              "Cmp for tag %0d waited %0d cycles in the link agent with credit", tag, cmp_wait[tag]
              ));
@@ -640,7 +642,8 @@ module tb_sla;
   // Socket buffer taken by a controller message, released later
   task automatic sock_depth_use(input int channel);
     longint late;
-    late = (channel == 2 && rsp_hold_max > 0) ? longint'($urandom_range(rsp_hold_max)) : 0;
+    late = (channel == 2 && rsp_hold_max > 0) ? longint'($urandom_range(rsp_hold_max))
+        : (channel == 3 && dat_hold_max > 0) ? longint'($urandom_range(dat_hold_max)) : 0;
     release_time.push_back(cycle + longint'(credit_hold) + late);
     release_chan.push_back(channel);
   endtask
@@ -716,7 +719,8 @@ module tb_sla;
       message = out_req.pop_front();
       next_flit.msg[used++] = message;
       credit_to_dut[0]--;
-      sock_req[int'(message.tag)].sent_out = 1'b1;
+      // The first-response count of a write starts at its last beat
+      sock_req[int'(message.tag)].sent_out = !(message.opcode inside {SL_WB_MTOI, SL_UC_WR});
       if (message.opcode inside {SL_WB_MTOI, SL_UC_WR}) begin
         for (int beat = 0; beat < ((message.opcode == SL_UC_WR) ? 1 : 2); beat++) begin
           out_wdat.push_back(
@@ -733,6 +737,7 @@ module tb_sla;
       next_flit.dat = out_wdat.pop_front();
       wdat_mid_line = next_flit.dat.beat == 1'b0
           && sock_req[int'(next_flit.dat.tag)].opcode != SL_UC_WR;
+      if (!wdat_mid_line) sock_req[int'(next_flit.dat.tag)].sent_out = 1'b1;
       credit_to_dut[3]--;
     end else if (out_dat.size() > 0 && credit_to_dut[3] > 0 && !wdat_mid_line) begin
       next_flit.dat = out_dat.pop_front();
