@@ -868,8 +868,8 @@ handles socket requests that meet the mark as follows:
 
 The ISE writes its update of the way and clears its mark before the job
 sends its first response (data, HomeData, InvAck or ErrRsp), and waits for
-the RLD's answer to the unmark, because the RLD may order requests of its
-two ports differently from their acceptance. Every later grant of the line
+the RLD's answer to the unmark. The RLD applies the two clients' accesses of
+one line in the order it accepted them ("Remote-line directory port"). Every later grant of the line
 to this socket depends on one of those responses, so a request entry that
 took the way under the mark always writes its state after the ISE, and its
 WbMtoI's check finds the way unmarked. A job whose mark found no way sends
@@ -1052,7 +1052,9 @@ otherwise waits in its slot.
        resolve stage's operation, then a release, an allocation retry, a
        writeback check or poll, then a clear of a refused lookup. The RLD
        takes it when every bank queue has a free entry and a reorder slot is
-       free, and enters it into the port queue of its bank.
+       free, and enters it into the port queue of its bank. An operation
+       that must wait for an older ISE operation on its set stays in the
+       bank queue until that operation has been answered.
    * - 1 to 6
      - ``ARB`` to ``MOD``
      - The bank pipeline of "Directory banks". An operation that finds its
@@ -1084,6 +1086,33 @@ reflects the row when its operation passed ``CMP``. It can reach the RRT
 later than that by up to the wait in its reorder slot, which is longer than
 before only when an earlier operation was held in another bank. The ISE
 keeps its single port, whose answers leave in request order from ``MOD``.
+
+A bank serves its ports round robin, so on its own it would let an
+operation that waits in one port's queue, behind a row hazard or behind an
+earlier operation of its client to another bank, be overtaken by a later
+operation of the other client to the same row. The RLD therefore passes an
+operation of either client to its directory port only when every operation
+of the other client to the same set that the RLD accepted before it has
+been answered by its bank, and so has passed ``CMP``. Of two operations
+accepted in the same cycle, the ISE's counts as the older. The two clients'
+operations of one line then take effect in the order the RLD accepted them.
+This matters at the free of a request entry: the entry is freed when the
+RLD accepts its final update, and a forward's probe that was retried until
+then misses afterwards, so the snoop engine's update of the line is always
+accepted later and must be applied after the entry's.
+
+Each RRT operation carries, in its reorder slot, a mask of the older ISE
+operations on its set that are still open, and each ISE operation carries a
+mask of the older open RRT slots. A mask bit is cleared when the operation
+it names is answered, so a younger operation that reuses the slot is never
+waited for. An operation whose mask is clear passes straight to its port as
+before. Otherwise it waits in its bank queue, or, for the ISE, in a 2-entry
+queue of its own in front of the ISE's directory port, and the operations of
+that client behind it on the same queue wait too. The RLD follows at most 8
+ISE operations from acceptance to answer, and the ISE's ready is low while
+8 are open. The compare is made on the set index rather than the whole
+line, because two operations on one set are served one after the other by
+the bank's row hazard anyway.
 
 Each RRT bank port has its own mark bit in every way, as every directory
 port does, although only the bit of the way's own bank is ever set. The RLD

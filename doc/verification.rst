@@ -133,7 +133,14 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        answers, and its answer is checked again when it leaves the RLD in
        request order. With more than one bank, two accesses to one row of
        bank 0 are followed by 12 accesses to the other banks, and the RRT
-       port must take all 14 in 14 cycles.
+       port must take all 14 in 14 cycles. In the remote-line directory, no
+       access of one client may take effect at its bank before an access of
+       the other client to the same line that was accepted earlier (the
+       ISE's counting as earlier within one cycle). A directed step updates
+       one line from both clients, the first update held behind a row
+       hazard of its own client, at spacings of -3 to 3 cycles, and checks
+       the state each update found and the line's final state against the
+       acceptance order.
      - written
    * - ``dir_exd_512x1``, ``dir_exd_512x4``, ``dir_exd_8192x4``
      - The same checks on the export directory, where an allocation and a
@@ -1694,7 +1701,10 @@ Checker modules
        exactly once from the lists of the entries.
    * - ``bnc_rld_chk``
      - No busy or snoop-marked way chosen as victim, no two accesses to one
-       row between read and write.
+       row between read and write. An access of either client is answered
+       by its bank only after every access of the other client to its line
+       that was accepted before it, the ISE's counting as older within one
+       cycle.
    * - ``bnc_rld_incl_chk``
      - Bound in ``bnc_top`` at the two client ports of the RLD. It follows
        each line's operations and checks both rules of "Architecture",

@@ -2,7 +2,11 @@
 
 module bnc_rld_chk
   import bnc_pkg::*;
-(
+#(
+    parameter int unsigned BANKS = 4,
+    parameter int unsigned SLOTS = 12,
+    localparam int unsigned SlotW = $clog2(SLOTS)
+) (
     input logic                              clk,
     input logic                              rst_n,
     input logic                              sweep_done,
@@ -18,7 +22,10 @@ module bnc_rld_chk
     input logic       [1:0]                  rsp_hit,
     input logic       [1:0]                  rsp_unknown,
     input logic       [1:0]                  rsp_victim_valid,
-    input logic       [1:0]                  rsp_full
+    input logic       [1:0]                  rsp_full,
+    input logic       [SlotW-1:0]            issue_slot,
+    input logic       [BANKS-1:0]            bank_rsp_valid,
+    input logic       [BANKS-1:0][TXN_W-1:0] bank_rsp_id
 );
 
   // Check the RRT port and the ISE port alike
@@ -45,13 +52,105 @@ module bnc_rld_chk
     );
   end
 
+  // An access of either client takes effect in its bank only after every
+  // access of the other client to its line that was accepted before it. Of
+  // two accesses accepted in the same cycle the ISE's counts as the older.
+  // The RRT's accesses are followed by the reorder slot that their bank
+  // answer carries, the ISE's in order until their answer.
+  localparam int unsigned IseDepth = 16;
+
+  logic       [       63:0]               stamp_q;
+  logic       [  SLOTS-1:0]               rrt_open_q;
+  line_addr_t [  SLOTS-1:0]               rrt_line_q;
+  logic       [  SLOTS-1:0][        64:0] rrt_age_q;
+  logic       [IseDepth-1:0]              ise_open_q;
+  line_addr_t [IseDepth-1:0]              ise_line_q;
+  logic       [IseDepth-1:0][       64:0] ise_age_q;
+  logic       [        3:0]               ise_head_q;
+  logic       [        3:0]               ise_tail_q;
+  logic                                   rrt_accept;
+  logic                                   ise_accept;
+  logic                                   rrt_overtook;
+  logic                                   ise_overtook;
+  logic                                   ise_overflow;
+
+  assign rrt_accept = req_valid[0] && req_ready[0];
+  assign ise_accept = req_valid[1] && req_ready[1];
+
+  // Find a bank answer that overtook an older access of the other client
+  always_comb begin
+    rrt_overtook = 1'b0;
+    for (int bank = 0; bank < int'(BANKS); bank++) begin
+      for (int entry = 0; entry < int'(IseDepth); entry++) begin
+        if (bank_rsp_valid[bank] && ise_open_q[entry] &&
+            ise_line_q[entry] == rrt_line_q[bank_rsp_id[bank][SlotW-1:0]] &&
+            ise_age_q[entry] < rrt_age_q[bank_rsp_id[bank][SlotW-1:0]]) begin
+          rrt_overtook = 1'b1;
+        end
+      end
+    end
+    ise_overtook = 1'b0;
+    for (int slot = 0; slot < int'(SLOTS); slot++) begin
+      if (rsp_valid[1] && rrt_open_q[slot] && rrt_line_q[slot] == ise_line_q[ise_head_q] &&
+          rrt_age_q[slot] < ise_age_q[ise_head_q]) begin
+        ise_overtook = 1'b1;
+      end
+    end
+  end
+
+  assign ise_overflow = ise_accept && ise_open_q[ise_tail_q] &&
+      !(rsp_valid[1] && ise_head_q == ise_tail_q);
+
+  // Keep the accesses of both clients with their acceptance age
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stamp_q    <= '0;
+      rrt_open_q <= '0;
+      ise_open_q <= '0;
+      ise_head_q <= '0;
+      ise_tail_q <= '0;
+    end else begin
+      stamp_q <= stamp_q + 1'b1;
+      for (int bank = 0; bank < int'(BANKS); bank++) begin
+        if (bank_rsp_valid[bank]) begin
+          rrt_open_q[bank_rsp_id[bank][SlotW-1:0]] <= 1'b0;
+        end
+      end
+      if (rrt_accept) begin
+        rrt_open_q[issue_slot] <= 1'b1;
+        rrt_line_q[issue_slot] <= req_line[0];
+        rrt_age_q[issue_slot]  <= {stamp_q, 1'b1};
+      end
+      if (rsp_valid[1]) begin
+        ise_open_q[ise_head_q] <= 1'b0;
+        ise_head_q             <= ise_head_q + 1'b1;
+      end
+      if (ise_accept) begin
+        ise_open_q[ise_tail_q] <= 1'b1;
+        ise_line_q[ise_tail_q] <= req_line[1];
+        ise_age_q[ise_tail_q]  <= {stamp_q, 1'b0};
+        ise_tail_q             <= ise_tail_q + 1'b1;
+      end
+    end
+  end
+
+  rrt_after_older_ise_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !rrt_overtook);
+  ise_after_older_rrt_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !ise_overtook);
+  ise_tracked_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !ise_overflow);
+
   // Injection done is a single pulse
   injected_pulse_a :
   assert property (@(posedge clk) disable iff (!rst_n) injected |=> !injected);
 
 endmodule
 
-bind bnc_rld bnc_rld_chk u_bnc_rld_chk (
+bind bnc_rld bnc_rld_chk #(
+    .BANKS(DIR_BANKS),
+    .SLOTS(Slots)
+) u_bnc_rld_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .sweep_done      (u_dir.sweep_done),
@@ -67,5 +166,8 @@ bind bnc_rld bnc_rld_chk u_bnc_rld_chk (
     .rsp_hit         (rsp_hit),
     .rsp_unknown     (rsp_unknown),
     .rsp_victim_valid(rsp_victim_valid),
-    .rsp_full        (rsp_full)
+    .rsp_full        (rsp_full),
+    .issue_slot      (order_slot),
+    .bank_rsp_valid  (dir_rsp_valid[DIR_BANKS-1:0]),
+    .bank_rsp_id     (dir_rsp_id[DIR_BANKS-1:0])
 );

@@ -23,6 +23,9 @@ module bnc_rld
   localparam int unsigned DirIsePort = DIR_BANKS;
   localparam int unsigned Slots = 12;
   localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned SetW = $clog2(RLD_SETS);
+  localparam int unsigned IseTrack = 8;
+  localparam int unsigned IseTrackW = $clog2(IseTrack);
   localparam logic [DirPorts-1:0] RrtMarks = DirPorts'((1 << DIR_BANKS) - 1);
 
   typedef struct packed {
@@ -31,6 +34,8 @@ module bnc_rld
     logic [StateW-1:0] state;
     logic [TXN_W-1:0]  id;
   } request_t;
+
+  typedef logic [SetW-1:0] set_t;
 
   typedef struct packed {
     logic                 hit;
@@ -104,6 +109,123 @@ module bnc_rld
   assign req_id[IsePort]    = ise.req_id;
 
   // ---------------------------------------------------------------------
+  // Order between the clients
+  // ---------------------------------------------------------------------
+
+  // A bank serves its ports round robin, so an access that waits in one
+  // port's queue can be overtaken by a later access of the other client to
+  // the same row. Each access therefore waits in the RLD until every access
+  // of the other client to its set that was accepted before it has been
+  // answered by its bank, and so has passed CMP. Of two accesses accepted in
+  // the same cycle the ISE's goes first. The wait is kept as a mask of the
+  // older accesses, which loses a bit as each of them is answered, so it
+  // never names a younger access that reuses the slot.
+  logic                                    rrt_take;
+  logic                                    ise_take;
+  set_t                                    rrt_set;
+  set_t                                    ise_set;
+  logic     [    Slots-1:0]                rrt_open_q;
+  set_t     [    Slots-1:0]                rrt_set_q;
+  logic     [    Slots-1:0][IseTrack-1:0]  rrt_wait_q;
+  logic     [    Slots-1:0]                rrt_answered;
+  logic     [ IseTrack-1:0]                ise_open_q;
+  set_t     [ IseTrack-1:0]                ise_set_q;
+  logic     [ IseTrack-1:0][   Slots-1:0]  ise_wait_q;
+  logic     [ IseTrack-1:0]                ise_answered;
+  logic     [IseTrackW-1:0]                ise_head_q;
+  logic     [IseTrackW-1:0]                ise_tail_q;
+  logic     [IseTrackW-1:0]                ise_send_q;
+  logic     [IseTrackW:0]                  ise_count_q;
+  logic     [ IseTrack-1:0]                rrt_wait_new;
+  logic     [    Slots-1:0]                ise_wait_new;
+  logic     [    SlotW-1:0]                order_slot;
+
+  assign rrt_set = req_line[RrtPort][SetW-1:0];
+  assign ise_set = req_line[IsePort][SetW-1:0];
+
+  // Find the older accesses of the other client to the same set
+  always_comb begin
+    rrt_wait_new = '0;
+    for (int entry = 0; entry < int'(IseTrack); entry++) begin
+      rrt_wait_new[entry] = ise_open_q[entry] && ise_set_q[entry] == rrt_set;
+    end
+    if (ise_take && ise_set == rrt_set) begin
+      rrt_wait_new[ise_tail_q] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < int'(Slots); slot++) begin
+      ise_wait_new[slot] = rrt_open_q[slot] && rrt_set_q[slot] == ise_set;
+    end
+  end
+
+  // Note the accesses answered in this cycle
+  always_comb begin
+    rrt_answered = '0;
+    for (int bank = 0; bank < int'(DIR_BANKS); bank++) begin
+      if (dir_rsp_valid[bank]) begin
+        rrt_answered[dir_rsp_id[bank][SlotW-1:0]] = 1'b1;
+      end
+    end
+    ise_answered = '0;
+    ise_answered[ise_head_q] = dir_rsp_valid[DirIsePort];
+  end
+
+  // Track the RRT's accesses by reorder slot until their banks answer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rrt_open_q <= '0;
+    end else begin
+      rrt_open_q <= (rrt_open_q & ~rrt_answered) | (Slots'(rrt_take) << order_slot);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < int'(Slots); slot++) begin
+      rrt_wait_q[slot] <= rrt_wait_q[slot] & ~ise_answered;
+    end
+    if (rrt_take) begin
+      rrt_set_q[order_slot]  <= rrt_set;
+      rrt_wait_q[order_slot] <= rrt_wait_new & ~ise_answered;
+    end
+  end
+
+  // Track the ISE's accesses in order until the directory answers them
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ise_open_q  <= '0;
+      ise_head_q  <= '0;
+      ise_tail_q  <= '0;
+      ise_send_q  <= '0;
+      ise_count_q <= '0;
+    end else begin
+      ise_open_q  <= (ise_open_q & ~ise_answered) | (IseTrack'(ise_take) << ise_tail_q);
+      ise_count_q <= ise_count_q + (IseTrackW + 1)'(ise_take) -
+          (IseTrackW + 1)'(dir_rsp_valid[DirIsePort]);
+      if (ise_take) begin
+        ise_tail_q <= ise_tail_q + 1'b1;
+      end
+      if (dir_rsp_valid[DirIsePort]) begin
+        ise_head_q <= ise_head_q + 1'b1;
+      end
+      if (dir_req_valid[DirIsePort] && dir_req_ready[DirIsePort]) begin
+        ise_send_q <= ise_send_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < int'(IseTrack); entry++) begin
+      ise_wait_q[entry] <= ise_wait_q[entry] & ~rrt_answered;
+    end
+    if (ise_take) begin
+      ise_set_q[ise_tail_q]  <= ise_set;
+      ise_wait_q[ise_tail_q] <= ise_wait_new & ~rrt_answered;
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // RRT bank queues
   // ---------------------------------------------------------------------
 
@@ -113,11 +235,9 @@ module bnc_rld
   // of the port's own queue lets the tracker keep issuing while one bank is
   // held. Its ready is the same for every bank, because the tracker picks
   // the line in the same cycle.
-  logic                     rrt_take;
   logic     [    BankW-1:0] rrt_bank;
   logic     [DIR_BANKS-1:0] queue_in_ready;
   logic                     order_room;
-  logic     [    SlotW-1:0] order_slot;
   request_t                 rrt_request;
 
   if (DIR_BANKS > 1) begin : g_bank_select
@@ -137,8 +257,10 @@ module bnc_rld
 
   for (genvar bank = 0; bank < DIR_BANKS; bank++) begin : g_queue
     logic           take;
+    logic           pass;
     logic           queue_push;
     logic           queue_valid;
+    logic           queue_wait;
     request_t       queue_head;
     request_t       sent;
     // The occupancy is not needed beside its ready
@@ -146,10 +268,13 @@ module bnc_rld
     logic     [1:0] queue_count;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign take = rrt_take && rrt_bank == BankW'(bank);
+    assign take       = rrt_take && rrt_bank == BankW'(bank);
+    assign pass       = take && !(|rrt_wait_new);
+    assign queue_wait = |rrt_wait_q[queue_head.id[SlotW-1:0]];
 
-    // Send straight to the port while the queue is empty and the port takes it
-    assign queue_push = take && (queue_valid || !dir_req_ready[bank]);
+    // Send straight to the port while the queue is empty, nothing older
+    // waits on the set and the port takes it
+    assign queue_push = take && (queue_valid || !pass || !dir_req_ready[bank]);
 
     bnc_fifo #(
         .WIDTH($bits(request_t)),
@@ -161,26 +286,73 @@ module bnc_rld
         .in_ready (queue_in_ready[bank]),
         .in_data  (rrt_request),
         .out_valid(queue_valid),
-        .out_ready(dir_req_ready[bank]),
+        .out_ready(dir_req_ready[bank] && !queue_wait),
         .out_data (queue_head),
         .count    (queue_count)
     );
 
     assign sent                = queue_valid ? queue_head : rrt_request;
-    assign dir_req_valid[bank] = queue_valid || take;
+    assign dir_req_valid[bank] = queue_valid ? !queue_wait : pass;
     assign dir_req_op[bank]    = sent.op;
     assign dir_req_line[bank]  = sent.line;
     assign dir_req_state[bank] = sent.state;
     assign dir_req_id[bank]    = sent.id;
   end
 
-  // The ISE keeps its single in-order port
-  assign dir_req_valid[DirIsePort] = req_valid[IsePort];
-  assign dir_req_op[DirIsePort]    = req_op[IsePort];
-  assign dir_req_line[DirIsePort]  = req_line[IsePort];
-  assign dir_req_state[DirIsePort] = req_state[IsePort];
-  assign dir_req_id[DirIsePort]    = req_id[IsePort];
-  assign req_ready[IsePort]        = dir_req_ready[DirIsePort];
+  // ---------------------------------------------------------------------
+  // ISE queue
+  // ---------------------------------------------------------------------
+
+  // The ISE keeps a single in-order port. Its accesses pass straight to the
+  // directory unless one waits on the RRT, and then queue behind it here.
+  logic     ise_room;
+  logic     ise_queue_ready;
+  logic     ise_queue_valid;
+  logic     ise_queue_wait;
+  logic     ise_pass;
+  logic     ise_push;
+  request_t ise_request;
+  request_t ise_head;
+  request_t ise_sent;
+  // The occupancy is not needed beside its ready
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [1:0] ise_queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ise_room           = ise_count_q != (IseTrackW + 1)'(IseTrack);
+  assign req_ready[IsePort] = ise_queue_ready && ise_room && sweep_done && rst_n;
+  assign ise_take           = req_valid[IsePort] && req_ready[IsePort];
+
+  assign ise_request.op    = req_op[IsePort];
+  assign ise_request.line  = req_line[IsePort];
+  assign ise_request.state = req_state[IsePort];
+  assign ise_request.id    = req_id[IsePort];
+
+  assign ise_pass       = ise_take && !(|ise_wait_new);
+  assign ise_queue_wait = |ise_wait_q[ise_send_q];
+  assign ise_push       = ise_take && (ise_queue_valid || !ise_pass || !dir_req_ready[DirIsePort]);
+
+  bnc_fifo #(
+      .WIDTH($bits(request_t)),
+      .DEPTH(2)
+  ) u_ise_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ise_push),
+      .in_ready (ise_queue_ready),
+      .in_data  (ise_request),
+      .out_valid(ise_queue_valid),
+      .out_ready(dir_req_ready[DirIsePort] && !ise_queue_wait),
+      .out_data (ise_head),
+      .count    (ise_queue_count)
+  );
+
+  assign ise_sent                  = ise_queue_valid ? ise_head : ise_request;
+  assign dir_req_valid[DirIsePort] = ise_queue_valid ? !ise_queue_wait : ise_pass;
+  assign dir_req_op[DirIsePort]    = ise_sent.op;
+  assign dir_req_line[DirIsePort]  = ise_sent.line;
+  assign dir_req_state[DirIsePort] = ise_sent.state;
+  assign dir_req_id[DirIsePort]    = ise_sent.id;
 
   // ---------------------------------------------------------------------
   // Banks

@@ -35,6 +35,7 @@ module tb_dir;
     state_t     state;
     logic [7:0] id;
     longint     issued;
+    longint     age;
     exd_apply_e apply;
     bit         cancel;
     bit         clear_random;
@@ -572,6 +573,7 @@ module tb_dir;
       fail($sformatf("%s: way %0d on a miss", what, answer.way));
     end
     if (expect_full) full_seen++;
+    answer_log[port*256+32'(request.id)] = answer;
     checked++;
   endtask
 
@@ -597,6 +599,8 @@ module tb_dir;
   bit                               first_accepted;
   bit                               sweep_done_seen;
   longint                           accept_cycle    [Ports] [$];
+  longint                           accepted_at     [int unsigned];
+  answer_t                          answer_log      [int unsigned];
   logic            [           5:0] cancel_q        [    $];
   bit                               clearing;
   int unsigned                      clear_wait;
@@ -767,6 +771,12 @@ module tb_dir;
             fail($sformatf("bank %0d answered slot %0d, never issued", bank, slot));
           request = by_slot[slot];
           by_slot.delete(slot);
+          foreach (inflight_q[1][index]) begin
+            if (inflight_q[1][index].line == request.line && inflight_q[1][index].age < request.age)
+              fail($sformatf("RRT %s of line %h id %0d took effect before the ISE's earlier %s",
+                             request.op.name(), request.line, request.id,
+                             inflight_q[1][index].op.name()));
+          end
           answer.id           = request.id;
           answer.hit          = dut.dir_rsp_hit[bank];
           answer.unknown      = dut.dir_rsp_unknown[bank];
@@ -801,6 +811,17 @@ module tb_dir;
         if (rsp_valid[port]) begin
           if (inflight_q[port].size() == 0)
             fail($sformatf("port %0d response without a request", port));
+          // The two RLD clients' accesses of one line take effect in the
+          // order they were accepted, the ISE's first within one cycle
+          if (!IsExd) begin
+            foreach (by_slot[slot]) begin
+              if (by_slot[slot].line == inflight_q[port][0].line &&
+                  by_slot[slot].age < inflight_q[port][0].age)
+                fail($sformatf("ISE %s of line %h id %0d took effect before the RRT's earlier %s",
+                               inflight_q[port][0].op.name(), inflight_q[port][0].line,
+                               inflight_q[port][0].id, by_slot[slot].op.name()));
+            end
+          end
           check_response(port, inflight_q[port].pop_front(), port_answer(port));
         end
       end
@@ -852,6 +873,8 @@ module tb_dir;
           request_t accepted;
           accepted        = current[port];
           accepted.issued = cycle;
+          accepted.age    = 2 * cycle + ((port == 0) ? 64'd1 : 64'd0);
+          accepted_at[port*256+32'(accepted.id)] = cycle;
           inflight_q[port].push_back(accepted);
           if (accepted.cancel) cancel_q.push_back(accepted.id[5:0]);
           if (!IsExd && port == 0) begin
@@ -1195,6 +1218,75 @@ module tb_dir;
     expect_no_errors("mark slots");
   endtask
 
+  // Update one line from both clients while the first of the two waits
+  // behind a row hazard of its own client, at several spacings in both
+  // orders, and work out the expected answers from the acceptance cycles
+  task automatic step_client_order();
+    int unsigned set;
+    line_addr_t  line;
+    line_addr_t  other;
+    logic [7:0]  rrt_id;
+    logic [7:0]  ise_id;
+    longint      rrt_at;
+    longint      ise_at;
+    bit          ise_first;
+    state_t      allocated;
+    state_t      rrt_state;
+    state_t      ise_state;
+    state_t      expect_final;
+    $display("[%0d] one line updated by both clients", cycle);
+    valid_percent = 100;
+    set       = 21 % SETS;
+    line      = make_line(900, set);
+    other     = make_line(901, set);
+    allocated = state_t'(RLD_SHARED);
+    rrt_state = state_t'(RLD_MODIFIED);
+    ise_state = state_t'({NODE_W'(1), RLD_INVALID});
+    for (int gap = -3; gap <= 3; gap++) begin
+      send(0, DIR_ALLOCATE, line, allocated);
+      send(0, DIR_ALLOCATE, other, allocated);
+      wait_idle();
+      if (gap >= 0) begin
+        rrt_id = next_id[0] + 8'd1;
+        ise_id = next_id[1];
+        send(0, DIR_UPDATE, other, rrt_state);
+        send(0, DIR_UPDATE, line, rrt_state);
+        repeat (gap) @(posedge clk);
+        send(1, DIR_UPDATE, line, ise_state);
+        send(1, DIR_LOOKUP, line, '0);
+      end else begin
+        ise_id = next_id[1] + 8'd1;
+        rrt_id = next_id[0];
+        send(1, DIR_UPDATE, other, ise_state);
+        send(1, DIR_UPDATE, line, ise_state);
+        repeat (-gap) @(posedge clk);
+        send(0, DIR_UPDATE, line, rrt_state);
+        send(0, DIR_LOOKUP, line, '0);
+      end
+      wait_idle();
+
+      // Check both answers and the final state against the acceptance order
+      rrt_at = accepted_at[32'(rrt_id)];
+      ise_at = accepted_at[256+32'(ise_id)];
+      ise_first = ise_at <= rrt_at;
+      expect_final = ise_first ? rrt_state : ise_state;
+      $display("[%0d] spacing %0d: RRT update taken at %0d, ISE update at %0d", cycle, gap,
+               rrt_at, ise_at);
+      if (answer_log[256+32'(ise_id)].state != (ise_first ? allocated : rrt_state))
+        fail($sformatf("spacing %0d: the ISE update found state %h", gap,
+                       answer_log[256+32'(ise_id)].state));
+      if (answer_log[32'(rrt_id)].state != (ise_first ? ise_state : allocated))
+        fail($sformatf("spacing %0d: the RRT update found state %h", gap,
+                       answer_log[32'(rrt_id)].state));
+      if (!lines.exists(line) || lines[line].state != expect_final)
+        fail($sformatf("spacing %0d: line left in the wrong state", gap));
+      send(0, DIR_CLEAR, line, '0);
+      send(0, DIR_CLEAR, other, '0);
+      wait_idle();
+    end
+    expect_no_errors("client order");
+  endtask
+
   // Hold one bank on a row hazard and check that the RRT port keeps taking
   // accesses to the other banks at one per cycle
   task automatic step_bank_hold();
@@ -1520,6 +1612,7 @@ module tb_dir;
     expect_no_errors("sweep");
 
     step_hazards();
+    if (!IsExd) step_client_order();
     step_victims();
     if (IsExd) step_slots();
     step_throughput();
