@@ -1105,14 +1105,23 @@ Each RRT operation carries, in its reorder slot, a mask of the older ISE
 operations on its set that are still open, and each ISE operation carries a
 mask of the older open RRT slots. A mask bit is cleared when the operation
 it names is answered, so a younger operation that reuses the slot is never
-waited for. An operation whose mask is clear passes straight to its port as
-before. Otherwise it waits in its bank queue, or, for the ISE, in a 2-entry
-queue of its own in front of the ISE's directory port, and the operations of
-that client behind it on the same queue wait too. The RLD follows at most 8
-ISE operations from acceptance to answer, and the ISE's ready is low while
-8 are open. The compare is made on the set index rather than the whole
+waited for. The compare is made on the set index rather than the whole
 line, because two operations on one set are served one after the other by
 the bank's row hazard anyway.
+
+An operation passes straight to its port, as before, when no operation of
+the other client is open in its bank, and an RRT operation also needs the
+ISE not to issue to that bank in the same cycle. This test reads only
+registers and the bank bits, because a compare of the set would lie on the
+path into the directory's port queue. Otherwise the operation enters its
+bank queue, or, for the ISE, a 2-entry queue of its own in front of the
+ISE's directory port. It leaves the queue a cycle later if its mask is
+clear, and otherwise once the mask has cleared, and the operations of that
+client behind it on the same queue wait with it. While the RRT is busy, an
+ISE operation will often find an RRT operation open in its bank and take
+the extra cycle. How often was not measured.
+The RLD follows at most 8 ISE operations from acceptance to answer, and the
+ISE's ready is low while 8 are open.
 
 Each RRT bank port has its own mark bit in every way, as every directory
 port does, although only the bit of the way's own bank is ever set. The RLD

@@ -37,6 +37,13 @@ module bnc_rld
 
   typedef logic [SetW-1:0] set_t;
 
+  // Only the bank bits of the set are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [BankW-1:0] bank_of(input set_t set);
+    return (DIR_BANKS > 1) ? set[BankW-1:0] : '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   typedef struct packed {
     logic                 hit;
     logic                 unknown;
@@ -120,6 +127,12 @@ module bnc_rld
   // the same cycle the ISE's goes first. The wait is kept as a mask of the
   // older accesses, which loses a bit as each of them is answered, so it
   // never names a younger access that reuses the slot.
+  //
+  // Whether an incoming access may pass straight to its port is decided by
+  // bank alone, from the registers, because a compare of its set on the
+  // path into the port queue does not fit in the cycle. An access that
+  // meets an open access of the other client in its bank therefore queues,
+  // and leaves the queue a cycle later when its mask is clear.
   logic                                    rrt_take;
   logic                                    ise_take;
   set_t                                    rrt_set;
@@ -139,6 +152,10 @@ module bnc_rld
   logic     [ IseTrack-1:0]                rrt_wait_new;
   logic     [    Slots-1:0]                ise_wait_new;
   logic     [    SlotW-1:0]                order_slot;
+  logic     [DIR_BANKS-1:0]                rrt_banks;
+  logic     [DIR_BANKS-1:0]                ise_banks;
+  logic     [DIR_BANKS-1:0]                rrt_may_wait;
+  logic                                    ise_may_wait;
 
   assign rrt_set = req_line[RrtPort][SetW-1:0];
   assign ise_set = req_line[IsePort][SetW-1:0];
@@ -159,6 +176,30 @@ module bnc_rld
       ise_wait_new[slot] = rrt_open_q[slot] && rrt_set_q[slot] == ise_set;
     end
   end
+
+  // Mark the banks that hold an open access of each client
+  always_comb begin
+    rrt_banks = '0;
+    for (int slot = 0; slot < int'(Slots); slot++) begin
+      if (rrt_open_q[slot]) begin
+        rrt_banks[bank_of(rrt_set_q[slot])] = 1'b1;
+      end
+    end
+    ise_banks = '0;
+    for (int entry = 0; entry < int'(IseTrack); entry++) begin
+      if (ise_open_q[entry]) begin
+        ise_banks[bank_of(ise_set_q[entry])] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < int'(DIR_BANKS); bank++) begin
+      rrt_may_wait[bank] = ise_banks[bank] || (ise_take && bank_of(ise_set) == BankW'(bank));
+    end
+  end
+
+  assign ise_may_wait = rrt_banks[bank_of(ise_set)];
 
   // Note the accesses answered in this cycle
   always_comb begin
@@ -269,7 +310,7 @@ module bnc_rld
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign take       = rrt_take && rrt_bank == BankW'(bank);
-    assign pass       = take && !(|rrt_wait_new);
+    assign pass       = take && !rrt_may_wait[bank];
     assign queue_wait = |rrt_wait_q[queue_head.id[SlotW-1:0]];
 
     // Send straight to the port while the queue is empty, nothing older
@@ -328,7 +369,7 @@ module bnc_rld
   assign ise_request.state = req_state[IsePort];
   assign ise_request.id    = req_id[IsePort];
 
-  assign ise_pass       = ise_take && !(|ise_wait_new);
+  assign ise_pass       = ise_take && !ise_may_wait;
   assign ise_queue_wait = |ise_wait_q[ise_send_q];
   assign ise_push       = ise_take && (ise_queue_valid || !ise_pass || !dir_req_ready[DirIsePort]);
 

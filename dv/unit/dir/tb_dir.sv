@@ -1010,6 +1010,30 @@ module tb_dir;
     flip_q.delete();
   endtask
 
+`ifndef DIR_EXD
+  // Count the cycles in which an RLD access of either client waits for an
+  // older access of the other
+  longint unsigned rrt_wait_cycles;
+  longint unsigned ise_wait_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit rrt_waits;
+      bit ise_waits;
+      rrt_waits = 1'b0;
+      ise_waits = 1'b0;
+      for (int slot = 0; slot < int'(RldSlots); slot++) begin
+        if (dut.rrt_open_q[slot] && dut.rrt_wait_q[slot] != '0) rrt_waits = 1'b1;
+      end
+      for (int entry = 0; entry < 8; entry++) begin
+        if (dut.ise_open_q[entry] && dut.ise_wait_q[entry] != '0) ise_waits = 1'b1;
+      end
+      if (rrt_waits) rrt_wait_cycles++;
+      if (ise_waits) ise_wait_cycles++;
+    end
+  end
+`endif
+
   // Stop a run that makes no progress
   always @(posedge clk) begin
     if (cycle > longint'(Watchdog)) fail("watchdog expired");
@@ -1234,7 +1258,13 @@ module tb_dir;
     state_t      rrt_state;
     state_t      ise_state;
     state_t      expect_final;
+    longint unsigned rrt_waits_before;
+    longint unsigned ise_waits_before;
     $display("[%0d] one line updated by both clients", cycle);
+`ifndef DIR_EXD
+    rrt_waits_before = rrt_wait_cycles;
+    ise_waits_before = ise_wait_cycles;
+`endif
     valid_percent = 100;
     set       = 21 % SETS;
     line      = make_line(900, set);
@@ -1284,6 +1314,12 @@ module tb_dir;
       send(0, DIR_CLEAR, other, '0);
       wait_idle();
     end
+`ifndef DIR_EXD
+    $display("[%0d] RRT accesses waited %0d cycles, ISE accesses %0d", cycle,
+             rrt_wait_cycles - rrt_waits_before, ise_wait_cycles - ise_waits_before);
+    if (rrt_wait_cycles == rrt_waits_before || ise_wait_cycles == ise_waits_before)
+      fail("an access of one client never waited for the other");
+`endif
     expect_no_errors("client order");
   endtask
 
@@ -1596,6 +1632,10 @@ module tb_dir;
     cancels_seen   = 0;
     clears_seen    = 0;
     clearing       = 1'b0;
+`ifndef DIR_EXD
+    rrt_wait_cycles = 0;
+    ise_wait_cycles = 0;
+`endif
     req_apply      = EXD_APPLY_NONE;
     cancel_valid   = 1'b0;
     cancel_entry   = '0;
