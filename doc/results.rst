@@ -1804,6 +1804,46 @@ than that. The macro count grew from 76 to 80 because every RRT bank port
 keeps its own mark bit in each way (47-bit entries in place of 44). The
 Yosys flip-flop area is rounded to three digits (6.23E+03).
 
+With the port budget table, the same run misses 1667 ps by 122.0 ps at
+``25f1906`` (152 end points) and by 153.2 ps at ``2e86a1c``, which keeps
+the two clients' operations of a line in acceptance order ("Architecture",
+Remote-line directory port), with 277 end points. Every failing end point
+is at a port, and no register-to-register path fails in either run. The
+cell area grew from 18,204 to 18,481 µm² and the Yosys flip-flop area from
+6.23E+03 to 6.45E+03.
+
+.. list-table:: ``bnc_rld`` ports that miss, before and with the client order
+   :header-rows: 1
+
+   * - Port
+     - Slack at ``25f1906`` (ps)
+     - Slack at ``2e86a1c`` (ps)
+     - Cells at ``2e86a1c``
+   * - ``rst_n`` to ``ise.req_ready``
+     - -122.0
+     - -153.2
+     - 4
+   * - ``rst_n`` to ``rrt.req_ready``
+     - -94.8
+     - -119.4
+     - 5
+   * - ``rrt.req_line`` into a directory port queue
+     - -18.2
+     - -46.4
+     - 10
+   * - ``ise.req_line`` into the ISE's directory port queue
+     - 399.6
+     - -35.2
+     - 13
+   * - ``rrt.req_valid``
+     - -15.3
+     - -27.8
+     - 11
+
+The ready outputs are gated by the raw reset, as in the known issues. The
+line inputs now choose whether the operation passes straight to its port
+or queues in the RLD, from the bank bits and registers only.
+
 RAM controls of the export directory
 ------------------------------------
 

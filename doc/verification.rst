@@ -140,7 +140,8 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        one line from both clients, the first update held behind a row
        hazard of its own client, at spacings of -3 to 3 cycles, and checks
        the state each update found and the line's final state against the
-       acceptance order.
+       acceptance order. The step fails if no access of either client
+       waited for the other during it.
      - written
    * - ``dir_exd_512x1``, ``dir_exd_512x4``, ``dir_exd_8192x4``
      - The same checks on the export directory, where an allocation and a
