@@ -269,6 +269,36 @@ module bnc_rrt_chk
     else $error("RRT entry %0d passed over by %0d retries and polls", e, passed_q);
   end
 
+  // A writeback check that waits for a bubble is passed over only by the
+  // entry already picked and by the other writeback checks, because the
+  // WbMtoI's completion follows its check
+  localparam int unsigned CheckW = $clog2(WB_ENTRIES + 2);
+  logic bubble_served;
+
+  assign bubble_served = bnc_rrt.u_dirq.bubble_taken;
+
+  for (genvar w = 0; w < WB_ENTRIES; w++) begin : g_check
+    logic              waiting;
+    logic [CheckW-1:0] passed_q;
+
+    assign waiting = bnc_rrt.u_table.valid_q[WbBase+w] &&
+        (bnc_rrt.u_table.kind_q[WbBase+w] == KIND_WB) &&
+        (bnc_rrt.u_table.state_q[WbBase+w] == ST_WB_CHECK) &&
+        bnc_rrt.u_table.rld_todo_q[WbBase+w] && !bnc_rrt.u_table.rld_pending_q[WbBase+w];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !waiting || (bubble_served && bnc_rrt.u_dirq.bubble_onehot[WbBase+w])) begin
+        passed_q <= '0;
+      end else if (bubble_served && (passed_q != CheckW'(WB_ENTRIES + 1))) begin
+        passed_q <= passed_q + 1'b1;
+      end
+    end
+
+    a_check_bubble_first :
+    assert property (@(posedge clk) disable iff (!rst_n) passed_q <= CheckW'(WB_ENTRIES))
+    else $error("writeback check of slot %0d passed over by %0d bubble actions", w, passed_q);
+  end
+
   // Every merged read waits in exactly one list. A waiting slot is the head
   // of one entry's list or follows exactly one waiting slot that is not a
   // tail, and the head and tail of every list are waiting slots.

@@ -11,7 +11,8 @@ module bnc_rrt_dirq
     localparam int unsigned CtxW = $bits(rld_ctx_e) + IdxW,
     localparam int unsigned VictimW = LINE_ADDR_W + NODE_W + 1,
     localparam int unsigned WbBase = RRT_ENTRIES,
-    localparam int unsigned VictimSeqW = $clog2(WB_ENTRIES) + 1
+    localparam int unsigned VictimSeqW = $clog2(WB_ENTRIES) + 1,
+    localparam int unsigned WbIdxW = $clog2(WB_ENTRIES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -360,6 +361,31 @@ module bnc_rrt_dirq
 
   assign bubble_work = |(want_bubble_update | want_bubble_free | want_bubble_rld);
 
+  // Writeback checks go ahead of every other bubble work, because the
+  // WbMtoI's completion follows its check and has the first-response bound.
+  // There are at most WB_ENTRIES of them and each is issued once, so the
+  // request entries' work behind them still drains.
+  logic [WB_ENTRIES-1:0] want_check;
+  logic                  check_found;
+  logic [WB_ENTRIES-1:0] check_onehot;
+  logic [    WbIdxW-1:0] check_slot;
+
+  always_comb begin
+    for (int w = 0; w < WB_ENTRIES; w++) begin
+      want_check[w] = want_bubble_rld[WbBase+w] && (view.kind_q[WbBase+w] == KIND_WB) &&
+          (view.state_q[WbBase+w] == ST_WB_CHECK) && !pick_onehot_q[WbBase+w];
+    end
+  end
+
+  bnc_ffs #(
+      .N(WB_ENTRIES)
+  ) u_check_pick (
+      .request(want_check),
+      .found  (check_found),
+      .onehot (check_onehot),
+      .index  (check_slot)
+  );
+
   // Pick the next entry a cycle ahead, past the one in hand
   bnc_ffs #(
       .N(Entries)
@@ -398,7 +424,11 @@ module bnc_rrt_dirq
     cand_found  = now_found;
     cand_onehot = now_onehot;
     cand_idx    = now_idx;
-    if (!now_found && retry_pick) begin
+    if (check_found) begin
+      cand_found  = 1'b1;
+      cand_onehot = Entries'(check_onehot) << WbBase;
+      cand_idx    = idx_t'(WbBase) + idx_t'(check_slot);
+    end else if (!now_found && retry_pick) begin
       cand_found  = timed_any_found;
       cand_onehot = timed_high_found ? timed_high_onehot : timed_any_onehot;
       cand_idx    = timed_high_found ? timed_high_idx : timed_any_idx;
@@ -415,7 +445,7 @@ module bnc_rrt_dirq
       pick_valid_q  <= cand_found;
       pick_onehot_q <= cand_onehot;
       pick_idx_q    <= cand_idx;
-      pick_timed_q  <= !now_found;
+      pick_timed_q  <= !now_found && !check_found;
     end
   end
 
@@ -501,7 +531,7 @@ module bnc_rrt_dirq
 
   assign bubble_taken = bubble_free || bubble_update || bubble_rld || bubble_poll;
 
-  assign token_return_free = bubble_free && (view.kind_q[bubble_idx] inside {KIND_WB, KIND_RECALL});
+  assign token_return_free = bubble_free && (view.kind_q[bubble_idx] != KIND_REQ);
 
   // Promote the next entry of a freed entry's line. A request entry that
   // leaves the way to the next one sends no update, so the next one learns

@@ -246,7 +246,7 @@ module bnc_rrt_entry
       if (promote) begin
         has_prev_q <= 1'b0;
         held_q     <= promote_held;
-        if ((state_q == ST_WAIT) && follow_q) begin
+        if ((state_q == ST_WAIT) && follow_q && (kind_q == KIND_WB)) begin
           // Send the data home only if the recall ahead got none from its snoop
           state_q <= follow_data_q ? ST_WB_END : ST_WB_PUTM;
         end else if (state_q == ST_WAIT) begin
@@ -254,8 +254,11 @@ module bnc_rrt_entry
           case (kind_q)
             KIND_WB: state_q <= ST_WB_CHECK;
             KIND_EVICT: begin
-              state_q  <= ST_EVICT;
-              wb_cmp_q <= 1'b1;
+              state_q <= ST_EVICT;
+              // An Evict behind a recall was completed when it opened
+              if (!follow_q) begin
+                wb_cmp_q <= 1'b1;
+              end
             end
             default: state_q <= ST_SEND;
           endcase

@@ -101,14 +101,11 @@ module bnc_rrt_res
   // Hold new items back for one cycle when bubble work has starved
   assign bubble_forced = bubble_work && (starve_q == 3'd4);
 
-  // A writeback needs a slot, every other request a free entry
-  always_comb begin
-    if (req.opcode == SL_WB_MTOI) begin
-      req_fits = tokens_two_q;
-    end else begin
-      req_fits = req_cand_found;
-    end
-  end
+  // A writeback or Evict needs a writeback slot, a read a free request entry
+  logic req_on_wb;
+
+  assign req_on_wb = !(req.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE});
+  assign req_fits  = req_on_wb ? tokens_two_q : req_cand_found;
 
   assign victim_pop = victim_valid && !bubble_forced;
   assign probe_accept = rst_n && probe.probe_valid && !victim_valid && !bubble_forced;
@@ -116,7 +113,7 @@ module bnc_rrt_res
       !bubble_forced && req_fits;
   assign req_accept = req.valid && req.ready;
   assign probe.probe_ready = probe_accept;
-  assign token_take_wb = req_accept && (req.opcode == SL_WB_MTOI);
+  assign token_take_wb = req_accept && req_on_wb;
 
   always_comb begin
     cam_item  = '0;
@@ -265,7 +262,7 @@ module bnc_rrt_res
       end else begin
         res_new  = 1'b1;
         res_link = line_busy;
-        if (res_is_wb) begin
+        if (res_is_wb || res_is_evict) begin
           res_take_wb = 1'b1;
           res_new_idx = idx_t'(WbBase) + idx_t'(wb_pick_q);
         end
@@ -345,7 +342,7 @@ module bnc_rrt_res
           wb_recalling = 1'b1;
           recall_idx   = recall_idx | idx_t'(WbBase + w);
         end
-        if (view.state_q[WbBase+w] inside {ST_WAIT, ST_WB_CHECK}) begin
+        if ((view.kind_q[WbBase+w] == KIND_WB) && (view.state_q[WbBase+w] inside {ST_WAIT, ST_WB_CHECK})) begin
           wb_checking = 1'b1;
         end
       end

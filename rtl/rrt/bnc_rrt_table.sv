@@ -150,6 +150,14 @@ module bnc_rrt_table
 
   assign follow_recall = ev.res_new && ev.res_is_wb && ev.res_link &&
       |(ev.tail_vec & recall_vec & crossed_vec);
+
+  // An Evict that finds a recall of its line is completed at once. The
+  // victim has already left the directory, and the socket answers the
+  // recall's snoop with RspI.
+  logic evict_after_recall;
+
+  assign evict_after_recall = ev.res_new && ev.res_is_evict && ev.res_link &&
+      |(ev.tail_vec & recall_vec);
   assign recall_answered = |(ev.tail_vec & answered_vec);
 
   // Pass a recall's answer to the writeback that follows it
@@ -181,8 +189,8 @@ module bnc_rrt_table
     open_data.rld_hit = look_taken && ev.look_done && ev.look_hit;
     open_data.installed = look_taken && ev.look_done && ev.look_installed;
     open_data.buf_held = ev.res_new && ev.res_is_wb;
-    open_data.follow = follow_recall;
-    open_data.wb_cmp = follow_recall;
+    open_data.follow = follow_recall || evict_after_recall;
+    open_data.wb_cmp = follow_recall || evict_after_recall;
     open_data.follow_data = recall_answered ? ev.rc_rsp_data : |(ev.tail_vec & rc_data_q);
     if (ev.res_victim_new) begin
       open_data.kind  = KIND_RECALL;

@@ -593,6 +593,7 @@ module tb_rrt;
   rld_rsp_t rld_rsp_q[$];
   bit rld_stall = 0;
   bit rld_steady = 0;
+  int rld_ready_period = 0;
   bit rld_rsp_hold = 0;
   int fast_sends = 0;
 
@@ -704,7 +705,8 @@ module tb_rrt;
       rld_ready_q <= 1'b0;
       rld_rsp_q.delete();
     end else begin
-      rld_ready_q <= !rld_stall && (rld_steady || ($urandom_range(7) != 0));
+      if (rld_ready_period > 0) rld_ready_q <= !rld_stall && ((cycle % rld_ready_period) == 0);
+      else rld_ready_q <= !rld_stall && (rld_steady || ($urandom_range(7) != 0));
       if (u_dut.res_new && !u_dut.res_link && (line_index(u_dut.res_item_q.line) >= 0) &&
           (line_index(u_dut.res_item_q.line) < LINES)) begin
         open_cycle[line_index(u_dut.res_item_q.line)] = cycle;
@@ -1331,6 +1333,7 @@ module tb_rrt;
     cmp_hold_one = 0;
     rld_stall = 0;
     rld_steady = 0;
+    rld_ready_period = 0;
     rld_rsp_hold = 0;
     rld_latency = RLD_LATENCY;
     req_steady = 0;

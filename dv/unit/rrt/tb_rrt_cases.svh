@@ -1159,18 +1159,19 @@ task automatic case_victim_behind_check(input int extra, input int release_delay
   end
 endtask
 
-// A writeback whose line is the last of twelve victims answered back to
-// back, while three Evicts keep asking for bubbles. Every fifth victim is
-// then held for two cycles, so line 11's victim is still queued when the
+// A writeback whose line is the last of eleven victims answered back to
+// back, while three Evicts keep asking for bubbles. The Evicts take
+// writeback slots, which the writeback and the victims leave just enough
+// recall tokens for. Every fifth victim is then held for two cycles, so line 11's victim is still queued when the
 // writeback's retry window opens in the second bubble. The directory answers
 // in one cycle here, so a poll issued in that bubble would be answered
 // before the victim flags the writeback.
 task automatic case_poll_behind_victims();
-  int reads[12] = '{16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 27};
+  int reads[11] = '{17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 27};
   int evicts[3] = '{12, 13, 14};
   int wb_line = 11;
   int wb_entry = RRT_ENTRIES;
-  sl_tag_t read_tags[12];
+  sl_tag_t read_tags[11];
   sl_tag_t wb_tag;
   cmp_rec_t c;
   pkt_t p;
@@ -1201,8 +1202,8 @@ task automatic case_poll_behind_victims();
     rld_latency = 1;
     rld_steady = 1;
 
-    // Queue twelve allocations with their answers held. Three in each set
-    // take the first three ways in turn, so line 11 is the last victim.
+    // Queue eleven allocations with their answers held. They take the first
+    // ways of each set in turn, so line 11 is the last victim.
     rld_rsp_hold <= 1'b1;
     foreach (reads[i]) begin
       read_tags[i] = new_tag();
@@ -2172,6 +2173,174 @@ task automatic case_wb_bound();
   wait_idle(2000);
 endtask
 
+// Wait up to SL_FIRST_RSP_BOUND cycles from start for the completion of a
+// tag. On a miss, call the release the case passes in and fail with the
+// time the completion took.
+task automatic bound_cmp(input sl_tag_t tag, input int start, input string what,
+                         output bit done);
+  done = 0;
+  while (!done && (cycle - start <= SL_FIRST_RSP_BOUND)) begin
+    foreach (cmp_done[i]) if (cmp_done[i].tag == tag) done = 1;
+    if (!done) @(posedge clk);
+  end
+  if (done) $display("  %s completed %0d cycles after it was queued", what, cycle - start);
+endtask
+
+// Every request entry is held by a read whose home does not answer. An
+// Evict needs no request entry, so its Cmp must still meet the bound.
+task automatic case_evict_behind_reads();
+  sl_tag_t tags[16];
+  int lines[16] = '{4, 8, 12, 1, 5, 9, 13, 17, 2, 6, 10, 14, 3, 7, 11, 15};
+  sl_tag_t tag;
+  cmp_rec_t c;
+  pkt_t p;
+  int start;
+  bit done;
+  $display("case evict-behind-reads: an Evict while reads hold every request entry");
+  establish(0, SL_RD_SHARED);
+  wait_cycles(40);
+  auto_home = 0;
+  req_steady = 1;
+
+  // Line 0's set keeps a way for the socket's copy, and the extra read waits
+  // in a set whose ways are all busy, so no read recalls line 0
+  if (RRT_ENTRIES != 16) fail("evict-behind-reads: written for 16 request entries");
+  for (int i = 0; i < 16; i++) begin
+    tags[i] = new_tag();
+    sock_issue(SL_RD_SHARED, lines[i], tags[i]);
+  end
+  start = cycle;
+  while ((req_queue.size() != 0) || (u_dut.valid_q[RRT_ENTRIES-1:0] != '1)) begin
+    @(posedge clk);
+    if (cycle - start > 400) fail("evict-behind-reads: the reads did not take every request entry");
+  end
+  wait_cycles(20);
+
+  tag = new_tag();
+  start = cycle;
+  sock_issue(SL_EVICT, 0, tag);
+  bound_cmp(tag, start, "Evict", done);
+  auto_home = 1;
+  for (int i = 0; i < 16; i++) begin
+    while (pkt_seen(lines[i])) begin
+      wait_pkt(F_RD_SHARED, lines[i], p);
+      respond(F_DATA_S, p);
+    end
+  end
+  if (!done) begin
+    wait_cmp(tag, c, 2000);
+    fail($sformatf("Evict completed %0d cycles after it was queued, bound %0d", cycle - start,
+                   SL_FIRST_RSP_BOUND));
+  end
+  wait_cmp(tag, c);
+  if (c.state != MESI_I) fail("evict-behind-reads: Evict not completed with state I");
+  for (int i = 0; i < 16; i++) wait_cmp(tags[i], c, 2000);
+  wait_cycles(20);
+  if (rld_holds(0)) fail("evict-behind-reads: evicted line still in the directory");
+endtask
+
+// A read into a full set recalls a line that the socket holds in S, and the
+// socket drops the line as the recall snoops it. The recall's answer is
+// held, and the Evict that meets the recall must be completed at once.
+task automatic case_evict_behind_recall();
+  sl_tag_t rd_tag;
+  sl_tag_t tag;
+  cmp_rec_t c;
+  pkt_t rd;
+  int victim = -1;
+  int start;
+  bit done;
+  $display("case evict-behind-recall: an Evict that meets a recall whose snoop is open");
+  establish(0, SL_RD_SHARED);
+  establish(4, SL_RD_SHARED);
+  establish(8, SL_RD_SHARED);
+  establish(12, SL_RD_SHARED);
+  wait_cycles(40);
+  auto_home = 0;
+  recall_rsp_hold = 1;
+
+  rd_tag = new_tag();
+  sock_issue(SL_RD_SHARED, 16, rd_tag);
+  wait_pkt(F_RD_SHARED, 16, rd);
+  start = cycle;
+  while (recall_queue.size() == 0) begin
+    @(posedge clk);
+    if (cycle - start > 400) fail("evict-behind-recall: the recall did not snoop the socket");
+  end
+  for (int l = 0; l <= 12; l += 4) if (recall_expected[l]) victim = l;
+  if (victim < 0) fail("evict-behind-recall: no line of the set was recalled");
+
+  tag = new_tag();
+  start = cycle;
+  sock_issue(SL_EVICT, victim, tag);
+  bound_cmp(tag, start, "Evict", done);
+  if (!done) begin
+    wait_cycles(200 - SL_FIRST_RSP_BOUND);
+    recall_rsp_hold = 0;
+    wait_cmp(tag, c, 1000);
+    fail($sformatf("Evict completed %0d cycles after it was queued, bound %0d", cycle - start,
+                   SL_FIRST_RSP_BOUND));
+  end
+  wait_cmp(tag, c);
+  if (c.state != MESI_I) fail("evict-behind-recall: Evict not completed with state I");
+
+  // The socket's clean answer ends the recall, and no PutM follows
+  wait_cycles(40);
+  recall_rsp_hold = 0;
+  respond(F_DATA_S, rd);
+  wait_cmp(rd_tag, c);
+  wait_cycles(60);
+  if (pkt_seen(victim)) fail("evict-behind-recall: a packet sent for the evicted line");
+  if (rld_holds(victim)) fail("evict-behind-recall: evicted line still in the directory");
+endtask
+
+// Fifteen reads are answered together while the directory port is held,
+// and a WbMtoI arrives meanwhile. The port then takes one request in six
+// cycles, as a busy bank would, and the updates of the fifteen entries must
+// not hold the WbMtoI's check past the bound.
+task automatic case_check_behind_updates();
+  sl_tag_t tags[15];
+  pkt_t p[15];
+  sl_tag_t tag;
+  cmp_rec_t c;
+  pkt_t put;
+  int start;
+  bit done;
+  $display("case check-behind-updates: a WbMtoI's check while fifteen read entries update the directory");
+  establish(0, SL_RD_OWN);
+  wait_cycles(40);
+  auto_home = 0;
+  req_steady = 1;
+  for (int i = 0; i < 15; i++) begin
+    tags[i] = new_tag();
+    sock_issue(SL_RD_SHARED, i + 1, tags[i]);
+  end
+  for (int i = 0; i < 15; i++) wait_pkt(F_RD_SHARED, i + 1, p[i]);
+  wait_cycles(20);
+
+  rld_stall = 1;
+  for (int i = 0; i < 15; i++) respond(F_DATA_S, p[i]);
+  wait_cycles(15);
+  tag = new_tag();
+  start = cycle;
+  sock_issue(SL_WB_MTOI, 0, tag);
+  wait_cycles(10);
+  rld_ready_period = 6;
+  rld_stall = 0;
+  bound_cmp(tag, start, "WbMtoI", done);
+  if (!done) begin
+    wait_cmp(tag, c, 1000);
+    fail($sformatf("WbMtoI completed %0d cycles after it was queued, bound %0d", cycle - start,
+                   SL_FIRST_RSP_BOUND));
+  end
+  wait_cmp(tag, c);
+  rld_ready_period = 0;
+  for (int i = 0; i < 15; i++) wait_cmp(tags[i], c);
+  wait_pkt(F_PUTM, 0, put);
+  respond(F_WB_ACK, put);
+  wait_idle(2000);
+endtask
+
 task automatic case_free_before_sent();
   sl_tag_t tags[RRT_ENTRIES];
   sl_tag_t extra;
@@ -2396,6 +2565,15 @@ initial begin
     check_drained();
   end else if (test_name == "rrt_wb_bound") begin
     case_wb_bound();
+    check_drained();
+  end else if (test_name == "rrt_evict_bound") begin
+    case_evict_behind_reads();
+    check_drained();
+  end else if (test_name == "rrt_evict_recall") begin
+    case_evict_behind_recall();
+    check_drained();
+  end else if (test_name == "rrt_check_bound") begin
+    case_check_behind_updates();
     check_drained();
   end else begin
     automatic int seeds[$] = '{1, 7, 23};
