@@ -476,6 +476,7 @@ module bnc_rrt
       .rc_reserve_vec(ev.rc_reserve_vec),
       .rc_alloc_vec  (ev.rc_alloc_vec),
       .rc_snoop_vec  (ev.rc_snoop_vec),
+      .rc_held_vec   (ev.rc_held_vec),
       .rc_rsp_vec    (ev.rc_rsp_vec),
       .free_vec      (ev.free_vec),
       .stock_refill  (stock_refill),

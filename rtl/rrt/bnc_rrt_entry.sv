@@ -53,6 +53,8 @@ module bnc_rrt_entry
     input  logic                         rc_alloc,
     input  lb_id_t                       alloc_id,
     input  logic                         rc_snooped,
+    input  logic                         rc_held,
+    input  logic                         rc_drop,
     input  logic                         rc_rsp,
     input  logic                         rc_rsp_data,
     input  logic                         follow_set,
@@ -100,6 +102,7 @@ module bnc_rrt_entry
     output logic         [    AGE_W-1:0] age_q,
     output logic                         timed_out_q,
     output logic                         rc_data_q,
+    output logic                         rc_dropped_q,
     output logic                         cmp_last
 );
 
@@ -142,6 +145,7 @@ module bnc_rrt_entry
       follow_q      <= 1'b0;
       follow_data_q <= 1'b0;
       rc_data_q     <= 1'b0;
+      rc_dropped_q  <= 1'b0;
       wb_cmp_q      <= 1'b0;
       lent_q        <= 1'b0;
       updated_q     <= 1'b0;
@@ -183,6 +187,7 @@ module bnc_rrt_entry
       follow_q      <= open_data.follow;
       follow_data_q <= open_data.follow_data;
       rc_data_q     <= 1'b0;
+      rc_dropped_q  <= 1'b0;
       wb_cmp_q      <= open_data.wb_cmp;
       lent_q        <= 1'b0;
       updated_q     <= 1'b0;
@@ -384,6 +389,15 @@ module bnc_rrt_entry
       end
       if (rc_snooped) begin
         state_q <= ST_RC_RSP;
+      end
+
+      // Drop a recall whose line the socket has evicted before the snoop.
+      // A snoop already offered to the snoop engine still goes.
+      if (rc_drop) begin
+        rc_dropped_q <= 1'b1;
+      end
+      if ((state_q == ST_RC_SNOOP) && rc_dropped_q && !rc_held) begin
+        state_q <= ST_WB_END;
       end
       if (rc_rsp && (state_q == ST_RC_RSP)) begin
         state_q   <= rc_rsp_data ? ST_WB_PUTM : ST_WB_END;

@@ -84,6 +84,7 @@ interface bnc_rrt_event_if #(
   logic [ENTRIES-1:0] rc_alloc_vec;
   lb_id_t alloc_id;
   logic [ENTRIES-1:0] rc_snoop_vec;
+  logic [ENTRIES-1:0] rc_held_vec;
   logic [ENTRIES-1:0] rc_rsp_vec;
   logic rc_rsp_data;
   logic [ENTRIES-1:0] free_vec;
@@ -156,6 +157,7 @@ interface bnc_rrt_event_if #(
       input rc_alloc_vec,
       input alloc_id,
       input rc_snoop_vec,
+      input rc_held_vec,
       input rc_rsp_vec,
       input rc_rsp_data,
       input free_vec,

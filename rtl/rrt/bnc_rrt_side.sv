@@ -30,6 +30,7 @@ module bnc_rrt_side
     output logic                   [ENTRIES-1:0] rc_reserve_vec,
     output logic                   [ENTRIES-1:0] rc_alloc_vec,
     output logic                   [ENTRIES-1:0] rc_snoop_vec,
+    output logic                   [ENTRIES-1:0] rc_held_vec,
     output logic                   [ENTRIES-1:0] rc_rsp_vec,
     output logic                   [ENTRIES-1:0] free_vec,
     output logic                                 stock_refill,
@@ -215,7 +216,7 @@ module bnc_rrt_side
   always_comb begin
     for (int w = 0; w < WB_ENTRIES; w++) begin
       rc_snoop_want[w] = view.valid_q[WbBase+w] && (view.state_q[WbBase+w] == ST_RC_SNOOP) &&
-          !(rc_hold_q && (rc_hold_slot_q == WbIdxW'(w)));
+          !view.rc_dropped_q[WbBase+w] && !(rc_hold_q && (rc_hold_slot_q == WbIdxW'(w)));
     end
   end
 
@@ -321,6 +322,7 @@ module bnc_rrt_side
   assign recall.req_opcode = SL_SNP_INV;
   assign recall.req_has_data = 1'b0;
   assign rc_snoop_vec = (rc_hold_q && recall.req_ready) ? (Entries'(1) << (WbBase + int'(rc_hold_slot_q))) : '0;
+  assign rc_held_vec = rc_hold_q ? (Entries'(1) << (WbBase + int'(rc_hold_slot_q))) : '0;
 
   assign recall.rsp_ready = rst_n;
   assign rc_rsp_idx = idx_t'(WbBase) + idx_t'(recall.rsp_tag - sl_tag_t'(WB_TXN_BASE));

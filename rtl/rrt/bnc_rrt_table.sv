@@ -53,6 +53,7 @@ module bnc_rrt_table
   logic         [  Entries-1:0] lent_q;
   logic         [  Entries-1:0] updated_q;
   logic         [  Entries-1:0] rc_data_q;
+  logic         [  Entries-1:0] rc_dropped_q;
   logic         [    AGE_W-1:0] age_q         [Entries];
   logic         [  Entries-1:0] timed_out_q;
   logic         [  Entries-1:0] cmp_last;
@@ -111,6 +112,7 @@ module bnc_rrt_table
   assign view.parked_q      = parked_q;
   assign view.served_q      = served_q;
   assign view.rc_data_q     = rc_data_q;
+  assign view.rc_dropped_q  = rc_dropped_q;
   assign view.wb_cmp_q      = wb_cmp_q;
   assign view.lent_q        = lent_q;
   assign view.updated_q     = updated_q;
@@ -151,13 +153,20 @@ module bnc_rrt_table
   assign follow_recall = ev.res_new && ev.res_is_wb && ev.res_link &&
       |(ev.tail_vec & recall_vec & crossed_vec);
 
-  // An Evict that finds a recall of its line is completed at once. The
-  // victim has already left the directory, and the socket answers the
-  // recall's snoop with RspI.
-  logic evict_after_recall;
+  // An Evict that finds a recall of its line is completed at once, because
+  // the victim has already left the directory. A recall that has not
+  // snooped yet is dropped, and one that has is answered with RspI.
+  logic               evict_after_recall;
+  logic [Entries-1:0] unsnooped_vec;
 
   assign evict_after_recall = ev.res_new && ev.res_is_evict && ev.res_link &&
       |(ev.tail_vec & recall_vec);
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      unsnooped_vec[e] = state_q[e] inside {ST_RC_RESERVE, ST_RC_ALLOC, ST_RC_SNOOP};
+    end
+  end
   assign recall_answered = |(ev.tail_vec & answered_vec);
 
   // Pass a recall's answer to the writeback that follows it
@@ -275,6 +284,8 @@ module bnc_rrt_table
         .rc_alloc(ev.rc_alloc_vec[e]),
         .alloc_id(ev.alloc_id),
         .rc_snooped(ev.rc_snoop_vec[e]),
+        .rc_held(ev.rc_held_vec[e]),
+        .rc_drop(evict_after_recall && ev.tail_vec[e] && recall_vec[e] && unsnooped_vec[e]),
         .rc_rsp(ev.rc_rsp_vec[e]),
         .rc_rsp_data(ev.rc_rsp_data),
         .follow_set(follow_vec[e]),
@@ -321,6 +332,7 @@ module bnc_rrt_table
         .age_q(age_q[e]),
         .timed_out_q(timed_out_q[e]),
         .rc_data_q(rc_data_q[e]),
+        .rc_dropped_q(rc_dropped_q[e]),
         .cmp_last(cmp_last[e])
     );
   end

@@ -48,6 +48,7 @@ interface bnc_rrt_view_if #(
   logic [ENTRIES-1:0] lent_q;
   logic [ENTRIES-1:0] served_q;
   logic [ENTRIES-1:0] rc_data_q;
+  logic [ENTRIES-1:0] rc_dropped_q;
   logic [AGE_W-1:0] age_q[ENTRIES];
   logic [ENTRIES-1:0] timed_out_q;
 
@@ -93,6 +94,7 @@ interface bnc_rrt_view_if #(
       output lent_q,
       output served_q,
       output rc_data_q,
+      output rc_dropped_q,
       output age_q,
       output timed_out_q
   );
@@ -139,6 +141,7 @@ interface bnc_rrt_view_if #(
       input lent_q,
       input served_q,
       input rc_data_q,
+      input rc_dropped_q,
       input age_q,
       input timed_out_q
   );

@@ -2294,6 +2294,65 @@ task automatic case_evict_behind_recall();
   if (rld_holds(victim)) fail("evict-behind-recall: evicted line still in the directory");
 endtask
 
+// Two reads into two full sets recall one line each, and the snoop engine
+// takes no recall, so one recall waits in the snoop register and the other
+// behind it. The socket then evicts the second victim. Its Evict is
+// completed at once and that recall is dropped without a snoop.
+task automatic case_evict_before_recall_snoop();
+  sl_tag_t rd_tags[2];
+  pkt_t rd[2];
+  sl_tag_t tag;
+  cmp_rec_t c;
+  int victim = -1;
+  int entry = -1;
+  int seen;
+  int start;
+  bit done;
+  $display("case evict-before-recall-snoop: an Evict that meets a recall before its snoop drops it");
+  for (int l = 0; l < 8; l++) establish((l % 2) + 4 * (l / 2), SL_RD_SHARED);
+  wait_cycles(40);
+  auto_home = 0;
+  recall_hold = 1;
+  for (int i = 0; i < 2; i++) begin
+    rd_tags[i] = new_tag();
+    sock_issue(SL_RD_SHARED, 16 + i, rd_tags[i]);
+  end
+  for (int i = 0; i < 2; i++) wait_pkt(F_RD_SHARED, 16 + i, rd[i]);
+
+  // Find the recall that waits behind the one in the snoop register
+  start = cycle;
+  while (entry < 0) begin
+    @(negedge clk);
+    for (int e = RRT_ENTRIES; e < RRT_ENTRIES + WB_ENTRIES; e++) begin
+      if (u_dut.valid_q[e] && (u_dut.state_q[e] == bnc_rrt_pkg::ST_RC_SNOOP) &&
+          !(u_dut.u_side.rc_hold_q && (int'(u_dut.u_side.rc_hold_slot_q) == e - RRT_ENTRIES)))
+        entry = e;
+    end
+    if (cycle - start > 400) fail("evict-before-recall-snoop: no recall waits behind the snoop register");
+  end
+  victim = line_index(u_dut.line_q[entry]);
+  seen = recalls_seen;
+
+  tag = new_tag();
+  start = cycle;
+  sock_issue(SL_EVICT, victim, tag);
+  bound_cmp(tag, start, "Evict", done);
+  if (!done) fail($sformatf("Evict not completed within %0d cycles", SL_FIRST_RSP_BOUND));
+  wait_cmp(tag, c);
+
+  // Only the recall in the snoop register snoops the socket
+  recall_hold = 0;
+  foreach (rd[i]) respond(F_DATA_S, rd[i]);
+  foreach (rd_tags[i]) wait_cmp(rd_tags[i], c);
+  wait_cycles(100);
+  if (recalls_seen != seen + 1)
+    fail($sformatf("evict-before-recall-snoop: %0d recall snoops after the Evict, expected 1",
+                   recalls_seen - seen));
+  if (pkt_seen(victim)) fail("evict-before-recall-snoop: a packet sent for the evicted line");
+  if (rld_holds(victim)) fail("evict-before-recall-snoop: evicted line still in the directory");
+  recall_expected[victim] = 1'b0;
+endtask
+
 // Fifteen reads are answered together while the directory port is held,
 // and a WbMtoI arrives meanwhile. The port then takes one request in six
 // cycles, as a busy bank would, and the updates of the fifteen entries must
@@ -2571,6 +2630,9 @@ initial begin
     check_drained();
   end else if (test_name == "rrt_evict_recall") begin
     case_evict_behind_recall();
+    check_drained();
+    reset_all();
+    case_evict_before_recall_snoop();
     check_drained();
   end else if (test_name == "rrt_check_bound") begin
     case_check_behind_updates();
