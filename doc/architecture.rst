@@ -1049,8 +1049,9 @@ otherwise waits in its slot.
    * - 0
      - ``ISSUE``
      - The RRT picks one operation: an early lookup first, then the
-       resolve stage's operation, then a release, an allocation retry, a
-       writeback check or poll, then a clear of a refused lookup. The RLD
+       resolve stage's operation, then a writeback check, then a release,
+       an allocation retry, a clear or a poll, then a clear of a refused
+       lookup. The RLD
        takes it when every bank queue has a free entry and a reorder slot is
        free, and enters it into the port queue of its bank.
    * - 1 to 6
@@ -1075,6 +1076,13 @@ this bound). With a lowest-entry pick, a read whose set stayed full took
 every window. Its set stayed full because the reads that held its ways
 waited for pool buffers, and the held writebacks whose polls never came
 kept those buffers.
+
+Among the operations that wait for a bubble, the writeback checks of held
+WbMtoIs are picked first, because the WbMtoI's Cmp follows its check. Each
+WbMtoI issues one check, so at most 16 checks can go ahead of the releases
+and allocations of the request entries. ``bnc_rrt_chk`` asserts that a
+waiting check is passed over only by the operation already picked and by
+other checks.
 
 An unloaded early lookup is therefore answered six cycles after it is
 issued, as before. Operations on one line always use the same bank and
@@ -1947,13 +1955,18 @@ Trackers
 --------
 
 The RRT has ``RRT_ENTRIES`` request entries and 16 writeback and recall
-entries. Its line CAM holds the line address of every request, writeback and
+entries. A WbMtoI or Evict takes a writeback and recall entry, never a
+request entry, and is taken only while two recall tokens are free, so that
+one is left for a victim. Its line CAM holds the line address of every request, writeback and
 recall entry. A new request for a line that has a request entry is merged
 into it when both are reads and the entry has not seen an Inv. Any other new
 request waits behind the entry and is issued in socket order. A new request
 for a line that has a writeback or recall entry waits until that entry's
 WbAck has arrived and, after a stale WbAck, until the forward it implies has
-been served. An ErrRsp to the entry's PutM ends the entry as a WbAck does,
+been served. An Evict that finds a recall entry of its line is the
+exception. It is completed at once and clears the way after the recall, and
+a recall that has not yet offered its snoop to the ISE is freed without one.
+An ErrRsp to the entry's PutM ends the entry as a WbAck does,
 and the data is dropped, because the home has lost the line. A request entry is freed when the link agent takes its last
 deferred response, which may be before the response is sent. The link
 agent's CompAck table then holds the line for the snoop engine.

@@ -198,8 +198,10 @@ RRT line CAM beside the request entries.
        not make it send PutM. ErrRsp to the PutM ends the entry as WbAck
        does, and the data is dropped.
    * - Evict
-     - Completion, RLD miss. A recall entry that has not snooped yet is
-       freed.
+     - Completion, RLD miss. With a recall entry of the line, completion
+       at once, because the victim has already left the RLD. The recall is
+       freed if it has not yet offered its snoop to the ISE, and otherwise
+       ends on the socket's RspI.
 
 .. list-table:: Request entry events
    :header-rows: 1

@@ -181,7 +181,7 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        until a recall ends, while the reads ahead of it complete), a
        WbMtoI whose line is the last victim of a burst of 4 to 12 held
        directory answers (its data must reach the home), a WbMtoI
-       whose line is the last of twelve victims answered back to back with
+       whose line is the last of eleven victims answered back to back with
        a one-cycle directory, while three Evicts starve for bubbles, so that
        its retry window opens while its victim is still queued (it must
        send PutM with its data), a WbMtoI
@@ -248,6 +248,26 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
      - Seventeen WbMtoIs of lines held in M while the home holds every
        WbAck. Each must be completed within ``SL_FIRST_RSP_BOUND`` cycles
        of being queued. It fails, as listed in the known issues.
+     - written
+   * - ``rrt_evict_bound``
+     - Sixteen reads whose home does not answer hold every request entry,
+       and the socket then evicts a line it holds in S. The Evict must be
+       completed within ``SL_FIRST_RSP_BOUND`` cycles of being queued.
+     - written
+   * - ``rrt_evict_recall``
+     - Two Evicts that meet recalls of their lines. In the first case the
+       recall's snoop has been taken and its answer is held, and in the
+       second the recall waits behind another recall's snoop that the
+       snoop engine does not take. Each Evict must be completed within
+       ``SL_FIRST_RSP_BOUND`` cycles, and the second recall must send no
+       snoop. No PutM follows and the line leaves the RLD.
+     - written
+   * - ``rrt_check_bound``
+     - Fifteen reads are answered while the RLD port is held and a WbMtoI
+       of a line held in M arrives. The port then takes one request in six
+       cycles, and the WbMtoI must be completed within
+       ``SL_FIRST_RSP_BOUND`` cycles of being queued while the fifteen
+       entries update the RLD.
      - written
    * - ``rrt_random``, ``rrt_random_128``
      - Random socket requests over lines in a few sets, with random home
@@ -1689,7 +1709,9 @@ Checker modules
        no read ready to send passed over by ``RRT_ENTRIES`` or more other
        reads of the send pick, and no waiting allocation retry or writeback
        poll passed over by as many others served in the retry window as
-       there are request and writeback entries. Every completion answers an
+       there are request and writeback entries, and no waiting writeback
+       check passed over by more bubble actions than there are writeback
+       entries. Every completion answers an
        open socket request, and every waiting merged read is reached
        exactly once from the lists of the entries.
    * - ``bnc_rld_chk``

@@ -175,8 +175,9 @@ node.
 - The link agent's two dispatch lanes and its split of the home tracker stream into ordered requests and answers held only behind writebacks of their own line ("Architecture", Socket link agent) were read in an independent review that showed no defect ("Design review", N2), and no test was run for that review.
 - While a read is offered to the RRT and not yet taken, the link agent's other dispatch lane can put a WbMtoI or Evict in its place, so the request on that port can change while valid. No check states whether the RRT accepts that, and nobody has worked it through. The reorder across the lanes also rests on the socket never sending a WbMtoI or Evict of a line whose read is still outstanding, which was not checked against "Interface".
 - `bnc_sla` at `bca8599` misses 1667 ps by 55.0 ps with 45 failing end points, 34 of them register to register (`make synth TOP=bnc_sla`, with the port budget table, 21,877 µm²). The worst is `uc_sock.req_valid` to `uc_sock.req_ready` through the uncached and home request choice (-55.0 ps). The answer intake compares an arriving snoop answer's line with a home writeback taken in the same cycle, from `ht_sock.req_addr` and `sock_snp.rsp_addr` into the answer slots' wait bits (-24.5 ps), and the sixth packer candidate deepens the path from the error-line queue head through the CompAck table probe and the slot ranking into the credit counters (-25.5 ps). The CompAck table's use-once bits miss by 1.7 ps. The link agent had not been synthesized with the port budget table before this change, so which of these paths failed before is not known; by reading, the `uc_sock` path was longer before, because the request ready then passed the old stream choice. Registering the snoop answer before its compare would remove the intake paths.
-- An Evict needs a free RRT request entry at the RRT's resolve (only a WbMtoI is taken without one), so with every request entry held by reads an Evict still waits in the link agent's dispatch for an entry, although it no longer waits behind the reads themselves.
-- A WbMtoI or Evict that the RRT cannot take (no writeback entry or no request entry) keeps the RRT port, so every read waits behind it, also a read that reached dispatch before it. Offering the two lanes in turn while the port is refused would remove that wait and was not built.
+- An Evict takes an RRT writeback and recall entry and, like a WbMtoI, is taken only while two recall tokens are free. With every writeback entry waiting for a WbAck an Evict therefore waits for a WbAck too, and its Cmp can miss `SL_FIRST_RSP_BOUND` when the homes are slow. No test reaches that wait for an Evict.
+- By reading only: the RRT hands its completions to the link agent through one pick, lowest entry first, with at most 16 handed over and not yet sent, so the Cmp of a WbMtoI or Evict (whose entries have the highest indices) waits behind the request entries' completions, and while 16 completions with data wait for DAT credit it waits for them too. No test measures that wait.
+- A WbMtoI or Evict that the RRT cannot take (no free writeback entry) keeps the RRT port, so every read waits behind it, also a read that reached dispatch before it. Offering the two lanes in turn while the port is refused would remove that wait and was not built.
 - `rrt_cmp_hold_a` allows an offered RRT completion to change only its state from S to I. `sla_use_once_offer` shows the allowed change passing; no run shows the assertion firing on another change of an offered completion.
 - The flit packer holds one owed CompAck per group of eight tags ahead of the CompAck it sends next, which adds a cycle to every CompAck, and it serves the lowest group first, so a newly owed tag of a lower group can pass an older one. The CompAck bound is checked in simulation by `bnc_sla_chk` (longest CompAck 9 cycles with credit in `sla_random_1` at `6bf2f51`), and no worst case has been worked out for many owed CompAcks at once, as before the change.
 - The whole block at `a42efc1` misses 1667 ps by 789.5 ps with 4,783 failing end points, all register to register (`make synth TOP=bnc_top`), against -748.0 ps and 4,738 at `29282ed`. Every failing path but 60 inside the RRT crosses a unit boundary: 2,559 pass the pool's same-cycle reservation and free answer, 1,753 the fabric request's valid and ready between the packet layer and the home tracker's intake, and 416 the RRT's directory choice into the RLD's port queue ("Results", whole block).
@@ -194,7 +195,7 @@ node.
 - An early lookup's answer is not made stale by a later update of its line from the snoop engine's directory port, so an Upgrade whose lookup hit S before the snoop engine's Inv is still sent as Upgrade. `rrt_directed`'s case `upgrade-after-look-inv` reaches this order, and the home answers with data because it removed the node when it sent the Inv ("Design review", case T2).
 - The RRT's writeback poll waits until every victim that left the directory before the writeback's check has met the line CAM. The order that needs the wait is reached only in the unit testbench, whose directory stand-in answers in one cycle for that case (`rrt_directed` case `poll-behind-victims`, which loses the line on a copy without the wait). At the directory's six cycles it needs about 22 victims answered in a row against 15 free recall tokens, which no top-level test reaches. The case reads the tracker's retry counter and bubble flags to confirm the order, so a change of the tracker's timing can make it fail loudly without a fault.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
-- A WbMtoI's Cmp waits for its writeback check in the remote-line directory, so with `DIR_BANKS` 1 and one directory set in heavy use it can miss `SL_FIRST_RSP_BOUND`, although "Interface" asks for the Cmp as soon as the data is held. The check queues behind the tracker's other accesses to the same row, which the bank serves about once every 12 cycles while it alternates with the snoop engine's marks and updates. `top_one_cross_set_stress`, `top_one_cross_wb_stale` and `top_one_cross_compack_recall` fail on it and are listed in `dv/known_fail.txt`. In each traced stop the WbMtoI had a free writeback entry, recall tokens and its data buffer. Sending the Cmp when the entry opens changes how a forward that meets a writeback under check is served, and was not built.
+- A WbMtoI's Cmp waits for its writeback check in the remote-line directory, so with `DIR_BANKS` 1 and one directory set in heavy use it can miss `SL_FIRST_RSP_BOUND`, although "Interface" asks for the Cmp as soon as the data is held. The RRT picks the checks ahead of its other bubble work, so a check is issued as soon as the directory port takes a request, but its answer follows the RRT's earlier operations on the same row, which the bank answers about once every 12 cycles while it alternates with the snoop engine's marks and updates. `top_one_cross_set_stress`, `top_one_cross_wb_stale` and `top_one_cross_compack_recall` fail on it and are listed in `dv/known_fail.txt`. In the traced stops of `top_one_cross_compack_recall` and `top_one_cross_set_stress` (seed 1) the check was issued 5 and 11 cycles after the RRT took the WbMtoI, while the directory answered one RRT operation every 12 cycles. The first check was answered 52 cycles after it was issued, and the second was still unanswered about 50 cycles after it was issued, when the run stopped. Sending the Cmp when the entry opens changes how a forward that meets a writeback under check is served, and was not built.
 - A WbMtoI that finds every writeback entry waiting for its WbAck is not taken by the RRT until a WbAck frees one, so its Cmp can miss `SL_FIRST_RSP_BOUND` when the homes are slow. `rrt_wb_bound` shows it and fails: with 15 writebacks waiting (the last recall token is kept back) the 16th WbMtoI was completed 323 cycles after it was queued, right after the first WbAck. `top_one_high_wb_behind_writebacks` shows the same wait at the ports and is listed too.
 - `top_evict_upgrade_before_ptr` and `top_evict_upgrade_after_ptr` reach their crossing by reading new lines of the set until the switch catches the line's Inv, and on seed 1 the line was the first victim. In both orders the Inv has left the home before the Upgrade arrives there (the `_before` case holds the Inv in the switch, the `_after` case delivers it to node 1 and holds its InvAck), so the order in which the Upgrade reaches the home while the victim's Inv is still inside it is left to `top_evict_upgrade_inv_in_home` (seed 1), which holds node 0's FWD credit returns and keeps 9 of the set's ways busy. That test and the H7 reach check of `ht_one_pass` depend on timing, so a timing change can make them fail without a fault; the H7 sweep fixes the node models' answer time for that reason. The `_vec` cases passed on the wide build at `ff6043b` with the earlier set-up, which held busy ways instead of refilling the set, and have not been run with the new one.
 - `top_random_full_dir` prints each home's new lines and evictions and the loads checked every 5,000 cycles. Its full length, `top_random_full_dir_long` in `make test-long`, streams its fill for more than the socket's 32,768-cycle completion bound, so that a read held back by the stream is caught, and needs more than 40 minutes of processor time at about 25 to 35 simulated cycles per processor second. Run here on the testbench of `e939516` (seed of its name, the same as before), the fill completed at cycle 41,657 with 13,978 loads checked and none open, and the random phase had reached cycle 76,657 with 16,477 loads checked, 5,455 of its 6,000 random operations completed and no check failed after about 74 minutes of processor time, when this work had to be committed, so its end is still not seen. The CI form (16 sets filled twice, 300 random operations a socket) checks every load and takes about 320 s of processor time. Its working set is almost never drawn twice, so without help a socket can end its operations having sent no Evict (node 0 sent none, also with 600 operations, and the stimulus check failed). In the CI form a core therefore evicts one remote line in five just after loading it. Run on seed of its name, every socket sent 16 to 21 Evicts, 2,701 loads were checked and the test passed. The full length draws no such evictions, and whether every socket sends an Evict there is not known until it is run to its end.
