@@ -105,7 +105,7 @@ module bnc_rrt_res
   logic req_on_wb;
 
   assign req_on_wb = !(req.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE});
-  assign req_fits  = req_on_wb ? tokens_two_q : req_cand_found;
+  assign req_fits = req_on_wb ? tokens_two_q : req_cand_found;
 
   assign victim_pop = victim_valid && !bubble_forced;
   assign probe_accept = rst_n && probe.probe_valid && !victim_valid && !bubble_forced;

@@ -1153,6 +1153,14 @@ task automatic case_victim_behind_check(input int extra, input int release_delay
   rld_rsp_hold <= 1'b0;
   wait_cmp(wb_tag, c, 2000);
   wait_idle(4000);
+
+  // A writeback held on its victims may still be polling once the socket's
+  // traffic has drained, so wait for the tracker to empty
+  start = cycle;
+  while (u_dut.valid_q != '0) begin
+    @(posedge clk);
+    if (cycle - start > 4000) fail("victim-behind-check: tracker entries still valid");
+  end
   if (mem_version[0] != version) begin
     fail($sformatf("written-back line 0 lost: home holds version %0d, the writeback carried %0d",
                    mem_version[0], version));
@@ -2276,7 +2284,7 @@ task automatic case_evict_behind_recall();
   bound_cmp(tag, start, "Evict", done);
   if (!done) begin
     wait_cycles(200 - SL_FIRST_RSP_BOUND);
-    recall_rsp_hold = 0;
+    recall_rsp_hold <= 1'b0;
     wait_cmp(tag, c, 1000);
     fail($sformatf("Evict completed %0d cycles after it was queued, bound %0d", cycle - start,
                    SL_FIRST_RSP_BOUND));
@@ -2284,9 +2292,11 @@ task automatic case_evict_behind_recall();
   wait_cmp(tag, c);
   if (c.state != MESI_I) fail("evict-behind-recall: Evict not completed with state I");
 
-  // The socket's clean answer ends the recall, and no PutM follows
+  // The socket's clean answer ends the recall, and no PutM follows. The
+  // hold is released after the edge, so that the answer's data flag is
+  // drawn before the tracker samples it.
   wait_cycles(40);
-  recall_rsp_hold = 0;
+  recall_rsp_hold <= 1'b0;
   respond(F_DATA_S, rd);
   wait_cmp(rd_tag, c);
   wait_cycles(60);
@@ -2325,7 +2335,7 @@ task automatic case_evict_before_recall_snoop();
     @(negedge clk);
     for (int e = RRT_ENTRIES; e < RRT_ENTRIES + WB_ENTRIES; e++) begin
       if (u_dut.valid_q[e] && (u_dut.state_q[e] == bnc_rrt_pkg::ST_RC_SNOOP) &&
-          !(u_dut.u_side.rc_hold_q && (int'(u_dut.u_side.rc_hold_slot_q) == e - RRT_ENTRIES)))
+          u_dut.u_side.rc_hold_q && (int'(u_dut.u_side.rc_hold_slot_q) != e - RRT_ENTRIES))
         entry = e;
     end
     if (cycle - start > 400) fail("evict-before-recall-snoop: no recall waits behind the snoop register");
