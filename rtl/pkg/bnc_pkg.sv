@@ -190,7 +190,7 @@ package bnc_pkg;
 
   // Socket requests that take an RRT writeback token
   function automatic logic sl_takes_wb_token(input sl_op_e opcode);
-    return opcode == SL_WB_MTOI;
+    return opcode inside {SL_WB_MTOI, SL_EVICT};
   endfunction
 
   function automatic sl_chan_e sl_chan_of(input sl_op_e opcode);

@@ -101,8 +101,8 @@ module bnc_rrt_res
   // Hold new items back for one cycle when bubble work has starved
   assign bubble_forced = bubble_work && (starve_q == 3'd4);
 
-  // A writeback spends a token that the link agent reserved for it, every
-  // other request needs a free entry
+  // A writeback or Evict spends a token that the link agent reserved for it,
+  // a read needs a free entry
   always_comb begin
     if (sl_takes_wb_token(req.opcode)) begin
       req_fits = wb_reserved_q;
@@ -266,7 +266,7 @@ module bnc_rrt_res
       end else begin
         res_new  = 1'b1;
         res_link = line_busy;
-        if (res_is_wb) begin
+        if (res_is_wb || res_is_evict) begin
           res_take_wb = 1'b1;
           res_new_idx = idx_t'(WbBase) + idx_t'(wb_pick_q);
         end
@@ -346,7 +346,7 @@ module bnc_rrt_res
           wb_recalling = 1'b1;
           recall_idx   = recall_idx | idx_t'(WbBase + w);
         end
-        if (view.state_q[WbBase+w] inside {ST_WAIT, ST_WB_CHECK}) begin
+        if ((view.kind_q[WbBase+w] == KIND_WB) && (view.state_q[WbBase+w] inside {ST_WAIT, ST_WB_CHECK})) begin
           wb_checking = 1'b1;
         end
       end
