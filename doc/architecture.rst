@@ -95,6 +95,18 @@ link and the fabric ports offer their first credits only when every sweep is
 done and software has set the enable bit. The exact sequence is given in
 "Interface".
 
+The top registers ``rst_n`` in ``bnc_reset_stage``, one flop for each unit
+that gates a ready or a RAM enable with its reset (pool, both directories,
+home tracker, RRT, ISE and UC path). Those units enter and leave reset one
+cycle late, so every path from a reset-gated ready starts at a flop and no
+path from the ``rst_n`` input crosses a unit boundary. The link agent, the
+packet layer, the CSRs and the address map use the reset only on flops and
+take ``rst_n`` itself, so the ports behave from the first cycle after reset as
+"Interface", Reset and start-up, gives. A transfer between the two groups in
+a cycle in which only one of them is in reset is lost on both sides, because
+the other group is reset at the next edge. This holds only if ``rst_n`` is low
+for at least two cycles.
+
 Unit boundaries
 ---------------
 

@@ -118,6 +118,12 @@ transfer and offers no credit. All control state is reset. The directory
 RAMs are not assumed to hold anything, so after reset each directory bank
 clears every row in a hardware sweep.
 
+You must hold ``rst_n`` low for at least two cycles. The units behind the
+ports (trackers, directories, snoop engine, line buffer pool and uncached
+path) take the reset from a register, so they enter and leave reset one
+cycle after the logic at the ports. A shorter pulse can leave a transfer
+between the two groups that only one of them has forgotten.
+
 .. list-table:: Outputs while ``rst_n`` is low
    :header-rows: 1
    :widths: 30 70

@@ -33,6 +33,7 @@ rtl/common/bnc_sp_ram.sv
 rtl/common/bnc_secded_enc.sv
 rtl/common/bnc_secded_dec.sv
 rtl/common/bnc_crc32c.sv
+rtl/common/bnc_reset_stage.sv
 
 // Units
 rtl/amap/bnc_amap_lookup.sv

@@ -50,6 +50,32 @@ module bnc_top
 
   localparam int unsigned EXD_STATE_W = $bits(exd_state_t);
 
+  // Reset copies of the units that gate a ready or a RAM enable with their
+  // reset. They take the reset one cycle late from a flop, so that no path
+  // into another unit starts at rst_n. The link agent, the packet layer, the
+  // registers and the address map use the reset only on flops and stay on
+  // rst_n, so the chip ports can transfer from the first cycle after rst_n
+  // rises. rst_n must stay low for at least two cycles, so that both groups
+  // are in reset together before either leaves it.
+  localparam int unsigned ResetLbp = 0;
+  localparam int unsigned ResetRld = 1;
+  localparam int unsigned ResetExd = 2;
+  localparam int unsigned ResetHt = 3;
+  localparam int unsigned ResetRrt = 4;
+  localparam int unsigned ResetIse = 5;
+  localparam int unsigned ResetUcm = 6;
+  localparam int unsigned ResetCopies = 7;
+
+  logic [ResetCopies-1:0] unit_rst_n;
+
+  bnc_reset_stage #(
+      .COPIES(ResetCopies)
+  ) u_reset (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rst_n_q(unit_rst_n)
+  );
+
   // Unit connections
   bnc_cfg_if cfg ();
   bnc_regbus_if amap_regs ();
@@ -155,7 +181,7 @@ module bnc_top
       .LB_ENTRIES(LB_ENTRIES)
   ) u_lbp (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[ResetLbp]),
       .sla(lb_sla),
       .rrt(lb_rrt),
       .ht(lb_ht),
@@ -205,7 +231,7 @@ module bnc_top
       .DIR_BANKS(DIR_BANKS)
   ) u_rld (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[ResetRld]),
       .cfg(cfg),
       .rrt(rld_rrt),
       .ise(rld_ise),
@@ -219,7 +245,7 @@ module bnc_top
       .NUM_NODES(NUM_NODES)
   ) u_exd (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[ResetExd]),
       .cfg(cfg),
       .ht(exd_ht),
       .ht_ctl(exd_ctl),
@@ -233,7 +259,7 @@ module bnc_top
       .LB_ENTRIES(LB_ENTRIES)
   ) u_ht (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[ResetHt]),
       .cfg(cfg),
       .fab_req(fab_ht_req),
       .fab_rsp(fab_ht_rsp),
@@ -254,7 +280,7 @@ module bnc_top
       .RRT_ENTRIES(RRT_ENTRIES)
   ) u_rrt (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[ResetRrt]),
       .cfg(cfg),
       .req(sla_rrt_req),
       .look(sla_rrt_look),
@@ -271,7 +297,7 @@ module bnc_top
   // Incoming snoop engine
   bnc_ise u_ise (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[ResetIse]),
       .cfg(cfg),
       .fab_fwd(fab_ise_fwd),
       .fab_rsp_out(ise_fab_rsp),
@@ -325,7 +351,7 @@ module bnc_top
   // Uncached and message path
   bnc_ucm u_ucm (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[ResetUcm]),
       .cfg(cfg),
       .req(sla_ucm_req),
       .cmp(ucm_cmp),
