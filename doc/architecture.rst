@@ -146,6 +146,12 @@ two ends of one connection add up to at most the whole period.
      - 10%
      - ``bnc_cfg_if`` fields leave the CSR flops unchanged, and some units
        pass a field (the node ID) on into a packet or a lookup.
+   * - Reset
+     - 95%
+     - 5%
+     - The units behind ``bnc_reset_stage`` take ``rst_n`` from one flop in
+       the top, so only its clock-to-output time and the wire lie outside
+       the unit.
    * - Chip ports
      - as ``syn/bnc_top.sdc``
      - as ``syn/bnc_top.sdc``
@@ -162,8 +168,8 @@ receiving unit up to its first flop, and "not run" marks a unit that was
 not synthesized alone with these budgets. Every client of the line buffer
 pool sends its reservation, free and cancel requests from flops, and the
 pool answers a reservation from a flop in the next cycle (see Line buffer
-pool), so those ports are launched. Only the allocation still answers its
-request in the same cycle.
+pool), so those ports are launched. The allocation grant is launched too,
+and the pool captures the allocation request in its stash.
 
 .. list-table::
    :header-rows: 1
@@ -281,18 +287,6 @@ request in the same cycle.
      - 14 to 18 / 2 to 9
      - none
      - Read out of the snoop engine's entry pick.
-   * - Every pool client to ``bnc_lbp``, allocation (``alloc_valid`` and
-       ``alloc_grant``)
-     - Valid by 50%, grant by 65%
-     - 16 and 12 (``bnc_rrt`` valid and grant) / 4 to the grant, 18 to 19
-       into the stash refill
-     - ``pool_allocate``
-     - A client asks for the buffer of a reservation it already holds, and
-       the pool grants it from a stash of free buffer numbers, so the
-       grant is the stash's valid flop gated by the request. The client
-       writes the buffer number into the item that asked in the same
-       cycle. A registered grant would add a cycle to every allocation. It
-       has not been tried.
    * - ``bnc_sla`` to ``bnc_lbp``, write and read requests
      - Captured
      - 10 to 14 / 2 to 7
@@ -1755,7 +1749,10 @@ other client. Free
 buffers are kept as a bitmap. Every cycle the lowest and the highest free
 buffer refill up to two client stashes of two buffer numbers each, in round
 robin, so an allocation is granted from a stash in the cycle it is asked for
-and no search lies on a request path.
+and no search lies on a request path. A stash asks for a refill only while its
+second place is empty, as its flops show, so a buffer taken from a full stash
+is replaced a cycle later and no path runs from a client's allocation request
+into the free map.
 
 Every client drives its reservation, free and cancel requests from flops, and
 the pool returns each reservation grant from a flop in the cycle after the
@@ -1767,9 +1764,11 @@ request it sent in the cycle before. It keeps the item that asked (an entry,
 a stock or a side) out of its next asks until that answer has been applied,
 so one item never holds two requests at the pool. A free or cancel reaches
 the pool one cycle after the client has updated its own state, which only
-returns a buffer a cycle later. Allocation is unchanged: the grant is the
-stash's valid flop gated by the request, and the buffer number comes from the
-stash.
+returns a buffer a cycle later. The allocation grant and buffer number show
+the head of the client's stash from flops whether or not the client asks, and
+a buffer is allocated in a cycle in which the client's ``alloc_valid`` and
+the grant are both asserted. Every client therefore reads the grant only
+together with its own request.
 
 .. list-table::
    :header-rows: 1

@@ -9,6 +9,10 @@
 // asks for one reservation in the cycle it is asserted, and reserve_grant,
 // also from a flop, answers it in the next cycle. A refused request is
 // dropped, and the client asks again.
+//
+// alloc_grant and alloc_id show the head of the client's stash from flops,
+// whether or not alloc_valid is asserted. A buffer is allocated in a cycle in
+// which both alloc_valid and alloc_grant are asserted.
 interface bnc_lb_ctl_if;
   import bnc_pkg::*;
 

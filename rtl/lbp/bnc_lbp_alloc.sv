@@ -233,12 +233,18 @@ module bnc_lbp_alloc
   logic [CLIENTS-1:0][STASH_DEPTH-1:0] stash_valid;
   lb_id_t [CLIENTS-1:0][STASH_DEPTH-1:0] stash_id;
   logic [CLIENTS-1:0] stash_need;
+  logic [CLIENTS-1:0] alloc_take;
 
+  // Offer the stash head whether or not the client asks, so that the grant
+  // leaves a flop and no path runs from a client through the pool back into
+  // it. The refill reads only the stash flops, so a buffer taken from a full
+  // stash is replaced a cycle later.
   always_comb begin
     for (int i = 0; i < CLIENTS; i++) begin
-      alloc_grant[i] = rst_n && alloc_valid[i] && stash_valid[i][0];
+      alloc_grant[i] = rst_n && stash_valid[i][0];
       alloc_id[i] = stash_id[i][0];
-      stash_need[i] = !stash_valid[i][STASH_DEPTH-1] || alloc_grant[i];
+      alloc_take[i] = alloc_valid[i] && alloc_grant[i];
+      stash_need[i] = !stash_valid[i][STASH_DEPTH-1];
     end
   end
 
@@ -348,7 +354,7 @@ module bnc_lbp_alloc
         lb_id_t refill_id;
         valid_next = stash_valid[i];
         id_next = stash_id[i];
-        if (alloc_grant[i]) begin
+        if (alloc_take[i]) begin
           for (int s = 0; s < STASH_DEPTH - 1; s++) begin
             valid_next[s] = valid_next[s+1];
             id_next[s] = id_next[s+1];
