@@ -99,7 +99,9 @@ The top registers ``rst_n`` in ``bnc_reset_stage``, one flop for each unit
 that gates a ready or a RAM enable with its reset (pool, both directories,
 home tracker, RRT, ISE and UC path). Those units enter and leave reset one
 cycle late, so every path from a reset-gated ready starts at a flop and no
-path from the ``rst_n`` input crosses a unit boundary. The link agent, the
+path from the ``rst_n`` input crosses a unit boundary. The pool gets a second
+copy (``port_rst_n``) that gates only its readies and allocation grants, so
+they do not wait for the buffer tree of its reset. The link agent, the
 packet layer, the CSRs and the address map use the reset only on flops and
 take ``rst_n`` itself, so the ports behave from the first cycle after reset as
 "Interface", Reset and start-up, gives. A transfer between the two groups in

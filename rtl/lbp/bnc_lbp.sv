@@ -7,6 +7,7 @@ module bnc_lbp
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_rst_n,
 
     bnc_lb_ctl_if.pool sla,
     bnc_lb_ctl_if.pool rrt,
@@ -33,6 +34,7 @@ module bnc_lbp
   lb_class_e [CLIENTS-1:0] reserve_class;
   logic [CLIENTS-1:0] reserve_grant;
   logic [CLIENTS-1:0] alloc_valid;
+  logic [CLIENTS-1:0] alloc_offer;
   logic [CLIENTS-1:0] alloc_grant;
   lb_id_t [CLIENTS-1:0] alloc_id;
   logic [CLIENTS-1:0] free_valid;
@@ -75,7 +77,7 @@ module bnc_lbp
       .reserve_class(reserve_class),
       .reserve_grant(reserve_grant),
       .alloc_valid(alloc_valid),
-      .alloc_grant(alloc_grant),
+      .alloc_grant(alloc_offer),
       .alloc_id(alloc_id),
       .free_valid(free_valid),
       .free_class(free_class),
@@ -84,9 +86,16 @@ module bnc_lbp
       .cancel_class(cancel_class)
   );
 
+  // Gate every ready and grant with a reset copy of its own. The copy drives
+  // only these gates, so the outputs do not wait for the buffer tree of the
+  // pool's reset.
+  assign alloc_grant = alloc_offer & {CLIENTS{port_rst_n}};
+
   // Gather the data ports
   logic [WRITERS-1:0] wr_valid;
   logic [WRITERS-1:0] wr_ready;
+  logic [WRITERS-1:0] wr_offer;
+  logic [READERS-1:0] rd_req_offer;
   lb_id_t [WRITERS-1:0] wr_id;
   logic [WRITERS-1:0][BEAT_IDX_W-1:0] wr_beat;
   beat_t [WRITERS-1:0] wr_data;
@@ -105,12 +114,14 @@ module bnc_lbp
   assign wr_beat = {wr_fab1.beat, wr_fab0.beat, wr_sla.beat};
   assign wr_data = {wr_fab1.data, wr_fab0.data, wr_sla.data};
   assign wr_poison = {wr_fab1.poison, wr_fab0.poison, wr_sla.poison};
+  assign wr_ready = wr_offer & {WRITERS{port_rst_n}};
   assign {wr_fab1.ready, wr_fab0.ready, wr_sla.ready} = wr_ready;
 
   assign rd_req_valid = {rd_fab1.req_valid, rd_fab0.req_valid, rd_sla.req_valid};
   assign rd_req_id = {rd_fab1.req_id, rd_fab0.req_id, rd_sla.req_id};
   assign rd_req_beat = {rd_fab1.req_beat, rd_fab0.req_beat, rd_sla.req_beat};
   assign rd_rsp_ready = {rd_fab1.rsp_ready, rd_fab0.rsp_ready, rd_sla.rsp_ready};
+  assign rd_req_ready = rd_req_offer & {READERS{port_rst_n}};
   assign {rd_fab1.req_ready, rd_fab0.req_ready, rd_sla.req_ready} = rd_req_ready;
   assign {rd_fab1.rsp_valid, rd_fab0.rsp_valid, rd_sla.rsp_valid} = rd_rsp_valid;
   assign {rd_fab1.rsp_data, rd_fab0.rsp_data, rd_sla.rsp_data} = rd_rsp_data;
@@ -124,13 +135,13 @@ module bnc_lbp
       .clk(clk),
       .rst_n(rst_n),
       .wr_valid(wr_valid),
-      .wr_ready(wr_ready),
+      .wr_ready(wr_offer),
       .wr_id(wr_id),
       .wr_beat(wr_beat),
       .wr_data(wr_data),
       .wr_poison(wr_poison),
       .rd_req_valid(rd_req_valid),
-      .rd_req_ready(rd_req_ready),
+      .rd_req_ready(rd_req_offer),
       .rd_req_id(rd_req_id),
       .rd_req_beat(rd_req_beat),
       .rd_rsp_valid(rd_rsp_valid),

@@ -238,10 +238,11 @@ module bnc_lbp_alloc
   // Offer the stash head whether or not the client asks, so that the grant
   // leaves a flop and no path runs from a client through the pool back into
   // it. The refill reads only the stash flops, so a buffer taken from a full
-  // stash is replaced a cycle later.
+  // stash is replaced a cycle later. The pool gates the grant with its
+  // reset at its port.
   always_comb begin
     for (int i = 0; i < CLIENTS; i++) begin
-      alloc_grant[i] = rst_n && stash_valid[i][0];
+      alloc_grant[i] = stash_valid[i][0];
       alloc_id[i] = stash_id[i][0];
       alloc_take[i] = alloc_valid[i] && alloc_grant[i];
       stash_need[i] = !stash_valid[i][STASH_DEPTH-1];

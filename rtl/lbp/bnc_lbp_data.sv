@@ -74,12 +74,13 @@ module bnc_lbp_data
   logic [READERS-1:0][QUEUE_DEPTH-1:0][BEAT_IDX_W-1:0] rq_beat;
   logic [READERS-1:0] rq_pop;
 
+  // Leave the reset gate of the readies to the pool's port
   always_comb begin
     for (int w = 0; w < WRITERS; w++) begin
-      wr_ready[w] = rst_n && !wq_valid[w][QUEUE_DEPTH-1];
+      wr_ready[w] = !wq_valid[w][QUEUE_DEPTH-1];
     end
     for (int r = 0; r < READERS; r++) begin
-      rd_req_ready[r] = rst_n && !rq_valid[r][QUEUE_DEPTH-1];
+      rd_req_ready[r] = !rq_valid[r][QUEUE_DEPTH-1];
     end
   end
 

@@ -64,7 +64,8 @@ module bnc_top
   localparam int unsigned ResetRrt = 4;
   localparam int unsigned ResetIse = 5;
   localparam int unsigned ResetUcm = 6;
-  localparam int unsigned ResetCopies = 7;
+  localparam int unsigned ResetLbpPorts = 7;
+  localparam int unsigned ResetCopies = 8;
 
   logic [ResetCopies-1:0] unit_rst_n;
 
@@ -182,6 +183,7 @@ module bnc_top
   ) u_lbp (
       .clk(clk),
       .rst_n(unit_rst_n[ResetLbp]),
+      .port_rst_n(unit_rst_n[ResetLbpPorts]),
       .sla(lb_sla),
       .rrt(lb_rrt),
       .ht(lb_ht),

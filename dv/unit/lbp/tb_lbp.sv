@@ -37,6 +37,7 @@ module tb_lbp;
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
+      .port_rst_n(rst_n),
       .sla(ctl[0]),
       .rrt(ctl[1]),
       .ht(ctl[2]),

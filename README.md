@@ -184,7 +184,7 @@ node.
 - An independent reading review of the boundary rule and the home tracker's new stages ("Design review", cases B1 to B5) found faults in the tracker's ports and its socket snoop flow control. B1 to B3 and B5 are fixed: every `bnc_ht` port has a row of its own in the port budget table, the fabric response port is driven from an output register (a grant leaves one cycle later), the responses to the home are registered at the input, the request ready is worked out from registers, the directory's ready and the packet's data flag, and the map lookup is driven straight from the offered request. The socket request and snoop answer fields and the directory request are captured by their receivers, and the snoop arrival flag meets `sock.req_valid` in its last gates, as "Architecture", Unit boundaries, names. The link agent returns a SNP credit when the tracker answers the snoop, and the tracker holds back new snoop answers once a socket write has waited 64 cycles behind the write block. `ht_snoop_stream` keeps four snoops open while a PutM waits and checks that its WbMtoI reaches the socket within 400 cycles. On the final RTL the write left within 19 cycles in each of six rounds and the answer hold was never needed, so the hold is covered by its assertions only (`answer_hold_c` not reached). The `bnc_sla` and `bnc_exd` runs with the new rows, the address map with its fabric lookup at 47 %, and `make synth TOP=bnc_top` have not been run. B4 belongs to the pool's delayed grant and stays open.
 - `bnc_ht_fields.sv` (711 lines) and `bnc_ht_intake.sv` (660 lines) are past the 600 lines of logic at which a module is split. The split was left until after the registered pool handshake was merged, and was not made.
 - `write_not_after_snoop_a` and its new companions check that no socket write is first offered while a snoop is in the link agent's input flop, at the tracker's input, in the intake register or in `RES`, and that no write of the line of a snoop in `LNK` is. A write offered before a snoop arrived may still leave while the snoop waits, as "Protocol state tables" allows.
-- Every pool client sends its reservation, free and cancel requests from flops, and the pool grants a reservation a cycle later. A fabric read at the home asks for its reservation from the line CAM, so `top_latency` still measures home path 14 and request path 12 ("Design review", case B4, fixed). The allocation handshake still answers in the same cycle and is named in "Architecture", Unit boundaries. With the port budget table, `make synth TOP=bnc_lbp` passes with 26.9 ps at `db1f388`, and `make synth TOP=bnc_rrt` misses by 1,144.6 ps at its ports (-2.8 ps register to register): the request and probe readies, and the early lookup, whose valid passes the 20-cell directory operation choice of `bnc_rrt_dirq` into the RLD request, which a register there would lengthen past the 12-cycle request path. Every read that links behind a busy line at the home now costs a reservation and its cancel, whose effect on the pool under heavy contention for one line is not measured. By reasoning, a snoop engine entry that takes a job while its reservation request is in flight can hold more than `ISE_IDLE_RESERVE` idle reservations. The link agent, RLD, home tracker, snoop engine, uncached and packet layer runs have not all been repeated with the new budget rows.
+- Every pool client sends its reservation, free and cancel requests from flops, and the pool grants a reservation a cycle later. A fabric read at the home asks for its reservation from the line CAM, so `top_latency` still measures home path 14 and request path 12 ("Design review", case B4, fixed). The allocation grant shows the head of the client's stash from flops whether or not the client asks, and the stash refill reads only its own flops, so no path crosses the pool in one cycle. With the port budget table, `make synth TOP=bnc_lbp` passes with 26.9 ps at `db1f388`, and `make synth TOP=bnc_rrt` misses by 1,144.6 ps at its ports (-2.8 ps register to register): the request and probe readies, and the early lookup, whose valid passes the 20-cell directory operation choice of `bnc_rrt_dirq` into the RLD request, which a register there would lengthen past the 12-cycle request path. Every read that links behind a busy line at the home now costs a reservation and its cancel, whose effect on the pool under heavy contention for one line is not measured. By reasoning, a snoop engine entry that takes a job while its reservation request is in flight can hold more than `ISE_IDLE_RESERVE` idle reservations. The link agent, RLD, home tracker, snoop engine, uncached and packet layer runs have not all been repeated with the new budget rows.
 - A forward that meets a writeback or recall entry in the cycle that entry frees its buffer, or a recall entry answered without data, is no longer served from the tracker ("Design review", case T5). `bnc_rrt_chk` asserts it, and `rrt_directed` case `probe-empty-recall` reaches the free cycle (it stops on `a_lend_not_freed` on a copy without the fix).
 - A read sent straight from the resolve stage or from its early lookup's answer does not go through the round-robin send pick and can still take a pool reservation ahead of a waiting read. Allocation retries and writeback polls take the retry window in turn, but the other first-set picks of the RRT (first directory operations, releases and frees ahead of the retry window, completions, recall reservation and allocation, buffer frees and timeouts) are not fair by construction, and no test has shown a starved entry there.
 - The RRT issues every early lookup without comparing its line with the lookup slots first, so a second lookup of a line already in a slot costs one more RLD operation, a recall token and a slot until it is answered. The order in which the first lookup is answered full and its duplicate then installs the way is reasoned through but reached by no test.
@@ -212,7 +212,7 @@ node.
 - `make pnr` is not built, so no layout has been made. Routing, router DRC, and setup and hold after clock tree synthesis and hold repair at the slow and fast corners are all unchecked, and a release needs them.
 - No test runs the synthesized netlist. The top-level test on the netlist and the start from X in Icarus, which must leave reset with every control output known, are not built.
 - Hold is checked only before layout (`make synth`), with ideal clocks, 0 ps minimum port delays and no hold repair. On the RTL of `9e08879`, `bnc_csr` misses it by 14.1 ps at 648 end points, each a flop that captures an input port with no cell between, and `bnc_amap` and `bnc_lbp` meet it. No other unit and not `bnc_top` has been checked for hold.
-- The reset is timed only before layout, through the buffers that abc inserts, because no layout builds its tree. `bnc_lbp` misses setup by 358.1 ps from `rst_n` to its six ready outputs, which the pool gates with the reset while the port budget table gives them the 80 % of a flop-launched output. The unit runs give `rst_n` the 20 % of the table's default row, against 30 % in `syn/bnc_top.sdc`, so a unit's reset paths are timed against less input delay than the top gives them. `make synth TOP=bnc_top` has not been run with the reset timed.
+- The reset is timed only before layout, through the buffers that abc inserts, because no layout builds its tree. The pool, both directories, the home tracker, the RRT, the snoop engine and the uncached path take their reset from one flop each in `bnc_reset_stage` at the top, and their unit runs give `rst_n` 5 % of the period. The pool gates its readies and allocation grants with a copy of its own (`port_rst_n`), which drives only those gates, and `make synth TOP=bnc_lbp` passes with 135.5 ps and no failing end point (hold 8.2 ps). `rst_n` must be low for at least two cycles, and the copies start at 0 in simulation only, since they are unknown until the first edge in silicon.
 - `bnc_amap` misses setup by 2.5 ps on the RTL of `9e08879` (`make synth TOP=bnc_amap`), from `fab.lookup_addr` into the hit register of its fabric lookup.
 - At the fast corner OpenSTA leaves out the one non-unate arc that the ASAP7 fast-corner XOR and XNOR cells have beyond the slow-corner ones, so those cells are timed there on their unate arcs only. The RAM macros' Liberty files have one corner, which the timing script uses for both.
 - The RRT holds every grant of a line from the snoop engine's intake of a recall of that line until the engine reports the recall's snoop handed to the link agent, and its completion pick waits on the held grant, so no other completion is handed over meanwhile (at most a CompAck wait and a SNP credit wait). The cost was not measured. `rrt_directed` case `grant-behind-recall-snoop` reaches the hold only with the engine's stand-in, and no top-level test is known to reach it.
@@ -223,4 +223,4 @@ node.
 - A PutM that the home tracker refuses at its PutM limit holds up the fabric requests behind it on its port, and the packet layer opens less REQ credit while received PutMs wait. The effect on the read rate under writeback load (`top_throughput_evict`) has not been measured, and the bound has had no independent review.
 - `top_home_contention` (four nodes, 28 lines of node 1, seed 1) passes with the PutM bound and also on a copy of the RTL of `61c541c` with the bound and its two assertions taken out (123 PutM, 200 RdOwn and 290 RdShared at node 1, 55 socket snoops), so it does not reach the stop either. The stop was not reproduced on either bench, so the bound rests on the state read at the stop ("Architecture", Flow control and deadlock freedom) and not on a failing run.
 - `top_one_cross_inv_data`, `top_one_cross_regrant_wb`, `top_one_cross_wb_stale_light`, `top_one_cross_compack_forward` and `top_one_cross_compack_recall` (before the timing changed) passed on the RTL before the snoop engine's Inv drop, directory order and recall hold and the RRT's victim and forward fixes, so they reach their crossings at the ports without showing those faults. The faults are shown by the unit cases of `ise_directed`, `rrt_directed` and `tb_sla`.
-- `make synth` after the link, snoop engine, RRT and home tracker changes: `bnc_rrt` misses by 1,074.8 ps at `61c541c` (above), `bnc_ht` by 412.9 ps at `sock.req_valid` with +94.9 ps register to register, `bnc_sla` by 55.0 ps and `bnc_ise` by 12.5 ps (above), and `bnc_fpl` (41.8 ps, before its PutM stock change, which was not synthesized) and `bnc_csr` (55.3 ps setup) pass, each with the port budget table. `make synth TOP=bnc_top` has not been run on this RTL. At `61c541c` `make synth TOP=bnc_ht` also misses at `lb.alloc_valid` (-254.7 ps, 21 cells from the intake's response buffer register), `sock_snp.rsp_valid` (-224.2 ps), from `rst_n` to `sock_snp.req_ready` (-219.0 ps) and `sock.rsp_ready` (-147.8 ps), and from the fabric request packet into the entries' cancel wish (-126.0 ps, 25 cells). `sock.req_valid` and `sock_snp.rsp_valid` re-check the held pick against every entry's request flags in the same cycle, which a launched output cannot fit, so they need a registered flag that the picked entry still asks. Gating the readies from a registered reset state instead of `rst_n` would let a port accept a transfer in the first cycle of a reset, which the requirements forbid and `bnc_ht_chk` asserts, so the reset-gated readies of `bnc_ht` and `bnc_lbp` need another cure (for example a reset held for more than one cycle by a synchronizer at the top, with ready outputs driven from flops).
+- `make synth` after the link, snoop engine, RRT and home tracker changes: `bnc_rrt` misses by 1,074.8 ps at `61c541c` (above), `bnc_ht` by 412.9 ps at `sock.req_valid` with +94.9 ps register to register, `bnc_sla` by 55.0 ps and `bnc_ise` by 12.5 ps (above), and `bnc_fpl` (41.8 ps, before its PutM stock change, which was not synthesized) and `bnc_csr` (55.3 ps setup) pass, each with the port budget table. `make synth TOP=bnc_top` has not been run on this RTL. At `61c541c` `make synth TOP=bnc_ht` also misses at `lb.alloc_valid` (-254.7 ps, 21 cells from the intake's response buffer register), `sock_snp.rsp_valid` (-224.2 ps), from `rst_n` to `sock_snp.req_ready` (-219.0 ps) and `sock.rsp_ready` (-147.8 ps), and from the fabric request packet into the entries' cancel wish (-126.0 ps, 25 cells). `sock.req_valid` and `sock_snp.rsp_valid` re-check the held pick against every entry's request flags in the same cycle, which a launched output cannot fit, so they need a registered flag that the picked entry still asks. The reset-gated readies of `bnc_ht` and `bnc_lbp` now take the reset from a flop of the reset stage at the top ("Architecture", Clock and reset), which delays the reset of those units by one cycle and leaves the chip ports as they were.
