@@ -1085,6 +1085,49 @@ misses its 50 % split by 113.1 ps, and the fabric request reaches the
 tracker's registers 59.0 ps late through 22 cells. The snoop arrival flag
 and every captured port meet their rows.
 
+Reset stage and pool allocation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+From ``86c9d84`` the units that gate a ready with their reset take it from
+a flop of ``bnc_reset_stage`` ("Architecture", Clock and reset), and their
+unit runs give ``rst_n`` the 5 % of the reset row. From ``a77f27d`` the
+pool's allocation grant shows the stash head from flops and its allocation
+rows are captured and launched, and from ``693a1ad`` the pool gates its
+readies and grants with a reset copy of their own. Both rows were taken
+with ``make synth TOP=<unit>`` at the default parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Worst slack (ps)
+     - Failing end points
+     - Worst register to register (ps)
+     - Cell area (µm²)
+   * - ``bnc_lbp``
+     - ``693a1ad``
+     - 135.5
+     - 0
+     - 213.7
+     - 6,747
+   * - ``bnc_ht``
+     - ``a77f27d``
+     - -412.9
+     - 898
+     - 94.9
+     - 30,772
+
+At ``a77f27d`` ``bnc_lbp`` had missed by 111.7 ps at its seven ready and
+grant outputs, which then waited for the 7-cell buffer tree of the pool's
+reset. The home tracker's RTL is that of ``61c541c``. Its allocation valid
+now meets the captured row with 78.7 ps (21 cells), the grant arrives with
+812.6 ps to spare, and no path from ``rst_n`` fails. It still fails at
+``sock.req_valid`` (-412.9 ps, 13 cells), ``sock_snp.rsp_valid``
+(-224.2 ps), from the fabric request packet into the entries' cancel wishes
+(-126.0 ps, 25 cells) and at the fabric request valid (-49.5 ps), all at
+ports.
+
 Test step time
 --------------
 
