@@ -1128,6 +1128,47 @@ now meets the captured row with 78.7 ps (21 cells), the grant arrives with
 (-126.0 ps, 25 cells) and at the fabric request valid (-49.5 ps), all at
 ports.
 
+The whole block at ``86c9d84``, with the reset stage and the pool as at
+``61c541c``, misses 1667 ps by 205.5 ps with 1,779 failing end points, all
+register to register (``make synth TOP=bnc_top``, 2,983 s to the netlist).
+No path from ``rst_n`` or from the reset stage fails, where ``61c541c`` had
+failed by 263.1 ps from ``rst_n`` through 31 cells. The failing paths group
+by the units they pass as follows (``unit_routes.rpt``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Units passed
+     - Failing end points
+     - Worst slack (ps)
+   * - ``u_rrt``
+     - 107
+     - -205.5
+   * - ``u_ht``, ``u_lbp``, ``u_ht``
+     - 104
+     - -164.0
+   * - ``u_ht``, ``u_lbp``
+     - 364
+     - -136.5
+   * - ``u_rrt``, ``u_sla``
+     - 619
+     - -92.1
+   * - ``u_ht``, ``u_sla``, ``u_ucm``
+     - 347
+     - -77.2
+   * - ``u_rrt``, ``u_rld``
+     - 212
+     - -69.0
+   * - ``u_sla``
+     - 8
+     - -41.3
+   * - ``u_ht``, ``u_sla``, ``u_ht``
+     - 14
+     - -27.8
+   * - ``u_ise``, ``u_rrt``
+     - 4
+     - -27.8
+
 Test step time
 --------------
 
