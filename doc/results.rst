@@ -1169,6 +1169,14 @@ by the units they pass as follows (``unit_routes.rpt``).
      - 4
      - -27.8
 
+At ``693a1ad``, with the launched allocation grant and the pool's own reset
+copy for its readies, the whole block still misses by 205.5 ps but with
+1,311 failing end points (1,849 s to the netlist, 173,932 µm²). Both routes
+through the pool are gone, and the remaining seven groups are those above
+with the same counts and slacks. Hold is unchanged (-14.1 ps at the slow
+corner, -6.3 ps at the fast), and the fast corner meets setup with
+196.1 ps.
+
 Test step time
 --------------
 
