@@ -784,10 +784,10 @@ Error lines go ahead of deferred data, so a socket that sends a stream of
 refused reads delays its own deferred responses.
 
 The link agent reserves an RRT writeback token for every REQ credit that the
-socket holds unused and for every WbMtoI between the receive decode and the
-RRT, and returns a REQ credit only while the reservations cover it. Any other
-request gives its reservation back when it is decoded, and a WbMtoI spends
-its own when the RRT takes it. The link agent asks the RRT for one token at a
+socket holds unused and for every WbMtoI or Evict between the receive decode
+and the RRT, and returns a REQ credit only while the reservations cover it. A
+read gives its reservation back when it is decoded, and a WbMtoI or Evict
+spends its own when the RRT takes it. The link agent asks the RRT for one token at a
 time over a valid and ready pair. It aims to hold a token for each of the
 socket's unused credits, the WbMtoIs in dispatch and the credits owed, plus
 two spares (``SLA_TOKEN_SPARE``), and gives back one token a cycle above that,

@@ -365,10 +365,10 @@ gathered after ``STATUS.ENABLED``.
 
 In the same way, the controller returns a REQ credit only while it keeps one
 of its 16 writeback and recall entries free for every REQ credit that the
-socket holds unused and for every WbMtoI that has arrived and has not yet
-taken its entry. A WbMtoI therefore never waits for an entry, and its Cmp
-meets ``SL_FIRST_RSP_BOUND`` however long the homes take to answer earlier
-writebacks. While the socket's writebacks wait for WbAck, the REQ offer falls
+socket holds unused and for every WbMtoI or Evict that has arrived and has
+not yet taken its entry. A WbMtoI or Evict therefore never waits for an
+entry, and its Cmp meets ``SL_FIRST_RSP_BOUND`` however long the homes take
+to answer earlier writebacks. While the socket's writebacks wait for WbAck, the REQ offer falls
 with the free entries. At most 15 WbMtoIs can be waiting for WbAck at once,
 because one entry is kept for recalls, and while 15 wait no REQ credit is
 returned.
