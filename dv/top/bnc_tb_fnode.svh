@@ -218,11 +218,19 @@ class tb_fnode extends tb_fagent;
   int random_depth = 4;
   int store_pct = 35;
   int evict_pct = 15;
+  // Forwards are held a random number of cycles in this range before they
+  // are answered, as by a node whose socket snoop is slow
+  int fwd_hold_min = 0;
+  int fwd_hold_max = 0;
+  // Chance that the owner writes a held forward's line back meanwhile
+  int fwd_putm_pct = 0;
 
   tb_fline lines[line_addr_t];
   tb_freq requests[int];
   tb_freq writebacks[int];
   tb_cop script[$];
+  tb_pkt held[$];
+  longint unsigned held_due[$];
   longint unsigned write_count;
 
   // Statistics
@@ -238,6 +246,8 @@ class tb_fnode extends tb_fagent;
   longint unsigned error_rsps;
   longint unsigned putms;
   longint unsigned stale_wbacks;
+  longint unsigned forwards_held;
+  longint unsigned putms_on_hold;
 
   function new(int node_id, tb_ref model_in, longint unsigned seed);
     super.new(node_id, seed);
@@ -251,6 +261,8 @@ class tb_fnode extends tb_fagent;
     requests.delete();
     writebacks.delete();
     script.delete();
+    held.delete();
+    held_due.delete();
     error_ok.delete();
     dst_override.delete();
     random_on = 0;
@@ -299,7 +311,7 @@ class tb_fnode extends tb_fagent;
   endfunction
 
   virtual function bit idle();
-    return script.size() == 0 && requests.num() == 0 && writebacks.num() == 0 &&
+    return script.size() == 0 && requests.num() == 0 && writebacks.num() == 0 && held.size() == 0 &&
         (!random_on || random_ops_left <= 0);
   endfunction
 
@@ -419,9 +431,27 @@ class tb_fnode extends tb_fagent;
     return 1;
   endfunction
 
+  // Answer the held forwards that are due, in arrival order per line
+  function void serve_held();
+    bit waiting[line_addr_t];
+    for (int i = 0; i < held.size(); i++) begin
+      line_addr_t line;
+      line = line_of(held[i].hdr.addr);
+      if (waiting.exists(line) || held_due[i] > tb_cycle) begin
+        waiting[line] = 1;
+        continue;
+      end
+      serve_forward(get_line(line), held[i]);
+      held.delete(i);
+      held_due.delete(i);
+      i--;
+    end
+  endfunction
+
   // Start script operations, one outstanding per line, in order per line
   function void step();
     bit blocked[line_addr_t];
+    serve_held();
     if (random_on && random_ops_left > 0 && script.size() < random_depth &&
         random_lines.size() != 0) begin
       int pick;
@@ -616,7 +646,30 @@ class tb_fnode extends tb_fagent;
       forwards_parked++;
       return;
     end
+    if (fwd_hold_max > 0) begin
+      hold_forward(entry, packet);
+      return;
+    end
     serve_forward(entry, packet);
+  endfunction
+
+  // Keep a forward for a while, and perhaps write its line back meanwhile
+  // with an eviction put ahead of the script
+  function void hold_forward(tb_fline entry, tb_pkt packet);
+    held.push_back(packet);
+    held_due.push_back(tb_cycle + 64'(fwd_hold_min) +
+                       64'(rng.below(fwd_hold_max - fwd_hold_min + 1)));
+    forwards_held++;
+    if (entry.state == MESI_M && entry.writeback == null && int'(rng.below(100)) < fwd_putm_pct) begin
+      tb_cop op;
+      op = new();
+      op.agent = agent_id();
+      op.core = 0;
+      op.kind = OP_EVICT;
+      op.line = entry.line;
+      script.push_front(op);
+      putms_on_hold++;
+    end
   endfunction
 
   function void serve_forward(tb_fline entry, tb_pkt packet);

@@ -731,6 +731,137 @@ task automatic test_home_contention();
            model.writes, model.worst);
 endtask
 
+// Node models read, take and write back a few dozen lines of the
+// controller's home at a fixed fabric latency while the socket's cores use
+// the same lines. An owner holds each forward for a while and often writes
+// the line back meanwhile, so its PutM waits at the home behind the read
+// that the forward serves and behind the reads linked after it.
+task automatic test_home_held_forwards();
+  line_addr_t lines[$];
+  int count;
+  int node_ops;
+  int depth;
+  int hold_min;
+  int hold_max;
+  int putm_pct;
+  int socket_pct;
+  int store_pct;
+  int evict_pct;
+  int reached[string];
+  longint unsigned held;
+  longint unsigned putms_on_hold;
+  int putm_peak;
+  int usage_peak;
+  setup_nodes(TB_NODES);
+  start_machine();
+  fabric.latency_min = '{20, 20, 20};
+  fabric.latency_max = '{20, 20, 20};
+  socket.mem_latency = 30;
+
+  // Draw the lines and read the stimulus settings
+  count = 24 + int'(stimulus.below(9));
+  for (int i = 0; i < count; i++) lines.push_back(tb_line(DUT, i));
+  if (!$value$plusargs("ops=%d", node_ops)) node_ops = 800;
+  if (!$value$plusargs("depth=%d", depth)) depth = 16;
+  if (!$value$plusargs("hold_min=%d", hold_min)) hold_min = 100;
+  if (!$value$plusargs("hold_max=%d", hold_max)) hold_max = 400;
+  if (!$value$plusargs("putm_pct=%d", putm_pct)) putm_pct = 100;
+  if (!$value$plusargs("socket_pct=%d", socket_pct)) socket_pct = 25;
+  if (!$value$plusargs("store_pct=%d", store_pct)) store_pct = 50;
+  if (!$value$plusargs("evict_pct=%d", evict_pct)) evict_pct = 10;
+  $display("home held forwards: %0d lines, %0d operations per node model, forwards held %0d to %0d cycles, %0d %% written back",
+           count, node_ops, hold_min, hold_max, putm_pct);
+
+  // Report the home tracker's state if the traffic stalls
+  fork
+    begin
+      while (!(model.outstanding() != 0 &&
+               tb_cycle - model.last_progress > longint'(watchdog_limit - 200)))
+        @(posedge clk);
+      dump_home();
+    end
+  join_none
+
+  // Report progress, and the home's state once the controller falls silent
+  fork
+    begin
+      int seen;
+      int sent;
+      bit dumped;
+      seen = 0;
+      dumped = 0;
+      forever begin
+        wait_cycles(5000);
+        sent = 0;
+        for (; seen < fabric.log.size(); seen++)
+          if (int'(fabric.log[seen].hdr.src) == DUT) sent++;
+        $display("[%0d] %0d operations done, %0d packets from the controller in 5000 cycles, %0d PutMs held, %0d HT buffers in use",
+                 tb_cycle, model.completed, sent, u_node.u_ht.u_intake.putm_held,
+                 u_node.u_lbp.u_alloc.usage[1]);
+        if (sent == 0 && model.outstanding() != 0 && !dumped) begin
+          dump_home();
+          dumped = 1;
+        end
+      end
+    end
+  join_none
+
+  // Record the most PutMs held in home tracker entries and the most HT buffers
+  fork
+    forever begin
+      @(posedge clk);
+      if (int'(u_node.u_ht.u_intake.putm_held) > putm_peak) begin
+        putm_peak = int'(u_node.u_ht.u_intake.putm_held);
+        $display("[%0d] %0d PutMs held in home tracker entries, %0d HT buffers in use", tb_cycle,
+                 putm_peak, u_node.u_lbp.u_alloc.usage[1]);
+      end
+      if (int'(u_node.u_lbp.u_alloc.usage[1]) > usage_peak)
+        usage_peak = int'(u_node.u_lbp.u_alloc.usage[1]);
+    end
+  join_none
+
+  // Run the socket's cores and the node models on the same lines
+  socket.random_lines = lines;
+  socket.random_ops_left = 3 * node_ops * socket_pct / (100 - socket_pct);
+  socket.random_on = 1;
+  foreach (fnodes[k]) begin
+    fnodes[k].fwd_hold_min = hold_min;
+    fnodes[k].fwd_hold_max = hold_max;
+    fnodes[k].fwd_putm_pct = putm_pct;
+    fnodes[k].random_lines = lines;
+    fnodes[k].random_ops_left = node_ops;
+    fnodes[k].random_depth = depth;
+    fnodes[k].store_pct = store_pct;
+    fnodes[k].evict_pct = evict_pct;
+    fnodes[k].random_on = 1;
+  end
+  drain("home held forwards");
+
+  // Check the traffic reached the home's cases
+  held = 0;
+  putms_on_hold = 0;
+  foreach (fnodes[k]) begin
+    held += fnodes[k].forwards_held;
+    putms_on_hold += fnodes[k].putms_on_hold;
+  end
+  reached["RdShared at the home"] = count_kind(F_RD_SHARED, -1, DUT);
+  reached["RdOwn at the home"] = count_kind(F_RD_OWN, -1, DUT);
+  reached["PutM at the home"] = count_kind(F_PUTM, -1, DUT);
+  reached["forwards held"] = int'(held);
+  reached["PutMs sent under a held forward"] = int'(putms_on_hold);
+  reached["socket snoops"] = int'(socket.requests_sent);
+  foreach (reached[what]) $display("stimulus: %0d %s", reached[what], what);
+  foreach (reached[what])
+    if (reached[what] == 0) tb_fail($sformatf("home held forwards reached no %s", what));
+
+  $display("at most %0d PutMs held in home tracker entries and %0d HT buffers in use", putm_peak,
+           usage_peak);
+
+  sweep_lines(lines);
+  $display("%0d loads checked, %0d writes, worst operation %0d cycles", model.loads_checked,
+           model.writes, model.worst);
+endtask
+
 // ---------------------------------------------------------------------
 // Reset of the controller alone
 // ---------------------------------------------------------------------
@@ -1368,6 +1499,7 @@ task automatic run_test(string name);
     "cross_compack_recall": test_cross_compack_recall();
     "cross_set_stress": test_cross_set_stress();
     "home_contention": test_home_contention();
+    "home_held_forwards": test_home_held_forwards();
     default: begin
       bit found;
       run_link_case(name_case, found);

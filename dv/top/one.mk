@@ -25,7 +25,8 @@ ONE_TESTS_low  := top_one_low_home:home top_one_low_remote:remote top_one_low_ev
                   top_one_cross_compack_forward:cross_compack_forward \
                   top_one_cross_compack_recall:cross_compack_recall \
                   top_one_cross_set_stress:cross_set_stress \
-                  top_one_low_home_contention:home_contention
+                  top_one_low_home_contention:home_contention \
+                  top_one_low_home_held_forwards:home_held_forwards
 ONE_TESTS_mid  := top_one_vector_skip_home:vector_skip_home top_one_vector_upgrade:vector_upgrade \
                   top_one_overflow_inv:overflow_inv top_one_decode_fabric:decode_fabric \
                   top_one_refused_victim:refused_victim top_one_mid_remote:remote \
