@@ -1068,7 +1068,10 @@ with its socket model. Every other node of the machine is a fabric-side node
 model behind the switch model, which keeps its own link layer for each port.
 Nodes 1 to 3 also act as behavioral homes of their own lines, so the
 controller's requester side has homes to talk to. A node model never requests
-a line that it homes. The reference model checks every load of the socket
+a line that it homes. A node model answers a forward at once unless a test
+tells it to hold forwards for a random time and, with a given chance, to
+write back a line it owns while it holds that line's forward. The reference
+model checks every load of the socket
 and of every node model. The testbench builds much faster than the four-node
 one, so it carries the cases that need node numbers past four and the
 parameter ranges.
@@ -1096,7 +1099,8 @@ plusarg.
        8192, ``DIR_BANKS`` 1, ``LB_ENTRIES`` 64, ``EVICT_ENTRIES`` 8
      - ``top_one_low_home``, ``top_one_low_remote``, ``top_one_low_evict``,
        ``top_one_low_random``, ``top_one_reset_alone``,
-       ``top_one_reset_alone_stream``, ``top_one_low_home_contention`` and
+       ``top_one_reset_alone_stream``, ``top_one_low_home_contention``,
+       ``top_one_low_home_held_forwards`` and
        the ``top_one_cross_*`` tests
    * - ``one_mid``
      - ``NUM_NODES`` 32, ``RRT_ENTRIES`` 128, 512 sets in both directories,
@@ -1177,6 +1181,27 @@ plusarg.
        and ``+socket_pct=`` change the node models' queue depth (4), the
        FWD latency, the node models' store and eviction shares (35 and 25)
        and the socket's share of the operations (one sixth).
+     - written
+   * - ``home_held_forwards``
+     - The three node models run 800 random loads, stores and evictions
+       each (half stores, a tenth evictions) on 24 to 32 lines of the
+       controller's home, 16 queued per node model, and the socket's cores
+       run a quarter of all operations on the same lines. Every fabric
+       latency is 20 cycles. A node model holds each forward 100 to 400
+       cycles and writes the line back as soon as the forward arrives if it
+       owns it, so its PutM waits at the home behind the read that the
+       forward serves and behind the reads linked after it. Without the
+       bound on PutMs at the home ("Architecture", Line buffer pool), the
+       PutMs and the packet layer's stock then hold every HT buffer and the
+       home stops. The test fails unless RdShared, RdOwn and PutM reached
+       the home, forwards were held, PutMs were sent under a held forward
+       and the socket snooped the controller. It prints its progress every
+       5,000 cycles, the most PutMs held in home tracker entries, and the
+       busy home tracker entries, pool usage and REQ credit state once the
+       controller has sent no fabric packet for 5,000 cycles. The plusargs
+       ``+ops=``, ``+depth=``, ``+hold_min=``, ``+hold_max=``,
+       ``+putm_pct=``, ``+socket_pct=``, ``+store_pct=`` and
+       ``+evict_pct=`` change these settings.
      - written
    * - ``vector_skip_home``
      - Pair-vector invalidation where the home's own pair, the requester's

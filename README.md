@@ -219,8 +219,8 @@ node.
 - The snoop engine writes its directory update and unmark, and waits for the unmark's answer, before a job's first response, which adds about one RLD round trip to every forward and to every Inv whose mark hit. No latency target covers these paths. `make test-ise_dir_order_cost` measures 6 added cycles per forward and per Inv whose mark hit, and 5 per Inv that marked a tracker entry, with its RLD model answering 4 cycles after it takes a request, so the cost with the real RLD is larger and was not measured.
 - The order of the snoop engine's directory writes, the dropped data of an Inv's snoop answer and the engine's side of the hold of grants behind a recall's snoop were read in an independent review that showed no defect ("Design review", N1). The RRT's side of the hold was not read.
 - `make synth TOP=bnc_ise` with the port budget table misses 1667 ps by 12.5 ps at one end point, the output `probe.release_ready`, reached from an entry's valid flag through the free-entry pick in 14 cells, and meets it at every internal end point. The change to the job order did not alter that path, and the RTL before it was not synthesized with the same budgets, so whether this is new is not known.
-- `top_one_low_home_contention` does not reach the stop of the home side that the PutM bound prevents at the minimum parameters: it also passes with the bound and its two assertions taken out of a copy of the RTL. That copy was run with the default stimulus and with the test's plusargs for more random operations queued per node model (`+depth=`, 16 and 32), a longer FWD latency (`+fwd_latency=`, 400 to 1,000 cycles), more evictions and stores (`+evict_pct=` up to 60, `+store_pct=` up to 45) and a larger socket share (`+socket_pct=` up to 33), with stimulus seeds 1 to 4, and no run stopped. Its node models answer a forward as soon as it arrives, while the stop needs reads linked behind busy lines that must take a new HT reservation once PutMs and the packet layer's stock hold the whole class. The bound on PutMs at the home ("Architecture", Line buffer pool) rests on that reasoning and on the assertions of `bnc_ht_chk` and `bnc_fpl_chk`, and `top_home_contention` has not been run with the bound taken out.
+- `top_one_low_home_held_forwards` is the test that fails without the PutM bound at the home ("Architecture", Line buffer pool). On a copy of the RTL with the bound and its two assertions taken out, its default stimulus stops the home side: the controller sends no fabric packet after about cycle 40,000, all 15 HT buffers are held by 9 PutMs in home tracker entries and a packet-layer stock of 6, 25 entries wait for a reservation, and `entry_freed_in_bound_a` fires. It passes with the bound. The same held true at the exact minimum parameters (`RLD_SETS` 512) in a build run by hand, so the test runs in the `one_low` build. With 400 operations per node model, stimulus seeds 1 to 5 and 7 stop without the bound and seeds 6 and 8 do not, and seeds 1 to 5 pass with it. Its node models hold forwards for 100 to 400 cycles, and holds of 1,000 to 2,000 cycles overrun `entry_freed_in_bound_a` with the bound as well. `top_one_low_home_contention`, whose node models answer a forward at once, passes on the copy without the bound with every stimulus tried (`+depth=` 16 and 32, `+fwd_latency=` 400 to 1,000, `+evict_pct=` up to 60, `+store_pct=` up to 45, `+socket_pct=` up to 33, seeds 1 to 4).
 - A PutM that the home tracker refuses at its PutM limit holds up the fabric requests behind it on its port, and the packet layer opens less REQ credit while received PutMs wait. The effect on the read rate under writeback load (`top_throughput_evict`) has not been measured, and the bound has had no independent review.
-- `top_home_contention` (four nodes, 28 lines of node 1, seed 1) passes with the PutM bound and also on a copy of the RTL of `61c541c` with the bound and its two assertions taken out (123 PutM, 200 RdOwn and 290 RdShared at node 1, 55 socket snoops), so it does not reach the stop either. The stop was not reproduced on either bench, so the bound rests on the state read at the stop ("Architecture", Flow control and deadlock freedom) and not on a failing run.
+- `top_home_contention` (four nodes, 28 lines of node 1, seed 1) passes with the PutM bound and also on a copy of the RTL of `61c541c` with the bound and its two assertions taken out (123 PutM, 200 RdOwn and 290 RdShared at node 1, 55 socket snoops), so it does not reach the stop.
 - `top_one_cross_inv_data`, `top_one_cross_regrant_wb`, `top_one_cross_wb_stale_light`, `top_one_cross_compack_forward` and `top_one_cross_compack_recall` (before the timing changed) passed on the RTL before the snoop engine's Inv drop, directory order and recall hold and the RRT's victim and forward fixes, so they reach their crossings at the ports without showing those faults. The faults are shown by the unit cases of `ise_directed`, `rrt_directed` and `tb_sla`.
 - `make synth` after the link, snoop engine, RRT and home tracker changes: `bnc_rrt` misses by 1,074.8 ps at `61c541c` (above), `bnc_ht` by 412.9 ps at `sock.req_valid` with +94.9 ps register to register, `bnc_sla` by 55.0 ps and `bnc_ise` by 12.5 ps (above), and `bnc_fpl` (41.8 ps, before its PutM stock change, which was not synthesized) and `bnc_csr` (55.3 ps setup) pass, each with the port budget table. `make synth TOP=bnc_top` has not been run on this RTL. At `61c541c` `make synth TOP=bnc_ht` also misses at `lb.alloc_valid` (-254.7 ps, 21 cells from the intake's response buffer register), `sock_snp.rsp_valid` (-224.2 ps), from `rst_n` to `sock_snp.req_ready` (-219.0 ps) and `sock.rsp_ready` (-147.8 ps), and from the fabric request packet into the entries' cancel wish (-126.0 ps, 25 cells). `sock.req_valid` and `sock_snp.rsp_valid` re-check the held pick against every entry's request flags in the same cycle, which a launched output cannot fit, so they need a registered flag that the picked entry still asks. Gating the readies from a registered reset state instead of `rst_n` would let a port accept a transfer in the first cycle of a reset, which the requirements forbid and `bnc_ht_chk` asserts, so the reset-gated readies of `bnc_ht` and `bnc_lbp` need another cure (for example a reset held for more than one cycle by a synchronizer at the top, with ready outputs driven from flops).
