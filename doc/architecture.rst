@@ -1162,11 +1162,24 @@ RLD accepts its final update, and a forward's probe that was retried until
 then misses afterwards, so the snoop engine's update of the line is always
 accepted later and must be applied after the entry's.
 
+An ISE operation waits longer than that for an older RRT operation on its
+set: it is passed to its port only once the RRT operation's answer has left
+the reorder slots for the RRT. The ISE's answer therefore reaches the ISE at
+least one bank pipeline after the RRT has the older answer, and
+``bnc_rld_chk`` asserts that it comes in a later cycle. Without this, an
+allocation that took the way of a line held in S as its victim could still
+wait in its reorder slot, behind an operation held in another bank, while
+the ISE's Inv mark of that line missed. The RRT's probe would then find no
+victim and no recall, and the ISE would send InvAck without snooping the
+socket. Once the RRT has registered the answer, the victim queue is ahead
+of every later probe, so the probe finds the recall.
+
 Each RRT operation carries, in its reorder slot, a mask of the older ISE
 operations on its set that are still open, and each ISE operation carries a
-mask of the older open RRT slots. A mask bit is cleared when the operation
-it names is answered, so a younger operation that reuses the slot is never
-waited for. The compare is made on the set index rather than the whole
+mask of the older open RRT slots. An ISE mask bit is cleared when the ISE
+operation it names is answered, and an RRT mask bit when the RRT
+operation's answer leaves its reorder slot, so a younger operation that
+reuses the slot is never waited for. The compare is made on the set index rather than the whole
 line, because two operations on one set are served one after the other by
 the bank's row hazard anyway.
 

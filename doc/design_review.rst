@@ -1084,9 +1084,14 @@ and none of them is a proof.
        cycles apart and the allocating read right after them), not from a
        dump of the RLD and the ISE.
      - data corruption
-     - Open. For example, answer a probe with retry while an RRT
-       allocation or early lookup accepted before it is still unanswered.
-     - ``top_one_high_inv_victim_reorder`` (fails)
+     - Fixed in ``bnc_rld``. An ISE operation now waits for an older RRT
+       operation on its set until that operation's answer has left the
+       reorder slots for the RRT, not only until its bank answered, so the
+       victim is queued in the RRT before the Inv's probe is taken.
+       ``bnc_rld_chk`` asserts that the ISE's answer comes in a later
+       cycle.
+     - ``top_one_high_inv_victim_reorder``, ``dir_rld_512x4`` and
+       ``dir_rld_8192x4``
    * - F7
      - Request that changes on the RRT port while valid. A WbMtoI or Evict
        of the other lane can replace a read that the RRT has not taken. The

@@ -141,7 +141,12 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        hazard of its own client, at spacings of -3 to 3 cycles, and checks
        the state each update found and the line's final state against the
        acceptance order. The step fails if no access of either client
-       waited for the other during it.
+       waited for the other during it. An ISE answer must also come in a
+       later cycle than the RRT port's answer to every earlier RRT access
+       to the same set. A second directed step holds an allocation's answer
+       in its reorder slot behind five updates of one row in the next bank,
+       and marks the allocation's victim from the ISE once the allocation
+       has been accepted.
      - written
    * - ``dir_exd_512x1``, ``dir_exd_512x4``, ``dir_exd_8192x4``
      - The same checks on the export directory, where an allocation and a

@@ -3,9 +3,11 @@
 module bnc_rld_chk
   import bnc_pkg::*;
 #(
+    parameter int unsigned SETS  = 8192,
     parameter int unsigned BANKS = 4,
     parameter int unsigned SLOTS = 12,
-    localparam int unsigned SlotW = $clog2(SLOTS)
+    localparam int unsigned SlotW = $clog2(SLOTS),
+    localparam int unsigned SetW  = $clog2(SETS)
 ) (
     input logic                              clk,
     input logic                              rst_n,
@@ -57,10 +59,17 @@ module bnc_rld_chk
   // two accesses accepted in the same cycle the ISE's counts as the older.
   // The RRT's accesses are followed by the reorder slot that their bank
   // answer carries, the ISE's in order until their answer.
+  //
+  // The ISE's answer must also wait until the RRT has been given the answer
+  // of every older RRT access to its set, not only until its bank answered,
+  // so that a victim taken from the set is known to the RRT before the ISE
+  // can probe for it.
   localparam int unsigned IseDepth = 16;
 
   logic       [       63:0]               stamp_q;
   logic       [  SLOTS-1:0]               rrt_open_q;
+  logic       [  SLOTS-1:0]               rrt_unsent_q;
+  logic       [  SlotW-1:0]               rrt_head_q;
   line_addr_t [  SLOTS-1:0]               rrt_line_q;
   logic       [  SLOTS-1:0][        64:0] rrt_age_q;
   logic       [IseDepth-1:0]              ise_open_q;
@@ -91,7 +100,8 @@ module bnc_rld_chk
     end
     ise_overtook = 1'b0;
     for (int slot = 0; slot < int'(SLOTS); slot++) begin
-      if (rsp_valid[1] && rrt_open_q[slot] && rrt_line_q[slot] == ise_line_q[ise_head_q] &&
+      if (rsp_valid[1] && rrt_unsent_q[slot] &&
+          rrt_line_q[slot][SetW-1:0] == ise_line_q[ise_head_q][SetW-1:0] &&
           rrt_age_q[slot] < ise_age_q[ise_head_q]) begin
         ise_overtook = 1'b1;
       end
@@ -106,6 +116,8 @@ module bnc_rld_chk
     if (!rst_n) begin
       stamp_q    <= '0;
       rrt_open_q <= '0;
+      rrt_unsent_q <= '0;
+      rrt_head_q <= '0;
       ise_open_q <= '0;
       ise_head_q <= '0;
       ise_tail_q <= '0;
@@ -116,8 +128,13 @@ module bnc_rld_chk
           rrt_open_q[bank_rsp_id[bank][SlotW-1:0]] <= 1'b0;
         end
       end
+      if (rsp_valid[0]) begin
+        rrt_unsent_q[rrt_head_q] <= 1'b0;
+        rrt_head_q <= (rrt_head_q == SlotW'(SLOTS - 1)) ? '0 : rrt_head_q + 1'b1;
+      end
       if (rrt_accept) begin
         rrt_open_q[issue_slot] <= 1'b1;
+        rrt_unsent_q[issue_slot] <= 1'b1;
         rrt_line_q[issue_slot] <= req_line[0];
         rrt_age_q[issue_slot]  <= {stamp_q, 1'b1};
       end
@@ -136,7 +153,7 @@ module bnc_rld_chk
 
   rrt_after_older_ise_a :
   assert property (@(posedge clk) disable iff (!rst_n) !rrt_overtook);
-  ise_after_older_rrt_a :
+  ise_after_older_rrt_set_a :
   assert property (@(posedge clk) disable iff (!rst_n) !ise_overtook);
   ise_tracked_a :
   assert property (@(posedge clk) disable iff (!rst_n) !ise_overflow);
@@ -148,6 +165,7 @@ module bnc_rld_chk
 endmodule
 
 bind bnc_rld bnc_rld_chk #(
+    .SETS (RLD_SETS),
     .BANKS(DIR_BANKS),
     .SLOTS(Slots)
 ) u_bnc_rld_chk (

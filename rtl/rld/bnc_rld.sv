@@ -123,10 +123,15 @@ module bnc_rld
   // port's queue can be overtaken by a later access of the other client to
   // the same row. Each access therefore waits in the RLD until every access
   // of the other client to its set that was accepted before it has been
-  // answered by its bank, and so has passed CMP. Of two accesses accepted in
-  // the same cycle the ISE's goes first. The wait is kept as a mask of the
-  // older accesses, which loses a bit as each of them is answered, so it
-  // never names a younger access that reuses the slot.
+  // answered. Of two accesses accepted in the same cycle the ISE's goes
+  // first. The wait is kept as a mask of the older accesses, which loses a
+  // bit as each of them is answered, so it never names a younger access that
+  // reuses the slot.
+  //
+  // An RRT access counts as answered only when its answer leaves the reorder
+  // slots for the RRT, not when its bank answers. An allocation's victim
+  // must reach the RRT before the ISE learns that its mark of the victim
+  // line missed, because the RRT's probe sees the victim only from then on.
   //
   // Whether an incoming access may pass straight to its port is decided by
   // bank alone, from the registers, because a compare of its set on the
@@ -156,6 +161,8 @@ module bnc_rld
   logic     [DIR_BANKS-1:0]                ise_banks;
   logic     [DIR_BANKS-1:0]                rrt_may_wait;
   logic                                    ise_may_wait;
+  logic                                    ordered_valid;
+  logic     [    SlotW-1:0]                ordered_slot;
 
   assign rrt_set = req_line[RrtPort][SetW-1:0];
   assign ise_set = req_line[IsePort][SetW-1:0];
@@ -204,16 +211,12 @@ module bnc_rld
   // Note the accesses answered in this cycle
   always_comb begin
     rrt_answered = '0;
-    for (int bank = 0; bank < int'(DIR_BANKS); bank++) begin
-      if (dir_rsp_valid[bank]) begin
-        rrt_answered[dir_rsp_id[bank][SlotW-1:0]] = 1'b1;
-      end
-    end
+    rrt_answered[ordered_slot] = ordered_valid;
     ise_answered = '0;
     ise_answered[ise_head_q] = dir_rsp_valid[DirIsePort];
   end
 
-  // Track the RRT's accesses by reorder slot until their banks answer
+  // Track the RRT's accesses by reorder slot until the RRT has their answer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rrt_open_q <= '0;
@@ -458,7 +461,6 @@ module bnc_rld
   logic    [DIR_BANKS-1:0][SlotW-1:0] answer_slot;
   answer_t [DIR_BANKS-1:0]            answer;
   answer_t                            ordered;
-  logic                               ordered_valid;
   logic    [    TXN_W-1:0]            ordered_id;
 
   for (genvar bank = 0; bank < DIR_BANKS; bank++) begin : g_answer
@@ -491,6 +493,7 @@ module bnc_rld
       .answer_slot (answer_slot),
       .answer_data (answer),
       .out_valid   (ordered_valid),
+      .out_slot    (ordered_slot),
       .out_tag     (ordered_id),
       .out_data    (ordered)
   );

@@ -24,6 +24,7 @@ module bnc_rld_order #(
 
     // Answers in client order
     output logic              out_valid,
+    output logic [ SlotW-1:0] out_slot,
     output logic [ TAG_W-1:0] out_tag,
     output logic [DATA_W-1:0] out_data
 );
@@ -53,6 +54,7 @@ module bnc_rld_order #(
 
   assign pop        = filled_q[head_q] || arriving;
   assign out_valid  = pop;
+  assign out_slot   = head_q;
   assign out_tag    = tag_q[head_q];
   assign out_data   = filled_q[head_q] ? data_q[head_q] : arriving_data;
   assign issue_slot = tail_q;

@@ -614,6 +614,12 @@ module tb_dir;
   answer_t         bank_answer  [logic          [7:0]];
   int unsigned     next_slot;
   longint unsigned bank_answers;
+  request_t        rrt_delivered;
+  bit              rrt_delivered_valid;
+
+  function automatic bit same_set(input line_addr_t first, input line_addr_t second);
+    return first[SetW-1:0] == second[SetW-1:0];
+  endfunction
 
   function automatic answer_t port_answer(input int unsigned port);
     answer_t answer;
@@ -794,10 +800,13 @@ module tb_dir;
       end
 
       // The RRT port gives the bank answers back in request order
+      rrt_delivered_valid = 1'b0;
       if (rsp_valid[0]) begin
         request_t request;
         if (inflight_q[0].size() == 0) fail("port 0 response without a request");
         request = inflight_q[0].pop_front();
+        rrt_delivered       = request;
+        rrt_delivered_valid = 1'b1;
         if (!bank_answer.exists(request.id))
           fail($sformatf("port 0 answered id %0d before its bank did", request.id));
         if (port_answer(0) != bank_answer[request.id])
@@ -821,6 +830,21 @@ module tb_dir;
                                inflight_q[port][0].op.name(), inflight_q[port][0].line,
                                inflight_q[port][0].id, by_slot[slot].op.name()));
             end
+
+            // The RRT must hold the answer of every older access to the
+            // set, so that it knows a victim before the ISE can probe for it
+            foreach (inflight_q[0][index]) begin
+              if (same_set(inflight_q[0][index].line, inflight_q[port][0].line) &&
+                  inflight_q[0][index].age < inflight_q[port][0].age)
+                fail($sformatf("ISE %s of line %h answered before the RRT's earlier %s of line %h",
+                               inflight_q[port][0].op.name(), inflight_q[port][0].line,
+                               inflight_q[0][index].op.name(), inflight_q[0][index].line));
+            end
+            if (rrt_delivered_valid && same_set(rrt_delivered.line, inflight_q[port][0].line) &&
+                rrt_delivered.age < inflight_q[port][0].age)
+              fail($sformatf("ISE %s of line %h answered with the RRT's earlier %s of line %h",
+                             inflight_q[port][0].op.name(), inflight_q[port][0].line,
+                             rrt_delivered.op.name(), rrt_delivered.line));
           end
           check_response(port, inflight_q[port].pop_front(), port_answer(port));
         end
@@ -1323,6 +1347,60 @@ module tb_dir;
     expect_no_errors("client order");
   endtask
 
+  // Hold an allocation's answer in its reorder slot behind row-hazard
+  // updates of another bank, and mark its victim from the ISE while it waits
+  task automatic step_victim_before_ise();
+    int unsigned set;
+    int unsigned held_set;
+    line_addr_t  lines_in_set[DIR_WAYS];
+    line_addr_t  held;
+    line_addr_t  incoming;
+    logic [7:0]  allocate_id;
+    $display("[%0d] victim known to the RRT before the ISE's answer", cycle);
+    valid_percent = 100;
+    set      = (4 * BANKS + 2) % SETS;
+    held_set = (set + 1) % SETS;
+    held     = make_line(950, held_set);
+    incoming = make_line(960, set);
+
+    // Empty both sets of lines left by earlier steps
+    foreach (lines[line]) begin
+      if (same_set(line, incoming) || same_set(line, held)) send(0, DIR_CLEAR, line, '0);
+    end
+    wait_idle();
+    for (int way = 0; way < DIR_WAYS; way++) begin
+      lines_in_set[way] = make_line(64'(970 + way), set);
+      send(0, DIR_ALLOCATE, lines_in_set[way], state_t'(RLD_SHARED));
+      send(0, DIR_UNMARK, lines_in_set[way], '0);
+    end
+    send(0, DIR_ALLOCATE, held, state_t'(RLD_SHARED));
+    send(0, DIR_UNMARK, held, '0);
+    wait_idle();
+
+    // Leave only the last way unmarked, so that it is the victim
+    for (int way = 0; way < DIR_WAYS - 1; way++) send(1, DIR_MARK, lines_in_set[way], '0);
+    wait_idle();
+
+    for (int index = 0; index < 5; index++) send(0, DIR_UPDATE, held, state_t'(RLD_SHARED));
+    allocate_id = next_id[0] + 8'd5;
+    accepted_at.delete(32'(allocate_id));
+    send(0, DIR_ALLOCATE, incoming, state_t'(RLD_SHARED));
+    while (!accepted_at.exists(32'(allocate_id))) @(posedge clk);
+    send(1, DIR_MARK, lines_in_set[DIR_WAYS-1], '0);
+    wait_idle();
+    if (!lines.exists(incoming) || lines.exists(lines_in_set[DIR_WAYS-1]))
+      fail("the unmarked way was not the victim");
+
+    // Leave the set and the held row empty
+    for (int way = 0; way < DIR_WAYS - 1; way++) send(1, DIR_UNMARK, lines_in_set[way], '0);
+    wait_idle();
+    for (int way = 0; way < DIR_WAYS - 1; way++) send(0, DIR_CLEAR, lines_in_set[way], '0);
+    send(0, DIR_CLEAR, incoming, '0);
+    send(0, DIR_CLEAR, held, '0);
+    wait_idle();
+    expect_no_errors("victim before the ISE");
+  endtask
+
   // Hold one bank on a row hazard and check that the RRT port keeps taking
   // accesses to the other banks at one per cycle
   task automatic step_bank_hold();
@@ -1653,6 +1731,7 @@ module tb_dir;
 
     step_hazards();
     if (!IsExd) step_client_order();
+    if (!IsExd && BANKS > 1) step_victim_before_ise();
     step_victims();
     if (IsExd) step_slots();
     step_throughput();

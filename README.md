@@ -173,7 +173,6 @@ node.
 - `bnc_rrt` misses 1667 ps by 1,074.8 ps at `61c541c` with 1,269 failing end points, 190 of them register to register (worst -67.6 ps, from the entries' kind flags through the bubble pick of `bnc_rrt_dirq` into its pick register, and -63.5 ps from the PutM stock into the send packet register) (`make synth TOP=bnc_rrt`, with the port budget table). The two worst ports are paths from a captured input straight to a ready that the table gives as launched, which no logic can meet, because 70 % and 80 % add up to more than the period: `req.opcode` to `req.ready` (-1,074.8 ps, 7 cells), since a WbMtoI is taken on the writeback tokens and every other request on a free request entry, and `probe.probe_valid` to `probe.probe_ready` and `req.ready` (-1,055.6 ps, 4 cells), since the request yields to a probe. Either each ready is worked out from registers only, or the ready gets a split row in the port budget table on both sides, as in "Architecture", Unit boundaries. Neither has been done. The early lookup's valid reaches the directory request through 15 cells (`look.look_valid` to `rld.req_op`, -361.8 ps against the 55/20/25 split), and `rld.req_valid` misses by 218.6 ps. `cmp.state` misses its launched budget by 304.0 ps, because the offered state is read from the entries through 12 cells. `recall.rsp_valid` and `recall.rsp_tag` (-174.2 ps, 16 cells) and `probe.probe_hdr` (-81.6 ps) miss as captured inputs, and `rst_n` misses by 264.3 ps. Hold fails at 120 end points (-14.1 ps at the slow corner), none of them register to register.
 - The link agent's RSP order by age, the REQ credit it keeps until a Defer or error completion has left, and the DAT credit it holds back while six CompAcks are owed ("Architecture", Socket link agent) have had no independent review. At one RSP credit they bound a Defer or error Cmp to 54 and a CompAck to 50 credited edges, but a tracker's Cmp (WbMtoI, Evict, UcWr, IntMsg) and a refused write's Cmp are bounded only from their entry into the Cmp queue. In `sla_rsp_one_credit` a tracker's Cmp waited 104 credited edges in the link agent, which that test does not check, and a refused write's Cmp came 58 edges after its last beat. A stream of refused writes can hold later requests, Defers included, in the map while RSP credit is short, and an uncached read's Defer does not hold its REQ credit. `make synth TOP=bnc_sla` has not been run with these changes, and the age compare now comes before the packer's slot ranking, on the path into the credit counters that missed by 25.5 ps before.
 - The link agent's two dispatch lanes and its split of the home tracker stream into ordered requests and answers held only behind writebacks of their own line ("Architecture", Socket link agent) were read in an independent review that showed no defect ("Design review", N2), and no test was run for that review.
-- An Inv can be acknowledged while the socket still holds the line in S ("Design review", case F6). When an RRT allocation takes the line's way as its victim and its answer waits in the RLD's reorder slots behind operations held in another bank, the snoop engine's mark misses, the RRT's probe sees no victim yet, and the engine sends InvAck without a snoop. `top_one_high_inv_victim_reorder` fails on it in its seventh round (InvAck sent 24 cycles after the Inv, node 3 then takes M while the socket holds S), also with three or four reads of the other bank ahead of the allocation (`+row_reads=`), and passes all 64 rounds with none or two. The order inside the controller is inferred from those runs and the port log. Not fixed.
 - A full CompAck table holds the RRT's completion port, and the Cmps of WbMtoI and Evict wait behind the read completions in it ("Design review", case F5). With the socket sending each CompAck 50 cycles after its completion and 128 reads open, `top_one_high_wb_behind_full_cat` misses `SL_FIRST_RSP_BOUND` for a WbMtoI, and it meets the bound with the CompAcks sent at once (`+ack_delay=0`). Not fixed.
 - While a read is offered to the RRT and not yet taken, the link agent's other dispatch lane can put a WbMtoI or Evict in its place. An independent review found that the RRT keeps nothing of a request it has not accepted, and that "Interface" keeps a socket from sending a WbMtoI or Evict of a line whose read is outstanding, so the reorder across the lanes is safe ("Design review", cases F7 and F8). No test was run for it, and the controller does not check the socket's rule at its port.
 - `bnc_sla` at `bca8599` misses 1667 ps by 55.0 ps with 45 failing end points, 34 of them register to register (`make synth TOP=bnc_sla`, with the port budget table, 21,877 µm²). The worst is `uc_sock.req_valid` to `uc_sock.req_ready` through the uncached and home request choice (-55.0 ps). The answer intake compares an arriving snoop answer's line with a home writeback taken in the same cycle, from `ht_sock.req_addr` and `sock_snp.rsp_addr` into the answer slots' wait bits (-24.5 ps), and the sixth packer candidate deepens the path from the error-line queue head through the CompAck table probe and the slot ranking into the credit counters (-25.5 ps). The CompAck table's use-once bits miss by 1.7 ps. The link agent had not been synthesized with the port budget table before this change, so which of these paths failed before is not known; by reading, the `uc_sock` path was longer before, because the request ready then passed the old stream choice. Registering the snoop answer before its compare would remove the intake paths.
