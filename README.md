@@ -167,7 +167,7 @@ node.
 - The UC pool class holds one buffer per socket REQ credit (8), taken from the ISE minimum ("Design review", case U9). Before, its minimum of 4 covered only the link agent's stock, and with `UC_TIMEOUT` at 0 six UcWr queued behind a write to a silent node left the socket two REQ credits short of the eight operations that "Interface", Uncached access and interrupt messages, promises. `top_ucs_silent_coherent` and `lbp_traffic` pass with the change. A UcWr that timed out while its packet was still held in the packet layer keeps its buffer after its REQ credit has returned, so such writes can still make the link agent hold back REQ credit until the shared part or the packet layer frees a buffer. No test reaches that case. At 64 buffers the ISE minimum is now 4, the same as its idle reservations.
 - The pool lets the RRT hold at most `LB_ENTRIES`/8 plus the shared part of reads open, so at small pools some of `RRT_ENTRIES` cannot be used (9 of 16 at `LB_ENTRIES` 64, since the uncached read minimum took 3 of the 4 shared buffers). A recall can wait about 100 cycles for an RRT buffer while the set's WbMtoIs hold theirs.
 - One controller sustained 0.458 remote reads per cycle (`top_one_req_throughput`, target 0.45) with a mean RRT entry lifetime of 277.6 cycles, the entry count being the limit. A request entry is now freed when the link agent takes its last deferred response, not when the response is sent, which gave 0.476 at a mean lifetime of 266.7 cycles at `79408c0`, before the registered pool handshake was merged. This changes the plan's design-review fix R11, and its independent review is in "Design review", cases F1 to F6.
-- The RRT reaches the remote-line directory through one port per bank, and every directory port keeps its own mark bit in each way, although only the bit of the way's own bank is ever set. An RLD entry is therefore `DIR_BANKS` - 1 bits wider than needed (47 instead of 44 bits at the default parameters, about 7 % more RLD RAM). The bank ports, the reorder buffer and the order that `bnc_rld` keeps between its two clients ("Architecture", Remote-line directory port) have not had a design review of their own. That order holds an access of one client while an older access of the other client to its set is unanswered, and an access that meets an open access of the other client in its bank takes a cycle more. How often that happens at the top level was not measured.
+- The RRT reaches the remote-line directory through one port per bank, and every directory port keeps its own mark bit in each way, although only the bit of the way's own bank is ever set. An RLD entry is therefore `DIR_BANKS` - 1 bits wider than needed (47 instead of 44 bits at the default parameters, about 7 % more RLD RAM). The bank ports, the reorder buffer and the order that `bnc_rld` keeps between its two clients ("Architecture", Remote-line directory port) have not had a design review of their own. That order holds an access of one client while an older access of the other client to its set is unanswered (an RRT access until its answer has left the reorder slots for the RRT), and an access that meets an open access of the other client in its bank takes a cycle more. How often that happens at the top level was not measured.
 - The home tracker's one-pass sequencing and its registered picks were built apart and joined afterwards. The joined tracker passes the thirteen `ht_*` unit tests, `top_latency`, `top_one_home_throughput`, `top_one_refused_victim` (review case H4) and the one-controller eviction tests in `make test`. `top_one_mid_random` failed its stimulus check after the join (no PutM reached the home on seed 1) with no data or protocol check failing. Its node models had sent 7 PutM in that run, none to the controller's home, and a node model seldom still owns a line when it draws an eviction for it, so the count depended on timing. The test now writes and evicts hot lines of the home from node models until two PutM have reached it, and passes with `SEED` 1 to 3 and with the stimulus seeds `+seed=1` to `+seed=3` (2 to 8 PutM at the home). `SEED` alone changes only Verilator's random initial state, and the three `SEED` runs gave the same traffic. The same change applies to `top_one_low_random`, and `top_one_high_random`, which pass with it (seed 1, 10 and 7 PutM at the home). No RTL changed with it. The sharer addition of a lookup is worked out in the bank's `CMP` stage beside the tag compare instead of in an `ENC` stage of its own (review case H8); `bnc_exd` passes synthesis at the default parameters with it, and the 512-set build was not synthesized with the change. The resolve writes the chain through its tail and active match vectors, which equals the earlier searched indices only while a resolve finds at most one tail and one active entry, as the checkers assert. The one-controller bench's drain does not wait for the home's own evictions, so `test_evict` waits for a quiet fabric before it counts a set.
 - `bnc_ht` misses 1667 ps by 39.8 ps with 54 failing end points, none of them register to register (worst register-to-register slack 165.3 ps), at `909532f` (`make synth TOP=bnc_ht`), where it missed by 405.9 ps with 1,064 failing register-to-register end points before. The socket snoop is held in an intake register before the line CAM or a pick sees it, the resolve takes two stages so that no stage both searches the entries and writes a chain field, and each entry keeps the lowest node of its Inv mask for the forward packet. All 54 failures are bits of the forward output port read through the held forward pick. The forward port is now driven from an output register, and that version has not been synthesized, so whether `bnc_ht` meets 1667 ps is not known. The tracker takes at most one socket snoop every other cycle, and a directory victim costs one idle line CAM cycle. A snoop in the link agent's input flop still holds back a socket write already picked, a few gates before `sock.req_valid`, which is the one same-cycle signal from another unit into a home tracker output. With a row of the port budget table for each of its ports, `bnc_ht` misses by 820.0 ps at `a42efc1` (7,640 failing end points, all at ports). A first version of the port changes missed by 790.2 ps, still failing at the pool ports, `sock.req_valid`, `sock_snp.rsp_valid` and the fabric request's paths into the CAM and free-entry searches ("Results", Home tracker ports). At `9fee868` it misses by 428.5 ps with 179 failing end points, all at four ports: `sock.req_valid` (-428.5 ps) and `sock_snp.rsp_valid` (-147.3 ps), read out of the held choices through 13 and 8 cells against a launched output's 333 ps, the pool's allocation valid (-113.1 ps) and the fabric request into the tracker's registers (-59.0 ps). The worst register-to-register slack is 51.1 ps, and the area 30,761 µm².
 - `bnc_rrt` misses 1667 ps by 1,074.8 ps at `61c541c` with 1,269 failing end points, 190 of them register to register (worst -67.6 ps, from the entries' kind flags through the bubble pick of `bnc_rrt_dirq` into its pick register, and -63.5 ps from the PutM stock into the send packet register) (`make synth TOP=bnc_rrt`, with the port budget table). The two worst ports are paths from a captured input straight to a ready that the table gives as launched, which no logic can meet, because 70 % and 80 % add up to more than the period: `req.opcode` to `req.ready` (-1,074.8 ps, 7 cells), since a WbMtoI is taken on the writeback tokens and every other request on a free request entry, and `probe.probe_valid` to `probe.probe_ready` and `req.ready` (-1,055.6 ps, 4 cells), since the request yields to a probe. Either each ready is worked out from registers only, or the ready gets a split row in the port budget table on both sides, as in "Architecture", Unit boundaries. Neither has been done. The early lookup's valid reaches the directory request through 15 cells (`look.look_valid` to `rld.req_op`, -361.8 ps against the 55/20/25 split), and `rld.req_valid` misses by 218.6 ps. `cmp.state` misses its launched budget by 304.0 ps, because the offered state is read from the entries through 12 cells. `recall.rsp_valid` and `recall.rsp_tag` (-174.2 ps, 16 cells) and `probe.probe_hdr` (-81.6 ps) miss as captured inputs, and `rst_n` misses by 264.3 ps. Hold fails at 120 end points (-14.1 ps at the slow corner), none of them register to register.
