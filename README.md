@@ -142,7 +142,7 @@ node.
 | Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states in 209 s at `29282ed` (8 cores at a load of 12 to 23) | `make model` |
 | Home pipeline model (one-pass sequencing, cut down) | no error | no error, 273,891 states, 121,102 states in the snoop run and 36,797 states in the liveness run, run on the sequencing as built | `make model` |
 | Unit and top-level tests | all pass | 180 of 189 pass at `bdcb700` in `.ci/run` on a clean clone with an empty HOME; the nine failing tests are listed in `dv/known_fail.txt` and below (each misses the link's first-response or CompAck bound) | `make test` |
-| Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr` (55.3 ps at `766b178` with the port budget table), `bnc_lbp` (151.9 ps at `55aa1b7`, and 26.9 ps at `db1f388` with the registered pool handshake and the port budget table), `bnc_fpl`, `bnc_ise`, `bnc_sla` (59.8 ps at `6bf2f51`), `bnc_rld` (328.8 ps at `d3ae3ab`, with its bank ports) and `bnc_exd` (453.2 ps at `fa301b8`, one-pass sequencing), each with 30 % port budgets; missed by `bnc_sla` (-55.0 ps at `bca8599` with the port budget table, -25.5 ps register to register), `bnc_ht` (-39.8 ps at `909532f` with 30 % port budgets, and -820.0 ps at `a42efc1` and -428.5 ps at `9fee868` with a row of the port budget table for every port, none register to register in any), `bnc_rld` (-122.0 ps at `25f1906` and -153.2 ps at `2e86a1c`, which keeps its two clients' operations of a line in acceptance order, all at its ports with the port budget table), `bnc_rrt` (-410.6 ps at its output ports at `0a5e9c7`, and -1,144.6 ps at its ports at `db1f388` with the port budget table, -2.8 ps register to register) `bnc_rrt` again (-1,074.8 ps at its ports at `61c541c`, 190 register-to-register end points failing, worst -67.6 ps) and `bnc_top` (-263.1 ps at `61c541c`, 2,951 failing end points, 1,779 of them register to register, against -191.2 ps at `970a321`); see "Results" and the known issues for the runs with the port budget table | `make synth TOP=<unit>` |
+| Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr` (55.3 ps at `766b178` with the port budget table), `bnc_lbp` (151.9 ps at `55aa1b7`, and 26.9 ps at `db1f388` with the registered pool handshake and the port budget table), `bnc_fpl`, `bnc_ise`, `bnc_sla` (59.8 ps at `6bf2f51`), `bnc_rld` (328.8 ps at `d3ae3ab`, with its bank ports) and `bnc_exd` (453.2 ps at `fa301b8`, one-pass sequencing), each with 30 % port budgets; missed by `bnc_sla` (-55.0 ps at `bca8599` with the port budget table, -25.5 ps register to register), `bnc_ht` (-39.8 ps at `909532f` with 30 % port budgets, and -820.0 ps at `a42efc1` and -428.5 ps at `9fee868` with a row of the port budget table for every port, none register to register in any), `bnc_rld` (-122.0 ps at `25f1906` and -153.2 ps at `2e86a1c`, which keeps its two clients' operations of a line in acceptance order, and -176.3 ps at `b00dd88`, where an ISE operation waits for the RRT's answers to leave the reorder slots, the worst path in both being `rst_n` to `ise.req_ready`, all at its ports with the port budget table), `bnc_rrt` (-410.6 ps at its output ports at `0a5e9c7`, and -1,144.6 ps at its ports at `db1f388` with the port budget table, -2.8 ps register to register) `bnc_rrt` again (-1,074.8 ps at its ports at `61c541c`, 190 register-to-register end points failing, worst -67.6 ps) and `bnc_top` (-263.1 ps at `61c541c`, 2,951 failing end points, 1,779 of them register to register, against -191.2 ps at `970a321`); see "Results" and the known issues for the runs with the port budget table | `make synth TOP=<unit>` |
 | Worst hold slack at 1667 ps, ASAP7 slow and fast corners, without layout | >= 0 | met by `bnc_amap` (17.6 ps) and `bnc_lbp` (8.2 ps), missed by `bnc_csr` (-14.1 ps, 648 end points, every one an input port captured in a flop with no cell between), on the RTL of `9e08879`; see "Results", Hold and the fast corner | `make synth TOP=<unit>` |
 | Whole block at the default parameters, without layout | | 171,465 µm² of standard cells and 188 RAM macros at `970a321` | `make synth TOP=bnc_top` |
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
