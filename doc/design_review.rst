@@ -1050,10 +1050,11 @@ and none of them is a proof.
        once (``+ack_delay=0``) the table held at most 9 and the Cmp met the
        bound.
      - first-response bound missed
-     - Open. For example, let a completion that needs no table entry pass
-       the head of the RRT input queue, or size the table for the reads that
-       can wait for CompAck within the bound.
-     - ``top_one_high_wb_behind_full_cat`` (fails)
+     - Fixed. Each tracker hands its Cmps to an input queue of their own in
+       the link agent, apart from its completions with data, so a Cmp no
+       longer waits behind a read completion that waits for a table entry.
+     - ``top_one_high_wb_behind_full_cat`` (passes, Cmp 33 cycles after
+       the WbMtoI was queued at seed 1)
    * - F6
      - Inv whose mark misses while the RLD answer that took the line's way
        as a victim still waits in the RLD's reorder slots. The socket holds

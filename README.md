@@ -173,7 +173,7 @@ node.
 - `bnc_rrt` misses 1667 ps by 1,074.8 ps at `61c541c` with 1,269 failing end points, 190 of them register to register (worst -67.6 ps, from the entries' kind flags through the bubble pick of `bnc_rrt_dirq` into its pick register, and -63.5 ps from the PutM stock into the send packet register) (`make synth TOP=bnc_rrt`, with the port budget table). The two worst ports are paths from a captured input straight to a ready that the table gives as launched, which no logic can meet, because 70 % and 80 % add up to more than the period: `req.opcode` to `req.ready` (-1,074.8 ps, 7 cells), since a WbMtoI is taken on the writeback tokens and every other request on a free request entry, and `probe.probe_valid` to `probe.probe_ready` and `req.ready` (-1,055.6 ps, 4 cells), since the request yields to a probe. Either each ready is worked out from registers only, or the ready gets a split row in the port budget table on both sides, as in "Architecture", Unit boundaries. Neither has been done. The early lookup's valid reaches the directory request through 15 cells (`look.look_valid` to `rld.req_op`, -361.8 ps against the 55/20/25 split), and `rld.req_valid` misses by 218.6 ps. `cmp.state` misses its launched budget by 304.0 ps, because the offered state is read from the entries through 12 cells. `recall.rsp_valid` and `recall.rsp_tag` (-174.2 ps, 16 cells) and `probe.probe_hdr` (-81.6 ps) miss as captured inputs, and `rst_n` misses by 264.3 ps. Hold fails at 120 end points (-14.1 ps at the slow corner), none of them register to register.
 - The link agent's RSP order by age, the REQ credit it keeps until a Defer or error completion has left, and the DAT credit it holds back while six CompAcks are owed ("Architecture", Socket link agent) have had no independent review. At one RSP credit they bound a Defer or error Cmp to 54 and a CompAck to 50 credited edges, but a tracker's Cmp (WbMtoI, Evict, UcWr, IntMsg) and a refused write's Cmp are bounded only from their entry into the Cmp queue. In `sla_rsp_one_credit` a tracker's Cmp waited 104 credited edges in the link agent, which that test does not check, and a refused write's Cmp came 58 edges after its last beat. A stream of refused writes can hold later requests, Defers included, in the map while RSP credit is short, and an uncached read's Defer does not hold its REQ credit. `make synth TOP=bnc_sla` has not been run with these changes, and the age compare now comes before the packer's slot ranking, on the path into the credit counters that missed by 25.5 ps before.
 - The link agent's two dispatch lanes and its split of the home tracker stream into ordered requests and answers held only behind writebacks of their own line ("Architecture", Socket link agent) were read in an independent review that showed no defect ("Design review", N2), and no test was run for that review.
-- A full CompAck table holds the RRT's completion port, and the Cmps of WbMtoI and Evict wait behind the read completions in it ("Design review", case F5). With the socket sending each CompAck 50 cycles after its completion and 128 reads open, `top_one_high_wb_behind_full_cat` misses `SL_FIRST_RSP_BOUND` for a WbMtoI, and it meets the bound with the CompAcks sent at once (`+ack_delay=0`). Not fixed.
+- A full CompAck table held the RRT's completion port, so the Cmps of WbMtoI and Evict waited behind the read completions in the link agent's input queue ("Design review", case F5). With each tracker's Cmps in an input queue of their own, `top_one_high_wb_behind_full_cat` (each CompAck sent 50 cycles after its completion, 128 reads open) meets `SL_FIRST_RSP_BOUND` with the WbMtoI's Cmp 33 cycles after it was queued. The RRT's own completion pick is unchanged (next line).
 - While a read is offered to the RRT and not yet taken, the link agent's other dispatch lane can put a WbMtoI or Evict in its place. An independent review found that the RRT keeps nothing of a request it has not accepted, and that "Interface" keeps a socket from sending a WbMtoI or Evict of a line whose read is outstanding, so the reorder across the lanes is safe ("Design review", cases F7 and F8). No test was run for it, and the controller does not check the socket's rule at its port.
 - `bnc_sla` at `bca8599` misses 1667 ps by 55.0 ps with 45 failing end points, 34 of them register to register (`make synth TOP=bnc_sla`, with the port budget table, 21,877 µm²). The worst is `uc_sock.req_valid` to `uc_sock.req_ready` through the uncached and home request choice (-55.0 ps). The answer intake compares an arriving snoop answer's line with a home writeback taken in the same cycle, from `ht_sock.req_addr` and `sock_snp.rsp_addr` into the answer slots' wait bits (-24.5 ps), and the sixth packer candidate deepens the path from the error-line queue head through the CompAck table probe and the slot ranking into the credit counters (-25.5 ps). The CompAck table's use-once bits miss by 1.7 ps. The link agent had not been synthesized with the port budget table before this change, so which of these paths failed before is not known; by reading, the `uc_sock` path was longer before, because the request ready then passed the old stream choice. Registering the snoop answer before its compare would remove the intake paths.
 - By reading only: the RRT hands its completions to the link agent through one pick, lowest entry first, with at most 16 handed over and not yet sent, so the Cmp of a WbMtoI or Evict (whose entries have the highest indices) waits behind the request entries' completions, and while 16 completions with data wait for DAT credit it waits for them too. No test measures that wait.
@@ -194,7 +194,7 @@ node.
 - An early lookup's answer is not made stale by a later update of its line from the snoop engine's directory port, so an Upgrade whose lookup hit S before the snoop engine's Inv is still sent as Upgrade. `rrt_directed`'s case `upgrade-after-look-inv` reaches this order, and the home answers with data because it removed the node when it sent the Inv ("Design review", case T2).
 - The RRT's writeback poll waits until every victim that left the directory before the writeback's check has met the line CAM. The order that needs the wait is reached only in the unit testbench, whose directory stand-in answers in one cycle for that case (`rrt_directed` case `poll-behind-victims`, which loses the line on a copy without the wait). At the directory's six cycles it needs about 22 victims answered in a row against 15 free recall tokens, which no top-level test reaches. The case reads the tracker's retry counter and bubble flags to confirm the order, so a change of the tracker's timing can make it fail loudly without a fault.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
-- A WbMtoI's Cmp waits for its writeback check in the remote-line directory, so with `DIR_BANKS` 1 and one directory set in heavy use it can miss `SL_FIRST_RSP_BOUND`, although "Interface" asks for the Cmp as soon as the data is held. The RRT picks the checks ahead of its other bubble work, so a check is issued as soon as the directory port takes a request, but its answer follows the RRT's earlier operations on the same row, which the bank answers about once every 12 cycles while it alternates with the snoop engine's marks and updates. `top_one_cross_set_stress`, `top_one_cross_wb_stale` and `top_one_cross_compack_recall` fail on it and are listed in `dv/known_fail.txt`. In the traced stops of `top_one_cross_compack_recall` and `top_one_cross_set_stress` (seed 1) the check was issued 5 and 11 cycles after the RRT took the WbMtoI, while the directory answered one RRT operation every 12 cycles. The first check was answered 52 cycles after it was issued, and the second was still unanswered about 50 cycles after it was issued, when the run stopped. Sending the Cmp when the entry opens changes how a forward that meets a writeback under check is served, and was not built.
+- A WbMtoI's Cmp waits for its writeback check in the remote-line directory, so with `DIR_BANKS` 1 and one directory set in heavy use it can miss `SL_FIRST_RSP_BOUND`, although "Interface" asks for the Cmp as soon as the data is held. The RRT picks the checks ahead of its other bubble work, so a check is issued as soon as the directory port takes a request, but its answer follows the RRT's earlier operations on the same row, which the bank answers about once every 12 cycles while it alternates with the snoop engine's marks and updates. `top_one_cross_set_stress` and `top_one_cross_wb_stale` fail on it and are listed in `dv/known_fail.txt`; `top_one_cross_compack_recall` passes with the RLD's client order, the writeback checks first and the link agent's Cmp queues together. In the traced stops of `top_one_cross_compack_recall` and `top_one_cross_set_stress` (seed 1) the check was issued 5 and 11 cycles after the RRT took the WbMtoI, while the directory answered one RRT operation every 12 cycles. The first check was answered 52 cycles after it was issued, and the second was still unanswered about 50 cycles after it was issued, when the run stopped. Sending the Cmp when the entry opens changes how a forward that meets a writeback under check is served, and was not built.
 - A socket REQ credit is returned only with one of the RRT's writeback tokens reserved for it, which a WbMtoI or Evict then spends ("Interface", Link credits), which keeps every WbMtoI's Cmp within `SL_FIRST_RSP_BOUND` while the writeback entries wait for slow homes (`rrt_wb_bound`, `top_one_high_wb_behind_writebacks`). The socket's other requests bear the cost: while its writebacks wait for WbAck the socket gets fewer REQ credits, and none while 15 of its WbMtoIs wait for WbAck (the most there can be), so its reads wait at the socket too. No test measures that cost. `top_one_req_throughput` gave 0.476 remote reads per cycle with the change and 0.477 without it. 
 - `top_evict_upgrade_before_ptr` and `top_evict_upgrade_after_ptr` reach their crossing by reading new lines of the set until the switch catches the line's Inv, and on seed 1 the line was the first victim. In both orders the Inv has left the home before the Upgrade arrives there (the `_before` case holds the Inv in the switch, the `_after` case delivers it to node 1 and holds its InvAck), so the order in which the Upgrade reaches the home while the victim's Inv is still inside it is left to `top_evict_upgrade_inv_in_home` (seed 1), which holds node 0's FWD credit returns and keeps 9 of the set's ways busy. That test and the H7 reach check of `ht_one_pass` depend on timing, so a timing change can make them fail without a fault; the H7 sweep fixes the node models' answer time for that reason. The `_vec` cases passed on the wide build at `ff6043b` with the earlier set-up, which held busy ways instead of refilling the set, and have not been run with the new one.
 - `top_random_full_dir` prints each home's new lines and evictions and the loads checked every 5,000 cycles. Its full length, `top_random_full_dir_long` in `make test-long`, streams its fill for more than the socket's 32,768-cycle completion bound, so that a read held back by the stream is caught, and needs more than 40 minutes of processor time at about 25 to 35 simulated cycles per processor second. Run here on the testbench of `e939516` (seed of its name, the same as before), the fill completed at cycle 41,657 with 13,978 loads checked and none open, and the random phase had reached cycle 76,657 with 16,477 loads checked, 5,455 of its 6,000 random operations completed and no check failed after about 74 minutes of processor time, when this work had to be committed, so its end is still not seen. The CI form (16 sets filled twice, 300 random operations a socket) checks every load and takes about 320 s of processor time. Its working set is almost never drawn twice, so without help a socket can end its operations having sent no Evict (node 0 sent none, also with 600 operations, and the stimulus check failed). In the CI form a core therefore evicts one remote line in five just after loading it. Run on seed of its name, every socket sent 16 to 21 Evicts, 2,701 loads were checked and the test passed. The full length draws no such evictions, and whether every socket sends an Evict there is not known until it is run to its end.
