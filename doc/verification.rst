@@ -2602,8 +2602,10 @@ early lookup has hit a way that the snoop engine left at I, and M050 takes
 that answer for a hit and sends Upgrade in place of RdOwn. In
 ``error-behind-wb`` a read behind its line's writeback installs the way with
 its own lookup and is refused, and M053 hands the read the writeback's grant,
-so that its release writes S where it must remove the way. M048 is one of the
-waived rows, with its reason in the table.
+so that its release writes S where it must remove the way. M048 was waived
+as equivalent by reasoning until its line left the pick, when the writeback
+checks were put ahead of the other directory work, and ``python3
+scripts/mutants.py relocate`` then removed the row.
 
 Two eqy runs on M048 at ``RRT_ENTRIES`` 16 gave no verdict. On
 ``bnc_rrt_dirq`` alone, eqy finds the partitions of the changed pick

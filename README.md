@@ -190,7 +190,7 @@ node.
 - The RRT issues every early lookup without comparing its line with the lookup slots first, so a second lookup of a line already in a slot costs one more RLD operation, a recall token and a slot until it is answered. The order in which the first lookup is answered full and its duplicate then installs the way is reasoned through but reached by no test.
 - A request entry that passes its line's way to the request entry behind it sends no update. A read behind it that the home refuses writes S with its release ("Design review", case T1, `rrt_directed` case `error-behind-grant`), and one that ends use-once after an Inv removes the way (`rrt_directed` case `inv-behind-grant`). The second fault stopped `top_one_mid_random` and `top_compack_hold` on the RLD inclusion checker once the home tracker's new stages changed the home's timing. A refused Upgrade behind such an entry now writes S with its release too ("Design review", case T6, `rrt_directed` case `error-upgrade-behind-grant`), and a refused read or Upgrade behind an Inv writes I. "Interface" says a refused completion carries state I but not whether the socket keeps the copy it upgraded from; the testbenches' socket models keep it.
 - A WbMtoI that finds a recall of its line whose snoop is still open follows the recall and sends PutM when the recall's answer has no data. `rrt_directed`'s case `wb-behind-open-recall` reaches the order in which a request entry ahead of the recall granted the line and a forward then arrived: the forward waits in the recall, the PutM is stale, and the forward is served from the writeback's data. The variant in which the socket answers that forward itself cannot occur by reasoning ("Design review", case T3), and no test can show that.
-- M050 and M053 are killed by `rrt_directed` (cases `upgrade-look-empty` and `error-behind-wb`). M048 is waived in `dv/mutants.tsv` as equivalent by reasoning, not proved with eqy: eqy on `bnc_rrt_dirq` finds the changed pick not equivalent at that module's own ports, because the pick register drives an output, and eqy on `bnc_rrt` at 16 entries did not finish.
+- M050 and M053 are killed by `rrt_directed` (cases `upgrade-look-empty` and `error-behind-wb`). M048, which was waived as equivalent by reasoning, left `dv/mutants.tsv` when the writeback checks were put first in the RRT's directory pick, because its line of `bnc_rrt_dirq` is gone (`python3 scripts/mutants.py relocate`), so no row is waived now.
 - An early lookup's answer is not made stale by a later update of its line from the snoop engine's directory port, so an Upgrade whose lookup hit S before the snoop engine's Inv is still sent as Upgrade. `rrt_directed`'s case `upgrade-after-look-inv` reaches this order, and the home answers with data because it removed the node when it sent the Inv ("Design review", case T2).
 - The RRT's writeback poll waits until every victim that left the directory before the writeback's check has met the line CAM. The order that needs the wait is reached only in the unit testbench, whose directory stand-in answers in one cycle for that case (`rrt_directed` case `poll-behind-victims`, which loses the line on a copy without the wait). At the directory's six cycles it needs about 22 victims answered in a row against 15 free recall tokens, which no top-level test reaches. The case reads the tracker's retry counter and bubble flags to confirm the order, so a change of the tracker's timing can make it fail loudly without a fault.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
