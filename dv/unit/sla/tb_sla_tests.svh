@@ -1209,8 +1209,11 @@ task automatic run_case(input string name);
       sock_depth[2] = 1;
       start(53);
 
-      // The socket has one RSP buffer and frees it up to 20 cycles late
+      // The socket has one RSP buffer and frees it up to 20 cycles late. A
+      // tracker Cmp is held to the first-response bound from its hand-over.
       rsp_hold_max = 20;
+      check_cmp_bound = 1;
+      cmp_bound = int'(SL_FIRST_RSP_BOUND);
       random_traffic(4000, 50);
       drain("random traffic with one late RSP credit");
       check_pool();
