@@ -45,6 +45,7 @@ task automatic model_reset();
   ise_out.delete();
   ise_active.delete();
   ise_presenting = 0;
+  drop_buffer.delete();
   link_log.delete();
   poison_wr.delete();
   poison_cmp.delete();
@@ -1210,7 +1211,7 @@ task automatic run_case(input string name);
       start(53);
 
       // The socket has one RSP buffer and frees it up to 20 cycles late. A
-      // tracker Cmp is held to the first-response bound from its hand-over.
+      // tracker Cmp is held to the first-response bound from its offer.
       rsp_hold_max = 20;
       check_cmp_bound = 1;
       cmp_bound = int'(SL_FIRST_RSP_BOUND);
