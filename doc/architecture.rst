@@ -704,11 +704,13 @@ pool or for the socket.
 
 Every Defer, error Cmp, Cmp and CompAck carries an age, read from a counter
 of the edges at which the controller holds RSP credit. A Defer or an error
-Cmp takes the age at which its request entered the request queue, a Cmp the
-age at which it entered the Cmp queue, and a CompAck the age at which it
-entered the CompAck queue. The packer places the oldest of the three queue
-heads first, and equal ages in the order Defer, Cmp, CompAck, so the RSP
-messages placed ahead of a message are those owed before it. A snoop answer
+Cmp takes the age at which its request entered the request queue, a
+tracker's Cmp the age at which the tracker handed it over, and a CompAck the
+age at which it entered the CompAck queue. The completion arbiter offers
+only the oldest of the input queue heads and the refused write, so Cmps
+enter the Cmp queue in age order. The packer places the oldest of the three
+queue heads first, and equal ages in the order Defer, Cmp, CompAck, so the
+RSP messages placed ahead of a message are those owed before it. A snoop answer
 takes RSP credit only when none of the three wants it. Ages are compared
 modulo 256, which gives the true order while no message has waited 128
 credited edges.
@@ -726,7 +728,8 @@ Three limits bound the RSP messages that can be older than a given one:
   first responses waiting in the first-response and error-line queues to 8,
   so the map never waits for room in them, and an error line never waits
   behind Defers that wait for RSP credit.
-- The Cmp queue holds 4 Cmps.
+- The Cmp queue holds 4 Cmps, and the Cmp input queues of the RRT and the
+  uncached unit hold 2 each.
 - The controller returns no DAT credit while 6 or more CompAcks are owed.
   The socket then holds at most 8 beats of DAT credit, and the beats of a
   line are consecutive, so at most 5 more completions arrive and at most 10
@@ -743,18 +746,18 @@ Three limits bound the RSP messages that can be older than a given one:
      - Worst case
    * - Defer or error Cmp
      - 6
-     - 7 first responses of earlier requests, 4 Cmps, 10 CompAcks, and 3
+     - 7 first responses of earlier requests, 8 Cmps, 10 CompAcks, and 3
        younger messages placed while the request is still in the map
        stages, one of them a snoop answer
-     - 6 + 2 × 24 = 54
+     - 6 + 2 × 28 = 62
    * - CompAck
      - 6
-     - 8 first responses, 4 Cmps, 9 CompAcks, 1 snoop answer
-     - 6 + 2 × 22 = 50
-   * - Cmp, from its entry into the Cmp queue
-     - 2
-     - 8 first responses, 3 Cmps, 10 CompAcks, 1 snoop answer
-     - 2 + 2 × 22 = 46
+     - 8 first responses, 8 Cmps, 9 CompAcks, 1 snoop answer
+     - 6 + 2 × 26 = 58
+   * - Tracker's Cmp, from its hand-over
+     - 3
+     - 8 first responses, 7 Cmps, 10 CompAcks, 1 snoop answer
+     - 3 + 2 × 26 = 55
 
 An idle link agent answers a request at the sixth edge after the one that
 sampled it: the request queue at the first, the map result at the third, the
@@ -763,15 +766,25 @@ socket's input at the sixth. A CompAck takes the same six edges from the
 flit that brings the completion: the owed tags, the group register, the
 held register, the CompAck queue, the output flop and the socket's input.
 With more RSP credit each message ahead costs at most one edge. A tracker's
-Cmp also waits in the tracker and, while the Cmp queue is full, in its input
-queue, and those waits are not counted in the table. An error line waits
-for DAT credit and for no RSP message: at most 7 error lines of earlier
-requests and the last beat of one queued line are ahead of it, 6 + 1 + 7 × 2
-= 21 edges at which the controller holds DAT credit, unless refused writes
-hold the map as described below. ``make test-sla_rsp_one_credit`` runs random
-traffic against one RSP credit freed 0 to 20 cycles after use, and every
-``sla_`` test reports the longest first response and CompAck it saw,
-counting only edges with credit on the response's own channel.
+Cmp leaves its input queue at the first edge after the hand-over and reaches
+the socket two edges later. Its wait in the tracker, from the request to
+the hand-over, is not counted in the table and must stay within the 9 edges
+that remain of ``SL_FIRST_RSP_BOUND``. An error line waits for DAT credit
+and for no RSP message: at most 7 error lines of earlier requests and the
+last beat of one queued line are ahead of it, 6 + 1 + 7 × 2 = 21 edges at
+which the controller holds DAT credit, unless refused writes hold the map as
+described below. ``make test-sla_rsp_one_credit`` runs random traffic
+against one RSP credit freed 0 to 20 cycles after use and holds every
+tracker's Cmp to ``SL_FIRST_RSP_BOUND`` from the cycle the tracker offers
+it. Every ``sla_``
+test reports the longest first response and CompAck it saw, counting only
+edges with credit on the response's own channel.
+
+The Cmp queue is in age order only while every completion can be offered.
+A head that waits for its Defer or for the CompAck table, or a refused write
+that waits for its last beat, lets a younger Cmp enter ahead of it. RSP
+messages younger than the waiting Cmp but older than the one ahead of it are
+then placed first, and the table does not count them.
 
 The counts above hold while the map does not wait. A refused write waits for
 room in the Cmp queue and holds a place in the map meanwhile, so a stream of

@@ -76,6 +76,7 @@ module bnc_sla
   logic werr_valid;
   sla_cmp_t werr_data;
   pa_t werr_addr;
+  sla_age_t werr_age;
   logic werr_ready;
   logic wdrop_valid;
   lb_id_t wdrop_id;
@@ -149,6 +150,7 @@ module bnc_sla
   logic [SLA_CMP_HEADS-1:0] in_head_valid;
   logic [SLA_CMP_HEADS-1:0] in_head_ready;
   sla_cmp_in_t [SLA_CMP_HEADS-1:0] in_head;
+  sla_age_t [SLA_CMP_HEADS-1:0] in_head_age;
   logic [SLA_CMP_HEADS-1:0] in_head_use_once;
   sla_cmp_t [SLA_CMP_HEADS-1:0] head_data;
   pa_t [SLA_CMP_HEADS-1:0] head_addr;
@@ -295,6 +297,7 @@ module bnc_sla
       .werr_valid      (werr_valid),
       .werr_data       (werr_data),
       .werr_addr       (werr_addr),
+      .werr_age        (werr_age),
       .werr_ready      (werr_ready),
       .wdrop_valid     (wdrop_valid),
       .wdrop_id        (wdrop_id),
@@ -389,11 +392,13 @@ module bnc_sla
         .in_ready         (in_ready[source]),
         .in_entry         (in_entry[source]),
         .in_may_carry_data(in_may_carry_data[source]),
+        .rsp_age          (rsp_age),
         .inv_query        (cat_inv_query),
         .inv_line         (cat.query_line),
         .head_valid       (in_head_valid[First+:SLA_CMP_KINDS]),
         .head_ready       (in_head_ready[First+:SLA_CMP_KINDS]),
         .head             (in_head[First+:SLA_CMP_KINDS]),
+        .head_age         (in_head_age[First+:SLA_CMP_KINDS]),
         .head_use_once    (in_head_use_once[First+:SLA_CMP_KINDS]),
         .wait_valid       (cat_wait_valid[FirstWait+:SLA_CMP_IN_WAITS]),
         .wait_line        (cat_wait_line[FirstWait+:SLA_CMP_IN_WAITS]),
@@ -509,6 +514,7 @@ module bnc_sla
       .werr_valid         (werr_valid),
       .werr_data          (werr_data),
       .werr_addr          (werr_addr),
+      .werr_age           (werr_age),
       .werr_ready         (werr_ready),
       .wdrop_valid        (wdrop_valid),
       .wdrop_id           (wdrop_id),
@@ -517,6 +523,7 @@ module bnc_sla
       .head_valid         (in_head_valid),
       .head_ready         (in_head_ready),
       .head_data          (head_data),
+      .head_age           (in_head_age),
       .head_addr          (head_addr),
       .head_use_once      (in_head_use_once),
       .head_held          (head_held),

@@ -12,6 +12,7 @@ module bnc_sla_cmp_in
     output logic in_ready,
     input sla_cmp_in_t in_entry,
     input logic in_may_carry_data,
+    input sla_age_t rsp_age,
 
     // Snoop engine query on behalf of an Inv
     input logic inv_query,
@@ -21,6 +22,7 @@ module bnc_sla_cmp_in
     output logic [SLA_CMP_KINDS-1:0] head_valid,
     input logic [SLA_CMP_KINDS-1:0] head_ready,
     output sla_cmp_in_t [SLA_CMP_KINDS-1:0] head,
+    output sla_age_t [SLA_CMP_KINDS-1:0] head_age,
     output logic [SLA_CMP_KINDS-1:0] head_use_once,
 
     // Lines of reads queued or offered, for the CompAck table
@@ -69,18 +71,19 @@ module bnc_sla_cmp_in
     assign push = in_valid && in_ready && mine;
     assign pop  = head_valid[kind] && head_ready[kind];
 
+    // Age each completion from its hand-over
     bnc_fifo #(
-        .WIDTH($bits(sla_cmp_in_t)),
+        .WIDTH($bits(sla_cmp_in_t) + SLA_AGE_W),
         .DEPTH(SLA_CMP_IN_DEPTH)
     ) u_queue (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (push),
         .in_ready (queue_ready[kind]),
-        .in_data  (in_entry),
+        .in_data  ({in_entry, rsp_age}),
         .out_valid(head_valid[kind]),
         .out_ready(head_ready[kind]),
-        .out_data (head[kind]),
+        .out_data ({head[kind], head_age[kind]}),
         .count    (count)
     );
 

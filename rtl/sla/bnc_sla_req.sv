@@ -40,6 +40,7 @@ module bnc_sla_req
     output logic werr_valid,
     output sla_cmp_t werr_data,
     output pa_t werr_addr,
+    output sla_age_t werr_age,
     input logic werr_ready,
 
     // Buffer of a refused write, freed when the write leaves dispatch
@@ -414,6 +415,7 @@ module bnc_sla_req
     sl_tag_t tag;
     pa_t addr;
     logic [WriteSeqW-1:0] seq;
+    sla_age_t age;
   } werr_entry_t;
 
   logic werr_push;
@@ -427,7 +429,7 @@ module bnc_sla_req
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign werr_push = s2_valid_q && !map_ok && sla_is_write(s2_req_q.opcode);
-  assign werr_in   = '{tag: s2_req_q.tag, addr: s2_req_q.addr, seq: write_seq_q};
+  assign werr_in   = '{tag: s2_req_q.tag, addr: s2_req_q.addr, seq: write_seq_q, age: s2_age_q};
 
   bnc_fifo #(
       .WIDTH($bits(werr_entry_t)),
@@ -448,6 +450,7 @@ module bnc_sla_req
   assign werr_lead = write_filled_q - werr_head.seq;
   assign werr_valid = werr_head_valid && werr_lead != '0 && !werr_lead[WriteSeqW-1];
   assign werr_addr = werr_head.addr;
+  assign werr_age = werr_head.age;
   assign werr_data = '{
           tag: werr_head.tag,
           state: MESI_I,

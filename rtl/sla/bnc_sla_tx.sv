@@ -33,6 +33,7 @@ module bnc_sla_tx
     input logic werr_valid,
     input sla_cmp_t werr_data,
     input pa_t werr_addr,
+    input sla_age_t werr_age,
     output logic werr_ready,
 
     // Buffer of a refused write to free
@@ -45,6 +46,7 @@ module bnc_sla_tx
     input logic [SLA_CMP_HEADS-1:0] head_valid,
     output logic [SLA_CMP_HEADS-1:0] head_ready,
     input sla_cmp_t [SLA_CMP_HEADS-1:0] head_data,
+    input sla_age_t [SLA_CMP_HEADS-1:0] head_age,
     input pa_t [SLA_CMP_HEADS-1:0] head_addr,
     input logic [SLA_CMP_HEADS-1:0] head_use_once,
     input logic [SLA_CMP_HEADS-1:0] head_held,
@@ -128,11 +130,14 @@ module bnc_sla_tx
   // -----------------------------------------------------------------
 
   sla_cmp_t [Sources-1:0] offer;
+  sla_age_t [Sources-1:0] offer_age;
   line_addr_t [Sources-1:0] offer_line;
   logic [Sources-1:0] offer_use_once;
   logic [Sources-1:0] offer_valid;
   logic [Sources-1:0] offer_room;
   logic [Sources-1:0] request;
+  logic [Sources-1:0] oldest;
+  logic [Sources-1:0] arb_request;
   logic [Sources-1:0] grant;
   logic [$clog2(Sources)-1:0] grant_index;
   logic accept;
@@ -148,11 +153,13 @@ module bnc_sla_tx
     // Deferred responses wait until their own Defer has left
     for (int head = 0; head < SLA_CMP_HEADS; head++) begin
       offer[head] = head_data[head];
+      offer_age[head] = head_age[head];
       offer_line[head] = line_of(head_addr[head]);
       offer_use_once[head] = head_use_once[head];
       offer_valid[head] = head_valid[head] && !head_held[head];
     end
     offer[SourceWrite] = werr_data;
+    offer_age[SourceWrite] = werr_age;
     offer_line[SourceWrite] = line_of(werr_addr);
     offer_use_once[SourceWrite] = 1'b0;
     offer_valid[SourceWrite] = werr_valid;
@@ -169,12 +176,30 @@ module bnc_sla_tx
     cat_probe_tag[ProbeFirst] = line_data.tag;
   end
 
+  // Keep the oldest requests, so that completions enter the Cmp queue in
+  // age order. Ages are compared modulo the counter, as in the packer.
+  always_comb begin
+    for (int source = 0; source < Sources; source++) begin
+      oldest[source] = request[source];
+      for (int other = 0; other < Sources; other++) begin
+        sla_age_t gap;
+        gap = offer_age[source] - offer_age[other];
+        if (other != source && request[other] && gap != '0 && !gap[SLA_AGE_W-1])
+          oldest[source] = 1'b0;
+      end
+    end
+  end
+
+  // Fall back to every request if ages have wrapped past the compare range,
+  // because a wrapped compare can rule out every source
+  assign arb_request = (|oldest) ? oldest : request;
+
   bnc_rr_arb #(
       .N(Sources)
   ) u_cmp_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (request),
+      .request    (arb_request),
       .accept     (accept),
       .grant      (grant),
       .grant_index(grant_index)
@@ -206,7 +231,7 @@ module bnc_sla_tx
   logic [CmpCountW-1:0] cmp_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A Cmp names the line of its request, and is aged from its entry here
+  // A Cmp names the line of its request and keeps its hand-over age
   bnc_fifo #(
       .WIDTH(LINE_ADDR_W + $bits(sla_cmp_t) + SLA_AGE_W),
       .DEPTH(SLA_CMP_DEPTH)
@@ -215,7 +240,7 @@ module bnc_sla_tx
       .rst_n    (rst_n),
       .in_valid (accept && !chosen.data),
       .in_ready (cmp_in_ready),
-      .in_data  ({offer_line[grant_index], chosen, rsp_age}),
+      .in_data  ({offer_line[grant_index], chosen, offer_age[grant_index]}),
       .out_valid(cmp_valid),
       .out_ready(cmp_pop),
       .out_data ({cmp_head_line, cmp_head, cmp_head_age}),
