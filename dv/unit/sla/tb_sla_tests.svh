@@ -45,6 +45,7 @@ task automatic model_reset();
   ise_out.delete();
   ise_active.delete();
   ise_presenting = 0;
+  drop_buffer.delete();
   link_log.delete();
   poison_wr.delete();
   poison_cmp.delete();
@@ -1209,8 +1210,11 @@ task automatic run_case(input string name);
       sock_depth[2] = 1;
       start(53);
 
-      // The socket has one RSP buffer and frees it up to 20 cycles late
+      // The socket has one RSP buffer and frees it up to 20 cycles late. A
+      // tracker Cmp is held to the first-response bound from its offer.
       rsp_hold_max = 20;
+      check_cmp_bound = 1;
+      cmp_bound = int'(SL_FIRST_RSP_BOUND);
       random_traffic(4000, 50);
       drain("random traffic with one late RSP credit");
       check_pool();
