@@ -2558,7 +2558,7 @@ together with ``make -j4``, each on under half of one core.
      - 1,563 s (858 s of processor time)
    * - ``top_throughput_evict``
      - no result. It was stopped unfinished after about 31 minutes (20
-       minutes of processor time) at the end of the session.
+       minutes of processor time).
      - over 1,900 s
 
 The wide build at ``-O0`` simulates about 27 cycles per second of processor
