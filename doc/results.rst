@@ -1273,11 +1273,9 @@ mutants run last. Every step prints its own wall and
 CPU time, and the run ends with a table of them. The aim is about
 30 minutes on 8 cores.
 
-The whole ``.ci/run`` ran at ``bdcb700`` on a clean clone with an empty
-HOME, on 8 cores, in 3,088 s with every step passing. A four-node build and
-run of another tree shared the machine for about half an hour of its test
-step, so the wall times are longer than an idle machine gives. The test step
-used 14,892 s of processor time.
+The whole ``.ci/run`` ran at ``e7162b9`` on a clean clone with an empty
+HOME, on 8 cores with no other work, in 1,591 s with every step passing. The
+test step used 8,657 s of processor time.
 
 .. list-table::
    :header-rows: 1
@@ -1286,27 +1284,28 @@ used 14,892 s of processor time.
      - Wall time
      - Result
    * - lint (beside the test step)
-     - 79 s
+     - 29 s
      - pass
    * - elab (beside the test step)
-     - 564 s
+     - 172 s
      - pass
    * - test, ``COVERAGE=1``
-     - 2,385 s
-     - 180 of 189 pass, nine fail as listed
+     - 1,205 s
+     - 197 of 199 pass, two fail as listed
    * - formal
-     - 264 s
+     - 149 s
      - 17 of 17 runs pass
    * - coverage merge
      - 3 s
-     - 97.1 % of lines, 98.3 % of branches, 35 of 35 cover points, 97 tests
+     - 97.3 % of lines, 98.1 % of branches, 37 of 37 cover points, 114 tests
    * - mutants, ``COVERAGE=1``
-     - 436 s
-     - 44 of 45 due rows killed, M048 waived
+     - 234 s
+     - 44 of 44 due rows killed
 
-The previous run, at ``eb25a1a`` on a machine without other work, took
-2,291 s, of which 1,904 s were the test step and 62 s the formal step
-without the RTL proofs.
+The run before, at ``bdcb700``, took 3,088 s with a four-node build and run
+of another tree beside its test step for about half an hour, and the one at
+``eb25a1a``, on a machine without other work, took 2,291 s, of which 1,904 s
+were the test step and 62 s the formal step without the RTL proofs.
 
 The older figures below come from the CI run at ``d70888d``, from the CI forms run here on
 the small four-node build of the testbench at ``e939516``, and from builds
