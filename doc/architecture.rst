@@ -663,6 +663,7 @@ the link agent, and the table counts a completion that the RRT offers and
 the link agent has not yet taken. The ISE's query in between sees every
 completion of the line, and a grant handed over after the snoop follows it
 on the link. The completion pick of the RRT waits while it holds such a
+grant, and only its read completions wait, since a writeback Cmp is no
 grant. A forward needs no such hold, because a request entry that could
 still hand over a completion of its line parks it.
 
@@ -972,8 +973,7 @@ so a forward's mark makes it keep the data for the forward.
 A WbMtoI whose directory check misses may have lost its way to an
 allocation whose victim has not reached the RRT line CAM yet. The writeback
 entry therefore waits until every victim that left the directory before its
-check has been matched against the CAM. It is completed at once and keeps
-its data while it waits. If its line was one of them with S or M, it sends
+check has been matched against the CAM, and keeps its data while it waits. If its line was one of them with S or M, it sends
 PutM, and otherwise it drops the data. A victim at I counts only when an
 entry ahead granted the line without an update. ``bnc_rrt_chk`` asserts that no poll is issued
 or answered before those victims have met the CAM.
@@ -1162,7 +1162,8 @@ waited for pool buffers, and the held writebacks whose polls never came
 kept those buffers.
 
 Among the operations that wait for a bubble, the writeback checks of held
-WbMtoIs are picked first, because the WbMtoI's Cmp follows its check. Each
+WbMtoIs are picked first, because a forward that meets a writeback entry
+is retried until its check is answered. Each
 WbMtoI issues one check, so at most 16 checks can go ahead of the releases
 and allocations of the request entries. ``bnc_rrt_chk`` asserts that a
 waiting check is passed over only by the operation already picked and by
@@ -2113,6 +2114,40 @@ An ErrRsp to the entry's PutM ends the entry as a WbAck does,
 and the data is dropped, because the home has lost the line. A request entry is freed when the link agent takes its last
 deferred response, which may be before the response is sent. The link
 agent's CompAck table then holds the line for the snoop engine.
+
+Every WbMtoI and Evict is completed with Cmp as soon as its entry opens,
+whatever it meets on its line, and a WbMtoI's entry already holds its data
+then. The directory check of a WbMtoI comes later and decides only where the
+data goes. Until the check is answered the entry holds the only copy of the
+line, because the socket has its Cmp and answers a snoop without data. A
+forward that meets the entry in that time is retried, and once the check is
+answered it is served from the entry's buffer, whether the entry sends PutM
+or holds the data for the forward. A request of the same line that the
+socket sends after the Cmp finds the writeback entry in the line CAM and
+waits behind it like any other request. Its early lookup may reach the
+directory before the check. It only sets the busy mark on a hit, or installs
+a way at I on a miss, and the check reads neither, so the check decides as
+it would have without the request. ``bnc_rrt_chk`` asserts that a
+writeback entry owes its Cmp from the cycle after it opens, that it holds
+its data until its check is answered, and that a forward that meets it
+before then is retried.
+
+The RRT hands its completions to the link agent one per cycle. The Cmps of
+writeback entries are queued in the order the entries open and go first,
+because each is the first response to a socket request. A read completion
+takes a turn when four writeback Cmps in a row (``WB_CMP_STREAK``) have
+passed it, so reads are never starved. At most 16 completions can be handed
+over and not yet sent, and read completions leave two of these slots
+(``WB_CMP_SLOTS``) to the writeback Cmps, because reads with data can hold
+every slot while they wait for DAT credit. A writeback Cmp is therefore
+passed over by at most the 15 writeback Cmps owed before it and one read
+completion for every four of them, plus one, 19 hand-overs in all, and
+``bnc_rrt_chk`` asserts this bound, the age order and the turn of a waiting
+read completion. Each hand-over also waits for the link agent's ready and a
+free slot. An idle RRT offers a WbMtoI's Cmp three cycles after it takes
+the request. The offered completion, its state included, comes from
+registers. An Inv that marks the entry of an offered shared grant changes
+that register to I at the end of the cycle of the mark.
 
 Free writeback and recall entries are counted as tokens. A read takes one
 while its directory allocation may evict a line, because the victim's recall

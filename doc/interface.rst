@@ -552,7 +552,7 @@ traffic to the controller. The controller answers as follows.
    * - WbMtoI
      - Cmp with state I once the data is held by the controller.
    * - Evict
-     - Cmp with state I once the remote-line directory has dropped the line.
+     - Cmp with state I as soon as the controller takes the request.
    * - UcRd
      - Defer, then one ``CMP`` beat with state I.
    * - UcWr

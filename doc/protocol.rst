@@ -190,21 +190,21 @@ RRT line CAM beside the request entries.
      - New entry. Upgrade to the home only on an RLD hit in S without the
        mark. Otherwise RdOwn.
    * - WbMtoI
-     - RLD M without the mark: writeback entry, PutM, completion, RLD miss.
-       Under the mark: completion at once, no PutM, and the writeback entry
-       keeps the data for the forward. With
-       a recall entry that has not snooped yet: the recall takes the data
-       and sends PutM. With a recall snoop open: completion, and the recall
-       keeps the data. After the recall's answer, or on an RLD miss:
-       completion and drop. A way that a snoop answer left without
+     - Completion when the writeback entry opens, in every case below, and
+       the entry keeps the data until its RLD check is answered. RLD M
+       without the mark: PutM, RLD miss. Under the mark: no PutM, and the
+       writeback entry keeps the data for the forward. With a recall entry
+       that has not snooped yet: the recall takes the data and sends PutM.
+       With a recall snoop open: the recall keeps the data. After the
+       recall's answer, or on an RLD miss: drop. A way that a snoop answer left without
        permission counts as a miss unless a request entry ahead granted the
        line, because the socket answered that snoop with the WbMtoI's data.
        For the same reason, a victim at I of a held writeback's line does
        not make it send PutM. ErrRsp to the PutM ends the entry as WbAck
        does, and the data is dropped.
    * - Evict
-     - Completion, RLD miss. With a recall entry of the line, completion
-       at once, because the victim has already left the RLD. The recall is
+     - Completion when the entry opens, RLD miss. With a recall entry of
+       the line, the victim has already left the RLD. The recall is
        freed if it has not yet offered its snoop to the ISE, and otherwise
        ends on the socket's RspI.
 

@@ -294,8 +294,8 @@ module bnc_rrt_chk
   end
 
   // A writeback check that waits for a bubble is passed over only by the
-  // entry already picked and by the other writeback checks, because the
-  // WbMtoI's completion follows its check
+  // entry already picked and by the other writeback checks, because a
+  // forward that meets the writeback entry waits for its check
   localparam int unsigned CheckW = $clog2(WB_ENTRIES + 2);
   logic bubble_served;
 
@@ -322,6 +322,103 @@ module bnc_rrt_chk
     assert property (@(posedge clk) disable iff (!rst_n) passed_q <= CheckW'(WB_ENTRIES))
     else $error("writeback check of slot %0d passed over by %0d bubble actions", w, passed_q);
   end
+
+  // A writeback entry owes its Cmp from its opening, and the Cmps are handed
+  // over oldest first. A read completion takes a turn only after
+  // WB_CMP_STREAK writeback Cmps in a row, so a writeback Cmp is passed over
+  // by at most the WB_ENTRIES - 1 Cmps owed before it and one read
+  // completion for each WB_CMP_STREAK of them, plus one.
+  localparam int unsigned WbCmpPasses = (WB_ENTRIES - 1) + (WB_ENTRIES - 1) / WB_CMP_STREAK + 1;
+  localparam int unsigned OwedW = 16;
+  localparam int unsigned WbPassW = $clog2(WbCmpPasses + 2);
+  logic [OwedW-1:0] owed_age_q[WB_ENTRIES];
+  logic [WB_ENTRIES-1:0] owed;
+
+  always_comb begin
+    for (int w = 0; w < WB_ENTRIES; w++) begin
+      owed[w] = bnc_rrt.valid_q[WbBase+w] && bnc_rrt.view.wb_cmp_q[WbBase+w];
+    end
+  end
+
+  for (genvar w = 0; w < WB_ENTRIES; w++) begin : g_wb_cmp
+    logic [WbPassW-1:0] passed_q;
+    logic               handed;
+    logic               older_waits;
+
+    assign handed = bnc_rrt.cmp_fire && bnc_rrt.ev.cmp_onehot[WbBase+w];
+
+    always_comb begin
+      older_waits = 1'b0;
+      for (int v = 0; v < WB_ENTRIES; v++) begin
+        if ((v != w) && owed[v] && (owed_age_q[v] > owed_age_q[w])) older_waits = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !owed[w]) begin
+        owed_age_q[w] <= '0;
+        passed_q <= '0;
+      end else begin
+        if (owed_age_q[w] != '1) owed_age_q[w] <= owed_age_q[w] + 1'b1;
+        if (bnc_rrt.cmp_fire && !handed && (passed_q != WbPassW'(WbCmpPasses + 1)))
+          passed_q <= passed_q + 1'b1;
+      end
+    end
+
+    // The Cmp of a WbMtoI or Evict is owed from the cycle after its entry
+    // opens, whatever the entry's state
+    a_wb_cmp_at_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !bnc_rrt.valid_q[WbBase+w] ##1
+        bnc_rrt.valid_q[WbBase+w] && (bnc_rrt.u_table.kind_q[WbBase+w] inside {KIND_WB, KIND_EVICT})
+        |-> bnc_rrt.view.wb_cmp_q[WbBase+w]);
+
+    a_wb_cmp_oldest :
+    assert property (@(posedge clk) disable iff (!rst_n) handed |-> !older_waits)
+    else $error("writeback Cmp of slot %0d handed over before an older one", w);
+
+    a_wb_cmp_passes :
+    assert property (@(posedge clk) disable iff (!rst_n) passed_q <= WbPassW'(WbCmpPasses))
+    else $error("writeback Cmp of slot %0d passed over by %0d completions", w, passed_q);
+
+    // A WbMtoI's data stays in its entry until the check has decided where
+    // it goes, because the socket holds no copy once it has the Cmp
+    a_wb_data_in_check :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bnc_rrt.valid_q[WbBase+w] && (bnc_rrt.u_table.kind_q[WbBase+w] == KIND_WB) &&
+        (bnc_rrt.state_q[WbBase+w] inside {ST_WAIT, ST_WB_CHECK})
+        |-> bnc_rrt.buf_held_q[WbBase+w]);
+  end
+
+  // At most one writeback entry joins the Cmp queue per cycle, and it has room
+  a_wb_cmp_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(bnc_rrt.u_cmp.wb_push_vec) &&
+      (!bnc_rrt.u_cmp.wb_push || bnc_rrt.u_cmp.wb_queue_ready));
+
+  // A read completion ready to go is passed over by at most WB_CMP_STREAK
+  // writeback Cmps in a row
+  localparam int unsigned StreakW = $clog2(WB_CMP_STREAK + 2);
+  logic [StreakW-1:0] read_passed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !bnc_rrt.u_cmp.req_go || bnc_rrt.u_cmp.take_req) begin
+      read_passed_q <= '0;
+    end else if (bnc_rrt.u_cmp.take_wb && (read_passed_q != StreakW'(WB_CMP_STREAK + 1))) begin
+      read_passed_q <= read_passed_q + 1'b1;
+    end
+  end
+
+  a_read_cmp_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) read_passed_q <= StreakW'(WB_CMP_STREAK));
+
+  // A forward that meets a writeback entry before its check is answered is
+  // retried, since the entry may hold the only copy of the line
+  a_forward_waits_for_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_rrt.u_res.res_probe && !bnc_rrt.u_res.probe_is_inv && bnc_rrt.u_res.wb_checking &&
+      !bnc_rrt.u_res.wb_serves
+      |-> int'(bnc_rrt.u_res.probe_res) == 4);
 
   // Every merged read waits in exactly one list. A waiting slot is the head
   // of one entry's list or follows exactly one waiting slot that is not a
@@ -439,12 +536,24 @@ module bnc_rrt_chk
   cp_forward_parked :
   cover property (@(posedge clk) disable iff (!rst_n) |(park_before & ~bnc_rrt.park_q));
 
+  // Note a shared grant offered in S, which an Inv may turn into I
+  logic offered_shared_q;
+  logic fired_q;
+
+  always_ff @(posedge clk) begin
+    fired_q <= rst_n && bnc_rrt.cmp_fire;
+    if (!rst_n || bnc_rrt.cmp_fire || (bnc_rrt.cmp.valid && bnc_rrt.cmp.ready)) begin
+      offered_shared_q <= 1'b0;
+    end else if (fired_q) begin
+      offered_shared_q <= bnc_rrt.cmp.state == MESI_S;
+    end
+  end
+
   cp_use_once_grant :
   cover property (@(posedge clk) disable iff (!rst_n)
       bnc_rrt.cmp.valid && bnc_rrt.cmp.ready && (bnc_rrt.cmp.state == MESI_I) &&
       bnc_rrt.inv_q[bnc_rrt.u_cmp.cmp_idx_q] &&
-      (bnc_rrt.op_q[bnc_rrt.u_cmp.cmp_idx_q] == REQ_RD_SHARED) &&
-      (bnc_rrt.u_cmp.cmp_state_q != MESI_I));
+      (bnc_rrt.op_q[bnc_rrt.u_cmp.cmp_idx_q] == REQ_RD_SHARED) && offered_shared_q);
 
   cp_stale_wback :
   cover property (@(posedge clk) disable iff (!rst_n)

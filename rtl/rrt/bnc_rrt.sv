@@ -446,6 +446,11 @@ module bnc_rrt
   // Socket completions and merged reads
   assign entry_freed = bubble_free ? bubble_onehot : '0;
 
+  // Entries an Inv marks this cycle, for the offered completion
+  logic [Entries-1:0] inv_marks;
+
+  assign inv_marks = (ev.res_probe && ev.probe_inv) ? ev.req_chain : '0;
+
   bnc_rrt_cmp #(
       .ENTRIES(Entries),
       .IDX_W  (IdxW)
@@ -460,6 +465,7 @@ module bnc_rrt
       .entry_freed   (entry_freed),
       .recall_sent   (probe.recall_sent_valid),
       .recall_tag    (probe.recall_sent_tag),
+      .inv_marks     (inv_marks),
       .cmp           (cmp),
       .cmp_fire      (cmp_fire),
       .cmp_onehot    (ev.cmp_onehot),

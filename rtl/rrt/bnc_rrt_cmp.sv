@@ -20,6 +20,8 @@ module bnc_rrt_cmp
     // Recall snoop handed to the link agent by the snoop engine
     input  logic                                 recall_sent,
     input  sl_tag_t                              recall_tag,
+    // Entries an Inv marks this cycle
+    input  logic                  [ ENTRIES-1:0] inv_marks,
     // Link agent
            bnc_scmp_if.src                       cmp,
     // Events for the entries
@@ -34,6 +36,7 @@ module bnc_rrt_cmp
   localparam int unsigned Entries = ENTRIES;
   localparam int unsigned WbBase = ENTRIES - WB_ENTRIES;
   localparam int unsigned CmpSlotW = $clog2(CMP_SLOTS);
+  localparam int unsigned WbIdxW = $clog2(WB_ENTRIES);
 
   typedef logic [IDX_W-1:0] idx_t;
 
@@ -46,6 +49,8 @@ module bnc_rrt_cmp
   // ---------------------------------------------------------------------
 
   logic    [CMP_SLOTS-1:0] slot_valid_q;
+  logic    [CMP_SLOTS-1:0] slot_valid_next;
+  logic    [ CmpSlotW : 0] slot_count_q;
   sl_tag_t                 slot_tag_q       [CMP_SLOTS];
   idx_t                    slot_idx_q       [CMP_SLOTS];
   logic    [CMP_SLOTS-1:0] slot_free_onehot;
@@ -59,7 +64,7 @@ module bnc_rrt_cmp
   logic    [  Entries-1:0] want_cmp;
   logic                    cmp_data;
   idx_t                    cmp_idx_q;
-  mesi_e                   cmp_state_q;
+  logic                    cmp_shared_q;
 
   bnc_ffs #(
       .N(CMP_SLOTS)
@@ -70,14 +75,12 @@ module bnc_rrt_cmp
       .index  (slot_free_index)
   );
 
+  // Request entries with a completion or a merged read to hand over
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      want_cmp[e] = view.valid_q[e] &&
-          (((view.state_q[e] == ST_CMP) && (!view.own_done_q[e] || view.wl_any_q[e]) &&
-            !(view.cmp_last[e] && view.buf_held_q[e] && (view.cmp_out_q[e] != '0))) ||
-           (view.wb_cmp_q[e] &&
-            (view.state_q[e] inside {ST_WAIT, ST_EVICT, ST_WB_PUTM, ST_WB_ACK, ST_WB_SERVE, ST_WB_HOLD,
-                                 ST_WB_END})));
+      want_cmp[e] = view.valid_q[e] && (view.state_q[e] == ST_CMP) &&
+          (!view.own_done_q[e] || view.wl_any_q[e]) &&
+          !(view.cmp_last[e] && view.buf_held_q[e] && (view.cmp_out_q[e] != '0));
     end
   end
 
@@ -92,6 +95,8 @@ module bnc_rrt_cmp
   logic cmp_pick_valid_q;
   idx_t cmp_pick_q;
   line_addr_t cmp_pick_line_q;
+  logic take_req;
+  logic take_wb;
 
   bnc_ffs #(
       .N(Entries)
@@ -106,21 +111,80 @@ module bnc_rrt_cmp
     if (!rst_n) begin
       cmp_pick_valid_q <= 1'b0;
       cmp_pick_q       <= '0;
-    end else if (!cmp_found || cmp_fire) begin
+    end else if (!cmp_found || take_req) begin
       cmp_pick_valid_q <= cmp_cand_found;
       cmp_pick_q       <= cmp_cand_idx;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!cmp_found || cmp_fire) begin
+    if (!cmp_found || take_req) begin
       cmp_pick_line_q <= view.line_q[cmp_cand_idx];
     end
   end
 
-  assign cmp_idx = cmp_pick_q;
   assign cmp_found = cmp_pick_valid_q && want_cmp[cmp_pick_q];
-  assign cmp_onehot = cmp_found ? (Entries'(1) << cmp_pick_q) : '0;
+
+  // Queue writeback entries for their Cmp in the order they open. Each
+  // writeback entry owes one Cmp from its opening, and at most one opens per
+  // cycle, so the queue head is always the oldest Cmp owed.
+  logic [WB_ENTRIES-1:0] wb_queued_q;
+  logic [WB_ENTRIES-1:0] wb_push_vec;
+  logic                  wb_push;
+  // The push uses the index only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [WB_ENTRIES-1:0] wb_push_onehot;
+  logic                  wb_queue_ready;
+  logic [    WbIdxW : 0] wb_queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [    WbIdxW-1:0] wb_push_slot;
+  logic                  wb_head_valid;
+  logic [    WbIdxW-1:0] wb_head;
+  logic                  wb_pop;
+
+  always_comb begin
+    for (int w = 0; w < WB_ENTRIES; w++) begin
+      wb_push_vec[w] = view.valid_q[WbBase+w] && view.wb_cmp_q[WbBase+w] && !wb_queued_q[w];
+    end
+  end
+
+  bnc_ffs #(
+      .N(WB_ENTRIES)
+  ) u_wb_push (
+      .request(wb_push_vec),
+      .found  (wb_push),
+      .onehot (wb_push_onehot),
+      .index  (wb_push_slot)
+  );
+
+  bnc_fifo #(
+      .WIDTH(WbIdxW),
+      .DEPTH(WB_ENTRIES)
+  ) u_wb_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wb_push),
+      .in_ready (wb_queue_ready),
+      .in_data  (wb_push_slot),
+      .out_valid(wb_head_valid),
+      .out_ready(wb_pop),
+      .out_data (wb_head),
+      .count    (wb_queue_count)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_queued_q <= '0;
+    end else begin
+      for (int w = 0; w < WB_ENTRIES; w++) begin
+        if (wb_pop && (wb_head == WbIdxW'(w))) begin
+          wb_queued_q[w] <= 1'b0;
+        end else if (wb_push && (wb_push_slot == WbIdxW'(w))) begin
+          wb_queued_q[w] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // Hold a grant of a line from the snoop engine's intake of a recall of
   // that line until the recall's snoop has gone to the link agent. The
@@ -153,11 +217,40 @@ module bnc_rrt_cmp
     end
   end
 
-  assign recall_hold = (view.state_q[cmp_idx] == ST_CMP) && (|recall_open);
+  assign recall_hold = |recall_open;
 
-  assign cmp_fire = cmp_found && slot_free_found && (!cmp_valid_q || cmp.ready) && !recall_hold;
-  assign cmp_is_owner = (view.state_q[cmp_idx] != ST_CMP) || !view.own_done_q[cmp_idx];
-  assign cmp_data = (view.state_q[cmp_idx] == ST_CMP) && view.buf_held_q[cmp_idx] && !view.error_q[cmp_idx];
+  // Choose between the two kinds. A writeback Cmp is the first response to
+  // its request and goes first, but a read completion that has waited behind
+  // WB_CMP_STREAK of them in a row takes the next turn. Read completions
+  // leave WB_CMP_SLOTS slots free for the writeback Cmps, because reads
+  // with data can hold every slot while they wait for DAT credit.
+  localparam int unsigned StreakW = $clog2(WB_CMP_STREAK + 1);
+
+  logic               port_free;
+  logic               req_go;
+  logic               wb_go;
+  logic [StreakW-1:0] streak_q;
+
+  assign port_free = !cmp_valid_q || cmp.ready;
+  assign req_go = cmp_found && !recall_hold && (slot_count_q < (CmpSlotW + 1)'(CMP_SLOTS - WB_CMP_SLOTS));
+  assign wb_go = wb_head_valid && slot_free_found;
+  assign take_req = port_free && req_go && (!wb_go || (streak_q == StreakW'(WB_CMP_STREAK)));
+  assign take_wb = port_free && wb_go && !take_req;
+  assign wb_pop = take_wb;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !cmp_found || take_req) begin
+      streak_q <= '0;
+    end else if (take_wb && (streak_q != StreakW'(WB_CMP_STREAK))) begin
+      streak_q <= streak_q + 1'b1;
+    end
+  end
+
+  assign cmp_fire = take_req || take_wb;
+  assign cmp_idx = take_wb ? (idx_t'(WbBase) + idx_t'(wb_head)) : cmp_pick_q;
+  assign cmp_onehot = cmp_fire ? (Entries'(1) << cmp_idx) : '0;
+  assign cmp_is_owner = take_wb || !view.own_done_q[cmp_idx];
+  assign cmp_data = take_req && view.buf_held_q[cmp_idx] && !view.error_q[cmp_idx];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -169,29 +262,37 @@ module bnc_rrt_cmp
     end
   end
 
+  // Turn an offered shared grant into a use-once grant when an Inv marks its
+  // entry, in the cycle of the mark, so the offered state comes from a flop
+  logic mark_at_fire;
+  logic mark_held;
+
+  assign mark_at_fire = inv_marks[cmp_idx] && take_req && (view.op_q[cmp_idx] == REQ_RD_SHARED);
+  assign mark_held = cmp_valid_q && cmp_shared_q && inv_marks[cmp_idx_q];
+
   always_ff @(posedge clk) begin
     if (cmp_fire) begin
       cmp.tag <= cmp_is_owner ? view.tag_q[cmp_idx] : waiter_tag_q[view.wl_head_q[cmp_idx]];
       cmp.addr <= pa_of(view.line_q[cmp_idx]);
-      cmp.error <= (view.state_q[cmp_idx] == ST_CMP) && view.error_q[cmp_idx];
+      cmp.error <= take_req && view.error_q[cmp_idx];
       cmp.has_data <= cmp_data;
       cmp.buffer <= view.buffer_q[cmp_idx];
       cmp.buffer_class <= LB_CLS_RRT;
       cmp.keep_buffer <= cmp_data && !view.cmp_last[cmp_idx];
       cmp_idx_q <= cmp_idx;
-      if ((view.state_q[cmp_idx] != ST_CMP) || view.final_invalid[cmp_idx] ||
-          view.error_q[cmp_idx]) begin
-        cmp_state_q <= MESI_I;
+      cmp_shared_q <= take_req && (view.op_q[cmp_idx] == REQ_RD_SHARED);
+      if (take_wb || view.final_invalid[cmp_idx] || view.error_q[cmp_idx] || mark_at_fire) begin
+        cmp.state <= MESI_I;
       end else begin
-        cmp_state_q <= view.grant_m_q[cmp_idx] ? MESI_M : MESI_S;
+        cmp.state <= view.grant_m_q[cmp_idx] ? MESI_M : MESI_S;
       end
+    end else if (mark_held) begin
+      cmp.state <= MESI_I;
     end
   end
 
-  // An Inv that reaches a waiting completion turns it into a use-once grant
   assign cmp.valid = cmp_valid_q;
-  assign held_vec = cmp_valid_q ? (Entries'(1) << cmp_idx_q) : '0;
-  assign cmp.state = (view.inv_q[cmp_idx_q] && (view.op_q[cmp_idx_q] == REQ_RD_SHARED)) ? MESI_I : cmp_state_q;
+  assign held_vec  = cmp_valid_q ? (Entries'(1) << cmp_idx_q) : '0;
 
   // Track completions until the link agent reports them sent. A request
   // entry can be freed while its last response still waits in the link
@@ -206,13 +307,16 @@ module bnc_rrt_cmp
         sent_vec[slot_idx_q[s]] = 1'b1;
       end
     end
+    slot_valid_next = (slot_valid_q & ~slot_sent & ~slot_dropped) | (cmp_fire ? slot_free_onehot : '0);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_valid_q <= '0;
+      slot_count_q <= '0;
     end else begin
-      slot_valid_q <= (slot_valid_q & ~slot_sent & ~slot_dropped) | (cmp_fire ? slot_free_onehot : '0);
+      slot_valid_q <= slot_valid_next;
+      slot_count_q <= (CmpSlotW + 1)'($countones(slot_valid_next));
     end
   end
 

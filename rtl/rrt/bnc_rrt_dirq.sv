@@ -361,8 +361,8 @@ module bnc_rrt_dirq
 
   assign bubble_work = |(want_bubble_update | want_bubble_free | want_bubble_rld);
 
-  // Writeback checks go ahead of every other bubble work, because the
-  // WbMtoI's completion follows its check and has the first-response bound.
+  // Writeback checks go ahead of every other bubble work, because a forward
+  // that meets a writeback entry is retried until its check is answered.
   // There are at most WB_ENTRIES of them and each is issued once, so the
   // request entries' work behind them still drains.
   logic [WB_ENTRIES-1:0] want_check;

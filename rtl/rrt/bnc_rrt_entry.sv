@@ -188,7 +188,8 @@ module bnc_rrt_entry
       follow_data_q <= open_data.follow_data;
       rc_data_q     <= 1'b0;
       rc_dropped_q  <= 1'b0;
-      wb_cmp_q      <= open_data.wb_cmp;
+      // A WbMtoI or Evict is completed as soon as its entry opens
+      wb_cmp_q      <= open_data.wb_cmp || (open_data.kind inside {KIND_WB, KIND_EVICT});
       lent_q        <= 1'b0;
       updated_q     <= 1'b0;
       age_q         <= '0;
@@ -258,13 +259,7 @@ module bnc_rrt_entry
           rld_todo_q <= 1'b1;
           case (kind_q)
             KIND_WB: state_q <= ST_WB_CHECK;
-            KIND_EVICT: begin
-              state_q <= ST_EVICT;
-              // An Evict behind a recall was completed when it opened
-              if (!follow_q) begin
-                wb_cmp_q <= 1'b1;
-              end
-            end
+            KIND_EVICT: state_q <= ST_EVICT;
             default: state_q <= ST_SEND;
           endcase
         end
@@ -292,13 +287,12 @@ module bnc_rrt_entry
             end
           end
           // A miss is held like a mark until a victim in flight has had the
-          // chance to flag the entry. A held writeback is completed at once
-          // and keeps its data, which serves the forward if the completion
-          // overtakes the snoop. A way left at I by a snoop counts as a miss
-          // unless an entry ahead granted the line, because the socket's
-          // data answer to that snoop already took this writeback's data.
+          // chance to flag the entry. A held writeback keeps its data, which
+          // serves the forward if the completion overtook the snoop. A way
+          // left at I by a snoop counts as a miss unless an entry ahead
+          // granted the line, because the socket's data answer to that snoop
+          // already took this writeback's data.
           CTX_WB_CHECK: begin
-            wb_cmp_q <= 1'b1;
             if (victimized_q || (!rr_marked && (rr_unknown || (rr_hit && (!rr_empty || held_q))))) begin
               state_q    <= ST_WB_PUTM;
               rld_todo_q <= !victimized_q;
@@ -404,7 +398,7 @@ module bnc_rrt_entry
         rc_data_q <= rc_rsp_data;
       end
       if (follow_set) begin
-        follow_data_q  <= follow_set_data;
+        follow_data_q <= follow_set_data;
       end
 
       // Buffer returned to the pool

@@ -14,6 +14,11 @@ package bnc_rrt_pkg;
   localparam int unsigned CMP_SLOTS = 16;
   localparam int unsigned CMP_OUT_W = 6;
 
+  // Writeback Cmps handed over before a waiting read completion takes a
+  // turn, and completion slots that read completions leave to them
+  localparam int unsigned WB_CMP_STREAK = 4;
+  localparam int unsigned WB_CMP_SLOTS = 2;
+
   // Early lookups between the request queue and the tracker
   localparam int unsigned LOOK_SLOTS = 4;
   localparam int unsigned LOOK_W = $clog2(LOOK_SLOTS);

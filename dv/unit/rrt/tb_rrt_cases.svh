@@ -2431,6 +2431,123 @@ task automatic case_check_behind_updates();
   wait_idle(2000);
 endtask
 
+// The directory port is held while the socket writes a line back, so the
+// writeback check cannot be answered. The WbMtoI's Cmp must still meet the
+// bound. The socket then reads the line again and a forward for the line
+// arrives, both while the check is held. The read waits behind the
+// writeback, and the forward is retried and then served from its data.
+task automatic case_wb_cmp_before_check();
+  sl_tag_t wb_tag;
+  sl_tag_t rd_tag;
+  cmp_rec_t c;
+  pkt_t put;
+  pkt_t rd;
+  logic [2:0] result;
+  lb_id_t buffer;
+  int start;
+  bit done;
+  $display("case wb-cmp-before-check: a WbMtoI completed while its check is held");
+  establish(0, SL_RD_OWN);
+  wait_cycles(40);
+  auto_home = 0;
+  rld_stall = 1;
+  wb_tag = new_tag();
+  start = cycle;
+  sock_issue(SL_WB_MTOI, 0, wb_tag);
+  bound_cmp(wb_tag, start, "WbMtoI", done);
+  if (!done) begin
+    wait_cycles(200 - SL_FIRST_RSP_BOUND);
+    rld_stall = 0;
+    wait_cmp(wb_tag, c, 1000);
+    fail($sformatf("WbMtoI completed %0d cycles after it was queued, bound %0d", cycle - start,
+                   SL_FIRST_RSP_BOUND));
+  end
+  wait_cmp(wb_tag, c);
+
+  // Read the line again and send a forward while the check is held
+  rd_tag = new_tag();
+  sock_issue(SL_RD_SHARED, 0, rd_tag);
+  wait_cycles(10);
+  send_probe(F_FWD_RD_OWN, 0, result, buffer);
+  expect_result(result, PROBE_RETRY, "forward that meets a writeback under check");
+  wait_cycles(30);
+  if (pkt_seen(0)) fail("wb-cmp-before-check: packet sent for the line while its check is held");
+
+  // The check finds the line in M, so the data goes home, and the home,
+  // which forwarded the line, answers stale
+  rld_stall = 0;
+  wait_pkt(F_PUTM, 0, put);
+  respond(F_WB_ACK, put, 0, 1);
+  forever begin
+    send_probe(F_FWD_RD_OWN, 0, result, buffer);
+    if (result != PROBE_RETRY) break;
+    wait_cycles(8);
+  end
+  expect_result(result, PROBE_WRITEBACK, "forward after the check");
+  if (buffer != put.buffer) fail("wb-cmp-before-check: forward served from another buffer");
+  expect_quiet(0, 30, "read before the forward is served");
+  mem_version[0] = next_version++;
+  min_version[0] = mem_version[0];
+  pulse_served(0);
+  putm_open[0] = 1'b0;
+  wait_pkt(F_RD_SHARED, 0, rd);
+  respond(F_DATA_S, rd);
+  wait_cmp(rd_tag, c);
+  if (c.state != MESI_S) fail("wb-cmp-before-check: read after the writeback not granted S");
+endtask
+
+// Twenty reads of four lines complete with data while the link agent sends
+// nothing, as with no DAT credit, so their completions hold the completion
+// slots. A WbMtoI then arrives, and its Cmp must be handed over within the
+// edges that the link agent's own bound leaves of SL_FIRST_RSP_BOUND.
+task automatic case_wb_cmp_behind_reads();
+  localparam int HandOverBound = SL_FIRST_RSP_BOUND - 55;
+  sl_tag_t tags[20];
+  pkt_t p[4];
+  sl_tag_t tag;
+  cmp_rec_t c;
+  pkt_t put;
+  int taken;
+  int handed;
+  $display("case wb-cmp-behind-reads: a WbMtoI while read completions hold the completion slots");
+  establish(0, SL_RD_OWN);
+  wait_cycles(40);
+  auto_home = 0;
+  req_steady = 1;
+  for (int i = 0; i < 20; i++) begin
+    tags[i] = new_tag();
+    sock_issue(SL_RD_SHARED, 1 + i % 4, tags[i]);
+  end
+  for (int i = 0; i < 4; i++) wait_pkt(F_RD_SHARED, 1 + i, p[i]);
+  wait_cycles(20);
+  sent_hold = 1;
+  for (int i = 0; i < 4; i++) respond(F_DATA_S, p[i]);
+  wait_cycles(100);
+  $display("  %0d read completions handed over with none sent", cmp_pending.size());
+
+  tag = new_tag();
+  sock_issue(SL_WB_MTOI, 0, tag);
+  taken = -1;
+  handed = -1;
+  for (int n = 0; (n < 200) && (handed < 0); n++) begin
+    @(negedge clk);
+    if (req.valid && req.ready && (req.tag == tag)) taken = cycle;
+    if ((taken >= 0) && cmp.valid && cmp.ready && (cmp.tag == tag)) handed = cycle;
+  end
+  sent_hold = 0;
+  if (taken < 0) fail("wb-cmp-behind-reads: WbMtoI not taken");
+  if ((handed < 0) || (handed - taken > HandOverBound))
+    fail($sformatf("WbMtoI Cmp handed over %0d cycles after the tracker took it, bound %0d",
+                   (handed < 0) ? -1 : handed - taken, HandOverBound));
+  $display("  WbMtoI Cmp handed over %0d cycles after the tracker took it", handed - taken);
+  wait_cmp(tag, c);
+  for (int i = 0; i < 20; i++) wait_cmp(tags[i], c);
+  wait_pkt(F_PUTM, 0, put);
+  respond(F_WB_ACK, put);
+  req_steady = 0;
+  wait_idle(2000);
+endtask
+
 task automatic case_free_before_sent();
   sl_tag_t tags[RRT_ENTRIES];
   sl_tag_t extra;
@@ -2667,6 +2784,12 @@ initial begin
     check_drained();
   end else if (test_name == "rrt_check_bound") begin
     case_check_behind_updates();
+    check_drained();
+  end else if (test_name == "rrt_wb_cmp_first") begin
+    case_wb_cmp_before_check();
+    check_drained();
+    reset_all();
+    case_wb_cmp_behind_reads();
     check_drained();
   end else begin
     automatic int seeds[$] = '{1, 7, 23};
