@@ -282,6 +282,17 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        ``SL_FIRST_RSP_BOUND`` cycles of being queued while the fifteen
        entries update the RLD.
      - written
+   * - ``rrt_wb_cmp_first``
+     - A WbMtoI of a line held in M arrives while the RLD port is held,
+       and must be completed within ``SL_FIRST_RSP_BOUND`` cycles.
+       A RdShared of the line and a FwdRdOwn then arrive while the check
+       is held. The read must send nothing and the forward must be retried
+       until the check is answered, and then served from the writeback's
+       buffer, after which the read goes to the home. In a second case
+       twenty RdShared of four lines complete with data while the link
+       agent sends nothing, and a WbMtoI's Cmp must then be handed over
+       within 9 cycles of the RRT taking the request.
+     - written
    * - ``rrt_random``, ``rrt_random_128``
      - Random socket requests over lines in a few sets, with random home
        answers, Invs and forwards, at ``RRT_ENTRIES`` 16 and 128. Half of
