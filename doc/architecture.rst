@@ -2144,8 +2144,8 @@ passed over by at most the 15 writeback Cmps owed before it and one read
 completion for every four of them, plus one, 19 hand-overs in all, and
 ``bnc_rrt_chk`` asserts this bound, the age order and the turn of a waiting
 read completion. Each hand-over also waits for the link agent's ready and a
-free slot. An idle RRT offers a WbMtoI's Cmp three cycles after it takes
-the request. The offered completion, its state included, comes from
+free slot. By reasoning, an idle RRT offers a WbMtoI's Cmp three cycles
+after it takes the request. The offered completion, its state included, comes from
 registers. An Inv that marks the entry of an offered shared grant changes
 that register to I at the end of the cycle of the mark.
 
