@@ -85,6 +85,7 @@ rtl/exd/bnc_exd.sv
 // Home tracker
 rtl/ht/bnc_ht_pkg.sv
 rtl/ht/bnc_ht_pick.sv
+rtl/ht/bnc_ht_pick_launch.sv
 rtl/ht/bnc_ht_cam.sv
 rtl/ht/bnc_ht_decide.sv
 rtl/ht/bnc_ht_entry_if.sv

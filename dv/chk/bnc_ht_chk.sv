@@ -560,6 +560,32 @@ module bnc_ht_chk
       bnc_ht.u_work.u_send.reserve_sent_valid && bnc_ht.u_work.u_send.reserve_valid |->
       bnc_ht.u_work.u_send.reserve_sent_index != bnc_ht.u_work.u_send.reserve_index);
 
+  // Claim no entry whose reservation is answered now, because the grant
+  // check leaves out the writes of a claim
+  reserve_answer_not_claimed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_ht.ev.reserve_valid |-> !bnc_ht.u_intake.claim_vec[bnc_ht.ev.reserve_index]);
+
+  // Keep the launched picks' flags equal to their entries' requests
+  sock_pick_asks_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_ht.u_work.u_send.u_sock_pick.ask_q ==
+      bnc_ht.u_work.u_send.want_sock[bnc_ht.u_work.u_send.sock_index]);
+
+  sock_pick_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_ht.u_work.u_send.sock_pick_write == bnc_ht.ent.want_sock_write[bnc_ht.u_work.u_send.sock_index]);
+
+  snp_pick_asks_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_ht.u_work.u_send.u_snp_pick.ask_q ==
+      bnc_ht.u_work.u_send.want_snp[bnc_ht.u_work.u_send.snp_index]);
+
+  // Offer a socket write only while its entry still wants it
+  sock_write_wanted_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sock_req_valid && sock_req_has_data |-> bnc_ht.ent.want_sock_write[sock_req_tag[IndexW-1:0]]);
+
 endmodule
 
 

@@ -112,6 +112,11 @@ interface bnc_ht_entry_if
   logic       [  ENTRIES-1:0] want_decide;
   logic       [  ENTRIES-1:0] want_evict;
 
+  // Next requests of the launched picks
+  logic       [  ENTRIES-1:0] want_sock_next;
+  logic       [  ENTRIES-1:0] want_sock_write_next;
+  logic       [  ENTRIES-1:0] want_snp_next;
+
   // Entry chain and phase
   modport chain(
       output valid,
@@ -248,7 +253,10 @@ interface bnc_ht_entry_if
       output want_free,
       output want_release,
       output want_decide,
-      output want_evict
+      output want_evict,
+      output want_sock_next,
+      output want_sock_write_next,
+      output want_snp_next
   );
 
   modport intake(
@@ -335,7 +343,10 @@ interface bnc_ht_entry_if
       input want_free,
       input want_release,
       input want_decide,
-      input want_evict
+      input want_evict,
+      input want_sock_next,
+      input want_sock_write_next,
+      input want_snp_next
   );
 
 endinterface

@@ -150,6 +150,22 @@ module bnc_ht_fields
   assign decide_spare = !ev.plan.need_buffer && decide_buffer_held &&
       kind_q[ev.decide_index] inside {HK_RD_SHARED, HK_RD_OWN, HK_UPGRADE};
 
+  // Need of the entry that a reservation answer reaches, after this
+  // cycle's link and decision. A new line or victim claims a free entry,
+  // which has no reservation under way, so those writes are left out to
+  // keep the fabric request off the cancel path.
+  logic reserve_kept;
+
+  always_comb begin
+    reserve_kept = need_reserve_q[ev.reserve_index];
+    if (ev.lnk_valid && !ev.lnk_victim && ev.lnk_index == ev.reserve_index) begin
+      reserve_kept = early_read && need_reserve_q[ev.reserve_index];
+    end
+    if (ev.decide_valid && ev.decide_index == ev.reserve_index) begin
+      reserve_kept = decide_need_reserve;
+    end
+  end
+
   // First Inv target of a decision, kept in fwd_dst
   logic       decide_inv_found;
   node_t      decide_inv_first;
@@ -444,7 +460,7 @@ module bnc_ht_fields
     // A grant answers a request of two cycles ago. Give it back if the
     // entry's decision has dropped the need for it since.
     if (ev.reserve_valid && ev.reserve_grant) begin
-      if (!need_reserve_d[ev.reserve_index]) begin
+      if (!reserve_kept) begin
         cancel_pend_d[ev.reserve_index] = 1'b1;
       end
       need_reserve_d[ev.reserve_index] = 1'b0;

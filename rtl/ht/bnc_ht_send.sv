@@ -17,10 +17,14 @@ module bnc_ht_send
     input logic [ENTRIES-1:0] want_free,
     input logic [ENTRIES-1:0] want_cancel,
     input logic [ENTRIES-1:0] want_sock,
-    input logic [ENTRIES-1:0] want_sock_write,
     input logic [ENTRIES-1:0] want_snp,
     input logic [ENTRIES-1:0] want_rsp,
     input logic [ENTRIES-1:0] want_fwd,
+
+    // Requests of the next cycle for the launched picks
+    input logic [ENTRIES-1:0] want_sock_next,
+    input logic [ENTRIES-1:0] want_sock_write_next,
+    input logic [ENTRIES-1:0] want_snp_next,
 
     // Entries known to ask next
     input logic              buffer_load_valid,
@@ -213,38 +217,35 @@ module bnc_ht_send
   assign sock_next_valid = buffer_to_sock || sock_load_valid;
   assign sock_next_index = buffer_to_sock ? buffer_index : sock_load_index;
 
-  logic               sock_pick_valid;
-  logic               sock_write;
-  logic               sock_pick_write;
-  logic               sock_held;
-  logic [ENTRIES-1:0] sock_select;
+  logic sock_pick_valid;
+  logic sock_write;
+  logic sock_pick_write;
+  logic sock_held;
 
-  bnc_ht_pick #(
+  // The pick keeps in flops whether its entry still asks and whether it
+  // asks for a write, so the port valid is a few gates from flops
+  bnc_ht_pick_launch #(
       .N(ENTRIES)
   ) u_sock_pick (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .request   (want_sock),
-      .accept    (sock.req_ready || sock_held),
-      .load_valid(sock_next_valid),
-      .load_index(sock_next_index),
-      .valid     (sock_pick_valid),
-      .index     (sock_index)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (want_sock),
+      .request_next(want_sock_next),
+      .mark_next   (want_sock_write_next),
+      .marked      (sock_pick_write),
+      .accept      (sock.req_ready || sock_held),
+      .load_valid  (sock_next_valid),
+      .load_index  (sock_next_index),
+      .valid       (sock_pick_valid),
+      .index       (sock_index)
   );
 
   // Hold a picked write back for a socket snoop, and pass it over so that
-  // the pick moves on. The block is applied to the held pick and not to
-  // the request vector, to keep its fanout off the port. The arrival flag
-  // comes straight from the link agent's input flop and meets the pick's
-  // write flag in the last gates before the port.
-  always_comb begin
-    sock_select = '0;
-    sock_select[sock_index] = 1'b1;
-  end
-
-  assign sock_pick_write = |(sock_select & want_sock_write);
-  assign sock_write      = sock_op[sock_index] inside {SL_WB_MTOI, SL_WB_MTOS};
-  assign sock_held       = sock_pick_valid && sock_pick_write && (write_block || write_hold);
+  // the pick moves on. The arrival flag comes straight from the link
+  // agent's input flop and meets the pick's write flag in the last gates
+  // before the port.
+  assign sock_write = sock_op[sock_index] inside {SL_WB_MTOI, SL_WB_MTOS};
+  assign sock_held  = sock_pick_valid && sock_pick_write && (write_block || write_hold);
   assign sock_valid = sock_pick_valid && !sock_held;
 
   assign sock.req_valid    = sock_valid;
@@ -258,18 +259,22 @@ module bnc_ht_send
   // Socket snoop answers. A held-back answer is passed over like a held
   // write.
   logic snp_pick_valid;
+  logic snp_marked;
 
-  bnc_ht_pick #(
+  bnc_ht_pick_launch #(
       .N(ENTRIES)
   ) u_snp_pick (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .request   (want_snp),
-      .accept    (sock_snp.rsp_ready || answer_hold),
-      .load_valid(1'b0),
-      .load_index('0),
-      .valid     (snp_pick_valid),
-      .index     (snp_index)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (want_snp),
+      .request_next(want_snp_next),
+      .mark_next   ('0),
+      .marked      (snp_marked),
+      .accept      (sock_snp.rsp_ready || answer_hold),
+      .load_valid  (1'b0),
+      .load_index  ('0),
+      .valid       (snp_pick_valid),
+      .index       (snp_index)
   );
 
   assign snp_valid             = snp_pick_valid && !answer_hold;
@@ -428,7 +433,7 @@ module bnc_ht_send
   assign unused_ports = ^{sock.rsp_valid, sock.rsp_opcode, sock.rsp_tag, sock.rsp_state, sock.rsp_has_data,
                           sock.rsp_poison, sock.rsp_buffer, sock_snp.req_valid, sock_snp.req_opcode,
                           sock_snp.req_tag, sock_snp.req_addr, sock_snp.req_has_data, sock_snp.req_buffer,
-                          inv_found};
+                          inv_found, snp_marked};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

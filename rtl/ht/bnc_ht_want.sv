@@ -84,6 +84,10 @@ module bnc_ht_want
     end
   end
 
+  assign ent.want_sock_next       = sock_read_d | sock_write_d;
+  assign ent.want_sock_write_next = sock_write_d;
+  assign ent.want_snp_next        = snp_d;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ent.want_reserve    <= '0;
