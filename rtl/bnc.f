@@ -97,6 +97,7 @@ rtl/ht/bnc_ht_intake.sv
 rtl/ht/bnc_ht_work.sv
 rtl/ht/bnc_ht_table.sv
 rtl/ht/bnc_ht_fields.sv
+rtl/ht/bnc_ht_pending.sv
 rtl/ht/bnc_ht_want.sv
 rtl/ht/bnc_ht.sv
 

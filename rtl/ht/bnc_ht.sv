@@ -111,7 +111,7 @@ module bnc_ht
       .ent       (ent)
   );
 
-  // Entry fields
+  // Entry request and line fields
   bnc_ht_fields #(
       .ENTRIES(Entries)
   ) u_fields (
@@ -120,6 +120,16 @@ module bnc_ht
       .node_id(cfg.node_id),
       .ent    (ent),
       .ev     (ev)
+  );
+
+  // Entry work fields
+  bnc_ht_pending #(
+      .ENTRIES(Entries)
+  ) u_pending (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ent  (ent),
+      .ev   (ev)
   );
 
   // Configuration read only in part

@@ -9,23 +9,23 @@ interface bnc_ht_entry_if
 );
 
   logic       [  ENTRIES-1:0] valid;
-  ht_phase_e                  phase             [ENTRIES];
-  ht_kind_e                   kind              [ENTRIES];
-  node_t                      req_node          [ENTRIES];
-  txn_t                       req_txn           [ENTRIES];
-  sl_tag_t                    snp_tag           [ENTRIES];
-  lb_id_t                     buffer            [ENTRIES];
+  ht_phase_e                  phase                [ENTRIES];
+  ht_kind_e                   kind                 [ENTRIES];
+  node_t                      req_node             [ENTRIES];
+  txn_t                       req_txn              [ENTRIES];
+  sl_tag_t                    snp_tag              [ENTRIES];
+  lb_id_t                     buffer               [ENTRIES];
   logic       [  ENTRIES-1:0] buf_held;
   logic       [  ENTRIES-1:0] amap_wait;
   logic       [  ENTRIES-1:0] refused;
   logic       [  ENTRIES-1:0] linked;
   logic       [  ENTRIES-1:0] tail;
   logic       [  ENTRIES-1:0] next_valid;
-  logic       [   IndexW-1:0] next              [ENTRIES];
-  exd_state_t                 state             [ENTRIES];
+  logic       [   IndexW-1:0] next                 [ENTRIES];
+  exd_state_t                 state                [ENTRIES];
   logic       [  ENTRIES-1:0] state_known;
   logic       [  ENTRIES-1:0] has_way;
-  logic       [DIR_WAY_W-1:0] way               [ENTRIES];
+  logic       [DIR_WAY_W-1:0] way                  [ENTRIES];
   logic       [  ENTRIES-1:0] unknown;
   logic       [  ENTRIES-1:0] applied;
   logic       [  ENTRIES-1:0] own_answer;
@@ -39,34 +39,34 @@ interface bnc_ht_entry_if
   logic       [  ENTRIES-1:0] need_buffer;
   logic       [  ENTRIES-1:0] sock_pend;
   logic       [  ENTRIES-1:0] sock_wait;
-  sl_op_e                     sock_op           [ENTRIES];
+  sl_op_e                     sock_op              [ENTRIES];
   logic       [  ENTRIES-1:0] rsp_pend;
   logic       [  ENTRIES-1:0] rsp_data;
   logic       [  ENTRIES-1:0] rsp_stale;
-  fab_op_e                    rsp_op            [ENTRIES];
-  ack_cnt_t                   ack_cnt           [ENTRIES];
+  fab_op_e                    rsp_op               [ENTRIES];
+  ack_cnt_t                   ack_cnt              [ENTRIES];
   logic       [  ENTRIES-1:0] fwd_pend;
-  fab_op_e                    fwd_op            [ENTRIES];
-  node_t                      fwd_dst           [ENTRIES];
+  fab_op_e                    fwd_op               [ENTRIES];
+  node_t                      fwd_dst              [ENTRIES];
   logic       [  ENTRIES-1:0] to_home;
-  node_mask_t                 inv_mask          [ENTRIES];
-  ack_cnt_t                   acks_wait         [ENTRIES];
+  node_mask_t                 inv_mask             [ENTRIES];
+  ack_cnt_t                   acks_wait            [ENTRIES];
   logic       [  ENTRIES-1:0] data_wait;
   logic       [  ENTRIES-1:0] snp_pend;
-  mesi_e                      snp_state         [ENTRIES];
+  mesi_e                      snp_state            [ENTRIES];
   // The testbench's entry dump reads free_pend
   /* verilator lint_off UNUSEDSIGNAL */
   logic       [  ENTRIES-1:0] free_pend;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [  ENTRIES-1:0] snoop_behind;
   logic       [  ENTRIES-1:0] side;
-  logic       [   IndexW-1:0] host              [ENTRIES];
+  logic       [   IndexW-1:0] host                 [ENTRIES];
   logic       [  ENTRIES-1:0] pass_data;
   line_addr_t [  ENTRIES-1:0] lines;
 
   // Next state, read by the request flops
   logic       [  ENTRIES-1:0] valid_next;
-  ht_phase_e                  phase_next        [ENTRIES];
+  ht_phase_e                  phase_next           [ENTRIES];
   logic       [  ENTRIES-1:0] dir_wait_next;
   logic       [  ENTRIES-1:0] next_valid_next;
   logic       [  ENTRIES-1:0] need_reserve_next;
@@ -135,14 +135,12 @@ interface bnc_ht_entry_if
       input snoop_behind
   );
 
-  // Entry fields
+  // Entry request and line fields
   modport fields(
       output kind,
       output req_node,
       output req_txn,
       output snp_tag,
-      output buffer,
-      output buf_held,
       output amap_wait,
       output refused,
       output state,
@@ -155,6 +153,22 @@ interface bnc_ht_entry_if
       output update_sent,
       output dir_clean,
       output alloc_op,
+      output snoop_behind,
+      output side,
+      output snoop_behind_next,
+      output has_way_next,
+      output amap_wait_next,
+      output update_sent_next,
+      output update_wait_next,
+      output dir_clean_next,
+      output side_next,
+      output home_next
+  );
+
+  // Entry work fields
+  modport pending(
+      output buffer,
+      output buf_held,
       output need_reserve,
       output has_reserve,
       output cancel_pend,
@@ -177,8 +191,6 @@ interface bnc_ht_entry_if
       output snp_pend,
       output snp_state,
       output free_pend,
-      output snoop_behind,
-      output side,
       output pass_data,
       output need_reserve_next,
       output need_buffer_next,
@@ -187,7 +199,6 @@ interface bnc_ht_entry_if
       output sock_wait_next,
       output sock_write_next,
       output sock_read_next,
-      output snoop_behind_next,
       output rsp_pend_next,
       output rsp_early_next,
       output rsp_data_next,
@@ -199,13 +210,7 @@ interface bnc_ht_entry_if
       output data_wait_next,
       output buf_held_next,
       output free_pend_next,
-      output has_way_next,
-      output amap_wait_next,
-      output update_sent_next,
-      output update_wait_next,
-      output dir_clean_next,
-      output side_next,
-      output home_next
+      input kind
   );
 
   // Request flops

@@ -23,7 +23,7 @@ module bnc_ht_send
 
     // Requests of the next cycle for the launched picks
     input logic [ENTRIES-1:0] want_sock_next,
-    input logic [ENTRIES-1:0] want_sock_write_next,
+    input logic [ENTRIES-1:0] want_write_next,
     input logic [ENTRIES-1:0] want_snp_next,
 
     // Entries known to ask next
@@ -231,7 +231,7 @@ module bnc_ht_send
       .rst_n       (rst_n),
       .request     (want_sock),
       .request_next(want_sock_next),
-      .mark_next   (want_sock_write_next),
+      .mark_next   (want_write_next),
       .marked      (sock_pick_write),
       .accept      (sock.req_ready || sock_held),
       .load_valid  (sock_next_valid),
@@ -244,9 +244,9 @@ module bnc_ht_send
   // the pick moves on. The arrival flag comes straight from the link
   // agent's input flop and meets the pick's write flag in the last gates
   // before the port.
-  assign sock_write = sock_op[sock_index] inside {SL_WB_MTOI, SL_WB_MTOS};
-  assign sock_held  = sock_pick_valid && sock_pick_write && (write_block || write_hold);
-  assign sock_valid = sock_pick_valid && !sock_held;
+  assign sock_write        = sock_op[sock_index] inside {SL_WB_MTOI, SL_WB_MTOS};
+  assign sock_held         = sock_pick_valid && sock_pick_write && (write_block || write_hold);
+  assign sock_valid        = sock_pick_valid && !sock_held;
 
   assign sock.req_valid    = sock_valid;
   assign sock.req_opcode   = sock_op[sock_index];

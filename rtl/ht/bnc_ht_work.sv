@@ -276,7 +276,7 @@ module bnc_ht_work
       .want_rsp         (want_rsp),
       .want_fwd         (want_fwd),
       .want_sock_next   (ent.want_sock_next),
-      .want_sock_write_next(ent.want_sock_write_next),
+      .want_write_next  (ent.want_sock_write_next),
       .want_snp_next    (ent.want_snp_next),
       .buffer_load_valid(decide_buffer),
       .buffer_load_index(ev.decide_index),
