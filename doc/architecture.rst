@@ -225,8 +225,8 @@ and the pool captures the allocation request in its stash.
      - The link agent picks between the home tracker and the uncached path
        for the socket request channel in the cycle it packs the flit, so the
        ready follows the valid. A register on either side would add a cycle
-       to the home path. The valid leaves the tracker's held choice as an
-       AND-OR of registers.
+       to the home path. The valid leaves a flop of the tracker's held
+       choice through the write hold gates.
    * - ``bnc_ht`` to ``bnc_sla``, socket request fields and snoop answer
        fields
      - Captured
@@ -1920,7 +1920,9 @@ together with its own request.
        fabric read (RdShared, RdOwn, Upgrade) asks from the cycle it enters
        the line CAM, and any other entry asks once its decision needs a
        buffer. The entries whose requests are in flight are left out of the
-       pick and are not freed. A grant that finds its entry no longer
+       pick and are not freed, so a new line never claims one, and a grant
+       is checked against its entry's need after that cycle's link and
+       decision only, which keeps the fabric request off the path. A grant that finds its entry no longer
        needing a buffer is kept and marked for cancel, so it goes back
        through the cancel pick. That is how a read gives its reservation
        back when ``LNK`` places it behind its line, when the address check
@@ -2150,7 +2152,15 @@ snoop is served) is made a cycle ahead and held in a register. In the next cycle
 are read to drive the port, so no stage both searches the entries and reads
 the one it found. Each entry's request for every choice is itself a
 register, computed from the entry's next state, so every search starts
-from registers. This holds for the release and for the eviction of a line
+from registers. The two choices whose valids leave the HT as launched
+outputs (the socket request and the snoop answer) do not check the held
+entry again through the request vector. Each keeps a flag that the held
+entry still asks, and the socket request choice a flag that it asks for a
+write, loaded from the next request vector of the entry the choice will
+hold. The flags therefore equal the entry's registered requests in every
+cycle and drop in the same cycle as they do, so no write is offered after
+its entry stopped asking for it (``make formal-run
+FORMAL_RUN=bnc_ht_pick:prove``). This holds for the release and for the eviction of a line
 left without a way too, whose requests include the final update's answer
 and the lookup answer of the next entry on the line. The few terms that
 depend on another unit in the same cycle (the write block of a socket
@@ -2196,9 +2206,8 @@ input or in the intake register. A snoop in the input flop is flagged only
 in its own cycle (``sock_snp_arriving``), so the flag holds back a socket
 write in that cycle as well. Both act on the write held in the socket
 request choice, not on the request vector, so that neither fans out to the
-96 entries on its way to the port. The choice's write flag, an AND-OR of
-the held entry with the registered write requests, meets them in the last
-gates before ``sock.req_valid``, and a write held back is passed over so
+96 entries on its way to the port. The choice's registered write flag
+meets them in the last gates before ``sock.req_valid``, and a write held back is passed over so
 that the choice moves on. That flag is the one signal from another unit
 that reaches an output of the HT in the same cycle, and "Unit boundaries"
 names it.

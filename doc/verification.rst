@@ -1834,7 +1834,10 @@ Checker modules
        A reservation request in flight belongs to a valid entry,
        every grant is applied to its entry, and a read that ``LNK`` places
        behind its line neither asks for a reservation nor keeps one
-       without giving it back.
+       without giving it back. No entry whose reservation is answered is
+       claimed in that cycle. The socket request and snoop answer choices'
+       flags equal their held entries' requests, and a socket write is
+       offered only while its entry asks for it.
    * - ``bnc_ht_table_chk``
      - No free HT entry waiting for a pool reservation or buffer, and a
        snoop inserted behind exactly one active entry of its line.
@@ -2253,6 +2256,21 @@ chosen, a pass covers them all and keeps the proof small.
        request entry granted, a completion, and a merged read answered.
      - cover, 12 cycles
      - all reached
+   * - ``bnc_ht_pick:prove``
+     - ``bnc_ht_pick_launch`` with 6 entries, its request and write flag
+       vectors registered from free next vectors as the entry table does,
+       and free accepts and loads
+     - The valid is asserted exactly while the held entry's registered
+       request is set, so no entry is offered after its request has
+       dropped, and the write flag equals the held entry's registered write
+       request in every cycle.
+     - unbounded (``abc pdr``)
+     - pass
+   * - ``bnc_ht_pick:cover``
+     - as above
+     - A held entry whose request drops, and a marked offer that waits.
+     - cover, 10 cycles
+     - both reached
    * - ``bnc_ht:chain``, in ``make formal-long``
      - ``bnc_ht`` with the package's 64 entries and 8 eviction entries, four
        nodes, two lines
@@ -2428,6 +2446,10 @@ deliberate test bugs and never part of the product.
        waiting on its entry (the tail's next pointer left unchanged)
      - ``bnc_rrt:own`` fails at step 5 on the check that every waiting read
        is reached exactly once.
+   * - ``bnc_ht_pick_launch``, the held entry's flag loaded from the
+       current request vector instead of the next one
+     - A 6-cycle bounded run of ``bnc_ht_pick`` fails at step 3 on the
+       valid check.
 
 Not proved
 ~~~~~~~~~~

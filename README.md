@@ -182,7 +182,6 @@ node.
 - The whole block at `a42efc1` misses 1667 ps by 789.5 ps with 4,783 failing end points, all register to register (`make synth TOP=bnc_top`), against -748.0 ps and 4,738 at `29282ed`. Every failing path but 60 inside the RRT crosses a unit boundary: 2,559 pass the pool's same-cycle reservation and free answer, 1,753 the fabric request's valid and ready between the packet layer and the home tracker's intake, and 416 the RRT's directory choice into the RLD's port queue ("Results", whole block).
 - The unit runs take their port budgets from `syn/port_budgets.tsv`, which follows the boundary rule of "Architecture", Unit boundaries: a flop-launched output leaves 80 % of the cycle to the receiver, and each same-cycle handshake that the section's table names gets the split given there. With these budgets at `29282ed`, `bnc_amap` (15.1 ps), `bnc_rld` (58.7 ps) and `bnc_exd` (31.1 ps) pass, `bnc_sla` (-619.2 ps), `bnc_fpl` (-25.6 ps) and `bnc_lbp` (-524.4 ps) fail only at the pool's reservation, allocation and free ports, and `bnc_ise`, `bnc_ucm` and `bnc_csr` broke the rule at five connections, which are now launched from flops. With the budgets at `766b178`, `bnc_csr` passes (55.3 ps) and `bnc_amap` passes (15.1 ps), and `bnc_ise` (-756.1 ps, 11 end points) and `bnc_ucm` (-1,095.0 ps, 28 end points) fail only at the pool's ports (before the registered pool handshake was merged), except `bnc_ucm`'s `req.ready` (-3.7 ps, five cells from the entry valid flags). The snoop engine's forwards and recalls now wait one more cycle for their CompAck answer, the uncached source holds UcAck and late answers while its completion queue is full, and uncached REQ credits return a cycle later; none of these is on a latency target. Timed from the whole-block netlist with the same budgets, `bnc_ht` misses by 1,586.2 ps and `bnc_rrt` by 1,675.5 ps at their connections to other units. abc maps each unit without knowing these budgets.
 - An independent reading review of the boundary rule and the home tracker's new stages ("Design review", cases B1 to B5) found faults in the tracker's ports and its socket snoop flow control. B1 to B3 and B5 are fixed: every `bnc_ht` port has a row of its own in the port budget table, the fabric response port is driven from an output register (a grant leaves one cycle later), the responses to the home are registered at the input, the request ready is worked out from registers, the directory's ready and the packet's data flag, and the map lookup is driven straight from the offered request. The socket request and snoop answer fields and the directory request are captured by their receivers, and the snoop arrival flag meets `sock.req_valid` in its last gates, as "Architecture", Unit boundaries, names. The link agent returns a SNP credit when the tracker answers the snoop, and the tracker holds back new snoop answers once a socket write has waited 64 cycles behind the write block. `ht_snoop_stream` keeps four snoops open while a PutM waits and checks that its WbMtoI reaches the socket within 400 cycles. On the final RTL the write left within 19 cycles in each of six rounds and the answer hold was never needed, so the hold is covered by its assertions only (`answer_hold_c` not reached). The hold now ends when the write is offered rather than when it is taken, because an offered write can wait for REQ credit that the socket keeps until one of its snoops is answered. That order was found by reasoning, and no test reaches it. The `bnc_sla` and `bnc_exd` runs with the new rows, the address map with its fabric lookup at 47 %, and `make synth TOP=bnc_top` have not been run. B4 belongs to the pool's delayed grant and stays open.
-- `bnc_ht_fields.sv` (711 lines) is past the 600 lines of logic at which a module is split. The split was left until after the registered pool handshake was merged, and was not made.
 - `write_not_after_snoop_a` and its new companions check that no socket write is first offered while a snoop is in the link agent's input flop, at the tracker's input, in the intake register or in `RES`, and that no write of the line of a snoop in `LNK` is. A write offered before a snoop arrived may still leave while the snoop waits, as "Protocol state tables" allows.
 - Every pool client sends its reservation, free and cancel requests from flops, and the pool grants a reservation a cycle later. A fabric read at the home asks for its reservation from the line CAM, so `top_latency` still measures home path 14 and request path 12 ("Design review", case B4, fixed). The allocation grant shows the head of the client's stash from flops whether or not the client asks, and the stash refill reads only its own flops, so no path crosses the pool in one cycle. With the port budget table, `make synth TOP=bnc_lbp` passes with 26.9 ps at `db1f388`, and `make synth TOP=bnc_rrt` misses by 1,144.6 ps at its ports (-2.8 ps register to register): the request and probe readies, and the early lookup, whose valid passes the 20-cell directory operation choice of `bnc_rrt_dirq` into the RLD request, which a register there would lengthen past the 12-cycle request path. Every read that links behind a busy line at the home now costs a reservation and its cancel, whose effect on the pool under heavy contention for one line is not measured. By reasoning, a snoop engine entry that takes a job while its reservation request is in flight can hold more than `ISE_IDLE_RESERVE` idle reservations. The link agent, RLD, home tracker, snoop engine, uncached and packet layer runs have not all been repeated with the new budget rows.
 - A forward that meets a writeback or recall entry in the cycle that entry frees its buffer, or a recall entry answered without data, is no longer served from the tracker ("Design review", case T5). `bnc_rrt_chk` asserts it, and `rrt_directed` case `probe-empty-recall` reaches the free cycle (it stops on `a_lend_not_freed` on a copy without the fix).
