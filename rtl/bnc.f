@@ -85,6 +85,7 @@ rtl/exd/bnc_exd.sv
 // Home tracker
 rtl/ht/bnc_ht_pkg.sv
 rtl/ht/bnc_ht_pick.sv
+rtl/ht/bnc_ht_pick_launch.sv
 rtl/ht/bnc_ht_cam.sv
 rtl/ht/bnc_ht_decide.sv
 rtl/ht/bnc_ht_entry_if.sv
@@ -96,6 +97,7 @@ rtl/ht/bnc_ht_intake.sv
 rtl/ht/bnc_ht_work.sv
 rtl/ht/bnc_ht_table.sv
 rtl/ht/bnc_ht_fields.sv
+rtl/ht/bnc_ht_pending.sv
 rtl/ht/bnc_ht_want.sv
 rtl/ht/bnc_ht.sv
 
