@@ -18,7 +18,8 @@ module bnc_amap_lookup
 
   // Stage 1 registers
   logic s1_valid;
-  logic [AMAP_RANGES-1:0] s1_hit;
+  logic [AMAP_RANGES-1:0] s1_above_base;
+  logic [AMAP_RANGES-1:0] s1_below_limit;
   node_t s1_src;
   way_idx_t [SHIFT_CHOICES-1:0] s1_way_field;
 
@@ -28,8 +29,9 @@ module bnc_amap_lookup
   node_t s2_home;
   logic s2_uncached;
 
-  // Compare against every range in parallel
-  logic [AMAP_RANGES-1:0] range_hit;
+  // Compare against both bounds of every range in parallel
+  logic [AMAP_RANGES-1:0] above_base;
+  logic [AMAP_RANGES-1:0] below_limit;
   logic [AMAP_ADDR_W-1:0] lookup_grain;
   line_addr_t lookup_line;
 
@@ -38,9 +40,8 @@ module bnc_amap_lookup
 
   always_comb begin
     for (int r = 0; r < AMAP_RANGES; r++) begin
-      range_hit[r] = ranges[r].valid
-                     && (lookup_grain >= ranges[r].base)
-                     && (lookup_grain <= ranges[r].limit);
+      above_base[r]  = lookup_grain >= ranges[r].base;
+      below_limit[r] = lookup_grain <= ranges[r].limit;
     end
   end
 
@@ -52,10 +53,17 @@ module bnc_amap_lookup
     end
   end
 
+  // Register both compares of every range without an enable, and combine
+  // them with the range's valid bit in stage 2. The AND and the enable
+  // multiplexer do not fit behind the fabric lookup's late address.
+  always_ff @(posedge clk) begin
+    s1_above_base  <= above_base;
+    s1_below_limit <= below_limit;
+  end
+
   // Keep every candidate interleave field so stage 2 only selects one
   always_ff @(posedge clk) begin
     if (port.lookup_valid) begin
-      s1_hit <= range_hit;
       s1_src <= port.lookup_src;
       for (int s = 0; s < SHIFT_CHOICES; s++) begin
         s1_way_field[s] <= lookup_line[s+:WAY_IDX_W];
@@ -64,6 +72,7 @@ module bnc_amap_lookup
   end
 
   // Pick the lowest matching range
+  logic [AMAP_RANGES-1:0] s1_hit;
   logic [RANGE_IDX_W-1:0] match_idx;
   logic match_any;
   // Stage 2 needs only the routing fields of the matching range
@@ -72,6 +81,12 @@ module bnc_amap_lookup
   // verilator lint_on UNUSEDSIGNAL
   way_idx_t way_sel;
   node_t home;
+
+  always_comb begin
+    for (int r = 0; r < AMAP_RANGES; r++) begin
+      s1_hit[r] = ranges[r].valid && s1_above_base[r] && s1_below_limit[r];
+    end
+  end
 
   always_comb begin
     match_idx = '0;
