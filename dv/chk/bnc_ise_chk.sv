@@ -162,6 +162,12 @@ module bnc_ise_chk
   assert property (@(posedge clk)
       !rst_n |-> !bnc_ise.fab_fwd.ready && !bnc_ise.recall.req_ready && !bnc_ise.probe.release_ready);
 
+  // A registered free flag always has an entry for the pick to find
+  a_ready_finds_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!bnc_ise.ready_found_q || bnc_ise.free_found) &&
+      (!bnc_ise.ready_any_found_q || bnc_ise.free_any_found));
+
   // Hold one reservation request per entry at a time
   a_reserve_once :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -56,9 +56,10 @@ module bnc_ise
 
   // Free entries, with a pool reservation for snoop data
   logic       [Entries-1:0] free_ready;
-  logic                     free_found;
-  // Picks below use the index or the one-hot form only
+  // Picks below use the index or the one-hot form only, and the readies
+  // use registered flags
   /* verilator lint_off UNUSEDSIGNAL */
+  logic                     free_found;
   logic       [Entries-1:0] free_onehot;
   idx_t                     free_idx;
   logic       [Entries-1:0] free_any;
@@ -123,17 +124,43 @@ module bnc_ise
 
   assign fwd_is_inv = fab_fwd.pkt.hdr.opcode == F_INV;
 
-  assign probe.release_ready = rst_n && free_found;
+  // The readies read registered free flags. A flag is set only if a free
+  // entry of its kind is left after this cycle's take, so it never promises
+  // an entry the pick cannot find. An entry freed in this cycle shows a
+  // cycle later.
+  logic                 ready_found_q;
+  logic                 ready_any_found_q;
+  logic [Entries-1:0]   taken;
+
+  assign probe.release_ready = rst_n && ready_found_q;
   assign take_release = probe.release_valid && probe.release_ready;
   assign fab_fwd.ready = rst_n && !probe.release_valid &&
-      (fwd_is_inv ? free_any_found : free_found);
+      (fwd_is_inv ? ready_any_found_q : ready_found_q);
   assign take_fwd = fab_fwd.valid && fab_fwd.ready;
-  assign recall.req_ready = rst_n && !probe.release_valid && !fab_fwd.valid && free_any_found;
+  assign recall.req_ready = rst_n && !probe.release_valid && !fab_fwd.valid && ready_any_found_q;
   assign take_recall = recall.req_valid && recall.req_ready;
   assign take_hdr = take_release ? probe.release_hdr : fab_fwd.pkt.hdr;
 
   idx_t take_idx;
   assign take_idx = (take_fwd && fwd_is_inv) ? spare_idx : free_idx;
+
+  // Keep the free flags for the next cycle
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      taken[e] = ((take_release || take_fwd) && (take_idx == idx_t'(e))) ||
+          (take_recall && (spare_idx == idx_t'(e)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_found_q     <= 1'b0;
+      ready_any_found_q <= 1'b0;
+    end else begin
+      ready_found_q     <= |(free_ready & ~taken);
+      ready_any_found_q <= |(free_any & ~taken);
+    end
+  end
 
   // ---------------------------------------------------------------------
   // Port arbiters
