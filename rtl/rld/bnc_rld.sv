@@ -8,6 +8,7 @@ module bnc_rld
 ) (
     input logic             clk,
     input logic             rst_n,
+    input logic             port_rst_n,
           bnc_cfg_if.rld    cfg,
           bnc_dir_if.dir    rrt,
           bnc_dir_if.dir    ise,
@@ -138,6 +139,12 @@ module bnc_rld
   // path into the port queue does not fit in the cycle. An access that
   // meets an open access of the other client in its bank therefore queues,
   // and leaves the queue a cycle later when its mask is clear.
+  //
+  // Both clients drive their requests late in the cycle, so the set of a new
+  // access is only captured when it is taken, and its mask is worked out
+  // from the captured set in the next cycle. A queue whose head is that
+  // access reads the mask as it is worked out, so the access leaves the
+  // queue in the same cycle as before.
   logic                                    rrt_take;
   logic                                    ise_take;
   set_t                                    rrt_set;
@@ -161,26 +168,64 @@ module bnc_rld
   logic     [DIR_BANKS-1:0]                ise_banks;
   logic     [DIR_BANKS-1:0]                rrt_may_wait;
   logic                                    ise_may_wait;
+  logic                                    rrt_new_q;
+  logic     [    SlotW-1:0]                rrt_new_slot_q;
+  set_t                                    rrt_new_set_q;
+  logic                                    ise_new_q;
+  logic     [IseTrackW-1:0]                ise_new_entry_q;
+  set_t                                    ise_new_set_q;
+  logic     [    Slots-1:0]                rrt_new_onehot;
+  logic     [    Slots-1:0]                rrt_slot_waits;
   logic                                    ordered_valid;
   logic     [    SlotW-1:0]                ordered_slot;
 
   assign rrt_set = req_line[RrtPort][SetW-1:0];
   assign ise_set = req_line[IsePort][SetW-1:0];
 
-  // Find the older accesses of the other client to the same set
-  always_comb begin
-    rrt_wait_new = '0;
-    for (int entry = 0; entry < int'(IseTrack); entry++) begin
-      rrt_wait_new[entry] = ise_open_q[entry] && ise_set_q[entry] == rrt_set;
+  // Capture the accesses taken in this cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rrt_new_q <= 1'b0;
+      ise_new_q <= 1'b0;
+    end else begin
+      rrt_new_q <= rrt_take;
+      ise_new_q <= ise_take;
     end
-    if (ise_take && ise_set == rrt_set) begin
-      rrt_wait_new[ise_tail_q] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rrt_take) begin
+      rrt_new_slot_q <= order_slot;
+      rrt_new_set_q  <= rrt_set;
+    end
+    if (ise_take) begin
+      ise_new_entry_q <= ise_tail_q;
+      ise_new_set_q   <= ise_set;
+    end
+  end
+
+  // Find the older accesses of the other client to the set of each access
+  // taken in the last cycle. An ISE access taken with it is open by now and
+  // counts as older, and an RRT access taken with it is younger.
+  assign rrt_new_onehot = Slots'(rrt_new_q) << rrt_new_slot_q;
+
+  always_comb begin
+    for (int entry = 0; entry < int'(IseTrack); entry++) begin
+      rrt_wait_new[entry] = ise_open_q[entry] && ise_set_q[entry] == rrt_new_set_q;
     end
   end
 
   always_comb begin
     for (int slot = 0; slot < int'(Slots); slot++) begin
-      ise_wait_new[slot] = rrt_open_q[slot] && rrt_set_q[slot] == ise_set;
+      ise_wait_new[slot] = rrt_open_q[slot] && !rrt_new_onehot[slot] &&
+          rrt_set_q[slot] == ise_new_set_q;
+    end
+  end
+
+  // Show each slot's wait, the new access's as it is worked out
+  always_comb begin
+    for (int slot = 0; slot < int'(Slots); slot++) begin
+      rrt_slot_waits[slot] = rrt_new_onehot[slot] ? |rrt_wait_new : |rrt_wait_q[slot];
     end
   end
 
@@ -229,9 +274,11 @@ module bnc_rld
     for (int slot = 0; slot < int'(Slots); slot++) begin
       rrt_wait_q[slot] <= rrt_wait_q[slot] & ~ise_answered;
     end
+    if (rrt_new_q) begin
+      rrt_wait_q[rrt_new_slot_q] <= rrt_wait_new & ~ise_answered;
+    end
     if (rrt_take) begin
-      rrt_set_q[order_slot]  <= rrt_set;
-      rrt_wait_q[order_slot] <= rrt_wait_new & ~ise_answered;
+      rrt_set_q[order_slot] <= rrt_set;
     end
   end
 
@@ -263,9 +310,11 @@ module bnc_rld
     for (int entry = 0; entry < int'(IseTrack); entry++) begin
       ise_wait_q[entry] <= ise_wait_q[entry] & ~rrt_answered;
     end
+    if (ise_new_q) begin
+      ise_wait_q[ise_new_entry_q] <= ise_wait_new & ~rrt_answered;
+    end
     if (ise_take) begin
-      ise_set_q[ise_tail_q]  <= ise_set;
-      ise_wait_q[ise_tail_q] <= ise_wait_new & ~rrt_answered;
+      ise_set_q[ise_tail_q] <= ise_set;
     end
   end
 
@@ -290,7 +339,9 @@ module bnc_rld
     assign rrt_bank = '0;
   end
 
-  assign req_ready[RrtPort] = (&queue_in_ready) && order_room && sweep_done && rst_n;
+  // Gate the readies with the port copy of the reset, which drives nothing
+  // else, so that they do not wait for the buffer tree of the unit's reset
+  assign req_ready[RrtPort] = (&queue_in_ready) && order_room && sweep_done && port_rst_n;
   assign rrt_take = req_valid[RrtPort] && req_ready[RrtPort];
 
   // The bank answers carry the reorder slot in place of the RRT's id
@@ -314,7 +365,7 @@ module bnc_rld
 
     assign take       = rrt_take && rrt_bank == BankW'(bank);
     assign pass       = take && !rrt_may_wait[bank];
-    assign queue_wait = |rrt_wait_q[queue_head.id[SlotW-1:0]];
+    assign queue_wait = rrt_slot_waits[queue_head.id[SlotW-1:0]];
 
     // Send straight to the port while the queue is empty, nothing older
     // waits on the set and the port takes it
@@ -364,7 +415,7 @@ module bnc_rld
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign ise_room           = ise_count_q != (IseTrackW + 1)'(IseTrack);
-  assign req_ready[IsePort] = ise_queue_ready && ise_room && sweep_done && rst_n;
+  assign req_ready[IsePort] = ise_queue_ready && ise_room && sweep_done && port_rst_n;
   assign ise_take           = req_valid[IsePort] && req_ready[IsePort];
 
   assign ise_request.op    = req_op[IsePort];
@@ -373,7 +424,8 @@ module bnc_rld
   assign ise_request.id    = req_id[IsePort];
 
   assign ise_pass       = ise_take && !ise_may_wait;
-  assign ise_queue_wait = |ise_wait_q[ise_send_q];
+  assign ise_queue_wait = (ise_new_q && ise_send_q == ise_new_entry_q) ?
+      |ise_wait_new : |ise_wait_q[ise_send_q];
   assign ise_push       = ise_take && (ise_queue_valid || !ise_pass || !dir_req_ready[DirIsePort]);
 
   bnc_fifo #(

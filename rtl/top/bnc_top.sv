@@ -65,7 +65,8 @@ module bnc_top
   localparam int unsigned ResetIse = 5;
   localparam int unsigned ResetUcm = 6;
   localparam int unsigned ResetLbpPorts = 7;
-  localparam int unsigned ResetCopies = 8;
+  localparam int unsigned ResetRldPorts = 8;
+  localparam int unsigned ResetCopies = 9;
 
   logic [ResetCopies-1:0] unit_rst_n;
 
@@ -236,6 +237,7 @@ module bnc_top
   ) u_rld (
       .clk(clk),
       .rst_n(unit_rst_n[ResetRld]),
+      .port_rst_n(unit_rst_n[ResetRldPorts]),
       .cfg(cfg),
       .rrt(rld_rrt),
       .ise(rld_ise),

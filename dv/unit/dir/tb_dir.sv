@@ -181,12 +181,13 @@ module tb_dir;
       .RLD_SETS (SETS),
       .DIR_BANKS(BANKS)
   ) dut (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .rrt  (dir_port[0]),
-      .ise  (dir_port[1]),
-      .err  (err)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .port_rst_n(rst_n),
+      .cfg       (cfg),
+      .rrt       (dir_port[0]),
+      .ise       (dir_port[1]),
+      .err       (err)
   );
 `endif
 
