@@ -162,11 +162,13 @@ module bnc_rld_incl_chk
 
 endmodule
 
+// The RLD takes its reset from the reset stage a cycle after rst_n, so the
+// checker follows the RLD's own reset
 bind bnc_top bnc_rld_incl_chk #(
     .RLD_SETS(RLD_SETS)
 ) u_bnc_rld_incl_chk (
     .clk             (clk),
-    .rst_n           (rst_n),
+    .rst_n           (u_rld.rst_n),
     .req_valid       (u_rld.req_valid),
     .req_ready       (u_rld.req_ready),
     .req_op          (u_rld.req_op),
