@@ -99,9 +99,10 @@ The top registers ``rst_n`` in ``bnc_reset_stage``, one flop for each unit
 that gates a ready or a RAM enable with its reset (pool, both directories,
 home tracker, RRT, ISE and UC path). Those units enter and leave reset one
 cycle late, so every path from a reset-gated ready starts at a flop and no
-path from the ``rst_n`` input crosses a unit boundary. The pool gets a second
-copy (``port_rst_n``) that gates only its readies and allocation grants, so
-they do not wait for the buffer tree of its reset. The link agent, the
+path from the ``rst_n`` input crosses a unit boundary. The pool and the RLD
+each get a second copy (``port_rst_n``) that gates only their readies, and
+the pool's allocation grants, so they do not wait for the buffer tree of the
+unit's reset. The link agent, the
 packet layer, the CSRs and the address map use the reset only on flops and
 take ``rst_n`` itself, so the ports behave from the first cycle after reset as
 "Interface", Reset and start-up, gives. A transfer between the two groups in
@@ -315,7 +316,8 @@ and the pool captures the allocation request in its stash.
      - Split 25/75
      - 5 / not run
      - ``directory_ready``
-     - The ready is taken from the input queue count through five cells.
+     - The ready is an AND of the bank queues' registered readies, the
+       reorder slot count, the sweep flag and the port copy of the reset.
    * - ``bnc_ise`` to ``bnc_rrt``, probes, served lines and recall answers
      - Captured
      - 8 to 20 / not run
@@ -327,8 +329,9 @@ and the pool captures the allocation request in its stash.
      - ``snoop_intake``
      - The engine takes at most one job a cycle, a released forward first,
        then a fabric forward, then a recall, so the recall's ready follows
-       the other two valids. The release's ready comes from the free-entry
-       pick.
+       the other two valids. The release's ready is a registered flag that
+       a free entry with a reservation is left after the cycle's take, so an
+       entry freed in one cycle is offered in the next.
    * - ``bnc_fpl`` to ``bnc_ht``, ``bnc_ise``, ``bnc_rrt`` and ``bnc_ucm``, received packets
      - Split 45/55, ready by 60%
      - 12 to 16 / 5 (``bnc_ise`` ready)
@@ -1208,9 +1211,17 @@ operations on its set that are still open, and each ISE operation carries a
 mask of the older open RRT slots. An ISE mask bit is cleared when the ISE
 operation it names is answered, and an RRT mask bit when the RRT
 operation's answer leaves its reorder slot, so a younger operation that
-reuses the slot is never waited for. The compare is made on the set index rather than the whole
-line, because two operations on one set are served one after the other by
-the bank's row hazard anyway.
+reuses the slot is never waited for. The compare is made on the set index
+rather than the whole line, because two operations on one set are served
+one after the other by the bank's row hazard anyway. Both clients drive
+their requests late in the cycle, so the RLD only writes the set of an
+operation into its tracking registers when it takes it, and works out the
+operation's mask from the registered set in the next cycle. The open
+operations of the other client in that cycle are exactly the older ones,
+except for an RRT operation taken in the same cycle as an ISE operation,
+which is left out of the ISE operation's mask. A queue whose head is the
+new operation reads the mask as it is worked out, so an operation still
+leaves its queue in the cycle after it was taken when its mask is clear.
 
 An operation passes straight to its port, as before, when no operation of
 the other client is open in its bank, and an RRT operation also needs the

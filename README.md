@@ -142,7 +142,7 @@ node.
 | Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states in 209 s at `29282ed` (8 cores at a load of 12 to 23) | `make model` |
 | Home pipeline model (one-pass sequencing, cut down) | no error | no error, 273,891 states, 121,102 states in the snoop run and 36,797 states in the liveness run, run on the sequencing as built | `make model` |
 | Unit and top-level tests | all pass | 197 of 199 pass at `e7162b9` in `.ci/run` on a clean clone with an empty HOME; the two failing tests are listed in `dv/known_fail.txt` and below (each misses the first-response bound of a WbMtoI whose writeback check waits at the RLD) | `make test` |
-| Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap`, `bnc_csr` (55.3 ps at `766b178` with the port budget table), `bnc_lbp` (151.9 ps at `55aa1b7`, 26.9 ps at `db1f388` with the registered pool handshake and the port budget table, and 135.5 ps at `693a1ad` with the launched allocation grant and the reset row), `bnc_fpl`, `bnc_ise`, `bnc_sla` (59.8 ps at `6bf2f51`), `bnc_rld` (328.8 ps at `d3ae3ab`, with its bank ports) and `bnc_exd` (453.2 ps at `fa301b8`, one-pass sequencing), each with 30 % port budgets; missed by `bnc_sla` (-55.0 ps at `bca8599` with the port budget table, -25.5 ps register to register), `bnc_ht` (-39.8 ps at `909532f` with 30 % port budgets, and -820.0 ps at `a42efc1` and -428.5 ps at `9fee868` with a row of the port budget table for every port, none register to register in any), `bnc_rld` (-122.0 ps at `25f1906` and -153.2 ps at `2e86a1c`, which keeps its two clients' operations of a line in acceptance order, and -176.3 ps at `b00dd88`, where an ISE operation waits for the RRT's answers to leave the reorder slots, the worst path in both being `rst_n` to `ise.req_ready`, all at its ports with the port budget table), `bnc_rrt` (-410.6 ps at its output ports at `0a5e9c7`, and -1,144.6 ps at its ports at `db1f388` with the port budget table, -2.8 ps register to register) `bnc_rrt` again (-1,074.8 ps at its ports at `61c541c`, 190 register-to-register end points failing, worst -67.6 ps) and `bnc_top` (-205.5 ps at `693a1ad`, 1,311 failing end points, all register to register, against -263.1 ps and 2,951 at `61c541c`); see "Results" and the known issues for the runs with the port budget table | `make synth TOP=<unit>` |
+| Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap` (57.7 ps at `9c860b4`, with the bound compares registered apart), `bnc_ise` (79.1 ps at `9c860b4`, with registered free flags behind the intake readies), `bnc_csr` (55.3 ps at `766b178` with the port budget table), `bnc_lbp` (151.9 ps at `55aa1b7`, 26.9 ps at `db1f388` with the registered pool handshake and the port budget table, and 135.5 ps at `693a1ad` with the launched allocation grant and the reset row), `bnc_fpl`, `bnc_sla` (59.8 ps at `6bf2f51`), `bnc_rld` (328.8 ps at `d3ae3ab`, with its bank ports) and `bnc_exd` (453.2 ps at `fa301b8`, one-pass sequencing), each with 30 % port budgets; missed by `bnc_sla` (-55.0 ps at `bca8599` with the port budget table, -25.5 ps register to register), `bnc_ht` (-39.8 ps at `909532f` with 30 % port budgets, and -820.0 ps at `a42efc1` and -428.5 ps at `9fee868` with a row of the port budget table for every port, none register to register in any), `bnc_rld` (-122.0 ps at `25f1906` and -153.2 ps at `2e86a1c`, which keeps its two clients' operations of a line in acceptance order, and -176.3 ps at `b00dd88`, where an ISE operation waits for the RRT's answers to leave the reorder slots, the worst path in both being `rst_n` to `ise.req_ready`, all at its ports with the port budget table), `bnc_rrt` (-410.6 ps at its output ports at `0a5e9c7`, and -1,144.6 ps at its ports at `db1f388` with the port budget table, -2.8 ps register to register) `bnc_rrt` again (-1,074.8 ps at its ports at `61c541c`, 190 register-to-register end points failing, worst -67.6 ps) and `bnc_top` (-205.5 ps at `693a1ad`, 1,311 failing end points, all register to register, against -263.1 ps and 2,951 at `61c541c`); see "Results" and the known issues for the runs with the port budget table | `make synth TOP=<unit>` |
 | Worst hold slack at 1667 ps, ASAP7 slow and fast corners, without layout | >= 0 | met by `bnc_amap` (17.6 ps) and `bnc_lbp` (8.2 ps), missed by `bnc_csr` (-14.1 ps, 648 end points, every one an input port captured in a flop with no cell between), on the RTL of `9e08879`; see "Results", Hold and the fast corner | `make synth TOP=<unit>` |
 | Whole block at the default parameters, without layout | | 173,932 µm² of standard cells and 188 RAM macros at `693a1ad` | `make synth TOP=bnc_top` |
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
@@ -212,15 +212,13 @@ node.
 - `make pnr` is not built, so no layout has been made. Routing, router DRC, and setup and hold after clock tree synthesis and hold repair at the slow and fast corners are all unchecked, and a release needs them.
 - No test runs the synthesized netlist. The top-level test on the netlist and the start from X in Icarus, which must leave reset with every control output known, are not built.
 - Hold is checked only before layout (`make synth`), with ideal clocks, 0 ps minimum port delays and no hold repair. On the RTL of `9e08879`, `bnc_csr` misses it by 14.1 ps at 648 end points, each a flop that captures an input port with no cell between, and `bnc_amap` and `bnc_lbp` meet it. No other unit and not `bnc_top` has been checked for hold.
-- The reset is timed only before layout, through the buffers that abc inserts, because no layout builds its tree. The pool, both directories, the home tracker, the RRT, the snoop engine and the uncached path take their reset from one flop each in `bnc_reset_stage` at the top, and their unit runs give `rst_n` 5 % of the period. The pool gates its readies and allocation grants with a copy of its own (`port_rst_n`), which drives only those gates, and `make synth TOP=bnc_lbp` passes with 135.5 ps and no failing end point (hold 8.2 ps). `rst_n` must be low for at least two cycles, and the copies start at 0 in simulation only, since they are unknown until the first edge in silicon.
-- `bnc_amap` misses setup by 2.5 ps on the RTL of `9e08879` (`make synth TOP=bnc_amap`), from `fab.lookup_addr` into the hit register of its fabric lookup.
+- The reset is timed only before layout, through the buffers that abc inserts, because no layout builds its tree. The pool, both directories, the home tracker, the RRT, the snoop engine and the uncached path take their reset from one flop each in `bnc_reset_stage` at the top, and their unit runs give `rst_n` 5 % of the period. The pool gates its readies and allocation grants, and the RLD its two readies, with a copy of their own (`port_rst_n`), which drives only those gates, and `make synth TOP=bnc_lbp` passes with 135.5 ps and no failing end point (hold 8.2 ps). `rst_n` must be low for at least two cycles, and the copies start at 0 in simulation only, since they are unknown until the first edge in silicon.
 - At the fast corner OpenSTA leaves out the one non-unate arc that the ASAP7 fast-corner XOR and XNOR cells have beyond the slow-corner ones, so those cells are timed there on their unate arcs only. The RAM macros' Liberty files have one corner, which the timing script uses for both.
 - The RRT holds every grant of a line from the snoop engine's intake of a recall of that line until the engine reports the recall's snoop handed to the link agent, and its completion pick waits on the held grant, so no other completion is handed over meanwhile (at most a CompAck wait and a SNP credit wait). The cost was not measured. `rrt_directed` case `grant-behind-recall-snoop` reaches the hold only with the engine's stand-in, and no top-level test is known to reach it.
 - The snoop engine writes its directory update and unmark, and waits for the unmark's answer, before a job's first response, which adds about one RLD round trip to every forward and to every Inv whose mark hit. No latency target covers these paths. `make test-ise_dir_order_cost` measures 6 added cycles per forward and per Inv whose mark hit, and 5 per Inv that marked a tracker entry, with its RLD model answering 4 cycles after it takes a request, so the cost with the real RLD is larger and was not measured.
 - The order of the snoop engine's directory writes, the dropped data of an Inv's snoop answer and the engine's side of the hold of grants behind a recall's snoop were read in an independent review that showed no defect ("Design review", N1). The RRT's side of the hold was not read.
-- `make synth TOP=bnc_ise` with the port budget table misses 1667 ps by 12.5 ps at one end point, the output `probe.release_ready`, reached from an entry's valid flag through the free-entry pick in 14 cells, and meets it at every internal end point. The change to the job order did not alter that path, and the RTL before it was not synthesized with the same budgets, so whether this is new is not known.
 - `top_one_low_home_held_forwards` is the test that fails without the PutM bound at the home ("Architecture", Line buffer pool). On a copy of the RTL with the bound and its two assertions taken out, its default stimulus stops the home side: the controller sends no fabric packet after about cycle 40,000, all 15 HT buffers are held by 9 PutMs in home tracker entries and a packet-layer stock of 6, 25 entries wait for a reservation, and `entry_freed_in_bound_a` fires. It passes with the bound. The same held true at the exact minimum parameters (`RLD_SETS` 512) in a build run by hand, so the test runs in the `one_low` build. With 400 operations per node model, stimulus seeds 1 to 5 and 7 stop without the bound and seeds 6 and 8 do not, and seeds 1 to 5 pass with it. Its node models hold forwards for 100 to 400 cycles, and holds of 1,000 to 2,000 cycles overrun `entry_freed_in_bound_a` with the bound as well. `top_one_low_home_contention`, whose node models answer a forward at once, passes on the copy without the bound with every stimulus tried (`+depth=` 16 and 32, `+fwd_latency=` 400 to 1,000, `+evict_pct=` up to 60, `+store_pct=` up to 45, `+socket_pct=` up to 33, seeds 1 to 4).
 - A PutM that the home tracker refuses at its PutM limit holds up the fabric requests behind it on its port, and the packet layer opens less REQ credit while received PutMs wait. The effect on the read rate under writeback load (`top_throughput_evict`) has not been measured, and the bound has had no independent review.
 - `top_home_contention` (four nodes, 28 lines of node 1, seed 1) passes with the PutM bound and also on a copy of the RTL of `61c541c` with the bound and its two assertions taken out (123 PutM, 200 RdOwn and 290 RdShared at node 1, 55 socket snoops), so it does not reach the stop.
 - `top_one_cross_inv_data`, `top_one_cross_regrant_wb`, `top_one_cross_wb_stale_light`, `top_one_cross_compack_forward` and `top_one_cross_compack_recall` (before the timing changed) passed on the RTL before the snoop engine's Inv drop, directory order and recall hold and the RRT's victim and forward fixes, so they reach their crossings at the ports without showing those faults. The faults are shown by the unit cases of `ise_directed`, `rrt_directed` and `tb_sla`.
-- `make synth` after the link, snoop engine, RRT and home tracker changes: `bnc_rrt` misses by 1,074.8 ps at `61c541c` (above), `bnc_ht` by 412.9 ps at `sock.req_valid` with +94.9 ps register to register, `bnc_sla` by 55.0 ps and `bnc_ise` by 12.5 ps (above), and `bnc_fpl` (41.8 ps, before its PutM stock change, which was not synthesized) and `bnc_csr` (55.3 ps setup) pass, each with the port budget table. `make synth TOP=bnc_top` has not been run on this RTL. At `61c541c` `make synth TOP=bnc_ht` also misses at `lb.alloc_valid` (-254.7 ps, 21 cells from the intake's response buffer register), `sock_snp.rsp_valid` (-224.2 ps), from `rst_n` to `sock_snp.req_ready` (-219.0 ps) and `sock.rsp_ready` (-147.8 ps), and from the fabric request packet into the entries' cancel wish (-126.0 ps, 25 cells). `sock.req_valid` and `sock_snp.rsp_valid` re-check the held pick against every entry's request flags in the same cycle, which a launched output cannot fit, so they need a registered flag that the picked entry still asks. With the reset row and the captured allocation row of `a77f27d`, the same tracker RTL meets its allocation valid (78.7 ps) and every reset path, and still fails at those two outputs, the cancel wishes and `fab_req.valid` (-49.5 ps) ("Results", Reset stage and pool allocation). The reset-gated readies of `bnc_ht` and `bnc_lbp` now take the reset from a flop of the reset stage at the top ("Architecture", Clock and reset), which delays the reset of those units by one cycle and leaves the chip ports as they were.
+- `make synth` after the link, snoop engine, RRT and home tracker changes: `bnc_rrt` misses by 1,074.8 ps at `61c541c` (above), `bnc_ht` by 412.9 ps at `sock.req_valid` with +94.9 ps register to register, `bnc_sla` by 55.0 ps, and `bnc_fpl` (41.8 ps, before its PutM stock change, which was not synthesized) and `bnc_csr` (55.3 ps setup) pass, each with the port budget table. `make synth TOP=bnc_top` has not been run on this RTL. At `61c541c` `make synth TOP=bnc_ht` also misses at `lb.alloc_valid` (-254.7 ps, 21 cells from the intake's response buffer register), `sock_snp.rsp_valid` (-224.2 ps), from `rst_n` to `sock_snp.req_ready` (-219.0 ps) and `sock.rsp_ready` (-147.8 ps), and from the fabric request packet into the entries' cancel wish (-126.0 ps, 25 cells). `sock.req_valid` and `sock_snp.rsp_valid` re-check the held pick against every entry's request flags in the same cycle, which a launched output cannot fit, so they need a registered flag that the picked entry still asks. With the reset row and the captured allocation row of `a77f27d`, the same tracker RTL meets its allocation valid (78.7 ps) and every reset path, and still fails at those two outputs, the cancel wishes and `fab_req.valid` (-49.5 ps) ("Results", Reset stage and pool allocation). The reset-gated readies of `bnc_ht` and `bnc_lbp` now take the reset from a flop of the reset stage at the top ("Architecture", Clock and reset), which delays the reset of those units by one cycle and leaves the chip ports as they were.
