@@ -142,7 +142,7 @@ node.
 | Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states in 209 s at `29282ed` (8 cores at a load of 12 to 23) | `make model` |
 | Home pipeline model (one-pass sequencing, cut down) | no error | no error, 273,891 states, 121,102 states in the snoop run and 36,797 states in the liveness run, run on the sequencing as built | `make model` |
 | Unit and top-level tests | all pass | 197 of 199 pass at `e7162b9` in `.ci/run` on a clean clone with an empty HOME; the two failing tests are listed in `dv/known_fail.txt` and below (each misses the first-response bound of a WbMtoI whose writeback check waits at the RLD) | `make test` |
-| Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap` (57.7 ps at `9c860b4`, with the bound compares registered apart), `bnc_ise` (79.1 ps at `9c860b4`, with registered free flags behind the intake readies), `bnc_csr` (55.3 ps at `766b178` with the port budget table), `bnc_lbp` (151.9 ps at `55aa1b7`, 26.9 ps at `db1f388` with the registered pool handshake and the port budget table, and 135.5 ps at `693a1ad` with the launched allocation grant and the reset row), `bnc_fpl`, `bnc_sla` (59.8 ps at `6bf2f51`), `bnc_rld` (328.8 ps at `d3ae3ab`, with its bank ports) and `bnc_exd` (453.2 ps at `fa301b8`, one-pass sequencing), each with 30 % port budgets; missed by `bnc_sla` (-55.0 ps at `bca8599` with the port budget table, -25.5 ps register to register), `bnc_ht` (-39.8 ps at `909532f` with 30 % port budgets, and -820.0 ps at `a42efc1` and -428.5 ps at `9fee868` with a row of the port budget table for every port, none register to register in any), `bnc_rld` (-122.0 ps at `25f1906` and -153.2 ps at `2e86a1c`, which keeps its two clients' operations of a line in acceptance order, and -176.3 ps at `b00dd88`, where an ISE operation waits for the RRT's answers to leave the reorder slots, the worst path in both being `rst_n` to `ise.req_ready`, all at its ports with the port budget table), `bnc_rrt` (-410.6 ps at its output ports at `0a5e9c7`, and -1,144.6 ps at its ports at `db1f388` with the port budget table, -2.8 ps register to register) `bnc_rrt` again (-1,074.8 ps at its ports at `61c541c`, 190 register-to-register end points failing, worst -67.6 ps) and `bnc_top` (-205.5 ps at `693a1ad`, 1,311 failing end points, all register to register, against -263.1 ps and 2,951 at `61c541c`); see "Results" and the known issues for the runs with the port budget table | `make synth TOP=<unit>` |
+| Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap` (57.7 ps at `9c860b4`, with the bound compares registered apart), `bnc_ise` (79.1 ps at `9c860b4`, with registered free flags behind the intake readies), `bnc_csr` (55.3 ps at `766b178` with the port budget table), `bnc_lbp` (151.9 ps at `55aa1b7`, 26.9 ps at `db1f388` with the registered pool handshake and the port budget table, and 135.5 ps at `693a1ad` with the launched allocation grant and the reset row), `bnc_fpl`, `bnc_sla` (59.8 ps at `6bf2f51`), `bnc_rld` (328.8 ps at `d3ae3ab`, with its bank ports) and `bnc_exd` (453.2 ps at `fa301b8`, one-pass sequencing), each with 30 % port budgets; missed by `bnc_sla` (-55.0 ps at `bca8599` with the port budget table, -25.5 ps register to register), `bnc_ht` (-39.8 ps at `909532f` with 30 % port budgets, and -820.0 ps at `a42efc1` and -428.5 ps at `9fee868` with a row of the port budget table for every port, none register to register in any), `bnc_rld` (-122.0 ps at `25f1906` and -153.2 ps at `2e86a1c`, which keeps its two clients' operations of a line in acceptance order, and -176.3 ps at `b00dd88`, where an ISE operation waits for the RRT's answers to leave the reorder slots, the worst path in both being `rst_n` to `ise.req_ready`, -60.7 ps with 267 failing end points at `d8227fa` from `rrt.req_line` into the order masks and the bank port queues, and -39.3 ps with 41 at `9c860b4`, where every RRT port and every reset path meets it and only the ISE port fails, all at its ports with the port budget table), `bnc_rrt` (-410.6 ps at its output ports at `0a5e9c7`, and -1,144.6 ps at its ports at `db1f388` with the port budget table, -2.8 ps register to register) `bnc_rrt` again (-1,074.8 ps at its ports at `61c541c`, 190 register-to-register end points failing, worst -67.6 ps) and `bnc_top` (-205.5 ps at `693a1ad`, 1,311 failing end points, all register to register, against -263.1 ps and 2,951 at `61c541c`); see "Results" and the known issues for the runs with the port budget table | `make synth TOP=<unit>` |
 | Worst hold slack at 1667 ps, ASAP7 slow and fast corners, without layout | >= 0 | met by `bnc_amap` (17.6 ps) and `bnc_lbp` (8.2 ps), missed by `bnc_csr` (-14.1 ps, 648 end points, every one an input port captured in a flop with no cell between), on the RTL of `9e08879`; see "Results", Hold and the fast corner | `make synth TOP=<unit>` |
 | Whole block at the default parameters, without layout | | 173,932 µm² of standard cells and 188 RAM macros at `693a1ad` | `make synth TOP=bnc_top` |
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
@@ -167,6 +167,7 @@ node.
 - The UC pool class holds one buffer per socket REQ credit (8), taken from the ISE minimum ("Design review", case U9). Before, its minimum of 4 covered only the link agent's stock, and with `UC_TIMEOUT` at 0 six UcWr queued behind a write to a silent node left the socket two REQ credits short of the eight operations that "Interface", Uncached access and interrupt messages, promises. `top_ucs_silent_coherent` and `lbp_traffic` pass with the change. A UcWr that timed out while its packet was still held in the packet layer keeps its buffer after its REQ credit has returned, so such writes can still make the link agent hold back REQ credit until the shared part or the packet layer frees a buffer. No test reaches that case. At 64 buffers the ISE minimum is now 4, the same as its idle reservations.
 - The pool lets the RRT hold at most `LB_ENTRIES`/8 plus the shared part of reads open, so at small pools some of `RRT_ENTRIES` cannot be used (9 of 16 at `LB_ENTRIES` 64, since the uncached read minimum took 3 of the 4 shared buffers). A recall can wait about 100 cycles for an RRT buffer while the set's WbMtoIs hold theirs.
 - One controller sustained 0.458 remote reads per cycle (`top_one_req_throughput`, target 0.45) with a mean RRT entry lifetime of 277.6 cycles, the entry count being the limit. A request entry is now freed when the link agent takes its last deferred response, not when the response is sent, which gave 0.476 at a mean lifetime of 266.7 cycles at `79408c0`, before the registered pool handshake was merged. This changes the plan's design-review fix R11, and its independent review is in "Design review", cases F1 to F6.
+- `make synth TOP=bnc_rld` at `9c860b4` misses 1667 ps by 39.3 ps with 41 failing end points, all at its ISE port: `ise.req_valid` into the ISE queue's head register and the ISE directory port queue through 12 cells (-39.3 ps, against -2.7 ps at `d8227fa`), and `ise.req_ready` from the banks' sweep flags through 5 cells (-21.2 ps). Every RRT port meets it (`rrt.req_line` 52.7 ps, `rrt.req_valid` 0.4 ps, `rrt.req_ready` 129.6 ps), as do `rst_n` and `port_rst_n`. The ISE's valid sets the load enable of a 2-entry queue's head register, which fans out to every field.
 - The RRT reaches the remote-line directory through one port per bank, and every directory port keeps its own mark bit in each way, although only the bit of the way's own bank is ever set. An RLD entry is therefore `DIR_BANKS` - 1 bits wider than needed (47 instead of 44 bits at the default parameters, about 7 % more RLD RAM). The bank ports, the reorder buffer and the order that `bnc_rld` keeps between its two clients ("Architecture", Remote-line directory port) have not had a design review of their own. That order holds an access of one client while an older access of the other client to its set is unanswered (an RRT access until its answer has left the reorder slots for the RRT), and an access that meets an open access of the other client in its bank takes a cycle more. How often that happens at the top level was not measured.
 - The home tracker's one-pass sequencing and its registered picks were built apart and joined afterwards. The joined tracker passes the thirteen `ht_*` unit tests, `top_latency`, `top_one_home_throughput`, `top_one_refused_victim` (review case H4) and the one-controller eviction tests in `make test`. `top_one_mid_random` failed its stimulus check after the join (no PutM reached the home on seed 1) with no data or protocol check failing. Its node models had sent 7 PutM in that run, none to the controller's home, and a node model seldom still owns a line when it draws an eviction for it, so the count depended on timing. The test now writes and evicts hot lines of the home from node models until two PutM have reached it, and passes with `SEED` 1 to 3 and with the stimulus seeds `+seed=1` to `+seed=3` (2 to 8 PutM at the home). `SEED` alone changes only Verilator's random initial state, and the three `SEED` runs gave the same traffic. The same change applies to `top_one_low_random`, and `top_one_high_random`, which pass with it (seed 1, 10 and 7 PutM at the home). No RTL changed with it. The sharer addition of a lookup is worked out in the bank's `CMP` stage beside the tag compare instead of in an `ENC` stage of its own (review case H8); `bnc_exd` passes synthesis at the default parameters with it, and the 512-set build was not synthesized with the change. The resolve writes the chain through its tail and active match vectors, which equals the earlier searched indices only while a resolve finds at most one tail and one active entry, as the checkers assert. The one-controller bench's drain does not wait for the home's own evictions, so `test_evict` waits for a quiet fabric before it counts a set.
 - `bnc_ht` misses 1667 ps by 39.8 ps with 54 failing end points, none of them register to register (worst register-to-register slack 165.3 ps), at `909532f` (`make synth TOP=bnc_ht`), where it missed by 405.9 ps with 1,064 failing register-to-register end points before. The socket snoop is held in an intake register before the line CAM or a pick sees it, the resolve takes two stages so that no stage both searches the entries and writes a chain field, and each entry keeps the lowest node of its Inv mask for the forward packet. All 54 failures are bits of the forward output port read through the held forward pick. The forward port is now driven from an output register, and that version has not been synthesized, so whether `bnc_ht` meets 1667 ps is not known. The tracker takes at most one socket snoop every other cycle, and a directory victim costs one idle line CAM cycle. A snoop in the link agent's input flop still holds back a socket write already picked, a few gates before `sock.req_valid`, which is the one same-cycle signal from another unit into a home tracker output. With a row of the port budget table for each of its ports, `bnc_ht` misses by 820.0 ps at `a42efc1` (7,640 failing end points, all at ports). A first version of the port changes missed by 790.2 ps, still failing at the pool ports, `sock.req_valid`, `sock_snp.rsp_valid` and the fabric request's paths into the CAM and free-entry searches ("Results", Home tracker ports). At `9fee868` it misses by 428.5 ps with 179 failing end points, all at four ports: `sock.req_valid` (-428.5 ps) and `sock_snp.rsp_valid` (-147.3 ps), read out of the held choices through 13 and 8 cells against a launched output's 333 ps, the pool's allocation valid (-113.1 ps) and the fabric request into the tracker's registers (-59.0 ps). The worst register-to-register slack is 51.1 ps, and the area 30,761 µm².
