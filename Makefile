@@ -283,7 +283,7 @@ elab:
 
 FORMAL_RUNS := bnc_fifo:depth1 bnc_fifo:depth2 bnc_fifo:depth3 bnc_fifo:depth4 bnc_fifo:depth5 \
                bnc_fifo:depth8 bnc_fifo:cover bnc_lbp_alloc:prove bnc_lbp_alloc:cover \
-               bnc_fpl_link:bmc bnc_fpl_link:progress bnc_fpl_link:cover \
+               bnc_fpl_link:prove bnc_fpl_link:progress bnc_fpl_link:cover \
                bnc_sla_credit:bmc bnc_sla_credit:prove bnc_sla_credit:cover \
                bnc_rrt:own bnc_rrt:cover
 FORMAL_TIMEOUT ?= 600

@@ -2190,22 +2190,22 @@ chosen, a pass covers them all and keeps the proof small.
      - The watched buffer granted again after it was freed.
      - cover, 12 cycles
      - reached
-   * - ``bnc_fpl_link:bmc``
+   * - ``bnc_fpl_link:prove``
      - One ``bnc_fpl_tx`` sending to one ``bnc_fpl_rx``, a replay buffer of
-       4 flits, 2 FWD credits, replay timeout of 4 cycles
+       4 flits, 2 FWD credits, replay timeout of 4 cycles, replay limit off
      - Forwards from one source leave the receiver once, in the order sent
-       and with the opcode and number they were sent with, nothing else
-       leaves, and the link never fails. The transmitter's credit count of
-       each network stays between zero and the receiver's buffers of that
-       network. The channel can drop any flit or flip one bit of it, and
-       the return path can lose any flit with its ack, nak and credits.
-     - bounded, 16 cycles (``abc bmc3``)
+       and with the opcode and number they were sent with, and nothing else
+       leaves. The transmitter's credit count of each network stays between
+       zero and the receiver's buffers of that network. The channel can drop
+       any flit or flip one bit of it, and the return path can lose any flit
+       with its ack, nak and credits, without limit.
+     - unbounded, k-induction of depth 6 (``smtbmc yices``)
      - pass
    * - ``bnc_fpl_link:progress``
      - as above, at most two faults in a run
      - The properties above, and no forward waits 10 cycles in which the
        channel is clean and the sink is ready without one being taken.
-     - bounded, 16 cycles
+     - bounded, 16 cycles (``abc bmc3``)
      - pass
    * - ``bnc_fpl_link:cover``
      - as above
@@ -2400,6 +2400,32 @@ proof small. Only control packets on the FWD network are sent, so the pool
 reads and writes of data packets are not part of the proof. The run starts
 with one cycle of reset and has no later reset.
 
+The replay limit is off in the packet layer wrapper, because a channel that
+loses every flit must end in a link failure, so the proofs do not check that
+the link stays up. The induction step needs lemmas that tie the two ends of
+the link together. They are asserted in the wrapper beside the properties
+and proved with them:
+
+- A packet's tag is its sequence number modulo 16, since the one source
+  sends single-flit packets only. The source queue, the flit queue and the
+  receiver's FWD queue hold the tags that follow, and the tag count of the
+  source equals the next sequence number plus the packets still queued.
+- The receiver expects a number from the oldest unacked flit to the next
+  new one and acks the number before it, and the ack on the return path is
+  no newer than that.
+- Every replay buffer word that an ack or a replay can still reach holds
+  the flit of its own sequence number, and a replay pointer stays within
+  the buffer's depth of the next sequence number.
+- The FWD credits that the receiver has freed and the transmitter not yet
+  spent, plus the packets sent and not yet taken, equal the receiver's FWD
+  buffers, and each credit offer on the return path lies between what was
+  spent and what was freed. REQ and RSP credits never exceed their buffers.
+- Each queue of the wrapper stays within its depth and is never ready when
+  full, and the queues that no packet reaches stay empty.
+
+The flits in the pipeline registers between the two ends need no lemma,
+because the six steps of the induction reach back past every stage.
+
 Each proof fails on a fault planted in a copy of the unit. These are
 deliberate test bugs and never part of the product.
 
@@ -2435,11 +2461,14 @@ Not proved
 The following are not proved, and simulation alone checks them.
 
 - A FIFO of 16 entries. Its IC3 run did not finish within 300 s.
-- No forward lost through the replay without a bound. The IC3 run of the
-  packet layer wrapper was undecided after 900 s. A bounded run with a
-  progress bound of 20 cycles was stopped at step 14 of 24, each step
-  taking about twice as long as the one before, so the progress check runs
-  with a bound of 10 cycles at a depth of 16.
+- No forward lost through the replay without a bound. The proof without a
+  bound shows that no forward is duplicated, reordered or changed, but a
+  forward that is never taken breaks none of those checks. A bounded run
+  with a progress bound of 20 cycles was stopped at step 14 of 24, each
+  step taking about twice as long as the one before, so the progress check
+  runs with a bound of 10 cycles at a depth of 16. An IC3 run (``abc pdr``)
+  of the wrapper without the lemmas was undecided after 900 s, and again
+  after 70 minutes at a load of about 85.
 - Data packets through the packet layer, and more than one source or
   network.
 - The RRT properties past 10 cycles from reset. At this depth the run takes
@@ -2461,8 +2490,9 @@ The following are not proved, and simulation alone checks them.
   ``entry_named_once_a``).
 - The socket link credits in the direction from the controller to the
   socket, which ``bnc_sla_chk`` checks in simulation.
-- The packet layer credits past 16 cycles, and those of the REQ and RSP
-  networks under traffic, since the wrapper sends forwards only.
+- The packet layer credits of the REQ and RSP networks under traffic,
+  since the wrapper sends forwards only, and the link failure at the
+  replay limit.
 - Completion within the bounds of "Interface", Response bounds. These
   bounds are thousands of cycles and out of reach of a bounded proof.
 

@@ -1,11 +1,11 @@
 [tasks]
-bmc
+prove
 progress
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 16
+prove: mode prove
+prove: depth 6
 progress: mode bmc
 progress: depth 16
 cover: mode cover
@@ -13,12 +13,12 @@ cover: depth 16
 cover: vcd off
 
 [engines]
-bmc: abc bmc3
+prove: smtbmc yices
 progress: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
-bmc: read_slang -DFORMAL bnc_pkg.sv bnc_ffs.sv bnc_rr_arb.sv bnc_fifo.sv bnc_sp_ram.sv bnc_crc32c.sv bnc_fpl_beat_if.sv bnc_fpl_rx_stage.sv bnc_fpl_tx.sv bnc_fpl_rx.sv bnc_fpl_link_formal.sv --top bnc_fpl_link_formal
+prove: read_slang -DFORMAL bnc_pkg.sv bnc_ffs.sv bnc_rr_arb.sv bnc_fifo.sv bnc_sp_ram.sv bnc_crc32c.sv bnc_fpl_beat_if.sv bnc_fpl_rx_stage.sv bnc_fpl_tx.sv bnc_fpl_rx.sv bnc_fpl_link_formal.sv --top bnc_fpl_link_formal
 cover: read_slang -DFORMAL bnc_pkg.sv bnc_ffs.sv bnc_rr_arb.sv bnc_fifo.sv bnc_sp_ram.sv bnc_crc32c.sv bnc_fpl_beat_if.sv bnc_fpl_rx_stage.sv bnc_fpl_tx.sv bnc_fpl_rx.sv bnc_fpl_link_formal.sv --top bnc_fpl_link_formal
 progress: read_slang -DFORMAL -DFORMAL_PROGRESS bnc_pkg.sv bnc_ffs.sv bnc_rr_arb.sv bnc_fifo.sv bnc_sp_ram.sv bnc_crc32c.sv bnc_fpl_beat_if.sv bnc_fpl_rx_stage.sv bnc_fpl_tx.sv bnc_fpl_rx.sv bnc_fpl_link_formal.sv --top bnc_fpl_link_formal
 prep -top bnc_fpl_link_formal

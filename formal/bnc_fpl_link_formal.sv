@@ -128,7 +128,7 @@ module bnc_fpl_link_formal
       .read_class     (read_class),
       .read_report    (read_report),
       .replay_timeout (LINK_TIMEOUT_W'(TIMEOUT)),
-      .replay_limit   ('1),
+      .replay_limit   ('0),
       .replay_start   (replay_start),
       .link_failed    (link_failed),
       .link_fail_pulse(link_fail_pulse),
@@ -245,7 +245,193 @@ module bnc_fpl_link_formal
         assert (head_pkt[VN_FWD].hdr.addr[TAG_W-1:0] == taken_q);
         assert (open_count != '0);
       end
-      assert (!link_failed);
+    end
+  end
+
+  // Packet and replay buffer word for a tag, as the source pushes it
+  typedef struct packed {
+    flit_type_e       ftype;
+    vnet_e            vnet;
+    fab_hdr_t         hdr;
+    logic             poison;
+    logic [CRC_W-1:0] crc;
+    beat_t            data;
+  } stored_copy_t;
+
+  typedef struct packed {
+    flit_type_e ftype;
+    vnet_e      vnet;
+    fab_hdr_t   hdr;
+    lb_id_t     buffer;
+    logic       release_buffer;
+    lb_class_e  buffer_class;
+    logic       report;
+    logic       blank;
+  } desc_copy_t;
+
+  function automatic desc_copy_t tagged_desc(input logic [TAG_W-1:0] tag);
+    desc_copy_t desc;
+    desc = '0;
+    desc.ftype = FT_CTRL;
+    desc.vnet = VN_FWD;
+    desc.hdr = tagged_pkt(tag).hdr;
+    return desc;
+  endfunction
+
+  function automatic pkt_t tagged_pkt(input logic [TAG_W-1:0] tag);
+    pkt_t pkt;
+    pkt = '0;
+    pkt.hdr.opcode = F_INV;
+    pkt.hdr.addr = pa_t'(tag);
+    return pkt;
+  endfunction
+
+  function automatic stored_copy_t tagged_word(input seq_t seq, input logic [CRC_W-1:0] zero_crc);
+    stored_copy_t word;
+    word = '0;
+    word.ftype = FT_CTRL;
+    word.vnet = VN_FWD;
+    word.hdr = tagged_pkt(seq[TAG_W-1:0]).hdr;
+    word.crc = zero_crc;
+    return word;
+  endfunction
+
+  // Relate the state of both ends for the induction step. A packet's tag is
+  // its sequence number modulo the tag space, because the one source sends
+  // single-flit packets only.
+  seq_t next_seq;
+  seq_t acked;
+  seq_t unacked;
+  seq_t expected;
+  logic [TAG_W-1:0] in_flight;
+  logic [1:0] source_count;
+  logic [1:0] desc_count;
+  logic [1:0] queue_count;
+  fab_credit_t fwd_open;
+  fab_credit_t fwd_owed;
+
+  assign next_seq = u_tx.next_seq_q;
+  assign acked = u_tx.acked_q;
+  assign unacked = u_tx.unacked;
+  assign expected = u_rx.expected_q;
+  assign source_count = u_tx.g_source[FwdSource].u_queue.count_q;
+  assign desc_count = u_tx.u_desc.count_q;
+  assign queue_count = u_rx.g_queue[VN_FWD].u_queue.count_q;
+  assign fwd_open = u_rx.freed_q[VN_FWD] - u_tx.sent_q[VN_FWD];
+  assign fwd_owed = fab_credit_t'(u_tx.pending_q) + fab_credit_t'(next_seq - expected) +
+                    fab_credit_t'(u_rx.acc_valid_q) + fab_credit_t'(queue_count);
+
+  // Check the queues that this harness uses, each two deep with a one-word body
+  `define BNC_FORMAL_FIFO(q) \
+    assert (q.count_q <= 2'd2); \
+    if (q.count_q == 2'd2) assert (!q.ready_q); \
+    assert (q.head_valid_q == (q.count_q != 2'd0)); \
+    assert (q.g_body.write_pointer_q == 1'b0 && q.g_body.read_pointer_q == 1'b0);
+
+  always_comb begin
+    if (started && rst_n) begin
+      `BNC_FORMAL_FIFO(u_tx.g_source[0].u_queue)
+      `BNC_FORMAL_FIFO(u_tx.g_source[1].u_queue)
+      `BNC_FORMAL_FIFO(u_tx.g_source[2].u_queue)
+      `BNC_FORMAL_FIFO(u_tx.g_source[3].u_queue)
+      `BNC_FORMAL_FIFO(u_tx.g_source[4].u_queue)
+      `BNC_FORMAL_FIFO(u_tx.g_source[5].u_queue)
+      `BNC_FORMAL_FIFO(u_tx.u_desc)
+      `BNC_FORMAL_FIFO(u_rx.g_queue[0].u_queue)
+      `BNC_FORMAL_FIFO(u_rx.g_queue[1].u_queue)
+      `BNC_FORMAL_FIFO(u_rx.g_queue[2].u_queue)
+      for (int s = 0; s < Sources; s++) begin
+        if (s != FwdSource) assert (u_tx.head_valid[s] == 1'b0);
+      end
+      assert (u_rx.g_queue[VN_REQ].u_queue.count_q == '0);
+      assert (u_rx.g_queue[VN_RSP].u_queue.count_q == '0);
+      assert (!u_tx.tail_pending_q);
+    end
+  end
+  `undef BNC_FORMAL_FIFO
+
+  // Check the sequence window: the receiver expects a number inside it, acks
+  // the one before, and the return path holds an ack no newer than that
+  always_comb begin
+    if (started && rst_n) begin
+      assert (9'(unacked) + u_tx.pending_q <= 9'(REPLAY_DEPTH));
+      assert (seq_t'(expected - acked - 1'b1) <= unacked);
+      assert (u_rx.ack_q == seq_t'(expected - 1'b1));
+      if (tx_far_valid) assert (seq_t'(tx_far_ack - acked) <= seq_t'(expected - 1'b1 - acked));
+      if (u_tx.replay_active_q) assert (seq_t'(next_seq - u_tx.replay_pointer_q) <= seq_t'(REPLAY_DEPTH));
+      if (u_tx.replay_valid_q) begin
+        assert (seq_t'(next_seq - u_tx.replay_seq_q - 1'b1) < seq_t'(REPLAY_DEPTH));
+        assert (stored_copy_t'(u_tx.ram_rdata) == tagged_word(u_tx.replay_seq_q, u_tx.zero_crc));
+      end
+    end
+  end
+
+  // Check every stored flit that an ack or a replay can still reach
+  always_comb begin
+    if (started && rst_n) begin
+      for (int k = 0; k < REPLAY_DEPTH; k++) begin
+        seq_t seq;
+        seq = acked + seq_t'(1 + k);
+        if (seq_t'(k) < unacked) begin
+          assert (stored_copy_t'(u_tx.u_replay.g_flops.memory_q[seq[$clog2(REPLAY_DEPTH)-1:0]]) ==
+                  tagged_word(seq, u_tx.zero_crc));
+        end
+        seq = u_tx.replay_pointer_q + seq_t'(k);
+        if (u_tx.replay_active_q && (seq_t'(k) < seq_t'(next_seq - u_tx.replay_pointer_q))) begin
+          assert (stored_copy_t'(u_tx.u_replay.g_flops.memory_q[seq[$clog2(REPLAY_DEPTH)-1:0]]) ==
+                  tagged_word(seq, u_tx.zero_crc));
+        end
+      end
+    end
+  end
+
+  // Check the queued packets carry the tags that follow, from the source
+  // queue through the flit queue to the receiver's network queue
+  always_comb begin
+    in_flight = TAG_W'(next_seq) + TAG_W'(u_tx.pending_q);
+    if (started && rst_n) begin
+      assert (u_tx.pending_q == 9'(desc_count));
+      assert (pushed_q == in_flight + TAG_W'(source_count));
+      if (source_count != '0) begin
+        assert (u_tx.g_source[FwdSource].u_queue.head_data_q == tagged_pkt(in_flight));
+      end
+      if (source_count == 2'd2) begin
+        assert (u_tx.g_source[FwdSource].u_queue.g_body.body_q[0] == tagged_pkt(in_flight + 1'b1));
+      end
+      if (desc_count != '0) begin
+        assert (u_tx.u_desc.head_data_q == tagged_desc(TAG_W'(next_seq)));
+      end
+      if (desc_count == 2'd2) begin
+        assert (u_tx.u_desc.g_body.body_q[0] == tagged_desc(TAG_W'(next_seq) + 1'b1));
+      end
+      assert (TAG_W'(expected) == taken_q + TAG_W'(queue_count) + TAG_W'(u_rx.acc_valid_q));
+      if (queue_count != '0) begin
+        assert (u_rx.g_queue[VN_FWD].u_queue.head_data_q[$bits(pkt_t)+5:6] == tagged_pkt(taken_q));
+      end
+      if (queue_count == 2'd2) begin
+        assert (u_rx.g_queue[VN_FWD].u_queue.g_body.body_q[0][$bits(pkt_t)+5:6] ==
+                tagged_pkt(taken_q + 1'b1));
+      end
+    end
+  end
+
+  // Check the credit counts: every FWD credit the receiver has freed and the
+  // transmitter not yet spent stands for a free queue slot, and the offers on
+  // the return path lie between what was spent and what was freed
+  always_comb begin
+    if (started && rst_n) begin
+      assert (fab_credit_t'(fwd_open + fwd_owed) == fab_credit_t'(FWD_DEPTH));
+      assert (fwd_open <= fab_credit_t'(FWD_DEPTH));
+      assert (fab_credit_t'(u_tx.far_adv_q[VN_FWD] - u_tx.sent_q[VN_FWD]) <=
+              fab_credit_t'(tx_far_credit[VN_FWD] - u_tx.sent_q[VN_FWD]));
+      assert (fab_credit_t'(tx_far_credit[VN_FWD] - u_tx.sent_q[VN_FWD]) <= fwd_open);
+      assert (u_tx.sent_q[VN_REQ] == '0 && u_tx.sent_q[VN_RSP] == '0);
+      assert (u_rx.req_received_q == '0 && u_rx.rsp_received_q == '0);
+      assert (u_rx.freed_q[VN_REQ] <= fab_credit_t'(2) && u_rx.freed_q[VN_RSP] <= fab_credit_t'(2));
+      assert (u_rx.freed_q[VN_REQ] + u_rx.req_pending_q == fab_credit_t'(2));
+      assert (u_rx.freed_q[VN_RSP] + u_rx.rsp_pending_q == fab_credit_t'(2));
+      assert (u_tx.far_adv_q[VN_REQ] <= tx_far_credit[VN_REQ] && tx_far_credit[VN_REQ] <= u_rx.freed_q[VN_REQ]);
+      assert (u_tx.far_adv_q[VN_RSP] <= tx_far_credit[VN_RSP] && tx_far_credit[VN_RSP] <= u_rx.freed_q[VN_RSP]);
     end
   end
 
