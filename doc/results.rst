@@ -2097,6 +2097,15 @@ and compiling the checker, against 200 s in all for the uncut run at a load
 of 4 to 7. The whole ``make model``, with all five runs passing, took 435 s
 at a load of 25 to 29. No run was made on an otherwise idle machine.
 
+``make model`` was run again at ``d8227fa`` on 8 cores whose load rose from
+1 to 56 during the run. ``bnc_msg`` found no error in 180,725 states (30 s)
+and ``bnc_msg_live`` none in 23,077 states (10 s), but ``bnc_home_pipe``
+reached the 300 s limit, so the target failed after 529 s, of which 126 s
+were processor time in user mode. The uncut message model, run by hand
+with the same flags on the same machine at a load of about 90, had explored
+1,240,000 states after 1,162 s. These runs give no time for an idle
+machine, and at such loads the models do not fit the limit, cut or uncut.
+
 Requester throughput
 --------------------
 

@@ -2312,6 +2312,43 @@ with ``make formal-run`` on 8 cores at a load of about 18, and the cover
 run reached its points at the same steps as before. The other runs were
 not repeated on that RTL.
 
+``bnc_fpl_link:prove`` was run by hand with SymbiYosys on 8 cores at a load
+of about 80, with the same wrapper at induction depths 4 to 8. Depth 4
+fails the induction step on the check of the flit queue's second word,
+so it is not a proof, and depths 5, 6 and 8 pass. Depth 6 is used.
+
+.. list-table:: Induction runs of the packet layer wrapper at a load of about 80
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - Depth
+     - Result
+     - Wall clock (s)
+     - Process time (s)
+   * - 4
+     - induction fails
+     - 63
+     - 14
+   * - 5
+     - pass
+     - 1,200
+     - 144
+   * - 6
+     - pass
+     - 193
+     - 53
+   * - 8
+     - pass
+     - 294
+     - 61
+
+The wall-clock times vary far more than the process times because the
+machine was shared. In one ``make formal-run`` of each of
+``bnc_fpl_link:prove``, ``progress`` and ``cover`` at a load of about 90,
+all three reached the 600 s limit, so the packet layer runs of ``make
+formal`` have not passed through the target on that machine, and the time of
+the whole ``make formal`` with the induction run is not known.
+
 The machine was not idle for any run, so the time on 8 idle cores has not
 been measured. The RRT proof sets it, with 274 s of solver time alone. The
 covers show that the bounded runs reach what they check: the pool cover
@@ -2351,7 +2388,15 @@ outstanding. Without these two rules the run failed at step 7 on one
 active entry per line and on an entry named by two links, in a trace in
 which the directory answered from the first cycle after reset, before any
 entry had asked. The trace was not followed further, so that failure is
-put down to the unasked answers but not shown to come from them. The checks read the entry table through the
+put down to the unasked answers but not shown to come from them. A run
+without the two rules at 8 cycles was started again twice on a machine at a
+load of about 85. The ``smtbmc yices`` run was stopped after 22 minutes at
+step 1, and the ``abc bmc3`` run was ended by the system while Yosys wrote
+its AIG, so the trace is still not followed and the failure is neither
+shown to be an artifact of the wrapper nor a fault of the tracker. Note that
+``bnc_ht.sby`` does not list ``bnc_lbp_reserve.sv``, which ``bnc_ht_send``
+instantiates, so both runs of ``make formal-long`` stop at elaboration
+until it is added. The checks read the entry table through the
 entry interface that ``bnc_ht_chk`` also reads (``ent.valid``,
 ``ent.linked``, ``ent.tail``, ``ent.next_valid``, ``ent.next``,
 ``ent.phase``, ``ent.lines``). The run takes 11 to 12 minutes of solver
@@ -2550,6 +2595,23 @@ no error in 2,239,844 states and took 209 s of its 300 s limit at a load of
 machine. The home socket's local operations, the export directory's
 evictions of idle lines and the local socket's evicts are not counted
 against the budget.
+
+The other runs leave out the following:
+
+- ``bnc_msg_live`` checks liveness only in runs of at most two requests,
+  so a request that can never complete only behind two others of the
+  budget is not found. Its safety checks repeat those of ``bnc_msg`` in
+  fewer states.
+- ``bnc_home_pipe`` has one exported value besides HOME, so an update that
+  changes one exported value into another is not reached, and a lookup that
+  reads a stale exported value cannot be told from one that reads the
+  current one. It has no snoop entries, so socket snoops do not enter the
+  pipeline.
+- ``bnc_home_pipe_snoop`` has one snoop entry over two lines in a set of
+  one way, so two snoops waiting at once, and an eviction that must choose
+  between two ways, are not reached.
+- ``bnc_home_pipe_live`` checks liveness with two entries, so a drain that
+  fails only when three entries wait on one line is not found.
 
 Mutants
 -------
