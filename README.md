@@ -205,9 +205,9 @@ node.
 - `top_throughput` and `top_throughput_evict` run on the throughput build (`top_tput`: four controllers with `NUM_NODES` 4, 128 RRT entries, 256 pool buffers, 32 eviction entries, four banks and 512 sets, compiled at `-O1`), which leaves out every other test, node models past node 3 and the default 8,192 sets. It is in `make test-long`, because it took 2,553 s with two compile jobs at a load of 24 to 40, about 240 of its 1,067 C++ files coming from the compiler cache, which is twice the 20 minutes aimed at. About 96 % of its 242 MB of C++ is code that Verilator specializes to one of the four controllers, although `-fno-inline` keeps the modules as classes. A hierarchical build of `bnc_top` stops with `-fno-inline` in Verilator 5.052, and without it compiled at about half the rate, so it was stopped unfinished. The build was not made at `-O0`, so the two have not been compared, and the run of `top_throughput` took 2,244 s of processor time for 32,863 cycles on a heavily loaded machine. `top_throughput` fails with 0.423 line reads per cycle on its worst node (target 0.45). Its read legs, loaded against unloaded, put 20.3 of the 33.7 added cycles in the requester's leg from socket request to fabric request, about half of it the wait for a free RRT entry in the link agent's dispatch, and the unloaded read already takes 277.3 of the 284 cycles that 128 entries allow. With the RTL of `61c541c` (request entries freed at the link agent's acceptance, registered pool handshake, home tracker port registers) `top_throughput` gives 0.430 on its worst node, and `top_throughput_evict` has not been run on it. The read legs now take a read's acceptance from its REQ credit, so the leg from the last data beat to the next accepted read has samples (1.9 cycles on one controller), and the one-controller throughput tests print the legs. `top_throughput_evict` was started on the throughput build and was stopped unfinished after 33 minutes (8 minutes of processor time), because it shared a process group with a build that was ended, so it has no result. The `_vec` eviction cases and `top_evict_sharers_vec` stay on the wide build (`NUM_NODES` 8), which took 3,550 s at `ff6043b`, and `top_evict_sharers_vec` has not been run there.
 - The four-node tests at the default parameters are in `make test-long`. `top_random_full` ran once to a result, at `9359627`, and failed its stimulus check because node 1 was never out of SNP credit.
 - The link agent's registered snoop hold was taken out, because on one build with it `top_random_1` and `top_random_7` failed their SNP-credit stimulus check (the link between the two was inferred, not shown).
-- `make model` runs every model cut down. The message model `bnc_msg` counts each socket writeback and evict against its three operations, which leaves out runs with three requests and a writeback or evict and runs with more than three writebacks and evicts (180,725 states, no error, 32 s at a load of 25 to 29 at `e42acd9`, against 2,239,844 states uncut). The home pipeline model is cut as before (one exported value, at most one snoop entry over two lines in a one-way set, liveness at two entries). No run was timed on an idle machine.
+- `make model` runs every model cut down. The message model `bnc_msg` counts each socket writeback and evict against its three operations, which leaves out runs with three requests and a writeback or evict and runs with more than three writebacks and evicts (180,725 states, no error, 32 s at a load of 25 to 29 at `e42acd9`, against 2,239,844 states uncut). The home pipeline model is cut as before (one exported value, at most one snoop entry over two lines in a one-way set, liveness at two entries). No run was timed on an idle machine, and at `d8227fa` on a machine at a load of up to 56 `bnc_home_pipe` reached its 300 s limit, so `make model` failed there; "Verification", Protocol models says what each cut leaves out.
 - The test step uses about 13,700 s of processor time. Its builds now run outside make's job server with their own compile jobs, but the four-node random tests take 390 to 480 s each, so on two cores the step would take well over the ten-minute aim. Every change to a four-node test recompiles the testbench module of each build, which in the small build still holds nearly every test. At `-O1` the small build's testbench module alone took more than 2,099 s of processor time to compile, more than the whole build at `-O0`, so that build stays at `-O0`.
-- `make formal` proves FIFO order, the pool allocator and the packet layer's replay order and credit bounds without a bound (the packet layer by k-induction of depth 6, with its replay limit off and forwards only), the packet layer's progress bound only to 16 cycles, the link agent's socket credit counts without a bound at the 64 credits per channel that "Interface", Link credits allows (the counters were 6 bits wide and wrapped at 64 until this proof found it), and RRT line ownership, single answers and whole merged-read lists to 10 cycles at 4 request entries. `make formal-long` proves the home tracker's one active entry per line and its chain to 8 cycles (669 s), which is too slow for CI; its harness assumes directory and socket answers only when asked, and a depth-8 run without that assumption failed in a trace that was not followed further. An RRT entry freed within a bound is not proved. The pool proof reads the allocator's internals by name, and the RRT, HT, link agent and packet layer proofs read named internal signals too.
+- `make formal` proves FIFO order, the pool allocator and the packet layer's replay order and credit bounds without a bound (the packet layer by k-induction of depth 6, with its replay limit off and forwards only), the packet layer's progress bound only to 16 cycles, the link agent's socket credit counts without a bound at the 64 credits per channel that "Interface", Link credits allows (the counters were 6 bits wide and wrapped at 64 until this proof found it), and RRT line ownership, single answers and whole merged-read lists to 10 cycles at 4 request entries. `make formal-long` proved the home tracker's one active entry per line and its chain to 8 cycles (669 s), which is too slow for CI, but it now stops at elaboration because `formal/bnc_ht.sby` does not list `bnc_lbp_reserve.sv`; its harness assumes directory and socket answers only when asked, and a depth-8 run without that assumption failed in a trace that was not followed further. An RRT entry freed within a bound is not proved. The pool proof reads the allocator's internals by name, and the RRT, HT, link agent and packet layer proofs read named internal signals too.
 - `make coverage` has run the 72 unit and one-controller tests of its default set with coverage on, all passing. No four-node test has run with coverage on, so the ECC cover points are hit only in the directory unit tests. Verilator counts the points of a function that only sets a parameter (the CRC-32C matrix, the SECDED masks, two tables of the packet layer) and of an arm whose only statement is a `return` as never reached, although the second kind runs, so `common` has 72.1 % of its lines and 29 points of the block never read as hit; they are not excluded, because they are none of the excluded kinds. Empty case defaults in the RRT entry (`bnc_rrt_entry`, the directory context and the fabric response opcode) and in the home tracker's intake are not excluded, because no checker asserts that they are unreachable. `cp_recall_entry_wait` and `cp_replay_buffer_full` are each hit by one test only (`rrt_directed`, `fpl_replay_full_nak`). In CI the test step counts coverage in the unit and one-controller builds, and the coverage step merges those counts with `make coverage-merge`, which has not yet run in a whole `.ci/run`. The run of `make coverage` took 7,314 s from its start to the last merge with one build at a time on a loaded machine, in four batches reordered by hand, so the time of one clean run, and so its cost in CI, is not known. The cover points name internal RTL signals, so a renamed signal breaks every build that binds their checker.
 - `make pnr` is not built, so no layout has been made. Routing, router DRC, and setup and hold after clock tree synthesis and hold repair at the slow and fast corners are all unchecked, and a release needs them.
 - No test runs the synthesized netlist. The top-level test on the netlist and the start from X in Icarus, which must leave reset with every control output known, are not built.
