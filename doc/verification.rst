@@ -2345,9 +2345,10 @@ so it is not a proof, and depths 5, 6 and 8 pass. Depth 6 is used.
 The wall-clock times vary far more than the process times because the
 machine was shared. In one ``make formal-run`` of each of
 ``bnc_fpl_link:prove``, ``progress`` and ``cover`` at a load of about 90,
-all three reached the 600 s limit, so the packet layer runs of ``make
-formal`` have not passed through the target on that machine, and the time of
-the whole ``make formal`` with the induction run is not known.
+all three reached the 600 s limit. Started again with ``make formal-run
+FORMAL_TIMEOUT=1800`` at the same load, ``prove`` passed in 195 s and
+``progress`` in 176 s, and ``cover`` had no result by the end of the work.
+The time of the whole ``make formal`` with the induction run is not known.
 
 The machine was not idle for any run, so the time on 8 idle cores has not
 been measured. The RRT proof sets it, with 274 s of solver time alone. The
@@ -2495,6 +2496,13 @@ deliberate test bugs and never part of the product.
        line (``res_link`` held at 0)
      - ``bnc_rrt:own`` fails at step 4 on the check of one head entry per
        line.
+   * - ``bnc_fpl_rx``, a flit one ahead of the expected number is taken as
+       in order (``in_order`` compares the sequence difference without its
+       lowest bit)
+     - A 16-cycle bounded run of the packet layer wrapper fails at step 10 on
+       the check that a forward leaves with the next number and on the
+       receive queue lemma, and the induction of ``bnc_fpl_link:prove``
+       fails on the same two checks.
    * - ``bnc_rrt_cmp``, a merged read is not linked behind the last read
        waiting on its entry (the tail's next pointer left unchanged)
      - ``bnc_rrt:own`` fails at step 5 on the check that every waiting read
