@@ -2541,6 +2541,13 @@ The following are not proved, and simulation alone checks them.
   (``one_active_per_line_a``, ``next_names_linked_entry_a``,
   ``linked_entry_has_prev_a``, ``one_tail_per_line_a`` and
   ``entry_named_once_a``).
+- The export directory's sharer update. ``formal/bnc_exd_sharers.sby``
+  checks that an added sharer keeps every earlier one, names the new one,
+  overflows to the pair vector only past four pointers and leaves no
+  pointer twice, and that the Invs and their count match the named nodes.
+  Its cover run passed and a copy that never overflows fails it at once,
+  but its proof reached the 1,200 s limit at a load of about 90 before the
+  solver started, so it is not in ``make formal``.
 - The socket link credits in the direction from the controller to the
   socket, which ``bnc_sla_chk`` checks in simulation.
 - The packet layer credits of the REQ and RSP networks under traffic,
