@@ -2204,22 +2204,22 @@ chosen, a pass covers them all and keeps the proof small.
      - The watched buffer granted again after it was freed.
      - cover, 12 cycles
      - reached
-   * - ``bnc_fpl_link:bmc``
+   * - ``bnc_fpl_link:prove``
      - One ``bnc_fpl_tx`` sending to one ``bnc_fpl_rx``, a replay buffer of
-       4 flits, 2 FWD credits, replay timeout of 4 cycles
+       4 flits, 2 FWD credits, replay timeout of 4 cycles, replay limit off
      - Forwards from one source leave the receiver once, in the order sent
-       and with the opcode and number they were sent with, nothing else
-       leaves, and the link never fails. The transmitter's credit count of
-       each network stays between zero and the receiver's buffers of that
-       network. The channel can drop any flit or flip one bit of it, and
-       the return path can lose any flit with its ack, nak and credits.
-     - bounded, 16 cycles (``abc bmc3``)
+       and with the opcode and number they were sent with, and nothing else
+       leaves. The transmitter's credit count of each network stays between
+       zero and the receiver's buffers of that network. The channel can drop
+       any flit or flip one bit of it, and the return path can lose any flit
+       with its ack, nak and credits, without limit.
+     - unbounded, k-induction of depth 6 (``smtbmc yices``)
      - pass
    * - ``bnc_fpl_link:progress``
      - as above, at most two faults in a run
      - The properties above, and no forward waits 10 cycles in which the
        channel is clean and the sink is ready without one being taken.
-     - bounded, 16 cycles
+     - bounded, 16 cycles (``abc bmc3``)
      - pass
    * - ``bnc_fpl_link:cover``
      - as above
@@ -2341,6 +2341,44 @@ with ``make formal-run`` on 8 cores at a load of about 18, and the cover
 run reached its points at the same steps as before. The other runs were
 not repeated on that RTL.
 
+``bnc_fpl_link:prove`` was run by hand with SymbiYosys on 8 cores at a load
+of about 80, with the same wrapper at induction depths 4 to 8. Depth 4
+fails the induction step on the check of the flit queue's second word,
+so it is not a proof, and depths 5, 6 and 8 pass. Depth 6 is used.
+
+.. list-table:: Induction runs of the packet layer wrapper at a load of about 80
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - Depth
+     - Result
+     - Wall clock (s)
+     - Process time (s)
+   * - 4
+     - induction fails
+     - 63
+     - 14
+   * - 5
+     - pass
+     - 1,200
+     - 144
+   * - 6
+     - pass
+     - 193
+     - 53
+   * - 8
+     - pass
+     - 294
+     - 61
+
+The wall-clock times vary far more than the process times because the
+machine was shared. In one ``make formal-run`` of each of
+``bnc_fpl_link:prove``, ``progress`` and ``cover`` at a load of about 90,
+all three reached the 600 s limit. Started again with ``make formal-run
+FORMAL_TIMEOUT=1800`` at the same load, ``prove`` passed in 195 s and
+``progress`` in 176 s, and ``cover`` had no result by the end of the work.
+The time of the whole ``make formal`` with the induction run is not known.
+
 The machine was not idle for any run, so the time on 8 idle cores has not
 been measured. The RRT proof sets it, with 274 s of solver time alone. The
 covers show that the bounded runs reach what they check: the pool cover
@@ -2380,7 +2418,15 @@ outstanding. Without these two rules the run failed at step 7 on one
 active entry per line and on an entry named by two links, in a trace in
 which the directory answered from the first cycle after reset, before any
 entry had asked. The trace was not followed further, so that failure is
-put down to the unasked answers but not shown to come from them. The checks read the entry table through the
+put down to the unasked answers but not shown to come from them. A run
+without the two rules at 8 cycles was started again twice on a machine at a
+load of about 85. The ``smtbmc yices`` run was stopped after 22 minutes at
+step 1, and the ``abc bmc3`` run was ended by the system while Yosys wrote
+its AIG, so the trace is still not followed and the failure is neither
+shown to be an artifact of the wrapper nor a fault of the tracker. Note that
+``bnc_ht.sby`` does not list ``bnc_lbp_reserve.sv``, which ``bnc_ht_send``
+instantiates, so both runs of ``make formal-long`` stop at elaboration
+until it is added. The checks read the entry table through the
 entry interface that ``bnc_ht_chk`` also reads (``ent.valid``,
 ``ent.linked``, ``ent.tail``, ``ent.next_valid``, ``ent.next``,
 ``ent.phase``, ``ent.lines``). The run takes 11 to 12 minutes of solver
@@ -2429,6 +2475,32 @@ proof small. Only control packets on the FWD network are sent, so the pool
 reads and writes of data packets are not part of the proof. The run starts
 with one cycle of reset and has no later reset.
 
+The replay limit is off in the packet layer wrapper, because a channel that
+loses every flit must end in a link failure, so the proofs do not check that
+the link stays up. The induction step needs lemmas that tie the two ends of
+the link together. They are asserted in the wrapper beside the properties
+and proved with them:
+
+- A packet's tag is its sequence number modulo 16, since the one source
+  sends single-flit packets only. The source queue, the flit queue and the
+  receiver's FWD queue hold the tags that follow, and the tag count of the
+  source equals the next sequence number plus the packets still queued.
+- The receiver expects a number from the oldest unacked flit to the next
+  new one and acks the number before it, and the ack on the return path is
+  no newer than that.
+- Every replay buffer word that an ack or a replay can still reach holds
+  the flit of its own sequence number, and a replay pointer stays within
+  the buffer's depth of the next sequence number.
+- The FWD credits that the receiver has freed and the transmitter not yet
+  spent, plus the packets sent and not yet taken, equal the receiver's FWD
+  buffers, and each credit offer on the return path lies between what was
+  spent and what was freed. REQ and RSP credits never exceed their buffers.
+- Each queue of the wrapper stays within its depth and is never ready when
+  full, and the queues that no packet reaches stay empty.
+
+The flits in the pipeline registers between the two ends need no lemma,
+because the six steps of the induction reach back past every stage.
+
 Each proof fails on a fault planted in a copy of the unit. These are
 deliberate test bugs and never part of the product.
 
@@ -2453,6 +2525,13 @@ deliberate test bugs and never part of the product.
        line (``res_link`` held at 0)
      - ``bnc_rrt:own`` fails at step 4 on the check of one head entry per
        line.
+   * - ``bnc_fpl_rx``, a flit one ahead of the expected number is taken as
+       in order (``in_order`` compares the sequence difference without its
+       lowest bit)
+     - A 16-cycle bounded run of the packet layer wrapper fails at step 10 on
+       the check that a forward leaves with the next number and on the
+       receive queue lemma, and the induction of ``bnc_fpl_link:prove``
+       fails on the same two checks.
    * - ``bnc_rrt_cmp``, a merged read is not linked behind the last read
        waiting on its entry (the tail's next pointer left unchanged)
      - ``bnc_rrt:own`` fails at step 5 on the check that every waiting read
@@ -2468,11 +2547,14 @@ Not proved
 The following are not proved, and simulation alone checks them.
 
 - A FIFO of 16 entries. Its IC3 run did not finish within 300 s.
-- No forward lost through the replay without a bound. The IC3 run of the
-  packet layer wrapper was undecided after 900 s. A bounded run with a
-  progress bound of 20 cycles was stopped at step 14 of 24, each step
-  taking about twice as long as the one before, so the progress check runs
-  with a bound of 10 cycles at a depth of 16.
+- No forward lost through the replay without a bound. The proof without a
+  bound shows that no forward is duplicated, reordered or changed, but a
+  forward that is never taken breaks none of those checks. A bounded run
+  with a progress bound of 20 cycles was stopped at step 14 of 24, each
+  step taking about twice as long as the one before, so the progress check
+  runs with a bound of 10 cycles at a depth of 16. An IC3 run (``abc pdr``)
+  of the wrapper without the lemmas was undecided after 900 s, and again
+  after 70 minutes at a load of about 85.
 - Data packets through the packet layer, and more than one source or
   network.
 - The RRT properties past 10 cycles from reset. At this depth the run takes
@@ -2492,10 +2574,18 @@ The following are not proved, and simulation alone checks them.
   (``one_active_per_line_a``, ``next_names_linked_entry_a``,
   ``linked_entry_has_prev_a``, ``one_tail_per_line_a`` and
   ``entry_named_once_a``).
+- The export directory's sharer update. ``formal/bnc_exd_sharers.sby``
+  checks that an added sharer keeps every earlier one, names the new one,
+  overflows to the pair vector only past four pointers and leaves no
+  pointer twice, and that the Invs and their count match the named nodes.
+  Its cover run passed and a copy that never overflows fails it at once,
+  but its proof reached the 1,200 s limit at a load of about 90 before the
+  solver started, so it is not in ``make formal``.
 - The socket link credits in the direction from the controller to the
   socket, which ``bnc_sla_chk`` checks in simulation.
-- The packet layer credits past 16 cycles, and those of the REQ and RSP
-  networks under traffic, since the wrapper sends forwards only.
+- The packet layer credits of the REQ and RSP networks under traffic,
+  since the wrapper sends forwards only, and the link failure at the
+  replay limit.
 - Completion within the bounds of "Interface", Response bounds. These
   bounds are thousands of cycles and out of reach of a bounded proof.
 
@@ -2553,6 +2643,23 @@ no error in 2,239,844 states and took 209 s of its 300 s limit at a load of
 machine. The home socket's local operations, the export directory's
 evictions of idle lines and the local socket's evicts are not counted
 against the budget.
+
+The other runs leave out the following:
+
+- ``bnc_msg_live`` checks liveness only in runs of at most two requests,
+  so a request that can never complete only behind two others of the
+  budget is not found. Its safety checks repeat those of ``bnc_msg`` in
+  fewer states.
+- ``bnc_home_pipe`` has one exported value besides HOME, so an update that
+  changes one exported value into another is not reached, and a lookup that
+  reads a stale exported value cannot be told from one that reads the
+  current one. It has no snoop entries, so socket snoops do not enter the
+  pipeline.
+- ``bnc_home_pipe_snoop`` has one snoop entry over two lines in a set of
+  one way, so two snoops waiting at once, and an eviction that must choose
+  between two ways, are not reached.
+- ``bnc_home_pipe_live`` checks liveness with two entries, so a drain that
+  fails only when three entries wait on one line is not found.
 
 Mutants
 -------
