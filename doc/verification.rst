@@ -2046,14 +2046,18 @@ never excluded only because no test reaches it. A cover point that no test
 reaches is listed in the same file by name with its reason, and it then
 does not fail the step.
 
-Two kinds of point read zero although their code runs, and they stay in
-the figures because they are none of the excluded kinds. A function that
-only sets a parameter (the CRC-32C matrix, the SECDED masks, the packet
-layer's source and error class tables) runs while Verilator elaborates the
-design, so its points are never counted. An arm of an ``if`` or ``case``
-whose only statement is a ``return`` reads zero even when it is taken. In
-the packet layer's ``route_port``, for example, the ``ROUTE_BOTH`` arm reads
-zero while ``cp_port_hash`` is hit.
+A function that only computes a parameter's value (the CRC-32C matrix, the
+SECDED masks, the packet layer's source and error class tables) runs while
+Verilator elaborates the design, so its points are never counted. Such a
+function is listed by name in the same file, and its whole body is then left
+out. The step checks the claim. It fails when the function is called
+anywhere but in the value of a ``localparam`` or ``parameter``, or when any
+point of its body was reached.
+
+An arm of an ``if`` or ``case`` whose only statement is a ``return`` reads
+zero even when it is taken, and such arms stay in the figures as missed,
+because no check shows that they run. In the packet layer's ``route_port``,
+for example, the ``ROUTE_BOTH`` arm reads zero while ``cp_port_hash`` is hit.
 
 Each cover point is a named ``cover property`` in a bound checker module.
 

@@ -28,13 +28,29 @@ def parse_args():
 def read_exclusions(path):
     """Return the line ranges and the listed cover points of the exclusion file.
 
-    A range row is <file>:<line>[-<line>] <reason>, a cover point row is
-    <cp_name> <reason>. Rows without a reason are returned as errors.
+    A range row is <file>:<line>[-<line>] <reason>, a function row is
+    <file>:function <name> <reason> and stands for the lines of that function,
+    and a cover point row is <cp_name> <reason>. Rows without a reason, and
+    function rows whose function is not found, are returned as errors.
     """
     ranges, listed, bad = [], {}, []
     for number, text in enumerate(Path(path).read_text().splitlines(), 1):
         text = text.strip()
         if not text or text.startswith("#"):
+            continue
+        function = re.match(r"(\S+):function\s+(\w+)(?:\s+(.*))?$", text)
+        if function:
+            source, name, reason = function.group(1), function.group(2), (function.group(3) or "").strip()
+            span = function_lines(source, name)
+            if not reason:
+                bad.append(f"{path}:{number}: function {name} is listed without a reason")
+            elif span is None:
+                bad.append(f"{path}:{number}: function {name} is not in {source}")
+            elif not only_constant_calls(source, name, span):
+                bad.append(f"{path}:{number}: function {name} of {source} is called outside a "
+                           "parameter's value, so it can run in simulation")
+            else:
+                ranges.append((source, span[0], span[1], reason, name))
             continue
         point = re.match(r"(cp_\w+)(?:\s+(.*))?$", text)
         if point:
@@ -49,8 +65,42 @@ def read_exclusions(path):
             continue
         first = int(match.group(2))
         last = int(match.group(3) or first)
-        ranges.append((match.group(1), first, last, match.group(4).strip()))
+        ranges.append((match.group(1), first, last, match.group(4).strip(), None))
     return ranges, listed, bad
+
+
+def only_constant_calls(source, name, span):
+    """Check that every call of a function outside its own body sets a parameter."""
+    lines = Path(source).read_text().splitlines()
+    calls = 0
+    for number, text in enumerate(lines, 1):
+        if span[0] <= number <= span[1] or not re.search(rf"\b{name}\s*\(", text.split("//")[0]):
+            continue
+        calls += 1
+        start = number
+        while start > 1 and not re.search(r"(;|\bbegin|\bend\w*)\s*(//.*)?$", lines[start - 2]):
+            start -= 1
+        while not lines[start - 1].split("//")[0].strip():
+            start += 1
+        if not re.match(r"\s*(localparam|parameter)\b", lines[start - 1]):
+            return False
+    return calls > 0
+
+
+def function_lines(source, name):
+    """Return the first and last line of a function of a source file, or None."""
+    try:
+        lines = Path(source).read_text().splitlines()
+    except OSError:
+        return None
+    start = None
+    for number, text in enumerate(lines, 1):
+        code = text.split("//")[0]
+        if start is None and re.search(rf"\bfunction\b.*\b{name}\s*\(", code):
+            start = number
+        elif start is not None and re.search(r"\bendfunction\b", code):
+            return start, number
+    return None
 
 
 def read_known_fail(path):
@@ -155,17 +205,21 @@ def main():
         source, line, _, kind, _ = key
         if kind == "user":
             continue
-        for index, (path, first, last, _) in enumerate(exclusions):
+        for index, (path, first, last, _, function) in enumerate(exclusions):
             if source == path and first <= line <= last:
                 matched[index] += 1
                 if count == 0:
                     excluded[key] = index
+                elif function:
+                    failures.append(f"exclusion {path}:function {function}: line {line} was reached, "
+                                    "so the function runs in simulation and is not excluded")
                 break
     for index, row in enumerate(exclusions):
+        where = f"{row[0]}:function {row[4]}" if row[4] else f"{row[0]}:{row[1]}-{row[2]}"
         if not matched[index]:
-            failures.append(f"exclusion {row[0]}:{row[1]}-{row[2]} matches no point")
+            failures.append(f"exclusion {where} matches no point")
         elif index not in excluded.values():
-            failures.append(f"exclusion {row[0]}:{row[1]}-{row[2]} matches only points that were reached")
+            failures.append(f"exclusion {where} matches only points that were reached")
 
     # Sum lines and branches per unit folder
     totals = defaultdict(lambda: [0, 0, 0, 0])
