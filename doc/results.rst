@@ -1307,6 +1307,44 @@ of another tree beside its test step for about half an hour, and the one at
 ``eb25a1a``, on a machine without other work, took 2,291 s, of which 1,904 s
 were the test step and 62 s the formal step without the RTL proofs.
 
+The test step at ``e7162b9`` kept about 7.2 of the 8 cores busy on
+average (8,657 s of CPU time in 1,205 s), so it is bound by CPU time more
+than by the order of its builds. The table sums the CPU time that each
+group of tests reported in that run, builds included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Tests
+     - CPU time (s)
+   * - Four-node build (``top_small``), made by ``top_remote_write``
+     - 1
+     - 1,369
+   * - Four-node runs
+     - 63
+     - 2,563
+   * - One-controller builds and runs, with coverage
+     - 51
+     - 2,803
+   * - Unit builds and runs, with coverage
+     - 65
+     - 1,652
+   * - Testbench self-tests, at -O1
+     - 19
+     - 172
+
+The four-node build finished about 600 s into the step. The unit builds
+queue for build slots behind every top-level build, so they finished
+between 775 s and 1,114 s, and the step ended at 1,205 s with
+``rrt_random_128`` (its own build and run) and the longest four-node run,
+``top_local_remote_race_fresh`` (200 s of CPU time). Only that last part of
+about 120 s left cores idle. A larger cut needs less CPU time, most likely
+in the four-node runs, which are compiled at -O0. Compiling the small
+build's evaluation code at -O1 was started here on a machine at a load of
+80 to 88 and stopped before its build finished, so its effect has not been
+measured.
+
 The older figures below come from the CI run at ``d70888d``, from the CI forms run here on
 the small four-node build of the testbench at ``e939516``, and from builds
 made here. The estimate at the end of this
