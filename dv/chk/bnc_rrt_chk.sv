@@ -413,11 +413,12 @@ module bnc_rrt_chk
   assert property (@(posedge clk) disable iff (!rst_n) read_passed_q <= StreakW'(WB_CMP_STREAK));
 
   // A forward that meets a writeback entry before its check is answered is
-  // retried, since the entry may hold the only copy of the line
+  // retried, since the entry may hold the only copy of the line. A recall
+  // of the line that the writeback follows parks the forward instead.
   a_forward_waits_for_check :
   assert property (@(posedge clk) disable iff (!rst_n)
       bnc_rrt.u_res.res_probe && !bnc_rrt.u_res.probe_is_inv && bnc_rrt.u_res.wb_checking &&
-      !bnc_rrt.u_res.wb_serves
+      !bnc_rrt.u_res.wb_serves && !bnc_rrt.u_res.wb_recalling
       |-> int'(bnc_rrt.u_res.probe_res) == 4);
 
   // Every merged read waits in exactly one list. A waiting slot is the head

@@ -178,7 +178,7 @@ node.
 - A full CompAck table held the RRT's completion port, so the Cmps of WbMtoI and Evict waited behind the read completions in the link agent's input queue ("Design review", case F5). With each tracker's Cmps in an input queue of their own, `top_one_high_wb_behind_full_cat` (each CompAck sent 50 cycles after its completion, 128 reads open) meets `SL_FIRST_RSP_BOUND` with the WbMtoI's Cmp 33 cycles after it was queued. The RRT's own completion pick is described below.
 - While a read is offered to the RRT and not yet taken, the link agent's other dispatch lane can put a WbMtoI or Evict in its place. An independent review found that the RRT keeps nothing of a request it has not accepted, and that "Interface" keeps a socket from sending a WbMtoI or Evict of a line whose read is outstanding, so the reorder across the lanes is safe ("Design review", cases F7 and F8). No test was run for it, and the controller does not check the socket's rule at its port.
 - `bnc_sla` at `bca8599` misses 1667 ps by 55.0 ps with 45 failing end points, 34 of them register to register (`make synth TOP=bnc_sla`, with the port budget table, 21,877 µm²). The worst is `uc_sock.req_valid` to `uc_sock.req_ready` through the uncached and home request choice (-55.0 ps). The answer intake compares an arriving snoop answer's line with a home writeback taken in the same cycle, from `ht_sock.req_addr` and `sock_snp.rsp_addr` into the answer slots' wait bits (-24.5 ps), and the sixth packer candidate deepens the path from the error-line queue head through the CompAck table probe and the slot ranking into the credit counters (-25.5 ps). The CompAck table's use-once bits miss by 1.7 ps. The link agent had not been synthesized with the port budget table before this change, so which of these paths failed before is not known; by reading, the `uc_sock` path was longer before, because the request ready then passed the old stream choice. Registering the snoop answer before its compare would remove the intake paths.
-- The RRT hands writeback Cmps over oldest first, ahead of read completions, with a read completion taking a turn after four in a row, and leaves two of its 16 completion slots to them. A writeback Cmp is passed over by at most 19 other completions (`bnc_rrt_chk`), and by reasoning an idle RRT offers it three cycles after taking the request. Each hand-over also waits for the link agent's ready and a free slot, and two slots can be held by writeback Cmps that wait for RSP credit, so the RRT alone does not keep its wait within the 9 edges that the link agent's 55 leave of `SL_FIRST_RSP_BOUND` when 15 writebacks arrive together. `rrt_wb_cmp_first` asks for the hand-over within 9 cycles while read completions with data hold the slots. Neither `rrt_wb_cmp_first` nor any other test has yet run on this RTL; on the RTL before the change its first case failed (WbMtoI completed 219 cycles after it was queued, bound 64).
+- The RRT hands writeback Cmps over oldest first, ahead of read completions, with a read completion taking a turn after four in a row, and leaves two of its 16 completion slots to them. A writeback Cmp is passed over by at most 19 other completions (`bnc_rrt_chk`), and `rrt_wb_cmp_first` measures its hand-over 4 cycles after the tracker took the WbMtoI while 14 read completions with data held their slots. Each hand-over also waits for the link agent's ready and a free slot, and two slots can be held by writeback Cmps that wait for RSP credit, so the RRT alone does not keep its wait within the 9 edges that the link agent's 55 leave of `SL_FIRST_RSP_BOUND` when 15 writebacks arrive together. `rrt_wb_cmp_first` asks for the hand-over within 9 cycles while read completions with data hold the slots, and its first case (a WbMtoI whose check is held past `SL_FIRST_RSP_BOUND`) completes the WbMtoI 15 cycles after it was queued, where the RTL before the change took 219.
 - `rrt_cmp_hold_a` allows an offered RRT completion to change only its state from S to I. `sla_use_once_offer` shows the allowed change passing; no run shows the assertion firing on another change of an offered completion.
 - The flit packer holds one owed CompAck per group of eight tags and one more in a register before its CompAck queue, and these two stages serve the lowest group first, so a newly owed tag of a lower group can pass an older one before the queue. The worst case for a CompAck in "Architecture", Socket link agent, counts no such pass, which the rate of completions (at most one every two cycles from a socket that completes reads with data) keeps to a few cycles.
 - The whole block at `a42efc1` misses 1667 ps by 789.5 ps with 4,783 failing end points, all register to register (`make synth TOP=bnc_top`), against -748.0 ps and 4,738 at `29282ed`. Every failing path but 60 inside the RRT crosses a unit boundary: 2,559 pass the pool's same-cycle reservation and free answer, 1,753 the fabric request's valid and ready between the packet layer and the home tracker's intake, and 416 the RRT's directory choice into the RLD's port queue ("Results", whole block).
@@ -195,7 +195,7 @@ node.
 - An early lookup's answer is not made stale by a later update of its line from the snoop engine's directory port, so an Upgrade whose lookup hit S before the snoop engine's Inv is still sent as Upgrade. `rrt_directed`'s case `upgrade-after-look-inv` reaches this order, and the home answers with data because it removed the node when it sent the Inv ("Design review", case T2).
 - The RRT's writeback poll waits until every victim that left the directory before the writeback's check has met the line CAM. The order that needs the wait is reached only in the unit testbench, whose directory stand-in answers in one cycle for that case (`rrt_directed` case `poll-behind-victims`, which loses the line on a copy without the wait). At the directory's six cycles it needs about 22 victims answered in a row against 15 free recall tokens, which no top-level test reaches. The case reads the tracker's retry counter and bubble flags to confirm the order, so a change of the tracker's timing can make it fail loudly without a fault.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
-- Every WbMtoI and Evict is now completed when its RRT entry opens, and the WbMtoI's writeback check only decides where the data goes ("Architecture", Trackers). A forward that meets the entry before the check is answered is retried and then served from the entry's buffer, and a socket request of the line after the Cmp waits behind the entry. `rrt_wb_cmp_first` holds the directory port past `SL_FIRST_RSP_BOUND` and sends such a read and forward. By reasoning, a new request's early lookup that reaches the directory before the check only marks or installs a way, which the check does not read; no test checks that order at the top level.
+- Every WbMtoI and Evict is completed when its RRT entry opens, and the WbMtoI's writeback check only decides where the data goes ("Architecture", Trackers). A forward that meets the entry before the check is answered is retried and then served from the entry's buffer, and a socket request of the line after the Cmp waits behind the entry. `rrt_wb_cmp_first` holds the directory port past `SL_FIRST_RSP_BOUND` and sends such a read and forward. By reasoning, a new request's early lookup that reaches the directory before the check only marks or installs a way, which the check does not read; no test checks that order at the top level. `top_one_cross_wb_stale` and `top_one_cross_set_stress`, whose WbMtoI Cmps missed `SL_FIRST_RSP_BOUND` while their checks waited at the RLD row, pass with it.
 - A socket REQ credit is returned only with one of the RRT's writeback tokens reserved for it, which a WbMtoI or Evict then spends ("Interface", Link credits), which keeps every WbMtoI's Cmp within `SL_FIRST_RSP_BOUND` while the writeback entries wait for slow homes (`rrt_wb_bound`, `top_one_high_wb_behind_writebacks`). The socket's other requests bear the cost: while its writebacks wait for WbAck the socket gets fewer REQ credits, and none while 15 of its WbMtoIs wait for WbAck (the most there can be), so its reads wait at the socket too. No test measures that cost. `top_one_req_throughput` gave 0.476 remote reads per cycle with the change and 0.477 without it. 
 - `top_evict_upgrade_before_ptr` and `top_evict_upgrade_after_ptr` reach their crossing by reading new lines of the set until the switch catches the line's Inv, and on seed 1 the line was the first victim. In both orders the Inv has left the home before the Upgrade arrives there (the `_before` case holds the Inv in the switch, the `_after` case delivers it to node 1 and holds its InvAck), so the order in which the Upgrade reaches the home while the victim's Inv is still inside it is left to `top_evict_upgrade_inv_in_home` (seed 1), which holds node 0's FWD credit returns and keeps 9 of the set's ways busy. That test and the H7 reach check of `ht_one_pass` depend on timing, so a timing change can make them fail without a fault; the H7 sweep fixes the node models' answer time for that reason. The `_vec` cases passed on the wide build at `ff6043b` with the earlier set-up, which held busy ways instead of refilling the set, and have not been run with the new one.
 - `top_random_full_dir` prints each home's new lines and evictions and the loads checked every 5,000 cycles. Its full length, `top_random_full_dir_long` in `make test-long`, streams its fill for more than the socket's 32,768-cycle completion bound, so that a read held back by the stream is caught, and needs more than 40 minutes of processor time at about 25 to 35 simulated cycles per processor second. Run here on the testbench of `e939516` (seed of its name, the same as before), the fill completed at cycle 41,657 with 13,978 loads checked and none open, and the random phase had reached cycle 76,657 with 16,477 loads checked, 5,455 of its 6,000 random operations completed and no check failed after about 74 minutes of processor time, when this work had to be committed, so its end is still not seen. The CI form (16 sets filled twice, 300 random operations a socket) checks every load and takes about 320 s of processor time. Its working set is almost never drawn twice, so without help a socket can end its operations having sent no Evict (node 0 sent none, also with 600 operations, and the stimulus check failed). In the CI form a core therefore evicts one remote line in five just after loading it. Run on seed of its name, every socket sent 16 to 21 Evicts, 2,701 loads were checked and the test passed. The full length draws no such evictions, and whether every socket sends an Evict there is not known until it is run to its end.
