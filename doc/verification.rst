@@ -2427,17 +2427,16 @@ without the two rules at 8 cycles was started again twice on a machine at a
 load of about 85. The ``smtbmc yices`` run was stopped after 22 minutes at
 step 1, and the ``abc bmc3`` run was ended by the system while Yosys wrote
 its AIG, so the trace is still not followed and the failure is neither
-shown to be an artifact of the wrapper nor a fault of the tracker. Note that
-``bnc_ht.sby`` does not list ``bnc_lbp_reserve.sv``, which ``bnc_ht_send``
-instantiates, so both runs of ``make formal-long`` stop at elaboration
-until it is added. The checks read the entry table through the
+shown to be an artifact of the wrapper nor a fault of the tracker. The checks read the entry table through the
 entry interface that ``bnc_ht_chk`` also reads (``ent.valid``,
 ``ent.linked``, ``ent.tail``, ``ent.next_valid``, ``ent.next``,
 ``ent.phase``, ``ent.lines``). The run takes 11 to 12 minutes of solver
 time at 8 cycles, so it is in ``make formal-long``, which allows 2,400 s a
 run, and not in ``make formal``. ``make formal-long`` passed on the RTL of
 ``a42efc1`` in 669 s at a load of 8 to 18, the chain run taking 643 s of
-solver time and the cover run 205 s. The cover run reaches an entry waiting behind another at step
+solver time and the cover run 205 s. With the fields module split and the
+launched socket choices, the chain run passed in 332 s and the cover run in
+93 s at a load of about 20. The cover run reaches an entry waiting behind another at step
 6, so the chain is checked with a waiting entry in the last
 cycles of the run only.
 
