@@ -189,7 +189,7 @@ module bnc_rrt_entry
       rc_data_q     <= 1'b0;
       rc_dropped_q  <= 1'b0;
       // A WbMtoI or Evict is completed as soon as its entry opens
-      wb_cmp_q      <= open_data.wb_cmp || (open_data.kind inside {KIND_WB, KIND_EVICT});
+      wb_cmp_q      <= open_data.kind inside {KIND_WB, KIND_EVICT};
       lent_q        <= 1'b0;
       updated_q     <= 1'b0;
       age_q         <= '0;

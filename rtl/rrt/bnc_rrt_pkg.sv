@@ -126,7 +126,6 @@ package bnc_rrt_pkg;
     logic         rld_hit;
     logic         installed;
     logic         buf_held;
-    logic         wb_cmp;
     logic         follow;
     logic         follow_data;
   } entry_open_t;

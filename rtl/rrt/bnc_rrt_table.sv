@@ -199,7 +199,6 @@ module bnc_rrt_table
     open_data.installed = look_taken && ev.look_done && ev.look_installed;
     open_data.buf_held = ev.res_new && ev.res_is_wb;
     open_data.follow = follow_recall || evict_after_recall;
-    open_data.wb_cmp = follow_recall || evict_after_recall;
     open_data.follow_data = recall_answered ? ev.rc_rsp_data : |(ev.tail_vec & rc_data_q);
     if (ev.res_victim_new) begin
       open_data.kind  = KIND_RECALL;
@@ -225,8 +224,7 @@ module bnc_rrt_table
         if (ev.res_is_wb) begin
           open_data.state = ST_WB_CHECK;
         end else if (ev.res_is_evict) begin
-          open_data.state  = ST_EVICT;
-          open_data.wb_cmp = 1'b1;
+          open_data.state = ST_EVICT;
         end else begin
           open_data.state = ev.res_fast ? ST_GRANT : ST_SEND;
         end

@@ -191,7 +191,7 @@ node.
 - The RRT issues every early lookup without comparing its line with the lookup slots first, so a second lookup of a line already in a slot costs one more RLD operation, a recall token and a slot until it is answered. The order in which the first lookup is answered full and its duplicate then installs the way is reasoned through but reached by no test.
 - A request entry that passes its line's way to the request entry behind it sends no update. A read behind it that the home refuses writes S with its release ("Design review", case T1, `rrt_directed` case `error-behind-grant`), and one that ends use-once after an Inv removes the way (`rrt_directed` case `inv-behind-grant`). The second fault stopped `top_one_mid_random` and `top_compack_hold` on the RLD inclusion checker once the home tracker's new stages changed the home's timing. A refused Upgrade behind such an entry now writes S with its release too ("Design review", case T6, `rrt_directed` case `error-upgrade-behind-grant`), and a refused read or Upgrade behind an Inv writes I. "Interface" says a refused completion carries state I but not whether the socket keeps the copy it upgraded from; the testbenches' socket models keep it.
 - A WbMtoI that finds a recall of its line whose snoop is still open follows the recall and sends PutM when the recall's answer has no data. `rrt_directed`'s case `wb-behind-open-recall` reaches the order in which a request entry ahead of the recall granted the line and a forward then arrived: the forward waits in the recall, the PutM is stale, and the forward is served from the writeback's data. The variant in which the socket answers that forward itself cannot occur by reasoning ("Design review", case T3), and no test can show that.
-- M050 and M053 are killed by `rrt_directed` (cases `upgrade-look-empty` and `error-behind-wb`). M048, which was waived as equivalent by reasoning, left `dv/mutants.tsv` when the writeback checks were put first in the RRT's directory pick, because its line of `bnc_rrt_dirq` is gone (`python3 scripts/mutants.py relocate`), so no row is waived now.
+- M050 and M053 are killed by `rrt_directed` (cases `upgrade-look-empty` and `error-behind-wb`). M048, which was waived as equivalent by reasoning, left `dv/mutants.tsv` when the writeback checks were put first in the RRT's directory pick, because its line of `bnc_rrt_dirq` is gone (`python3 scripts/mutants.py relocate`), so no row is waived now. M022 left the table when every WbMtoI and Evict came to owe its Cmp from its entry's opening, because the open field it mutated became redundant and was removed with its line. Rows M054 to M069 were drawn for the files added since the last draw and for the address map, CSR and export directory units, which had no rows. M055 and M057 (link agent token reservation and Cmp input queue) survive every `sla_*` test, M067 (CSR error injection) survives `csr_amap`, and M068 and M069 (export directory sharer update) survive `dir_exd_512x4`. They are listed in `dv/known_survivors.txt`, so `make mutants` reports them without failing, and no test that kills them has been written.
 - An early lookup's answer is not made stale by a later update of its line from the snoop engine's directory port, so an Upgrade whose lookup hit S before the snoop engine's Inv is still sent as Upgrade. `rrt_directed`'s case `upgrade-after-look-inv` reaches this order, and the home answers with data because it removed the node when it sent the Inv ("Design review", case T2).
 - The RRT's writeback poll waits until every victim that left the directory before the writeback's check has met the line CAM. The order that needs the wait is reached only in the unit testbench, whose directory stand-in answers in one cycle for that case (`rrt_directed` case `poll-behind-victims`, which loses the line on a copy without the wait). At the directory's six cycles it needs about 22 victims answered in a row against 15 free recall tokens, which no top-level test reaches. The case reads the tracker's retry counter and bubble flags to confirm the order, so a change of the tracker's timing can make it fail loudly without a fault.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
@@ -209,7 +209,7 @@ node.
 - `make model` runs every model cut down. The message model `bnc_msg` counts each socket writeback and evict against its three operations, which leaves out runs with three requests and a writeback or evict and runs with more than three writebacks and evicts (180,725 states, no error, 32 s at a load of 25 to 29 at `e42acd9`, against 2,239,844 states uncut). The home pipeline model is cut as before (one exported value, at most one snoop entry over two lines in a one-way set, liveness at two entries). No run was timed on an idle machine, and at `d8227fa` on a machine at a load of up to 56 `bnc_home_pipe` reached its 300 s limit, so `make model` failed there; "Verification", Protocol models says what each cut leaves out.
 - The test step uses about 13,700 s of processor time. Its builds now run outside make's job server with their own compile jobs, but the four-node random tests take 390 to 480 s each, so on two cores the step would take well over the ten-minute aim. Every change to a four-node test recompiles the testbench module of each build, which in the small build still holds nearly every test. At `-O1` the small build's testbench module alone took more than 2,099 s of processor time to compile, more than the whole build at `-O0`, so that build stays at `-O0`.
 - `make formal` proves FIFO order, the pool allocator and the packet layer's replay order and credit bounds without a bound (the packet layer by k-induction of depth 6, with its replay limit off and forwards only), the packet layer's progress bound only to 16 cycles, the link agent's socket credit counts without a bound at the 64 credits per channel that "Interface", Link credits allows (the counters were 6 bits wide and wrapped at 64 until this proof found it), and RRT line ownership, single answers and whole merged-read lists to 10 cycles at 4 request entries. `make formal-long` proves the home tracker's one active entry per line and its chain to 8 cycles (the chain run 332 s and the cover run 93 s at a load of about 20), which is too slow for CI; its harness assumes directory and socket answers only when asked, and a depth-8 run without that assumption failed in a trace that was not followed further. An RRT entry freed within a bound is not proved. The pool proof reads the allocator's internals by name, and the RRT, HT, link agent and packet layer proofs read named internal signals too.
-- `make coverage` has run the 72 unit and one-controller tests of its default set with coverage on, all passing. No four-node test has run with coverage on, so the ECC cover points are hit only in the directory unit tests. Verilator counts the points of a function that only sets a parameter (the CRC-32C matrix, the SECDED masks, two tables of the packet layer) and of an arm whose only statement is a `return` as never reached, although the second kind runs, so `common` has 72.1 % of its lines and 29 points of the block never read as hit; they are not excluded, because they are none of the excluded kinds. Empty case defaults in the RRT entry (`bnc_rrt_entry`, the directory context and the fabric response opcode) and in the home tracker's intake are not excluded, because no checker asserts that they are unreachable. `cp_recall_entry_wait` and `cp_replay_buffer_full` are each hit by one test only (`rrt_directed`, `fpl_replay_full_nak`). In CI the test step counts coverage in the unit and one-controller builds, and the coverage step merges those counts with `make coverage-merge`, which has not yet run in a whole `.ci/run`. The run of `make coverage` took 7,314 s from its start to the last merge with one build at a time on a loaded machine, in four batches reordered by hand, so the time of one clean run, and so its cost in CI, is not known. The cover points name internal RTL signals, so a renamed signal breaks every build that binds their checker.
+- `make coverage` counts only unit and one-controller tests, so the ECC cover points are hit only in the directory unit tests. The five functions that only compute a parameter's value (the CRC-32C matrix, the two SECDED tables and two tables of the packet layer) are excluded by name in `dv/coverage_exclusions.txt`, and the coverage step fails if one of them is called outside a parameter's value or any of its points is reached. An arm whose only statement is a `return` still reads as never reached although it runs. Empty case defaults in the RRT entry (`bnc_rrt_entry`, the directory context and the fabric response opcode) and in the home tracker's intake are not excluded, because no checker asserts that they are unreachable. The 12 lines and 27 branches left unhit in the last `.ci/run` (listed in `build/coverage/uncovered.txt`) have not been reached by a test or excluded one by one. `cp_recall_entry_wait` and `cp_replay_buffer_full` are each hit by one test only (`rrt_directed`, `fpl_replay_full_nak`). The cover points name internal RTL signals, so a renamed signal breaks every build that binds their checker.
 - `make pnr` is not built, so no layout has been made. Routing, router DRC, and setup and hold after clock tree synthesis and hold repair at the slow and fast corners are all unchecked, and a release needs them.
 - No test runs the synthesized netlist. The top-level test on the netlist and the start from X in Icarus, which must leave reset with every control output known, are not built.
 - Hold is checked only before layout (`make synth`), with ideal clocks, 0 ps minimum port delays and no hold repair. On the RTL of `9e08879`, `bnc_csr` misses it by 14.1 ps at 648 end points, each a flop that captures an input port with no cell between, and `bnc_amap` and `bnc_lbp` meet it. No other unit and not `bnc_top` has been checked for hold.
