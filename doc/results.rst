@@ -1273,9 +1273,9 @@ mutants run last. Every step prints its own wall and
 CPU time, and the run ends with a table of them. The aim is about
 30 minutes on 8 cores.
 
-The whole ``.ci/run`` ran at ``e7162b9`` on a clean clone with an empty
-HOME, on 8 cores with no other work, in 1,591 s with every step passing. The
-test step used 8,657 s of processor time.
+The whole ``.ci/run`` ran at ``cdfeb81`` on a clean clone with an empty
+HOME, on 8 cores with no other work, in 1,740 s with every step passing. The
+test step used 9,411 s of processor time.
 
 .. list-table::
    :header-rows: 1
@@ -1284,23 +1284,26 @@ test step used 8,657 s of processor time.
      - Wall time
      - Result
    * - lint (beside the test step)
-     - 29 s
+     - 36 s
      - pass
    * - elab (beside the test step)
-     - 172 s
+     - 144 s
      - pass
    * - test, ``COVERAGE=1``
-     - 1,205 s
-     - 197 of 199 pass, two fail as listed
+     - 1,291 s
+     - 200 of 200 pass
    * - formal
-     - 149 s
-     - 17 of 17 runs pass
+     - 126 s
+     - 19 of 19 runs pass
    * - coverage merge
      - 3 s
-     - 97.3 % of lines, 98.1 % of branches, 37 of 37 cover points, 114 tests
+     - 98.9 % of lines, 98.4 % of branches, 37 of 37 cover points, 117 tests
    * - mutants, ``COVERAGE=1``
-     - 234 s
-     - 44 of 44 due rows killed
+     - 320 s
+     - 54 of 59 due rows killed, 5 listed survivors, none waived
+
+At ``e7162b9`` the run took 1,591 s (test step 1,205 s and 8,657 s of
+processor time, formal 149 s for 17 runs, mutants 234 s for 44 rows).
 
 The run before, at ``bdcb700``, took 3,088 s with a four-node build and run
 of another tree beside its test step for about half an hour, and the one at

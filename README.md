@@ -142,7 +142,7 @@ node.
 |---|---|---|---|
 | Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states in 209 s at `29282ed` (8 cores at a load of 12 to 23) | `make model` |
 | Home pipeline model (one-pass sequencing, cut down) | no error | no error, 273,891 states, 121,102 states in the snoop run and 36,797 states in the liveness run, run on the sequencing as built | `make model` |
-| Unit and top-level tests | all pass | 197 of 199 pass at `e7162b9` in `.ci/run` on a clean clone with an empty HOME; the two failing tests are listed in `dv/known_fail.txt` and below (each misses the first-response bound of a WbMtoI whose writeback check waits at the RLD) | `make test` |
+| Unit and top-level tests | all pass | 200 of 200 pass at `cdfeb81` in `.ci/run` on a clean clone with an empty HOME (`top_throughput`, in `make test-long`, stays listed in `dv/known_fail.txt`) | `make test` |
 | Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap` (57.7 ps at `9c860b4`, with the bound compares registered apart), `bnc_ise` (79.1 ps at `9c860b4`, with registered free flags behind the intake readies), `bnc_csr` (55.3 ps at `766b178` with the port budget table), `bnc_lbp` (151.9 ps at `55aa1b7`, 26.9 ps at `db1f388` with the registered pool handshake and the port budget table, and 135.5 ps at `693a1ad` with the launched allocation grant and the reset row), `bnc_fpl`, `bnc_sla` (59.8 ps at `6bf2f51`), `bnc_rld` (328.8 ps at `d3ae3ab`, with its bank ports) and `bnc_exd` (453.2 ps at `fa301b8`, one-pass sequencing), each with 30 % port budgets; missed by `bnc_sla` (-55.0 ps at `bca8599` with the port budget table, -25.5 ps register to register), `bnc_ht` (-39.8 ps at `909532f` with 30 % port budgets, and -820.0 ps at `a42efc1` and -428.5 ps at `9fee868` with a row of the port budget table for every port, none register to register in any), `bnc_rld` (-122.0 ps at `25f1906` and -153.2 ps at `2e86a1c`, which keeps its two clients' operations of a line in acceptance order, and -176.3 ps at `b00dd88`, where an ISE operation waits for the RRT's answers to leave the reorder slots, the worst path in both being `rst_n` to `ise.req_ready`, -60.7 ps with 267 failing end points at `d8227fa` from `rrt.req_line` into the order masks and the bank port queues, and -39.3 ps with 41 at `9c860b4`, where every RRT port and every reset path meets it and only the ISE port fails, all at its ports with the port budget table), `bnc_rrt` (-410.6 ps at its output ports at `0a5e9c7`, and -1,144.6 ps at its ports at `db1f388` with the port budget table, -2.8 ps register to register) `bnc_rrt` again (-1,074.8 ps at its ports at `61c541c`, 190 register-to-register end points failing, worst -67.6 ps) and `bnc_top` (-205.5 ps at `693a1ad`, 1,311 failing end points, all register to register, against -263.1 ps and 2,951 at `61c541c`); see "Results" and the known issues for the runs with the port budget table | `make synth TOP=<unit>` |
 | Worst hold slack at 1667 ps, ASAP7 slow and fast corners, without layout | >= 0 | met by `bnc_amap` (17.6 ps) and `bnc_lbp` (8.2 ps), missed by `bnc_csr` (-14.1 ps, 648 end points, every one an input port captured in a flop with no cell between), on the RTL of `9e08879`; see "Results", Hold and the fast corner | `make synth TOP=<unit>` |
 | Whole block at the default parameters, without layout | | 173,932 µm² of standard cells and 188 RAM macros at `693a1ad` | `make synth TOP=bnc_top` |
@@ -152,16 +152,16 @@ node.
 | Throughput per node, four nodes | >= 0.45 reads/cycle | 0.430 on the worst node with the RTL of `61c541c` on the throughput build (test fails), mean read at the socket port 320.1 cycles loaded and 275.0 unloaded, of which the requester's socket-request-to-fabric-request leg adds 25.3; see "Results", Four-node read rate | `make test-top_throughput` (in `make test-long`) |
 | Back-invalidation crossing an Upgrade, pair vector, both orders | no error | pass at `ff6043b` (seed 1): DataM after 7 Invs of the eviction in both orders | `make test-top_evict_upgrade_before_vec`, `make test-top_evict_upgrade_after_vec` (in `make test-long`) |
 | Home requests per cycle, one controller | >= 0.45 | 0.450 sustained of 0.450 offered, backlog 27 at the start of the window and 27 at its end, 1.003 export directory operations per request (test passes, at `9fee868` with the registered pool handshake and the home tracker's response register) | `make test-top_one_home_throughput` |
-| Line and branch coverage, cover points | 90 % of lines and of branches, every cover point hit or listed | 97.3 % of lines (1,009 of 1,037) and 98.1 % of branches (1,635 of 1,666), 37 of 37 cover points hit, no exclusion, at `e7162b9` in `.ci/run` over the 114 passing unit and one-controller tests of the default set, without four-node tests | `make coverage` |
-| Formal proofs | every run passes | 17 of 17 runs pass at `e7162b9` in `.ci/run` (149 s), `bnc_rrt:own` and `bnc_rrt:cover` among them | `make formal` |
-| Mutants killed | every row | 44 of 44 due rows at `e7162b9` in `.ci/run`, none waived | `make mutants` |
-| CI time, 8 cores | six steps in about 30 minutes | 1,591 s at `e7162b9` (clean clone, empty HOME, every step passing, 8,657 s of processor time in the test step, no other work on the machine); see "Results", CI time | `.ci/run` |
+| Line and branch coverage, cover points | 90 % of lines and of branches, every cover point hit or listed | 98.9 % of lines (1,045 of 1,057) and 98.4 % of branches (1,685 of 1,712), 37 of 37 cover points hit, 18 points of five parameter-only functions excluded by name, at `cdfeb81` in `.ci/run` over the 117 passing unit and one-controller tests of the default set, without four-node tests | `make coverage` |
+| Formal proofs | every run passes | 19 of 19 runs pass at `cdfeb81` in `.ci/run` (126 s), `bnc_rrt:own`, `bnc_rrt:cover` and `bnc_fpl_link:prove` (k-induction) among them | `make formal` |
+| Mutants killed | every row | 54 of 59 due rows killed at `cdfeb81` in `.ci/run`, none waived; M055, M057, M067, M068 and M069 survive and are listed in `dv/known_survivors.txt` (see Known issues) | `make mutants` |
+| CI time, 8 cores | six steps in about 30 minutes | 1,740 s at `cdfeb81` (clean clone, empty HOME, every step passing, 9,411 s of processor time in the test step, no other work on the machine); see "Results", CI time | `.ci/run` |
 
 ## Known issues
 
 - The whole block at `693a1ad` misses 1667 ps by 205.5 ps at the slow corner with 1,311 failing end points, all register to register (`make synth TOP=bnc_top`, against -263.1 ps and 2,951 at `61c541c`, where the worst path ran from `rst_n` through 31 cells because the pool's and the home tracker's readies were gated by the raw reset). No path from `rst_n` or from the reset stage fails, and no failing path passes the pool. The worst routes are paths inside the RRT (107 end points, -205.5 ps), the RRT into the link agent (619, -92.1 ps), the home tracker through the link agent into the uncached unit (347, -77.2 ps), the RRT into the RLD (212, -69.0 ps), inside the link agent (8, -41.3 ps), the home tracker through the link agent back into itself (14, -27.8 ps) and the snoop engine into the RRT (4, -27.8 ps). Hold misses by 14.1 ps at the slow corner (864 end points) and 6.3 ps at the fast corner (1,068, of them 204 inside the block, flops into RAM macro pins with no cell between, such as the packet layer's replay RAM). The fast corner meets setup with 196.1 ps.
 - On the throughput build at `61c541c`, `top_throughput` gives 0.430 line reads per cycle on its worst node (target 0.45) with a mean RRT lifetime of 317 to 324 cycles. At `211766a` it gave 0.430 as well, and `top_throughput_evict` runs to a result: 0.117 on its worst node with full directories, mean read about 1,150 to 1,240 cycles.
-- `.ci/run` at `e7162b9` took 1,591 s on a machine with no other work, within its aim of about 30 minutes, but at `bdcb700`, with a four-node build of another tree beside its test step, it took 3,088 s, so a loaded machine can still take it past the aim. `bnc_rrt:own` needed about half of the 600 s formal limit on a loaded machine, so a heavier load can still stop it at the limit.
+- `.ci/run` at `cdfeb81` took 1,740 s on a machine with no other work (1,591 s at `e7162b9`), within its aim of about 30 minutes, but at `bdcb700`, with a four-node build of another tree beside its test step, it took 3,088 s, so a loaded machine can still take it past the aim. `bnc_rrt:own` needed about half of the 600 s formal limit on a loaded machine, so a heavier load can still stop it at the limit.
 - `top_uc_random` stopped on the watchdog with every stimulus seed until the RRT's writeback check was fixed ("Design review", case U10). With the default stimulus, socket 1 queued a WbMtoI of line `000300ab96` at cycle 3852 and got its Cmp only at 4174. By reasoning the WbMtoI waited for socket REQ credit, which uncached operations keep until their source entry is freed (case U2). Meanwhile a FwdRdOwn of the line snooped the socket, which answered at cycle 3948 with the WbMtoI's data, and the snoop engine left the RLD way at I. The writeback check took that way for a hit and sent PutM (cycle 4179), the home, which no longer recorded node 1 as owner, answered with a stale WbAck, and the writeback entry waited for a forward that had already been served, so node 1's next read of the line (cycle 9072) never left the RRT. With `+seed=3`, and with `+seed=1`, which the test does not run by default, the same order stalled other lines. `+seed=2` was not traced. The trace was taken from the socket and switch logs of `+verbose` runs, not from a dump of the RRT entries. The test now passes with the default stimulus and with `+seed=2` and `+seed=3`. `rrt_random` now leaves the way at I after a data answer, as the snoop engine does. With that stand-in, `rrt_random` stopped on the watchdog with a writeback entry waiting in `ST_WB_SERVE`, and `rrt_random_128` on `a_entry_freed` for a writeback entry, on a copy of the RTL without the victim and forward-retry fixes ("Design review", cases T7 and T9), and both pass with them. No assertion states the rule, because a writeback entry may rightly wait for a forward that is still on its way.
 - The uncached unit was reviewed by its designer alone ("Design review", cases U1 to U9), not independently. An uncached operation keeps its socket REQ credit until its source entry is freed, so operations that wait for a slow or silent node leave the socket fewer REQ credits for coherent requests, and with `UC_TIMEOUT` at 0 eight operations to a node that never answers leave it none until reset. A node that never answers holds one pool reservation until reset, and a posted write to it is dropped with a `TIMEOUT` log entry as the specification states. The reference model cannot tell a timed-out operation from one that failed at once, so it accepts a late performance of either.
 - The uncached path has since been checked from the specification alone by `top_ucs_pool_fill`, `top_ucs_silent_coherent`, `top_ucs_int_order` and `top_ucs_error_logs`, with the reference model now taking a read's expected value from the writes its target performed and failing a read that completes before its target performed it (`top_selftest_ref_uc` and its three planted faults). Some rules are still unchecked. No check compares the order in which a target issues the requests of several sources to its socket with their arrival order at its fabric ports. An IntMsg outside an uncached range, which the source must accept, is not sent, because the socket model takes uncached operations only at its own register window. The `DECODE` address is compared by line and not by byte. The reference model learns that a posted operation failed (timed out, dropped at a silent node or refused by the target) only when the test marks it, because the source socket sees a clean Cmp.
