@@ -107,7 +107,12 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        after reset, and address map lookups with overlapping ranges against
        a reference copy of the map. Reads at each unaligned offset of
        registers in every window (control, error logs, events, routes and
-       address map) answer with ``pslverr`` and 0.
+       address map) answer with ``pslverr`` and 0. Directory stand-ins arm
+       an injection on a rising request and apply it to the next row write
+       that the test drives. A double EXD injection, a second single one and
+       an EXD and RLD pair each read back cleared once applied, ``DOUBLE``
+       is kept until both of the pair are applied, and the row write after
+       each injection is not corrupted.
      - written
    * - ``lbp_traffic``
      - Line buffer pool: reservations per class until refused, the UC read
@@ -158,11 +163,17 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        on a hit.
      - written
    * - ``dir_exd_sharers``
-     - Sharer update of the export directory against an independent model:
-       375,776 sharer additions including pointer overflow to the pair
-       vector, and 153,120 invalidation cases with target list, ack count
-       and the exact-pointer test, skipping the requester, the home and
-       nodes at or above the node count.
+     - Hand-made fields first, with expected values worked out from
+       "Architecture", Entry formats, and "Protocol state tables": the
+       exact-pointer test with the requester in each pointer slot, in no
+       slot, in a marked pair, as the GONE owner and not given, Inv targets
+       that drop sharers at or above the node count, the home and the
+       requester, and adds of a listed sharer, a new one and a fifth one.
+       Then the sharer update of the export directory against an independent
+       model: 375,776 sharer additions including pointer overflow to the pair
+       vector, and 153,120 invalidation cases with target list, ack count and
+       the exact-pointer test, skipping the requester, the home and nodes at
+       or above the node count.
      - written
    * - ``rrt_directed``
      - RRT with stand-ins for the socket, the remote-line directory, the
@@ -2764,6 +2775,16 @@ snoop arrival flag and the pool's grant order. ``sla_random_1`` kills M042 to
 M044 and ``lbp_traffic`` kills M045 and M046. Row M047 was killed by
 ``lbp_traffic`` too, and left the table when the pool began to answer each
 reservation from a flop, because its line is gone.
+
+Rows M054 to M069 cover the files added since the previous draw and the
+address map, CSR and export directory units. M067 keeps ``ERR_INJECT.EXD``
+set after the directory has applied the injection. ``csr_amap`` kills it
+because the bit reads back set and a second injection then arms nothing.
+M068 inverts the exact-pointer compare of the sharer field, and M069 adds
+every held sharer to the Inv targets whatever the node count, the home or
+the requester. Both survive ``dir_exd_512x4``, so their rows name
+``dir_exd_sharers``, whose hand-made fields kill them. ``python3 scripts/mutants.py run M067 M068 M069`` shows
+the three kills.
 
 Make targets
 ------------

@@ -73,8 +73,46 @@ module tb_csr;
   assign cfg.rld_sweep_done = rld_done;
   assign cfg.link_up = 2'b01;
   assign cfg.link_failed = 2'b10;
-  assign cfg.exd_injected = 1'b0;
-  assign cfg.rld_injected = 1'b0;
+
+  // Stand in for the two directories, EXD at index 0 and RLD at 1. Each arms
+  // on a rising request, takes DOUBLE in that cycle, and applies the
+  // injection to the next row write that the test drives.
+  logic [1:0] inject_request;
+  logic [1:0] inject_request_prev;
+  logic [1:0] inject_armed;
+  logic [1:0] inject_double_armed;
+  logic [1:0] inject_applied;
+  logic [1:0] row_write;
+  int unsigned injections[2];
+  int unsigned double_injections[2];
+
+  assign inject_request = {cfg.inject_rld, cfg.inject_exd};
+  assign cfg.exd_injected = inject_applied[0];
+  assign cfg.rld_injected = inject_applied[1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inject_request_prev <= '0;
+      inject_armed <= '0;
+      inject_double_armed <= '0;
+      inject_applied <= '0;
+      injections <= '{0, 0};
+      double_injections <= '{0, 0};
+    end else begin
+      inject_request_prev <= inject_request;
+      for (int dir = 0; dir < 2; dir++) begin
+        inject_applied[dir] <= inject_armed[dir] && row_write[dir];
+        if (inject_armed[dir] && row_write[dir]) begin
+          inject_armed[dir] <= 1'b0;
+          injections[dir] <= injections[dir] + 1;
+          double_injections[dir] <= double_injections[dir] + 32'(inject_double_armed[dir]);
+        end else if (inject_request[dir] && !inject_request_prev[dir] && !inject_armed[dir]) begin
+          inject_armed[dir] <= 1'b1;
+          inject_double_armed[dir] <= cfg.inject_double;
+        end
+      end
+    end
+  end
 
   // Error sources driven by the test
   logic [7:0] err_valid;
@@ -141,6 +179,28 @@ module tb_csr;
     err = pslverr;
     psel <= 1'b0;
     penable <= 1'b0;
+  endtask
+
+  // Drive one row write into a directory stand-in
+  task automatic write_row(input bit dir);
+    @(negedge clk);
+    row_write[dir] = 1'b1;
+    @(negedge clk);
+    row_write[dir] = 1'b0;
+  endtask
+
+  task automatic expect_inject(input logic [31:0] value, input string what);
+    logic [31:0] data;
+    logic err;
+    apb_read(REG_ERR_INJECT, data, err);
+    check(!err && data == value, $sformatf("%s: ERR_INJECT read %h, expected %h", what, data, value));
+  endtask
+
+  task automatic expect_injections(input int unsigned exd, input int unsigned exd_double,
+                                   input int unsigned rld, input string what);
+    check(injections[0] == exd && double_injections[0] == exd_double && injections[1] == rld,
+          $sformatf("%s: %0d EXD injections (%0d double) and %0d RLD, expected %0d (%0d) and %0d",
+                    what, injections[0], double_injections[0], injections[1], exd, exd_double, rld));
   endtask
 
   // Read a register aligned, expecting its value, then at each unaligned
@@ -273,6 +333,7 @@ module tb_csr;
     pstrb = 0;
     exd_done = 0;
     rld_done = 0;
+    row_write = '0;
     err_valid = 0;
     ev_pulse = 0;
     for (int s = 0; s < 8; s++) begin
@@ -483,6 +544,48 @@ module tb_csr;
     apb_write(REG_ERR_STATUS, 32'h2);
     repeat (3) @(posedge clk);
     check(!irq_err, "interrupt cleared");
+
+    $display("tb_csr: error injection clears when applied");
+    begin
+      logic [31:0] exd;
+      logic [31:0] rld;
+      logic [31:0] double;
+      exd = 32'h1 << INJECT_EXD_BIT;
+      rld = 32'h1 << INJECT_RLD_BIT;
+      double = 32'h1 << INJECT_DOUBLE_BIT;
+      expect_inject(0, "before any injection");
+
+      // Arm a double EXD injection and let one row write take it
+      apb_write(REG_ERR_INJECT, exd | double);
+      expect_inject(exd | double, "armed");
+      write_row(0);
+      expect_inject(0, "after the EXD write");
+      check(!cfg.inject_exd && !cfg.inject_double, "EXD request held after its injection");
+
+      // Check that the next row write is not corrupted
+      write_row(0);
+      write_row(1);
+      expect_injections(1, 1, 0, "one double injection");
+
+      // Arm a second, single EXD injection
+      apb_write(REG_ERR_INJECT, exd);
+      expect_inject(exd, "armed again");
+      write_row(0);
+      expect_inject(0, "after the second EXD write");
+      write_row(0);
+      expect_injections(2, 1, 0, "a second, single injection");
+
+      // Check that DOUBLE waits for both of a pair
+      apb_write(REG_ERR_INJECT, exd | rld | double);
+      write_row(0);
+      expect_inject(rld | double, "after the EXD write of a double pair");
+      write_row(1);
+      expect_inject(0, "after the RLD write of a double pair");
+      write_row(0);
+      write_row(1);
+      expect_injections(3, 2, 1, "a double pair");
+      check(double_injections[1] == 1, "RLD injection of the pair was not double");
+    end
 
     $display("tb_csr: reset in mid-traffic");
     apb_write(REG_CTRL, 32'h0);

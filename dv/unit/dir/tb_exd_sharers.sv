@@ -154,6 +154,67 @@ module tb_exd_sharers;
     result = state_added;
   endtask
 
+  // Build a field from four pointers, slot 0 first
+  function automatic exd_state_t pointers(input exd_kind_e kind, input node_t slot0, input node_t slot1,
+                                          input node_t slot2, input node_t slot3);
+    exd_state_t state;
+    state.kind    = kind;
+    state.sharers = {slot3, slot2, slot1, slot0};
+    return state;
+  endfunction
+
+  function automatic exd_state_t vector(input logic [PAIR_VEC_W-1:0] pairs);
+    exd_state_t state;
+    state.kind    = EXD_FRESH_VEC;
+    state.sharers = SHARER_W'(pairs);
+    return state;
+  endfunction
+
+  // Compare the requester rule with a value worked out by hand
+  task automatic expect_listed(input exd_state_t state, input node_t req, input bit req_valid,
+                               input bit expected, input string what);
+    state_in        = state;
+    node_count      = NODE_COUNT_W'(MAX_NODES);
+    home_node       = '0;
+    requester       = req;
+    requester_valid = req_valid;
+    #1;
+    if (requester_listed !== expected) begin
+      fail($sformatf("%s: requester %0d of %h listed %b, expected %b", what, req, state,
+                     requester_listed, expected));
+    end
+  endtask
+
+  // Compare the Inv targets and their count with a set worked out by hand
+  task automatic expect_targets(input exd_state_t state, input logic [NODE_COUNT_W-1:0] count,
+                                input node_t home, input node_t req, input bit req_valid,
+                                input node_mask_t expected, input string what);
+    state_in        = state;
+    node_count      = count;
+    home_node       = home;
+    requester       = req;
+    requester_valid = req_valid;
+    #1;
+    if (inv_targets !== expected || int'(inv_count) != $countones(expected)) begin
+      fail($sformatf("%s: targets %h count %0d, expected %h count %0d", what, inv_targets,
+                     inv_count, expected, $countones(expected)));
+    end
+  endtask
+
+  // Compare the field after an add with a sharer set worked out by hand
+  task automatic expect_added(input exd_state_t state, input node_t node, input exd_kind_e kind,
+                              input node_mask_t nodes, input logic [PAIR_VEC_W-1:0] pairs,
+                              input string what);
+    view_t seen;
+    state_in = state;
+    add_node = node;
+    #1;
+    seen = decode(state_added);
+    if (seen.kind != kind || seen.nodes != nodes || seen.pairs != pairs) begin
+      fail($sformatf("%s: add %0d to %h gave %h", what, node, state, state_added));
+    end
+  endtask
+
   // Run one add sequence from a starting field
   task automatic run_sequence(input exd_state_t start, input node_t nodes[$]);
     exd_state_t state;
@@ -249,6 +310,48 @@ module tb_exd_sharers;
     requester       = '0;
     home_node       = '0;
     node_count      = 6'd32;
+
+    // Name the requester by an exact pointer in each slot
+    $display("requester rule on hand-made fields");
+    expect_listed(pointers(EXD_FRESH_PTR, 9, 9, 9, 9), 9, 1'b1, 1'b1, "lone sharer");
+    expect_listed(pointers(EXD_FRESH_PTR, 3, 9, 17, 28), 3, 1'b1, 1'b1, "slot 0");
+    expect_listed(pointers(EXD_FRESH_PTR, 3, 9, 17, 28), 9, 1'b1, 1'b1, "slot 1");
+    expect_listed(pointers(EXD_FRESH_PTR, 3, 9, 17, 28), 17, 1'b1, 1'b1, "slot 2");
+    expect_listed(pointers(EXD_FRESH_PTR, 3, 9, 17, 28), 28, 1'b1, 1'b1, "slot 3");
+    expect_listed(pointers(EXD_FRESH_PTR, 3, 3, 9, 3), 9, 1'b1, 1'b1, "slot 2 between unused slots");
+
+    // Leave the requester out, in a pair, as the owner or not given
+    expect_listed(pointers(EXD_FRESH_PTR, 3, 9, 17, 28), 10, 1'b1, 1'b0, "four other sharers");
+    expect_listed(pointers(EXD_FRESH_PTR, 3, 9, 3, 3), 17, 1'b1, 1'b0, "two other sharers");
+    expect_listed(pointers(EXD_FRESH_PTR, 9, 9, 9, 9), 8, 1'b1, 1'b0, "pair mate of the lone sharer");
+    expect_listed(vector(16'h0010), 9, 1'b1, 1'b0, "marked pair");
+    expect_listed(pointers(EXD_GONE, 9, 9, 9, 9), 9, 1'b1, 1'b0, "owner");
+    expect_listed(pointers(EXD_FRESH_PTR, 9, 9, 9, 9), 9, 1'b0, 1'b0, "no requester");
+    expect_listed('0, 9, 1'b1, 1'b0, "invalid entry");
+
+    // Drop the requester, the home and absent nodes from the targets
+    $display("invalidation targets of hand-made fields");
+    expect_targets(pointers(EXD_FRESH_PTR, 2, 9, 20, 5), 8, 0, 5, 1'b1, 32'h0000_0004,
+                   "pointers past the node count");
+    expect_targets(pointers(EXD_FRESH_PTR, 2, 9, 20, 5), 32, 9, 0, 1'b0, 32'h0010_0024,
+                   "pointers with the home listed");
+    expect_targets(vector(16'h8009), 7, 1, 0, 1'b0, 32'h0000_0041, "pairs past the node count");
+    expect_targets(vector(16'h8009), 32, 30, 7, 1'b1, 32'h8000_0043, "pairs with the requester");
+    expect_targets(pointers(EXD_GONE, 12, 12, 12, 12), 32, 0, 0, 1'b0, 32'h0000_1000, "owner");
+    expect_targets(pointers(EXD_GONE, 12, 12, 12, 12), 8, 0, 0, 1'b0, 32'h0000_0000,
+                   "owner past the node count");
+    expect_targets('0, 32, 4, 7, 1'b1, 32'h0000_0000, "invalid entry");
+
+    // Add a listed sharer, a new one and a fifth one
+    $display("sharer adds on hand-made fields");
+    expect_added(pointers(EXD_FRESH_PTR, 3, 9, 3, 3), 9, EXD_FRESH_PTR, 32'h0000_0208, '0,
+                 "listed sharer");
+    if (state_added != state_in) fail($sformatf("adding listed sharer 9 changed %h", state_in));
+    expect_added(pointers(EXD_FRESH_PTR, 3, 9, 3, 3), 17, EXD_FRESH_PTR, 32'h0002_0208, '0,
+                 "new sharer");
+    expect_added(pointers(EXD_FRESH_PTR, 3, 9, 17, 28), 5, EXD_FRESH_VEC, '0, 16'h4116,
+                 "fifth sharer");
+    expect_added(vector(16'h8009), 9, EXD_FRESH_VEC, '0, 16'h8019, "sharer in the vector");
 
     // Every add sequence of five over eight nodes, from an empty field
     $display("every add sequence of length 5 over nodes 0..7");

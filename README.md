@@ -154,7 +154,7 @@ node.
 | Home requests per cycle, one controller | >= 0.45 | 0.450 sustained of 0.450 offered, backlog 27 at the start of the window and 27 at its end, 1.003 export directory operations per request (test passes, at `9fee868` with the registered pool handshake and the home tracker's response register) | `make test-top_one_home_throughput` |
 | Line and branch coverage, cover points | 90 % of lines and of branches, every cover point hit or listed | 98.9 % of lines (1,045 of 1,057) and 98.4 % of branches (1,685 of 1,712), 37 of 37 cover points hit, 18 points of five parameter-only functions excluded by name, at `cdfeb81` in `.ci/run` over the 117 passing unit and one-controller tests of the default set, without four-node tests | `make coverage` |
 | Formal proofs | every run passes | 19 of 19 runs pass at `cdfeb81` in `.ci/run` (126 s), `bnc_rrt:own`, `bnc_rrt:cover` and `bnc_fpl_link:prove` (k-induction) among them | `make formal` |
-| Mutants killed | every row | 54 of 59 due rows killed at `cdfeb81` in `.ci/run`, none waived; M055, M057, M067, M068 and M069 survive and are listed in `dv/known_survivors.txt` (see Known issues) | `make mutants` |
+| Mutants killed | every row | 54 of 59 due rows killed at `cdfeb81` in `.ci/run`, none waived, with M055, M057, M067, M068 and M069 surviving. M067 to M069 are killed since by `csr_amap` and `dir_exd_sharers` (`python3 scripts/mutants.py run M067 M068 M069`), and M055 and M057 are listed in `dv/known_survivors.txt` (see Known issues) | `make mutants` |
 | CI time, 8 cores | six steps in about 30 minutes | 1,740 s at `cdfeb81` (clean clone, empty HOME, every step passing, 9,411 s of processor time in the test step, no other work on the machine); see "Results", CI time | `.ci/run` |
 
 ## Known issues
@@ -191,7 +191,7 @@ node.
 - The RRT issues every early lookup without comparing its line with the lookup slots first, so a second lookup of a line already in a slot costs one more RLD operation, a recall token and a slot until it is answered. The order in which the first lookup is answered full and its duplicate then installs the way is reasoned through but reached by no test.
 - A request entry that passes its line's way to the request entry behind it sends no update. A read behind it that the home refuses writes S with its release ("Design review", case T1, `rrt_directed` case `error-behind-grant`), and one that ends use-once after an Inv removes the way (`rrt_directed` case `inv-behind-grant`). The second fault stopped `top_one_mid_random` and `top_compack_hold` on the RLD inclusion checker once the home tracker's new stages changed the home's timing. A refused Upgrade behind such an entry now writes S with its release too ("Design review", case T6, `rrt_directed` case `error-upgrade-behind-grant`), and a refused read or Upgrade behind an Inv writes I. "Interface" says a refused completion carries state I but not whether the socket keeps the copy it upgraded from; the testbenches' socket models keep it.
 - A WbMtoI that finds a recall of its line whose snoop is still open follows the recall and sends PutM when the recall's answer has no data. `rrt_directed`'s case `wb-behind-open-recall` reaches the order in which a request entry ahead of the recall granted the line and a forward then arrived: the forward waits in the recall, the PutM is stale, and the forward is served from the writeback's data. The variant in which the socket answers that forward itself cannot occur by reasoning ("Design review", case T3), and no test can show that.
-- M050 and M053 are killed by `rrt_directed` (cases `upgrade-look-empty` and `error-behind-wb`). M048, which was waived as equivalent by reasoning, left `dv/mutants.tsv` when the writeback checks were put first in the RRT's directory pick, because its line of `bnc_rrt_dirq` is gone (`python3 scripts/mutants.py relocate`), so no row is waived now. M022 left the table when every WbMtoI and Evict came to owe its Cmp from its entry's opening, because the open field it mutated became redundant and was removed with its line. Rows M054 to M069 were drawn for the files added since the last draw and for the address map, CSR and export directory units, which had no rows. M055 and M057 (link agent token reservation and Cmp input queue) survive every `sla_*` test, M067 (CSR error injection) survives `csr_amap`, and M068 and M069 (export directory sharer update) survive `dir_exd_512x4`. They are listed in `dv/known_survivors.txt`, so `make mutants` reports them without failing, and no test that kills them has been written.
+- M050 and M053 are killed by `rrt_directed` (cases `upgrade-look-empty` and `error-behind-wb`). M048, which was waived as equivalent by reasoning, left `dv/mutants.tsv` when the writeback checks were put first in the RRT's directory pick, because its line of `bnc_rrt_dirq` is gone (`python3 scripts/mutants.py relocate`), so no row is waived now. M022 left the table when every WbMtoI and Evict came to owe its Cmp from its entry's opening, because the open field it mutated became redundant and was removed with its line. Rows M054 to M069 were drawn for the files added since the last draw and for the address map, CSR and export directory units, which had no rows. M055 and M057 (link agent token reservation and Cmp input queue) survive every `sla_*` test. They are listed in `dv/known_survivors.txt`, so `make mutants` reports them without failing, and no test that kills them has been written. `csr_amap` kills M067 (CSR error injection), and `dir_exd_sharers` kills M068 and M069 (export directory sharer field).
 - An early lookup's answer is not made stale by a later update of its line from the snoop engine's directory port, so an Upgrade whose lookup hit S before the snoop engine's Inv is still sent as Upgrade. `rrt_directed`'s case `upgrade-after-look-inv` reaches this order, and the home answers with data because it removed the node when it sent the Inv ("Design review", case T2).
 - The RRT's writeback poll waits until every victim that left the directory before the writeback's check has met the line CAM. The order that needs the wait is reached only in the unit testbench, whose directory stand-in answers in one cycle for that case (`rrt_directed` case `poll-behind-victims`, which loses the line on a copy without the wait). At the directory's six cycles it needs about 22 victims answered in a row against 15 free recall tokens, which no top-level test reaches. The case reads the tracker's retry counter and bubble flags to confirm the order, so a change of the tracker's timing can make it fail loudly without a fault.
 - A refused write's first response depends on the socket sending its data promptly, which the specification does not bound.
