@@ -629,7 +629,19 @@ ISE takes it, sets the snoop-pending mark in the RLD on a hit, and then
 snoops the socket. A parked forward that the RRT hands over after the
 deferred response is taken the same way. The mark is set before the ISE
 waits for the line to leave the CompAck table, because the ISE does not
-snoop a line that is still there. The snoop response brings the data into
+snoop a line that is still there.
+
+The mark is one bit per way, which every ISE job of the line shares, so
+only one job may hold it at a time. A job whose forward is parked frees its
+ISE entry without clearing the mark. The job that the handed-over forward
+opens finds the line still marked and clears the mark once it has served
+the forward, so the line stays marked from the moment the ISE took the
+forward until the forward has been served, however often it is parked.
+Every other pair of ISE jobs of one line is kept apart by the protocol.
+The home serializes each line, so it sends no second forward or Inv of a
+line before the first has been answered, every job clears its mark before
+its first response, and a recall sets no mark. ``bnc_ise_chk`` checks that no job marks or unmarks a
+line while another job of that line holds the mark. The snoop response brings the data into
 the pool, and the ISE sends it to the requester and the line or the ack to
 the home.
 

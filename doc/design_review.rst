@@ -894,19 +894,24 @@ them is a proof.
        An Inv that marked a tracker entry only unmarks, and a job whose mark
        missed sends at once, because it has no way to write. Only mark and
        unmark answers are returned to the entries, and a held directory
-       request keeps its entry until taken. A parked forward unmarks and
-       frees without waiting for the answer, which is safe because it sends
-       nothing. An Inv's snoop tag carries ``SL_SNOOP_DROP_BIT``. The
+       request keeps its entry until taken. A job whose forward is parked
+       frees its entry without an unmark and leaves the mark to the job of
+       the released forward. An Inv's snoop tag carries
+       ``SL_SNOOP_DROP_BIT``. The
        engine reports a recall's snoop to the RRT the cycle after the
        snoop port takes it, and one snoop fires per cycle. The RRT side of
        the recall hold was not read.
      - none shown
-     - No change. The order costs 6 cycles per forward and per Inv whose
-       mark hit, and 5 per Inv that marked a tracker entry, with the
+     - None from the review. A parked job's unmark could land after the
+       mark of its released forward's job and clear it, so a parked job
+       now leaves the mark set. The order costs 6 cycles per forward and
+       per Inv whose mark hit, and 5 per Inv that marked a tracker entry,
+       with the
        bench's RLD answering 4 cycles after it takes a request. The RLD
        answers six cycles after it starts, so the cost in the product is
        larger and was not measured.
-     - ``ise_directed`` (order, drop bit), ``ise_dir_order_cost``
+     - ``ise_directed`` (order, drop bit), ``ise_dir_order_cost``,
+       ``ise_park_order``
    * - N2
      - Dispatch lanes and home tracker stream (``bnc_sla_req``,
        ``bnc_sla_stream``). Reads to the RRT use one lane and every other

@@ -166,7 +166,9 @@ RRT line CAM beside the request entries.
        granting it is on its way to the socket.
    * - snoop-pending mark
      - Set when the ISE takes a forward or an Inv for the line, cleared by
-       the snoop answer. While it is set, the S or M above may be stale.
+       the snoop answer. A forward parked in an RRT entry keeps it set until
+       the forward has been served. While it is set, the S or M above may
+       be stale.
 
 .. list-table:: Socket requests at the RRT
    :header-rows: 1

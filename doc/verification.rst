@@ -326,6 +326,16 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        first response leaves, and none may follow it. A way that the
        testbench grants again with M as soon as the first response of a
        FwdRdOwn, a FwdRdShared or an Inv leaves must keep M and no mark.
+       A parked forward's line must stay marked until the released forward
+       has been served.
+     - written
+   * - ``ise_park_order``
+     - The same bench. A forward parks while a lower entry's update waits
+       at the held directory port, and the tracker releases it into a still
+       lower entry, so the released job's mark would reach the port ahead
+       of an unmark of the parked job. The line must be marked when
+       the released job probes, and the forward must be served with DataM
+       and leave the way at I and unmarked.
      - written
    * - ``ht_directed``
      - HT with the export directory against a home directory model written
@@ -1861,9 +1871,11 @@ Checker modules
    * - ``bnc_ise_chk``
      - Forwards matched against writeback and recall entries first, the
        snoop-pending mark set when a forward is taken, before the wait for
-       the CompAck and before the snoop, at most two unread packets from a
-       lent buffer, and a registered CompAck table query and its answer
-       owned by an entry that waits for that answer, one query at a time.
+       the CompAck and before the snoop, no mark or unmark of a line while
+       another job of that line holds the mark, at most two unread packets
+       from a lent buffer, and a registered CompAck table query and its
+       answer owned by an entry that waits for that answer, one query at a
+       time.
    * - ``bnc_fpl_chk``
      - Sequence numbers in order, credits consumed on first send only, a
        replayed flit equal to the stored one, REQ never blocking FWD or RSP,

@@ -15,22 +15,57 @@ module bnc_ise_chk
   localparam int ResultMiss = 0;
 
   // Engine states read by the checks
+  localparam int Mark = 1;
   localparam int MarkWait = 2;
+  localparam int Unmark = 15;
   localparam int DirWait = 19;
 
   // Track, per entry, the directory mark answer, a probe miss, the answer to
   // the unmark that ends the job and the first response sent
-  logic [Entries-1:0] marked_q;
-  logic [Entries-1:0] probe_missed_q;
-  logic [Entries-1:0] dir_done_q;
-  logic [Entries-1:0] responded_q;
+  logic       [Entries-1:0] marked_q;
+  logic       [Entries-1:0] probe_missed_q;
+  logic       [Entries-1:0] dir_done_q;
+  logic       [Entries-1:0] responded_q;
+  // Jobs between their mark and their unmark or first response
+  logic       [Entries-1:0] holds_mark_q;
+  line_addr_t               job_line       [Entries];
 
   for (genvar e = 0; e < Entries; e++) begin : g_entry
     logic answered;
     logic sends;
+    logic marks;
+    logic unmarks;
+    logic line_held;
 
     assign answered = bnc_ise.u_arb.rr_answer && (int'(bnc_ise.u_arb.rr_idx) == e);
     assign sends = bnc_ise.send_fire && bnc_ise.send_onehot[e];
+    assign marks = bnc_ise.entry_bus.rld_fire[e] && (int'(bnc_ise.state_q[e]) == Mark);
+    assign unmarks = bnc_ise.entry_bus.rld_fire[e] && (int'(bnc_ise.state_q[e]) == Unmark);
+    assign job_line[e] = line_of(bnc_ise.hdr_q[e].addr);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !bnc_ise.valid_q[e] || unmarks || sends) begin
+        holds_mark_q[e] <= 1'b0;
+      end else if (marks) begin
+        holds_mark_q[e] <= 1'b1;
+      end
+    end
+
+    // Find another job of this entry's line that holds the mark
+    always_comb begin
+      line_held = 1'b0;
+      for (int other = 0; other < Entries; other++) begin
+        if ((other != e) && holds_mark_q[other] && bnc_ise.valid_q[other] &&
+            (job_line[other] == job_line[e])) begin
+          line_held = 1'b1;
+        end
+      end
+    end
+
+    // The mark is one bit per way, so one job of a line at a time may hold
+    // it. A parked job hands it to the job of its released forward.
+    a_one_mark_holder :
+    assert property (@(posedge clk) disable iff (!rst_n) marks || unmarks |-> !line_held);
 
     always_ff @(posedge clk) begin
       if (!rst_n || !bnc_ise.valid_q[e]) begin

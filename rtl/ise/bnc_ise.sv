@@ -506,8 +506,6 @@ module bnc_ise
               JS_UPDATE: state_q[e] <= JS_UNMARK;
               JS_UNMARK: state_q[e] <= JS_DIR_WAIT;
               default: begin
-                valid_q[e] <= 1'b0;
-                state_q[e] <= JS_FREE;
               end
             endcase
           end
@@ -538,7 +536,12 @@ module bnc_ise
               has_data_q[e] <= 1'b1;
               state_q[e]    <= finish_state[e];
             end else if (probe.result == ProbeParked) begin
-              state_q[e] <= JS_PARKED;
+              // Free the entry without an unmark, so that the parked forward
+              // holds no entry while it waits. The job that the release opens
+              // finds the line still marked and clears the mark once it has
+              // served the forward.
+              valid_q[e] <= 1'b0;
+              state_q[e] <= JS_FREE;
             end else if ((probe.result == ProbeMiss) && kept_q[e]) begin
               state_q[e] <= finish_state[e];
             end else if (probe.result == ProbeMiss) begin

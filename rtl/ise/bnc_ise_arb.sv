@@ -41,7 +41,7 @@ module bnc_ise_arb
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       want_rld[e] = entry_bus.valid[e] &&
-          (entry_bus.state[e] inside {JS_MARK, JS_UPDATE, JS_UNMARK, JS_PARKED});
+          (entry_bus.state[e] inside {JS_MARK, JS_UPDATE, JS_UNMARK});
     end
   end
 
@@ -91,8 +91,7 @@ module bnc_ise_arb
         RLD_SHARED : RLD_INVALID
   });
   assign rld.req_way = '0;
-  // The top bit asks for the answer, which a mark and the unmark that ends a
-  // job wait for
+  // The top bit asks for the answer, which a mark and an unmark wait for
   assign rld.req_id = {
     entry_bus.state[rld_sel] inside {JS_MARK, JS_UNMARK}, (TXN_W - 1 - IdxW)'(0), rld_sel
   };

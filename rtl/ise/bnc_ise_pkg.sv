@@ -39,8 +39,7 @@ package bnc_ise_pkg;
     JS_DRAIN      = 5'd16,
     JS_FREE_BUF   = 5'd17,
     JS_RECALL_RSP = 5'd18,
-    JS_DIR_WAIT   = 5'd19,
-    JS_PARKED     = 5'd20
+    JS_DIR_WAIT   = 5'd19
   } job_state_e;
 
 endpackage

@@ -619,6 +619,114 @@ module tb_ise;
              real'(sum_inv_marked) / Rounds);
   endtask
 
+  // Wait for an entry to reach a state, or to leave it
+  task automatic wait_entry(input int e, input job_state_e state, input string what);
+    automatic int start = cycle;
+    while (!(u_dut.valid_q[e] && u_dut.state_q[e] == state)) begin
+      @(posedge clk);
+      if (cycle - start > 1000) fail($sformatf("case setup: %s", what));
+    end
+  endtask
+
+  task automatic wait_entry_left(input int e, input job_state_e state, input string what);
+    automatic int start = cycle;
+    while (u_dut.valid_q[e] && u_dut.state_q[e] == state) begin
+      @(posedge clk);
+      if (cycle - start > 1000) fail($sformatf("case setup: %s", what));
+    end
+  endtask
+
+  function automatic bit entry_has(input int e, input int line);
+    return u_dut.valid_q[e] && line_of(u_dut.hdr_q[e].addr) == line_n(line);
+  endfunction
+
+  // A forward parks in a request entry, and the forward that the tracker
+  // releases lands in a lower entry while the directory port is held. The
+  // released job's mark would then reach the directory ahead of an unmark
+  // of the parked job, and the line must stay marked throughout.
+  task automatic run_park_order();
+    localparam int Holder = 60;
+    localparam int Lender = 61;
+    localparam int Parked = 62;
+    ports_open = 1;
+
+    $display("case park-order: a released forward's mark overtakes the parked job at the directory");
+
+    // Entry 0 waits for the CompAck table, then holds the port
+    present[Holder] = 1;
+    sock_state[Holder] = MESI_M;
+    cat_busy_until[Holder] = 32'h7fff_ffff;
+    send_fwd(F_FWD_RD_OWN, Holder);
+    wait_entry(0, JS_CAT_WAIT, "first forward not waiting for the CompAck table in entry 0");
+
+    // Entry 1 is served from a writeback and drains slowly, keeping its
+    // reservation for the released forward
+    read_delay = 300;
+    probe_answer[Lender] = 3'd2;
+    send_fwd(F_FWD_RD_OWN, Lender);
+    expect_out(F_DATA_M, REQUESTER, 0, 1);
+    read_delay = 4;
+    if (!entry_has(1, Lender)) fail("case setup: writeback forward not in entry 1");
+
+    // Entry 2 marks its line and is told to park after a slow probe
+    present[Parked] = 1;
+    sock_state[Parked] = MESI_M;
+    probe_answer[Parked] = 3'd1;
+    probe_latency = 60;
+    send_fwd(F_FWD_RD_OWN, Parked);
+    wait_entry(2, JS_PROBE_WAIT, "parking forward not probing in entry 2");
+    probe_latency = 2;
+    if (!mark[Parked]) fail("case setup: parking forward's line not marked");
+
+    // Hold the port, and let entry 0's update wait there
+    rld_stall = 1;
+    wait_cycles(3);
+    cat_busy_until[Holder] = 0;
+    wait_entry(0, JS_UPDATE, "first forward's update not offered");
+    wait_cycles(2);
+    if (!rld.req_valid || rld.req_ready || rld.req_line != line_n(Holder))
+      fail("case setup: first forward's update not held at the port");
+
+    // Park, then release the forward once entry 1 has been freed
+    wait_entry_left(2, JS_PROBE_WAIT, "parking forward's probe not answered");
+    probe_answer[Parked] = 3'd0;
+    begin
+      automatic int start = cycle;
+      while (u_dut.valid_q[1]) begin
+        @(posedge clk);
+        if (cycle - start > 1000) fail("case setup: writeback forward not finished");
+      end
+    end
+    release_hdr_q <= '{
+        opcode: F_FWD_RD_OWN,
+        dst: SELF,
+        src: HOME,
+        req_node: REQUESTER,
+        req_txn: 8'd17,
+        home_txn: 8'd33,
+        to_home: 1'b0,
+        addr: pa_of(line_n(Parked)),
+        ack_cnt: '0,
+        stale: 1'b0,
+        info: '0
+    };
+    responded.delete(Parked);
+    release_valid_q <= 1'b1;
+    wait_entry(1, JS_MARK, "released forward not marking in entry 1");
+    if (!entry_has(1, Parked)) fail("case setup: released forward not in entry 1");
+    if (!mark[Parked]) fail("parked forward's line unmarked before its release was served");
+
+    // Open the port: entry 0 goes first, then the lower entries in turn
+    wait_cycles(4);
+    rld_stall = 0;
+    expect_out(F_DATA_M, REQUESTER, 0, 1);
+    expect_out(F_DATA_M, REQUESTER, 0, 1);
+    settle("park-order");
+    if (!snoop_cycle.exists(Parked)) fail("released forward did not snoop the socket");
+    if (mark[Parked] || mark[Holder]) fail("a mark outlived its forward's response");
+    if (perm[Parked][1:0] != RLD_INVALID) fail("owned-away line left with a permission");
+  endtask
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     wb_buffer = 8'd77;
@@ -626,6 +734,13 @@ module tb_ise;
     wait_cycles(4);
     rst_n <= 1'b1;
     wait_cycles(30);
+
+    if (test_name == "ise_park_order") begin
+      run_park_order();
+      $display("PASS %s", test_name);
+      $finish;
+      forever @(posedge clk);
+    end
 
     if (test_name == "ise_dir_order_cost") begin
       run_order_cost();
@@ -708,7 +823,7 @@ module tb_ise;
     send_fwd(F_FWD_RD_OWN, 4);
     settle("fwd-parked");
     if (snoop_cycle.exists(4)) fail("parked forward snooped the socket");
-    if (mark[4]) fail("parked forward left the mark");
+    if (!mark[4]) fail("parked forward's line unmarked before the forward was served");
     probe_answer[4]   = 3'd0;
     cat_busy_until[4] = cycle + 60;
     release_hdr_q <= '{
@@ -729,6 +844,7 @@ module tb_ise;
     expect_out(F_DATA_M, REQUESTER, 0, 1);
     if (snoop_cycle[4] < cat_busy_until[4]) fail("released forward snooped before the CompAck");
     settle("fwd-release");
+    if (mark[4]) fail("released forward left the mark");
 
     $display("case fwd-retry: a retry answer is probed again");
     present[5] = 1;

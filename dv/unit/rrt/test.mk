@@ -17,9 +17,10 @@ rrt_random_128_CMD = $(BNC_VBUILD) -GRRT_ENTRIES=128 $(RRT_TB) && $(BNC_VRUN)
 MUTANT_TEST_rrt := rrt_directed
 
 # Incoming snoop engine
-TESTS += ise_directed ise_dir_order_cost
+TESTS += ise_directed ise_dir_order_cost ise_park_order
 
 ise_directed_CMD = $(BNC_VBUILD) dv/unit/rrt/tb_rrt.vlt --top-module tb_ise dv/unit/rrt/tb_ise.sv && $(BNC_VRUN)
 ise_dir_order_cost_CMD = $(BNC_VBUILD) dv/unit/rrt/tb_rrt.vlt --top-module tb_ise dv/unit/rrt/tb_ise.sv && $(BNC_VRUN)
+ise_park_order_CMD = $(BNC_VBUILD) dv/unit/rrt/tb_rrt.vlt --top-module tb_ise dv/unit/rrt/tb_ise.sv && $(BNC_VRUN)
 
 MUTANT_TEST_ise := ise_directed
