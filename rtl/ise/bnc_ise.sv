@@ -505,8 +505,7 @@ module bnc_ise
               JS_MARK:   state_q[e] <= JS_MARK_WAIT;
               JS_UPDATE: state_q[e] <= JS_UNMARK;
               JS_UNMARK: state_q[e] <= JS_DIR_WAIT;
-              default: begin
-              end
+              default: ;
             endcase
           end
           if (entry_bus.rld_answer && (entry_bus.rld_answer_index == idx_t'(e))) begin
