@@ -821,16 +821,29 @@ that the offered completion will enter. A completion that carries data or an
 error needs room in both queues, because whether an error completion is a
 line is known only from the read flag of its tag.
 
-Dispatch has two lanes, each in request order. RdShared, RdOwn and Upgrade
-for the RRT take one lane, and every other request (WbMtoI, Evict, the
-uncached operations, IntMsg and refused requests) takes the other, together
-with the write buffers in write order. At the RRT port a WbMtoI or Evict goes
-ahead of a read, and may replace a read that the RRT has not yet taken,
-because the RRT's ready answers the opcode it is offered. A request that is
-completed by its Cmp alone therefore never waits behind a read that waits
-for a request entry or a pool reservation. The socket never has a WbMtoI or
-Evict outstanding together with a read of the same line, so the lanes need
-no order between them.
+Dispatch has three lanes, each in request order. RdShared, RdOwn and
+Upgrade for the RRT take the read lane. WbMtoI, UcWr and refused writes take
+the write lane, which pairs each write with its buffer as the buffers arrive
+in write order, so a write leaves it only when its data is in. Every other
+request (Evict, UcRd, IntMsg and refused requests without data) takes the
+third lane, and so does each UcWr that the map accepts. The uncached unit
+takes a UcWr from there as an operation without data, in socket order among
+the other uncached operations, and takes its buffer later from the write
+lane over the same port. The unit keeps the order of each destination
+itself, so an IntMsg or UcRd never waits in dispatch for the data of a UcWr
+ahead of it.
+
+At the RRT port a WbMtoI or Evict goes ahead of a read, and may replace a
+read that the RRT has not yet taken, because the RRT's ready answers the
+opcode it is offered. A WbMtoI or Evict stays on the port until it is
+taken. On the uncached port a UcWr's buffer goes ahead of an operation that
+is not yet on the port. A request that is completed by its Cmp alone
+therefore never waits behind a read that waits for a request entry or a pool
+reservation, nor behind a write whose data the socket has not sent, for
+example while the controller holds back DAT credit for owed CompAcks. The
+socket never has a WbMtoI or Evict outstanding together with a read of the
+same line, and never a WbMtoI and an Evict of one line, so the lanes need no
+order between them.
 
 The home tracker's requests and its answers to socket snoops wait apart.
 Requests leave in order, each with REQ credit. Answers leave oldest first,
@@ -2028,7 +2041,7 @@ Buffers and credits
      - 8
    * - ``bnc_sla``
      - First-response queue (Defer, error Cmp), error-line queue,
-       refused-write queue, each of the two dispatch lanes
+       refused-write queue, each of the three dispatch lanes
      - 8 each
    * - ``bnc_sla``
      - Cmp queue, CompAck queue
@@ -2341,10 +2354,19 @@ round-robin arbiter picks one such entry into an issue register, which
 takes the pool reservation of a read and then offers the packet. A read
 that is refused a reservation leaves the register, so that the other
 destinations get their turn. An entry is picked every other cycle at most,
-which is ample for uncached traffic. UcWr and IntMsg are completed from a
-two-entry queue as soon as they are taken. Read completions, errors and
-timeouts share a four-entry queue, and an output register holds the
-completion until the link agent takes it. The source takes any answer from
+which is ample for uncached traffic.
+
+A UcWr arrives without its data and waits in its entry, unpicked, until the
+link agent offers its buffer on the same port, which the source matches to
+the entry by tag. The operations behind it to the same destination wait
+too, but the link agent's dispatch does not. An IntMsg is completed from a
+two-entry queue as soon as it is taken, and a UcWr as soon as its buffer is
+taken. A buffer needs no entry, and every new operation finds one (see
+below), so the port's ready looks only at that queue.
+
+Read completions, errors and timeouts share a four-entry queue, and an
+output register holds the completion until the link agent takes it. The
+source takes any answer from
 the packet layer only while that queue has room, whatever the answer's
 kind, so that its ready does not wait for the answer's entry match.
 

@@ -530,12 +530,23 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        within ``SL_FIRST_RSP_BOUND`` edges with RSP credit, while its
        lines wait for DAT credit.
      - written
+   * - ``sla_posted_behind_write``
+     - A socket with one RSP buffer, freed 0 to 20 cycles after use, sends
+       completion data for 56 home tracker reads ahead of its write data,
+       so that six or more CompAcks are owed and DAT credit is held back.
+       It then sends a UcWr and an IntMsg to the same node. The IntMsg's Cmp
+       must reach the socket within ``SL_FIRST_RSP_BOUND`` edges with RSP
+       credit from the IntMsg, while the UcWr's beat waits at the socket,
+       and the run fails unless six CompAcks were owed in that time.
+     - written
    * - ``ucm_directed``
      - Uncached unit with a testbench model of the link agent, the pool,
        the address map, the remote targets and the local socket. A posted
        write completes before its target answers, and a read of the same
        register behind it returns the written value. A fast destination
-       completes while a slow one is outstanding. Reads to six slow nodes
+       completes while a slow one is outstanding. An IntMsg behind a UcWr
+       to the same node completes while the write waits for its buffer,
+       and neither is sent before the buffer arrives. Reads to six slow nodes
        with writes behind them, operations refused by the target (UcErr),
        and a node that never answers: the read times out within
        ``UC_TIMEOUT`` + 64 cycles, later operations to that node fail at

@@ -12,7 +12,7 @@ module bnc_sla_token_chk
     input logic [CountW-1:0] waiting_q,
     input logic [CountW-1:0] reserved_q,
     input logic token_handed,
-    input logic token_done
+    input logic [1:0] token_done
 );
 
   // Every credit the socket holds and every writeback in dispatch is covered
@@ -28,7 +28,7 @@ module bnc_sla_token_chk
   // A writeback handed over was counted in dispatch
   a_token_handed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      token_handed |-> token_done && (waiting_q != '0));
+      token_handed |-> token_done != '0 && (waiting_q != '0));
 
 endmodule
 

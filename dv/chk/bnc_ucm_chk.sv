@@ -29,6 +29,7 @@ module bnc_ucm_chk
     // Handshakes driven toward the unit
     input logic req_valid,
     input logic req_ready,
+    input logic req_has_data,
     input sl_tag_t req_tag,
     input node_t req_home,
     input logic fab_rsp_in_valid,
@@ -40,6 +41,7 @@ module bnc_ucm_chk
 
     // Source state
     input logic free_found,
+    input logic [UCM_SOURCE_ENTRIES-1:0] data_match,
     input logic [1:0] source_ended,
     input logic intake,
     input logic [UCM_SOURCE_IDX_W-1:0] intake_index,
@@ -142,7 +144,11 @@ module bnc_ucm_chk
   end
 
   entry_for_request_a :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> free_found);
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_has_data |-> free_found);
+
+  // A buffer is offered only for a UcWr held without one
+  buffer_for_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && req_has_data |-> $onehot(data_match));
   freed_count_a :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
@@ -191,12 +197,13 @@ module bnc_ucm_chk
       owed_q <= '0;
     end else begin
       if (cmp_valid && cmp_ready) owed_q[cmp_tag] <= 1'b0;
-      if (req_valid && req_ready) owed_q[req_tag] <= 1'b1;
+      if (req_valid && req_ready && !req_has_data) owed_q[req_tag] <= 1'b1;
     end
   end
 
   tag_fresh_a :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid && req_ready |-> !owed_q[req_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && req_ready && !req_has_data |-> !owed_q[req_tag]);
   completion_owed_a :
   assert property (@(posedge clk) disable iff (!rst_n) cmp_valid && cmp_ready |-> owed_q[cmp_tag]);
 
@@ -270,6 +277,7 @@ bind bnc_ucm bnc_ucm_chk u_bnc_ucm_chk (
     .lb_cancel_valid(lb.cancel_valid),
     .req_valid(req.valid),
     .req_ready(req.ready),
+    .req_has_data(req.has_data),
     .req_tag(req.tag),
     .req_home(req.home),
     .fab_rsp_in_valid(fab_rsp_in.valid),
@@ -279,6 +287,7 @@ bind bnc_ucm bnc_ucm_chk u_bnc_ucm_chk (
     .sock_rsp_valid(sock.rsp_valid),
     .sock_rsp_tag(sock.rsp_tag),
     .free_found(u_src.free_found),
+    .data_match(u_src.data_match),
     .source_ended(u_src.ended),
     .intake(u_src.intake),
     .intake_index(u_src.free_index),

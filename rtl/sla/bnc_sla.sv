@@ -46,7 +46,7 @@ module bnc_sla
   logic req_pop;
   logic [2:0] req_done;
   logic [2:0] req_freed;
-  logic token_done;
+  logic [1:0] token_done;
   logic token_handed;
   logic wbuf_valid;
   sla_wbuf_t wbuf_data;
@@ -311,14 +311,15 @@ module bnc_sla
   );
 
   // Note which socket requests are reads, by tag, because a tracker
-  // completion does not say what it completes. Dispatch hands on one
-  // request a cycle, so one write port serves both trackers.
+  // completion does not say what it completes. Both trackers can take a
+  // request in one cycle, so each has its own write port.
   logic [SLA_SOCKET_TAGS-1:0] sock_acked_q;
 
   always_ff @(posedge clk) begin
     if (rrt_req.valid && rrt_req.ready) begin
       sock_acked_q[rrt_req.tag] <= sla_is_acked(rrt_req.opcode);
-    end else if (ucm_req.valid && ucm_req.ready) begin
+    end
+    if (ucm_req.valid && ucm_req.ready && !ucm_req.has_data) begin
       sock_acked_q[ucm_req.tag] <= ucm_req.opcode == SL_UC_RD;
     end
   end

@@ -14,7 +14,7 @@ module bnc_sla_req
     input sla_age_t req_age,
     output logic req_pop,
     output logic [2:0] req_done,
-    output logic token_done,
+    output logic [1:0] token_done,
 
     // Write data buffers, and the pulse of each one filled
     input logic wbuf_valid,
@@ -209,9 +209,9 @@ module bnc_sla_req
   logic [SLA_FIRST_DEPTH-1:0] open_sent;
   logic [SLA_FIRST_DEPTH-1:0] open_leaving;
   logic open_push;
-  logic [1:0] leave_valid;
-  sl_tag_t [1:0] leave_tag;
-  logic [1:0] leave_open;
+  logic [2:0] leave_valid;
+  sl_tag_t [2:0] leave_tag;
+  logic [2:0] leave_open;
   logic push_left;
   logic [2:0] credit_due;
 
@@ -235,7 +235,7 @@ module bnc_sla_req
           && ((first_pop && open_tag_q[entry] == first_data.tag)
           || (line_pop && open_tag_q[entry] == line_data.tag));
       open_leaving[entry] = 1'b0;
-      for (int lane = 0; lane < 2; lane++) begin
+      for (int lane = 0; lane < 3; lane++) begin
         if (open_valid_q[entry] && leave_valid[lane] && open_tag_q[entry] == leave_tag[lane]) begin
           open_leaving[entry] = 1'b1;
           leave_open[lane] = 1'b1;
@@ -254,7 +254,7 @@ module bnc_sla_req
 
     // A request may leave dispatch in the cycle its first response is queued
     push_left = 1'b0;
-    for (int lane = 0; lane < 2; lane++) begin
+    for (int lane = 0; lane < 3; lane++) begin
       if (open_push && leave_valid[lane] && leave_tag[lane] == s2_req_q.tag) begin
         push_left = 1'b1;
         leave_open[lane] = 1'b1;
@@ -284,16 +284,21 @@ module bnc_sla_req
     end
   end
 
-  // Dispatch the RRT's reads apart from the other requests, so that a request
-  // whose first response is its Cmp never waits behind a read that waits for
-  // a request entry or a pool reservation. Each lane keeps request order and
-  // passes a request straight from the map when nothing waits in it.
-  localparam int Lanes = 2;
+  // Dispatch in three lanes, each in request order, so that a request whose
+  // first response is its Cmp never waits behind a read that waits for a
+  // request entry or a pool reservation, nor behind a write that waits for
+  // its data. Each lane passes a request straight from the map when nothing
+  // waits in it. A UcWr enters two lanes: the uncached unit takes the
+  // operation in socket order among the other uncached requests, and its
+  // buffer later, in write order.
+  localparam int Lanes = 3;
   localparam int LaneRead = 0;
   localparam int LaneOther = 1;
+  localparam int LaneWrite = 2;
 
   sla_disp_t disp_in;
   logic read_lane;
+  logic write_lane;
   logic [Lanes-1:0] lane_arrive;
   logic [Lanes-1:0] lane_push;
   logic [Lanes-1:0] lane_valid;
@@ -306,13 +311,26 @@ module bnc_sla_req
   logic [Lanes-1:0] head_valid;
   sla_disp_t [Lanes-1:0] lane_head;
   logic [Lanes-1:0] take;
+  sla_disp_t other_head;
+  sla_disp_t write_head;
   // Every request offered to the RRT is bound there
   /* verilator lint_off UNUSEDSIGNAL */
   sla_disp_t rrt_head;
   /* verilator lint_on UNUSEDSIGNAL */
-  sla_disp_t head;
-  logic buffer_ok;
+  logic write_filled;
+  logic write_to_rrt;
   logic other_to_rrt;
+  logic rrt_from_other;
+  logic rrt_from_write;
+  logic rrt_take;
+  logic rrt_other_held_q;
+  logic ucm_data_offer;
+  logic ucm_op_offer;
+  logic ucm_pick_op;
+  logic ucm_pick_data;
+  logic ucm_take;
+  logic ucm_op_held_q;
+  logic [DispCountW-1:0] uc_data_owed_q;
   logic sink;
 
   assign disp_in = '{
@@ -323,8 +341,10 @@ module bnc_sla_req
       };
 
   assign read_lane = dest == SLA_TO_RRT && s2_req_q.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE};
+  assign write_lane = sla_is_write(s2_req_q.opcode);
   assign lane_arrive[LaneRead] = s2_valid_q && read_lane;
-  assign lane_arrive[LaneOther] = s2_valid_q && !read_lane;
+  assign lane_arrive[LaneOther] = s2_valid_q && !read_lane && (!write_lane || dest == SLA_TO_UCM);
+  assign lane_arrive[LaneWrite] = s2_valid_q && write_lane;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     // REQ credits bound the queue, so its fill level is not needed
@@ -353,42 +373,75 @@ module bnc_sla_req
     );
   end
 
-  // Writes, and with them the write buffers, all use the other lane
-  assign head = lane_head[LaneOther];
-  assign buffer_ok = !head.write || wbuf_valid;
+  // Pair the write lane's head with the oldest write buffer, both in write order
+  assign other_head = lane_head[LaneOther];
+  assign write_head = lane_head[LaneWrite];
+  assign write_filled = head_valid[LaneWrite] && wbuf_valid;
 
   // A WbMtoI or Evict takes the RRT port ahead of a read, and may replace a
-  // read that the RRT has not yet taken
-  assign other_to_rrt = head_valid[LaneOther] && head.dest == SLA_TO_RRT && buffer_ok;
-  assign rrt_head = other_to_rrt ? head : lane_head[LaneRead];
+  // read that the RRT has not yet taken. A writeback stays on the port until
+  // it is taken, because the RRT can hold off any request for a few cycles.
+  assign write_to_rrt = write_filled && write_head.dest == SLA_TO_RRT;
+  assign other_to_rrt = head_valid[LaneOther] && other_head.dest == SLA_TO_RRT;
+  assign rrt_from_other = other_to_rrt && (!write_to_rrt || rrt_other_held_q);
+  assign rrt_from_write = write_to_rrt && !rrt_from_other;
+  assign rrt_head = rrt_from_write ? write_head : rrt_from_other ? other_head : lane_head[LaneRead];
 
-  assign rrt_req.valid = other_to_rrt || head_valid[LaneRead];
+  assign rrt_req.valid = write_to_rrt || other_to_rrt || head_valid[LaneRead];
   assign rrt_req.opcode = rrt_head.req.opcode;
   assign rrt_req.tag = rrt_head.req.tag;
   assign rrt_req.addr = rrt_head.req.addr;
   assign rrt_req.home = rrt_head.home;
   assign rrt_req.info = rrt_head.req.info;
-  assign rrt_req.has_data = rrt_head.write;
-  assign rrt_req.buffer = rrt_head.write ? wbuf_data.id : '0;
+  assign rrt_req.has_data = rrt_from_write;
+  assign rrt_req.buffer = rrt_from_write ? wbuf_data.id : '0;
+  assign rrt_take = rrt_req.valid && rrt_req.ready;
 
-  assign ucm_req.valid = head_valid[LaneOther] && head.dest == SLA_TO_UCM && buffer_ok;
-  assign ucm_req.opcode = head.req.opcode;
-  assign ucm_req.tag = head.req.tag;
-  assign ucm_req.addr = head.req.addr;
-  assign ucm_req.home = head.home;
-  assign ucm_req.info = head.req.info;
-  assign ucm_req.has_data = head.write;
-  assign ucm_req.buffer = head.write ? wbuf_data.id : '0;
+  // Offer the uncached unit either an operation, without data, or the buffer
+  // of a UcWr that it already holds. The buffer goes first, and an offer
+  // stays until it is taken.
+  assign ucm_data_offer = write_filled && write_head.dest == SLA_TO_UCM && uc_data_owed_q != '0;
+  assign ucm_op_offer = head_valid[LaneOther] && other_head.dest == SLA_TO_UCM;
+  assign ucm_pick_op = ucm_op_offer && (!ucm_data_offer || ucm_op_held_q);
+  assign ucm_pick_data = ucm_data_offer && !ucm_pick_op;
 
-  // Drop the data of a refused write in dispatch order
-  assign wdrop_valid = head_valid[LaneOther] && head.dest == SLA_TO_ERR && head.write && wbuf_valid;
+  assign ucm_req.valid = ucm_op_offer || ucm_data_offer;
+  assign ucm_req.opcode = ucm_pick_op ? other_head.req.opcode : write_head.req.opcode;
+  assign ucm_req.tag = ucm_pick_op ? other_head.req.tag : write_head.req.tag;
+  assign ucm_req.addr = ucm_pick_op ? other_head.req.addr : write_head.req.addr;
+  assign ucm_req.home = ucm_pick_op ? other_head.home : write_head.home;
+  assign ucm_req.info = ucm_pick_op ? other_head.req.info : write_head.req.info;
+  assign ucm_req.has_data = ucm_pick_data;
+  assign ucm_req.buffer = ucm_pick_data ? wbuf_data.id : '0;
+  assign ucm_take = ucm_req.valid && ucm_req.ready;
+
+  // Count the UcWrs that the uncached unit holds without their buffers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rrt_other_held_q <= 1'b0;
+      ucm_op_held_q    <= 1'b0;
+      uc_data_owed_q   <= '0;
+    end else begin
+      rrt_other_held_q <= rrt_from_other && !rrt_req.ready;
+      ucm_op_held_q    <= ucm_pick_op && !ucm_req.ready;
+      if (ucm_take && ucm_pick_op && other_head.write) begin
+        uc_data_owed_q <= uc_data_owed_q + 1'b1;
+      end else if (ucm_take && ucm_pick_data) begin
+        uc_data_owed_q <= uc_data_owed_q - 1'b1;
+      end
+    end
+  end
+
+  // Drop the data of a refused write in write order
+  assign wdrop_valid = write_filled && write_head.dest == SLA_TO_ERR;
   assign wdrop_id = wbuf_data.id;
   assign wdrop_class = wbuf_data.buffer_class;
 
-  assign sink = head_valid[LaneOther] && head.dest == SLA_TO_ERR && !head.write;
-  assign take[LaneRead] = rrt_req.valid && rrt_req.ready && !other_to_rrt;
-  assign take[LaneOther] = (rrt_req.valid && rrt_req.ready && other_to_rrt)
-      || (ucm_req.valid && ucm_req.ready) || (wdrop_valid && wdrop_ready) || sink;
+  assign sink = head_valid[LaneOther] && other_head.dest == SLA_TO_ERR;
+  assign take[LaneRead] = rrt_take && !write_to_rrt && !other_to_rrt;
+  assign take[LaneOther] = (rrt_take && rrt_from_other) || (ucm_take && ucm_pick_op) || sink;
+  assign take[LaneWrite] = (rrt_take && rrt_from_write) || (ucm_take && ucm_pick_data)
+      || (wdrop_valid && wdrop_ready);
 
   // Number the writes in request order and count the lines of write data
   // that have arrived, which follow the same order
@@ -465,17 +518,21 @@ module bnc_sla_req
           free: 1'b0,
           source: SLA_SRC_NONE
       };
-  assign wbuf_pop = take[LaneOther] && head.write;
+  assign wbuf_pop = take[LaneWrite];
+
   // An uncached operation keeps its REQ credit until the uncached unit frees
   // its entry, which bounds what that unit holds
   assign leave_valid[LaneRead] = take[LaneRead];
   assign leave_tag[LaneRead] = lane_head[LaneRead].req.tag;
-  assign leave_valid[LaneOther] = take[LaneOther] && !(ucm_req.valid && ucm_req.ready);
-  assign leave_tag[LaneOther] = lane_head[LaneOther].req.tag;
+  assign leave_valid[LaneOther] = take[LaneOther] && !(ucm_take && ucm_pick_op);
+  assign leave_tag[LaneOther] = other_head.req.tag;
+  assign leave_valid[LaneWrite] = take[LaneWrite] && !(ucm_take && ucm_pick_data);
+  assign leave_tag[LaneWrite] = write_head.req.tag;
   assign req_done = credit_due;
 
-  // Writeback token takers use the other lane only
-  assign token_done = take[LaneOther] && sl_takes_wb_token(head.req.opcode);
+  // Count the writeback token takers that leave dispatch, to the RRT or refused
+  assign token_done = 2'(take[LaneOther] && sl_takes_wb_token(other_head.req.opcode))
+      + 2'(take[LaneWrite] && sl_takes_wb_token(write_head.req.opcode));
 
   // Log refused requests and poisoned lines, counting every error of each
   // source until it is reported, one a cycle. An error held behind others
@@ -511,8 +568,8 @@ module bnc_sla_req
     err_arrive_addr[ERR_SRC_DECODE] = s2_req_q.addr;
     err_arrive_detail[ERR_SRC_DECODE] = APB_DATA_W'(amap.result_status) |
         (APB_DATA_W'(amap.result_status == AMAP_OK && !kind_ok) << 2) | (APB_DATA_W'(node_id) << 8);
-    err_arrive[ERR_SRC_WRITE] = take[LaneOther] && head.write && wbuf_data.poison;
-    err_arrive_addr[ERR_SRC_WRITE] = head.req.addr;
+    err_arrive[ERR_SRC_WRITE] = take[LaneWrite] && wbuf_data.poison;
+    err_arrive_addr[ERR_SRC_WRITE] = write_head.req.addr;
     err_arrive[ERR_SRC_DATA] = data_poison;
     err_arrive_addr[ERR_SRC_DATA] = data_poison_addr;
     for (int e = 0; e < ErrSources; e++) begin

@@ -86,7 +86,7 @@ module bnc_sla_rx
     output logic wr_poison,
 
     // Writeback takers leaving dispatch, and those the RRT took
-    input logic token_done,
+    input logic [1:0] token_done,
     input logic token_handed,
     bnc_wb_token_if.agent token,
 

@@ -15,7 +15,7 @@ module bnc_sla_token
     input logic [SL_MSG_SLOTS-1:0] slot_token,
 
     // Token takers leaving dispatch, and those the RRT took
-    input logic token_done,
+    input logic [1:0] token_done,
     input logic token_handed,
 
     // REQ credits owed now and next cycle, returned this cycle, and the most

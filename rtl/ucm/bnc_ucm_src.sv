@@ -81,14 +81,17 @@ module bnc_ucm_src
   // Intake
   // -----------------------------------------------------------------
 
-  logic free_found;
-  // The index is used instead
+  // The index is used instead, and the found flag is read only by the checker
   /* verilator lint_off UNUSEDSIGNAL */
+  logic free_found;
   logic [Entries-1:0] free_onehot;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [IndexW-1:0] free_index;
   ucm_kind_e req_kind;
   logic intake;
+  logic [Entries-1:0] data_wait_q;
+  logic [Entries-1:0] data_match;
+  logic data_take;
 
   bnc_ffs #(
       .N(Entries)
@@ -99,12 +102,24 @@ module bnc_ucm_src
       .index  (free_index)
   );
 
+  // A UcWr arrives as an operation without data, in socket order, and its
+  // buffer follows once the write data is in. A new operation always finds a
+  // free entry, because each holds a socket REQ credit, and a buffer needs
+  // none, so the ready looks at neither.
   assign req_kind = ucm_kind_of_socket(req.opcode);
-  assign req.ready = free_found && post_in_ready;
-  assign intake = req.valid && req.ready;
+  assign req.ready = post_in_ready;
+  assign intake = req.valid && req.ready && !req.has_data;
+  assign data_take = req.valid && req.ready && req.has_data;
 
-  // Complete a posted operation as soon as it is queued
-  assign post_push = intake && req_kind != UCM_READ;
+  // Match a buffer to its write by tag
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      data_match[e] = data_wait_q[e] && entry_q[e].tag == req.tag;
+    end
+  end
+
+  // Complete an IntMsg as soon as it is queued, and a UcWr when its buffer arrives
+  assign post_push = (intake && req_kind == UCM_MESSAGE) || data_take;
   assign post_push_data = '{
           tag: req.tag,
           addr: req.addr,
@@ -221,7 +236,7 @@ module bnc_ucm_src
       for (int j = 0; j < Entries; j++) begin
         blocked |= older_q[e][j] && valid_q[j] && entry_q[j].dest == entry_q[e].dest;
       end
-      eligible[e] = valid_q[e] && !sent_q[e] && !blocked
+      eligible[e] = valid_q[e] && !sent_q[e] && !data_wait_q[e] && !blocked
           && !(entry_q[e].kind == UCM_READ && reads_q == ReadCountW'(UCM_SOURCE_READS)
                && !silent_q[entry_q[e].dest]);
     end
@@ -316,6 +331,7 @@ module bnc_ucm_src
     if (!rst_n) begin
       valid_q <= '0;
       sent_q <= '0;
+      data_wait_q <= '0;
       older_q <= '0;
       timer_on_q <= '0;
       reads_q <= '0;
@@ -358,9 +374,13 @@ module bnc_ucm_src
       end
 
       // Take a new operation, younger than every entry held
+      if (data_take) begin
+        data_wait_q <= data_wait_q & ~data_match;
+      end
       if (intake) begin
         valid_q[free_index] <= 1'b1;
-        sent_q[free_index]  <= 1'b0;
+        sent_q[free_index] <= 1'b0;
+        data_wait_q[free_index] <= req_kind == UCM_WRITE;
         older_q[free_index] <= valid_q;
         for (int e = 0; e < Entries; e++) begin
           older_q[e][free_index] <= 1'b0;
@@ -377,8 +397,13 @@ module bnc_ucm_src
           tag: req.tag,
           addr: req.addr,
           info: req.info,
-          buffer: req.buffer
+          buffer: '0
       };
+    end
+    for (int e = 0; e < Entries; e++) begin
+      if (data_take && data_match[e]) begin
+        entry_q[e].buffer <= req.buffer;
+      end
     end
   end
 

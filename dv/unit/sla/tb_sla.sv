@@ -117,6 +117,9 @@ module tb_sla;
   int     tokens_reserved = 0;  // writeback tokens the link agent holds, as seen at the port
   int     rsp_hold_max = 0;  // socket frees each RSP buffer up to this many cycles late
   int     dat_hold_max = 0;  // socket frees each DAT buffer up to this many cycles late
+  bit     cmp_data_first = 0;  // socket sends completion data ahead of write data
+  bit     check_posted_bound = 0;  // hold Cmp-only requests to the first-response bound too
+  int     tracker_delay_max = 12;  // most cycles a tracker stand-in takes to complete
   bit     flip_use_once = 0;  // tracker turns an offered shared grant into a use-once grant
   int     use_once_flips = 0;
   pa_t    poisoned_writes[$];
@@ -733,7 +736,8 @@ module tb_sla;
     end
 
     // One data beat, write data first at a line boundary
-    if (out_wdat.size() > 0 && credit_to_dut[3] > 0 && !dat_mid_line) begin
+    if (out_wdat.size() > 0 && credit_to_dut[3] > 0 && !dat_mid_line
+        && !(cmp_data_first && out_dat.size() > 0)) begin
       next_flit.dat = out_wdat.pop_front();
       wdat_mid_line = next_flit.dat.beat == 1'b0
           && sock_req[int'(next_flit.dat.tag)].opcode != SL_UC_WR;
@@ -811,7 +815,7 @@ module tb_sla;
         opcode: opcode,
         has_data: has_data,
         buffer: buffer,
-        due: cycle + longint'($urandom_range(1, 12))
+        due: cycle + longint'($urandom_range(1, tracker_delay_max))
     };
     if (has_data) begin
       int expected_class;
@@ -843,6 +847,24 @@ module tb_sla;
     end
     if (unit == 0) rrt_jobs.push_back(job);
     else ucm_jobs.push_back(job);
+  endtask
+
+  // The uncached unit takes a UcWr without data, and its buffer later
+  bit ucm_data_owed[int];
+
+  task automatic ucm_accept();
+    int tag;
+    tag = int'(ucm_req.tag);
+    if (ucm_req.has_data) begin
+      if (ucm_req.opcode != SL_UC_WR || !ucm_data_owed.exists(tag))
+        fail($sformatf("buffer offered for tag %0d, which the uncached unit does not hold", tag));
+      ucm_data_owed.delete(tag);
+      tracker_accept(1, SL_UC_WR, ucm_req.tag, ucm_req.addr, 1'b1, ucm_req.buffer);
+    end else if (ucm_req.opcode == SL_UC_WR) begin
+      ucm_data_owed[tag] = 1'b1;
+    end else begin
+      tracker_accept(1, ucm_req.opcode, ucm_req.tag, ucm_req.addr, 1'b0, '0);
+    end
   endtask
 
   // -----------------------------------------------------------------
@@ -1150,7 +1172,8 @@ module tb_sla;
       for (int tag = 0; tag < int'(SocketTags); tag++) begin
         // The link agent owns the bound for Defer and for its own error completions only
         if (sock_req[tag].active && sock_req[tag].sent_out && !sock_req[tag].got_first
-            && sock_req[tag].outcome_kind != EXPECT_CMP && first_credit_ok(sock_req[tag].outcome_kind))
+            && (sock_req[tag].outcome_kind != EXPECT_CMP || check_posted_bound)
+            && first_credit_ok(sock_req[tag].outcome_kind))
           sock_req[tag].wait_cycles++;
       end
 
@@ -1184,9 +1207,7 @@ module tb_sla;
       if (rrt_req.valid && rrt_req.ready)
         tracker_accept(0, rrt_req.opcode, rrt_req.tag, rrt_req.addr, rrt_req.has_data,
                        rrt_req.buffer);
-      if (ucm_req.valid && ucm_req.ready)
-        tracker_accept(1, ucm_req.opcode, ucm_req.tag, ucm_req.addr, ucm_req.has_data,
-                       ucm_req.buffer);
+      if (ucm_req.valid && ucm_req.ready) ucm_accept();
       if (rrt_req.valid && rrt_req.home != 5'd2) fail("wrong home on a coherent request");
 
       // Track the writeback tokens reserved at the port
@@ -1331,5 +1352,6 @@ module tb_sla;
   endtask
 
   `include "tb_sla_tests.svh"
+  `include "tb_sla_tests_dispatch.svh"
 
 endmodule

@@ -33,6 +33,7 @@ task automatic model_reset();
   read_queue_time.delete();
   rrt_jobs.delete();
   ucm_jobs.delete();
+  ucm_data_owed.delete();
   rrt_sent_wait.delete();
   ucm_sent_wait.delete();
   rrt_presenting = 0;
@@ -384,6 +385,9 @@ task automatic run_case(input string name);
   dat_hold_max = 0;
   cmp_bound = CmpBound;
   flip_use_once = 0;
+  cmp_data_first = 0;
+  check_posted_bound = 0;
+  tracker_delay_max = 12;
   sock_depth = '{4, 4, 6, 6};
   case (name)
     "sla_credit": begin
@@ -1270,6 +1274,8 @@ task automatic run_case(input string name);
       drain("first responses with data credit held and the tracker stalled");
       check_pool();
     end
+
+    "sla_posted_behind_write": posted_behind_write();
 
     "sla_reset": begin
       start(27);

@@ -325,6 +325,52 @@ module tb_ucm;
     return -1;
   endfunction
 
+  // Write buffers follow their operations in write order, as the link agent
+  // hands them over once the socket's data is in
+  typedef struct {
+    int tag;
+    int buffer;
+    pa_t addr;
+    int unsigned dest;
+    longint due;
+  } write_data_t;
+
+  write_data_t data_queue[$];
+  int unsigned data_delay_max = 0;
+  bit data_held = 0;
+  bit req_busy = 0;
+
+  task automatic req_acquire();
+    while (req_busy) @(negedge clk);
+    req_busy = 1'b1;
+  endtask
+
+  // Offer each write buffer once it is due, between the operations
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n && !req_busy && !data_held && data_queue.size() > 0 && data_queue[0].due <= cycle)
+      begin
+        write_data_t item;
+        item = data_queue.pop_front();
+        req_busy = 1'b1;
+        req.valid = 1'b1;
+        req.opcode = SL_UC_WR;
+        req.tag = sl_tag_t'(item.tag);
+        req.addr = item.addr;
+        req.home = node_t'(item.dest);
+        req.info = '0;
+        req.has_data = 1'b1;
+        req.buffer = lb_id_t'(item.buffer);
+        do @(posedge clk); while (!req.ready && rst_n);
+        @(negedge clk);
+        req.valid = 1'b0;
+        req.has_data = 1'b0;
+        req_busy = 1'b0;
+      end
+    end
+  end
+
   task automatic source_issue(input kind_e kind, input int unsigned dest,
                               input int unsigned register, input logic [7:0] info,
                               input logic [63:0] data, output int tag);
@@ -368,22 +414,28 @@ module tb_ucm;
     @(negedge clk);
     if (source_credits == 0) credit_waits++;
     while (source_credits == 0) @(negedge clk);
+    req_acquire();
     req.valid = 1'b1;
     req.opcode = kind == KIND_READ ? SL_UC_RD : kind == KIND_WRITE ? SL_UC_WR : SL_INT_MSG;
     req.tag = sl_tag_t'(tag);
     req.addr = op.addr;
     req.home = node_t'(dest);
     req.info = info;
-    req.has_data = kind == KIND_WRITE;
-    req.buffer = lb_id_t'(buffer);
+    req.has_data = 1'b0;
+    req.buffer = '0;
     do @(posedge clk); while (!req.ready);
     op.issued = cycle;
     source_ops[tag] = op;
     dest_queue[dest].push_back(op);
     source_issued++;
     last_progress = cycle;
+    if (kind == KIND_WRITE) begin
+      data_queue.push_back('{tag: tag, buffer: buffer, addr: op.addr, dest: dest,
+                             due: cycle + longint'($urandom_range(data_delay_max, 0))});
+    end
     @(negedge clk);
     req.valid = 1'b0;
+    req_busy = 1'b0;
   endtask
 
   // Socket REQ credits of the link agent. An operation keeps its credit
@@ -396,7 +448,7 @@ module tb_ucm;
       source_credits = RequestCredits;
     end else begin
       source_credits += int'(sock.source_freed);
-      if (req.valid && req.ready) source_credits--;
+      if (req.valid && req.ready && !req.has_data) source_credits--;
       check(source_credits >= 0 && source_credits <= int'(RequestCredits), $sformatf(
             "%0d REQ credits after the freed count, %0d given", source_credits, RequestCredits));
     end
@@ -844,6 +896,9 @@ module tb_ucm;
   // Forget everything in flight, as a reset does
   task automatic clear_models();
     source_ops.delete();
+    data_queue.delete();
+    data_held = 1'b0;
+    req_busy = 1'b0;
     answers.delete();
     socket_answers.delete();
     socket_expect.delete();
@@ -987,6 +1042,25 @@ module tb_ucm;
     remote_delay[1] = 0;
     drain("write then read");
     check(remote_vector[1].size() > 0 && remote_vector[1][$] == 8'h42, "message vector");
+  endtask
+
+  task automatic case_message_behind_write();
+    int write_tag;
+    int message_tag;
+    int unsigned sent;
+    $display("tb_ucm: a message behind a write whose data has not arrived");
+    sent = remote_packets[5];
+    data_held = 1'b1;
+    source_issue(KIND_WRITE, 5, 0, 8'hFF, 64'hA5A5_5A5A_0F0F_F0F0, write_tag);
+    source_issue(KIND_MESSAGE, 5, 2, 8'h37, '0, message_tag);
+    repeat (40) @(posedge clk);
+    check(!source_ops.exists(message_tag), "the message waited for the write's data to complete");
+    check(source_ops.exists(write_tag), "the write completed before its data arrived");
+    check(remote_packets[5] == sent, "node 5 got a request before the write's data arrived");
+    data_held = 1'b0;
+    drain("message behind a write");
+    check(remote_packets[5] == sent + 2 && remote_vector[5].size() > 0
+          && remote_vector[5][$] == 8'h37, "the write and then the message reach node 5");
   endtask
 
   task automatic case_parallel();
@@ -1162,6 +1236,7 @@ module tb_ucm;
       "ucm_directed": begin
         start(11);
         case_write_read();
+        case_message_behind_write();
         case_parallel();
         case_reads_limited();
         case_refused_remote();
@@ -1178,6 +1253,7 @@ module tb_ucm;
         grant_percent = 50;
         answer_delay_max = 40;
         socket_delay_max = 30;
+        data_delay_max = 30;
         random_traffic(800, 6);
         drain("random with backpressure");
         case_random_silent();
@@ -1189,6 +1265,7 @@ module tb_ucm;
         grant_percent = 80;
         answer_delay_max = 120;
         socket_delay_max = 60;
+        data_delay_max = 80;
         random_traffic(600, 2);
         drain("random, two destinations");
       end
