@@ -530,14 +530,15 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        within ``SL_FIRST_RSP_BOUND`` edges with RSP credit, while its
        lines wait for DAT credit.
      - written
-   * - ``sla_posted_behind_write``
+   * - ``sla_posted_behind_write``, ``sla_evict_behind_writeback``
      - A socket with one RSP buffer, freed 0 to 20 cycles after use, sends
        completion data for 56 home tracker reads ahead of its write data,
        so that six or more CompAcks are owed and DAT credit is held back.
-       It then sends a UcWr and an IntMsg to the same node. The IntMsg's Cmp
-       must reach the socket within ``SL_FIRST_RSP_BOUND`` edges with RSP
-       credit from the IntMsg, while the UcWr's beat waits at the socket,
-       and the run fails unless six CompAcks were owed in that time.
+       It then sends a UcWr and an IntMsg to the same node, or a WbMtoI and
+       an Evict. The Cmp of the second request must reach the socket within
+       ``SL_FIRST_RSP_BOUND`` edges with RSP credit from that request,
+       while the write's data waits at the socket, and the run fails unless
+       six CompAcks were owed in that time.
      - written
    * - ``ucm_directed``
      - Uncached unit with a testbench model of the link agent, the pool,

@@ -1275,7 +1275,9 @@ task automatic run_case(input string name);
       check_pool();
     end
 
-    "sla_posted_behind_write": posted_behind_write();
+    "sla_posted_behind_write": posted_behind_write(SL_UC_WR, SL_INT_MSG);
+
+    "sla_evict_behind_writeback": posted_behind_write(SL_WB_MTOI, SL_EVICT);
 
     "sla_reset": begin
       start(27);

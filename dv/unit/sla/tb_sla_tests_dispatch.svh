@@ -8,13 +8,16 @@ function automatic int compacks_owed();
   return owed;
 endfunction
 
-// An IntMsg behind a UcWr to the same node whose data waits for DAT credit,
-// which the controller holds back while six or more CompAcks are owed
-task automatic posted_behind_write();
+// A request answered by its Cmp alone behind a write whose data waits for
+// DAT credit, which the controller holds back while six or more CompAcks are
+// owed: an IntMsg behind a UcWr to the same node, or an Evict behind a WbMtoI
+task automatic posted_behind_write(input sl_op_e write_op, input sl_op_e other_op);
   int write_tag;
   int message_tag;
   int owed_peak;
   longint began;
+  logic [2:0] region;
+  region = (write_op == SL_UC_WR) ? RegionUncached : RegionRemote;
   sock_depth[2] = 1;
   start(59);
 
@@ -32,10 +35,10 @@ task automatic posted_behind_write();
     @(posedge clk);
     if (cycle - began > 2000) fail("six CompAcks were never owed");
   end
-  sock_send_request(SL_UC_WR, region_addr(RegionUncached, 2100), write_tag);
-  sock_send_request(SL_INT_MSG, region_addr(RegionUncached, 2101), message_tag);
-  $display("  UcWr tag %0d and IntMsg tag %0d sent at cycle %0d with %0d CompAcks owed",
-           write_tag, message_tag, cycle, compacks_owed());
+  sock_send_request(write_op, region_addr(region, 2100), write_tag);
+  sock_send_request(other_op, region_addr(region, 2101), message_tag);
+  $display("  %s tag %0d and %s tag %0d sent at cycle %0d with %0d CompAcks owed", write_op.name(),
+           write_tag, other_op.name(), message_tag, cycle, compacks_owed());
 
   // Watch the CompAcks owed while the write's data waits at the socket
   owed_peak = 0;
@@ -43,11 +46,12 @@ task automatic posted_behind_write();
   while (sock_req[write_tag].active || sock_req[message_tag].active) begin
     @(posedge clk);
     if (!sock_req[write_tag].sent_out && compacks_owed() > owed_peak) owed_peak = compacks_owed();
-    if (cycle - began > longint'(Watchdog)) fail("UcWr or IntMsg never completed");
+    if (cycle - began > longint'(Watchdog)) fail("the write or the request behind it never completed");
   end
   if (owed_peak < 6) fail($sformatf("at most %0d CompAcks owed while the write waited", owed_peak));
-  $display("  IntMsg completed after %0d cycles with RSP credit, UcWr %0d after its beat, %0d CompAcks owed at most",
-           sock_req[message_tag].wait_cycles, sock_req[write_tag].wait_cycles, owed_peak);
-  drain("IntMsg behind a write held for DAT credit");
+  $display("  %s completed after %0d cycles with RSP credit, %s %0d after its data, %0d CompAcks owed at most",
+           other_op.name(), sock_req[message_tag].wait_cycles, write_op.name(),
+           sock_req[write_tag].wait_cycles, owed_peak);
+  drain("request behind a write held for DAT credit");
   check_pool();
 endtask
