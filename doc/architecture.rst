@@ -1301,10 +1301,11 @@ Every new line, from the fabric or from a socket snoop, sends its lookup in
 the ``CAM`` stage, before the HT knows whether the line is busy. A request
 enters ``CAM`` only with a free entry of its class already picked (56
 request entries, 8 reserved for snoops) and a place in the port queue.
-A fabric request that may allocate must also have an eviction entry
-reserved for it, counted from ``CAM`` until its answer returns. Otherwise
-the request stays in its network queue, so every lookup names a live entry
-and every victim has an eviction entry to go to. The lookup carries the HT
+A fabric request that may allocate must also have an eviction entry and a
+place in the HT's victim queue reserved for it, both counted from ``CAM``
+until its answer returns. Otherwise the request stays in its network queue,
+so every lookup names a live entry and every victim has a queue place and an
+eviction entry to go to. The lookup carries the HT
 entry number, an apply code and the requester R. In ``CMP`` the bank finds
 the line's way and applies the code when the hit way carries no mark of
 another entry, or when the line misses and the code allocates. The new
@@ -2319,6 +2320,14 @@ refused), the buffer is freed before the entry sends a forward, because the
 owner's data would otherwise arrive into the same buffer field. The
 eviction buffer credit check is registered. It counts an allocation issued
 in the current cycle at once and sees a returned credit one cycle late.
+
+The HT's victim queue holds nine victims. It is drained only in cycles
+without a new line offer, and an offer that the directory port has not taken
+is held for as long as the port is not ready, so victims can keep arriving
+while none leaves. The allocations in flight and the queued victims together
+are therefore kept to nine, and a victim never finds the queue full. The
+directory answers six cycles after its take and the HT registers the answer,
+so the nine places never hold back an allocation while no victim is queued.
 
 In both line CAMs, an entry that is freed in a cycle no longer matches in
 that cycle. A request that arrives as its line's last entry is freed finds

@@ -396,6 +396,15 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        alone and once behind a SnpInv of the written line, which is then
        answered after the write.
      - written
+   * - ``ht_victim_hold``
+     - Export directory victims answered while the directory's ready is held
+       low. Eight full sets that one node shares take three waves of eight
+       reads, and the ready drops for 24 cycles after the seventh lookup of
+       each wave is taken, so the eighth waits at the port while the seven
+       answers return. At least five victims must be answered in one hold
+       beside the waiting lookup, all 24 victims must be back-invalidated,
+       and no node may still hold a victim line at the end.
+     - written
    * - ``fpl_link``
      - Packet layer between two link partners with an independent monitor
        that computes its own bitwise CRC: CRC-32C on every flit, sequence

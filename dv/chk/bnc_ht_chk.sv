@@ -543,6 +543,16 @@ module bnc_ht_chk
       !bnc_ht.ent.need_reserve[$past(lnk_index)] &&
       (!bnc_ht.ent.has_reserve[$past(lnk_index)] || bnc_ht.ent.cancel_pend[$past(lnk_index)]));
 
+  // Keep a victim queue place for every allocation in flight, and take
+  // victims only from allocation answers
+  victim_places_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(bnc_ht.u_intake.alloc_out_q) + int'(bnc_ht.u_intake.victim_count) <=
+      int'(bnc_ht.u_intake.VictimDepth));
+  victim_of_allocation_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_ht.ev.victim_push |-> bnc_ht.u_intake.alloc_answer);
+
   cp_evict_buffer_full :
   cover property (@(posedge clk) disable iff (!rst_n)
       bnc_ht.fab_req.valid && bnc_ht.u_intake.req_free_valid_q && !bnc_ht.u_intake.victim_valid &&

@@ -23,7 +23,11 @@ module bnc_ht_intake
 );
 
   localparam int unsigned CountW = $clog2(EVICT_MAX_ENTRIES + 1) + 1;
-  localparam int unsigned VictimDepth = 4;
+  // Nine victim places let an allocation be taken in every cycle, because
+  // each holds a place from its take to its registered answer seven cycles
+  // later, and the registered check counts the take of its own cycle
+  localparam int unsigned VictimDepth = 9;
+  localparam int unsigned VictimCountW = $clog2(VictimDepth + 1);
   localparam int unsigned TrackerW = $clog2(HT_ENTRIES);
 
   typedef logic [IndexW-1:0] index_t;
@@ -156,21 +160,27 @@ module bnc_ht_intake
   // Eviction buffer credits and victim queue
   // ---------------------------------------------------------------------
 
-  logic    [CountW-1:0] evict_used_q;
-  logic    [CountW-1:0] alloc_out_q;
-  logic    [       2:0] victim_count;
-  logic                 credit_ok;
-  logic                 victim_valid;
-  victim_t              victim_head;
-  logic                 alloc_issue;
-  logic                 alloc_answer;
+  logic    [      CountW-1:0] evict_used_q;
+  logic    [      CountW-1:0] alloc_out_q;
+  logic    [VictimCountW-1:0] victim_count;
+  logic                       credit_ok;
+  logic                       victim_valid;
+  victim_t                    victim_head;
+  logic                       alloc_issue;
+  logic                       alloc_answer;
 
-  logic                 credit_ok_q;
-  logic    [CountW-1:0] credit_used;
+  logic                       credit_ok_q;
+  logic    [      CountW-1:0] credit_used;
+  logic    [      CountW-1:0] victim_used;
 
   // Register the credit check. An issue in this cycle is counted at once,
   // and a credit returned in this cycle is seen one cycle late.
+  // An allocation also holds a victim queue place from its issue until its
+  // answer, because the queue is drained only in cycles without a line
+  // offer, and an offer held at a busy directory port can wait out any
+  // number of answers.
   assign credit_used = evict_used_q + alloc_out_q + CountW'(victim_count);
+  assign victim_used = alloc_out_q + CountW'(victim_count);
   assign credit_ok = credit_ok_q;
   assign ev.victim_push = rsp_valid_q && rsp_victim_valid_q;
 
@@ -195,8 +205,9 @@ module bnc_ht_intake
       alloc_out_q  <= '0;
       credit_ok_q  <= 1'b0;
     end else begin
-      credit_ok_q  <= alloc_issue ? credit_used < CountW'(EVICT_ENTRIES - 1)
-                                  : credit_used < CountW'(EVICT_ENTRIES);
+      credit_ok_q  <= alloc_issue ?
+          credit_used < CountW'(EVICT_ENTRIES - 1) && victim_used < CountW'(VictimDepth - 1) :
+          credit_used < CountW'(EVICT_ENTRIES) && victim_used < CountW'(VictimDepth);
       evict_used_q <= evict_used_q + CountW'(ev.victim_take) - CountW'(ev.evict_release);
       alloc_out_q <= alloc_out_q + CountW'(alloc_issue) - CountW'(alloc_answer);
     end
@@ -577,8 +588,7 @@ module bnc_ht_intake
   // Ports read only in part
   // verilator lint_off UNUSEDSIGNAL
   logic unused_ports;
-  assign unused_ports = ^{exd.rsp_marked, exd.rsp_full, sock_snp.req_has_data, sock_snp.req_buffer,
-                          victim_count};
+  assign unused_ports = ^{exd.rsp_marked, exd.rsp_full, sock_snp.req_has_data, sock_snp.req_buffer};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

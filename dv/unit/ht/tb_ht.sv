@@ -28,6 +28,7 @@ module tb_ht;
   logic inject_exd = 1'b0;
   logic rst_n = 1'b0;
   logic snp_arriving = 1'b0;
+  logic dir_hold = 1'b0;
 
   always #5 clk = ~clk;
 
@@ -41,6 +42,7 @@ module tb_ht;
   bnc_pkt_if fab_fwd_out ();
   bnc_pkt_if fab_rsp_out ();
   bnc_dir_if #(.STATE_W($bits(exd_state_t))) exd ();
+  bnc_dir_if #(.STATE_W($bits(exd_state_t))) exd_dir ();
   bnc_exd_ctl_if exd_ctl ();
   bnc_amap_if amap ();
   bnc_sl_txn_if sock ();
@@ -78,10 +80,30 @@ module tb_ht;
       .clk  (clk),
       .rst_n(rst_n),
       .cfg  (cfg),
-      .ht   (exd),
+      .ht   (exd_dir),
       .ht_ctl(exd_ctl),
       .err  (exd_err)
   );
+
+  // Directory port, whose ready the testbench can hold low
+  assign exd_dir.req_valid    = exd.req_valid && !dir_hold;
+  assign exd.req_ready        = exd_dir.req_ready && !dir_hold;
+  assign exd_dir.req_op       = exd.req_op;
+  assign exd_dir.req_line     = exd.req_line;
+  assign exd_dir.req_state    = exd.req_state;
+  assign exd_dir.req_way      = exd.req_way;
+  assign exd_dir.req_id       = exd.req_id;
+  assign exd.rsp_valid        = exd_dir.rsp_valid;
+  assign exd.rsp_id           = exd_dir.rsp_id;
+  assign exd.rsp_hit          = exd_dir.rsp_hit;
+  assign exd.rsp_unknown      = exd_dir.rsp_unknown;
+  assign exd.rsp_way          = exd_dir.rsp_way;
+  assign exd.rsp_state        = exd_dir.rsp_state;
+  assign exd.rsp_marked       = exd_dir.rsp_marked;
+  assign exd.rsp_victim_valid = exd_dir.rsp_victim_valid;
+  assign exd.rsp_victim_line  = exd_dir.rsp_victim_line;
+  assign exd.rsp_victim_state = exd_dir.rsp_victim_state;
+  assign exd.rsp_full         = exd_dir.rsp_full;
 
   assign cfg.enable         = 1'b1;
   assign cfg.node_id        = node_t'(HOME);
@@ -303,6 +325,18 @@ module tb_ht;
   node_mask_t inv_targets_seen;
   longint path_start;
   longint path_cycles;
+
+  // Directory ready held low once a given number of allocating lookups has
+  // been taken, and the victims handed back meanwhile
+  localparam int HOLD_CYCLES = 24;
+  localparam int HOLD_SETS = 8;
+  localparam int HOLD_WAVES = 3;
+  int hold_after;
+  int hold_taken;
+  int hold_left;
+  int hold_victims;
+  int hold_victims_max;
+  line_addr_t victim_lines[$];
 
   // ---------------------------------------------------------------------
   // Helpers
@@ -1103,6 +1137,28 @@ module tb_ht;
       if (lb.cancel_class != LB_CLS_HT) fail_now("cancel in a foreign class");
       if (ht_reserved == 0) fail_now("cancel without a reservation");
       ht_reserved--;
+    end
+
+    // Hold the directory's ready low after the chosen allocating lookup
+    if (exd.rsp_valid && exd.rsp_victim_valid) begin
+      victim_lines.push_back(exd.rsp_victim_line);
+      if (dir_hold && exd.req_valid) hold_victims++;
+    end
+    if (hold_left > 0) begin
+      hold_left--;
+      if (hold_left == 0) begin
+        dir_hold <= 1'b0;
+        if (hold_victims > hold_victims_max) hold_victims_max = hold_victims;
+      end
+    end else if (hold_after > 0 && exd.req_valid && exd.req_ready && exd.req_op == DIR_APPLY &&
+                 exd_ctl.apply == EXD_APPLY_SHARE) begin
+      hold_taken++;
+      if (hold_taken == hold_after) begin
+        dir_hold <= 1'b1;
+        hold_left = HOLD_CYCLES;
+        hold_victims = 0;
+        hold_after = 0;
+      end
     end
 
     // Report the directory and socket steps of the measured request
@@ -2486,6 +2542,52 @@ module tb_ht;
     ready_percent = 80;
   endtask
 
+  // Victims answered while the directory's ready is held low. Eight full
+  // sets that node 1 shares take three waves of eight reads from node 3, one
+  // read per set. The ready drops after the seventh lookup of a wave is
+  // taken, so the eighth read waits at the port while the seven answers
+  // return victims. Every victim must still be back-invalidated.
+  task automatic victim_hold();
+    int fresh;
+    strict_link   = 1'b1;
+    ready_percent = 100;
+
+    // Fill the sets with lines that node 1 shares
+    for (int set = 0; set < HOLD_SETS; set++) begin
+      for (int way = 0; way < 16; way++) issue(1, F_RD_SHARED, line_at(100 + set, way));
+    end
+    wait_quiet("sets filled");
+
+    // Send each wave with the hold armed
+    fresh = stat_evict_fresh;
+    victim_lines.delete();
+    hold_victims_max = 0;
+    for (int wave = 0; wave < HOLD_WAVES; wave++) begin
+      hold_taken = 0;
+      hold_after = HOLD_SETS - 1;
+      for (int set = 0; set < HOLD_SETS; set++) begin
+        issue(3, F_RD_SHARED, line_at(100 + set, 16 + wave));
+      end
+      wait_quiet($sformatf("wave %0d", wave));
+      if (hold_after != 0) fail_now("the directory's ready was never held low");
+    end
+
+    // Check that every victim lost its sharers
+    $display("[%0d]   victims %0d, at most %0d answered in one hold beside a waiting lookup",
+             cycle, victim_lines.size(), hold_victims_max);
+    expect_equal("victims handed back", victim_lines.size(), HOLD_SETS * HOLD_WAVES);
+    expect_equal("victims back-invalidated", stat_evict_fresh - fresh, HOLD_SETS * HOLD_WAVES);
+    if (hold_victims_max < 5) fail_now("fewer than five victims answered while a lookup waited");
+    foreach (victim_lines[i]) begin
+      for (int node = 0; node < int'(NODE_COUNT); node++) begin
+        if (nodes.exists(key(node, victim_lines[i])) && node_of(node, victim_lines[i]).copy != CI)
+          fail_now($sformatf("node %0d still holds victim line %0h", node, victim_lines[i]));
+      end
+    end
+    strict_link   = 1'b0;
+    ready_percent = 80;
+  endtask
+
   // ---------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------
@@ -2506,6 +2608,8 @@ module tb_ht;
     sock_hold = 1'b0;
     one_credit = 1'b0;
     defer_armed = 1'b0;
+    hold_after = 0;
+    hold_left = 0;
     clear_models();
     fab_req.valid      = 1'b0;
     fab_rsp.valid      = 1'b0;
@@ -2539,6 +2643,8 @@ module tb_ht;
       snoop_stream();
     end else if (test == "ht_one_req_credit") begin
       one_req_credit();
+    end else if (test == "ht_victim_hold") begin
+      victim_hold();
     end else if (test == "ht_reset") begin
       line_addr_t lines[$];
       for (int way = 0; way < 20; way++) lines.push_back(line_at(7, way));

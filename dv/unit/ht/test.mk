@@ -8,7 +8,7 @@ HT_TB = $(call BNC_SHARED_VBUILD,ht) $(HT_TB_DIR)/tb_ht.vlt --top-module tb_ht $
 TESTS += ht_directed ht_random_1 ht_random_2 ht_random_3 ht_reset ht_random_snoop_1 ht_random_snoop_2 \
          ht_random_snoop_3 ht_evict_upgrade ht_snoop_relink \
          ht_snoop_arriving ht_snoop_before_read ht_one_pass ht_snoop_meets_request ht_snoop_stream \
-         ht_one_req_credit
+         ht_one_req_credit ht_victim_hold
 
 ht_directed_CMD = $(HT_TB) && $(call BNC_SHARED_VRUN,ht)
 ht_random_1_CMD = $(HT_TB) && $(call BNC_SHARED_VRUN,ht)
@@ -27,5 +27,6 @@ ht_one_pass_CMD = $(HT_TB) && $(call BNC_SHARED_VRUN,ht)
 ht_snoop_meets_request_CMD = $(HT_TB) && $(call BNC_SHARED_VRUN,ht)
 ht_snoop_stream_CMD = $(HT_TB) && $(call BNC_SHARED_VRUN,ht)
 ht_one_req_credit_CMD = $(HT_TB) && $(call BNC_SHARED_VRUN,ht)
+ht_victim_hold_CMD = $(HT_TB) && $(call BNC_SHARED_VRUN,ht)
 
 MUTANT_TEST_ht := ht_directed
