@@ -23,9 +23,9 @@ module bnc_ht_intake
 );
 
   localparam int unsigned CountW = $clog2(EVICT_MAX_ENTRIES + 1) + 1;
-  // Nine victim places let an allocation be taken in every cycle, because
-  // each holds a place from its take to its registered answer seven cycles
-  // later, and the registered check counts the take of its own cycle
+  // Nine victim places never hold back an allocation while no victim is
+  // queued. Each allocation holds its place until its answer is registered,
+  // seven cycles after the take, and the check counts the take of its cycle.
   localparam int unsigned VictimDepth = 9;
   localparam int unsigned VictimCountW = $clog2(VictimDepth + 1);
   localparam int unsigned TrackerW = $clog2(HT_ENTRIES);
