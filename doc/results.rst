@@ -1177,6 +1177,47 @@ with the same counts and slacks. Hold is unchanged (-14.1 ps at the slow
 corner, -6.3 ps at the fast), and the fast corner meets setup with
 196.1 ps.
 
+At ``375ea78`` the whole block misses by 854.9 ps with 6,064 failing end
+points (2,517 s to the netlist with two units mapped at a time,
+176,346 µm²). The link agent's writeback token and owed-request counters now
+add the RRT's request ready in the cycle it is given, and the ready is still
+worked out from the RRT's request pick through about 20 cells, so the route
+from the RRT into the link agent is the worst.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Units passed
+     - Failing end points
+     - Worst slack (ps)
+   * - ``u_rrt``, ``u_sla``
+     - 2,430
+     - -854.9
+   * - ``u_sla``
+     - 3,180
+     - -400.7
+   * - ``u_fpl``, ``u_ht``
+     - 3
+     - -132.2
+   * - ``u_ise``, ``u_rrt``
+     - 144
+     - -104.1
+   * - ``u_rrt``, ``u_rld``
+     - 195
+     - -70.7
+   * - ``u_sla``, ``u_rrt``
+     - 24
+     - -35.3
+   * - ``u_rrt``
+     - 88
+     - -25.4
+
+Inside the link agent the failing paths run from the head of the RRT's
+completion input queue into the CompAck table's use-once flags (47 cells),
+and from the line queue's head into the packer's REQ credit count
+(-327.3 ps). Hold is as at ``693a1ad``, and the fast corner meets setup
+with 193.7 ps.
+
 Test step time
 --------------
 

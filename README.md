@@ -145,7 +145,7 @@ node.
 | Unit and top-level tests | all pass | 200 of 200 pass at `cdfeb81` in `.ci/run` on a clean clone with an empty HOME (`top_throughput`, in `make test-long`, stays listed in `dv/known_fail.txt`) | `make test` |
 | Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap` (57.7 ps at `9c860b4`, with the bound compares registered apart), `bnc_ise` (79.1 ps at `9c860b4`, with registered free flags behind the intake readies), `bnc_csr` (55.3 ps at `766b178` with the port budget table), `bnc_lbp` (151.9 ps at `55aa1b7`, 26.9 ps at `db1f388` with the registered pool handshake and the port budget table, and 135.5 ps at `693a1ad` with the launched allocation grant and the reset row), `bnc_fpl`, `bnc_sla` (59.8 ps at `6bf2f51`), `bnc_rld` (328.8 ps at `d3ae3ab`, with its bank ports) and `bnc_exd` (453.2 ps at `fa301b8`, one-pass sequencing), each with 30 % port budgets; missed by `bnc_sla` (-55.0 ps at `bca8599` with the port budget table, -25.5 ps register to register), `bnc_ht` (-39.8 ps at `909532f` with 30 % port budgets, and -820.0 ps at `a42efc1` and -428.5 ps at `9fee868` with a row of the port budget table for every port, none register to register in any), `bnc_rld` (-122.0 ps at `25f1906` and -153.2 ps at `2e86a1c`, which keeps its two clients' operations of a line in acceptance order, and -176.3 ps at `b00dd88`, where an ISE operation waits for the RRT's answers to leave the reorder slots, the worst path in both being `rst_n` to `ise.req_ready`, -60.7 ps with 267 failing end points at `d8227fa` from `rrt.req_line` into the order masks and the bank port queues, and -39.3 ps with 41 at `9c860b4`, where every RRT port and every reset path meets it and only the ISE port fails, all at its ports with the port budget table), `bnc_rrt` (-410.6 ps at its output ports at `0a5e9c7`, and -1,144.6 ps at its ports at `db1f388` with the port budget table, -2.8 ps register to register) `bnc_rrt` again (-1,074.8 ps at its ports at `61c541c`, 190 register-to-register end points failing, worst -67.6 ps) and `bnc_top` (-205.5 ps at `693a1ad`, 1,311 failing end points, all register to register, against -263.1 ps and 2,951 at `61c541c`); see "Results" and the known issues for the runs with the port budget table | `make synth TOP=<unit>` |
 | Worst hold slack at 1667 ps, ASAP7 slow and fast corners, without layout | >= 0 | met by `bnc_amap` (17.6 ps) and `bnc_lbp` (8.2 ps), missed by `bnc_csr` (-14.1 ps, 648 end points, every one an input port captured in a flop with no cell between), on the RTL of `9e08879`; see "Results", Hold and the fast corner | `make synth TOP=<unit>` |
-| Whole block at the default parameters, without layout | | 173,932 µm² of standard cells and 188 RAM macros at `693a1ad` | `make synth TOP=bnc_top` |
+| Whole block at the default parameters, without layout | | 176,346 µm² of standard cells and 188 RAM macros at `375ea78` | `make synth TOP=bnc_top` |
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
 | Home path, unloaded | <= 16 cycles | 14 cycles (worst node), with the home tracker's intake register and two-stage resolve, and again at `9fee868` with the registered pool handshake and the home tracker's registered response ports (request path 12) | `make test-top_latency` |
 | Remote reads per cycle, one controller at the default parameters | >= 0.45 | 0.477 at `61c541c`, 1.999 RLD operations per read, RLD port never full, mean RRT entry lifetime 266.4 cycles (test passes) | `make test-top_one_req_throughput` |
@@ -159,7 +159,7 @@ node.
 
 ## Known issues
 
-- The whole block at `693a1ad` misses 1667 ps by 205.5 ps at the slow corner with 1,311 failing end points, all register to register (`make synth TOP=bnc_top`, against -263.1 ps and 2,951 at `61c541c`, where the worst path ran from `rst_n` through 31 cells because the pool's and the home tracker's readies were gated by the raw reset). No path from `rst_n` or from the reset stage fails, and no failing path passes the pool. The worst routes are paths inside the RRT (107 end points, -205.5 ps), the RRT into the link agent (619, -92.1 ps), the home tracker through the link agent into the uncached unit (347, -77.2 ps), the RRT into the RLD (212, -69.0 ps), inside the link agent (8, -41.3 ps), the home tracker through the link agent back into itself (14, -27.8 ps) and the snoop engine into the RRT (4, -27.8 ps). Hold misses by 14.1 ps at the slow corner (864 end points) and 6.3 ps at the fast corner (1,068, of them 204 inside the block, flops into RAM macro pins with no cell between, such as the packet layer's replay RAM). The fast corner meets setup with 196.1 ps.
+- The whole block at `375ea78` misses 1667 ps by 854.9 ps at the slow corner with 6,064 failing end points, all register to register (`make synth TOP=bnc_top`, 176,346 µm² of standard cells and 188 RAM macros), against -205.5 ps and 1,311 at `693a1ad`. The writeback tokens that the link agent reserves at the RRT and its owed-request counts now take the RRT's same-cycle request ready into their adders, so the route from the RRT into the link agent holds 2,430 failing end points and the worst path (49 cells, from the RRT's request pick through its ready into the token request flag of `bnc_sla_token`). The other routes are inside the link agent (3,180, -400.7 ps, from the RRT's completion input queue into the CompAck table's use-once flags), the packet layer into the home tracker (3, -132.2 ps), the snoop engine into the RRT (144, -104.1 ps), the RRT into the RLD (195, -70.7 ps), the link agent into the RRT (24, -35.3 ps) and inside the RRT (88, -25.4 ps) ("Results", whole block). Hold misses by 14.1 ps at the slow corner (864 end points) and 6.3 ps at the fast corner (1,068, of them 204 inside the block, flops into RAM macro pins with no cell between, such as the packet layer's replay RAM). The fast corner meets setup with 193.7 ps.
 - On the throughput build at `61c541c`, `top_throughput` gives 0.430 line reads per cycle on its worst node (target 0.45) with a mean RRT lifetime of 317 to 324 cycles. At `211766a` it gave 0.430 as well, and `top_throughput_evict` runs to a result: 0.117 on its worst node with full directories, mean read about 1,150 to 1,240 cycles.
 - `.ci/run` at `cdfeb81` took 1,740 s on a machine with no other work (1,591 s at `e7162b9`), within its aim of about 30 minutes, but at `bdcb700`, with a four-node build of another tree beside its test step, it took 3,088 s, so a loaded machine can still take it past the aim. `bnc_rrt:own` needed about half of the 600 s formal limit on a loaded machine, so a heavier load can still stop it at the limit.
 - `top_uc_random` stopped on the watchdog with every stimulus seed until the RRT's writeback check was fixed ("Design review", case U10). With the default stimulus, socket 1 queued a WbMtoI of line `000300ab96` at cycle 3852 and got its Cmp only at 4174. By reasoning the WbMtoI waited for socket REQ credit, which uncached operations keep until their source entry is freed (case U2). Meanwhile a FwdRdOwn of the line snooped the socket, which answered at cycle 3948 with the WbMtoI's data, and the snoop engine left the RLD way at I. The writeback check took that way for a hit and sent PutM (cycle 4179), the home, which no longer recorded node 1 as owner, answered with a stale WbAck, and the writeback entry waited for a forward that had already been served, so node 1's next read of the line (cycle 9072) never left the RRT. With `+seed=3`, and with `+seed=1`, which the test does not run by default, the same order stalled other lines. `+seed=2` was not traced. The trace was taken from the socket and switch logs of `+verbose` runs, not from a dump of the RRT entries. The test now passes with the default stimulus and with `+seed=2` and `+seed=3`. `rrt_random` now leaves the way at I after a data answer, as the snoop engine does. With that stand-in, `rrt_random` stopped on the watchdog with a writeback entry waiting in `ST_WB_SERVE`, and `rrt_random_128` on `a_entry_freed` for a writeback entry, on a copy of the RTL without the victim and forward-retry fixes ("Design review", cases T7 and T9), and both pass with them. No assertion states the rule, because a writeback entry may rightly wait for a forward that is still on its way.
