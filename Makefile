@@ -285,7 +285,8 @@ FORMAL_RUNS := bnc_fifo:depth1 bnc_fifo:depth2 bnc_fifo:depth3 bnc_fifo:depth4 b
                bnc_fifo:depth8 bnc_fifo:cover bnc_lbp_alloc:prove bnc_lbp_alloc:cover \
                bnc_fpl_link:prove bnc_fpl_link:progress bnc_fpl_link:cover \
                bnc_sla_credit:bmc bnc_sla_credit:prove bnc_sla_credit:cover \
-               bnc_rrt:own bnc_rrt:cover bnc_ht_pick:prove bnc_ht_pick:cover
+               bnc_rrt:own bnc_rrt:cover bnc_ht_pick:prove bnc_ht_pick:cover \
+               bnc_exd_sharers:prove bnc_exd_sharers:cover
 FORMAL_TIMEOUT ?= 600
 
 # Runs too long for every make formal, run by make formal-long

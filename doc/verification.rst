@@ -2286,6 +2286,25 @@ chosen, a pass covers them all and keeps the proof small.
      - A held entry whose request drops, and a marked offer that waits.
      - cover, 10 cycles
      - both reached
+   * - ``bnc_exd_sharers:prove``
+     - ``bnc_exd_sharers`` at the package's 32 nodes and 4 pointer slots
+     - An added sharer leaves an exact pointer or pair-vector state that
+       keeps every earlier sharer and names the new one. A pointer result
+       names exactly those nodes and no node twice, and a vector result
+       names exactly their pairs. The pointers overflow to the vector only
+       from four pointers that name four nodes other than the new one. The
+       Inv targets are the named nodes below the node count other than the
+       home and a valid requester, the Inv count is their number, and the
+       requester is listed exactly when a valid requester is named by a
+       pointer.
+     - unbounded (``abc pdr`` after ``fraig``)
+     - pass
+   * - ``bnc_exd_sharers:cover``
+     - as above
+     - A pointer state that overflows to the vector, and a sharer added
+       into a free pointer slot.
+     - cover, 1 step
+     - both reached
    * - ``bnc_ht:chain``, in ``make formal-long``
      - ``bnc_ht`` with the package's 64 entries and 8 eviction entries, four
        nodes, two lines
@@ -2504,6 +2523,33 @@ and proved with them:
 The flits in the pipeline registers between the two ends need no lemma,
 because the six steps of the induction reach back past every stage.
 
+Export directory sharers
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sharer unit is combinational, so its wrapper has no clock and drives
+the entry state, the new sharer, the requester, the home and the node
+count freely. The one assumption is that a pointer state has the form the
+directory writes, in which a slot other than slot 0 repeats slot 0 or
+names a node that no other slot names. Without it the proof fails on the
+check that an added pointer state names no node twice. The wrapper reads
+the nodes that a state names node by node, following "Architecture",
+Entry formats, and counts the Inv targets in a loop of its own.
+
+The prove run has ABC merge the nodes that the unit and the wrapper's
+reference compute alike (``fraig``) before ``abc pdr``. Without that step
+every engine tried took a minute or more, although the design is about
+8,000 AND gates and the Yosys steps take about 6 s. At a load of about 18 on 8 cores, ``abc pdr``
+alone passed in 68 s (56 s of processor time), and ``smtbmc bitwuzla``
+passed in 58 s, with its base case and induction step each solving the same
+problem. A bounded ``smtbmc yices`` run of one step, which is a full
+proof for a unit without state, passed in 166 s (128 s of processor time),
+and with ``smtbmc yices`` in prove mode neither the base case nor the
+induction step had finished after 160 s. ``make formal-run
+FORMAL_RUN=bnc_exd_sharers:prove`` passed in 16 s, 9 s of it in ABC, and
+the cover run in 2 s. In one ``make formal FORMAL_JOBS=2`` at a load of 16
+to 25, the prove run took 10 s and all 21 runs passed in 443 s. Each planted fault below made the prove run fail
+within 10 s.
+
 Each proof fails on a fault planted in a copy of the unit. These are
 deliberate test bugs and never part of the product.
 
@@ -2543,6 +2589,20 @@ deliberate test bugs and never part of the product.
        current request vector instead of the next one
      - A 6-cycle bounded run of ``bnc_ht_pick`` fails at step 3 on the
        valid check.
+   * - ``bnc_exd_sharers``, the Inv target mask with ``|`` for its first
+       ``&`` (mutant M069)
+     - ``bnc_exd_sharers:prove`` fails on the Inv target and Inv count
+       checks.
+   * - ``bnc_exd_sharers``, the pointer compare with the requester
+       inverted (mutant M068)
+     - ``bnc_exd_sharers:prove`` fails on the requester check.
+   * - ``bnc_exd_sharers``, no free pointer slot ever seen (``slot_free``
+       held at 0)
+     - ``bnc_exd_sharers:prove`` fails on the overflow check.
+   * - ``bnc_exd_sharers``, a free pointer slot always seen (``slot_free``
+       held at 1), so a full pointer state never overflows
+     - ``bnc_exd_sharers:prove`` fails on the checks that the added state
+       names every earlier sharer and the new one.
 
 Not proved
 ~~~~~~~~~~
@@ -2577,13 +2637,6 @@ The following are not proved, and simulation alone checks them.
   (``one_active_per_line_a``, ``next_names_linked_entry_a``,
   ``linked_entry_has_prev_a``, ``one_tail_per_line_a`` and
   ``entry_named_once_a``).
-- The export directory's sharer update. ``formal/bnc_exd_sharers.sby``
-  checks that an added sharer keeps every earlier one, names the new one,
-  overflows to the pair vector only past four pointers and leaves no
-  pointer twice, and that the Invs and their count match the named nodes.
-  Its cover run passed and a copy that never overflows fails it at once,
-  but its proof reached the 1,200 s limit at a load of about 90 before the
-  solver started, so it is not in ``make formal``.
 - The socket link credits in the direction from the controller to the
   socket, which ``bnc_sla_chk`` checks in simulation.
 - The packet layer credits of the REQ and RSP networks under traffic,

@@ -4,12 +4,14 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 1
 cover: mode cover
 cover: depth 1
 
 [engines]
-smtbmc yices
+# Merge the nodes that the unit and the reference compute alike before PDR,
+# which takes the proof from about a minute to a few seconds.
+prove: abc fraig; pdr
+cover: smtbmc yices
 
 [script]
 read_slang -DFORMAL bnc_pkg.sv bnc_exd_sharers.sv bnc_exd_sharers_formal.sv --top bnc_exd_sharers_formal

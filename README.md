@@ -208,7 +208,7 @@ node.
 - The link agent's registered snoop hold was taken out, because on one build with it `top_random_1` and `top_random_7` failed their SNP-credit stimulus check (the link between the two was inferred, not shown).
 - `make model` runs every model cut down. The message model `bnc_msg` counts each socket writeback and evict against its three operations, which leaves out runs with three requests and a writeback or evict and runs with more than three writebacks and evicts (180,725 states, no error, 32 s at a load of 25 to 29 at `e42acd9`, against 2,239,844 states uncut). The home pipeline model is cut as before (one exported value, at most one snoop entry over two lines in a one-way set, liveness at two entries). No run was timed on an idle machine, and at `d8227fa` on a machine at a load of up to 56 `bnc_home_pipe` reached its 300 s limit, so `make model` failed there; "Verification", Protocol models says what each cut leaves out.
 - The test step uses about 13,700 s of processor time. Its builds now run outside make's job server with their own compile jobs, but the four-node random tests take 390 to 480 s each, so on two cores the step would take well over the ten-minute aim. Every change to a four-node test recompiles the testbench module of each build, which in the small build still holds nearly every test. At `-O1` the small build's testbench module alone took more than 2,099 s of processor time to compile, more than the whole build at `-O0`, so that build stays at `-O0`.
-- `make formal` proves FIFO order, the pool allocator and the packet layer's replay order and credit bounds without a bound (the packet layer by k-induction of depth 6, with its replay limit off and forwards only), the packet layer's progress bound only to 16 cycles, the link agent's socket credit counts without a bound at the 64 credits per channel that "Interface", Link credits allows (the counters were 6 bits wide and wrapped at 64 until this proof found it), and RRT line ownership, single answers and whole merged-read lists to 10 cycles at 4 request entries. `make formal-long` proves the home tracker's one active entry per line and its chain to 8 cycles (the chain run 332 s and the cover run 93 s at a load of about 20), which is too slow for CI; its harness assumes directory and socket answers only when asked, and a depth-8 run without that assumption failed in a trace that was not followed further. An RRT entry freed within a bound is not proved. The pool proof reads the allocator's internals by name, and the RRT, HT, link agent and packet layer proofs read named internal signals too.
+- `make formal` proves FIFO order, the pool allocator and the packet layer's replay order and credit bounds without a bound (the packet layer by k-induction of depth 6, with its replay limit off and forwards only), the packet layer's progress bound only to 16 cycles, the link agent's socket credit counts without a bound at the 64 credits per channel that "Interface", Link credits allows (the counters were 6 bits wide and wrapped at 64 until this proof found it), RRT line ownership, single answers and whole merged-read lists to 10 cycles at 4 request entries, and the export directory's sharer update and Inv targets without a bound at 32 nodes. `make formal-long` proves the home tracker's one active entry per line and its chain to 8 cycles (the chain run 332 s and the cover run 93 s at a load of about 20), which is too slow for CI; its harness assumes directory and socket answers only when asked, and a depth-8 run without that assumption failed in a trace that was not followed further. An RRT entry freed within a bound is not proved. The pool proof reads the allocator's internals by name, and the RRT, HT, link agent and packet layer proofs read named internal signals too.
 - `make coverage` counts only unit and one-controller tests, so the ECC cover points are hit only in the directory unit tests. The five functions that only compute a parameter's value (the CRC-32C matrix, the two SECDED tables and two tables of the packet layer) are excluded by name in `dv/coverage_exclusions.txt`, and the coverage step fails if one of them is called outside a parameter's value or any of its points is reached. An arm whose only statement is a `return` still reads as never reached although it runs. Empty case defaults in the RRT entry (`bnc_rrt_entry`, the directory context and the fabric response opcode) and in the home tracker's intake are not excluded, because no checker asserts that they are unreachable. The 12 lines and 27 branches left unhit in the last `.ci/run` (listed in `build/coverage/uncovered.txt`) have not been reached by a test or excluded one by one. `cp_recall_entry_wait` and `cp_replay_buffer_full` are each hit by one test only (`rrt_directed`, `fpl_replay_full_nak`). The cover points name internal RTL signals, so a renamed signal breaks every build that binds their checker.
 - `make pnr` is not built, so no layout has been made. Routing, router DRC, and setup and hold after clock tree synthesis and hold repair at the slow and fast corners are all unchecked, and a release needs them.
 - No test runs the synthesized netlist. The top-level test on the netlist and the start from X in Icarus, which must leave reset with every control output known, are not built.
