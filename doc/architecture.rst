@@ -645,6 +645,10 @@ A tracker keeps a completion that it offers to the link agent unchanged
 until the link agent takes it, with one exception: when an Inv reaches the
 RRT entry, an offered shared grant changes its state from S to I and becomes
 the use-once grant below. Tag, data and every other field stay the same.
+A tracker offers a completion with data or an error only while the link
+agent reports room for it in the data input queue (see "Socket link
+agent"), so an offer waits only for room in the Cmp input queue and never
+holds a Cmp behind DAT credit.
 
 The CompAck table takes each completion of a read when it leaves the link
 agent's input queues, so a line is busy from the moment the RRT hands its
@@ -820,6 +824,20 @@ channels ("Interface", Messages). The tracker's ready comes from the queue
 that the offered completion will enter. A completion that carries data or an
 error needs room in both queues, because whether an error completion is a
 line is known only from the read flag of its tag.
+
+The tracker holds one offer, so a completion with data must not sit in it
+while the data queue is full, or the Cmps behind it would wait for DAT
+credit. Each input therefore gives its tracker a data room flag from a
+register, set while the data queue holds fewer than two completions,
+counting a completion with data or an error that is offered but not yet
+taken. The tracker loads such a completion into its offer only while the
+flag is set, and not in the cycle right after it loaded one, because the
+flag does not count that one until a cycle later. The data queue then has
+room for every such offer. ``bnc_sla_chk`` asserts that room, and
+``bnc_rrt_chk`` and ``bnc_ucm_chk`` assert that each tracker keeps the
+rule. The flag allows one such load every other cycle. That is more than
+the data channel drains for the RRT, whose lines take two DAT flits each,
+and the uncached unit sends at most one read every other cycle.
 
 Dispatch has two lanes, each in request order. RdShared, RdOwn and Upgrade
 for the RRT take one lane, and every other request (WbMtoI, Evict, the
@@ -2157,7 +2175,10 @@ passed over by at most the 15 writeback Cmps owed before it and one read
 completion for every four of them, plus one, 19 hand-overs in all, and
 ``bnc_rrt_chk`` asserts this bound, the age order and the turn of a waiting
 read completion. Each hand-over also waits for the link agent's ready and a
-free slot. By reasoning, an idle RRT offers a WbMtoI's Cmp three cycles
+free slot. A completion with data or an error is picked only while the link
+agent's data room flag allows it, so a read that waits for DAT credit stays
+in its entry and the writeback Cmps and the reads without data go past it.
+By reasoning, an idle RRT offers a WbMtoI's Cmp three cycles
 after it takes the request. The offered completion, its state included, comes from
 registers. An Inv that marks the entry of an offered shared grant changes
 that register to I at the end of the cycle of the mark.
@@ -2344,7 +2365,9 @@ destinations get their turn. An entry is picked every other cycle at most,
 which is ample for uncached traffic. UcWr and IntMsg are completed from a
 two-entry queue as soon as they are taken. Read completions, errors and
 timeouts share a four-entry queue, and an output register holds the
-completion until the link agent takes it. The source takes any answer from
+completion until the link agent takes it. A read completion goes first,
+but only while the link agent's data room flag allows it, so a UcWr or
+IntMsg Cmp never waits behind a read completion that waits for DAT credit. The source takes any answer from
 the packet layer only while that queue has room, whatever the answer's
 kind, so that its ready does not wait for the answer's entry match.
 

@@ -293,6 +293,13 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        agent sends nothing, and a WbMtoI's Cmp must then be handed over
        within 9 cycles of the RRT taking the request.
      - written
+   * - ``rrt_wb_cmp_behind_data``
+     - The testbench's link agent keeps a data queue of two completions
+       with data, drained only while DAT credit is not held. With DAT
+       credit held, eight RdShared of four lines complete with data and
+       fill that queue, and a WbMtoI and then an Evict must each have their
+       Cmp handed over within 9 cycles of the RRT taking the request.
+     - written
    * - ``rrt_random``, ``rrt_random_128``
      - Random socket requests over lines in a few sets, with random home
        answers, Invs and forwards, at ``RRT_ENTRIES`` 16 and 128. Half of
@@ -489,7 +496,8 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        (``sla_answer_passes_answer``). An IntMsg, a UcWr, a WbMtoI and an
        Evict complete while two reads wait at the RRT port
        (``sla_cmp_behind_reads``). The RRT changes offered shared grants to
-       use-once grants while DAT credit is held, and each arrives with state
+       use-once grants while Evict Cmps fill the Cmp input queue and RSP and
+       DAT credit are held, and each arrives with state
        I (``sla_use_once_offer``). Every CompAck the controller sends is
        timed against that bound in every case.
      - written
@@ -530,6 +538,16 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        within ``SL_FIRST_RSP_BOUND`` edges with RSP credit, while its
        lines wait for DAT credit.
      - written
+   * - ``sla_cmp_data_room``
+     - RdShared and then UcRd requests are sent, one every ten cycles, while
+       the socket holds DAT credit, until each stand-in tracker keeps a
+       completion with data. Both data room flags must be clear while the
+       stand-in trackers still keep completions with data, and a WbMtoI, an
+       Evict, a UcWr and an IntMsg sent then must complete within 120
+       cycles. The stand-in trackers load a completion with data only while
+       the flag is set, and ``bnc_sla_chk`` asserts in every ``sla_`` test
+       that such an offer always finds room in the data queue.
+     - written
    * - ``ucm_directed``
      - Uncached unit with a testbench model of the link agent, the pool,
        the address map, the remote targets and the local socket. A posted
@@ -562,6 +580,13 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
    * - ``ucm_reset``
      - Reset in mid-traffic. Nothing leaves or is taken while reset is
        asserted, and traffic starts again in the first cycle after it.
+     - written
+   * - ``ucm_posted_behind_data``
+     - The link agent model's data queue of two stays full, as while the
+       socket holds DAT credit, and reads to four nodes complete. A UcWr
+       and then an IntMsg must each be handed over within 9 cycles of the
+       unit taking it, the edges that the link agent leaves of
+       ``SL_FIRST_RSP_BOUND``.
      - written
 
 Top-level directed tests

@@ -27,6 +27,7 @@ module bnc_rrt_formal
 
     // Completions, fabric and directory
     input logic                         cmp_ready,
+    input logic                         cmp_data_room,
     input logic                         cmp_sent,
     input sl_tag_t                      cmp_sent_tag,
     input logic                         fab_req_ready,
@@ -108,6 +109,7 @@ module bnc_rrt_formal
   assign look.drop_valid = drop_valid;
   assign look.drop_tag = drop_tag;
   assign cmp.ready = cmp_ready;
+  assign cmp.data_room = cmp_data_room;
   assign cmp.sent = cmp_sent;
   assign cmp.sent_tag = cmp_sent_tag;
   assign fab_req.ready = fab_req_ready;

@@ -167,6 +167,14 @@ module bnc_rrt_chk
       bnc_rrt.cmp.tag
   ));
 
+  // A completion with data or an error is loaded only while the link agent
+  // reports room for it, and never right after another such load
+  a_cmp_data_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_rrt.u_cmp.cmp_fresh_q && (bnc_rrt.cmp.has_data || bnc_rrt.cmp.error)
+      |-> $past(bnc_rrt.cmp.data_room)
+      && !$past(bnc_rrt.u_cmp.cmp_fresh_q && (bnc_rrt.cmp.has_data || bnc_rrt.cmp.error)));
+
   a_release_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       bnc_rrt.probe.release_valid && !bnc_rrt.probe.release_ready

@@ -633,6 +633,16 @@ module bnc_sla_chk
              bnc_sla.u_rx.u_data.u_stock.reserve_answer_uc == cls[0]) <= SLA_STOCK);
   end
 
+  // A tracker offers a completion that may carry data only while the data
+  // queue has room, so such an offer waits only for room in the Cmp queue
+  for (genvar source = 0; source < SLA_CMP_INPUTS; source++) begin : g_data_offer
+    data_offer_room_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bnc_sla.g_cmp_in[source].u_in.in_valid && bnc_sla.g_cmp_in[source].u_in.in_may_carry_data
+        |-> bnc_sla.g_cmp_in[source].u_in.queue_ready[SLA_CMP_KIND_DATA])
+    else $error("tracker %0d offers a completion with data against a full data queue", source);
+  end
+
 endmodule
 
 bind bnc_sla bnc_sla_chk u_bnc_sla_chk (

@@ -239,6 +239,14 @@ module bnc_ucm_chk
       bnc_ucm.u_reserve.sent_valid && bnc_ucm.u_reserve.answer_valid |->
       bnc_ucm.u_reserve.sent_tag != bnc_ucm.u_reserve.answer_tag);
 
+  // A completion with data or an error is loaded only while the link agent
+  // reports room for it, and never right after another such load
+  cmp_data_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_ucm.u_src.out_fresh_q && (bnc_ucm.cmp.has_data || bnc_ucm.cmp.error)
+      |-> $past(bnc_ucm.cmp.data_room)
+      && !$past(bnc_ucm.u_src.out_fresh_q && (bnc_ucm.cmp.has_data || bnc_ucm.cmp.error)));
+
 endmodule
 
 bind bnc_ucm bnc_ucm_chk u_bnc_ucm_chk (

@@ -21,11 +21,17 @@ interface bnc_scmp_if;
   logic sent;
   sl_tag_t sent_tag;
 
+  // Set from a register while the link agent's data queue has room for one
+  // more completion beyond those queued and offered. A completion that has
+  // data or an error is loaded into the offer only while this is set, and
+  // not in the cycle after such a load, which the flag does not yet count.
+  logic data_room;
+
   modport src(output valid, input ready, output tag, output addr, output state, output error,
               output has_data, output buffer, output buffer_class, output keep_buffer, input sent,
-              input sent_tag);
+              input sent_tag, input data_room);
 
   modport dst(input valid, output ready, input tag, input addr, input state, input error,
               input has_data, input buffer, input buffer_class, input keep_buffer, output sent,
-              output sent_tag);
+              output sent_tag, output data_room);
 endinterface

@@ -60,8 +60,11 @@ module bnc_rrt_cmp
   logic    [CMP_SLOTS-1:0] slot_dropped;
   logic                    cmp_found;
   logic                    cmp_valid_q;
+  logic                    cmp_fresh_q;
   logic                    cmp_is_owner;
   logic    [  Entries-1:0] want_cmp;
+  logic    [  Entries-1:0] may_carry;
+  logic                    data_ok;
   logic                    cmp_data;
   idx_t                    cmp_idx_q;
   logic                    cmp_shared_q;
@@ -75,12 +78,19 @@ module bnc_rrt_cmp
       .index  (slot_free_index)
   );
 
+  // Offer a completion with data or an error only while the link agent's data
+  // queue has room for it, so that it never holds the offer against a Cmp.
+  // The room flag lags a cycle and misses an offer loaded just before.
+  assign data_ok = cmp.data_room && !(cmp_fresh_q && (cmp.has_data || cmp.error));
+
   // Request entries with a completion or a merged read to hand over
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
+      may_carry[e] = view.buf_held_q[e] || view.error_q[e];
       want_cmp[e] = view.valid_q[e] && (view.state_q[e] == ST_CMP) &&
           (!view.own_done_q[e] || view.wl_any_q[e]) &&
-          !(view.cmp_last[e] && view.buf_held_q[e] && (view.cmp_out_q[e] != '0));
+          !(view.cmp_last[e] && view.buf_held_q[e] && (view.cmp_out_q[e] != '0)) &&
+          (data_ok || !may_carry[e]);
     end
   end
 
@@ -255,10 +265,14 @@ module bnc_rrt_cmp
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cmp_valid_q <= 1'b0;
-    end else if (cmp_fire) begin
-      cmp_valid_q <= 1'b1;
-    end else if (cmp.ready) begin
-      cmp_valid_q <= 1'b0;
+      cmp_fresh_q <= 1'b0;
+    end else begin
+      cmp_fresh_q <= cmp_fire;
+      if (cmp_fire) begin
+        cmp_valid_q <= 1'b1;
+      end else if (cmp.ready) begin
+        cmp_valid_q <= 1'b0;
+      end
     end
   end
 

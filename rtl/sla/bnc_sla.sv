@@ -377,9 +377,12 @@ module bnc_sla
   // completions with data apart, so that the ready to the tracker comes from
   // flops and the checks see only the queue heads
   logic [SLA_CMP_INPUTS-1:0] in_may_carry_data;
+  logic [SLA_CMP_INPUTS-1:0] in_data_room;
 
   assign in_may_carry_data[InRrt] = rrt_cmp.has_data || rrt_cmp.error;
   assign in_may_carry_data[InUcm] = ucm_cmp.has_data || ucm_cmp.error;
+  assign rrt_cmp.data_room = in_data_room[InRrt];
+  assign ucm_cmp.data_room = in_data_room[InUcm];
 
   for (genvar source = 0; source < SLA_CMP_INPUTS; source++) begin : g_cmp_in
     localparam int First = source * SLA_CMP_KINDS;
@@ -392,6 +395,7 @@ module bnc_sla
         .in_ready         (in_ready[source]),
         .in_entry         (in_entry[source]),
         .in_may_carry_data(in_may_carry_data[source]),
+        .data_room        (in_data_room[source]),
         .rsp_age          (rsp_age),
         .inv_query        (cat_inv_query),
         .inv_line         (cat.query_line),

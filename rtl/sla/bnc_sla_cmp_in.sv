@@ -12,6 +12,7 @@ module bnc_sla_cmp_in
     output logic in_ready,
     input sla_cmp_in_t in_entry,
     input logic in_may_carry_data,
+    output logic data_room,
     input sla_age_t rsp_age,
 
     // Snoop engine query on behalf of an Inv
@@ -33,8 +34,13 @@ module bnc_sla_cmp_in
 );
 
   localparam int SlotW = $clog2(SLA_CMP_IN_DEPTH);
+  localparam int CountW = $clog2(SLA_CMP_IN_DEPTH + 1);
 
   logic [SLA_CMP_KINDS-1:0] queue_ready;
+  // Only the data queue's fill level is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SLA_CMP_KINDS-1:0][CountW-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   line_addr_t arrive_line;
   logic arrive_acked;
   logic arrive_owned;
@@ -46,6 +52,18 @@ module bnc_sla_cmp_in
   assign in_ready = queue_ready[SLA_CMP_KIND_MSG]
       && (queue_ready[SLA_CMP_KIND_DATA] || !in_may_carry_data);
 
+  // Count an offer that may carry data as queued, taken or not. The tracker
+  // loads no such offer in the cycle after it loaded one, so the data queue
+  // has room for every offer made while the flag is set.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      data_room <= 1'b0;
+    end else begin
+      data_room <= ((CountW + 1)'(queue_count[SLA_CMP_KIND_DATA])
+          + (CountW + 1)'(in_valid && in_may_carry_data)) < (CountW + 1)'(SLA_CMP_IN_DEPTH);
+    end
+  end
+
   assign arrive_line = line_of(in_entry.addr);
   assign arrive_acked = in_entry.cmp.ack;
   assign arrive_owned = in_entry.cmp.state == MESI_M;
@@ -53,10 +71,6 @@ module bnc_sla_cmp_in
       || (inv_query && !arrive_owned && arrive_line == inv_line);
 
   for (genvar kind = 0; kind < SLA_CMP_KINDS; kind++) begin : g_kind
-    // Pushes wait for ready, so the fill level is not needed
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [$clog2(SLA_CMP_IN_DEPTH+1)-1:0] count;
-    /* verilator lint_on UNUSEDSIGNAL */
     logic mine;
     logic push;
     logic pop;
@@ -84,7 +98,7 @@ module bnc_sla_cmp_in
         .out_valid(head_valid[kind]),
         .out_ready(head_ready[kind]),
         .out_data ({head[kind], head_age[kind]}),
-        .count    (count)
+        .count    (queue_count[kind])
     );
 
     // Shadow the queued lines of reads, because a completion the tracker has

@@ -474,9 +474,20 @@ module tb_rrt;
   logic sent_q = 1'b0;
   sl_tag_t sent_tag_q;
 
-  assign cmp.ready = cmp_ready_q && !(cmp_hold_one && (cmp.tag == cmp_hold_tag));
+  // The link agent queues up to two completions that may carry data, and
+  // the queue drains only while the socket returns DAT credit
+  localparam int DataQueueDepth = 2;
+  bit data_hold = 0;
+  int data_queued = 0;
+  logic data_room_q = 1'b0;
+  logic cmp_may_data;
+
+  assign cmp_may_data = cmp.has_data || cmp.error;
+  assign cmp.ready = cmp_ready_q && !(cmp_hold_one && (cmp.tag == cmp_hold_tag))
+      && !(cmp_may_data && (data_queued == DataQueueDepth));
   assign cmp.sent = sent_q;
   assign cmp.sent_tag = sent_tag_q;
+  assign cmp.data_room = data_room_q;
 
   // Pending Inv snoops, applied once every earlier completion of the line is sent
   int snoop_wait[LINES];
@@ -577,8 +588,19 @@ module tb_rrt;
     if (!rst_n) begin
       cmp_ready_q <= 1'b0;
       sent_q <= 1'b0;
+      data_queued <= 0;
+      data_room_q <= 1'b0;
     end else begin
       cmp_ready_q <= !cmp_hold && ($urandom_range(4) != 0);
+
+      // Model the data queue and its room flag
+      begin
+        bit data_pop;
+        data_pop = (data_queued > 0) && !data_hold && ($urandom_range(1) == 0);
+        data_queued <= data_queued + int'(cmp.valid && cmp.ready && cmp_may_data) - int'(data_pop);
+        data_room_q <= (data_queued + int'(cmp.valid && cmp_may_data)) < DataQueueDepth;
+      end
+
       if (cmp.valid && cmp.ready) begin
         cmp_rec_t c;
         c.tag = cmp.tag;
@@ -1384,6 +1406,7 @@ module tb_rrt;
     inject_errors = 0;
     cmp_hold = 0;
     cmp_hold_one = 0;
+    data_hold = 0;
     rld_stall = 0;
     rld_steady = 0;
     rld_ready_period = 0;

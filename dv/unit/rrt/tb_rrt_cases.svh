@@ -2548,6 +2548,63 @@ task automatic case_wb_cmp_behind_reads();
   wait_idle(2000);
 endtask
 
+// The link agent's data queue stays full, as while the socket returns no DAT
+// credit, and read completions with data wait in the tracker. A WbMtoI and
+// an Evict must still get their Cmps within the hand-over bound.
+task automatic case_wb_cmp_behind_data();
+  localparam int HandOverBound = SL_FIRST_RSP_BOUND - 55;
+  sl_tag_t tags[8];
+  pkt_t p[4];
+  sl_tag_t tag;
+  sl_op_e op;
+  cmp_rec_t c;
+  int taken;
+  int handed;
+  $display("case wb-cmp-behind-data: a WbMtoI and an Evict while the data queue is full");
+  establish(0, SL_RD_OWN);
+  establish(5, SL_RD_SHARED);
+  wait_cycles(40);
+  auto_home = 0;
+  req_steady = 1;
+  data_hold = 1;
+  for (int i = 0; i < 8; i++) begin
+    tags[i] = new_tag();
+    sock_issue(SL_RD_SHARED, 1 + i % 4, tags[i]);
+  end
+  for (int i = 0; i < 4; i++) wait_pkt(F_RD_SHARED, 1 + i, p[i]);
+  for (int i = 0; i < 4; i++) respond(F_DATA_S, p[i]);
+  auto_home = 1;
+  wait_cycles(60);
+  $display("  %0d completions with data queued, %0d accepted in all, data offered %0d", data_queued,
+           cmp_accepted, cmp.valid && cmp_may_data);
+  if (data_queued != DataQueueDepth) fail("wb-cmp-behind-data: the data queue did not fill");
+
+  for (int round = 0; round < 2; round++) begin
+    op = (round == 0) ? SL_WB_MTOI : SL_EVICT;
+    tag = new_tag();
+    sock_issue(op, (round == 0) ? 0 : 5, tag);
+    taken = -1;
+    handed = -1;
+    for (int n = 0; (n < 200) && (handed < 0); n++) begin
+      @(negedge clk);
+      if (req.valid && req.ready && (req.tag == tag)) taken = cycle;
+      if ((taken >= 0) && cmp.valid && cmp.ready && (cmp.tag == tag)) handed = cycle;
+    end
+    if (taken < 0) fail($sformatf("wb-cmp-behind-data: %s not taken", op.name()));
+    if ((handed < 0) || (handed - taken > HandOverBound))
+      fail($sformatf("%s Cmp handed over %0d cycles after the tracker took it, bound %0d",
+                     op.name(), (handed < 0) ? -1 : handed - taken, HandOverBound));
+    $display("  %s Cmp handed over %0d cycles after the tracker took it", op.name(),
+             handed - taken);
+    wait_cmp(tag, c);
+  end
+
+  data_hold = 0;
+  for (int i = 0; i < 8; i++) wait_cmp(tags[i], c);
+  req_steady = 0;
+  wait_idle(2000);
+endtask
+
 task automatic case_free_before_sent();
   sl_tag_t tags[RRT_ENTRIES];
   sl_tag_t extra;
@@ -2790,6 +2847,9 @@ initial begin
     check_drained();
     reset_all();
     case_wb_cmp_behind_reads();
+    check_drained();
+  end else if (test_name == "rrt_wb_cmp_behind_data") begin
+    case_wb_cmp_behind_data();
     check_drained();
   end else begin
     automatic int seeds[$] = '{1, 7, 23};

@@ -997,10 +997,7 @@ module tb_sla;
     ucm_req.ready <= chance(ready_percent);
 
     // Tracker completions
-    if (!rrt_presenting && rrt_jobs.size() > 0 && rrt_jobs[0].due <= cycle) begin
-      rrt_current = rrt_jobs.pop_front();
-      rrt_presenting = 1;
-    end
+    if (!rrt_presenting) rrt_presenting = tracker_pick(0, rrt_jobs, rrt_current);
     rrt_cmp.valid <= rrt_presenting;
     if (rrt_presenting) tracker_drive(0, rrt_current);
 
@@ -1012,10 +1009,7 @@ module tb_sla;
       use_once[int'(rrt_current.tag)] = 1'b1;
       rrt_cmp.state <= MESI_I;
     end
-    if (!ucm_presenting && ucm_jobs.size() > 0 && ucm_jobs[0].due <= cycle) begin
-      ucm_current = ucm_jobs.pop_front();
-      ucm_presenting = 1;
-    end
+    if (!ucm_presenting) ucm_presenting = tracker_pick(1, ucm_jobs, ucm_current);
     ucm_cmp.valid <= ucm_presenting;
     if (ucm_presenting) tracker_drive(1, ucm_current);
 
@@ -1085,6 +1079,23 @@ module tb_sla;
     cat.query_inv <= cat_query_inv;
     cat.query_line <= cat_query_line;
   end
+
+  // Like the trackers, load a completion with data or an error only while the
+  // link agent reports room for it, and let a Cmp due later pass it
+  function automatic bit tracker_pick(input int unit, ref tracker_job_t jobs[$],
+                                      ref tracker_job_t current);
+    bit room;
+    room = (unit == 0) ? rrt_cmp.data_room : ucm_cmp.data_room;
+    for (int index = 0; index < jobs.size(); index++) begin
+      if (jobs[index].due > cycle) continue;
+      if (!room && (jobs[index].opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UC_RD}
+          || (unit == 0 && rrt_fail.exists(int'(jobs[index].tag))))) continue;
+      current = jobs[index];
+      jobs.delete(index);
+      return 1;
+    end
+    return 0;
+  endfunction
 
   task automatic tracker_drive(input int unit, input tracker_job_t job);
     logic  data;
@@ -1331,5 +1342,6 @@ module tb_sla;
   endtask
 
   `include "tb_sla_tests.svh"
+  `include "tb_sla_tests_cmp.svh"
 
 endmodule

@@ -351,6 +351,7 @@ task automatic wait_handed_over(input int tag);
 endtask
 
 task automatic run_case(input string name);
+  bit known;
   int tag;
   int index;
   int seed;
@@ -385,6 +386,8 @@ task automatic run_case(input string name);
   cmp_bound = CmpBound;
   flip_use_once = 0;
   sock_depth = '{4, 4, 6, 6};
+  run_cmp_case(name, known);
+  if (known) return;
   case (name)
     "sla_credit": begin
       cfg.running <= 1'b0;
@@ -1190,15 +1193,23 @@ task automatic run_case(input string name);
     "sla_use_once_offer": begin
       start(51);
 
-      // Completions with data pile up while the socket holds DAT credit, and
-      // an Inv turns the offered shared grant into a use-once grant
+      // Evict Cmps fill the Cmp queues while the socket holds RSP credit, so
+      // that shared grants stay offered, and an Inv turns an offered shared
+      // grant into a use-once grant
       hold_dat_credit = 1;
+      hold_rsp_credit = 1;
+      for (int evict = 0; evict < 24 && (rrt_cmp.ready || rrt_presenting); evict++) begin
+        sock_send_request(SL_EVICT, region_addr(RegionRemote, 1840 + evict), tag);
+        wait_cycles(30);
+      end
+      if (rrt_cmp.ready || rrt_presenting) fail("Evict Cmps did not fill the Cmp queues");
       flip_use_once = 1;
       use_once_flips = 0;
       for (int read = 0; read < 24; read++)
         sock_send_request(SL_RD_SHARED, region_addr(RegionRemote, 1800 + read), tag);
       wait_cycles(300);
       hold_dat_credit = 0;
+      hold_rsp_credit = 0;
       drain("use-once grants changed while offered");
       flip_use_once = 0;
       if (use_once_flips == 0) fail("no offered grant was changed to use-once");

@@ -4,7 +4,7 @@ SLA_DIR := dv/unit/sla
 
 # sla_directed runs every directed case in one simulation to save builds
 SLA_TESTS := sla_directed sla_backpressure sla_reset sla_random_1 sla_random_2 sla_credit_hold \
-             sla_rsp_one_credit sla_cmp_behind_data
+             sla_rsp_one_credit sla_cmp_behind_data sla_cmp_data_room
 
 TESTS += $(SLA_TESTS)
 

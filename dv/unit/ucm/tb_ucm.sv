@@ -402,8 +402,29 @@ module tb_ucm;
     end
   end
 
-  // Completions, taken with random backpressure
-  always @(negedge clk) cmp.ready = chance(ready_percent);
+  // Completions, taken with random backpressure. The link agent queues up to
+  // two completions that may carry data, and that queue drains only while
+  // the socket returns DAT credit.
+  localparam int DataQueueDepth = 2;
+  bit data_hold = 0;
+  int data_queued = 0;
+  logic cmp_may_data;
+
+  assign cmp_may_data = cmp.has_data || cmp.error;
+
+  always @(negedge clk)
+    cmp.ready = chance(ready_percent) && !(cmp_may_data && data_queued == DataQueueDepth);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      data_queued <= 0;
+      cmp.data_room <= 1'b0;
+    end else begin
+      data_queued <= data_queued + int'(cmp.valid && cmp.ready && cmp_may_data)
+          - int'(data_queued > 0 && !data_hold && chance(50));
+      cmp.data_room <= (data_queued + int'(cmp.valid && cmp_may_data)) < DataQueueDepth;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && cmp.valid && cmp.ready) begin
@@ -1104,6 +1125,39 @@ module tb_ucm;
     check(socket_messages == 1, $sformatf("%0d messages reached the socket", socket_messages));
   endtask
 
+  // The link agent's data queue stays full, as while the socket returns no
+  // DAT credit, and read completions wait in the unit. A UcWr and an IntMsg
+  // must still get their Cmps within the hand-over bound.
+  task automatic case_posted_behind_data();
+    localparam int HandOverBound = SL_FIRST_RSP_BOUND - 55;
+    int unsigned readers[4] = '{0, 1, 3, 4};
+    int read_tags[4];
+    int tag;
+    longint issued;
+    $display("tb_ucm: a UcWr and an IntMsg while the data queue is full");
+    data_hold = 1;
+    foreach (readers[i]) source_issue(KIND_READ, readers[i], 0, 8'hFF, '0, read_tags[i]);
+    repeat (100) @(posedge clk);
+    $display("  %0d completions with data queued, data offered %0d", data_queued,
+             cmp.valid && cmp_may_data);
+    check(data_queued == DataQueueDepth, "the data queue did not fill");
+    for (int round = 0; round < 2; round++) begin
+      string name;
+      name = (round == 0) ? "UcWr" : "IntMsg";
+      source_issue(round == 0 ? KIND_WRITE : KIND_MESSAGE, 5, 1, 8'hFF, 64'h5A5A, tag);
+      issued = cycle;
+      while (source_ops.exists(tag) && cycle - issued < 200) @(posedge clk);
+      if (source_ops.exists(tag) || cycle - issued > HandOverBound) begin
+        fail($sformatf("%s Cmp handed over %0d cycles after the unit took it, bound %0d", name,
+                       source_ops.exists(tag) ? -1 : cycle - issued, HandOverBound));
+      end else begin
+        $display("  %s Cmp handed over %0d cycles after the unit took it", name, cycle - issued);
+      end
+    end
+    data_hold = 0;
+    drain("posted operations behind data");
+  endtask
+
   task automatic case_reset();
     $display("tb_ucm: reset in mid-traffic");
     ready_percent = 70;
@@ -1195,6 +1249,10 @@ module tb_ucm;
       "ucm_reset": begin
         start(53);
         case_reset();
+      end
+      "ucm_posted_behind_data": begin
+        start(61);
+        case_posted_behind_data();
       end
       default: fail($sformatf("no test named %s", test_name));
     endcase

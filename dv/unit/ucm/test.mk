@@ -1,6 +1,6 @@
 # Uncached path tests
 
-UCM_TESTS := ucm_directed ucm_random_1 ucm_random_2 ucm_reset
+UCM_TESTS := ucm_directed ucm_random_1 ucm_random_2 ucm_reset ucm_posted_behind_data
 
 TESTS += $(UCM_TESTS)
 

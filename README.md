@@ -178,7 +178,7 @@ node.
 - A full CompAck table held the RRT's completion port, so the Cmps of WbMtoI and Evict waited behind the read completions in the link agent's input queue ("Design review", case F5). With each tracker's Cmps in an input queue of their own, `top_one_high_wb_behind_full_cat` (each CompAck sent 50 cycles after its completion, 128 reads open) meets `SL_FIRST_RSP_BOUND` with the WbMtoI's Cmp 33 cycles after it was queued. The RRT's own completion pick is described below.
 - While a read is offered to the RRT and not yet taken, the link agent's other dispatch lane can put a WbMtoI or Evict in its place. An independent review found that the RRT keeps nothing of a request it has not accepted, and that "Interface" keeps a socket from sending a WbMtoI or Evict of a line whose read is outstanding, so the reorder across the lanes is safe ("Design review", cases F7 and F8). No test was run for it, and the controller does not check the socket's rule at its port.
 - `bnc_sla` at `bca8599` misses 1667 ps by 55.0 ps with 45 failing end points, 34 of them register to register (`make synth TOP=bnc_sla`, with the port budget table, 21,877 µm²). The worst is `uc_sock.req_valid` to `uc_sock.req_ready` through the uncached and home request choice (-55.0 ps). The answer intake compares an arriving snoop answer's line with a home writeback taken in the same cycle, from `ht_sock.req_addr` and `sock_snp.rsp_addr` into the answer slots' wait bits (-24.5 ps), and the sixth packer candidate deepens the path from the error-line queue head through the CompAck table probe and the slot ranking into the credit counters (-25.5 ps). The CompAck table's use-once bits miss by 1.7 ps. The link agent had not been synthesized with the port budget table before this change, so which of these paths failed before is not known; by reading, the `uc_sock` path was longer before, because the request ready then passed the old stream choice. Registering the snoop answer before its compare would remove the intake paths.
-- The RRT hands writeback Cmps over oldest first, ahead of read completions, with a read completion taking a turn after four in a row, and leaves two of its 16 completion slots to them. A writeback Cmp is passed over by at most 19 other completions (`bnc_rrt_chk`), and `rrt_wb_cmp_first` measures its hand-over 4 cycles after the tracker took the WbMtoI while 14 read completions with data held their slots. Each hand-over also waits for the link agent's ready and a free slot, and two slots can be held by writeback Cmps that wait for RSP credit, so the RRT alone does not keep its wait within the 9 edges that the link agent's 55 leave of `SL_FIRST_RSP_BOUND` when 15 writebacks arrive together. `rrt_wb_cmp_first` asks for the hand-over within 9 cycles while read completions with data hold the slots, and its first case (a WbMtoI whose check is held past `SL_FIRST_RSP_BOUND`) completes the WbMtoI 15 cycles after it was queued, where the RTL before the change took 219.
+- The RRT hands writeback Cmps over oldest first, ahead of read completions, with a read completion taking a turn after four in a row, and leaves two of its 16 completion slots to them. A writeback Cmp is passed over by at most 19 other completions (`bnc_rrt_chk`), and `rrt_wb_cmp_first` measures its hand-over 4 cycles after the tracker took the WbMtoI while 14 read completions with data held their slots. Each hand-over also waits for the link agent's ready and a free slot, and two slots can be held by writeback Cmps that wait for RSP credit, so the RRT alone does not keep its wait within the 9 edges that the link agent's 55 leave of `SL_FIRST_RSP_BOUND` when 15 writebacks arrive together. `rrt_wb_cmp_first` asks for the hand-over within 9 cycles while read completions with data hold the slots, and its first case (a WbMtoI whose check is held past `SL_FIRST_RSP_BOUND`) completes the WbMtoI 15 cycles after it was queued, where the RTL before the change took 219. The RRT and the uncached unit load a completion with data or an error into their offer only while the link agent's data room flag allows it ("Architecture", Socket link agent), so a Cmp never waits behind a completion that waits for DAT credit; `rrt_wb_cmp_behind_data` and `ucm_posted_behind_data` hand over a WbMtoI, an Evict, a UcWr and an IntMsg Cmp within 4 cycles while the link agent's data queue stays full. The top-level runs with two DAT buffers and mixed random traffic that showed the wait have not been repeated.
 - `rrt_cmp_hold_a` allows an offered RRT completion to change only its state from S to I. `sla_use_once_offer` shows the allowed change passing; no run shows the assertion firing on another change of an offered completion.
 - The flit packer holds one owed CompAck per group of eight tags and one more in a register before its CompAck queue, and these two stages serve the lowest group first, so a newly owed tag of a lower group can pass an older one before the queue. The worst case for a CompAck in "Architecture", Socket link agent, counts no such pass, which the rate of completions (at most one every two cycles from a socket that completes reads with data) keeps to a few cycles.
 - The whole block at `a42efc1` misses 1667 ps by 789.5 ps with 4,783 failing end points, all register to register (`make synth TOP=bnc_top`), against -748.0 ps and 4,738 at `29282ed`. Every failing path but 60 inside the RRT crosses a unit boundary: 2,559 pass the pool's same-cycle reservation and free answer, 1,753 the fabric request's valid and ready between the packet layer and the home tracker's intake, and 416 the RRT's directory choice into the RLD's port queue ("Results", whole block).
