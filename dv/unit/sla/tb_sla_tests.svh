@@ -1218,8 +1218,10 @@ task automatic run_case(input string name);
     end
 
     "sla_rsp_one_credit": begin
+      // The stimulus seed can be chosen with +stim=N
       sock_depth[2] = 1;
-      start(53);
+      if (!$value$plusargs("stim=%d", seed)) seed = 53;
+      start(seed);
 
       // The socket has one RSP buffer and frees it up to 20 cycles late. A
       // tracker Cmp is held to the first-response bound from its offer.
