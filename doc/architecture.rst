@@ -2178,8 +2178,8 @@ read completion. Each hand-over also waits for the link agent's ready and a
 free slot. A completion with data or an error is picked only while the link
 agent's data room flag allows it, so a read that waits for DAT credit stays
 in its entry and the writeback Cmps and the reads without data go past it.
-By reasoning, an idle RRT offers a WbMtoI's Cmp three cycles
-after it takes the request. The offered completion, its state included, comes from
+By reasoning, an idle RRT offers a WbMtoI's Cmp three cycles after it takes
+the request. The offered completion, its state included, comes from
 registers. An Inv that marks the entry of an offered shared grant changes
 that register to I at the end of the cycle of the mark.
 
@@ -2367,9 +2367,10 @@ two-entry queue as soon as they are taken. Read completions, errors and
 timeouts share a four-entry queue, and an output register holds the
 completion until the link agent takes it. A read completion goes first,
 but only while the link agent's data room flag allows it, so a UcWr or
-IntMsg Cmp never waits behind a read completion that waits for DAT credit. The source takes any answer from
-the packet layer only while that queue has room, whatever the answer's
-kind, so that its ready does not wait for the answer's entry match.
+IntMsg Cmp never waits behind a read completion that waits for DAT credit.
+The source takes any answer from the packet layer only while that queue has
+room, whatever the answer's kind, so that its ready does not wait for the
+answer's entry match.
 
 The source reports the entries that end in each cycle (at most two, an
 answer and the timeout of another entry) to the link agent on its uncached
