@@ -163,6 +163,48 @@ module bnc_ise
   end
 
   // ---------------------------------------------------------------------
+  // Line order of directory marks
+  // ---------------------------------------------------------------------
+
+  // A job marks its line only after every job of that line opened before it
+  // has finished its directory work, because the mark is one bit per way and
+  // the older job's unmark would clear the newer job's mark
+  logic [Entries-1:0] dir_open_q;
+  logic [Entries-1:0] line_open;
+  logic [Entries-1:0] mark_after_q [Entries];
+  logic [Entries-1:0] mark_blocked;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      line_open[e] = dir_open_q[e] && (line_of(hdr_q[e].addr) == line_of(take_hdr.addr));
+    end
+  end
+
+  // Close a job's directory work at its first response or its free
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < Entries; e++) begin
+      if (!rst_n) begin
+        dir_open_q[e]   <= 1'b0;
+        mark_after_q[e] <= '0;
+      end else if ((take_release || take_fwd) && (take_idx == idx_t'(e))) begin
+        dir_open_q[e]   <= 1'b1;
+        mark_after_q[e] <= line_open & ~(Entries'(1) << e);
+      end else begin
+        if (!valid_q[e] || (state_q[e] == JS_SEND_FIRST)) begin
+          dir_open_q[e] <= 1'b0;
+        end
+        mark_after_q[e] <= mark_after_q[e] & dir_open_q;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      mark_blocked[e] = |(mark_after_q[e] & dir_open_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // Port arbiters
   // ---------------------------------------------------------------------
 
@@ -180,6 +222,7 @@ module bnc_ise
       entry_bus.has_data[e]   = has_data_q[e];
       entry_bus.poison[e]     = poison_q[e];
       entry_bus.no_copy[e]    = !shared_left_q[e];
+      entry_bus.mark_blocked[e] = mark_blocked[e];
     end
   end
 

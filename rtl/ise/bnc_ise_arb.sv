@@ -41,7 +41,8 @@ module bnc_ise_arb
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       want_rld[e] = entry_bus.valid[e] &&
-          (entry_bus.state[e] inside {JS_MARK, JS_UPDATE, JS_UNMARK});
+          ((entry_bus.state[e] inside {JS_UPDATE, JS_UNMARK}) ||
+           ((entry_bus.state[e] == JS_MARK) && !entry_bus.mark_blocked[e]));
     end
   end
 

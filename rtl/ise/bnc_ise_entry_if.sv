@@ -15,6 +15,7 @@ interface bnc_ise_entry_if;
   logic       [ISE_ENTRIES-1:0] has_data;
   logic       [ISE_ENTRIES-1:0] poison;
   logic       [ISE_ENTRIES-1:0] no_copy;
+  logic       [ISE_ENTRIES-1:0] mark_blocked;
 
   // Entries served by an arbiter this cycle
   logic       [ISE_ENTRIES-1:0] rld_fire;
@@ -40,6 +41,7 @@ interface bnc_ise_entry_if;
       output has_data,
       output poison,
       output no_copy,
+      output mark_blocked,
       input rld_fire,
       input rld_answer,
       input rld_answer_index,
@@ -64,6 +66,7 @@ interface bnc_ise_entry_if;
       input has_data,
       input poison,
       input no_copy,
+      input mark_blocked,
       output rld_fire,
       output rld_answer,
       output rld_answer_index,
