@@ -637,13 +637,18 @@ ISE entry without clearing the mark. The job that the handed-over forward
 opens finds the line still marked and clears the mark once it has served
 the forward, so the line stays marked from the moment the ISE took the
 forward until the forward has been served, however often it is parked.
-Every other pair of ISE jobs of one line is kept apart by the protocol.
-The home serializes each line, so it sends no second forward or Inv of a
-line before the first has been answered, every job clears its mark before
-its first response, and a recall sets no mark. ``bnc_ise_chk`` checks that no job marks or unmarks a
-line while another job of that line holds the mark. The snoop response brings the data into
-the pool, and the ISE sends it to the requester and the line or the ack to
-the home.
+Other jobs of one line can still be open together, since a job's unmark
+can wait at the RLD port after the home has moved the line on (one-controller
+traffic of ``top_one_cross_set_stress`` reaches it). A job therefore sends its mark only after every job of its line that the
+ISE took before it has finished its directory work, that is, has had its
+unmark answered, has reached its first response or has been freed. The ISE
+compares the line of each job it takes with the lines of the open jobs and
+keeps the matches in a mask that empties as they finish. A recall sets no
+mark and is not ordered. ``bnc_ise_chk`` checks that no job marks or
+unmarks a line while another job of that line holds the mark.
+
+The snoop response brings the data into the pool, and the ISE sends it to
+the requester and the line or the ack to the home.
 
 A response from the fabric is always sunk, because its buffer was reserved
 before the request was sent and the packet layer offers RSP credit only
