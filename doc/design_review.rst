@@ -904,7 +904,9 @@ them is a proof.
      - none shown
      - None from the review. A parked job's unmark could land after the
        mark of its released forward's job and clear it, so a parked job
-       now leaves the mark set. The order costs 6 cycles per forward and
+       now leaves the mark set, and a job marks its line only after the
+       older jobs of that line have finished their directory work. The
+       order costs 6 cycles per forward and
        per Inv whose mark hit, and 5 per Inv that marked a tracker entry,
        with the
        bench's RLD answering 4 cycles after it takes a request. The RLD

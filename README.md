@@ -217,7 +217,7 @@ node.
 - At the fast corner OpenSTA leaves out the one non-unate arc that the ASAP7 fast-corner XOR and XNOR cells have beyond the slow-corner ones, so those cells are timed there on their unate arcs only. The RAM macros' Liberty files have one corner, which the timing script uses for both.
 - The RRT holds every grant of a line from the snoop engine's intake of a recall of that line until the engine reports the recall's snoop handed to the link agent, and its completion pick waits on the held grant, so no other completion is handed over meanwhile (at most a CompAck wait and a SNP credit wait). The cost was not measured. `rrt_directed` case `grant-behind-recall-snoop` reaches the hold only with the engine's stand-in, and no top-level test is known to reach it.
 - The snoop engine writes its directory update and unmark, and waits for the unmark's answer, before a job's first response, which adds about one RLD round trip to every forward and to every Inv whose mark hit. No latency target covers these paths. `make test-ise_dir_order_cost` measures 6 added cycles per forward and per Inv whose mark hit, and 5 per Inv that marked a tracker entry, with its RLD model answering 4 cycles after it takes a request, so the cost with the real RLD is larger and was not measured.
-- The order of the snoop engine's directory writes, the dropped data of an Inv's snoop answer and the engine's side of the hold of grants behind a recall's snoop were read in an independent review that showed no defect ("Design review", N1). The RRT's side of the hold was not read. The review passed the unmark that a parked job then sent, which could reach the RLD after the mark of the released forward's job and clear it. A parked job now frees its entry and leaves the mark set, and `ise_park_order` reaches that order (on a copy without the change it stops on `a_one_mark_holder` in `bnc_ise_chk`, and without that assertion on its own mark check). Every other pair of jobs of one line is kept apart by the home's order of each line, by reasoning ("Architecture", Snoop and response paths), and `a_one_mark_holder` checks it wherever `bnc_ise_chk` is bound.
+- The order of the snoop engine's directory writes, the dropped data of an Inv's snoop answer and the engine's side of the hold of grants behind a recall's snoop were read in an independent review that showed no defect ("Design review", N1). The RRT's side of the hold was not read. The review passed the unmark that a parked job then sent, which could reach the RLD after the mark of the released forward's job and clear it. A parked job now frees its entry and leaves the mark set, and `ise_park_order` reaches that order (on a copy without the change it stops on `a_one_mark_holder` in `bnc_ise_chk`, and without that assertion on its own mark check). Other jobs of one line can be open together: with the parked job's change alone, `top_one_cross_set_stress` stopped on `a_one_mark_holder` when a job marked a line whose older job had not yet unmarked it. A job now sends its mark only after every older job of its line has finished its directory work ("Architecture", Snoop and response paths), which no unit case reaches on purpose, and `a_one_mark_holder` checks the rule wherever `bnc_ise_chk` is bound.
 - `top_one_low_home_held_forwards` is the test that fails without the PutM bound at the home ("Architecture", Line buffer pool). On a copy of the RTL with the bound and its two assertions taken out, its default stimulus stops the home side: the controller sends no fabric packet after about cycle 40,000, all 15 HT buffers are held by 9 PutMs in home tracker entries and a packet-layer stock of 6, 25 entries wait for a reservation, and `entry_freed_in_bound_a` fires. It passes with the bound. The same held true at the exact minimum parameters (`RLD_SETS` 512) in a build run by hand, so the test runs in the `one_low` build. With 400 operations per node model, stimulus seeds 1 to 5 and 7 stop without the bound and seeds 6 and 8 do not, and seeds 1 to 5 pass with it. Its node models hold forwards for 100 to 400 cycles, and holds of 1,000 to 2,000 cycles overrun `entry_freed_in_bound_a` with the bound as well. `top_one_low_home_contention`, whose node models answer a forward at once, passes on the copy without the bound with every stimulus tried (`+depth=` 16 and 32, `+fwd_latency=` 400 to 1,000, `+evict_pct=` up to 60, `+store_pct=` up to 45, `+socket_pct=` up to 33, seeds 1 to 4).
 - A PutM that the home tracker refuses at its PutM limit holds up the fabric requests behind it on its port, and the packet layer opens less REQ credit while received PutMs wait. The effect on the read rate under writeback load (`top_throughput_evict`) has not been measured, and the bound has had no independent review.
 - `top_home_contention` (four nodes, 28 lines of node 1, seed 1) passes with the PutM bound and also on a copy of the RTL of `61c541c` with the bound and its two assertions taken out (123 PutM, 200 RdOwn and 290 RdShared at node 1, 55 socket snoops), so it does not reach the stop.
