@@ -1131,7 +1131,9 @@ Nodes 1 to 3 also act as behavioral homes of their own lines, so the
 controller's requester side has homes to talk to. A node model never requests
 a line that it homes. A node model answers a forward at once unless a test
 tells it to hold forwards for a random time and, with a given chance, to
-write back a line it owns while it holds that line's forward. The reference
+write back a line it owns while it holds that line's forward. It acks an Inv
+at once too, unless a test tells it to answer Invs a random number of cycles
+after they arrive, and it keeps its copy until it answers. The reference
 model checks every load of the socket
 and of every node model. The testbench builds much faster than the four-node
 one, so it carries the cases that need node numbers past four and the
@@ -1175,7 +1177,8 @@ plusarg.
        8192, ``DIR_BANKS`` 4, ``LB_ENTRIES`` 256, ``EVICT_ENTRIES`` 32
      - ``top_one_high_home``, ``top_one_high_remote``,
        ``top_one_high_evict``, ``top_one_high_random``,
-       ``top_one_home_throughput``, ``top_one_req_throughput``
+       ``top_one_home_throughput``, ``top_one_req_throughput``,
+       ``top_one_exd_victim_burst``
 
 .. list-table::
    :header-rows: 1
@@ -1346,6 +1349,35 @@ plusarg.
        socket model judges the CompAck rule at its port. ``cross_set_stress``
        runs the same traffic four times, after a machine reset each, on the
        model seeds 12, 17, 21 and 23.
+     - written
+   * - ``cross_parked_forward``
+     - Three socket cores write remote lines of one RLD set, 40 rounds each
+       (``+rounds=``). In every round the switch holds the DataM of the
+       core's RdOwn and the FwdRdOwn that the home sends next (a recall by
+       the home or a write from another node model), and delivers the
+       forward 0 to 23 cycles ahead of the DataM. The core writes the line
+       back 0 to 119 cycles after its data, then reads and evicts it. The
+       fourth core and the node models load, store and evict 24 more lines
+       of the set (``+pool=``), more than the set has ways, so allocations
+       in the set take victims while the forwards wait. No PutM of the
+       line may leave after the controller's answer to the forward, and the
+       core's read must send RdShared and complete within
+       ``REQ_COMPLETION_BOUND``. At least one WbMtoI must be sent.
+     - written
+   * - ``exd_victim_burst``
+     - Runs on the ``one_high`` build with 15 node models (``+readers=``),
+       which answer every Inv 100 to 400 cycles after it arrives. They read
+       16 local lines in each of ``EVICT_ENTRIES`` + 8 export directory
+       sets and then, at once, two more lines in each set, so that every set
+       evicts twice. Every victim has one sharer, so the controller must
+       send at least one Inv for each. The socket then writes every line,
+       with Invs answered within 40 cycles to keep the run short, and the
+       node models read them all back. The reference model fails the run if
+       the socket takes M while a node model still holds the line, or if a
+       node model reads a stale value. The test runs three such phases
+       (``+phases=``), each after a machine reset, and each hands the second
+       reads to the node models with another offset, which changes the order
+       in which they reach the controller.
      - written
 
 The builds were last timed with ``VL_JOBS=2`` on a shared machine of eight

@@ -224,6 +224,10 @@ class tb_fnode extends tb_fagent;
   int fwd_hold_max = 0;
   // Chance that the owner writes a held forward's line back meanwhile
   int fwd_putm_pct = 0;
+  // Invs are answered a random number of cycles in this range after they
+  // arrive, and the copy is kept until then
+  int inv_hold_min = 0;
+  int inv_hold_max = 0;
 
   tb_fline lines[line_addr_t];
   tb_freq requests[int];
@@ -231,6 +235,8 @@ class tb_fnode extends tb_fagent;
   tb_cop script[$];
   tb_pkt held[$];
   longint unsigned held_due[$];
+  tb_pkt held_invs[$];
+  longint unsigned held_inv_due[$];
   longint unsigned write_count;
 
   // Statistics
@@ -263,6 +269,8 @@ class tb_fnode extends tb_fagent;
     script.delete();
     held.delete();
     held_due.delete();
+    held_invs.delete();
+    held_inv_due.delete();
     error_ok.delete();
     dst_override.delete();
     random_on = 0;
@@ -312,7 +320,7 @@ class tb_fnode extends tb_fagent;
 
   virtual function bit idle();
     return script.size() == 0 && requests.num() == 0 && writebacks.num() == 0 && held.size() == 0 &&
-        (!random_on || random_ops_left <= 0);
+        held_invs.size() == 0 && (!random_on || random_ops_left <= 0);
   endfunction
 
   function int free_txn(bit writeback);
@@ -448,10 +456,27 @@ class tb_fnode extends tb_fagent;
     end
   endfunction
 
+  // Answer the held Invs that are due
+  function void ack_held_invs();
+    for (int i = 0; i < held_invs.size(); i++) begin
+      if (held_inv_due[i] > tb_cycle) continue;
+      ack_inv(held_invs[i], get_line(line_of(held_invs[i].hdr.addr)));
+      held_invs.delete(i);
+      held_inv_due.delete(i);
+      i--;
+    end
+  endfunction
+
+  function bit inv_held(line_addr_t line);
+    foreach (held_invs[i]) if (line_of(held_invs[i].hdr.addr) == line) return 1;
+    return 0;
+  endfunction
+
   // Start script operations, one outstanding per line, in order per line
   function void step();
     bit blocked[line_addr_t];
     serve_held();
+    ack_held_invs();
     if (random_on && random_ops_left > 0 && script.size() < random_depth &&
         random_lines.size() != 0) begin
       int pick;
@@ -466,7 +491,8 @@ class tb_fnode extends tb_fagent;
       line_addr_t line;
       line  = script[i].line;
       entry = get_line(line);
-      if (blocked.exists(line) || entry.request != null || entry.writeback != null) begin
+      if (blocked.exists(line) || entry.request != null || entry.writeback != null ||
+          (held_invs.size() != 0 && inv_held(line))) begin
         blocked[line] = 1;
         continue;
       end
@@ -611,7 +637,6 @@ class tb_fnode extends tb_fagent;
   // ---------------------------------------------------------------------
 
   function void take_inv(tb_pkt packet, tb_fline entry);
-    fab_hdr_t hdr;
     if (!packet.hdr.to_home && int'(packet.hdr.req_node) == node)
       tb_fail($sformatf(
               "node %0d model: Inv names this node as requester, line %h", node, entry.line));
@@ -621,6 +646,18 @@ class tb_fnode extends tb_fagent;
       entry.request.inv_seen = 1;
       invs_while_waiting++;
     end
+    if (inv_hold_max > 0) begin
+      held_invs.push_back(packet);
+      held_inv_due.push_back(tb_cycle + 64'(inv_hold_min) +
+                             64'(rng.below(inv_hold_max - inv_hold_min + 1)));
+      return;
+    end
+    ack_inv(packet, entry);
+  endfunction
+
+  // Drop the copy and ack the Inv to the home or the requester
+  function void ack_inv(tb_pkt packet, tb_fline entry);
+    fab_hdr_t hdr;
     set_state(entry, MESI_I);
     invs_acked++;
     if (packet.hdr.to_home) begin

@@ -457,6 +457,7 @@ module bnc_tb_one #(
   `include "bnc_tb_one_tests_link.svh"
   `include "bnc_tb_one_tests.svh"
   `include "bnc_tb_one_tests_cross.svh"
+  `include "bnc_tb_one_tests_marks.svh"
 
   // ---------------------------------------------------------------------
   // Test selection

@@ -1500,6 +1500,8 @@ task automatic run_test(string name);
     "cross_set_stress": test_cross_set_stress();
     "home_contention": test_home_contention();
     "home_held_forwards": test_home_held_forwards();
+    "cross_parked_forward": test_cross_parked_forward();
+    "exd_victim_burst": test_exd_victim_burst();
     default: begin
       bit found;
       run_link_case(name_case, found);

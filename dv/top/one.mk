@@ -54,6 +54,11 @@ ONE_TESTS_high += top_one_high_snoop_req_buffer_1:snoop_req_buffer_1 \
                   top_one_high_inv_victim_reorder:inv_victim_reorder \
                   top_one_high_rsp_credit_1:rsp_credit_1 top_one_high_rsp_credit_2:rsp_credit_2
 
+# Forwards parked at a request entry ahead of a WbMtoI, and bursts of export
+# directory victims
+ONE_TESTS_low  += top_one_cross_parked_forward:cross_parked_forward
+ONE_TESTS_high += top_one_exd_victim_burst:exd_victim_burst
+
 # Every test of one set runs the same build
 define ONE_SET
 $(foreach entry,$(ONE_TESTS_$(1)),$(eval $(firstword $(subst :, ,$(entry)))_CMD = \
