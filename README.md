@@ -224,3 +224,4 @@ node.
 - `top_one_cross_inv_data`, `top_one_cross_regrant_wb`, `top_one_cross_wb_stale_light`, `top_one_cross_compack_forward` and `top_one_cross_compack_recall` (before the timing changed) passed on the RTL before the snoop engine's Inv drop, directory order and recall hold and the RRT's victim and forward fixes, so they reach their crossings at the ports without showing those faults. The faults are shown by the unit cases of `ise_directed`, `rrt_directed` and `tb_sla`.
 - `make synth` after the link, snoop engine, RRT and home tracker changes: `bnc_rrt` misses by 1,074.8 ps at `61c541c` (above), `bnc_ht` by 412.9 ps at `sock.req_valid` with +94.9 ps register to register, `bnc_sla` by 55.0 ps, and `bnc_fpl` (41.8 ps, before its PutM stock change, which was not synthesized) and `bnc_csr` (55.3 ps setup) pass, each with the port budget table. `make synth TOP=bnc_top` has not been run on this RTL. At `61c541c` `make synth TOP=bnc_ht` also misses at `lb.alloc_valid` (-254.7 ps, 21 cells from the intake's response buffer register), `sock_snp.rsp_valid` (-224.2 ps), from `rst_n` to `sock_snp.req_ready` (-219.0 ps) and `sock.rsp_ready` (-147.8 ps), and from the fabric request packet into the entries' cancel wish (-126.0 ps, 25 cells). There `sock.req_valid` and `sock_snp.rsp_valid` re-checked the held pick against every entry's request flags in the same cycle. Both choices now keep registered flags that the held entry still asks and asks for a write (`make formal-run FORMAL_RUN=bnc_ht_pick:prove`), and a reservation grant is checked without the fabric request packet, and at `94d80a0` `make synth TOP=bnc_ht` misses 1667 ps by 238.1 ps, now from the fabric request packet (`fab_req.pkt[12]`, 23 cells) through a new entry's next requests into the socket request choice's still-asks flag (-238.1 ps), its write flag (-225.7 ps), the snoop answer choice's flag (-121.7 ps) and the entries' forward requests (-108.9 ps). With the reset row and the captured allocation row of `a77f27d`, the same tracker RTL meets its allocation valid (78.7 ps) and every reset path, and still fails at those two outputs, the cancel wishes and `fab_req.valid` (-49.5 ps) ("Results", Reset stage and pool allocation). The reset-gated readies of `bnc_ht` and `bnc_lbp` now take the reset from a flop of the reset stage at the top ("Architecture", Clock and reset), which delays the reset of those units by one cycle and leaves the chip ports as they were.
 - `top_one_cross_parked_forward` fails and is listed in `dv/known_fail.txt`. On its default stimulus `ise_left_given_up_a` fires on a line whose FwdRdOwn the switch delivered to the controller before the DataM of the socket's RdOwn. A forward parked at a request entry is taken up again as a new snoop-engine job while the parked job still owes its unmark, and this assertion is one outcome of that order. Of stimulus seeds 1 to 8 (`+seed=`), seed 8 fails the same way. None of these runs, nor 360 more rounds on seeds 11 to 13 (`+rounds=120`), reached the other outcome, a PutM under the forward that leaves the line's next request unsent. At the `one_high` parameters the test passes on seeds 1 to 6, so it has no high form.
+- `top_one_exd_victim_burst` fails and is listed in `dv/known_fail.txt`. In its first phase, 80 reads that each evict an export directory line with one sharer arrive together while the node models hold every Inv for 100 to 400 cycles, and `victim_queue_room_a` fires at time 6,933. With the run held past that error (`+verilator+error+limit+1000`), the controller sends 79 Invs for the 80 victims, so one node keeps a shared copy that no Inv reaches. The overflow depends on the order in which the reads arrive: with seven node models, or with reads of new lines mixed into the burst, the same stimulus passed on this RTL.
