@@ -203,7 +203,9 @@ and the pool captures the allocation request in its stash.
      - Captured
      - 4 to 10 / 2 to 9 (``bnc_ucm``)
      - none
-     - Read from the head of the request queue and the map result.
+     - Read from the head of the request queue and the map result. The
+       RRT's two request readies are launched from its registers (see
+       Trackers).
    * - ``bnc_sla`` to ``bnc_rrt`` to ``bnc_rld``, early lookups and every
        other directory request of the RRT
      - Split 55/20/25 for the lookup, 75/25 from the RRT's flops
@@ -480,7 +482,9 @@ ahead of it, which gives that way back.
      - The request is shown to the RRT straight from the map result, and
        the RRT line CAM runs in the same cycle with a registered match
        vector. Defer or an error completion enters the first-response queue.
-       A request the RRT does not take waits in its dispatch lane.
+       A request the RRT does not take waits in its dispatch lane, and one
+       taken while a victim or probe has the CAM waits in the RRT's hold
+       register.
    * - 6
      - ``RES``
      - ``bnc_rrt``
@@ -2140,7 +2144,23 @@ The RRT has ``RRT_ENTRIES`` request entries and 16 writeback and recall
 entries. A WbMtoI or Evict takes a writeback and recall entry, never a
 request entry, and is taken only while two recall tokens are free, so that
 one is left for a victim. Its line CAM holds the line address of every request, writeback and
-recall entry. A new request for a line that has a request entry is merged
+recall entry.
+
+The link agent sees two request readies, both driven from registers: one
+for reads and Upgrades and one for WbMtoI and Evict, and it takes the one
+of the class it offers. The read ready is a flag registered a cycle early
+that the free-entry search found an entry, or a second one when a request
+was taken or held in that cycle, because that request claims the first.
+The writeback ready is the reservation count's flag. A request that is
+taken in a cycle when a victim, a probe or a forced bubble has the CAM is
+placed in a one-entry hold register and enters the CAM ahead of new
+requests, still behind victims and probes, so the order between a probe
+and a request is as if the request had been refused. Neither ready is
+given while the hold is full, so a request held behind a probe costs the
+next request a cycle, and two reads in consecutive cycles need two free
+entries.
+
+A new request for a line that has a request entry is merged
 into it when both are reads and the entry has not seen an Inv. Any other new
 request waits behind the entry and is issued in socket order. A new request
 for a line that has a writeback or recall entry waits until that entry's

@@ -189,8 +189,20 @@ module bnc_rrt_chk
   // Nothing is accepted in reset
   a_no_accept_in_reset :
   assert property (@(posedge clk)
-      !rst_n |-> !bnc_rrt.req.ready && !bnc_rrt.fab_rsp.ready && !bnc_rrt.probe.probe_ready &&
-                 !bnc_rrt.recall.rsp_ready);
+      !rst_n |-> !bnc_rrt.req.ready && !bnc_rrt.wb_token.spend_ready && !bnc_rrt.fab_rsp.ready &&
+                 !bnc_rrt.probe.probe_ready && !bnc_rrt.recall.rsp_ready);
+
+  // The registered room flag never lets in a read without a free entry past
+  // the pick, so a read taken straight into the CAM always has one
+  a_read_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_rrt.u_res.req_accept && !bnc_rrt.u_res.req_is_wb |-> bnc_rrt.req_cand_found);
+
+  // A held request leaves in the first cycle that the CAM is free, because
+  // no request is resolved beside it to take the last free entry
+  a_hold_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_rrt.u_res.hold_q && bnc_rrt.u_res.req_slot |=> !bnc_rrt.u_res.hold_q);
 
   // Count directory victims as they leave the directory and as they meet the
   // CAM, and note at each writeback check how many had left before it
@@ -473,7 +485,7 @@ module bnc_rrt_chk
       tag_open_q <= '0;
     end else begin
       if (bnc_rrt.cmp.valid && bnc_rrt.cmp.ready) tag_open_q[bnc_rrt.cmp.tag] <= 1'b0;
-      if (bnc_rrt.req.valid && bnc_rrt.req.ready) tag_open_q[bnc_rrt.req.tag] <= 1'b1;
+      if (bnc_rrt.u_res.req_accept) tag_open_q[bnc_rrt.req.tag] <= 1'b1;
     end
   end
 

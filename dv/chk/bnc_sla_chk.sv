@@ -19,7 +19,7 @@ module bnc_sla_chk
 
     // Handshakes driven by the link agent
     input logic rrt_req_valid,
-    input logic rrt_req_ready,
+    input logic rrt_req_take,
     input logic [$bits(sla_disp_t)-1:0] rrt_req_payload,
     input logic ucm_req_valid,
     input logic ucm_req_ready,
@@ -183,7 +183,7 @@ module bnc_sla_chk
 
   rrt_req_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rrt_req_valid && !rrt_req_ready |=> rrt_req_valid && ($stable(rrt_req_payload)
+      rrt_req_valid && !rrt_req_take |=> rrt_req_valid && ($stable(rrt_req_payload)
       || ($past(sla_is_acked(rrt_req_offer.req.opcode))
       && rrt_req_offer.req.opcode inside {SL_WB_MTOI, SL_EVICT})));
   ucm_req_hold_a :
@@ -224,7 +224,7 @@ module bnc_sla_chk
   assert property (hold_p(rd_rsp_valid, rd_rsp_ready, 512'(0)));
 
   rrt_req_known_a :
-  assert property (known_p(rrt_req_valid, rrt_req_ready));
+  assert property (known_p(rrt_req_valid, rrt_req_take));
   ucm_req_known_a :
   assert property (known_p(ucm_req_valid, ucm_req_ready));
   snp_req_known_a :
@@ -644,7 +644,7 @@ bind bnc_sla bnc_sla_chk u_bnc_sla_chk (
     .sl_tx_valid      (sl_tx_valid),
     .sl_tx_flit       (sl_tx_flit),
     .rrt_req_valid    (rrt_req.valid),
-    .rrt_req_ready    (rrt_req.ready),
+    .rrt_req_take     (rrt_take),
     .rrt_req_payload  (u_req.rrt_head),
     .ucm_req_valid    (ucm_req.valid),
     .ucm_req_ready    (ucm_req.ready),

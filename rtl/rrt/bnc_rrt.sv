@@ -132,6 +132,8 @@ module bnc_rrt
   logic     [    ReqIdxW-1:0] req_cand_index;
   logic                       req_pick_valid_q;
   logic     [    ReqIdxW-1:0] req_pick_q;
+  logic                       req_room_q;
+  logic                       req_claim;
 
   logic     [ WB_ENTRIES-1:0] wb_avail;
   logic                       wb_cand_found;
@@ -150,10 +152,12 @@ module bnc_rrt
 
   logic                       res_take_wb;
 
-  // Skip the current pick, since the resolve stage may be taking it now
+  // Skip the current pick while a request in the resolve stage may be taking
+  // it now
   always_comb begin
     for (int e = 0; e < RRT_ENTRIES; e++) begin
-      req_avail[e] = !valid_q[e] && !(req_pick_valid_q && (req_pick_q == ReqIdxW'(e)));
+      req_avail[e] = !valid_q[e] &&
+          !(res_req && req_pick_valid_q && (req_pick_q == ReqIdxW'(e)));
     end
     for (int w = 0; w < WB_ENTRIES; w++) begin
       wb_avail[w] = !valid_q[WbBase+w] &&
@@ -192,10 +196,14 @@ module bnc_rrt
       .index  (waiter_cand_index)
   );
 
+  // Register the picks, and whether a read taken next cycle will find a
+  // free entry. A request taken or held now claims the pick made now, so a
+  // second free entry must lie past it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req_pick_valid_q    <= 1'b0;
       req_pick_q          <= '0;
+      req_room_q          <= RRT_ENTRIES >= 2;
       wb_pick_valid_q     <= 1'b0;
       wb_pick_q           <= '0;
       waiter_pick_valid_q <= 1'b0;
@@ -203,6 +211,7 @@ module bnc_rrt
     end else begin
       req_pick_valid_q    <= req_cand_found;
       req_pick_q          <= req_cand_index;
+      req_room_q          <= req_claim ? |(req_avail & ~req_cand_onehot) : req_cand_found;
       wb_pick_valid_q     <= wb_cand_found || (wb_pick_valid_q && !res_take_wb);
       wb_pick_q           <= (wb_pick_valid_q && !res_take_wb) ? wb_pick_q : wb_cand_index;
       waiter_pick_valid_q <= waiter_cand_found;
@@ -369,6 +378,8 @@ module bnc_rrt
       .probe_park(probe_park),
       .probe_parked(ev.probe_parked),
       .req_cand_found(req_cand_found),
+      .req_room_q(req_room_q),
+      .req_claim(req_claim),
       .req_chain(ev.req_chain),
       .req_pick_q(req_pick_q),
       .res_created(ev.res_created),
@@ -399,6 +410,7 @@ module bnc_rrt
       .token_take_wb(token_take_wb),
       .tokens_any_q(tokens_any_q),
       .wb_reserved_q(reserved_any_q),
+      .wb_ready(wb_token.spend_ready),
       .victim_data(victim_data),
       .victim_pop(victim_pop),
       .victim_push(victim_push),

@@ -32,6 +32,8 @@ module bnc_rrt_res
     output logic probe_park,
     output parked_t probe_parked,
     input logic req_cand_found,
+    input logic req_room_q,
+    output logic req_claim,
     output logic [Entries-1:0] req_chain,
     input logic [  ReqIdxW-1:0] req_pick_q,
     output logic res_created,
@@ -62,6 +64,7 @@ module bnc_rrt_res
     output logic token_take_wb,
     input logic tokens_any_q,
     input logic wb_reserved_q,
+    output logic wb_ready,
     input logic [VictimW-1:0] victim_data,
     output logic victim_pop,
     input logic victim_push,
@@ -89,7 +92,6 @@ module bnc_rrt_res
   logic                req_accept;
   logic                probe_accept;
   logic                bubble_forced;
-  logic                req_fits;
   logic  [        2:0] starve_q;
 
   logic  [Entries-1:0] match_q;
@@ -101,23 +103,63 @@ module bnc_rrt_res
   // Hold new items back for one cycle when bubble work has starved
   assign bubble_forced = bubble_work && (starve_q == 3'd4);
 
-  // A writeback or Evict spends a token that the link agent reserved for it,
-  // a read needs a free entry
+  // Request intake
+  item_t req_item;
+  item_t hold_item_q;
+  logic  hold_q;
+  logic  hold_wb_q;
+  logic  req_is_wb;
+  logic  req_slot;
+  logic  req_direct;
+  logic  hold_go;
+
+  // Answer both request classes from registers. A writeback or Evict spends
+  // a token that the link agent reserved for it, and a read needs the free
+  // entry that the room flag saw a cycle early.
+  assign req.ready = rst_n && cfg.running && !hold_q && req_room_q;
+  assign wb_ready = rst_n && cfg.running && !hold_q && wb_reserved_q;
+  assign req_is_wb = sl_takes_wb_token(req.opcode);
+  assign req_accept = req.valid && (req_is_wb ? wb_ready : req.ready);
+  assign token_take_wb = req_accept && req_is_wb;
+
+  // Park a taken request in the hold register while a victim, a probe or a
+  // forced bubble has the CAM, so that it still yields to them. A read also
+  // waits there until the pick search finds it a free entry.
+  assign req_slot = !victim_valid && !probe.probe_valid && !bubble_forced;
+  assign req_direct = req_accept && req_slot && (req_is_wb || req_cand_found);
+  assign hold_go = hold_q && req_slot && (hold_wb_q || req_cand_found);
+  assign req_claim = req_accept || hold_q;
+
   always_comb begin
-    if (sl_takes_wb_token(req.opcode)) begin
-      req_fits = wb_reserved_q;
-    end else begin
-      req_fits = req_cand_found;
+    req_item        = '0;
+    req_item.kind   = ITEM_REQ;
+    req_item.line   = line_of(req.addr);
+    req_item.opcode = req.opcode;
+    req_item.tag    = req.tag;
+    req_item.home   = req.home;
+    req_item.buffer = req.buffer;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else if (hold_go) begin
+      hold_q <= 1'b0;
+    end else if (req_accept && !req_direct) begin
+      hold_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_accept) begin
+      hold_item_q <= req_item;
+      hold_wb_q   <= req_is_wb;
     end
   end
 
   assign victim_pop = victim_valid && !bubble_forced;
   assign probe_accept = rst_n && probe.probe_valid && !victim_valid && !bubble_forced;
-  assign req.ready = rst_n && cfg.running && !victim_valid && !probe.probe_valid &&
-      !bubble_forced && req_fits;
-  assign req_accept = req.valid && req.ready;
   assign probe.probe_ready = probe_accept;
-  assign token_take_wb = req_accept && sl_takes_wb_token(req.opcode);
 
   always_comb begin
     cam_item  = '0;
@@ -132,14 +174,12 @@ module bnc_rrt_res
       cam_item.kind = ITEM_PROBE;
       cam_item.line = line_of(probe.probe_hdr.addr);
       cam_item.hdr  = probe.probe_hdr;
-    end else if (req_accept) begin
-      cam_valid       = 1'b1;
-      cam_item.kind   = ITEM_REQ;
-      cam_item.line   = line_of(req.addr);
-      cam_item.opcode = req.opcode;
-      cam_item.tag    = req.tag;
-      cam_item.home   = req.home;
-      cam_item.buffer = req.buffer;
+    end else if (hold_go) begin
+      cam_valid = 1'b1;
+      cam_item  = hold_item_q;
+    end else if (req_direct) begin
+      cam_valid = 1'b1;
+      cam_item  = req_item;
     end
   end
 
@@ -152,6 +192,8 @@ module bnc_rrt_res
       search_line = victim_data[VictimW-1:NODE_W+1];
     end else if (probe.probe_valid) begin
       search_line = line_of(probe.probe_hdr.addr);
+    end else if (hold_q) begin
+      search_line = hold_item_q.line;
     end else begin
       search_line = line_of(req.addr);
     end

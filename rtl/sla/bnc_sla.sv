@@ -48,6 +48,7 @@ module bnc_sla
   logic [2:0] req_freed;
   logic [1:0] token_done;
   logic token_handed;
+  logic rrt_take;
   logic wbuf_valid;
   sla_wbuf_t wbuf_data;
   logic wbuf_pop;
@@ -236,7 +237,7 @@ module bnc_sla
   assign req_freed = req_done + 3'(uc_sock.source_freed);
 
   // A writeback handed to the RRT spends its token reservation
-  assign token_handed = rrt_req.valid && rrt_req.ready && sl_takes_wb_token(rrt_req.opcode);
+  assign token_handed = rrt_take && sl_takes_wb_token(rrt_req.opcode);
 
   // Socket snoops to the home tracker
   assign sock_snp.req_opcode = snp_data.opcode;
@@ -305,6 +306,8 @@ module bnc_sla
       .wdrop_ready     (wdrop_ready),
       .amap            (amap),
       .rrt_req         (rrt_req),
+      .rrt_spend_ready (rrt_token.spend_ready),
+      .rrt_take        (rrt_take),
       .rrt_look        (rrt_look),
       .ucm_req         (ucm_req),
       .err             (err)
@@ -316,7 +319,7 @@ module bnc_sla
   logic [SLA_SOCKET_TAGS-1:0] sock_acked_q;
 
   always_ff @(posedge clk) begin
-    if (rrt_req.valid && rrt_req.ready) begin
+    if (rrt_take) begin
       sock_acked_q[rrt_req.tag] <= sla_is_acked(rrt_req.opcode);
     end
     if (ucm_req.valid && ucm_req.ready && !ucm_req.has_data) begin

@@ -51,6 +51,8 @@ module bnc_sla_req
 
     bnc_amap_if.client amap,
     bnc_sreq_if.src rrt_req,
+    input logic rrt_spend_ready,
+    output logic rrt_take,
     bnc_rrt_look_if.agent rrt_look,
     bnc_sreq_if.src ucm_req,
     bnc_err_if.source err
@@ -322,7 +324,6 @@ module bnc_sla_req
   logic other_to_rrt;
   logic rrt_from_other;
   logic rrt_from_write;
-  logic rrt_take;
   logic rrt_other_held_q;
   logic ucm_data_offer;
   logic ucm_op_offer;
@@ -395,7 +396,10 @@ module bnc_sla_req
   assign rrt_req.info = rrt_head.req.info;
   assign rrt_req.has_data = rrt_from_write;
   assign rrt_req.buffer = rrt_from_write ? wbuf_data.id : '0;
-  assign rrt_take = rrt_req.valid && rrt_req.ready;
+
+  // Take the ready of the offered request's class
+  assign rrt_take = rrt_req.valid
+      && (sl_takes_wb_token(rrt_req.opcode) ? rrt_spend_ready : rrt_req.ready);
 
   // Offer the uncached unit either an operation, without data, or the buffer
   // of a UcWr that it already holds. The buffer goes first, and an offer
@@ -422,7 +426,7 @@ module bnc_sla_req
       ucm_op_held_q    <= 1'b0;
       uc_data_owed_q   <= '0;
     end else begin
-      rrt_other_held_q <= rrt_from_other && !rrt_req.ready;
+      rrt_other_held_q <= rrt_from_other && !rrt_take;
       ucm_op_held_q    <= ucm_pick_op && !ucm_req.ready;
       if (ucm_take && ucm_pick_op && other_head.write) begin
         uc_data_owed_q <= uc_data_owed_q + 1'b1;

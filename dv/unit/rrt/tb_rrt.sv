@@ -335,6 +335,11 @@ module tb_rrt;
     end
   end
 
+  // Each request class has a ready of its own
+  logic req_ready;
+
+  assign req_ready = sl_takes_wb_token(req.opcode) ? wb_token.spend_ready : req.ready;
+
   // The queued WbMtoI at the head holds the oldest reservation
   function automatic bit wb_covered();
     return tokens_held > 0;
@@ -353,14 +358,14 @@ module tb_rrt;
       if (req_queue.size() != 0) req_head <= req_queue[0];
     end else begin
       tokens_held += int'(wb_token.ask && wb_token.grant);
-      if (req_valid_q && req.ready && sl_takes_wb_token(req.opcode)) tokens_held--;
+      if (req_valid_q && req_ready && sl_takes_wb_token(req.opcode)) tokens_held--;
       if (tokens_held < 0) fail("WbMtoI taken without a reserved token");
-      if (req_valid_q && req.ready) begin
+      if (req_valid_q && req_ready) begin
         if (first_req_cycle < 0) first_req_cycle = cycle;
         void'(req_queue.pop_front());
         last_progress <= cycle;
       end
-      if (!(req_valid_q && !req.ready)) begin
+      if (!(req_valid_q && !req_ready)) begin
         if (!req_hold && (req_queue.size() != 0) && (req_queue[0].look_cycle >= 0) &&
             (!sl_takes_wb_token(req_queue[0].op) || wb_covered()) &&
             (cycle - req_queue[0].look_cycle >= 2) && (req_steady || ($urandom_range(3) != 0))) begin

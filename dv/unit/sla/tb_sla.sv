@@ -960,11 +960,14 @@ module tb_sla;
   // Drive inputs on the falling edge
   // -----------------------------------------------------------------
 
-  // The remote tracker's ready answers the opcode it is offered
+  // The remote tracker has a ready for reads and one for token takers
   logic rrt_ready_draw = 1'b0;
+  logic rrt_taken;
 
-  assign rrt_req.ready = rrt_ready_draw
-      && !(rrt_refuse_reads && rrt_req.opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE});
+  assign rrt_req.ready = rrt_ready_draw && !rrt_refuse_reads;
+  assign rrt_token.spend_ready = rrt_ready_draw;
+  assign rrt_taken = rrt_req.valid
+      && (sl_takes_wb_token(rrt_req.opcode) ? rrt_token.spend_ready : rrt_req.ready);
 
   // The remote tracker grants writeback tokens at random
   logic token_grant_draw = 1'b0;
@@ -1161,7 +1164,7 @@ module tb_sla;
               sl_tx_flit.dat.tag,
               sl_tx_flit.credit
           );
-        if (rrt_req.valid) $display("%0d rrt_req %0d tag %0d", cycle, rrt_req.ready, rrt_req.tag);
+        if (rrt_req.valid) $display("%0d rrt_req %0d tag %0d", cycle, rrt_taken, rrt_req.tag);
         if (rrt_cmp.valid) $display("%0d rrt_cmp %0d tag %0d", cycle, rrt_cmp.ready, rrt_cmp.tag);
       end
       // Count the wait of each CompAck owed to the socket
@@ -1204,7 +1207,7 @@ module tb_sla;
       end
 
       // Trackers
-      if (rrt_req.valid && rrt_req.ready)
+      if (rrt_taken)
         tracker_accept(0, rrt_req.opcode, rrt_req.tag, rrt_req.addr, rrt_req.has_data,
                        rrt_req.buffer);
       if (ucm_req.valid && ucm_req.ready) ucm_accept();
@@ -1214,7 +1217,7 @@ module tb_sla;
       if (rrt_req.valid && sl_takes_wb_token(rrt_req.opcode) && tokens_reserved == 0)
         fail("token taker offered to the remote tracker without a reserved token");
       tokens_reserved += int'(rrt_token.ask && rrt_token.grant) - int'(rrt_token.give_back)
-          - int'(rrt_req.valid && rrt_req.ready && sl_takes_wb_token(rrt_req.opcode));
+          - int'(rrt_taken && sl_takes_wb_token(rrt_req.opcode));
       if (tokens_reserved < 0) fail("writeback token given back or spent without a reservation");
       if (rrt_cmp.valid && rrt_cmp.ready) begin
         rrt_sent_wait.push_back(rrt_current);
