@@ -205,7 +205,8 @@ and the pool captures the allocation request in its stash.
      - none
      - Read from the head of the request queue and the map result. The
        RRT's two request readies are launched from its registers (see
-       Trackers).
+       Trackers), and the link agent counts what it hands over a cycle
+       later.
    * - ``bnc_sla`` to ``bnc_rrt`` to ``bnc_rld``, early lookups and every
        other directory request of the RRT
      - Split 55/20/25 for the lookup, 75/25 from the RRT's flops
@@ -820,7 +821,10 @@ The link agent reserves an RRT writeback token for every REQ credit that the
 socket holds unused and for every WbMtoI or Evict between the receive decode
 and the RRT, and returns a REQ credit only while the reservations cover it. A
 read gives its reservation back when it is decoded, and a WbMtoI or Evict
-spends its own when the RRT takes it. The link agent asks the RRT for one token at a
+spends its own when the RRT takes it. The link agent counts the requests
+that leave dispatch and the tokens spent one cycle after the RRT's ready,
+so its credit and token sums start from registers, and a REQ credit is
+returned a cycle later than it could be. The link agent asks the RRT for one token at a
 time over a valid and ready pair. It aims to hold a token for each of the
 socket's unused credits, the WbMtoIs in dispatch and the credits owed, plus
 two spares (``SLA_TOKEN_SPARE``), and gives back one token a cycle above that,

@@ -175,7 +175,7 @@ node.
 - `bnc_rrt` misses 1667 ps by 1,074.8 ps at `61c541c` with 1,269 failing end points, 190 of them register to register (worst -67.6 ps, from the entries' kind flags through the bubble pick of `bnc_rrt_dirq` into its pick register, and -63.5 ps from the PutM stock into the send packet register) (`make synth TOP=bnc_rrt`, with the port budget table). The two worst ports are paths from a captured input straight to a ready that the table gives as launched, which no logic can meet, because 70 % and 80 % add up to more than the period: `req.opcode` to `req.ready` (-1,074.8 ps, 7 cells), since a WbMtoI is taken on the writeback tokens and every other request on a free request entry, and `probe.probe_valid` to `probe.probe_ready` and `req.ready` (-1,055.6 ps, 4 cells), since the request yields to a probe. Either each ready is worked out from registers only, or the ready gets a split row in the port budget table on both sides, as in "Architecture", Unit boundaries. Neither has been done. The early lookup's valid reaches the directory request through 15 cells (`look.look_valid` to `rld.req_op`, -361.8 ps against the 55/20/25 split), and `rld.req_valid` misses by 218.6 ps. `cmp.state` misses its launched budget by 304.0 ps, because the offered state is read from the entries through 12 cells. `recall.rsp_valid` and `recall.rsp_tag` (-174.2 ps, 16 cells) and `probe.probe_hdr` (-81.6 ps) miss as captured inputs, and `rst_n` misses by 264.3 ps. Hold fails at 120 end points (-14.1 ps at the slow corner), none of them register to register.
 - The link agent's RSP order by age, the REQ credit it keeps until a Defer or error completion has left, and the DAT credit it holds back while six CompAcks are owed ("Architecture", Socket link agent) have had no independent review. At one RSP credit they bound a Defer or error Cmp to 62, a CompAck to 58 and a tracker's Cmp (WbMtoI, Evict, UcWr, IntMsg) to 55 credited edges from its hand-over. The tracker's own wait before the hand-over is not bounded by the link agent and has not been checked against the 9 edges left of the first-response bound, and the count assumes that Cmps enter the Cmp queue in age order, which a completion held for its Defer, for the CompAck table or for a refused write's last beat can break. In `sla_rsp_one_credit` a tracker's Cmp waited up to 62 credited edges from its offer to the link agent, waits in a full input queue included. A stream of refused writes can hold later requests, Defers included, in the map while RSP credit is short, and an uncached read's Defer does not hold its REQ credit. `make synth TOP=bnc_sla` has not been run with these changes. The age compare comes before the packer's slot ranking, on the path into the credit counters that missed by 25.5 ps before, and the completion arbiter now compares the ages of its five sources ahead of its grant.
 - The link agent's split of the home tracker stream into ordered requests and answers held only behind writebacks of their own line, and its dispatch lanes as they were then (reads apart from every other request), were read in an independent review that showed no defect ("Design review", N2), and no test was run for that review. The third lane, in which a write waits for its data, and the UcWr that the uncached unit takes before its data and holds in its entry ("Architecture", Socket link agent and Uncached and message path) have had no independent review. `sla_posted_behind_write` (an IntMsg behind a UcWr to the same node while six or more CompAcks hold back DAT credit), `sla_evict_behind_writeback` (the same with an Evict behind a WbMtoI) and `ucm_directed` test them at unit level. The four-node uncached tests (`top_uc_*`, `top_ucs_*`) and `make synth TOP=bnc_sla` and `TOP=bnc_ucm` have not been run with the change.
-- `sla_rsp_one_credit` fails: an Evict's Cmp waited 66 edges with RSP credit from the tracker's offer to the socket, 22 of them before the hand-over while the RRT's Cmp input queue was full. With `SEED` 2 a refused read's error line came after 67 edges with DAT credit, because Defers of uncached reads, which do not hold their REQ credit, filled the first-response queue and held the map. Requests that the third dispatch lane no longer holds behind a write reach the trackers sooner, so more Cmps and Defers wait for the one RSP credit at once. The test checks neither the Cmp-only first responses (WbMtoI, Evict, UcWr, IntMsg) from their requests nor a tracker's wait before its offer. Counted from the request, in the same traffic, 17 of them took more than 64 edges with RSP credit before the third lane (110 at most) and 13 with it (86 at most), and with `SEED` 8, 10 before (78 at most) and 29 with it (118 at most). The longest waits were Cmps queued in the RRT's stand-in behind completions with data, and Cmps waiting for room in the link agent's Cmp input queues.
+- `sla_rsp_one_credit` fails: an Evict's Cmp waited 66 edges with RSP credit from the tracker's offer to the socket, 22 of them before the hand-over while the RRT's Cmp input queue was full. With the link agent's dispatch and token counts taken a cycle late and the RRT's two request readies, the seed-1 run fails earlier, on a refused Upgrade whose error line came after 80 edges with credit (cycle 1218). That run was not traced. With `SEED` 2 a refused read's error line came after 67 edges with DAT credit, because Defers of uncached reads, which do not hold their REQ credit, filled the first-response queue and held the map. Requests that the third dispatch lane no longer holds behind a write reach the trackers sooner, so more Cmps and Defers wait for the one RSP credit at once. The test checks neither the Cmp-only first responses (WbMtoI, Evict, UcWr, IntMsg) from their requests nor a tracker's wait before its offer. Counted from the request, in the same traffic, 17 of them took more than 64 edges with RSP credit before the third lane (110 at most) and 13 with it (86 at most), and with `SEED` 8, 10 before (78 at most) and 29 with it (118 at most). The longest waits were Cmps queued in the RRT's stand-in behind completions with data, and Cmps waiting for room in the link agent's Cmp input queues.
 - A full CompAck table held the RRT's completion port, so the Cmps of WbMtoI and Evict waited behind the read completions in the link agent's input queue ("Design review", case F5). With each tracker's Cmps in an input queue of their own, `top_one_high_wb_behind_full_cat` (each CompAck sent 50 cycles after its completion, 128 reads open) meets `SL_FIRST_RSP_BOUND` with the WbMtoI's Cmp 33 cycles after it was queued. The RRT's own completion pick is described below.
 - While a read is offered to the RRT and not yet taken, the link agent can put a WbMtoI or Evict from another dispatch lane in its place. An independent review found that the RRT keeps nothing of a request it has not accepted, and that "Interface" keeps a socket from sending a WbMtoI or Evict of a line whose read is outstanding, so the reorder across the lanes is safe ("Design review", cases F7 and F8). No test was run for it, and the controller does not check the socket's rule at its port.
 - `bnc_sla` at `bca8599` misses 1667 ps by 55.0 ps with 45 failing end points, 34 of them register to register (`make synth TOP=bnc_sla`, with the port budget table, 21,877 µm²). The worst is `uc_sock.req_valid` to `uc_sock.req_ready` through the uncached and home request choice (-55.0 ps). The answer intake compares an arriving snoop answer's line with a home writeback taken in the same cycle, from `ht_sock.req_addr` and `sock_snp.rsp_addr` into the answer slots' wait bits (-24.5 ps), and the sixth packer candidate deepens the path from the error-line queue head through the CompAck table probe and the slot ranking into the credit counters (-25.5 ps). The CompAck table's use-once bits miss by 1.7 ps. The link agent had not been synthesized with the port budget table before this change, so which of these paths failed before is not known; by reading, the `uc_sock` path was longer before, because the request ready then passed the old stream choice. Registering the snoop answer before its compare would remove the intake paths.
