@@ -185,19 +185,17 @@ module bnc_rrt_res
 
   // Choose the searched line by the valids alone. The accepts wait on the
   // bubble and free-entry checks, which would otherwise delay every compare.
+  // The probe and request lines arrive late, so they pass one multiplexer
+  // and the victim and held lines are chosen apart from them.
   line_addr_t search_line;
+  line_addr_t held_line;
+  line_addr_t port_line;
+  logic       held_search;
 
-  always_comb begin
-    if (victim_valid) begin
-      search_line = victim_data[VictimW-1:NODE_W+1];
-    end else if (probe.probe_valid) begin
-      search_line = line_of(probe.probe_hdr.addr);
-    end else if (hold_q) begin
-      search_line = hold_item_q.line;
-    end else begin
-      search_line = line_of(req.addr);
-    end
-  end
+  assign held_line = victim_valid ? victim_data[VictimW-1:NODE_W+1] : hold_item_q.line;
+  assign port_line = probe.probe_valid ? line_of(probe.probe_hdr.addr) : line_of(req.addr);
+  assign held_search = victim_valid || (hold_q && !probe.probe_valid);
+  assign search_line = held_search ? held_line : port_line;
 
   bnc_rrt_cam #(
       .ENTRIES(Entries)
