@@ -215,7 +215,10 @@ module bnc_sla_req
   sl_tag_t [2:0] leave_tag;
   logic [2:0] leave_open;
   logic push_left;
-  logic [2:0] credit_due;
+  logic [SLA_FIRST_DEPTH-1:0] open_due;
+  logic [2:0] lane_due;
+  logic [SLA_FIRST_DEPTH-1:0] open_due_q;
+  logic [2:0] lane_due_q;
 
   assign open_push = first_push || line_push;
 
@@ -231,7 +234,8 @@ module bnc_sla_req
   always_comb begin
     cmp_held = '0;
     leave_open = '0;
-    credit_due = '0;
+    open_due = '0;
+    lane_due = '0;
     for (int entry = 0; entry < SLA_FIRST_DEPTH; entry++) begin
       open_sent[entry] = open_valid_q[entry]
           && ((first_pop && open_tag_q[entry] == first_data.tag)
@@ -250,8 +254,7 @@ module bnc_sla_req
 
       // Return the credit of a request whose first response leaves after it
       // has left dispatch
-      credit_due = credit_due
-          + 3'(open_sent[entry] && (open_left_q[entry] || open_leaving[entry]));
+      open_due[entry] = open_sent[entry] && (open_left_q[entry] || open_leaving[entry]);
     end
 
     // A request may leave dispatch in the cycle its first response is queued
@@ -261,7 +264,7 @@ module bnc_sla_req
         push_left = 1'b1;
         leave_open[lane] = 1'b1;
       end
-      credit_due = credit_due + 3'(leave_valid[lane] && !leave_open[lane]);
+      lane_due[lane] = leave_valid[lane] && !leave_open[lane];
     end
   end
 
@@ -532,7 +535,25 @@ module bnc_sla_req
   assign leave_tag[LaneOther] = other_head.req.tag;
   assign leave_valid[LaneWrite] = take[LaneWrite] && !(ucm_take && ucm_pick_data);
   assign leave_tag[LaneWrite] = write_head.req.tag;
-  assign req_done = credit_due;
+
+  // Count the credits due a cycle late from registered flags, so that the
+  // dispatch take and the first-response pops end in flops
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_due_q <= '0;
+      lane_due_q <= '0;
+    end else begin
+      open_due_q <= open_due;
+      lane_due_q <= lane_due;
+    end
+  end
+
+  always_comb begin
+    req_done = 3'($countones(lane_due_q));
+    for (int entry = 0; entry < SLA_FIRST_DEPTH; entry++) begin
+      req_done = req_done + 3'(open_due_q[entry]);
+    end
+  end
 
   // Count the writeback token takers that leave dispatch, to the RRT or refused
   assign token_done = 2'(take[LaneOther] && sl_takes_wb_token(other_head.req.opcode))

@@ -478,20 +478,17 @@ module bnc_sla_rx
     end
   end
 
-  // Count the requests and token takers that left dispatch a cycle late.
-  // They leave on the trackers' readies, and the credit and token sums
-  // behind them would otherwise end a path that starts in the tracker.
-  logic [2:0] req_done_q;
+  // Count the token takers that left dispatch a cycle late. They leave on
+  // the RRT's readies, and the token sums behind them would otherwise end a
+  // path that starts in the RRT. Dispatch registers its REQ credits itself.
   logic [1:0] token_done_q;
   logic token_handed_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      req_done_q     <= '0;
       token_done_q   <= '0;
       token_handed_q <= 1'b0;
     end else begin
-      req_done_q     <= req_done;
       token_done_q   <= token_done;
       token_handed_q <= token_handed;
     end
@@ -502,7 +499,7 @@ module bnc_sla_rx
   logic [OweW-1:0] req_cap;
   logic [OweW-1:0] owe_req_next;
 
-  assign owe_req_next = owe_req_q + OweW'(req_done_q) - return_req;
+  assign owe_req_next = owe_req_q + OweW'(req_done) - return_req;
 
   bnc_sla_token #(
       .CountW(OweW)

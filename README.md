@@ -143,7 +143,7 @@ node.
 | Protocol model, messages, 3 nodes, 2 lines | no error | no error, 2,239,844 states in 209 s at `29282ed` (8 cores at a load of 12 to 23) | `make model` |
 | Home pipeline model (one-pass sequencing, cut down) | no error | no error, 273,891 states, 121,102 states in the snoop run and 36,797 states in the liveness run, run on the sequencing as built | `make model` |
 | Unit and top-level tests | all pass | 200 of 200 pass at `cdfeb81` in `.ci/run` on a clean clone with an empty HOME (`top_throughput`, in `make test-long`, stays listed in `dv/known_fail.txt`) | `make test` |
-| Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap` (57.7 ps at `9c860b4`, with the bound compares registered apart), `bnc_ise` (79.1 ps at `9c860b4`, with registered free flags behind the intake readies), `bnc_csr` (55.3 ps at `766b178` with the port budget table), `bnc_lbp` (151.9 ps at `55aa1b7`, 26.9 ps at `db1f388` with the registered pool handshake and the port budget table, and 135.5 ps at `693a1ad` with the launched allocation grant and the reset row), `bnc_fpl`, `bnc_sla` (59.8 ps at `6bf2f51`), `bnc_rld` (328.8 ps at `d3ae3ab`, with its bank ports) and `bnc_exd` (453.2 ps at `fa301b8`, one-pass sequencing), each with 30 % port budgets; missed by `bnc_sla` (-55.0 ps at `bca8599` with the port budget table, -25.5 ps register to register), `bnc_ht` (-39.8 ps at `909532f` with 30 % port budgets, and -820.0 ps at `a42efc1` and -428.5 ps at `9fee868` with a row of the port budget table for every port, none register to register in any), `bnc_rld` (-122.0 ps at `25f1906` and -153.2 ps at `2e86a1c`, which keeps its two clients' operations of a line in acceptance order, and -176.3 ps at `b00dd88`, where an ISE operation waits for the RRT's answers to leave the reorder slots, the worst path in both being `rst_n` to `ise.req_ready`, -60.7 ps with 267 failing end points at `d8227fa` from `rrt.req_line` into the order masks and the bank port queues, and -39.3 ps with 41 at `9c860b4`, where every RRT port and every reset path meets it and only the ISE port fails, all at its ports with the port budget table), `bnc_rrt` (-410.6 ps at its output ports at `0a5e9c7`, and -1,144.6 ps at its ports at `db1f388` with the port budget table, -2.8 ps register to register) `bnc_rrt` again (-1,074.8 ps at its ports at `61c541c`, 190 register-to-register end points failing, worst -67.6 ps) and `bnc_top` (-205.5 ps at `693a1ad`, 1,311 failing end points, all register to register, against -263.1 ps and 2,951 at `61c541c`); see "Results" and the known issues for the runs with the port budget table | `make synth TOP=<unit>` |
+| Worst setup slack at 1667 ps, ASAP7 slow corner | >= 0 | met by `bnc_amap` (57.7 ps at `9c860b4`, with the bound compares registered apart), `bnc_ise` (79.1 ps at `9c860b4`, with registered free flags behind the intake readies), `bnc_csr` (55.3 ps at `766b178` with the port budget table), `bnc_lbp` (151.9 ps at `55aa1b7`, 26.9 ps at `db1f388` with the registered pool handshake and the port budget table, and 135.5 ps at `693a1ad` with the launched allocation grant and the reset row), `bnc_fpl`, `bnc_sla` (59.8 ps at `6bf2f51`), `bnc_rld` (328.8 ps at `d3ae3ab`, with its bank ports) and `bnc_exd` (453.2 ps at `fa301b8`, one-pass sequencing), each with 30 % port budgets; missed by `bnc_sla` (-55.0 ps at `bca8599` with the port budget table, -25.5 ps register to register), `bnc_ht` (-39.8 ps at `909532f` with 30 % port budgets, and -820.0 ps at `a42efc1` and -428.5 ps at `9fee868` with a row of the port budget table for every port, none register to register in any), `bnc_rld` (-122.0 ps at `25f1906` and -153.2 ps at `2e86a1c`, which keeps its two clients' operations of a line in acceptance order, and -176.3 ps at `b00dd88`, where an ISE operation waits for the RRT's answers to leave the reorder slots, the worst path in both being `rst_n` to `ise.req_ready`, -60.7 ps with 267 failing end points at `d8227fa` from `rrt.req_line` into the order masks and the bank port queues, and -39.3 ps with 41 at `9c860b4`, where every RRT port and every reset path meets it and only the ISE port fails, all at its ports with the port budget table), `bnc_rrt` (-410.6 ps at its output ports at `0a5e9c7`, and -1,144.6 ps at its ports at `db1f388` with the port budget table, -2.8 ps register to register) `bnc_rrt` again (-1,074.8 ps at its ports at `61c541c`, 190 register-to-register end points failing, worst -67.6 ps, and -1,100.1 ps at its probe and lookup ports at `082caff` with registered request readies, none register to register) and `bnc_top` (-205.5 ps at `693a1ad`, 1,311 failing end points, all register to register, against -263.1 ps and 2,951 at `61c541c`); see "Results" and the known issues for the runs with the port budget table | `make synth TOP=<unit>` |
 | Worst hold slack at 1667 ps, ASAP7 slow and fast corners, without layout | >= 0 | met by `bnc_amap` (17.6 ps) and `bnc_lbp` (8.2 ps), missed by `bnc_csr` (-14.1 ps, 648 end points, every one an input port captured in a flop with no cell between), on the RTL of `9e08879`; see "Results", Hold and the fast corner | `make synth TOP=<unit>` |
 | Whole block at the default parameters, without layout | | 173,932 µm² of standard cells and 188 RAM macros at `693a1ad` | `make synth TOP=bnc_top` |
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
@@ -172,12 +172,14 @@ node.
 - The RRT reaches the remote-line directory through one port per bank, and every directory port keeps its own mark bit in each way, although only the bit of the way's own bank is ever set. An RLD entry is therefore `DIR_BANKS` - 1 bits wider than needed (47 instead of 44 bits at the default parameters, about 7 % more RLD RAM). The bank ports, the reorder buffer and the order that `bnc_rld` keeps between its two clients ("Architecture", Remote-line directory port) have not had a design review of their own. That order holds an access of one client while an older access of the other client to its set is unanswered (an RRT access until its answer has left the reorder slots for the RRT), and an access that meets an open access of the other client in its bank takes a cycle more. How often that happens at the top level was not measured.
 - The home tracker's one-pass sequencing and its registered picks were built apart and joined afterwards. The joined tracker passes the thirteen `ht_*` unit tests, `top_latency`, `top_one_home_throughput`, `top_one_refused_victim` (review case H4) and the one-controller eviction tests in `make test`. `top_one_mid_random` failed its stimulus check after the join (no PutM reached the home on seed 1) with no data or protocol check failing. Its node models had sent 7 PutM in that run, none to the controller's home, and a node model seldom still owns a line when it draws an eviction for it, so the count depended on timing. The test now writes and evicts hot lines of the home from node models until two PutM have reached it, and passes with `SEED` 1 to 3 and with the stimulus seeds `+seed=1` to `+seed=3` (2 to 8 PutM at the home). `SEED` alone changes only Verilator's random initial state, and the three `SEED` runs gave the same traffic. The same change applies to `top_one_low_random`, and `top_one_high_random`, which pass with it (seed 1, 10 and 7 PutM at the home). No RTL changed with it. The sharer addition of a lookup is worked out in the bank's `CMP` stage beside the tag compare instead of in an `ENC` stage of its own (review case H8); `bnc_exd` passes synthesis at the default parameters with it, and the 512-set build was not synthesized with the change. The resolve writes the chain through its tail and active match vectors, which equals the earlier searched indices only while a resolve finds at most one tail and one active entry, as the checkers assert. The one-controller bench's drain does not wait for the home's own evictions, so `test_evict` waits for a quiet fabric before it counts a set.
 - `bnc_ht` misses 1667 ps by 39.8 ps with 54 failing end points, none of them register to register (worst register-to-register slack 165.3 ps), at `909532f` (`make synth TOP=bnc_ht`), where it missed by 405.9 ps with 1,064 failing register-to-register end points before. The socket snoop is held in an intake register before the line CAM or a pick sees it, the resolve takes two stages so that no stage both searches the entries and writes a chain field, and each entry keeps the lowest node of its Inv mask for the forward packet. All 54 failures are bits of the forward output port read through the held forward pick. The forward port is now driven from an output register, and that version has not been synthesized, so whether `bnc_ht` meets 1667 ps is not known. The tracker takes at most one socket snoop every other cycle, and a directory victim costs one idle line CAM cycle. A snoop in the link agent's input flop still holds back a socket write already picked, a few gates before `sock.req_valid`, which is the one same-cycle signal from another unit into a home tracker output. With a row of the port budget table for each of its ports, `bnc_ht` misses by 820.0 ps at `a42efc1` (7,640 failing end points, all at ports). A first version of the port changes missed by 790.2 ps, still failing at the pool ports, `sock.req_valid`, `sock_snp.rsp_valid` and the fabric request's paths into the CAM and free-entry searches ("Results", Home tracker ports). At `9fee868` it misses by 428.5 ps with 179 failing end points, all at four ports: `sock.req_valid` (-428.5 ps) and `sock_snp.rsp_valid` (-147.3 ps), read out of the held choices through 13 and 8 cells against a launched output's 333 ps, the pool's allocation valid (-113.1 ps) and the fabric request into the tracker's registers (-59.0 ps). The worst register-to-register slack is 51.1 ps, and the area 30,761 µm².
-- `bnc_rrt` misses 1667 ps by 1,074.8 ps at `61c541c` with 1,269 failing end points, 190 of them register to register (worst -67.6 ps, from the entries' kind flags through the bubble pick of `bnc_rrt_dirq` into its pick register, and -63.5 ps from the PutM stock into the send packet register) (`make synth TOP=bnc_rrt`, with the port budget table). The two worst ports are paths from a captured input straight to a ready that the table gives as launched, which no logic can meet, because 70 % and 80 % add up to more than the period: `req.opcode` to `req.ready` (-1,074.8 ps, 7 cells), since a WbMtoI is taken on the writeback tokens and every other request on a free request entry, and `probe.probe_valid` to `probe.probe_ready` and `req.ready` (-1,055.6 ps, 4 cells), since the request yields to a probe. Either each ready is worked out from registers only, or the ready gets a split row in the port budget table on both sides, as in "Architecture", Unit boundaries. Neither has been done. The early lookup's valid reaches the directory request through 15 cells (`look.look_valid` to `rld.req_op`, -361.8 ps against the 55/20/25 split), and `rld.req_valid` misses by 218.6 ps. `cmp.state` misses its launched budget by 304.0 ps, because the offered state is read from the entries through 12 cells. `recall.rsp_valid` and `recall.rsp_tag` (-174.2 ps, 16 cells) and `probe.probe_hdr` (-81.6 ps) miss as captured inputs, and `rst_n` misses by 264.3 ps. Hold fails at 120 end points (-14.1 ps at the slow corner), none of them register to register.
+- `bnc_rrt` misses 1667 ps by 1,074.8 ps at `61c541c` with 1,269 failing end points, 190 of them register to register (worst -67.6 ps, from the entries' kind flags through the bubble pick of `bnc_rrt_dirq` into its pick register, and -63.5 ps from the PutM stock into the send packet register) (`make synth TOP=bnc_rrt`, with the port budget table). The two worst ports are paths from a captured input straight to a ready that the table gives as launched, which no logic can meet, because 70 % and 80 % add up to more than the period: `req.opcode` to `req.ready` (-1,074.8 ps, 7 cells), since a WbMtoI is taken on the writeback tokens and every other request on a free request entry, and `probe.probe_valid` to `probe.probe_ready` and `req.ready` (-1,055.6 ps, 4 cells), since the request yields to a probe. Either each ready is worked out from registers only, or the ready gets a split row in the port budget table on both sides, as in "Architecture", Unit boundaries. The request readies are now worked out from registers (next item), and the probe ready is not. The early lookup's valid reaches the directory request through 15 cells (`look.look_valid` to `rld.req_op`, -361.8 ps against the 55/20/25 split), and `rld.req_valid` misses by 218.6 ps. `cmp.state` misses its launched budget by 304.0 ps, because the offered state is read from the entries through 12 cells. `recall.rsp_valid` and `recall.rsp_tag` (-174.2 ps, 16 cells) and `probe.probe_hdr` (-81.6 ps) miss as captured inputs, and `rst_n` misses by 264.3 ps. Hold fails at 120 end points (-14.1 ps at the slow corner), none of them register to register.
 - The link agent's RSP order by age, the REQ credit it keeps until a Defer or error completion has left, and the DAT credit it holds back while six CompAcks are owed ("Architecture", Socket link agent) have had no independent review. At one RSP credit they bound a Defer or error Cmp to 62, a CompAck to 58 and a tracker's Cmp (WbMtoI, Evict, UcWr, IntMsg) to 55 credited edges from its hand-over. The tracker's own wait before the hand-over is not bounded by the link agent and has not been checked against the 9 edges left of the first-response bound, and the count assumes that Cmps enter the Cmp queue in age order, which a completion held for its Defer, for the CompAck table or for a refused write's last beat can break. In `sla_rsp_one_credit` a tracker's Cmp waited up to 62 credited edges from its offer to the link agent, waits in a full input queue included. A stream of refused writes can hold later requests, Defers included, in the map while RSP credit is short, and an uncached read's Defer does not hold its REQ credit. `make synth TOP=bnc_sla` has not been run with these changes. The age compare comes before the packer's slot ranking, on the path into the credit counters that missed by 25.5 ps before, and the completion arbiter now compares the ages of its five sources ahead of its grant.
 - The link agent's split of the home tracker stream into ordered requests and answers held only behind writebacks of their own line, and its dispatch lanes as they were then (reads apart from every other request), were read in an independent review that showed no defect ("Design review", N2), and no test was run for that review. The third lane, in which a write waits for its data, and the UcWr that the uncached unit takes before its data and holds in its entry ("Architecture", Socket link agent and Uncached and message path) have had no independent review. `sla_posted_behind_write` (an IntMsg behind a UcWr to the same node while six or more CompAcks hold back DAT credit), `sla_evict_behind_writeback` (the same with an Evict behind a WbMtoI) and `ucm_directed` test them at unit level. The four-node uncached tests (`top_uc_*`, `top_ucs_*`) and `make synth TOP=bnc_sla` and `TOP=bnc_ucm` have not been run with the change.
-- `sla_rsp_one_credit` fails: an Evict's Cmp waited 66 edges with RSP credit from the tracker's offer to the socket, 22 of them before the hand-over while the RRT's Cmp input queue was full. With the link agent's dispatch and token counts taken a cycle late and the RRT's two request readies, the seed-1 run fails earlier, on a refused Upgrade whose error line came after 80 edges with credit (cycle 1218). That run was not traced. With `SEED` 2 a refused read's error line came after 67 edges with DAT credit, because Defers of uncached reads, which do not hold their REQ credit, filled the first-response queue and held the map. Requests that the third dispatch lane no longer holds behind a write reach the trackers sooner, so more Cmps and Defers wait for the one RSP credit at once. The test checks neither the Cmp-only first responses (WbMtoI, Evict, UcWr, IntMsg) from their requests nor a tracker's wait before its offer. Counted from the request, in the same traffic, 17 of them took more than 64 edges with RSP credit before the third lane (110 at most) and 13 with it (86 at most), and with `SEED` 8, 10 before (78 at most) and 29 with it (118 at most). The longest waits were Cmps queued in the RRT's stand-in behind completions with data, and Cmps waiting for room in the link agent's Cmp input queues.
+- `sla_rsp_one_credit` fails: an Evict's Cmp waited 66 edges with RSP credit from the tracker's offer to the socket, 22 of them before the hand-over while the RRT's Cmp input queue was full. With the link agent's dispatch and token counts taken a cycle late and the RRT's two request readies, the seed-1 run fails earlier, on a refused Upgrade whose error line came after 86 edges with credit (cycle 2372). That run was not traced. With `SEED` 2 a refused read's error line came after 67 edges with DAT credit, because Defers of uncached reads, which do not hold their REQ credit, filled the first-response queue and held the map. Requests that the third dispatch lane no longer holds behind a write reach the trackers sooner, so more Cmps and Defers wait for the one RSP credit at once. The test checks neither the Cmp-only first responses (WbMtoI, Evict, UcWr, IntMsg) from their requests nor a tracker's wait before its offer. Counted from the request, in the same traffic, 17 of them took more than 64 edges with RSP credit before the third lane (110 at most) and 13 with it (86 at most), and with `SEED` 8, 10 before (78 at most) and 29 with it (118 at most). The longest waits were Cmps queued in the RRT's stand-in behind completions with data, and Cmps waiting for room in the link agent's Cmp input queues.
 - A full CompAck table held the RRT's completion port, so the Cmps of WbMtoI and Evict waited behind the read completions in the link agent's input queue ("Design review", case F5). With each tracker's Cmps in an input queue of their own, `top_one_high_wb_behind_full_cat` (each CompAck sent 50 cycles after its completion, 128 reads open) meets `SL_FIRST_RSP_BOUND` with the WbMtoI's Cmp 33 cycles after it was queued. The RRT's own completion pick is described below.
 - While a read is offered to the RRT and not yet taken, the link agent can put a WbMtoI or Evict from another dispatch lane in its place. An independent review found that the RRT keeps nothing of a request it has not accepted, and that "Interface" keeps a socket from sending a WbMtoI or Evict of a line whose read is outstanding, so the reorder across the lanes is safe ("Design review", cases F7 and F8). No test was run for it, and the controller does not check the socket's rule at its port.
+- `bnc_rrt` misses 1667 ps by 1,100.1 ps at `082caff` with 1,930 failing end points, none of them register to register (worst register-to-register slack 13.8 ps, from the previous created index through the resolve into an entry's state) (`make synth TOP=bnc_rrt`, with the port budget table). The request readies now leave registers: `req.ready` through 4 cells (23.7 ps) and the token takers' `wb_token.spend_ready` through 2 (74.2 ps), and `req.opcode` (3.5 ps) and `req.valid` (92.9 ps) end in registers. The worst ports are those the change left alone: `probe.probe_valid` to `probe.probe_ready` (-1,100.1 ps, 5 cells) and the registers behind it (-682.1 ps from the recall token flag, 19 cells), `look.look_valid` into the entries' state (-642.2 ps, 32 cells) and the directory request (-437.6 ps), and `rld.req_ready` (-148.3 ps). `req.addr` missed by 111.0 ps (10 cells) once the held request's line joined the CAM's line choice, and that choice was then rebuilt so that the request and probe lines pass one multiplexer, which has not been synthesized. Hold fails at 120 end points (-14.1 ps), none register to register.
+- `bnc_sla` misses 1667 ps by 186.9 ps at `082caff` with 2,188 failing end points, 2,178 of them register to register (`make synth TOP=bnc_sla`, with the port budget table). The RRT's readies are met as launched inputs (`rrt_req.ready` 514.1 ps, 20 cells, and `rrt_token.spend_ready` 486.8 ps, 21 cells), so no path from them fails. The worst path runs from the map result through the dispatch take and the first-response table's tag compares into the REQ credit sum (`amap.result_uncached` to `u_rx.req_done_q`, -186.9 ps, 37 cells). The error-line queue's head reaches the packer's owed count (-173.7 ps, 40 cells), and the RRT Cmp queue's head reaches the CompAck table's use-once flags (-172.8 ps, 39 cells). The credit sum is now taken from registered flags a cycle later, which has not been synthesized.
 - `bnc_sla` at `bca8599` misses 1667 ps by 55.0 ps with 45 failing end points, 34 of them register to register (`make synth TOP=bnc_sla`, with the port budget table, 21,877 µm²). The worst is `uc_sock.req_valid` to `uc_sock.req_ready` through the uncached and home request choice (-55.0 ps). The answer intake compares an arriving snoop answer's line with a home writeback taken in the same cycle, from `ht_sock.req_addr` and `sock_snp.rsp_addr` into the answer slots' wait bits (-24.5 ps), and the sixth packer candidate deepens the path from the error-line queue head through the CompAck table probe and the slot ranking into the credit counters (-25.5 ps). The CompAck table's use-once bits miss by 1.7 ps. The link agent had not been synthesized with the port budget table before this change, so which of these paths failed before is not known; by reading, the `uc_sock` path was longer before, because the request ready then passed the old stream choice. Registering the snoop answer before its compare would remove the intake paths.
 - The RRT hands writeback Cmps over oldest first, ahead of read completions, with a read completion taking a turn after four in a row, and leaves two of its 16 completion slots to them. A writeback Cmp is passed over by at most 19 other completions (`bnc_rrt_chk`), and `rrt_wb_cmp_first` measures its hand-over 4 cycles after the tracker took the WbMtoI while 14 read completions with data held their slots. Each hand-over also waits for the link agent's ready and a free slot, and two slots can be held by writeback Cmps that wait for RSP credit, so the RRT alone does not keep its wait within the 9 edges that the link agent's 55 leave of `SL_FIRST_RSP_BOUND` when 15 writebacks arrive together. `rrt_wb_cmp_first` asks for the hand-over within 9 cycles while read completions with data hold the slots, and its first case (a WbMtoI whose check is held past `SL_FIRST_RSP_BOUND`) completes the WbMtoI 15 cycles after it was queued, where the RTL before the change took 219.
 - `rrt_cmp_hold_a` allows an offered RRT completion to change only its state from S to I. `sla_use_once_offer` shows the allowed change passing; no run shows the assertion firing on another change of an offered completion.
