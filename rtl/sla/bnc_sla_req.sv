@@ -51,6 +51,8 @@ module bnc_sla_req
 
     bnc_amap_if.client amap,
     bnc_sreq_if.src rrt_req,
+    input logic rrt_spend_ready,
+    output logic rrt_take,
     bnc_rrt_look_if.agent rrt_look,
     bnc_sreq_if.src ucm_req,
     bnc_err_if.source err
@@ -213,7 +215,10 @@ module bnc_sla_req
   sl_tag_t [2:0] leave_tag;
   logic [2:0] leave_open;
   logic push_left;
-  logic [2:0] credit_due;
+  logic [SLA_FIRST_DEPTH-1:0] open_due;
+  logic [2:0] lane_due;
+  logic [SLA_FIRST_DEPTH-1:0] open_due_q;
+  logic [2:0] lane_due_q;
 
   assign open_push = first_push || line_push;
 
@@ -229,7 +234,8 @@ module bnc_sla_req
   always_comb begin
     cmp_held = '0;
     leave_open = '0;
-    credit_due = '0;
+    open_due = '0;
+    lane_due = '0;
     for (int entry = 0; entry < SLA_FIRST_DEPTH; entry++) begin
       open_sent[entry] = open_valid_q[entry]
           && ((first_pop && open_tag_q[entry] == first_data.tag)
@@ -248,8 +254,7 @@ module bnc_sla_req
 
       // Return the credit of a request whose first response leaves after it
       // has left dispatch
-      credit_due = credit_due
-          + 3'(open_sent[entry] && (open_left_q[entry] || open_leaving[entry]));
+      open_due[entry] = open_sent[entry] && (open_left_q[entry] || open_leaving[entry]);
     end
 
     // A request may leave dispatch in the cycle its first response is queued
@@ -259,7 +264,7 @@ module bnc_sla_req
         push_left = 1'b1;
         leave_open[lane] = 1'b1;
       end
-      credit_due = credit_due + 3'(leave_valid[lane] && !leave_open[lane]);
+      lane_due[lane] = leave_valid[lane] && !leave_open[lane];
     end
   end
 
@@ -322,7 +327,6 @@ module bnc_sla_req
   logic other_to_rrt;
   logic rrt_from_other;
   logic rrt_from_write;
-  logic rrt_take;
   logic rrt_other_held_q;
   logic ucm_data_offer;
   logic ucm_op_offer;
@@ -395,7 +399,10 @@ module bnc_sla_req
   assign rrt_req.info = rrt_head.req.info;
   assign rrt_req.has_data = rrt_from_write;
   assign rrt_req.buffer = rrt_from_write ? wbuf_data.id : '0;
-  assign rrt_take = rrt_req.valid && rrt_req.ready;
+
+  // Take the ready of the offered request's class
+  assign rrt_take = rrt_req.valid
+      && (sl_takes_wb_token(rrt_req.opcode) ? rrt_spend_ready : rrt_req.ready);
 
   // Offer the uncached unit either an operation, without data, or the buffer
   // of a UcWr that it already holds. The buffer goes first, and an offer
@@ -422,7 +429,7 @@ module bnc_sla_req
       ucm_op_held_q    <= 1'b0;
       uc_data_owed_q   <= '0;
     end else begin
-      rrt_other_held_q <= rrt_from_other && !rrt_req.ready;
+      rrt_other_held_q <= rrt_from_other && !rrt_take;
       ucm_op_held_q    <= ucm_pick_op && !ucm_req.ready;
       if (ucm_take && ucm_pick_op && other_head.write) begin
         uc_data_owed_q <= uc_data_owed_q + 1'b1;
@@ -528,7 +535,25 @@ module bnc_sla_req
   assign leave_tag[LaneOther] = other_head.req.tag;
   assign leave_valid[LaneWrite] = take[LaneWrite] && !(ucm_take && ucm_pick_data);
   assign leave_tag[LaneWrite] = write_head.req.tag;
-  assign req_done = credit_due;
+
+  // Count the credits due a cycle late from registered flags, so that the
+  // dispatch take and the first-response pops end in flops
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_due_q <= '0;
+      lane_due_q <= '0;
+    end else begin
+      open_due_q <= open_due;
+      lane_due_q <= lane_due;
+    end
+  end
+
+  always_comb begin
+    req_done = 3'($countones(lane_due_q));
+    for (int entry = 0; entry < SLA_FIRST_DEPTH; entry++) begin
+      req_done = req_done + 3'(open_due_q[entry]);
+    end
+  end
 
   // Count the writeback token takers that leave dispatch, to the RRT or refused
   assign token_done = 2'(take[LaneOther] && sl_takes_wb_token(other_head.req.opcode))

@@ -478,6 +478,22 @@ module bnc_sla_rx
     end
   end
 
+  // Count the token takers that left dispatch a cycle late. They leave on
+  // the RRT's readies, and the token sums behind them would otherwise end a
+  // path that starts in the RRT. Dispatch registers its REQ credits itself.
+  logic [1:0] token_done_q;
+  logic token_handed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      token_done_q   <= '0;
+      token_handed_q <= 1'b0;
+    end else begin
+      token_done_q   <= token_done;
+      token_handed_q <= token_handed;
+    end
+  end
+
   // Reserve writeback tokens for REQ credit
   logic [OweW-1:0] token_limit;
   logic [OweW-1:0] req_cap;
@@ -493,8 +509,8 @@ module bnc_sla_rx
       .running      (running),
       .slot_req     (slot_req),
       .slot_token   (slot_token),
-      .token_done   (token_done),
-      .token_handed (token_handed),
+      .token_done   (token_done_q),
+      .token_handed (token_handed_q),
       .req_owed     (owe_req_q),
       .req_owed_next(owe_req_next),
       .req_returned (return_req),
