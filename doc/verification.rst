@@ -53,7 +53,9 @@ Environment
    * - Fabric-side node model
      - A behavioral protocol agent that stands for further nodes up to
        ``NUM_NODES``, so a line can have more than four sharers and pair
-       vectors are reached.
+       vectors are reached. As an uncached target it performs UcRd, UcWr
+       and IntMsg in arrival order on 8-byte device registers and answers
+       UcData or UcAck.
    * - Reference model
      - Checks every load, ownership, completion and the completion bound, as
        listed in "Reference model checks".
@@ -1513,6 +1515,27 @@ socket snoop completed within ``REQ_COMPLETION_BOUND``.
    * - ``top_one_low_rsp_credit_2``, ``top_one_high_rsp_credit_1``, ``_2``
      - The socket offers one or two RSP credits and returns each 0 to 20
        cycles after use, under random traffic over lines of every home.
+   * - ``top_one_low_dat_credit_2`` and the ``high`` form
+     - The socket offers two DAT credits and 16 of every other kind and
+       returns each credit 0 to 20 cycles after use. Random traffic with
+       every node of the build under the stressed models, a stream of 400
+       reads of new remote lines, socket cores that write back or evict
+       many of the remote lines they have just stored to or loaded, and
+       node models that write and evict often keep DAT busy while WbMtoI
+       and Evict wait for their Cmps. Each of three rounds restarts the
+       machine with new model seeds, and a round fails unless the socket
+       sent WbMtoI and Evict and the controller ran out of DAT credit.
+   * - ``top_one_low_rsp_credit_1_uc`` and the ``high`` form
+     - The socket offers one RSP credit and 16 of every other kind and
+       returns each credit 0 to 20 cycles after use. Three node models
+       read and write the controller's lines, so CompAcks owed to the
+       socket pile up, while the socket's cores use lines of every home and
+       the socket sends UcWr and IntMsg to the node models, 0 to 8 cycles
+       apart (``+uc_gap=``), for as long as its cores have operations left.
+       A UcRd of one written register per target ends each of three
+       rounds, and a round fails unless UcWr and IntMsg were sent and six
+       CompAcks were owed at once. ``+link_trace=N`` prints the socket's
+       queues and credits every N cycles.
    * - ``top_one_low_merged_read_inv``
      - The socket reads one remote line 4 to 16 times at once, and node 3
        writes the line 0 to 18 cycles after the first merged completion has

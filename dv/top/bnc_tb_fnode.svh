@@ -232,6 +232,14 @@ class tb_fnode extends tb_fagent;
   tb_pkt held[$];
   longint unsigned held_due[$];
   longint unsigned write_count;
+  // Uncached target: device registers and the operations not yet performed,
+  // each after uc_latency cycles at most
+  longint unsigned uc_regs[pa_t];
+  bit uc_reg_poison[pa_t];
+  tb_pkt uc_q[$];
+  longint unsigned uc_ready[$];
+  int uc_latency = 6;
+  longint unsigned uc_performed;
 
   // Statistics
   longint unsigned ops_done;
@@ -262,6 +270,10 @@ class tb_fnode extends tb_fagent;
     writebacks.delete();
     script.delete();
     held.delete();
+    uc_regs.delete();
+    uc_reg_poison.delete();
+    uc_q.delete();
+    uc_ready.delete();
     held_due.delete();
     error_ok.delete();
     dst_override.delete();
@@ -312,7 +324,7 @@ class tb_fnode extends tb_fagent;
 
   virtual function bit idle();
     return script.size() == 0 && requests.num() == 0 && writebacks.num() == 0 && held.size() == 0 &&
-        (!random_on || random_ops_left <= 0);
+        uc_q.size() == 0 && (!random_on || random_ops_left <= 0);
   endfunction
 
   function int free_txn(bit writeback);
@@ -452,6 +464,7 @@ class tb_fnode extends tb_fagent;
   function void step();
     bit blocked[line_addr_t];
     serve_held();
+    serve_uc();
     if (random_on && random_ops_left > 0 && script.size() < random_depth &&
         random_lines.size() != 0) begin
       int pick;
@@ -717,11 +730,70 @@ class tb_fnode extends tb_fagent;
     end
   endfunction
 
+  // Queue an uncached operation of the controller, whose order it keeps
+  function void take_uc(tb_pkt packet);
+    pa_t addr;
+    addr = packet.hdr.addr;
+    if (tb_uc_target(addr) != node || addr < TB_UC_BASE)
+      tb_fail($sformatf("node %0d model: %s, not one of this node's registers", node,
+                        packet.describe()));
+    if (packet.hdr.opcode != F_INT_MSG && addr[2:0] != 0)
+      tb_fail($sformatf("node %0d model: %s at an unaligned address", node, packet.describe()));
+    uc_q.push_back(packet);
+    uc_ready.push_back(tb_cycle + longint'(rng.range(1, uc_latency)));
+  endfunction
+
+  // Perform uncached operations in arrival order and answer UcData or UcAck
+  function void serve_uc();
+    while (uc_q.size() != 0 && uc_ready[0] <= tb_cycle) begin
+      tb_pkt packet;
+      fab_hdr_t hdr;
+      pa_t addr;
+      logic [7:0] info;
+      longint unsigned value;
+      longint unsigned data;
+      bit poison;
+      packet = uc_q.pop_front();
+      void'(uc_ready.pop_front());
+      addr = packet.hdr.addr;
+      info = packet.hdr.info[7:0];
+      value = uc_regs.exists(addr) ? uc_regs[addr] : tb_uc_init(addr);
+      poison = uc_reg_poison.exists(addr) ? uc_reg_poison[addr] : 1'b0;
+      hdr = make_hdr(F_UC_ACK, int'(packet.hdr.src), line_of(addr));
+      hdr.addr = addr;
+      hdr.req_node = packet.hdr.req_node;
+      hdr.req_txn = packet.hdr.req_txn;
+      uc_performed++;
+      case (packet.hdr.opcode)
+        F_UC_WR: begin
+          data = packet.beat[0][63:0];
+          model.uc_performed(node, SL_UC_WR, addr, info, data, packet.poison[0]);
+          uc_regs[addr] = tb_uc_merge(value, data, info);
+          uc_reg_poison[addr] = packet.poison[0];
+          send(hdr, 0, '0, 0);
+        end
+        F_UC_RD: begin
+          model.uc_performed(node, SL_UC_RD, addr, info, 0, 0);
+          hdr.opcode = F_UC_DATA;
+          send(hdr, 1, line_data_t'(value), poison);
+        end
+        default: begin
+          model.uc_performed(node, SL_INT_MSG, addr, info, 0, 0);
+          send(hdr, 0, '0, 0);
+        end
+      endcase
+    end
+  endfunction
+
   virtual function void handle(tb_pkt packet);
     tb_fline entry;
     if (int'(packet.hdr.dst) != node)
       tb_fail($sformatf("node %0d model received %s", node, packet.describe()));
     if (tb_verbose) tb_note($sformatf("node %0d model takes %s", node, packet.describe()));
+    if (packet.hdr.opcode inside {F_UC_RD, F_UC_WR, F_INT_MSG}) begin
+      take_uc(packet);
+      return;
+    end
     entry = get_line(line_of(packet.hdr.addr));
     case (packet.hdr.opcode)
       F_DATA_S, F_DATA_M, F_GRANT_M, F_INV_ACK, F_ERR_RSP: take_response(packet, entry);

@@ -94,6 +94,8 @@ module bnc_tb_one #(
   logic [ERR_CLASSES-1:0] allowed_errors = '0;
   longint firewall_of[TB_NODES] = '{default: -1};
   bit enable_written;
+  // Program the uncached ranges, one per target node
+  bit uc_ranges = 0;
   // Idle flits of each port to corrupt on their way to the switch
   int corrupt_idle_out[FAB_PORTS] = '{0, 0};
 
@@ -309,10 +311,28 @@ module bnc_tb_one #(
       apb_write(base + APB_ADDR_W'(AMAP_REG_FIREWALL),
                 firewall_of[r] >= 0 ? 32'(firewall_of[r]) : 32'((64'd1 << node_count) - 1));
     end
+    if (uc_ranges) program_uc_ranges();
     for (int d = 0; d < node_count; d++)
       apb_write(REG_ROUTE_BASE + APB_ADDR_W'(4 * d), 32'(int'(ROUTE_BOTH)));
     apb_write(REG_CTRL, 32'h1 << CTRL_ENABLE_BIT);
     enable_written = 1;
+  endtask
+
+  task automatic program_uc_ranges();
+    for (int d = 0; d < TB_NODES; d++) begin
+      logic [APB_ADDR_W-1:0] base;
+      pa_t first;
+      first = tb_uc_addr(d, 0, 0);
+      base  = REG_AMAP_BASE + APB_ADDR_W'((int'(TB_UC_FIRST_RANGE) + d) * AMAP_STRIDE);
+      apb_write(base + APB_ADDR_W'(AMAP_REG_BASE), 32'(first >> 20));
+      apb_write(base + APB_ADDR_W'(AMAP_REG_LIMIT),
+                32'((first >> 20) + (1 << (TB_HOME_SHIFT - 20)) - 1));
+      apb_write(base + APB_ADDR_W'(AMAP_REG_CFG),
+                32'((1 << AMAP_CFG_VALID_BIT) | (1 << AMAP_CFG_UNCACHED_BIT)));
+      apb_write(base + APB_ADDR_W'(AMAP_REG_NODES_LO), 32'(d));
+      apb_write(base + APB_ADDR_W'(AMAP_REG_NODES_HI), 32'h0);
+      apb_write(base + APB_ADDR_W'(AMAP_REG_FIREWALL), 32'((64'd1 << node_count) - 1));
+    end
   endtask
 
   task automatic bring_up();
@@ -457,6 +477,7 @@ module bnc_tb_one #(
   `include "bnc_tb_one_tests_link.svh"
   `include "bnc_tb_one_tests.svh"
   `include "bnc_tb_one_tests_cross.svh"
+  `include "bnc_tb_one_tests_credit.svh"
 
   // ---------------------------------------------------------------------
   // Test selection

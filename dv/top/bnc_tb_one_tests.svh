@@ -1503,6 +1503,7 @@ task automatic run_test(string name);
     default: begin
       bit found;
       run_link_case(name_case, found);
+      if (!found) run_credit_case(name_case, found);
       if (!found) tb_fail($sformatf("unknown case %s", name_case));
     end
   endcase

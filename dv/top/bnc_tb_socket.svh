@@ -74,6 +74,8 @@ class tb_sreq;
   line_addr_t line;
   tb_cop op;
   longint unsigned sent;
+  // Cycle in which the last beat of a WbMtoI or UcWr left
+  longint unsigned data_sent;
   int waited_rsp;
   int waited_dat;
   bit first_seen;
@@ -139,6 +141,13 @@ class tb_socket;
   int req_return_max = 0;
   longint unsigned req_due[$];
   longint unsigned req_late;
+  // The same for SNP and DAT credits
+  int snp_return_max = 0;
+  longint unsigned snp_due[$];
+  longint unsigned snp_late;
+  int dat_return_max = 0;
+  longint unsigned dat_due[$];
+  longint unsigned dat_late;
   int first_rsp_bound = SL_FIRST_RSP_BOUND;
   int completion_bound = REQ_COMPLETION_BOUND;
   // Cycles of wire between this model and the controller's ports, each way
@@ -327,6 +336,8 @@ class tb_socket;
     ctrl_txns.delete();
     rsp_due.delete();
     req_due.delete();
+    snp_due.delete();
+    dat_due.delete();
     held_deferred.delete();
     foreach (current[c]) begin
       current[c] = null;
@@ -1921,6 +1932,9 @@ class tb_socket;
       if (channel == int'(SL_CH_RSP) && rsp_return_max != 0) begin
         rsp_due.push_back(tb_cycle + longint'(rng.range(0, rsp_return_max)));
         rsp_late++;
+      end else if (channel == 3 && dat_return_max != 0) begin
+        dat_due.push_back(tb_cycle + longint'(rng.range(0, dat_return_max)));
+        dat_late++;
       end else begin
         to_return[channel]++;
       end
@@ -1948,6 +1962,9 @@ class tb_socket;
         if (channel == int'(SL_CH_REQ) && req_return_max != 0) begin
           req_due.push_back(tb_cycle + longint'(rng.range(0, req_return_max)));
           req_late++;
+        end else if (channel == int'(SL_CH_SNP) && snp_return_max != 0) begin
+          snp_due.push_back(tb_cycle + longint'(rng.range(0, snp_return_max)));
+          snp_late++;
         end else begin
           to_return[channel]++;
         end
@@ -2052,6 +2069,9 @@ class tb_socket;
           tx_open_index = pick;
         end
         tx_credit[3]--;
+        if (flit.dat.opcode == SL_DAT_WR && sreqs.exists(int'(flit.dat.tag)) &&
+            int'(flit.dat.beat) == (sreqs[int'(flit.dat.tag)].opcode == SL_UC_WR ? 0 : BEATS_PER_LINE - 1))
+          sreqs[int'(flit.dat.tag)].data_sent = tb_cycle;
         if (flit.dat.opcode == SL_DAT_SNP && flit.dat.beat == 0 &&
             ctrl_snoop_tag.exists(int'(flit.dat.tag)))
           answer_left_at[ctrl_snoop_tag[int'(flit.dat.tag)]] = tb_cycle;
@@ -2072,19 +2092,11 @@ class tb_socket;
     else if (link_up && snp_phase_permille != 0 && rng.below(1000) < snp_phase_permille)
       snp_phase_left = rng.range(snp_phase_min, snp_phase_max);
 
-    // Free the RSP and REQ credits that have come due
-    for (int i = 0; i < rsp_due.size(); i++) begin
-      if (rsp_due[i] > tb_cycle) continue;
-      to_return[SL_CH_RSP]++;
-      rsp_due.delete(i);
-      i--;
-    end
-    for (int i = 0; i < req_due.size(); i++) begin
-      if (req_due[i] > tb_cycle) continue;
-      to_return[SL_CH_REQ]++;
-      req_due.delete(i);
-      i--;
-    end
+    // Free the credits that have come due
+    release_due(rsp_due, int'(SL_CH_RSP));
+    release_due(req_due, int'(SL_CH_REQ));
+    release_due(snp_due, int'(SL_CH_SNP));
+    release_due(dat_due, 3);
 
     if (credits_offered) begin
       int give[4];
@@ -2107,6 +2119,15 @@ class tb_socket;
     for (int ch = 0; ch < 4; ch++) begin
       given_history[ch].push_back(credit_given[ch]);
       while (given_history[ch].size() > 2 * wire_delay + 2) void'(given_history[ch].pop_front());
+    end
+  endfunction
+
+  function void release_due(ref longint unsigned due[$], input int channel);
+    for (int i = 0; i < due.size(); i++) begin
+      if (due[i] > tb_cycle) continue;
+      to_return[channel]++;
+      due.delete(i);
+      i--;
     end
   endfunction
 
@@ -2169,10 +2190,15 @@ class tb_socket;
   endfunction
 
   // Response bounds, counted as "Interface", Response bounds, states: from
-  // the edge after the one that samples the request (or the completion's last
-  // beat) at the controller's port, to the edge that samples the response,
-  // leaving out each edge for which the controller held no credit of the
-  // channel of the response that it actually sends
+  // the edge after the one that samples the request at the controller's port
+  // (the last write beat of a WbMtoI or UcWr, the completion's last beat for
+  // a CompAck), to the edge that samples the response, leaving out each edge
+  // for which the controller held no credit of the channel of the response
+  // that it actually sends
+
+  function longint unsigned count_start(tb_sreq request);
+    return request.opcode inside {SL_WB_MTOI, SL_UC_WR} ? request.data_sent : request.sent;
+  endfunction
 
   function bit data_possible(sl_op_e opcode);
     return opcode inside {SL_RD_SHARED, SL_RD_OWN, SL_UPGRADE, SL_UC_RD};
@@ -2197,18 +2223,19 @@ class tb_socket;
     foreach (sreqs[tag]) begin
       tb_sreq request;
       request = sreqs[tag];
-      if (request.first_seen || tag >= TB_SSNP_TAG0 || !edge_counts(request.sent)) continue;
+      if (request.first_seen || tag >= TB_SSNP_TAG0 || !edge_counts(count_start(request))) continue;
       if (usable[SL_CH_RSP]) request.waited_rsp++;
       if (usable[3]) request.waited_dat++;
       if (request.waited_rsp > first_rsp_bound &&
           (!data_possible(request.opcode) || request.waited_dat > first_rsp_bound))
         tb_fail($sformatf(
-                "socket %0d %s tag %0d line %h: no first response within %0d cycles",
+                "socket %0d %s tag %0d line %h: no first response within %0d cycles, at cycle %0d",
                 node,
                 request.opcode.name(),
                 tag,
                 request.line,
-                first_rsp_bound
+                first_rsp_bound,
+                tb_cycle
                 ));
     end
 
@@ -2231,14 +2258,15 @@ class tb_socket;
     waited = on_data ? request.waited_dat : request.waited_rsp;
     if (waited > first_rsp_bound)
       tb_fail($sformatf(
-              "socket %0d %s tag %0d line %h: first response on %s after %0d counted cycles, over %0d",
+              "socket %0d %s tag %0d line %h: first response on %s after %0d counted cycles, over %0d, at cycle %0d",
               node,
               request.opcode.name(),
               request.tag,
               request.line,
               on_data ? "DAT" : "RSP",
               waited,
-              first_rsp_bound
+              first_rsp_bound,
+              tb_cycle
               ));
   endfunction
 

@@ -54,6 +54,11 @@ ONE_TESTS_high += top_one_high_snoop_req_buffer_1:snoop_req_buffer_1 \
                   top_one_high_inv_victim_reorder:inv_victim_reorder \
                   top_one_high_rsp_credit_1:rsp_credit_1 top_one_high_rsp_credit_2:rsp_credit_2
 
+# First responses with two socket DAT buffers, or one RSP buffer among
+# uncached writes and interrupt messages
+ONE_TESTS_low  += top_one_low_dat_credit_2:dat_credit_2 top_one_low_rsp_credit_1_uc:rsp_credit_1_uc
+ONE_TESTS_high += top_one_high_dat_credit_2:dat_credit_2 top_one_high_rsp_credit_1_uc:rsp_credit_1_uc
+
 # Every test of one set runs the same build
 define ONE_SET
 $(foreach entry,$(ONE_TESTS_$(1)),$(eval $(firstword $(subst :, ,$(entry)))_CMD = \
