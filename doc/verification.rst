@@ -1521,10 +1521,13 @@ socket snoop completed within ``REQ_COMPLETION_BOUND``.
        every node of the build under the stressed models, a stream of 400
        reads of new remote lines, socket cores that write back or evict
        many of the remote lines they have just stored to or loaded, and
-       node models that write and evict often keep DAT busy while WbMtoI
-       and Evict wait for their Cmps. Each of three rounds restarts the
-       machine with new model seeds, and a round fails unless the socket
-       sent WbMtoI and Evict and the controller ran out of DAT credit.
+       node models that write and evict often, the controller's lines
+       twice as often as others, keep DAT busy while WbMtoI and Evict wait
+       for their Cmps. Each round restarts the machine with new model seeds
+       (three rounds on ``one_low``, one on ``one_high``, whose 31 node
+       models make each round several times longer), and a round fails
+       unless the socket sent WbMtoI and Evict and the controller ran out
+       of DAT credit.
    * - ``top_one_low_rsp_credit_1_uc`` and the ``high`` form
      - The socket offers one RSP credit and 16 of every other kind and
        returns each credit 0 to 20 cycles after use. Three node models

@@ -123,6 +123,8 @@ task automatic test_dat_credit_2(int rounds, int ops, int reads, int window);
     foreach (fnodes[k]) begin
       fnodes[k].store_pct = 45;
       fnodes[k].evict_pct = 30;
+      foreach (all[i])
+        if (int'(tb_home_of(all[i])) == DUT) fnodes[k].random_lines.push_back(all[i]);
     end
 
     // Stream reads of lines that the random traffic never uses
@@ -237,7 +239,8 @@ endtask
 task automatic run_credit_case(string name_case, output bit found);
   found = 1;
   case (name_case)
-    "dat_credit_2": test_dat_credit_2(3, 1500, 400, RRT_ENTRIES > 32 ? 32 : 10);
+    "dat_credit_2": test_dat_credit_2(NUM_NODES > TB_NODES ? 1 : 3, 1500, 400,
+                                       RRT_ENTRIES > 32 ? 32 : 10);
     "rsp_credit_1_uc": begin
       int gap;
       if (!$value$plusargs("uc_gap=%d", gap)) gap = 8;
