@@ -174,7 +174,7 @@ node.
 - `bnc_ht` misses 1667 ps by 39.8 ps with 54 failing end points, none of them register to register (worst register-to-register slack 165.3 ps), at `909532f` (`make synth TOP=bnc_ht`), where it missed by 405.9 ps with 1,064 failing register-to-register end points before. The socket snoop is held in an intake register before the line CAM or a pick sees it, the resolve takes two stages so that no stage both searches the entries and writes a chain field, and each entry keeps the lowest node of its Inv mask for the forward packet. All 54 failures are bits of the forward output port read through the held forward pick. The forward port is now driven from an output register, and that version has not been synthesized, so whether `bnc_ht` meets 1667 ps is not known. The tracker takes at most one socket snoop every other cycle, and a directory victim costs one idle line CAM cycle. A snoop in the link agent's input flop still holds back a socket write already picked, a few gates before `sock.req_valid`, which is the one same-cycle signal from another unit into a home tracker output. With a row of the port budget table for each of its ports, `bnc_ht` misses by 820.0 ps at `a42efc1` (7,640 failing end points, all at ports). A first version of the port changes missed by 790.2 ps, still failing at the pool ports, `sock.req_valid`, `sock_snp.rsp_valid` and the fabric request's paths into the CAM and free-entry searches ("Results", Home tracker ports). At `9fee868` it misses by 428.5 ps with 179 failing end points, all at four ports: `sock.req_valid` (-428.5 ps) and `sock_snp.rsp_valid` (-147.3 ps), read out of the held choices through 13 and 8 cells against a launched output's 333 ps, the pool's allocation valid (-113.1 ps) and the fabric request into the tracker's registers (-59.0 ps). The worst register-to-register slack is 51.1 ps, and the area 30,761 µm².
 - `bnc_rrt` misses 1667 ps by 1,074.8 ps at `61c541c` with 1,269 failing end points, 190 of them register to register (worst -67.6 ps, from the entries' kind flags through the bubble pick of `bnc_rrt_dirq` into its pick register, and -63.5 ps from the PutM stock into the send packet register) (`make synth TOP=bnc_rrt`, with the port budget table). The two worst ports are paths from a captured input straight to a ready that the table gives as launched, which no logic can meet, because 70 % and 80 % add up to more than the period: `req.opcode` to `req.ready` (-1,074.8 ps, 7 cells), since a WbMtoI is taken on the writeback tokens and every other request on a free request entry, and `probe.probe_valid` to `probe.probe_ready` and `req.ready` (-1,055.6 ps, 4 cells), since the request yields to a probe. Either each ready is worked out from registers only, or the ready gets a split row in the port budget table on both sides, as in "Architecture", Unit boundaries. Neither has been done. The early lookup's valid reaches the directory request through 15 cells (`look.look_valid` to `rld.req_op`, -361.8 ps against the 55/20/25 split), and `rld.req_valid` misses by 218.6 ps. `cmp.state` misses its launched budget by 304.0 ps, because the offered state is read from the entries through 12 cells. `recall.rsp_valid` and `recall.rsp_tag` (-174.2 ps, 16 cells) and `probe.probe_hdr` (-81.6 ps) miss as captured inputs, and `rst_n` misses by 264.3 ps. Hold fails at 120 end points (-14.1 ps at the slow corner), none of them register to register.
 - The link agent's RSP order by age, the REQ credit it keeps until a Defer or error completion has left, and the DAT credit it holds back while six CompAcks are owed ("Architecture", Socket link agent) have had no independent review. At one RSP credit they bound a Defer or error Cmp to 62, a CompAck to 58 and a tracker's Cmp (WbMtoI, Evict, UcWr, IntMsg) to 55 credited edges from its hand-over. The tracker's own wait before the hand-over is not bounded by the link agent and has not been checked against the 9 edges left of the first-response bound, and the count assumes that Cmps enter the Cmp queue in age order, which a completion held for its Defer, for the CompAck table or for a refused write's last beat can break. In `sla_rsp_one_credit` a tracker's Cmp waited up to 62 credited edges from its offer to the link agent, waits in a full input queue included. A stream of refused writes can hold later requests, Defers included, in the map while RSP credit is short, and an uncached read's Defer does not hold its REQ credit. `make synth TOP=bnc_sla` has not been run with these changes. The age compare comes before the packer's slot ranking, on the path into the credit counters that missed by 25.5 ps before, and the completion arbiter now compares the ages of its five sources ahead of its grant.
-- With one socket RSP credit and a steady stream of UcWr and IntMsg from the socket, `top_one_high_rsp_credit_1_uc` fails `SL_FIRST_RSP_BOUND` for an IntMsg while six or more CompAcks are owed to the socket and the controller holds back DAT credit, and `top_one_low_rsp_credit_1_uc` stops on the home tracker's `entry_freed_in_bound_a`, because four socket snoops stay unanswered while the controller sends nothing but uncached Cmps on RSP. The low case passes its first round with UcWr and IntMsg 0 to 400 cycles apart (`+uc_gap=400`), and its cause has not been traced inside the controller. Both are listed in `dv/known_fail.txt`. `top_one_low_dat_credit_2` (two socket DAT credits) passes with its default stimulus seed and with `+seed=2`, and with `+seed=1` to `+seed=3` before its node models were weighted toward the controller's lines, so no test yet shows a WbMtoI's or Evict's Cmp held behind a read completion that waits for DAT credit. `top_one_high_dat_credit_2` passed three rounds with its default seed before it was cut to one round, and has not been run in its present form.
+- With one socket RSP credit and a steady stream of UcWr and IntMsg from the socket, `top_one_high_rsp_credit_1_uc` fails `SL_FIRST_RSP_BOUND` for an IntMsg while six or more CompAcks are owed to the socket and the controller holds back DAT credit, and `top_one_low_rsp_credit_1_uc` stops on the home tracker's `entry_freed_in_bound_a`, because four socket snoops stay unanswered while the controller sends nothing but uncached Cmps on RSP. The low case passes its first round with UcWr and IntMsg 0 to 400 cycles apart (`+uc_gap=400`), and its cause has not been traced inside the controller. Both are listed in `dv/known_fail.txt`. `top_one_low_dat_credit_2` (two socket DAT credits) passes with its default stimulus seed and with `+seed=2`, and with `+seed=1` to `+seed=3` before its node models were weighted toward the controller's lines, so no test yet shows a WbMtoI's or Evict's Cmp held behind a read completion that waits for DAT credit. `top_one_high_dat_credit_2` passes its one round with the default seed, and passed three rounds before it was cut to one.
 - The link agent's two dispatch lanes and its split of the home tracker stream into ordered requests and answers held only behind writebacks of their own line ("Architecture", Socket link agent) were read in an independent review that showed no defect ("Design review", N2), and no test was run for that review.
 - A full CompAck table held the RRT's completion port, so the Cmps of WbMtoI and Evict waited behind the read completions in the link agent's input queue ("Design review", case F5). With each tracker's Cmps in an input queue of their own, `top_one_high_wb_behind_full_cat` (each CompAck sent 50 cycles after its completion, 128 reads open) meets `SL_FIRST_RSP_BOUND` with the WbMtoI's Cmp 33 cycles after it was queued. The RRT's own completion pick is described below.
 - While a read is offered to the RRT and not yet taken, the link agent's other dispatch lane can put a WbMtoI or Evict in its place. An independent review found that the RRT keeps nothing of a request it has not accepted, and that "Interface" keeps a socket from sending a WbMtoI or Evict of a line whose read is outstanding, so the reorder across the lanes is safe ("Design review", cases F7 and F8). No test was run for it, and the controller does not check the socket's rule at its port.
