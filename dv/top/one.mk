@@ -59,6 +59,11 @@ ONE_TESTS_high += top_one_high_snoop_req_buffer_1:snoop_req_buffer_1 \
 ONE_TESTS_low  += top_one_cross_parked_forward:cross_parked_forward
 ONE_TESTS_high += top_one_exd_victim_burst:exd_victim_burst
 
+# First responses with two socket DAT buffers, or one RSP buffer among
+# uncached writes and interrupt messages
+ONE_TESTS_low  += top_one_low_dat_credit_2:dat_credit_2 top_one_low_rsp_credit_1_uc:rsp_credit_1_uc
+ONE_TESTS_high += top_one_high_dat_credit_2:dat_credit_2 top_one_high_rsp_credit_1_uc:rsp_credit_1_uc
+
 # Every test of one set runs the same build
 define ONE_SET
 $(foreach entry,$(ONE_TESTS_$(1)),$(eval $(firstword $(subst :, ,$(entry)))_CMD = \

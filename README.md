@@ -175,6 +175,7 @@ node.
 - `bnc_rrt` misses 1667 ps by 1,074.8 ps at `61c541c` with 1,269 failing end points, 190 of them register to register (worst -67.6 ps, from the entries' kind flags through the bubble pick of `bnc_rrt_dirq` into its pick register, and -63.5 ps from the PutM stock into the send packet register) (`make synth TOP=bnc_rrt`, with the port budget table). The two worst ports are paths from a captured input straight to a ready that the table gives as launched, which no logic can meet, because 70 % and 80 % add up to more than the period: `req.opcode` to `req.ready` (-1,074.8 ps, 7 cells), since a WbMtoI is taken on the writeback tokens and every other request on a free request entry, and `probe.probe_valid` to `probe.probe_ready` and `req.ready` (-1,055.6 ps, 4 cells), since the request yields to a probe. Either each ready is worked out from registers only, or the ready gets a split row in the port budget table on both sides, as in "Architecture", Unit boundaries. The request readies are now worked out from registers (next item), and the probe ready is not. The early lookup's valid reaches the directory request through 15 cells (`look.look_valid` to `rld.req_op`, -361.8 ps against the 55/20/25 split), and `rld.req_valid` misses by 218.6 ps. `cmp.state` misses its launched budget by 304.0 ps, because the offered state is read from the entries through 12 cells. `recall.rsp_valid` and `recall.rsp_tag` (-174.2 ps, 16 cells) and `probe.probe_hdr` (-81.6 ps) miss as captured inputs, and `rst_n` misses by 264.3 ps. Hold fails at 120 end points (-14.1 ps at the slow corner), none of them register to register.
 - The link agent's RSP order by age, the REQ credit it keeps until a Defer or error completion has left, and the DAT credit it holds back while six CompAcks are owed ("Architecture", Socket link agent) have had no independent review. At one RSP credit they bound a Defer or error Cmp to 62, a CompAck to 58 and a tracker's Cmp (WbMtoI, Evict, UcWr, IntMsg) to 55 credited edges from its hand-over. The tracker's own wait before the hand-over is not bounded by the link agent and has not been checked against the 9 edges left of the first-response bound, and the count assumes that Cmps enter the Cmp queue in age order, which a completion held for its Defer, for the CompAck table or for a refused write's last beat can break. `sla_rsp_one_credit` misses `SL_FIRST_RSP_BOUND` with its default stimulus (a tracker's Cmp 68 credited edges after its offer, waits in a full input queue included) and with 11 of the stimulus seeds 1 to 16 (`+stim=N`), on Defers as well as on tracker Cmps, so it is listed in `dv/known_fail.txt`. A stream of refused writes can hold later requests, Defers included, in the map while RSP credit is short, and an uncached read's Defer does not hold its REQ credit. `make synth TOP=bnc_sla` has not been run with these changes. The age compare comes before the packer's slot ranking, on the path into the credit counters that missed by 25.5 ps before, and the completion arbiter now compares the ages of its five sources ahead of its grant.
 - The link agent's split of the home tracker stream into ordered requests and answers held only behind writebacks of their own line, and its dispatch lanes as they were then (reads apart from every other request), were read in an independent review that showed no defect ("Design review", N2), and no test was run for that review. The third lane, in which a write waits for its data, and the UcWr that the uncached unit takes before its data and holds in its entry ("Architecture", Socket link agent and Uncached and message path) have had no independent review. `sla_posted_behind_write` (an IntMsg behind a UcWr to the same node while six or more CompAcks hold back DAT credit), `sla_evict_behind_writeback` (the same with an Evict behind a WbMtoI) and `ucm_directed` test them at unit level. The four-node uncached tests (`top_uc_*`, `top_ucs_*`) pass with it, and `make synth TOP=bnc_sla` and `TOP=bnc_ucm` have not been run with the change.
+- With one socket RSP credit and a steady stream of UcWr and IntMsg from the socket, `top_one_high_rsp_credit_1_uc` fails `SL_FIRST_RSP_BOUND` for an IntMsg while six or more CompAcks are owed to the socket and the controller holds back DAT credit, and `top_one_low_rsp_credit_1_uc` stops on the home tracker's `entry_freed_in_bound_a`, because four socket snoops stay unanswered while the controller sends nothing but uncached Cmps on RSP. The low case passes its first round with UcWr and IntMsg 0 to 400 cycles apart (`+uc_gap=400`), and its cause has not been traced inside the controller. Both are listed in `dv/known_fail.txt`. `top_one_low_dat_credit_2` (two socket DAT credits) passes with its default stimulus seed and with `+seed=2`, and with `+seed=1` to `+seed=3` before its node models were weighted toward the controller's lines, so no test yet shows a WbMtoI's or Evict's Cmp held behind a read completion that waits for DAT credit. `top_one_high_dat_credit_2` passes its one round with the default seed, and passed three rounds before it was cut to one.
 - A full CompAck table held the RRT's completion port, so the Cmps of WbMtoI and Evict waited behind the read completions in the link agent's input queue ("Design review", case F5). With each tracker's Cmps in an input queue of their own, `top_one_high_wb_behind_full_cat` (each CompAck sent 50 cycles after its completion, 128 reads open) meets `SL_FIRST_RSP_BOUND` with the WbMtoI's Cmp 33 cycles after it was queued. The RRT's own completion pick is described below.
 - While a read is offered to the RRT and not yet taken, the link agent can put a WbMtoI or Evict from another dispatch lane in its place. An independent review found that the RRT keeps nothing of a request it has not accepted, and that "Interface" keeps a socket from sending a WbMtoI or Evict of a line whose read is outstanding, so the reorder across the lanes is safe ("Design review", cases F7 and F8). No test was run for it, and the controller does not check the socket's rule at its port.
 - `bnc_rrt` misses 1667 ps by 1,100.1 ps at `082caff` with 1,930 failing end points, none of them register to register (worst register-to-register slack 13.8 ps, from the previous created index through the resolve into an entry's state) (`make synth TOP=bnc_rrt`, with the port budget table). The request readies now leave registers: `req.ready` through 4 cells (23.7 ps) and the token takers' `wb_token.spend_ready` through 2 (74.2 ps), and `req.opcode` (3.5 ps) and `req.valid` (92.9 ps) end in registers. The worst ports are those the change left alone: `probe.probe_valid` to `probe.probe_ready` (-1,100.1 ps, 5 cells) and the registers behind it (-682.1 ps from the recall token flag, 19 cells), `look.look_valid` into the entries' state (-642.2 ps, 32 cells) and the directory request (-437.6 ps), and `rld.req_ready` (-148.3 ps). `req.addr` missed by 111.0 ps (10 cells) once the held request's line joined the CAM's line choice, and that choice was then rebuilt so that the request and probe lines pass one multiplexer, which has not been synthesized. Hold fails at 120 end points (-14.1 ps), none register to register.
