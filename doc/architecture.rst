@@ -2224,7 +2224,11 @@ snoop is served) is made a cycle ahead and held in a register. In the next cycle
 are read to drive the port, so no stage both searches the entries and reads
 the one it found. Each entry's request for every choice is itself a
 register, computed from the entry's next state, so every search starts
-from registers. The two choices whose valids leave the HT as launched
+from registers. That next state leaves out the entry that a new line claims
+in the same cycle, which is written after it. The claimed entry was free,
+and in its first cycle it asks for nothing but a fabric read's reservation,
+which is set in its request register directly, so the fabric request reaches
+no request register through the entries. The two choices whose valids leave the HT as launched
 outputs (the socket request and the snoop answer) do not check the held
 entry again through the request vector. Each keeps a flag that the held
 entry still asks, and the socket request choice a flag that it asks for a
@@ -2349,7 +2353,9 @@ in the current cycle at once and sees a returned credit one cycle late.
 The HT's victim queue holds nine victims. It is drained only in cycles
 without a new line offer, and an offer that the directory port has not taken
 is held for as long as the port is not ready, so victims can keep arriving
-while none leaves. The allocations in flight and the queued victims together
+while none leaves. A queued victim holds back every new line, so the HT
+takes it whenever no offer is held at the port and works that out from the
+held offer alone, without the fabric request. The allocations in flight and the queued victims together
 are therefore kept to nine, and a victim never finds the queue full. The
 directory answers six cycles after its take and the HT registers the answer,
 so the nine places never hold back an allocation while no victim is queued.

@@ -574,7 +574,21 @@ module bnc_ht_chk
   // check leaves out the writes of a claim
   reserve_answer_not_claimed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bnc_ht.ev.reserve_valid |-> !bnc_ht.u_intake.claim_vec[bnc_ht.ev.reserve_index]);
+      bnc_ht.ev.reserve_valid |->
+      !(bnc_ht.ev.cam_take && bnc_ht.ev.cam_index == bnc_ht.ev.reserve_index) &&
+      !(bnc_ht.ev.evict_claim && bnc_ht.ev.evict_index == bnc_ht.ev.reserve_index));
+
+  // Leave a claimed entry free in the next state that the request flops
+  // read, because the claim is written past it
+  claim_next_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_ht.ev.cam_take |-> !bnc_ht.ent.valid_next[bnc_ht.ev.cam_index] &&
+      bnc_ht.ent.phase_next[bnc_ht.ev.cam_index] == HP_IDLE);
+
+  // Take a victim exactly when no new line is offered
+  victim_take_no_offer_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_ht.ev.victim_take == (bnc_ht.u_intake.victim_valid && !bnc_ht.u_intake.cam_offer));
 
   // Keep the launched picks' flags equal to their entries' requests
   sock_pick_asks_a :

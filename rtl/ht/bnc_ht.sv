@@ -108,6 +108,9 @@ module bnc_ht
       .clk       (clk),
       .rst_n     (rst_n),
       .write_kept(ev.write_kept),
+      .new_valid (ev.cam_take),
+      .new_index (ev.cam_index),
+      .new_read  (ev.cam_read),
       .ent       (ent)
   );
 

@@ -26,6 +26,7 @@ interface bnc_ht_event_if
   logic                       cam_take;
   logic       [   IndexW-1:0] cam_index;
   logic                       cam_alloc;
+  logic                       cam_read;
   ht_kind_e                   cam_kind;
   // The table keeps only the requester fields of the packet
   /* verilator lint_off UNUSEDSIGNAL */
@@ -146,6 +147,7 @@ interface bnc_ht_event_if
       output cam_take,
       output cam_index,
       output cam_alloc,
+      output cam_read,
       output cam_kind,
       output req_pkt,
       output evict_claim,
@@ -281,6 +283,7 @@ interface bnc_ht_event_if
       input cam_take,
       input cam_index,
       input cam_alloc,
+      input cam_read,
       input cam_kind,
       input req_pkt,
       input evict_claim,

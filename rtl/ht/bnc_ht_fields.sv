@@ -100,27 +100,6 @@ module bnc_ht_fields
     snoop_behind_d = snoop_behind_q;
     side_d = side_q;
 
-    // New line
-    if (ev.cam_take) begin
-      kind_d[ev.cam_index] = ev.cam_kind;
-      req_node_d[ev.cam_index] = ev.req_pkt.hdr.req_node;
-      req_txn_d[ev.cam_index] = ev.req_pkt.hdr.req_txn;
-      snp_tag_d[ev.cam_index] = ev.snp_tag;
-      amap_wait_d[ev.cam_index] = !ev.cam_snoop;
-      refused_d[ev.cam_index] = 1'b0;
-      state_known_d[ev.cam_index] = 1'b0;
-      has_way_d[ev.cam_index] = 1'b0;
-      unknown_d[ev.cam_index] = 1'b0;
-      applied_d[ev.cam_index] = 1'b0;
-      own_answer_d[ev.cam_index] = 1'b0;
-      update_sent_d[ev.cam_index] = 1'b0;
-      update_wait_d[ev.cam_index] = 1'b0;
-      dir_clean_d[ev.cam_index] = 1'b0;
-      alloc_op_d[ev.cam_index] = ev.cam_alloc;
-      snoop_behind_d[ev.cam_index] = 1'b0;
-      side_d[ev.cam_index] = 1'b0;
-    end
-
     // Victim
     if (ev.evict_claim) begin
       kind_d[ev.evict_index]         = HK_EVICT;
@@ -277,6 +256,27 @@ module bnc_ht_fields
       state_q        <= state_d;
       way_q          <= way_d;
       base_state_q   <= base_state_d;
+
+      // Claim a new line's entry
+      if (ev.cam_take) begin
+        kind_q[ev.cam_index]         <= ev.cam_kind;
+        req_node_q[ev.cam_index]     <= ev.req_pkt.hdr.req_node;
+        req_txn_q[ev.cam_index]      <= ev.req_pkt.hdr.req_txn;
+        snp_tag_q[ev.cam_index]      <= ev.snp_tag;
+        amap_wait_q[ev.cam_index]    <= !ev.cam_snoop;
+        refused_q[ev.cam_index]      <= 1'b0;
+        state_known_q[ev.cam_index]  <= 1'b0;
+        has_way_q[ev.cam_index]      <= 1'b0;
+        unknown_q[ev.cam_index]      <= 1'b0;
+        applied_q[ev.cam_index]      <= 1'b0;
+        own_answer_q[ev.cam_index]   <= 1'b0;
+        update_sent_q[ev.cam_index]  <= 1'b0;
+        update_wait_q[ev.cam_index]  <= 1'b0;
+        dir_clean_q[ev.cam_index]    <= 1'b0;
+        alloc_op_q[ev.cam_index]     <= ev.cam_alloc;
+        snoop_behind_q[ev.cam_index] <= 1'b0;
+        side_q[ev.cam_index]         <= 1'b0;
+      end
     end
   end
 
@@ -300,7 +300,7 @@ module bnc_ht_fields
   assign ent.snoop_behind      = snoop_behind_q;
   assign ent.side              = side_q;
 
-  // Next state for the request flops
+  // Next state for the request flops, without a new line's entry
   assign ent.snoop_behind_next = snoop_behind_d;
   assign ent.has_way_next      = has_way_d;
   assign ent.amap_wait_next    = amap_wait_d;

@@ -10,7 +10,9 @@ module bnc_ht_free
     input  logic               clk,
     input  logic               rst_n,
     input  logic [ENTRIES-1:0] entry_valid,
-    input  logic [ENTRIES-1:0] claim,
+    input  logic               req_claim,
+    input  logic               snoop_claim,
+    input  logic               evict_claim,
     output logic               req_valid,
     output logic [ IndexW-1:0] req_index,
     output logic               snoop_valid,
@@ -103,15 +105,15 @@ module bnc_ht_free
       evict_valid <= 1'b0;
       evict_index <= '0;
     end else begin
-      if (!req_valid || claim[req_index]) begin
+      if (!req_valid || req_claim) begin
         req_valid <= req_found;
         req_index <= req_found_index;
       end
-      if (!snoop_valid || claim[snoop_index]) begin
+      if (!snoop_valid || snoop_claim) begin
         snoop_valid <= snoop_found;
         snoop_index <= snoop_found_index;
       end
-      if (!evict_valid || claim[evict_index]) begin
+      if (!evict_valid || evict_claim) begin
         evict_valid <= evict_found;
         evict_index <= evict_found_index;
       end

@@ -58,7 +58,6 @@ module bnc_ht_intake
   logic                 snp_free_valid_q;
   index_t               snp_free_q;
   index_t               evict_free_q;
-  logic   [ENTRIES-1:0] claim_vec;
 
   bnc_ht_free #(
       .ENTRIES(ENTRIES)
@@ -66,7 +65,9 @@ module bnc_ht_intake
       .clk        (clk),
       .rst_n      (rst_n),
       .entry_valid(ent.valid),
-      .claim      (claim_vec),
+      .req_claim  (ev.cam_take && !ev.cam_snoop),
+      .snoop_claim(ev.cam_take && ev.cam_snoop),
+      .evict_claim(ev.evict_claim),
       .req_valid  (req_free_valid_q),
       .req_index  (req_free_q),
       .snoop_valid(snp_free_valid_q),
@@ -345,6 +346,7 @@ module bnc_ht_intake
   end
 
   assign ev.cam_alloc = !ev.cam_snoop && req_needs_alloc;
+  assign ev.cam_read = !ev.cam_snoop && ev.cam_kind inside {HK_RD_SHARED, HK_RD_OWN, HK_UPGRADE};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -381,37 +383,31 @@ module bnc_ht_intake
                      (req_needs_alloc ? credit_ok : putm_room_q));
   assign fab_req.ready = live && sel_cam && req_room && exd.req_ready;
 
-  // Victims use the CAM port in cycles without a new line offer
-
-  assign ev.victim_take = victim_valid && !cam_offer;
+  // Victims use the CAM port in cycles without a new line offer. A queued
+  // victim already holds back every new line, so only an offer locked at
+  // the port can stand in its way. The take is worked out from the lock
+  // alone to keep the fabric request off the eviction entry writes.
+  assign ev.victim_take = victim_valid && !cam_lock_q;
   assign ev.evict_claim = ev.victim_take;
   assign ev.evict_index = evict_free_q;
-
-  always_comb begin
-    claim_vec = '0;
-    if (ev.cam_take) begin
-      claim_vec[ev.cam_index] = 1'b1;
-    end
-    if (ev.evict_claim) begin
-      claim_vec[ev.evict_index] = 1'b1;
-    end
-  end
 
   // ---------------------------------------------------------------------
   // Line CAM
   // ---------------------------------------------------------------------
 
+  // A victim is never taken beside a new line, so the victim take chooses
+  // the line and entry, because it does not wait for the fabric request
   bnc_ht_cam #(
       .ENTRIES(ENTRIES)
   ) u_cam (
       .clk         (clk),
       .rst_n       (rst_n),
       .search_valid(ev.cam_take || ev.victim_take),
-      .search_line (ev.cam_take ? cam_line : victim_head.line),
+      .search_line (ev.victim_take ? victim_head.line : cam_line),
       .entry_valid (ent.valid),
       .write_valid (ev.cam_take || ev.victim_take),
-      .write_index (ev.cam_take ? ev.cam_index : ev.evict_index),
-      .write_line  (ev.cam_take ? cam_line : victim_head.line),
+      .write_index (ev.victim_take ? ev.evict_index : ev.cam_index),
+      .write_line  (ev.victim_take ? victim_head.line : cam_line),
       .match       (match),
       .lines       (ent.lines)
   );

@@ -84,12 +84,6 @@ module bnc_ht_pending
   assign early_read = !ev.lnk_tail_found && !ev.lnk_insert &&
       ent.kind[ev.lnk_index] inside {HK_RD_SHARED, HK_RD_OWN, HK_UPGRADE};
 
-  // Every fabric read asks for its reservation as it enters the line CAM,
-  // because a grant asked for in LNK would reach the socket request a cycle
-  // too late for the home path. LNK gives it back if the read waits.
-  logic cam_read;
-
-  assign cam_read = !ev.cam_snoop && ev.cam_kind inside {HK_RD_SHARED, HK_RD_OWN, HK_UPGRADE};
   assign decide_buffer_held = buf_held_q[ev.decide_index];
   assign decide_need_reserve = ev.plan.need_reserve && !has_reserve_q[ev.decide_index] &&
       !(ev.plan.need_buffer && decide_buffer_held);
@@ -159,27 +153,6 @@ module bnc_ht_pending
     snp_pend_d = snp_pend_q;
     snp_state_d = snp_state_q;
     free_pend_d = free_pend_q;
-
-    // New line
-    if (ev.cam_take) begin
-      buffer_d[ev.cam_index] = ev.req_pkt.buffer;
-      buf_held_d[ev.cam_index] = !ev.cam_snoop && ev.cam_kind == HK_PUTM && ev.req_pkt.has_data;
-      need_reserve_d[ev.cam_index] = cam_read;
-      has_reserve_d[ev.cam_index] = 1'b0;
-      cancel_pend_d[ev.cam_index] = 1'b0;
-      need_buffer_d[ev.cam_index] = 1'b0;
-      spare_d[ev.cam_index] = 1'b0;
-      pass_data_d[ev.cam_index] = 1'b0;
-      sock_pend_d[ev.cam_index] = 1'b0;
-      sock_wait_d[ev.cam_index] = 1'b0;
-      rsp_pend_d[ev.cam_index] = 1'b0;
-      fwd_pend_d[ev.cam_index] = 1'b0;
-      inv_mask_d[ev.cam_index] = '0;
-      acks_wait_d[ev.cam_index] = '0;
-      data_wait_d[ev.cam_index] = 1'b0;
-      snp_pend_d[ev.cam_index] = 1'b0;
-      free_pend_d[ev.cam_index] = 1'b0;
-    end
 
     // Victim
     if (ev.evict_claim) begin
@@ -406,6 +379,30 @@ module bnc_ht_pending
       snp_pend_q     <= snp_pend_d;
       snp_state_q    <= snp_state_d;
       free_pend_q    <= free_pend_d;
+
+      // Claim a new line's entry. Every fabric read asks for its reservation
+      // as it enters the line CAM, because a grant asked for in LNK would
+      // reach the socket request a cycle too late for the home path. LNK
+      // gives it back if the read waits.
+      if (ev.cam_take) begin
+        buffer_q[ev.cam_index]       <= ev.req_pkt.buffer;
+        buf_held_q[ev.cam_index]     <= !ev.cam_snoop && ev.cam_kind == HK_PUTM && ev.req_pkt.has_data;
+        need_reserve_q[ev.cam_index] <= ev.cam_read;
+        has_reserve_q[ev.cam_index]  <= 1'b0;
+        cancel_pend_q[ev.cam_index]  <= 1'b0;
+        need_buffer_q[ev.cam_index]  <= 1'b0;
+        spare_q[ev.cam_index]        <= 1'b0;
+        pass_data_q[ev.cam_index]    <= 1'b0;
+        sock_pend_q[ev.cam_index]    <= 1'b0;
+        sock_wait_q[ev.cam_index]    <= 1'b0;
+        rsp_pend_q[ev.cam_index]     <= 1'b0;
+        fwd_pend_q[ev.cam_index]     <= 1'b0;
+        inv_mask_q[ev.cam_index]     <= '0;
+        acks_wait_q[ev.cam_index]    <= '0;
+        data_wait_q[ev.cam_index]    <= 1'b0;
+        snp_pend_q[ev.cam_index]     <= 1'b0;
+        free_pend_q[ev.cam_index]    <= 1'b0;
+      end
     end
   end
 
@@ -436,7 +433,7 @@ module bnc_ht_pending
   assign ent.snp_state         = snp_state_q;
   assign ent.free_pend         = free_pend_q;
 
-  // Next state for the request flops
+  // Next state for the request flops, without a new line's entry
   assign ent.need_reserve_next = need_reserve_d;
   assign ent.need_buffer_next  = need_buffer_d;
   assign ent.cancel_pend_next  = cancel_pend_d;

@@ -96,16 +96,6 @@ module bnc_ht_table
     next_valid_d = next_valid_q;
     dir_wait_d = dir_wait_q;
 
-    // Claim a new line's entry
-    if (ev.cam_take) begin
-      valid_d[ev.cam_index]      = 1'b1;
-      phase_d[ev.cam_index]      = HP_RES;
-      linked_d[ev.cam_index]     = 1'b0;
-      tail_d[ev.cam_index]       = 1'b0;
-      next_valid_d[ev.cam_index] = 1'b0;
-      dir_wait_d[ev.cam_index]   = 1'b1;
-    end
-
     // Claim an eviction entry for a victim
     if (ev.evict_claim) begin
       valid_d[ev.evict_index]      = 1'b1;
@@ -222,6 +212,16 @@ module bnc_ht_table
       tail_q <= tail_d;
       next_valid_q <= next_valid_d;
       dir_wait_q <= dir_wait_d;
+
+      // Claim a new line's entry
+      if (ev.cam_take) begin
+        valid_q[ev.cam_index]      <= 1'b1;
+        phase_q[ev.cam_index]      <= HP_RES;
+        linked_q[ev.cam_index]     <= 1'b0;
+        tail_q[ev.cam_index]       <= 1'b0;
+        next_valid_q[ev.cam_index] <= 1'b0;
+        dir_wait_q[ev.cam_index]   <= 1'b1;
+      end
     end
   end
 
@@ -298,7 +298,10 @@ module bnc_ht_table
   assign ent.dir_wait = dir_wait_q;
   assign ent.host = host_q;
 
-  // Next state for the request flops
+  // Next state for the request flops. It leaves out the entry a new line
+  // claims, which is free until the claim and asks for nothing but the
+  // reservation that the request flops set directly, so the fabric request
+  // does not reach the picks' launched flags.
   assign ent.valid_next = valid_d;
   assign ent.phase_next = phase_d;
   assign ent.dir_wait_next = dir_wait_d;

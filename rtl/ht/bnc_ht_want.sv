@@ -3,11 +3,15 @@
 module bnc_ht_want
   import bnc_ht_pkg::*;
 #(
-    parameter int unsigned ENTRIES = 96
+    parameter  int unsigned ENTRIES = 96,
+    localparam int unsigned IndexW  = $clog2(ENTRIES)
 ) (
     input logic                clk,
     input logic                rst_n,
     input logic  [ENTRIES-1:0] write_kept,
+    input logic                new_valid,
+    input logic  [ IndexW-1:0] new_index,
+    input logic                new_read,
           bnc_ht_entry_if.want ent
 );
 
@@ -84,6 +88,18 @@ module bnc_ht_want
     end
   end
 
+  // The next state leaves out the entry a new line claims. Such an entry
+  // is in RES and asks only for a fabric read's reservation, which is set
+  // here without the entry's fields.
+  logic [ENTRIES-1:0] new_reserve;
+
+  always_comb begin
+    new_reserve = '0;
+    if (new_valid && new_read) begin
+      new_reserve[new_index] = 1'b1;
+    end
+  end
+
   assign ent.want_sock_next       = sock_read_d | sock_write_d;
   assign ent.want_sock_write_next = sock_write_d;
   assign ent.want_snp_next        = snp_d;
@@ -104,7 +120,7 @@ module bnc_ht_want
       ent.want_decide     <= '0;
       ent.want_evict      <= '0;
     end else begin
-      ent.want_reserve    <= reserve_d;
+      ent.want_reserve    <= reserve_d | new_reserve;
       ent.want_buffer     <= buffer_d;
       ent.want_cancel     <= cancel_d;
       ent.want_sock_read  <= sock_read_d;
