@@ -1054,6 +1054,18 @@ failure is at a port, and no register-to-register path fails.
      - 51.1
      - 30,761
      - 236,355
+   * - ``d8d920b``
+     - -311.5
+     - 879
+     - 58.7
+     - 31,056
+     - 236,357
+   * - ``6e1fcd5``
+     - -71.1
+     - 2
+     - 64.2
+     - 31,289
+     - 241,231
 
 At ``a42efc1`` the run took 607 s to the netlist. Its worst ports were the
 export directory's clear mask (-820.0 ps through 20 cells), the pool's
@@ -1084,6 +1096,24 @@ against the 333 ps that a launched output leaves. ``sock_snp.rsp_valid``
 misses its 50 % split by 113.1 ps, and the fabric request reaches the
 tracker's registers 59.0 ps late through 22 cells. The snoop arrival flag
 and every captured port meet their rows.
+
+At ``d8d920b`` the worst path of 878 of the 879 failing end points starts
+at the fabric request, and the other is ``sock.req_valid`` (-85.1 ps,
+7 cells from the held socket request choice). The take of a
+new line reached the entries' next state, and through it every request
+register and the launched flags of the socket request and snoop answer
+choices (-311.5 ps, 28 cells). It also reached the victim take, and with
+it the eviction entry writes and the line CAM. From ``6e1fcd5`` the request
+registers read the next state without the new line's entry, the victim take
+and the CAM's line are chosen without the fabric request, and the run took
+574 s to the netlist. Every fabric request row is then met, the closest
+being the map lookup passed straight through (17.6 ps). Two end points still
+fail, both from ``sock.req_ready`` at its 55 % row into the socket request
+choice's still-asks flag (-71.1 ps, 17 cells) and its write flag
+(-40.6 ps), through the take of the held entry and every entry's next
+socket request. At ``d8d920b`` that port had missed by 97.0 ps behind the
+fabric request's paths. ``sock.req_valid`` meets its row with 7.8 ps
+(5 cells).
 
 Reset stage and pool allocation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
