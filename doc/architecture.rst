@@ -2230,15 +2230,19 @@ and in its first cycle it asks for nothing but a fabric read's reservation,
 which is set in its request register directly, so the fabric request reaches
 no request register through the entries. The two choices whose valids leave the HT as launched
 outputs (the socket request and the snoop answer) do not check the held
-entry again through the request vector. Each keeps a flag that the held
-entry still asks, and the socket request choice a flag that it asks for a
-write, loaded from the next request vector of the entry the choice will
-hold. The flags therefore equal the entry's registered requests in every
-cycle and drop in the same cycle as they do, so no write is offered after
-its entry stopped asking for it (``make formal-run
-FORMAL_RUN=bnc_ht_pick:prove``). This holds for the release and for the eviction of a line
+entry again through the request vector. Each drives its valid from a flop
+of its own that holds whether the held entry still asks, and the socket
+request choice keeps a flag that it asks for a write, both loaded from the
+next request vector of the entry the choice will hold. The flags therefore
+equal the entry's registered requests in every cycle and drop in the same
+cycle as they do, so no write is offered after its entry stopped asking for
+it (``make formal-run FORMAL_RUN=bnc_ht_pick:prove``). This holds for the release and for the eviction of a line
 left without a way too, whose requests include the final update's answer
-and the lookup answer of the next entry on the line. The few terms that
+and the lookup answer of the next entry on the line. The socket request
+choice loads its flags from the next requests as they are before the port
+takes its held entry, so the link agent's ready does not reach the flags
+through the entries. In the cycle of a take the choice therefore moves on
+or drops the held entry, and no load names that entry. The few terms that
 depend on another unit in the same cycle (the write block of a socket
 snoop, the directory answer of the entry, a resolve against its line) are
 applied to the registered request vector. A victim on its way into the

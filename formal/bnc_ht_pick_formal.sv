@@ -8,7 +8,10 @@ module bnc_ht_pick_formal #(
     input logic              rst_n,
     input logic [     N-1:0] request_next,
     input logic [     N-1:0] mark_next,
+    input logic [     N-1:0] request_seen,
+    input logic [     N-1:0] mark_seen,
     input logic              accept,
+    input logic              taken,
     input logic              load_valid,
     input logic [IndexW-1:0] load_index
 );
@@ -36,9 +39,10 @@ module bnc_ht_pick_formal #(
       .clk         (clk),
       .rst_n       (rst_n),
       .request     (request_q),
-      .request_next(request_next),
-      .mark_next   (mark_next),
+      .request_next(request_seen),
+      .mark_next   (mark_seen),
       .accept      (accept),
+      .taken       (taken),
       .load_valid  (load_valid),
       .load_index  (load_index),
       .valid       (valid),
@@ -57,6 +61,22 @@ module bnc_ht_pick_formal #(
 
   // A loaded index names an entry, as the callers' loads do
   always_comb assume (int'(load_index) < N);
+
+  // The pick sees the next requests, except that a take of the held entry
+  // may be left out for that entry. Such a take is accepted, and no load
+  // names the entry taken.
+  always_comb begin
+    if (taken) begin
+      assume (valid && accept);
+      if (load_valid) assume (load_index != index);
+    end
+    for (int entry = 0; entry < N; entry++) begin
+      if (!(taken && entry == int'(index))) begin
+        assume (request_seen[entry] == request_next[entry]);
+        assume (mark_seen[entry] == mark_next[entry]);
+      end
+    end
+  end
 
   // Offer the held entry exactly while it asks, and mark it exactly while
   // its mark is set, so nothing is offered after its request has dropped
@@ -81,6 +101,7 @@ module bnc_ht_pick_formal #(
     if (started && rst_n) begin
       cover (dropped);
       cover (valid && marked && !accept);
+      cover (taken && request_seen[index] && !request_next[index]);
     end
   end
 `endif

@@ -593,17 +593,26 @@ module bnc_ht_chk
   // Keep the launched picks' flags equal to their entries' requests
   sock_pick_asks_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bnc_ht.u_work.u_send.u_sock_pick.ask_q ==
-      bnc_ht.u_work.u_send.want_sock[bnc_ht.u_work.u_send.sock_index]);
+      bnc_ht.u_work.u_send.u_sock_pick.valid == (bnc_ht.u_work.u_send.u_sock_pick.pick_valid_q &&
+      bnc_ht.u_work.u_send.want_sock[bnc_ht.u_work.u_send.sock_index]));
 
   sock_pick_write_a :
   assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_ht.u_work.u_send.u_sock_pick.pick_valid_q |->
       bnc_ht.u_work.u_send.sock_pick_write == bnc_ht.ent.want_sock_write[bnc_ht.u_work.u_send.sock_index]);
+
+  // Load no socket request into the pick for the entry the port takes,
+  // because the pick reads that entry's request without the take
+  sock_load_not_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bnc_ht.u_work.u_send.sock_valid && bnc_ht.u_work.u_send.sock.req_ready &&
+      bnc_ht.u_work.u_send.sock_next_valid |->
+      bnc_ht.u_work.u_send.sock_next_index != bnc_ht.u_work.u_send.sock_index);
 
   snp_pick_asks_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bnc_ht.u_work.u_send.u_snp_pick.ask_q ==
-      bnc_ht.u_work.u_send.want_snp[bnc_ht.u_work.u_send.snp_index]);
+      bnc_ht.u_work.u_send.u_snp_pick.valid == (bnc_ht.u_work.u_send.u_snp_pick.pick_valid_q &&
+      bnc_ht.u_work.u_send.want_snp[bnc_ht.u_work.u_send.snp_index]));
 
   // Offer a socket write only while its entry still wants it
   sock_write_wanted_a :

@@ -73,6 +73,7 @@ interface bnc_ht_entry_if
   logic       [  ENTRIES-1:0] need_buffer_next;
   logic       [  ENTRIES-1:0] cancel_pend_next;
   logic       [  ENTRIES-1:0] sock_pend_next;
+  logic       [  ENTRIES-1:0] sock_pend_kept;
   logic       [  ENTRIES-1:0] sock_wait_next;
   logic       [  ENTRIES-1:0] sock_write_next;
   logic       [  ENTRIES-1:0] sock_read_next;
@@ -196,6 +197,7 @@ interface bnc_ht_entry_if
       output need_buffer_next,
       output cancel_pend_next,
       output sock_pend_next,
+      output sock_pend_kept,
       output sock_wait_next,
       output sock_write_next,
       output sock_read_next,
@@ -223,6 +225,7 @@ interface bnc_ht_entry_if
       input need_buffer_next,
       input cancel_pend_next,
       input sock_pend_next,
+      input sock_pend_kept,
       input sock_wait_next,
       input sock_write_next,
       input sock_read_next,

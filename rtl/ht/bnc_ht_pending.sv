@@ -264,7 +264,6 @@ module bnc_ht_pending
 
     // Socket requests and completions
     if (ev.sock_valid && ev.sock_ready) begin
-      sock_pend_d[ev.sock_index] = 1'b0;
       sock_wait_d[ev.sock_index] = 1'b1;
     end
     if (ev.sock_rsp) begin
@@ -325,6 +324,24 @@ module bnc_ht_pending
     end
   end
 
+  // Clear the socket request the port takes last, unless a write's data
+  // asks again in the same cycle. The socket pick reads the requests
+  // without the clear, which keeps the port's ready off its launched flags.
+  logic [ENTRIES-1:0] sock_taken;
+  logic [ENTRIES-1:0] sock_pend_left;
+
+  always_comb begin
+    sock_taken = '0;
+    if (ev.sock_valid && ev.sock_ready) begin
+      sock_taken[ev.sock_index] = 1'b1;
+    end
+    if (ev.home_data && data_use_q[ev.home_index] inside {HD_WRITE_S, HD_WRITE_I}) begin
+      sock_taken[ev.home_index] = 1'b0;
+    end
+  end
+
+  assign sock_pend_left = sock_pend_d & ~sock_taken;
+
   // Entry registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -359,7 +376,7 @@ module bnc_ht_pending
       need_buffer_q  <= need_buffer_d;
       spare_q        <= spare_d;
       pass_data_q    <= pass_data_d;
-      sock_pend_q    <= sock_pend_d;
+      sock_pend_q    <= sock_pend_left;
       sock_wait_q    <= sock_wait_d;
       sock_op_q      <= sock_op_d;
       rsp_pend_q     <= rsp_pend_d;
@@ -437,7 +454,8 @@ module bnc_ht_pending
   assign ent.need_reserve_next = need_reserve_d;
   assign ent.need_buffer_next  = need_buffer_d;
   assign ent.cancel_pend_next  = cancel_pend_d;
-  assign ent.sock_pend_next    = sock_pend_d;
+  assign ent.sock_pend_next    = sock_pend_left;
+  assign ent.sock_pend_kept    = sock_pend_d;
   assign ent.sock_wait_next    = sock_wait_d;
   assign ent.rsp_pend_next     = rsp_pend_d;
   assign ent.rsp_early_next    = rsp_early_d;

@@ -10,6 +10,7 @@ module bnc_ht_pick_launch #(
     input  logic [     N-1:0] request_next,
     input  logic [     N-1:0] mark_next,
     input  logic              accept,
+    input  logic              taken,
     input  logic              load_valid,
     input  logic [IndexW-1:0] load_index,
     output logic              valid,
@@ -20,7 +21,8 @@ module bnc_ht_pick_launch #(
   logic              pick_valid_q;
   logic [IndexW-1:0] pick_q;
   logic [     N-1:0] pick_onehot_q;
-  logic              ask_q;
+  logic              valid_q;
+  logic              pick_valid_d;
   logic              mark_q;
   logic [     N-1:0] load_onehot;
   logic [     N-1:0] mask_q;
@@ -41,8 +43,10 @@ module bnc_ht_pick_launch #(
   // The flop is loaded from request_next, of which request must be the
   // registered copy, so it equals the entry's request in every cycle and
   // drops in the same cycle as the request. The mark (a write flag) is
-  // kept the same way.
-  assign valid  = pick_valid_q && ask_q;
+  // kept the same way. In a cycle in which the port takes the held entry,
+  // request_next and mark_next may leave out the take for that entry alone,
+  // so the pick lets that entry go and no load may name it then.
+  assign valid  = valid_q;
   assign marked = mark_q;
   assign index  = pick_q;
   assign refill = !valid || accept;
@@ -112,18 +116,22 @@ module bnc_ht_pick_launch #(
     end
   end
 
+  assign pick_valid_d = refill ? load_valid || any_found || (valid && !taken) : pick_valid_q;
+
+  // Register the port valid apart from the pick's own flag, which has many
+  // loads, so that the valid leaves from a flop of its own
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pick_valid_q  <= 1'b0;
       pick_q        <= '0;
       pick_onehot_q <= '0;
-      ask_q         <= 1'b0;
+      valid_q       <= 1'b0;
       mark_q        <= 1'b0;
     end else begin
-      ask_q  <= ask_d;
-      mark_q <= mark_d;
+      pick_valid_q <= pick_valid_d;
+      valid_q      <= pick_valid_d && ask_d;
+      mark_q       <= mark_d;
       if (refill) begin
-        pick_valid_q  <= load_valid || any_found || valid;
         pick_onehot_q <= next_onehot;
         if (load_valid) begin
           pick_q <= load_index;

@@ -23,6 +23,8 @@ module bnc_ht_want
   logic [ENTRIES-1:0] cancel_d;
   logic [ENTRIES-1:0] sock_read_d;
   logic [ENTRIES-1:0] sock_write_d;
+  logic [ENTRIES-1:0] sock_ask;
+  logic [ENTRIES-1:0] sock_write_ask;
   logic [ENTRIES-1:0] side_d;
   logic [ENTRIES-1:0] rsp_d;
   logic [ENTRIES-1:0] fwd_d;
@@ -55,11 +57,11 @@ module bnc_ht_want
 
       // Socket requests, writes apart because a snoop can take their data.
       // A write already offered at the port stays asked for.
-      sock_read_d[entry] = run[entry] && ent.sock_pend_next[entry] && !ent.need_reserve_next[entry] &&
-                           !ent.need_buffer_next[entry] && !ent.sock_write_next[entry];
-      sock_write_d[entry] = run[entry] && ent.sock_pend_next[entry] && !ent.need_reserve_next[entry] &&
-                            !ent.need_buffer_next[entry] && ent.sock_write_next[entry] &&
-                            (!ent.snoop_behind_next[entry] || write_kept[entry]);
+      sock_ask[entry] = run[entry] && !ent.need_reserve_next[entry] && !ent.need_buffer_next[entry];
+      sock_write_ask[entry] = sock_ask[entry] && ent.sock_write_next[entry] &&
+                              (!ent.snoop_behind_next[entry] || write_kept[entry]);
+      sock_read_d[entry] = sock_ask[entry] && ent.sock_pend_next[entry] && !ent.sock_write_next[entry];
+      sock_write_d[entry] = sock_write_ask[entry] && ent.sock_pend_next[entry];
       side_d[entry] = run[entry] && ent.snoop_behind_next[entry] && ent.sock_read_next[entry] &&
                       (ent.sock_pend_next[entry] || ent.sock_wait_next[entry]);
       snp_d[entry] = run[entry] && ent.snp_pend_next[entry] && ent.acks_none_next[entry] &&
@@ -100,8 +102,11 @@ module bnc_ht_want
     end
   end
 
-  assign ent.want_sock_next       = sock_read_d | sock_write_d;
-  assign ent.want_sock_write_next = sock_write_d;
+  // The socket pick reads its entries' next requests before the port's
+  // take, which differ from the registered ones only at the entry taken
+  assign ent.want_sock_next       = (sock_ask & ent.sock_pend_kept & ~ent.sock_write_next) |
+                                    (sock_write_ask & ent.sock_pend_kept);
+  assign ent.want_sock_write_next = sock_write_ask & ent.sock_pend_kept;
   assign ent.want_snp_next        = snp_d;
 
   always_ff @(posedge clk) begin

@@ -356,21 +356,27 @@ module bnc_ht_work
   // held in the intake register or resolves, so no write is issued after a
   // snoop of its line has reached the controller.
   logic block_q;
+  logic offer_free_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ev.write_offer <= 1'b0;
       block_q        <= 1'b0;
+      offer_free_q   <= 1'b1;
     end else begin
       ev.write_offer <= ev.sock_valid && sock.req_has_data && !sock.req_ready;
-      block_q        <= snp_arriving || sock_snp.req_valid || ev.snp_held;
+      block_q        <= !(ev.sock_valid && sock.req_has_data && !sock.req_ready) &&
+                        (snp_arriving || sock_snp.req_valid || ev.snp_held);
+      offer_free_q   <= !(ev.sock_valid && sock.req_has_data && !sock.req_ready);
     end
   end
 
   // Both holds act on the write already picked. A snoop in the link agent's
   // input flop is known only in its own cycle.
-  assign write_block = !ev.write_offer && block_q;
-  assign write_hold  = !ev.write_offer && snp_arriving;
+  // The offer flag reaches every entry, so the holds take a copy of their
+  // own, and the block flop leaves out a write already offered.
+  assign write_block = block_q;
+  assign write_hold  = offer_free_q && snp_arriving;
 
   // Keep a write that waits at the port offered. It counts as issued, so a
   // snoop of its line that enters meanwhile waits behind it for its
