@@ -1066,6 +1066,12 @@ failure is at a port, and no register-to-register path fails.
      - 64.2
      - 31,289
      - 241,231
+   * - ``ea1293d``
+     - -27.2
+     - 1
+     - 60.5
+     - 31,444
+     - 243,767
 
 At ``a42efc1`` the run took 607 s to the netlist. Its worst ports were the
 export directory's clear mask (-820.0 ps through 20 cells), the pool's
@@ -1114,6 +1120,17 @@ choice's still-asks flag (-71.1 ps, 17 cells) and its write flag
 socket request. At ``d8d920b`` that port had missed by 97.0 ps behind the
 fabric request's paths. ``sock.req_valid`` meets its row with 7.8 ps
 (5 cells).
+
+From ``ea1293d`` the socket request choice reads the next requests as they
+are before the port's take, registers its valid apart from the pick flag,
+and the write holds read a copy of the offer flag of their own. The run took
+592 s to the netlist. ``sock.req_ready`` then meets its row with 238.6 ps
+(11 cells) and every fabric request row is met as before. The one failing
+end point is the arrival flag straight through to ``sock.req_valid``
+(-27.2 ps, 4 cells, port to port), which the 10 % and 80 % rows leave
+167 ps for, and which met its rows with 4.0 ps at ``d8d920b``. A version
+without the offer flag's copy missed by 80.5 ps at ``sock.req_valid``
+through a buffer chain on that flag, which also drives the 96 entries.
 
 Reset stage and pool allocation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

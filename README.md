@@ -223,5 +223,5 @@ node.
 - A PutM that the home tracker refuses at its PutM limit holds up the fabric requests behind it on its port, and the packet layer opens less REQ credit while received PutMs wait. The effect on the read rate under writeback load (`top_throughput_evict`) has not been measured, and the bound has had no independent review.
 - `top_home_contention` (four nodes, 28 lines of node 1, seed 1) passes with the PutM bound and also on a copy of the RTL of `61c541c` with the bound and its two assertions taken out (123 PutM, 200 RdOwn and 290 RdShared at node 1, 55 socket snoops), so it does not reach the stop.
 - `top_one_cross_inv_data`, `top_one_cross_regrant_wb`, `top_one_cross_wb_stale_light`, `top_one_cross_compack_forward` and `top_one_cross_compack_recall` (before the timing changed) passed on the RTL before the snoop engine's Inv drop, directory order and recall hold and the RRT's victim and forward fixes, so they reach their crossings at the ports without showing those faults. The faults are shown by the unit cases of `ise_directed`, `rrt_directed` and `tb_sla`.
-- `make synth` after the link, snoop engine, RRT and home tracker changes: `bnc_rrt` misses by 1,074.8 ps at `61c541c` (above), `bnc_ht` by 412.9 ps at `sock.req_valid` with +94.9 ps register to register, `bnc_sla` by 55.0 ps, and `bnc_fpl` (41.8 ps, before its PutM stock change, which was not synthesized) and `bnc_csr` (55.3 ps setup) pass, each with the port budget table. `make synth TOP=bnc_top` has not been run on this RTL. At `61c541c` `make synth TOP=bnc_ht` also misses at `lb.alloc_valid` (-254.7 ps, 21 cells from the intake's response buffer register), `sock_snp.rsp_valid` (-224.2 ps), from `rst_n` to `sock_snp.req_ready` (-219.0 ps) and `sock.rsp_ready` (-147.8 ps), and from the fabric request packet into the entries' cancel wish (-126.0 ps, 25 cells). There `sock.req_valid` and `sock_snp.rsp_valid` re-checked the held pick against every entry's request flags in the same cycle. Both choices now keep registered flags that the held entry still asks and asks for a write (`make formal-run FORMAL_RUN=bnc_ht_pick:prove`), and a reservation grant is checked without the fabric request packet, and at `94d80a0` `make synth TOP=bnc_ht` misses 1667 ps by 238.1 ps, now from the fabric request packet (`fab_req.pkt[12]`, 23 cells) through a new entry's next requests into the socket request choice's still-asks flag (-238.1 ps), its write flag (-225.7 ps), the snoop answer choice's flag (-121.7 ps) and the entries' forward requests (-108.9 ps). With the reset row and the captured allocation row of `a77f27d`, the same tracker RTL meets its allocation valid (78.7 ps) and every reset path, and still fails at those two outputs, the cancel wishes and `fab_req.valid` (-49.5 ps) ("Results", Reset stage and pool allocation). The reset-gated readies of `bnc_ht` and `bnc_lbp` now take the reset from a flop of the reset stage at the top ("Architecture", Clock and reset), which delays the reset of those units by one cycle and leaves the chip ports as they were. With the victim queue places of `d8d920b`, `make synth TOP=bnc_ht` misses by 311.5 ps with 879 failing end points, all at ports (worst register to register +58.7 ps, area 31,056 µm²), on the same path from `fab_req.pkt[12]` into the socket request choice's still-asks flag. The places change only the input of the credit register, which is not on that path, and the tracker of `94d80a0`, whose RTL was otherwise the same, was not synthesized again beside it, so the cause of the 73.4 ps difference is not known. From `6e1fcd5` the request registers read the entries' next state without a new line's entry, whose first reservation request is set directly, and the victim take and the line CAM's line are chosen without the fabric request. `make synth TOP=bnc_ht` then meets every fabric request row and misses by 71.1 ps with 2 failing end points, both from `sock.req_ready` into the socket request choice's still-asks and write flags (a miss of 97.0 ps at `d8d920b` as well), and the worst register-to-register slack is 64.2 ps ("Results", Home tracker ports). The change adds no cycle to the home path. `make synth TOP=bnc_top` has not been run with it.
+- `make synth` after the link, snoop engine, RRT and home tracker changes: `bnc_rrt` misses by 1,074.8 ps at `61c541c` (above), `bnc_ht` by 412.9 ps at `sock.req_valid` with +94.9 ps register to register, `bnc_sla` by 55.0 ps, and `bnc_fpl` (41.8 ps, before its PutM stock change, which was not synthesized) and `bnc_csr` (55.3 ps setup) pass, each with the port budget table. `make synth TOP=bnc_top` has not been run on this RTL. At `61c541c` `make synth TOP=bnc_ht` also misses at `lb.alloc_valid` (-254.7 ps, 21 cells from the intake's response buffer register), `sock_snp.rsp_valid` (-224.2 ps), from `rst_n` to `sock_snp.req_ready` (-219.0 ps) and `sock.rsp_ready` (-147.8 ps), and from the fabric request packet into the entries' cancel wish (-126.0 ps, 25 cells). There `sock.req_valid` and `sock_snp.rsp_valid` re-checked the held pick against every entry's request flags in the same cycle. Both choices now keep registered flags that the held entry still asks and asks for a write (`make formal-run FORMAL_RUN=bnc_ht_pick:prove`), and a reservation grant is checked without the fabric request packet, and at `94d80a0` `make synth TOP=bnc_ht` misses 1667 ps by 238.1 ps, now from the fabric request packet (`fab_req.pkt[12]`, 23 cells) through a new entry's next requests into the socket request choice's still-asks flag (-238.1 ps), its write flag (-225.7 ps), the snoop answer choice's flag (-121.7 ps) and the entries' forward requests (-108.9 ps). With the reset row and the captured allocation row of `a77f27d`, the same tracker RTL meets its allocation valid (78.7 ps) and every reset path, and still fails at those two outputs, the cancel wishes and `fab_req.valid` (-49.5 ps) ("Results", Reset stage and pool allocation). The reset-gated readies of `bnc_ht` and `bnc_lbp` now take the reset from a flop of the reset stage at the top ("Architecture", Clock and reset), which delays the reset of those units by one cycle and leaves the chip ports as they were. With the victim queue places of `d8d920b`, `make synth TOP=bnc_ht` misses by 311.5 ps with 879 failing end points, all at ports (worst register to register +58.7 ps, area 31,056 µm²), on the same path from `fab_req.pkt[12]` into the socket request choice's still-asks flag. The places change only the input of the credit register, which is not on that path, and the tracker of `94d80a0`, whose RTL was otherwise the same, was not synthesized again beside it, so the cause of the 73.4 ps difference is not known. From `6e1fcd5` the request registers read the entries' next state without a new line's entry, whose first reservation request is set directly, and the victim take and the line CAM's line are chosen without the fabric request. `make synth TOP=bnc_ht` then meets every fabric request row and misses by 71.1 ps with 2 failing end points, both from `sock.req_ready` into the socket request choice's still-asks and write flags (a miss of 97.0 ps at `d8d920b` as well), and the worst register-to-register slack is 64.2 ps ("Results", Home tracker ports). From `ea1293d` the socket request choice also reads its entries' next requests without the port's take, and `make synth TOP=bnc_ht` misses by 27.2 ps with one failing end point, the arrival flag `sock_snp_arriving` straight through four cells to `sock.req_valid` between its 10 % and 80 % rows, while `sock.req_ready` meets its row with 238.6 ps. Neither change adds a cycle to the home path. `make synth TOP=bnc_top` has not been run with them.
 - The home tracker keeps a victim queue place for every export directory allocation from its take to its answer ("Architecture", Trackers). `ht_victim_hold` holds the directory's ready low while seven allocations return victims, but the unit testbench builds the tracker with `EVICT_ENTRIES` of 8, and there the eviction credit alone keeps the nine-place queue from filling. That the places are needed at the default `EVICT_ENTRIES` of 32 rests on reasoning and on the `victim_places_a` assertion, which the `ht_*` and one-controller tests check.
