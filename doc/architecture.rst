@@ -2274,17 +2274,25 @@ snoop is served) is made a cycle ahead and held in a register. In the next cycle
 are read to drive the port, so no stage both searches the entries and reads
 the one it found. Each entry's request for every choice is itself a
 register, computed from the entry's next state, so every search starts
-from registers. The two choices whose valids leave the HT as launched
+from registers. That next state leaves out the entry that a new line claims
+in the same cycle, which is written after it. The claimed entry was free,
+and in its first cycle it asks for nothing but a fabric read's reservation,
+which is set in its request register directly, so the fabric request reaches
+no request register through the entries. The two choices whose valids leave the HT as launched
 outputs (the socket request and the snoop answer) do not check the held
-entry again through the request vector. Each keeps a flag that the held
-entry still asks, and the socket request choice a flag that it asks for a
-write, loaded from the next request vector of the entry the choice will
-hold. The flags therefore equal the entry's registered requests in every
-cycle and drop in the same cycle as they do, so no write is offered after
-its entry stopped asking for it (``make formal-run
-FORMAL_RUN=bnc_ht_pick:prove``). This holds for the release and for the eviction of a line
+entry again through the request vector. Each drives its valid from a flop
+of its own that holds whether the held entry still asks, and the socket
+request choice keeps a flag that it asks for a write, both loaded from the
+next request vector of the entry the choice will hold. The flags therefore
+equal the entry's registered requests in every cycle and drop in the same
+cycle as they do, so no write is offered after its entry stopped asking for
+it (``make formal-run FORMAL_RUN=bnc_ht_pick:prove``). This holds for the release and for the eviction of a line
 left without a way too, whose requests include the final update's answer
-and the lookup answer of the next entry on the line. The few terms that
+and the lookup answer of the next entry on the line. The socket request
+choice loads its flags from the next requests as they are before the port
+takes its held entry, so the link agent's ready does not reach the flags
+through the entries. In the cycle of a take the choice therefore moves on
+or drops the held entry, and no load names that entry. The few terms that
 depend on another unit in the same cycle (the write block of a socket
 snoop, the directory answer of the entry, a resolve against its line) are
 applied to the registered request vector. A victim on its way into the
@@ -2399,7 +2407,9 @@ in the current cycle at once and sees a returned credit one cycle late.
 The HT's victim queue holds nine victims. It is drained only in cycles
 without a new line offer, and an offer that the directory port has not taken
 is held for as long as the port is not ready, so victims can keep arriving
-while none leaves. The allocations in flight and the queued victims together
+while none leaves. A queued victim holds back every new line, so the HT
+takes it whenever no offer is held at the port and works that out from the
+held offer alone, without the fabric request. The allocations in flight and the queued victims together
 are therefore kept to nine, and a victim never finds the queue full. The
 directory answers six cycles after its take and the HT registers the answer,
 so the nine places never hold back an allocation while no victim is queued.

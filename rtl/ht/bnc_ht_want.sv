@@ -3,11 +3,15 @@
 module bnc_ht_want
   import bnc_ht_pkg::*;
 #(
-    parameter int unsigned ENTRIES = 96
+    parameter  int unsigned ENTRIES = 96,
+    localparam int unsigned IndexW  = $clog2(ENTRIES)
 ) (
     input logic                clk,
     input logic                rst_n,
     input logic  [ENTRIES-1:0] write_kept,
+    input logic                new_valid,
+    input logic  [ IndexW-1:0] new_index,
+    input logic                new_read,
           bnc_ht_entry_if.want ent
 );
 
@@ -19,6 +23,8 @@ module bnc_ht_want
   logic [ENTRIES-1:0] cancel_d;
   logic [ENTRIES-1:0] sock_read_d;
   logic [ENTRIES-1:0] sock_write_d;
+  logic [ENTRIES-1:0] sock_ask;
+  logic [ENTRIES-1:0] sock_write_ask;
   logic [ENTRIES-1:0] side_d;
   logic [ENTRIES-1:0] rsp_d;
   logic [ENTRIES-1:0] fwd_d;
@@ -51,11 +57,11 @@ module bnc_ht_want
 
       // Socket requests, writes apart because a snoop can take their data.
       // A write already offered at the port stays asked for.
-      sock_read_d[entry] = run[entry] && ent.sock_pend_next[entry] && !ent.need_reserve_next[entry] &&
-                           !ent.need_buffer_next[entry] && !ent.sock_write_next[entry];
-      sock_write_d[entry] = run[entry] && ent.sock_pend_next[entry] && !ent.need_reserve_next[entry] &&
-                            !ent.need_buffer_next[entry] && ent.sock_write_next[entry] &&
-                            (!ent.snoop_behind_next[entry] || write_kept[entry]);
+      sock_ask[entry] = run[entry] && !ent.need_reserve_next[entry] && !ent.need_buffer_next[entry];
+      sock_write_ask[entry] = sock_ask[entry] && ent.sock_write_next[entry] &&
+                              (!ent.snoop_behind_next[entry] || write_kept[entry]);
+      sock_read_d[entry] = sock_ask[entry] && ent.sock_pend_next[entry] && !ent.sock_write_next[entry];
+      sock_write_d[entry] = sock_write_ask[entry] && ent.sock_pend_next[entry];
       side_d[entry] = run[entry] && ent.snoop_behind_next[entry] && ent.sock_read_next[entry] &&
                       (ent.sock_pend_next[entry] || ent.sock_wait_next[entry]);
       snp_d[entry] = run[entry] && ent.snp_pend_next[entry] && ent.acks_none_next[entry] &&
@@ -84,8 +90,23 @@ module bnc_ht_want
     end
   end
 
-  assign ent.want_sock_next       = sock_read_d | sock_write_d;
-  assign ent.want_sock_write_next = sock_write_d;
+  // The next state leaves out the entry a new line claims. Such an entry
+  // is in RES and asks only for a fabric read's reservation, which is set
+  // here without the entry's fields.
+  logic [ENTRIES-1:0] new_reserve;
+
+  always_comb begin
+    new_reserve = '0;
+    if (new_valid && new_read) begin
+      new_reserve[new_index] = 1'b1;
+    end
+  end
+
+  // The socket pick reads its entries' next requests before the port's
+  // take, which differ from the registered ones only at the entry taken
+  assign ent.want_sock_next       = (sock_ask & ent.sock_pend_kept & ~ent.sock_write_next) |
+                                    (sock_write_ask & ent.sock_pend_kept);
+  assign ent.want_sock_write_next = sock_write_ask & ent.sock_pend_kept;
   assign ent.want_snp_next        = snp_d;
 
   always_ff @(posedge clk) begin
@@ -104,7 +125,7 @@ module bnc_ht_want
       ent.want_decide     <= '0;
       ent.want_evict      <= '0;
     end else begin
-      ent.want_reserve    <= reserve_d;
+      ent.want_reserve    <= reserve_d | new_reserve;
       ent.want_buffer     <= buffer_d;
       ent.want_cancel     <= cancel_d;
       ent.want_sock_read  <= sock_read_d;
