@@ -1214,6 +1214,13 @@ module tb_rrt;
     end
   end
 
+  function automatic bit recall_queued(input int line);
+    foreach (recall_queue[i]) begin
+      if (recall_queue[i].line == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   always_comb begin
     recall_rsp_valid = rst_n && !recall_rsp_hold && (recall_queue.size() != 0) &&
         (recall_queue[0].due <= cycle);

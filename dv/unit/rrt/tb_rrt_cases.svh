@@ -1457,8 +1457,9 @@ task automatic case_wb_behind_open_recall();
   rld_rsp_hold <= 1'b0;
   wait_pkt(F_RD_OWN, 0, up, 400);
   wait_pkt(F_RD_SHARED, 16, rd, 400);
+  // The Upgrade's lookup may evict another line, whose recall can go first
   start = cycle;
-  while (recall_queue.size() == 0) begin
+  while (!recall_queued(0)) begin
     @(posedge clk);
     if (cycle - start > 400) fail("wb-behind-open-recall: the recall did not snoop the socket");
   end
