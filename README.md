@@ -175,7 +175,7 @@ node.
 - `bnc_rrt` misses 1667 ps by 1,074.8 ps at `61c541c` with 1,269 failing end points, 190 of them register to register (worst -67.6 ps, from the entries' kind flags through the bubble pick of `bnc_rrt_dirq` into its pick register, and -63.5 ps from the PutM stock into the send packet register) (`make synth TOP=bnc_rrt`, with the port budget table). The two worst ports are paths from a captured input straight to a ready that the table gives as launched, which no logic can meet, because 70 % and 80 % add up to more than the period: `req.opcode` to `req.ready` (-1,074.8 ps, 7 cells), since a WbMtoI is taken on the writeback tokens and every other request on a free request entry, and `probe.probe_valid` to `probe.probe_ready` and `req.ready` (-1,055.6 ps, 4 cells), since the request yields to a probe. Either each ready is worked out from registers only, or the ready gets a split row in the port budget table on both sides, as in "Architecture", Unit boundaries. The request readies are now worked out from registers (next item), and the probe ready is not. The early lookup's valid reaches the directory request through 15 cells (`look.look_valid` to `rld.req_op`, -361.8 ps against the 55/20/25 split), and `rld.req_valid` misses by 218.6 ps. `cmp.state` misses its launched budget by 304.0 ps, because the offered state is read from the entries through 12 cells. `recall.rsp_valid` and `recall.rsp_tag` (-174.2 ps, 16 cells) and `probe.probe_hdr` (-81.6 ps) miss as captured inputs, and `rst_n` misses by 264.3 ps. Hold fails at 120 end points (-14.1 ps at the slow corner), none of them register to register.
 - The link agent's RSP order by age, the REQ credit it keeps until a Defer or error completion has left, and the DAT credit it holds back while six CompAcks are owed ("Architecture", Socket link agent) have had no independent review. At one RSP credit they bound a Defer or error Cmp to 62, a CompAck to 58 and a tracker's Cmp (WbMtoI, Evict, UcWr, IntMsg) to 55 credited edges from its hand-over. The tracker's own wait before the hand-over is not bounded by the link agent and has not been checked against the 9 edges left of the first-response bound, and the count assumes that Cmps enter the Cmp queue in age order, which a completion held for its Defer, for the CompAck table or for a refused write's last beat can break. `sla_rsp_one_credit` misses `SL_FIRST_RSP_BOUND` with its default stimulus (a tracker's Cmp 68 credited edges after its offer, waits in a full input queue included) and with 11 of the stimulus seeds 1 to 16 (`+stim=N`), on Defers as well as on tracker Cmps, so it is listed in `dv/known_fail.txt`. A stream of refused writes can hold later requests, Defers included, in the map while RSP credit is short, and an uncached read's Defer does not hold its REQ credit. `make synth TOP=bnc_sla` has not been run with these changes. The age compare comes before the packer's slot ranking, on the path into the credit counters that missed by 25.5 ps before, and the completion arbiter now compares the ages of its five sources ahead of its grant.
 - The link agent's split of the home tracker stream into ordered requests and answers held only behind writebacks of their own line, and its dispatch lanes as they were then (reads apart from every other request), were read in an independent review that showed no defect ("Design review", N2), and no test was run for that review. The third lane, in which a write waits for its data, and the UcWr that the uncached unit takes before its data and holds in its entry ("Architecture", Socket link agent and Uncached and message path) have had no independent review. `sla_posted_behind_write` (an IntMsg behind a UcWr to the same node while six or more CompAcks hold back DAT credit), `sla_evict_behind_writeback` (the same with an Evict behind a WbMtoI) and `ucm_directed` test them at unit level. The four-node uncached tests (`top_uc_*`, `top_ucs_*`) pass with it, and `make synth TOP=bnc_sla` and `TOP=bnc_ucm` have not been run with the change.
-- With one socket RSP credit and a steady stream of UcWr and IntMsg from the socket, `top_one_high_rsp_credit_1_uc` fails `SL_FIRST_RSP_BOUND` for an IntMsg while six or more CompAcks are owed to the socket and the controller holds back DAT credit, and `top_one_low_rsp_credit_1_uc` stops on the home tracker's `entry_freed_in_bound_a`, because four socket snoops stay unanswered while the controller sends nothing but uncached Cmps on RSP. The low case passes its first round with UcWr and IntMsg 0 to 400 cycles apart (`+uc_gap=400`), and its cause has not been traced inside the controller. Both are listed in `dv/known_fail.txt`. `top_one_low_dat_credit_2` (two socket DAT credits) passes with its default stimulus seed and with `+seed=2`, and with `+seed=1` to `+seed=3` before its node models were weighted toward the controller's lines, so no test yet shows a WbMtoI's or Evict's Cmp held behind a read completion that waits for DAT credit. `top_one_high_dat_credit_2` passes its one round with the default seed, and passed three rounds before it was cut to one.
+- With one socket RSP credit and a steady stream of UcWr and IntMsg from the socket, `top_one_high_rsp_credit_1_uc` and `top_one_low_rsp_credit_1_uc` stop on the home tracker's `entry_freed_in_bound_a` (simulation times 47,353 and 57,671 on the default seeds), because socket snoops stay unanswered while the controller sends nothing but uncached Cmps on RSP. Before the third dispatch lane and the data room flag, the high form failed much earlier, at cycle 2,913, on an IntMsg's `SL_FIRST_RSP_BOUND` while six or more CompAcks were owed to the socket and the controller held back DAT credit, and the low form stopped as now. On that earlier RTL the low case passed its first round with UcWr and IntMsg 0 to 400 cycles apart (`+uc_gap=400`). The cause of the unanswered snoops has not been traced, and whether the node models' new uncached target plays a part is not known. Both tests are listed in `dv/known_fail.txt`. `top_one_low_dat_credit_2` and `top_one_high_dat_credit_2` (two socket DAT credits) passed on the RTL before the data room flag as well, so no top-level test has shown a WbMtoI's or Evict's Cmp held behind a read completion that waits for DAT credit (`rrt_wb_cmp_behind_data` shows it in the unit bench).
 - A full CompAck table held the RRT's completion port, so the Cmps of WbMtoI and Evict waited behind the read completions in the link agent's input queue ("Design review", case F5). With each tracker's Cmps in an input queue of their own, `top_one_high_wb_behind_full_cat` (each CompAck sent 50 cycles after its completion, 128 reads open) meets `SL_FIRST_RSP_BOUND` with the WbMtoI's Cmp 33 cycles after it was queued. The RRT's own completion pick is described below.
 - While a read is offered to the RRT and not yet taken, the link agent can put a WbMtoI or Evict from another dispatch lane in its place. An independent review found that the RRT keeps nothing of a request it has not accepted, and that "Interface" keeps a socket from sending a WbMtoI or Evict of a line whose read is outstanding, so the reorder across the lanes is safe ("Design review", cases F7 and F8). No test was run for it, and the controller does not check the socket's rule at its port.
 - `bnc_rrt` misses 1667 ps by 1,100.1 ps at `082caff` with 1,930 failing end points, none of them register to register (worst register-to-register slack 13.8 ps, from the previous created index through the resolve into an entry's state) (`make synth TOP=bnc_rrt`, with the port budget table). The request readies now leave registers: `req.ready` through 4 cells (23.7 ps) and the token takers' `wb_token.spend_ready` through 2 (74.2 ps), and `req.opcode` (3.5 ps) and `req.valid` (92.9 ps) end in registers. The worst ports are those the change left alone: `probe.probe_valid` to `probe.probe_ready` (-1,100.1 ps, 5 cells) and the registers behind it (-682.1 ps from the recall token flag, 19 cells), `look.look_valid` into the entries' state (-642.2 ps, 32 cells) and the directory request (-437.6 ps), and `rld.req_ready` (-148.3 ps). `req.addr` missed by 111.0 ps (10 cells) once the held request's line joined the CAM's line choice, and that choice was then rebuilt so that the request and probe lines pass one multiplexer, which has not been synthesized. Hold fails at 120 end points (-14.1 ps), none register to register.
@@ -227,5 +227,5 @@ node.
 - `top_one_cross_inv_data`, `top_one_cross_regrant_wb`, `top_one_cross_wb_stale_light`, `top_one_cross_compack_forward` and `top_one_cross_compack_recall` (before the timing changed) passed on the RTL before the snoop engine's Inv drop, directory order and recall hold and the RRT's victim and forward fixes, so they reach their crossings at the ports without showing those faults. The faults are shown by the unit cases of `ise_directed`, `rrt_directed` and `tb_sla`.
 - `make synth` after the link, snoop engine, RRT and home tracker changes: `bnc_rrt` misses by 1,074.8 ps at `61c541c` (above), `bnc_ht` by 412.9 ps at `sock.req_valid` with +94.9 ps register to register, `bnc_sla` by 55.0 ps, and `bnc_fpl` (41.8 ps, before its PutM stock change, which was not synthesized) and `bnc_csr` (55.3 ps setup) pass, each with the port budget table. `make synth TOP=bnc_top` has not been run on this RTL. At `61c541c` `make synth TOP=bnc_ht` also misses at `lb.alloc_valid` (-254.7 ps, 21 cells from the intake's response buffer register), `sock_snp.rsp_valid` (-224.2 ps), from `rst_n` to `sock_snp.req_ready` (-219.0 ps) and `sock.rsp_ready` (-147.8 ps), and from the fabric request packet into the entries' cancel wish (-126.0 ps, 25 cells). There `sock.req_valid` and `sock_snp.rsp_valid` re-checked the held pick against every entry's request flags in the same cycle. Both choices now keep registered flags that the held entry still asks and asks for a write (`make formal-run FORMAL_RUN=bnc_ht_pick:prove`), and a reservation grant is checked without the fabric request packet, and at `94d80a0` `make synth TOP=bnc_ht` misses 1667 ps by 238.1 ps, now from the fabric request packet (`fab_req.pkt[12]`, 23 cells) through a new entry's next requests into the socket request choice's still-asks flag (-238.1 ps), its write flag (-225.7 ps), the snoop answer choice's flag (-121.7 ps) and the entries' forward requests (-108.9 ps). With the reset row and the captured allocation row of `a77f27d`, the same tracker RTL meets its allocation valid (78.7 ps) and every reset path, and still fails at those two outputs, the cancel wishes and `fab_req.valid` (-49.5 ps) ("Results", Reset stage and pool allocation). The reset-gated readies of `bnc_ht` and `bnc_lbp` now take the reset from a flop of the reset stage at the top ("Architecture", Clock and reset), which delays the reset of those units by one cycle and leaves the chip ports as they were. With the victim queue places of `d8d920b`, `make synth TOP=bnc_ht` misses by 311.5 ps with 879 failing end points, all at ports (worst register to register +58.7 ps, area 31,056 µm²), on the same path from `fab_req.pkt[12]` into the socket request choice's still-asks flag. The places change only the input of the credit register, which is not on that path, and the tracker of `94d80a0`, whose RTL was otherwise the same, was not synthesized again beside it, so the cause of the 73.4 ps difference is not known. From `6e1fcd5` the request registers read the entries' next state without a new line's entry, whose first reservation request is set directly, and the victim take and the line CAM's line are chosen without the fabric request. `make synth TOP=bnc_ht` then meets every fabric request row and misses by 71.1 ps with 2 failing end points, both from `sock.req_ready` into the socket request choice's still-asks and write flags (a miss of 97.0 ps at `d8d920b` as well), and the worst register-to-register slack is 64.2 ps ("Results", Home tracker ports). From `ea1293d` the socket request choice also reads its entries' next requests without the port's take, and `make synth TOP=bnc_ht` misses by 27.2 ps with one failing end point, the arrival flag `sock_snp_arriving` straight through four cells to `sock.req_valid` between its 10 % and 80 % rows, while `sock.req_ready` meets its row with 238.6 ps. Neither change adds a cycle to the home path. `make synth TOP=bnc_top` has not been run with them.
 - The home tracker keeps a victim queue place for every export directory allocation from its take to its answer ("Architecture", Trackers). `ht_victim_hold` holds the directory's ready low while seven allocations return victims, but the unit testbench builds the tracker with `EVICT_ENTRIES` of 8, and there the eviction credit alone keeps the nine-place queue from filling. That the places are needed at the default `EVICT_ENTRIES` of 32 rests on reasoning and on the `victim_places_a` assertion, which the `ht_*` and one-controller tests check.
-- `top_one_cross_parked_forward` fails and is listed in `dv/known_fail.txt`. On its default stimulus `ise_left_given_up_a` fires on a line whose FwdRdOwn the switch delivered to the controller before the DataM of the socket's RdOwn. A forward parked at a request entry is taken up again as a new snoop-engine job while the parked job still owes its unmark, and this assertion is one outcome of that order. Of stimulus seeds 1 to 8 (`+seed=`), seed 8 fails the same way. None of these runs, nor 360 more rounds on seeds 11 to 13 (`+rounds=120`), reached the other outcome, a PutM under the forward that leaves the line's next request unsent. At the `one_high` parameters the test passes on seeds 1 to 6, so it has no high form.
-- `top_one_exd_victim_burst` fails and is listed in `dv/known_fail.txt`. In its first phase, 80 reads that each evict an export directory line with one sharer arrive together while the node models hold every Inv for 100 to 400 cycles, and `victim_queue_room_a` fires at time 6,933. With the run held past that error (`+verilator+error+limit+1000`), the controller sends 79 Invs for the 80 victims, so one node keeps a shared copy that no Inv reaches. The overflow depends on the order in which the reads arrive: with seven node models, or with reads of new lines mixed into the burst, the same stimulus passed on this RTL.
+- `top_one_cross_parked_forward` stopped on `ise_left_given_up_a` on the RTL before a parked job left its mark set (default seed, and seed 8 of seeds 1 to 8), and passes now. No run of it reached the other outcome of that order, a PutM under the forward that leaves the line's next request unsent, and at the `one_high` parameters it passed on seeds 1 to 6 before the change, so it has no high form.
+- `top_one_exd_victim_burst` stopped on `victim_queue_room_a` in its first phase on the RTL before each allocation kept a victim queue place (with the run held past the error, 79 Invs for 80 victims), and passes now. The overflow depended on the order in which the reads arrived: with seven node models, or with reads of new lines mixed into the burst, the same stimulus passed on that RTL, and only the first phase's order was shown to overflow.
