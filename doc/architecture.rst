@@ -725,11 +725,15 @@ pool or for the socket.
 Every Defer, error Cmp, Cmp and CompAck carries an age, read from a counter
 of the edges at which the controller holds RSP credit. A Defer or an error
 Cmp takes the age at which its request entered the request queue, a
-tracker's Cmp the age at which the tracker handed it over, and a CompAck the
-age at which it entered the CompAck queue. The completion arbiter offers
-only the oldest of the input queue heads and the refused write, so Cmps
-enter the Cmp queue in age order. The packer places the oldest of the three
-queue heads first, and equal ages in the order Defer, Cmp, CompAck, so the
+tracker's Cmp the age at which the tracker first offered it, and a CompAck
+the age at which it entered the CompAck queue. An offer that waits for room
+in its input queue therefore keeps its place ahead of later Defers and
+CompAcks. The completion arbiter offers only the oldest of the input queue
+heads and the refused write. A Cmp at an input queue head that waits for its
+own Defer counts in that compare, so no younger Cmp enters the Cmp queue
+ahead of it, and Cmps enter the Cmp queue in age order. Its Defer is older
+than it, so the wait ends when the Defer leaves. The packer places the
+oldest of the three queue heads first, and equal ages in the order Defer, Cmp, CompAck, so the
 RSP messages placed ahead of a message are those owed before it. A snoop answer
 takes RSP credit only when none of the three wants it. Ages are compared
 modulo 256, which gives the true order while no message has waited 128
@@ -744,12 +748,16 @@ the flit without it.
 Three limits bound the RSP messages that can be older than a given one:
 
 - A request keeps its REQ credit until it has left dispatch and its Defer,
-  error Cmp or error line has left. The socket's REQ credits then bound the
-  first responses waiting in the first-response and error-line queues to 8,
-  so the map never waits for room in them, and an error line never waits
+  error Cmp or error line has left. The uncached unit returns the credit of
+  a UcRd when it frees the operation, which can come before the Defer has
+  left, so the link agent holds back as many of the uncached unit's credit
+  returns as there are UcRds that have entered the map and whose first
+  response has not left. The socket's REQ credits then bound the first
+  responses waiting in the first-response and error-line queues to 8, so
+  the map never waits for room in them, and an error line never waits
   behind Defers that wait for RSP credit.
-- The Cmp queue holds 4 Cmps, and the Cmp input queues of the RRT and the
-  uncached unit hold 2 each.
+- The Cmp queue holds 4 Cmps, the Cmp input queues of the RRT and the
+  uncached unit hold 2 each, and each tracker offers one more.
 - The controller returns no DAT credit while 6 or more CompAcks are owed.
   The socket then holds at most 8 beats of DAT credit, and the beats of a
   line are consecutive, so at most 5 more completions arrive and at most 10
@@ -766,18 +774,18 @@ Three limits bound the RSP messages that can be older than a given one:
      - Worst case
    * - Defer or error Cmp
      - 6
-     - 7 first responses of earlier requests, 8 Cmps, 10 CompAcks, and 3
+     - 7 first responses of earlier requests, 10 Cmps, 10 CompAcks, and 3
        younger messages placed while the request is still in the map
        stages, one of them a snoop answer
-     - 6 + 2 × 28 = 62
+     - 6 + 2 × 30 = 66
    * - CompAck
      - 6
-     - 8 first responses, 8 Cmps, 9 CompAcks, 1 snoop answer
-     - 6 + 2 × 26 = 58
-   * - Tracker's Cmp, from its hand-over
+     - 8 first responses, 10 Cmps, 9 CompAcks, 1 snoop answer
+     - 6 + 2 × 28 = 62
+   * - Tracker's Cmp, from its offer
      - 3
-     - 8 first responses, 7 Cmps, 10 CompAcks, 1 snoop answer
-     - 3 + 2 × 26 = 55
+     - 8 first responses, 9 Cmps, 10 CompAcks, 1 snoop answer
+     - 3 + 2 × 28 = 59
 
 An idle link agent answers a request at the sixth edge after the one that
 sampled it: the request queue at the first, the map result at the third, the
@@ -786,32 +794,33 @@ socket's input at the sixth. A CompAck takes the same six edges from the
 flit that brings the completion: the owed tags, the group register, the
 held register, the CompAck queue, the output flop and the socket's input.
 With more RSP credit each message ahead costs at most one edge. A tracker's
-Cmp leaves its input queue at the first edge after the hand-over and reaches
-the socket two edges later. Its wait in the tracker, from the request to
-the hand-over, is not counted in the table and must stay within the 9 edges
-that remain of ``SL_FIRST_RSP_BOUND``. An error line waits for DAT credit
+Cmp that is taken at once leaves its input queue at the first edge after the
+offer and reaches the socket two edges later. Its wait in the tracker, from
+the request to the offer, is not counted in the table and must stay within
+the 5 edges that remain of ``SL_FIRST_RSP_BOUND``. The Defer row exceeds
+``SL_FIRST_RSP_BOUND`` by 2 edges, because it counts both trackers' offers
+as older Cmps together with full input queues, a case that no test has
+produced. An error line waits for DAT credit
 and for no RSP message: at most 7 error lines of earlier requests and the
 last beat of one queued line are ahead of it, 6 + 1 + 7 × 2 = 21 edges at
 which the controller holds DAT credit, unless refused writes hold the map as
 described below. ``make test-sla_rsp_one_credit`` runs random traffic
-against one RSP credit freed 0 to 20 cycles after use and holds every
-tracker's Cmp to ``SL_FIRST_RSP_BOUND`` from the cycle the tracker offers
-it. Every ``sla_``
+from eight stimulus seeds against one RSP credit freed 0 to 20 cycles after
+use and holds every tracker's Cmp to ``SL_FIRST_RSP_BOUND`` from the cycle
+the tracker offers it. Every ``sla_``
 test reports the longest first response and CompAck it saw, counting only
 edges with credit on the response's own channel.
 
 The Cmp queue is in age order only while every completion can be offered.
-A head that waits for its Defer or for the CompAck table, or a refused write
-that waits for its last beat, lets a younger Cmp enter ahead of it. RSP
+A head that waits for the CompAck table, or a refused write that waits for
+its last beat, lets a younger Cmp enter ahead of it. RSP
 messages younger than the waiting Cmp but older than the one ahead of it are
 then placed first, and the table does not count them.
 
 The counts above hold while the map does not wait. A refused write waits for
 room in the Cmp queue and holds a place in the map meanwhile, so a stream of
 refused writes can hold later requests, their Defers included, in the map
-while RSP credit is short. An uncached read's Defer does not hold its REQ
-credit, because the uncached unit returns that credit when it frees the
-operation.
+while RSP credit is short.
 
 Error lines go ahead of deferred data, so a socket that sends a stream of
 refused reads delays its own deferred responses.

@@ -557,8 +557,9 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        the first-response bound.
      - written
    * - ``sla_rsp_one_credit``
-     - Random traffic with a socket that has one RSP buffer and frees it 0
-       to 20 cycles after each use, under the first-response and CompAck
+     - Random traffic from eight stimulus seeds (or the one given with
+       ``+stim=N``) with a socket that has one RSP buffer and frees it 0 to
+       20 cycles after each use, under the first-response and CompAck
        bounds.
      - written
    * - ``sla_cmp_behind_data``

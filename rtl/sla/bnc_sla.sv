@@ -231,9 +231,49 @@ module bnc_sla
       .alloc_id        (lb.alloc_id)
   );
 
+  // Mark the tags of uncached reads as they enter the map
+  localparam int UcCountW = $clog2(SLA_REQ_DEPTH + SLA_FIRST_DEPTH + 1) + 1;
+
+  logic [SLA_SOCKET_TAGS-1:0] uc_read_q;
+  logic uc_read_enter;
+  logic uc_first_leave;
+  logic uc_line_leave;
+  logic [UcCountW-1:0] uc_first_owed_q;
+  logic [UcCountW-1:0] uc_freed_q;
+  logic [UcCountW-1:0] uc_spare;
+  logic [1:0] uc_return;
+
+  assign uc_read_enter = req_pop && req_data.opcode == SL_UC_RD;
+  assign uc_first_leave = first_pop && uc_read_q[first_data.tag];
+  assign uc_line_leave = line_pop && uc_read_q[line_data.tag];
+
+  always_ff @(posedge clk) begin
+    if (req_pop) uc_read_q[req_data.tag] <= req_data.opcode == SL_UC_RD;
+  end
+
+  // Hold back the REQ credit of a freed uncached operation while the first
+  // response of an uncached read is still queued. The uncached unit can free
+  // a read before its Defer leaves, and a Defer without a REQ credit behind
+  // it would let the first-response queue fill and stall the map, error
+  // lines included, behind RSP credit. The count is not per tag, so a
+  // credit can be held a little longer than its own read needs.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      uc_first_owed_q <= '0;
+      uc_freed_q <= '0;
+    end else begin
+      uc_first_owed_q <= uc_first_owed_q + UcCountW'(uc_read_enter)
+          - UcCountW'(uc_first_leave) - UcCountW'(uc_line_leave);
+      uc_freed_q <= uc_freed_q + UcCountW'(uc_sock.source_freed) - UcCountW'(uc_return);
+    end
+  end
+
+  assign uc_spare = (uc_freed_q > uc_first_owed_q) ? uc_freed_q - uc_first_owed_q : '0;
+  assign uc_return = (uc_spare > UcCountW'(2)) ? 2'd2 : uc_spare[1:0];
+
   // Return REQ credit for requests that leave dispatch and for uncached
   // operations that leave the uncached unit
-  assign req_freed = req_done + 3'(uc_sock.source_freed);
+  assign req_freed = req_done + 3'(uc_return);
 
   // A writeback handed to the RRT spends its token reservation
   assign token_handed = rrt_req.valid && rrt_req.ready && sl_takes_wb_token(rrt_req.opcode);

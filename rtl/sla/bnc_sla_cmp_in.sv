@@ -64,6 +64,27 @@ module bnc_sla_cmp_in
     end
   end
 
+  // Age a completion from the cycle its tracker first offered it. An offer
+  // can wait for room here while younger Defers and CompAcks take their ages,
+  // and an age taken at the hand-over would let all of them pass it.
+  logic offer_waiting_q;
+  sla_age_t offer_age_q;
+  sla_age_t arrive_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_waiting_q <= 1'b0;
+    end else begin
+      offer_waiting_q <= in_valid && !in_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!offer_waiting_q) offer_age_q <= rsp_age;
+  end
+
+  assign arrive_age = offer_waiting_q ? offer_age_q : rsp_age;
+
   assign arrive_line = line_of(in_entry.addr);
   assign arrive_acked = in_entry.cmp.ack;
   assign arrive_owned = in_entry.cmp.state == MESI_M;
@@ -85,7 +106,7 @@ module bnc_sla_cmp_in
     assign push = in_valid && in_ready && mine;
     assign pop  = head_valid[kind] && head_ready[kind];
 
-    // Age each completion from its hand-over
+    // Queue each completion with its age
     bnc_fifo #(
         .WIDTH($bits(sla_cmp_in_t) + SLA_AGE_W),
         .DEPTH(SLA_CMP_IN_DEPTH)
@@ -94,7 +115,7 @@ module bnc_sla_cmp_in
         .rst_n    (rst_n),
         .in_valid (push),
         .in_ready (queue_ready[kind]),
-        .in_data  ({in_entry, rsp_age}),
+        .in_data  ({in_entry, arrive_age}),
         .out_valid(head_valid[kind]),
         .out_ready(head_ready[kind]),
         .out_data ({head[kind], head_age[kind]}),

@@ -136,6 +136,8 @@ module bnc_sla_tx
   logic [Sources-1:0] offer_valid;
   logic [Sources-1:0] offer_room;
   logic [Sources-1:0] request;
+  logic [Sources-1:0] blocking;
+  logic [Sources-1:0] rival;
   logic [Sources-1:0] oldest;
   logic [Sources-1:0] arb_request;
   logic [Sources-1:0] grant;
@@ -176,15 +178,30 @@ module bnc_sla_tx
     cat_probe_tag[ProbeFirst] = line_data.tag;
   end
 
+  // Let a Cmp that waits for its own Defer hold back younger Cmps. Its Defer
+  // is older than every other RSP message that can pass it, so the wait is
+  // short, and the Cmps behind it in its input queue would otherwise be
+  // passed by younger ones from the other inputs. Completions with data are
+  // not held back, because they do not enter the Cmp queue.
+  always_comb begin
+    for (int head = 0; head < SLA_CMP_HEADS; head++) begin
+      blocking[head] = head_valid[head] && head_held[head] && !head_data[head].data;
+    end
+    blocking[SourceWrite] = 1'b0;
+  end
+
+  assign rival = request | blocking;
+
   // Keep the oldest requests, so that completions enter the Cmp queue in
   // age order. Ages are compared modulo the counter, as in the packer.
   always_comb begin
     for (int source = 0; source < Sources; source++) begin
-      oldest[source] = request[source];
+      oldest[source] = rival[source];
       for (int other = 0; other < Sources; other++) begin
         sla_age_t gap;
         gap = offer_age[source] - offer_age[other];
-        if (other != source && request[other] && gap != '0 && !gap[SLA_AGE_W-1])
+        if (other != source && (request[other] || (blocking[other] && !offer[source].data))
+            && gap != '0 && !gap[SLA_AGE_W-1])
           oldest[source] = 1'b0;
       end
     end
@@ -192,7 +209,7 @@ module bnc_sla_tx
 
   // Fall back to every request if ages have wrapped past the compare range,
   // because a wrapped compare can rule out every source
-  assign arb_request = (|oldest) ? oldest : request;
+  assign arb_request = (|oldest) ? oldest & request : request;
 
   bnc_rr_arb #(
       .N(Sources)
@@ -205,7 +222,7 @@ module bnc_sla_tx
       .grant_index(grant_index)
   );
 
-  assign accept = |request;
+  assign accept = |arb_request;
   assign chosen = offer[grant_index];
   assign head_ready = accept ? grant[SLA_CMP_HEADS-1:0] : '0;
   assign werr_ready = accept && grant[SourceWrite];

@@ -1158,19 +1158,35 @@ module tb_sla;
       // Socket side
       if (sl_tx_valid) sock_receive(sl_tx_flit);
       if ($test$plusargs("trace")) begin
-        if (sl_rx_valid && (sl_rx_flit.msg[0].valid || sl_rx_flit.dat.valid))
-          $display("%0d rx %p", cycle, sl_rx_flit.msg[0]);
+        if (sl_rx_valid)
+          $display(
+              "%0d socket m0 %0d/%0d.%0d m1 %0d/%0d.%0d d %0d/%0d credit rsp %0d dat %0d",
+              cycle,
+              sl_rx_flit.msg[0].valid,
+              sl_rx_flit.msg[0].opcode,
+              sl_rx_flit.msg[0].tag,
+              sl_rx_flit.msg[1].valid,
+              sl_rx_flit.msg[1].opcode,
+              sl_rx_flit.msg[1].tag,
+              sl_rx_flit.dat.valid,
+              sl_rx_flit.dat.tag,
+              sl_rx_flit.credit.rsp,
+              sl_rx_flit.credit.dat
+          );
         if (sl_tx_valid)
           $display(
-              "%0d tx m0 %0d/%0d m1 %0d/%0d d %0d/%0d cr %p",
+              "%0d controller m0 %0d/%0d.%0d m1 %0d/%0d.%0d d %0d/%0d credit req %0d held rsp %0d",
               cycle,
               sl_tx_flit.msg[0].valid,
               sl_tx_flit.msg[0].opcode,
+              sl_tx_flit.msg[0].tag,
               sl_tx_flit.msg[1].valid,
               sl_tx_flit.msg[1].opcode,
+              sl_tx_flit.msg[1].tag,
               sl_tx_flit.dat.valid,
               sl_tx_flit.dat.tag,
-              sl_tx_flit.credit
+              sl_tx_flit.credit.req,
+              dut_credit[2]
           );
         if (rrt_req.valid) $display("%0d rrt_req %0d tag %0d", cycle, rrt_req.ready, rrt_req.tag);
         if (rrt_cmp.valid) $display("%0d rrt_cmp %0d tag %0d", cycle, rrt_cmp.ready, rrt_cmp.tag);

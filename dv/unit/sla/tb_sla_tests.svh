@@ -1222,19 +1222,24 @@ task automatic run_case(input string name);
     end
 
     "sla_rsp_one_credit": begin
-      // The stimulus seed can be chosen with +stim=N
-      sock_depth[2] = 1;
-      if (!$value$plusargs("stim=%d", seed)) seed = 53;
-      start(seed);
+      int seeds[$];
 
-      // The socket has one RSP buffer and frees it up to 20 cycles late. A
-      // tracker Cmp is held to the first-response bound from its offer.
-      rsp_hold_max = 20;
-      check_cmp_bound = 1;
-      cmp_bound = int'(SL_FIRST_RSP_BOUND);
-      random_traffic(4000, 50);
-      drain("random traffic with one late RSP credit");
-      check_pool();
+      // Run the default stimulus seeds, or the one chosen with +stim=N
+      if ($value$plusargs("stim=%d", seed)) seeds = '{seed};
+      else seeds = '{53, 2, 3, 4, 6, 7, 10, 29};
+      foreach (seeds[index]) begin
+        sock_depth[2] = 1;
+        start(seeds[index]);
+
+        // The socket has one RSP buffer and frees it up to 20 cycles late. A
+        // tracker Cmp is held to the first-response bound from its offer.
+        rsp_hold_max = 20;
+        check_cmp_bound = 1;
+        cmp_bound = int'(SL_FIRST_RSP_BOUND);
+        random_traffic(4000, 50);
+        drain($sformatf("random traffic with one late RSP credit, stimulus %0d", seeds[index]));
+        check_pool();
+      end
     end
 
     "sla_cmp_behind_data": begin

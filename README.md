@@ -173,12 +173,12 @@ node.
 - The home tracker's one-pass sequencing and its registered picks were built apart and joined afterwards. The joined tracker passes the thirteen `ht_*` unit tests, `top_latency`, `top_one_home_throughput`, `top_one_refused_victim` (review case H4) and the one-controller eviction tests in `make test`. `top_one_mid_random` failed its stimulus check after the join (no PutM reached the home on seed 1) with no data or protocol check failing. Its node models had sent 7 PutM in that run, none to the controller's home, and a node model seldom still owns a line when it draws an eviction for it, so the count depended on timing. The test now writes and evicts hot lines of the home from node models until two PutM have reached it, and passes with `SEED` 1 to 3 and with the stimulus seeds `+seed=1` to `+seed=3` (2 to 8 PutM at the home). `SEED` alone changes only Verilator's random initial state, and the three `SEED` runs gave the same traffic. The same change applies to `top_one_low_random`, and `top_one_high_random`, which pass with it (seed 1, 10 and 7 PutM at the home). No RTL changed with it. The sharer addition of a lookup is worked out in the bank's `CMP` stage beside the tag compare instead of in an `ENC` stage of its own (review case H8); `bnc_exd` passes synthesis at the default parameters with it, and the 512-set build was not synthesized with the change. The resolve writes the chain through its tail and active match vectors, which equals the earlier searched indices only while a resolve finds at most one tail and one active entry, as the checkers assert. The one-controller bench's drain does not wait for the home's own evictions, so `test_evict` waits for a quiet fabric before it counts a set.
 - `bnc_ht` misses 1667 ps by 39.8 ps with 54 failing end points, none of them register to register (worst register-to-register slack 165.3 ps), at `909532f` (`make synth TOP=bnc_ht`), where it missed by 405.9 ps with 1,064 failing register-to-register end points before. The socket snoop is held in an intake register before the line CAM or a pick sees it, the resolve takes two stages so that no stage both searches the entries and writes a chain field, and each entry keeps the lowest node of its Inv mask for the forward packet. All 54 failures are bits of the forward output port read through the held forward pick. The forward port is now driven from an output register, and that version has not been synthesized, so whether `bnc_ht` meets 1667 ps is not known. The tracker takes at most one socket snoop every other cycle, and a directory victim costs one idle line CAM cycle. A snoop in the link agent's input flop still holds back a socket write already picked, a few gates before `sock.req_valid`, which is the one same-cycle signal from another unit into a home tracker output. With a row of the port budget table for each of its ports, `bnc_ht` misses by 820.0 ps at `a42efc1` (7,640 failing end points, all at ports). A first version of the port changes missed by 790.2 ps, still failing at the pool ports, `sock.req_valid`, `sock_snp.rsp_valid` and the fabric request's paths into the CAM and free-entry searches ("Results", Home tracker ports). At `9fee868` it misses by 428.5 ps with 179 failing end points, all at four ports: `sock.req_valid` (-428.5 ps) and `sock_snp.rsp_valid` (-147.3 ps), read out of the held choices through 13 and 8 cells against a launched output's 333 ps, the pool's allocation valid (-113.1 ps) and the fabric request into the tracker's registers (-59.0 ps). The worst register-to-register slack is 51.1 ps, and the area 30,761 µm².
 - `bnc_rrt` misses 1667 ps by 1,074.8 ps at `61c541c` with 1,269 failing end points, 190 of them register to register (worst -67.6 ps, from the entries' kind flags through the bubble pick of `bnc_rrt_dirq` into its pick register, and -63.5 ps from the PutM stock into the send packet register) (`make synth TOP=bnc_rrt`, with the port budget table). The two worst ports are paths from a captured input straight to a ready that the table gives as launched, which no logic can meet, because 70 % and 80 % add up to more than the period: `req.opcode` to `req.ready` (-1,074.8 ps, 7 cells), since a WbMtoI is taken on the writeback tokens and every other request on a free request entry, and `probe.probe_valid` to `probe.probe_ready` and `req.ready` (-1,055.6 ps, 4 cells), since the request yields to a probe. Either each ready is worked out from registers only, or the ready gets a split row in the port budget table on both sides, as in "Architecture", Unit boundaries. Neither has been done. The early lookup's valid reaches the directory request through 15 cells (`look.look_valid` to `rld.req_op`, -361.8 ps against the 55/20/25 split), and `rld.req_valid` misses by 218.6 ps. `cmp.state` misses its launched budget by 304.0 ps, because the offered state is read from the entries through 12 cells. `recall.rsp_valid` and `recall.rsp_tag` (-174.2 ps, 16 cells) and `probe.probe_hdr` (-81.6 ps) miss as captured inputs, and `rst_n` misses by 264.3 ps. Hold fails at 120 end points (-14.1 ps at the slow corner), none of them register to register.
-- The link agent's RSP order by age, the REQ credit it keeps until a Defer or error completion has left, and the DAT credit it holds back while six CompAcks are owed ("Architecture", Socket link agent) have had no independent review. At one RSP credit they bound a Defer or error Cmp to 62, a CompAck to 58 and a tracker's Cmp (WbMtoI, Evict, UcWr, IntMsg) to 55 credited edges from its hand-over. The tracker's own wait before the hand-over is not bounded by the link agent and has not been checked against the 9 edges left of the first-response bound, and the count assumes that Cmps enter the Cmp queue in age order, which a completion held for its Defer, for the CompAck table or for a refused write's last beat can break. `sla_rsp_one_credit` misses `SL_FIRST_RSP_BOUND` with its default stimulus (a tracker's Cmp 68 credited edges after its offer, waits in a full input queue included) and with 11 of the stimulus seeds 1 to 16 (`+stim=N`), on Defers as well as on tracker Cmps, so it is listed in `dv/known_fail.txt`. A stream of refused writes can hold later requests, Defers included, in the map while RSP credit is short, and an uncached read's Defer does not hold its REQ credit. `make synth TOP=bnc_sla` has not been run with these changes. The age compare comes before the packer's slot ranking, on the path into the credit counters that missed by 25.5 ps before, and the completion arbiter now compares the ages of its five sources ahead of its grant.
+- The link agent's RSP order by age, the REQ credit it keeps until a Defer or error completion has left (a UcRd's included), and the DAT credit it holds back while six CompAcks are owed ("Architecture", Socket link agent) have had no independent review. At one RSP credit they bound a tracker's Cmp (WbMtoI, Evict, UcWr, IntMsg) to 59 credited edges from its offer and a CompAck to 62, but a Defer or error Cmp only to 66, which exceeds `SL_FIRST_RSP_BOUND` when both trackers hold older Cmps in their offers while every Cmp queue is full. No test has produced that case. The tracker's own wait before the offer is not bounded by the link agent and has not been checked against the 5 edges left of the first-response bound, and the count assumes that Cmps enter the Cmp queue in age order, which a completion held for the CompAck table or a refused write's last beat can break. `sla_rsp_one_credit` runs eight stimulus seeds and passes, and with `+stim=1` to `+stim=48` it passed every run, with at most 52 credited edges for a tracker's Cmp from its offer and 54 for a first response from the link agent. A stream of refused writes can hold later requests, Defers included, in the map while RSP credit is short. `make synth TOP=bnc_sla` has not been run with these changes. The age compare comes before the packer's slot ranking, on the path into the credit counters that missed by 25.5 ps before, and the completion arbiter compares the ages of its five sources, and of the Cmp heads that wait for their Defer, ahead of its grant and of the ready to its input queues.
 - The link agent's split of the home tracker stream into ordered requests and answers held only behind writebacks of their own line, and its dispatch lanes as they were then (reads apart from every other request), were read in an independent review that showed no defect ("Design review", N2), and no test was run for that review. The third lane, in which a write waits for its data, and the UcWr that the uncached unit takes before its data and holds in its entry ("Architecture", Socket link agent and Uncached and message path) have had no independent review. `sla_posted_behind_write` (an IntMsg behind a UcWr to the same node while six or more CompAcks hold back DAT credit), `sla_evict_behind_writeback` (the same with an Evict behind a WbMtoI) and `ucm_directed` test them at unit level. The four-node uncached tests (`top_uc_*`, `top_ucs_*`) pass with it, and `make synth TOP=bnc_sla` and `TOP=bnc_ucm` have not been run with the change.
 - A full CompAck table held the RRT's completion port, so the Cmps of WbMtoI and Evict waited behind the read completions in the link agent's input queue ("Design review", case F5). With each tracker's Cmps in an input queue of their own, `top_one_high_wb_behind_full_cat` (each CompAck sent 50 cycles after its completion, 128 reads open) meets `SL_FIRST_RSP_BOUND` with the WbMtoI's Cmp 33 cycles after it was queued. The RRT's own completion pick is described below.
 - While a read is offered to the RRT and not yet taken, the link agent can put a WbMtoI or Evict from another dispatch lane in its place. An independent review found that the RRT keeps nothing of a request it has not accepted, and that "Interface" keeps a socket from sending a WbMtoI or Evict of a line whose read is outstanding, so the reorder across the lanes is safe ("Design review", cases F7 and F8). No test was run for it, and the controller does not check the socket's rule at its port.
 - `bnc_sla` at `bca8599` misses 1667 ps by 55.0 ps with 45 failing end points, 34 of them register to register (`make synth TOP=bnc_sla`, with the port budget table, 21,877 µm²). The worst is `uc_sock.req_valid` to `uc_sock.req_ready` through the uncached and home request choice (-55.0 ps). The answer intake compares an arriving snoop answer's line with a home writeback taken in the same cycle, from `ht_sock.req_addr` and `sock_snp.rsp_addr` into the answer slots' wait bits (-24.5 ps), and the sixth packer candidate deepens the path from the error-line queue head through the CompAck table probe and the slot ranking into the credit counters (-25.5 ps). The CompAck table's use-once bits miss by 1.7 ps. The link agent had not been synthesized with the port budget table before this change, so which of these paths failed before is not known; by reading, the `uc_sock` path was longer before, because the request ready then passed the old stream choice. Registering the snoop answer before its compare would remove the intake paths.
-- The RRT hands writeback Cmps over oldest first, ahead of read completions, with a read completion taking a turn after four in a row, and leaves two of its 16 completion slots to them. A writeback Cmp is passed over by at most 19 other completions (`bnc_rrt_chk`), and `rrt_wb_cmp_first` measures its hand-over 4 cycles after the tracker took the WbMtoI while 14 read completions with data held their slots. Each hand-over also waits for the link agent's ready and a free slot, and two slots can be held by writeback Cmps that wait for RSP credit, so the RRT alone does not keep its wait within the 9 edges that the link agent's 55 leave of `SL_FIRST_RSP_BOUND` when 15 writebacks arrive together. `rrt_wb_cmp_first` asks for the hand-over within 9 cycles while read completions with data hold the slots, and its first case (a WbMtoI whose check is held past `SL_FIRST_RSP_BOUND`) completes the WbMtoI 15 cycles after it was queued, where the RTL before the change took 219. The RRT and the uncached unit load a completion with data or an error into their offer only while the link agent's data room flag allows it ("Architecture", Socket link agent), so a Cmp never waits behind a completion that waits for DAT credit; `rrt_wb_cmp_behind_data` and `ucm_posted_behind_data` hand over a WbMtoI, an Evict, a UcWr and an IntMsg Cmp within 4 cycles while the link agent's data queue stays full. No top-level test runs random traffic against a socket with two DAT buffers.
+- The RRT hands writeback Cmps over oldest first, ahead of read completions, with a read completion taking a turn after four in a row, and leaves two of its 16 completion slots to them. A writeback Cmp is passed over by at most 19 other completions (`bnc_rrt_chk`), and `rrt_wb_cmp_first` measures its hand-over 4 cycles after the tracker took the WbMtoI while 14 read completions with data held their slots. Each hand-over also waits for a free slot, and two slots can be held by writeback Cmps that wait for RSP credit, so the RRT alone does not keep its wait before the offer within the 5 edges that the link agent's 59 leave of `SL_FIRST_RSP_BOUND` when 15 writebacks arrive together. The link agent counts the wait for its own ready from the offer. `rrt_wb_cmp_first` asks for the hand-over within 9 cycles while read completions with data hold the slots, and its first case (a WbMtoI whose check is held past `SL_FIRST_RSP_BOUND`) completes the WbMtoI 15 cycles after it was queued, where the RTL before the change took 219. The RRT and the uncached unit load a completion with data or an error into their offer only while the link agent's data room flag allows it ("Architecture", Socket link agent), so a Cmp never waits behind a completion that waits for DAT credit; `rrt_wb_cmp_behind_data` and `ucm_posted_behind_data` hand over a WbMtoI, an Evict, a UcWr and an IntMsg Cmp within 4 cycles while the link agent's data queue stays full. No top-level test runs random traffic against a socket with two DAT buffers.
 - `rrt_cmp_hold_a` allows an offered RRT completion to change only its state from S to I. `sla_use_once_offer` shows the allowed change passing; no run shows the assertion firing on another change of an offered completion.
 - The flit packer holds one owed CompAck per group of eight tags and one more in a register before its CompAck queue, and these two stages serve the lowest group first, so a newly owed tag of a lower group can pass an older one before the queue. The worst case for a CompAck in "Architecture", Socket link agent, counts no such pass, which the rate of completions (at most one every two cycles from a socket that completes reads with data) keeps to a few cycles.
 - The whole block at `a42efc1` misses 1667 ps by 789.5 ps with 4,783 failing end points, all register to register (`make synth TOP=bnc_top`), against -748.0 ps and 4,738 at `29282ed`. Every failing path but 60 inside the RRT crosses a unit boundary: 2,559 pass the pool's same-cycle reservation and free answer, 1,753 the fabric request's valid and ready between the packet layer and the home tracker's intake, and 416 the RRT's directory choice into the RLD's port queue ("Results", whole block).
