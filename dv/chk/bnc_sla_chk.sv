@@ -643,6 +643,13 @@ module bnc_sla_chk
     else $error("tracker %0d offers a completion with data against a full data queue", source);
   end
 
+  // Every UcRd whose first response leaves was counted when it entered the map
+  uc_first_owed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(bnc_sla.uc_first_owed_q)
+      >= int'(bnc_sla.uc_first_leave) + int'(bnc_sla.uc_line_leave))
+  else $error("an uncached read's first response left without being counted");
+
 endmodule
 
 bind bnc_sla bnc_sla_chk u_bnc_sla_chk (
