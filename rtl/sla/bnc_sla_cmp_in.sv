@@ -33,14 +33,10 @@ module bnc_sla_cmp_in
     output logic [SLA_CMP_IN_WAITS-1:0] wait_use_once
 );
 
-  localparam int SlotW = $clog2(SLA_CMP_IN_DEPTH);
-  localparam int CountW = $clog2(SLA_CMP_IN_DEPTH + 1);
+  localparam int CountW = $clog2(SLA_CMP_IN_DATA_DEPTH + 1);
 
   logic [SLA_CMP_KINDS-1:0] queue_ready;
-  // Only the data queue's fill level is used
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [SLA_CMP_KINDS-1:0][CountW-1:0] queue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CountW-1:0] data_count;
   line_addr_t arrive_line;
   logic arrive_acked;
   logic arrive_owned;
@@ -59,8 +55,8 @@ module bnc_sla_cmp_in
     if (!rst_n) begin
       data_room <= 1'b0;
     end else begin
-      data_room <= ((CountW + 1)'(queue_count[SLA_CMP_KIND_DATA])
-          + (CountW + 1)'(in_valid && in_may_carry_data)) < (CountW + 1)'(SLA_CMP_IN_DEPTH);
+      data_room <= ((CountW + 1)'(data_count)
+          + (CountW + 1)'(in_valid && in_may_carry_data)) < (CountW + 1)'(SLA_CMP_IN_DATA_DEPTH);
     end
   end
 
@@ -92,13 +88,20 @@ module bnc_sla_cmp_in
       || (inv_query && !arrive_owned && arrive_line == inv_line);
 
   for (genvar kind = 0; kind < SLA_CMP_KINDS; kind++) begin : g_kind
+    localparam int Depth = (kind == SLA_CMP_KIND_DATA) ? SLA_CMP_IN_DATA_DEPTH : SLA_CMP_IN_DEPTH;
+    localparam int FirstWait = (kind == SLA_CMP_KIND_DATA) ? SLA_CMP_IN_DEPTH : 0;
+    localparam int SlotW = $clog2(Depth);
     logic mine;
     logic push;
     logic pop;
-    logic [SLA_CMP_IN_DEPTH-1:0] line_valid_q;
-    line_addr_t [SLA_CMP_IN_DEPTH-1:0] line_q;
-    logic [SLA_CMP_IN_DEPTH-1:0] owned_q;
-    logic [SLA_CMP_IN_DEPTH-1:0] use_once_q;
+    // Only the data queue's fill level is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [$clog2(Depth+1)-1:0] count;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [Depth-1:0] line_valid_q;
+    line_addr_t [Depth-1:0] line_q;
+    logic [Depth-1:0] owned_q;
+    logic [Depth-1:0] use_once_q;
     logic [SlotW-1:0] write_slot_q;
     logic [SlotW-1:0] read_slot_q;
 
@@ -109,7 +112,7 @@ module bnc_sla_cmp_in
     // Queue each completion with its age
     bnc_fifo #(
         .WIDTH($bits(sla_cmp_in_t) + SLA_AGE_W),
-        .DEPTH(SLA_CMP_IN_DEPTH)
+        .DEPTH(Depth)
     ) u_queue (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -119,8 +122,12 @@ module bnc_sla_cmp_in
         .out_valid(head_valid[kind]),
         .out_ready(head_ready[kind]),
         .out_data ({head[kind], head_age[kind]}),
-        .count    (queue_count[kind])
+        .count    (count)
     );
+
+    if (kind == SLA_CMP_KIND_DATA) begin : g_count
+      assign data_count = CountW'(count);
+    end
 
     // Shadow the queued lines of reads, because a completion the tracker has
     // handed over must keep its line busy for the snoop engine until it is in
@@ -132,7 +139,7 @@ module bnc_sla_cmp_in
         write_slot_q <= '0;
         read_slot_q  <= '0;
       end else begin
-        for (int slot = 0; slot < SLA_CMP_IN_DEPTH; slot++) begin
+        for (int slot = 0; slot < Depth; slot++) begin
           if (inv_query && line_valid_q[slot] && !owned_q[slot] && line_q[slot] == inv_line) begin
             use_once_q[slot] <= 1'b1;
           end
@@ -158,11 +165,11 @@ module bnc_sla_cmp_in
 
     assign head_use_once[kind] = line_valid_q[read_slot_q] && use_once_q[read_slot_q];
 
-    for (genvar slot = 0; slot < SLA_CMP_IN_DEPTH; slot++) begin : g_slot
-      assign wait_valid[kind*SLA_CMP_IN_DEPTH+slot] = line_valid_q[slot];
-      assign wait_line[kind*SLA_CMP_IN_DEPTH+slot] = line_q[slot];
-      assign wait_owned[kind*SLA_CMP_IN_DEPTH+slot] = owned_q[slot];
-      assign wait_use_once[kind*SLA_CMP_IN_DEPTH+slot] = use_once_q[slot];
+    for (genvar slot = 0; slot < Depth; slot++) begin : g_slot
+      assign wait_valid[FirstWait+slot] = line_valid_q[slot];
+      assign wait_line[FirstWait+slot] = line_q[slot];
+      assign wait_owned[FirstWait+slot] = owned_q[slot];
+      assign wait_use_once[FirstWait+slot] = use_once_q[slot];
     end
   end
 

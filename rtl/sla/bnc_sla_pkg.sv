@@ -33,7 +33,10 @@ package bnc_sla_pkg;
   localparam int unsigned SLA_CMP_KIND_DATA = 1;
   localparam int unsigned SLA_CMP_HEADS = SLA_CMP_INPUTS * SLA_CMP_KINDS;
   localparam int unsigned SLA_CMP_IN_DEPTH = 2;
-  localparam int unsigned SLA_CMP_IN_WAITS = SLA_CMP_KINDS * SLA_CMP_IN_DEPTH + 1;
+  // The data queue takes a completion with data every other cycle from
+  // registered room flags, which two places would halve
+  localparam int unsigned SLA_CMP_IN_DATA_DEPTH = 4;
+  localparam int unsigned SLA_CMP_IN_WAITS = SLA_CMP_IN_DEPTH + SLA_CMP_IN_DATA_DEPTH + 1;
   localparam int unsigned SLA_CAT_WAITS = SLA_CMP_INPUTS * SLA_CMP_IN_WAITS;
 
   // CompAck table, and the completions that look up their tag in it: every
