@@ -872,8 +872,8 @@ room for every such offer. ``bnc_sla_chk`` asserts that room, and
 rule. The flag allows one such load every other cycle. That is more than
 the data channel drains for the RRT, whose lines take two DAT flits each,
 and the uncached unit sends at most one read every other cycle. With two
-places the flag's one-cycle lag let a load through only every third cycle,
-which held the remote read rate of ``top_one_req_throughput`` to 0.333.
+places the flag's one-cycle lag would let a load through only every third
+cycle, below the 0.45 remote reads per cycle that one controller must sustain.
 
 Dispatch has three lanes, each in request order. RdShared, RdOwn and
 Upgrade for the RRT take the read lane. WbMtoI, UcWr and refused writes take
