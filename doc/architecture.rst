@@ -862,18 +862,16 @@ line is known only from the read flag of its tag.
 The tracker holds one offer, so a completion with data must not sit in it
 while the data queue is full, or the Cmps behind it would wait for DAT
 credit. Each input therefore gives its tracker a data room flag from a
-register, set while the data queue, which has four places (the Cmp
-queue has two), holds fewer than four completions, counting a completion
-with data or an error that is offered but not yet taken. The tracker loads such a completion into its offer only while the
-flag is set, and not in the cycle right after it loaded one, because the
-flag does not count that one until a cycle later. The data queue then has
-room for every such offer. ``bnc_sla_chk`` asserts that room, and
-``bnc_rrt_chk`` and ``bnc_ucm_chk`` assert that each tracker keeps the
-rule. The flag allows one such load every other cycle. That is more than
-the data channel drains for the RRT, whose lines take two DAT flits each,
-and the uncached unit sends at most one read every other cycle. With two
-places the flag's one-cycle lag would let a load through only every third
-cycle, below the 0.45 remote reads per cycle that one controller must sustain.
+register, set while its data queue, which has four places (the Cmp queue
+has two), holds fewer than three completions, counting a completion with
+data or an error that is offered but not yet taken. The tracker loads such
+a completion into its offer only while the flag is set. The flag is a
+cycle old when the tracker reads it, and the fourth place takes the one
+completion that can be loaded in that cycle, so the data queue has room for
+every such offer. ``bnc_sla_chk`` asserts that room, and ``bnc_rrt_chk``
+and ``bnc_ucm_chk`` assert that each tracker keeps the rule. The flag
+allows a load in every cycle while the queue drains, so it never holds the
+RRT below the rate at which the data channel sends its lines.
 
 Dispatch has three lanes, each in request order. RdShared, RdOwn and
 Upgrade for the RRT take the read lane. WbMtoI, UcWr and refused writes take

@@ -168,12 +168,11 @@ module bnc_rrt_chk
   ));
 
   // A completion with data or an error is loaded only while the link agent
-  // reports room for it, and never right after another such load
+  // reports room for it
   a_cmp_data_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bnc_rrt.u_cmp.cmp_fresh_q && (bnc_rrt.cmp.has_data || bnc_rrt.cmp.error)
-      |-> $past(bnc_rrt.cmp.data_room)
-      && !$past(bnc_rrt.u_cmp.cmp_fresh_q && (bnc_rrt.cmp.has_data || bnc_rrt.cmp.error)));
+      $past(bnc_rrt.u_cmp.cmp_fire) && (bnc_rrt.cmp.has_data || bnc_rrt.cmp.error)
+      |-> $past(bnc_rrt.cmp.data_room));
 
   a_release_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

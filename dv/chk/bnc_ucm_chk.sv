@@ -247,12 +247,11 @@ module bnc_ucm_chk
       bnc_ucm.u_reserve.sent_tag != bnc_ucm.u_reserve.answer_tag);
 
   // A completion with data or an error is loaded only while the link agent
-  // reports room for it, and never right after another such load
+  // reports room for it
   cmp_data_room_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bnc_ucm.u_src.out_fresh_q && (bnc_ucm.cmp.has_data || bnc_ucm.cmp.error)
-      |-> $past(bnc_ucm.cmp.data_room)
-      && !$past(bnc_ucm.u_src.out_fresh_q && (bnc_ucm.cmp.has_data || bnc_ucm.cmp.error)));
+      $past(bnc_ucm.u_src.out_load && (bnc_ucm.u_src.cmp_go || bnc_ucm.u_src.post_head_valid))
+      && (bnc_ucm.cmp.has_data || bnc_ucm.cmp.error) |-> $past(bnc_ucm.cmp.data_room));
 
 endmodule
 

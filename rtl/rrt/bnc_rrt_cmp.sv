@@ -60,7 +60,6 @@ module bnc_rrt_cmp
   logic    [CMP_SLOTS-1:0] slot_dropped;
   logic                    cmp_found;
   logic                    cmp_valid_q;
-  logic                    cmp_fresh_q;
   logic                    cmp_is_owner;
   logic    [  Entries-1:0] want_cmp;
   logic    [  Entries-1:0] may_carry;
@@ -79,9 +78,8 @@ module bnc_rrt_cmp
   );
 
   // Offer a completion with data or an error only while the link agent's data
-  // queue has room for it, so that it never holds the offer against a Cmp.
-  // The room flag lags a cycle and misses an offer loaded just before.
-  assign data_ok = cmp.data_room && !(cmp_fresh_q && (cmp.has_data || cmp.error));
+  // queue has room for it, so that it never holds the offer against a Cmp
+  assign data_ok = cmp.data_room;
 
   // Request entries with a completion or a merged read to hand over
   always_comb begin
@@ -265,14 +263,10 @@ module bnc_rrt_cmp
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cmp_valid_q <= 1'b0;
-      cmp_fresh_q <= 1'b0;
-    end else begin
-      cmp_fresh_q <= cmp_fire;
-      if (cmp_fire) begin
-        cmp_valid_q <= 1'b1;
-      end else if (cmp.ready) begin
-        cmp_valid_q <= 1'b0;
-      end
+    end else if (cmp_fire) begin
+      cmp_valid_q <= 1'b1;
+    end else if (cmp.ready) begin
+      cmp_valid_q <= 1'b0;
     end
   end
 

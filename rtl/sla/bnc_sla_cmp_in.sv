@@ -48,15 +48,14 @@ module bnc_sla_cmp_in
   assign in_ready = queue_ready[SLA_CMP_KIND_MSG]
       && (queue_ready[SLA_CMP_KIND_DATA] || !in_may_carry_data);
 
-  // Count an offer that may carry data as queued, taken or not. The tracker
-  // loads no such offer in the cycle after it loaded one, so the data queue
-  // has room for every offer made while the flag is set.
+  // Count an offer that may carry data as queued, taken or not, and keep a
+  // place for the offer that the tracker loads while the flag is a cycle old
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       data_room <= 1'b0;
     end else begin
       data_room <= ((CountW + 1)'(data_count)
-          + (CountW + 1)'(in_valid && in_may_carry_data)) < (CountW + 1)'(SLA_CMP_IN_DATA_DEPTH);
+          + (CountW + 1)'(in_valid && in_may_carry_data)) < (CountW + 1)'(SLA_CMP_IN_DATA_DEPTH - 1);
     end
   end
 

@@ -476,16 +476,14 @@ module bnc_ucm_src
 
   // Hold each completion in a register until the link agent takes it
   logic out_valid_q;
-  logic out_fresh_q;
   ucm_cmp_t out_q;
   logic out_load;
   logic data_ok;
   logic cmp_go;
 
   // Load a read completion only while the link agent's data queue has room
-  // for it, so that a posted Cmp never waits behind it. The room flag lags a
-  // cycle and misses a completion loaded just before.
-  assign data_ok = cmp.data_room && !(out_fresh_q && (out_q.has_data || out_q.error));
+  // for it, so that a posted Cmp never waits behind it
+  assign data_ok = cmp.data_room;
   assign cmp_go = cmp_head_valid && (data_ok || !(cmp_head.has_data || cmp_head.error));
 
   assign out_load = !out_valid_q || cmp.ready;
@@ -495,12 +493,8 @@ module bnc_ucm_src
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_valid_q <= 1'b0;
-      out_fresh_q <= 1'b0;
-    end else begin
-      out_fresh_q <= out_load && (cmp_go || post_head_valid);
-      if (out_load) begin
-        out_valid_q <= cmp_go || post_head_valid;
-      end
+    end else if (out_load) begin
+      out_valid_q <= cmp_go || post_head_valid;
     end
   end
 

@@ -479,9 +479,9 @@ module tb_rrt;
   logic sent_q = 1'b0;
   sl_tag_t sent_tag_q;
 
-  // The link agent queues up to two completions that may carry data, and
+  // The link agent queues up to four completions that may carry data, and
   // the queue drains only while the socket returns DAT credit
-  localparam int DataQueueDepth = 2;
+  localparam int DataQueueDepth = 4;
   bit data_hold = 0;
   int data_queued = 0;
   logic data_room_q = 1'b0;
@@ -603,7 +603,7 @@ module tb_rrt;
         bit data_pop;
         data_pop = (data_queued > 0) && !data_hold && ($urandom_range(1) == 0);
         data_queued <= data_queued + int'(cmp.valid && cmp.ready && cmp_may_data) - int'(data_pop);
-        data_room_q <= (data_queued + int'(cmp.valid && cmp_may_data)) < DataQueueDepth;
+        data_room_q <= (data_queued + int'(cmp.valid && cmp_may_data)) < DataQueueDepth - 1;
       end
 
       if (cmp.valid && cmp.ready) begin

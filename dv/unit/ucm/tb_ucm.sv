@@ -457,7 +457,7 @@ module tb_ucm;
   // Completions, taken with random backpressure. The link agent queues up to
   // two completions that may carry data, and that queue drains only while
   // the socket returns DAT credit.
-  localparam int DataQueueDepth = 2;
+  localparam int DataQueueDepth = 4;
   bit data_hold = 0;
   int data_queued = 0;
   logic cmp_may_data;
@@ -474,7 +474,7 @@ module tb_ucm;
     end else begin
       data_queued <= data_queued + int'(cmp.valid && cmp.ready && cmp_may_data)
           - int'(data_queued > 0 && !data_hold && chance(50));
-      cmp.data_room <= (data_queued + int'(cmp.valid && cmp_may_data)) < DataQueueDepth;
+      cmp.data_room <= (data_queued + int'(cmp.valid && cmp_may_data)) < DataQueueDepth - 1;
     end
   end
 
