@@ -455,7 +455,7 @@ module tb_ucm;
   end
 
   // Completions, taken with random backpressure. The link agent queues up to
-  // two completions that may carry data, and that queue drains only while
+  // four completions that may carry data, and that queue drains only while
   // the socket returns DAT credit.
   localparam int DataQueueDepth = 4;
   bit data_hold = 0;
