@@ -148,7 +148,7 @@ node.
 | Whole block at the default parameters, without layout | | 176,346 µm² of standard cells and 188 RAM macros at `375ea78` | `make synth TOP=bnc_top` |
 | Request path, unloaded | <= 12 cycles | 12 cycles | `make test-top_latency` |
 | Home path, unloaded | <= 16 cycles | 14 cycles (worst node), with the home tracker's intake register and two-stage resolve, and again at `9fee868` with the registered pool handshake and the home tracker's registered response ports (request path 12) | `make test-top_latency` |
-| Remote reads per cycle, one controller at the default parameters | >= 0.45 | 0.477 at `61c541c`, 1.999 RLD operations per read, RLD port never full, mean RRT entry lifetime 266.4 cycles (test passes) | `make test-top_one_req_throughput` |
+| Remote reads per cycle, one controller at the default parameters | >= 0.45 | 0.473 at `04ad8e8`, mean RRT entry lifetime 267.6 cycles (test passes), and 0.477 at `61c541c` | `make test-top_one_req_throughput` |
 | Throughput per node, four nodes | >= 0.45 reads/cycle | 0.430 on the worst node with the RTL of `61c541c` on the throughput build (test fails), mean read at the socket port 320.1 cycles loaded and 275.0 unloaded, of which the requester's socket-request-to-fabric-request leg adds 25.3; see "Results", Four-node read rate | `make test-top_throughput` (in `make test-long`) |
 | Back-invalidation crossing an Upgrade, pair vector, both orders | no error | pass at `ff6043b` (seed 1): DataM after 7 Invs of the eviction in both orders | `make test-top_evict_upgrade_before_vec`, `make test-top_evict_upgrade_after_vec` (in `make test-long`) |
 | Home requests per cycle, one controller | >= 0.45 | 0.450 sustained of 0.450 offered, backlog 27 at the start of the window and 27 at its end, 1.003 export directory operations per request (test passes, at `9fee868` with the registered pool handshake and the home tracker's response register) | `make test-top_one_home_throughput` |
