@@ -307,7 +307,7 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        within 9 cycles of the RRT taking the request.
      - written
    * - ``rrt_wb_cmp_behind_data``
-     - The testbench's link agent keeps a data queue of two completions
+     - The testbench's link agent keeps a data queue of four completions
        with data, drained only while DAT credit is not held. With DAT
        credit held, eight RdShared of four lines complete with data and
        fill that queue, and a WbMtoI and then an Evict must each have their
@@ -626,7 +626,7 @@ All unit tests run under ``make test``, and ``make test-<name>`` runs one.
        asserted, and traffic starts again in the first cycle after it.
      - written
    * - ``ucm_posted_behind_data``
-     - The link agent model's data queue of two stays full, as while the
+     - The link agent model's data queue of four fills to its room flag, as while the
        socket holds DAT credit, and reads to four nodes complete. A UcWr
        and then an IntMsg must each be handed over within 9 cycles of the
        unit taking it, the edges that the link agent leaves of

@@ -181,7 +181,7 @@ node.
 - `bnc_rrt` misses 1667 ps by 1,100.1 ps at `082caff` with 1,930 failing end points, none of them register to register (worst register-to-register slack 13.8 ps, from the previous created index through the resolve into an entry's state) (`make synth TOP=bnc_rrt`, with the port budget table). The request readies now leave registers: `req.ready` through 4 cells (23.7 ps) and the token takers' `wb_token.spend_ready` through 2 (74.2 ps), and `req.opcode` (3.5 ps) and `req.valid` (92.9 ps) end in registers. The worst ports are those the change left alone: `probe.probe_valid` to `probe.probe_ready` (-1,100.1 ps, 5 cells) and the registers behind it (-682.1 ps from the recall token flag, 19 cells), `look.look_valid` into the entries' state (-642.2 ps, 32 cells) and the directory request (-437.6 ps), and `rld.req_ready` (-148.3 ps). `req.addr` missed by 111.0 ps (10 cells) once the held request's line joined the CAM's line choice, and that choice was then rebuilt so that the request and probe lines pass one multiplexer, which has not been synthesized. Hold fails at 120 end points (-14.1 ps), none register to register.
 - `bnc_sla` misses 1667 ps by 186.9 ps at `082caff` with 2,188 failing end points, 2,178 of them register to register (`make synth TOP=bnc_sla`, with the port budget table). The RRT's readies are met as launched inputs (`rrt_req.ready` 514.1 ps, 20 cells, and `rrt_token.spend_ready` 486.8 ps, 21 cells), so no path from them fails. The worst path runs from the map result through the dispatch take and the first-response table's tag compares into the REQ credit sum (`amap.result_uncached` to `u_rx.req_done_q`, -186.9 ps, 37 cells). The error-line queue's head reaches the packer's owed count (-173.7 ps, 40 cells), and the RRT Cmp queue's head reaches the CompAck table's use-once flags (-172.8 ps, 39 cells). With the credit flags registered before their sum, at `b29e49d`, no path into the credit sum is among the 40 worst, and `rrt_req.ready` meets with 794.1 ps and `rrt_token.spend_ready` with 765.6 ps, but the run misses by 214.9 ps with 3,472 failing end points, 3,469 of them register to register: the error-line queue's head through the packer's choice into its RSP credit count (-214.9 ps, 42 cells) and the CompAck table's valid flags into its use-once flags (-208.3 ps, 39 cells). Which of the added failures come from the change and which from abc's mapping has not been worked out.
 - `bnc_sla` at `bca8599` misses 1667 ps by 55.0 ps with 45 failing end points, 34 of them register to register (`make synth TOP=bnc_sla`, with the port budget table, 21,877 µm²). The worst is `uc_sock.req_valid` to `uc_sock.req_ready` through the uncached and home request choice (-55.0 ps). The answer intake compares an arriving snoop answer's line with a home writeback taken in the same cycle, from `ht_sock.req_addr` and `sock_snp.rsp_addr` into the answer slots' wait bits (-24.5 ps), and the sixth packer candidate deepens the path from the error-line queue head through the CompAck table probe and the slot ranking into the credit counters (-25.5 ps). The CompAck table's use-once bits miss by 1.7 ps. The link agent had not been synthesized with the port budget table before this change, so which of these paths failed before is not known; by reading, the `uc_sock` path was longer before, because the request ready then passed the old stream choice. Registering the snoop answer before its compare would remove the intake paths.
-- The RRT hands writeback Cmps over oldest first, ahead of read completions, with a read completion taking a turn after four in a row, and leaves two of its 16 completion slots to them. A writeback Cmp is passed over by at most 19 other completions (`bnc_rrt_chk`), and `rrt_wb_cmp_first` measures its hand-over 4 cycles after the tracker took the WbMtoI while 14 read completions with data held their slots. Each hand-over also waits for a free slot, and two slots can be held by writeback Cmps that wait for RSP credit, so the RRT alone does not keep its wait before the offer within the 5 edges that the link agent's 59 leave of `SL_FIRST_RSP_BOUND` when 15 writebacks arrive together. The link agent counts the wait for its own ready from the offer. `rrt_wb_cmp_first` asks for the hand-over within 9 cycles while read completions with data hold the slots, and its first case (a WbMtoI whose check is held past `SL_FIRST_RSP_BOUND`) completes the WbMtoI 15 cycles after it was queued, where the RTL before the change took 219. The RRT and the uncached unit load a completion with data or an error into their offer only while the link agent's data room flag allows it ("Architecture", Socket link agent), so a Cmp never waits behind a completion that waits for DAT credit; `rrt_wb_cmp_behind_data` and `ucm_posted_behind_data` hand over a WbMtoI, an Evict, a UcWr and an IntMsg Cmp within 4 cycles while the link agent's data queue stays full. No top-level test runs random traffic against a socket with two DAT buffers.
+- The RRT hands writeback Cmps over oldest first, ahead of read completions, with a read completion taking a turn after four in a row, and leaves two of its 16 completion slots to them. A writeback Cmp is passed over by at most 19 other completions (`bnc_rrt_chk`), and `rrt_wb_cmp_first` measures its hand-over 4 cycles after the tracker took the WbMtoI while 14 read completions with data held their slots. Each hand-over also waits for a free slot, and two slots can be held by writeback Cmps that wait for RSP credit, so the RRT alone does not keep its wait before the offer within the 5 edges that the link agent's 59 leave of `SL_FIRST_RSP_BOUND` when 15 writebacks arrive together. The link agent counts the wait for its own ready from the offer. `rrt_wb_cmp_first` asks for the hand-over within 9 cycles while read completions with data hold the slots, and its first case (a WbMtoI whose check is held past `SL_FIRST_RSP_BOUND`) completes the WbMtoI 15 cycles after it was queued, where the RTL before the change took 219. The RRT and the uncached unit load a completion with data or an error into their offer only while the link agent's data room flag allows it ("Architecture", Socket link agent), so a Cmp never waits behind a completion that waits for DAT credit; `rrt_wb_cmp_behind_data` and `ucm_posted_behind_data` hand over a WbMtoI, an Evict, a UcWr and an IntMsg Cmp within 4 cycles while the link agent's data queue stays full. `top_one_low_dat_credit_2` and `top_one_high_dat_credit_2` run random traffic against a socket with two DAT buffers, but passed on the RTL before the room flag as well.
 - `rrt_cmp_hold_a` allows an offered RRT completion to change only its state from S to I. `sla_use_once_offer` shows the allowed change passing; no run shows the assertion firing on another change of an offered completion.
 - The flit packer holds one owed CompAck per group of eight tags and one more in a register before its CompAck queue, and these two stages serve the lowest group first, so a newly owed tag of a lower group can pass an older one before the queue. The worst case for a CompAck in "Architecture", Socket link agent, counts no such pass, which the rate of completions (at most one every two cycles from a socket that completes reads with data) keeps to a few cycles.
 - The whole block at `a42efc1` misses 1667 ps by 789.5 ps with 4,783 failing end points, all register to register (`make synth TOP=bnc_top`), against -748.0 ps and 4,738 at `29282ed`. Every failing path but 60 inside the RRT crosses a unit boundary: 2,559 pass the pool's same-cycle reservation and free answer, 1,753 the fabric request's valid and ready between the packet layer and the home tracker's intake, and 416 the RRT's directory choice into the RLD's port queue ("Results", whole block).
