@@ -1361,9 +1361,12 @@ mutants run last. Every step prints its own wall and
 CPU time, and the run ends with a table of them. The aim is about
 30 minutes on 8 cores.
 
-The whole ``.ci/run`` ran at ``cdfeb81`` on a clean clone with an empty
-HOME, on 8 cores with no other work, in 1,740 s with every step passing. The
-test step used 9,411 s of processor time.
+The whole ``.ci/run`` ran at ``b38c8fa`` on a clean clone with an empty
+HOME, on 8 cores with no other work, in 1,714 s. The test step used 9,750 s
+of processor time and failed on one test, ``top_random_1``, whose
+end-of-run stimulus check found that node 0's socket never held the
+controller out of DAT credit. That test is listed in ``dv/known_fail.txt``
+since, and every other step passed.
 
 .. list-table::
    :header-rows: 1
@@ -1372,23 +1375,27 @@ test step used 9,411 s of processor time.
      - Wall time
      - Result
    * - lint (beside the test step)
-     - 36 s
+     - 32 s
      - pass
    * - elab (beside the test step)
-     - 144 s
+     - 173 s
      - pass
    * - test, ``COVERAGE=1``
-     - 1,291 s
-     - 200 of 200 pass
+     - 1,322 s
+     - 210 of 213 pass, two listed failures and ``top_random_1``
    * - formal
-     - 126 s
-     - 19 of 19 runs pass
+     - 149 s
+     - 21 of 21 runs pass
    * - coverage merge
-     - 3 s
-     - 98.9 % of lines, 98.4 % of branches, 37 of 37 cover points, 117 tests
+     - 2 s
+     - 99.0 % of lines, 98.7 % of branches, 37 of 37 cover points, 128 tests
    * - mutants, ``COVERAGE=1``
-     - 320 s
-     - 54 of 59 due rows killed, 5 listed survivors, none waived
+     - 241 s
+     - 57 of 59 due rows killed, 2 listed survivors, none waived
+
+At ``cdfeb81`` the run took 1,740 s with every step passing (test step
+1,291 s and 9,411 s of processor time, formal 126 s for 19 runs, mutants
+320 s).
 
 At ``e7162b9`` the run took 1,591 s (test step 1,205 s and 8,657 s of
 processor time, formal 149 s for 17 runs, mutants 234 s for 44 rows).
